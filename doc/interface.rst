@@ -1,0 +1,437 @@
+Interface
+=========
+
+Malindang-NPU is a self-checking matrix engine. Software places job
+descriptors in a ring in memory and writes the doorbell register. The engine
+fetches each descriptor, checks it, loads the operands over its AXI4 manager
+port, computes and checks every output tile, and writes the results and a
+status record back to memory. This page gives everything that can be seen at
+the ports of ``mld_top``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - 400 MHz clock for the whole engine, both AXI ports included
+   * - ``rst_n``
+     - in
+     - 1
+     - active-low reset, asserted asynchronously, released through a synchronizer
+   * - ``s_axil_*``
+     - sub
+     - 32 data, 12 address
+     - AXI4-Lite register port (``awvalid awready awaddr awprot wvalid wready wdata wstrb bvalid bready bresp arvalid arready araddr arprot rvalid rready rdata rresp``)
+   * - ``m_axi_*``
+     - mgr
+     - 256 data, 40 address, 4 ID
+     - AXI4 memory port (``aw* w* b* ar* r*`` with ``id addr len size burst cache prot``, ``wstrb``, ``wlast``, ``resp``, ``rlast``)
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` not zero
+   * - ``alarm_fatal``, ``alarm_fatal_n``
+     - out
+     - 1 each
+     - fatal alarm pair; alarm when ``alarm_fatal`` is 1 and ``alarm_fatal_n`` is 0
+   * - ``alarm_nonfatal``, ``alarm_nonfatal_n``
+     - out
+     - 1 each
+     - non-fatal alarm pair, same encoding
+   * - ``alarm_cause``
+     - out
+     - 8
+     - cause of the first alarm since reset (see Safety)
+
+The memory port issues INCR bursts only, with ``size`` 5 (32 bytes), ``len``
+up to 15, and never crosses a 4 KiB boundary. ``cache`` is 4'b0011 and
+``prot`` is 3'b000. Reads use IDs 0 to 15 and may complete in any order,
+with beats of different IDs interleaved. Writes use IDs 0 to 7.
+
+Reset
+-----
+
+While ``rst_n`` is low, and until the second rising edge of ``clk`` after it
+rises, no port accepts a transfer: ``awready``, ``wready`` and ``arready``
+of the register port are low, and every ``valid`` of the memory port is low.
+A reset loses every job in progress, the ring pointers, the fault map and the
+counters, and sets every register to its reset value. Because a tile is
+stored only after its verdict, a reset in mid-job can leave a job partly
+written but never writes an unchecked tile. The memory subordinate must be
+reset together with the engine, as the AXI protocol requires.
+
+Registers
+---------
+
+Registers are 32 bits wide at 32-bit aligned offsets. ``wstrb`` must be all
+ones; a write with another strobe is ignored and answered with SLVERR. A read
+of an unmapped offset returns zero with SLVERR, and a write to one is ignored
+with SLVERR. A read and a write that arrive in the same cycle are served
+write first, so the read returns the new value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4D4C4430
+     - identification
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - major and minor version
+   * - 0x008
+     - ``BUILD``
+     - RO
+     - build
+     - ``[7:0]`` rows, ``[15:8]`` data columns, ``[31:16]`` scratchpad KiB
+   * - 0x00C
+     - ``BUILD2``
+     - RO
+     - build
+     - ``[7:0]`` address width, ``[15:8]`` ID width
+   * - 0x010
+     - ``CTRL``
+     - RW
+     - 0
+     - ``[0]`` enable: descriptors are fetched only while set
+   * - 0x014
+     - ``STATUS``
+     - RO
+     - 0
+     - ``[0]`` busy, ``[1]`` fatal, ``[3:2]`` jobs in the engine
+   * - 0x020
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - ring base address bits 31:0, 128-byte aligned (bits 6:0 read as zero)
+   * - 0x024
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - ring base address bits 39:32
+   * - 0x028
+     - ``RING_SIZE``
+     - RW
+     - 0
+     - ring entries, a power of two from 2 to 32768; other values stop fetching
+   * - 0x02C
+     - ``RING_HEAD``
+     - RO
+     - 0
+     - index of the first slot software has not yet handed over
+   * - 0x030
+     - ``RING_TAIL``
+     - RO
+     - 0
+     - index of the next slot whose status the engine will write
+   * - 0x034
+     - ``DOORBELL``
+     - WO
+     - 
+     - writes ``RING_HEAD`` with ``wdata[15:0]``
+   * - 0x040
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - ``[0]`` job done, ``[1]`` job error, ``[2]`` fatal, ``[3]`` non-fatal alarm
+   * - 0x044
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - enables of the same bits
+   * - 0x050
+     - ``ERR_CODE``
+     - RO
+     - 0
+     - code of the last failed job
+   * - 0x054
+     - ``ERR_ADDR_LO``
+     - RO
+     - 0
+     - address of the last error, bits 31:0
+   * - 0x058
+     - ``ERR_ADDR_HI``
+     - RO
+     - 0
+     - bits 39:32
+   * - 0x05C
+     - ``ERR_INDEX``
+     - RO
+     - 0
+     - ring index of the last failed job
+   * - 0x060
+     - ``FAULT_MAP_LO``
+     - RW
+     - 0
+     - committed faulty physical columns 31:0; writes take effect only while no job is in the engine
+   * - 0x064
+     - ``FAULT_MAP_HI``
+     - RW
+     - 0
+     - physical columns 34:32 in ``[2:0]``
+   * - 0x070
+     - ``KAPPA``
+     - RO
+     - 0
+     - kappa of the last checked FP tile
+   * - 0x074
+     - ``NTERM``
+     - RO
+     - 0
+     - n of the last checked FP tile
+   * - 0x080
+     - ``CNT_TILES``
+     - RW
+     - 0
+     - tiles released; a write clears
+   * - 0x084
+     - ``CNT_RETRIES``
+     - RW
+     - 0
+     - tile retries
+   * - 0x088
+     - ``CNT_TRANSIENT``
+     - RW
+     - 0
+     - located faults that did not repeat
+   * - 0x08C
+     - ``CNT_REPAIRS``
+     - RW
+     - 0
+     - columns committed to the fault map
+   * - 0x090
+     - ``CNT_DATAEXC``
+     - RW
+     - 0
+     - data-exception verdicts
+   * - 0x094
+     - ``CNT_ECC``
+     - RW
+     - 0
+     - corrected single-bit errors in the scratchpad and accumulator
+   * - 0x0A0
+     - ``WDOG_DEFAULT``
+     - RW
+     - 0x00100000
+     - job watchdog budget in cycles when the descriptor gives none
+   * - 0x0B0
+     - ``SAF_CAUSE``
+     - RO
+     - 0
+     - same as ``alarm_cause``
+
+The C header ``sw/mld_regs.h`` gives the same offsets and fields.
+
+Descriptor ring
+---------------
+
+The ring holds ``RING_SIZE`` descriptors of 128 bytes at ``RING_BASE``.
+Software writes descriptors at ``RING_HEAD`` and then writes the new head to
+``DOORBELL``. The ring is empty when head equals tail, so software keeps one
+slot free. The engine fetches slots in order while ``CTRL.enable`` is set,
+writes each job's status record, advances ``RING_TAIL`` strictly in ring
+order, and sets ``IRQ_STATUS`` bits.
+
+Descriptor
+----------
+
+A descriptor is 32 little-endian words. Word 31 holds the CRC-32 (the zlib
+polynomial, reflected, initial value and final XOR 0xFFFFFFFF) of bytes 0 to
+123. Reserved bits must be zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - opcode: 0x01 GEMM
+   * - 0
+     - 9:8, 11:10
+     - format of A and of B: 0 INT8, 1 FP8 E4M3, 2 FP8 E5M2, 3 BF16
+   * - 0
+     - 14:12
+     - output format: 0 INT8, 1 FP8 E4M3, 2 FP8 E5M2, 3 BF16, 4 raw INT32, 5 raw FP32
+   * - 0
+     - 16
+     - interrupt on completion
+   * - 0
+     - 17
+     - barrier: wait for every write of earlier jobs to be acknowledged
+   * - 0
+     - 18
+     - check rows off
+   * - 0
+     - 19
+     - checksum dump
+   * - 0
+     - 20
+     - ReLU
+   * - 0
+     - 21
+     - clip to ``[CLIP_LO, CLIP_HI]`` (INT8 output)
+   * - 1
+     - 15:0, 31:16
+     - M, N
+   * - 2
+     - 15:0
+     - K
+   * - 3
+     - 31:0
+     - watchdog budget in cycles, 0 for ``WDOG_DEFAULT``
+   * - 4, 5
+     - 
+     - A address (word 5 bits 7:0 are bits 39:32)
+   * - 6, 7
+     - 
+     - B address
+   * - 8, 9
+     - 
+     - C address
+   * - 10, 11
+     - 
+     - parameter address
+   * - 12, 13
+     - 
+     - status record address
+   * - 14, 15
+     - 
+     - checksum dump address
+   * - 16, 17
+     - 
+     - window base
+   * - 18, 19
+     - 
+     - window limit (first byte past the window)
+   * - 20
+     - 7:0, 15:8, 23:16
+     - zero point, ``CLIP_LO``, ``CLIP_HI`` (signed bytes)
+   * - 21
+     - 31:0
+     - job cookie, copied into the status record
+   * - 22 to 30
+     - 
+     - reserved
+   * - 31
+     - 31:0
+     - CRC-32
+
+Tensors use the native layouts, with elements of 1 byte (INT8, FP8) or 2
+bytes (BF16). A is ``[ceil(K/32)][M][32]``, B is ``[ceil(N/32)][K][32]`` and
+C is ``[ceil(N/32)][M][32]`` in the output format (4 bytes for raw). Padding
+elements in memory are never read into a result. The parameter block holds,
+for each group of 32 output channels, three vectors of 32 words: bias
+(INT32, or FP32 for FP), multiplier (INT32) or scale (FP32), and shift
+(``[5:0]``, INT only). Groups are 384 bytes apart.
+
+Status record
+-------------
+
+The engine writes 32 bytes at the status address when a job ends.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Contents
+   * - 0
+     - ``[7:0]`` error code, ``[8]`` done (always 1), ``[31:16]`` ring index
+   * - 1
+     - job cookie
+   * - 2, 3
+     - error address (bits 31:0, then 39:32)
+   * - 4
+     - tiles released
+   * - 5
+     - tile retries
+   * - 6
+     - data-exception verdicts
+   * - 7
+     - corrected ECC errors
+
+Error codes
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Raised when
+   * - 0x00
+     - none
+     - the job completed
+   * - 0x01
+     - CRC
+     - the descriptor CRC-32 does not match
+   * - 0x02
+     - OPCODE
+     - the opcode is not supported
+   * - 0x03
+     - FORMAT
+     - a format or output format is not defined, or INT8 is paired with an FP format
+   * - 0x04
+     - FLAGS
+     - a flag is set that the opcode or format does not allow
+   * - 0x05
+     - ZERO
+     - M, N or K is zero
+   * - 0x06
+     - LIMIT
+     - a size exceeds the limits in Limits
+   * - 0x07
+     - ALIGN
+     - an address is not 32-byte aligned, or the status address is not 32-byte aligned
+   * - 0x08
+     - WINDOW
+     - a region the job touches lies partly outside its window
+   * - 0x09
+     - RESERVED
+     - a reserved bit or word is not zero
+   * - 0x0A
+     - FETCH
+     - the descriptor fetch got SLVERR or DECERR
+   * - 0x10, 0x11
+     - RD_SLVERR, RD_DECERR
+     - a read of the job got SLVERR or DECERR
+   * - 0x12, 0x13
+     - WR_SLVERR, WR_DECERR
+     - a write of the job got SLVERR or DECERR
+   * - 0x14
+     - XF_WINDOW
+     - a transfer touched an address outside the window (not reachable from a valid descriptor)
+   * - 0x20
+     - POISON
+     - an operand, parameter or staging read found an uncorrectable word
+   * - 0x21
+     - STCOUNT
+     - a store's beat count did not match
+   * - 0x30
+     - WATCHDOG
+     - the job ran past its cycle budget
+   * - 0x40
+     - FATAL
+     - the engine raised a fatal error while the job ran
+
+When several checks fail, the lowest code is reported. The error address is
+the descriptor address for codes 0x01 to 0x0A, the address of the failing
+beat's burst for codes 0x10 to 0x14, and the scratchpad byte address for
+0x20.
