@@ -1,0 +1,13 @@
+# Common modules
+
+COMMON_SRCS := $(shell cat rtl/common/common.f)
+
+TESTS += common_secded
+.PHONY: test-common_secded
+test-common_secded:
+	@scripts/run_test.sh common_secded bash -c "rm -rf $(BUILD)/common/secded && mkdir -p $(BUILD)/common/secded && \
+	  $(VERILATOR) $(VTBFLAGS) --Mdir $(BUILD)/common/secded --top-module mld_secded_tb \
+	  rtl/common/mld_secded_enc.v rtl/common/mld_secded_dec.v dv/spm/mld_secded_tb.sv && \
+	  $(BUILD)/common/secded/Vmld_secded_tb +verilator+rand+reset+2 +verilator+seed+11"
+
+LINT_TOPS += mld_rst_sync mld_fifo mld_secded_enc mld_secded_dec mld_ram_sp
