@@ -1,0 +1,452 @@
+// Scratchpad memory
+
+module mld_spm (
+    clk,
+    rst_n,
+    dma_spm_req_valid,
+    spm_dma_req_ready,
+    dma_spm_req_write,
+    dma_spm_req_addr,
+    dma_spm_req_wdata,
+    dma_spm_req_wmask,
+    spm_dma_rsp_valid,
+    spm_dma_rsp_data,
+    spm_dma_rsp_poison,
+    feed_act_req_valid,
+    spm_act_req_ready,
+    feed_act_req_addr,
+    spm_act_rsp_valid,
+    spm_act_rsp_data,
+    spm_act_rsp_poison,
+    feed_wgt_req_valid,
+    spm_wgt_req_ready,
+    feed_wgt_req_addr,
+    spm_wgt_rsp_valid,
+    spm_wgt_rsp_data,
+    spm_wgt_rsp_poison,
+    vpu_rd_req_valid,
+    spm_vrd_req_ready,
+    vpu_rd_req_addr,
+    spm_vrd_rsp_valid,
+    spm_vrd_rsp_data,
+    spm_vrd_rsp_poison,
+    vpu_wr_req_valid,
+    spm_vwr_req_ready,
+    vpu_wr_req_addr,
+    vpu_wr_req_wdata,
+    vpu_wr_req_wmask,
+    spm_ecc_corr,
+    spm_scrub_dbe_valid,
+    spm_scrub_dbe_addr
+);
+  parameter SPM_KIB = 512;
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include carries constants this module does not need
+  `include "mld_spm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SPM_AW = $clog2(SPM_KIB * 1024);
+  localparam ROW_W = SPM_AW - MLD_SPM_ROW_LSB;
+  localparam [ROW_W-1:0] LAST_ROW = {ROW_W{1'b1}};
+
+  input clk;
+  input rst_n;
+
+  // Addresses are port-aligned, so their low bits are never decoded
+  /* verilator lint_off UNUSEDSIGNAL */
+  input dma_spm_req_valid;
+  output spm_dma_req_ready;
+  input dma_spm_req_write;
+  input [SPM_AW-1:0] dma_spm_req_addr;
+  input [255:0] dma_spm_req_wdata;
+  input [7:0] dma_spm_req_wmask;
+  output spm_dma_rsp_valid;
+  output [255:0] spm_dma_rsp_data;
+  output [7:0] spm_dma_rsp_poison;
+
+  input feed_act_req_valid;
+  output spm_act_req_ready;
+  input [SPM_AW-1:0] feed_act_req_addr;
+  output spm_act_rsp_valid;
+  output [511:0] spm_act_rsp_data;
+  output [15:0] spm_act_rsp_poison;
+
+  input feed_wgt_req_valid;
+  output spm_wgt_req_ready;
+  input [SPM_AW-1:0] feed_wgt_req_addr;
+  output spm_wgt_rsp_valid;
+  output [511:0] spm_wgt_rsp_data;
+  output [15:0] spm_wgt_rsp_poison;
+
+  input vpu_rd_req_valid;
+  output spm_vrd_req_ready;
+  input [SPM_AW-1:0] vpu_rd_req_addr;
+  output spm_vrd_rsp_valid;
+  output [511:0] spm_vrd_rsp_data;
+  output [15:0] spm_vrd_rsp_poison;
+
+  input vpu_wr_req_valid;
+  output spm_vwr_req_ready;
+  input [SPM_AW-1:0] vpu_wr_req_addr;
+  input [511:0] vpu_wr_req_wdata;
+  input [15:0] vpu_wr_req_wmask;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  output [3:0] spm_ecc_corr;
+  output spm_scrub_dbe_valid;
+  output [SPM_AW-1:0] spm_scrub_dbe_addr;
+
+  // Client request view
+  wire [MLD_SPM_CLIENTS-1:0] req_valid;
+  wire [MLD_SPM_CLIENTS-1:0] req_write;
+  wire [MLD_SPM_BANKS-1:0] req_banks[0:MLD_SPM_CLIENTS-1];
+  wire [ROW_W-1:0] req_row[0:MLD_SPM_CLIENTS-1];
+
+  assign req_valid[MLD_SPM_C_ACT] = feed_act_req_valid;
+  assign req_valid[MLD_SPM_C_WGT] = feed_wgt_req_valid;
+  assign req_valid[MLD_SPM_C_DMA] = dma_spm_req_valid;
+  assign req_valid[MLD_SPM_C_VWR] = vpu_wr_req_valid;
+  assign req_valid[MLD_SPM_C_VRD] = vpu_rd_req_valid;
+
+  assign req_write[MLD_SPM_C_ACT] = 1'b0;
+  assign req_write[MLD_SPM_C_WGT] = 1'b0;
+  assign req_write[MLD_SPM_C_DMA] = dma_spm_req_write;
+  assign req_write[MLD_SPM_C_VWR] = 1'b1;
+  assign req_write[MLD_SPM_C_VRD] = 1'b0;
+
+  assign req_banks[MLD_SPM_C_ACT] = 16'h000f << {feed_act_req_addr[7:6], 2'b00};
+  assign req_banks[MLD_SPM_C_WGT] = 16'h000f << {feed_wgt_req_addr[7:6], 2'b00};
+  assign req_banks[MLD_SPM_C_DMA] = 16'h0003 << {dma_spm_req_addr[7:5], 1'b0};
+  assign req_banks[MLD_SPM_C_VWR] = 16'h000f << {vpu_wr_req_addr[7:6], 2'b00};
+  assign req_banks[MLD_SPM_C_VRD] = 16'h000f << {vpu_rd_req_addr[7:6], 2'b00};
+
+  assign req_row[MLD_SPM_C_ACT]   = feed_act_req_addr[SPM_AW-1:MLD_SPM_ROW_LSB];
+  assign req_row[MLD_SPM_C_WGT]   = feed_wgt_req_addr[SPM_AW-1:MLD_SPM_ROW_LSB];
+  assign req_row[MLD_SPM_C_DMA]   = dma_spm_req_addr[SPM_AW-1:MLD_SPM_ROW_LSB];
+  assign req_row[MLD_SPM_C_VWR]   = vpu_wr_req_addr[SPM_AW-1:MLD_SPM_ROW_LSB];
+  assign req_row[MLD_SPM_C_VRD]   = vpu_rd_req_addr[SPM_AW-1:MLD_SPM_ROW_LSB];
+
+  // Initialization sweep
+  reg init_active_q;
+  reg [ROW_W-1:0] init_row_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_active_q <= 1'b1;
+      init_row_q    <= {ROW_W{1'b0}};
+    end else if (init_active_q) begin
+      init_row_q <= init_row_q + 1'b1;
+      if (init_row_q == LAST_ROW) begin
+        init_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // Scrubber
+  wire scrub_want;
+  wire scrub_forced;
+  wire [MLD_SPM_BANK_W-1:0] scrub_bank;
+  wire [ROW_W-1:0] scrub_row;
+  wire scrub_write;
+  wire [MLD_SPM_LANES-1:0] scrub_lane_en;
+  wire [MLD_SPM_WORD_W-1:0] scrub_wdata;
+  // The sweep pulse is observed only by the testbench and the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire scrub_sweep_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MLD_SPM_BANKS-1:0] scrub_banks = 16'h0001 << scrub_bank;
+  reg scrub_grant;
+  reg [MLD_SPM_LANES-1:0] scrub_snoop_lanes;
+
+  wire [MLD_SPM_BANKS*MLD_SPM_WORD_W-1:0] bank_rd_data;
+  wire [MLD_SPM_BANKS*MLD_SPM_LANES-1:0] bank_rd_corr;
+  wire [MLD_SPM_BANKS*MLD_SPM_LANES-1:0] bank_rd_unc;
+  wire [MLD_SPM_BANKS-1:0] bank_rd_valid;
+
+  mld_spm_scrub #(
+      .ROW_W         (ROW_W),
+      .SCRUB_INTERVAL(MLD_SPM_SCRUB_INTERVAL)
+  ) u_scrub (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .scrub_enable     (!init_active_q),
+      .scrub_grant      (scrub_grant),
+      .scrub_snoop_lanes(scrub_snoop_lanes),
+      .bank_rd_data     (bank_rd_data[scrub_bank*MLD_SPM_WORD_W+:MLD_SPM_WORD_W]),
+      .bank_rd_corr     (bank_rd_corr[scrub_bank*MLD_SPM_LANES+:MLD_SPM_LANES]),
+      .bank_rd_unc      (bank_rd_unc[scrub_bank*MLD_SPM_LANES+:MLD_SPM_LANES]),
+      .scrub_want       (scrub_want),
+      .scrub_forced     (scrub_forced),
+      .scrub_bank       (scrub_bank),
+      .scrub_row        (scrub_row),
+      .scrub_write      (scrub_write),
+      .scrub_lane_en    (scrub_lane_en),
+      .scrub_wdata      (scrub_wdata),
+      .scrub_dbe_valid  (spm_scrub_dbe_valid),
+      .scrub_dbe_addr   (spm_scrub_dbe_addr),
+      .scrub_sweep_done (scrub_sweep_done)
+  );
+
+  // Count waiting cycles per client
+  reg  [ MLD_SPM_WAIT_W-1:0] wait_q [0:MLD_SPM_CLIENTS-1];
+  reg  [MLD_SPM_CLIENTS-1:0] grant;
+  wire [MLD_SPM_CLIENTS-1:0] urgent;
+
+  genvar client;
+  generate
+    for (client = 0; client < MLD_SPM_CLIENTS; client = client + 1) begin : g_wait
+      assign urgent[client] = (wait_q[client] >= MLD_SPM_URGENT_WAIT[MLD_SPM_WAIT_W-1:0]);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wait_q[client] <= {MLD_SPM_WAIT_W{1'b0}};
+        end else if (!req_valid[client] || grant[client]) begin
+          wait_q[client] <= {MLD_SPM_WAIT_W{1'b0}};
+        end else if (!urgent[client]) begin
+          wait_q[client] <= wait_q[client] + 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  // Grant banks in priority order: forced scrub, waiting clients, feed, others, idle scrub
+  reg [MLD_SPM_BANKS-1:0] taken;
+  integer slot;
+  reg [2:0] pick;
+  always @* begin
+    taken = {MLD_SPM_BANKS{1'b0}};
+    grant = {MLD_SPM_CLIENTS{1'b0}};
+    scrub_grant = 1'b0;
+
+    if (scrub_forced) begin
+      scrub_grant = 1'b1;
+      taken = scrub_banks;
+    end
+
+    for (slot = 0; slot < MLD_SPM_CLIENTS; slot = slot + 1) begin
+      pick = MLD_SPM_URGENT_ORDER[slot*3+:3];
+      if (req_valid[pick] && urgent[pick] && ((req_banks[pick] & taken) == 16'h0000)) begin
+        grant[pick] = 1'b1;
+        taken = taken | req_banks[pick];
+      end
+    end
+
+    for (slot = 0; slot < MLD_SPM_CLIENTS; slot = slot + 1) begin
+      pick = MLD_SPM_NORMAL_ORDER[slot*3+:3];
+      if (req_valid[pick] && !urgent[pick] && ((req_banks[pick] & taken) == 16'h0000)) begin
+        grant[pick] = 1'b1;
+        taken = taken | req_banks[pick];
+      end
+    end
+
+    if (scrub_want && !scrub_forced && ((scrub_banks & taken) == 16'h0000)) begin
+      scrub_grant = 1'b1;
+    end
+
+    if (init_active_q) begin
+      grant = {MLD_SPM_CLIENTS{1'b0}};
+      scrub_grant = 1'b0;
+    end
+  end
+
+  assign spm_act_req_ready = grant[MLD_SPM_C_ACT];
+  assign spm_wgt_req_ready = grant[MLD_SPM_C_WGT];
+  assign spm_dma_req_ready = grant[MLD_SPM_C_DMA];
+  assign spm_vwr_req_ready = grant[MLD_SPM_C_VWR];
+  assign spm_vrd_req_ready = grant[MLD_SPM_C_VRD];
+
+  // Watch client writes to the word under scrub
+  wire dma_writes = grant[MLD_SPM_C_DMA] && dma_spm_req_write;
+  wire vwr_writes = grant[MLD_SPM_C_VWR];
+
+  always @* begin
+    scrub_snoop_lanes = {MLD_SPM_LANES{1'b0}};
+    if (dma_writes && req_banks[MLD_SPM_C_DMA][scrub_bank] && (req_row[MLD_SPM_C_DMA] == scrub_row)) begin
+      scrub_snoop_lanes = scrub_snoop_lanes | dma_spm_req_wmask[scrub_bank[0]*4+:4];
+    end
+    if (vwr_writes && req_banks[MLD_SPM_C_VWR][scrub_bank] && (req_row[MLD_SPM_C_VWR] == scrub_row)) begin
+      scrub_snoop_lanes = scrub_snoop_lanes | vpu_wr_req_wmask[scrub_bank[1:0]*4+:4];
+    end
+  end
+
+  // Steer the granted operation into each bank
+  genvar bank;
+  generate
+    for (bank = 0; bank < MLD_SPM_BANKS; bank = bank + 1) begin : g_bank
+      localparam DMA_SLICE = bank % 2;
+      localparam WIDE_SLICE = bank % 4;
+
+      wire own_act = grant[MLD_SPM_C_ACT] && req_banks[MLD_SPM_C_ACT][bank];
+      wire own_wgt = grant[MLD_SPM_C_WGT] && req_banks[MLD_SPM_C_WGT][bank];
+      wire own_dma = grant[MLD_SPM_C_DMA] && req_banks[MLD_SPM_C_DMA][bank];
+      wire own_vwr = grant[MLD_SPM_C_VWR] && req_banks[MLD_SPM_C_VWR][bank];
+      wire own_vrd = grant[MLD_SPM_C_VRD] && req_banks[MLD_SPM_C_VRD][bank];
+      wire own_scrub = scrub_grant && scrub_banks[bank];
+
+      reg op_valid;
+      reg op_write;
+      reg [ROW_W-1:0] op_row;
+      reg [MLD_SPM_LANES-1:0] op_lane_en;
+      reg [MLD_SPM_WORD_W-1:0] op_wdata;
+
+      always @* begin
+        op_valid   = init_active_q || own_act || own_wgt || own_dma || own_vwr || own_vrd || own_scrub;
+        op_write   = init_active_q || (own_dma && dma_spm_req_write) || own_vwr || (own_scrub && scrub_write);
+        op_row = {ROW_W{1'b0}};
+        op_lane_en = {MLD_SPM_LANES{1'b1}};
+        op_wdata = {MLD_SPM_WORD_W{1'b0}};
+        if (init_active_q) begin
+          op_row = init_row_q;
+        end else if (own_act) begin
+          op_row = req_row[MLD_SPM_C_ACT];
+        end else if (own_wgt) begin
+          op_row = req_row[MLD_SPM_C_WGT];
+        end else if (own_dma) begin
+          op_row     = req_row[MLD_SPM_C_DMA];
+          op_lane_en = dma_spm_req_wmask[DMA_SLICE*4+:4];
+          op_wdata   = dma_spm_req_wdata[DMA_SLICE*MLD_SPM_WORD_W+:MLD_SPM_WORD_W];
+        end else if (own_vwr) begin
+          op_row     = req_row[MLD_SPM_C_VWR];
+          op_lane_en = vpu_wr_req_wmask[WIDE_SLICE*4+:4];
+          op_wdata   = vpu_wr_req_wdata[WIDE_SLICE*MLD_SPM_WORD_W+:MLD_SPM_WORD_W];
+        end else if (own_vrd) begin
+          op_row = req_row[MLD_SPM_C_VRD];
+        end else if (own_scrub) begin
+          op_row     = scrub_row;
+          op_lane_en = scrub_lane_en;
+          op_wdata   = scrub_wdata;
+        end
+      end
+
+      mld_spm_bank #(
+          .ROW_W(ROW_W)
+      ) u_bank (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .op_valid  (op_valid),
+          .op_write  (op_write),
+          .op_row    (op_row),
+          .op_lane_en(op_lane_en),
+          .op_wdata  (op_wdata),
+          .rd_valid  (bank_rd_valid[bank]),
+          .rd_data   (bank_rd_data[bank*MLD_SPM_WORD_W+:MLD_SPM_WORD_W]),
+          .rd_corr   (bank_rd_corr[bank*MLD_SPM_LANES+:MLD_SPM_LANES]),
+          .rd_unc    (bank_rd_unc[bank*MLD_SPM_LANES+:MLD_SPM_LANES])
+      );
+    end
+  endgenerate
+
+  // Track reads to the response stage
+  reg [MLD_SPM_CLIENTS-1:0] rd_q1;
+  reg [MLD_SPM_CLIENTS-1:0] rd_q2;
+  reg [2:0] sel_q1[0:MLD_SPM_CLIENTS-1];
+  reg [2:0] sel_q2[0:MLD_SPM_CLIENTS-1];
+  wire [2:0] req_sel[0:MLD_SPM_CLIENTS-1];
+
+  assign req_sel[MLD_SPM_C_ACT] = {1'b0, feed_act_req_addr[7:6]};
+  assign req_sel[MLD_SPM_C_WGT] = {1'b0, feed_wgt_req_addr[7:6]};
+  assign req_sel[MLD_SPM_C_DMA] = dma_spm_req_addr[7:5];
+  assign req_sel[MLD_SPM_C_VWR] = 3'd0;
+  assign req_sel[MLD_SPM_C_VRD] = {1'b0, vpu_rd_req_addr[7:6]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_q1 <= {MLD_SPM_CLIENTS{1'b0}};
+      rd_q2 <= {MLD_SPM_CLIENTS{1'b0}};
+    end else begin
+      rd_q1 <= grant & ~req_write;
+      rd_q2 <= rd_q1;
+    end
+  end
+
+  integer index;
+  always @(posedge clk) begin
+    for (index = 0; index < MLD_SPM_CLIENTS; index = index + 1) begin
+      sel_q1[index] <= req_sel[index];
+      sel_q2[index] <= sel_q1[index];
+    end
+  end
+
+  // Register responses
+  reg act_rsp_valid_q;
+  reg wgt_rsp_valid_q;
+  reg vrd_rsp_valid_q;
+  reg dma_rsp_valid_q;
+  reg [511:0] act_rsp_data_q;
+  reg [511:0] wgt_rsp_data_q;
+  reg [511:0] vrd_rsp_data_q;
+  reg [255:0] dma_rsp_data_q;
+  reg [15:0] act_rsp_poison_q;
+  reg [15:0] wgt_rsp_poison_q;
+  reg [15:0] vrd_rsp_poison_q;
+  reg [7:0] dma_rsp_poison_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_rsp_valid_q <= 1'b0;
+      wgt_rsp_valid_q <= 1'b0;
+      vrd_rsp_valid_q <= 1'b0;
+      dma_rsp_valid_q <= 1'b0;
+    end else begin
+      act_rsp_valid_q <= rd_q2[MLD_SPM_C_ACT];
+      wgt_rsp_valid_q <= rd_q2[MLD_SPM_C_WGT];
+      vrd_rsp_valid_q <= rd_q2[MLD_SPM_C_VRD];
+      dma_rsp_valid_q <= rd_q2[MLD_SPM_C_DMA];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_q2[MLD_SPM_C_ACT]) begin
+      act_rsp_data_q   <= bank_rd_data[sel_q2[MLD_SPM_C_ACT][1:0]*512+:512];
+      act_rsp_poison_q <= bank_rd_unc[sel_q2[MLD_SPM_C_ACT][1:0]*16+:16];
+    end
+    if (rd_q2[MLD_SPM_C_WGT]) begin
+      wgt_rsp_data_q   <= bank_rd_data[sel_q2[MLD_SPM_C_WGT][1:0]*512+:512];
+      wgt_rsp_poison_q <= bank_rd_unc[sel_q2[MLD_SPM_C_WGT][1:0]*16+:16];
+    end
+    if (rd_q2[MLD_SPM_C_VRD]) begin
+      vrd_rsp_data_q   <= bank_rd_data[sel_q2[MLD_SPM_C_VRD][1:0]*512+:512];
+      vrd_rsp_poison_q <= bank_rd_unc[sel_q2[MLD_SPM_C_VRD][1:0]*16+:16];
+    end
+    if (rd_q2[MLD_SPM_C_DMA]) begin
+      dma_rsp_data_q   <= bank_rd_data[sel_q2[MLD_SPM_C_DMA]*256+:256];
+      dma_rsp_poison_q <= bank_rd_unc[sel_q2[MLD_SPM_C_DMA]*8+:8];
+    end
+  end
+
+  assign spm_act_rsp_valid  = act_rsp_valid_q;
+  assign spm_wgt_rsp_valid  = wgt_rsp_valid_q;
+  assign spm_vrd_rsp_valid  = vrd_rsp_valid_q;
+  assign spm_dma_rsp_valid  = dma_rsp_valid_q;
+  assign spm_act_rsp_data   = act_rsp_data_q;
+  assign spm_wgt_rsp_data   = wgt_rsp_data_q;
+  assign spm_vrd_rsp_data   = vrd_rsp_data_q;
+  assign spm_dma_rsp_data   = dma_rsp_data_q;
+  assign spm_act_rsp_poison = act_rsp_poison_q;
+  assign spm_wgt_rsp_poison = wgt_rsp_poison_q;
+  assign spm_vrd_rsp_poison = vrd_rsp_poison_q;
+  assign spm_dma_rsp_poison = dma_rsp_poison_q;
+
+  // Count corrected lanes of every read, saturating at 15
+  reg [6:0] corr_sum;
+  reg [3:0] ecc_corr_q;
+  integer lane;
+  always @* begin
+    corr_sum = 7'd0;
+    for (lane = 0; lane < MLD_SPM_BANKS * MLD_SPM_LANES; lane = lane + 1) begin
+      corr_sum = corr_sum + {6'd0, bank_rd_corr[lane] && bank_rd_valid[lane/MLD_SPM_LANES]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_corr_q <= 4'd0;
+    end else begin
+      ecc_corr_q <= (corr_sum > 7'd15) ? 4'd15 : corr_sum[3:0];
+    end
+  end
+
+  assign spm_ecc_corr = ecc_corr_q;
+
+endmodule
