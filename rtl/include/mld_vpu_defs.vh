@@ -1,0 +1,62 @@
+// Post-processor constants and write counts
+
+// Staging layout
+localparam MLD_VPU_BLOCK = 32;
+localparam MLD_VPU_PORT_BYTES = 64;
+localparam MLD_VPU_PORT_LANES = 16;
+
+// Checksum dump area, one 4 KiB window per slot below DBASE
+localparam MLD_VPU_DUMP_IDX_W = 10;
+localparam MLD_VPU_DUMP_STRIDE = 4096;
+
+// Parameter block
+localparam MLD_VPU_PGROUP_BYTES = 384;
+localparam MLD_VPU_PVEC_BYTES = 128;
+
+// Lane result pipeline depth
+localparam MLD_VPU_LANE_LAT = 9;
+
+// Write FIFO depth in port words
+localparam MLD_VPU_WFIFO_DEPTH = 16;
+
+// Dump words of one tile: two per data row and two per logical column
+function automatic [15:0] mld_vpu_dump_words;
+  input [MLD_TC_W-1:0] tile;
+  reg [15:0] rows;
+  begin
+    rows = {7'd0, tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W]};
+    if (tile[MLD_TC_DUMP] && tile[MLD_TC_CHKEN]) begin
+      mld_vpu_dump_words = (rows << 1) + 16'd2 * (DCOLS + 2);
+    end else begin
+      mld_vpu_dump_words = 16'd0;
+    end
+  end
+endfunction
+
+// Staging blocks of one tile, two when its columns cross a block edge
+function automatic mld_vpu_two_blocks;
+  input [4:0] place;
+  input [MLD_TC_NCOLS_W-1:0] ncols;
+  reg [6:0] reach;
+  begin
+    reach = {2'd0, place} + {1'b0, ncols};
+    mld_vpu_two_blocks = (reach > 7'd32);
+  end
+endfunction
+
+// Port writes of one tile: row writes plus dump lines
+function automatic [15:0] mld_vpu_writes;
+  input [MLD_TC_W-1:0] tile;
+  input [2:0] ofmt;
+  reg [15:0] rows;
+  reg [15:0] dump;
+  reg [1:0] shift;
+  begin
+    rows = {7'd0, tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W]};
+    dump = mld_vpu_dump_words(tile);
+    shift = {1'b0, mld_vpu_two_blocks(
+                tile[MLD_TC_N0_LSB+:5], tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W])} +
+            {1'b0, (ofmt == MLD_OFMT_INT32) || (ofmt == MLD_OFMT_FP32)};
+    mld_vpu_writes = (rows << shift) + ((dump + 16'd15) >> 4);
+  end
+endfunction

@@ -1,0 +1,746 @@
+// Tile recovery and release
+
+module mld_rcv (
+    clk,
+    rst_n,
+    cmd_tile_valid,
+    rcv_tile_ready,
+    cmd_tile,
+    cmd_vcfg,
+    rcv_iss_valid,
+    feed_iss_ready,
+    rcv_iss_slot,
+    rcv_iss_tile,
+    rcv_iss_role,
+    rcv_iss_sel,
+    rcv_iss_lane,
+    chk_vrd_valid,
+    chk_vrd_slot,
+    chk_vrd_class,
+    chk_vrd_role_fail,
+    chk_vrd_obs_fail,
+    chk_vrd_obs_eval,
+    chk_vrd_first_row,
+    chk_vrd_exc_count,
+    vpu_tend_valid,
+    vpu_tend_slot,
+    vpu_tend_lane_ok,
+    vpu_tend_wcount,
+    vpu_tend_wacc,
+    vpu_tend_poison,
+    saf_tcnt_valid,
+    saf_tcnt_slot,
+    saf_tcnt_ok,
+    feed_poison_valid,
+    feed_poison_slot,
+    feed_poison_addr,
+    rcv_rel_valid,
+    cmd_rel_ready,
+    rcv_rel_tag,
+    rcv_rel_id,
+    rcv_rel_class,
+    rcv_fatal,
+    rcv_job_err_valid,
+    rcv_job_err_tag,
+    rcv_job_err_code,
+    rcv_job_err_addr,
+    cmd_fmap_we,
+    cmd_fmap_wdata,
+    rcv_fmap,
+    rcv_cnt_retry,
+    rcv_cnt_transient,
+    rcv_cnt_repair,
+    cmd_abort_valid,
+    cmd_abort_tag,
+    rcv_state
+);
+  /* verilator lint_off UNUSEDPARAM */
+  // Kept for a uniform unit header
+  parameter ROWS = 32;
+  /* verilator lint_on UNUSEDPARAM */
+  parameter DCOLS = 32;
+  parameter SPM_KIB = 512;
+  parameter AW = 40;
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared includes carry constants this module does not need
+  `include "mld_defs.vh"
+  `include "mld_rcv_defs.vh"
+  `include "mld_vpu_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam PCOLS = DCOLS + 3;
+  localparam SPAW = $clog2(SPM_KIB * 1024);
+  localparam SPARE = PCOLS - 1;
+  localparam ROLE_BUS = PCOLS * MLD_ROLE_W;
+  localparam SEL_BUS = PCOLS * MLD_SEL_W;
+  localparam LANE_BUS = DCOLS * MLD_SEL_W;
+  localparam [5:0] NARROW_COLS = DCOLS - 1;
+
+  input clk;
+  input rst_n;
+  input cmd_tile_valid;
+  output rcv_tile_ready;
+  input [MLD_TC_W-1:0] cmd_tile;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the output format and parameter base are read here
+  input [2*MLD_VCFG_W-1:0] cmd_vcfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output rcv_iss_valid;
+  input feed_iss_ready;
+  output [MLD_SLOT_W-1:0] rcv_iss_slot;
+  output [MLD_TC_W-1:0] rcv_iss_tile;
+  output [ROLE_BUS-1:0] rcv_iss_role;
+  output [SEL_BUS-1:0] rcv_iss_sel;
+  output [LANE_BUS-1:0] rcv_iss_lane;
+  input chk_vrd_valid;
+  input [MLD_SLOT_W-1:0] chk_vrd_slot;
+  input [MLD_VC_W-1:0] chk_vrd_class;
+  input [PCOLS-1:0] chk_vrd_role_fail;
+  input [PCOLS-1:0] chk_vrd_obs_fail;
+  input [PCOLS-1:0] chk_vrd_obs_eval;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Verdict details for the registers, not needed for the decision
+  input [8:0] chk_vrd_first_row;
+  input [15:0] chk_vrd_exc_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input vpu_tend_valid;
+  input [MLD_SLOT_W-1:0] vpu_tend_slot;
+  input vpu_tend_lane_ok;
+  input [15:0] vpu_tend_wcount;
+  input vpu_tend_wacc;
+  input vpu_tend_poison;
+  input saf_tcnt_valid;
+  input [MLD_SLOT_W-1:0] saf_tcnt_slot;
+  input saf_tcnt_ok;
+  input feed_poison_valid;
+  input [MLD_SLOT_W-1:0] feed_poison_slot;
+  input [SPAW-1:0] feed_poison_addr;
+  output rcv_rel_valid;
+  input cmd_rel_ready;
+  output rcv_rel_tag;
+  output [MLD_TC_ID_W-1:0] rcv_rel_id;
+  output [MLD_VC_W-1:0] rcv_rel_class;
+  output rcv_fatal;
+  output rcv_job_err_valid;
+  output rcv_job_err_tag;
+  output [MLD_ERR_W-1:0] rcv_job_err_code;
+  output [AW-1:0] rcv_job_err_addr;
+  input cmd_fmap_we;
+  input [PCOLS-1:0] cmd_fmap_wdata;
+  output [PCOLS-1:0] rcv_fmap;
+  output rcv_cnt_retry;
+  output rcv_cnt_transient;
+  output rcv_cnt_repair;
+  input cmd_abort_valid;
+  input cmd_abort_tag;
+  output [MLD_RCV_ST_W-1:0] rcv_state;
+
+  // Slot table
+  reg [MLD_RCV_SL_W-1:0] sl_state_q[0:MLD_SLOTS-1];
+  reg [MLD_TC_W-1:0] sl_tile_q[0:MLD_SLOTS-1];
+  reg [ROLE_BUS-1:0] sl_role_q[0:MLD_SLOTS-1];
+  reg [SEL_BUS-1:0] sl_sel_q[0:MLD_SLOTS-1];
+  reg [15:0] sl_expw_q[0:MLD_SLOTS-1];
+  reg [MLD_VC_W-1:0] sl_class_q[0:MLD_SLOTS-1];
+  reg [PCOLS-1:0] sl_rfail_q[0:MLD_SLOTS-1];
+  reg [PCOLS-1:0] sl_ofail_q[0:MLD_SLOTS-1];
+  reg [PCOLS-1:0] sl_oeval_q[0:MLD_SLOTS-1];
+  reg [MLD_SLOTS-1:0] sl_vrd_q;
+  reg [MLD_SLOTS-1:0] sl_tend_q;
+  reg [MLD_SLOTS-1:0] sl_tend_ok_q;
+  reg [MLD_SLOTS-1:0] sl_tcnt_q;
+  reg [MLD_SLOTS-1:0] sl_tcnt_ok_q;
+  reg [MLD_SLOTS-1:0] sl_abort_q;
+  reg [MLD_SLOTS-1:0] sl_poison_q;
+  reg [MLD_SLOTS-1:0] sl_wit_q;
+  reg [MLD_SLOTS-1:0] sl_colrun_q;
+
+  // Fault map and diagnosis
+  reg [PCOLS-1:0] fmap_q;
+  reg [PCOLS-1:0] prov_q;
+  reg [MLD_SLOT_W-1:0] wit_slot_q;
+  reg [1:0] mirror_streak_q;
+  reg [2:0] repair_pend_q;
+  reg cnt_retry_q;
+  reg cnt_transient_q;
+
+  // Issue register
+  reg iss_valid_q;
+  reg [MLD_SLOT_W-1:0] iss_slot_q;
+  reg [MLD_TC_W-1:0] iss_tile_q;
+  reg [ROLE_BUS-1:0] iss_role_q;
+  reg [SEL_BUS-1:0] iss_sel_q;
+  reg [LANE_BUS-1:0] iss_lane_q;
+
+  // Release register
+  reg rel_valid_q;
+  reg [MLD_SLOT_W-1:0] rel_slot_q;
+  reg rel_tag_q;
+  reg [MLD_TC_ID_W-1:0] rel_id_q;
+  reg [MLD_VC_W-1:0] rel_class_q;
+
+  // Job error queue
+  reg err_feed_q;
+  reg err_feed_tag_q;
+  reg [AW-1:0] err_feed_addr_q;
+  reg err_vpu_q;
+  reg err_vpu_tag_q;
+  reg [AW-1:0] err_vpu_addr_q;
+  reg err_valid_q;
+  reg err_tag_q;
+  reg [AW-1:0] err_addr_q;
+
+  wire [PCOLS-1:0] excl = fmap_q | prov_q;
+  wire [ROLE_BUS-1:0] map_role;
+  wire [SEL_BUS-1:0] map_sel;
+  wire [LANE_BUS-1:0] map_lane;
+  wire map_narrow;
+  wire map_bad;
+  wire [PCOLS-1:0] map_excl;
+  wire map_current = (map_excl == excl);
+
+  wire fsm_busy;
+  wire fsm_hold;
+  wire fsm_dead;
+  wire [MLD_RCV_ST_W-1:0] fsm_state;
+  wire fsm_in_retry = (fsm_state == MLD_RCV_ST_RETRY) || (fsm_state == MLD_RCV_ST_RETRY_NARROW);
+
+  integer s;
+
+  // Population count of a column mask
+  function automatic [2:0] count_cols;
+    input [PCOLS-1:0] cols;
+    integer c;
+    begin
+      count_cols = 3'd0;
+      for (c = 0; c < PCOLS; c = c + 1) begin
+        if (cols[c] && (count_cols != 3'd7)) begin
+          count_cols = count_cols + 3'd1;
+        end
+      end
+    end
+  endfunction
+
+  // Output format of a job
+  function automatic [2:0] job_ofmt;
+    input tag;
+    begin
+      job_ofmt = tag ? cmd_vcfg[MLD_VCFG_W+MLD_VC_OFMT_LSB+:MLD_VC_OFMT_W] :
+          cmd_vcfg[MLD_VC_OFMT_LSB+:MLD_VC_OFMT_W];
+    end
+  endfunction
+
+  // Record of the one-column run that recomputes the dropped column
+  function automatic [MLD_TC_W-1:0] column_run;
+    input [MLD_TC_W-1:0] tile;
+    input [2:0] ofmt;
+    reg [5:0] bpos;
+    reg [19:0] image;
+    reg [2:0] shift;
+    begin
+      column_run = tile;
+      bpos = {1'b0, tile[MLD_TC_BOFF_LSB+:MLD_TC_BOFF_W]} + NARROW_COLS;
+      column_run[MLD_TC_N0_LSB+:MLD_TC_N0_W] = tile[MLD_TC_N0_LSB+:MLD_TC_N0_W] + {10'd0, NARROW_COLS};
+      column_run[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W] = 6'd1;
+      column_run[MLD_TC_BOFF_LSB+:MLD_TC_BOFF_W] = bpos[4:0];
+      if (bpos[5]) begin
+        column_run[MLD_TC_BBASE_LSB+:MLD_SPA_W] = tile[MLD_TC_BBASE2_LSB+:MLD_SPA_W];
+      end
+      if (({1'b0, tile[MLD_TC_N0_LSB+:5]} + NARROW_COLS) > 6'd31) begin
+        if ((ofmt == MLD_OFMT_INT32) || (ofmt == MLD_OFMT_FP32)) begin
+          shift = 3'd7;
+        end else if (ofmt == MLD_OFMT_BF16) begin
+          shift = 3'd6;
+        end else begin
+          shift = 3'd5;
+        end
+        image = {11'd0, tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W]} << shift;
+        column_run[MLD_TC_SBASE_LSB+:MLD_SPA_W] = tile[MLD_TC_SBASE_LSB+:MLD_SPA_W] + image;
+      end
+    end
+  endfunction
+
+  mld_rcv_map #(
+      .DCOLS(DCOLS)
+  ) u_map (
+      .clk(clk),
+      .rst_n(rst_n),
+      .map_excl_in(excl),
+      .map_role(map_role),
+      .map_sel(map_sel),
+      .map_lane(map_lane),
+      .map_narrow(map_narrow),
+      .map_bad(map_bad),
+      .map_excl(map_excl)
+  );
+
+  // Pick the tile to decide, one per cycle
+  reg dec_valid;
+  reg [MLD_SLOT_W-1:0] dec_slot;
+  reg [MLD_SLOTS-1:0] done_vec;
+  reg [MLD_SLOTS-1:0] needs_fsm;
+  reg [MLD_TC_W-1:0] dec_tile;
+  reg [1:0] dec_att;
+  reg dec_dead;
+  reg dec_good;
+  reg dec_located;
+  reg [PCOLS-1:0] dec_new;
+  reg [PCOLS-1:0] slot_new;
+  reg slot_good;
+
+  always @* begin
+    for (s = 0; s < MLD_SLOTS; s = s + 1) begin
+      done_vec[s] = (sl_state_q[s] == MLD_RCV_SL_RUN) && sl_vrd_q[s] && sl_tend_q[s] && sl_tcnt_q[s];
+      slot_new = sl_rfail_q[s] & ~excl;
+      slot_good = ((sl_class_q[s] == MLD_VC_PASS) || (sl_class_q[s] == MLD_VC_DATAEXC)) &&
+          sl_tend_ok_q[s] && sl_tcnt_ok_q[s];
+      needs_fsm[s] = !sl_abort_q[s] && !sl_poison_q[s] && !slot_good &&
+          (sl_tile_q[s][MLD_TC_ATT_LSB+:MLD_TC_ATT_W] != MLD_RCV_LAST_ATT) &&
+          (sl_class_q[s] == MLD_VC_LOCATED) && (slot_new != {PCOLS{1'b0}});
+    end
+    dec_valid = 1'b0;
+    dec_slot  = {MLD_SLOT_W{1'b0}};
+    for (s = MLD_SLOTS - 1; s >= 0; s = s - 1) begin
+      if (done_vec[s] && !(needs_fsm[s] && fsm_busy && !sl_wit_q[s])) begin
+        dec_valid = 1'b1;
+        dec_slot  = s[MLD_SLOT_W-1:0];
+      end
+    end
+    dec_tile = sl_tile_q[dec_slot];
+    dec_att = dec_tile[MLD_TC_ATT_LSB+:MLD_TC_ATT_W];
+    dec_dead = sl_abort_q[dec_slot] || sl_poison_q[dec_slot] || fsm_dead;
+    dec_good = ((sl_class_q[dec_slot] == MLD_VC_PASS) || (sl_class_q[dec_slot] == MLD_VC_DATAEXC)) &&
+        sl_tend_ok_q[dec_slot] && sl_tcnt_ok_q[dec_slot];
+    dec_located = (sl_class_q[dec_slot] == MLD_VC_LOCATED);
+    dec_new = sl_rfail_q[dec_slot] & ~excl;
+  end
+
+  // Decide release, retry, diagnosis or fatal
+  reg do_free;
+  reg do_rel;
+  reg do_colrun;
+  reg do_retry;
+  reg do_diag;
+  reg do_fatal;
+  reg wit_done;
+  reg [PCOLS-1:0] perm_cols;
+  reg wit_transient;
+  reg mirror_seen;
+  reg mirror_fail;
+  reg [PCOLS-1:0] commit_cols;
+  reg [PCOLS-1:0] fmap_next;
+
+  always @* begin
+    do_free = 1'b0;
+    do_rel = 1'b0;
+    do_colrun = 1'b0;
+    do_retry = 1'b0;
+    do_diag = 1'b0;
+    do_fatal = 1'b0;
+    if (dec_valid) begin
+      if (dec_dead) begin
+        do_free = 1'b1;
+      end else if (dec_good) begin
+        do_colrun = sl_colrun_q[dec_slot];
+        do_rel = !sl_colrun_q[dec_slot];
+      end else if (dec_att == MLD_RCV_LAST_ATT) begin
+        do_fatal = 1'b1;
+      end else if (dec_located && (dec_new != {PCOLS{1'b0}})) begin
+        do_diag = 1'b1;
+      end else if (dec_att == 2'd0) begin
+        do_retry = 1'b1;
+      end else begin
+        do_fatal = 1'b1;
+      end
+    end
+
+    // Witness result decides permanent or transient
+    wit_done = dec_valid && sl_wit_q[dec_slot];
+    perm_cols = prov_q & sl_ofail_q[dec_slot] & sl_oeval_q[dec_slot];
+    wit_transient = wit_done && ((prov_q & ~perm_cols) != {PCOLS{1'b0}});
+
+    // Mirror failures on consecutive tiles condemn the spare
+    mirror_seen = dec_valid &&
+        (sl_role_q[dec_slot][SPARE*MLD_ROLE_W+:MLD_ROLE_W] == MLD_ROLE_MIR) &&
+        sl_oeval_q[dec_slot][SPARE];
+    mirror_fail = mirror_seen && sl_ofail_q[dec_slot][SPARE];
+
+    commit_cols = {PCOLS{1'b0}};
+    if (wit_done) begin
+      commit_cols = perm_cols;
+    end
+    if (mirror_fail && (mirror_streak_q == MLD_RCV_MIRROR_LIMIT - 2'd1)) begin
+      commit_cols[SPARE] = 1'b1;
+    end
+    fmap_next = fmap_q | commit_cols;
+  end
+
+  // Choose the next issue
+  reg [MLD_SLOTS-1:0] retry_vec;
+  reg [MLD_SLOTS-1:0] free_vec;
+  reg retry_any;
+  reg free_any;
+  reg [MLD_SLOT_W-1:0] retry_slot;
+  reg [MLD_SLOT_W-1:0] free_slot;
+  reg load_ok;
+  reg take_retry;
+  reg take_new;
+  reg witness_run;
+  reg [MLD_TC_W-1:0] next_tile;
+  reg [ROLE_BUS-1:0] next_role;
+  reg [SEL_BUS-1:0] next_sel;
+  reg next_clamped;
+  reg [MLD_SLOT_W-1:0] next_slot;
+  integer c;
+
+  always @* begin
+    retry_any  = 1'b0;
+    free_any   = 1'b0;
+    retry_slot = {MLD_SLOT_W{1'b0}};
+    free_slot  = {MLD_SLOT_W{1'b0}};
+    for (s = MLD_SLOTS - 1; s >= 0; s = s - 1) begin
+      retry_vec[s] = (sl_state_q[s] == MLD_RCV_SL_RETRY);
+      free_vec[s]  = (sl_state_q[s] == MLD_RCV_SL_FREE);
+      if (retry_vec[s]) begin
+        retry_any  = 1'b1;
+        retry_slot = s[MLD_SLOT_W-1:0];
+      end
+      if (free_vec[s]) begin
+        free_any  = 1'b1;
+        free_slot = s[MLD_SLOT_W-1:0];
+      end
+    end
+    load_ok = (!iss_valid_q || feed_iss_ready) && map_current && !map_bad && !fsm_dead;
+    take_retry = load_ok && retry_any;
+    take_new = load_ok && !retry_any && free_any && !fsm_hold && cmd_tile_valid;
+    witness_run = fsm_in_retry && (retry_slot == wit_slot_q);
+    next_slot = take_retry ? retry_slot : free_slot;
+
+    if (retry_any) begin
+      next_tile = sl_tile_q[retry_slot];
+    end else begin
+      next_tile = cmd_tile;
+      next_tile[MLD_TC_ATT_LSB+:MLD_TC_ATT_W] = 2'd0;
+    end
+
+    // Drop the last logical column on a narrowed map
+    next_clamped = 1'b0;
+    if (map_narrow && (next_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W] > NARROW_COLS)) begin
+      next_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W] = NARROW_COLS;
+      next_clamped = 1'b1;
+    end
+
+    // Witnesses keep their old logical column
+    next_role = map_role;
+    next_sel  = map_sel;
+    if (witness_run) begin
+      for (c = 0; c < PCOLS; c = c + 1) begin
+        if (prov_q[c]) begin
+          next_role[c*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_WIT;
+          next_sel[c*MLD_SEL_W+:MLD_SEL_W] = sl_sel_q[retry_slot][c*MLD_SEL_W+:MLD_SEL_W];
+        end
+      end
+    end
+  end
+
+  assign rcv_tile_ready = load_ok && !retry_any && free_any && !fsm_hold;
+
+  wire fsm_issue = take_retry && witness_run;
+  wire abort_wit = cmd_abort_valid && fsm_in_retry &&
+      (sl_tile_q[wit_slot_q][MLD_TC_TAG] == cmd_abort_tag) &&
+      (sl_state_q[wit_slot_q] == MLD_RCV_SL_RETRY) && !(take_retry && (retry_slot == wit_slot_q));
+  wire new_narrow = (count_cols(fmap_next | dec_new) == 3'd2);
+
+  mld_rcv_fsm u_fsm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fsm_start(do_diag),
+      .fsm_narrow(new_narrow),
+      .fsm_issue(fsm_issue),
+      .fsm_done(wit_done),
+      .fsm_cancel(abort_wit),
+      .fsm_fatal(do_fatal || (map_bad && map_current)),
+      .fsm_busy(fsm_busy),
+      .fsm_hold(fsm_hold),
+      .fsm_dead(fsm_dead),
+      .fsm_state(fsm_state)
+  );
+
+  // Pick a tile to release
+  reg rel_any;
+  reg [MLD_SLOT_W-1:0] rel_pick;
+  always @* begin
+    rel_any  = 1'b0;
+    rel_pick = {MLD_SLOT_W{1'b0}};
+    for (s = MLD_SLOTS - 1; s >= 0; s = s - 1) begin
+      if (sl_state_q[s] == MLD_RCV_SL_REL) begin
+        rel_any  = 1'b1;
+        rel_pick = s[MLD_SLOT_W-1:0];
+      end
+    end
+  end
+  wire rel_fire = rel_valid_q && cmd_rel_ready;
+  wire rel_load = rel_any && (!rel_valid_q || rel_fire) && !fsm_dead;
+
+  // Update the slot table
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (s = 0; s < MLD_SLOTS; s = s + 1) begin
+        sl_state_q[s] <= MLD_RCV_SL_FREE;
+        sl_tile_q[s]  <= {MLD_TC_W{1'b0}};
+        sl_role_q[s]  <= {ROLE_BUS{1'b0}};
+        sl_sel_q[s]   <= {SEL_BUS{1'b0}};
+        sl_expw_q[s]  <= 16'd0;
+        sl_class_q[s] <= MLD_VC_PASS;
+        sl_rfail_q[s] <= {PCOLS{1'b0}};
+        sl_ofail_q[s] <= {PCOLS{1'b0}};
+        sl_oeval_q[s] <= {PCOLS{1'b0}};
+      end
+      sl_vrd_q     <= {MLD_SLOTS{1'b0}};
+      sl_tend_q    <= {MLD_SLOTS{1'b0}};
+      sl_tend_ok_q <= {MLD_SLOTS{1'b0}};
+      sl_tcnt_q    <= {MLD_SLOTS{1'b0}};
+      sl_tcnt_ok_q <= {MLD_SLOTS{1'b0}};
+      sl_abort_q   <= {MLD_SLOTS{1'b0}};
+      sl_poison_q  <= {MLD_SLOTS{1'b0}};
+      sl_wit_q     <= {MLD_SLOTS{1'b0}};
+      sl_colrun_q  <= {MLD_SLOTS{1'b0}};
+    end else begin
+      // Capture results
+      if (chk_vrd_valid) begin
+        sl_vrd_q[chk_vrd_slot]   <= 1'b1;
+        sl_class_q[chk_vrd_slot] <= chk_vrd_class;
+        sl_rfail_q[chk_vrd_slot] <= chk_vrd_role_fail;
+        sl_ofail_q[chk_vrd_slot] <= chk_vrd_obs_fail;
+        sl_oeval_q[chk_vrd_slot] <= chk_vrd_obs_eval;
+      end
+      if (vpu_tend_valid) begin
+        sl_tend_q[vpu_tend_slot] <= 1'b1;
+        sl_tend_ok_q[vpu_tend_slot] <= vpu_tend_lane_ok && vpu_tend_wacc && !vpu_tend_poison &&
+            (vpu_tend_wcount == sl_expw_q[vpu_tend_slot]);
+        if (vpu_tend_poison) begin
+          sl_poison_q[vpu_tend_slot] <= 1'b1;
+        end
+      end
+      if (saf_tcnt_valid) begin
+        sl_tcnt_q[saf_tcnt_slot] <= 1'b1;
+        sl_tcnt_ok_q[saf_tcnt_slot] <= saf_tcnt_ok;
+      end
+      if (feed_poison_valid) begin
+        sl_poison_q[feed_poison_slot] <= 1'b1;
+      end
+
+      // Drop the tiles of an aborted job
+      if (cmd_abort_valid) begin
+        for (s = 0; s < MLD_SLOTS; s = s + 1) begin
+          if ((sl_state_q[s] != MLD_RCV_SL_FREE) && (sl_tile_q[s][MLD_TC_TAG] == cmd_abort_tag)) begin
+            sl_abort_q[s] <= 1'b1;
+            if ((sl_state_q[s] == MLD_RCV_SL_RETRY) || (sl_state_q[s] == MLD_RCV_SL_REL)) begin
+              sl_state_q[s] <= MLD_RCV_SL_FREE;
+            end
+          end
+        end
+      end
+
+      // Apply the decision
+      if (dec_valid) begin
+        sl_wit_q[dec_slot] <= 1'b0;
+        if (do_free || do_fatal) begin
+          sl_state_q[dec_slot] <= MLD_RCV_SL_FREE;
+        end else if (do_rel) begin
+          sl_state_q[dec_slot] <= MLD_RCV_SL_REL;
+        end else if (do_colrun) begin
+          sl_state_q[dec_slot]  <= MLD_RCV_SL_RETRY;
+          sl_colrun_q[dec_slot] <= 1'b0;
+          sl_tile_q[dec_slot]   <= column_run(dec_tile, job_ofmt(dec_tile[MLD_TC_TAG]));
+        end else begin
+          sl_state_q[dec_slot] <= MLD_RCV_SL_RETRY;
+          sl_tile_q[dec_slot][MLD_TC_ATT_LSB+:MLD_TC_ATT_W] <= dec_att + 2'd1;
+        end
+      end
+
+      // Load the issue register
+      if (take_retry || take_new) begin
+        sl_state_q[next_slot] <= MLD_RCV_SL_RUN;
+        sl_tile_q[next_slot] <= next_tile;
+        sl_role_q[next_slot] <= next_role;
+        sl_sel_q[next_slot] <= next_sel;
+        sl_expw_q[next_slot] <= mld_vpu_writes(next_tile, job_ofmt(next_tile[MLD_TC_TAG]));
+        sl_vrd_q[next_slot] <= 1'b0;
+        sl_tend_q[next_slot] <= 1'b0;
+        sl_tcnt_q[next_slot] <= 1'b0;
+        sl_wit_q[next_slot] <= witness_run && take_retry;
+        if (take_new) begin
+          sl_abort_q[next_slot]  <= 1'b0;
+          sl_poison_q[next_slot] <= 1'b0;
+          sl_colrun_q[next_slot] <= next_clamped;
+        end else if (next_clamped) begin
+          sl_colrun_q[next_slot] <= 1'b1;
+        end
+      end
+
+      // Present and retire releases
+      if (rel_load) begin
+        sl_state_q[rel_pick] <= MLD_RCV_SL_SHOW;
+      end
+      if (rel_fire || (rel_valid_q && fsm_dead)) begin
+        sl_state_q[rel_slot_q] <= MLD_RCV_SL_FREE;
+      end
+    end
+  end
+
+  // Issue register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_valid_q <= 1'b0;
+      iss_slot_q  <= {MLD_SLOT_W{1'b0}};
+      iss_tile_q  <= {MLD_TC_W{1'b0}};
+      iss_role_q  <= {ROLE_BUS{1'b0}};
+      iss_sel_q   <= {SEL_BUS{1'b0}};
+      iss_lane_q  <= {LANE_BUS{1'b0}};
+    end else begin
+      if (take_retry || take_new) begin
+        iss_valid_q <= 1'b1;
+        iss_slot_q  <= next_slot;
+        iss_tile_q  <= next_tile;
+        iss_role_q  <= next_role;
+        iss_sel_q   <= next_sel;
+        iss_lane_q  <= map_lane;
+      end else if (feed_iss_ready || fsm_dead) begin
+        iss_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign rcv_iss_valid = iss_valid_q;
+  assign rcv_iss_slot  = iss_slot_q;
+  assign rcv_iss_tile  = iss_tile_q;
+  assign rcv_iss_role  = iss_role_q;
+  assign rcv_iss_sel   = iss_sel_q;
+  assign rcv_iss_lane  = iss_lane_q;
+
+  // Release register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_valid_q <= 1'b0;
+      rel_slot_q  <= {MLD_SLOT_W{1'b0}};
+      rel_tag_q   <= 1'b0;
+      rel_id_q    <= {MLD_TC_ID_W{1'b0}};
+      rel_class_q <= MLD_VC_PASS;
+    end else begin
+      if (rel_load) begin
+        rel_valid_q <= 1'b1;
+        rel_slot_q  <= rel_pick;
+        rel_tag_q   <= sl_tile_q[rel_pick][MLD_TC_TAG];
+        rel_id_q    <= sl_tile_q[rel_pick][MLD_TC_ID_LSB+:MLD_TC_ID_W];
+        rel_class_q <= sl_class_q[rel_pick];
+      end else if (rel_fire || fsm_dead) begin
+        rel_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign rcv_rel_valid = rel_valid_q;
+  assign rcv_rel_tag   = rel_tag_q;
+  assign rcv_rel_id    = rel_id_q;
+  assign rcv_rel_class = rel_class_q;
+
+  // Fault map, provisional exclusions and counters
+  wire [2:0] repair_new = count_cols(commit_cols & ~fmap_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fmap_q          <= {PCOLS{1'b0}};
+      prov_q          <= {PCOLS{1'b0}};
+      wit_slot_q      <= {MLD_SLOT_W{1'b0}};
+      mirror_streak_q <= 2'd0;
+      repair_pend_q   <= 3'd0;
+      cnt_retry_q     <= 1'b0;
+      cnt_transient_q <= 1'b0;
+    end else begin
+      fmap_q <= fmap_next;
+      if (wit_done || abort_wit) begin
+        prov_q <= {PCOLS{1'b0}};
+      end
+      if (do_diag) begin
+        prov_q     <= dec_new;
+        wit_slot_q <= dec_slot;
+      end
+      if (mirror_seen) begin
+        if (!mirror_fail || commit_cols[SPARE]) begin
+          mirror_streak_q <= 2'd0;
+        end else begin
+          mirror_streak_q <= mirror_streak_q + 2'd1;
+        end
+      end
+      if (cmd_fmap_we) begin
+        fmap_q <= cmd_fmap_wdata;
+        prov_q <= {PCOLS{1'b0}};
+        mirror_streak_q <= 2'd0;
+      end
+      repair_pend_q <= repair_pend_q + repair_new -
+          {2'd0, (repair_pend_q != 3'd0)};
+      cnt_retry_q <= do_retry || do_diag;
+      cnt_transient_q <= wit_transient;
+    end
+  end
+
+  assign rcv_fmap = fmap_q;
+  assign rcv_fatal = fsm_dead;
+  assign rcv_state = fsm_state;
+  assign rcv_cnt_retry = cnt_retry_q;
+  assign rcv_cnt_transient = cnt_transient_q;
+  assign rcv_cnt_repair = (repair_pend_q != 3'd0);
+
+  // Queue poison reports, one per cycle
+  wire [MLD_SPA_W-1:0] pbase0 = cmd_vcfg[MLD_VC_PBASE_LSB+:MLD_SPA_W];
+  wire [MLD_SPA_W-1:0] pbase1 = cmd_vcfg[MLD_VCFG_W+MLD_VC_PBASE_LSB+:MLD_SPA_W];
+  wire feed_tag = sl_tile_q[feed_poison_slot][MLD_TC_TAG];
+  wire vpu_tag = sl_tile_q[vpu_tend_slot][MLD_TC_TAG];
+  wire feed_report = feed_poison_valid && !sl_abort_q[feed_poison_slot];
+  wire vpu_report = vpu_tend_valid && vpu_tend_poison && !sl_abort_q[vpu_tend_slot];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_feed_q      <= 1'b0;
+      err_feed_tag_q  <= 1'b0;
+      err_feed_addr_q <= {AW{1'b0}};
+      err_vpu_q       <= 1'b0;
+      err_vpu_tag_q   <= 1'b0;
+      err_vpu_addr_q  <= {AW{1'b0}};
+      err_valid_q     <= 1'b0;
+      err_tag_q       <= 1'b0;
+      err_addr_q      <= {AW{1'b0}};
+    end else begin
+      err_valid_q <= 1'b0;
+      if (err_feed_q) begin
+        err_valid_q <= 1'b1;
+        err_tag_q   <= err_feed_tag_q;
+        err_addr_q  <= err_feed_addr_q;
+        err_feed_q  <= 1'b0;
+      end else if (err_vpu_q) begin
+        err_valid_q <= 1'b1;
+        err_tag_q   <= err_vpu_tag_q;
+        err_addr_q  <= err_vpu_addr_q;
+        err_vpu_q   <= 1'b0;
+      end
+      if (feed_report && !err_feed_q) begin
+        err_feed_q      <= 1'b1;
+        err_feed_tag_q  <= feed_tag;
+        err_feed_addr_q <= {{(AW - SPAW) {1'b0}}, feed_poison_addr};
+      end
+      if (vpu_report && !err_vpu_q) begin
+        err_vpu_q      <= 1'b1;
+        err_vpu_tag_q  <= vpu_tag;
+        err_vpu_addr_q <= {{(AW - MLD_SPA_W) {1'b0}}, vpu_tag ? pbase1 : pbase0};
+      end
+    end
+  end
+
+  assign rcv_job_err_valid = err_valid_q;
+  assign rcv_job_err_tag   = err_tag_q;
+  assign rcv_job_err_code  = MLD_ERR_POISON;
+  assign rcv_job_err_addr  = err_addr_q;
+
+endmodule

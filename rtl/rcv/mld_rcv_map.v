@@ -1,0 +1,126 @@
+// Tile map generator
+
+module mld_rcv_map (
+    clk,
+    rst_n,
+    map_excl_in,
+    map_role,
+    map_sel,
+    map_lane,
+    map_narrow,
+    map_bad,
+    map_excl
+);
+  parameter DCOLS = 32;
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared includes carry constants this module does not need
+  `include "mld_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam PCOLS = DCOLS + 3;
+
+  input clk;
+  input rst_n;
+  input [PCOLS-1:0] map_excl_in;
+  output reg [PCOLS*MLD_ROLE_W-1:0] map_role;
+  output reg [PCOLS*MLD_SEL_W-1:0] map_sel;
+  output reg [DCOLS*MLD_SEL_W-1:0] map_lane;
+  output reg map_narrow;
+  output reg map_bad;
+  output reg [PCOLS-1:0] map_excl;
+
+  reg [PCOLS-1:0] excl_q;
+  reg [1:0] below[0:PCOLS-1];
+  reg [1:0] total;
+  reg [PCOLS*MLD_ROLE_W-1:0] role_d;
+  reg [PCOLS*MLD_SEL_W-1:0] sel_d;
+  reg [DCOLS*MLD_SEL_W-1:0] lane_d;
+  reg [7:0] place;
+  reg [7:0] logical;
+  reg [1:0] offset;
+  integer p;
+  integer l;
+  integer k;
+
+  // Register the exclusion mask
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      excl_q <= {PCOLS{1'b0}};
+    end else begin
+      excl_q <= map_excl_in;
+    end
+  end
+
+  // Count excluded columns below each column, saturating at three
+  always @* begin
+    total = 2'd0;
+    for (p = 0; p < PCOLS; p = p + 1) begin
+      below[p] = total;
+      if (excl_q[p] && (total != 2'd3)) begin
+        total = total + 2'd1;
+      end
+    end
+  end
+
+  // Assign enabled logical columns to healthy columns in order
+  always @* begin
+    role_d = {PCOLS * MLD_ROLE_W{1'b0}};
+    sel_d  = {PCOLS * MLD_SEL_W{1'b0}};
+    for (p = 0; p < PCOLS; p = p + 1) begin
+      place   = p[7:0] - {6'd0, below[p]};
+      logical = place;
+      if ((total == 2'd2) && (place >= DCOLS - 1)) begin
+        logical = place + 8'd1;
+      end
+      offset = p[1:0] - logical[1:0];
+      if (excl_q[p]) begin
+        role_d[p*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_OFF;
+      end else if ((total == 2'd0) && (p == PCOLS - 1)) begin
+        role_d[p*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_MIR;
+        sel_d[p*MLD_SEL_W+:MLD_SEL_W] = MLD_SEL_M1;
+      end else begin
+        if (logical < DCOLS) begin
+          role_d[p*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_DATA;
+        end else if (logical == DCOLS) begin
+          role_d[p*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_CSUM;
+        end else begin
+          role_d[p*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_MAG;
+        end
+        sel_d[p*MLD_SEL_W+:MLD_SEL_W] = offset;
+      end
+    end
+  end
+
+  // Find the source of each output lane among three candidates
+  always @* begin
+    lane_d = {DCOLS * MLD_SEL_W{1'b0}};
+    for (l = 0; l < DCOLS; l = l + 1) begin
+      for (k = 2; k >= 0; k = k - 1) begin
+        if (!excl_q[l+k] && (below[l+k] == k[1:0])) begin
+          lane_d[l*MLD_SEL_W+:MLD_SEL_W] = k[1:0];
+        end
+      end
+    end
+  end
+
+  // Register the map with the mask it belongs to
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_role   <= {PCOLS * MLD_ROLE_W{1'b0}};
+      map_sel    <= {PCOLS * MLD_SEL_W{1'b0}};
+      map_lane   <= {DCOLS * MLD_SEL_W{1'b0}};
+      map_narrow <= 1'b0;
+      map_bad    <= 1'b0;
+      map_excl   <= {PCOLS{1'b1}};
+    end else begin
+      map_role   <= role_d;
+      map_sel    <= sel_d;
+      map_lane   <= lane_d;
+      map_narrow <= (total == 2'd2);
+      map_bad    <= (total == 2'd3);
+      map_excl   <= excl_q;
+    end
+  end
+
+endmodule
