@@ -1,0 +1,407 @@
+// Pass accumulator
+
+module mld_acc (
+    clk,
+    rst_n,
+    rcv_iss_valid,
+    feed_iss_ready,
+    rcv_iss_slot,
+    rcv_iss_lane,
+    pea_res_valid,
+    pea_res_tag,
+    pea_res_data,
+    acc_fin_valid,
+    acc_fin_tag,
+    acc_fin_data,
+    acc_fin_dbe,
+    acc_out_valid,
+    acc_out_tag,
+    acc_out_data,
+    acc_ecc_corr
+);
+  // The row count is fixed by the row tag, so ROWS only keeps the header uniform
+  /* verilator lint_off UNUSEDPARAM */
+  parameter ROWS = 32;
+  /* verilator lint_on UNUSEDPARAM */
+  parameter DCOLS = 32;
+
+  // The includes hold constants for every unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mld_defs.vh"
+  `include "mld_acc_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam PCOLS = DCOLS + 3;
+  localparam DATA_W = PCOLS * MLD_ACC_WORD_W;
+  localparam CORR_W = $clog2(PCOLS + 1);
+  localparam ENTRY_W = PCOLS + DATA_W + MLD_RT_ROW_W;
+
+  input clk;
+  input rst_n;
+  input rcv_iss_valid;
+  input feed_iss_ready;
+  input [MLD_SLOT_W-1:0] rcv_iss_slot;
+  input [DCOLS*MLD_SEL_W-1:0] rcv_iss_lane;
+  input pea_res_valid;
+  input [MLD_RT_W-1:0] pea_res_tag;
+  input [DATA_W-1:0] pea_res_data;
+  output acc_fin_valid;
+  output [MLD_RT_W-1:0] acc_fin_tag;
+  output [DATA_W-1:0] acc_fin_data;
+  output [PCOLS-1:0] acc_fin_dbe;
+  output acc_out_valid;
+  output [MLD_RT_W-1:0] acc_out_tag;
+  output [DCOLS*MLD_ACC_WORD_W-1:0] acc_out_data;
+  output [CORR_W-1:0] acc_ecc_corr;
+
+  integer slot_index;
+  integer lane_index;
+  integer entry_index;
+  genvar lane;
+  genvar bank;
+
+  // Output lane map per slot
+  reg [DCOLS*MLD_SEL_W-1:0] lane_map_q[0:MLD_SLOTS-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (slot_index = 0; slot_index < MLD_SLOTS; slot_index = slot_index + 1) begin
+        lane_map_q[slot_index] <= {(DCOLS * MLD_SEL_W) {1'b0}};
+      end
+    end else if (rcv_iss_valid && feed_iss_ready) begin
+      lane_map_q[rcv_iss_slot] <= rcv_iss_lane;
+    end
+  end
+
+  // Stage registers
+  reg valid_p0, valid_p1, valid_p2, valid_p3, valid_p4;
+  reg [MLD_RT_W-1:0] tag_p0, tag_p1, tag_p2, tag_p3, tag_p4;
+  reg [DATA_W-1:0] new_p0, new_p1, new_p2, new_p3, new_p4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_p0 <= 1'b0;
+      valid_p1 <= 1'b0;
+      valid_p2 <= 1'b0;
+      valid_p3 <= 1'b0;
+      valid_p4 <= 1'b0;
+      tag_p0   <= {MLD_RT_W{1'b0}};
+      tag_p1   <= {MLD_RT_W{1'b0}};
+      tag_p2   <= {MLD_RT_W{1'b0}};
+      tag_p3   <= {MLD_RT_W{1'b0}};
+      tag_p4   <= {MLD_RT_W{1'b0}};
+    end else begin
+      valid_p0 <= pea_res_valid;
+      valid_p1 <= valid_p0;
+      valid_p2 <= valid_p1;
+      valid_p3 <= valid_p2;
+      valid_p4 <= valid_p3;
+      tag_p0   <= pea_res_tag;
+      tag_p1   <= tag_p0;
+      tag_p2   <= tag_p1;
+      tag_p3   <= tag_p2;
+      tag_p4   <= tag_p3;
+    end
+  end
+
+  always @(posedge clk) begin
+    new_p0 <= pea_res_data;
+    new_p1 <= new_p0;
+    new_p2 <= new_p1;
+    new_p3 <= new_p2;
+    new_p4 <= new_p3;
+  end
+
+  // Decode row tags
+  wire [MLD_RT_ROW_W-1:0] row_p0 = tag_p0[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
+  wire [MLD_RT_ROW_W-1:0] row_p1 = tag_p1[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
+  wire [MLD_RT_ROW_W-1:0] row_p2 = tag_p2[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
+  wire [MLD_RT_ROW_W-1:0] row_p4 = tag_p4[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
+  wire read_p0 = valid_p0 && !tag_p0[MLD_RT_FIRST];
+  wire read_p1 = valid_p1 && !tag_p1[MLD_RT_FIRST];
+  wire read_p2 = valid_p2 && !tag_p2[MLD_RT_FIRST];
+  wire write_p4 = valid_p4 && !tag_p4[MLD_RT_LAST];
+
+  // Result of stage 4
+  wire [DATA_W-1:0] fp_sum_p4;
+  reg [DATA_W-1:0] int_sum_p4;
+  reg [PCOLS-1:0] dbe_p4;
+  reg [DATA_W-1:0] result_p4;
+
+  always @(*) begin
+    if (tag_p4[MLD_RT_FIRST]) begin
+      result_p4 = new_p4;
+    end else if (tag_p4[MLD_RT_INTM]) begin
+      result_p4 = int_sum_p4;
+    end else begin
+      result_p4 = fp_sum_p4;
+    end
+  end
+
+  // Write queues, one per bank
+  wire [MLD_ACC_BANKS-1:0] queue_push;
+  wire [MLD_ACC_BANKS-1:0] queue_pop;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MLD_ACC_BANKS-1:0] queue_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ENTRY_W-1:0] queue_head[0:MLD_ACC_BANKS-1];
+  wire [MLD_ACC_WQ_DEPTH*ENTRY_W-1:0] queue_entries[0:MLD_ACC_BANKS-1];
+  wire [MLD_ACC_WQ_DEPTH-1:0] queue_valid[0:MLD_ACC_BANKS-1];
+  wire [ENTRY_W-1:0] entry_p4 = {dbe_p4, result_p4, row_p4};
+
+  // Bank port use: a read wins, then the queue head, then a direct write
+  wire [MLD_ACC_BANKS-1:0] bank_read;
+  wire [MLD_ACC_BANKS-1:0] bank_write;
+  wire [MLD_ACC_BANKS-1:0] write_direct;
+  wire [MLD_ACC_BANKS-1:0] write_p4_bank;
+  wire [MLD_ACC_BANK_AW-1:0] bank_addr[0:MLD_ACC_BANKS-1];
+  wire [DATA_W-1:0] bank_wdata[0:MLD_ACC_BANKS-1];
+  wire [PCOLS-1:0] bank_wpoison[0:MLD_ACC_BANKS-1];
+
+  generate
+    for (bank = 0; bank < MLD_ACC_BANKS; bank = bank + 1) begin : g_port
+      wire queue_busy = |queue_valid[bank];
+
+      // Row bit 0 selects the bank and is not part of the address
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [ENTRY_W-1:0] write_entry = queue_busy ? queue_head[bank] : entry_p4;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign bank_read[bank] = read_p0 && (row_p0[0] == bank[0]);
+      assign write_p4_bank[bank] = write_p4 && (row_p4[0] == bank[0]);
+      assign queue_pop[bank] = !bank_read[bank] && queue_busy;
+      assign write_direct[bank] = !bank_read[bank] && !queue_busy && write_p4_bank[bank];
+      assign queue_push[bank] = write_p4_bank[bank] && (bank_read[bank] || queue_busy);
+      assign bank_write[bank] = queue_pop[bank] || write_direct[bank];
+      assign bank_addr[bank] = bank_read[bank] ? row_p0[MLD_RT_ROW_W-1:1] :
+          write_entry[MLD_RT_ROW_W-1:1];
+      assign bank_wdata[bank] = write_entry[MLD_RT_ROW_W+:DATA_W];
+      assign bank_wpoison[bank] = write_entry[MLD_RT_ROW_W+DATA_W+:PCOLS];
+
+      mld_acc_wq #(
+          .WIDTH(ENTRY_W),
+          .DEPTH(MLD_ACC_WQ_DEPTH)
+      ) u_wq (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .wq_push     (queue_push[bank]),
+          .wq_push_data(entry_p4),
+          .wq_pop      (queue_pop[bank]),
+          .wq_head     (queue_head[bank]),
+          .wq_entries  (queue_entries[bank]),
+          .wq_valid    (queue_valid[bank]),
+          .wq_full     (queue_full[bank])
+      );
+    end
+  endgenerate
+
+  // Lane RAMs and decoders
+  wire [DATA_W-1:0] ram_data_p1;
+  wire [PCOLS-1:0] ram_corrected_p1;
+  wire [PCOLS-1:0] ram_uncorrectable_p1;
+  reg bank_p1;
+
+  generate
+    for (lane = 0; lane < PCOLS; lane = lane + 1) begin : g_lane
+      wire [MLD_ACC_CODE_W-1:0] rdata[0:MLD_ACC_BANKS-1];
+
+      for (bank = 0; bank < MLD_ACC_BANKS; bank = bank + 1) begin : g_bank
+        wire [MLD_ACC_CODE_W-1:0] code;
+        wire [MLD_ACC_CODE_W-1:0] wcode = code ^ {
+          (bank_wpoison[bank][lane] ? MLD_ACC_POISON : 7'd0), 32'd0
+        };
+
+        mld_secded_enc u_enc (
+            .data(bank_wdata[bank][lane*MLD_ACC_WORD_W+:MLD_ACC_WORD_W]),
+            .code(code)
+        );
+
+        mld_ram_sp #(
+            .WIDTH(MLD_ACC_CODE_W),
+            .DEPTH(MLD_ACC_BANK_DEPTH)
+        ) u_ram (
+            .clk  (clk),
+            .ce   (bank_read[bank] || bank_write[bank]),
+            .we   (bank_write[bank]),
+            .addr (bank_addr[bank]),
+            .wdata(wcode),
+            .rdata(rdata[bank])
+        );
+      end
+
+      mld_secded_dec u_dec (
+          .code         (rdata[bank_p1]),
+          .data         (ram_data_p1[lane*MLD_ACC_WORD_W+:MLD_ACC_WORD_W]),
+          .corrected    (ram_corrected_p1[lane]),
+          .uncorrectable(ram_uncorrectable_p1[lane])
+      );
+    end
+  endgenerate
+
+  // Find a pending write of the row being read
+  reg fwd_hit_p0;
+  reg [DATA_W-1:0] fwd_data_p0;
+  reg [PCOLS-1:0] fwd_dbe_p0;
+  reg [ENTRY_W-1:0] probe;
+
+  always @(*) begin
+    fwd_hit_p0  = 1'b0;
+    fwd_data_p0 = {DATA_W{1'b0}};
+    fwd_dbe_p0  = {PCOLS{1'b0}};
+    for (entry_index = 0; entry_index < MLD_ACC_WQ_DEPTH; entry_index = entry_index + 1) begin
+      probe = queue_entries[row_p0[0]][entry_index*ENTRY_W+:ENTRY_W];
+      if (queue_valid[row_p0[0]][entry_index] && (probe[MLD_RT_ROW_W-1:0] == row_p0)) begin
+        fwd_hit_p0  = 1'b1;
+        fwd_data_p0 = probe[MLD_RT_ROW_W+:DATA_W];
+        fwd_dbe_p0  = probe[MLD_RT_ROW_W+DATA_W+:PCOLS];
+      end
+    end
+    if (write_p4 && (row_p4 == row_p0)) begin
+      fwd_hit_p0  = 1'b1;
+      fwd_data_p0 = result_p4;
+      fwd_dbe_p0  = dbe_p4;
+    end
+  end
+
+  reg fwd_hit_p1;
+  reg [DATA_W-1:0] fwd_data_p1;
+  reg [PCOLS-1:0] fwd_dbe_p1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_hit_p1 <= 1'b0;
+      bank_p1 <= 1'b0;
+    end else begin
+      fwd_hit_p1 <= fwd_hit_p0;
+      bank_p1 <= row_p0[0];
+    end
+  end
+
+  always @(posedge clk) begin
+    fwd_data_p1 <= fwd_data_p0;
+    fwd_dbe_p1  <= fwd_dbe_p0;
+  end
+
+  // Pick the newest value of the row in stage 1
+  wire hit_p1 = write_p4 && (row_p4 == row_p1);
+  wire use_ram_p1 = read_p1 && !fwd_hit_p1 && !hit_p1;
+  wire [DATA_W-1:0] old_p1 = hit_p1 ? result_p4 : (fwd_hit_p1 ? fwd_data_p1 : ram_data_p1);
+  wire [PCOLS-1:0] old_dbe_p1 = hit_p1 ? dbe_p4 : (fwd_hit_p1 ? fwd_dbe_p1 : ram_uncorrectable_p1);
+
+  // Count corrected lane words
+  reg [CORR_W-1:0] corr_count_p1;
+  always @(*) begin
+    corr_count_p1 = {CORR_W{1'b0}};
+    for (lane_index = 0; lane_index < PCOLS; lane_index = lane_index + 1) begin
+      corr_count_p1 = corr_count_p1 + {{(CORR_W - 1) {1'b0}}, ram_corrected_p1[lane_index]};
+    end
+  end
+
+  reg [CORR_W-1:0] corr_count_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_count_q <= {CORR_W{1'b0}};
+    end else begin
+      corr_count_q <= use_ram_p1 ? corr_count_p1 : {CORR_W{1'b0}};
+    end
+  end
+
+  reg [DATA_W-1:0] old_p2;
+  reg [ PCOLS-1:0] old_dbe_p2;
+  always @(posedge clk) begin
+    old_p2 <= old_p1;
+    old_dbe_p2 <= read_p1 ? old_dbe_p1 : {PCOLS{1'b0}};
+  end
+
+  // Late forward into the adder, for a row updated two cycles earlier
+  wire hit_p2 = write_p4 && (row_p4 == row_p2);
+  wire [DATA_W-1:0] operand_p2 = hit_p2 ? result_p4 : old_p2;
+  wire [PCOLS-1:0] operand_dbe_p2 = hit_p2 ? dbe_p4 : old_dbe_p2;
+
+  // Add per lane
+  reg [DATA_W-1:0] int_sum_p3;
+  reg [PCOLS-1:0] dbe_p3;
+
+  generate
+    for (lane = 0; lane < PCOLS; lane = lane + 1) begin : g_add
+      mld_acc_fadd u_fadd (
+          .clk     (clk),
+          .fadd_a  (operand_p2[lane*MLD_ACC_WORD_W+:MLD_ACC_WORD_W]),
+          .fadd_b  (new_p2[lane*MLD_ACC_WORD_W+:MLD_ACC_WORD_W]),
+          .fadd_sum(fp_sum_p4[lane*MLD_ACC_WORD_W+:MLD_ACC_WORD_W])
+      );
+
+      always @(posedge clk) begin
+        int_sum_p3[lane*MLD_ACC_WORD_W+:MLD_ACC_WORD_W] <=
+            operand_p2[lane*MLD_ACC_WORD_W+:MLD_ACC_WORD_W] +
+            new_p2[lane*MLD_ACC_WORD_W+:MLD_ACC_WORD_W];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    dbe_p3 <= read_p2 ? operand_dbe_p2 : {PCOLS{1'b0}};
+    dbe_p4 <= dbe_p3;
+    int_sum_p4 <= int_sum_p3;
+  end
+
+  // Remap data lanes for the post-processor
+  wire [MLD_SLOT_W-1:0] slot_p4 = tag_p4[MLD_RT_SLOT_LSB+:MLD_SLOT_W];
+  wire [DCOLS*MLD_SEL_W-1:0] lane_map_p4 = lane_map_q[slot_p4];
+  reg [DCOLS*MLD_ACC_WORD_W-1:0] remap_p4;
+
+  always @(*) begin
+    for (lane_index = 0; lane_index < DCOLS; lane_index = lane_index + 1) begin
+      case (lane_map_p4[lane_index*MLD_SEL_W+:MLD_SEL_W])
+        2'd1:
+        remap_p4[lane_index*MLD_ACC_WORD_W+:MLD_ACC_WORD_W] =
+            result_p4[(lane_index+1)*MLD_ACC_WORD_W+:MLD_ACC_WORD_W];
+        2'd2:
+        remap_p4[lane_index*MLD_ACC_WORD_W+:MLD_ACC_WORD_W] =
+            result_p4[(lane_index+2)*MLD_ACC_WORD_W+:MLD_ACC_WORD_W];
+        default:
+        remap_p4[lane_index*MLD_ACC_WORD_W+:MLD_ACC_WORD_W] =
+            result_p4[lane_index*MLD_ACC_WORD_W+:MLD_ACC_WORD_W];
+      endcase
+    end
+  end
+
+  // Output registers
+  wire finish_p4 = valid_p4 && tag_p4[MLD_RT_LAST];
+  wire out_p4 = finish_p4 && (tag_p4[MLD_RT_KIND_LSB+:MLD_RK_W] == MLD_RK_DATA);
+  reg fin_valid_q;
+  reg out_valid_q;
+  reg [MLD_RT_W-1:0] fin_tag_q;
+  reg [DATA_W-1:0] fin_data_q;
+  reg [PCOLS-1:0] fin_dbe_q;
+  reg [DCOLS*MLD_ACC_WORD_W-1:0] out_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fin_valid_q <= 1'b0;
+      out_valid_q <= 1'b0;
+      fin_tag_q   <= {MLD_RT_W{1'b0}};
+    end else begin
+      fin_valid_q <= finish_p4;
+      out_valid_q <= out_p4;
+      fin_tag_q   <= tag_p4;
+    end
+  end
+
+  always @(posedge clk) begin
+    fin_data_q <= result_p4;
+    fin_dbe_q  <= dbe_p4;
+    out_data_q <= remap_p4;
+  end
+
+  assign acc_fin_valid = fin_valid_q;
+  assign acc_fin_tag   = fin_tag_q;
+  assign acc_fin_data  = fin_data_q;
+  assign acc_fin_dbe   = fin_dbe_q;
+  assign acc_out_valid = out_valid_q;
+  assign acc_out_tag   = fin_tag_q;
+  assign acc_out_data  = out_data_q;
+  assign acc_ecc_corr  = corr_count_q;
+
+endmodule

@@ -1,0 +1,122 @@
+// FP32 adder, two stages
+
+module mld_acc_fadd (
+    clk,
+    fadd_a,
+    fadd_b,
+    fadd_sum
+);
+  // The include holds constants for the whole unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mld_acc_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input clk;
+  input [31:0] fadd_a;
+  input [31:0] fadd_b;
+  output [31:0] fadd_sum;
+
+  // Count leading zeros of the working significand
+  function automatic [4:0] lead_zeros;
+    input [MLD_FADD_EXT_W-1:0] value;
+    integer bit_index;
+    begin
+      lead_zeros = 5'd27;
+      for (bit_index = 0; bit_index < MLD_FADD_EXT_W; bit_index = bit_index + 1) begin
+        if (value[bit_index]) begin
+          lead_zeros = 5'd26 - bit_index[4:0];
+        end
+      end
+    end
+  endfunction
+
+  // Unpack operands
+  wire sign_a = fadd_a[31];
+  wire sign_b = fadd_b[31];
+  wire [7:0] exp_a = fadd_a[30:23];
+  wire [7:0] exp_b = fadd_b[30:23];
+  wire nan_a = (exp_a == MLD_F32_EXP_MAX) && (fadd_a[22:0] != 23'd0);
+  wire nan_b = (exp_b == MLD_F32_EXP_MAX) && (fadd_b[22:0] != 23'd0);
+  wire inf_a = (exp_a == MLD_F32_EXP_MAX) && (fadd_a[22:0] == 23'd0);
+  wire inf_b = (exp_b == MLD_F32_EXP_MAX) && (fadd_b[22:0] == 23'd0);
+  wire subtract_s1 = sign_a ^ sign_b;
+
+  // Order by magnitude
+  wire a_larger = (fadd_a[30:0] >= fadd_b[30:0]);
+  wire [31:0] larger = a_larger ? fadd_a : fadd_b;
+  wire [30:0] smaller = a_larger ? fadd_b[30:0] : fadd_a[30:0];
+  wire [7:0] larger_exp = (larger[30:23] == 8'd0) ? 8'd1 : larger[30:23];
+  wire [7:0] smaller_exp = (smaller[30:23] == 8'd0) ? 8'd1 : smaller[30:23];
+  wire [MLD_FADD_EXT_W-1:0] larger_ext = {larger[30:23] != 8'd0, larger[22:0], 3'b000};
+  wire [MLD_FADD_EXT_W-1:0] smaller_ext = {smaller[30:23] != 8'd0, smaller[22:0], 3'b000};
+
+  // Align the smaller operand and keep a sticky bit
+  wire [7:0] align = larger_exp - smaller_exp;
+  wire [MLD_FADD_EXT_W-1:0] shifted = smaller_ext >> align;
+  wire lost = |(smaller_ext & ~({MLD_FADD_EXT_W{1'b1}} << align));
+  wire [MLD_FADD_EXT_W-1:0] aligned = {shifted[MLD_FADD_EXT_W-1:1], shifted[0] | lost};
+
+  // Add or subtract magnitudes
+  wire [MLD_FADD_EXT_W:0] sum_s1 = subtract_s1 ? ({1'b0, larger_ext} - {1'b0, aligned})
+                                                : ({1'b0, larger_ext} + {1'b0, aligned});
+
+  // Stage 1 registers
+  reg [MLD_FADD_EXT_W:0] sum_s2;
+  reg [7:0] exp_s2;
+  reg sign_s2;
+  reg subtract_s2;
+  reg nan_s2;
+  reg inf_s2;
+  reg inf_sign_s2;
+
+  always @(posedge clk) begin
+    sum_s2 <= sum_s1;
+    exp_s2 <= larger_exp;
+    sign_s2 <= larger[31];
+    subtract_s2 <= subtract_s1;
+    nan_s2 <= nan_a || nan_b || (inf_a && inf_b && subtract_s1);
+    inf_s2 <= inf_a || inf_b;
+    inf_sign_s2 <= inf_a ? sign_a : sign_b;
+  end
+
+  // Normalize, stopping at the subnormal exponent
+  wire [4:0] zeros = lead_zeros(sum_s2[MLD_FADD_EXT_W-1:0]);
+  wire [7:0] room = exp_s2 - 8'd1;
+  wire [7:0] left = ({3'b000, zeros} < room) ? {3'b000, zeros} : room;
+  wire [MLD_FADD_EXT_W-1:0] norm = sum_s2[MLD_FADD_EXT_W] ?
+      {sum_s2[MLD_FADD_EXT_W:2], sum_s2[1] | sum_s2[0]} : (sum_s2[MLD_FADD_EXT_W-1:0] << left);
+  wire [9:0] norm_exp = sum_s2[MLD_FADD_EXT_W] ? ({2'b00, exp_s2} + 10'd1)
+                                               : ({2'b00, exp_s2} - {2'b00, left});
+
+  // Round to nearest even
+  wire round_up = norm[2] && (norm[1] || norm[0] || norm[3]);
+  wire [24:0] rounded = {1'b0, norm[MLD_FADD_EXT_W-1:3]} + {24'd0, round_up};
+  wire [9:0] final_exp = rounded[24] ? (norm_exp + 10'd1) : norm_exp;
+  wire [23:0] final_sig = rounded[24] ? 24'h80_0000 : rounded[23:0];
+  wire overflow = (final_exp >= 10'd255);
+  wire [7:0] exp_field = final_sig[23] ? final_exp[7:0] : 8'd0;
+
+  // Select special results
+  reg [31:0] result;
+  always @(*) begin
+    if (nan_s2) begin
+      result = MLD_F32_QNAN;
+    end else if (inf_s2) begin
+      result = {inf_sign_s2, MLD_F32_EXP_MAX, 23'd0};
+    end else if (sum_s2 == {(MLD_FADD_EXT_W + 1) {1'b0}}) begin
+      result = {sign_s2 && !subtract_s2, 31'd0};
+    end else if (overflow) begin
+      result = {sign_s2, MLD_F32_EXP_MAX, 23'd0};
+    end else begin
+      result = {sign_s2, exp_field, final_sig[22:0]};
+    end
+  end
+
+  reg [31:0] sum_q;
+  always @(posedge clk) begin
+    sum_q <= result;
+  end
+
+  assign fadd_sum = sum_q;
+
+endmodule
