@@ -11,7 +11,7 @@ localparam [7:0] MLD_SAF_CAUSE_STORPHAN = 8'h11;
 localparam [7:0] MLD_SAF_CAUSE_WDOG = 8'h12;
 
 // Element counters
-localparam MLD_SAF_CNT_W = 20;
+localparam MLD_SAF_CNT_W = 24;
 localparam MLD_SAF_TAPS = 5;
 
 // Outstanding store expectations
