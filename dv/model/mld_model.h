@@ -136,6 +136,8 @@ void mld_model_digits(float s, float *d);
 
 /* Threshold */
 void mld_model_threshold(int k_len, int m_rows, int rule, unsigned int *kappa, unsigned int *nterm);
+void mld_model_threshold_rows(int k_len, int m_rows, int rows, int rule, unsigned int *kappa,
+                              unsigned int *nterm);
 int mld_model_fp_check(float x, float y, float mag, unsigned int kappa, unsigned int nterm,
                        int one_sided);
 
