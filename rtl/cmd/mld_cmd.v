@@ -1,0 +1,444 @@
+// Command unit
+
+module mld_cmd (
+    clk,
+    rst_n,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_awaddr,
+    s_axil_awprot,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_bresp,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_araddr,
+    s_axil_arprot,
+    s_axil_rvalid,
+    s_axil_rready,
+    s_axil_rdata,
+    s_axil_rresp,
+    irq,
+    cmd_xf_valid,
+    dma_xf_ready,
+    cmd_xf,
+    dma_xf_done_valid,
+    dma_xf_done_id,
+    dma_xf_done_tag,
+    dma_xf_done_dir,
+    dma_xf_done_err,
+    dma_xf_done_addr,
+    cmd_win_base,
+    cmd_win_limit,
+    cmd_abort_valid,
+    cmd_abort_tag,
+    dma_abort_done,
+    cmd_dsc_req_valid,
+    dma_dsc_req_ready,
+    cmd_dsc_req_addr,
+    dma_dsc_rsp_valid,
+    dma_dsc_rsp_data,
+    dma_dsc_rsp_last,
+    dma_dsc_rsp_err,
+    cmd_sts_req_valid,
+    dma_sts_req_ready,
+    cmd_sts_req_addr,
+    cmd_sts_req_data,
+    cmd_sts_req_strb,
+    dma_sts_done_valid,
+    dma_sts_done_err,
+    cmd_tile_valid,
+    rcv_tile_ready,
+    cmd_tile,
+    cmd_a_slices,
+    cmd_b_slices,
+    cmd_vcfg,
+    rcv_rel_valid,
+    cmd_rel_ready,
+    rcv_rel_tag,
+    rcv_rel_id,
+    rcv_rel_class,
+    rcv_fatal,
+    rcv_job_err_valid,
+    rcv_job_err_tag,
+    rcv_job_err_code,
+    rcv_job_err_addr,
+    cmd_fmap_we,
+    cmd_fmap_wdata,
+    rcv_fmap,
+    rcv_cnt_retry,
+    rcv_cnt_transient,
+    rcv_cnt_repair,
+    chk_kappa,
+    chk_nterm,
+    spm_ecc_corr,
+    acc_ecc_corr,
+    cmd_st_exp_valid,
+    cmd_st_exp_beats,
+    cmd_st_exp_id,
+    cmd_st_exp_tag,
+    saf_st_mismatch_valid,
+    saf_st_mismatch_tag,
+    saf_cause,
+    saf_fatal,
+    saf_nonfatal,
+    cmd_job_active,
+    cmd_job_state,
+    cmd_plan_state
+);
+
+  parameter ROWS = 32;
+  parameter DCOLS = 32;
+  parameter SPM_KIB = 512;
+  parameter AW = 40;
+
+  `include "mld_defs.vh"
+  `include "mld_cmd_defs.vh"
+
+  localparam PCOLS = DCOLS + 3;
+  localparam ECC_W = $clog2(DCOLS + 4);
+
+  input clk;
+  input rst_n;
+  input s_axil_awvalid;
+  output s_axil_awready;
+  input [11:0] s_axil_awaddr;
+  input [2:0] s_axil_awprot;
+  input s_axil_wvalid;
+  output s_axil_wready;
+  input [31:0] s_axil_wdata;
+  input [3:0] s_axil_wstrb;
+  output s_axil_bvalid;
+  input s_axil_bready;
+  output [1:0] s_axil_bresp;
+  input s_axil_arvalid;
+  output s_axil_arready;
+  input [11:0] s_axil_araddr;
+  input [2:0] s_axil_arprot;
+  output s_axil_rvalid;
+  input s_axil_rready;
+  output [31:0] s_axil_rdata;
+  output [1:0] s_axil_rresp;
+  output irq;
+  output cmd_xf_valid;
+  input dma_xf_ready;
+  output [MLD_XF_W-1:0] cmd_xf;
+  input dma_xf_done_valid;
+  input [5:0] dma_xf_done_id;
+  input dma_xf_done_tag;
+  input dma_xf_done_dir;
+  input [7:0] dma_xf_done_err;
+  input [AW-1:0] dma_xf_done_addr;
+  output [2*AW-1:0] cmd_win_base;
+  output [2*AW-1:0] cmd_win_limit;
+  output cmd_abort_valid;
+  output cmd_abort_tag;
+  input dma_abort_done;
+  output cmd_dsc_req_valid;
+  input dma_dsc_req_ready;
+  output [AW-1:0] cmd_dsc_req_addr;
+  input dma_dsc_rsp_valid;
+  input [255:0] dma_dsc_rsp_data;
+  input dma_dsc_rsp_last;
+  input [7:0] dma_dsc_rsp_err;
+  output cmd_sts_req_valid;
+  input dma_sts_req_ready;
+  output [AW-1:0] cmd_sts_req_addr;
+  output [255:0] cmd_sts_req_data;
+  output [31:0] cmd_sts_req_strb;
+  input dma_sts_done_valid;
+  input [7:0] dma_sts_done_err;
+  output cmd_tile_valid;
+  input rcv_tile_ready;
+  output [MLD_TC_W-1:0] cmd_tile;
+  output [4*8-1:0] cmd_a_slices;
+  output [8*8-1:0] cmd_b_slices;
+  output [2*MLD_VCFG_W-1:0] cmd_vcfg;
+  input rcv_rel_valid;
+  output cmd_rel_ready;
+  input rcv_rel_tag;
+  input [MLD_TC_ID_W-1:0] rcv_rel_id;
+  input [MLD_VC_W-1:0] rcv_rel_class;
+  input rcv_fatal;
+  input rcv_job_err_valid;
+  input rcv_job_err_tag;
+  input [7:0] rcv_job_err_code;
+  input [AW-1:0] rcv_job_err_addr;
+  output cmd_fmap_we;
+  output [PCOLS-1:0] cmd_fmap_wdata;
+  input [PCOLS-1:0] rcv_fmap;
+  input rcv_cnt_retry;
+  input rcv_cnt_transient;
+  input rcv_cnt_repair;
+  input [31:0] chk_kappa;
+  input [31:0] chk_nterm;
+  input [3:0] spm_ecc_corr;
+  input [ECC_W-1:0] acc_ecc_corr;
+  output cmd_st_exp_valid;
+  output [15:0] cmd_st_exp_beats;
+  output [5:0] cmd_st_exp_id;
+  output cmd_st_exp_tag;
+  input saf_st_mismatch_valid;
+  input saf_st_mismatch_tag;
+  input [7:0] saf_cause;
+  input saf_fatal;
+  input saf_nonfatal;
+  output [1:0] cmd_job_active;
+  output [7:0] cmd_job_state;
+  output [7:0] cmd_plan_state;
+
+  wire reg_enable;
+  wire [AW-1:0] reg_ring_base;
+  wire [15:0] reg_ring_size;
+  wire [15:0] reg_ring_head;
+  wire [31:0] reg_wdog_default;
+  wire [15:0] job_ring_tail;
+  wire job_busy;
+  wire [1:0] job_count;
+  wire job_fatal;
+  wire job_end_valid;
+  wire [7:0] job_end_code;
+  wire [AW-1:0] job_end_addr;
+  wire [15:0] job_end_index;
+  wire job_end_irq;
+  wire fet_start;
+  wire [AW-1:0] fet_addr;
+  wire fet_busy;
+  wire fet_done;
+  wire [MLD_DSC_W-1:0] fet_dsc;
+  wire fet_crc_ok;
+  wire fet_err;
+  wire val_done;
+  wire [7:0] val_code;
+  wire [MLD_JR_W-1:0] val_job;
+  wire plan_start;
+  wire plan_tag;
+  wire plan_busy;
+  wire [1:0] plan_done;
+  wire [1:0] plan_quiet;
+  wire [1:0] plan_abort;
+  wire [1:0] plan_clear;
+  wire plan_fatal;
+  wire [MLD_JR_W-1:0] job_rec0;
+  wire [MLD_JR_W-1:0] job_rec1;
+
+  // Released tiles are counted on the handshake
+  wire rel_fire = rcv_rel_valid && cmd_rel_ready;
+
+  // Corrected words in this cycle
+  reg [7:0] ecc_count;
+  integer i;
+  always @(*) begin
+    ecc_count = {{(8 - ECC_W) {1'b0}}, acc_ecc_corr};
+    for (i = 0; i < 4; i = i + 1) ecc_count = ecc_count + {7'd0, spm_ecc_corr[i]};
+  end
+
+  // Job windows for the DMA checks
+  assign cmd_win_base = {job_rec1[MLD_JR_WB_LSB+:AW], job_rec0[MLD_JR_WB_LSB+:AW]};
+  assign cmd_win_limit = {job_rec1[MLD_JR_WL_LSB+:AW], job_rec0[MLD_JR_WL_LSB+:AW]};
+
+  mld_cmd_regs #(
+      .ROWS(ROWS),
+      .DCOLS(DCOLS),
+      .SPM_KIB(SPM_KIB),
+      .AW(AW)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .irq(irq),
+      .reg_enable(reg_enable),
+      .reg_ring_base(reg_ring_base),
+      .reg_ring_size(reg_ring_size),
+      .reg_ring_head(reg_ring_head),
+      .reg_wdog_default(reg_wdog_default),
+      .job_ring_tail(job_ring_tail),
+      .job_busy(job_busy),
+      .job_count(job_count),
+      .job_fatal(job_fatal),
+      .job_end_valid(job_end_valid),
+      .job_end_code(job_end_code),
+      .job_end_addr(job_end_addr),
+      .job_end_index(job_end_index),
+      .job_end_irq(job_end_irq),
+      .cmd_fmap_we(cmd_fmap_we),
+      .cmd_fmap_wdata(cmd_fmap_wdata),
+      .rcv_fmap(rcv_fmap),
+      .rel_valid(rel_fire),
+      .rel_class(rcv_rel_class),
+      .rcv_cnt_retry(rcv_cnt_retry),
+      .rcv_cnt_transient(rcv_cnt_transient),
+      .rcv_cnt_repair(rcv_cnt_repair),
+      .chk_kappa(chk_kappa),
+      .chk_nterm(chk_nterm),
+      .spm_ecc_corr(spm_ecc_corr),
+      .acc_ecc_corr(acc_ecc_corr),
+      .saf_cause(saf_cause),
+      .saf_fatal(saf_fatal),
+      .saf_nonfatal(saf_nonfatal)
+  );
+
+  mld_cmd_fetch #(
+      .AW(AW)
+  ) u_fetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fet_start(fet_start),
+      .fet_addr(fet_addr),
+      .fet_busy(fet_busy),
+      .cmd_dsc_req_valid(cmd_dsc_req_valid),
+      .dma_dsc_req_ready(dma_dsc_req_ready),
+      .cmd_dsc_req_addr(cmd_dsc_req_addr),
+      .dma_dsc_rsp_valid(dma_dsc_rsp_valid),
+      .dma_dsc_rsp_data(dma_dsc_rsp_data),
+      .dma_dsc_rsp_last(dma_dsc_rsp_last),
+      .dma_dsc_rsp_err(dma_dsc_rsp_err),
+      .fet_done(fet_done),
+      .fet_dsc(fet_dsc),
+      .fet_crc_ok(fet_crc_ok),
+      .fet_err(fet_err)
+  );
+
+  mld_cmd_val #(
+      .DCOLS(DCOLS),
+      .SPM_KIB(SPM_KIB)
+  ) u_val (
+      .clk(clk),
+      .rst_n(rst_n),
+      .val_start(fet_done),
+      .val_dsc(fet_dsc),
+      .val_crc_ok(fet_crc_ok),
+      .val_fetch_err(fet_err),
+      .val_done(val_done),
+      .val_code(val_code),
+      .val_job(val_job)
+  );
+
+  mld_cmd_job #(
+      .AW(AW)
+  ) u_job (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_enable(reg_enable),
+      .reg_ring_base(reg_ring_base),
+      .reg_ring_size(reg_ring_size),
+      .reg_ring_head(reg_ring_head),
+      .fet_start(fet_start),
+      .fet_addr(fet_addr),
+      .fet_busy(fet_busy),
+      .val_done(val_done),
+      .val_code(val_code),
+      .val_job(val_job),
+      .plan_start(plan_start),
+      .plan_tag(plan_tag),
+      .plan_busy(plan_busy),
+      .plan_done(plan_done),
+      .plan_quiet(plan_quiet),
+      .plan_abort(plan_abort),
+      .plan_clear(plan_clear),
+      .plan_fatal(plan_fatal),
+      .dma_xf_done_valid(dma_xf_done_valid),
+      .dma_xf_done_tag(dma_xf_done_tag),
+      .dma_xf_done_err(dma_xf_done_err),
+      .dma_xf_done_addr(dma_xf_done_addr),
+      .rcv_job_err_valid(rcv_job_err_valid),
+      .rcv_job_err_tag(rcv_job_err_tag),
+      .rcv_job_err_code(rcv_job_err_code),
+      .rcv_job_err_addr(rcv_job_err_addr),
+      .saf_st_mismatch_valid(saf_st_mismatch_valid),
+      .saf_st_mismatch_tag(saf_st_mismatch_tag),
+      .rcv_fatal(rcv_fatal),
+      .saf_fatal(saf_fatal),
+      .rel_valid(rel_fire),
+      .rel_tag(rcv_rel_tag),
+      .rel_class(rcv_rel_class),
+      .rcv_cnt_retry(rcv_cnt_retry),
+      .ecc_count(ecc_count),
+      .cmd_abort_valid(cmd_abort_valid),
+      .cmd_abort_tag(cmd_abort_tag),
+      .dma_abort_done(dma_abort_done),
+      .cmd_sts_req_valid(cmd_sts_req_valid),
+      .dma_sts_req_ready(dma_sts_req_ready),
+      .cmd_sts_req_addr(cmd_sts_req_addr),
+      .cmd_sts_req_data(cmd_sts_req_data),
+      .cmd_sts_req_strb(cmd_sts_req_strb),
+      .dma_sts_done_valid(dma_sts_done_valid),
+      .dma_sts_done_err(dma_sts_done_err),
+      .job_rec0(job_rec0),
+      .job_rec1(job_rec1),
+      .job_ring_tail(job_ring_tail),
+      .job_busy(job_busy),
+      .job_count(job_count),
+      .job_fatal(job_fatal),
+      .job_end_valid(job_end_valid),
+      .job_end_code(job_end_code),
+      .job_end_addr(job_end_addr),
+      .job_end_index(job_end_index),
+      .job_end_irq(job_end_irq),
+      .cmd_job_active(cmd_job_active),
+      .cmd_job_state(cmd_job_state)
+  );
+
+  mld_cmd_plan #(
+      .ROWS(ROWS),
+      .DCOLS(DCOLS),
+      .SPM_KIB(SPM_KIB)
+  ) u_plan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .plan_start(plan_start),
+      .plan_tag(plan_tag),
+      .job_rec0(job_rec0),
+      .job_rec1(job_rec1),
+      .plan_abort(plan_abort),
+      .plan_clear(plan_clear),
+      .plan_fatal(plan_fatal),
+      .plan_busy(plan_busy),
+      .plan_done(plan_done),
+      .plan_quiet(plan_quiet),
+      .rcv_fmap(rcv_fmap),
+      .cmd_xf_valid(cmd_xf_valid),
+      .dma_xf_ready(dma_xf_ready),
+      .cmd_xf(cmd_xf),
+      .dma_xf_done_valid(dma_xf_done_valid),
+      .dma_xf_done_id(dma_xf_done_id),
+      .dma_xf_done_tag(dma_xf_done_tag),
+      .dma_xf_done_dir(dma_xf_done_dir),
+      .cmd_tile_valid(cmd_tile_valid),
+      .rcv_tile_ready(rcv_tile_ready),
+      .cmd_tile(cmd_tile),
+      .cmd_a_slices(cmd_a_slices),
+      .cmd_b_slices(cmd_b_slices),
+      .cmd_vcfg(cmd_vcfg),
+      .rcv_rel_valid(rcv_rel_valid),
+      .cmd_rel_ready(cmd_rel_ready),
+      .rcv_rel_tag(rcv_rel_tag),
+      .rcv_rel_id(rcv_rel_id),
+      .cmd_st_exp_valid(cmd_st_exp_valid),
+      .cmd_st_exp_beats(cmd_st_exp_beats),
+      .cmd_st_exp_id(cmd_st_exp_id),
+      .cmd_st_exp_tag(cmd_st_exp_tag),
+      .cmd_plan_state(cmd_plan_state)
+  );
+
+endmodule

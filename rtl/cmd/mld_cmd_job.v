@@ -1,0 +1,405 @@
+// Job sequencer
+
+module mld_cmd_job (
+    clk,
+    rst_n,
+    reg_enable,
+    reg_ring_base,
+    reg_ring_size,
+    reg_ring_head,
+    fet_start,
+    fet_addr,
+    fet_busy,
+    val_done,
+    val_code,
+    val_job,
+    plan_start,
+    plan_tag,
+    plan_busy,
+    plan_done,
+    plan_quiet,
+    plan_abort,
+    plan_clear,
+    plan_fatal,
+    dma_xf_done_valid,
+    dma_xf_done_tag,
+    dma_xf_done_err,
+    dma_xf_done_addr,
+    rcv_job_err_valid,
+    rcv_job_err_tag,
+    rcv_job_err_code,
+    rcv_job_err_addr,
+    saf_st_mismatch_valid,
+    saf_st_mismatch_tag,
+    rcv_fatal,
+    saf_fatal,
+    rel_valid,
+    rel_tag,
+    rel_class,
+    rcv_cnt_retry,
+    ecc_count,
+    cmd_abort_valid,
+    cmd_abort_tag,
+    dma_abort_done,
+    cmd_sts_req_valid,
+    dma_sts_req_ready,
+    cmd_sts_req_addr,
+    cmd_sts_req_data,
+    cmd_sts_req_strb,
+    dma_sts_done_valid,
+    dma_sts_done_err,
+    job_rec0,
+    job_rec1,
+    job_ring_tail,
+    job_busy,
+    job_count,
+    job_fatal,
+    job_end_valid,
+    job_end_code,
+    job_end_addr,
+    job_end_index,
+    job_end_irq,
+    cmd_job_active,
+    cmd_job_state
+);
+
+  parameter AW = 40;
+
+  `include "mld_defs.vh"
+  `include "mld_cmd_defs.vh"
+
+  input clk;
+  input rst_n;
+  input reg_enable;
+  input [AW-1:0] reg_ring_base;
+  input [15:0] reg_ring_size;
+  input [15:0] reg_ring_head;
+  output reg fet_start;
+  output reg [AW-1:0] fet_addr;
+  input fet_busy;
+  input val_done;
+  input [7:0] val_code;
+  input [MLD_JR_W-1:0] val_job;
+  output reg plan_start;
+  output reg plan_tag;
+  input plan_busy;
+  input [1:0] plan_done;
+  input [1:0] plan_quiet;
+  output [1:0] plan_abort;
+  output reg [1:0] plan_clear;
+  output plan_fatal;
+  input dma_xf_done_valid;
+  input dma_xf_done_tag;
+  input [7:0] dma_xf_done_err;
+  input [AW-1:0] dma_xf_done_addr;
+  input rcv_job_err_valid;
+  input rcv_job_err_tag;
+  input [7:0] rcv_job_err_code;
+  input [AW-1:0] rcv_job_err_addr;
+  input saf_st_mismatch_valid;
+  input saf_st_mismatch_tag;
+  input rcv_fatal;
+  input saf_fatal;
+  input rel_valid;
+  input rel_tag;
+  input [MLD_VC_W-1:0] rel_class;
+  input rcv_cnt_retry;
+  input [7:0] ecc_count;
+  output reg cmd_abort_valid;
+  output reg cmd_abort_tag;
+  input dma_abort_done;
+  output reg cmd_sts_req_valid;
+  input dma_sts_req_ready;
+  output reg [AW-1:0] cmd_sts_req_addr;
+  output reg [255:0] cmd_sts_req_data;
+  output [31:0] cmd_sts_req_strb;
+  input dma_sts_done_valid;
+  input [7:0] dma_sts_done_err;
+  output [MLD_JR_W-1:0] job_rec0;
+  output [MLD_JR_W-1:0] job_rec1;
+  output [15:0] job_ring_tail;
+  output job_busy;
+  output [1:0] job_count;
+  output job_fatal;
+  output reg job_end_valid;
+  output reg [7:0] job_end_code;
+  output reg [AW-1:0] job_end_addr;
+  output reg [15:0] job_end_index;
+  output reg job_end_irq;
+  output [1:0] cmd_job_active;
+  output [7:0] cmd_job_state;
+
+  // Per-slot job state, indexed by tag
+  reg [MLD_JS_W-1:0] st[0:1];
+  reg [MLD_JR_W-1:0] rec[0:1];
+  reg [15:0] index[0:1];
+  reg [AW-1:0] dsc_addr[0:1];
+  reg [7:0] code[0:1];
+  reg [AW-1:0] eaddr[0:1];
+  reg [31:0] cnt_tiles[0:1];
+  reg [31:0] cnt_retry[0:1];
+  reg [31:0] cnt_dexc[0:1];
+  reg [31:0] cnt_ecc[0:1];
+  reg abort_sent[0:1];
+
+  // Ring order counters; a job's tag is bit 0 of its sequence number
+  reg [2:0] fseq;
+  reg [2:0] pseq;
+  reg [2:0] rseq;
+  reg [15:0] fptr;
+  reg [15:0] tail;
+  reg fatal;
+  reg abort_busy;
+  reg sts_wait;
+
+  wire ftag = fseq[0];
+  wire ptag = pseq[0];
+  wire rtag = rseq[0];
+  wire [2:0] in_engine = fseq - rseq;
+  wire [2:0] unplanned = fseq - pseq;
+
+  assign job_rec0 = rec[0];
+  assign job_rec1 = rec[1];
+  assign job_ring_tail = tail;
+  assign job_count = in_engine[1:0];
+  assign job_busy = in_engine != 3'd0;
+  assign job_fatal = fatal;
+  assign plan_fatal = fatal;
+  assign cmd_sts_req_strb = 32'hFFFF_FFFF;
+
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_slot_out
+      assign plan_abort[g] = st[g] == MLD_JS_ABORT || st[g] == MLD_JS_DRAIN;
+      assign cmd_job_active[g] = st[g] == MLD_JS_RUN || st[g] == MLD_JS_ABORT || st[g] == MLD_JS_DRAIN;
+    end
+  endgenerate
+
+  assign cmd_job_state = {abort_busy, sts_wait, st[1], st[0]};
+
+  // Ring geometry
+  wire size_pow2 = reg_ring_size >= 16'd2 && reg_ring_size <= 16'd32768 &&
+                   (reg_ring_size & (reg_ring_size - 16'd1)) == 16'd0;
+  wire [15:0] ring_mask = reg_ring_size - 16'd1;
+  wire any_load = st[0] == MLD_JS_LOAD || st[1] == MLD_JS_LOAD;
+  wire can_fetch = reg_enable && size_pow2 && !fatal && in_engine < 3'd2 && !fet_busy && !any_load &&
+                   ((reg_ring_head & ring_mask) != fptr) && !fet_start;
+
+  // Errors arriving from the datapath, per tag
+  reg [7:0] err_code[0:1];
+  reg [AW-1:0] err_addr[0:1];
+  reg err_hit[0:1];
+  integer t;
+  always @(*) begin
+    for (t = 0; t < 2; t = t + 1) begin
+      err_hit[t]  = 1'b0;
+      err_code[t] = 8'hFF;
+      err_addr[t] = {AW{1'b0}};
+      if (saf_st_mismatch_valid && saf_st_mismatch_tag == t[0]) begin
+        err_hit[t]  = 1'b1;
+        err_code[t] = MLD_ERR_STCOUNT;
+      end
+      if (rcv_job_err_valid && rcv_job_err_tag == t[0] && rcv_job_err_code <= err_code[t]) begin
+        err_hit[t]  = 1'b1;
+        err_code[t] = rcv_job_err_code;
+        err_addr[t] = rcv_job_err_addr;
+      end
+      if (dma_xf_done_valid && dma_xf_done_err != 8'd0 && dma_xf_done_tag == t[0] &&
+          dma_xf_done_err <= err_code[t]) begin
+        err_hit[t]  = 1'b1;
+        err_code[t] = dma_xf_done_err;
+        err_addr[t] = dma_xf_done_addr;
+      end
+    end
+  end
+
+  // Retries and ECC corrections go to the oldest running job
+  wire cnt_tag = (st[rtag] == MLD_JS_RUN) ? rtag : !rtag;
+
+  // Status record of the oldest job
+  wire [MLD_JR_W-1:0] rrec = rec[rtag];
+  wire [255:0] sts_data = {
+    cnt_ecc[rtag],
+    cnt_dexc[rtag],
+    cnt_retry[rtag],
+    cnt_tiles[rtag],
+    {(64 - AW) {1'b0}},
+    eaddr[rtag],
+    rrec[MLD_JR_COOKIE_LSB+:32],
+    index[rtag],
+    7'd0,
+    1'b1,
+    code[rtag]
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (t = 0; t < 2; t = t + 1) begin
+        st[t] <= MLD_JS_EMPTY;
+        rec[t] <= {MLD_JR_W{1'b0}};
+        index[t] <= 16'd0;
+        dsc_addr[t] <= {AW{1'b0}};
+        code[t] <= 8'd0;
+        eaddr[t] <= {AW{1'b0}};
+        cnt_tiles[t] <= 32'd0;
+        cnt_retry[t] <= 32'd0;
+        cnt_dexc[t] <= 32'd0;
+        cnt_ecc[t] <= 32'd0;
+        abort_sent[t] <= 1'b0;
+      end
+      fseq <= 3'd0;
+      pseq <= 3'd0;
+      rseq <= 3'd0;
+      fptr <= 16'd0;
+      tail <= 16'd0;
+      fatal <= 1'b0;
+      abort_busy <= 1'b0;
+      sts_wait <= 1'b0;
+      fet_start <= 1'b0;
+      fet_addr <= {AW{1'b0}};
+      plan_start <= 1'b0;
+      plan_tag <= 1'b0;
+      plan_clear <= 2'b00;
+      cmd_abort_valid <= 1'b0;
+      cmd_abort_tag <= 1'b0;
+      cmd_sts_req_valid <= 1'b0;
+      cmd_sts_req_addr <= {AW{1'b0}};
+      cmd_sts_req_data <= 256'd0;
+      job_end_valid <= 1'b0;
+      job_end_code <= 8'd0;
+      job_end_addr <= {AW{1'b0}};
+      job_end_index <= 16'd0;
+      job_end_irq <= 1'b0;
+    end else begin
+      fet_start <= 1'b0;
+      plan_start <= 1'b0;
+      plan_clear <= 2'b00;
+      cmd_abort_valid <= 1'b0;
+      job_end_valid <= 1'b0;
+      if (rcv_fatal || saf_fatal) fatal <= 1'b1;
+
+      // Fetch the next slot of the ring
+      if (can_fetch) begin
+        fet_start <= 1'b1;
+        fet_addr <= reg_ring_base + ({{(AW - 16) {1'b0}}, fptr} << 7);
+        st[ftag] <= MLD_JS_LOAD;
+        index[ftag] <= fptr;
+        dsc_addr[ftag] <= reg_ring_base + ({{(AW - 16) {1'b0}}, fptr} << 7);
+        code[ftag] <= 8'd0;
+        eaddr[ftag] <= {AW{1'b0}};
+        cnt_tiles[ftag] <= 32'd0;
+        cnt_retry[ftag] <= 32'd0;
+        cnt_dexc[ftag] <= 32'd0;
+        cnt_ecc[ftag] <= 32'd0;
+        abort_sent[ftag] <= 1'b0;
+        fptr <= (fptr + 16'd1) & ring_mask;
+        fseq <= fseq + 3'd1;
+      end
+
+      // Take the validator verdict
+      for (t = 0; t < 2; t = t + 1) begin
+        if (st[t] == MLD_JS_LOAD && val_done) begin
+          rec[t] <= val_job;
+          if (val_code != MLD_ERR_NONE) begin
+            st[t] <= MLD_JS_END;
+            code[t] <= val_code;
+            eaddr[t] <= dsc_addr[t];
+          end else if (fatal) begin
+            st[t] <= MLD_JS_END;
+            code[t] <= MLD_ERR_FATAL;
+          end else begin
+            st[t] <= MLD_JS_READY;
+          end
+        end
+      end
+
+      // Hand jobs to the planner in ring order; a barrier waits for every older job to retire
+      if (unplanned != 3'd0) begin
+        if (st[ptag] == MLD_JS_END) begin
+          pseq <= pseq + 3'd1;
+        end else if (st[ptag] == MLD_JS_READY && fatal) begin
+          st[ptag] <= MLD_JS_END;
+          code[ptag] <= MLD_ERR_FATAL;
+          pseq <= pseq + 3'd1;
+        end else if (st[ptag] == MLD_JS_READY && !plan_busy && !plan_start &&
+                     (!rec[ptag][MLD_JR_FLAGS_LSB+MLD_JF_BARRIER] || rseq == pseq)) begin
+          st[ptag] <= MLD_JS_RUN;
+          plan_start <= 1'b1;
+          plan_tag <= ptag;
+          pseq <= pseq + 3'd1;
+        end
+      end
+
+      // Running jobs: completion, errors, fatal
+      for (t = 0; t < 2; t = t + 1) begin
+        if (st[t] == MLD_JS_RUN) begin
+          if (err_hit[t] || fatal) begin
+            st[t] <= MLD_JS_ABORT;
+            code[t] <= err_hit[t] ? err_code[t] : MLD_ERR_FATAL;
+            eaddr[t] <= err_hit[t] ? err_addr[t] : {AW{1'b0}};
+          end else if (plan_done[t]) begin
+            st[t] <= MLD_JS_END;
+          end
+        end
+        if (st[t] == MLD_JS_DRAIN && (plan_quiet[t] || fatal)) st[t] <= MLD_JS_END;
+      end
+
+      // Abort one tag at a time because the answer carries no tag
+      if (!abort_busy) begin
+        if (st[0] == MLD_JS_ABORT && !abort_sent[0]) begin
+          cmd_abort_valid <= 1'b1;
+          cmd_abort_tag <= 1'b0;
+          abort_sent[0] <= 1'b1;
+          abort_busy <= 1'b1;
+        end else if (st[1] == MLD_JS_ABORT && !abort_sent[1]) begin
+          cmd_abort_valid <= 1'b1;
+          cmd_abort_tag <= 1'b1;
+          abort_sent[1] <= 1'b1;
+          abort_busy <= 1'b1;
+        end
+      end else if (dma_abort_done) begin
+        abort_busy <= 1'b0;
+        st[cmd_abort_tag] <= MLD_JS_DRAIN;
+      end
+
+      // Per-job counters
+      if (rel_valid) begin
+        cnt_tiles[rel_tag] <= cnt_tiles[rel_tag] + 32'd1;
+        if (rel_class == MLD_VC_DATAEXC) cnt_dexc[rel_tag] <= cnt_dexc[rel_tag] + 32'd1;
+      end
+      if (rcv_cnt_retry) cnt_retry[cnt_tag] <= cnt_retry[cnt_tag] + 32'd1;
+      cnt_ecc[cnt_tag] <= cnt_ecc[cnt_tag] + {24'd0, ecc_count};
+
+      // Write status records and advance the tail strictly in ring order
+      if (in_engine != 3'd0 && st[rtag] == MLD_JS_END && !sts_wait) begin
+        if (rrec[MLD_JR_STSOK]) begin
+          st[rtag] <= MLD_JS_STATUS;
+          cmd_sts_req_valid <= 1'b1;
+          cmd_sts_req_addr <= rrec[MLD_JR_S_LSB+:AW];
+          cmd_sts_req_data <= sts_data;
+          sts_wait <= 1'b1;
+        end else begin
+          st[rtag] <= MLD_JS_STATUS;
+          sts_wait <= 1'b1;
+        end
+      end
+      if (cmd_sts_req_valid && dma_sts_req_ready) cmd_sts_req_valid <= 1'b0;
+      if (sts_wait && st[rtag] == MLD_JS_STATUS && !cmd_sts_req_valid &&
+          (dma_sts_done_valid || !rrec[MLD_JR_STSOK])) begin
+        sts_wait <= 1'b0;
+        st[rtag] <= MLD_JS_EMPTY;
+        plan_clear[rtag] <= 1'b1;
+        rseq <= rseq + 3'd1;
+        tail <= (tail + 16'd1) & ring_mask;
+        job_end_valid <= 1'b1;
+        job_end_code <= (code[rtag] == MLD_ERR_NONE && dma_sts_done_valid && dma_sts_done_err != 8'd0) ?
+            dma_sts_done_err : code[rtag];
+        job_end_addr <= (code[rtag] == MLD_ERR_NONE && dma_sts_done_valid && dma_sts_done_err != 8'd0) ?
+            rrec[MLD_JR_S_LSB+:AW] : eaddr[rtag];
+        job_end_index <= index[rtag];
+        job_end_irq <= rrec[MLD_JR_FLAGS_LSB+MLD_JF_IRQ];
+      end
+    end
+  end
+
+endmodule

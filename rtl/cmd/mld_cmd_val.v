@@ -1,0 +1,418 @@
+// Descriptor validator
+
+module mld_cmd_val (
+    clk,
+    rst_n,
+    val_start,
+    val_dsc,
+    val_crc_ok,
+    val_fetch_err,
+    val_done,
+    val_code,
+    val_job
+);
+
+  parameter DCOLS = 32;
+  parameter SPM_KIB = 512;
+
+  `include "mld_defs.vh"
+  `include "mld_cmd_defs.vh"
+
+  localparam HALF_BYTES = SPM_KIB * 512;
+  localparam NMAX = SPM_KIB * 8;
+  localparam MIN_STAGE = 2 * (2 * MLD_MT_MIN * 32 * 4 + 8 * MLD_MT_MIN + 512);
+  localparam KMAX_BYTES = ((HALF_BYTES - (NMAX / 32) * 384 - MIN_STAGE) / 80) / 32 * 32;
+  localparam [23:0] NARROW_RECIP = 24'((1 << 20) / (DCOLS - 1) + 1);
+
+  localparam [2:0] V_IDLE = 3'd0;
+  localparam [2:0] V_FIT = 3'd1;
+  localparam [2:0] V_MUL = 3'd2;
+  localparam [2:0] V_WIN = 3'd3;
+  localparam [2:0] V_DONE = 3'd4;
+
+  input clk;
+  input rst_n;
+  input val_start;
+  input [MLD_DSC_W-1:0] val_dsc;
+  input val_crc_ok;
+  input val_fetch_err;
+  output reg val_done;
+  output reg [7:0] val_code;
+  output reg [MLD_JR_W-1:0] val_job;
+
+  reg [2:0] state;
+
+  // Descriptor words
+  wire [31:0] w0 = val_dsc[MLD_DW_CTRL*32+:32];
+  wire [31:0] w1 = val_dsc[MLD_DW_DIMS*32+:32];
+  wire [31:0] w2 = val_dsc[MLD_DW_K*32+:32];
+  wire [31:0] w20 = val_dsc[MLD_DW_QUANT*32+:32];
+
+  function [39:0] dsc_addr;
+    input [MLD_DSC_W-1:0] d;
+    input integer w;
+    begin
+      dsc_addr = {d[(w+1)*32+:8], d[w*32+:32]};
+    end
+  endfunction
+
+  // Any nonzero reserved field
+  reg rsv_bad;
+  integer w;
+  always @(*) begin
+    rsv_bad = (w0 & MLD_DF_RSV_MASK) != 32'd0 || w2[31:16] != 16'd0 || w20[31:24] != 8'd0;
+    for (w = MLD_DW_A + 1; w <= MLD_DW_WLIMIT + 1; w = w + 2)
+      if (val_dsc[w*32+8+:24] != 24'd0) rsv_bad = 1'b1;
+    for (w = MLD_DW_RSV_FIRST; w <= MLD_DW_RSV_LAST; w = w + 1)
+      if (val_dsc[w*32+:32] != 32'd0) rsv_bad = 1'b1;
+  end
+
+  // Decoded fields held for the whole check
+  reg [15:0] m;
+  reg [15:0] n;
+  reg [15:0] k;
+  reg [1:0] fmta;
+  reg [1:0] fmtb;
+  reg [2:0] ofmt;
+  reg dump;
+  reg [1:0] esh_a;
+  reg [1:0] esh_b;
+  reg [1:0] osh;
+  reg [12:0] nblk;
+  reg [12:0] nkblk;
+  reg [39:0] a_addr;
+  reg [39:0] b_addr;
+  reg [39:0] c_addr;
+  reg [39:0] p_addr;
+  reg [39:0] s_addr;
+  reg [39:0] d_addr;
+  reg [39:0] wbase;
+  reg [39:0] wlimit;
+  reg [9:0] early;
+  reg [MLD_JR_W-1:0] job;
+
+  // Output size in bytes as a shift
+  function [1:0] out_shift;
+    input [2:0] f;
+    begin
+      case (f)
+        MLD_OFMT_BF16: out_shift = 2'd1;
+        MLD_OFMT_INT32, MLD_OFMT_FP32: out_shift = 2'd2;
+        default: out_shift = 2'd0;
+      endcase
+    end
+  endfunction
+
+  // Early checks on the raw descriptor, one bit per code
+  wire [1:0] d_fa = w0[MLD_DF_FMTA_LSB+:2];
+  wire [1:0] d_fb = w0[MLD_DF_FMTB_LSB+:2];
+  wire [2:0] d_of = w0[MLD_DF_OFMT_LSB+:3];
+  wire d_int = d_fa == MLD_FMT_INT8;
+  wire d_out_int = d_of == MLD_OFMT_INT8 || d_of == MLD_OFMT_INT32;
+  wire d_dump = w0[MLD_DF_DUMP];
+  wire [15:0] d_k = w2[15:0];
+  wire [12:0] d_nkblk = {1'b0, d_k[15:5]} + {12'd0, d_k[4:0] != 5'd0};
+  wire [12:0] d_nblk = {2'b0, w1[31:21]} + {12'd0, w1[20:16] != 5'd0};
+  wire d_wide = d_fa == MLD_FMT_BF16 || d_fb == MLD_FMT_BF16;
+  wire [17:0] d_ke = d_wide ? {d_nkblk, 6'd0} : {1'b0, d_nkblk, 5'd0};
+  wire d_align_bad =
+      (dsc_addr(val_dsc, MLD_DW_A) & 40'h1F) != 40'd0 ||
+      (dsc_addr(val_dsc, MLD_DW_B) & 40'h1F) != 40'd0 ||
+      (dsc_addr(val_dsc, MLD_DW_C) & 40'h1F) != 40'd0 ||
+      (dsc_addr(val_dsc, MLD_DW_PARAM) & 40'h1F) != 40'd0 ||
+      (dsc_addr(val_dsc, MLD_DW_STATUS) & 40'h1F) != 40'd0 ||
+      (d_dump && (dsc_addr(val_dsc, MLD_DW_DUMP) & 40'h1F) != 40'd0);
+
+  wire [9:0] d_early;
+  assign d_early[0] = 1'b0;
+  assign d_early[1] = !val_crc_ok;
+  assign d_early[2] = w0[7:0] != MLD_OP_GEMM;
+  assign d_early[3] = d_of > MLD_OFMT_FP32 || d_int != (d_fb == MLD_FMT_INT8) || d_int != d_out_int;
+  assign d_early[4] = w0[MLD_DF_CLIP] && d_of != MLD_OFMT_INT8;
+  assign d_early[5] = w1[15:0] == 16'd0 || w1[31:16] == 16'd0 || d_k == 16'd0;
+  assign d_early[6] = d_ke > KMAX_BYTES || w1[31:16] > NMAX;
+  assign d_early[7] = d_align_bad;
+  assign d_early[8] = 1'b0;
+  assign d_early[9] = rsv_bad;
+
+  // Tile height search over heights 256 down to 8, three B and four staging buffers before two and two
+  reg [3:0] mtlog;
+  reg wide;
+  reg fit_found;
+  reg [24:0] bb;
+  reg [24:0] pbytes;
+  wire [24:0] ab = {7'd0, nkblk, 5'd0} << (mtlog + {2'd0, esh_a});
+  wire [24:0] sb = ({16'd0, 9'd1} << (mtlog + 4'd6 + {2'd0, osh})) +
+                   (dump ? (({16'd0, 9'd1} << (mtlog + 4'd3)) + 25'd512) : 25'd0);
+  wire [26:0] fit_bytes = {2'd0, pbytes} + (wide ? {2'd0, bb} + {1'd0, bb, 1'b0} : {1'd0, bb, 1'b0}) +
+                          {1'd0, ab, 1'b0} + (wide ? {sb, 2'b00} : {1'd0, sb, 1'b0});
+  wire fit_ok = fit_bytes <= HALF_BYTES;
+
+  // Shared multiplier, two stages
+  reg [23:0] mul_x;
+  reg [15:0] mul_y;
+  reg [39:0] mul_p;
+  reg [2:0] mul_step;
+  reg [2:0] mul_wait;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mul_p <= 40'd0;
+    else mul_p <= mul_x * mul_y;
+  end
+
+  reg [40:0] ext_a;
+  reg [40:0] ext_b;
+  reg [40:0] ext_c;
+  reg [40:0] ext_d;
+  reg [23:0] nstripes;
+  reg [23:0] ntiles;
+  reg [2:0] region;
+  reg sts_bad;
+  wire [16:0] mtiles = ({1'b0, m} + (17'd1 << mtlog) - 17'd1) >> mtlog;
+  reg win_bad;
+
+  // Region under the window check
+  reg [39:0] reg_addr;
+  reg [40:0] reg_ext;
+  reg reg_on;
+  always @(*) begin
+    reg_on = 1'b1;
+    case (region)
+      3'd0: begin
+        reg_addr = a_addr;
+        reg_ext  = ext_a;
+      end
+      3'd1: begin
+        reg_addr = b_addr;
+        reg_ext  = ext_b;
+      end
+      3'd2: begin
+        reg_addr = c_addr;
+        reg_ext  = ext_c;
+      end
+      3'd3: begin
+        reg_addr = p_addr;
+        reg_ext  = {16'd0, pbytes};
+      end
+      3'd4: begin
+        reg_addr = s_addr;
+        reg_ext  = 41'd32;
+      end
+      default: begin
+        reg_addr = d_addr;
+        reg_ext  = ext_d;
+        reg_on   = dump;
+      end
+    endcase
+  end
+  wire [40:0] reg_end = {1'b0, reg_addr} + reg_ext;
+  wire reg_out = reg_on && (reg_addr < wbase || reg_end > {1'b0, wlimit});
+
+  // Lowest failing code
+  reg [7:0] final_code;
+  always @(*) begin
+    final_code = MLD_ERR_NONE;
+    if (early[9]) final_code = MLD_ERR_RESERVED;
+    if (win_bad) final_code = MLD_ERR_WINDOW;
+    if (early[7]) final_code = MLD_ERR_ALIGN;
+    if (early[6] || !fit_found) final_code = MLD_ERR_LIMIT;
+    if (early[5]) final_code = MLD_ERR_ZERO;
+    if (early[4]) final_code = MLD_ERR_FLAGS;
+    if (early[3]) final_code = MLD_ERR_FORMAT;
+    if (early[2]) final_code = MLD_ERR_OPCODE;
+    if (early[1]) final_code = MLD_ERR_CRC;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= V_IDLE;
+      val_done <= 1'b0;
+      val_code <= 8'd0;
+      val_job <= {MLD_JR_W{1'b0}};
+      m <= 16'd0;
+      n <= 16'd0;
+      k <= 16'd0;
+      fmta <= 2'd0;
+      fmtb <= 2'd0;
+      ofmt <= 3'd0;
+      dump <= 1'b0;
+      esh_a <= 2'd0;
+      esh_b <= 2'd0;
+      osh <= 2'd0;
+      nblk <= 13'd0;
+      nkblk <= 13'd0;
+      a_addr <= 40'd0;
+      b_addr <= 40'd0;
+      c_addr <= 40'd0;
+      p_addr <= 40'd0;
+      s_addr <= 40'd0;
+      d_addr <= 40'd0;
+      wbase <= 40'd0;
+      wlimit <= 40'd0;
+      early <= 10'd0;
+      job <= {MLD_JR_W{1'b0}};
+      mtlog <= 4'd0;
+      wide <= 1'b0;
+      fit_found <= 1'b0;
+      bb <= 25'd0;
+      pbytes <= 25'd0;
+      mul_x <= 24'd0;
+      mul_y <= 16'd0;
+      mul_step <= 3'd0;
+      mul_wait <= 3'd0;
+      ext_a <= 41'd0;
+      ext_b <= 41'd0;
+      ext_c <= 41'd0;
+      ext_d <= 41'd0;
+      nstripes <= 24'd0;
+      ntiles <= 24'd0;
+      region <= 3'd0;
+      win_bad <= 1'b0;
+      sts_bad <= 1'b0;
+    end else begin
+      val_done <= 1'b0;
+      case (state)
+        V_IDLE: begin
+          if (val_start) begin
+            // Latch fields and run the checks that need no arithmetic
+            m <= w1[15:0];
+            n <= w1[31:16];
+            k <= d_k;
+            fmta <= d_fa;
+            fmtb <= d_fb;
+            ofmt <= d_of;
+            dump <= d_dump;
+            esh_a <= {1'b0, d_fa == MLD_FMT_BF16};
+            esh_b <= {1'b0, d_fb == MLD_FMT_BF16};
+            osh <= out_shift(d_of);
+            nblk <= d_nblk;
+            nkblk <= d_nkblk;
+            a_addr <= dsc_addr(val_dsc, MLD_DW_A);
+            b_addr <= dsc_addr(val_dsc, MLD_DW_B);
+            c_addr <= dsc_addr(val_dsc, MLD_DW_C);
+            p_addr <= dsc_addr(val_dsc, MLD_DW_PARAM);
+            s_addr <= dsc_addr(val_dsc, MLD_DW_STATUS);
+            d_addr <= dsc_addr(val_dsc, MLD_DW_DUMP);
+            wbase <= dsc_addr(val_dsc, MLD_DW_WBASE);
+            wlimit <= dsc_addr(val_dsc, MLD_DW_WLIMIT);
+            early <= d_early;
+            job[MLD_JR_A_LSB+:40] <= dsc_addr(val_dsc, MLD_DW_A);
+            job[MLD_JR_B_LSB+:40] <= dsc_addr(val_dsc, MLD_DW_B);
+            job[MLD_JR_C_LSB+:40] <= dsc_addr(val_dsc, MLD_DW_C);
+            job[MLD_JR_P_LSB+:40] <= dsc_addr(val_dsc, MLD_DW_PARAM);
+            job[MLD_JR_S_LSB+:40] <= dsc_addr(val_dsc, MLD_DW_STATUS);
+            job[MLD_JR_D_LSB+:40] <= dsc_addr(val_dsc, MLD_DW_DUMP);
+            job[MLD_JR_WB_LSB+:40] <= dsc_addr(val_dsc, MLD_DW_WBASE);
+            job[MLD_JR_WL_LSB+:40] <= dsc_addr(val_dsc, MLD_DW_WLIMIT);
+            job[MLD_JR_M_LSB+:16] <= w1[15:0];
+            job[MLD_JR_N_LSB+:16] <= w1[31:16];
+            job[MLD_JR_K_LSB+:16] <= d_k;
+            job[MLD_JR_FMTA_LSB+:2] <= d_fa;
+            job[MLD_JR_FMTB_LSB+:2] <= d_fb;
+            job[MLD_JR_OFMT_LSB+:3] <= d_of;
+            job[MLD_JR_FLAGS_LSB+MLD_JF_IRQ] <= w0[MLD_DF_IRQ];
+            job[MLD_JR_FLAGS_LSB+MLD_JF_BARRIER] <= w0[MLD_DF_BARRIER];
+            job[MLD_JR_FLAGS_LSB+MLD_JF_NOCHK] <= w0[MLD_DF_NOCHK];
+            job[MLD_JR_FLAGS_LSB+MLD_JF_DUMP] <= w0[MLD_DF_DUMP];
+            job[MLD_JR_FLAGS_LSB+MLD_JF_RELU] <= w0[MLD_DF_RELU];
+            job[MLD_JR_FLAGS_LSB+MLD_JF_CLIP] <= w0[MLD_DF_CLIP];
+            job[MLD_JR_ZP_LSB+:24] <= w20[23:0];
+            job[MLD_JR_COOKIE_LSB+:32] <= val_dsc[MLD_DW_COOKIE*32+:32];
+            bb <= {2'd0, d_nkblk, 10'd0} << (d_fb == MLD_FMT_BF16);
+            pbytes <= {4'd0, d_nblk, 8'd0} + {5'd0, d_nblk, 7'd0};
+            mtlog <= MLD_MTLOG_MAX[3:0];
+            wide <= 1'b1;
+            fit_found <= 1'b0;
+            win_bad <= 1'b0;
+            sts_bad <= (dsc_addr(val_dsc, MLD_DW_STATUS) & 40'h1F) != 40'd0;
+            if (val_fetch_err) begin
+              val_code <= MLD_ERR_FETCH;
+              val_job[MLD_JR_STSOK] <= 1'b0;
+              val_done <= 1'b1;
+            end else begin
+              state <= V_FIT;
+            end
+          end
+        end
+
+        V_FIT: begin
+          // Take the first candidate that fits the job's half
+          if (fit_ok || (mtlog == MLD_MTLOG_MIN[3:0] && !wide)) begin
+            fit_found <= fit_ok;
+            mul_step <= 3'd0;
+            mul_wait <= 3'd0;
+            state <= V_MUL;
+          end else begin
+            if (!wide) mtlog <= mtlog - 4'd1;
+            wide <= !wide;
+          end
+        end
+
+        V_MUL: begin
+          // Feed one product at a time and collect it two cycles later
+          mul_wait <= mul_wait + 3'd1;
+          if (mul_wait == 3'd0) begin
+            case (mul_step)
+              3'd0: begin
+                mul_x <= {11'd0, nkblk};
+                mul_y <= m;
+              end
+              3'd1: begin
+                mul_x <= {11'd0, nblk};
+                mul_y <= k;
+              end
+              3'd2: begin
+                mul_x <= {11'd0, nblk};
+                mul_y <= m;
+              end
+              3'd3: begin
+                mul_x <= NARROW_RECIP;
+                mul_y <= n + DCOLS[15:0] - 16'd2;
+              end
+              3'd4: begin
+                mul_x <= nstripes;
+                mul_y <= mtiles[15:0];
+              end
+              default: begin
+                mul_x <= ntiles;
+                mul_y <= (16'd1 << mtlog) + 16'd64;
+              end
+            endcase
+          end else if (mul_wait == 3'd2) begin
+            mul_wait <= 3'd0;
+            mul_step <= mul_step + 3'd1;
+            case (mul_step)
+              3'd0: ext_a <= {1'b0, mul_p} << (5 + esh_a);
+              3'd1: ext_b <= {1'b0, mul_p} << (5 + esh_b);
+              3'd2: ext_c <= {1'b0, mul_p} << (5 + osh);
+              3'd3: nstripes <= {4'd0, mul_p[39:20]};
+              3'd4: ntiles <= mul_p[23:0];
+              default: begin
+                ext_d <= {1'b0, mul_p} << 3;
+                region <= 3'd0;
+                state <= V_WIN;
+              end
+            endcase
+          end
+        end
+
+        V_WIN: begin
+          if (reg_out) win_bad <= 1'b1;
+          if (reg_out && region == 3'd4) sts_bad <= 1'b1;
+          region <= region + 3'd1;
+          if (region == 3'd5) state <= V_DONE;
+        end
+
+        default: begin
+          val_code <= final_code;
+          val_job <= job;
+          val_job[MLD_JR_MTLOG_LSB+:MLD_JR_MTLOG_W] <= mtlog;
+          val_job[MLD_JR_WIDE] <= wide;
+          val_job[MLD_JR_STSOK] <= !early[1] && !sts_bad;
+          val_done <= 1'b1;
+          state <= V_IDLE;
+        end
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,164 @@
+// Command unit constants
+
+// Register offsets
+localparam [11:0] MLD_REG_ID            = 12'h000;
+localparam [11:0] MLD_REG_VERSION       = 12'h004;
+localparam [11:0] MLD_REG_BUILD         = 12'h008;
+localparam [11:0] MLD_REG_BUILD2        = 12'h00C;
+localparam [11:0] MLD_REG_CTRL          = 12'h010;
+localparam [11:0] MLD_REG_STATUS        = 12'h014;
+localparam [11:0] MLD_REG_RING_BASE_LO  = 12'h020;
+localparam [11:0] MLD_REG_RING_BASE_HI  = 12'h024;
+localparam [11:0] MLD_REG_RING_SIZE     = 12'h028;
+localparam [11:0] MLD_REG_RING_HEAD     = 12'h02C;
+localparam [11:0] MLD_REG_RING_TAIL     = 12'h030;
+localparam [11:0] MLD_REG_DOORBELL      = 12'h034;
+localparam [11:0] MLD_REG_IRQ_STATUS    = 12'h040;
+localparam [11:0] MLD_REG_IRQ_ENABLE    = 12'h044;
+localparam [11:0] MLD_REG_ERR_CODE      = 12'h050;
+localparam [11:0] MLD_REG_ERR_ADDR_LO   = 12'h054;
+localparam [11:0] MLD_REG_ERR_ADDR_HI   = 12'h058;
+localparam [11:0] MLD_REG_ERR_INDEX     = 12'h05C;
+localparam [11:0] MLD_REG_FAULT_MAP_LO  = 12'h060;
+localparam [11:0] MLD_REG_FAULT_MAP_HI  = 12'h064;
+localparam [11:0] MLD_REG_KAPPA         = 12'h070;
+localparam [11:0] MLD_REG_NTERM         = 12'h074;
+localparam [11:0] MLD_REG_CNT_TILES     = 12'h080;
+localparam [11:0] MLD_REG_CNT_RETRIES   = 12'h084;
+localparam [11:0] MLD_REG_CNT_TRANSIENT = 12'h088;
+localparam [11:0] MLD_REG_CNT_REPAIRS   = 12'h08C;
+localparam [11:0] MLD_REG_CNT_DATAEXC   = 12'h090;
+localparam [11:0] MLD_REG_CNT_ECC       = 12'h094;
+localparam [11:0] MLD_REG_WDOG_DEFAULT  = 12'h0A0;
+localparam [11:0] MLD_REG_SAF_CAUSE     = 12'h0B0;
+
+// Register values
+localparam [31:0] MLD_ID_VALUE       = 32'h4D4C4430;
+localparam [31:0] MLD_VERSION_VALUE  = 32'h00010000;
+localparam [31:0] MLD_WDOG_RESET     = 32'h00100000;
+localparam MLD_IRQ_W                 = 4;
+localparam MLD_IRQ_DONE              = 0;
+localparam MLD_IRQ_ERR               = 1;
+localparam MLD_IRQ_FATAL             = 2;
+localparam MLD_IRQ_NONFATAL          = 3;
+
+// AXI responses
+localparam [1:0] MLD_RESP_OKAY   = 2'b00;
+localparam [1:0] MLD_RESP_SLVERR = 2'b10;
+localparam [1:0] MLD_RESP_DECERR = 2'b11;
+
+// Descriptor words and fields
+localparam MLD_DSC_W         = 1024;
+localparam MLD_DSC_BEATS     = 4;
+localparam MLD_DSC_CRC_WORDS = 31;
+localparam MLD_DW_CTRL       = 0;
+localparam MLD_DW_DIMS       = 1;
+localparam MLD_DW_K          = 2;
+localparam MLD_DW_WDOG       = 3;
+localparam MLD_DW_A          = 4;
+localparam MLD_DW_B          = 6;
+localparam MLD_DW_C          = 8;
+localparam MLD_DW_PARAM      = 10;
+localparam MLD_DW_STATUS     = 12;
+localparam MLD_DW_DUMP       = 14;
+localparam MLD_DW_WBASE      = 16;
+localparam MLD_DW_WLIMIT     = 18;
+localparam MLD_DW_QUANT      = 20;
+localparam MLD_DW_COOKIE     = 21;
+localparam MLD_DW_RSV_FIRST  = 22;
+localparam MLD_DW_RSV_LAST   = 30;
+localparam MLD_DW_CRC        = 31;
+
+localparam [7:0] MLD_OP_GEMM   = 8'h01;
+localparam MLD_DF_FMTA_LSB     = 8;
+localparam MLD_DF_FMTB_LSB     = 10;
+localparam MLD_DF_OFMT_LSB     = 12;
+localparam MLD_DF_IRQ          = 16;
+localparam MLD_DF_BARRIER      = 17;
+localparam MLD_DF_NOCHK        = 18;
+localparam MLD_DF_DUMP         = 19;
+localparam MLD_DF_RELU         = 20;
+localparam MLD_DF_CLIP         = 21;
+localparam [31:0] MLD_DF_RSV_MASK = 32'hFFC0_8000;
+
+// CRC-32
+localparam [31:0] MLD_CRC_POLY = 32'hEDB88320;
+localparam [31:0] MLD_CRC_INIT = 32'hFFFFFFFF;
+
+// Job slot states
+localparam MLD_JS_W            = 3;
+localparam [2:0] MLD_JS_EMPTY  = 3'd0;
+localparam [2:0] MLD_JS_LOAD   = 3'd1;
+localparam [2:0] MLD_JS_READY  = 3'd2;
+localparam [2:0] MLD_JS_RUN    = 3'd3;
+localparam [2:0] MLD_JS_ABORT  = 3'd4;
+localparam [2:0] MLD_JS_DRAIN  = 3'd5;
+localparam [2:0] MLD_JS_END    = 3'd6;
+localparam [2:0] MLD_JS_STATUS = 3'd7;
+
+// Planner sequencer states
+localparam MLD_PS_W            = 2;
+localparam [1:0] MLD_PS_IDLE   = 2'd0;
+localparam [1:0] MLD_PS_SETUP  = 2'd1;
+localparam [1:0] MLD_PS_RUN    = 2'd2;
+localparam [1:0] MLD_PS_BASE   = 2'd3;
+
+// Transfer ids: {kind, buffer, sequence}
+localparam [1:0] MLD_XK_A     = 2'd0;
+localparam [1:0] MLD_XK_B     = 2'd1;
+localparam [1:0] MLD_XK_PARAM = 2'd2;
+localparam [1:0] MLD_XK_STORE = 2'd3;
+localparam [1:0] MLD_XP_IMG0  = 2'd0;
+localparam [1:0] MLD_XP_IMG1  = 2'd1;
+localparam [1:0] MLD_XP_DUMP  = 2'd2;
+
+// Buffer counts per job half
+localparam MLD_ABUFS        = 2;
+localparam MLD_BBUFS        = 4;
+localparam MLD_SBUFS        = 4;
+localparam MLD_LOAD_SEQ     = 4;
+localparam MLD_MT_MAX       = 256;
+localparam MLD_MT_MIN       = 8;
+
+// Status record
+localparam MLD_STS_BYTES    = 32;
+
+// Flags kept with a job: {clip, relu, dump, nochk, barrier, irq}
+localparam MLD_JF_W        = 6;
+localparam MLD_JF_IRQ      = 0;
+localparam MLD_JF_BARRIER  = 1;
+localparam MLD_JF_NOCHK    = 2;
+localparam MLD_JF_DUMP     = 3;
+localparam MLD_JF_RELU     = 4;
+localparam MLD_JF_CLIP     = 5;
+
+// Validated job record
+localparam MLD_JR_A_LSB      = 0;
+localparam MLD_JR_B_LSB      = 40;
+localparam MLD_JR_C_LSB      = 80;
+localparam MLD_JR_P_LSB      = 120;
+localparam MLD_JR_S_LSB      = 160;
+localparam MLD_JR_D_LSB      = 200;
+localparam MLD_JR_WB_LSB     = 240;
+localparam MLD_JR_WL_LSB     = 280;
+localparam MLD_JR_ADDR_W     = 40;
+localparam MLD_JR_M_LSB      = 320;
+localparam MLD_JR_N_LSB      = 336;
+localparam MLD_JR_K_LSB      = 352;
+localparam MLD_JR_FMTA_LSB   = 368;
+localparam MLD_JR_FMTB_LSB   = 370;
+localparam MLD_JR_OFMT_LSB   = 372;
+localparam MLD_JR_FLAGS_LSB  = 375;
+localparam MLD_JR_ZP_LSB     = 381;
+localparam MLD_JR_CLO_LSB    = 389;
+localparam MLD_JR_CHI_LSB    = 397;
+localparam MLD_JR_COOKIE_LSB = 405;
+localparam MLD_JR_MTLOG_LSB  = 437;
+localparam MLD_JR_MTLOG_W    = 4;
+localparam MLD_JR_WIDE       = 441;
+localparam MLD_JR_STSOK      = 442;
+localparam MLD_JR_W          = 443;
+
+// Tile height choices, tallest first
+localparam MLD_MTLOG_MAX    = 8;
+localparam MLD_MTLOG_MIN    = 3;
