@@ -73,7 +73,7 @@ int main(int argc, char **argv) {
   int rule, set, fmt;
   int cfg[MLD_CFG_WORDS] = {0};
   unsigned int vrd[MLD_VRD_WORDS];
-  unsigned short *a = malloc(sizeof(unsigned short) * 64 * 96), *b = malloc(sizeof(unsigned short) * 96 * 32);
+  unsigned short *a = (unsigned short *)malloc(sizeof(unsigned short) * 64 * 96), *b = (unsigned short *)malloc(sizeof(unsigned short) * 96 * 32);
 
   printf("false-alarm run: %ld fault-free FP tiles, ROWS 32, DCOLS 32\n", tiles);
   cfg[MLD_CFG_ROWS] = 32;

@@ -446,8 +446,8 @@ static int weight_valid(const tile_t *t, int l) { return l >= t->dcols || l < t-
 /* Build check rows and weight sums (mld_cse) */
 static void encode_checks(tile_t *t, const float *a, const int32_t *a_int) {
   int i, k, l, n = t->dcols + 2;
-  float *column = malloc(sizeof(float) * (size_t)(t->m_rows > t->k_len ? t->m_rows : t->k_len) + 4);
-  float *absval = malloc(sizeof(float) * (size_t)(t->m_rows > t->k_len ? t->m_rows : t->k_len) + 4);
+  float *column = (float *)malloc(sizeof(float) * (size_t)(t->m_rows > t->k_len ? t->m_rows : t->k_len) + 4);
+  float *absval = (float *)malloc(sizeof(float) * (size_t)(t->m_rows > t->k_len ? t->m_rows : t->k_len) + 4);
 
   /* Per-k checksum and magnitude weights over logical data columns */
   for (k = 0; k < t->k_len; k++) {
@@ -559,9 +559,9 @@ static unsigned int op_from_float(float x) {
 static void run_array(tile_t *t) {
   int p, r, s, k, passes = (t->k_len + t->rows - 1) / t->rows, n = t->dcols + 2;
   int nrows = t->total_rows;
-  uint32_t *pass_out = malloc(sizeof(uint32_t) * (size_t)nrows);
-  unsigned int *hook_act = malloc(sizeof(unsigned int) * (size_t)nrows * t->rows);
-  unsigned long long *hook_wgt = malloc(sizeof(unsigned long long) * (size_t)t->rows);
+  uint32_t *pass_out = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)nrows);
+  unsigned int *hook_act = (unsigned int *)malloc(sizeof(unsigned int) * (size_t)nrows * t->rows);
+  unsigned long long *hook_wgt = (unsigned long long *)malloc(sizeof(unsigned long long) * (size_t)t->rows);
 
   for (p = 0; p < t->pcols; p++) {
     int l = t->logical[p];
@@ -653,7 +653,7 @@ static void check_tile(tile_t *t, int rule, unsigned int *vrd) {
   int row_fail = 0, first_row = 0x1FF, exc_count = 0, nrole_fail = 0, cls;
   unsigned long long role_fail = 0, obs_fail = 0, obs_eval = 0;
   unsigned kappa = 0, nterm = 0;
-  float *column = malloc(sizeof(float) * (size_t)(t->total_rows + pcols));
+  float *column = (float *)malloc(sizeof(float) * (size_t)(t->total_rows + pcols));
   const uint32_t *v = t->fin;
 
   memset(vrd, 0, sizeof(unsigned int) * MLD_VRD_WORDS);
@@ -828,12 +828,12 @@ int mld_model_tile(const int *cfg, const unsigned short *a, const unsigned short
 
   /* Decode operands */
   n = t.dcols + 2;
-  t.act = calloc((size_t)t.total_rows * t.k_len, sizeof(float));
-  t.act_int = calloc((size_t)t.total_rows * t.k_len, sizeof(int32_t));
-  t.skip_a = calloc((size_t)t.total_rows * t.k_len, 1);
-  t.wgt = calloc((size_t)t.k_len * n, sizeof(float));
-  t.wgt_int = calloc((size_t)t.k_len * n, sizeof(int32_t));
-  t.fin = calloc((size_t)t.total_rows * t.pcols, sizeof(uint32_t));
+  t.act = (float *)calloc((size_t)t.total_rows * t.k_len, sizeof(float));
+  t.act_int = (int32_t *)calloc((size_t)t.total_rows * t.k_len, sizeof(int32_t));
+  t.skip_a = (unsigned char *)calloc((size_t)t.total_rows * t.k_len, 1);
+  t.wgt = (float *)calloc((size_t)t.k_len * n, sizeof(float));
+  t.wgt_int = (int32_t *)calloc((size_t)t.k_len * n, sizeof(int32_t));
+  t.fin = (uint32_t *)calloc((size_t)t.total_rows * t.pcols, sizeof(uint32_t));
   a_val = t.act;
   a_int = t.act_int;
   for (i = 0; i < t.m_rows; i++)

@@ -402,10 +402,10 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
   ea = elem_bytes(d.fmt_a);
   eb = elem_bytes(d.fmt_b);
   eo = out_bytes(d.ofmt);
-  a = malloc(sizeof(unsigned short) * (size_t)m_tile * d.k);
-  b = malloc(sizeof(unsigned short) * (size_t)d.k * dcols);
-  c = malloc(sizeof(unsigned int) * (size_t)m_tile * dcols);
-  fin = malloc(sizeof(unsigned int) * (size_t)(m_tile + MLD_MODEL_MAX_CHECK_ROWS) * pcols);
+  a = (unsigned short *)malloc(sizeof(unsigned short) * (size_t)m_tile * d.k);
+  b = (unsigned short *)malloc(sizeof(unsigned short) * (size_t)d.k * dcols);
+  c = (unsigned int *)malloc(sizeof(unsigned int) * (size_t)m_tile * dcols);
+  fin = (unsigned int *)malloc(sizeof(unsigned int) * (size_t)(m_tile + MLD_MODEL_MAX_CHECK_ROWS) * pcols);
 
   cfg[MLD_CFG_ROWS] = rows;
   cfg[MLD_CFG_DCOLS] = dcols;
