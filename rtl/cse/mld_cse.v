@@ -1,0 +1,684 @@
+// Checksum encoder
+
+module mld_cse (
+    clk,
+    rst_n,
+    feed_cse_wrow_valid,
+    feed_cse_wrow,
+    feed_cse_wrow_int,
+    feed_cse_wrow_first,
+    feed_cse_wrow_last,
+    feed_cse_wrow_slot,
+    feed_cse_arow_valid,
+    feed_cse_arow,
+    feed_cse_arow_int,
+    feed_cse_arow_first,
+    feed_cse_arow_last,
+    feed_cse_arow_chk,
+    feed_cse_arow_tend,
+    cse_wrow_ready,
+    cse_wide_valid,
+    cse_wide,
+    cse_chk_valid,
+    cse_chk_row,
+    cse_wsum_valid,
+    cse_wsum_slot,
+    cse_wsum,
+    cse_wabs,
+    cse_nonfinite
+);
+  parameter ROWS = 32;
+  parameter DCOLS = 32;
+
+  `include "mld_defs.vh"
+  `include "mld_cse_defs.vh"
+
+  localparam NCH = DCOLS / MLD_CSE_NSUM;
+  localparam WLAT = MLD_CSE_ADD_LAT * NCH + 2 * MLD_CSE_ADD_LAT;
+  localparam WCOLS = DCOLS + 2;
+  localparam ENTRY_W = 1 + MLD_SLOT_W + 2 * WCOLS * 32;
+
+  input clk;
+  input rst_n;
+  input feed_cse_wrow_valid;
+  input [DCOLS*MLD_OP_W-1:0] feed_cse_wrow;
+  input feed_cse_wrow_int;
+  input feed_cse_wrow_first;
+  input feed_cse_wrow_last;
+  input [MLD_SLOT_W-1:0] feed_cse_wrow_slot;
+  input feed_cse_arow_valid;
+  input [ROWS*MLD_OP_W-1:0] feed_cse_arow;
+  input feed_cse_arow_int;
+  input feed_cse_arow_first;
+  input feed_cse_arow_last;
+  input feed_cse_arow_chk;
+  input feed_cse_arow_tend;
+  output cse_wrow_ready;
+  output reg cse_wide_valid;
+  output reg [2*MLD_WOP_W-1:0] cse_wide;
+  output reg cse_chk_valid;
+  output reg [MLD_CSE_NROW*ROWS*MLD_OP_W-1:0] cse_chk_row;
+  output reg cse_wsum_valid;
+  output reg [MLD_SLOT_W-1:0] cse_wsum_slot;
+  output reg [WCOLS*32-1:0] cse_wsum;
+  output reg [WCOLS*32-1:0] cse_wabs;
+  output reg cse_nonfinite;
+
+  genvar gc;
+  genvar gj;
+
+  // ---------------------------------------------------------------------
+  // Weight rows
+
+  // Sum integer weights at the tap
+  reg signed [15:0] tap_isum;
+  reg [15:0] tap_imag;
+  reg tap_any;
+  reg tap_nonfinite;
+  integer col;
+  always @(*) begin
+    tap_isum = 16'sd0;
+    tap_imag = 16'd0;
+    tap_any = 1'b0;
+    tap_nonfinite = 1'b0;
+    for (col = 0; col < DCOLS; col = col + 1) begin
+      if (!feed_cse_wrow[col*MLD_OP_W+MLD_OP_SKIP]) begin
+        tap_any = 1'b1;
+        tap_nonfinite = tap_nonfinite | feed_cse_wrow[col*MLD_OP_W+MLD_OP_NAN]
+                        | feed_cse_wrow[col*MLD_OP_W+MLD_OP_INF];
+        tap_isum = tap_isum + {{8{feed_cse_wrow[col*MLD_OP_W+7]}}, feed_cse_wrow[col*MLD_OP_W+:8]};
+        tap_imag = tap_imag + (feed_cse_wrow[col*MLD_OP_W+7]
+                               ? 16'd0 - {{8{1'b1}}, feed_cse_wrow[col*MLD_OP_W+:8]}
+                               : {8'd0, feed_cse_wrow[col*MLD_OP_W+:8]});
+      end
+    end
+  end
+
+  // Delay line beside the adder chains
+  reg dl_valid[0:WLAT];
+  reg [DCOLS*MLD_OP_W-1:0] dl_row[0:WLAT];
+  reg dl_int[0:WLAT];
+  reg dl_first[0:WLAT];
+  reg dl_last[0:WLAT];
+  reg dl_any[0:WLAT];
+  reg [31:0] dl_isum[0:WLAT];
+  integer stage;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (stage = 0; stage <= WLAT; stage = stage + 1) dl_valid[stage] <= 1'b0;
+    end else begin
+      dl_valid[0] <= feed_cse_wrow_valid && cse_wrow_ready;
+      for (stage = 1; stage <= WLAT; stage = stage + 1) dl_valid[stage] <= dl_valid[stage-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    dl_row[0] <= feed_cse_wrow;
+    dl_int[0] <= feed_cse_wrow_int;
+    dl_first[0] <= feed_cse_wrow_first;
+    dl_last[0] <= feed_cse_wrow_last;
+    dl_any[0] <= tap_any;
+    dl_isum[0] <= {tap_isum, tap_imag};
+    for (stage = 1; stage <= WLAT; stage = stage + 1) begin
+      dl_row[stage] <= dl_row[stage-1];
+      dl_int[stage] <= dl_int[stage-1];
+      dl_first[stage] <= dl_first[stage-1];
+      dl_last[stage] <= dl_last[stage-1];
+      dl_any[stage] <= dl_any[stage-1];
+      dl_isum[stage] <= dl_isum[stage-1];
+    end
+  end
+
+  // Interleaved sums across the row, four chains
+  wire [31:0] chain_sum[0:MLD_CSE_NSUM-1][0:NCH-1];
+  wire [31:0] chain_abs[0:MLD_CSE_NSUM-1][0:NCH-1];
+
+  generate
+    for (gc = 0; gc < MLD_CSE_NSUM; gc = gc + 1) begin : g_chain
+      for (gj = 0; gj < NCH; gj = gj + 1) begin : g_stage
+        wire [MLD_OP_W-1:0] element = dl_row[MLD_CSE_ADD_LAT*gj][(4*gj+gc)*MLD_OP_W+:MLD_OP_W];
+        wire [31:0] element_fp;
+        wire [31:0] previous_sum = (gj == 0) ? MLD_CSE_FP_ZERO : chain_sum[gc][(gj>0)?gj-1:0];
+        wire [31:0] previous_abs = (gj == 0) ? MLD_CSE_FP_ZERO : chain_abs[gc][(gj>0)?gj-1:0];
+        /* verilator lint_off PINCONNECTEMPTY */
+        // Chain adders run every cycle, so their valid and tag outputs are not needed
+        mld_cse_n2f u_n2f (
+            .operand(element),
+            .value(element_fp)
+        );
+        mld_cse_fadd #(
+            .ROUND_UP(0)
+        ) u_sum (
+            .clk(clk),
+            .rst_n(rst_n),
+            .in_valid(1'b1),
+            .in_tag(1'b0),
+            .in_bypass(element[MLD_OP_SKIP]),
+            .in_a(previous_sum),
+            .in_b(element_fp),
+            .out_valid(),
+            .out_tag(),
+            .out_sum(chain_sum[gc][gj])
+        );
+        mld_cse_fadd #(
+            .ROUND_UP(1)
+        ) u_abs (
+            .clk(clk),
+            .rst_n(rst_n),
+            .in_valid(1'b1),
+            .in_tag(1'b0),
+            .in_bypass(element[MLD_OP_SKIP]),
+            .in_a(previous_abs),
+            .in_b({1'b0, element_fp[30:0]}),
+            .out_valid(),
+            .out_tag(),
+            .out_sum(chain_abs[gc][gj])
+        );
+        /* verilator lint_on PINCONNECTEMPTY */
+      end
+    end
+  endgenerate
+
+  // Combine the four chains as (S0 + S1) + (S2 + S3)
+  wire [31:0] pair_sum[0:1];
+  wire [31:0] pair_abs[0:1];
+  wire [31:0] row_sum;
+  wire [31:0] row_abs;
+
+  generate
+    for (gc = 0; gc < 2; gc = gc + 1) begin : g_pair
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Fixed-latency adders, valid and tag unused
+      mld_cse_fadd #(
+          .ROUND_UP(0)
+      ) u_sum (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(1'b1),
+          .in_tag(1'b0),
+          .in_bypass(1'b0),
+          .in_a(chain_sum[2*gc][NCH-1]),
+          .in_b(chain_sum[2*gc+1][NCH-1]),
+          .out_valid(),
+          .out_tag(),
+          .out_sum(pair_sum[gc])
+      );
+      mld_cse_fadd #(
+          .ROUND_UP(1)
+      ) u_abs (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(1'b1),
+          .in_tag(1'b0),
+          .in_bypass(1'b0),
+          .in_a(chain_abs[2*gc][NCH-1]),
+          .in_b(chain_abs[2*gc+1][NCH-1]),
+          .out_valid(),
+          .out_tag(),
+          .out_sum(pair_abs[gc])
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  endgenerate
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Fixed-latency adders, valid and tag unused
+  mld_cse_fadd #(
+      .ROUND_UP(0)
+  ) u_row_sum (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(1'b1),
+      .in_tag(1'b0),
+      .in_bypass(1'b0),
+      .in_a(pair_sum[0]),
+      .in_b(pair_sum[1]),
+      .out_valid(),
+      .out_tag(),
+      .out_sum(row_sum)
+  );
+  mld_cse_fadd #(
+      .ROUND_UP(1)
+  ) u_row_abs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(1'b1),
+      .in_tag(1'b0),
+      .in_bypass(1'b0),
+      .in_a(pair_abs[0]),
+      .in_b(pair_abs[1]),
+      .out_valid(),
+      .out_tag(),
+      .out_sum(row_abs)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Convert to wide weights
+  function automatic [MLD_WOP_W-1:0] fp_to_wide;
+    input [31:0] value;
+    input skip;
+    reg special;
+    begin
+      special = (value[30:23] == MLD_CSE_FP_EMAX);
+      fp_to_wide = {MLD_WOP_W{1'b0}};
+      fp_to_wide[MLD_WOP_SKIP] = skip;
+      fp_to_wide[MLD_WOP_NAN] = special && (value[22:0] != 23'd0);
+      fp_to_wide[MLD_WOP_INF] = special && (value[22:0] == 23'd0);
+      fp_to_wide[MLD_WOP_SIGN] = value[31];
+      fp_to_wide[MLD_WOP_EXP_LSB+:MLD_EXP_W] = ((value[30:23] == 8'd0) ? 9'd1 : {1'b0, value[30:23]})
+                                               + MLD_CSE_WIDE_EXP_OFS[8:0];
+      fp_to_wide[MLD_WOP_SIG_LSB+:MLD_WOP_SIG_W] = special ? 24'd0 : {value[30:23] != 8'd0, value[22:0]};
+    end
+  endfunction
+
+  function automatic [MLD_WOP_W-1:0] int_to_wide;
+    input [15:0] value;
+    input skip;
+    begin
+      int_to_wide = {MLD_WOP_W{1'b0}};
+      int_to_wide[MLD_WOP_SKIP] = skip;
+      int_to_wide[MLD_WOP_SIG_LSB+:MLD_WOP_SIG_W] = {{8{value[15]}}, value};
+    end
+  endfunction
+
+  wire out_valid = dl_valid[WLAT];
+  wire out_int = dl_int[WLAT];
+  wire out_skip = !dl_any[WLAT];
+  wire [15:0] out_isum = dl_isum[WLAT][31:16];
+  wire [15:0] out_imag = dl_isum[WLAT][15:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cse_wide_valid <= 1'b0;
+    end else begin
+      cse_wide_valid <= out_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_int) begin
+      cse_wide <= {int_to_wide(out_imag, out_skip), int_to_wide(out_isum, out_skip)};
+    end else begin
+      cse_wide <= {fp_to_wide(row_abs, out_skip), fp_to_wide(row_sum, out_skip)};
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Per-tile weight sums
+
+  reg [1:0] tap_index_q;
+  reg [1:0] out_index_q;
+  wire [1:0] dl0_index = dl_first[0] ? 2'd0 : tap_index_q;
+  wire [1:0] out_index = dl_first[WLAT] ? 2'd0 : out_index_q;
+  reg tile_busy_q;
+  reg tile_int_q;
+  reg [MLD_SLOT_W-1:0] tile_slot_q;
+  reg tile_nonfinite_q;
+  reg [MLD_SLOT_W-1:0] tap_slot_q;
+  reg tap_nonfinite_q;
+  wire tile_finish = out_valid && dl_last[WLAT];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_index_q <= 2'd0;
+      out_index_q <= 2'd0;
+    end else begin
+      if (dl_valid[0]) tap_index_q <= dl0_index + 2'd1;
+      if (out_valid) out_index_q <= out_index + 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (feed_cse_wrow_valid && cse_wrow_ready) begin
+      tap_slot_q <= feed_cse_wrow_slot;
+      tap_nonfinite_q <= tap_nonfinite;
+    end
+    if (dl_valid[0]) begin
+      tile_nonfinite_q <= (dl_first[0] ? 1'b0 : tile_nonfinite_q) | tap_nonfinite_q;
+      if (dl_first[0]) begin
+        tile_int_q  <= dl_int[0];
+        tile_slot_q <= tap_slot_q;
+      end
+    end
+  end
+
+  wire [WCOLS*32-1:0] tile_fp_sum;
+  wire [WCOLS*32-1:0] tile_fp_abs;
+  wire [WCOLS-1:0] tile_sum_done;
+  reg [WCOLS*32-1:0] tile_int_sum_q;
+  reg [WCOLS*32-1:0] tile_int_abs_q;
+
+  generate
+    for (gj = 0; gj < WCOLS; gj = gj + 1) begin : g_tile
+      wire column_valid;
+      wire column_int_mode;
+      wire [1:0] column_index;
+      wire column_first;
+      wire column_skip;
+      wire [31:0] column_value;
+      wire [31:0] column_int;
+      wire [31:0] column_int_abs;
+      wire sum_busy;
+      wire abs_busy;
+      wire abs_done;
+
+      if (gj < DCOLS) begin : g_data
+        wire [MLD_OP_W-1:0] element = dl_row[0][gj*MLD_OP_W+:MLD_OP_W];
+        wire [7:0] byte_value = element[7:0];
+        mld_cse_n2f u_n2f (
+            .operand(element),
+            .value(column_value)
+        );
+        assign column_valid = dl_valid[0];
+        assign column_int_mode = dl_int[0];
+        assign column_index = dl0_index;
+        assign column_first = dl_first[0];
+        assign column_skip = element[MLD_OP_SKIP];
+        assign column_int = element[MLD_OP_SKIP] ? 32'd0 : {{24{byte_value[7]}}, byte_value};
+        assign column_int_abs = element[MLD_OP_SKIP] ? 32'd0 : (byte_value[7] ? 32'd0 - column_int : column_int);
+      end else begin : g_wide
+        wire [15:0] int_value = (gj == DCOLS) ? out_isum : out_imag;
+        assign column_valid = out_valid;
+        assign column_int_mode = out_int;
+        assign column_index = out_index;
+        assign column_first = dl_first[WLAT];
+        assign column_skip = out_skip;
+        assign column_value = (gj == DCOLS) ? row_sum : row_abs;
+        assign column_int = out_skip ? 32'd0 : {{16{int_value[15]}}, int_value};
+        assign column_int_abs = out_skip ? 32'd0 : (int_value[15] ? 32'd0 - column_int : column_int);
+      end
+
+      mld_cse_acc4 #(
+          .ROUND_UP(0)
+      ) u_sum (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(column_valid && !column_int_mode),
+          .in_first(column_first),
+          .in_index(column_index),
+          .in_skip(column_skip),
+          .in_data(column_value),
+          .finish(tile_finish),
+          .busy(sum_busy),
+          .out_valid(tile_sum_done[gj]),
+          .out_sum(tile_fp_sum[gj*32+:32])
+      );
+      mld_cse_acc4 #(
+          .ROUND_UP(1)
+      ) u_abs (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(column_valid && !column_int_mode),
+          .in_first(column_first),
+          .in_index(column_index),
+          .in_skip(column_skip),
+          .in_data({1'b0, column_value[30:0]}),
+          .finish(tile_finish),
+          .busy(abs_busy),
+          .out_valid(abs_done),
+          .out_sum(tile_fp_abs[gj*32+:32])
+      );
+
+      // Add integer weights exactly
+      always @(posedge clk) begin
+        if (column_valid) begin
+          tile_int_sum_q[gj*32+:32] <= (column_first ? 32'd0 : tile_int_sum_q[gj*32+:32]) + column_int;
+          tile_int_abs_q[gj*32+:32] <= (column_first ? 32'd0 : tile_int_abs_q[gj*32+:32]) + column_int_abs;
+        end
+      end
+    end
+  endgenerate
+
+  // Hold finished tiles until their last data row has gone by
+  wire tile_push = tile_sum_done[0];
+  wire [ENTRY_W-1:0] tile_entry = tile_int_q
+      ? {tile_nonfinite_q, tile_slot_q, tile_int_abs_q, tile_int_sum_q}
+      : {tile_nonfinite_q, tile_slot_q, tile_fp_abs, tile_fp_sum};
+  wire wq_in_ready;
+  wire wq_valid;
+  wire [ENTRY_W-1:0] wq_entry;
+  wire [1:0] wq_count;
+  wire tq_in_ready;
+  wire tq_valid;
+  wire tq_nonfinite;
+  wire [1:0] tq_count;
+  wire send = wq_valid && tq_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_busy_q <= 1'b0;
+    end else if (feed_cse_wrow_valid && cse_wrow_ready && feed_cse_wrow_last) begin
+      tile_busy_q <= 1'b1;
+    end else if (tile_push) begin
+      tile_busy_q <= 1'b0;
+    end
+  end
+
+  assign cse_wrow_ready = !tile_busy_q && (wq_count < 2'd2);
+
+  mld_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(2)
+  ) u_wsum_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(tile_push),
+      .in_ready(wq_in_ready),
+      .in_data(tile_entry),
+      .out_valid(wq_valid),
+      .out_ready(send),
+      .out_data(wq_entry),
+      .count(wq_count)
+  );
+
+  // ---------------------------------------------------------------------
+  // Activation rows
+
+  reg signed [15:0] lane_isum_q[0:ROWS-1];
+  reg [ROWS-1:0] lane_any_q;
+  reg pass_int_q;
+  reg [1:0] row_index_q;
+  wire [1:0] row_index = feed_cse_arow_first ? 2'd0 : row_index_q;
+  reg a_nonfinite_q;
+  reg tap_a_nonfinite;
+  integer lane;
+
+  always @(*) begin
+    tap_a_nonfinite = 1'b0;
+    for (lane = 0; lane < ROWS; lane = lane + 1) begin
+      if (!feed_cse_arow[lane*MLD_OP_W+MLD_OP_SKIP]) begin
+        tap_a_nonfinite = tap_a_nonfinite | feed_cse_arow[lane*MLD_OP_W+MLD_OP_NAN]
+                          | feed_cse_arow[lane*MLD_OP_W+MLD_OP_INF];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_index_q <= 2'd0;
+      a_nonfinite_q <= 1'b0;
+      pass_int_q <= 1'b0;
+    end else if (feed_cse_arow_valid) begin
+      row_index_q <= row_index + 2'd1;
+      a_nonfinite_q <= feed_cse_arow_tend ? 1'b0 : (a_nonfinite_q | tap_a_nonfinite);
+      if (feed_cse_arow_first) pass_int_q <= feed_cse_arow_int;
+    end
+  end
+
+  // Sum integer columns at the tap
+  always @(posedge clk) begin
+    if (feed_cse_arow_valid) begin
+      for (lane = 0; lane < ROWS; lane = lane + 1) begin
+        lane_any_q[lane] <= (feed_cse_arow_first ? 1'b0 : lane_any_q[lane])
+                            | !feed_cse_arow[lane*MLD_OP_W+MLD_OP_SKIP];
+        if (feed_cse_arow_chk && feed_cse_arow_int) begin
+          lane_isum_q[lane] <= (feed_cse_arow_first ? 16'sd0 : lane_isum_q[lane])
+              + (feed_cse_arow[lane*MLD_OP_W+MLD_OP_SKIP] ? 16'sd0
+                 : {{8{feed_cse_arow[lane*MLD_OP_W+7]}}, feed_cse_arow[lane*MLD_OP_W+:8]});
+        end
+      end
+    end
+  end
+
+  // Register the FP lanes ahead of the running sums
+  reg a0_valid;
+  reg a0_first;
+  reg a0_last;
+  reg [1:0] a0_index;
+  reg [ROWS*MLD_OP_W-1:0] a0_row;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a0_valid <= 1'b0;
+    end else begin
+      a0_valid <= feed_cse_arow_valid && feed_cse_arow_chk && !feed_cse_arow_int;
+    end
+  end
+
+  always @(posedge clk) begin
+    a0_first <= feed_cse_arow_first;
+    a0_last <= feed_cse_arow_last;
+    a0_index <= row_index;
+    a0_row <= feed_cse_arow;
+  end
+
+  wire [ROWS-1:0] lane_done;
+  wire [ROWS*MLD_OP_W-1:0] fp_digit0;
+  wire [ROWS*MLD_OP_W-1:0] fp_digit1;
+  wire [ROWS*MLD_OP_W-1:0] fp_digit2;
+  wire [ROWS*MLD_OP_W-1:0] fp_magnitude;
+
+  generate
+    for (gj = 0; gj < ROWS; gj = gj + 1) begin : g_lane
+      wire [MLD_OP_W-1:0] element = a0_row[gj*MLD_OP_W+:MLD_OP_W];
+      wire [31:0] element_fp;
+      wire [31:0] lane_sum;
+      wire [31:0] lane_abs;
+      wire sum_busy;
+      wire abs_busy;
+      wire abs_done;
+
+      mld_cse_n2f u_n2f (
+          .operand(element),
+          .value(element_fp)
+      );
+      mld_cse_acc4 #(
+          .ROUND_UP(0)
+      ) u_sum (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(a0_valid),
+          .in_first(a0_first),
+          .in_index(a0_index),
+          .in_skip(element[MLD_OP_SKIP]),
+          .in_data(element_fp),
+          .finish(a0_valid && a0_last),
+          .busy(sum_busy),
+          .out_valid(lane_done[gj]),
+          .out_sum(lane_sum)
+      );
+      mld_cse_acc4 #(
+          .ROUND_UP(1)
+      ) u_abs (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(a0_valid),
+          .in_first(a0_first),
+          .in_index(a0_index),
+          .in_skip(element[MLD_OP_SKIP]),
+          .in_data({1'b0, element_fp[30:0]}),
+          .finish(a0_valid && a0_last),
+          .busy(abs_busy),
+          .out_valid(abs_done),
+          .out_sum(lane_abs)
+      );
+      mld_cse_split u_split (
+          .column_sum(lane_sum),
+          .magnitude_sum(lane_abs),
+          .lane_valid(lane_any_q[gj]),
+          .digit0(fp_digit0[gj*MLD_OP_W+:MLD_OP_W]),
+          .digit1(fp_digit1[gj*MLD_OP_W+:MLD_OP_W]),
+          .digit2(fp_digit2[gj*MLD_OP_W+:MLD_OP_W]),
+          .magnitude(fp_magnitude[gj*MLD_OP_W+:MLD_OP_W])
+      );
+    end
+  endgenerate
+
+  // Build the check rows
+  reg [ROWS*MLD_OP_W-1:0] int_digit0;
+  reg [ROWS*MLD_OP_W-1:0] int_digit1;
+  reg [ROWS*MLD_OP_W-1:0] ones_row;
+  reg signed [15:0] high_part;
+  always @(*) begin
+    for (lane = 0; lane < ROWS; lane = lane + 1) begin
+      high_part = lane_isum_q[lane] - {{8{lane_isum_q[lane][7]}}, lane_isum_q[lane][7:0]};
+      int_digit0[lane*MLD_OP_W+:MLD_OP_W] = {!lane_any_q[lane], 12'd0, lane_isum_q[lane][7:0]};
+      int_digit1[lane*MLD_OP_W+:MLD_OP_W] = {!lane_any_q[lane], 12'd0, high_part[15:8]};
+      ones_row[lane*MLD_OP_W+:MLD_OP_W] = pass_int_q ? {!lane_any_q[lane], 12'd0, 8'd1}
+                                                      : {!lane_any_q[lane], 3'b000, 9'd153, 8'h80};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cse_chk_valid <= 1'b0;
+    end else if (feed_cse_arow_valid && feed_cse_arow_first) begin
+      cse_chk_valid <= feed_cse_arow_last && feed_cse_arow_chk && feed_cse_arow_int;
+    end else if (feed_cse_arow_valid && feed_cse_arow_last && feed_cse_arow_chk && feed_cse_arow_int) begin
+      cse_chk_valid <= 1'b1;
+    end else if (lane_done[0]) begin
+      cse_chk_valid <= 1'b1;
+    end
+  end
+
+  reg [4*ROWS*MLD_OP_W-1:0] fp_rows_q;
+  always @(posedge clk) begin
+    if (lane_done[0]) begin
+      fp_rows_q <= {fp_magnitude, fp_digit2, fp_digit1, fp_digit0};
+    end
+  end
+
+  always @(*) begin
+    if (pass_int_q) begin
+      cse_chk_row = {ones_row, {2 * ROWS * MLD_OP_W{1'b0}}, int_digit1, int_digit0};
+    end else begin
+      cse_chk_row = {ones_row, fp_rows_q};
+    end
+  end
+
+  // Queue the activation nonfinite flag at each tile end
+  mld_fifo #(
+      .WIDTH(1),
+      .DEPTH(2)
+  ) u_tend_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(feed_cse_arow_valid && feed_cse_arow_tend),
+      .in_ready(tq_in_ready),
+      .in_data(a_nonfinite_q | tap_a_nonfinite),
+      .out_valid(tq_valid),
+      .out_ready(send),
+      .out_data(tq_nonfinite),
+      .count(tq_count)
+  );
+
+  // Send the per-tile weight sums
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cse_wsum_valid <= 1'b0;
+    end else begin
+      cse_wsum_valid <= send;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (send) begin
+      cse_nonfinite <= wq_entry[ENTRY_W-1] | tq_nonfinite;
+      cse_wsum_slot <= wq_entry[2*WCOLS*32+:MLD_SLOT_W];
+      cse_wabs <= wq_entry[WCOLS*32+:WCOLS*32];
+      cse_wsum <= wq_entry[0+:WCOLS*32];
+    end
+  end
+
+endmodule

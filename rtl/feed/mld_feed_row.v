@@ -1,0 +1,357 @@
+// Feed row issue
+
+module mld_feed_row (
+    clk,
+    rst_n,
+    pass_push_valid,
+    pass_push_word,
+    feed_act_req_valid,
+    spm_act_req_ready,
+    feed_act_req_addr,
+    spm_act_rsp_valid,
+    spm_act_rsp_data,
+    spm_act_rsp_poison,
+    vpu_credit,
+    cse_chk_valid,
+    cse_chk_row,
+    feed_act,
+    feed_row_valid,
+    feed_row_tag,
+    feed_cse_arow_valid,
+    feed_cse_arow,
+    feed_cse_arow_int,
+    feed_cse_arow_first,
+    feed_cse_arow_last,
+    feed_cse_arow_chk,
+    feed_cse_arow_tend,
+    pass_done,
+    poison_valid,
+    poison_slot,
+    poison_addr
+);
+  parameter ROWS = 32;
+  parameter DCOLS = 32;
+  parameter SPM_KIB = 512;
+  parameter L = 3;
+
+  `include "mld_defs.vh"
+  `include "mld_feed_defs.vh"
+
+  localparam RSP_W = 512 + 16;
+  localparam INFO_W = MLD_FEED_AW + 1;
+
+  input clk;
+  input rst_n;
+  input pass_push_valid;
+  input [MLD_FEED_PD_W-1:0] pass_push_word;
+  output feed_act_req_valid;
+  input spm_act_req_ready;
+  output [MLD_FEED_AW-1:0] feed_act_req_addr;
+  input spm_act_rsp_valid;
+  input [511:0] spm_act_rsp_data;
+  input [15:0] spm_act_rsp_poison;
+  input vpu_credit;
+  input cse_chk_valid;
+  input [MLD_FEED_NCHK*ROWS*MLD_OP_W-1:0] cse_chk_row;
+  output [ROWS*MLD_ACT_W-1:0] feed_act;
+  output reg feed_row_valid;
+  output reg [MLD_RT_W-1:0] feed_row_tag;
+  output feed_cse_arow_valid;
+  output [ROWS*MLD_OP_W-1:0] feed_cse_arow;
+  output feed_cse_arow_int;
+  output feed_cse_arow_first;
+  output feed_cse_arow_last;
+  output feed_cse_arow_chk;
+  output feed_cse_arow_tend;
+  output reg pass_done;
+  output reg poison_valid;
+  output reg [MLD_SLOT_W-1:0] poison_slot;
+  output reg [MLD_FEED_AW-1:0] poison_addr;
+
+  // Passes waiting for reads, then for issue
+  wire rq_in_ready;
+  wire rq_valid;
+  wire [MLD_FEED_PD_W-1:0] rq_word;
+  wire [1:0] rq_count;
+  wire iq_in_ready;
+  wire iq_valid;
+  wire [MLD_FEED_PD_W-1:0] iq_word;
+  wire [1:0] iq_count;
+  wire agen_ready;
+  wire iq_pop;
+
+  mld_fifo #(
+      .WIDTH(MLD_FEED_PD_W),
+      .DEPTH(2)
+  ) u_read_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(pass_push_valid),
+      .in_ready(rq_in_ready),
+      .in_data(pass_push_word),
+      .out_valid(rq_valid),
+      .out_ready(agen_ready && iq_in_ready),
+      .out_data(rq_word),
+      .count(rq_count)
+  );
+
+  mld_fifo #(
+      .WIDTH(MLD_FEED_PD_W),
+      .DEPTH(2)
+  ) u_issue_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(rq_valid && agen_ready),
+      .in_ready(iq_in_ready),
+      .in_data(rq_word),
+      .out_valid(iq_valid),
+      .out_ready(iq_pop),
+      .out_data(iq_word),
+      .count(iq_count)
+  );
+
+  // Request rows
+  wire req_half;
+  wire rsp_pop;
+
+  mld_feed_agen #(
+      .ROWS(ROWS),
+      .DCOLS(DCOLS),
+      .SPM_KIB(SPM_KIB),
+      .L(L)
+  ) u_agen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pass_valid(rq_valid && iq_in_ready),
+      .pass_ready(agen_ready),
+      .pass_word(rq_word),
+      .req_valid(feed_act_req_valid),
+      .req_ready(spm_act_req_ready),
+      .req_addr(feed_act_req_addr),
+      .req_half(req_half),
+      .rsp_pop(rsp_pop)
+  );
+
+  wire info_in_ready;
+  wire info_valid;
+  wire [INFO_W-1:0] info_word;
+  wire [MLD_FEED_RDQ_W-1:0] info_count;
+  wire data_in_ready;
+  wire data_valid;
+  wire [RSP_W-1:0] data_word;
+  wire [MLD_FEED_RDQ_W-1:0] data_count;
+
+  mld_fifo #(
+      .WIDTH(INFO_W),
+      .DEPTH(MLD_FEED_RDQ)
+  ) u_info (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(feed_act_req_valid && spm_act_req_ready),
+      .in_ready(info_in_ready),
+      .in_data({feed_act_req_addr, req_half}),
+      .out_valid(info_valid),
+      .out_ready(rsp_pop),
+      .out_data(info_word),
+      .count(info_count)
+  );
+
+  mld_fifo #(
+      .WIDTH(RSP_W),
+      .DEPTH(MLD_FEED_RDQ)
+  ) u_data (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(spm_act_rsp_valid),
+      .in_ready(data_in_ready),
+      .in_data({spm_act_rsp_poison, spm_act_rsp_data}),
+      .out_valid(data_valid),
+      .out_ready(rsp_pop),
+      .out_data(data_word),
+      .count(data_count)
+  );
+
+  // Current pass
+  wire [MLD_SLOT_W-1:0] slot = iq_word[MLD_FEED_PD_SLOT_LSB+:MLD_SLOT_W];
+  wire first_pass = iq_word[MLD_FEED_PD_FIRST];
+  wire last_pass = iq_word[MLD_FEED_PD_LAST];
+  wire bufsel = iq_word[MLD_FEED_PD_BUF];
+  wire chken = iq_word[MLD_FEED_PD_CHKEN];
+  wire [MLD_FMT_W-1:0] fmta = iq_word[MLD_FEED_PD_FMTA_LSB+:MLD_FMT_W];
+  wire [MLD_TC_MROWS_W-1:0] mrows = iq_word[MLD_FEED_PD_MROWS_LSB+:MLD_TC_MROWS_W];
+  wire [MLD_FEED_PD_KVAL_W-1:0] kval = iq_word[MLD_FEED_PD_KVAL_LSB+:MLD_FEED_PD_KVAL_W];
+  wire [4:0] asub = iq_word[MLD_FEED_PD_ASUB_LSB+:5];
+  wire int_mode = (fmta == MLD_FMT_INT8);
+  wire wide_elem = (fmta == MLD_FMT_BF16);
+  wire [2:0] check_rows = !chken ? 3'd0 : (int_mode ? MLD_FEED_NCHK_INT[2:0] : MLD_FEED_NCHK_FP[2:0]);
+  wire pad = mrows[0] ^ chken;
+
+  reg [1:0] phase_q;
+  reg [MLD_TC_MROWS_W-1:0] row_q;
+  reg [2:0] check_q;
+  reg [MLD_FEED_CRD_W-1:0] credit_q;
+
+  wire last_data = (row_q == mrows - 1'b1);
+  wire last_check = (check_q == check_rows - 1'b1);
+  wire have_credit = (credit_q != {MLD_FEED_CRD_W{1'b0}}) || !last_pass;
+  wire data_go = iq_valid && (phase_q == MLD_FEED_PH_DATA) && data_valid && have_credit;
+  wire check_go = iq_valid && (phase_q == MLD_FEED_PH_CHK) && cse_chk_valid;
+  wire pad_go = iq_valid && (phase_q == MLD_FEED_PH_PAD);
+  wire pass_end = (data_go && last_data && !chken && !pad) || (check_go && last_check && !pad) || pad_go;
+
+  assign rsp_pop = data_go;
+  assign iq_pop = pass_end;
+
+  // Step through data rows, check rows and the parity slot
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= MLD_FEED_PH_DATA;
+      row_q <= {MLD_TC_MROWS_W{1'b0}};
+      check_q <= 3'd0;
+      pass_done <= 1'b0;
+    end else begin
+      pass_done <= pass_end;
+      if (pass_end) begin
+        phase_q <= MLD_FEED_PH_DATA;
+        row_q <= {MLD_TC_MROWS_W{1'b0}};
+        check_q <= 3'd0;
+      end else if (data_go) begin
+        row_q <= row_q + 1'b1;
+        if (last_data) phase_q <= chken ? MLD_FEED_PH_CHK : MLD_FEED_PH_PAD;
+      end else if (check_go) begin
+        check_q <= check_q + 1'b1;
+        if (last_check) phase_q <= MLD_FEED_PH_PAD;
+      end
+    end
+  end
+
+  // Count post-processor credits for last-pass data rows
+  wire spend = data_go && last_pass;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= MLD_VPU_CREDITS[MLD_FEED_CRD_W-1:0];
+    end else begin
+      credit_q <= credit_q + {{(MLD_FEED_CRD_W - 1) {1'b0}}, vpu_credit}
+                  - {{(MLD_FEED_CRD_W - 1) {1'b0}}, spend};
+    end
+  end
+
+  // Unpack the activation row
+  wire read_half = info_word[0];
+  wire [MLD_FEED_AW-1:0] read_addr = info_word[INFO_W-1:1];
+  wire [511:0] read_data = data_word[511:0];
+  wire [15:0] read_poison = data_word[RSP_W-1:512];
+  wire [ROWS*MLD_OP_W-1:0] data_lanes;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < ROWS; lane = lane + 1) begin : g_unpack
+      wire [4:0] element = asub + lane[4:0];
+      wire [5:0] byte_index = {read_half, element};
+      wire [15:0] raw = wide_elem ? read_data[element*16+:16] : {8'd0, read_data[byte_index*8+:8]};
+      mld_feed_unpack #(
+          .ROWS(ROWS),
+          .DCOLS(DCOLS),
+          .SPM_KIB(SPM_KIB),
+          .L(L)
+      ) u_unpack (
+          .format(fmta),
+          .raw(raw),
+          .skip(lane >= kval),
+          .operand(data_lanes[lane*MLD_OP_W+:MLD_OP_W])
+      );
+    end
+  endgenerate
+
+  // Select the check row
+  reg [2:0] check_index;
+  reg [MLD_RK_W-1:0] check_kind;
+  always @(*) begin
+    check_index = check_q;
+    if (int_mode && (check_q == 3'd2)) check_index = MLD_FEED_ROW_WCHK;
+    case (check_index)
+      3'd0: check_kind = MLD_RK_DIG0;
+      3'd1: check_kind = MLD_RK_DIG1;
+      3'd2: check_kind = MLD_RK_DIG2;
+      3'd3: check_kind = MLD_RK_MAG;
+      default: check_kind = MLD_RK_WCHK;
+    endcase
+  end
+  wire [ROWS*MLD_OP_W-1:0] check_lanes = cse_chk_row[check_index*ROWS*MLD_OP_W+:ROWS*MLD_OP_W];
+
+  // Assemble the row entering row 0
+  reg [ROWS*MLD_ACT_W-1:0] issue_lanes;
+  reg issue_valid;
+  reg [MLD_RT_W-1:0] issue_tag;
+  integer index;
+  always @(*) begin
+    issue_valid = data_go || check_go;
+    issue_tag = {MLD_RT_W{1'b0}};
+    issue_tag[MLD_RT_SLOT_LSB+:MLD_SLOT_W] = slot;
+    issue_tag[MLD_RT_KIND_LSB+:MLD_RK_W] = data_go ? MLD_RK_DATA : check_kind;
+    issue_tag[MLD_RT_ROW_LSB+:MLD_RT_ROW_W] = data_go ? row_q : mrows + {6'd0, check_q};
+    issue_tag[MLD_RT_FIRST] = first_pass;
+    issue_tag[MLD_RT_LAST] = last_pass;
+    issue_tag[MLD_RT_INTM] = int_mode;
+    for (index = 0; index < ROWS; index = index + 1) begin
+      issue_lanes[index*MLD_ACT_W+:MLD_ACT_W] = {
+        bufsel,
+        check_go && (check_kind == MLD_RK_MAG),
+        data_go ? data_lanes[index*MLD_OP_W+:MLD_OP_W] : check_lanes[index*MLD_OP_W+:MLD_OP_W]
+      };
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feed_row_valid <= 1'b0;
+      feed_row_tag <= {MLD_RT_W{1'b0}};
+    end else begin
+      feed_row_valid <= issue_valid;
+      feed_row_tag <= issue_tag;
+    end
+  end
+
+  mld_feed_skew #(
+      .ROWS(ROWS),
+      .DCOLS(DCOLS),
+      .SPM_KIB(SPM_KIB),
+      .L(L)
+  ) u_skew (
+      .clk(clk),
+      .lanes_in(issue_lanes),
+      .lanes_out(feed_act)
+  );
+
+  // Tap data rows for the checksum encoder
+  assign feed_cse_arow_valid = data_go;
+  assign feed_cse_arow = data_lanes;
+  assign feed_cse_arow_int = int_mode;
+  assign feed_cse_arow_first = (row_q == {MLD_TC_MROWS_W{1'b0}});
+  assign feed_cse_arow_last = last_data;
+  assign feed_cse_arow_chk = chken;
+  assign feed_cse_arow_tend = last_data && last_pass;
+
+  // Report poisoned lanes that hold valid elements
+  wire [5:0] first_byte = wide_elem ? {asub, 1'b0} : {read_half, asub};
+  wire [6:0] last_byte = {1'b0, first_byte} + (wide_elem ? {kval, 1'b0} : {1'b0, kval}) - 7'd1;
+  reg [15:0] used_lanes;
+  always @(*) begin
+    for (index = 0; index < 16; index = index + 1) begin
+      used_lanes[index] = (index * 4 + 3 >= first_byte) && (index * 4 <= last_byte);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_valid <= 1'b0;
+      poison_slot <= {MLD_SLOT_W{1'b0}};
+      poison_addr <= {MLD_FEED_AW{1'b0}};
+    end else begin
+      poison_valid <= data_go && ((read_poison & used_lanes) != 16'd0);
+      poison_slot <= slot;
+      poison_addr <= read_addr;
+    end
+  end
+
+endmodule
