@@ -4,7 +4,8 @@ Numerics
 This page fixes every rounding the engine performs, so that the reference
 model reproduces FP results bit for bit, and derives the FP check threshold.
 Throughout, ``u = 2^-24`` is the unit roundoff of FP32 with round to nearest
-even, and ``P = ceil(K/32)`` is the number of passes of a tile.
+even, and ``P = ceil(K/ROWS)`` is the number of passes of a tile (``ROWS`` is
+32 in the full build and 8 in the reduced one).
 
 Products and accumulation
 -------------------------
@@ -38,8 +39,9 @@ For INT8 the column sum ``s`` of the valid A rows of one k is exact and fits
 recombines ``256 * r1 + r0`` modulo 2^32.
 
 For FP the column sum ``s`` is an FP32 value. Digit 0 is ``s`` truncated to
-its 8 most significant significand bits, digit 1 is ``s - d0`` truncated the
-same way, and digit 2 is ``s - d0 - d1``. All three are exact and fit the
+its 8 most significant significand bits, counted from the leading one (also
+for a subnormal ``s``), digit 1 is ``s - d0`` truncated the same way, and
+digit 2 is ``s - d0 - d1``. All three are exact and fit the
 narrow operand. mld_chk recombines ``(r0 + r1) + r2`` with round to nearest
 even. The magnitude row is the magnitude column sum rounded up (toward
 +infinity) to an 8-bit significand.
@@ -49,6 +51,42 @@ row k, and the magnitude weight is the interleaved magnitude sum of their
 absolute values. In INT mode both are exact. The weight check row has every
 activation equal to one and every weight as loaded.
 
+Check rows follow the data rows of every pass in this order: digit 0,
+digit 1, digit 2 (FP only), magnitude (FP only) and weight check.
+
+Checks
+------
+
+mld_chk makes these checks on every tile with check rows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Compares
+     - Magnitude
+   * - row check (data, digit and weight check rows)
+     - interleaved sum of the data-role columns with the checksum-role column
+     - the row's value in the magnitude column
+   * - column check (every enabled column except the magnitude column)
+     - interleaved sum of the data rows with ``(r0 + r1) + r2``
+     - the column's value in the magnitude row
+   * - corner check (magnitude column, its mirror and its witness)
+     - upward interleaved sum of the column's data rows with its magnitude row value
+     - the magnitude row value
+   * - weight check (every enabled column)
+     - the weight check row value with the mld_cse weight sum of its logical column
+     - the mld_cse weight magnitude sum
+
+The corner check is one-sided. It fails only when the column sum exceeds
+the corner value by more than the threshold, because the corner's exact value
+is never below the exact column sum. In INT mode every check is exact. Row
+and weight checks compare modulo 2^32. Column checks compare the sum of the
+sign-extended data rows with ``256 * r1 + r0`` in 40-bit signed arithmetic,
+so two stuck sign bits in one column cannot cancel. Both sides stay below
+2^39 in magnitude for K up to 4,608 and M_t up to 256, so the 40-bit sums
+never wrap. INT mode has no magnitude row and no corner check.
+
 FP threshold
 ------------
 
@@ -57,16 +95,33 @@ exact sum by different sequences of roundings. A check passes when
 
 ``|x - y| <= kappa * 2^-24 * mag + n * 2^-149``
 
-where ``mag`` is the magnitude that bounds every partial result of both
-sequences (the row's magnitude column value, or the column's magnitude row
-value, or the per-column weight magnitude sum). The difference is evaluated
-exactly, without rounding, and compared in a wider format.
+where ``mag`` is the magnitude given in the table above. The difference is
+evaluated exactly, without rounding, and compared in a wider format.
 
-Each rounding in the normal range changes its result by at most ``u`` times
-its magnitude, and every partial result is bounded by ``mag``. A rounding in
-the subnormal range adds at most ``2^-150`` absolute error, which the ``n``
-term bounds with a factor of two to spare. The rounding counts per check
-are:
+With ``D = max(M_t, 32)`` the base count is
+
+``b = 4 * (K + P) + 2 * ceil(D/4) + 8``
+
+and the engine uses
+
+``kappa = b + (b >> 4) + 1``
+
+``n = b + ceil(K * (D + 3) / 2)``
+
+Both are computed once per tile from K and M_t. The product ``K * (D + 3)``
+is at most 13 by 9 bits and can be formed over several cycles.
+
+Derivation of kappa
+~~~~~~~~~~~~~~~~~~~
+
+In the normal range a rounding to nearest changes its result ``p`` by at
+most ``u * |p|`` (0.5 ulp). An upward rounding changes it by at most
+``2u * |p|``. Every partial result of both sequences is a partial sum of
+terms whose absolute values add up to at most ``mag``, so each rounding
+contributes at most ``u * mag`` (twice that for an upward one). Rounding
+errors that land on different rows add, but each row's partial results are
+bounded by that row's share of ``mag``, so the total over all rows of one
+column stays within the same count times ``u * mag``.
 
 .. list-table::
    :header-rows: 1
@@ -84,14 +139,121 @@ are:
    * - digit results and their recombination
      - ``3 * (K + P) + 2``
 
-With ``D = max(M_t, 32)`` the base count is
+The column check is the worst case. Its data side has ``K + P`` roundings per
+element and ``ceil(M_t/4) + 2`` in the column sum. Its checksum side has
+``ceil(M_t/4) + 2`` in the mld_cse column sums and ``3 * (K + P) + 2`` in the
+digit rows and their recombination. The sum is
+``4 * (K + P) + 2 * ceil(M_t/4) + 6``, which ``b`` bounds. The row check
+needs ``2 * (K + P) + 2 * ceil(W/4) + 4``, the weight check
+``K + P + ceil(K/4) + 2`` and the corner check, with its upward sums counted
+twice, ``2 * (K + P) + 2 * ceil(M_t/4) + 4``. All are below ``b``.
 
-``b = 4 * (K + P) + 2 * ceil(D/4) + 8``
+The margin of one sixteenth in kappa covers the second-order terms (every
+count times ``u`` is far below 2^-4) and the rounding of the magnitude value
+itself through the array. The magnitude row holds upward-rounded column sums
+of ``|a|``, so its exact product with ``|b|`` is never below the true
+magnitude, but the array adds it with round to nearest. Its computed value
+can therefore fall short by ``(K + P) * u`` relative, which the margin covers
+for every K up to 2^20.
 
-and the engine uses ``n = b`` and ``kappa = b + (b >> 4) + 1``. The margin of
-one sixteenth covers the second-order terms (every count times ``u`` is far
-below 2^-4) and the magnitude row's rounding through the array. Both are
-integers computed from K and M_t with adds and shifts.
+Derivation of n
+~~~~~~~~~~~~~~~
+
+A rounding whose result lies in the subnormal range adds up to ``2^-150``
+absolute error that the relative term does not bound. Additions never round
+there, because a sum or difference that lands in the subnormal range is
+exact. Every operand format is a multiple of 2^-133, so the mld_cse sums and
+the checksum and magnitude weights are exact there as well. Only the fused
+multiply-adds of the array round in the subnormal range, and each of them
+can add ``2^-150``.
+
+The column check has ``M_t * K`` such MACs on its data side and ``3 * K`` on
+the digit rows, and the row check ``W * K`` and ``K``. In units of 2^-149
+that is at most ``K * (D + 3) / 2``, and ``b`` is added on top for the
+combining adds. The weight check has none, because its activations are one
+and each of its MACs is an exact add.
+
+Note that ``n = b`` alone is not safe. With BF16 operands ``a = 2^-21`` and
+``b = 13 * 2^-133`` in every element of a tile with M_t = 32 and K = 32, each
+product is ``0.406 * 2^-149`` and every MAC of a data row rounds it away, so
+every data output is zero. The digit rows multiply ``32 * 2^-21`` and return
+``416 * 2^-149`` per column. The difference of 416 units exceeds ``n = b =
+156`` and the fault-free tile is unlocated. The rule above gives
+``n = 716`` and the tile passes.
+
+Worked numbers
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ROWS
+     - K
+     - M_t
+     - b
+     - kappa
+     - n
+     - ``kappa * u * 100``
+   * - 32
+     - 64
+     - 32
+     - 288
+     - 307
+     - 1408
+     - 1.83e-3
+   * - 32
+     - 256
+     - 256
+     - 1192
+     - 1267
+     - 34344
+     - 7.55e-3
+   * - 32
+     - 4608
+     - 256
+     - 19144
+     - 20341
+     - 615880
+     - 1.21e-1
+   * - 8
+     - 60
+     - 60
+     - 310
+     - 330
+     - 2200
+     - 1.97e-3
+
+The last column is the relative term for a magnitude of 100. The largest
+``n`` term is below 2^-129, so it hides no fault that reaches the normal
+range.
+
+Exceptions
+----------
 
 A check whose inputs include a NaN or an infinity, or whose magnitude or
 threshold overflows FP32, is not evaluable and counts as a data exception.
+
+A non-finite value in a role column is a failure of that column (a located
+fault) unless mld_cse saw a NaN or infinity among the tile's valid operands
+(``cse_nonfinite``), or the row's magnitude column value or the column's
+magnitude row value is at least 2^127 or not finite. Without this rule a
+fault that drives one result to infinity would be released as a data
+exception.
+
+The verdict is located when one or two role columns fail, unlocated when a
+row check fails with no role column failing or more than two role columns
+fail, a data exception when only unevaluable checks remain, and pass
+otherwise. The first failing row reported is the lowest accumulator row
+whose row check failed, or 511 when none did.
+
+Reference model
+---------------
+
+The C model in ``dv/model`` follows this page. It adds with the host FP32
+arithmetic under round to nearest, uses the C library ``fmaf`` for the MACs
+(checked against softfloat ``f32_mulAdd``), and forms each upward add as the
+round-to-nearest sum plus one ulp when the exact two-sum error is positive,
+so it never changes the FPU rounding mode. The threshold comparison holds
+both sides as exact double-double values. The model also keeps the former
+rule ``n = b`` behind an option so that results can be compared with a
+checker that still uses it.
