@@ -1,0 +1,147 @@
+Design review
+=============
+
+The plan was reviewed before design by working concrete cases through it:
+ordinary operation, limits, errors and mode changes, and the budgets. Each
+row gives the failing case, its severity, the fix, and the test or run that
+covers it. A row whose test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 3 40 8 30 25
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A BF16 tile with K = 64 and values in (-1,1): signed magnitude rows and columns could sum to nearly zero (exactly zero with +-0.5 weights and zero row sums) while rounding errors did not, so healthy columns failed and could be committed.
+     - serious
+     - The magnitude row uses ``|b|`` in every PE, the magnitude column uses ``|a|``, and the two are compared one-sided at their corner.
+     - model_py and falsealarm (negative B columns, +-0.5 weights, cancelling sets). The top-level FP tests are not written yet.
+   * - 2
+     - BF16 products near 2^-150 round on the subnormal grid, so the error exceeds any relative bound. A healthy column was located, its witness failed again, and healthy columns were committed until the fatal limit.
+     - serious
+     - The threshold has the absolute term ``n * 2^-149``. The count of ``n`` was corrected in doc/numerics.rst to cover every subnormal MAC.
+     - model_py (subnormal counterexample) and falsealarm (tiny values). The directed top-level test is not written yet.
+   * - 3
+     - A permanent data-column fault: the witness failed as intended, but its failure counted against the retry, so every permanent repair ended fatal, and a committed column kept failing later tiles.
+     - serious
+     - Role and observer columns are kept apart. Release depends on role columns only, observers are evidence for mld_rcv, and committed columns are masked from every check.
+     - model_py (permanent and transient repair at job level). The top-level repair test is not written yet.
+   * - 4
+     - A stuck weight register corrupts data and check rows alike, so the column check passes and only row checks fail. The fault was unlocated and fatal instead of repaired.
+     - serious
+     - Each pass carries a weight check row, compared per column with the mld_cse weight sum.
+     - model_py (weight fault through the column hook). The top-level stuck-weight test is not written yet.
+   * - 5
+     - An SLVERR on the last store of job J while J+1 prefetched freed J+1's buffers, and J+1 reported success on overwritten data. A DECERR on J+1 aborted J instead.
+     - serious
+     - Loads, stores, tiles and buffers carry a job tag, an error ends its own job only, and status and tail advance in ring order.
+     - Top-level error tests, not written yet.
+   * - 6
+     - A double-bit error in an A buffer word entered before the checksum tap, so every check passed and the tile was written silently. The same holds for staging, bias, scale and residual reads.
+     - serious
+     - Every scratchpad read carries per-lane poison, and poison on an operand or parameter read ends the job with POISON before any store.
+     - Top-level poison tests, not written yet.
+   * - 7
+     - A store beat-count mismatch was sent to retry after release, when the inputs were already freed, so the retry used another tile's weights.
+     - serious
+     - A store count mismatch ends the job with STCOUNT and raises the non-fatal alarm. It is never retried.
+     - Top-level test with a forced beat drop, not written yet.
+   * - 8
+     - M_t = 256 with three or five check rows needs 259 to 261 accumulator rows, so check rows overwrote data rows.
+     - serious
+     - The accumulator holds at least 261 rows.
+     - Top-level 256x256x256 INT8 and BF16 M = 256 GEMMs, not written yet. The model runs M_t = 256 tiles in falsealarm.
+   * - 9
+     - FP32 running sums in mld_cse and mld_chk need about 4.6 ns per add against a 2.5 ns cycle.
+     - serious
+     - Four interleaved partial sums by index modulo 4, combined in a fixed order, which the model repeats and kappa counts.
+     - make synth timing, and bit-exact comparison of model and RTL check values (model_py checks the model side).
+   * - 10
+     - The 256x256x256 INT8 GEMM waited for the whole A block before its first pass and reached 82% of peak against 85%.
+     - serious
+     - Readiness is counted per K-slice and the first loads are B slice 0 then A slice 0.
+     - Top-level performance test, not written yet.
+   * - 11
+     - Retrying the last tile of a job costs the verdict latency plus the weight reload, above 100 cycles with nothing in flight behind it.
+     - serious
+     - Tile time is measured from a tile's first row to its verdict, so a retry costs its own tile time plus the decision and reload.
+     - Top-level recovery test on the first, a middle and the last tile, not written yet.
+   * - 12
+     - Raw FP32 output or a residual add slowed mld_vpu, so the fixed-latency verdict released a store before the tile was written and checked.
+     - serious
+     - Release waits for both the verdict and the mld_vpu tile-end record.
+     - Top-level test with raw FP32 and residual under contention, not written yet.
+   * - 13
+     - Passes shorter than about 94 rows (M_t = 30, K = 96) reloaded the shadow weights while skewed rows of the previous pass still read them.
+     - serious
+     - Weights travel down each column at the data skew and are inserted only after the old pass has left row 0.
+     - Top-level 30x96x30 and back-to-back 60x60 BF16 GEMMs, not written yet.
+   * - 14
+     - make pnr at 8x11 is about 300,000 cells, ten times what routes in an hour.
+     - serious
+     - make pnr runs unit by unit, with mld_pea by its column module.
+     - make pnr.
+   * - 15
+     - A transient in tile T held T's B stripe, and with two B slots the next stripe waited about 560 cycles.
+     - minor
+     - B holds three stripes where they fit.
+     - Top-level transient cost measurement, not written yet.
+   * - 16
+     - A permanent double-bit defect in one accumulator lane was unlocated and fatal.
+     - minor
+     - An accumulator double-bit error fails its lane's physical column as a located fault.
+     - Top-level accumulator defect test, not written yet. The model does not model ECC.
+   * - 17
+     - The wide PE's FP32 add with a 32-bit product significand does not fit two cycles at 400 MHz.
+     - minor
+     - Budgets assume L = 3.
+     - make synth timing.
+   * - 18
+     - A single 512-bit VPU port halves the last pass for raw 32-bit output or a residual add.
+     - minor
+     - mld_vpu has separate 512-bit read and write ports, and the raw output rate is specified.
+     - INT32 output performance figure, not measured yet.
+   * - 19
+     - 100,000 FP tiles on a softfloat model take 9 to 22 minutes, too long for CI.
+     - minor
+     - The model uses the host fused multiply-add, compared with softfloat on a sample, and the full run has its own target.
+     - model_py (12,000 sampled MACs against softfloat) and make falsealarm.
+   * - 20
+     - With two committed columns, 31-wide stripes straddle the 32-element blocks and store bases are unaligned.
+     - minor
+     - mld_feed assembles weight rows from two blocks, mld_vpu rotates lanes into block position, and stores use byte strobes.
+     - Top-level GEMM with two committed columns and N = 256, not written yet.
+   * - 21
+     - The 2x2 acceptance needs the checksum column and row, which no port or register showed.
+     - minor
+     - A descriptor flag stores each tile's checksum column, recombined checksum row and magnitudes beside the result.
+     - model_py and model_dpi (41, 93, 62, 72, 134 through the dump area). The top-level test is not written yet.
+   * - 22
+     - A fault that turns a finite result into infinity or NaN would be released as a data exception.
+     - serious
+     - A non-finite result fails its column unless mld_cse saw a non-finite operand or the magnitude allows overflow.
+     - Rule in the model and doc/numerics.rst. No directed test yet.
+   * - 23
+     - The two-bank accumulator falls one write behind per middle pass when a pass has an odd number of rows.
+     - serious
+     - mld_feed follows a pass with an odd row count by one idle slot.
+     - Top-level tests with odd M_t, not written yet.
+   * - 24
+     - The depthwise check uses the same faulty filter weight as the data, so a weight fault passes it.
+     - serious
+     - Depthwise convolution is not built yet. The rule is specified: a pixel of ones is sent through every lane and compared with the filter tap sum formed outside the lane.
+     - Listed in doc/verification.rst as not covered.
+   * - 25
+     - An even number of stuck sign bits in one INT8 column cancels modulo 2^32 and is unlocatable.
+     - serious
+     - INT column checks use sign-extended 40-bit column sums.
+     - model_py (stuck bit 31 in an INT8 column is located).
+   * - 26
+     - Two faults among the three wide columns leave no wide column for the checksum.
+     - serious
+     - Physical column 31 is wide, and columns 31 and 32 also take logical column p+1.
+     - model_py runs the map for two wide faults only through the job model. A directed map test is not written yet.
