@@ -144,4 +144,4 @@ covers it. A row whose test does not exist yet says so.
      - Two faults among the three wide columns leave no wide column for the checksum.
      - serious
      - Physical column 31 is wide, and columns 31 and 32 also take logical column p+1.
-     - model_py runs the map for two wide faults only through the job model. A directed map test is not written yet.
+     - model_py (map with faults in columns 33 and 34). The top-level test is not written yet.

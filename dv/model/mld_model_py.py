@@ -61,6 +61,9 @@ class Model:
         lib.mld_model_validate.restype = ctypes.c_int
         lib.mld_model_validate.argtypes = [ctypes.c_char_p, ctypes.c_int, ctypes.c_int]
         lib.mld_model_tile.restype = ctypes.c_int
+        lib.mld_model_map.restype = ctypes.c_int
+        lib.mld_model_map.argtypes = [ctypes.c_int, ctypes.c_ulonglong, ctypes.c_ulonglong] + \
+            [ctypes.POINTER(ctypes.c_int)] * 3
         lib.mld_model_set_stuck.argtypes = [ctypes.c_int] * 4
         lib.mld_model_set_hook.argtypes = [HOOK, ctypes.c_void_p, ctypes.c_int]
         lib.mld_model_job.restype = ctypes.c_int

@@ -418,6 +418,22 @@ def test_jobs(model, rng):
     check(code == 0 and st[13] == 0 and st[10] == st[4] and st[5] == st[4], "transient fault not committed")
 
 
+def test_map(model):
+    print("[map] in-order remap with faults among the wide columns")
+    role, logical, sel = ((ctypes.c_int * 64)() for _ in range(3))
+    width = model.lib.mld_model_map(32, (1 << 33) | (1 << 34), 0, role, logical, sel)
+    print("    faults 33, 34: width %d, column 31 takes %d (sel %d), column 32 takes %d (sel %d)"
+          % (width, logical[31], sel[31], logical[32], sel[32]))
+    check(width == 31 and logical[31] == 32 and role[31] == 2 and sel[31] == 3, "checksum on wide column 31")
+    check(logical[32] == 33 and role[32] == 3 and sel[32] == 3, "magnitude on wide column 32")
+    width = model.lib.mld_model_map(32, 0, 0, role, logical, sel)
+    check(width == 32 and role[34] == 4 and logical[34] == 33, "spare mirrors the magnitude column")
+    width = model.lib.mld_model_map(32, 1 << 3, 1 << 20, role, logical, sel)
+    check(width == 31 and role[20] == 5 and logical[20] == 19 and logical[21] == 19 and sel[21] == 2,
+          "witness keeps its committed logical column")
+    check(model.lib.mld_model_map(32, 7, 0, role, logical, sel) < 0, "three faults are rejected")
+
+
 def test_validate(model):
     print("[validate] descriptor error codes")
     base = 0x4000
@@ -442,7 +458,7 @@ def main():
     rng = np.random.default_rng(20240611)
     random.seed(1)
     for test in (test_decode, test_encode, test_fma, test_add_up, test_crc, test_order, test_two_by_two,
-                 test_fault_free, test_subnormal_rule, test_faults, test_jobs, test_validate):
+                 test_fault_free, test_subnormal_rule, test_faults, test_jobs, test_map, test_validate):
         args = (model, rng) if test.__code__.co_argcount == 2 else (model,)
         test(*args)
     if FAILURES:
