@@ -75,6 +75,8 @@ int main(int argc, char **argv) {
   unsigned int vrd[MLD_VRD_WORDS];
   unsigned short *a = (unsigned short *)malloc(sizeof(unsigned short) * 64 * 96), *b = (unsigned short *)malloc(sizeof(unsigned short) * 96 * 32);
 
+  /* Keep progress visible when the output goes to a log */
+  setvbuf(stdout, NULL, _IOLBF, 0);
   printf("false-alarm run: %ld fault-free FP tiles, ROWS 32, DCOLS 32\n", tiles);
   cfg[MLD_CFG_ROWS] = 32;
   cfg[MLD_CFG_DCOLS] = 32;
