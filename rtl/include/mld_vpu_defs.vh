@@ -13,8 +13,12 @@ localparam MLD_VPU_DUMP_STRIDE = 4096;
 localparam MLD_VPU_PGROUP_BYTES = 384;
 localparam MLD_VPU_PVEC_BYTES = 128;
 
+// Dump words per logical column pair of a tile
+localparam integer MLD_VPU_DUMP_COLS_INT = 2 * (DCOLS + 2);
+localparam [15:0] MLD_VPU_DUMP_COLS = MLD_VPU_DUMP_COLS_INT[15:0];
+
 // Lane result pipeline depth
-localparam MLD_VPU_LANE_LAT = 9;
+localparam MLD_VPU_LANE_LAT = 13;
 
 // Write FIFO depth in port words
 localparam MLD_VPU_WFIFO_DEPTH = 16;
@@ -26,7 +30,7 @@ function automatic [15:0] mld_vpu_dump_words;
   begin
     rows = {7'd0, tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W]};
     if (tile[MLD_TC_DUMP] && tile[MLD_TC_CHKEN]) begin
-      mld_vpu_dump_words = (rows << 1) + 16'd2 * (DCOLS + 2);
+      mld_vpu_dump_words = (rows << 1) + MLD_VPU_DUMP_COLS;
     end else begin
       mld_vpu_dump_words = 16'd0;
     end
