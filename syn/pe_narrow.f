@@ -1,0 +1,3 @@
+rtl/pea/mld_pea_fma.v
+rtl/pea/mld_pea_pe.v
+rtl/pea/mld_pe_narrow.v
