@@ -1,0 +1,66 @@
+"""Checker reference arithmetic: FP32 adds and the exact threshold rule"""
+import struct
+from fractions import Fraction
+import softfloatpy as sf
+
+QNAN = 0x7FC00000
+
+
+def f32(bits):
+    return sf.Float32.from_bytes(struct.pack('>I', bits & 0xFFFFFFFF))
+
+
+def bits32(value):
+    return struct.unpack('>I', value.to_bytes())[0]
+
+
+def is_nonfinite(bits):
+    return ((bits >> 23) & 0xFF) == 0xFF
+
+
+def fadd(a, b):
+    """FP32 add, round to nearest even, canonical NaN"""
+    result = bits32(sf.f32_add(f32(a), f32(b)))
+    if is_nonfinite(result) and (result & 0x7FFFFF):
+        return QNAN
+    return result
+
+
+def exact(bits):
+    """Exact rational value of a finite FP32"""
+    exponent = (bits >> 23) & 0xFF
+    fraction = bits & 0x7FFFFF
+    if exponent == 0:
+        value = Fraction(fraction, 1 << 149)
+    else:
+        value = Fraction(fraction | 0x800000, 1) * Fraction(2) ** (exponent - 150)
+    return -value if bits >> 31 else value
+
+
+def threshold(kappa, nterm, mag):
+    return kappa * Fraction(1, 1 << 24) * abs(exact(mag)) + nterm * Fraction(1, 1 << 149)
+
+
+def fp_check(x, y, mag, kappa, nterm, onesided=False):
+    """Return (evaluable, passed) for one FP check"""
+    if is_nonfinite(x) or is_nonfinite(y) or is_nonfinite(mag):
+        return False, False
+    difference = exact(x) - exact(y)
+    if onesided and difference <= 0:
+        return True, True
+    return True, abs(difference) <= threshold(kappa, nterm, mag)
+
+
+def interleaved_sum(values):
+    """Four partial sums by index mod 4, combined as (S0+S1)+(S2+S3)"""
+    partial = [0, 0, 0, 0]
+    for index, value in enumerate(values):
+        partial[index % 4] = fadd(partial[index % 4], value)
+    return fadd(fadd(partial[0], partial[1]), fadd(partial[2], partial[3]))
+
+
+def kappa_nterm(klen, mrows, rows):
+    passes = (klen + rows - 1) // rows
+    depth = max(mrows, 32)
+    base = 4 * (klen + passes) + 2 * ((depth + 3) // 4) + 8
+    return base + (base >> 4) + 1, base

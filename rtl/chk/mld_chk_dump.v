@@ -1,0 +1,192 @@
+// Checksum dump sequencer
+
+module mld_chk_dump (
+    clk,
+    rst_n,
+    dump_row,
+    dump_row_index,
+    dump_row_csum,
+    dump_row_mag,
+    dump_start,
+    dump_slot,
+    dump_fp,
+    dump_mrows,
+    dump_ncols,
+    dump_offset,
+    dump_csum_at,
+    dump_mag_at,
+    dump_recomb,
+    dump_magrow,
+    chk_dump_valid,
+    chk_dump_slot,
+    chk_dump_index,
+    chk_dump_data
+);
+  parameter DCOLS = 32;
+
+  // The includes hold constants for every unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mld_defs.vh"
+  `include "mld_chk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam PCOLS = DCOLS + 3;
+  localparam IDX_W = MLD_CHK_DUMP_IDX_W;
+  localparam COL_W = (DCOLS > 1) ? $clog2(DCOLS) : 1;
+
+  input clk;
+  input rst_n;
+  input dump_row;
+  input [7:0] dump_row_index;
+  input [31:0] dump_row_csum;
+  input [31:0] dump_row_mag;
+  input dump_start;
+  input [MLD_SLOT_W-1:0] dump_slot;
+  input dump_fp;
+  input [MLD_TC_MROWS_W-1:0] dump_mrows;
+  input [MLD_TC_NCOLS_W-1:0] dump_ncols;
+  input [DCOLS*2-1:0] dump_offset;
+  input [1:0] dump_csum_at;
+  input [1:0] dump_mag_at;
+  input [PCOLS*32-1:0] dump_recomb;
+  input [PCOLS*32-1:0] dump_magrow;
+  output chk_dump_valid;
+  output [MLD_SLOT_W-1:0] chk_dump_slot;
+  output [IDX_W-1:0] chk_dump_index;
+  output [31:0] chk_dump_data;
+
+  integer lane_index;
+
+  // Row words of the checksum and magnitude columns
+  reg active_q;
+  reg [IDX_W-1:0] index_q;
+  reg [IDX_W-1:0] mrows_q;
+  reg [IDX_W-1:0] ncols_q;
+  reg [MLD_SLOT_W-1:0] slot_q;
+
+  wire [IDX_W-1:0] two_m = {mrows_q[IDX_W-2:0], 1'b0};
+  wire in_csum = (index_q < mrows_q);
+  wire in_mag = !in_csum && (index_q < two_m);
+  // Row words stop below 256, so the high bits of the RAM row stay clear
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [IDX_W-1:0] ram_row = in_csum ? index_q : (index_q - mrows_q);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] csum_rdata, mag_rdata;
+
+  mld_ram_sp #(
+      .WIDTH(32),
+      .DEPTH(256)
+  ) u_csum_ram (
+      .clk  (clk),
+      .ce   (dump_row || (active_q && in_csum)),
+      .we   (dump_row),
+      .addr (dump_row ? dump_row_index : ram_row[7:0]),
+      .wdata(dump_row_csum),
+      .rdata(csum_rdata)
+  );
+
+  mld_ram_sp #(
+      .WIDTH(32),
+      .DEPTH(256)
+  ) u_mag_ram (
+      .clk  (clk),
+      .ce   (dump_row || (active_q && in_mag)),
+      .we   (dump_row),
+      .addr (dump_row ? dump_row_index : ram_row[7:0]),
+      .wdata(dump_row_mag),
+      .rdata(mag_rdata)
+  );
+
+  // Row words in logical order, captured when the column checks finish
+  reg [31:0] recomb_q[0:DCOLS-1];
+  reg [31:0] magrow_q[0:DCOLS-1];
+  reg [31:0] corner_q, magrow_csum_q, magrow_mag_q;
+
+  always @(posedge clk) begin
+    if (dump_start) begin
+      for (lane_index = 0; lane_index < DCOLS; lane_index = lane_index + 1) begin
+        recomb_q[lane_index] <= dump_recomb[(lane_index + {30'd0, dump_offset[lane_index*2+:2]})*32+:32];
+        magrow_q[lane_index] <= dump_fp ?
+            dump_magrow[(lane_index + {30'd0, dump_offset[lane_index*2+:2]})*32+:32] : 32'd0;
+      end
+      corner_q <= dump_recomb[(DCOLS-1+{30'd0, dump_csum_at})*32+:32];
+      magrow_csum_q <= dump_fp ? dump_magrow[(DCOLS-1+{30'd0, dump_csum_at})*32+:32] : 32'd0;
+      magrow_mag_q <= dump_fp ? dump_magrow[(DCOLS-1+{30'd0, dump_mag_at})*32+:32] : 32'd0;
+    end
+  end
+
+  // Walk the index
+  wire [IDX_W-1:0] column_word = index_q - two_m;
+
+  // Only the low bits address a column once the range is known
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [IDX_W-1:0] magrow_word = column_word - ncols_q - 10'd1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [IDX_W-1:0] last_index = two_m + {ncols_q[IDX_W-2:0], 1'b0} + 10'd2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      index_q  <= {IDX_W{1'b0}};
+      mrows_q  <= {IDX_W{1'b0}};
+      ncols_q  <= {IDX_W{1'b0}};
+      slot_q   <= {MLD_SLOT_W{1'b0}};
+    end else if (dump_start) begin
+      active_q <= 1'b1;
+      index_q  <= {IDX_W{1'b0}};
+      mrows_q  <= {1'b0, dump_mrows};
+      ncols_q  <= {{(IDX_W - MLD_TC_NCOLS_W) {1'b0}}, dump_ncols};
+      slot_q   <= dump_slot;
+    end else if (active_q) begin
+      index_q  <= index_q + 10'd1;
+      active_q <= (index_q != last_index);
+    end
+  end
+
+  // Pick the word of the index
+  reg [31:0] column_data;
+  always @(*) begin
+    if (column_word < ncols_q) begin
+      column_data = recomb_q[column_word[COL_W-1:0]];
+    end else if (column_word == ncols_q) begin
+      column_data = corner_q;
+    end else if (column_word < {ncols_q[IDX_W-2:0], 1'b0} + 10'd1) begin
+      column_data = magrow_q[magrow_word[COL_W-1:0]];
+    end else if (column_word == {ncols_q[IDX_W-2:0], 1'b0} + 10'd1) begin
+      column_data = magrow_csum_q;
+    end else begin
+      column_data = magrow_mag_q;
+    end
+  end
+
+  // Output one cycle later to meet the RAM read
+  reg out_valid_q;
+  reg [1:0] out_source_q;
+  reg [IDX_W-1:0] out_index_q;
+  reg [MLD_SLOT_W-1:0] out_slot_q;
+  reg [31:0] out_word_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q  <= 1'b0;
+      out_source_q <= 2'd0;
+      out_index_q  <= {IDX_W{1'b0}};
+      out_slot_q   <= {MLD_SLOT_W{1'b0}};
+    end else begin
+      out_valid_q  <= active_q;
+      out_source_q <= {in_mag, in_csum};
+      out_index_q  <= index_q;
+      out_slot_q   <= slot_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    out_word_q <= column_data;
+  end
+
+  assign chk_dump_valid = out_valid_q;
+  assign chk_dump_slot  = out_slot_q;
+  assign chk_dump_index = out_index_q;
+  assign chk_dump_data  = out_source_q[0] ? csum_rdata : (out_source_q[1] ? mag_rdata : out_word_q);
+
+endmodule

@@ -1,0 +1,374 @@
+// Column check lane
+
+module mld_chk_lane (
+    clk,
+    rst_n,
+    lane_valid,
+    lane_int,
+    lane_kind,
+    lane_row,
+    lane_end,
+    lane_value,
+    lane_dbe,
+    lane_ckind,
+    lane_wsum,
+    lane_wabs,
+    lane_kappa,
+    lane_nterm,
+    lane_res_valid,
+    lane_col_eval,
+    lane_col_fail,
+    lane_w_eval,
+    lane_w_fail,
+    lane_wide_fail,
+    lane_nonfinite,
+    lane_dbe_seen,
+    lane_mag_small,
+    lane_recomb,
+    lane_magrow
+);
+  // The includes hold constants for every unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mld_defs.vh"
+  `include "mld_acc_defs.vh"
+  `include "mld_chk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input clk;
+  input rst_n;
+  input lane_valid;
+  input lane_int;
+  input [MLD_RK_W-1:0] lane_kind;
+  input [MLD_RT_ROW_W-1:0] lane_row;
+  input lane_end;
+  input [31:0] lane_value;
+  input lane_dbe;
+  input [MLD_CHK_CK_W-1:0] lane_ckind;
+  input [31:0] lane_wsum;
+  input [31:0] lane_wabs;
+  input [MLD_CHK_KAPPA_W-1:0] lane_kappa;
+  input [MLD_CHK_KAPPA_W-1:0] lane_nterm;
+  output lane_res_valid;
+  output lane_col_eval;
+  output lane_col_fail;
+  output lane_w_eval;
+  output lane_w_fail;
+  output lane_wide_fail;
+  output lane_nonfinite;
+  output lane_dbe_seen;
+  output lane_mag_small;
+  output [31:0] lane_recomb;
+  output [31:0] lane_magrow;
+
+  integer index;
+
+  wire is_data = lane_valid && (lane_kind == MLD_RK_DATA);
+  wire value_nonfinite = (lane_value[30:23] == MLD_F32_EXP_MAX);
+
+  // Running column sum, four partial sums by row index
+  reg [31:0] partial_q[0:3];
+  wire [1:0] part = lane_row[1:0];
+  wire fresh = (lane_row[MLD_RT_ROW_W-1:2] == {(MLD_RT_ROW_W - 2) {1'b0}});
+  wire [31:0] running_sum;
+  reg [1:0] pending_valid_q;
+  reg [1:0] pending_part_q[0:1];
+
+  mld_chk_add u_running (
+      .clk    (clk),
+      .add_int(lane_int),
+      .add_a  (fresh ? 32'd0 : partial_q[part]),
+      .add_b  (lane_value),
+      .add_sum(running_sum)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid_q   <= 2'b00;
+      pending_part_q[0] <= 2'd0;
+      pending_part_q[1] <= 2'd0;
+    end else begin
+      pending_valid_q   <= {pending_valid_q[0], is_data};
+      pending_part_q[0] <= part;
+      pending_part_q[1] <= pending_part_q[0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pending_valid_q[1]) begin
+      partial_q[pending_part_q[1]] <= running_sum;
+    end
+  end
+
+  // Exact wide sum for location in INT mode
+  reg  [MLD_CHK_WIDE_W-1:0] wide_q;
+  wire [MLD_CHK_WIDE_W-1:0] value_wide = {{(MLD_CHK_WIDE_W - 32) {lane_value[31]}}, lane_value};
+  always @(posedge clk) begin
+    if (is_data) begin
+      wide_q <= ((lane_row == {MLD_RT_ROW_W{1'b0}}) ? {MLD_CHK_WIDE_W{1'b0}} : wide_q) + value_wide;
+    end
+  end
+
+  // Check row values and sticky flags
+  reg [31:0] digit0_q, digit1_q, digit2_q, magrow_q, wcheck_q;
+  reg nonfinite_q;
+  reg dbe_q;
+
+  always @(posedge clk) begin
+    if (lane_valid) begin
+      case (lane_kind)
+        MLD_RK_DIG0: digit0_q <= lane_value;
+        MLD_RK_DIG1: digit1_q <= lane_value;
+        MLD_RK_DIG2: digit2_q <= lane_value;
+        MLD_RK_MAG:  magrow_q <= lane_value;
+        MLD_RK_WCHK: wcheck_q <= lane_value;
+        default:     ;
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nonfinite_q <= 1'b0;
+      dbe_q <= 1'b0;
+    end else if (lane_valid) begin
+      nonfinite_q <= !lane_end && (nonfinite_q || value_nonfinite);
+      dbe_q <= !lane_end && (dbe_q || lane_dbe);
+    end
+  end
+
+  // Take a snapshot at the tile's last row, so the next tile can start at once
+  reg snap_valid_q;
+  reg snap_int_q;
+  reg [MLD_CHK_CK_W-1:0] snap_ckind_q;
+  reg [31:0] snap_partial_q[0:3];
+  reg [31:0] snap_digit0_q, snap_digit1_q, snap_digit2_q, snap_magrow_q, snap_wcheck_q;
+  reg [31:0] snap_wsum_q, snap_wabs_q;
+  reg [MLD_CHK_WIDE_W-1:0] snap_wide_q;
+  reg snap_nonfinite_q;
+  reg snap_dbe_q;
+  reg [MLD_CHK_KAPPA_W-1:0] snap_kappa_q, snap_nterm_q;
+
+  wire take = lane_valid && lane_end;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_valid_q <= 1'b0;
+    end else begin
+      snap_valid_q <= take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      snap_int_q   <= lane_int;
+      snap_ckind_q <= lane_ckind;
+      for (index = 0; index < 4; index = index + 1) begin
+        snap_partial_q[index] <= partial_q[index];
+      end
+      snap_digit0_q <= (lane_kind == MLD_RK_DIG0) ? lane_value : digit0_q;
+      snap_digit1_q <= (lane_kind == MLD_RK_DIG1) ? lane_value : digit1_q;
+      snap_digit2_q <= (lane_kind == MLD_RK_DIG2) ? lane_value : digit2_q;
+      snap_magrow_q <= (lane_kind == MLD_RK_MAG) ? lane_value : magrow_q;
+      snap_wcheck_q <= (lane_kind == MLD_RK_WCHK) ? lane_value : wcheck_q;
+      snap_wsum_q <= lane_wsum;
+      snap_wabs_q <= lane_wabs;
+      snap_wide_q <= wide_q;
+      snap_nonfinite_q <= nonfinite_q || value_nonfinite;
+      snap_dbe_q <= dbe_q || lane_dbe;
+      snap_kappa_q <= lane_kappa;
+      snap_nterm_q <= lane_nterm;
+    end
+  end
+
+  // Combine partial sums and recombine digits
+  wire [31:0] pair_low, pair_high, digit_pair, column_sum, recomb;
+  wire [31:0] digit_first = snap_int_q ? {snap_digit1_q[23:0], 8'd0} : snap_digit0_q;
+  wire [31:0] digit_second = snap_int_q ? snap_digit0_q : snap_digit1_q;
+  reg [31:0] digit2_c1, digit2_c2;
+  reg int_c1, int_c2;
+
+  always @(posedge clk) begin
+    digit2_c1 <= snap_int_q ? 32'd0 : snap_digit2_q;
+    digit2_c2 <= digit2_c1;
+    int_c1 <= snap_int_q;
+    int_c2 <= int_c1;
+  end
+
+  mld_chk_add u_pair_low (
+      .clk    (clk),
+      .add_int(snap_int_q),
+      .add_a  (snap_partial_q[0]),
+      .add_b  (snap_partial_q[1]),
+      .add_sum(pair_low)
+  );
+
+  mld_chk_add u_pair_high (
+      .clk    (clk),
+      .add_int(snap_int_q),
+      .add_a  (snap_partial_q[2]),
+      .add_b  (snap_partial_q[3]),
+      .add_sum(pair_high)
+  );
+
+  mld_chk_add u_digit_pair (
+      .clk    (clk),
+      .add_int(snap_int_q),
+      .add_a  (digit_first),
+      .add_b  (digit_second),
+      .add_sum(digit_pair)
+  );
+
+  mld_chk_add u_column (
+      .clk    (clk),
+      .add_int(int_c2),
+      .add_a  (pair_low),
+      .add_b  (pair_high),
+      .add_sum(column_sum)
+  );
+
+  mld_chk_add u_recomb (
+      .clk    (clk),
+      .add_int(int_c2),
+      .add_a  (digit_pair),
+      .add_b  (digit2_c2),
+      .add_sum(recomb)
+  );
+
+  // Weight check, started from the snapshot
+  wire w_cmp_eval, w_cmp_pass;
+
+  // The column comparator's valid marks the lane result
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire w_cmp_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mld_chk_cmp u_weight_cmp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cmp_valid    (snap_valid_q),
+      .cmp_x        (snap_wcheck_q),
+      .cmp_y        (snap_wsum_q),
+      .cmp_mag      (snap_wabs_q),
+      .cmp_kappa    (snap_kappa_q),
+      .cmp_nterm    (snap_nterm_q),
+      .cmp_onesided (1'b0),
+      .cmp_res_valid(w_cmp_valid),
+      .cmp_eval     (w_cmp_eval),
+      .cmp_pass     (w_cmp_pass)
+  );
+
+  // Carry the snapshot beside the adders
+  localparam SIDE_W = 6 + MLD_CHK_CK_W + 2 * MLD_CHK_KAPPA_W + 64;
+  localparam SIDE_STAGES = 4;
+  wire [MLD_CHK_WIDE_W-1:0] recomb_wide = {{(MLD_CHK_WIDE_W - 32) {snap_digit1_q[31]}}, snap_digit1_q} * 256 +
+      {{(MLD_CHK_WIDE_W - 32) {snap_digit0_q[31]}}, snap_digit0_q};
+  wire wide_fail_c0 = (snap_wide_q != recomb_wide);
+  wire w_int_fail_c0 = (snap_wcheck_q != snap_wsum_q);
+  wire mag_small_c0 = (snap_magrow_q[30:23] < MLD_CHK_CORNER_EXP_LIM);
+  wire [SIDE_W-1:0] side_c0 = {
+    snap_valid_q,
+    snap_int_q,
+    wide_fail_c0,
+    w_int_fail_c0,
+    snap_nonfinite_q,
+    snap_dbe_q,
+    snap_ckind_q,
+    snap_kappa_q,
+    snap_nterm_q,
+    snap_magrow_q,
+    {mag_small_c0, 31'd0}
+  };
+  reg [SIDE_W-1:0] side_q[1:SIDE_STAGES];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (index = 1; index <= SIDE_STAGES; index = index + 1) begin
+        side_q[index] <= {SIDE_W{1'b0}};
+      end
+    end else begin
+      side_q[1] <= side_c0;
+      for (index = 2; index <= SIDE_STAGES; index = index + 1) begin
+        side_q[index] <= side_q[index-1];
+      end
+    end
+  end
+
+  wire [SIDE_W-1:0] side_c4 = side_q[SIDE_STAGES];
+  wire valid_c4 = side_c4[SIDE_W-1];
+  wire [MLD_CHK_CK_W-1:0] ckind_c4 = side_c4[64+2*MLD_CHK_KAPPA_W+:MLD_CHK_CK_W];
+  wire [MLD_CHK_KAPPA_W-1:0] kappa_c4 = side_c4[64+MLD_CHK_KAPPA_W+:MLD_CHK_KAPPA_W];
+  wire [MLD_CHK_KAPPA_W-1:0] nterm_c4 = side_c4[64+:MLD_CHK_KAPPA_W];
+  wire [31:0] magrow_c4 = side_c4[32+:32];
+  wire corner_c4 = (ckind_c4 == MLD_CHK_CK_CORNER);
+
+  // Column check against the digits, or the one-sided corner check
+  wire col_cmp_valid, col_cmp_eval, col_cmp_pass;
+
+  mld_chk_cmp u_column_cmp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cmp_valid    (valid_c4),
+      .cmp_x        (column_sum),
+      .cmp_y        (corner_c4 ? magrow_c4 : recomb),
+      .cmp_mag      (magrow_c4),
+      .cmp_kappa    (kappa_c4),
+      .cmp_nterm    (nterm_c4),
+      .cmp_onesided (corner_c4),
+      .cmp_res_valid(col_cmp_valid),
+      .cmp_eval     (col_cmp_eval),
+      .cmp_pass     (col_cmp_pass)
+  );
+
+  // Hold results until the column comparator finishes
+  reg [SIDE_W-1:0] side_c5, side_c6, side_c7;
+  reg [31:0] recomb_c5, recomb_c6, recomb_c7;
+  reg int_equal_c5, int_equal_c6, int_equal_c7;
+  reg w_eval_c4, w_pass_c4, w_eval_c5, w_pass_c5, w_eval_c6, w_pass_c6, w_eval_c7, w_pass_c7;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_c5 <= {SIDE_W{1'b0}};
+      side_c6 <= {SIDE_W{1'b0}};
+      side_c7 <= {SIDE_W{1'b0}};
+    end else begin
+      side_c5 <= side_c4;
+      side_c6 <= side_c5;
+      side_c7 <= side_c6;
+    end
+  end
+
+  always @(posedge clk) begin
+    recomb_c5 <= recomb;
+    recomb_c6 <= recomb_c5;
+    recomb_c7 <= recomb_c6;
+    int_equal_c5 <= (column_sum == recomb);
+    int_equal_c6 <= int_equal_c5;
+    int_equal_c7 <= int_equal_c6;
+    w_eval_c4 <= w_cmp_eval;
+    w_pass_c4 <= w_cmp_pass;
+    w_eval_c5 <= w_eval_c4;
+    w_pass_c5 <= w_pass_c4;
+    w_eval_c6 <= w_eval_c5;
+    w_pass_c6 <= w_pass_c5;
+    w_eval_c7 <= w_eval_c6;
+    w_pass_c7 <= w_pass_c6;
+  end
+
+  // The weight comparator result is one cycle ahead of the column result
+  wire int_c7 = side_c7[SIDE_W-2];
+  wire [MLD_CHK_CK_W-1:0] ckind_c7 = side_c7[64+2*MLD_CHK_KAPPA_W+:MLD_CHK_CK_W];
+  wire checked_c7 = int_c7 ? (ckind_c7 == MLD_CHK_CK_DIGIT) : (ckind_c7 != MLD_CHK_CK_NONE);
+
+  assign lane_res_valid = col_cmp_valid;
+  assign lane_col_eval = !checked_c7 || int_c7 || col_cmp_eval;
+  assign lane_col_fail = checked_c7 && (int_c7 ? !int_equal_c7 : (col_cmp_eval && !col_cmp_pass));
+  assign lane_w_eval = int_c7 || w_eval_c7;
+  assign lane_w_fail = int_c7 ? side_c7[SIDE_W-4] : (w_eval_c7 && !w_pass_c7);
+  assign lane_wide_fail = int_c7 && side_c7[SIDE_W-3];
+  assign lane_nonfinite = !int_c7 && side_c7[SIDE_W-5];
+  assign lane_dbe_seen = side_c7[SIDE_W-6];
+  assign lane_mag_small = side_c7[31];
+  assign lane_magrow = side_c7[32+:32];
+  assign lane_recomb = recomb_c7;
+
+endmodule
