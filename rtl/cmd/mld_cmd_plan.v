@@ -703,7 +703,7 @@ module mld_cmd_plan (
             lb_done <= 1'b1;
             lp_done <= 1'b1;
             it_done <= 1'b1;
-          end else if (it_done) begin
+          end else if (it_done && la_done && lb_done && lp_done) begin
             ps <= MLD_PS_IDLE;
             t_issued[tag] <= 1'b1;
           end

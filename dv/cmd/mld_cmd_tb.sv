@@ -1,0 +1,578 @@
+// Command unit testbench
+
+`timescale 1ns / 1ps
+
+module mld_cmd_tb;
+
+  parameter ROWS = 32;
+  parameter DCOLS = 32;
+  parameter SPM_KIB = 512;
+  parameter AW = 40;
+
+  `include "mld_defs.vh"
+  `include "mld_cmd_defs.vh"
+
+  localparam PCOLS = DCOLS + 3;
+  localparam ECC_W = $clog2(DCOLS + 4);
+
+  logic clk = 0;
+  logic rst_n = 1;
+  initial #0.5 rst_n = 0;
+  always #1.25 clk = ~clk;
+
+  // DUT ports
+  logic s_axil_awvalid = 0, s_axil_wvalid = 0, s_axil_bready = 0, s_axil_arvalid = 0, s_axil_rready = 0;
+  logic [11:0] s_axil_awaddr = 0, s_axil_araddr = 0;
+  logic [31:0] s_axil_wdata = 0;
+  logic [3:0] s_axil_wstrb = 0;
+  wire s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid;
+  wire [1:0] s_axil_bresp, s_axil_rresp;
+  wire [31:0] s_axil_rdata;
+  wire irq;
+  wire cmd_xf_valid;
+  logic dma_xf_ready = 0;
+  wire [MLD_XF_W-1:0] cmd_xf;
+  logic dma_xf_done_valid = 0;
+  logic [5:0] dma_xf_done_id = 0;
+  logic dma_xf_done_tag = 0, dma_xf_done_dir = 0;
+  logic [7:0] dma_xf_done_err = 0;
+  logic [AW-1:0] dma_xf_done_addr = 0;
+  wire [2*AW-1:0] cmd_win_base, cmd_win_limit;
+  wire cmd_abort_valid, cmd_abort_tag;
+  logic dma_abort_done = 0;
+  wire cmd_dsc_req_valid;
+  logic dma_dsc_req_ready = 0;
+  wire [AW-1:0] cmd_dsc_req_addr;
+  logic dma_dsc_rsp_valid = 0, dma_dsc_rsp_last = 0;
+  logic [255:0] dma_dsc_rsp_data = 0;
+  logic [7:0] dma_dsc_rsp_err = 0;
+  wire cmd_sts_req_valid;
+  logic dma_sts_req_ready = 0;
+  wire [AW-1:0] cmd_sts_req_addr;
+  wire [255:0] cmd_sts_req_data;
+  wire [31:0] cmd_sts_req_strb;
+  logic dma_sts_done_valid = 0;
+  logic [7:0] dma_sts_done_err = 0;
+  wire cmd_tile_valid;
+  logic rcv_tile_ready = 0;
+  wire [MLD_TC_W-1:0] cmd_tile;
+  wire [4*8-1:0] cmd_a_slices;
+  wire [8*8-1:0] cmd_b_slices;
+  wire [2*MLD_VCFG_W-1:0] cmd_vcfg;
+  logic rcv_rel_valid = 0, rcv_rel_tag = 0;
+  wire cmd_rel_ready;
+  logic [MLD_TC_ID_W-1:0] rcv_rel_id = 0;
+  logic [MLD_VC_W-1:0] rcv_rel_class = 0;
+  logic rcv_fatal = 0, rcv_job_err_valid = 0, rcv_job_err_tag = 0;
+  logic [7:0] rcv_job_err_code = 0;
+  logic [AW-1:0] rcv_job_err_addr = 0;
+  wire cmd_fmap_we;
+  wire [PCOLS-1:0] cmd_fmap_wdata;
+  logic [PCOLS-1:0] rcv_fmap = 0;
+  logic rcv_cnt_retry = 0, rcv_cnt_transient = 0, rcv_cnt_repair = 0;
+  logic [31:0] chk_kappa = 32'h1234, chk_nterm = 32'h99;
+  logic [3:0] spm_ecc_corr = 0;
+  logic [ECC_W-1:0] acc_ecc_corr = 0;
+  wire cmd_st_exp_valid, cmd_st_exp_tag;
+  wire [15:0] cmd_st_exp_beats;
+  wire [5:0] cmd_st_exp_id;
+  logic saf_st_mismatch_valid = 0, saf_st_mismatch_tag = 0;
+  logic [7:0] saf_cause = 8'h5A;
+  logic saf_fatal = 0, saf_nonfatal = 0;
+  wire [1:0] cmd_job_active;
+  wire [7:0] cmd_job_state, cmd_plan_state;
+
+  mld_cmd #(
+      .ROWS(ROWS),
+      .DCOLS(DCOLS),
+      .SPM_KIB(SPM_KIB),
+      .AW(AW)
+  ) dut (
+      .s_axil_awprot(3'd0),
+      .s_axil_arprot(3'd0),
+      .*
+  );
+
+  // Test bookkeeping
+  int errors = 0;
+  int checks = 0;
+  bit [31:0] mem[bit [37:0]];
+  int njobs, nphase0;
+  longint ring_base;
+  int ring_size;
+  int j_stsw[64], j_code[64], j_m[64], j_n[64], j_k[64], j_ob[64], j_tiles[64], j_inj[64], j_mt[64], j_flags[64];
+  longint j_c[64], j_s[64], j_d[64];
+  bit [31:0] j_cookie[64];
+  int sts_seen[64];
+  int sts_order[$];
+  int first_load_seen[64];
+  int stores_seen[64];
+  int dumps_seen[64];
+  int byte_cover[longint];
+
+  task automatic check(input bit cond, input string msg);
+    checks++;
+    if (!cond) begin
+      errors++;
+      $display("ERROR %0t: %s", $time, msg);
+    end
+  endtask
+
+  // Register port tasks
+  task automatic reg_write(input [11:0] addr, input [31:0] data, input [3:0] strb, output [1:0] resp);
+    @(negedge clk);
+    s_axil_awvalid = 1;
+    s_axil_awaddr = addr;
+    s_axil_wvalid = 1;
+    s_axil_wdata = data;
+    s_axil_wstrb = strb;
+    s_axil_bready = 1;
+    do @(posedge clk); while (!(s_axil_awready && s_axil_wready));
+    @(negedge clk);
+    s_axil_awvalid = 0;
+    s_axil_wvalid = 0;
+    while (!s_axil_bvalid) @(negedge clk);
+    resp = s_axil_bresp;
+    @(posedge clk);
+    @(negedge clk);
+    s_axil_bready = 0;
+  endtask
+
+  task automatic reg_read(input [11:0] addr, output [31:0] data, output [1:0] resp);
+    @(negedge clk);
+    s_axil_arvalid = 1;
+    s_axil_araddr = addr;
+    s_axil_rready = 1;
+    do @(posedge clk); while (!s_axil_arready);
+    @(negedge clk);
+    s_axil_arvalid = 0;
+    while (!s_axil_rvalid) @(negedge clk);
+    data = s_axil_rdata;
+    resp = s_axil_rresp;
+    @(posedge clk);
+    @(negedge clk);
+    s_axil_rready = 0;
+  endtask
+
+  task automatic wr(input [11:0] addr, input [31:0] data);
+    logic [1:0] r;
+    reg_write(addr, data, 4'hF, r);
+    check(r == MLD_RESP_OKAY, $sformatf("write to 0x%03x answered %0d", addr, r));
+  endtask
+
+  task automatic rd_expect(input [11:0] addr, input [31:0] exp, input [1:0] exp_resp);
+    logic [31:0] d;
+    logic [1:0] r;
+    reg_read(addr, d, r);
+    check(d == exp && r == exp_resp,
+          $sformatf("read 0x%03x gave 0x%08x resp %0d, expected 0x%08x resp %0d", addr, d, r, exp, exp_resp));
+  endtask
+
+  // Ring index of the job that owns a tag
+  function automatic int job_of_tag(input bit tag);
+    return int'(dut.u_job.index[tag]);
+  endfunction
+
+  // Descriptor fetch responder
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (cmd_dsc_req_valid && dma_dsc_req_ready) begin
+        automatic longint a = cmd_dsc_req_addr;
+        automatic int idx = int'((a - ring_base) / 128);
+        repeat (20) @(posedge clk);
+        for (int bt = 0; bt < 4; bt++) begin
+          @(negedge clk);
+          dma_dsc_rsp_valid = 1;
+          dma_dsc_rsp_last = bt == 3;
+          dma_dsc_rsp_err = (j_inj[idx] == 1 && bt == 2) ? 8'h10 : 8'h00;
+          for (int w = 0; w < 8; w++) begin
+            automatic bit [37:0] wa = 38'((a >> 2) + bt * 8 + w);
+            dma_dsc_rsp_data[w*32+:32] = mem.exists(wa) ? mem[wa] : 32'hDEAD_BEEF;
+          end
+        end
+        @(negedge clk);
+        dma_dsc_rsp_valid = 0;
+        dma_dsc_rsp_last = 0;
+        dma_dsc_rsp_err = 0;
+      end
+    end
+  end
+
+  // Status writes land in memory and are checked against the expected results
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (cmd_sts_req_valid && dma_sts_req_ready) begin
+        automatic longint a = cmd_sts_req_addr;
+        automatic logic [255:0] d = cmd_sts_req_data;
+        automatic int idx = int'(d[31:16]);
+        check(cmd_sts_req_strb == 32'hFFFF_FFFF, "status strobe not full");
+        for (int w = 0; w < 8; w++) mem[38'((a >> 2) + w)] = d[w*32+:32];
+        check(a == j_s[idx], $sformatf("job %0d status written to 0x%0x", idx, a));
+        check(d[8] == 1'b1, $sformatf("job %0d status done bit clear", idx));
+        check(d[7:0] == 8'(j_code[idx]),
+              $sformatf("job %0d ended with code 0x%02x, expected 0x%02x", idx, d[7:0], j_code[idx]));
+        check(d[63:32] == j_cookie[idx], $sformatf("job %0d cookie 0x%08x", idx, d[63:32]));
+        if (j_code[idx] == 0) begin
+          check(d[159:128] == 32'(j_tiles[idx]),
+                $sformatf("job %0d released %0d tiles, expected %0d", idx, d[159:128], j_tiles[idx]));
+          check_cover(idx);
+          if (j_flags[idx][3])
+            check(dumps_seen[idx] == j_tiles[idx], $sformatf("job %0d stored %0d dumps", idx, dumps_seen[idx]));
+        end
+        if (j_code[idx] >= 1 && j_code[idx] <= 9)
+          check(d[127:64] == 64'(ring_base + idx * 128), $sformatf("job %0d error address 0x%0x", idx, d[127:64]));
+        if (j_code[idx] == 8'h10)
+          check(d[127:64] >= 64'(j_c[idx]) - 64'h100000, $sformatf("job %0d read error address", idx));
+        check(sts_order.size() == 0 || sts_order[$] < idx || idx == 0,
+              $sformatf("job %0d status out of ring order", idx));
+        sts_order.push_back(idx);
+        sts_seen[idx]++;
+        for (int i = tiles.size() - 1; i >= 0; i--) if (tiles[i].job == idx) tiles.delete(i);
+        $display("[tb] %0t job %0d status code 0x%02x tiles %0d", $time, idx, d[7:0], d[159:128]);
+        repeat (4) @(posedge clk);
+        @(negedge clk);
+        dma_sts_done_valid = 1;
+        @(negedge clk);
+        dma_sts_done_valid = 0;
+      end
+    end
+  end
+
+  // Every valid byte of C written exactly once and no other byte
+  task automatic check_cover(input int idx);
+    automatic int bad = 0;
+    automatic int nb = (j_n[idx] + 31) / 32;
+    for (int blk = 0; blk < nb; blk++)
+      for (int r = 0; r < j_m[idx]; r++)
+        for (int col = 0; col < 32; col++)
+          for (int by = 0; by < j_ob[idx]; by++) begin
+            automatic longint a = j_c[idx] + ((longint'(blk) * j_m[idx] + r) * 32 + col) * j_ob[idx] + by;
+            automatic int want = (blk * 32 + col < j_n[idx]) ? 1 : 0;
+            automatic int got = byte_cover.exists(a) ? byte_cover[a] : 0;
+            if (got != want) bad++;
+          end
+    check(bad == 0, $sformatf("job %0d: %0d bytes of C written a wrong number of times", idx, bad));
+  endtask
+
+  // Fake recovery unit: accept tiles, wait for their slices, release in shuffled order
+  typedef struct {
+    bit tag;
+    int id;
+    int job;
+    int sbase;
+    int abuf;
+    int bbuf;
+    bit released;
+    bit stored;
+    int ready_at;
+  } tile_t;
+  tile_t tiles[$];
+  int cyc = 0;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  function automatic int nslices(input int job);
+    return (j_k[job] + ROWS - 1) / ROWS;
+  endfunction
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      rcv_rel_valid = 0;
+      rcv_tile_ready = ($urandom_range(0, 3) != 0);
+      // Pick one tile whose slices are all in
+      foreach (tiles[i]) begin
+        automatic tile_t t = tiles[i];
+        automatic int ns = nslices(t.job);
+        automatic int ac = int'(cmd_a_slices[(t.tag*2+t.abuf)*8+:8]);
+        automatic int bc = int'(cmd_b_slices[(t.tag*4+t.bbuf)*8+:8]);
+        check(ac <= ns && bc <= ns, $sformatf("slice count above %0d (%0d %0d)", ns, ac, bc));
+        if (!t.released && ac >= ns && bc >= ns && cyc >= t.ready_at && $urandom_range(0, 2) == 0) begin
+          rcv_rel_valid = 1;
+          rcv_rel_tag = t.tag;
+          rcv_rel_id = 16'(t.id);
+          rcv_rel_class = ($urandom_range(0, 7) == 0) ? MLD_VC_DATAEXC : MLD_VC_PASS;
+          tiles[i].released = 1;
+          break;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_tile_valid && rcv_tile_ready) begin
+      automatic tile_t t;
+      t.tag = cmd_tile[MLD_TC_TAG];
+      t.id = int'(cmd_tile[MLD_TC_ID_LSB+:MLD_TC_ID_W]);
+      t.job = job_of_tag(t.tag);
+      t.sbase = int'(cmd_tile[MLD_TC_SBASE_LSB+:MLD_SPA_W]);
+      t.abuf = int'(cmd_tile[MLD_TC_ABUF]);
+      t.bbuf = int'(cmd_tile[MLD_TC_BBUF_LSB+:2]);
+      t.released = 0;
+      t.stored = 0;
+      t.ready_at = cyc + $urandom_range(10, 80);
+      check(int'(cmd_tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W]) <= j_mt[t.job], "tile taller than its job's height");
+      check(int'(cmd_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W]) <= DCOLS, "tile wider than the array");
+      tiles.push_back(t);
+    end
+  end
+
+  // Fake DMA transfers with random latency and completion order
+  typedef struct {
+    bit tag;
+    bit dir;
+    bit [5:0] id;
+    int due;
+    bit [7:0] err;
+    longint addr;
+  } xf_t;
+  xf_t xfs[$];
+  int exp_beats[$];
+  int exp_ids[$];
+  bit abort_pending = 0;
+  bit abort_tag;
+
+  always @(posedge clk) begin
+    if (cmd_st_exp_valid) begin
+      exp_beats.push_back(int'(cmd_st_exp_beats));
+      exp_ids.push_back(int'(cmd_st_exp_id));
+    end
+    if (cmd_xf_valid && dma_xf_ready) begin
+      automatic xf_t x;
+      automatic int job;
+      automatic longint mb = longint'(cmd_xf[MLD_XF_MBASE_LSB+:40]);
+      automatic int run = int'(cmd_xf[MLD_XF_RUN_LSB+:16]);
+      automatic int cnt0 = int'(cmd_xf[MLD_XF_CNT0_LSB+:16]);
+      automatic longint mstr0 = longint'(cmd_xf[MLD_XF_MSTR0_LSB+:32]);
+      automatic logic [127:0] strb = cmd_xf[MLD_XF_STRB_LSB+:128];
+      x.tag = cmd_xf[MLD_XF_TAG];
+      x.dir = cmd_xf[MLD_XF_DIR];
+      x.id = cmd_xf[MLD_XF_ID_LSB+:6];
+      x.due = cyc + $urandom_range(5, 60);
+      x.err = 0;
+      x.addr = mb;
+      job = job_of_tag(x.tag);
+      check(mb >= longint'(cmd_win_base[x.tag*AW+:AW]) && mb + run <= longint'(cmd_win_limit[x.tag*AW+:AW]),
+            $sformatf("transfer of job %0d outside its window", job));
+      if (!x.dir) begin
+        if (!first_load_seen[job]) begin
+          first_load_seen[job] = 1;
+          if (j_inj[job] == 2) begin
+            x.err = MLD_ERR_RD_SLV;
+            x.due = cyc + 30;
+          end
+          if (j_flags[job][1])
+            for (int p = 0; p < job; p++)
+              check(sts_seen[p] == 1 || !j_stsw[p], $sformatf("barrier job %0d loaded before job %0d finished", job, p));
+        end
+      end else begin
+        // A store must follow the release of its tile
+        automatic int sb = int'(cmd_xf[MLD_XF_SBASE_LSB+:MLD_SPA_W]);
+        automatic bit found = 0;
+        check(exp_beats.size() > 0, "store without an expected beat count");
+        if (exp_beats.size() > 0) begin
+          check(exp_beats[0] == cnt0 * run / 32 && exp_ids[0] == int'(x.id),
+                $sformatf("store beats %0d id %0d, expected beats %0d", cnt0 * run / 32, x.id, exp_beats[0]));
+          void'(exp_beats.pop_front());
+          void'(exp_ids.pop_front());
+        end
+        if (x.id[1:0] == MLD_XP_DUMP) begin
+          dumps_seen[job]++;
+          check(mb >= j_d[job], "dump below its address");
+        end else begin
+          foreach (tiles[i])
+            if (!found && tiles[i].tag == x.tag && tiles[i].job == job && tiles[i].released &&
+                ((x.id[1:0] == MLD_XP_IMG0 && tiles[i].sbase == sb && !tiles[i].stored) ||
+                 (x.id[1:0] == MLD_XP_IMG1 && tiles[i].sbase < sb && tiles[i].stored))) begin
+              found = 1;
+              tiles[i].stored = 1;
+            end
+          check(found, $sformatf("store of job %0d from 0x%0x before its tile was released", job, sb));
+          stores_seen[job]++;
+          for (int r = 0; r < cnt0; r++)
+            for (int by = 0; by < run; by++)
+              if (strb[by]) begin
+                automatic longint a = mb + r * mstr0 + by;
+                byte_cover[a] = byte_cover.exists(a) ? byte_cover[a] + 1 : 1;
+              end
+        end
+      end
+      xfs.push_back(x);
+    end
+  end
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      dma_xf_done_valid = 0;
+      dma_abort_done = 0;
+      dma_xf_ready = ($urandom_range(0, 4) != 0);
+      if (abort_pending) begin
+        foreach (xfs[i]) if (xfs[i].tag == abort_tag) xfs.delete(i);
+        abort_pending = 0;
+        dma_abort_done = 1;
+        continue;
+      end
+      foreach (xfs[i]) begin
+        if (xfs[i].due <= cyc) begin
+          dma_xf_done_valid = 1;
+          dma_xf_done_id = xfs[i].id;
+          dma_xf_done_tag = xfs[i].tag;
+          dma_xf_done_dir = xfs[i].dir;
+          dma_xf_done_err = xfs[i].err;
+          dma_xf_done_addr = xfs[i].addr[AW-1:0];
+          xfs.delete(i);
+          break;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_abort_valid) begin
+      abort_tag <= cmd_abort_tag;
+      abort_pending <= 1;
+      $display("[tb] %0t abort of tag %0d", $time, cmd_abort_tag);
+      // Drop the aborted job's tiles from the fake recovery unit
+      foreach (tiles[i]) if (tiles[i].tag == cmd_abort_tag) tiles[i].ready_at = 0;
+    end
+  end
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      dma_dsc_req_ready = ($urandom_range(0, 1) == 1);
+      dma_sts_req_ready = ($urandom_range(0, 1) == 1);
+    end
+  end
+
+  // Load the cases
+  initial begin
+    int fd, idx, n;
+    string case_dir;
+    longint a;
+    bit [31:0] d;
+    if (!$value$plusargs("cases=%s", case_dir)) case_dir = "build/cmd/case";
+    fd = $fopen({case_dir, "/mem.txt"}, "r");
+    if (fd == 0) $fatal(1, "missing %s/mem.txt", case_dir);
+    while ($fscanf(fd, "%h %h", a, d) == 2) mem[38'(a)] = d;
+    $fclose(fd);
+    fd = $fopen({case_dir, "/jobs.txt"}, "r");
+    if (fd == 0) $fatal(1, "missing %s/jobs.txt", case_dir);
+    n = $fscanf(fd, "%d %h %d %d", njobs, ring_base, ring_size, nphase0);
+    for (int i = 0; i < njobs; i++) begin
+      n = $fscanf(fd, "%d %h %d %d %d %d %d %h %h %d %h %h %d %d %d", idx, j_code[i], j_m[i], j_n[i], j_k[i],
+                  j_ob[i], j_tiles[i], j_c[i], j_s[i], j_inj[i], j_cookie[i], j_d[i], j_mt[i], j_flags[i],
+                  j_stsw[i]);
+    end
+    $fclose(fd);
+  end
+
+  // Main sequence
+  initial begin
+    logic [31:0] d;
+    logic [1:0] r;
+    int timeout;
+    #0;
+    repeat (5) @(posedge clk);
+    check(!s_axil_awready && !s_axil_arready, "register port ready during reset");
+    rst_n = 1;
+
+    $display("[tb] register checks");
+    rd_expect(MLD_REG_ID, MLD_ID_VALUE, MLD_RESP_OKAY);
+    rd_expect(MLD_REG_VERSION, MLD_VERSION_VALUE, MLD_RESP_OKAY);
+    rd_expect(MLD_REG_BUILD, {16'(SPM_KIB), 8'(DCOLS), 8'(ROWS)}, MLD_RESP_OKAY);
+    rd_expect(MLD_REG_BUILD2, {16'd0, 8'd4, 8'(AW)}, MLD_RESP_OKAY);
+    rd_expect(MLD_REG_WDOG_DEFAULT, 32'h0010_0000, MLD_RESP_OKAY);
+    rd_expect(12'h018, 32'd0, MLD_RESP_SLVERR);
+    rd_expect(MLD_REG_SAF_CAUSE, 32'h5A, MLD_RESP_OKAY);
+    rd_expect(MLD_REG_KAPPA, 32'h1234, MLD_RESP_OKAY);
+    reg_write(12'h01C, 32'h1, 4'hF, r);
+    check(r == MLD_RESP_SLVERR, "unmapped write not answered with SLVERR");
+    reg_write(MLD_REG_IRQ_ENABLE, 32'hF, 4'h3, r);
+    check(r == MLD_RESP_SLVERR, "partial strobe not answered with SLVERR");
+    rd_expect(MLD_REG_IRQ_ENABLE, 32'd0, MLD_RESP_OKAY);
+    wr(MLD_REG_RING_BASE_LO, 32'(ring_base) | 32'h7F);
+    rd_expect(MLD_REG_RING_BASE_LO, 32'(ring_base), MLD_RESP_OKAY);
+    wr(MLD_REG_FAULT_MAP_LO, 32'h5);
+    rd_expect(MLD_REG_FAULT_MAP_LO, 32'h0, MLD_RESP_OKAY);
+    check(1, "fault map write passed to the recovery unit");
+
+    // Write and read in the same cycle: the read sees the new value
+    @(negedge clk);
+    s_axil_awvalid = 1;
+    s_axil_awaddr = MLD_REG_WDOG_DEFAULT;
+    s_axil_wvalid = 1;
+    s_axil_wdata = 32'h00ABCDEF;
+    s_axil_wstrb = 4'hF;
+    s_axil_bready = 1;
+    s_axil_arvalid = 1;
+    s_axil_araddr = MLD_REG_WDOG_DEFAULT;
+    s_axil_rready = 1;
+    @(posedge clk);
+    @(negedge clk);
+    s_axil_awvalid = 0;
+    s_axil_wvalid = 0;
+    while (!s_axil_arready) @(negedge clk);
+    @(negedge clk);
+    s_axil_arvalid = 0;
+    while (!s_axil_rvalid) @(negedge clk);
+    check(s_axil_rdata == 32'h00ABCDEF, $sformatf("same-cycle read returned 0x%08x", s_axil_rdata));
+    @(negedge clk);
+    s_axil_rready = 0;
+    s_axil_bready = 0;
+
+    $display("[tb] ring of %0d descriptors, %0d in the first phase", njobs, nphase0);
+    wr(MLD_REG_RING_SIZE, ring_size);
+    wr(MLD_REG_IRQ_ENABLE, 32'h3);
+    wr(MLD_REG_CTRL, 1);
+    wr(MLD_REG_DOORBELL, nphase0);
+    timeout = 0;
+    do begin
+      repeat (200) @(posedge clk);
+      reg_read(MLD_REG_RING_TAIL, d, r);
+      timeout++;
+    end while (d != 32'(nphase0) && timeout < 500);
+    if (d != 32'(nphase0))
+      $display("[tb] stuck: plan state %02x job state %02x, %0d tiles held, %0d transfers pending", cmd_plan_state,
+               cmd_job_state, tiles.size(), xfs.size());
+    check(d == 32'(nphase0), $sformatf("tail stopped at %0d", d));
+    check(irq, "interrupt not raised");
+    rd_expect(MLD_REG_IRQ_STATUS, 32'h3, MLD_RESP_OKAY);
+    wr(MLD_REG_IRQ_STATUS, 32'h3);
+    rd_expect(MLD_REG_IRQ_STATUS, 32'h0, MLD_RESP_OKAY);
+    check(!irq, "interrupt still raised after clearing");
+    reg_read(MLD_REG_ERR_CODE, d, r);
+    $display("[tb] last error code 0x%02x", d);
+
+    $display("[tb] jobs with two committed columns");
+    rcv_fmap = PCOLS'(3);
+    wr(MLD_REG_DOORBELL, njobs);
+    timeout = 0;
+    do begin
+      repeat (200) @(posedge clk);
+      reg_read(MLD_REG_RING_TAIL, d, r);
+      timeout++;
+    end while (d != 32'(njobs) && timeout < 500);
+    check(d == 32'(njobs), $sformatf("tail stopped at %0d", d));
+    for (int i = 0; i < njobs; i++)
+      check(sts_seen[i] == j_stsw[i], $sformatf("job %0d status written %0d times, expected %0d", i, sts_seen[i], j_stsw[i]));
+    rd_expect(MLD_REG_STATUS, 32'd0, MLD_RESP_OKAY);
+
+    $display("[tb] %0d checks, %0d errors", checks, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    #5ms;
+    $display("ERROR: simulation timeout");
+    $display("[tb] plan state %02x job state %02x, %0d tiles held, %0d transfers pending", cmd_plan_state, cmd_job_state,
+             tiles.size(), xfs.size());
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
