@@ -1,0 +1,113 @@
+// Scratchpad bound checker
+
+module mld_spm_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 4:0] req_valid,
+    input logic [ 4:0] grant,
+    input logic [15:0] banks_act,
+    input logic [15:0] banks_wgt,
+    input logic [15:0] banks_dma,
+    input logic [15:0] banks_vwr,
+    input logic [15:0] banks_vrd,
+    input logic        scrub_grant,
+    input logic        scrub_forced,
+    input logic [15:0] scrub_banks,
+    input logic        init_active,
+    input logic        act_rsp_valid,
+    input logic        wgt_rsp_valid,
+    input logic        vrd_rsp_valid,
+    input logic        dma_rsp_valid,
+    input logic        dma_write
+);
+
+  localparam int URGENT_WAIT = 4;
+
+  logic [15:0] used[6];
+  assign used[0] = grant[0] ? banks_act : '0;
+  assign used[1] = grant[1] ? banks_wgt : '0;
+  assign used[2] = grant[2] ? banks_dma : '0;
+  assign used[3] = grant[3] ? banks_vwr : '0;
+  assign used[4] = grant[4] ? banks_vrd : '0;
+  assign used[5] = scrub_grant ? scrub_banks : '0;
+
+  function automatic logic overlap();
+    logic [15:0] seen;
+    seen = '0;
+    for (int index = 0; index < 6; index++) begin
+      if ((seen & used[index]) != '0) return 1'b1;
+      seen |= used[index];
+    end
+    return 1'b0;
+  endfunction
+
+  // Grants
+  a_grant_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~req_valid) == '0);
+  a_banks_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) !overlap());
+  a_quiet_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) init_active |-> (grant == '0 && !scrub_grant));
+  a_forced_scrub :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_forced && !init_active |-> scrub_grant);
+
+  // Fixed read latency keeps every client in order
+  a_act_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) grant[0] |-> ##3 act_rsp_valid);
+  a_wgt_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) grant[1] |-> ##3 wgt_rsp_valid);
+  a_vrd_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) grant[4] |-> ##3 vrd_rsp_valid);
+  a_dma_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) grant[2] && !dma_write |-> ##3 dma_rsp_valid);
+  a_act_source :
+  assert property (@(posedge clk) disable iff (!rst_n) act_rsp_valid |-> $past(grant[0], 3));
+  a_dma_source :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_rsp_valid |-> $past(
+      grant[2] && !dma_write, 3
+  ));
+
+  // Starvation bound per client
+  int waited[5];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < 5; index++) waited[index] <= 0;
+    end else begin
+      for (int index = 0; index < 5; index++)
+      waited[index] <= (req_valid[index] && !grant[index] && !init_active) ? waited[index] + 1 : 0;
+    end
+  end
+
+  a_wait_act :
+  assert property (@(posedge clk) disable iff (!rst_n || init_active) waited[0] <= URGENT_WAIT + 4);
+  a_wait_wgt :
+  assert property (@(posedge clk) disable iff (!rst_n || init_active) waited[1] <= URGENT_WAIT + 5);
+  a_wait_dma :
+  assert property (@(posedge clk) disable iff (!rst_n || init_active) waited[2] <= URGENT_WAIT + 1);
+  a_wait_vwr :
+  assert property (@(posedge clk) disable iff (!rst_n || init_active) waited[3] <= URGENT_WAIT + 2);
+  a_wait_vrd :
+  assert property (@(posedge clk) disable iff (!rst_n || init_active) waited[4] <= URGENT_WAIT + 3);
+
+endmodule
+
+bind mld_spm mld_spm_chk u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .req_valid    (req_valid),
+    .grant        (grant),
+    .banks_act    (req_banks[0]),
+    .banks_wgt    (req_banks[1]),
+    .banks_dma    (req_banks[2]),
+    .banks_vwr    (req_banks[3]),
+    .banks_vrd    (req_banks[4]),
+    .scrub_grant  (scrub_grant),
+    .scrub_forced (scrub_forced),
+    .scrub_banks  (scrub_banks),
+    .init_active  (init_active_q),
+    .act_rsp_valid(spm_act_rsp_valid),
+    .wgt_rsp_valid(spm_wgt_rsp_valid),
+    .vrd_rsp_valid(spm_vrd_rsp_valid),
+    .dma_rsp_valid(spm_dma_rsp_valid),
+    .dma_write    (dma_spm_req_write)
+);
