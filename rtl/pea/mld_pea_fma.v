@@ -111,8 +111,9 @@ module mld_pea_fma (
   wire signed [EW-1:0] exp_gap = exp_p2 - c_lsb_exp + 12'sd8;
   wire prod_big = ~exp_gap[EW-1];
   wire [EW-1:0] gap_neg = -exp_gap;
-  wire [5:0] shift_c = (|exp_gap[EW-2:6]) ? 6'd63 : exp_gap[5:0];
-  wire [5:0] shift_p = (|gap_neg[EW-1:6]) ? 6'd63 : gap_neg[5:0];
+  // A shift of WIN already moves every bit into the sticky position
+  wire [5:0] shift_c = (exp_gap > WIN) ? WIN[5:0] : exp_gap[5:0];
+  wire [5:0] shift_p = ($signed(gap_neg) > WIN) ? WIN[5:0] : gap_neg[5:0];
   wire [WIN-1:0] prod_win = {1'b0, sig_p2, 3'b000};
   wire [WIN-1:0] c_win = {1'b0, c_sig, 11'd0};
   wire [WIN-1:0] small_win = prod_big ? c_win : prod_win;

@@ -1,0 +1,17 @@
+# Array unit
+
+PEA_SRCS := $(shell cat rtl/pea/pea.f)
+PEA_BUILD := $(BUILD)/pea
+PEA_SIMFLAGS := +verilator+rand+reset+2 +verilator+seed+17
+
+# PE numerics against softfloat, narrow and wide PE
+TESTS += pea_pe
+.PHONY: test-pea_pe
+test-pea_pe:
+	@scripts/run_test.sh pea_pe bash -c "rm -rf $(PEA_BUILD)/pe && mkdir -p $(PEA_BUILD)/pe && \
+	  python3 dv/pea/gen_pe.py --out $(PEA_BUILD)/pe --count 40000 --seed 5 && \
+	  $(VERILATOR) $(VTBFLAGS) --Mdir $(PEA_BUILD)/pe --top-module mld_pea_pe_tb \
+	  dv/pea/mld_pea_tb_pkg.sv $(PEA_SRCS) dv/pea/mld_pea_pe_tb.sv && \
+	  $(PEA_BUILD)/pe/Vmld_pea_pe_tb $(PEA_SIMFLAGS) +vecdir=$(PEA_BUILD)/pe"
+
+LINT_TOPS += mld_pea mld_pe_narrow mld_pe_wide
