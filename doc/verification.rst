@@ -118,7 +118,7 @@ Results
    * - ``model_dpi``
      - passes, about 15 s of which is the C++ build
    * - ``falsealarm``
-     - see the run log ``build/model/falsealarm.log``; the figures are added here once the run is repeated on a release
+     - 0 false alarms and 0 data exceptions in 100,000 tiles (about 16,667 per set), with the specified ``n`` and with ``n = b``. The run takes about 7 minutes
 
 Cover points
 ------------
