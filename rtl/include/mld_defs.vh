@@ -1,5 +1,8 @@
 // Shared constants
 
+// Every unit uses a subset of the shared constants
+/* verilator lint_off UNUSEDPARAM */
+
 // Operand formats
 localparam MLD_FMT_W  = 2;
 localparam [1:0] MLD_FMT_INT8 = 2'd0;
@@ -185,3 +188,5 @@ localparam [7:0] MLD_ERR_POISON    = 8'h20;
 localparam [7:0] MLD_ERR_STCOUNT   = 8'h21;
 localparam [7:0] MLD_ERR_WATCHDOG  = 8'h30;
 localparam [7:0] MLD_ERR_FATAL     = 8'h40;
+
+/* verilator lint_on UNUSEDPARAM */

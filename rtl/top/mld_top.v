@@ -68,9 +68,12 @@ module mld_top (
   parameter SPM_KIB = 512;
   parameter AW = 40;
 
-  `include "mld_defs.vh"
-
   localparam L = 3;
+
+  `include "mld_defs.vh"
+  `include "mld_feed_defs.vh"
+  `include "mld_dma_defs.vh"
+  `include "mld_rcv_defs.vh"
   localparam PCOLS = DCOLS + 3;
   localparam SPA = $clog2(SPM_KIB * 1024);
   localparam ROW_W = $clog2(ROWS);
@@ -175,9 +178,12 @@ module mld_top (
   wire [15:0] cmd_st_exp_beats;
   wire [5:0] cmd_st_exp_id;
   wire cmd_st_exp_tag;
+  // State outputs wait for the lockstep shadows in mld_saf, which are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] cmd_job_active;
   wire [ST_W-1:0] cmd_job_state;
   wire [ST_W-1:0] cmd_plan_state;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // mld_dma outputs
   wire dma_xf_ready;
@@ -205,8 +211,10 @@ module mld_top (
   wire [SPA-1:0] dma_spm_req_addr;
   wire [255:0] dma_spm_req_wdata;
   wire [7:0] dma_spm_req_wmask;
-  wire [ST_W-1:0] dma_rd_state;
-  wire [ST_W-1:0] dma_wr_state;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MLD_DMA_RD_STATE_W-1:0] dma_rd_state;
+  wire [MLD_DMA_WR_STATE_W-1:0] dma_wr_state;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // mld_spm outputs
   wire spm_dma_req_ready;
@@ -227,8 +235,11 @@ module mld_top (
   wire [15:0] spm_vrd_rsp_poison;
   wire spm_vwr_req_ready;
   wire [3:0] spm_ecc_corr;
+  // Scrubber reports are not yet routed to the job that owns the word
+  /* verilator lint_off UNUSEDSIGNAL */
   wire spm_scrub_dbe_valid;
   wire [SPA-1:0] spm_scrub_dbe_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // mld_feed outputs
   wire feed_iss_ready;
@@ -249,7 +260,9 @@ module mld_top (
   wire feed_poison_valid;
   wire [MLD_SLOT_W-1:0] feed_poison_slot;
   wire [SPA-1:0] feed_poison_addr;
-  wire [ST_W-1:0] feed_seq_state;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MLD_FEED_ST_W-1:0] feed_seq_state;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // mld_cse outputs
   wire cse_wsum_valid;
@@ -311,7 +324,9 @@ module mld_top (
   wire rcv_cnt_retry;
   wire rcv_cnt_transient;
   wire rcv_cnt_repair;
-  wire [ST_W-1:0] rcv_state;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MLD_RCV_ST_W-1:0] rcv_state;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // mld_vpu outputs
   wire vpu_credit;
@@ -341,7 +356,27 @@ module mld_top (
   wire saf_nonfatal;
   wire [7:0] saf_cause;
 
-  //@@CSE_WIRES@@
+  // mld_feed to mld_cse taps
+  wire feed_cse_wrow_valid;
+  wire [DCOLS*MLD_OP_W-1:0] feed_cse_wrow;
+  wire feed_cse_wrow_int;
+  wire feed_cse_wrow_first;
+  wire feed_cse_wrow_last;
+  wire [MLD_SLOT_W-1:0] feed_cse_wrow_slot;
+  wire feed_cse_arow_valid;
+  wire [ROWS*MLD_OP_W-1:0] feed_cse_arow;
+  wire feed_cse_arow_int;
+  wire feed_cse_arow_first;
+  wire feed_cse_arow_last;
+  wire feed_cse_arow_chk;
+  wire feed_cse_arow_tend;
+
+  // mld_cse returns to mld_feed
+  wire cse_wrow_ready;
+  wire cse_wide_valid;
+  wire [2*MLD_WOP_W-1:0] cse_wide;
+  wire cse_chk_valid;
+  wire [MLD_FEED_NCHK*ROWS*MLD_OP_W-1:0] cse_chk_row;
 
   // Command, registers and planner
   mld_cmd #(
@@ -611,18 +646,52 @@ module mld_top (
       .feed_poison_valid(feed_poison_valid),
       .feed_poison_slot(feed_poison_slot),
       .feed_poison_addr(feed_poison_addr),
-      //@@FEED_CSE_PORTS@@
+      .feed_cse_wrow_valid(feed_cse_wrow_valid),
+      .feed_cse_wrow(feed_cse_wrow),
+      .feed_cse_wrow_int(feed_cse_wrow_int),
+      .feed_cse_wrow_first(feed_cse_wrow_first),
+      .feed_cse_wrow_last(feed_cse_wrow_last),
+      .feed_cse_wrow_slot(feed_cse_wrow_slot),
+      .feed_cse_arow_valid(feed_cse_arow_valid),
+      .feed_cse_arow(feed_cse_arow),
+      .feed_cse_arow_int(feed_cse_arow_int),
+      .feed_cse_arow_first(feed_cse_arow_first),
+      .feed_cse_arow_last(feed_cse_arow_last),
+      .feed_cse_arow_chk(feed_cse_arow_chk),
+      .feed_cse_arow_tend(feed_cse_arow_tend),
+      .cse_wrow_ready(cse_wrow_ready),
+      .cse_wide_valid(cse_wide_valid),
+      .cse_wide(cse_wide),
+      .cse_chk_valid(cse_chk_valid),
+      .cse_chk_row(cse_chk_row),
       .feed_seq_state(feed_seq_state)
   );
 
   // Checksum encoder
   mld_cse #(
-      .ROWS(ROWS),
+      .ROWS (ROWS),
       .DCOLS(DCOLS)
   ) u_cse (
       .clk(clk),
       .rst_n(rst_n_sync),
-      //@@CSE_PORTS@@
+      .feed_cse_wrow_valid(feed_cse_wrow_valid),
+      .feed_cse_wrow(feed_cse_wrow),
+      .feed_cse_wrow_int(feed_cse_wrow_int),
+      .feed_cse_wrow_first(feed_cse_wrow_first),
+      .feed_cse_wrow_last(feed_cse_wrow_last),
+      .feed_cse_wrow_slot(feed_cse_wrow_slot),
+      .feed_cse_arow_valid(feed_cse_arow_valid),
+      .feed_cse_arow(feed_cse_arow),
+      .feed_cse_arow_int(feed_cse_arow_int),
+      .feed_cse_arow_first(feed_cse_arow_first),
+      .feed_cse_arow_last(feed_cse_arow_last),
+      .feed_cse_arow_chk(feed_cse_arow_chk),
+      .feed_cse_arow_tend(feed_cse_arow_tend),
+      .cse_wrow_ready(cse_wrow_ready),
+      .cse_wide_valid(cse_wide_valid),
+      .cse_wide(cse_wide),
+      .cse_chk_valid(cse_chk_valid),
+      .cse_chk_row(cse_chk_row),
       .cse_wsum_valid(cse_wsum_valid),
       .cse_wsum_slot(cse_wsum_slot),
       .cse_wsum(cse_wsum),
@@ -656,7 +725,7 @@ module mld_top (
 
   // Accumulator
   mld_acc #(
-      .ROWS(ROWS),
+      .ROWS (ROWS),
       .DCOLS(DCOLS)
   ) u_acc (
       .clk(clk),
@@ -680,7 +749,7 @@ module mld_top (
 
   // Checker
   mld_chk #(
-      .ROWS(ROWS),
+      .ROWS (ROWS),
       .DCOLS(DCOLS)
   ) u_chk (
       .clk(clk),
@@ -822,7 +891,7 @@ module mld_top (
 
   // Safety
   mld_saf #(
-      .ROWS(ROWS),
+      .ROWS (ROWS),
       .DCOLS(DCOLS)
   ) u_saf (
       .clk(clk),

@@ -1,0 +1,60 @@
+// Malindang-NPU synthesizable sources
+rtl/common/mld_fifo.v
+rtl/common/mld_ram_sp.v
+rtl/common/mld_rst_sync.v
+rtl/common/mld_secded_dec.v
+rtl/common/mld_secded_enc.v
+rtl/cmd/mld_cmd.v
+rtl/cmd/mld_cmd_fetch.v
+rtl/cmd/mld_cmd_job.v
+rtl/cmd/mld_cmd_plan.v
+rtl/cmd/mld_cmd_regs.v
+rtl/cmd/mld_cmd_val.v
+rtl/dma/mld_dma.v
+rtl/dma/mld_dma_agen.v
+rtl/dma/mld_dma_ar.v
+rtl/dma/mld_dma_aw.v
+rtl/dma/mld_dma_b.v
+rtl/dma/mld_dma_r.v
+rtl/dma/mld_dma_stage.v
+rtl/dma/mld_dma_w.v
+rtl/spm/mld_spm.v
+rtl/spm/mld_spm_bank.v
+rtl/spm/mld_spm_scrub.v
+rtl/feed/mld_feed.v
+rtl/feed/mld_feed_agen.v
+rtl/feed/mld_feed_row.v
+rtl/feed/mld_feed_seq.v
+rtl/feed/mld_feed_skew.v
+rtl/feed/mld_feed_unpack.v
+rtl/feed/mld_feed_wld.v
+rtl/cse/mld_cse.v
+rtl/cse/mld_cse_acc4.v
+rtl/cse/mld_cse_fadd.v
+rtl/cse/mld_cse_n2f.v
+rtl/cse/mld_cse_split.v
+rtl/pea/mld_pe_narrow.v
+rtl/pea/mld_pe_wide.v
+rtl/pea/mld_pea.v
+rtl/pea/mld_pea_bcast.v
+rtl/pea/mld_pea_col.v
+rtl/pea/mld_pea_fma.v
+rtl/pea/mld_pea_pe.v
+rtl/acc/mld_acc.v
+rtl/acc/mld_acc_fadd.v
+rtl/acc/mld_acc_wq.v
+rtl/chk/mld_chk.v
+rtl/chk/mld_chk_add.v
+rtl/chk/mld_chk_cmp.v
+rtl/chk/mld_chk_dump.v
+rtl/chk/mld_chk_lane.v
+rtl/chk/mld_chk_row.v
+rtl/rcv/mld_rcv.v
+rtl/rcv/mld_rcv_fsm.v
+rtl/rcv/mld_rcv_map.v
+rtl/vpu/mld_vpu.v
+rtl/vpu/mld_vpu_ibuf.v
+rtl/vpu/mld_vpu_lane.v
+rtl/vpu/mld_vpu_param.v
+rtl/saf/mld_saf.v
+rtl/top/mld_top.v
