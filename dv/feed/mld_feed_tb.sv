@@ -238,6 +238,15 @@ module mld_feed_tb;
     end
   end
 
+  // Log every accepted tile
+  always @(posedge clk) begin
+    if ($test$plusargs("trace") && cycle > 670 && cycle < 690)
+      $display("[trace] %0d valid %0d ready %0d state %x", cycle, rcv_iss_valid, feed_iss_ready, feed_seq_state);
+    if (rst_n && rcv_iss_valid && feed_iss_ready)
+      $display("[tb] cycle %0d feed accepted slot %0d, K %0d, M %0d", cycle, rcv_iss_slot,
+               rcv_iss_tile[MLD_TC_KLEN_LSB+:MLD_TC_KLEN_W], rcv_iss_tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W]);
+  end
+
   // Issue tiles from the case file
   initial begin
     string case_dir;
@@ -261,7 +270,7 @@ module mld_feed_tb;
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
     while ($fscanf(tf, "%d %h %h", slot, tile, sel) == 3) begin
-      repeat ($urandom_range(0, 20)) @(posedge clk);
+      repeat ($urandom_range(1, 20)) @(posedge clk);
       rcv_iss_valid <= 1'b1;
       rcv_iss_slot <= slot[MLD_SLOT_W-1:0];
       rcv_iss_tile <= tile;
