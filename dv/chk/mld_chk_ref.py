@@ -64,3 +64,75 @@ def kappa_nterm(klen, mrows, rows):
     depth = max(mrows, 32)
     base = 4 * (klen + passes) + 2 * ((depth + 3) // 4) + 8
     return base + (base >> 4) + 1, base
+
+
+def fadd_up(a, b):
+    """FP32 add rounded toward +infinity"""
+    sf.set_rounding_mode(sf.RoundingMode.MAX)
+    try:
+        result = bits32(sf.f32_add(f32(a), f32(b)))
+    finally:
+        sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
+    return result
+
+
+def fma(a, b, c):
+    """a * b + c rounded once to FP32"""
+    result = bits32(sf.f32_mul_add(f32(a), f32(b), f32(c)))
+    if is_nonfinite(result) and (result & 0x7FFFFF):
+        return QNAN
+    return result
+
+
+def interleaved_sum_up(values):
+    """Magnitude sum, four partial sums rounded up"""
+    partial = [0, 0, 0, 0]
+    for index, value in enumerate(values):
+        partial[index % 4] = fadd_up(partial[index % 4], value)
+    return fadd_up(fadd_up(partial[0], partial[1]), fadd_up(partial[2], partial[3]))
+
+
+def from_fraction(value):
+    """Exact FP32 bits of a rational that must be representable"""
+    if value == 0:
+        return 0
+    sign = 0x80000000 if value < 0 else 0
+    value = abs(value)
+    exponent = 127
+    while value >= 2:
+        value /= 2
+        exponent += 1
+    while value < 1 and exponent > 1:
+        value *= 2
+        exponent -= 1
+    if value < 1:
+        significand = value * (1 << 23)
+        assert significand.denominator == 1
+        return sign | int(significand)
+    significand = value * (1 << 23)
+    assert significand.denominator == 1, 'not representable'
+    return sign | (exponent << 23) | (int(significand) - (1 << 23))
+
+
+def keep_bits(bits, width, round_up=False):
+    """Cut an FP32 value to its top significand bits, toward zero or up in magnitude"""
+    if bits & 0x7FFFFFFF == 0:
+        return bits
+    value = exact(bits)
+    magnitude = abs(value)
+    scale = Fraction(1)
+    while magnitude * scale >= (1 << width):
+        scale /= 2
+    while magnitude * scale < (1 << (width - 1)):
+        scale *= 2
+    scaled = magnitude * scale
+    kept = Fraction(scaled.numerator // scaled.denominator)
+    if round_up and kept != scaled:
+        kept += 1
+    kept = kept / scale
+    return from_fraction(-kept if value < 0 else kept)
+
+
+def to_s32(value):
+    value &= 0xFFFFFFFF
+    return value - (1 << 32) if value >> 31 else value

@@ -65,7 +65,8 @@ module mld_chk_lane (
   wire is_data = lane_valid && (lane_kind == MLD_RK_DATA);
   wire value_nonfinite = (lane_value[30:23] == MLD_F32_EXP_MAX);
 
-  // Running column sum, four partial sums by row index
+  // Running column sum, four partial sums by row index. Updates still in flight when a tile
+  // ends come from a tile without check rows and are dropped.
   reg [31:0] partial_q[0:3];
   wire [1:0] part = lane_row[1:0];
   wire fresh = (lane_row[MLD_RT_ROW_W-1:2] == {(MLD_RT_ROW_W - 2) {1'b0}});
@@ -87,7 +88,7 @@ module mld_chk_lane (
       pending_part_q[0] <= 2'd0;
       pending_part_q[1] <= 2'd0;
     end else begin
-      pending_valid_q   <= {pending_valid_q[0], is_data};
+      pending_valid_q   <= (lane_valid && lane_end) ? 2'b00 : {pending_valid_q[0], is_data};
       pending_part_q[0] <= part;
       pending_part_q[1] <= pending_part_q[0];
     end
@@ -96,6 +97,18 @@ module mld_chk_lane (
   always @(posedge clk) begin
     if (pending_valid_q[1]) begin
       partial_q[pending_part_q[1]] <= running_sum;
+    end
+  end
+
+  // A tile with fewer than four data rows leaves some partial sums untouched
+  reg [3:0] partial_used_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      partial_used_q <= 4'd0;
+    end else if (lane_valid && lane_end) begin
+      partial_used_q <= 4'd0;
+    end else if (pending_valid_q[1]) begin
+      partial_used_q[pending_part_q[1]] <= 1'b1;
     end
   end
 
@@ -163,7 +176,7 @@ module mld_chk_lane (
       snap_int_q   <= lane_int;
       snap_ckind_q <= lane_ckind;
       for (index = 0; index < 4; index = index + 1) begin
-        snap_partial_q[index] <= partial_q[index];
+        snap_partial_q[index] <= partial_used_q[index] ? partial_q[index] : 32'd0;
       end
       snap_digit0_q <= (lane_kind == MLD_RK_DIG0) ? lane_value : digit0_q;
       snap_digit1_q <= (lane_kind == MLD_RK_DIG1) ? lane_value : digit1_q;
@@ -364,7 +377,7 @@ module mld_chk_lane (
   assign lane_col_fail = checked_c7 && (int_c7 ? !int_equal_c7 : (col_cmp_eval && !col_cmp_pass));
   assign lane_w_eval = int_c7 || w_eval_c7;
   assign lane_w_fail = int_c7 ? side_c7[SIDE_W-4] : (w_eval_c7 && !w_pass_c7);
-  assign lane_wide_fail = int_c7 && side_c7[SIDE_W-3];
+  assign lane_wide_fail = int_c7 && (ckind_c7 == MLD_CHK_CK_DIGIT) && side_c7[SIDE_W-3];
   assign lane_nonfinite = !int_c7 && side_c7[SIDE_W-5];
   assign lane_dbe_seen = side_c7[SIDE_W-6];
   assign lane_mag_small = side_c7[31];
