@@ -2,7 +2,7 @@
 
 CMD_SRCS := rtl/cmd/mld_cmd_regs.v rtl/cmd/mld_cmd_fetch.v rtl/cmd/mld_cmd_val.v rtl/cmd/mld_cmd_job.v \
             rtl/cmd/mld_cmd_plan.v rtl/cmd/mld_cmd.v
-CMD_TB   := dv/cmd/mld_cmd_chk_bind.sv dv/cmd/mld_cmd_tb.sv
+CMD_TB   := rtl/cmd/mld_cmd_chk_bind.sv dv/cmd/mld_cmd_tb.sv
 
 # Build and run the unit testbench at one size: $(1) name, $(2) rows, $(3) data columns, $(4) KiB
 define cmd_unit_run

@@ -13,7 +13,7 @@ NMAX = SPM_KIB * 8
 MIN_STAGE = 2 * (2 * 8 * 32 * 4 + 8 * 8 + 512)
 KMAX = ((HALF - (NMAX // 32) * 384 - MIN_STAGE) // 80) // 32 * 32
 RING_BASE = 0x10000
-RING_SIZE = 32
+RING_SIZE = 64
 WIN_BASE = 0x100000
 WIN_LIMIT = 0x4000000
 
@@ -139,8 +139,7 @@ def add(w, bad_crc=False, inject="none", phase=0):
     code, mt = expected_code(w, crc_ok)
     if inject == "fetch":
         code = 0x0A
-    if inject == "rderr":
-        code = 0x10
+    code = {"rderr": 0x10, "poison": 0x20, "wrerr": 0x12, "stcount": 0x21, "fatal": 0x40}.get(inject, code)
     jobs.append((w, code, mt, inject, phase))
 
 
@@ -170,24 +169,38 @@ add(gemm(48, 96, 96, flags=1 << 17))
 add(gemm(20, 40, 40, flags=1 << 19))
 add(gemm(128, 128, 128))
 add(gemm(16, 16, 32, flags=(1 << 17) | (1 << 16)))
+# Errors reported by other units while a job runs, each followed by a good job
+add(gemm(64, 96, 64), inject="poison")
+add(gemm(32, 32, 32))
+add(gemm(64, 64, 32), inject="wrerr")
+add(gemm(40, 40, 40, of=4))
+add(gemm(64, 64, 32), inject="stcount")
+add(gemm(24, 200, 72, flags=1 << 16))
 # Jobs planned with two committed columns
 add(gemm(30, 100, 64), phase=1)
 add(gemm(70, 31, 40, fa=3, fb=3, of=5, flags=1 << 19), phase=1)
+add(gemm(9, 250, 33, fa=2, fb=1, of=1), phase=1)
+# A fatal error stops the engine; the job behind it may or may not have been fetched
+add(gemm(64, 64, 64), inject="fatal", phase=2)
+add(gemm(16, 16, 16), phase=2)
 
 with open(OUT + "/mem.txt", "w") as f:
     for i, (w, *_rest) in enumerate(jobs):
         for j, v in enumerate(w):
             f.write("%x %08x\n" % ((RING_BASE + i * 128 + j * 4) >> 2, v))
 with open(OUT + "/jobs.txt", "w") as f:
-    f.write("%d %x %d %d\n" % (len(jobs), RING_BASE, RING_SIZE, sum(1 for j in jobs if j[4] == 0)))
+    f.write("%d %x %d %d %d\n" % (len(jobs), RING_BASE, RING_SIZE, sum(1 for j in jobs if j[4] == 0),
+                                  sum(1 for j in jobs if j[4] <= 1)))
     for i, (w, code, mt, inject, phase) in enumerate(jobs):
         m, n, k = w[1] & 0xFFFF, w[1] >> 16, w[2] & 0xFFFF
         of = (w[0] >> 12) & 7
-        width = DCOLS - 1 if phase else DCOLS
+        width = DCOLS - 1 if phase == 1 else DCOLS
         tiles = cdiv(m, mt) * cdiv(n, width) if code == 0 and mt else 0
-        inj = {"none": 0, "fetch": 1, "rderr": 2}[inject]
+        inj = {"none": 0, "fetch": 1, "rderr": 2, "poison": 3, "wrerr": 4, "stcount": 5, "fatal": 6}[inject]
         sa, wl = w[12] | (w[13] << 32), w[18] | (w[19] << 32)
         stsw = int(code not in (0x01, 0x0A) and sa % 32 == 0 and WIN_BASE <= sa and sa + 32 <= wl)
+        if phase == 2 and inject == "none":
+            stsw, code = 2, 0x40
         f.write("%d %x %d %d %d %d %d %x %x %d %x %x %d %d %d\n" % (
             i, code, m, n, k, osize(of), tiles, w[8] | (w[9] << 32), w[12] | (w[13] << 32),
             inj, w[21], w[14] | (w[15] << 32), mt or 0, (w[0] >> 16) & 0x3F, stsw))

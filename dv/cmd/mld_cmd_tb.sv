@@ -97,7 +97,13 @@ module mld_cmd_tb;
   int errors = 0;
   int checks = 0;
   bit [31:0] mem[bit [37:0]];
-  int njobs, nphase0;
+  int njobs, nphase0, nphase1;
+  int n_rel = 0, n_dexc = 0, n_retry = 0, n_trans = 0, n_repair = 0, n_ecc = 0;
+  int fmap_writes = 0;
+  logic [PCOLS-1:0] fmap_last;
+  int first_kinds[64][$];
+  int dsc_reqs = 0;
+  localparam longint HALF = longint'(SPM_KIB) * 512;
   longint ring_base;
   int ring_size;
   int j_stsw[64], j_code[64], j_m[64], j_n[64], j_k[64], j_ob[64], j_tiles[64], j_inj[64], j_mt[64], j_flags[64];
@@ -211,6 +217,7 @@ module mld_cmd_tb;
         for (int w = 0; w < 8; w++) mem[38'((a >> 2) + w)] = d[w*32+:32];
         check(a == j_s[idx], $sformatf("job %0d status written to 0x%0x", idx, a));
         check(d[8] == 1'b1, $sformatf("job %0d status done bit clear", idx));
+        check(j_stsw[idx] != 0, $sformatf("job %0d wrote a status it should not have", idx));
         check(d[7:0] == 8'(j_code[idx]),
               $sformatf("job %0d ended with code 0x%02x, expected 0x%02x", idx, d[7:0], j_code[idx]));
         check(d[63:32] == j_cookie[idx], $sformatf("job %0d cookie 0x%08x", idx, d[63:32]));
@@ -218,11 +225,15 @@ module mld_cmd_tb;
           check(d[159:128] == 32'(j_tiles[idx]),
                 $sformatf("job %0d released %0d tiles, expected %0d", idx, d[159:128], j_tiles[idx]));
           check_cover(idx);
+          check(first_kinds[idx].size() == 3 && first_kinds[idx][0] == MLD_XK_B && first_kinds[idx][1] == MLD_XK_A &&
+                first_kinds[idx][2] == MLD_XK_PARAM, $sformatf("job %0d first loads out of order", idx));
           if (j_flags[idx][3])
             check(dumps_seen[idx] == j_tiles[idx], $sformatf("job %0d stored %0d dumps", idx, dumps_seen[idx]));
         end
         if (j_code[idx] >= 1 && j_code[idx] <= 9)
           check(d[127:64] == 64'(ring_base + idx * 128), $sformatf("job %0d error address 0x%0x", idx, d[127:64]));
+        if (j_code[idx] == 8'h20)
+          check(d[127:64] == 64'h1234, $sformatf("job %0d poison address 0x%0x", idx, d[127:64]));
         if (j_code[idx] == 8'h10)
           check(d[127:64] >= 64'(j_c[idx]) - 64'h100000, $sformatf("job %0d read error address", idx));
         check(sts_order.size() == 0 || sts_order[$] < idx || idx == 0,
@@ -288,11 +299,13 @@ module mld_cmd_tb;
         automatic int ac = int'(cmd_a_slices[(t.tag*2+t.abuf)*8+:8]);
         automatic int bc = int'(cmd_b_slices[(t.tag*4+t.bbuf)*8+:8]);
         check(ac <= ns && bc <= ns, $sformatf("slice count above %0d (%0d %0d)", ns, ac, bc));
-        if (!t.released && ac >= ns && bc >= ns && cyc >= t.ready_at && $urandom_range(0, 2) == 0) begin
+        if (!t.released && ac >= ns && bc >= ns && cyc >= t.ready_at && $urandom_range(0, 2) == 0 && !rcv_fatal) begin
           rcv_rel_valid = 1;
           rcv_rel_tag = t.tag;
           rcv_rel_id = 16'(t.id);
           rcv_rel_class = ($urandom_range(0, 7) == 0) ? MLD_VC_DATAEXC : MLD_VC_PASS;
+          n_rel++;
+          if (rcv_rel_class == MLD_VC_DATAEXC) n_dexc++;
           tiles[i].released = 1;
           break;
         end
@@ -314,8 +327,71 @@ module mld_cmd_tb;
       t.ready_at = cyc + $urandom_range(10, 80);
       check(int'(cmd_tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W]) <= j_mt[t.job], "tile taller than its job's height");
       check(int'(cmd_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W]) <= DCOLS, "tile wider than the array");
+      check(int'(cmd_tile[MLD_TC_KLEN_LSB+:MLD_TC_KLEN_W]) == j_k[t.job], "tile depth differs from K");
+      check(int'(cmd_tile[MLD_TC_N0_LSB+:16]) < j_n[t.job] && int'(cmd_tile[MLD_TC_M0_LSB+:16]) < j_m[t.job],
+            "tile starts outside the output");
+      for (int f = 0; f < 5; f++) begin
+        automatic longint sa = longint'(cmd_tile[(f == 0 ? MLD_TC_ABASE_LSB : f == 1 ? MLD_TC_BBASE_LSB :
+                                                  f == 2 ? MLD_TC_BBASE2_LSB : f == 3 ? MLD_TC_SBASE_LSB :
+                                                  MLD_TC_SBASE_LSB)+:MLD_SPA_W]);
+        check(sa >= t.tag * HALF && sa < (t.tag + 1) * HALF, $sformatf("tile buffer 0x%0x outside its half", sa));
+      end
+      if (tiles.size() == 0 || tiles[$].job != t.job) begin
+        if (j_inj[t.job] == 3) fork_poison(t.tag);
+        if (j_inj[t.job] == 6) rcv_fatal <= 1'b1;
+      end
       tiles.push_back(t);
     end
+  end
+
+  task automatic fork_poison(input bit tag);
+    fork
+      begin
+        repeat (15) @(negedge clk);
+        rcv_job_err_valid = 1;
+        rcv_job_err_tag = tag;
+        rcv_job_err_code = MLD_ERR_POISON;
+        rcv_job_err_addr = 40'h1234;
+        @(negedge clk);
+        rcv_job_err_valid = 0;
+      end
+    join_none
+  endtask
+
+  task automatic fork_stcount(input bit tag);
+    fork
+      begin
+        repeat (25) @(negedge clk);
+        saf_st_mismatch_valid = 1;
+        saf_st_mismatch_tag = tag;
+        @(negedge clk);
+        saf_st_mismatch_valid = 0;
+      end
+    join_none
+  endtask
+
+  // Counter pulses from the recovery, scratchpad and accumulator units
+  initial begin
+    forever begin
+      @(negedge clk);
+      rcv_cnt_retry = $urandom_range(0, 300) == 0;
+      rcv_cnt_transient = $urandom_range(0, 300) == 0;
+      rcv_cnt_repair = $urandom_range(0, 300) == 0;
+      spm_ecc_corr = ($urandom_range(0, 100) == 0) ? 4'($urandom) : 4'd0;
+      acc_ecc_corr = ($urandom_range(0, 100) == 0) ? ECC_W'($urandom_range(1, 3)) : '0;
+      n_retry += int'(rcv_cnt_retry);
+      n_trans += int'(rcv_cnt_transient);
+      n_repair += int'(rcv_cnt_repair);
+      n_ecc += $countones(spm_ecc_corr) + int'(acc_ecc_corr);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_fmap_we) begin
+      fmap_writes++;
+      fmap_last = cmd_fmap_wdata;
+    end
+    if (cmd_dsc_req_valid && dma_dsc_req_ready) dsc_reqs++;
   end
 
   // Fake DMA transfers with random latency and completion order
@@ -355,6 +431,11 @@ module mld_cmd_tb;
       job = job_of_tag(x.tag);
       check(mb >= longint'(cmd_win_base[x.tag*AW+:AW]) && mb + run <= longint'(cmd_win_limit[x.tag*AW+:AW]),
             $sformatf("transfer of job %0d outside its window", job));
+      if (!x.dir && first_kinds[job].size() < 3) first_kinds[job].push_back(int'(x.id[5:4]));
+      if (x.dir && stores_seen[job] == 0 && dumps_seen[job] == 0) begin
+        if (j_inj[job] == 4) x.err = MLD_ERR_WR_SLV;
+        if (j_inj[job] == 5) fork_stcount(x.tag);
+      end
       if (!x.dir) begin
         if (!first_load_seen[job]) begin
           first_load_seen[job] = 1;
@@ -460,7 +541,7 @@ module mld_cmd_tb;
     $fclose(fd);
     fd = $fopen({case_dir, "/jobs.txt"}, "r");
     if (fd == 0) $fatal(1, "missing %s/jobs.txt", case_dir);
-    n = $fscanf(fd, "%d %h %d %d", njobs, ring_base, ring_size, nphase0);
+    n = $fscanf(fd, "%d %h %d %d %d", njobs, ring_base, ring_size, nphase0, nphase1);
     for (int i = 0; i < njobs; i++) begin
       n = $fscanf(fd, "%d %h %d %d %d %d %d %h %h %d %h %h %d %d %d", idx, j_code[i], j_m[i], j_n[i], j_k[i],
                   j_ob[i], j_tiles[i], j_c[i], j_s[i], j_inj[i], j_cookie[i], j_d[i], j_mt[i], j_flags[i],
@@ -496,8 +577,9 @@ module mld_cmd_tb;
     wr(MLD_REG_RING_BASE_LO, 32'(ring_base) | 32'h7F);
     rd_expect(MLD_REG_RING_BASE_LO, 32'(ring_base), MLD_RESP_OKAY);
     wr(MLD_REG_FAULT_MAP_LO, 32'h5);
+    repeat (2) @(posedge clk);
+    check(fmap_writes == 1 && fmap_last == PCOLS'(5), "fault map write not passed to the recovery unit");
     rd_expect(MLD_REG_FAULT_MAP_LO, 32'h0, MLD_RESP_OKAY);
-    check(1, "fault map write passed to the recovery unit");
 
     // Write and read in the same cycle: the read sees the new value
     @(negedge clk);
@@ -528,6 +610,10 @@ module mld_cmd_tb;
     wr(MLD_REG_IRQ_ENABLE, 32'h3);
     wr(MLD_REG_CTRL, 1);
     wr(MLD_REG_DOORBELL, nphase0);
+    do reg_read(MLD_REG_STATUS, d, r); while (d[0] == 1'b0);
+    wr(MLD_REG_FAULT_MAP_HI, 32'h7);
+    repeat (2) @(posedge clk);
+    check(fmap_writes == 1, "fault map written while a job was in the engine");
     timeout = 0;
     do begin
       repeat (200) @(posedge clk);
@@ -546,19 +632,49 @@ module mld_cmd_tb;
     reg_read(MLD_REG_ERR_CODE, d, r);
     $display("[tb] last error code 0x%02x", d);
 
+    $display("[tb] counters");
+    repeat (20) @(posedge clk);
+    rd_expect(MLD_REG_CNT_TILES, 32'(n_rel), MLD_RESP_OKAY);
+    rd_expect(MLD_REG_CNT_DATAEXC, 32'(n_dexc), MLD_RESP_OKAY);
+    rd_expect(MLD_REG_CNT_RETRIES, 32'(n_retry), MLD_RESP_OKAY);
+    rd_expect(MLD_REG_CNT_TRANSIENT, 32'(n_trans), MLD_RESP_OKAY);
+    rd_expect(MLD_REG_CNT_REPAIRS, 32'(n_repair), MLD_RESP_OKAY);
+    wr(MLD_REG_CNT_TILES, 32'd0);
+    rd_expect(MLD_REG_CNT_TILES, 32'd0, MLD_RESP_OKAY);
+    n_rel = 0;
+
     $display("[tb] jobs with two committed columns");
     rcv_fmap = PCOLS'(3);
-    wr(MLD_REG_DOORBELL, njobs);
+    wr(MLD_REG_DOORBELL, nphase1);
     timeout = 0;
     do begin
       repeat (200) @(posedge clk);
       reg_read(MLD_REG_RING_TAIL, d, r);
       timeout++;
-    end while (d != 32'(njobs) && timeout < 500);
-    check(d == 32'(njobs), $sformatf("tail stopped at %0d", d));
+    end while (d != 32'(nphase1) && timeout < 500);
+    check(d == 32'(nphase1), $sformatf("tail stopped at %0d", d));
+    rd_expect(MLD_REG_CNT_TILES, 32'(n_rel), MLD_RESP_OKAY);
+
+    $display("[tb] fatal error while a job runs");
+    wr(MLD_REG_IRQ_ENABLE, 32'h4);
+    wr(MLD_REG_DOORBELL, njobs);
+    timeout = 0;
+    do begin
+      repeat (200) @(posedge clk);
+      reg_read(MLD_REG_STATUS, d, r);
+      timeout++;
+    end while ((d[1] == 1'b0 || d[3:2] != 2'd0) && timeout < 500);
+    check(d[1] == 1'b1 && d[3:2] == 2'd0, $sformatf("engine status 0x%0x after the fatal error", d));
+    check(irq, "no interrupt for the fatal error");
+    reg_read(MLD_REG_IRQ_STATUS, d, r);
+    check(d[2] == 1'b1, "fatal interrupt bit clear");
+    timeout = dsc_reqs;
+    wr(MLD_REG_DOORBELL, njobs + 1);
+    repeat (300) @(posedge clk);
+    check(dsc_reqs == timeout, "descriptor fetched after the fatal error");
     for (int i = 0; i < njobs; i++)
-      check(sts_seen[i] == j_stsw[i], $sformatf("job %0d status written %0d times, expected %0d", i, sts_seen[i], j_stsw[i]));
-    rd_expect(MLD_REG_STATUS, 32'd0, MLD_RESP_OKAY);
+      check(sts_seen[i] == j_stsw[i] || (j_stsw[i] == 2 && sts_seen[i] <= 1), $sformatf("job %0d status written %0d times, expected %0d", i, sts_seen[i], j_stsw[i]));
+    rd_expect(MLD_REG_CNT_ECC, 32'(n_ecc), MLD_RESP_OKAY);
 
     $display("[tb] %0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("TEST PASSED");

@@ -220,6 +220,7 @@ module mld_cmd (
   wire plan_busy;
   wire [1:0] plan_done;
   wire [1:0] plan_quiet;
+  wire [1:0] plan_xf_hold;
   wire [1:0] plan_abort;
   wire [1:0] plan_clear;
   wire plan_fatal;
@@ -354,6 +355,7 @@ module mld_cmd (
       .plan_busy(plan_busy),
       .plan_done(plan_done),
       .plan_quiet(plan_quiet),
+      .plan_xf_hold(plan_xf_hold),
       .plan_abort(plan_abort),
       .plan_clear(plan_clear),
       .plan_fatal(plan_fatal),
@@ -416,6 +418,7 @@ module mld_cmd (
       .plan_busy(plan_busy),
       .plan_done(plan_done),
       .plan_quiet(plan_quiet),
+      .plan_xf_hold(plan_xf_hold),
       .rcv_fmap(rcv_fmap),
       .cmd_xf_valid(cmd_xf_valid),
       .dma_xf_ready(dma_xf_ready),

@@ -18,6 +18,7 @@ module mld_cmd_job (
     plan_busy,
     plan_done,
     plan_quiet,
+    plan_xf_hold,
     plan_abort,
     plan_clear,
     plan_fatal,
@@ -85,6 +86,7 @@ module mld_cmd_job (
   input plan_busy;
   input [1:0] plan_done;
   input [1:0] plan_quiet;
+  input [1:0] plan_xf_hold;
   output [1:0] plan_abort;
   output reg [1:0] plan_clear;
   output plan_fatal;
@@ -344,14 +346,15 @@ module mld_cmd_job (
         if (st[t] == MLD_JS_DRAIN && (plan_quiet[t] || fatal)) st[t] <= MLD_JS_END;
       end
 
-      // Abort one tag at a time because the answer carries no tag
+      // Abort one tag at a time because the answer carries no tag, and only once the planner holds
+      // no transfer of that tag, so that nothing of the job reaches the DMA after the abort
       if (!abort_busy) begin
-        if (st[0] == MLD_JS_ABORT && !abort_sent[0]) begin
+        if (st[0] == MLD_JS_ABORT && !abort_sent[0] && !plan_xf_hold[0]) begin
           cmd_abort_valid <= 1'b1;
           cmd_abort_tag <= 1'b0;
           abort_sent[0] <= 1'b1;
           abort_busy <= 1'b1;
-        end else if (st[1] == MLD_JS_ABORT && !abort_sent[1]) begin
+        end else if (st[1] == MLD_JS_ABORT && !abort_sent[1] && !plan_xf_hold[1]) begin
           cmd_abort_valid <= 1'b1;
           cmd_abort_tag <= 1'b1;
           abort_sent[1] <= 1'b1;

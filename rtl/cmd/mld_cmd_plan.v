@@ -13,6 +13,7 @@ module mld_cmd_plan (
     plan_busy,
     plan_done,
     plan_quiet,
+    plan_xf_hold,
     rcv_fmap,
     cmd_xf_valid,
     dma_xf_ready,
@@ -63,6 +64,7 @@ module mld_cmd_plan (
   output plan_busy;
   output [1:0] plan_done;
   output [1:0] plan_quiet;
+  output [1:0] plan_xf_hold;
   input [PCOLS-1:0] rcv_fmap;
   output reg cmd_xf_valid;
   input dma_xf_ready;
@@ -468,6 +470,7 @@ module mld_cmd_plan (
   assign plan_done[0] = t_issued[0] && !any_entry[0];
   assign plan_done[1] = t_issued[1] && !any_entry[1];
   assign plan_quiet = ~any_wait;
+  assign plan_xf_hold = {cmd_xf_valid && cmd_xf[MLD_XF_TAG], cmd_xf_valid && !cmd_xf[MLD_XF_TAG]};
   assign plan_busy = ps != MLD_PS_IDLE;
   assign cmd_plan_state = {it_done, la_done, lb_done, lp_done, tag, 1'b0, ps};
 

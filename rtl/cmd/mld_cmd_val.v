@@ -148,15 +148,24 @@ module mld_cmd_val (
                           {1'd0, ab, 1'b0} + (wide ? {sb, 2'b00} : {1'd0, sb, 1'b0});
   wire fit_ok = fit_bytes <= HALF_BYTES;
 
-  // Shared multiplier, two stages
+  // Shared multiplier: two 12x16 halves, then their sum
   reg [23:0] mul_x;
   reg [15:0] mul_y;
+  reg [27:0] mul_lo;
+  reg [27:0] mul_hi;
   reg [39:0] mul_p;
   reg [2:0] mul_step;
   reg [2:0] mul_wait;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) mul_p <= 40'd0;
-    else mul_p <= mul_x * mul_y;
+    if (!rst_n) begin
+      mul_lo <= 28'd0;
+      mul_hi <= 28'd0;
+      mul_p  <= 40'd0;
+    end else begin
+      mul_lo <= mul_x[11:0] * mul_y;
+      mul_hi <= mul_x[23:12] * mul_y;
+      mul_p  <= {12'd0, mul_lo} + {mul_hi, 12'd0};
+    end
   end
 
   reg [40:0] ext_a;
@@ -377,7 +386,7 @@ module mld_cmd_val (
                 mul_y <= (16'd1 << mtlog) + 16'd64;
               end
             endcase
-          end else if (mul_wait == 3'd2) begin
+          end else if (mul_wait == 3'd3) begin
             mul_wait <= 3'd0;
             mul_step <= mul_step + 3'd1;
             case (mul_step)

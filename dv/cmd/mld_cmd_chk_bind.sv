@@ -1,1 +1,0 @@
-// Command unit checkers

@@ -1,0 +1,187 @@
+// Command unit checkers
+
+module mld_cmd_axil_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic s_axil_awready,
+    input logic s_axil_wready,
+    input logic s_axil_arready,
+    input logic s_axil_bvalid,
+    input logic s_axil_bready,
+    input logic [1:0] s_axil_bresp,
+    input logic s_axil_rvalid,
+    input logic s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic [1:0] s_axil_rresp
+);
+
+  // No ready while in reset
+  always_comb begin
+    if (!rst_n) begin
+      assert (!s_axil_awready && !s_axil_wready && !s_axil_arready)
+      else $error("register port ready during reset");
+    end
+  end
+
+  // Hold responses until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
+  else $error("write response dropped");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata) && $stable(s_axil_rresp))
+  else $error("read response dropped or changed");
+
+  // One transaction at a time per direction
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> !s_axil_awready)
+  else $error("write accepted with a response pending");
+
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready)
+  else $error("read accepted with a response pending");
+
+endmodule
+
+module mld_cmd_job_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [2:0] fseq,
+    input logic [2:0] rseq,
+    input logic [15:0] tail,
+    input logic cmd_sts_req_valid,
+    input logic dma_sts_req_ready,
+    input logic [255:0] cmd_sts_req_data,
+    input logic cmd_dsc_req_valid,
+    input logic cmd_abort_valid,
+    input logic abort_busy
+);
+
+  // At most two jobs in the engine
+  assert property (@(posedge clk) disable iff (!rst_n) 3'(fseq - rseq) <= 3'd2)
+  else $error("more than two jobs in the engine");
+
+  // Status records leave in ring order
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_sts_req_valid |-> cmd_sts_req_data[31:16] == tail)
+  else $error("status record out of ring order");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_sts_req_valid && !dma_sts_req_ready |=> cmd_sts_req_valid && $stable(cmd_sts_req_data))
+  else $error("status request changed before it was taken");
+
+  // One abort outstanding
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_abort_valid |-> !$past(abort_busy))
+  else $error("second abort while one is outstanding");
+
+endmodule
+
+module mld_cmd_plan_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic cmd_xf_valid,
+    input logic dma_xf_ready,
+    input logic [415:0] cmd_xf,
+    input logic cmd_tile_valid,
+    input logic rcv_tile_ready,
+    input logic [193:0] cmd_tile,
+    input logic rcv_rel_valid,
+    input logic rcv_rel_tag,
+    input logic [1:0] rel_idx,
+    input logic [1:0] it_sidx,
+    input logic tile_tag,
+    input logic go_tile,
+    input logic go_load,
+    input logic pick_a,
+    input logic pick_b,
+    input logic la_new,
+    input logic lb_new,
+    input logic [7:0] a_refs,
+    input logic [7:0] b_refs
+);
+
+  // Staging entries released by the recovery unit and not yet reused
+  logic [3:0] released[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released[0] <= 4'd0;
+      released[1] <= 4'd0;
+    end else begin
+      if (rcv_rel_valid) released[rcv_rel_tag][rel_idx] <= 1'b1;
+      if (go_tile) released[tile_tag][it_sidx] <= 1'b0;
+    end
+  end
+
+  // No store before the release of its tile
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_xf_valid && dma_xf_ready && cmd_xf[1] |-> released[cmd_xf[0]][cmd_xf[5:4]])
+  else $error("store issued before its tile was released");
+
+  // A load buffer changes occupant only when no tile reads it
+  assert property (@(posedge clk) disable iff (!rst_n) go_load && pick_a && la_new |-> a_refs == 8'd0)
+  else $error("A buffer reused while a tile reads it");
+
+  assert property (@(posedge clk) disable iff (!rst_n) go_load && pick_b && lb_new |-> b_refs == 8'd0)
+  else $error("B buffer reused while a tile reads it");
+
+  // Offers stay until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_xf_valid && !dma_xf_ready |=> cmd_xf_valid && $stable(cmd_xf))
+  else $error("transfer changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_tile_valid && !rcv_tile_ready |=> cmd_tile_valid && $stable(cmd_tile))
+  else $error("tile changed before it was taken");
+
+endmodule
+
+bind mld_cmd_regs mld_cmd_axil_chk u_axil_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wready(s_axil_wready),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_bvalid(s_axil_bvalid),
+    .s_axil_bready(s_axil_bready),
+    .s_axil_bresp(s_axil_bresp),
+    .s_axil_rvalid(s_axil_rvalid),
+    .s_axil_rready(s_axil_rready),
+    .s_axil_rdata(s_axil_rdata),
+    .s_axil_rresp(s_axil_rresp)
+);
+
+bind mld_cmd_job mld_cmd_job_chk u_job_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fseq(fseq),
+    .rseq(rseq),
+    .tail(tail),
+    .cmd_sts_req_valid(cmd_sts_req_valid),
+    .dma_sts_req_ready(dma_sts_req_ready),
+    .cmd_sts_req_data(cmd_sts_req_data),
+    .cmd_dsc_req_valid(cmd_dsc_req_valid),
+    .cmd_abort_valid(cmd_abort_valid),
+    .abort_busy(abort_busy)
+);
+
+bind mld_cmd_plan mld_cmd_plan_chk u_plan_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cmd_xf_valid(cmd_xf_valid),
+    .dma_xf_ready(dma_xf_ready),
+    .cmd_xf(cmd_xf),
+    .cmd_tile_valid(cmd_tile_valid),
+    .rcv_tile_ready(rcv_tile_ready),
+    .cmd_tile(cmd_tile),
+    .rcv_rel_valid(rcv_rel_valid),
+    .rcv_rel_tag(rcv_rel_tag),
+    .rel_idx(rel_idx),
+    .it_sidx(it_sidx),
+    .tile_tag(tag),
+    .go_tile(go_tile),
+    .go_load(go_load),
+    .pick_a(pick_a),
+    .pick_b(pick_b),
+    .la_new(la_new),
+    .lb_new(lb_new),
+    .a_refs(bf_refs[tag][{2'd0, la_buf}]),
+    .b_refs(bf_refs[tag][{1'b0, lb_buf} + 3'd2])
+);
