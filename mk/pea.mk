@@ -2,6 +2,7 @@
 
 PEA_SRCS := $(shell cat rtl/pea/pea.f)
 PEA_BUILD := $(BUILD)/pea
+PEA_CHK :=
 PEA_SIMFLAGS := +verilator+rand+reset+2 +verilator+seed+17
 
 # PE numerics against softfloat, narrow and wide PE
@@ -15,3 +16,13 @@ test-pea_pe:
 	  $(PEA_BUILD)/pe/Vmld_pea_pe_tb $(PEA_SIMFLAGS) +vecdir=$(PEA_BUILD)/pe"
 
 LINT_TOPS += mld_pea mld_pe_narrow mld_pe_wide
+
+# Whole array at the reduced size, every format, remap select and buffer switch
+TESTS += pea_unit
+.PHONY: test-pea_unit
+test-pea_unit:
+	@scripts/run_test.sh pea_unit bash -c "rm -rf $(PEA_BUILD)/r8 && mkdir -p $(PEA_BUILD)/r8 && \
+	  python3 dv/pea/gen_array.py --out $(PEA_BUILD)/r8/array.prog --rows 8 --dcols 8 --passes 60 --seed 3 && \
+	  $(VERILATOR) $(VTBFLAGS) -fno-inline --Mdir $(PEA_BUILD)/r8 --top-module mld_pea_tb -GROWS=8 -GDCOLS=8 \
+	  dv/pea/mld_pea_tb_pkg.sv $(PEA_SRCS) $(PEA_CHK) dv/pea/mld_pea_tb.sv && \
+	  $(PEA_BUILD)/r8/Vmld_pea_tb $(PEA_SIMFLAGS) +prog=$(PEA_BUILD)/r8/array.prog"

@@ -1,0 +1,156 @@
+#!/usr/bin/env python3
+"""Write an array test program with a cycle schedule and expected results."""
+
+import argparse
+import random
+
+import pea_ref as ref
+from gen_pe import CORNERS
+from pea_ref import BF16, E4M3, E5M2, FP32, INT8, INT16
+
+FP_NARROW = [E4M3, E5M2, BF16]
+SEL_P0, SEL_M1, SEL_M2, SEL_P1 = 0, 1, 2, 3
+
+
+def logical_col(p, sel, dcols):
+    """Logical column that physical column p takes with select sel, or None."""
+    offset = {SEL_P0: 0, SEL_M1: -1, SEL_M2: -2, SEL_P1: 1}[sel]
+    if sel == SEL_P1 and p not in (dcols - 1, dcols):
+        return None
+    col = p + offset
+    return col if 0 <= col <= dcols + 1 else None
+
+
+def element(rng, fmt):
+    """A stored element, mostly of moderate magnitude so that sums stay finite."""
+    r = rng.random()
+    if r < 0.08:
+        return rng.choice(CORNERS[fmt])
+    if r < 0.3 or fmt in (INT8, INT16):
+        return rng.getrandbits(ref.STORAGE_BITS[fmt])
+    sign = rng.getrandbits(1)
+    if fmt == E4M3:
+        return (sign << 7) | (rng.randint(4, 10) << 3) | rng.getrandbits(3)
+    if fmt == E5M2:
+        return (sign << 7) | (rng.randint(10, 20) << 2) | rng.getrandbits(2)
+    if fmt == BF16:
+        return (sign << 15) | (rng.randint(110, 140) << 7) | rng.getrandbits(7)
+    return (sign << 31) | (rng.randint(110, 140) << 23) | rng.getrandbits(23)
+
+
+def select_map(rng, pcols, dcols, style):
+    if style == "identity":
+        return [SEL_P0] * (dcols + 2) + [SEL_M1]
+    if style == "shift":
+        fault = rng.randrange(pcols)
+        sel = []
+        for p in range(pcols):
+            sel.append(SEL_P0 if p < fault else SEL_M1)
+        return sel
+    sel = []
+    for p in range(pcols):
+        codes = [SEL_P0, SEL_M1, SEL_M2]
+        if p in (dcols - 1, dcols):
+            codes.append(SEL_P1)
+        sel.append(rng.choice(codes))
+    return sel
+
+
+def make_pass(rng, rows, dcols, index):
+    pcols = dcols + 3
+    int_mode = rng.random() < 0.3
+    if int_mode:
+        fa, fb, fw = INT8, INT8, INT16
+    else:
+        fa, fb, fw = rng.choice(FP_NARROW), rng.choice(FP_NARROW), FP32
+    style = ["identity", "shift", "random", "random"][index % 4]
+    sel = select_map(rng, pcols, dcols, style)
+    narrow = [[(int(rng.random() < 0.05), element(rng, fb)) for _ in range(dcols)] for _ in range(rows)]
+    wide = [[(int(rng.random() < 0.05), element(rng, fw)) for _ in range(2)] for _ in range(rows)]
+    nrows = rng.randint(1, 12)
+    data = []
+    for _ in range(nrows):
+        tag = rng.getrandbits(17)
+        magrow = int(rng.random() < 0.2)
+        acts = [(int(rng.random() < 0.05), element(rng, fa)) for _ in range(rows)]
+        data.append([tag, magrow, acts])
+    return dict(int_mode=int(int_mode), fa=fa, fb=fb, fw=fw, sel=sel, narrow=narrow, wide=wide, rows=data)
+
+
+def expected_row(ps, row, rows, dcols):
+    pcols = dcols + 3
+    _, magrow, acts = row
+    out = []
+    for p in range(pcols):
+        col = logical_col(p, ps["sel"][p], dcols)
+        acc = 0
+        for k in range(rows):
+            askip, abits = acts[k]
+            if col is None:
+                skip, fb, bbits = True, ps["fb"], 0
+            elif col < dcols:
+                wskip, bbits = ps["narrow"][k][col]
+                skip, fb = askip or wskip, ps["fb"]
+            else:
+                wskip, bbits = ps["wide"][k][col - dcols]
+                skip, fb = askip or wskip, ps["fw"]
+            absa = col == dcols + 1
+            acc = ref.mac(ps["int_mode"], ps["fa"], abits, fb, bbits, absa, magrow, skip, acc)
+        out.append(acc)
+    return out
+
+
+def schedule(rng, passes, rows):
+    """Cycle of each weight row and data row under the load timing rule."""
+    cycle_w = 4
+    last_row = [-1, -1]
+    prev_last = -1
+    for i, ps in enumerate(passes):
+        buf = i % 2
+        tight = rng.random() < 0.6
+        w0 = max(cycle_w, last_row[buf] + 1) + (0 if tight else rng.randint(1, 4))
+        t = max(w0 + rows, prev_last + 1) + (0 if tight else rng.randint(0, 3))
+        cycles = []
+        for _ in ps["rows"]:
+            cycles.append(t)
+            t += 1 + (rng.randint(1, 3) if rng.random() < 0.15 else 0)
+        ps["buf"], ps["w0"], ps["cycles"] = buf, w0, cycles
+        cycle_w = w0 + rows
+        last_row[buf] = cycles[-1]
+        prev_last = cycles[-1]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--rows", type=int, default=8)
+    parser.add_argument("--dcols", type=int, default=8)
+    parser.add_argument("--passes", type=int, default=40)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+    rows, dcols = args.rows, args.dcols
+    passes = [make_pass(rng, rows, dcols, i) for i in range(args.passes)]
+    schedule(rng, passes, rows)
+    total_rows = 0
+    with open(args.out, "w") as f:
+        f.write(f"{rows} {dcols} {len(passes)}\n")
+        for i, ps in enumerate(passes):
+            f.write(f"{ps['w0']} {ps['buf']} {ps['int_mode']} {ps['fa']} {ps['fb']} {ps['fw']} {len(ps['rows'])}\n")
+            f.write(" ".join(str(s) for s in ps["sel"]) + "\n")
+            for k in range(rows):
+                items = [f"{s} {b:x}" for s, b in ps["narrow"][k]] + [f"{s} {b:x}" for s, b in ps["wide"][k]]
+                f.write(" ".join(items) + "\n")
+            for cycle, row in zip(ps["cycles"], ps["rows"]):
+                tag, magrow, acts = row
+                exp = expected_row(ps, row, rows, dcols)
+                f.write(f"{cycle} {tag:x} {magrow} " + " ".join(f"{s} {b:x}" for s, b in acts) + " " +
+                        " ".join(f"{e:x}" for e in exp) + "\n")
+                total_rows += 1
+            if (i + 1) % 10 == 0:
+                print(f"[gen_array] {i + 1} passes written")
+    print(f"[gen_array] {args.out}: {len(passes)} passes, {total_rows} rows, {rows}x{dcols + 3}")
+
+
+if __name__ == "__main__":
+    main()
