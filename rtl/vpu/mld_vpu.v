@@ -57,7 +57,7 @@ module mld_vpu (
   localparam RES_W = DATA_W + MLD_SLOT_W + 9;
   localparam RES_CNT_W = $clog2(RES_DEPTH + 1);
   localparam DUMP_W = 512 + 16 + 6 + MLD_SLOT_W;
-  localparam DUMP_DEPTH = 4;
+  localparam DUMP_DEPTH = 8;
   localparam POS = 64;
 
   input clk;
@@ -112,6 +112,7 @@ module mld_vpu (
   reg [MLD_SLOTS-1:0] sl_relu_q;
   reg [MLD_SLOTS-1:0] sl_clip_q;
   reg [MLD_SLOTS-1:0] sl_two_q;
+  reg [MLD_SLOTS-1:0] sl_lost_q;
   reg [4:0] sl_place_q[0:MLD_SLOTS-1];
   reg [MLD_TC_NCOLS_W-1:0] sl_ncols_q[0:MLD_SLOTS-1];
   reg [8:0] sl_mrows_q[0:MLD_SLOTS-1];
@@ -437,10 +438,7 @@ module mld_vpu (
 
   wire dq_valid;
   wire dq_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // A full dump queue is flagged by the bound checker
   wire dq_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [DUMP_W-1:0] dq_data;
   /* verilator lint_off UNUSEDSIGNAL */
   // Lines drain far faster than words arrive
@@ -496,12 +494,18 @@ module mld_vpu (
   wire [SPAW-1:0] dq_addr = sl_dbase_q[dq_slot] + ({{(SPAW - MLD_SLOT_W) {1'b0}}, dq_slot} << 12) +
       ({{(SPAW - 6) {1'b0}}, dq_line} << 6);
   reg [4:0] dq_words;
+  reg [4:0] dl_words;
   always @* begin
     dq_words = 5'd0;
+    dl_words = 5'd0;
     for (w = 0; w < 16; w = w + 1) begin
       dq_words = dq_words + {4'd0, dq_mask[w]};
+      dl_words = dl_words + {4'd0, dl_mask_q[w]};
     end
   end
+
+  // A line that finds the queue full is dropped and counted as done, so the tile still ends and fails
+  wire dl_lost = dl_flush && !dq_in_ready;
 
   // Port write register, dump lines first
   reg wr_valid_q;
@@ -623,6 +627,7 @@ module mld_vpu (
       sl_relu_q    <= {MLD_SLOTS{1'b0}};
       sl_clip_q    <= {MLD_SLOTS{1'b0}};
       sl_two_q     <= {MLD_SLOTS{1'b0}};
+      sl_lost_q    <= {MLD_SLOTS{1'b0}};
       for (s = 0; s < MLD_SLOTS; s = s + 1) begin
         sl_place_q[s]     <= 5'd0;
         sl_ncols_q[s]     <= {MLD_TC_NCOLS_W{1'b0}};
@@ -657,9 +662,16 @@ module mld_vpu (
       if (take_dump || take_row) begin
         sl_wr_gen_q[take_dump ? dq_slot : r_slot_q] <= sl_wr_gen_q[take_dump ? dq_slot : r_slot_q] + 16'd1;
       end
+      if (dl_lost) begin
+        sl_lost_q[dl_slot_q] <= 1'b1;
+      end
+      for (s = 0; s < MLD_SLOTS; s = s + 1) begin
+        sl_dump_done_q[s] <= sl_dump_done_q[s] +
+            ((dl_lost && (dl_slot_q == s[MLD_SLOT_W-1:0])) ? {11'd0, dl_words} : 16'd0) +
+            ((wr_fire && (wr_slot_q == s[MLD_SLOT_W-1:0])) ? {11'd0, wr_words_q} : 16'd0);
+      end
       if (wr_fire) begin
         sl_wr_acc_q[wr_slot_q] <= sl_wr_acc_q[wr_slot_q] + 16'd1;
-        sl_dump_done_q[wr_slot_q] <= sl_dump_done_q[wr_slot_q] + {11'd0, wr_words_q};
         if (wr_row_end_q) begin
           sl_rows_done_q[wr_slot_q] <= sl_rows_done_q[wr_slot_q] + 9'd1;
         end
@@ -670,7 +682,7 @@ module mld_vpu (
       tend_slot_q <= tend_pick;
       tend_lane_ok_q <= sl_lane_ok_q[tend_pick];
       tend_wcount_q <= sl_wr_acc_q[tend_pick];
-      tend_wacc_q <= (sl_wr_acc_q[tend_pick] == sl_wr_gen_q[tend_pick]);
+      tend_wacc_q <= (sl_wr_acc_q[tend_pick] == sl_wr_gen_q[tend_pick]) && !sl_lost_q[tend_pick];
       tend_poison_q <= par_poison[tend_pick];
       if (tend_any) begin
         sl_sent_q[tend_pick] <= 1'b1;
@@ -685,6 +697,7 @@ module mld_vpu (
         sl_relu_q[rcv_iss_slot]      <= iss_cfg[MLD_VC_RELU];
         sl_clip_q[rcv_iss_slot]      <= iss_cfg[MLD_VC_CLIP];
         sl_two_q[rcv_iss_slot]       <= mld_vpu_two_blocks(iss_place, iss_ncols);
+        sl_lost_q[rcv_iss_slot]      <= 1'b0;
         sl_place_q[rcv_iss_slot]     <= iss_place;
         sl_ncols_q[rcv_iss_slot]     <= iss_ncols;
         sl_mrows_q[rcv_iss_slot]     <= rcv_iss_tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W];

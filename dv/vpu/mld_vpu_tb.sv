@@ -1,0 +1,407 @@
+// Post-processor unit testbench
+
+module mld_vpu_tb;
+  parameter ROWS = 8;
+  parameter DCOLS = 8;
+  parameter SPM_KIB = 64;
+  parameter L = 3;
+
+  `include "mld_defs.vh"
+
+  localparam SPAW = $clog2(SPM_KIB * 1024);
+  localparam CREDITS = 2 * L * ROWS + 64;
+  localparam SLOTS = 4;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // DUT ports
+  logic rcv_iss_valid;
+  logic feed_iss_ready;
+  logic [MLD_SLOT_W-1:0] rcv_iss_slot;
+  logic [MLD_TC_W-1:0] rcv_iss_tile;
+  logic [2*MLD_VCFG_W-1:0] cmd_vcfg;
+  logic acc_out_valid;
+  logic [MLD_RT_W-1:0] acc_out_tag;
+  logic [DCOLS*32-1:0] acc_out_data;
+  logic vpu_credit;
+  logic chk_dump_valid;
+  logic [MLD_SLOT_W-1:0] chk_dump_slot;
+  logic [9:0] chk_dump_index;
+  logic [31:0] chk_dump_data;
+  logic vpu_rd_req_valid;
+  logic spm_vrd_req_ready;
+  logic [SPAW-1:0] vpu_rd_req_addr;
+  logic spm_vrd_rsp_valid;
+  logic [511:0] spm_vrd_rsp_data;
+  logic [15:0] spm_vrd_rsp_poison;
+  logic vpu_wr_req_valid;
+  logic spm_vwr_req_ready;
+  logic [SPAW-1:0] vpu_wr_req_addr;
+  logic [511:0] vpu_wr_req_wdata;
+  logic [15:0] vpu_wr_req_wmask;
+  logic vpu_tend_valid;
+  logic [MLD_SLOT_W-1:0] vpu_tend_slot;
+  logic vpu_tend_lane_ok;
+  logic [15:0] vpu_tend_wcount;
+  logic vpu_tend_wacc;
+  logic vpu_tend_poison;
+  logic vpu_row_valid;
+  logic [MLD_SLOT_W-1:0] vpu_row_slot;
+  logic [MLD_SLOT_W-1:0] vpu_wr_slot;
+
+  mld_vpu #(
+      .ROWS(ROWS),
+      .DCOLS(DCOLS),
+      .SPM_KIB(SPM_KIB),
+      .L(L)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rcv_iss_valid(rcv_iss_valid),
+      .feed_iss_ready(feed_iss_ready),
+      .rcv_iss_slot(rcv_iss_slot),
+      .rcv_iss_tile(rcv_iss_tile),
+      .cmd_vcfg(cmd_vcfg),
+      .acc_out_valid(acc_out_valid),
+      .acc_out_tag(acc_out_tag),
+      .acc_out_data(acc_out_data),
+      .vpu_credit(vpu_credit),
+      .chk_dump_valid(chk_dump_valid),
+      .chk_dump_slot(chk_dump_slot),
+      .chk_dump_index(chk_dump_index),
+      .chk_dump_data(chk_dump_data),
+      .vpu_rd_req_valid(vpu_rd_req_valid),
+      .spm_vrd_req_ready(spm_vrd_req_ready),
+      .vpu_rd_req_addr(vpu_rd_req_addr),
+      .spm_vrd_rsp_valid(spm_vrd_rsp_valid),
+      .spm_vrd_rsp_data(spm_vrd_rsp_data),
+      .spm_vrd_rsp_poison(spm_vrd_rsp_poison),
+      .vpu_wr_req_valid(vpu_wr_req_valid),
+      .spm_vwr_req_ready(spm_vwr_req_ready),
+      .vpu_wr_req_addr(vpu_wr_req_addr),
+      .vpu_wr_req_wdata(vpu_wr_req_wdata),
+      .vpu_wr_req_wmask(vpu_wr_req_wmask),
+      .vpu_tend_valid(vpu_tend_valid),
+      .vpu_tend_slot(vpu_tend_slot),
+      .vpu_tend_lane_ok(vpu_tend_lane_ok),
+      .vpu_tend_wcount(vpu_tend_wcount),
+      .vpu_tend_wacc(vpu_tend_wacc),
+      .vpu_tend_poison(vpu_tend_poison),
+      .vpu_row_valid(vpu_row_valid),
+      .vpu_row_slot(vpu_row_slot),
+      .vpu_wr_slot(vpu_wr_slot)
+  );
+
+  // Test tiles read from the case file
+  typedef struct {
+    int slot, tag, intm, ofmt, relu, clip, zp, clo, chi;
+    int pbase, dbase, n0, ncols, mrows, sbase, dump, chken, poison_addr, mismatch, expw;
+    int lo0, hi0, lo1, hi1;
+    logic [31:0] rows[$];
+    logic [31:0] words[$];
+    int exp_addr[$];
+    byte exp_byte[$];
+  } tile_t;
+
+  tile_t group[$];
+  logic [31:0] pmem[int];
+  byte wmem[int];
+  int errors = 0;
+  int credits = CREDITS;
+  int min_credits = CREDITS;
+  int tend_seen[SLOTS];
+  logic [15:0] tend_wcount[SLOTS];
+  logic tend_lane_ok[SLOTS];
+  logic tend_wacc[SLOTS];
+  logic tend_poison[SLOTS];
+  int rows_seen[SLOTS];
+  int fd;
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors < 20) $display("ERROR: %s", msg);
+  endtask
+
+  task automatic read_tile(output tile_t t);
+    int n;
+    int addr;
+    logic [31:0] word;
+    int value;
+    void'($fscanf(fd, "%d %d %d %d %d %d %d %d %d", t.slot, t.tag, t.intm, t.ofmt, t.relu, t.clip, t.zp,
+                  t.clo, t.chi));
+    void'($fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d", t.pbase, t.dbase, t.n0, t.ncols, t.mrows,
+                  t.sbase, t.dump, t.chken, t.poison_addr, t.mismatch, t.expw));
+    void'($fscanf(fd, "%d %d %d %d", t.lo0, t.hi0, t.lo1, t.hi1));
+    void'($fscanf(fd, "%d", n));
+    for (int i = 0; i < n; i++) begin
+      void'($fscanf(fd, "%d %h", addr, word));
+      pmem[addr] = word;
+    end
+    for (int i = 0; i < t.mrows * DCOLS; i++) begin
+      void'($fscanf(fd, "%h", word));
+      t.rows.push_back(word);
+    end
+    void'($fscanf(fd, "%d", n));
+    for (int i = 0; i < n; i++) begin
+      void'($fscanf(fd, "%h", word));
+      t.words.push_back(word);
+    end
+    void'($fscanf(fd, "%d", n));
+    for (int i = 0; i < n; i++) begin
+      void'($fscanf(fd, "%d %h", addr, value));
+      t.exp_addr.push_back(addr);
+      t.exp_byte.push_back(byte'(value));
+    end
+  endtask
+
+  // Scratchpad read port with in-order responses
+  int rd_queue[$];
+  int rd_delay[$];
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    spm_vrd_rsp_valid <= 1'b0;
+    spm_vrd_rsp_poison <= 16'd0;
+    if (rst_n && vpu_rd_req_valid && spm_vrd_req_ready) begin
+      rd_queue.push_back(int'(vpu_rd_req_addr));
+      rd_delay.push_back(cycle + 3 + ($urandom % 3));
+    end
+    if (rd_queue.size() > 0 && rd_delay[0] <= cycle) begin
+      automatic int base = rd_queue.pop_front();
+      void'(rd_delay.pop_front());
+      spm_vrd_rsp_valid <= 1'b1;
+      for (int l = 0; l < 16; l++) begin
+        spm_vrd_rsp_data[l*32+:32] <= pmem.exists(base + 4 * l) ? pmem[base+4*l] : 32'hDEAD0000 + l;
+        foreach (group[g]) begin
+          if (group[g].poison_addr != 0 && group[g].poison_addr == base + 4 * l) spm_vrd_rsp_poison[l] <= 1'b1;
+        end
+      end
+    end
+    spm_vrd_req_ready <= ($urandom % 4) != 0;
+  end
+
+  // Scratchpad write port, held off now and then so that rows pile up
+  logic hold_writes = 1'b0;
+  always @(posedge clk) begin
+    spm_vwr_req_ready <= !hold_writes && (($urandom % 4) != 0);
+    if (rst_n && vpu_wr_req_valid && spm_vwr_req_ready) begin
+      if (vpu_wr_req_addr[5:0] != 6'd0) fail($sformatf("unaligned write address %h", vpu_wr_req_addr));
+      for (int l = 0; l < 16; l++) begin
+        if (vpu_wr_req_wmask[l]) begin
+          for (int b = 0; b < 4; b++) wmem[int'(vpu_wr_req_addr)+4*l+b] = vpu_wr_req_wdata[l*32+b*8+:8];
+        end
+      end
+    end
+  end
+
+  // Credits and tile-end records
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (vpu_credit) credits++;
+      if (credits > CREDITS) fail("more credits returned than rows sent");
+      if (vpu_tend_valid) begin
+        tend_seen[vpu_tend_slot]++;
+        tend_wcount[vpu_tend_slot] = vpu_tend_wcount;
+        tend_lane_ok[vpu_tend_slot] = vpu_tend_lane_ok;
+        tend_wacc[vpu_tend_slot] = vpu_tend_wacc;
+        tend_poison[vpu_tend_slot] = vpu_tend_poison;
+      end
+      if (vpu_row_valid) rows_seen[vpu_row_slot]++;
+    end
+  end
+
+  // Spoil the check lane once on a marked tile
+  int mismatch_slot = -1;
+  always @(negedge clk) begin
+    if (mismatch_slot >= 0 && dut.out_row && (int'(dut.out_slot) == mismatch_slot) && dut.check_used) begin
+      force dut.check_result = ~dut.lane_result[dut.out_check*32+:32];
+      mismatch_slot = -1;
+      @(negedge clk);
+      release dut.check_result;
+    end
+  end
+
+  task automatic issue(input tile_t t);
+    logic [MLD_VCFG_W-1:0] cfg;
+    logic [MLD_TC_W-1:0] rec;
+    cfg = '0;
+    cfg[MLD_VC_OFMT_LSB+:3] = t.ofmt[2:0];
+    cfg[MLD_VC_RELU] = t.relu[0];
+    cfg[MLD_VC_CLIP] = t.clip[0];
+    cfg[MLD_VC_ZP_LSB+:8] = t.zp[7:0];
+    cfg[MLD_VC_CLO_LSB+:8] = t.clo[7:0];
+    cfg[MLD_VC_CHI_LSB+:8] = t.chi[7:0];
+    cfg[MLD_VC_PBASE_LSB+:20] = t.pbase[19:0];
+    cfg[MLD_VC_DBASE_LSB+:20] = t.dbase[19:0];
+    rec = '0;
+    rec[MLD_TC_TAG] = t.tag[0];
+    rec[MLD_TC_FMTA_LSB+:2] = t.intm ? MLD_FMT_INT8 : MLD_FMT_BF16;
+    rec[MLD_TC_FMTB_LSB+:2] = t.intm ? MLD_FMT_INT8 : MLD_FMT_BF16;
+    rec[MLD_TC_CHKEN] = t.chken[0];
+    rec[MLD_TC_DUMP] = t.dump[0];
+    rec[MLD_TC_MROWS_LSB+:9] = t.mrows[8:0];
+    rec[MLD_TC_KLEN_LSB+:13] = 13'd64;
+    rec[MLD_TC_NCOLS_LSB+:6] = t.ncols[5:0];
+    rec[MLD_TC_SBASE_LSB+:20] = t.sbase[19:0];
+    rec[MLD_TC_N0_LSB+:16] = t.n0[15:0];
+    @(negedge clk);
+    // Put the wrong job first in the other tag to catch a tag mix-up
+    cmd_vcfg[(1-t.tag)*MLD_VCFG_W+:MLD_VCFG_W] = ~cfg;
+    cmd_vcfg[t.tag*MLD_VCFG_W+:MLD_VCFG_W] = cfg;
+    rcv_iss_valid = 1'b1;
+    rcv_iss_slot = t.slot[1:0];
+    rcv_iss_tile = rec;
+    @(negedge clk);
+    rcv_iss_valid = 1'b0;
+    cmd_vcfg = ~cmd_vcfg;
+  endtask
+
+  task automatic send_rows();
+    foreach (group[g]) begin
+      for (int r = 0; r < group[g].mrows; r++) begin
+        while (credits == 0 || ($urandom % 5) == 0) begin
+          acc_out_valid = 1'b0;
+          @(negedge clk);
+        end
+        acc_out_valid = 1'b1;
+        acc_out_tag = '0;
+        acc_out_tag[MLD_RT_SLOT_LSB+:2] = group[g].slot[1:0];
+        acc_out_tag[MLD_RT_ROW_LSB+:9] = r[8:0];
+        acc_out_tag[MLD_RT_LAST] = 1'b1;
+        for (int j = 0; j < DCOLS; j++) acc_out_data[j*32+:32] = group[g].rows[r*DCOLS+j];
+        credits--;
+        if (credits < min_credits) min_credits = credits;
+        @(negedge clk);
+        acc_out_valid = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic send_dumps();
+    while (hold_writes) @(negedge clk);
+    foreach (group[g]) begin
+      for (int i = 0; i < group[g].words.size(); i++) begin
+        while (($urandom % 3) == 0) begin
+          chk_dump_valid = 1'b0;
+          @(negedge clk);
+        end
+        chk_dump_valid = 1'b1;
+        chk_dump_slot = group[g].slot[1:0];
+        chk_dump_index = i[9:0];
+        chk_dump_data = group[g].words[i];
+        @(negedge clk);
+        chk_dump_valid = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic check_group(input int first);
+    int all_done;
+    int waited;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      all_done = 1;
+      foreach (group[g]) if (tend_seen[group[g].slot] == 0) all_done = 0;
+    end while (!all_done && waited < 20000);
+    repeat (20) @(posedge clk);
+    foreach (group[g]) begin
+      automatic tile_t t = group[g];
+      automatic int bad = 0;
+      if (tend_seen[t.slot] != 1) fail($sformatf("tile %0d: %0d tile-end records", first + g, tend_seen[t.slot]));
+      if (tend_wcount[t.slot] != t.expw[15:0])
+        fail($sformatf("tile %0d: write count %0d, expected %0d", first + g, tend_wcount[t.slot], t.expw));
+      if (!tend_wacc[t.slot]) fail($sformatf("tile %0d: writes not all accepted", first + g));
+      if (tend_lane_ok[t.slot] != (t.mismatch == 0))
+        fail($sformatf("tile %0d: lane check %0d with mismatch %0d", first + g, tend_lane_ok[t.slot], t.mismatch));
+      if (tend_poison[t.slot] != (t.poison_addr != 0))
+        fail($sformatf("tile %0d: poison flag %0d", first + g, tend_poison[t.slot]));
+      if (rows_seen[t.slot] != t.mrows) fail($sformatf("tile %0d: %0d output rows", first + g, rows_seen[t.slot]));
+      foreach (t.exp_addr[i]) begin
+        if (!wmem.exists(t.exp_addr[i]) || wmem[t.exp_addr[i]] !== t.exp_byte[i]) begin
+          bad++;
+          if (bad < 4)
+            fail($sformatf("tile %0d ofmt %0d: byte at %h is %h, expected %h", first + g, t.ofmt, t.exp_addr[i],
+                           wmem.exists(t.exp_addr[i]) ? wmem[t.exp_addr[i]] : 8'hxx, t.exp_byte[i]));
+        end
+      end
+      if (bad >= 4) fail($sformatf("tile %0d: %0d bytes differ", first + g, bad));
+    end
+
+    // Every written byte must fall covered a tile image or dump window
+    foreach (wmem[a]) begin
+      automatic int covered = 0;
+      foreach (group[g]) begin
+        if ((a >= group[g].lo0 && a < group[g].hi0) || (a >= group[g].lo1 && a < group[g].hi1)) covered = 1;
+      end
+      if (!covered) fail($sformatf("stray write at %h", a));
+    end
+    if (credits != CREDITS) fail($sformatf("credits %0d after the group, expected %0d", credits, CREDITS));
+  endtask
+
+  initial begin
+    int ntiles;
+    int first;
+    tile_t t;
+    string path;
+    rcv_iss_valid = 1'b0;
+    feed_iss_ready = 1'b1;
+    acc_out_valid = 1'b0;
+    chk_dump_valid = 1'b0;
+    cmd_vcfg = '0;
+    if (!$value$plusargs("cases=%s", path)) path = "cases.txt";
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("ERROR: cannot open %s", path);
+      $finish;
+    end
+    void'($fscanf(fd, "%d", ntiles));
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    first = 0;
+    while (first < ntiles) begin
+      group.delete();
+      wmem.delete();
+      for (int s = 0; s < SLOTS; s++) begin
+        tend_seen[s] = 0;
+        rows_seen[s] = 0;
+      end
+      for (int i = 0; i < SLOTS && first + i < ntiles; i++) begin
+        read_tile(t);
+        group.push_back(t);
+      end
+      foreach (group[g]) issue(group[g]);
+      foreach (group[g]) if (group[g].mismatch) mismatch_slot = group[g].slot;
+      if ((first / SLOTS) % 5 == 2) hold_writes = 1'b1;
+      fork
+        send_rows();
+        send_dumps();
+        begin
+          repeat (600) @(posedge clk);
+          hold_writes = 1'b0;
+        end
+      join
+      check_group(first);
+      $display("[vpu] tiles %0d to %0d checked, %0d errors so far", first, first + group.size() - 1, errors);
+      first += group.size();
+    end
+    $display("[vpu] lowest credit count %0d of %0d", min_credits, CREDITS);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #4000000;
+    $display("ERROR: timeout");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

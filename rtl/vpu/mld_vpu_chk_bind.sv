@@ -1,0 +1,76 @@
+// Post-processor checkers
+
+module mld_vpu_chk #(
+    parameter SPAW = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ib_overflow,
+    input logic ib_in_skid,
+    input logic ib_skid_valid,
+    input logic ib_skid_write,
+    input logic out_row,
+    input logic res_in_ready,
+    input logic dl_lost,
+    input logic vpu_wr_req_valid,
+    input logic spm_vwr_req_ready,
+    input logic [SPAW-1:0] vpu_wr_req_addr,
+    input logic [511:0] vpu_wr_req_wdata,
+    input logic [15:0] vpu_wr_req_wmask,
+    input logic vpu_tend_valid,
+    input logic [3:0] sl_active,
+    input logic [1:0] vpu_tend_slot
+);
+
+  // Input buffer stays within the credits
+  assert property (@(posedge clk) disable iff (!rst_n) !ib_overflow)
+  else $error("input buffer overflow, credits exceeded");
+
+  // A blocked row finds the skid entry free or draining
+  assert property (@(posedge clk) disable iff (!rst_n) ib_in_skid |-> !ib_skid_valid || ib_skid_write)
+  else $error("input buffer skid entry overwritten");
+
+  // Rows leaving the lanes always find room
+  assert property (@(posedge clk) disable iff (!rst_n) out_row |-> res_in_ready)
+  else $error("result queue full while a row left the lanes");
+
+  // Dump lines are never dropped
+  assert property (@(posedge clk) disable iff (!rst_n) !dl_lost)
+  else $error("dump line dropped, write port stalled too long");
+
+  // Write requests hold until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vpu_wr_req_valid && !spm_vwr_req_ready |=> vpu_wr_req_valid && $stable(vpu_wr_req_addr) &&
+      $stable(vpu_wr_req_wdata) && $stable(vpu_wr_req_wmask))
+  else $error("staging write changed before it was accepted");
+
+  assert property (@(posedge clk) disable iff (!rst_n) vpu_wr_req_valid |-> vpu_wr_req_addr[5:0] == 6'd0)
+  else $error("staging write not aligned to the port");
+
+  // Tile ends belong to issued tiles
+  assert property (@(posedge clk) disable iff (!rst_n) vpu_tend_valid |-> sl_active[vpu_tend_slot])
+  else $error("tile end for an idle slot");
+
+endmodule
+
+bind mld_vpu mld_vpu_chk #(
+    .SPAW(SPAW)
+) u_vpu_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ib_overflow(ib_overflow),
+    .ib_in_skid(u_ibuf.in_skid),
+    .ib_skid_valid(u_ibuf.skid_valid_q),
+    .ib_skid_write(u_ibuf.skid_write),
+    .out_row(out_row),
+    .res_in_ready(res_in_ready),
+    .dl_lost(dl_lost),
+    .vpu_wr_req_valid(vpu_wr_req_valid),
+    .spm_vwr_req_ready(spm_vwr_req_ready),
+    .vpu_wr_req_addr(vpu_wr_req_addr),
+    .vpu_wr_req_wdata(vpu_wr_req_wdata),
+    .vpu_wr_req_wmask(vpu_wr_req_wmask),
+    .vpu_tend_valid(vpu_tend_valid),
+    .sl_active(sl_active_q),
+    .vpu_tend_slot(vpu_tend_slot)
+);
