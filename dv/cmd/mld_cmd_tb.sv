@@ -298,7 +298,7 @@ module mld_cmd_tb;
         automatic int ns = nslices(t.job);
         automatic int ac = int'(cmd_a_slices[(t.tag*2+t.abuf)*8+:8]);
         automatic int bc = int'(cmd_b_slices[(t.tag*4+t.bbuf)*8+:8]);
-        check(ac <= ns && bc <= ns, $sformatf("slice count above %0d (%0d %0d)", ns, ac, bc));
+        check((ac <= ns && bc <= ns) || (ac == 255 && bc == 255), $sformatf("slice count above %0d (%0d %0d)", ns, ac, bc));
         if (!t.released && ac >= ns && bc >= ns && cyc >= t.ready_at && $urandom_range(0, 2) == 0 && !rcv_fatal) begin
           rcv_rel_valid = 1;
           rcv_rel_tag = t.tag;

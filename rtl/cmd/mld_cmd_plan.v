@@ -232,12 +232,14 @@ module mld_cmd_plan (
     end
   endfunction
 
-  // Published slice counts; a buffer whose stripe runs into the next block reports the smaller count
+  // Publish slice counts. A buffer whose stripe runs into the next block reports the smaller count.
+  // An aborted job reports full buffers, so that its issued tiles drain through the datapath and
+  // are released; their stores are dropped.
   genvar gt, gb;
   generate
     for (gt = 0; gt < 2; gt = gt + 1) begin : g_pub
       for (gb = 0; gb < 2; gb = gb + 1) begin : g_pub_a
-        assign cmd_a_slices[(gt*2+gb)*8+:8] = bf_cnt[gt][gb];
+        assign cmd_a_slices[(gt*2+gb)*8+:8] = plan_abort[gt] ? 8'hFF : bf_cnt[gt][gb];
       end
       for (gb = 0; gb < 4; gb = gb + 1) begin : g_pub_b
         if (gb < 3) begin : g_used
@@ -245,7 +247,7 @@ module mld_cmd_plan (
           wire [1:0] nb3 = gb == 2 ? 2'd0 : 2'(gb + 1);
           wire [1:0] nb2 = gb == 1 ? 2'd0 : 2'(gb + 1);
           wire [7:0] nxt = bf_cnt[gt][(t_smask[gt] == 2'd3 ? nb3 : nb2)+2];
-          assign cmd_b_slices[(gt*4+gb)*8+:8] = (bf_span[gt][gb+2] && nxt < own) ? nxt : own;
+          assign cmd_b_slices[(gt*4+gb)*8+:8] = plan_abort[gt] ? 8'hFF : ((bf_span[gt][gb+2] && nxt < own) ? nxt : own);
         end else begin : g_unused
           assign cmd_b_slices[(gt*4+gb)*8+:8] = 8'd0;
         end
