@@ -298,15 +298,6 @@ module mld_acc (
     end
   end
 
-  reg [CORR_W-1:0] corr_count_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      corr_count_q <= {CORR_W{1'b0}};
-    end else begin
-      corr_count_q <= use_ram_p1 ? corr_count_p1 : {CORR_W{1'b0}};
-    end
-  end
-
   reg [DATA_W-1:0] old_p2;
   reg [ PCOLS-1:0] old_dbe_p2;
   always @(posedge clk) begin
@@ -318,6 +309,24 @@ module mld_acc (
   wire hit_p2 = write_p4 && (row_p4 == row_p2);
   wire [DATA_W-1:0] operand_p2 = hit_p2 ? result_p4 : old_p2;
   wire [PCOLS-1:0] operand_dbe_p2 = hit_p2 ? dbe_p4 : old_dbe_p2;
+
+  // Count corrections only of words that were used, because a row overtaken by a later
+  // forward may still hold a word that was never written
+  reg use_ram_p2;
+  reg [CORR_W-1:0] corr_count_p2;
+  reg [CORR_W-1:0] corr_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      use_ram_p2 <= 1'b0;
+      corr_count_p2 <= {CORR_W{1'b0}};
+      corr_count_q <= {CORR_W{1'b0}};
+    end else begin
+      use_ram_p2 <= use_ram_p1;
+      corr_count_p2 <= corr_count_p1;
+      corr_count_q <= (use_ram_p2 && !hit_p2) ? corr_count_p2 : {CORR_W{1'b0}};
+    end
+  end
 
   // Add per lane
   reg [DATA_W-1:0] int_sum_p3;
