@@ -1,0 +1,241 @@
+// Job scoreboard on the model
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mld_model.h"
+
+// Verilator builds these sources as C++
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+uint8_t *tbmem_image(void);
+uint8_t *tbmem_golden(void);
+uint64_t tbmem_image_size(void);
+void tbmem_region_add(long long lo, long long hi);
+
+#define MAX_JOBS 64
+#define MAX_REPORT 12
+
+typedef struct {
+  int used;
+  uint64_t desc_addr;
+  uint64_t c_lo, c_hi;
+  uint64_t s_addr;
+  uint64_t d_lo, d_hi;
+  int code;
+  int status_written;
+  uint8_t *c_before;
+  unsigned int st[MLD_ST_WORDS];
+} sb_job_t;
+
+static sb_job_t jobs[MAX_JOBS];
+
+// Regions of every job since the start, for naming mismatches
+#define MAX_NAMED 2048
+static uint64_t named_lo[MAX_NAMED], named_hi[MAX_NAMED];
+static const char *named_kind[MAX_NAMED];
+static int named_count;
+
+static void name_region(uint64_t lo, uint64_t hi, const char *kind) {
+  if (named_count == MAX_NAMED || hi <= lo) return;
+  named_lo[named_count] = lo;
+  named_hi[named_count] = hi;
+  named_kind[named_count] = kind;
+  named_count++;
+}
+
+static uint32_t word_at(const uint8_t *image, uint64_t addr) {
+  return (uint32_t)image[addr] | (uint32_t)image[addr + 1] << 8 | (uint32_t)image[addr + 2] << 16 |
+         (uint32_t)image[addr + 3] << 24;
+}
+
+static uint64_t addr_at(const uint8_t *desc, int word) {
+  return (uint64_t)word_at(desc, 4 * word) | (uint64_t)(word_at(desc, 4 * word + 4) & 0xFF) << 32;
+}
+
+static int fmt_bytes(int ofmt) {
+  if (ofmt == MLD_MODEL_OFMT_BF16) return 2;
+  if (ofmt == MLD_MODEL_OFMT_INT32 || ofmt == MLD_MODEL_OFMT_FP32) return 4;
+  return 1;
+}
+
+// Run the model on the expected image and record the regions it may write
+int sb_submit(long long desc_addr, int ring_index, int rows, int dcols, int spm_kib, int fmap_lo,
+              int fmap_hi) {
+  uint8_t *golden = tbmem_golden();
+  uint64_t size = tbmem_image_size();
+  uint8_t desc[128];
+  int opt[MLD_JOB_WORDS] = {0};
+  int handle = -1;
+
+  for (int j = 0; j < MAX_JOBS; j++)
+    if (!jobs[j].used) {
+      handle = j;
+      break;
+    }
+  if (handle < 0) {
+    fprintf(stderr, "[sb] job table full\n");
+    return -1;
+  }
+  if ((uint64_t)desc_addr + 128 > size) {
+    fprintf(stderr, "[sb] descriptor 0x%llx outside memory\n", desc_addr);
+    return -1;
+  }
+  memcpy(desc, golden + desc_addr, 128);
+
+  sb_job_t *job = &jobs[handle];
+  memset(job, 0, sizeof(*job));
+  job->used = 1;
+  job->desc_addr = (uint64_t)desc_addr;
+
+  uint32_t w0 = word_at(desc, 0);
+  uint32_t w1 = word_at(desc, 4);
+  uint32_t m = w1 & 0xFFFF, n = w1 >> 16;
+  int ofmt = (w0 >> 12) & 7;
+  job->c_lo = addr_at(desc, 8);
+  job->c_hi = job->c_lo + (uint64_t)((n + 31) / 32) * m * 32 * fmt_bytes(ofmt);
+  job->s_addr = addr_at(desc, 12);
+  job->d_lo = addr_at(desc, 14);
+  job->d_hi = job->d_lo;
+
+  // Keep a copy to find the dump extent afterwards
+  uint8_t *before = (uint8_t *)malloc(size);
+  memcpy(before, golden, size);
+
+  opt[MLD_JOB_ROWS] = rows;
+  opt[MLD_JOB_DCOLS] = dcols;
+  opt[MLD_JOB_SPM_KIB] = spm_kib;
+  opt[MLD_JOB_MT] = 0;
+  opt[MLD_JOB_RING_INDEX] = ring_index;
+  opt[MLD_JOB_FMAP_LO] = fmap_lo;
+  opt[MLD_JOB_FMAP_HI] = fmap_hi;
+  opt[MLD_JOB_NRULE] = MLD_MODEL_NRULE_BASE;
+  job->code = mld_model_job(desc, (unsigned long long)desc_addr, golden, 0, size, opt, job->st);
+
+  // Bytes the model wrote outside C and the status record belong to the dump
+  for (uint64_t a = 0; a < size; a++) {
+    if (golden[a] == before[a]) continue;
+    if (a >= job->c_lo && a < job->c_hi) continue;
+    if (a >= job->s_addr && a < job->s_addr + 32) continue;
+    if (a < job->d_lo) {
+      fprintf(stderr, "[sb] model wrote 0x%llx outside the job's regions\n", (unsigned long long)a);
+      continue;
+    }
+    if (a + 1 > job->d_hi) job->d_hi = a + 1;
+  }
+  job->status_written = memcmp(before + job->s_addr, golden + job->s_addr, 32) != 0;
+  job->c_before = (uint8_t *)malloc(job->c_hi - job->c_lo);
+  memcpy(job->c_before, before + job->c_lo, job->c_hi - job->c_lo);
+  free(before);
+  job->d_hi = (job->d_hi + 31) & ~(uint64_t)31;
+
+  name_region(job->c_lo, job->c_hi, "C");
+  name_region(job->s_addr, job->s_addr + 32, "status");
+  name_region(job->d_lo, job->d_hi, "dump");
+  tbmem_region_add((long long)job->c_lo, (long long)job->c_hi);
+  tbmem_region_add((long long)job->s_addr, (long long)job->s_addr + 32);
+  if (job->d_hi > job->d_lo) tbmem_region_add((long long)job->d_lo, (long long)job->d_hi);
+  return handle;
+}
+
+int sb_code(int handle) { return jobs[handle].code; }
+
+int sb_st_word(int handle, int index) { return (int)jobs[handle].st[index]; }
+
+long long sb_dump_bytes(int handle) { return (long long)(jobs[handle].d_hi - jobs[handle].d_lo); }
+
+int sb_status_written(int handle) { return jobs[handle].status_written; }
+
+void sb_release(int handle) {
+  if (handle < 0 || handle >= MAX_JOBS) return;
+  free(jobs[handle].c_before);
+  jobs[handle].c_before = NULL;
+  jobs[handle].used = 0;
+}
+
+// Count C bytes of an interrupted job that hold neither the old nor the expected value
+int sb_partial_check(int handle) {
+  sb_job_t *job = &jobs[handle];
+  uint8_t *image = tbmem_image();
+  uint8_t *golden = tbmem_golden();
+  int bad = 0, written = 0;
+  for (uint64_t a = job->c_lo; a < job->c_hi; a++) {
+    uint8_t old = job->c_before[a - job->c_lo];
+    if (image[a] != old) written++;
+    if (image[a] == old || image[a] == golden[a]) continue;
+    if (bad < MAX_REPORT)
+      printf("[sb] MISMATCH C byte 0x%llx of an interrupted job: old 0x%02x, expected 0x%02x, seen 0x%02x\n",
+             (unsigned long long)a, old, golden[a], image[a]);
+    bad++;
+  }
+  printf("[sb] interrupted job: %d of %llu C bytes written\n", written,
+         (unsigned long long)(job->c_hi - job->c_lo));
+  return bad;
+}
+
+// Overwrite the expected status record words of a job that the model cannot predict
+void sb_expect_status(int handle, int word, int value) {
+  sb_job_t *job = &jobs[handle];
+  uint8_t *golden = tbmem_golden();
+  for (int b = 0; b < 4; b++) golden[job->s_addr + 4 * word + b] = ((uint32_t)value >> (8 * b)) & 0xFF;
+}
+
+// Accept the design's C and dump bytes for a job that ended with an error
+void sb_accept_outputs(int handle, int status_from_word) {
+  sb_job_t *job = &jobs[handle];
+  uint8_t *image = tbmem_image();
+  uint8_t *golden = tbmem_golden();
+  memcpy(golden + job->c_lo, image + job->c_lo, job->c_hi - job->c_lo);
+  if (job->d_hi > job->d_lo) memcpy(golden + job->d_lo, image + job->d_lo, job->d_hi - job->d_lo);
+  if (status_from_word < 8)
+    memcpy(golden + job->s_addr + 4 * status_from_word, image + job->s_addr + 4 * status_from_word,
+           32 - 4 * status_from_word);
+}
+
+static const char *region_name(uint64_t addr) {
+  for (int r = named_count - 1; r >= 0; r--)
+    if (addr >= named_lo[r] && addr < named_hi[r]) return named_kind[r];
+  return "outside";
+}
+
+// Compare the whole image with the expected one
+int sb_compare(long long lo, long long hi, int quiet) {
+  uint8_t *image = tbmem_image();
+  uint8_t *golden = tbmem_golden();
+  uint64_t size = tbmem_image_size();
+  int mismatches = 0;
+  if (hi < 0 || (uint64_t)hi > size) hi = (long long)size;
+  for (uint64_t a = (uint64_t)lo; a < (uint64_t)hi; a++) {
+    if (image[a] == golden[a]) continue;
+    if (mismatches < MAX_REPORT && !quiet)
+      printf("[sb] MISMATCH %s byte 0x%llx: expected 0x%02x, seen 0x%02x\n", region_name(a),
+             (unsigned long long)a, golden[a], image[a]);
+    mismatches++;
+  }
+  if (mismatches > MAX_REPORT && !quiet) printf("[sb] ... %d mismatching bytes in all\n", mismatches);
+  return mismatches;
+}
+
+int sb_job_compare(int handle) {
+  sb_job_t *job = &jobs[handle];
+  int bad = sb_compare((long long)job->c_lo, (long long)job->c_hi, 0);
+  bad += sb_compare((long long)job->s_addr, (long long)job->s_addr + 32, 0);
+  if (job->d_hi > job->d_lo) bad += sb_compare((long long)job->d_lo, (long long)job->d_hi, 0);
+  return bad;
+}
+
+// Model helpers for directed expectations
+int sb_crc32(long long addr, int bytes) {
+  return (int)mld_model_crc32(tbmem_golden() + addr, (unsigned long long)bytes);
+}
+
+int sb_validate(long long addr, int spm_kib, int dcols) {
+  return mld_model_validate(tbmem_golden() + addr, spm_kib, dcols);
+}
+
+#ifdef __cplusplus
+}
+#endif

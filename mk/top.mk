@@ -1,0 +1,91 @@
+# Top-level testbench and tests
+
+TOP_TB_F    ?= rtl/mld_top.f
+TOP_TB_SV   := dv/common/mld_tb_pkg.sv dv/common/mld_axil_if.sv dv/common/mld_axi_mem.sv \
+               dv/top/mld_top_tb.sv
+TOP_TB_C    := dv/common/mld_tb_mem.c dv/common/mld_tb_sb.c dv/common/mld_tb_gen.c \
+               $(filter-out %_dpi.c,$(wildcard dv/model/mld_model*.c))
+TOP_TB_DEPS := $(TOP_TB_SV) $(TOP_TB_C) $(wildcard dv/top/*.svh dv/model/*.h) \
+               $(wildcard $(TOP_TB_F) rtl/*/*.v rtl/include/*.vh)
+TOP_SMALL   := $(BUILD)/top/small/Vmld_top_tb
+TOP_FULL    := $(BUILD)/top/full/Vmld_top_tb
+
+# Build one binary per array size
+define top_build
+	@test -f $(TOP_TB_F) || { echo "[top] missing $(TOP_TB_F)"; exit 1; }
+	@echo "[top] building $(1)"
+	@$(VERILATOR) $(VTBFLAGS) -Idv/top -f $(TOP_TB_F) $(TOP_TB_SV) $(TOP_TB_C) \
+	  --top-module mld_top_tb --timescale 1ps/1ps $(2) -CFLAGS "-I$(CURDIR)/dv/model -O1" \
+	  -Mdir $(BUILD)/top/$(1) -o Vmld_top_tb > $(BUILD)/top/$(1).log 2>&1 \
+	  || { tail -n 40 $(BUILD)/top/$(1).log; exit 1; }
+endef
+
+$(TOP_SMALL): $(TOP_TB_DEPS)
+	@mkdir -p $(BUILD)/top
+	$(call top_build,small,-GROWS=8 -GDCOLS=8 -GSPM_KIB=64 -GAW=40)
+
+$(TOP_FULL): $(TOP_TB_DEPS)
+	@mkdir -p $(BUILD)/top
+	$(call top_build,full,-GROWS=32 -GDCOLS=32 -GSPM_KIB=512 -GAW=40)
+
+.PHONY: top-build
+top-build: $(TOP_SMALL) $(TOP_FULL)
+
+# Build if needed, then run one test on a fixed seed
+top_run = bash -c '$(MAKE) --no-print-directory $(TOP_$(1)) && \
+  $(TOP_$(1)) +test=$(2) +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3)'
+
+TESTS += top_smoke_2x2
+.PHONY: test-top_smoke_2x2
+test-top_smoke_2x2:
+	@scripts/run_test.sh top_smoke_2x2 $(call top_run,SMALL,smoke_2x2,11)
+
+TESTS += top_gemm_int8
+.PHONY: test-top_gemm_int8
+test-top_gemm_int8:
+	@scripts/run_test.sh top_gemm_int8 $(call top_run,SMALL,gemm_int8,12)
+
+TESTS += top_gemm_bf16
+.PHONY: test-top_gemm_bf16
+test-top_gemm_bf16:
+	@scripts/run_test.sh top_gemm_bf16 $(call top_run,SMALL,gemm_bf16,13)
+
+TESTS += top_gemm_fp8
+.PHONY: test-top_gemm_fp8
+test-top_gemm_fp8:
+	@scripts/run_test.sh top_gemm_fp8 $(call top_run,SMALL,gemm_fp8,14)
+
+TESTS += top_nan_a
+.PHONY: test-top_nan_a
+test-top_nan_a:
+	@scripts/run_test.sh top_nan_a $(call top_run,SMALL,nan_a,15)
+
+TESTS += top_faultmap
+.PHONY: test-top_faultmap
+test-top_faultmap:
+	@scripts/run_test.sh top_faultmap $(call top_run,SMALL,faultmap,16)
+
+TESTS += top_desc_errors
+.PHONY: test-top_desc_errors
+test-top_desc_errors:
+	@scripts/run_test.sh top_desc_errors $(call top_run,SMALL,desc_errors,17)
+
+TESTS += top_bus_errors
+.PHONY: test-top_bus_errors
+test-top_bus_errors:
+	@scripts/run_test.sh top_bus_errors $(call top_run,SMALL,bus_errors,18)
+
+TESTS += top_reset
+.PHONY: test-top_reset
+test-top_reset:
+	@scripts/run_test.sh top_reset $(call top_run,SMALL,reset,19)
+
+TESTS += top_ring
+.PHONY: test-top_ring
+test-top_ring:
+	@scripts/run_test.sh top_ring $(call top_run,SMALL,ring,20)
+
+TESTS += top_perf_256
+.PHONY: test-top_perf_256
+test-top_perf_256:
+	@scripts/run_test.sh top_perf_256 $(call top_run,FULL,perf_256,21)
