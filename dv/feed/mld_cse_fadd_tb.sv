@@ -61,8 +61,15 @@ module mld_cse_fadd_tb;
       if (sum_rne !== exp_rne[checked] || sum_rup !== exp_rup[checked]) begin
         errors++;
         if (errors < 10)
-          $display("MISMATCH %08x + %08x: rne %08x exp %08x, rup %08x exp %08x", vec_a[checked],
-                   vec_b[checked], sum_rne, exp_rne[checked], sum_rup, exp_rup[checked]);
+          $display(
+              "MISMATCH %08x + %08x: rne %08x exp %08x, rup %08x exp %08x",
+              vec_a[checked],
+              vec_b[checked],
+              sum_rne,
+              exp_rne[checked],
+              sum_rup,
+              exp_rup[checked]
+          );
       end
       checked++;
     end
@@ -73,7 +80,9 @@ module mld_cse_fadd_tb;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors");
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
-    while ($fscanf(fd, "%h %h %h %h", a, b, r, u) == 4) begin
+    while ($fscanf(
+        fd, "%h %h %h %h", a, b, r, u
+    ) == 4) begin
       vec_a.push_back(a);
       vec_b.push_back(b);
       exp_rne.push_back(r);

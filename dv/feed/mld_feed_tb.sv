@@ -85,7 +85,7 @@ module mld_feed_tb;
   );
 
   mld_cse #(
-      .ROWS(ROWS),
+      .ROWS (ROWS),
       .DCOLS(DCOLS)
   ) u_cse (
       .*
@@ -123,13 +123,13 @@ module mld_feed_tb;
       port.due.push_back(when);
       port.addr.push_back(req_addr >> 6);
     end
-    rsp_valid = 1'b0;
-    rsp_data = 512'd0;
+    rsp_valid  = 1'b0;
+    rsp_data   = 512'd0;
     rsp_poison = 16'd0;
     if (port.due.size() > 0 && port.due[0] <= cycle) begin
       void'(port.due.pop_front());
-      rsp_valid = 1'b1;
-      rsp_data = mem[port.addr[0]];
+      rsp_valid  = 1'b1;
+      rsp_data   = mem[port.addr[0]];
       rsp_poison = poison[port.addr[0]];
       void'(port.addr.pop_front());
     end
@@ -144,12 +144,12 @@ module mld_feed_tb;
       spm_wgt_rsp_valid <= 1'b0;
     end else begin
       port_step(act_port, feed_act_req_valid, spm_act_req_ready, feed_act_req_addr, v, d, p);
-      spm_act_rsp_valid <= v;
-      spm_act_rsp_data <= d;
+      spm_act_rsp_valid  <= v;
+      spm_act_rsp_data   <= d;
       spm_act_rsp_poison <= p;
       port_step(wgt_port, feed_wgt_req_valid, spm_wgt_req_ready, feed_wgt_req_addr, v, d, p);
-      spm_wgt_rsp_valid <= v;
-      spm_wgt_rsp_data <= d;
+      spm_wgt_rsp_valid  <= v;
+      spm_wgt_rsp_data   <= d;
       spm_wgt_rsp_poison <= p;
     end
   end
@@ -178,9 +178,9 @@ module mld_feed_tb;
       cmd_b_slices <= '0;
     end else if (cycle % 37 == 0) begin
       for (int b = 0; b < 4; b++)
-        if (cmd_a_slices[b*8+:8] != 8'hFF) cmd_a_slices[b*8+:8] <= cmd_a_slices[b*8+:8] + 1;
+      if (cmd_a_slices[b*8+:8] != 8'hFF) cmd_a_slices[b*8+:8] <= cmd_a_slices[b*8+:8] + 1;
       for (int b = 0; b < 8; b++)
-        if (cmd_b_slices[b*8+:8] != 8'hFF) cmd_b_slices[b*8+:8] <= cmd_b_slices[b*8+:8] + 1;
+      if (cmd_b_slices[b*8+:8] != 8'hFF) cmd_b_slices[b*8+:8] <= cmd_b_slices[b*8+:8] + 1;
     end
   end
 
@@ -226,25 +226,38 @@ module mld_feed_tb;
         end
       end
       if (feed_wld_valid) begin
-        $fwrite(fd, "WLD %0d %0d %0d %0d %x %x %x\n", cycle, feed_wld_k, feed_wld_buf, feed_wld_int,
-                feed_wld_narrow, feed_wld_wide, feed_wld_sel);
+        $fwrite(fd, "WLD %0d %0d %0d %0d %x %x %x\n", cycle, feed_wld_k, feed_wld_buf,
+                feed_wld_int, feed_wld_narrow, feed_wld_wide, feed_wld_sel);
         last_activity = cycle;
       end
       if (cse_wsum_valid) begin
-        $fwrite(fd, "WSUM %0d %0d %0d %x %x\n", cycle, cse_wsum_slot, cse_nonfinite, cse_wsum, cse_wabs);
+        $fwrite(fd, "WSUM %0d %0d %0d %x %x\n", cycle, cse_wsum_slot, cse_nonfinite, cse_wsum,
+                cse_wabs);
         last_activity = cycle;
       end
-      if (feed_poison_valid) $fwrite(fd, "POISON %0d %0d %x\n", cycle, feed_poison_slot, feed_poison_addr);
+      if (feed_poison_valid)
+        $fwrite(fd, "POISON %0d %0d %x\n", cycle, feed_poison_slot, feed_poison_addr);
     end
   end
 
   // Log every accepted tile
   always @(posedge clk) begin
     if ($test$plusargs("trace") && cycle > 670 && cycle < 690)
-      $display("[trace] %0d valid %0d ready %0d state %x", cycle, rcv_iss_valid, feed_iss_ready, feed_seq_state);
+      $display(
+          "[trace] %0d valid %0d ready %0d state %x",
+          cycle,
+          rcv_iss_valid,
+          feed_iss_ready,
+          feed_seq_state
+      );
     if (rst_n && rcv_iss_valid && feed_iss_ready)
-      $display("[tb] cycle %0d feed accepted slot %0d, K %0d, M %0d", cycle, rcv_iss_slot,
-               rcv_iss_tile[MLD_TC_KLEN_LSB+:MLD_TC_KLEN_W], rcv_iss_tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W]);
+      $display(
+          "[tb] cycle %0d feed accepted slot %0d, K %0d, M %0d",
+          cycle,
+          rcv_iss_slot,
+          rcv_iss_tile[MLD_TC_KLEN_LSB+:MLD_TC_KLEN_W],
+          rcv_iss_tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W]
+      );
   end
 
   // Issue tiles from the case file
@@ -262,19 +275,21 @@ module mld_feed_tb;
     tf = $fopen({case_dir, "/tiles.txt"}, "r");
     if (fd == 0 || tf == 0) $fatal(1, "cannot open case files in %s", case_dir);
     rcv_iss_valid = 1'b0;
-    rcv_iss_role = '0;
-    rcv_iss_slot = '0;
-    rcv_iss_tile = '0;
-    rcv_iss_sel = '0;
+    rcv_iss_role  = '0;
+    rcv_iss_slot  = '0;
+    rcv_iss_tile  = '0;
+    rcv_iss_sel   = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
-    while ($fscanf(tf, "%d %h %h", slot, tile, sel) == 3) begin
+    while ($fscanf(
+        tf, "%d %h %h", slot, tile, sel
+    ) == 3) begin
       repeat ($urandom_range(1, 20)) @(posedge clk);
       rcv_iss_valid <= 1'b1;
-      rcv_iss_slot <= slot[MLD_SLOT_W-1:0];
-      rcv_iss_tile <= tile;
-      rcv_iss_sel <= sel;
+      rcv_iss_slot  <= slot[MLD_SLOT_W-1:0];
+      rcv_iss_tile  <= tile;
+      rcv_iss_sel   <= sel;
       @(negedge clk);
       while (!feed_iss_ready) @(negedge clk);
       @(posedge clk);

@@ -124,6 +124,6 @@ module mld_cse_acc4 (
   end
 
   assign out_valid = sum_valid && (sum_dest == MLD_CSE_DST_FIN);
-  assign out_sum = sum_value;
+  assign out_sum   = sum_value;
 
 endmodule

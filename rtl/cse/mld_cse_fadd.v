@@ -152,8 +152,8 @@ module mld_cse_fadd (
 
   // Normalize, stopping at the subnormal boundary
   reg [26:0] norm_2;
-  reg [8:0] norm_exp_2;
-  reg [7:0] left_2;
+  reg [ 8:0] norm_exp_2;
+  reg [ 7:0] left_2;
   always @(*) begin
     left_2 = 8'd0;
     if (sum_2[27]) begin
@@ -205,7 +205,7 @@ module mld_cse_fadd (
   end
 
   assign out_valid = valid_3;
-  assign out_tag = tag_3;
-  assign out_sum = sum_3;
+  assign out_tag   = tag_3;
+  assign out_sum   = sum_3;
 
 endmodule

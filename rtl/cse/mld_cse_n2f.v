@@ -25,9 +25,15 @@ module mld_cse_n2f (
   end
 
   wire signed [10:0] biased = $signed({2'b00, exponent}) + $signed({8'd0, lead}) - 11'sd33;
+  // Hidden bit and shifted-out bits are dropped on packing
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0] normal_sig = significand << (3'd7 - lead);
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [8:0] sub_shift = exponent - 9'd11;
+  // Hidden bit and shifted-out bits are dropped on packing
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] sub_sig = {24'd0, significand} << sub_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(*) begin
     if (operand[MLD_OP_NAN]) begin

@@ -38,13 +38,22 @@ module mld_cse_split (
 
   wire [4:0] top0 = top_bit(sum_sig);
   wire [4:0] shift0 = (top0 > 5'd7) ? top0 - 5'd7 : 5'd0;
+  // Only the low eight bits of each digit remain after the shift
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [23:0] keep0 = sum_sig >> shift0;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [23:0] rest0 = sum_sig & ~(24'hFFFFFF << shift0);
 
   wire [4:0] top1 = top_bit(rest0);
   wire [4:0] shift1 = (top1 > 5'd7) ? top1 - 5'd7 : 5'd0;
+  // Only the low eight bits of each digit remain after the shift
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [23:0] keep1 = rest0 >> shift1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Only the low eight bits of each digit remain after the shift
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [23:0] rest1 = rest0 & ~(24'hFFFFFF << shift1);
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire [8:0] exp0 = sum_exp + MLD_CSE_DIG_EXP_OFS[8:0] + {4'd0, shift0};
   wire [8:0] exp1 = sum_exp + MLD_CSE_DIG_EXP_OFS[8:0] + {4'd0, shift1};
@@ -65,14 +74,22 @@ module mld_cse_split (
   wire [4:0] mag_top = top_bit(mag_sig);
   wire [4:0] mag_shift = (mag_top > 5'd7) ? mag_top - 5'd7 : 5'd0;
   wire mag_inexact = (mag_sig & ~(24'hFFFFFF << mag_shift)) != 24'd0;
+  // Only the low eight bits of each digit remain after the shift
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [23:0] mag_keep = mag_sig >> mag_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Only the low eight bits of each digit remain after the shift
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [8:0] mag_bumped = {1'b0, mag_keep[7:0]} + {8'd0, mag_inexact};
+  /* verilator lint_on UNUSEDSIGNAL */
   wire mag_carry = mag_bumped[8];
   wire [7:0] mag_round = mag_carry ? 8'h80 : mag_bumped[7:0];
   wire [8:0] mag_exp_out = mag_exp + MLD_CSE_DIG_EXP_OFS[8:0] + {4'd0, mag_shift} + {8'd0, mag_carry};
   wire mag_nan = mag_special && (magnitude_sum[22:0] != 23'd0);
   wire mag_inf = mag_special && (magnitude_sum[22:0] == 23'd0);
 
-  assign magnitude = {!lane_valid, mag_nan, mag_inf, magnitude_sum[31], mag_exp_out, mag_special ? 8'd0 : mag_round};
+  assign magnitude = {
+    !lane_valid, mag_nan, mag_inf, magnitude_sum[31], mag_exp_out, mag_special ? 8'd0 : mag_round
+  };
 
 endmodule

@@ -73,7 +73,10 @@ module mld_feed (
   output feed_iss_ready;
   input [MLD_SLOT_W-1:0] rcv_iss_slot;
   input [MLD_TC_W-1:0] rcv_iss_tile;
+  // Roles are used downstream; the feed needs only the weight remap
+  /* verilator lint_off UNUSEDSIGNAL */
   input [PCOLS*MLD_ROLE_W-1:0] rcv_iss_role;
+  /* verilator lint_on UNUSEDSIGNAL */
   input [PCOLS*MLD_SEL_W-1:0] rcv_iss_sel;
   input [4*8-1:0] cmd_a_slices;
   input [8*8-1:0] cmd_b_slices;

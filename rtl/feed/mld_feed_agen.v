@@ -24,7 +24,10 @@ module mld_feed_agen (
   input rst_n;
   input pass_valid;
   output pass_ready;
+  // The generator reads only the row fields of the pass
+  /* verilator lint_off UNUSEDSIGNAL */
   input [MLD_FEED_PD_W-1:0] pass_word;
+  /* verilator lint_on UNUSEDSIGNAL */
   output req_valid;
   input req_ready;
   output [MLD_FEED_AW-1:0] req_addr;
@@ -65,7 +68,7 @@ module mld_feed_agen (
         addr_q <= pass_word[MLD_FEED_PD_AROW_LSB+:MLD_SPA_W];
         wide_q <= (pass_word[MLD_FEED_PD_FMTA_LSB+:MLD_FMT_W] == MLD_FMT_BF16);
       end else if (fire) begin
-        row_q <= row_q + 1'b1;
+        row_q  <= row_q + 1'b1;
         addr_q <= addr_q + row_bytes;
         if (row_q == last_row_q) busy_q <= 1'b0;
       end

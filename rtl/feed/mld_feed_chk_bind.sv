@@ -75,9 +75,11 @@ module mld_feed_chk #(
   generate
     for (lane = 1; lane < ROWS; lane++) begin : g_skew
       a_skew :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        now > L * lane && $past(feed_row_valid, L * lane) |->
-          feed_act[lane*MLD_ACT_W+MLD_ACT_BUFSEL] == $past(row_buf, L * lane));
+      assert property (@(posedge clk) disable iff (!rst_n) now > L * lane && $past(
+          feed_row_valid, L * lane
+      ) |-> feed_act[lane*MLD_ACT_W+MLD_ACT_BUFSEL] == $past(
+          row_buf, L * lane
+      ));
     end
   endgenerate
 
@@ -103,9 +105,11 @@ module mld_feed_chk #(
 
   // Back-to-back rows alternate accumulator banks, so odd passes are padded
   a_bank_parity :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    now > 0 && feed_row_valid && $past(feed_row_valid) |->
-      feed_row_tag[MLD_RT_ROW_LSB] != $past(feed_row_tag[MLD_RT_ROW_LSB]));
+  assert property (@(posedge clk) disable iff (!rst_n) now > 0 && feed_row_valid && $past(
+      feed_row_valid
+  ) |-> feed_row_tag[MLD_RT_ROW_LSB] != $past(
+      feed_row_tag[MLD_RT_ROW_LSB]
+  ));
 
   // Queues without backpressure never overflow
   a_pass_queue :

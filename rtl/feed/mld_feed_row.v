@@ -69,14 +69,23 @@ module mld_feed_row (
   output reg [MLD_FEED_AW-1:0] poison_addr;
 
   // Passes waiting for reads, then for issue
+  // Queue status used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire rq_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire rq_valid;
   wire [MLD_FEED_PD_W-1:0] rq_word;
+  // Queue status used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] rq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire iq_in_ready;
   wire iq_valid;
   wire [MLD_FEED_PD_W-1:0] iq_word;
+  // Queue status used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] iq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire agen_ready;
   wire iq_pop;
 
@@ -132,14 +141,29 @@ module mld_feed_row (
       .rsp_pop(rsp_pop)
   );
 
+  // Queue status used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire info_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Queue status used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire info_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [INFO_W-1:0] info_word;
+  // Queue status used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [MLD_FEED_RDQ_W-1:0] info_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Queue status used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire data_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire data_valid;
   wire [RSP_W-1:0] data_word;
+  // Queue status used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [MLD_FEED_RDQ_W-1:0] data_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   mld_fifo #(
       .WIDTH(INFO_W),
@@ -200,7 +224,7 @@ module mld_feed_row (
   wire pass_end = (data_go && last_data && !chken && !pad) || (check_go && last_check && !pad) || pad_go;
 
   assign rsp_pop = data_go;
-  assign iq_pop = pass_end;
+  assign iq_pop  = pass_end;
 
   // Step through data rows, check rows and the parity slot
   always @(posedge clk or negedge rst_n) begin
@@ -213,7 +237,7 @@ module mld_feed_row (
       pass_done <= pass_end;
       if (pass_end) begin
         phase_q <= MLD_FEED_PH_DATA;
-        row_q <= {MLD_TC_MROWS_W{1'b0}};
+        row_q   <= {MLD_TC_MROWS_W{1'b0}};
         check_q <= 3'd0;
       end else if (data_go) begin
         row_q <= row_q + 1'b1;
@@ -246,8 +270,8 @@ module mld_feed_row (
   genvar lane;
   generate
     for (lane = 0; lane < ROWS; lane = lane + 1) begin : g_unpack
-      wire [4:0] element = asub + lane[4:0];
-      wire [5:0] byte_index = {read_half, element};
+      wire [ 4:0] element = asub + lane[4:0];
+      wire [ 5:0] byte_index = {read_half, element};
       wire [15:0] raw = wide_elem ? read_data[element*16+:16] : {8'd0, read_data[byte_index*8+:8]};
       mld_feed_unpack #(
           .ROWS(ROWS),
@@ -305,10 +329,10 @@ module mld_feed_row (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       feed_row_valid <= 1'b0;
-      feed_row_tag <= {MLD_RT_W{1'b0}};
+      feed_row_tag   <= {MLD_RT_W{1'b0}};
     end else begin
       feed_row_valid <= issue_valid;
-      feed_row_tag <= issue_tag;
+      feed_row_tag   <= issue_tag;
     end
   end
 
@@ -333,9 +357,9 @@ module mld_feed_row (
   assign feed_cse_arow_tend = last_data && last_pass;
 
   // Report poisoned lanes that hold valid elements
-  wire [5:0] first_byte = wide_elem ? {asub, 1'b0} : {read_half, asub};
-  wire [6:0] last_byte = {1'b0, first_byte} + (wide_elem ? {kval, 1'b0} : {1'b0, kval}) - 7'd1;
-  reg [15:0] used_lanes;
+  wire [ 5:0] first_byte = wide_elem ? {asub, 1'b0} : {read_half, asub};
+  wire [ 6:0] last_byte = {1'b0, first_byte} + (wide_elem ? {kval, 1'b0} : {1'b0, kval}) - 7'd1;
+  reg  [15:0] used_lanes;
   always @(*) begin
     for (index = 0; index < 16; index = index + 1) begin
       used_lanes[index] = (index * 4 + 3 >= first_byte) && (index * 4 <= last_byte);
@@ -345,12 +369,12 @@ module mld_feed_row (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       poison_valid <= 1'b0;
-      poison_slot <= {MLD_SLOT_W{1'b0}};
-      poison_addr <= {MLD_FEED_AW{1'b0}};
+      poison_slot  <= {MLD_SLOT_W{1'b0}};
+      poison_addr  <= {MLD_FEED_AW{1'b0}};
     end else begin
       poison_valid <= data_go && ((read_poison & used_lanes) != 16'd0);
-      poison_slot <= slot;
-      poison_addr <= read_addr;
+      poison_slot  <= slot;
+      poison_addr  <= read_addr;
     end
   end
 

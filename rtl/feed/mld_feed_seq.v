@@ -54,7 +54,10 @@ module mld_feed_seq (
   wire [12:0] klen = tile_q[MLD_TC_KLEN_LSB+:MLD_TC_KLEN_W];
   wire [MLD_SPA_W-1:0] bbase = tile_q[MLD_TC_BBASE_LSB+:MLD_SPA_W];
   wire [MLD_SPA_W-1:0] bbase2 = tile_q[MLD_TC_BBASE2_LSB+:MLD_SPA_W];
+  // Only the column offset within a block is needed
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [15:0] n0 = tile_q[MLD_TC_N0_LSB+:MLD_TC_N0_W];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Check slice readiness
   wire [7:0] slice = k0_q[12:5];
@@ -122,7 +125,7 @@ module mld_feed_seq (
         slice_addr_q <= rcv_iss_tile[MLD_TC_ABASE_LSB+:MLD_SPA_W];
       end else if (launch) begin
         buf_q <= !buf_q;
-        k0_q <= k0_q + ROWS[12:0];
+        k0_q  <= k0_q + ROWS[12:0];
         if (last_pass) state_q <= MLD_FEED_ST_IDLE;
         if (((k0_q + ROWS[12:0]) & 13'd31) == 13'd0) begin
           slice_addr_q <= slice_addr_q + tile_q[MLD_TC_ASTR_LSB+:MLD_SPA_W];

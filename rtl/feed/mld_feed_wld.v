@@ -100,15 +100,27 @@ module mld_feed_wld (
   wire pa_in_ready;
   wire pa_valid;
   wire [PASS_W-1:0] pa_word;
+  // Queue status used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] pa_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire info_in_ready;
   wire info_valid;
   wire [INFO_W-1:0] info_word;
+  // Queue status used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [MLD_FEED_RDQ_W-1:0] info_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Queue status used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire data_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire data_valid;
   wire [RSP_W-1:0] data_word;
+  // Queue status used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [MLD_FEED_RDQ_W-1:0] data_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire data_pop;
   wire assemble;
   wire pa_pop;
@@ -124,7 +136,10 @@ module mld_feed_wld (
   wire fire = feed_wgt_req_valid && spm_wgt_req_ready;
   wire row_step = busy_q && room && (!row_reads || (fire && (part_q || !split_q)));
   wire [MLD_SPA_W-1:0] row_bytes = wide_q ? 20'd64 : 20'd32;
+  // Low address bits and poison bits of the held word are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [MLD_SPA_W-1:0] read_addr = part_q ? addr2_q : addr1_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign feed_wgt_req_addr = {read_addr[MLD_FEED_AW-1:6], 6'd0};
 
@@ -168,7 +183,10 @@ module mld_feed_wld (
 
   // Row record: reads, both block addresses and halves, k
   wire [1:0] row_count = !row_reads ? 2'd0 : (split_q ? 2'd2 : 2'd1);
+  // Low address bits and poison bits of the held word are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [MLD_FEED_AW:0] this_read = {feed_wgt_req_addr, read_addr[5]};
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [MLD_FEED_AW:0] block1_read = (split_q && part_q) ? first_read_q : this_read;
 
   mld_fifo #(
@@ -232,14 +250,17 @@ module mld_feed_wld (
   wire last_row = (info_k == ROWS[MLD_FEED_KI_W-1:0] - 1'b1);
 
   reg hold_valid_q;
+  // Low address bits and poison bits of the held word are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [RSP_W-1:0] hold_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire pend_in_ready;
   wire row_ready = (info_reads == 2'd0) || ((info_reads == 2'd1) && data_valid)
                    || ((info_reads == 2'd2) && hold_valid_q && data_valid);
   assign assemble = info_valid && pa_valid && row_ready && cse_wrow_ready && pend_in_ready;
   wire hold_load = info_valid && (info_reads == 2'd2) && !hold_valid_q && data_valid;
-  assign pa_pop = assemble && last_row;
+  assign pa_pop   = assemble && last_row;
   assign data_pop = hold_load || (assemble && (info_reads != 2'd0));
 
   always @(posedge clk or negedge rst_n) begin
@@ -256,7 +277,10 @@ module mld_feed_wld (
     if (hold_load) hold_q <= data_word;
   end
 
+  // Low address bits and poison bits of the held word are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [511:0] block1 = (info_reads == 2'd2) ? hold_q[511:0] : data_word[511:0];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [511:0] block2 = data_word[511:0];
   wire half1 = info_block1[0];
   wire half2 = info_block2[0];
@@ -298,7 +322,10 @@ module mld_feed_wld (
   reg [15:0] lanes2;
   integer index;
   reg [5:0] position;
+  // Low address bits and poison bits of the held word are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [5:0] byte_position;
+  /* verilator lint_on UNUSEDSIGNAL */
   always @(*) begin
     lanes1 = 16'd0;
     lanes2 = 16'd0;
@@ -314,30 +341,48 @@ module mld_feed_wld (
 
   wire second_pop = assemble && (info_reads == 2'd2);
   wire [15:0] pop_lanes = second_pop ? lanes2 : lanes1;
+  // Low address bits and poison bits of the held word are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [MLD_FEED_AW:0] pop_read = second_pop ? info_block2 : info_block1;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       poison_valid <= 1'b0;
-      poison_slot <= {MLD_SLOT_W{1'b0}};
-      poison_addr <= {MLD_FEED_AW{1'b0}};
+      poison_slot  <= {MLD_SLOT_W{1'b0}};
+      poison_addr  <= {MLD_FEED_AW{1'b0}};
     end else begin
       poison_valid <= data_pop && ((data_word[RSP_W-1:512] & pop_lanes) != 16'd0);
-      poison_slot <= feed_cse_wrow_slot;
-      poison_addr <= pop_read[MLD_FEED_AW:1];
+      poison_slot  <= feed_cse_wrow_slot;
+      poison_addr  <= pop_read[MLD_FEED_AW:1];
     end
   end
 
   // ---------------------------------------------------------------------
   // Pair rows with the checksum weights and load them
 
+  // Queue status used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire pend_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [PEND_W-1:0] pend_word;
+  // Queue status used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(ROWS+1)-1:0] pend_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Queue status used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire pb_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Queue status used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire pb_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [PASS_W-1:0] pb_word;
+  // Queue status used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] pb_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire pend_last = pend_word[PEND_W-MLD_FEED_KI_W-1];
 
   mld_fifo #(
@@ -374,10 +419,10 @@ module mld_feed_wld (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      feed_wld_valid <= 1'b0;
+      feed_wld_valid  <= 1'b0;
       pass_push_valid <= 1'b0;
     end else begin
-      feed_wld_valid <= cse_wide_valid;
+      feed_wld_valid  <= cse_wide_valid;
       pass_push_valid <= cse_wide_valid && pend_last;
     end
   end
