@@ -53,17 +53,14 @@ module mld_acc (
   output [MLD_RT_W-1:0] acc_out_tag;
   output [DCOLS*MLD_ACC_WORD_W-1:0] acc_out_data;
   output [CORR_W-1:0] acc_ecc_corr;
-
-  integer slot_index;
-  integer lane_index;
-  integer entry_index;
   genvar lane;
   genvar bank;
 
   // Output lane map per slot
   reg [DCOLS*MLD_SEL_W-1:0] lane_map_q[0:MLD_SLOTS-1];
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : lane_map
+    integer slot_index;
     if (!rst_n) begin
       for (slot_index = 0; slot_index < MLD_SLOTS; slot_index = slot_index + 1) begin
         lane_map_q[slot_index] <= {(DCOLS * MLD_SEL_W) {1'b0}};
@@ -245,7 +242,8 @@ module mld_acc (
   reg [PCOLS-1:0] fwd_dbe_p0;
   reg [ENTRY_W-1:0] probe;
 
-  always @(*) begin
+  always @(*) begin : forward_search
+    integer entry_index;
     fwd_hit_p0  = 1'b0;
     fwd_data_p0 = {DATA_W{1'b0}};
     fwd_dbe_p0  = {PCOLS{1'b0}};
@@ -291,7 +289,8 @@ module mld_acc (
 
   // Count corrected lane words
   reg [CORR_W-1:0] corr_count_p1;
-  always @(*) begin
+  always @(*) begin : correction_count
+    integer lane_index;
     corr_count_p1 = {CORR_W{1'b0}};
     for (lane_index = 0; lane_index < PCOLS; lane_index = lane_index + 1) begin
       corr_count_p1 = corr_count_p1 + {{(CORR_W - 1) {1'b0}}, ram_corrected_p1[lane_index]};
@@ -330,7 +329,7 @@ module mld_acc (
 
   // Add per lane
   reg [DATA_W-1:0] int_sum_p3;
-  reg [PCOLS-1:0] dbe_p3;
+  reg [ PCOLS-1:0] dbe_p3;
 
   generate
     for (lane = 0; lane < PCOLS; lane = lane + 1) begin : g_add
@@ -360,7 +359,8 @@ module mld_acc (
   wire [DCOLS*MLD_SEL_W-1:0] lane_map_p4 = lane_map_q[slot_p4];
   reg [DCOLS*MLD_ACC_WORD_W-1:0] remap_p4;
 
-  always @(*) begin
+  always @(*) begin : output_remap
+    integer lane_index;
     for (lane_index = 0; lane_index < DCOLS; lane_index = lane_index + 1) begin
       case (lane_map_p4[lane_index*MLD_SEL_W+:MLD_SEL_W])
         2'd1:

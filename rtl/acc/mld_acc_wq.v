@@ -43,8 +43,8 @@ module mld_acc_wq (
   end
 
   // Shift toward the head on a pop and append a push behind the last entry
-  integer index;
-  always @(posedge clk) begin
+  always @(posedge clk) begin : queue_shift
+    integer index;
     for (index = 0; index < DEPTH; index = index + 1) begin
       if (wq_pop && (index + 1 < {{(32 - CNT_W) {1'b0}}, count_q})) begin
         entry_q[index] <= entry_q[index+1];

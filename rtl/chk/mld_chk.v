@@ -85,10 +85,6 @@ module mld_chk (
   output [MLD_SLOT_W-1:0] chk_dump_slot;
   output [MLD_CHK_DUMP_IDX_W-1:0] chk_dump_index;
   output [31:0] chk_dump_data;
-
-  integer slot_index;
-  integer lane_index;
-  integer stage_index;
   genvar lane;
 
   // Capture the tile on the issue handshake
@@ -101,7 +97,8 @@ module mld_chk (
   reg [MLD_TC_NCOLS_W-1:0] tile_ncols_q[0:MLD_SLOTS-1];
   reg [ROLE_W-1:0] tile_role_q[0:MLD_SLOTS-1];
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : tile_capture
+    integer slot_index;
     if (!rst_n) begin
       for (slot_index = 0; slot_index < MLD_SLOTS; slot_index = slot_index + 1) begin
         tile_fp_q[slot_index] <= 1'b0;
@@ -150,7 +147,9 @@ module mld_chk (
   reg [MLD_ROLE_W-1:0] role_of;
   reg [2:0] witness_sel;
 
-  always @(*) begin
+  always @(*) begin : column_plan
+    integer lane_index;
+    integer stage_index;
     data_rank   = {RANK_W{1'b0}};
     active_rank = {RANK_W{1'b0}};
     for (lane_index = 0; lane_index < PCOLS; lane_index = lane_index + 1) begin
@@ -255,7 +254,8 @@ module mld_chk (
   wire [MLD_RT_ROW_W-1:0] derive_end_row = tile_chken_q[derive_slot_q] ?
       (derive_mrows + derive_checks - 9'd1) : (derive_mrows - 9'd1);
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : plan_store
+    integer slot_index;
     if (!rst_n) begin
       for (slot_index = 0; slot_index < MLD_SLOTS; slot_index = slot_index + 1) begin
         plan_is_role_q[slot_index] <= {PCOLS{1'b0}};
@@ -290,7 +290,8 @@ module mld_chk (
   reg [WSUM_W-1:0] wabs_q[0:MLD_SLOTS-1];
   reg nonfinite_q[0:MLD_SLOTS-1];
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : weight_flags
+    integer slot_index;
     if (!rst_n) begin
       for (slot_index = 0; slot_index < MLD_SLOTS; slot_index = slot_index + 1) begin
         nonfinite_q[slot_index] <= 1'b0;
@@ -352,7 +353,8 @@ module mld_chk (
 
   // Gather logical data lanes
   reg [DCOLS*32-1:0] logical_r0;
-  always @(*) begin
+  always @(*) begin : gather_lanes
+    integer lane_index;
     for (lane_index = 0; lane_index < DCOLS; lane_index = lane_index + 1) begin
       logical_r0[lane_index*32+:32] = lane_used_r0[lane_index] ?
           data_r0[(lane_index + {30'd0, offset_r0[lane_index*2+:2]})*32+:32] : 32'd0;
@@ -463,7 +465,8 @@ module mld_chk (
   reg [COL_LAT:1] end_valid_q;
   reg [MLD_SLOT_W-1:0] end_slot_q[1:COL_LAT];
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : end_delay
+    integer stage_index;
     if (!rst_n) begin
       end_valid_q <= {COL_LAT{1'b0}};
       for (stage_index = 1; stage_index <= COL_LAT; stage_index = stage_index + 1) begin
@@ -481,7 +484,8 @@ module mld_chk (
   // Hold lane results until the tile's last row check is done
   reg [PCOLS*LANE_RES_W-1:0] align_q[1:ALIGN];
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : result_align
+    integer stage_index;
     if (!rst_n) begin
       for (stage_index = 1; stage_index <= ALIGN; stage_index = stage_index + 1) begin
         align_q[stage_index] <= {(PCOLS * LANE_RES_W) {1'b0}};
@@ -547,7 +551,8 @@ module mld_chk (
     end
   endgenerate
 
-  always @(*) begin
+  always @(*) begin : verdict_form
+    integer lane_index;
     corner_ok_v = 1'b0;
     for (lane_index = 0; lane_index < PCOLS; lane_index = lane_index + 1) begin
       if (csum_mag_v[lane_index] && lane_res_v[lane_index*LANE_RES_W+7]) begin

@@ -54,9 +54,6 @@ module mld_chk_dump (
   output [MLD_SLOT_W-1:0] chk_dump_slot;
   output [IDX_W-1:0] chk_dump_index;
   output [31:0] chk_dump_data;
-
-  integer lane_index;
-
   // Row words of the checksum and magnitude columns
   reg active_q;
   reg [IDX_W-1:0] index_q;
@@ -102,7 +99,8 @@ module mld_chk_dump (
   reg [31:0] magrow_q[0:DCOLS-1];
   reg [31:0] corner_q, magrow_csum_q, magrow_mag_q;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : column_capture
+    integer lane_index;
     if (dump_start) begin
       for (lane_index = 0; lane_index < DCOLS; lane_index = lane_index + 1) begin
         recomb_q[lane_index] <= dump_recomb[(lane_index + {30'd0, dump_offset[lane_index*2+:2]})*32+:32];

@@ -59,9 +59,6 @@ module mld_chk_lane (
   output lane_mag_small;
   output [31:0] lane_recomb;
   output [31:0] lane_magrow;
-
-  integer index;
-
   wire is_data = lane_valid && (lane_kind == MLD_RK_DATA);
   wire value_nonfinite = (lane_value[30:23] == MLD_F32_EXP_MAX);
 
@@ -171,7 +168,8 @@ module mld_chk_lane (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : snapshot
+    integer index;
     if (take) begin
       snap_int_q   <= lane_int;
       snap_ckind_q <= lane_ckind;
@@ -293,7 +291,8 @@ module mld_chk_lane (
   };
   reg [SIDE_W-1:0] side_q[1:SIDE_STAGES];
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : side_delay
+    integer index;
     if (!rst_n) begin
       for (index = 1; index <= SIDE_STAGES; index = index + 1) begin
         side_q[index] <= {SIDE_W{1'b0}};

@@ -37,14 +37,13 @@ module mld_chk_row (
   output [SIDE_W-1:0] row_res_side;
   output row_res_eval;
   output row_res_fail;
-
-  integer stage_index;
   genvar chain;
   genvar stage;
 
   // Mode beside the chain
   reg int_q[1:SUM_LAT];
-  always @(posedge clk) begin
+  always @(posedge clk) begin : mode_delay
+    integer stage_index;
     int_q[1] <= row_int;
     for (stage_index = 2; stage_index <= SUM_LAT; stage_index = stage_index + 1) begin
       int_q[stage_index] <= int_q[stage_index-1];
@@ -68,7 +67,8 @@ module mld_chk_row (
           assign lane_value = row_lanes[LANE*32+:32];
         end else begin : g_delay
           reg [31:0] delay_q[1:2*stage];
-          always @(posedge clk) begin
+          always @(posedge clk) begin : value_delay
+            integer stage_index;
             delay_q[1] <= row_lanes[LANE*32+:32];
             for (stage_index = 2; stage_index <= 2 * stage; stage_index = stage_index + 1) begin
               delay_q[stage_index] <= delay_q[stage_index-1];
@@ -119,7 +119,8 @@ module mld_chk_row (
   localparam CARRY_W = SIDE_W + 64 + 2 * MLD_CHK_KAPPA_W;
   reg [CARRY_W-1:0] carry_q[1:SUM_LAT];
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : carry_delay
+    integer stage_index;
     if (!rst_n) begin
       for (stage_index = 1; stage_index <= SUM_LAT; stage_index = stage_index + 1) begin
         carry_q[stage_index] <= {CARRY_W{1'b0}};
