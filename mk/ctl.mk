@@ -15,3 +15,12 @@ test-vpu_unit:
 	  $(CTL_BUILD)/vpu/obj/Vmld_vpu_tb +cases=$(CTL_BUILD)/vpu/cases.txt +verilator+rand+reset+2 +verilator+seed+9"
 
 LINT_TOPS += mld_rcv mld_vpu mld_saf
+
+TESTS += rcv_unit
+.PHONY: test-rcv_unit
+test-rcv_unit:
+	@scripts/run_test.sh rcv_unit bash -c "set -e; mkdir -p $(CTL_BUILD)/rcv && \
+	  echo '[rcv] building' && \
+	  $(VERILATOR) $(VTBFLAGS) --Mdir $(CTL_BUILD)/rcv/obj --top-module mld_rcv_tb $(CTL_SMALL) \
+	    rtl/rcv/*.v rtl/rcv/mld_rcv_chk_bind.sv dv/rcv/mld_rcv_tb.sv && \
+	  $(CTL_BUILD)/rcv/obj/Vmld_rcv_tb +verilator+rand+reset+2 +verilator+seed+3"

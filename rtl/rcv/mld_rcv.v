@@ -75,7 +75,8 @@ module mld_rcv (
   localparam ROLE_BUS = PCOLS * MLD_ROLE_W;
   localparam SEL_BUS = PCOLS * MLD_SEL_W;
   localparam LANE_BUS = DCOLS * MLD_SEL_W;
-  localparam [5:0] NARROW_COLS = DCOLS - 1;
+  localparam integer NARROW_INT = DCOLS - 1;
+  localparam [5:0] NARROW_COLS = NARROW_INT[5:0];
 
   input clk;
   input rst_n;
@@ -172,6 +173,10 @@ module mld_rcv (
   reg [ROLE_BUS-1:0] iss_role_q;
   reg [SEL_BUS-1:0] iss_sel_q;
   reg [LANE_BUS-1:0] iss_lane_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the bound checker
+  reg [PCOLS-1:0] iss_excl_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Release register
   reg rel_valid_q;
@@ -599,6 +604,7 @@ module mld_rcv (
       iss_role_q  <= {ROLE_BUS{1'b0}};
       iss_sel_q   <= {SEL_BUS{1'b0}};
       iss_lane_q  <= {LANE_BUS{1'b0}};
+      iss_excl_q  <= {PCOLS{1'b0}};
     end else begin
       if (take_retry || take_new) begin
         iss_valid_q <= 1'b1;
@@ -607,6 +613,7 @@ module mld_rcv (
         iss_role_q  <= next_role;
         iss_sel_q   <= next_sel;
         iss_lane_q  <= map_lane;
+        iss_excl_q  <= map_excl;
       end else if (feed_iss_ready || fsm_dead) begin
         iss_valid_q <= 1'b0;
       end

@@ -19,6 +19,8 @@ module mld_rcv_map (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam PCOLS = DCOLS + 3;
+  localparam integer DCOLS_INT = DCOLS;
+  localparam [7:0] DATA_COLS = DCOLS_INT[7:0];
 
   input clk;
   input rst_n;
@@ -70,7 +72,7 @@ module mld_rcv_map (
     for (p = 0; p < PCOLS; p = p + 1) begin
       place   = p[7:0] - {6'd0, below[p]};
       logical = place;
-      if ((total == 2'd2) && (place >= DCOLS - 1)) begin
+      if ((total == 2'd2) && (place >= DATA_COLS - 8'd1)) begin
         logical = place + 8'd1;
       end
       offset = p[1:0] - logical[1:0];
@@ -80,9 +82,9 @@ module mld_rcv_map (
         role_d[p*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_MIR;
         sel_d[p*MLD_SEL_W+:MLD_SEL_W] = MLD_SEL_M1;
       end else begin
-        if (logical < DCOLS) begin
+        if (logical < DATA_COLS) begin
           role_d[p*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_DATA;
-        end else if (logical == DCOLS) begin
+        end else if (logical == DATA_COLS) begin
           role_d[p*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_CSUM;
         end else begin
           role_d[p*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_MAG;

@@ -1,0 +1,508 @@
+// Recovery unit testbench
+
+module mld_rcv_tb;
+  parameter ROWS = 8;
+  parameter DCOLS = 8;
+  parameter SPM_KIB = 64;
+  parameter AW = 40;
+
+  `include "mld_defs.vh"
+
+  localparam PCOLS = DCOLS + 3;
+  localparam SPAW = $clog2(SPM_KIB * 1024);
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  logic cmd_tile_valid;
+  logic rcv_tile_ready;
+  logic [MLD_TC_W-1:0] cmd_tile;
+  logic [2*MLD_VCFG_W-1:0] cmd_vcfg;
+  logic rcv_iss_valid;
+  logic feed_iss_ready;
+  logic [MLD_SLOT_W-1:0] rcv_iss_slot;
+  logic [MLD_TC_W-1:0] rcv_iss_tile;
+  logic [PCOLS*MLD_ROLE_W-1:0] rcv_iss_role;
+  logic [PCOLS*MLD_SEL_W-1:0] rcv_iss_sel;
+  logic [DCOLS*MLD_SEL_W-1:0] rcv_iss_lane;
+  logic chk_vrd_valid;
+  logic [MLD_SLOT_W-1:0] chk_vrd_slot;
+  logic [MLD_VC_W-1:0] chk_vrd_class;
+  logic [PCOLS-1:0] chk_vrd_role_fail;
+  logic [PCOLS-1:0] chk_vrd_obs_fail;
+  logic [PCOLS-1:0] chk_vrd_obs_eval;
+  logic vpu_tend_valid;
+  logic [MLD_SLOT_W-1:0] vpu_tend_slot;
+  logic vpu_tend_lane_ok;
+  logic [15:0] vpu_tend_wcount;
+  logic vpu_tend_wacc;
+  logic vpu_tend_poison;
+  logic saf_tcnt_valid;
+  logic [MLD_SLOT_W-1:0] saf_tcnt_slot;
+  logic saf_tcnt_ok;
+  logic feed_poison_valid;
+  logic [MLD_SLOT_W-1:0] feed_poison_slot;
+  logic [SPAW-1:0] feed_poison_addr;
+  logic rcv_rel_valid;
+  logic cmd_rel_ready;
+  logic rcv_rel_tag;
+  logic [MLD_TC_ID_W-1:0] rcv_rel_id;
+  logic [MLD_VC_W-1:0] rcv_rel_class;
+  logic rcv_fatal;
+  logic rcv_job_err_valid;
+  logic rcv_job_err_tag;
+  logic [MLD_ERR_W-1:0] rcv_job_err_code;
+  logic [AW-1:0] rcv_job_err_addr;
+  logic cmd_fmap_we;
+  logic [PCOLS-1:0] cmd_fmap_wdata;
+  logic [PCOLS-1:0] rcv_fmap;
+  logic rcv_cnt_retry;
+  logic rcv_cnt_transient;
+  logic rcv_cnt_repair;
+  logic cmd_abort_valid;
+  logic cmd_abort_tag;
+  logic [7:0] rcv_state;
+
+  mld_rcv #(
+      .ROWS(ROWS),
+      .DCOLS(DCOLS),
+      .SPM_KIB(SPM_KIB),
+      .AW(AW)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_tile_valid(cmd_tile_valid),
+      .rcv_tile_ready(rcv_tile_ready),
+      .cmd_tile(cmd_tile),
+      .cmd_vcfg(cmd_vcfg),
+      .rcv_iss_valid(rcv_iss_valid),
+      .feed_iss_ready(feed_iss_ready),
+      .rcv_iss_slot(rcv_iss_slot),
+      .rcv_iss_tile(rcv_iss_tile),
+      .rcv_iss_role(rcv_iss_role),
+      .rcv_iss_sel(rcv_iss_sel),
+      .rcv_iss_lane(rcv_iss_lane),
+      .chk_vrd_valid(chk_vrd_valid),
+      .chk_vrd_slot(chk_vrd_slot),
+      .chk_vrd_class(chk_vrd_class),
+      .chk_vrd_role_fail(chk_vrd_role_fail),
+      .chk_vrd_obs_fail(chk_vrd_obs_fail),
+      .chk_vrd_obs_eval(chk_vrd_obs_eval),
+      .chk_vrd_first_row(9'd0),
+      .chk_vrd_exc_count(16'd0),
+      .vpu_tend_valid(vpu_tend_valid),
+      .vpu_tend_slot(vpu_tend_slot),
+      .vpu_tend_lane_ok(vpu_tend_lane_ok),
+      .vpu_tend_wcount(vpu_tend_wcount),
+      .vpu_tend_wacc(vpu_tend_wacc),
+      .vpu_tend_poison(vpu_tend_poison),
+      .saf_tcnt_valid(saf_tcnt_valid),
+      .saf_tcnt_slot(saf_tcnt_slot),
+      .saf_tcnt_ok(saf_tcnt_ok),
+      .feed_poison_valid(feed_poison_valid),
+      .feed_poison_slot(feed_poison_slot),
+      .feed_poison_addr(feed_poison_addr),
+      .rcv_rel_valid(rcv_rel_valid),
+      .cmd_rel_ready(cmd_rel_ready),
+      .rcv_rel_tag(rcv_rel_tag),
+      .rcv_rel_id(rcv_rel_id),
+      .rcv_rel_class(rcv_rel_class),
+      .rcv_fatal(rcv_fatal),
+      .rcv_job_err_valid(rcv_job_err_valid),
+      .rcv_job_err_tag(rcv_job_err_tag),
+      .rcv_job_err_code(rcv_job_err_code),
+      .rcv_job_err_addr(rcv_job_err_addr),
+      .cmd_fmap_we(cmd_fmap_we),
+      .cmd_fmap_wdata(cmd_fmap_wdata),
+      .rcv_fmap(rcv_fmap),
+      .rcv_cnt_retry(rcv_cnt_retry),
+      .rcv_cnt_transient(rcv_cnt_transient),
+      .rcv_cnt_repair(rcv_cnt_repair),
+      .cmd_abort_valid(cmd_abort_valid),
+      .cmd_abort_tag(cmd_abort_tag),
+      .rcv_state(rcv_state)
+  );
+
+  int errors = 0;
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors < 30) $display("ERROR: %s", msg);
+  endtask
+
+  // Expected map by listing the healthy columns and dealing out the logical ones
+  task automatic expected_map(input logic [PCOLS-1:0] excl, output logic [PCOLS*MLD_ROLE_W-1:0] role,
+                              output logic [PCOLS*MLD_SEL_W-1:0] sel, output logic [DCOLS*MLD_SEL_W-1:0] lane,
+                              output int narrow, output int bad);
+    int healthy[$];
+    int logical[$];
+    role = '0;
+    sel = '0;
+    lane = '0;
+    for (int p = 0; p < PCOLS; p++) if (!excl[p]) healthy.push_back(p);
+    bad = (healthy.size() < PCOLS - 2);
+    narrow = (healthy.size() == PCOLS - 2);
+    if (bad) return;
+    for (int c = 0; c < DCOLS + 2; c++) if (!(narrow && c == DCOLS - 1)) logical.push_back(c);
+    foreach (logical[i]) begin
+      automatic int p = healthy[i];
+      automatic int c = logical[i];
+      role[p*MLD_ROLE_W+:MLD_ROLE_W] = (c < DCOLS) ? MLD_ROLE_DATA : ((c == DCOLS) ? MLD_ROLE_CSUM : MLD_ROLE_MAG);
+      sel[p*MLD_SEL_W+:MLD_SEL_W] = 2'((p - c) & 3);
+      if (c < DCOLS) lane[c*MLD_SEL_W+:MLD_SEL_W] = 2'(p - c);
+    end
+    if (healthy.size() == PCOLS) begin
+      role[(PCOLS-1)*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_MIR;
+      sel[(PCOLS-1)*MLD_SEL_W+:MLD_SEL_W] = MLD_SEL_M1;
+    end
+  endtask
+
+  function automatic int count_ones(input logic [PCOLS-1:0] v);
+    int n = 0;
+    for (int p = 0; p < PCOLS; p++) n += v[p];
+    return n;
+  endfunction
+
+  function automatic logic [MLD_TC_W-1:0] make_tile(input int id, input int tag, input int ncols, input int n0);
+    logic [MLD_TC_W-1:0] t;
+    t = '0;
+    t[MLD_TC_TAG] = tag[0];
+    t[MLD_TC_ID_LSB+:MLD_TC_ID_W] = id[15:0];
+    t[MLD_TC_FMTA_LSB+:2] = MLD_FMT_INT8;
+    t[MLD_TC_MROWS_LSB+:9] = 9'(5 + id % 7);
+    t[MLD_TC_KLEN_LSB+:13] = 13'd64;
+    t[MLD_TC_NCOLS_LSB+:6] = ncols[5:0];
+    t[MLD_TC_BBASE_LSB+:20] = 20'h01000;
+    t[MLD_TC_BBASE2_LSB+:20] = 20'h02000;
+    t[MLD_TC_SBASE_LSB+:20] = 20'h04000;
+    t[MLD_TC_N0_LSB+:16] = n0[15:0];
+    return t;
+  endfunction
+
+  // Write count the post-processor would report for a tile
+  function automatic int writes_of(input logic [MLD_TC_W-1:0] t);
+    int blocks = ((t[MLD_TC_N0_LSB+:5] + t[MLD_TC_NCOLS_LSB+:6]) > 32) ? 2 : 1;
+    return t[MLD_TC_MROWS_LSB+:9] * blocks;
+  endfunction
+
+  // Scenario state
+  logic [PCOLS-1:0] perm_faults;
+  int trans_id;
+  int trans_col;
+  int unloc_id;
+  int unloc_times;
+  int mirror_bad_tiles[$];
+  int lane_bad_id;
+  int poison_id;
+  int abort_id;
+  int ntiles;
+  int sent;
+  int released[int];
+  int retries, transients, repairs, job_errs;
+  int colruns;
+  int iss_count;
+  int check_maps;
+
+  typedef struct {
+    int slot;
+    int due;
+    logic [MLD_TC_W-1:0] tile;
+    logic [PCOLS*MLD_ROLE_W-1:0] role;
+  } run_t;
+  run_t runs[$];
+
+  // Source of planned tiles
+  always @(posedge clk) begin
+    if (rst_n && cmd_tile_valid && rcv_tile_ready) sent <= sent + 1;
+  end
+  always @(negedge clk) begin
+    cmd_tile_valid = rst_n && (sent < ntiles) && (($urandom % 3) != 0);
+    cmd_tile = make_tile(sent, sent % 2, (sent % 3 == 0) ? DCOLS : DCOLS - (sent % 3), 32 * (sent % 4));
+    feed_iss_ready = ($urandom % 4) != 0;
+    cmd_rel_ready = ($urandom % 3) != 0;
+  end
+
+  // Check every issued map and schedule its results
+  always @(posedge clk) begin
+    if (rst_n && rcv_iss_valid && feed_iss_ready) begin
+      automatic run_t r;
+      automatic logic [PCOLS*MLD_ROLE_W-1:0] role;
+      automatic logic [PCOLS*MLD_SEL_W-1:0] sel;
+      automatic logic [DCOLS*MLD_SEL_W-1:0] lane;
+      automatic int narrow, bad;
+      automatic logic [PCOLS-1:0] wit = '0;
+      automatic int ncols = rcv_iss_tile[MLD_TC_NCOLS_LSB+:6];
+      for (int p = 0; p < PCOLS; p++) if (rcv_iss_role[p*MLD_ROLE_W+:MLD_ROLE_W] == MLD_ROLE_WIT) wit[p] = 1'b1;
+      expected_map(rcv_fmap | dut.prov_q, role, sel, lane, narrow, bad);
+      if (bad) fail("tile issued on an impossible map");
+      for (int p = 0; p < PCOLS; p++) begin
+        if (!wit[p] && (rcv_iss_role[p*MLD_ROLE_W+:MLD_ROLE_W] != role[p*MLD_ROLE_W+:MLD_ROLE_W] ||
+                        rcv_iss_sel[p*MLD_SEL_W+:MLD_SEL_W] != sel[p*MLD_SEL_W+:MLD_SEL_W]))
+          fail($sformatf("column %0d role %0d sel %0d, expected %0d %0d (excluded %b)", p,
+                         rcv_iss_role[p*MLD_ROLE_W+:MLD_ROLE_W], rcv_iss_sel[p*MLD_SEL_W+:MLD_SEL_W],
+                         role[p*MLD_ROLE_W+:MLD_ROLE_W], sel[p*MLD_SEL_W+:MLD_SEL_W], rcv_fmap | dut.prov_q));
+        if (wit[p] && !dut.prov_q[p]) fail($sformatf("witness on column %0d outside the diagnosis", p));
+      end
+      for (int l = 0; l < ncols; l++)
+        if (rcv_iss_lane[l*MLD_SEL_W+:MLD_SEL_W] != lane[l*MLD_SEL_W+:MLD_SEL_W])
+          fail($sformatf("lane %0d select %0d, expected %0d", l, rcv_iss_lane[l*MLD_SEL_W+:MLD_SEL_W],
+                         lane[l*MLD_SEL_W+:MLD_SEL_W]));
+      if (narrow && ncols > DCOLS - 1) fail("narrowed tile keeps all columns");
+      if (ncols == 1) colruns++;
+      check_maps++;
+      iss_count++;
+      r.slot = rcv_iss_slot;
+      r.due = cycle + 10 + ($urandom % 30);
+      r.tile = rcv_iss_tile;
+      r.role = rcv_iss_role;
+      runs.push_back(r);
+    end
+  end
+
+  // Play the checker, post-processor and counters for finished runs
+  always @(negedge clk) begin
+    chk_vrd_valid = 1'b0;
+    vpu_tend_valid = 1'b0;
+    saf_tcnt_valid = 1'b0;
+    feed_poison_valid = 1'b0;
+    if (runs.size() > 0 && runs[0].due <= cycle) begin
+      automatic run_t r = runs.pop_front();
+      automatic int id = r.tile[MLD_TC_ID_LSB+:16];
+      automatic int att = r.tile[MLD_TC_ATT_LSB+:2];
+      automatic logic [PCOLS-1:0] rfail = '0;
+      automatic logic [PCOLS-1:0] ofail = '0;
+      automatic logic [PCOLS-1:0] oeval = '0;
+      for (int p = 0; p < PCOLS; p++) begin
+        automatic logic [2:0] ro = r.role[p*MLD_ROLE_W+:MLD_ROLE_W];
+        automatic logic broken = perm_faults[p] || (id == trans_id && att == 0 && p == trans_col);
+        if (ro == MLD_ROLE_MIR) begin
+          foreach (mirror_bad_tiles[k]) if (mirror_bad_tiles[k] == id) broken = 1'b1;
+        end
+        if (ro == MLD_ROLE_DATA || ro == MLD_ROLE_CSUM || ro == MLD_ROLE_MAG) rfail[p] = broken;
+        if (ro == MLD_ROLE_MIR || ro == MLD_ROLE_WIT) begin
+          oeval[p] = 1'b1;
+          ofail[p] = broken;
+        end
+      end
+      chk_vrd_valid = 1'b1;
+      chk_vrd_slot = r.slot[1:0];
+      chk_vrd_role_fail = rfail;
+      chk_vrd_obs_fail = ofail;
+      chk_vrd_obs_eval = oeval;
+      if (id == unloc_id && att < unloc_times) chk_vrd_class = MLD_VC_UNLOC;
+      else if (count_ones(rfail) > 2) chk_vrd_class = MLD_VC_UNLOC;
+      else if (rfail != 0) chk_vrd_class = MLD_VC_LOCATED;
+      else chk_vrd_class = MLD_VC_PASS;
+      vpu_tend_valid = 1'b1;
+      vpu_tend_slot = r.slot[1:0];
+      vpu_tend_lane_ok = !(id == lane_bad_id && att == 0);
+      vpu_tend_wcount = 16'(writes_of(r.tile));
+      vpu_tend_wacc = 1'b1;
+      vpu_tend_poison = 1'b0;
+      saf_tcnt_valid = 1'b1;
+      saf_tcnt_slot = r.slot[1:0];
+      saf_tcnt_ok = 1'b1;
+      if (id == poison_id) begin
+        feed_poison_valid = 1'b1;
+        feed_poison_slot = r.slot[1:0];
+        feed_poison_addr = SPAW'(16'h1240);
+      end
+    end
+  end
+
+  // Record releases, counters and job errors
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rcv_rel_valid && cmd_rel_ready) begin
+        if (released.exists(int'(rcv_rel_id))) fail($sformatf("tile %0d released twice", rcv_rel_id));
+        released[int'(rcv_rel_id)] = 1;
+        if (rcv_rel_tag != rcv_rel_id[0]) fail($sformatf("tile %0d released with tag %0d", rcv_rel_id, rcv_rel_tag));
+      end
+      retries += rcv_cnt_retry;
+      transients += rcv_cnt_transient;
+      repairs += rcv_cnt_repair;
+      if (rcv_job_err_valid) begin
+        job_errs++;
+        if (rcv_job_err_code != MLD_ERR_POISON || rcv_job_err_addr != AW'(16'h1240))
+          fail("poison report with the wrong code or address");
+      end
+    end
+  end
+
+  typedef struct {
+    string name;
+    logic [PCOLS-1:0] preload;
+    logic [PCOLS-1:0] perm;
+    int trans_id, trans_col, unloc_id, unloc_times, mirror_a, mirror_b, lane_bad_id, poison_id, abort_id;
+    logic [PCOLS-1:0] exp_fmap;
+    int exp_fatal, exp_retries, exp_transients, exp_repairs, exp_colruns;
+  } case_t;
+
+  task automatic run_case(input case_t c);
+    int waited;
+    int missing;
+    rst_n = 1'b0;
+    runs.delete();
+    released.delete();
+    mirror_bad_tiles.delete();
+    perm_faults = c.perm;
+    trans_id = c.trans_id;
+    trans_col = c.trans_col;
+    unloc_id = c.unloc_id;
+    unloc_times = c.unloc_times;
+    if (c.mirror_a >= 0) mirror_bad_tiles.push_back(c.mirror_a);
+    if (c.mirror_b >= 0) mirror_bad_tiles.push_back(c.mirror_b);
+    lane_bad_id = c.lane_bad_id;
+    poison_id = c.poison_id;
+    abort_id = c.abort_id;
+    retries = 0;
+    transients = 0;
+    repairs = 0;
+    job_errs = 0;
+    colruns = 0;
+    sent = 0;
+    ntiles = 0;
+    cmd_fmap_we = 1'b0;
+    cmd_abort_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    cmd_fmap_we = 1'b1;
+    cmd_fmap_wdata = c.preload;
+    @(negedge clk);
+    cmd_fmap_we = 1'b0;
+    ntiles = 12;
+    waited = 0;
+    while (waited < 4000 && !(sent == ntiles && runs.size() == 0 && released.size() + missing_count(c) >= ntiles)) begin
+      @(negedge clk);
+      waited++;
+      if (rcv_fatal && waited > 300) break;
+    end
+    repeat (100) @(negedge clk);
+
+    // Compare with the expected outcome
+    if (rcv_fatal != c.exp_fatal) fail($sformatf("%s: fatal %0d, expected %0d", c.name, rcv_fatal, c.exp_fatal));
+    if (rcv_fmap != c.exp_fmap) fail($sformatf("%s: fault map %b, expected %b", c.name, rcv_fmap, c.exp_fmap));
+    // Tiles in flight behind a located fault add their own plain retries
+    if (retries < c.exp_retries || retries > c.exp_retries + 3)
+      fail($sformatf("%s: %0d retries, expected %0d to %0d", c.name, retries, c.exp_retries, c.exp_retries + 3));
+    if (transients != c.exp_transients)
+      fail($sformatf("%s: %0d transients, expected %0d", c.name, transients, c.exp_transients));
+    if (repairs != c.exp_repairs) fail($sformatf("%s: %0d repairs, expected %0d", c.name, repairs, c.exp_repairs));
+    if ((c.exp_colruns == 0) != (colruns == 0) || colruns < c.exp_colruns)
+      fail($sformatf("%s: %0d one-column runs, expected at least %0d", c.name, colruns, c.exp_colruns));
+    if (c.poison_id >= 0 && job_errs != 1) fail($sformatf("%s: %0d poison reports", c.name, job_errs));
+    if (!c.exp_fatal) begin
+      missing = 0;
+      for (int id = 0; id < ntiles; id++) begin
+        automatic int dropped = (id == c.poison_id) || (c.abort_id >= 0 && id % 2 == c.abort_id % 2 && id <= c.abort_id);
+        if (released.exists(id) && dropped) fail($sformatf("%s: tile %0d released after poison or abort", c.name, id));
+        if (!released.exists(id) && !dropped) missing++;
+      end
+      if (missing != 0) fail($sformatf("%s: %0d tiles never released", c.name, missing));
+    end else if (released.size() >= ntiles) begin
+      fail($sformatf("%s: every tile released despite the fatal error", c.name));
+    end
+    $display("[rcv] case %-22s fmap %b fatal %0d retries %0d transients %0d repairs %0d released %0d, %0d errors so far",
+             c.name, rcv_fmap, rcv_fatal, retries, transients, repairs, released.size(), errors);
+  endtask
+
+  function automatic int missing_count(input case_t c);
+    int n = 0;
+    if (c.poison_id >= 0) n++;
+    if (c.abort_id >= 0) n += 3;
+    return n;
+  endfunction
+
+  // Step through every fault map of up to two columns and a set of three-column maps
+  task automatic sweep_maps();
+    logic [PCOLS-1:0] masks[$];
+    int fatals = 0;
+    masks.push_back('0);
+    for (int a = 0; a < PCOLS; a++) begin
+      masks.push_back(PCOLS'(1) << a);
+      for (int b = a + 1; b < PCOLS; b++) begin
+        masks.push_back((PCOLS'(1) << a) | (PCOLS'(1) << b));
+        if (b + 1 < PCOLS && (PCOLS < 16 || b == a + 1))
+          for (int d = b + 1; d < PCOLS; d++) masks.push_back((PCOLS'(1) << a) | (PCOLS'(1) << b) | (PCOLS'(1) << d));
+      end
+    end
+    foreach (masks[i]) begin
+      automatic int issued_before = check_maps;
+      rst_n = 1'b0;
+      runs.delete();
+      released.delete();
+      perm_faults = '0;
+      ntiles = 0;
+      sent = 0;
+      repeat (2) @(negedge clk);
+      rst_n = 1'b1;
+      cmd_fmap_we = 1'b1;
+      cmd_fmap_wdata = masks[i];
+      @(negedge clk);
+      cmd_fmap_we = 1'b0;
+      ntiles = 2;
+      repeat (40) @(negedge clk);
+      if (count_ones(masks[i]) >= 3) begin
+        fatals++;
+        if (!rcv_fatal) fail($sformatf("map %b not fatal", masks[i]));
+        if (check_maps != issued_before) fail($sformatf("map %b issued a tile", masks[i]));
+      end else if (check_maps == issued_before) begin
+        fail($sformatf("map %b issued nothing", masks[i]));
+      end
+    end
+    $display("[rcv] swept %0d fault maps, %0d of them fatal, %0d errors so far", masks.size(), fatals, errors);
+  endtask
+
+  initial begin
+    case_t cases[$];
+    case_t c;
+    logic [PCOLS-1:0] none = '0;
+    logic [PCOLS-1:0] col2 = PCOLS'(1) << 2;
+    logic [PCOLS-1:0] col5 = PCOLS'(1) << 5;
+    logic [PCOLS-1:0] csum = PCOLS'(1) << DCOLS;
+    logic [PCOLS-1:0] spare = PCOLS'(1) << (PCOLS - 1);
+    logic [PCOLS-1:0] wide2 = (PCOLS'(1) << DCOLS) | (PCOLS'(1) << (DCOLS + 2));
+    cmd_tile_valid = 1'b0;
+    chk_vrd_valid = 1'b0;
+    vpu_tend_valid = 1'b0;
+    saf_tcnt_valid = 1'b0;
+    feed_poison_valid = 1'b0;
+    cmd_fmap_we = 1'b0;
+    cmd_abort_valid = 1'b0;
+    cmd_abort_tag = 1'b0;
+    cmd_vcfg = '0;
+    check_maps = 0;
+    iss_count = 0;
+
+    sweep_maps();
+
+    // name, preload, permanent faults, transient (tile, column), unlocated (tile, times),
+    // mirror failures (two tiles), lane failure, poison, abort, expected fmap, fatal, retries,
+    // transients, repairs, one-column runs
+    cases.push_back('{"clean", none, none, -1, 0, -1, 0, -1, -1, -1, -1, -1, none, 0, 0, 0, 0, 0});
+    cases.push_back('{"transient", none, none, 3, 2, -1, 0, -1, -1, -1, -1, -1, none, 0, 1, 1, 0, 0});
+    cases.push_back('{"permanent data", none, col5, -1, 0, -1, 0, -1, -1, -1, -1, -1, col5, 0, 1, 0, 1, 0});
+    cases.push_back('{"permanent checksum", none, csum, -1, 0, -1, 0, -1, -1, -1, -1, -1, csum, 0, 1, 0, 1, 0});
+    cases.push_back('{"second permanent", col2, col5 | col2, -1, 0, -1, 0, -1, -1, -1, -1, -1, col5 | col2,
+                      0, 1, 0, 1, 1});
+    cases.push_back('{"third permanent", wide2, wide2 | col2, -1, 0, -1, 0, -1, -1, -1, -1, -1, wide2, 1, 1, 0, 0, 0});
+    cases.push_back('{"unlocated once", none, none, -1, 0, 4, 1, -1, -1, -1, -1, -1, none, 0, 1, 0, 0, 0});
+    cases.push_back('{"unlocated twice", none, none, -1, 0, 4, 2, -1, -1, -1, -1, -1, none, 1, 1, 0, 0, 0});
+    cases.push_back('{"lane mismatch", none, none, -1, 0, -1, 0, -1, -1, 6, -1, -1, none, 0, 1, 0, 0, 0});
+    cases.push_back('{"mirror twice", none, none, -1, 0, -1, 0, 3, 4, -1, -1, -1, spare, 0, 0, 0, 1, 0});
+    cases.push_back('{"mirror apart", none, none, -1, 0, -1, 0, 3, 6, -1, -1, -1, none, 0, 0, 0, 0, 0});
+    cases.push_back('{"poison", none, none, -1, 0, -1, 0, -1, -1, -1, 5, -1, none, 0, 0, 0, 0, 0});
+    cases.push_back('{"wide pair", wide2, wide2, -1, 0, -1, 0, -1, -1, -1, -1, -1, wide2, 0, 0, 0, 0, 4});
+    foreach (cases[i]) run_case(cases[i]);
+
+    $display("[rcv] %0d maps checked on issue", check_maps);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,114 @@
+// Recovery unit checkers
+
+module mld_rcv_chk #(
+    parameter DCOLS = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic rcv_fatal,
+    input logic cmd_tile_valid,
+    input logic rcv_tile_ready,
+    input logic free_any,
+    input logic rcv_iss_valid,
+    input logic feed_iss_ready,
+    input logic [1:0] rcv_iss_slot,
+    input logic [193:0] rcv_iss_tile,
+    input logic [(DCOLS+3)*3-1:0] rcv_iss_role,
+    input logic [(DCOLS+3)*2-1:0] rcv_iss_sel,
+    input logic [DCOLS+2:0] excl,
+    input logic rcv_rel_valid,
+    input logic cmd_rel_ready,
+    input logic rel_load,
+    input logic [1:0] rel_pick,
+    input logic [3:0] slot_vrd,
+    input logic [3:0] slot_tend_ok,
+    input logic [3:0] slot_tcnt_ok,
+    input logic [1:0] slot_class[4]
+);
+  localparam PCOLS = DCOLS + 3;
+
+  // Count how often each logical column is placed, and on which columns
+  logic [7:0] placed[PCOLS];
+  logic on_excluded;
+  logic enabled[PCOLS];
+  int narrow;
+  always_comb begin
+    narrow = 0;
+    for (int p = 0; p < PCOLS; p++) narrow += excl[p];
+    for (int c = 0; c < PCOLS; c++) begin
+      placed[c]  = 8'd0;
+      enabled[c] = (c < DCOLS + 2) && !((narrow == 2) && (c == DCOLS - 1));
+    end
+    on_excluded = 1'b0;
+    for (int p = 0; p < PCOLS; p++) begin
+      automatic logic [2:0] role = rcv_iss_role[p*3+:3];
+      automatic int offset = (rcv_iss_sel[p*2+:2] == 2'd3) ? 1 : -int'(rcv_iss_sel[p*2+:2]);
+      if (role == 3'd1 || role == 3'd2 || role == 3'd3) begin
+        if (p + offset >= 0 && p + offset < PCOLS) placed[p+offset] = placed[p+offset] + 8'd1;
+        if (excl[p]) on_excluded = 1'b1;
+      end
+    end
+  end
+
+  // Every enabled logical column sits on exactly one healthy column
+  always_comb begin
+    if (rst_n && rcv_iss_valid && !rcv_fatal) begin
+      assert (!on_excluded)
+      else $error("role placed on an excluded column");
+      for (int c = 0; c < PCOLS; c++) begin
+        assert (placed[c] == (enabled[c] ? 8'd1 : 8'd0))
+        else $error("logical column %0d placed %0d times", c, placed[c]);
+      end
+    end
+  end
+
+  // A planned tile is taken only into a free slot
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_tile_valid && rcv_tile_ready |-> free_any)
+  else $error("tile accepted with a full table");
+
+  // Issue and release hold until taken
+  assert property (@(posedge clk) disable iff (!rst_n || rcv_fatal)
+      rcv_iss_valid && !feed_iss_ready |=> rcv_iss_valid && $stable(rcv_iss_slot) && $stable(rcv_iss_tile))
+  else $error("issue changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n || rcv_fatal)
+      rcv_rel_valid && !cmd_rel_ready |=> rcv_rel_valid)
+  else $error("release withdrawn");
+
+  // Release only with a passing verdict, a clean tile end and clean counts
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_load |-> slot_vrd[rel_pick] && slot_tend_ok[rel_pick] && slot_tcnt_ok[rel_pick] &&
+      (slot_class[rel_pick] == 2'd0 || slot_class[rel_pick] == 2'd1))
+  else $error("release without a passing verdict and tile end");
+
+  // Fatal is held until reset
+  assert property (@(posedge clk) disable iff (!rst_n) rcv_fatal |=> rcv_fatal)
+  else $error("fatal dropped");
+
+endmodule
+
+bind mld_rcv mld_rcv_chk #(
+    .DCOLS(DCOLS)
+) u_rcv_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rcv_fatal(rcv_fatal),
+    .cmd_tile_valid(cmd_tile_valid),
+    .rcv_tile_ready(rcv_tile_ready),
+    .free_any(free_any),
+    .rcv_iss_valid(rcv_iss_valid),
+    .feed_iss_ready(feed_iss_ready),
+    .rcv_iss_slot(rcv_iss_slot),
+    .rcv_iss_tile(rcv_iss_tile),
+    .rcv_iss_role(rcv_iss_role),
+    .rcv_iss_sel(rcv_iss_sel),
+    .excl(iss_excl_q),
+    .rcv_rel_valid(rcv_rel_valid),
+    .cmd_rel_ready(cmd_rel_ready),
+    .rel_load(rel_load),
+    .rel_pick(rel_pick),
+    .slot_vrd(sl_vrd_q),
+    .slot_tend_ok(sl_tend_ok_q),
+    .slot_tcnt_ok(sl_tcnt_ok_q),
+    .slot_class(sl_class_q)
+);
