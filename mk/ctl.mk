@@ -24,3 +24,12 @@ test-rcv_unit:
 	  $(VERILATOR) $(VTBFLAGS) --Mdir $(CTL_BUILD)/rcv/obj --top-module mld_rcv_tb $(CTL_SMALL) \
 	    rtl/rcv/*.v rtl/rcv/mld_rcv_chk_bind.sv dv/rcv/mld_rcv_tb.sv && \
 	  $(CTL_BUILD)/rcv/obj/Vmld_rcv_tb +verilator+rand+reset+2 +verilator+seed+3"
+
+TESTS += saf_unit
+.PHONY: test-saf_unit
+test-saf_unit:
+	@scripts/run_test.sh saf_unit bash -c "set -e; mkdir -p $(CTL_BUILD)/saf && \
+	  echo '[saf] building' && \
+	  $(VERILATOR) $(VTBFLAGS) --Mdir $(CTL_BUILD)/saf/obj --top-module mld_saf_tb -GROWS=8 -GDCOLS=8 \
+	    rtl/saf/mld_saf.v rtl/saf/mld_saf_chk_bind.sv dv/rcv/mld_saf_tb.sv && \
+	  $(CTL_BUILD)/saf/obj/Vmld_saf_tb +verilator+rand+reset+2 +verilator+seed+4"
