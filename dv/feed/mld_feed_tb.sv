@@ -104,12 +104,15 @@ module mld_feed_tb;
     int last_due = 0;
   endclass
 
+  // Run the ports and credits at full rate to measure throughput
+  bit full_rate = $test$plusargs("full_rate");
+
   read_port act_port = new();
   read_port wgt_port = new();
 
   always @(posedge clk) begin
-    spm_act_req_ready <= ($urandom_range(0, 9) < 8);
-    spm_wgt_req_ready <= ($urandom_range(0, 9) < 7);
+    spm_act_req_ready <= full_rate || ($urandom_range(0, 9) < 8);
+    spm_wgt_req_ready <= full_rate || ($urandom_range(0, 9) < 7);
   end
 
   task automatic port_step(read_port port, input logic req_valid, input logic req_ready,
@@ -117,7 +120,7 @@ module mld_feed_tb;
                            output logic [511:0] rsp_data, output logic [15:0] rsp_poison);
     int when;
     if (req_valid && req_ready) begin
-      when = cycle + $urandom_range(3, 6);
+      when = cycle + ($test$plusargs("fixed_latency") ? 4 : $urandom_range(3, 6));
       if (when <= port.last_due) when = port.last_due + 1;
       port.last_due = when;
       port.due.push_back(when);
@@ -162,9 +165,9 @@ module mld_feed_tb;
     end else begin
       if (feed_row_valid && feed_row_tag[MLD_RT_LAST]
           && feed_row_tag[MLD_RT_KIND_LSB+:MLD_RK_W] == MLD_RK_DATA)
-        credit_due.push_back(cycle + $urandom_range(30, 120));
+        credit_due.push_back(cycle + (full_rate ? 40 : $urandom_range(30, 120)));
       vpu_credit <= 1'b0;
-      if (credit_due.size() > 0 && credit_due[0] <= cycle && $urandom_range(0, 2) != 0) begin
+      if (credit_due.size() > 0 && credit_due[0] <= cycle && (full_rate || $urandom_range(0, 2) != 0)) begin
         void'(credit_due.pop_front());
         vpu_credit <= 1'b1;
       end
