@@ -2,7 +2,7 @@
 
 PEA_SRCS := $(shell cat rtl/pea/pea.f)
 PEA_BUILD := $(BUILD)/pea
-PEA_CHK :=
+PEA_CHK := rtl/pea/mld_pea_chk.sv
 PEA_SIMFLAGS := +verilator+rand+reset+2 +verilator+seed+17
 
 # PE numerics against softfloat, narrow and wide PE
@@ -23,6 +23,17 @@ TESTS += pea_unit
 test-pea_unit:
 	@scripts/run_test.sh pea_unit bash -c "rm -rf $(PEA_BUILD)/r8 && mkdir -p $(PEA_BUILD)/r8 && \
 	  python3 dv/pea/gen_array.py --out $(PEA_BUILD)/r8/array.prog --rows 8 --dcols 8 --passes 60 --seed 3 && \
+	  python3 dv/pea/gen_array.py --out $(PEA_BUILD)/r8/hazard_early.prog --passes 8 --seed 3 --hazard early && \
+	  python3 dv/pea/gen_array.py --out $(PEA_BUILD)/r8/hazard_late.prog --passes 8 --seed 3 --hazard late && \
 	  $(VERILATOR) $(VTBFLAGS) -fno-inline --Mdir $(PEA_BUILD)/r8 --top-module mld_pea_tb -GROWS=8 -GDCOLS=8 \
 	  dv/pea/mld_pea_tb_pkg.sv $(PEA_SRCS) $(PEA_CHK) dv/pea/mld_pea_tb.sv && \
-	  $(PEA_BUILD)/r8/Vmld_pea_tb $(PEA_SIMFLAGS) +prog=$(PEA_BUILD)/r8/array.prog"
+	  dv/pea/run_unit.sh $(PEA_BUILD)/r8/Vmld_pea_tb $(PEA_BUILD)/r8 $(PEA_SIMFLAGS)"
+
+# Full-depth columns (32 rows, 6 columns), outside the regression because of its build time
+.PHONY: test-pea_full
+test-pea_full:
+	@scripts/run_test.sh pea_full bash -c "rm -rf $(PEA_BUILD)/r32 && mkdir -p $(PEA_BUILD)/r32 && \
+	  python3 dv/pea/gen_array.py --out $(PEA_BUILD)/r32/array.prog --rows 32 --dcols 3 --passes 24 --seed 9 && \
+	  $(VERILATOR) $(VTBFLAGS) -fno-inline --Mdir $(PEA_BUILD)/r32 --top-module mld_pea_tb -GROWS=32 -GDCOLS=3 \
+	  dv/pea/mld_pea_tb_pkg.sv $(PEA_SRCS) $(PEA_CHK) dv/pea/mld_pea_tb.sv && \
+	  $(PEA_BUILD)/r32/Vmld_pea_tb $(PEA_SIMFLAGS) +prog=$(PEA_BUILD)/r32/array.prog"

@@ -100,8 +100,8 @@ def expected_row(ps, row, rows, dcols):
     return out
 
 
-def schedule(rng, passes, rows):
-    """Cycle of each weight row and data row under the load timing rule."""
+def schedule(rng, passes, rows, hazard=None):
+    """Cycle of each weight row and data row under the load timing rule, or breaking it once."""
     cycle_w = 4
     last_row = [-1, -1]
     prev_last = -1
@@ -109,7 +109,14 @@ def schedule(rng, passes, rows):
         buf = i % 2
         tight = rng.random() < 0.6
         w0 = max(cycle_w, last_row[buf] + 1) + (0 if tight else rng.randint(1, 4))
+        if hazard == "early" and i == 5:
+            w0 = last_row[buf] - 1
+            assert w0 >= cycle_w, "no room for an early load"
         t = max(w0 + rows, prev_last + 1) + (0 if tight else rng.randint(0, 3))
+        if hazard == "late" and i == 5:
+            w0 = max(w0, prev_last - rows + 2)
+            t = w0 + rows - 1
+            assert t > prev_last, "no room for a late row"
         cycles = []
         for _ in ps["rows"]:
             cycles.append(t)
@@ -127,11 +134,15 @@ def main():
     parser.add_argument("--dcols", type=int, default=8)
     parser.add_argument("--passes", type=int, default=40)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--hazard", choices=["early", "late"], help="break the load timing rule in pass 5")
     args = parser.parse_args()
     rng = random.Random(args.seed)
     rows, dcols = args.rows, args.dcols
     passes = [make_pass(rng, rows, dcols, i) for i in range(args.passes)]
-    schedule(rng, passes, rows)
+    if args.hazard:
+        for ps in passes:
+            ps["rows"] = (ps["rows"] * 12)[:12]
+    schedule(rng, passes, rows, args.hazard)
     total_rows = 0
     with open(args.out, "w") as f:
         f.write(f"{rows} {dcols} {len(passes)}\n")

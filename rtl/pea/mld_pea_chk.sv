@@ -1,0 +1,138 @@
+// Array checker
+
+module mld_pea_chk #(
+    parameter int ROWS = 32,
+    parameter int DCOLS = 32,
+    parameter int L = 3,
+    parameter bit RELOAD_CHECK = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic feed_row_valid,
+    input logic feed_wld_valid,
+    input logic [$clog2(ROWS)-1:0] feed_wld_k,
+    input logic [(DCOLS+3)*2-1:0] feed_wld_sel,
+    input logic [(DCOLS+3)*ROWS*23-1:0] bc_act,
+    input logic pea_res_valid,
+    input logic pea_res_valid_dup
+);
+  // Only part of the shared constants is used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mld_defs.vh"
+  `include "mld_pea_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int PCOLS = DCOLS + 3;
+  localparam int HIST = MLD_PEA_BC + L * (ROWS - 1);
+
+  initial begin
+    assert (L >= MLD_PEA_ADD)
+    else $error("mld_pea needs L >= %0d, got %0d", MLD_PEA_ADD, L);
+    assert (DCOLS >= 3)
+    else $error("mld_pea needs DCOLS >= 3, got %0d", DCOLS);
+  end
+
+  // Duplicate row valid
+  a_valid_dup :
+  assert property (@(posedge clk) disable iff (!rst_n) pea_res_valid == pea_res_valid_dup);
+
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({feed_row_valid, feed_wld_valid}));
+
+  a_wld_k_range :
+  assert property (@(posedge clk) disable iff (!rst_n) feed_wld_valid |-> 32'(feed_wld_k) < ROWS);
+
+  // Select codes
+  genvar c;
+  genvar j;
+  generate
+    for (c = 0; c < PCOLS; c = c + 1) begin : g_sel
+      if (c != DCOLS - 1 && c != DCOLS) begin : g_no_p1
+        a_sel_legal :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            feed_wld_valid |-> feed_wld_sel[c*MLD_SEL_W+:MLD_SEL_W] != MLD_SEL_P1);
+      end
+    end
+  endgenerate
+
+  // Delay the row valid to the read cycle of each lane
+  logic [HIST-1:0] row_hist_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) row_hist_q <= '0;
+    else row_hist_q <= {row_hist_q[HIST-2:0], feed_row_valid};
+  end
+
+  // Track reads and captures of both buffers at every PE
+  generate
+    for (c = 0; c < PCOLS; c = c + 1) begin : g_col
+      wire [ROWS-1:0] cap = mld_pea.g_col[c].u_col.pe_cap;
+      wire [ROWS-1:0] cap_buf = mld_pea.g_col[c].u_col.pe_cap_buf;
+
+      for (j = 0; j < ROWS; j = j + 1) begin : g_pe
+        localparam int READ_DELAY = MLD_PEA_BC + L * j;
+        wire read = row_hist_q[READ_DELAY-1];
+        wire read_buf = bc_act[(c*ROWS+j)*MLD_ACT_W+MLD_ACT_BUFSEL];
+        logic [1:0] loaded_q;
+        logic [1:0] current_q;
+        logic [1:0] armed_q;
+        logic [1:0] cap_since_q;
+        logic overtaken;
+        logic stale;
+
+        // A load that lands while its buffer is still current must see a row of the other pass first
+        always_comb begin
+          overtaken = read && armed_q[read_buf];
+          stale = read && (!loaded_q[read_buf] ||
+                           (RELOAD_CHECK && current_q[!read_buf] && !cap_since_q[read_buf]));
+        end
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            loaded_q <= '0;
+            current_q <= '0;
+            armed_q <= '0;
+            cap_since_q <= '0;
+          end else begin
+            if (read) begin
+              current_q[read_buf] <= 1'b1;
+              current_q[!read_buf] <= 1'b0;
+              armed_q[read_buf] <= 1'b0;
+              armed_q[!read_buf] <= 1'b0;
+              cap_since_q[read_buf] <= 1'b0;
+            end
+            if (cap[j]) begin
+              loaded_q[cap_buf[j]] <= 1'b1;
+              cap_since_q[cap_buf[j]] <= 1'b1;
+              armed_q[cap_buf[j]] <= read ? (read_buf == cap_buf[j]) : current_q[cap_buf[j]];
+            end
+          end
+        end
+
+        a_load_trails_reader :
+        assert property (@(posedge clk) disable iff (!rst_n) !overtaken)
+        else $error("column %0d row %0d: weight load overtook a row reading buffer %0d", c, j, read_buf);
+
+        a_load_before_reader :
+        assert property (@(posedge clk) disable iff (!rst_n) !stale)
+        else $error("column %0d row %0d: row read buffer %0d before its weights arrived", c, j, read_buf);
+      end
+    end
+  endgenerate
+
+endmodule
+
+bind mld_pea mld_pea_chk #(
+    .ROWS (ROWS),
+    .DCOLS(DCOLS),
+    .L    (L)
+) u_pea_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .feed_row_valid(feed_row_valid),
+    .feed_wld_valid(feed_wld_valid),
+    .feed_wld_k(feed_wld_k),
+    .feed_wld_sel(feed_wld_sel),
+    .bc_act(bc_act),
+    .pea_res_valid(pea_res_valid),
+    .pea_res_valid_dup(pea_res_valid_dup)
+);
