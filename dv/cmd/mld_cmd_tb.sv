@@ -100,6 +100,7 @@ module mld_cmd_tb;
   int njobs, nphase0, nphase1;
   int n_rel = 0, n_dexc = 0, n_retry = 0, n_trans = 0, n_repair = 0, n_ecc = 0;
   int fmap_writes = 0;
+  bit pulses_on = 0;
   logic [PCOLS-1:0] fmap_last;
   int first_kinds[64][$];
   int dsc_reqs = 0;
@@ -374,11 +375,11 @@ module mld_cmd_tb;
   initial begin
     forever begin
       @(negedge clk);
-      rcv_cnt_retry = $urandom_range(0, 300) == 0;
-      rcv_cnt_transient = $urandom_range(0, 300) == 0;
-      rcv_cnt_repair = $urandom_range(0, 300) == 0;
-      spm_ecc_corr = ($urandom_range(0, 100) == 0) ? 4'($urandom) : 4'd0;
-      acc_ecc_corr = ($urandom_range(0, 100) == 0) ? ECC_W'($urandom_range(1, 3)) : '0;
+      rcv_cnt_retry = pulses_on && $urandom_range(0, 300) == 0;
+      rcv_cnt_transient = pulses_on && $urandom_range(0, 300) == 0;
+      rcv_cnt_repair = pulses_on && $urandom_range(0, 300) == 0;
+      spm_ecc_corr = (pulses_on && $urandom_range(0, 100) == 0) ? 4'($urandom) : 4'd0;
+      acc_ecc_corr = (pulses_on && $urandom_range(0, 100) == 0) ? ECC_W'($urandom_range(1, 3)) : '0;
       n_retry += int'(rcv_cnt_retry);
       n_trans += int'(rcv_cnt_transient);
       n_repair += int'(rcv_cnt_repair);
@@ -559,6 +560,7 @@ module mld_cmd_tb;
     repeat (5) @(posedge clk);
     check(!s_axil_awready && !s_axil_arready, "register port ready during reset");
     rst_n = 1;
+    pulses_on = 1;
 
     $display("[tb] register checks");
     rd_expect(MLD_REG_ID, MLD_ID_VALUE, MLD_RESP_OKAY);
@@ -633,6 +635,7 @@ module mld_cmd_tb;
     $display("[tb] last error code 0x%02x", d);
 
     $display("[tb] counters");
+    pulses_on = 0;
     repeat (20) @(posedge clk);
     rd_expect(MLD_REG_CNT_TILES, 32'(n_rel), MLD_RESP_OKAY);
     rd_expect(MLD_REG_CNT_DATAEXC, 32'(n_dexc), MLD_RESP_OKAY);
@@ -642,6 +645,7 @@ module mld_cmd_tb;
     wr(MLD_REG_CNT_TILES, 32'd0);
     rd_expect(MLD_REG_CNT_TILES, 32'd0, MLD_RESP_OKAY);
     n_rel = 0;
+    pulses_on = 1;
 
     $display("[tb] jobs with two committed columns");
     rcv_fmap = PCOLS'(3);
@@ -674,6 +678,8 @@ module mld_cmd_tb;
     check(dsc_reqs == timeout, "descriptor fetched after the fatal error");
     for (int i = 0; i < njobs; i++)
       check(sts_seen[i] == j_stsw[i] || (j_stsw[i] == 2 && sts_seen[i] <= 1), $sformatf("job %0d status written %0d times, expected %0d", i, sts_seen[i], j_stsw[i]));
+    pulses_on = 0;
+    repeat (20) @(posedge clk);
     rd_expect(MLD_REG_CNT_ECC, 32'(n_ecc), MLD_RESP_OKAY);
 
     $display("[tb] %0d checks, %0d errors", checks, errors);
