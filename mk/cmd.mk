@@ -24,3 +24,8 @@ test-cmd_unit_small:
 	@scripts/run_test.sh cmd_unit_small bash -c "$(call cmd_unit_run,small,8,8,64,23)"
 
 LINT_TOPS += mld_cmd
+
+TESTS += cmd_regs_header
+.PHONY: test-cmd_regs_header
+test-cmd_regs_header:
+	@scripts/run_test.sh cmd_regs_header python3 dv/cmd/check_regs_header.py
