@@ -134,13 +134,14 @@ module mld_rcv_tb;
   endtask
 
   // Expected map by listing the healthy columns and dealing out the logical ones
-  task automatic expected_map(input logic [PCOLS-1:0] excl, output logic [PCOLS*MLD_ROLE_W-1:0] role,
-                              output logic [PCOLS*MLD_SEL_W-1:0] sel, output logic [DCOLS*MLD_SEL_W-1:0] lane,
-                              output int narrow, output int bad);
+  task automatic expected_map(
+      input logic [PCOLS-1:0] excl, output logic [PCOLS*MLD_ROLE_W-1:0] role,
+      output logic [PCOLS*MLD_SEL_W-1:0] sel, output logic [DCOLS*MLD_SEL_W-1:0] lane,
+      output int narrow, output int bad);
     int healthy[$];
     int logical[$];
     role = '0;
-    sel = '0;
+    sel  = '0;
     lane = '0;
     for (int p = 0; p < PCOLS; p++) if (!excl[p]) healthy.push_back(p);
     bad = (healthy.size() < PCOLS - 2);
@@ -166,7 +167,8 @@ module mld_rcv_tb;
     return n;
   endfunction
 
-  function automatic logic [MLD_TC_W-1:0] make_tile(input int id, input int tag, input int ncols, input int n0);
+  function automatic logic [MLD_TC_W-1:0] make_tile(input int id, input int tag, input int ncols,
+                                                    input int n0);
     logic [MLD_TC_W-1:0] t;
     t = '0;
     t[MLD_TC_TAG] = tag[0];
@@ -220,7 +222,8 @@ module mld_rcv_tb;
   end
   always @(negedge clk) begin
     cmd_tile_valid = rst_n && (sent < ntiles) && (($urandom % 3) != 0);
-    cmd_tile = make_tile(sent, sent % 2, (sent % 3 == 0) ? DCOLS : DCOLS - (sent % 3), 32 * (sent % 4));
+    cmd_tile =
+        make_tile(sent, sent % 2, (sent % 3 == 0) ? DCOLS : DCOLS - (sent % 3), 32 * (sent % 4));
     feed_iss_ready = ($urandom % 4) != 0;
     cmd_rel_ready = ($urandom % 3) != 0;
   end
@@ -235,27 +238,39 @@ module mld_rcv_tb;
       automatic int narrow, bad;
       automatic logic [PCOLS-1:0] wit = '0;
       automatic int ncols = rcv_iss_tile[MLD_TC_NCOLS_LSB+:6];
-      for (int p = 0; p < PCOLS; p++) if (rcv_iss_role[p*MLD_ROLE_W+:MLD_ROLE_W] == MLD_ROLE_WIT) wit[p] = 1'b1;
+      for (int p = 0; p < PCOLS; p++)
+      if (rcv_iss_role[p*MLD_ROLE_W+:MLD_ROLE_W] == MLD_ROLE_WIT) wit[p] = 1'b1;
       expected_map(rcv_fmap | dut.prov_q, role, sel, lane, narrow, bad);
       if (bad) fail("tile issued on an impossible map");
       for (int p = 0; p < PCOLS; p++) begin
         if (!wit[p] && (rcv_iss_role[p*MLD_ROLE_W+:MLD_ROLE_W] != role[p*MLD_ROLE_W+:MLD_ROLE_W] ||
                         rcv_iss_sel[p*MLD_SEL_W+:MLD_SEL_W] != sel[p*MLD_SEL_W+:MLD_SEL_W]))
-          fail($sformatf("column %0d role %0d sel %0d, expected %0d %0d (excluded %b)", p,
-                         rcv_iss_role[p*MLD_ROLE_W+:MLD_ROLE_W], rcv_iss_sel[p*MLD_SEL_W+:MLD_SEL_W],
-                         role[p*MLD_ROLE_W+:MLD_ROLE_W], sel[p*MLD_SEL_W+:MLD_SEL_W], rcv_fmap | dut.prov_q));
-        if (wit[p] && !dut.prov_q[p]) fail($sformatf("witness on column %0d outside the diagnosis", p));
+          fail($sformatf(
+               "column %0d role %0d sel %0d, expected %0d %0d (excluded %b)",
+               p,
+               rcv_iss_role[p*MLD_ROLE_W+:MLD_ROLE_W],
+               rcv_iss_sel[p*MLD_SEL_W+:MLD_SEL_W],
+               role[p*MLD_ROLE_W+:MLD_ROLE_W],
+               sel[p*MLD_SEL_W+:MLD_SEL_W],
+               rcv_fmap | dut.prov_q
+               ));
+        if (wit[p] && !dut.prov_q[p])
+          fail($sformatf("witness on column %0d outside the diagnosis", p));
       end
       for (int l = 0; l < ncols; l++)
-        if (rcv_iss_lane[l*MLD_SEL_W+:MLD_SEL_W] != lane[l*MLD_SEL_W+:MLD_SEL_W])
-          fail($sformatf("lane %0d select %0d, expected %0d", l, rcv_iss_lane[l*MLD_SEL_W+:MLD_SEL_W],
-                         lane[l*MLD_SEL_W+:MLD_SEL_W]));
+      if (rcv_iss_lane[l*MLD_SEL_W+:MLD_SEL_W] != lane[l*MLD_SEL_W+:MLD_SEL_W])
+        fail($sformatf(
+             "lane %0d select %0d, expected %0d",
+             l,
+             rcv_iss_lane[l*MLD_SEL_W+:MLD_SEL_W],
+             lane[l*MLD_SEL_W+:MLD_SEL_W]
+             ));
       if (narrow && ncols > DCOLS - 1) fail("narrowed tile keeps all columns");
       if (ncols == 1) colruns++;
       check_maps++;
       iss_count++;
       r.slot = rcv_iss_slot;
-      r.due = cycle + 10 + ($urandom % 30);
+      r.due  = cycle + 10 + ($urandom % 30);
       r.tile = rcv_iss_tile;
       r.role = rcv_iss_role;
       runs.push_back(r);
@@ -307,8 +322,8 @@ module mld_rcv_tb;
       saf_tcnt_ok = 1'b1;
       if (id == poison_id) begin
         feed_poison_valid = 1'b1;
-        feed_poison_slot = r.slot[1:0];
-        feed_poison_addr = SPAW'(16'h1240);
+        feed_poison_slot  = r.slot[1:0];
+        feed_poison_addr  = SPAW'(16'h1240);
       end
     end
   end
@@ -317,9 +332,11 @@ module mld_rcv_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       if (rcv_rel_valid && cmd_rel_ready) begin
-        if (released.exists(int'(rcv_rel_id))) fail($sformatf("tile %0d released twice", rcv_rel_id));
+        if (released.exists(int'(rcv_rel_id)))
+          fail($sformatf("tile %0d released twice", rcv_rel_id));
         released[int'(rcv_rel_id)] = 1;
-        if (rcv_rel_tag != rcv_rel_id[0]) fail($sformatf("tile %0d released with tag %0d", rcv_rel_id, rcv_rel_tag));
+        if (rcv_rel_tag != rcv_rel_id[0])
+          fail($sformatf("tile %0d released with tag %0d", rcv_rel_id, rcv_rel_tag));
       end
       retries += rcv_cnt_retry;
       transients += rcv_cnt_transient;
@@ -336,7 +353,9 @@ module mld_rcv_tb;
     string name;
     logic [PCOLS-1:0] preload;
     logic [PCOLS-1:0] perm;
-    int trans_id, trans_col, unloc_id, unloc_times, mirror_a, mirror_b, lane_bad_id, poison_id, abort_id;
+    int trans_id,
+        trans_col, unloc_id, unloc_times, mirror_a, mirror_b, lane_bad_id, poison_id, abort_id
+    ;
     logic [PCOLS-1:0] exp_fmap;
     int exp_fatal, exp_retries, exp_transients, exp_repairs, exp_colruns;
   } case_t;
@@ -376,7 +395,9 @@ module mld_rcv_tb;
     cmd_fmap_we = 1'b0;
     ntiles = 12;
     waited = 0;
-    while (waited < 4000 && !(sent == ntiles && runs.size() == 0 && released.size() + missing_count(c) >= ntiles)) begin
+    while (waited < 4000 && !(sent == ntiles && runs.size() == 0 && released.size() + missing_count(
+        c
+    ) >= ntiles)) begin
       @(negedge clk);
       waited++;
       if (rcv_fatal && waited > 300) break;
@@ -384,30 +405,41 @@ module mld_rcv_tb;
     repeat (100) @(negedge clk);
 
     // Compare with the expected outcome
-    if (rcv_fatal != c.exp_fatal) fail($sformatf("%s: fatal %0d, expected %0d", c.name, rcv_fatal, c.exp_fatal));
-    if (rcv_fmap != c.exp_fmap) fail($sformatf("%s: fault map %b, expected %b", c.name, rcv_fmap, c.exp_fmap));
+    if (rcv_fatal != c.exp_fatal)
+      fail($sformatf("%s: fatal %0d, expected %0d", c.name, rcv_fatal, c.exp_fatal));
+    if (rcv_fmap != c.exp_fmap)
+      fail($sformatf("%s: fault map %b, expected %b", c.name, rcv_fmap, c.exp_fmap));
     // Tiles in flight behind a located fault add their own plain retries
     if (retries < c.exp_retries || retries > c.exp_retries + 3)
-      fail($sformatf("%s: %0d retries, expected %0d to %0d", c.name, retries, c.exp_retries, c.exp_retries + 3));
+      fail($sformatf(
+           "%s: %0d retries, expected %0d to %0d", c.name, retries, c.exp_retries, c.exp_retries + 3
+           ));
     if (transients != c.exp_transients)
       fail($sformatf("%s: %0d transients, expected %0d", c.name, transients, c.exp_transients));
-    if (repairs != c.exp_repairs) fail($sformatf("%s: %0d repairs, expected %0d", c.name, repairs, c.exp_repairs));
+    if (repairs != c.exp_repairs)
+      fail($sformatf("%s: %0d repairs, expected %0d", c.name, repairs, c.exp_repairs));
     if ((c.exp_colruns == 0) != (colruns == 0) || colruns < c.exp_colruns)
-      fail($sformatf("%s: %0d one-column runs, expected at least %0d", c.name, colruns, c.exp_colruns));
-    if (c.poison_id >= 0 && job_errs != 1) fail($sformatf("%s: %0d poison reports", c.name, job_errs));
+      fail($sformatf(
+           "%s: %0d one-column runs, expected at least %0d", c.name, colruns, c.exp_colruns));
+    if (c.poison_id >= 0 && job_errs != 1)
+      fail($sformatf("%s: %0d poison reports", c.name, job_errs));
     if (!c.exp_fatal) begin
       missing = 0;
       for (int id = 0; id < ntiles; id++) begin
-        automatic int dropped = (id == c.poison_id) || (c.abort_id >= 0 && id % 2 == c.abort_id % 2 && id <= c.abort_id);
-        if (released.exists(id) && dropped) fail($sformatf("%s: tile %0d released after poison or abort", c.name, id));
+        automatic
+        int
+        dropped = (id == c.poison_id) || (c.abort_id >= 0 && id % 2 == c.abort_id % 2 && id <= c.abort_id);
+        if (released.exists(id) && dropped)
+          fail($sformatf("%s: tile %0d released after poison or abort", c.name, id));
         if (!released.exists(id) && !dropped) missing++;
       end
       if (missing != 0) fail($sformatf("%s: %0d tiles never released", c.name, missing));
     end else if (released.size() >= ntiles) begin
       fail($sformatf("%s: every tile released despite the fatal error", c.name));
     end
-    $display("[rcv] case %-22s fmap %b fatal %0d retries %0d transients %0d repairs %0d released %0d, %0d errors so far",
-             c.name, rcv_fmap, rcv_fatal, retries, transients, repairs, released.size(), errors);
+    $display(
+        "[rcv] case %-22s fmap %b fatal %0d retries %0d transients %0d repairs %0d released %0d, %0d errors so far",
+        c.name, rcv_fmap, rcv_fatal, retries, transients, repairs, released.size(), errors);
   endtask
 
   function automatic int missing_count(input case_t c);
@@ -427,7 +459,8 @@ module mld_rcv_tb;
       for (int b = a + 1; b < PCOLS; b++) begin
         masks.push_back((PCOLS'(1) << a) | (PCOLS'(1) << b));
         if (b + 1 < PCOLS && (PCOLS < 16 || b == a + 1))
-          for (int d = b + 1; d < PCOLS; d++) masks.push_back((PCOLS'(1) << a) | (PCOLS'(1) << b) | (PCOLS'(1) << d));
+          for (int d = b + 1; d < PCOLS; d++)
+          masks.push_back((PCOLS'(1) << a) | (PCOLS'(1) << b) | (PCOLS'(1) << d));
       end
     end
     foreach (masks[i]) begin
@@ -454,7 +487,8 @@ module mld_rcv_tb;
         fail($sformatf("map %b issued nothing", masks[i]));
       end
     end
-    $display("[rcv] swept %0d fault maps, %0d of them fatal, %0d errors so far", masks.size(), fatals, errors);
+    $display("[rcv] swept %0d fault maps, %0d of them fatal, %0d errors so far", masks.size(),
+             fatals, errors);
   endtask
 
   initial begin
@@ -484,19 +518,29 @@ module mld_rcv_tb;
     // mirror failures (two tiles), lane failure, poison, abort, expected fmap, fatal, retries,
     // transients, repairs, one-column runs
     cases.push_back('{"clean", none, none, -1, 0, -1, 0, -1, -1, -1, -1, -1, none, 0, 0, 0, 0, 0});
-    cases.push_back('{"transient", none, none, 3, 2, -1, 0, -1, -1, -1, -1, -1, none, 0, 1, 1, 0, 0});
-    cases.push_back('{"permanent data", none, col5, -1, 0, -1, 0, -1, -1, -1, -1, -1, col5, 0, 1, 0, 1, 0});
-    cases.push_back('{"permanent checksum", none, csum, -1, 0, -1, 0, -1, -1, -1, -1, -1, csum, 0, 1, 0, 1, 0});
-    cases.push_back('{"second permanent", col2, col5 | col2, -1, 0, -1, 0, -1, -1, -1, -1, -1, col5 | col2,
-                      0, 1, 0, 1, 1});
-    cases.push_back('{"third permanent", wide2, wide2 | col2, -1, 0, -1, 0, -1, -1, -1, -1, -1, wide2, 1, 1, 0, 0, 0});
-    cases.push_back('{"unlocated once", none, none, -1, 0, 4, 1, -1, -1, -1, -1, -1, none, 0, 1, 0, 0, 0});
-    cases.push_back('{"unlocated twice", none, none, -1, 0, 4, 2, -1, -1, -1, -1, -1, none, 1, 1, 0, 0, 0});
-    cases.push_back('{"lane mismatch", none, none, -1, 0, -1, 0, -1, -1, 6, -1, -1, none, 0, 1, 0, 0, 0});
-    cases.push_back('{"mirror twice", none, none, -1, 0, -1, 0, 3, 4, -1, -1, -1, spare, 0, 0, 0, 1, 0});
-    cases.push_back('{"mirror apart", none, none, -1, 0, -1, 0, 3, 6, -1, -1, -1, none, 0, 0, 0, 0, 0});
+    cases.push_back('{"transient", none, none, 3, 2, -1, 0, -1, -1, -1, -1, -1, none, 0, 1, 1, 0, 0
+                    });
+    cases.push_back('{"permanent data", none, col5, -1, 0, -1, 0, -1, -1, -1, -1, -1, col5, 0, 1, 0,
+                    1, 0});
+    cases.push_back('{"permanent checksum", none, csum, -1, 0, -1, 0, -1, -1, -1, -1, -1, csum, 0,
+                    1, 0, 1, 0});
+    cases.push_back('{"second permanent", col2, col5 | col2, -1, 0, -1, 0, -1, -1, -1, -1, -1,
+                    col5 | col2, 0, 1, 0, 1, 1});
+    cases.push_back('{"third permanent", wide2, wide2 | col2, -1, 0, -1, 0, -1, -1, -1, -1, -1,
+                    wide2, 1, 1, 0, 0, 0});
+    cases.push_back('{"unlocated once", none, none, -1, 0, 4, 1, -1, -1, -1, -1, -1, none, 0, 1, 0,
+                    0, 0});
+    cases.push_back('{"unlocated twice", none, none, -1, 0, 4, 2, -1, -1, -1, -1, -1, none, 1, 1, 0,
+                    0, 0});
+    cases.push_back('{"lane mismatch", none, none, -1, 0, -1, 0, -1, -1, 6, -1, -1, none, 0, 1, 0,
+                    0, 0});
+    cases.push_back('{"mirror twice", none, none, -1, 0, -1, 0, 3, 4, -1, -1, -1, spare, 0, 0, 0, 1,
+                    0});
+    cases.push_back('{"mirror apart", none, none, -1, 0, -1, 0, 3, 6, -1, -1, -1, none, 0, 0, 0, 0,
+                    0});
     cases.push_back('{"poison", none, none, -1, 0, -1, 0, -1, -1, -1, 5, -1, none, 0, 0, 0, 0, 0});
-    cases.push_back('{"wide pair", wide2, wide2, -1, 0, -1, 0, -1, -1, -1, -1, -1, wide2, 0, 0, 0, 0, 4});
+    cases.push_back('{"wide pair", wide2, wide2, -1, 0, -1, 0, -1, -1, -1, -1, -1, wide2, 0, 0, 0,
+                    0, 4});
     foreach (cases[i]) run_case(cases[i]);
 
     $display("[rcv] %0d maps checked on issue", check_maps);

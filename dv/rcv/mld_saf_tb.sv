@@ -88,8 +88,8 @@ module mld_saf_tb;
   endfunction
 
   // Run one tile through every tap, dropping one element at the chosen tap
-  task automatic run_tile(input int slot, input int mrows, input int klen, input int fp, input int chken,
-                          input int drop_tap);
+  task automatic run_tile(input int slot, input int mrows, input int klen, input int fp,
+                          input int chken, input int drop_tap);
     int passes = (klen + ROWS - 1) / ROWS;
     int checks = (chken != 0) ? ((fp != 0) ? 5 : 3) : 0;
     int per_pass = mrows + checks;
@@ -101,8 +101,8 @@ module mld_saf_tb;
     t[MLD_TC_NCOLS_LSB+:6] = 6'd8;
     @(negedge clk);
     rcv_iss_valid = 1'b1;
-    rcv_iss_slot = slot[1:0];
-    rcv_iss_tile = t;
+    rcv_iss_slot  = slot[1:0];
+    rcv_iss_tile  = t;
     @(negedge clk);
     rcv_iss_valid = 1'b0;
     for (int i = 0; i < passes * per_pass; i++) begin
@@ -131,20 +131,22 @@ module mld_saf_tb;
     chk_vrd_valid = 1'b0;
     repeat (3) @(negedge clk);
     vpu_tend_valid = 1'b1;
-    vpu_tend_slot = slot[1:0];
+    vpu_tend_slot  = slot[1:0];
     @(negedge clk);
     vpu_tend_valid = 1'b0;
     repeat (4) @(negedge clk);
     if (tcnt_seen[slot] != 1) fail($sformatf("slot %0d: %0d count results", slot, tcnt_seen[slot]));
-    if (tcnt_ok[slot] != (drop_tap < 0)) fail($sformatf("slot %0d: count result %0d with drop at tap %0d", slot,
-                                                         tcnt_ok[slot], drop_tap));
+    if (tcnt_ok[slot] != (drop_tap < 0))
+      fail($sformatf(
+           "slot %0d: count result %0d with drop at tap %0d", slot, tcnt_ok[slot], drop_tap));
     tcnt_seen[slot] = 0;
-    $display("[saf] tile in slot %0d, %0d rows over %0d passes, drop at tap %0d: count ok %0d", slot, mrows, passes,
-             drop_tap, tcnt_ok[slot]);
+    $display("[saf] tile in slot %0d, %0d rows over %0d passes, drop at tap %0d: count ok %0d",
+             slot, mrows, passes, drop_tap, tcnt_ok[slot]);
   endtask
 
   // One store with its expectation, beats and completion report
-  task automatic run_store(input int id, input int expect_beats, input int sent_beats, input int reported);
+  task automatic run_store(input int id, input int expect_beats, input int sent_beats,
+                           input int reported);
     @(negedge clk);
     cmd_st_exp_valid = 1'b1;
     cmd_st_exp_beats = expect_beats[15:0];
@@ -208,7 +210,8 @@ module mld_saf_tb;
     if (mismatches != 0 || alarm_nonfatal) fail("mismatch on a clean store");
     run_store(3, 4, 3, 3);
     if (mismatches != 1) fail($sformatf("%0d mismatches after a short store", mismatches));
-    if (!alarm_nonfatal || alarm_nonfatal_n || alarm_cause != 8'h10) fail("non-fatal alarm or cause wrong");
+    if (!alarm_nonfatal || alarm_nonfatal_n || alarm_cause != 8'h10)
+      fail("non-fatal alarm or cause wrong");
     $display("[saf] stores checked, %0d mismatch, cause %h", mismatches, alarm_cause);
 
     // Duplicated row valid disagrees once
@@ -218,9 +221,11 @@ module mld_saf_tb;
     @(negedge clk);
     pea_res_valid = 1'b0;
     repeat (3) @(negedge clk);
-    if (!alarm_fatal || alarm_fatal_n || !saf_fatal) fail("fatal alarm missing after a row valid mismatch");
+    if (!alarm_fatal || alarm_fatal_n || !saf_fatal)
+      fail("fatal alarm missing after a row valid mismatch");
     if (alarm_cause != 8'h10) fail("first cause overwritten");
-    $display("[saf] duplicate row valid mismatch raised fatal %0d, cause %h", alarm_fatal, alarm_cause);
+    $display("[saf] duplicate row valid mismatch raised fatal %0d, cause %h", alarm_fatal,
+             alarm_cause);
 
     // A recovery fatal after reset sets its own cause
     rst_n = 0;

@@ -129,10 +129,34 @@ module mld_vpu_tb;
     int addr;
     logic [31:0] word;
     int value;
-    void'($fscanf(fd, "%d %d %d %d %d %d %d %d %d", t.slot, t.tag, t.intm, t.ofmt, t.relu, t.clip, t.zp,
-                  t.clo, t.chi));
-    void'($fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d", t.pbase, t.dbase, t.n0, t.ncols, t.mrows,
-                  t.sbase, t.dump, t.chken, t.poison_addr, t.mismatch, t.expw));
+    void'($fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d",
+        t.slot,
+        t.tag,
+        t.intm,
+        t.ofmt,
+        t.relu,
+        t.clip,
+        t.zp,
+        t.clo,
+        t.chi
+    ));
+    void'($fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d %d",
+        t.pbase,
+        t.dbase,
+        t.n0,
+        t.ncols,
+        t.mrows,
+        t.sbase,
+        t.dump,
+        t.chken,
+        t.poison_addr,
+        t.mismatch,
+        t.expw
+    ));
     void'($fscanf(fd, "%d %d %d %d", t.lo0, t.hi0, t.lo1, t.hi1));
     void'($fscanf(fd, "%d", n));
     for (int i = 0; i < n; i++) begin
@@ -157,13 +181,13 @@ module mld_vpu_tb;
   endtask
 
   // Scratchpad read port with in-order responses
-  int rd_queue[$];
-  int rd_delay[$];
+  int rd_queue  [$];
+  int rd_delay  [$];
   int cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
-    spm_vrd_rsp_valid <= 1'b0;
+    spm_vrd_rsp_valid  <= 1'b0;
     spm_vrd_rsp_poison <= 16'd0;
     if (rst_n && vpu_rd_req_valid && spm_vrd_req_ready) begin
       rd_queue.push_back(int'(vpu_rd_req_addr));
@@ -176,7 +200,8 @@ module mld_vpu_tb;
       for (int l = 0; l < 16; l++) begin
         spm_vrd_rsp_data[l*32+:32] <= pmem.exists(base + 4 * l) ? pmem[base+4*l] : 32'hDEAD0000 + l;
         foreach (group[g]) begin
-          if (group[g].poison_addr != 0 && group[g].poison_addr == base + 4 * l) spm_vrd_rsp_poison[l] <= 1'b1;
+          if (group[g].poison_addr != 0 && group[g].poison_addr == base + 4 * l)
+            spm_vrd_rsp_poison[l] <= 1'b1;
         end
       end
     end
@@ -188,10 +213,12 @@ module mld_vpu_tb;
   always @(posedge clk) begin
     spm_vwr_req_ready <= !hold_writes && (($urandom % 4) != 0);
     if (rst_n && vpu_wr_req_valid && spm_vwr_req_ready) begin
-      if (vpu_wr_req_addr[5:0] != 6'd0) fail($sformatf("unaligned write address %h", vpu_wr_req_addr));
+      if (vpu_wr_req_addr[5:0] != 6'd0)
+        fail($sformatf("unaligned write address %h", vpu_wr_req_addr));
       for (int l = 0; l < 16; l++) begin
         if (vpu_wr_req_wmask[l]) begin
-          for (int b = 0; b < 4; b++) wmem[int'(vpu_wr_req_addr)+4*l+b] = vpu_wr_req_wdata[l*32+b*8+:8];
+          for (int b = 0; b < 4; b++)
+          wmem[int'(vpu_wr_req_addr)+4*l+b] = vpu_wr_req_wdata[l*32+b*8+:8];
         end
       end
     end
@@ -226,7 +253,7 @@ module mld_vpu_tb;
 
   task automatic issue(input tile_t t);
     logic [MLD_VCFG_W-1:0] cfg;
-    logic [MLD_TC_W-1:0] rec;
+    logic [  MLD_TC_W-1:0] rec;
     cfg = '0;
     cfg[MLD_VC_OFMT_LSB+:3] = t.ofmt[2:0];
     cfg[MLD_VC_RELU] = t.relu[0];
@@ -289,9 +316,9 @@ module mld_vpu_tb;
           @(negedge clk);
         end
         chk_dump_valid = 1'b1;
-        chk_dump_slot = group[g].slot[1:0];
+        chk_dump_slot  = group[g].slot[1:0];
         chk_dump_index = i[9:0];
-        chk_dump_data = group[g].words[i];
+        chk_dump_data  = group[g].words[i];
         @(negedge clk);
         chk_dump_valid = 1'b0;
       end
@@ -312,21 +339,37 @@ module mld_vpu_tb;
     foreach (group[g]) begin
       automatic tile_t t = group[g];
       automatic int bad = 0;
-      if (tend_seen[t.slot] != 1) fail($sformatf("tile %0d: %0d tile-end records", first + g, tend_seen[t.slot]));
+      if (tend_seen[t.slot] != 1)
+        fail($sformatf("tile %0d: %0d tile-end records", first + g, tend_seen[t.slot]));
       if (tend_wcount[t.slot] != t.expw[15:0])
-        fail($sformatf("tile %0d: write count %0d, expected %0d", first + g, tend_wcount[t.slot], t.expw));
+        fail($sformatf(
+             "tile %0d: write count %0d, expected %0d", first + g, tend_wcount[t.slot], t.expw));
       if (!tend_wacc[t.slot]) fail($sformatf("tile %0d: writes not all accepted", first + g));
       if (tend_lane_ok[t.slot] != (t.mismatch == 0))
-        fail($sformatf("tile %0d: lane check %0d with mismatch %0d", first + g, tend_lane_ok[t.slot], t.mismatch));
+        fail($sformatf(
+             "tile %0d: lane check %0d with mismatch %0d",
+             first + g,
+             tend_lane_ok[t.slot],
+             t.mismatch
+             ));
       if (tend_poison[t.slot] != (t.poison_addr != 0))
         fail($sformatf("tile %0d: poison flag %0d", first + g, tend_poison[t.slot]));
-      if (rows_seen[t.slot] != t.mrows) fail($sformatf("tile %0d: %0d output rows", first + g, rows_seen[t.slot]));
+      if (rows_seen[t.slot] != t.mrows)
+        fail($sformatf("tile %0d: %0d output rows", first + g, rows_seen[t.slot]));
       foreach (t.exp_addr[i]) begin
         if (!wmem.exists(t.exp_addr[i]) || wmem[t.exp_addr[i]] !== t.exp_byte[i]) begin
           bad++;
           if (bad < 4)
-            fail($sformatf("tile %0d ofmt %0d: byte at %h is %h, expected %h", first + g, t.ofmt, t.exp_addr[i],
-                           wmem.exists(t.exp_addr[i]) ? wmem[t.exp_addr[i]] : 8'hxx, t.exp_byte[i]));
+            fail($sformatf(
+                 "tile %0d ofmt %0d: byte at %h is %h, expected %h",
+                 first + g,
+                 t.ofmt,
+                 t.exp_addr[i],
+                 wmem.exists(
+                     t.exp_addr[i]
+                 ) ? wmem[t.exp_addr[i]] : 8'hxx,
+                 t.exp_byte[i]
+                 ));
         end
       end
       if (bad >= 4) fail($sformatf("tile %0d: %0d bytes differ", first + g, bad));
@@ -336,11 +379,13 @@ module mld_vpu_tb;
     foreach (wmem[a]) begin
       automatic int covered = 0;
       foreach (group[g]) begin
-        if ((a >= group[g].lo0 && a < group[g].hi0) || (a >= group[g].lo1 && a < group[g].hi1)) covered = 1;
+        if ((a >= group[g].lo0 && a < group[g].hi0) || (a >= group[g].lo1 && a < group[g].hi1))
+          covered = 1;
       end
       if (!covered) fail($sformatf("stray write at %h", a));
     end
-    if (credits != CREDITS) fail($sformatf("credits %0d after the group, expected %0d", credits, CREDITS));
+    if (credits != CREDITS)
+      fail($sformatf("credits %0d after the group, expected %0d", credits, CREDITS));
   endtask
 
   initial begin
@@ -388,7 +433,8 @@ module mld_vpu_tb;
         end
       join
       check_group(first);
-      $display("[vpu] tiles %0d to %0d checked, %0d errors so far", first, first + group.size() - 1, errors);
+      $display("[vpu] tiles %0d to %0d checked, %0d errors so far", first,
+               first + group.size() - 1, errors);
       first += group.size();
     end
     $display("[vpu] lowest credit count %0d of %0d", min_credits, CREDITS);

@@ -240,9 +240,9 @@ module mld_rcv (
   function automatic [MLD_TC_W-1:0] column_run;
     input [MLD_TC_W-1:0] tile;
     input [2:0] ofmt;
-    reg [5:0] bpos;
+    reg [ 5:0] bpos;
     reg [19:0] image;
-    reg [2:0] shift;
+    reg [ 2:0] shift;
     begin
       column_run = tile;
       bpos = {1'b0, tile[MLD_TC_BOFF_LSB+:MLD_TC_BOFF_W]} + NARROW_COLS;
@@ -568,14 +568,14 @@ module mld_rcv (
       // Load the issue register
       if (take_retry || take_new) begin
         sl_state_q[next_slot] <= MLD_RCV_SL_RUN;
-        sl_tile_q[next_slot] <= next_tile;
-        sl_role_q[next_slot] <= next_role;
-        sl_sel_q[next_slot] <= next_sel;
-        sl_expw_q[next_slot] <= mld_vpu_writes(next_tile, job_ofmt(next_tile[MLD_TC_TAG]));
-        sl_vrd_q[next_slot] <= 1'b0;
-        sl_tend_q[next_slot] <= 1'b0;
-        sl_tcnt_q[next_slot] <= 1'b0;
-        sl_wit_q[next_slot] <= witness_run && take_retry;
+        sl_tile_q[next_slot]  <= next_tile;
+        sl_role_q[next_slot]  <= next_role;
+        sl_sel_q[next_slot]   <= next_sel;
+        sl_expw_q[next_slot]  <= mld_vpu_writes(next_tile, job_ofmt(next_tile[MLD_TC_TAG]));
+        sl_vrd_q[next_slot]   <= 1'b0;
+        sl_tend_q[next_slot]  <= 1'b0;
+        sl_tcnt_q[next_slot]  <= 1'b0;
+        sl_wit_q[next_slot]   <= witness_run && take_retry;
         if (take_new) begin
           sl_abort_q[next_slot]  <= 1'b0;
           sl_poison_q[next_slot] <= 1'b0;
@@ -686,8 +686,7 @@ module mld_rcv (
         prov_q <= {PCOLS{1'b0}};
         mirror_streak_q <= 2'd0;
       end
-      repair_pend_q <= repair_pend_q + repair_new -
-          {2'd0, (repair_pend_q != 3'd0)};
+      repair_pend_q <= repair_pend_q + repair_new - {2'd0, (repair_pend_q != 3'd0)};
       cnt_retry_q <= do_retry || do_diag;
       cnt_transient_q <= wit_transient;
     end

@@ -68,7 +68,11 @@ module mld_rcv_chk #(
 
   // Issue and release hold until taken
   assert property (@(posedge clk) disable iff (!rst_n || rcv_fatal)
-      rcv_iss_valid && !feed_iss_ready |=> rcv_iss_valid && $stable(rcv_iss_slot) && $stable(rcv_iss_tile))
+      rcv_iss_valid && !feed_iss_ready |=> rcv_iss_valid && $stable(
+      rcv_iss_slot
+  ) && $stable(
+      rcv_iss_tile
+  ))
   else $error("issue changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n || rcv_fatal)

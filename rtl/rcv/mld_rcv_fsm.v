@@ -37,9 +37,9 @@ module mld_rcv_fsm (
   reg [MLD_RCV_ST_W-1:0] state_d;
 
   assign fsm_state = state_q;
-  assign fsm_busy = (state_q != MLD_RCV_ST_IDLE);
-  assign fsm_hold = (state_q == MLD_RCV_ST_RETRY_NARROW) || (state_q == MLD_RCV_ST_WITNESS_NARROW);
-  assign fsm_dead = (state_q == MLD_RCV_ST_FATAL);
+  assign fsm_busy  = (state_q != MLD_RCV_ST_IDLE);
+  assign fsm_hold  = (state_q == MLD_RCV_ST_RETRY_NARROW) || (state_q == MLD_RCV_ST_WITNESS_NARROW);
+  assign fsm_dead  = (state_q == MLD_RCV_ST_FATAL);
 
   // Next state
   always @* begin

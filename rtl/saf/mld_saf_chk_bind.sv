@@ -26,7 +26,9 @@ module mld_saf_chk (
   assert property (@(posedge clk) disable iff (!rst_n) alarm_nonfatal |=> alarm_nonfatal)
   else $error("non-fatal alarm dropped");
 
-  assert property (@(posedge clk) disable iff (!rst_n) alarm_cause != 8'h00 |=> $stable(alarm_cause))
+  assert property (@(posedge clk) disable iff (!rst_n) alarm_cause != 8'h00 |=> $stable(
+      alarm_cause
+  ))
   else $error("alarm cause overwritten");
 
   // Store expectations never exceed the queue

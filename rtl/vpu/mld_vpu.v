@@ -404,7 +404,7 @@ module mld_vpu (
         end
       end else if (r_half_word) begin
         narrow_bytes[j*8+:8] = r_data_q[p*32+:8];
-        narrow_lanes[j>>2] = narrow_lanes[j>>2] | r_mask_q[p];
+        narrow_lanes[j>>2]   = narrow_lanes[j>>2] | r_mask_q[p];
       end else begin
         row_wdata[j*16+:16] = r_data_q[p*32+:16];
         row_wmask[j>>1] = row_wmask[j>>1] | r_mask_q[p];

@@ -40,8 +40,13 @@ module mld_vpu_chk #(
 
   // Write requests hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
-      vpu_wr_req_valid && !spm_vwr_req_ready |=> vpu_wr_req_valid && $stable(vpu_wr_req_addr) &&
-      $stable(vpu_wr_req_wdata) && $stable(vpu_wr_req_wmask))
+      vpu_wr_req_valid && !spm_vwr_req_ready |=> vpu_wr_req_valid && $stable(
+      vpu_wr_req_addr
+  ) && $stable(
+      vpu_wr_req_wdata
+  ) && $stable(
+      vpu_wr_req_wmask
+  ))
   else $error("staging write changed before it was accepted");
 
   assert property (@(posedge clk) disable iff (!rst_n) vpu_wr_req_valid |-> vpu_wr_req_addr[5:0] == 6'd0)

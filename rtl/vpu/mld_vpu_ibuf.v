@@ -97,8 +97,8 @@ module mld_vpu_ibuf (
         bank_wtag[b] = skid_tag_q;
         bank_wdata[b] = skid_data_q;
       end else if (in_direct && (in_bank == b[0])) begin
-        bank_ce[b] = 1'b1;
-        bank_we[b] = 1'b1;
+        bank_ce[b]   = 1'b1;
+        bank_we[b]   = 1'b1;
         bank_addr[b] = wr_ptr_q[PTR_W-1:1];
       end
     end

@@ -76,8 +76,8 @@ module mld_vpu_lane (
     reg signed [12:0] by_prec;
     reg signed [12:0] by_range;
     begin
-      by_prec = 13'sd63 - $signed({6'd0, zeros}) - $signed({8'd0, prec}) + 13'sd1;
-      by_range = 13'sd2 - $signed({5'd0, bias}) - $signed({8'd0, prec}) - expo;
+      by_prec   = 13'sd63 - $signed({6'd0, zeros}) - $signed({8'd0, prec}) + 13'sd1;
+      by_range  = 13'sd2 - $signed({5'd0, bias}) - $signed({8'd0, prec}) - expo;
       drop_bits = (by_prec > by_range) ? by_prec : by_range;
     end
   endfunction
@@ -97,8 +97,8 @@ module mld_vpu_lane (
     reg [6:0] index;
     begin
       negated = -drop;
-      amount = 7'd0;
-      below = 64'd0;
+      amount  = 7'd0;
+      below   = 64'd0;
       if (drop <= 0) begin
         amount = negated[6:0];
         kept = value << amount;
@@ -388,12 +388,12 @@ module mld_vpu_lane (
       end
     end else begin
       mv_valid <= {mv_valid[1:0], s2_valid};
-      mv_relu  <= {mv_relu[1:0], s2_relu};
-      mv_clip  <= {mv_clip[1:0], s2_clip};
-      mv_sign  <= {mv_sign[1:0], s2_sign};
-      mv_nan   <= {mv_nan[1:0], s2_nan};
-      mv_inf   <= {mv_inf[1:0], s2_inf};
-      mv_zero  <= {mv_zero[1:0], s2_zero};
+      mv_relu <= {mv_relu[1:0], s2_relu};
+      mv_clip <= {mv_clip[1:0], s2_clip};
+      mv_sign <= {mv_sign[1:0], s2_sign};
+      mv_nan <= {mv_nan[1:0], s2_nan};
+      mv_inf <= {mv_inf[1:0], s2_inf};
+      mv_zero <= {mv_zero[1:0], s2_zero};
       mv_kind[0] <= s2_kind;
       mv_ofmt[0] <= s2_ofmt;
       mv_zp[0] <= s2_zp;
@@ -558,7 +558,7 @@ module mld_vpu_lane (
 
   // Stage 8, zero point, saturation, ReLU and clip, and FP add alignment
   wire signed [16:0] int_zp = $signed({s7_int[15], s7_int}) + $signed({{9{s7_zp[7]}}, s7_zp});
-  reg signed [7:0] int_out;
+  reg signed  [ 7:0] int_out;
   always @* begin
     if (int_zp > 17'sd127) begin
       int_out = 8'sd127;
@@ -629,11 +629,11 @@ module mld_vpu_lane (
       s8_expo          <= 13'sd0;
     end else begin
       s8_valid <= s7_valid;
-      s8_kind  <= s7_kind;
-      s8_ofmt  <= s7_ofmt;
-      s8_relu  <= s7_relu;
-      s8_raw   <= s7_raw;
-      s8_int   <= int_out;
+      s8_kind <= s7_kind;
+      s8_ofmt <= s7_ofmt;
+      s8_relu <= s7_relu;
+      s8_raw <= s7_raw;
+      s8_int <= int_out;
       s8_special <= x_nan || y_nan || x_inf || y_inf;
       if (x_nan || y_nan || (x_inf && y_inf && (s7_mul[31] != s7_bias[31]))) begin
         s8_special_value <= 32'h7FC00000;
@@ -745,8 +745,9 @@ module mld_vpu_lane (
 
   // Stage 11, round the sum and apply ReLU
   wire [25:0] add_sig = round_sig(s10_mag, s10_drop);
-  wire [31:0] add_packed = (s10_mag == 64'd0) ? {s10_sign, 31'd0} :
-      pack_fp(s10_sign, add_sig, s10_expo, s10_drop, MLD_OFMT_FP32);
+  wire [31:0] add_packed = (s10_mag == 64'd0) ? {s10_sign, 31'd0} : pack_fp(
+      s10_sign, add_sig, s10_expo, s10_drop, MLD_OFMT_FP32
+  );
   wire [31:0] add_value = s10_special ? s10_special_value : add_packed;
   wire add_nan = (add_value[30:23] == 8'hFF) && (add_value[22:0] != 23'd0);
   wire [31:0] relu_value = (s10_relu && add_value[31] && !add_nan) ? 32'd0 : add_value;

@@ -63,8 +63,14 @@ module mld_vpu_param (
   wire job_valid;
   wire job_ready;
   wire [JOB_W-1:0] job_data;
-  wire [JOB_W-1:0] job_in = {par_iss_fp, mld_vpu_two_blocks(par_iss_place, par_iss_ncols), par_iss_base,
-                             par_iss_ncols, par_iss_place, par_iss_slot};
+  wire [JOB_W-1:0] job_in = {
+    par_iss_fp,
+    mld_vpu_two_blocks(par_iss_place, par_iss_ncols),
+    par_iss_base,
+    par_iss_ncols,
+    par_iss_place,
+    par_iss_slot
+  };
   /* verilator lint_off UNUSEDSIGNAL */
   // Occupancy and a full queue are not needed, one job per slot at most
   wire job_in_ready;
@@ -108,7 +114,7 @@ module mld_vpu_param (
   wire [SPAW-1:0] half_off = half_q ? MLD_VPU_PORT_BYTES[SPAW-1:0] : {SPAW{1'b0}};
 
   assign vpu_rd_req_valid = job_valid && rsp_room;
-  assign vpu_rd_req_addr = job_base + grp_off + vec_off + half_off;
+  assign vpu_rd_req_addr  = job_base + grp_off + vec_off + half_off;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,7 +182,7 @@ module mld_vpu_param (
   genvar g;
   generate
     for (g = 0; g < DCOLS; g = g + 1) begin : g_scatter
-      wire [5:0] place = {1'b0, rsp_place} + g[5:0];
+      wire [ 5:0] place = {1'b0, rsp_place} + g[5:0];
       wire [31:0] word = spm_vrd_rsp_data[place[3:0]*32+:32];
       assign lane_hit[g] = rsp_take && (place[5:4] == {rsp_grp, rsp_half});
       assign lane_bad[g] = lane_hit[g] && spm_vrd_rsp_poison[place[3:0]] && (g < rsp_ncols);
@@ -222,9 +228,9 @@ module mld_vpu_param (
 
   generate
     for (g = 0; g < MLD_SLOTS * DCOLS; g = g + 1) begin : g_out
-      assign par_bias[g*32+:32] = bias_q[g];
+      assign par_bias[g*32+:32]  = bias_q[g];
       assign par_scale[g*32+:32] = scale_q[g];
-      assign par_shift[g*6+:6] = shift_q[g];
+      assign par_shift[g*6+:6]   = shift_q[g];
     end
   endgenerate
 
