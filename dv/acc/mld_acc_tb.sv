@@ -52,6 +52,46 @@ module mld_acc_tb;
 
   always #5 clk = !clk;
 
+  // FP32 adder on its own, against softfloat vectors
+  logic [31:0] fadd_a = '0;
+  logic [31:0] fadd_b = '0;
+  logic [31:0] fadd_sum;
+  logic fadd_done = 1'b0;
+  int fadd_checked = 0;
+
+  mld_acc_fadd u_fadd_check (
+      .clk     (clk),
+      .fadd_a  (fadd_a),
+      .fadd_b  (fadd_b),
+      .fadd_sum(fadd_sum)
+  );
+
+  initial begin
+    string path;
+    int fd;
+    logic [31:0] a, b, sum;
+    logic [31:0] expected[$];
+    if (!$value$plusargs("fadd=%s", path)) $fatal(1, "missing +fadd");
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(fd, "%h %h %h", a, b, sum) == 3) begin
+      @(negedge clk);
+      fadd_a = a;
+      fadd_b = b;
+      expected.push_back(sum);
+      if (expected.size() > 2) begin
+        sum = expected.pop_front();
+        fadd_checked++;
+        if (fadd_sum !== sum) begin
+          if (errors < 20) $display("ERROR adder gave %h, expected %h", fadd_sum, sum);
+          errors++;
+        end
+      end
+    end
+    $display("[tb] FP32 adder: %0d sums compared", fadd_checked);
+    fadd_done = 1'b1;
+  end
+
   typedef struct {
     logic [MLD_RT_W-1:0] tag;
     logic [PCOLS-1:0] dbe;
@@ -65,6 +105,7 @@ module mld_acc_tb;
   int fin_seen = 0;
   int out_seen = 0;
   int errors = 0;
+  int queued_writes = 0;
 
   // Flip stored bits through the RAM model
   logic inject = 1'b0;
@@ -123,13 +164,14 @@ module mld_acc_tb;
         expect_row = out_rows.pop_front();
         out_seen++;
         if (acc_out_tag !== expect_row.tag ||
-            ((acc_out_data ^ expect_row.data[DCOLS*32-1:0]) & lane_mask(expect_row.dbe, DCOLS)) != '0) begin
+            ((acc_out_data ^ expect_row.data[DCOLS*32-1:0]) & lane_mask(expect_row.dbe, DCOLS)[DCOLS*32-1:0]) != '0) begin
           $display("ERROR output row %0d tag %h, expected %h", out_seen, acc_out_tag, expect_row.tag);
           errors++;
         end
       end
     end
-    if (rst_n) corrections_seen += acc_ecc_corr;
+    if (rst_n) corrections_seen += int'(acc_ecc_corr);
+    if (rst_n) queued_writes += $countones(dut.queue_push);
   end
 
   task automatic load_expected(string path);
@@ -210,6 +252,7 @@ module mld_acc_tb;
     end
     pea_res_valid = 1'b0;
     repeat (30) @(negedge clk);
+    wait (fadd_done);
 
     if (fin_rows.size() != 0 || out_rows.size() != 0) begin
       $display("ERROR %0d finished and %0d output rows never arrived", fin_rows.size(), out_rows.size());
@@ -217,6 +260,11 @@ module mld_acc_tb;
     end
     if (corrections_seen != corrections_expected) begin
       $display("ERROR %0d corrections counted, expected %0d", corrections_seen, corrections_expected);
+      errors++;
+    end
+    $display("[tb] %0d writes went through the write queues", queued_writes);
+    if (queued_writes == 0) begin
+      $display("ERROR no bank conflict was exercised");
       errors++;
     end
     $display("[tb] %0d rows sent, %0d finished and %0d output rows compared, %0d corrections, %0d errors",

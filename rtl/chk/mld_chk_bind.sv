@@ -1,0 +1,74 @@
+// Checker assertions
+
+module mld_chk_sva #(
+    parameter int PCOLS = 35,
+    parameter int ROW_LAT = 23,
+    parameter int ALIGN = 15
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic end_r0,
+    input logic res_valid,
+    input logic res_end,
+    input logic lane_done,
+    input logic chk_vrd_valid,
+    input logic [PCOLS-1:0] chk_vrd_role_fail,
+    input logic [PCOLS-1:0] chk_vrd_obs_fail,
+    input logic [PCOLS-1:0] chk_vrd_obs_eval,
+    input logic dump_row,
+    input logic dump_start,
+    input logic dump_active,
+    input logic dump_reading
+);
+
+  // Check every tile end gives exactly one verdict a fixed time later
+  verdict_follows_end :
+  assert property (@(posedge clk) disable iff (!rst_n) end_r0 |-> ##(ROW_LAT + 1) chk_vrd_valid)
+  else $error("tile end without a verdict");
+
+  verdict_has_end :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_vrd_valid |-> $past(end_r0, ROW_LAT + 1))
+  else $error("verdict without a tile end");
+
+  // Check the column results meet the tile's last row check
+  columns_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_done |-> ##ALIGN (res_valid && res_end))
+  else $error("column results out of step with the row checks");
+
+  // Check a column is never both a failing role and an observer
+  roles_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_vrd_valid |-> ((chk_vrd_role_fail & (chk_vrd_obs_fail | chk_vrd_obs_eval)) == '0))
+  else $error("role and observer results overlap");
+
+  // Check a dump never overlaps the next dumped tile
+  dump_ram_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dump_row && dump_reading))
+  else $error("dump rows written while the previous dump is read");
+
+  dump_not_restarted :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dump_start && dump_active))
+  else $error("dump started before the previous one finished");
+
+endmodule
+
+bind mld_chk mld_chk_sva #(
+    .PCOLS  (DCOLS + 3),
+    .ROW_LAT(ROW_LAT),
+    .ALIGN  (ALIGN)
+) u_chk_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .end_r0           (end_r0),
+    .res_valid        (res_valid),
+    .res_end          (res_end),
+    .lane_done        (lane_res_valid[0]),
+    .chk_vrd_valid    (chk_vrd_valid),
+    .chk_vrd_role_fail(chk_vrd_role_fail),
+    .chk_vrd_obs_fail (chk_vrd_obs_fail),
+    .chk_vrd_obs_eval (chk_vrd_obs_eval),
+    .dump_row         (dump_row),
+    .dump_start       (dump_start),
+    .dump_active      (u_dump.active_q),
+    .dump_reading     (u_dump.active_q && (u_dump.in_csum || u_dump.in_mag))
+);
