@@ -145,13 +145,21 @@ module mld_acc (
   wire [ENTRY_W-1:0] queue_head[0:MLD_ACC_BANKS-1];
   wire [MLD_ACC_WQ_DEPTH*ENTRY_W-1:0] queue_entries[0:MLD_ACC_BANKS-1];
   wire [MLD_ACC_WQ_DEPTH-1:0] queue_valid[0:MLD_ACC_BANKS-1];
-  wire [ENTRY_W-1:0] entry_p4 = {dbe_p4, result_p4, row_p4};
+  // Writes leave from stage 5, an odd distance from the read in stage 0, so consecutive
+  // rows never meet on one bank
+  reg valid_p5;
+  reg [MLD_RT_W-1:0] tag_p5;
+  reg [DATA_W-1:0] result_p5;
+  reg [PCOLS-1:0] dbe_p5;
+  wire [MLD_RT_ROW_W-1:0] row_p5 = tag_p5[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
+  wire write_p5 = valid_p5 && !tag_p5[MLD_RT_LAST];
+  wire [ENTRY_W-1:0] entry_p5 = {dbe_p5, result_p5, row_p5};
 
   // Bank port use: a read wins, then the queue head, then a direct write
   wire [MLD_ACC_BANKS-1:0] bank_read;
   wire [MLD_ACC_BANKS-1:0] bank_write;
   wire [MLD_ACC_BANKS-1:0] write_direct;
-  wire [MLD_ACC_BANKS-1:0] write_p4_bank;
+  wire [MLD_ACC_BANKS-1:0] write_p5_bank;
   wire [MLD_ACC_BANK_AW-1:0] bank_addr[0:MLD_ACC_BANKS-1];
   wire [DATA_W-1:0] bank_wdata[0:MLD_ACC_BANKS-1];
   wire [PCOLS-1:0] bank_wpoison[0:MLD_ACC_BANKS-1];
@@ -162,14 +170,14 @@ module mld_acc (
 
       // Row bit 0 selects the bank and is not part of the address
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [ENTRY_W-1:0] write_entry = queue_busy ? queue_head[bank] : entry_p4;
+      wire [ENTRY_W-1:0] write_entry = queue_busy ? queue_head[bank] : entry_p5;
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign bank_read[bank] = read_p0 && (row_p0[0] == bank[0]);
-      assign write_p4_bank[bank] = write_p4 && (row_p4[0] == bank[0]);
+      assign write_p5_bank[bank] = write_p5 && (row_p5[0] == bank[0]);
       assign queue_pop[bank] = !bank_read[bank] && queue_busy;
-      assign write_direct[bank] = !bank_read[bank] && !queue_busy && write_p4_bank[bank];
-      assign queue_push[bank] = write_p4_bank[bank] && (bank_read[bank] || queue_busy);
+      assign write_direct[bank] = !bank_read[bank] && !queue_busy && write_p5_bank[bank];
+      assign queue_push[bank] = write_p5_bank[bank] && (bank_read[bank] || queue_busy);
       assign bank_write[bank] = queue_pop[bank] || write_direct[bank];
       assign bank_addr[bank] = bank_read[bank] ? row_p0[MLD_RT_ROW_W-1:1] :
           write_entry[MLD_RT_ROW_W-1:1];
@@ -183,7 +191,7 @@ module mld_acc (
           .clk         (clk),
           .rst_n       (rst_n),
           .wq_push     (queue_push[bank]),
-          .wq_push_data(entry_p4),
+          .wq_push_data(entry_p5),
           .wq_pop      (queue_pop[bank]),
           .wq_head     (queue_head[bank]),
           .wq_entries  (queue_entries[bank]),
@@ -254,6 +262,11 @@ module mld_acc (
         fwd_data_p0 = probe[MLD_RT_ROW_W+:DATA_W];
         fwd_dbe_p0  = probe[MLD_RT_ROW_W+DATA_W+:PCOLS];
       end
+    end
+    if (write_p5 && (row_p5 == row_p0)) begin
+      fwd_hit_p0  = 1'b1;
+      fwd_data_p0 = result_p5;
+      fwd_dbe_p0  = dbe_p5;
     end
     if (write_p4 && (row_p4 == row_p0)) begin
       fwd_hit_p0  = 1'b1;
@@ -381,35 +394,34 @@ module mld_acc (
   wire out_p4 = finish_p4 && (tag_p4[MLD_RT_KIND_LSB+:MLD_RK_W] == MLD_RK_DATA);
   reg fin_valid_q;
   reg out_valid_q;
-  reg [MLD_RT_W-1:0] fin_tag_q;
-  reg [DATA_W-1:0] fin_data_q;
-  reg [PCOLS-1:0] fin_dbe_q;
   reg [DCOLS*MLD_ACC_WORD_W-1:0] out_data_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_p5 <= 1'b0;
+      tag_p5 <= {MLD_RT_W{1'b0}};
       fin_valid_q <= 1'b0;
       out_valid_q <= 1'b0;
-      fin_tag_q   <= {MLD_RT_W{1'b0}};
     end else begin
+      valid_p5 <= valid_p4;
+      tag_p5 <= tag_p4;
       fin_valid_q <= finish_p4;
       out_valid_q <= out_p4;
-      fin_tag_q   <= tag_p4;
     end
   end
 
   always @(posedge clk) begin
-    fin_data_q <= result_p4;
-    fin_dbe_q  <= dbe_p4;
+    result_p5 <= result_p4;
+    dbe_p5 <= dbe_p4;
     out_data_q <= remap_p4;
   end
 
   assign acc_fin_valid = fin_valid_q;
-  assign acc_fin_tag   = fin_tag_q;
-  assign acc_fin_data  = fin_data_q;
-  assign acc_fin_dbe   = fin_dbe_q;
+  assign acc_fin_tag   = tag_p5;
+  assign acc_fin_data  = result_p5;
+  assign acc_fin_dbe   = dbe_p5;
   assign acc_out_valid = out_valid_q;
-  assign acc_out_tag   = fin_tag_q;
+  assign acc_out_tag   = tag_p5;
   assign acc_out_data  = out_data_q;
   assign acc_ecc_corr  = corr_count_q;
 
