@@ -1,0 +1,267 @@
+Recovery unit
+=============
+
+mld_rcv sits between the planner in mld_cmd and the datapath. It gives every
+planned tile a slot and a tile map, issues it to mld_feed, collects the
+results of each run and then releases the tile, runs it again or stops the
+engine. It also owns the committed fault map. The recovery state machine is a
+separate module (mld_rcv_fsm) so that mld_saf can run a shadow copy of it.
+
+Slots and issue
+---------------
+
+The slot table has ``MLD_SLOTS`` (4) entries, and the slot index travels with
+the tile through the datapath. A slot is taken when a tile is loaded into the
+issue register and is freed when the tile is released, dropped or ends in a
+fatal error. While every slot is busy, ``rcv_tile_ready`` stays low.
+
+A slot that waits for another run is issued before any new tile. The issue
+register holds ``rcv_iss_*`` until ``feed_iss_ready``. The issued record is
+the planner's record with ``ATT`` set to the run number (0, 1 or 2) and, on a
+narrowed map, ``NCOLS`` reduced to ``DCOLS-1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot state
+     - Meaning
+   * - free
+     - no tile
+   * - run
+     - issued, waiting for the verdict, the tile-end record and the count result
+   * - retry
+     - waiting to be issued again (a retry or a one-column run)
+   * - release
+     - waiting for the release register
+   * - show
+     - presented on ``rcv_rel_valid``
+
+Tile map
+--------
+
+The map is computed from the excluded columns, which are the committed
+faults plus any columns under diagnosis. A two-stage pipeline forms it, and
+nothing is issued until the map matches the current exclusions. The enabled
+logical columns are data ``0 .. DCOLS-1``, checksum ``DCOLS`` and magnitude
+``DCOLS+1``. With two excluded columns, logical column ``DCOLS-1`` is dropped.
+The enabled logical columns are dealt out in order to the healthy physical
+columns in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Excluded columns
+     - Data width
+     - Spare (``DCOLS+2``)
+   * - none
+     - ``DCOLS``
+     - mirror of the magnitude column, select ``p-1``
+   * - one
+     - ``DCOLS``
+     - takes the one-place shift
+   * - two
+     - ``DCOLS-1``
+     - takes the two-place shift
+   * - three or more
+     - fatal
+     - 
+
+``rcv_iss_sel`` gives each physical column ``p`` the logical column it
+computes, and ``rcv_iss_lane`` gives each logical data lane ``l`` its
+physical source. Excluded columns get role off and select 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - ``rcv_iss_sel`` (logical column)
+     - ``rcv_iss_lane`` (physical source)
+   * - 0
+     - ``p``
+     - ``l``
+   * - 1
+     - ``p-1``
+     - ``l+1``
+   * - 2
+     - ``p-2``
+     - ``l+2``
+   * - 3
+     - ``p+1``
+     - not used
+
+Select 3 appears only on physical ``DCOLS-1`` and ``DCOLS`` when both
+excluded columns lie above them. For example, with faults at ``DCOLS`` and
+``DCOLS+2`` the checksum runs on ``DCOLS-1`` with select 3 and the magnitude
+on ``DCOLS+1`` with select 0.
+
+When a tile with ``NCOLS = DCOLS`` is issued on a narrowed map, its record
+carries ``NCOLS = DCOLS-1`` and the slot remembers the missing column. After
+that run passes, the slot is issued once more as a one-column run for logical
+column ``DCOLS-1``, and the tile is released only after both runs pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field of the one-column run
+     - Value
+   * - ``N0``
+     - ``N0 + DCOLS - 1``
+   * - ``NCOLS``
+     - 1
+   * - ``BOFF``, ``BBASE``
+     - ``(BOFF + DCOLS - 1) mod 32``, and ``BBASE2`` when that position wraps
+   * - ``SBASE``
+     - moved to the second staging image when ``(N0 mod 32) + DCOLS - 1`` is 32 or more
+   * - ``ATT``
+     - unchanged
+
+Release
+-------
+
+A tile is released when all three results of its last run are in and the
+following holds.
+
+* ``chk_vrd_class`` is pass or data exception.
+* ``vpu_tend_lane_ok`` and ``vpu_tend_wacc`` are set, ``vpu_tend_poison`` is
+  clear and ``vpu_tend_wcount`` equals the expected write count.
+* ``saf_tcnt_ok`` is set.
+* The tile is not poisoned and its job was not aborted.
+
+The expected write count is computed at issue by ``mld_vpu_writes`` in
+``mld_vpu_defs.vh``, the same function that mld_saf uses. Releases can leave
+in a different order from tile ``ID`` when a tile was retried, so mld_cmd
+must match them by tag and ID.
+
+Recovery decisions
+------------------
+
+One finished run is decided per cycle. A run that fails release counts as
+unlocated unless the checker class is located. In the table, new columns are
+the failing role columns that are not already excluded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Action
+   * - any
+     - passes
+     - release, or the one-column run if one is owed
+   * - third run (``ATT`` 2)
+     - fails
+     - fatal
+   * - first or second
+     - located with new columns
+     - witness retry with those columns excluded
+   * - first
+     - located with no new columns, or unlocated
+     - plain retry on the current map
+   * - second
+     - unlocated, or located with no new columns
+     - fatal
+
+A witness retry excludes the failing columns ``F`` from the map. Each column
+in ``F`` gets role witness and keeps the select it had in the failed run. When
+that run's verdict arrives, every column of ``F`` whose observer check was
+evaluated and failed is committed to the fault map. Otherwise the fault was
+transient and the map is unchanged. The retry is released only on its own
+role checks. Tiles issued while the diagnosis runs use the map without ``F``.
+If that map is narrowed, new tiles wait until the witness verdict is in.
+Only one diagnosis runs at a time. A tile that locates other new columns
+meanwhile waits for its decision until the diagnosis ends.
+
+A mirror failure does not hold a tile. When the spare is a mirror and its
+observer check fails on two decided tiles in a row, the spare is committed.
+
+The engine goes fatal when the decision table says so and when the excluded
+columns reach three, which also covers a third permanent column and a
+preloaded map with three columns. A new column that would make three
+excluded columns is therefore fatal at once, without a witness run.
+``rcv_fatal`` stays high until reset, nothing more is issued or released, and
+a release or issue being presented is withdrawn.
+
+Poison and abort
+----------------
+
+``feed_poison_valid`` and a tile-end record with ``vpu_tend_poison`` mark the
+slot poisoned. The tile drains but is never released, and one
+``rcv_job_err_valid`` pulse carries the tag, ``MLD_ERR_POISON`` and the
+address. For an operand that is ``feed_poison_addr``. The tile-end record has
+no address, so for a parameter read it is the job's ``PBASE``.
+
+``cmd_abort_valid`` marks every busy slot of that tag. A marked slot that
+waits for a retry or for the release register is freed at once. Slots still
+running drain and are then freed. A release already presented stays valid
+until ``cmd_rel_ready``, so mld_cmd must discard it.
+
+Counters and state
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Pulses
+   * - ``rcv_cnt_retry``
+     - once per retry decision (plain or witness)
+   * - ``rcv_cnt_transient``
+     - once per diagnosis in which a column of ``F`` passed
+   * - ``rcv_cnt_repair``
+     - once per committed column, one per cycle
+
+``cmd_fmap_we`` replaces the committed map and ends any diagnosis. It must
+only be used while no tile is in the engine. ``rcv_state`` is the
+mld_rcv_fsm state, padded to 8 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``rcv_state``
+     - State
+   * - 0
+     - idle
+   * - 1, 2
+     - witness retry waiting for issue (2 with a narrowed map)
+   * - 3, 4
+     - witness retry issued, waiting for its verdict (4 narrowed)
+   * - 5
+     - fatal
+
+The shadow copy takes the FSM inputs ``fsm_start``, ``fsm_narrow``,
+``fsm_issue``, ``fsm_done``, ``fsm_cancel`` and ``fsm_fatal`` from mld_rcv.
+
+Verification
+------------
+
+``make test-rcv_unit`` runs dv/rcv/mld_rcv_tb.sv at the reduced size with the
+bound checker mld_rcv_chk. The testbench plays the checker, mld_vpu and
+mld_saf from a column fault model and compares every issued map with a map
+it builds by listing the healthy columns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Result
+   * - every fault map of up to two columns and all 165 three-column maps
+     - 232 maps, three-column maps fatal with no issue, the rest exact
+   * - clean, transient, permanent data and checksum column
+     - fault map, retries, transients and repairs as expected, all tiles released once
+   * - second permanent column
+     - narrowed map, one-column runs issued, all tiles released
+   * - third permanent column, unlocated twice
+     - fatal
+   * - lane mismatch, unlocated once
+     - one plain retry, all tiles released
+   * - mirror failing on consecutive and on separate tiles
+     - spare committed only in the first case
+   * - poisoned operand
+     - one job error, that tile never released
+
+The bound checker asserts that every enabled logical column is placed on
+exactly one healthy column, that a tile is accepted only into a free slot,
+that a release has a passing verdict, tile-end record and count, and that
+issue and release hold until taken. The same test at the full size passed
+once by hand. It is not in ``make test`` because its build takes several
+minutes.
