@@ -31,6 +31,22 @@ $(TOP_FULL): $(TOP_TB_DEPS)
 .PHONY: top-build
 top-build: $(TOP_SMALL) $(TOP_FULL)
 
+TOP_MEM_TB  := $(BUILD)/top/mem/Vmld_axi_mem_tb
+
+$(TOP_MEM_TB): dv/common/mld_tb_pkg.sv dv/common/mld_axi_mem.sv dv/common/mld_axi_mem_tb.sv dv/common/mld_tb_mem.c
+	@mkdir -p $(BUILD)/top
+	@echo "[top] building the memory model self-test"
+	@$(VERILATOR) $(VTBFLAGS) dv/common/mld_tb_pkg.sv dv/common/mld_axi_mem.sv \
+	  dv/common/mld_axi_mem_tb.sv dv/common/mld_tb_mem.c --top-module mld_axi_mem_tb \
+	  --timescale 1ps/1ps -Mdir $(BUILD)/top/mem -o Vmld_axi_mem_tb > $(BUILD)/top/mem.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/top/mem.log; exit 1; }
+
+TESTS += top_axi_mem
+.PHONY: test-top_axi_mem
+test-top_axi_mem:
+	@scripts/run_test.sh top_axi_mem bash -c '$(MAKE) --no-print-directory $(TOP_MEM_TB) && \
+	  $(TOP_MEM_TB) +verilator+rand+reset+2 +verilator+seed+10'
+
 # Build if needed, then run one test on a fixed seed
 top_run = bash -c '$(MAKE) --no-print-directory $(TOP_$(1)) && \
   $(TOP_$(1)) +test=$(2) +seed=$(3) +verilator+rand+reset+2 +verilator+seed+$(3)'

@@ -26,41 +26,50 @@ interface mld_axil_if (
   int          timeout = 2000;
 
   task automatic idle();
-    awvalid <= 1'b0;
-    wvalid  <= 1'b0;
-    bready  <= 1'b0;
-    arvalid <= 1'b0;
-    rready  <= 1'b0;
-    awaddr  <= '0;
-    awprot  <= '0;
-    wdata   <= '0;
-    wstrb   <= '0;
-    araddr  <= '0;
-    arprot  <= '0;
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    bready  = 1'b0;
+    arvalid = 1'b0;
+    rready  = 1'b0;
+    awaddr  = '0;
+    awprot  = '0;
+    wdata   = '0;
+    wstrb   = '0;
+    araddr  = '0;
+    arprot  = '0;
   endtask
 
-  // Write with any strobe and return the response
+  // Sample handshakes at the falling edge and drive 1 ps after the rising edge.
+  // A task resumed by the rising edge runs before the design's clocked blocks
+  // in Verilator, so driving or sampling right at the edge races with them.
   task automatic write_raw(input logic [11:0] addr, input logic [31:0] data,
                            input logic [3:0] strb, output logic [1:0] resp);
     bit aw_done = 0;
     bit w_done = 0;
+    bit aw_hit;
+    bit w_hit;
+    bit b_hit;
     int waited = 0;
-    awvalid <= 1'b1;
-    awaddr  <= addr;
-    awprot  <= 3'b000;
-    wvalid  <= 1'b1;
-    wdata   <= data;
-    wstrb   <= strb;
-    bready  <= 1'b1;
+    awvalid = 1'b1;
+    awaddr  = addr;
+    awprot  = 3'b000;
+    wvalid  = 1'b1;
+    wdata   = data;
+    wstrb   = strb;
+    bready  = 1'b1;
     while (!(aw_done && w_done)) begin
+      @(negedge clk);
+      aw_hit = awvalid && awready;
+      w_hit  = wvalid && wready;
       @(posedge clk);
-      if (awvalid && awready) begin
+      #1;
+      if (aw_hit) begin
         aw_done = 1;
-        awvalid <= 1'b0;
+        awvalid = 1'b0;
       end
-      if (wvalid && wready) begin
+      if (w_hit) begin
         w_done = 1;
-        wvalid <= 1'b0;
+        wvalid = 1'b0;
       end
       if (++waited > timeout) begin
         $display("[axil] ERROR write 0x%03h not accepted after %0d cycles", addr, timeout);
@@ -70,9 +79,12 @@ interface mld_axil_if (
         return;
       end
     end
-    while (!bvalid) begin
+    do begin
+      @(negedge clk);
+      b_hit = bvalid;
+      resp  = bresp;
       @(posedge clk);
-      if (bvalid) break;
+      #1;
       if (++waited > timeout) begin
         $display("[axil] ERROR write 0x%03h has no response after %0d cycles", addr, timeout);
         errors++;
@@ -80,21 +92,24 @@ interface mld_axil_if (
         resp = 2'bxx;
         return;
       end
-    end
-    resp = bresp;
-    bready <= 1'b0;
+    end while (!b_hit);
+    bready = 1'b0;
   endtask
 
   // Read and return data and response
   task automatic read_raw(input logic [11:0] addr, output logic [31:0] data,
                           output logic [1:0] resp);
+    bit hit;
     int waited = 0;
-    arvalid <= 1'b1;
-    araddr  <= addr;
-    arprot  <= 3'b000;
-    rready  <= 1'b1;
+    arvalid = 1'b1;
+    araddr  = addr;
+    arprot  = 3'b000;
+    rready  = 1'b1;
     do begin
+      @(negedge clk);
+      hit = arready;
       @(posedge clk);
+      #1;
       if (++waited > timeout) begin
         $display("[axil] ERROR read 0x%03h not accepted after %0d cycles", addr, timeout);
         errors++;
@@ -103,11 +118,15 @@ interface mld_axil_if (
         resp = 2'bxx;
         return;
       end
-    end while (!arready);
-    arvalid <= 1'b0;
-    while (!rvalid) begin
+    end while (!hit);
+    arvalid = 1'b0;
+    do begin
+      @(negedge clk);
+      hit  = rvalid;
+      data = rdata;
+      resp = rresp;
       @(posedge clk);
-      if (rvalid) break;
+      #1;
       if (++waited > timeout) begin
         $display("[axil] ERROR read 0x%03h has no response after %0d cycles", addr, timeout);
         errors++;
@@ -116,10 +135,8 @@ interface mld_axil_if (
         resp = 2'bxx;
         return;
       end
-    end
-    data = rdata;
-    resp = rresp;
-    rready <= 1'b0;
+    end while (!hit);
+    rready = 1'b0;
   endtask
 
   // Checked accesses

@@ -82,6 +82,7 @@ endtask
 
 task automatic wait_cycles(int count);
   repeat (count) @(posedge clk);
+  #1;
 endtask
 
 // Reset the engine and the memory together
@@ -95,7 +96,7 @@ task automatic apply_reset(int hold);
   ring_tail = 0;
   fmap_lo = 0;
   fmap_hi = 0;
-  repeat (3) @(posedge clk);
+  wait_cycles(3);
 endtask
 
 // Register helpers

@@ -412,24 +412,31 @@ task automatic test_reset();
   // Reset while idle, then a register access in the first cycle after release
   @(negedge clk);
   rst_n = 1'b0;
-  axil.arvalid <= 1'b1;
-  axil.araddr  <= REG_ID;
-  axil.rready  <= 1'b1;
+  axil.arvalid = 1'b1;
+  axil.araddr  = REG_ID;
+  axil.rready  = 1'b1;
   repeat (4) @(negedge clk);
   rst_n = 1'b1;
   begin
     int waited = 0;
+    bit hit;
     do begin
+      @(negedge clk);
+      hit = axil.arready;
       @(posedge clk);
+      #1;
       waited++;
-    end while (!axil.arready && waited < 50);
-    axil.arvalid <= 1'b0;
-    while (!axil.rvalid && waited < 100) begin
+    end while (!hit && waited < 50);
+    axil.arvalid = 1'b0;
+    do begin
+      @(negedge clk);
+      hit  = axil.rvalid;
+      data = axil.rdata;
       @(posedge clk);
+      #1;
       waited++;
-    end
-    data = axil.rdata;
-    axil.rready <= 1'b0;
+    end while (!hit && waited < 100);
+    axil.rready = 1'b0;
     expect_eq("ID read right after reset", data, 32'h4D4C_4430);
     if (waited > 10) fail($sformatf("register read took %0d cycles after reset", waited));
   end
