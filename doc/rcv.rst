@@ -258,6 +258,8 @@ it builds by listing the healthy columns.
      - spare committed only in the first case
    * - poisoned operand
      - one job error, that tile never released
+   * - abort of one job while its tiles run
+     - its unreleased tiles are never released (one presented release excepted), the other job's tiles all are
 
 The bound checker asserts that every enabled logical column is placed on
 exactly one healthy column, that a tile is accepted only into a free slot,

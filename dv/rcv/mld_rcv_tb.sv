@@ -203,6 +203,7 @@ module mld_rcv_tb;
   int ntiles;
   int sent;
   int released[int];
+  int doomed[int];
   int retries, transients, repairs, job_errs;
   int colruns;
   int iss_count;
@@ -395,12 +396,24 @@ module mld_rcv_tb;
     cmd_fmap_we = 1'b0;
     ntiles = 12;
     waited = 0;
-    while (waited < 4000 && !(sent == ntiles && runs.size() == 0 && released.size() + missing_count(
-        c
-    ) >= ntiles)) begin
+    doomed.delete();
+    while (waited < 4000 && !(sent == ntiles && runs.size() == 0 &&
+                              released.size() + doomed.size() + (c.poison_id >= 0) >= ntiles)) begin
       @(negedge clk);
       waited++;
       if (rcv_fatal && waited > 300) break;
+
+      // Abort the job of the chosen tile right after it was taken
+      if (abort_id >= 0 && sent > abort_id) begin
+        for (int id = 0; id < sent; id++)
+        if (id % 2 == abort_id % 2 && !released.exists(id) && !(rcv_rel_valid && rcv_rel_id == id))
+          doomed[id] = 1;
+        cmd_abort_valid = 1'b1;
+        cmd_abort_tag = abort_id[0];
+        abort_id = -1;
+        @(negedge clk);
+        cmd_abort_valid = 1'b0;
+      end
     end
     repeat (100) @(negedge clk);
 
@@ -426,9 +439,7 @@ module mld_rcv_tb;
     if (!c.exp_fatal) begin
       missing = 0;
       for (int id = 0; id < ntiles; id++) begin
-        automatic
-        int
-        dropped = (id == c.poison_id) || (c.abort_id >= 0 && id % 2 == c.abort_id % 2 && id <= c.abort_id);
+        automatic int dropped = (id == c.poison_id) || doomed.exists(id);
         if (released.exists(id) && dropped)
           fail($sformatf("%s: tile %0d released after poison or abort", c.name, id));
         if (!released.exists(id) && !dropped) missing++;
@@ -437,17 +448,14 @@ module mld_rcv_tb;
     end else if (released.size() >= ntiles) begin
       fail($sformatf("%s: every tile released despite the fatal error", c.name));
     end
+    if (c.abort_id >= 0 && doomed.size() == 0) fail($sformatf("%s: abort caught no tile", c.name));
     $display(
         "[rcv] case %-22s fmap %b fatal %0d retries %0d transients %0d repairs %0d released %0d, %0d errors so far",
         c.name, rcv_fmap, rcv_fatal, retries, transients, repairs, released.size(), errors);
+    if (doomed.size() != 0)
+      $display("[rcv] case %-22s %0d tiles dropped by the abort", c.name, doomed.size());
   endtask
 
-  function automatic int missing_count(input case_t c);
-    int n = 0;
-    if (c.poison_id >= 0) n++;
-    if (c.abort_id >= 0) n += 3;
-    return n;
-  endfunction
 
   // Step through every fault map of up to two columns and a set of three-column maps
   task automatic sweep_maps();
@@ -539,6 +547,7 @@ module mld_rcv_tb;
     cases.push_back('{"mirror apart", none, none, -1, 0, -1, 0, 3, 6, -1, -1, -1, none, 0, 0, 0, 0,
                     0});
     cases.push_back('{"poison", none, none, -1, 0, -1, 0, -1, -1, -1, 5, -1, none, 0, 0, 0, 0, 0});
+    cases.push_back('{"abort", none, none, -1, 0, -1, 0, -1, -1, -1, -1, 5, none, 0, 0, 0, 0, 0});
     cases.push_back('{"wide pair", wide2, wide2, -1, 0, -1, 0, -1, -1, -1, -1, -1, wide2, 0, 0, 0,
                     0, 4});
     foreach (cases[i]) run_case(cases[i]);

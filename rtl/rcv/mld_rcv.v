@@ -248,6 +248,8 @@ module mld_rcv (
       bpos = {1'b0, tile[MLD_TC_BOFF_LSB+:MLD_TC_BOFF_W]} + NARROW_COLS;
       column_run[MLD_TC_N0_LSB+:MLD_TC_N0_W] = tile[MLD_TC_N0_LSB+:MLD_TC_N0_W] + {10'd0, NARROW_COLS};
       column_run[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W] = 6'd1;
+      // Keep the dump of the full run rather than overwrite it with one column
+      column_run[MLD_TC_DUMP] = 1'b0;
       column_run[MLD_TC_BOFF_LSB+:MLD_TC_BOFF_W] = bpos[4:0];
       if (bpos[5]) begin
         column_run[MLD_TC_BBASE_LSB+:MLD_SPA_W] = tile[MLD_TC_BBASE2_LSB+:MLD_SPA_W];
