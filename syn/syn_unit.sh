@@ -69,7 +69,7 @@ synth -flatten -top ${top}
 dfflibmap ${libargs} ${dont_use}
 abc -D ${period} ${libargs} ${dont_use}
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
-opt_clean -purge
+opt_clean
 tee -o ${out}/cells.rpt stat ${libargs}
 write_verilog -noattr ${out}/${top}.v
 YS
@@ -94,7 +94,7 @@ report_worst_slack -max -digits 1
 puts "section: tns"
 report_tns -digits 1
 puts "section: critical_path"
-report_checks -path_delay max -format full -digits 1
+report_checks -path_delay max -format full -fields {net} -digits 1
 exit
 TCL
 if ! sta -no_init -exit "${out}/sta.tcl" > "${out}/sta.rpt" 2>&1; then

@@ -30,7 +30,7 @@ module mld_pea_pe_tb;
   logic n_wld_buf, w_wld_buf;
   logic n_wld_int, w_wld_int;
   logic n_wld_absa, w_wld_absa;
-  logic [MLD_OP_W-1:0] n_wld_weight;
+  logic [ MLD_OP_W-1:0] n_wld_weight;
   logic [MLD_WOP_W-1:0] w_wld_weight;
   logic [31:0] n_psum_in, w_psum_in;
   logic [31:0] n_psum_out, w_psum_out;
@@ -70,15 +70,28 @@ module mld_pea_pe_tb;
 
   // Read one vector file
   task automatic load(string path, ref vec_t q[$]);
-    int fd;
-    int n;
+    int   fd;
+    int   n;
     vec_t v;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     void'($fscanf(fd, "%d", n));
     for (int i = 0; i < n; i++) begin
-      if ($fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h", v.int_mode, v.fa, v.abits, v.fb, v.bbits,
-                  v.absa, v.magrow, v.skipa, v.skipb, v.psum, v.expect_bits) != 11)
+      if ($fscanf(
+              fd,
+              "%h %h %h %h %h %h %h %h %h %h %h",
+              v.int_mode,
+              v.fa,
+              v.abits,
+              v.fb,
+              v.bbits,
+              v.absa,
+              v.magrow,
+              v.skipa,
+              v.skipb,
+              v.psum,
+              v.expect_bits
+          ) != 11)
         $fatal(1, "bad vector %0d in %s", i, path);
       q.push_back(v);
     end
@@ -96,9 +109,23 @@ module mld_pea_pe_tb;
     if (got !== v.expect_bits[31:0]) begin
       errors++;
       if (errors <= 20)
-        $display("[pe_tb] %s vector %0d MISMATCH int=%0d fa=%0d a=%h fb=%0d b=%h absa=%0d magrow=%0d skip=%0d%0d c=%h got %h expected %h",
-                 name, index, v.int_mode, v.fa, v.abits, v.fb, v.bbits, v.absa, v.magrow,
-                 v.skipa, v.skipb, v.psum, got, v.expect_bits);
+        $display(
+            "[pe_tb] %s vector %0d MISMATCH int=%0d fa=%0d a=%h fb=%0d b=%h absa=%0d magrow=%0d skip=%0d%0d c=%h got %h expected %h",
+            name,
+            index,
+            v.int_mode,
+            v.fa,
+            v.abits,
+            v.fb,
+            v.bbits,
+            v.absa,
+            v.magrow,
+            v.skipa,
+            v.skipb,
+            v.psum,
+            got,
+            v.expect_bits
+        );
     end
   endtask
 
@@ -114,8 +141,10 @@ module mld_pea_pe_tb;
     for (int cyc = 0; cyc < total + DEPTH + 2; cyc++) begin
       @(posedge clk);
       #1;
-      if (cyc >= DEPTH + 1 && cyc - DEPTH - 1 < nv.size()) check("narrow", cyc - DEPTH - 1, nv[cyc-DEPTH-1], n_psum_out);
-      if (cyc >= DEPTH + 1 && cyc - DEPTH - 1 < wv.size()) check("wide", cyc - DEPTH - 1, wv[cyc-DEPTH-1], w_psum_out);
+      if (cyc >= DEPTH + 1 && cyc - DEPTH - 1 < nv.size())
+        check("narrow", cyc - DEPTH - 1, nv[cyc-DEPTH-1], n_psum_out);
+      if (cyc >= DEPTH + 1 && cyc - DEPTH - 1 < wv.size())
+        check("wide", cyc - DEPTH - 1, wv[cyc-DEPTH-1], w_psum_out);
 
       n_wld_valid = cyc < nv.size();
       w_wld_valid = cyc < wv.size();
@@ -155,11 +184,13 @@ module mld_pea_pe_tb;
       if (cyc >= 3 && cyc - 3 < nv.size()) n_psum_in = nv[cyc-3].psum;
       if (cyc >= 3 && cyc - 3 < wv.size()) w_psum_in = wv[cyc-3].psum;
 
-      if (cyc > 0 && cyc % 5000 == 0) $display("[pe_tb] cycle %0d, %0d checked, %0d errors", cyc, checked, errors);
+      if (cyc > 0 && cyc % 5000 == 0)
+        $display("[pe_tb] cycle %0d, %0d checked, %0d errors", cyc, checked, errors);
     end
 
     $display("[pe_tb] %0d results checked, %0d mismatches", checked, errors);
-    if (checked != nv.size() + wv.size()) $fatal(1, "checked %0d of %0d vectors", checked, nv.size() + wv.size());
+    if (checked != nv.size() + wv.size())
+      $fatal(1, "checked %0d of %0d vectors", checked, nv.size() + wv.size());
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

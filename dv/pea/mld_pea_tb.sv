@@ -81,7 +81,8 @@ module mld_pea_tb;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     void'($fscanf(fd, "%d %d %d", rows, dcols, npass));
-    if (rows != ROWS || dcols != DCOLS) $fatal(1, "program is %0dx%0d, bench is %0dx%0d", rows, dcols, ROWS, DCOLS);
+    if (rows != ROWS || dcols != DCOLS)
+      $fatal(1, "program is %0dx%0d, bench is %0dx%0d", rows, dcols, ROWS, DCOLS);
     for (int p = 0; p < npass; p++) begin
       int w0, b, im, fa, fb, fw;
       void'($fscanf(fd, "%d %d %d %d %d %d %d", w0, b, im, fa, fb, fw, nrows));
@@ -111,7 +112,8 @@ module mld_pea_tb;
           as[k] = v0;
           ab[k] = v1;
         end
-        for (int c = 0; c < PCOLS; c++) if ($fscanf(fd, "%h", ex[c]) != 1) $fatal(1, "bad expected row in pass %0d", p);
+        for (int c = 0; c < PCOLS; c++)
+        if ($fscanf(fd, "%h", ex[c]) != 1) $fatal(1, "bad expected row in pass %0d", p);
         row_at[cyc] = r_cycle.size();
         r_cycle.push_back(cyc);
         r_pass.push_back(p);
@@ -124,7 +126,8 @@ module mld_pea_tb;
       end
     end
     $fclose(fd);
-    $display("[pea_tb] %s: %0d passes, %0d rows, last row at cycle %0d", path, npass, r_cycle.size(), last_cycle);
+    $display("[pea_tb] %s: %0d passes, %0d rows, last row at cycle %0d", path, npass,
+             r_cycle.size(), last_cycle);
   endtask
 
   // Drive one cycle of stimulus, with random values wherever nothing is valid
@@ -133,9 +136,10 @@ module mld_pea_tb;
     feed_wld_k = KW'($urandom);
     feed_wld_buf = 1'($urandom);
     feed_wld_int = 1'($urandom);
-    for (int l = 0; l < DCOLS; l++) feed_wld_narrow[l*MLD_OP_W+:MLD_OP_W] = MLD_OP_W'({$urandom, $urandom});
+    for (int l = 0; l < DCOLS; l++)
+      feed_wld_narrow[l*MLD_OP_W+:MLD_OP_W] = MLD_OP_W'({$urandom, $urandom});
     feed_wld_wide = {$urandom, $urandom, $urandom};
-    feed_wld_sel = {$urandom, $urandom, $urandom};
+    feed_wld_sel  = {$urandom, $urandom, $urandom};
     if (wld_at.exists(cyc)) begin
       int p, k;
       p = wld_at[cyc] / ROWS;
@@ -145,17 +149,20 @@ module mld_pea_tb;
       feed_wld_buf = p_buf[p][0];
       feed_wld_int = p_int[p][0];
       for (int l = 0; l < DCOLS; l++)
-        feed_wld_narrow[l*MLD_OP_W+:MLD_OP_W] = unpack_narrow(p_fb[p], w_bits[wld_at[cyc]][l], w_skip[wld_at[cyc]][l][0]);
+      feed_wld_narrow[l*MLD_OP_W+:MLD_OP_W] =
+          unpack_narrow(p_fb[p], w_bits[wld_at[cyc]][l], w_skip[wld_at[cyc]][l][0]);
       for (int l = 0; l < 2; l++)
-        feed_wld_wide[l*MLD_WOP_W+:MLD_WOP_W] = unpack_wide(p_fw[p], w_bits[wld_at[cyc]][DCOLS+l], w_skip[wld_at[cyc]][DCOLS+l][0]);
-      for (int c = 0; c < PCOLS; c++) feed_wld_sel[c*MLD_SEL_W+:MLD_SEL_W] = MLD_SEL_W'(p_sel[p][c]);
+      feed_wld_wide[l*MLD_WOP_W+:MLD_WOP_W] =
+          unpack_wide(p_fw[p], w_bits[wld_at[cyc]][DCOLS+l], w_skip[wld_at[cyc]][DCOLS+l][0]);
+      for (int c = 0; c < PCOLS; c++)
+      feed_wld_sel[c*MLD_SEL_W+:MLD_SEL_W] = MLD_SEL_W'(p_sel[p][c]);
     end
 
     feed_row_valid = 0;
-    feed_row_tag = MLD_RT_W'($urandom);
+    feed_row_tag   = MLD_RT_W'($urandom);
     if (row_at.exists(cyc)) begin
       feed_row_valid = 1;
-      feed_row_tag = MLD_RT_W'(r_tag[row_at[cyc]]);
+      feed_row_tag   = MLD_RT_W'(r_tag[row_at[cyc]]);
     end
 
     // Skew lane k by L*k cycles
@@ -165,7 +172,9 @@ module mld_pea_tb;
         int r, p;
         r = row_at[cyc-L*k];
         p = r_pass[r];
-        feed_act[k*MLD_ACT_W+:MLD_ACT_W] = {p_buf[p][0], r_magrow[r][0], unpack_narrow(p_fa[p], a_bits[r][k], a_skip[r][k][0])};
+        feed_act[k*MLD_ACT_W+:MLD_ACT_W] = {
+          p_buf[p][0], r_magrow[r][0], unpack_narrow(p_fa[p], a_bits[r][k], a_skip[r][k][0])
+        };
       end
     end
   endtask
@@ -179,7 +188,8 @@ module mld_pea_tb;
     int r;
     if (pea_res_valid_dup !== pea_res_valid) begin
       errors++;
-      $display("[pea_tb] cycle %0d: duplicate valid %b differs from valid %b", cyc, pea_res_valid_dup, pea_res_valid);
+      $display("[pea_tb] cycle %0d: duplicate valid %b differs from valid %b", cyc,
+               pea_res_valid_dup, pea_res_valid);
     end
     if (pea_res_valid !== 1'b1) return;
     if (next_row >= r_cycle.size()) begin
@@ -201,9 +211,18 @@ module mld_pea_tb;
       if (pea_res_data[c*32+:32] !== r_expect[r][c]) begin
         errors++;
         if (errors <= 20)
-          $display("[pea_tb] row %0d pass %0d column %0d sel %0d int %0d fa %0d fb %0d: got %h expected %h",
-                   r, r_pass[r], c, p_sel[r_pass[r]][c], p_int[r_pass[r]], p_fa[r_pass[r]], p_fb[r_pass[r]],
-                   pea_res_data[c*32+:32], r_expect[r][c]);
+          $display(
+              "[pea_tb] row %0d pass %0d column %0d sel %0d int %0d fa %0d fb %0d: got %h expected %h",
+              r,
+              r_pass[r],
+              c,
+              p_sel[r_pass[r]][c],
+              p_int[r_pass[r]],
+              p_fa[r_pass[r]],
+              p_fb[r_pass[r]],
+              pea_res_data[c*32+:32],
+              r_expect[r][c]
+          );
       end
     end
     if (next_row % 100 == 0) $display("[pea_tb] %0d rows checked, %0d errors", next_row, errors);
@@ -212,7 +231,8 @@ module mld_pea_tb;
   initial begin
     string prog;
     if (!$value$plusargs("prog=%s", prog)) prog = "build/pea/array_r8.prog";
-    if (mld_pea_lat(ROWS, L) != LAT_DOC) $fatal(1, "mld_pea_lat gives %0d, expected %0d", mld_pea_lat(ROWS, L), LAT_DOC);
+    if (mld_pea_lat(ROWS, L) != LAT_DOC)
+      $fatal(1, "mld_pea_lat gives %0d, expected %0d", mld_pea_lat(ROWS, L), LAT_DOC);
     load(prog);
     rst_n = 0;
     drive(-100);
@@ -224,8 +244,10 @@ module mld_pea_tb;
       @(posedge clk);
       #1;
     end
-    $display("[pea_tb] %0d of %0d rows, %0d result words checked, %0d errors", next_row, r_cycle.size(), words, errors);
-    if (next_row != r_cycle.size()) $fatal(1, "only %0d of %0d rows came out", next_row, r_cycle.size());
+    $display("[pea_tb] %0d of %0d rows, %0d result words checked, %0d errors", next_row,
+             r_cycle.size(), words, errors);
+    if (next_row != r_cycle.size())
+      $fatal(1, "only %0d of %0d rows came out", next_row, r_cycle.size());
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

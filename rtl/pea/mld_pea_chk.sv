@@ -37,7 +37,9 @@ module mld_pea_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) pea_res_valid == pea_res_valid_dup);
 
   a_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({feed_row_valid, feed_wld_valid}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {feed_row_valid, feed_wld_valid}
+  ));
 
   a_wld_k_range :
   assert property (@(posedge clk) disable iff (!rst_n) feed_wld_valid |-> 32'(feed_wld_k) < ROWS);
@@ -110,11 +112,17 @@ module mld_pea_chk #(
 
         a_load_trails_reader :
         assert property (@(posedge clk) disable iff (!rst_n) !overtaken)
-        else $error("column %0d row %0d: weight load overtook a row reading buffer %0d", c, j, read_buf);
+        else
+          $error(
+              "column %0d row %0d: weight load overtook a row reading buffer %0d", c, j, read_buf
+          );
 
         a_load_before_reader :
         assert property (@(posedge clk) disable iff (!rst_n) !stale)
-        else $error("column %0d row %0d: row read buffer %0d before its weights arrived", c, j, read_buf);
+        else
+          $error(
+              "column %0d row %0d: row read buffer %0d before its weights arrived", c, j, read_buf
+          );
       end
     end
   endgenerate

@@ -184,11 +184,10 @@ module mld_pea_fma (
   // Stop normalizing at the subnormal boundary
   wire signed [EW-1:0] lim_a2_d = wexp_a1 + SUBN_LIM;
   wire [5:0] sh_a2_d = ($signed({6'd0, lz_a2_d}) < lim_a2_d) ? lz_a2_d : lim_a2_d[5:0];
-  wire signed [EW-1:0] ebm1_a2_d = lim_a2_d - $signed({6'd0, sh_a2_d});
 
   reg [WIN-1:0] mag_a2;
   reg [5:0] sh_a2;
-  reg signed [EW-1:0] ebm1_a2;
+  reg signed [EW-1:0] lim_a2;
   reg sign_a2;
   reg spec_a2;
   reg [31:0] spec_val_a2;
@@ -197,22 +196,23 @@ module mld_pea_fma (
   always @(posedge clk) begin
     mag_a2 <= mag_a2_d;
     sh_a2 <= sh_a2_d;
-    ebm1_a2 <= ebm1_a2_d;
+    lim_a2 <= lim_a2_d;
     sign_a2 <= neg_a2_d ? sy_a1 : sx_a1;
     spec_a2 <= spec_a1 | cancel_a2_d;
     spec_val_a2 <= spec_a1 ? spec_val_a1 : 32'd0;
   end
 
   // A3: normalize, round and pack
+  wire signed [EW-1:0] ebm1_a3_d = lim_a2 - $signed({6'd0, sh_a2});
   wire [WIN-1:0] norm_a3_d = mag_a2 << sh_a2;
   wire [23:0] sig_a3_d = norm_a3_d[WIN-1:WIN-24];
   wire guard_a3_d = norm_a3_d[WIN-25];
   wire sticky_a3_d = |norm_a3_d[WIN-26:0];
   wire round_a3_d = guard_a3_d & (sticky_a3_d | sig_a3_d[0]);
-  wire ovf_a3_d = ebm1_a2 > 12'sd253;
+  wire ovf_a3_d = ebm1_a3_d > 12'sd253;
 
   // Adding the hidden bit into the exponent field also carries a rounded-up significand
-  wire [30:0] packed_a3_d = {ebm1_a2[7:0], 23'd0} + {7'd0, sig_a3_d} + {30'd0, round_a3_d};
+  wire [30:0] packed_a3_d = {ebm1_a3_d[7:0], 23'd0} + {7'd0, sig_a3_d} + {30'd0, round_a3_d};
 
   reg [31:0] res_a3;
   always @(posedge clk) begin

@@ -1,0 +1,15 @@
+# Unit synthesis and timing in ASAP7, outside the regression
+
+SYN_PERIOD ?= 2500
+
+# Time one narrow and one wide PE, the array's only multicycle datapath
+.PHONY: syn-units syn-unit
+syn-units:
+	@syn/syn_unit.sh mld_pe_narrow syn/pe_narrow.f $(SYN_PERIOD)
+	@syn/syn_unit.sh mld_pe_wide syn/pe_wide.f $(SYN_PERIOD)
+	@cat $(BUILD)/syn/mld_pe_narrow/summary.txt $(BUILD)/syn/mld_pe_wide/summary.txt
+
+# Time any other unit: make syn-unit SYN_TOP=<module> SYN_FILES=<file list> [SYN_PARAMS="ROWS=8 DCOLS=8"]
+syn-unit:
+	@test -n "$(SYN_TOP)" -a -n "$(SYN_FILES)" || { echo "[syn] set SYN_TOP and SYN_FILES"; exit 1; }
+	@syn/syn_unit.sh $(SYN_TOP) $(SYN_FILES) $(SYN_PERIOD) $(SYN_PARAMS)

@@ -1,0 +1,87 @@
+#!/usr/bin/env bash
+# Place and route one unit
+set -euo pipefail
+
+unit="$1"
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+cd "${root}"
+
+flow_home="${FLOW_HOME:-/opt/orfs/flow}"
+export FLOW_HOME="${flow_home}"
+export TMPDIR=/tmp
+if [ -z "${TERM:-}" ] || [ "${TERM}" = "dumb" ]; then
+  export TERM=xterm
+fi
+
+# Look up the unit
+row=$(awk -v u="${unit}" '$1 == u {print; exit}' syn/pnr/units.txt)
+if [ -z "${row}" ]; then
+  echo "[pnr] unknown unit ${unit}, see syn/pnr/units.txt"
+  exit 1
+fi
+read -r _ top params util density <<< "${row}"
+for tool in yosys openroad; do
+  command -v "${tool}" > /dev/null || { echo "[pnr] ${tool} not on PATH"; exit 1; }
+done
+if [ ! -f "${flow_home}/Makefile" ]; then
+  echo "[pnr] no flow Makefile in ${flow_home}"
+  exit 1
+fi
+
+work="${root}/build/pnr/${unit}"
+mkdir -p "${work}"
+export MLD_ROOT="${root}"
+export MLD_UNIT="${unit}"
+export MLD_TOP="${top}"
+export MLD_PARAMS="${params//[=,]/ }"
+export MLD_UTIL="${util}"
+export MLD_DENSITY="${density}"
+flow=(make -f "${flow_home}/Makefile" "DESIGN_CONFIG=${root}/syn/pnr/config.mk"
+      "WORK_HOME=${work}" NUM_CORES=2)
+logs="${work}/logs/asap7/${unit}/base"
+reports="${work}/reports/asap7/${unit}/base"
+
+# Run the flow stage by stage
+start=$(date +%s)
+for stage in synth floorplan place cts route "${logs}/6_report.log"; do
+  name=$(basename "${stage}" .log)
+  echo "[pnr] ${unit}: ${name} ($(( $(date +%s) - start )) s)"
+  if ! "${flow[@]}" "${stage}" >> "${work}/flow.log" 2>&1; then
+    echo "[pnr] ${unit}: ${name} failed, see ${work}/flow.log"
+    tail -20 "${work}/flow.log"
+    exit 1
+  fi
+done
+runtime=$(( $(date +%s) - start ))
+
+# Measure the routed block at both corners
+echo "[pnr] ${unit}: reporting"
+"${flow[@]}" RUN_SCRIPT="${root}/syn/pnr/report_unit.tcl" RUN_LOG_NAME_STEM=mld_report run \
+  > "${work}/report.log" 2>&1 || true
+drc=$(awk '/Number of violations/ {gsub(/\./, "", $NF); n = $NF} END {print n}' "${logs}/5_2_route.log")
+
+# Refuse a report with a missing section
+for key in "cells" "area_um2" "unrouted_nets" "WC setup_wns" "BC setup_wns" "report done"; do
+  if ! grep -q "^mld: ${key}" "${work}/report.log"; then
+    echo "[pnr] ${unit}: '${key}' missing in ${work}/report.log"
+    exit 1
+  fi
+done
+if [ -z "${drc}" ]; then
+  echo "[pnr] ${unit}: violation count missing in ${logs}/5_2_route.log"
+  exit 1
+fi
+
+value() {
+  awk -v k="$1" -v f="$2" '$0 ~ "^mld: " k " " {print $f; exit}' "${work}/report.log"
+}
+cells=$(value cells 3)
+macros=$(value macros 3)
+area=$(value area_um2 3)
+unrouted=$(value unrouted_nets 3)
+summary="unit=${unit} top=${top} params=${params} cells=${cells} macros=${macros} area_um2=${area}"
+summary="${summary} wc_wns=$(value WC 4) wc_tns=$(value WC 6) wc_hold=$(value WC 8)"
+summary="${summary} bc_wns=$(value BC 4) bc_tns=$(value BC 6) bc_hold=$(value BC 8) bc_hold_tns=$(value BC 10)"
+summary="${summary} wc_hold_tns=$(value WC 10) drc=${drc} unrouted=${unrouted} runtime_s=${runtime}"
+echo "${summary}" > "${work}/summary.txt"
+echo "[pnr] ${unit}: ${summary}"
