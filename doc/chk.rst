@@ -1,0 +1,250 @@
+Checker
+=======
+
+mld_chk checks every tile that leaves mld_acc against its checksum rows and
+columns and sends one verdict per tile to mld_rcv. It reads the finished rows
+of the last pass on ``acc_fin_*`` with all physical lanes, the tile record and
+role map captured per slot on the issue handshake (``rcv_iss_valid &
+feed_iss_ready``), and the per-tile weight sums of mld_cse captured per slot
+on ``cse_wsum_valid``. It never stalls.
+
+Tile plan
+---------
+
+When a tile is issued, the checker stores its format, ``CHKEN``, ``DUMP``,
+``MROWS``, ``KLEN``, ``NCOLS`` and role map, and derives a plan for every
+physical column in the next cycle:
+
+* Data columns take logical columns 0, 1, 2 and so on in physical order.
+* The checksum column compares with weight sum ``DCOLS`` and the magnitude
+  and mirror columns with weight sum ``DCOLS + 1``.
+* A witness keeps the logical column it had in the map before the shift. Its
+  rank ``r`` among the columns that are not off gives it, with
+  ``W = min(DCOLS, active - 2)``: data column ``r`` when ``r < W``, the
+  checksum column when ``r = W``, and the magnitude column above.
+* An off column is masked from every check.
+
+The checksum and magnitude roles must sit in the wide physical columns
+``DCOLS - 1`` to ``DCOLS + 2``. The tile ends with row ``MROWS + 4`` (FP) or
+``MROWS + 2`` (INT), or with row ``MROWS - 1`` when ``CHKEN`` is 0, whatever
+the order of the check rows.
+
+Checks
+------
+
+Row checks compare, on every data, digit and weight check row, the sum of the
+data lanes with the checksum lane. FP row sums add logical column ``j`` into
+partial sum ``j mod 4`` and finish with ``(S0 + S1) + (S2 + S3)``. The
+magnitude row gets no row check.
+
+Column checks run on every column that is not off:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Checks
+   * - data, checksum, witness of either
+     - sum of the data rows against the recombined digit rows, and the weight check row against the weight sum
+   * - magnitude, mirror, witness of the magnitude column
+     - corner check (FP only), and the weight check row against the weight sum
+
+Column sums add data row ``i`` into partial sum ``i mod 4``. The digits
+recombine as ``256 * r1 + r0`` modulo 2^32 for INT and as ``(r0 + r1) + r2``
+with round to nearest even for FP. The magnitude used by an FP check is the
+row's magnitude lane for a row check, the column's magnitude row value for a
+column check, and ``cse_wabs`` of the column's logical column for a weight
+check.
+
+The corner check compares the sum ``S`` of the magnitude column's data rows
+with its magnitude row value ``V``. It is one-sided: it passes when
+``S <= V`` and otherwise uses the FP bound below with ``V`` as the magnitude.
+That is enough tolerance, because the magnitude row activations are rounded
+up, so the exact corner ``Vc`` is at least the exact column sum ``T``. The
+array computes ``V >= Vc (1 - (K + P) u)``, and ``S`` carries at most
+``K + P + ceil(M_t / 4) + 2`` roundings above ``T``. Hence
+``S - V <= (2 (K + P) + ceil(M_t / 4) + 2) u Vc`` plus the subnormal terms,
+which ``kappa`` and ``n`` cover with the factor ``b + (b >> 4) + 1``.
+
+INT checks are exact equality modulo 2^32. Every INT column also keeps a
+sign-extended 40-bit sum of its data rows, which cannot wrap for K up to
+4,608. When a row check fails and no role column fails a check modulo 2^32,
+a role column whose 40-bit sum differs from ``256 * r1 + r0`` in 40 bits is
+located. This catches faults that cancel modulo 2^32, for example bit 31
+stuck at 0 in a column holding ``[-1, -1, 3]``.
+
+FP threshold
+------------
+
+An FP check passes when ``|x - y| <= kappa * 2^-24 * mag + n * 2^-149``. The
+checker computes, for every FP tile, with ``P = ceil(K / ROWS)`` passes and
+``D = max(M_t, 32)``:
+
+``b = 4 (K + P) + 2 ceil(D / 4) + 8``, ``n = b``, ``kappa = b + (b >> 4) + 1``
+
+Note that ``P`` counts the passes of the build, so a reduced build gets a
+larger ``kappa`` than the full build for the same K. ``chk_kappa`` and
+``chk_nterm`` hold the values of the last FP tile that was checked.
+
+The comparison uses integers, not FP arithmetic. Each operand is an integer
+significand times a power of two. The difference is formed exactly as a 66-bit
+integer when the exponents of ``x`` and ``y`` differ by at most 40. Otherwise
+the smaller operand is replaced by a bound of 2^23 units of 2^-40 of the
+larger one. The bound is formed exactly as ``kappa * sig(mag)`` plus
+``n`` shifted to a common exponent, except that ``n`` is dropped when the main
+term is more than 2^24 times coarser. The two are then compared after shifting
+one of them by the exponent difference (up to 132 bits). Both shortcuts move
+the result only toward failure and only when the difference is within a
+relative 2^-30 of the bound, so a pass is always a true pass. The
+comparator has three pipeline stages.
+
+A check whose inputs contain a NaN or an infinity is not evaluable. The bound
+itself cannot overflow, because ``kappa * 2^-24`` is below one. A
+non-finite value in any row of a column is still a failure of that column
+when ``cse_nonfinite`` is 0 for the tile and the magnitude column's
+magnitude row value is finite and below 2^127. A fault that turns a finite
+result into infinity is then located rather than released.
+
+Verdict
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Condition
+   * - pass
+     - every check evaluable and within its bound
+   * - data exception
+     - some check not evaluable, every evaluable check passes
+   * - located
+     - one or two role columns fail a column or weight check, hold a double-bit error from mld_acc, or fail the non-finite or 40-bit rule
+   * - unlocated
+     - a row check fails with no role column failing, or more than two role columns fail
+
+Observer columns (mirror, witness) never change the class. Their results go
+out on ``chk_vrd_obs_fail`` (a check failed, a double-bit error, the
+non-finite rule, or the 40-bit sums differ) and ``chk_vrd_obs_eval`` (the
+observer's checks were all evaluable, or it failed). ``chk_vrd_first_row``
+is the row number of the first failing row check, or 0x1FF.
+``chk_vrd_exc_count`` counts the checks that were not evaluable: row checks,
+and the column and weight checks of role columns. It saturates at 0xFFFF.
+
+When ``CHKEN`` is 0, the verdict is pass with no checks made. All masks and
+counts are zero and the first row is 0x1FF.
+
+The verdict leaves ``2 * ceil(DCOLS / 4) + 9`` cycles after the tile's last
+row on ``acc_fin_valid``, which is 25 cycles at full size and 13 at the
+reduced size.
+
+Checksum dump
+-------------
+
+For a tile with ``DUMP`` and ``CHKEN`` set, the checker sends words on
+``chk_dump_*`` starting 10 cycles after the tile's last row, one per cycle,
+with ``M = MROWS`` and ``N = NCOLS``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Word
+   * - ``i`` (0 to M-1)
+     - checksum column at data row ``i``
+   * - ``M + i``
+     - magnitude column at data row ``i``
+   * - ``2M + j`` (0 to N-1)
+     - recombined checksum row at logical column ``j``
+   * - ``2M + N``
+     - recombined checksum row at the checksum column (the corner)
+   * - ``2M + N + 1 + j``
+     - magnitude row at logical column ``j`` (0 for INT)
+   * - ``2M + 2N + 1``
+     - magnitude row at the checksum column (0 for INT)
+   * - ``2M + 2N + 2``
+     - magnitude row at the magnitude column (0 for INT)
+
+For ``[[1, 2], [3, 4]] x [[5, 6], [7, 8]]`` words 0 to 6 are 41, 93, 41, 93,
+62, 72 and 134. The dump takes ``2M + 2N + 3`` cycles, and the next tile with
+``DUMP`` set must not deliver its data rows before it has finished, because
+the row words sit in single-port RAMs (two ``mld_ram_sp`` of 256 x 32).
+An assertion checks this.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Description
+   * - ``rcv_iss_slot``, ``rcv_iss_tile``, ``rcv_iss_role``
+     - 2, 194, ``PCOLS*3``
+     - issued tile, captured on the issue handshake
+   * - ``acc_fin_valid``, ``acc_fin_tag``, ``acc_fin_data``, ``acc_fin_dbe``
+     - 1, 17, ``PCOLS*32``, ``PCOLS``
+     - finished rows
+   * - ``cse_wsum_valid``, ``cse_wsum_slot``, ``cse_wsum``, ``cse_wabs``, ``cse_nonfinite``
+     - 1, 2, ``(DCOLS+2)*32`` twice, 1
+     - per-tile weight sums, before the tile's first check row
+   * - ``chk_vrd_valid``, ``chk_vrd_slot``, ``chk_vrd_class``
+     - 1, 2, 2
+     - verdict
+   * - ``chk_vrd_role_fail``, ``chk_vrd_obs_fail``, ``chk_vrd_obs_eval``
+     - ``PCOLS`` each
+     - failing role columns and observer results
+   * - ``chk_vrd_first_row``, ``chk_vrd_exc_count``
+     - 9, 16
+     - first failing row and count of checks not evaluable
+   * - ``chk_kappa``, ``chk_nterm``
+     - 32 each
+     - kappa and n of the last FP tile checked
+   * - ``chk_dump_valid``, ``chk_dump_slot``, ``chk_dump_index``, ``chk_dump_data``
+     - 1, 2, 10, 32
+     - checksum dump
+
+Verification
+------------
+
+``make test-chk_unit`` (DCOLS 8) and ``make test-chk_full`` (DCOLS 32) drive
+finished rows straight into the checker. ``dv/chk/mld_chk_gen.py`` builds each
+tile as the array would compute it (ascending-k fused multiply-adds per pass,
+pass adds, check rows and weight sums from softfloat), injects the fault, and
+derives the verdict with its own implementation of the rules above, using
+exact rationals for the FP bound. The testbench compares every verdict field,
+the verdict latency, kappa and n, and every dump word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tile
+     - Expected class
+   * - INT, FP in (-1, 1) and FP in (-100, 100), back to back
+     - pass
+   * - INT with one, three and a cancelling pair of wrong values
+     - located, unlocated, unlocated
+   * - INT ``[-1, -1, 3]`` with bit 31 stuck at 0
+     - located by the 40-bit sums
+   * - INT with a double-bit error from mld_acc
+     - located
+   * - disabled column with garbage, failing witness, FP narrowed map
+     - pass (witness in ``chk_vrd_obs_fail``)
+   * - FP NaN in A, infinity in B, overflowed magnitude
+     - data exception
+   * - FP infinity from a fault, inflated magnitude column, one wrong value
+     - located
+   * - FP weight sum just inside and just outside the bound
+     - pass, located
+   * - FP products in the subnormal range
+     - pass
+   * - ``CHKEN`` 0 with a wrong value
+     - pass
+   * - INT 2x2 and FP tiles with ``DUMP``
+     - pass, dump words compared
+
+Timing
+------
+
+``make syn-chk_lane`` synthesizes one column check lane (``mld_chk_lane``)
+for ASAP7 and times it at 2.5 ns in the slow corner.
