@@ -15,12 +15,12 @@ package mld_pea_tb_pkg;
   typedef logic [MLD_WOP_W-1:0] wop_t;
 
   // Pack a narrow operand
-  function automatic op_t narrow(bit skip, bit nan, bit inf, bit sign, int exp, int sig);
+  function automatic op_t narrow(bit skip, bit is_nan, bit is_inf, bit sign, int exp, int sig);
     op_t op;
     op = '0;
     op[MLD_OP_SKIP] = skip;
-    op[MLD_OP_NAN] = nan;
-    op[MLD_OP_INF] = inf;
+    op[MLD_OP_NAN] = is_nan;
+    op[MLD_OP_INF] = is_inf;
     op[MLD_OP_SIGN] = sign;
     op[MLD_OP_EXP_LSB+:MLD_EXP_W] = exp[MLD_EXP_W-1:0];
     op[MLD_OP_SIG_LSB+:MLD_OP_SIG_W] = sig[7:0];
@@ -62,12 +62,12 @@ package mld_pea_tb_pkg;
   endfunction
 
   // Pack a wide weight
-  function automatic wop_t wide(bit skip, bit nan, bit inf, bit sign, int exp, int sig);
+  function automatic wop_t wide(bit skip, bit is_nan, bit is_inf, bit sign, int exp, int sig);
     wop_t w;
     w = '0;
     w[MLD_WOP_SKIP] = skip;
-    w[MLD_WOP_NAN] = nan;
-    w[MLD_WOP_INF] = inf;
+    w[MLD_WOP_NAN] = is_nan;
+    w[MLD_WOP_INF] = is_inf;
     w[MLD_WOP_SIGN] = sign;
     w[MLD_WOP_EXP_LSB+:MLD_EXP_W] = exp[MLD_EXP_W-1:0];
     w[MLD_WOP_SIG_LSB+:MLD_WOP_SIG_W] = sig[23:0];
