@@ -133,15 +133,15 @@ and the column and weight checks of role columns. It saturates at 0xFFFF.
 When ``CHKEN`` is 0, the verdict is pass with no checks made. All masks and
 counts are zero and the first row is 0x1FF.
 
-The verdict leaves ``2 * ceil(DCOLS / 4) + 9`` cycles after the tile's last
-row on ``acc_fin_valid``, which is 25 cycles at full size and 13 at the
+The verdict leaves ``2 * ceil(DCOLS / 4) + 10`` cycles after the tile's last
+row on ``acc_fin_valid``, which is 26 cycles at full size and 14 at the
 reduced size.
 
 Checksum dump
 -------------
 
 For a tile with ``DUMP`` and ``CHKEN`` set, the checker sends words on
-``chk_dump_*`` starting 10 cycles after the tile's last row, one per cycle,
+``chk_dump_*`` starting 11 cycles after the tile's last row, one per cycle,
 with ``M = MROWS`` and ``N = NCOLS``:
 
 .. list-table::

@@ -47,7 +47,7 @@ module mld_chk (
   localparam WSUM_W = (DCOLS + 2) * 32;
   localparam ROLE_W = PCOLS * MLD_ROLE_W;
   localparam CHAIN = (DCOLS + 3) / 4;
-  localparam ROW_LAT = 2 * CHAIN + 4 + MLD_CHK_CMP_LAT;
+  localparam ROW_LAT = 2 * CHAIN + 5 + MLD_CHK_CMP_LAT;
   localparam COL_LAT = 8;
   localparam ALIGN = ROW_LAT - COL_LAT;
   localparam PASS_SHIFT = $clog2(ROWS);
@@ -374,13 +374,13 @@ module mld_chk (
   ) u_row (
       .clk         (clk),
       .rst_n       (rst_n),
-      .row_int     (!fp_r0),
-      .row_lanes   (logical_r0),
-      .row_csum    (csum_r0),
-      .row_mag     (mag_r0),
-      .row_kappa   (kappa_r0),
-      .row_nterm   (nterm_r0),
-      .row_side    (row_side_r0),
+      .row_int_in  (!fp_r0),
+      .row_lanes_in(logical_r0),
+      .row_csum_in (csum_r0),
+      .row_mag_in  (mag_r0),
+      .row_kappa_in(kappa_r0),
+      .row_nterm_in(nterm_r0),
+      .row_side_in (row_side_r0),
       .row_res_side(row_res_side),
       .row_res_eval(row_res_eval),
       .row_res_fail(row_res_fail)
@@ -438,6 +438,7 @@ module mld_chk (
           .lane_int      (!fp_r0),
           .lane_kind     (kind_r0),
           .lane_row      (row_r0),
+          .lane_next_row (acc_fin_tag[MLD_RT_ROW_LSB+:MLD_RT_ROW_W]),
           .lane_end      (end_r0),
           .lane_value    (data_r0[lane*32+:32]),
           .lane_dbe      (dbe_r0[lane]),

@@ -7,6 +7,7 @@ module mld_chk_lane (
     lane_int,
     lane_kind,
     lane_row,
+    lane_next_row,
     lane_end,
     lane_value,
     lane_dbe,
@@ -40,6 +41,7 @@ module mld_chk_lane (
   input lane_int;
   input [MLD_RK_W-1:0] lane_kind;
   input [MLD_RT_ROW_W-1:0] lane_row;
+  input [MLD_RT_ROW_W-1:0] lane_next_row;
   input lane_end;
   input [31:0] lane_value;
   input lane_dbe;
@@ -66,7 +68,11 @@ module mld_chk_lane (
   // ends come from a tile without check rows and are dropped.
   reg [31:0] partial_q[0:3];
   wire [1:0] part = lane_row[1:0];
-  wire fresh = (lane_row[MLD_RT_ROW_W-1:2] == {(MLD_RT_ROW_W - 2) {1'b0}});
+
+  // Select the partial sum a cycle ahead from the row about to arrive, so the adder starts
+  // from a register. The update of row i - 4 has always landed by then.
+  wire next_fresh = (lane_next_row[MLD_RT_ROW_W-1:2] == {(MLD_RT_ROW_W - 2) {1'b0}});
+  reg [31:0] operand_q;
   wire [31:0] running_sum;
   reg [1:0] pending_valid_q;
   reg [1:0] pending_part_q[0:1];
@@ -74,7 +80,7 @@ module mld_chk_lane (
   mld_chk_add u_running (
       .clk    (clk),
       .add_int(lane_int),
-      .add_a  (fresh ? 32'd0 : partial_q[part]),
+      .add_a  (operand_q),
       .add_b  (lane_value),
       .add_sum(running_sum)
   );
@@ -89,6 +95,10 @@ module mld_chk_lane (
       pending_part_q[0] <= part;
       pending_part_q[1] <= pending_part_q[0];
     end
+  end
+
+  always @(posedge clk) begin
+    operand_q <= next_fresh ? 32'd0 : partial_q[lane_next_row[1:0]];
   end
 
   always @(posedge clk) begin

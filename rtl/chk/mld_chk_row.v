@@ -3,13 +3,13 @@
 module mld_chk_row (
     clk,
     rst_n,
-    row_int,
-    row_lanes,
-    row_csum,
-    row_mag,
-    row_kappa,
-    row_nterm,
-    row_side,
+    row_int_in,
+    row_lanes_in,
+    row_csum_in,
+    row_mag_in,
+    row_kappa_in,
+    row_nterm_in,
+    row_side_in,
     row_res_side,
     row_res_eval,
     row_res_fail
@@ -23,17 +23,43 @@ module mld_chk_row (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam CHAIN = (DCOLS + 3) / 4;
+
+  // Register the gathered lanes before the first adder
+  reg row_int;
+  reg [DCOLS*32-1:0] row_lanes;
+  reg [31:0] row_csum;
+  reg [31:0] row_mag;
+  reg [MLD_CHK_KAPPA_W-1:0] row_kappa;
+  reg [MLD_CHK_KAPPA_W-1:0] row_nterm;
+  reg [SIDE_W-1:0] row_side;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_side <= {SIDE_W{1'b0}};
+    end else begin
+      row_side <= row_side_in;
+    end
+  end
+
+  always @(posedge clk) begin
+    row_int   <= row_int_in;
+    row_lanes <= row_lanes_in;
+    row_csum  <= row_csum_in;
+    row_mag   <= row_mag_in;
+    row_kappa <= row_kappa_in;
+    row_nterm <= row_nterm_in;
+  end
   localparam SUM_LAT = 2 * CHAIN + 4;
 
   input clk;
   input rst_n;
-  input row_int;
-  input [DCOLS*32-1:0] row_lanes;
-  input [31:0] row_csum;
-  input [31:0] row_mag;
-  input [MLD_CHK_KAPPA_W-1:0] row_kappa;
-  input [MLD_CHK_KAPPA_W-1:0] row_nterm;
-  input [SIDE_W-1:0] row_side;
+  input row_int_in;
+  input [DCOLS*32-1:0] row_lanes_in;
+  input [31:0] row_csum_in;
+  input [31:0] row_mag_in;
+  input [MLD_CHK_KAPPA_W-1:0] row_kappa_in;
+  input [MLD_CHK_KAPPA_W-1:0] row_nterm_in;
+  input [SIDE_W-1:0] row_side_in;
   output [SIDE_W-1:0] row_res_side;
   output row_res_eval;
   output row_res_fail;
