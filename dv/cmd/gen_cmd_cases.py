@@ -139,7 +139,8 @@ def add(w, bad_crc=False, inject="none", phase=0):
     code, mt = expected_code(w, crc_ok)
     if inject == "fetch":
         code = 0x0A
-    code = {"rderr": 0x10, "poison": 0x20, "wrerr": 0x12, "stcount": 0x21, "fatal": 0x40}.get(inject, code)
+    code = {"rderr": 0x10, "poison": 0x20, "wrerr": 0x12, "stcount": 0x21, "fatal": 0x40,
+            "watchdog": 0x30}.get(inject, code)
     jobs.append((w, code, mt, inject, phase))
 
 
@@ -176,6 +177,8 @@ add(gemm(64, 64, 32), inject="wrerr")
 add(gemm(40, 40, 40, of=4))
 add(gemm(64, 64, 32), inject="stcount")
 add(gemm(24, 200, 72, flags=1 << 16))
+# A job past its own cycle budget
+w = gemm(64, 64, 64); w[3] = 40; add(w, inject="watchdog")
 # Jobs planned with two committed columns
 add(gemm(30, 100, 64), phase=1)
 add(gemm(70, 31, 40, fa=3, fb=3, of=5, flags=1 << 19), phase=1)
@@ -196,7 +199,7 @@ with open(OUT + "/jobs.txt", "w") as f:
         of = (w[0] >> 12) & 7
         width = DCOLS - 1 if phase == 1 else DCOLS
         tiles = cdiv(m, mt) * cdiv(n, width) if code == 0 and mt else 0
-        inj = {"none": 0, "fetch": 1, "rderr": 2, "poison": 3, "wrerr": 4, "stcount": 5, "fatal": 6}[inject]
+        inj = {"none": 0, "fetch": 1, "rderr": 2, "poison": 3, "wrerr": 4, "stcount": 5, "fatal": 6, "watchdog": 7}[inject]
         sa, wl = w[12] | (w[13] << 32), w[18] | (w[19] << 32)
         stsw = int(code not in (0x01, 0x0A) and sa % 32 == 0 and WIN_BASE <= sa and sa + 32 <= wl)
         if phase == 2 and inject == "none":

@@ -21,10 +21,15 @@ module mld_cmd_tb;
   always #1.25 clk = ~clk;
 
   // DUT ports
-  logic s_axil_awvalid = 0, s_axil_wvalid = 0, s_axil_bready = 0, s_axil_arvalid = 0, s_axil_rready = 0;
+  logic
+      s_axil_awvalid = 0,
+      s_axil_wvalid = 0,
+      s_axil_bready = 0,
+      s_axil_arvalid = 0,
+      s_axil_rready = 0;
   logic [11:0] s_axil_awaddr = 0, s_axil_araddr = 0;
   logic [31:0] s_axil_wdata = 0;
-  logic [3:0] s_axil_wstrb = 0;
+  logic [ 3:0] s_axil_wstrb = 0;
   wire s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid;
   wire [1:0] s_axil_bresp, s_axil_rresp;
   wire [31:0] s_axil_rdata;
@@ -75,7 +80,7 @@ module mld_cmd_tb;
   logic [ECC_W-1:0] acc_ecc_corr = 0;
   wire cmd_st_exp_valid, cmd_st_exp_tag;
   wire [15:0] cmd_st_exp_beats;
-  wire [5:0] cmd_st_exp_id;
+  wire [ 5:0] cmd_st_exp_id;
   logic saf_st_mismatch_valid = 0, saf_st_mismatch_tag = 0;
   logic [7:0] saf_cause = 8'h5A;
   logic saf_fatal = 0, saf_nonfatal = 0;
@@ -107,7 +112,17 @@ module mld_cmd_tb;
   localparam longint HALF = longint'(SPM_KIB) * 512;
   longint ring_base;
   int ring_size;
-  int j_stsw[64], j_code[64], j_m[64], j_n[64], j_k[64], j_ob[64], j_tiles[64], j_inj[64], j_mt[64], j_flags[64];
+  int
+      j_stsw[64],
+      j_code[64],
+      j_m[64],
+      j_n[64],
+      j_k[64],
+      j_ob[64],
+      j_tiles[64],
+      j_inj[64],
+      j_mt[64],
+      j_flags[64];
   longint j_c[64], j_s[64], j_d[64];
   bit [31:0] j_cookie[64];
   int sts_seen[64];
@@ -126,18 +141,19 @@ module mld_cmd_tb;
   endtask
 
   // Register port tasks
-  task automatic reg_write(input [11:0] addr, input [31:0] data, input [3:0] strb, output [1:0] resp);
+  task automatic reg_write(input [11:0] addr, input [31:0] data, input [3:0] strb,
+                           output [1:0] resp);
     @(negedge clk);
     s_axil_awvalid = 1;
-    s_axil_awaddr = addr;
-    s_axil_wvalid = 1;
-    s_axil_wdata = data;
-    s_axil_wstrb = strb;
-    s_axil_bready = 1;
+    s_axil_awaddr  = addr;
+    s_axil_wvalid  = 1;
+    s_axil_wdata   = data;
+    s_axil_wstrb   = strb;
+    s_axil_bready  = 1;
     do @(posedge clk); while (!(s_axil_awready && s_axil_wready));
     @(negedge clk);
     s_axil_awvalid = 0;
-    s_axil_wvalid = 0;
+    s_axil_wvalid  = 0;
     while (!s_axil_bvalid) @(negedge clk);
     resp = s_axil_bresp;
     @(posedge clk);
@@ -148,8 +164,8 @@ module mld_cmd_tb;
   task automatic reg_read(input [11:0] addr, output [31:0] data, output [1:0] resp);
     @(negedge clk);
     s_axil_arvalid = 1;
-    s_axil_araddr = addr;
-    s_axil_rready = 1;
+    s_axil_araddr  = addr;
+    s_axil_rready  = 1;
     do @(posedge clk); while (!s_axil_arready);
     @(negedge clk);
     s_axil_arvalid = 0;
@@ -169,10 +185,10 @@ module mld_cmd_tb;
 
   task automatic rd_expect(input [11:0] addr, input [31:0] exp, input [1:0] exp_resp);
     logic [31:0] d;
-    logic [1:0] r;
+    logic [ 1:0] r;
     reg_read(addr, d, r);
-    check(d == exp && r == exp_resp,
-          $sformatf("read 0x%03x gave 0x%08x resp %0d, expected 0x%08x resp %0d", addr, d, r, exp, exp_resp));
+    check(d == exp && r == exp_resp, $sformatf(
+          "read 0x%03x gave 0x%08x resp %0d, expected 0x%08x resp %0d", addr, d, r, exp, exp_resp));
   endtask
 
   // Ring index of the job that owns a tag
@@ -191,8 +207,8 @@ module mld_cmd_tb;
         for (int bt = 0; bt < 4; bt++) begin
           @(negedge clk);
           dma_dsc_rsp_valid = 1;
-          dma_dsc_rsp_last = bt == 3;
-          dma_dsc_rsp_err = (j_inj[idx] == 1 && bt == 2) ? 8'h10 : 8'h00;
+          dma_dsc_rsp_last  = bt == 3;
+          dma_dsc_rsp_err   = (j_inj[idx] == 1 && bt == 2) ? 8'h10 : 8'h00;
           for (int w = 0; w < 8; w++) begin
             automatic bit [37:0] wa = 38'((a >> 2) + bt * 8 + w);
             dma_dsc_rsp_data[w*32+:32] = mem.exists(wa) ? mem[wa] : 32'hDEAD_BEEF;
@@ -200,8 +216,8 @@ module mld_cmd_tb;
         end
         @(negedge clk);
         dma_dsc_rsp_valid = 0;
-        dma_dsc_rsp_last = 0;
-        dma_dsc_rsp_err = 0;
+        dma_dsc_rsp_last  = 0;
+        dma_dsc_rsp_err   = 0;
       end
     end
   end
@@ -215,30 +231,35 @@ module mld_cmd_tb;
         automatic logic [255:0] d = cmd_sts_req_data;
         automatic int idx = int'(d[31:16]);
         check(cmd_sts_req_strb == 32'hFFFF_FFFF, "status strobe not full");
-        for (int w = 0; w < 8; w++) mem[38'((a >> 2) + w)] = d[w*32+:32];
+        for (int w = 0; w < 8; w++) mem[38'((a>>2)+w)] = d[w*32+:32];
         check(a == j_s[idx], $sformatf("job %0d status written to 0x%0x", idx, a));
         check(d[8] == 1'b1, $sformatf("job %0d status done bit clear", idx));
         check(j_stsw[idx] != 0, $sformatf("job %0d wrote a status it should not have", idx));
-        check(d[7:0] == 8'(j_code[idx]),
-              $sformatf("job %0d ended with code 0x%02x, expected 0x%02x", idx, d[7:0], j_code[idx]));
+        check(d[7:0] == 8'(j_code[idx]), $sformatf(
+              "job %0d ended with code 0x%02x, expected 0x%02x", idx, d[7:0], j_code[idx]));
         check(d[63:32] == j_cookie[idx], $sformatf("job %0d cookie 0x%08x", idx, d[63:32]));
         if (j_code[idx] == 0) begin
-          check(d[159:128] == 32'(j_tiles[idx]),
-                $sformatf("job %0d released %0d tiles, expected %0d", idx, d[159:128], j_tiles[idx]));
+          check(d[159:128] == 32'(j_tiles[idx]), $sformatf(
+                "job %0d released %0d tiles, expected %0d", idx, d[159:128], j_tiles[idx]));
           check_cover(idx);
-          check(first_kinds[idx].size() == 3 && first_kinds[idx][0] == MLD_XK_B && first_kinds[idx][1] == MLD_XK_A &&
-                first_kinds[idx][2] == MLD_XK_PARAM, $sformatf("job %0d first loads out of order", idx));
+          check(
+              first_kinds[idx].size() == 3 && first_kinds[idx][0] == MLD_XK_B && first_kinds[idx][1] == MLD_XK_A &&
+                first_kinds[idx][2] == MLD_XK_PARAM,
+              $sformatf("job %0d first loads out of order", idx));
           if (j_flags[idx][3])
-            check(dumps_seen[idx] == j_tiles[idx], $sformatf("job %0d stored %0d dumps", idx, dumps_seen[idx]));
+            check(dumps_seen[idx] == j_tiles[idx], $sformatf(
+                  "job %0d stored %0d dumps", idx, dumps_seen[idx]));
         end
         if (j_code[idx] >= 1 && j_code[idx] <= 9)
-          check(d[127:64] == 64'(ring_base + idx * 128), $sformatf("job %0d error address 0x%0x", idx, d[127:64]));
+          check(d[127:64] == 64'(ring_base + idx * 128), $sformatf(
+                "job %0d error address 0x%0x", idx, d[127:64]));
         if (j_code[idx] == 8'h20)
           check(d[127:64] == 64'h1234, $sformatf("job %0d poison address 0x%0x", idx, d[127:64]));
         if (j_code[idx] == 8'h10)
-          check(d[127:64] >= 64'(j_c[idx]) - 64'h100000, $sformatf("job %0d read error address", idx));
-        check(sts_order.size() == 0 || sts_order[$] < idx || idx == 0,
-              $sformatf("job %0d status out of ring order", idx));
+          check(d[127:64] >= 64'(j_c[idx]) - 64'h100000, $sformatf("job %0d read error address", idx
+                ));
+        check(sts_order.size() == 0 || sts_order[$] < idx || idx == 0, $sformatf(
+              "job %0d status out of ring order", idx));
         sts_order.push_back(idx);
         sts_seen[idx]++;
         for (int i = tiles.size() - 1; i >= 0; i--) if (tiles[i].job == idx) tiles.delete(i);
@@ -260,7 +281,9 @@ module mld_cmd_tb;
       for (int r = 0; r < j_m[idx]; r++)
         for (int col = 0; col < 32; col++)
           for (int by = 0; by < j_ob[idx]; by++) begin
-            automatic longint a = j_c[idx] + ((longint'(blk) * j_m[idx] + r) * 32 + col) * j_ob[idx] + by;
+            automatic
+            longint
+            a = j_c[idx] + ((longint'(blk) * j_m[idx] + r) * 32 + col) * j_ob[idx] + by;
             automatic int want = (blk * 32 + col < j_n[idx]) ? 1 : 0;
             automatic int got = byte_cover.exists(a) ? byte_cover[a] : 0;
             if (got != want) bad++;
@@ -291,7 +314,7 @@ module mld_cmd_tb;
   initial begin
     forever begin
       @(negedge clk);
-      rcv_rel_valid = 0;
+      rcv_rel_valid  = 0;
       rcv_tile_ready = ($urandom_range(0, 3) != 0);
       // Pick one tile whose slices are all in
       foreach (tiles[i]) begin
@@ -299,8 +322,11 @@ module mld_cmd_tb;
         automatic int ns = nslices(t.job);
         automatic int ac = int'(cmd_a_slices[(t.tag*2+t.abuf)*8+:8]);
         automatic int bc = int'(cmd_b_slices[(t.tag*4+t.bbuf)*8+:8]);
-        check((ac <= ns && bc <= ns) || (ac == 255 && bc == 255), $sformatf("slice count above %0d (%0d %0d)", ns, ac, bc));
-        if (!t.released && ac >= ns && bc >= ns && cyc >= t.ready_at && $urandom_range(0, 2) == 0 && !rcv_fatal) begin
+        check((ac <= ns && bc <= ns) || (ac == 255 && bc == 255), $sformatf(
+              "slice count above %0d (%0d %0d)", ns, ac, bc));
+        if (!t.released && ac >= ns && bc >= ns && cyc >= t.ready_at && $urandom_range(
+                0, 2
+            ) == 0 && !rcv_fatal) begin
           rcv_rel_valid = 1;
           rcv_rel_tag = t.tag;
           rcv_rel_id = 16'(t.id);
@@ -326,16 +352,22 @@ module mld_cmd_tb;
       t.released = 0;
       t.stored = 0;
       t.ready_at = cyc + $urandom_range(10, 80);
-      check(int'(cmd_tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W]) <= j_mt[t.job], "tile taller than its job's height");
+      check(int'(cmd_tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W]) <= j_mt[t.job],
+            "tile taller than its job's height");
       check(int'(cmd_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W]) <= DCOLS, "tile wider than the array");
-      check(int'(cmd_tile[MLD_TC_KLEN_LSB+:MLD_TC_KLEN_W]) == j_k[t.job], "tile depth differs from K");
-      check(int'(cmd_tile[MLD_TC_N0_LSB+:16]) < j_n[t.job] && int'(cmd_tile[MLD_TC_M0_LSB+:16]) < j_m[t.job],
-            "tile starts outside the output");
+      check(int'(cmd_tile[MLD_TC_KLEN_LSB+:MLD_TC_KLEN_W]) == j_k[t.job],
+            "tile depth differs from K");
+      check(
+          int'(cmd_tile[MLD_TC_N0_LSB+:16]) < j_n[t.job] && int'(cmd_tile[MLD_TC_M0_LSB+:16]) < j_m[t.job],
+          "tile starts outside the output");
       for (int f = 0; f < 5; f++) begin
-        automatic longint sa = longint'(cmd_tile[(f == 0 ? MLD_TC_ABASE_LSB : f == 1 ? MLD_TC_BBASE_LSB :
+        automatic
+        longint
+        sa = longint'(cmd_tile[(f == 0 ? MLD_TC_ABASE_LSB : f == 1 ? MLD_TC_BBASE_LSB :
                                                   f == 2 ? MLD_TC_BBASE2_LSB : f == 3 ? MLD_TC_SBASE_LSB :
                                                   MLD_TC_SBASE_LSB)+:MLD_SPA_W]);
-        check(sa >= t.tag * HALF && sa < (t.tag + 1) * HALF, $sformatf("tile buffer 0x%0x outside its half", sa));
+        check(sa >= t.tag * HALF && sa < (t.tag + 1) * HALF, $sformatf(
+              "tile buffer 0x%0x outside its half", sa));
       end
       if (tiles.size() == 0 || tiles[$].job != t.job) begin
         if (j_inj[t.job] == 3) fork_poison(t.tag);
@@ -350,9 +382,9 @@ module mld_cmd_tb;
       begin
         repeat (15) @(negedge clk);
         rcv_job_err_valid = 1;
-        rcv_job_err_tag = tag;
-        rcv_job_err_code = MLD_ERR_POISON;
-        rcv_job_err_addr = 40'h1234;
+        rcv_job_err_tag   = tag;
+        rcv_job_err_code  = MLD_ERR_POISON;
+        rcv_job_err_addr  = 40'h1234;
         @(negedge clk);
         rcv_job_err_valid = 0;
       end
@@ -364,7 +396,7 @@ module mld_cmd_tb;
       begin
         repeat (25) @(negedge clk);
         saf_st_mismatch_valid = 1;
-        saf_st_mismatch_tag = tag;
+        saf_st_mismatch_tag   = tag;
         @(negedge clk);
         saf_st_mismatch_valid = 0;
       end
@@ -430,8 +462,9 @@ module mld_cmd_tb;
       x.err = 0;
       x.addr = mb;
       job = job_of_tag(x.tag);
-      check(mb >= longint'(cmd_win_base[x.tag*AW+:AW]) && mb + run <= longint'(cmd_win_limit[x.tag*AW+:AW]),
-            $sformatf("transfer of job %0d outside its window", job));
+      check(
+          mb >= longint'(cmd_win_base[x.tag*AW+:AW]) && mb + run <= longint'(cmd_win_limit[x.tag*AW+:AW]),
+          $sformatf("transfer of job %0d outside its window", job));
       if (!x.dir && first_kinds[job].size() < 3) first_kinds[job].push_back(int'(x.id[5:4]));
       if (x.dir && stores_seen[job] == 0 && dumps_seen[job] == 0) begin
         if (j_inj[job] == 4) x.err = MLD_ERR_WR_SLV;
@@ -446,7 +479,8 @@ module mld_cmd_tb;
           end
           if (j_flags[job][1])
             for (int p = 0; p < job; p++)
-              check(sts_seen[p] == 1 || !j_stsw[p], $sformatf("barrier job %0d loaded before job %0d finished", job, p));
+            check(sts_seen[p] == 1 || !j_stsw[p], $sformatf(
+                  "barrier job %0d loaded before job %0d finished", job, p));
         end
       end else begin
         // A store must follow the release of its tile
@@ -454,8 +488,8 @@ module mld_cmd_tb;
         automatic bit found = 0;
         check(exp_beats.size() > 0, "store without an expected beat count");
         if (exp_beats.size() > 0) begin
-          check(exp_beats[0] == cnt0 * run / 32 && exp_ids[0] == int'(x.id),
-                $sformatf("store beats %0d id %0d, expected beats %0d", cnt0 * run / 32, x.id, exp_beats[0]));
+          check(exp_beats[0] == cnt0 * run / 32 && exp_ids[0] == int'(x.id), $sformatf(
+                "store beats %0d id %0d, expected beats %0d", cnt0 * run / 32, x.id, exp_beats[0]));
           void'(exp_beats.pop_front());
           void'(exp_ids.pop_front());
         end
@@ -464,20 +498,21 @@ module mld_cmd_tb;
           check(mb >= j_d[job], "dump below its address");
         end else begin
           foreach (tiles[i])
-            if (!found && tiles[i].tag == x.tag && tiles[i].job == job && tiles[i].released &&
+          if (!found && tiles[i].tag == x.tag && tiles[i].job == job && tiles[i].released &&
                 ((x.id[1:0] == MLD_XP_IMG0 && tiles[i].sbase == sb && !tiles[i].stored) ||
                  (x.id[1:0] == MLD_XP_IMG1 && tiles[i].sbase < sb && tiles[i].stored))) begin
-              found = 1;
-              tiles[i].stored = 1;
-            end
-          check(found, $sformatf("store of job %0d from 0x%0x before its tile was released", job, sb));
+            found = 1;
+            tiles[i].stored = 1;
+          end
+          check(found, $sformatf("store of job %0d from 0x%0x before its tile was released", job, sb
+                ));
           stores_seen[job]++;
           for (int r = 0; r < cnt0; r++)
-            for (int by = 0; by < run; by++)
-              if (strb[by]) begin
-                automatic longint a = mb + r * mstr0 + by;
-                byte_cover[a] = byte_cover.exists(a) ? byte_cover[a] + 1 : 1;
-              end
+          for (int by = 0; by < run; by++)
+          if (strb[by]) begin
+            automatic longint a = mb + r * mstr0 + by;
+            byte_cover[a] = byte_cover.exists(a) ? byte_cover[a] + 1 : 1;
+          end
         end
       end
       xfs.push_back(x);
@@ -492,7 +527,7 @@ module mld_cmd_tb;
       dma_xf_ready = ($urandom_range(0, 4) != 0);
       if (abort_pending) begin
         foreach (xfs[i]) if (xfs[i].tag == abort_tag) xfs.delete(i);
-        abort_pending = 0;
+        abort_pending  = 0;
         dma_abort_done = 1;
         continue;
       end
@@ -544,9 +579,25 @@ module mld_cmd_tb;
     if (fd == 0) $fatal(1, "missing %s/jobs.txt", case_dir);
     n = $fscanf(fd, "%d %h %d %d %d", njobs, ring_base, ring_size, nphase0, nphase1);
     for (int i = 0; i < njobs; i++) begin
-      n = $fscanf(fd, "%d %h %d %d %d %d %d %h %h %d %h %h %d %d %d", idx, j_code[i], j_m[i], j_n[i], j_k[i],
-                  j_ob[i], j_tiles[i], j_c[i], j_s[i], j_inj[i], j_cookie[i], j_d[i], j_mt[i], j_flags[i],
-                  j_stsw[i]);
+      n = $fscanf(
+          fd,
+          "%d %h %d %d %d %d %d %h %h %d %h %h %d %d %d",
+          idx,
+          j_code[i],
+          j_m[i],
+          j_n[i],
+          j_k[i],
+          j_ob[i],
+          j_tiles[i],
+          j_c[i],
+          j_s[i],
+          j_inj[i],
+          j_cookie[i],
+          j_d[i],
+          j_mt[i],
+          j_flags[i],
+          j_stsw[i]
+      );
     end
     $fclose(fd);
   end
@@ -580,24 +631,25 @@ module mld_cmd_tb;
     rd_expect(MLD_REG_RING_BASE_LO, 32'(ring_base), MLD_RESP_OKAY);
     wr(MLD_REG_FAULT_MAP_LO, 32'h5);
     repeat (2) @(posedge clk);
-    check(fmap_writes == 1 && fmap_last == PCOLS'(5), "fault map write not passed to the recovery unit");
+    check(fmap_writes == 1 && fmap_last == PCOLS'(5),
+          "fault map write not passed to the recovery unit");
     rd_expect(MLD_REG_FAULT_MAP_LO, 32'h0, MLD_RESP_OKAY);
 
     // Write and read in the same cycle: the read sees the new value
     @(negedge clk);
     s_axil_awvalid = 1;
-    s_axil_awaddr = MLD_REG_WDOG_DEFAULT;
-    s_axil_wvalid = 1;
-    s_axil_wdata = 32'h00ABCDEF;
-    s_axil_wstrb = 4'hF;
-    s_axil_bready = 1;
+    s_axil_awaddr  = MLD_REG_WDOG_DEFAULT;
+    s_axil_wvalid  = 1;
+    s_axil_wdata   = 32'h00ABCDEF;
+    s_axil_wstrb   = 4'hF;
+    s_axil_bready  = 1;
     s_axil_arvalid = 1;
-    s_axil_araddr = MLD_REG_WDOG_DEFAULT;
-    s_axil_rready = 1;
+    s_axil_araddr  = MLD_REG_WDOG_DEFAULT;
+    s_axil_rready  = 1;
     @(posedge clk);
     @(negedge clk);
     s_axil_awvalid = 0;
-    s_axil_wvalid = 0;
+    s_axil_wvalid  = 0;
     while (!s_axil_arready) @(negedge clk);
     @(negedge clk);
     s_axil_arvalid = 0;
@@ -623,8 +675,13 @@ module mld_cmd_tb;
       timeout++;
     end while (d != 32'(nphase0) && timeout < 500);
     if (d != 32'(nphase0))
-      $display("[tb] stuck: plan state %02x job state %02x, %0d tiles held, %0d transfers pending", cmd_plan_state,
-               cmd_job_state, tiles.size(), xfs.size());
+      $display(
+          "[tb] stuck: plan state %02x job state %02x, %0d tiles held, %0d transfers pending",
+          cmd_plan_state,
+          cmd_job_state,
+          tiles.size(),
+          xfs.size()
+      );
     check(d == 32'(nphase0), $sformatf("tail stopped at %0d", d));
     check(irq, "interrupt not raised");
     rd_expect(MLD_REG_IRQ_STATUS, 32'h3, MLD_RESP_OKAY);
@@ -668,7 +725,8 @@ module mld_cmd_tb;
       reg_read(MLD_REG_STATUS, d, r);
       timeout++;
     end while ((d[1] == 1'b0 || d[3:2] != 2'd0) && timeout < 500);
-    check(d[1] == 1'b1 && d[3:2] == 2'd0, $sformatf("engine status 0x%0x after the fatal error", d));
+    check(d[1] == 1'b1 && d[3:2] == 2'd0, $sformatf("engine status 0x%0x after the fatal error", d
+          ));
     check(irq, "no interrupt for the fatal error");
     reg_read(MLD_REG_IRQ_STATUS, d, r);
     check(d[2] == 1'b1, "fatal interrupt bit clear");
@@ -677,7 +735,8 @@ module mld_cmd_tb;
     repeat (300) @(posedge clk);
     check(dsc_reqs == timeout, "descriptor fetched after the fatal error");
     for (int i = 0; i < njobs; i++)
-      check(sts_seen[i] == j_stsw[i] || (j_stsw[i] == 2 && sts_seen[i] <= 1), $sformatf("job %0d status written %0d times, expected %0d", i, sts_seen[i], j_stsw[i]));
+    check(sts_seen[i] == j_stsw[i] || (j_stsw[i] == 2 && sts_seen[i] <= 1), $sformatf(
+          "job %0d status written %0d times, expected %0d", i, sts_seen[i], j_stsw[i]));
     pulses_on = 0;
     repeat (20) @(posedge clk);
     rd_expect(MLD_REG_CNT_ECC, 32'(n_ecc), MLD_RESP_OKAY);
@@ -691,8 +750,8 @@ module mld_cmd_tb;
   initial begin
     #5ms;
     $display("ERROR: simulation timeout");
-    $display("[tb] plan state %02x job state %02x, %0d tiles held, %0d transfers pending", cmd_plan_state, cmd_job_state,
-             tiles.size(), xfs.size());
+    $display("[tb] plan state %02x job state %02x, %0d tiles held, %0d transfers pending",
+             cmd_plan_state, cmd_job_state, tiles.size(), xfs.size());
     $display("TEST FAILED");
     $finish;
   end

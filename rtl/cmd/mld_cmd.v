@@ -96,8 +96,11 @@ module mld_cmd (
   parameter SPM_KIB = 512;
   parameter AW = 40;
 
+  // The includes hold constants for every unit
+  /* verilator lint_off UNUSEDPARAM */
   `include "mld_defs.vh"
   `include "mld_cmd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam PCOLS = DCOLS + 3;
   localparam ECC_W = $clog2(DCOLS + 4);
@@ -107,7 +110,10 @@ module mld_cmd (
   input s_axil_awvalid;
   output s_axil_awready;
   input [11:0] s_axil_awaddr;
+  // Protection attributes do not change any access
+  /* verilator lint_off UNUSEDSIGNAL */
   input [2:0] s_axil_awprot;
+  /* verilator lint_on UNUSEDSIGNAL */
   input s_axil_wvalid;
   output s_axil_wready;
   input [31:0] s_axil_wdata;
@@ -118,7 +124,10 @@ module mld_cmd (
   input s_axil_arvalid;
   output s_axil_arready;
   input [11:0] s_axil_araddr;
+  // Protection attributes do not change any access
+  /* verilator lint_off UNUSEDSIGNAL */
   input [2:0] s_axil_arprot;
+  /* verilator lint_on UNUSEDSIGNAL */
   output s_axil_rvalid;
   input s_axil_rready;
   output [31:0] s_axil_rdata;
@@ -239,7 +248,7 @@ module mld_cmd (
   end
 
   // Job windows for the DMA checks
-  assign cmd_win_base = {job_rec1[MLD_JR_WB_LSB+:AW], job_rec0[MLD_JR_WB_LSB+:AW]};
+  assign cmd_win_base  = {job_rec1[MLD_JR_WB_LSB+:AW], job_rec0[MLD_JR_WB_LSB+:AW]};
   assign cmd_win_limit = {job_rec1[MLD_JR_WL_LSB+:AW], job_rec0[MLD_JR_WL_LSB+:AW]};
 
   mld_cmd_regs #(
@@ -321,7 +330,7 @@ module mld_cmd (
   );
 
   mld_cmd_val #(
-      .DCOLS(DCOLS),
+      .DCOLS  (DCOLS),
       .SPM_KIB(SPM_KIB)
   ) u_val (
       .clk(clk),
@@ -344,6 +353,7 @@ module mld_cmd (
       .reg_ring_base(reg_ring_base),
       .reg_ring_size(reg_ring_size),
       .reg_ring_head(reg_ring_head),
+      .reg_wdog_default(reg_wdog_default),
       .fet_start(fet_start),
       .fet_addr(fet_addr),
       .fet_busy(fet_busy),

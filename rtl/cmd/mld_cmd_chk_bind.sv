@@ -25,11 +25,17 @@ module mld_cmd_axil_chk (
 
   // Hold responses until taken
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ))
   else $error("write response dropped");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata) && $stable(s_axil_rresp))
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ))
   else $error("read response dropped or changed");
 
   // One transaction at a time per direction
@@ -64,7 +70,9 @@ module mld_cmd_job_chk (
   else $error("status record out of ring order");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_sts_req_valid && !dma_sts_req_ready |=> cmd_sts_req_valid && $stable(cmd_sts_req_data))
+      cmd_sts_req_valid && !dma_sts_req_ready |=> cmd_sts_req_valid && $stable(
+      cmd_sts_req_data
+  ))
   else $error("status request changed before it was taken");
 
   // One abort outstanding
@@ -124,11 +132,15 @@ module mld_cmd_plan_chk (
 
   // Offers stay until taken
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_xf_valid && !dma_xf_ready |=> cmd_xf_valid && $stable(cmd_xf))
+      cmd_xf_valid && !dma_xf_ready |=> cmd_xf_valid && $stable(
+      cmd_xf
+  ))
   else $error("transfer changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_tile_valid && !rcv_tile_ready |=> cmd_tile_valid && $stable(cmd_tile))
+      cmd_tile_valid && !rcv_tile_ready |=> cmd_tile_valid && $stable(
+      cmd_tile
+  ))
   else $error("tile changed before it was taken");
 
 endmodule
@@ -183,5 +195,5 @@ bind mld_cmd_plan mld_cmd_plan_chk u_plan_chk (
     .la_new(la_new),
     .lb_new(lb_new),
     .a_refs(bf_refs[tag][{2'd0, la_buf}]),
-    .b_refs(bf_refs[tag][{1'b0, lb_buf} + 3'd2])
+    .b_refs(bf_refs[tag][{1'b0, lb_buf}+3'd2])
 );

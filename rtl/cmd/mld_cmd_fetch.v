@@ -21,8 +21,11 @@ module mld_cmd_fetch (
 
   parameter AW = 40;
 
+  // The includes hold constants for every unit
+  /* verilator lint_off UNUSEDPARAM */
   `include "mld_defs.vh"
   `include "mld_cmd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input clk;
   input rst_n;
@@ -62,7 +65,7 @@ module mld_cmd_fetch (
   endfunction
 
   wire [31:0] word_data = fet_dsc[{word, 5'd0}+:32];
-  wire word_here = {2'b00, word[4:3]} < beats;
+  wire word_here = {1'b0, word[4:3]} < beats;
   wire crc_step = active && word < MLD_DSC_CRC_WORDS[4:0] && word_here;
   wire beat_take = active && dma_dsc_rsp_valid;
   wire beats_all = beats == MLD_DSC_BEATS[2:0];

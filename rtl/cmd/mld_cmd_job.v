@@ -7,6 +7,7 @@ module mld_cmd_job (
     reg_ring_base,
     reg_ring_size,
     reg_ring_head,
+    reg_wdog_default,
     fet_start,
     fet_addr,
     fet_busy,
@@ -66,8 +67,11 @@ module mld_cmd_job (
 
   parameter AW = 40;
 
+  // The includes hold constants for every unit
+  /* verilator lint_off UNUSEDPARAM */
   `include "mld_defs.vh"
   `include "mld_cmd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input clk;
   input rst_n;
@@ -75,6 +79,7 @@ module mld_cmd_job (
   input [AW-1:0] reg_ring_base;
   input [15:0] reg_ring_size;
   input [15:0] reg_ring_head;
+  input [31:0] reg_wdog_default;
   output reg fet_start;
   output reg [AW-1:0] fet_addr;
   input fet_busy;
@@ -143,6 +148,7 @@ module mld_cmd_job (
   reg [31:0] cnt_dexc[0:1];
   reg [31:0] cnt_ecc[0:1];
   reg abort_sent[0:1];
+  reg [31:0] wdog[0:1];
 
   // Ring order counters; a job's tag is bit 0 of its sequence number
   reg [2:0] fseq;
@@ -248,6 +254,7 @@ module mld_cmd_job (
         cnt_dexc[t] <= 32'd0;
         cnt_ecc[t] <= 32'd0;
         abort_sent[t] <= 1'b0;
+        wdog[t] <= 32'd0;
       end
       fseq <= 3'd0;
       pseq <= 3'd0;
@@ -307,7 +314,7 @@ module mld_cmd_job (
             code[t] <= val_code;
             eaddr[t] <= dsc_addr[t];
           end else if (fatal) begin
-            st[t] <= MLD_JS_END;
+            st[t]   <= MLD_JS_END;
             code[t] <= MLD_ERR_FATAL;
           end else begin
             st[t] <= MLD_JS_READY;
@@ -326,18 +333,20 @@ module mld_cmd_job (
         end else if (st[ptag] == MLD_JS_READY && !plan_busy && !plan_start &&
                      (!rec[ptag][MLD_JR_FLAGS_LSB+MLD_JF_BARRIER] || rseq == pseq)) begin
           st[ptag] <= MLD_JS_RUN;
+          wdog[ptag] <= rec[ptag][MLD_JR_WDOG_LSB+:32] != 32'd0 ? rec[ptag][MLD_JR_WDOG_LSB+:32] : reg_wdog_default;
           plan_start <= 1'b1;
           plan_tag <= ptag;
           pseq <= pseq + 3'd1;
         end
       end
 
-      // Running jobs: completion, errors, fatal
+      // Running jobs: completion, errors, watchdog, fatal
       for (t = 0; t < 2; t = t + 1) begin
         if (st[t] == MLD_JS_RUN) begin
-          if (err_hit[t] || fatal) begin
+          wdog[t] <= wdog[t] - 32'd1;
+          if (err_hit[t] || fatal || wdog[t] == 32'd1) begin
             st[t] <= MLD_JS_ABORT;
-            code[t] <= err_hit[t] ? err_code[t] : MLD_ERR_FATAL;
+            code[t] <= err_hit[t] ? err_code[t] : (fatal ? MLD_ERR_FATAL : MLD_ERR_WATCHDOG);
             eaddr[t] <= err_hit[t] ? err_addr[t] : {AW{1'b0}};
           end else if (plan_done[t]) begin
             st[t] <= MLD_JS_END;

@@ -43,14 +43,24 @@ module mld_cmd_plan (
   parameter DCOLS = 32;
   parameter SPM_KIB = 512;
 
+  // The includes hold constants for every unit
+  /* verilator lint_off UNUSEDPARAM */
   `include "mld_defs.vh"
   `include "mld_cmd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam PCOLS = DCOLS + 3;
   localparam HALF_BYTES = SPM_KIB * 512;
   localparam SPA = MLD_SPA_W;
   localparam RSH = $clog2(ROWS);
-  localparam [7:0] SPB = 8'(32 / ROWS);
+  localparam SPB_INT = 32 / ROWS;
+  localparam [7:0] SPB = SPB_INT[7:0];
+  localparam SLICE_INT = ROWS * 32;
+  localparam NARROW_INT = DCOLS - 1;
+  localparam [SPA-1:0] SLICE_BYTES = SLICE_INT[SPA-1:0];
+  localparam [SPA-1:0] HALF_SPA = HALF_BYTES[SPA-1:0];
+  localparam [5:0] WIDTH_FULL = DCOLS[5:0];
+  localparam [5:0] WIDTH_NARROW = NARROW_INT[5:0];
 
   input clk;
   input rst_n;
@@ -82,7 +92,10 @@ module mld_cmd_plan (
   input rcv_rel_valid;
   output cmd_rel_ready;
   input rcv_rel_tag;
+  // Only the staging index bits of a released tile number are needed
+  /* verilator lint_off UNUSEDSIGNAL */
   input [MLD_TC_ID_W-1:0] rcv_rel_id;
+  /* verilator lint_on UNUSEDSIGNAL */
   output reg cmd_st_exp_valid;
   output reg [15:0] cmd_st_exp_beats;
   output reg [5:0] cmd_st_exp_id;
@@ -117,7 +130,7 @@ module mld_cmd_plan (
   reg [39:0] c_mem_base;
   reg [39:0] p_mem;
   reg [39:0] d_mem_base;
-  reg [24:0] pbytes;
+  reg [SPA-1:0] pbytes;
   reg [SPA-1:0] a_size;
   reg [SPA-1:0] b_size;
   reg [SPA-1:0] s_size;
@@ -201,11 +214,11 @@ module mld_cmd_plan (
   reg [39:0] en_dmem[0:1][0:3];
   reg [SPA-1:0] en_sbase[0:1][0:3];
 
-  localparam [1:0] EN_FREE = 2'd0;
-  localparam [1:0] EN_WAIT = 2'd1;
-  localparam [1:0] EN_STORE = 2'd2;
 
   wire [MLD_JR_W-1:0] srec = plan_tag ? job_rec1 : job_rec0;
+  wire [11:0] n_blocks = {1'b0, n[15:5]} + {11'd0, n[4:0] != 5'd0};
+  wire [11:0] k_blocks = {1'b0, k[15:5]} + {11'd0, k[4:0] != 5'd0};
+  wire [15:0] m_mask = (16'd1 << mtlog) - 16'd1;
 
   // Narrow stripes when two columns are committed
   reg [7:0] fmap_count;
@@ -216,7 +229,7 @@ module mld_cmd_plan (
 
   // Buffer is free for a new occupant
   function buf_free_a;
-    input integer bi;
+    input [2:0] bi;
     begin
       buf_free_a = !bf_alloc[tag][bi] ||
           ((it_done || it_mt > bf_occ[tag][bi]) && bf_refs[tag][bi] == 8'd0 && bf_out[tag][bi] == 3'd0);
@@ -224,7 +237,7 @@ module mld_cmd_plan (
   endfunction
 
   function buf_free_b;
-    input integer bi;
+    input [2:0] bi;
     begin
       buf_free_b = !bf_alloc[tag][bi+2] ||
           ((it_done || it_gfirst > bf_occ[tag][bi+2]) && bf_refs[tag][bi+2] == 8'd0 &&
@@ -244,9 +257,10 @@ module mld_cmd_plan (
       for (gb = 0; gb < 4; gb = gb + 1) begin : g_pub_b
         if (gb < 3) begin : g_used
           wire [7:0] own = bf_cnt[gt][gb+2];
-          wire [1:0] nb3 = gb == 2 ? 2'd0 : 2'(gb + 1);
-          wire [1:0] nb2 = gb == 1 ? 2'd0 : 2'(gb + 1);
-          wire [7:0] nxt = bf_cnt[gt][(t_smask[gt] == 2'd3 ? nb3 : nb2)+2];
+          localparam [2:0] NEXT3 = (gb == 2) ? 3'd2 : gb + 3;
+          localparam [2:0] NEXT2 = (gb == 1) ? 3'd2 : gb + 3;
+          wire [2:0] next_index = t_smask[gt] == 2'd3 ? NEXT3 : NEXT2;
+          wire [7:0] nxt = bf_cnt[gt][next_index];
           assign cmd_b_slices[(gt*4+gb)*8+:8] = plan_abort[gt] ? 8'hFF : ((bf_span[gt][gb+2] && nxt < own) ? nxt : own);
         end else begin : g_unused
           assign cmd_b_slices[(gt*4+gb)*8+:8] = 8'd0;
@@ -261,12 +275,15 @@ module mld_cmd_plan (
   // ---------------------------------------------------------------
   wire [1:0] nbufs_b = wide ? 2'd3 : 2'd2;
   wire la_buf = la_mt[0];
+  wire [2:0] la_bi = {2'd0, la_buf};
   wire la_new = la_kb == 13'd0;
-  wire la_ok = ps == MLD_PS_RUN && !la_done && bf_out[tag][la_buf] < 3'd4 &&
-               (la_new ? buf_free_a({31'd0, la_buf}) : 1'b1);
+  wire la_ok = ps == MLD_PS_RUN && !la_done && bf_out[tag][la_bi] < 3'd4 && (la_new ? buf_free_a(
+      la_bi
+  ) : 1'b1);
   wire lb_new = lb_slice == 16'd0;
-  wire lb_ok = ps == MLD_PS_RUN && !lb_done && bf_out[tag][lb_buf+2] < 3'd4 &&
-               (lb_new ? buf_free_b({30'd0, lb_buf}) : 1'b1);
+  wire lb_ok = ps == MLD_PS_RUN && !lb_done && bf_out[tag][lb_buf+2] < 3'd4 && (lb_new ? buf_free_b(
+      {1'b0, lb_buf}
+  ) : 1'b1);
   wire lp_ok = ps == MLD_PS_RUN && !lp_done;
   wire [15:0] la_mrows_full = 16'd1 << mtlog;
   wire [15:0] la_left = m - (la_mt << mtlog);
@@ -305,23 +322,23 @@ module mld_cmd_plan (
   reg [1:0] st_idx;
   reg [1:0] st_part;
   always @(*) begin
-    st_hit = 1'b0;
-    st_tag = 1'b0;
-    st_idx = 2'd0;
+    st_hit  = 1'b0;
+    st_tag  = 1'b0;
+    st_idx  = 2'd0;
     st_part = 2'd0;
     for (t = 1; t >= 0; t = t - 1)
-      for (e = 3; e >= 0; e = e - 1)
-        if (en_state[t][e] == EN_STORE && en_pend[t][e] != 3'd0 && !plan_abort[t] && !plan_fatal) begin
-          st_hit = 1'b1;
-          st_tag = t[0];
-          st_idx = e[1:0];
-          st_part = en_pend[t][e][0] ? MLD_XP_IMG0 : (en_pend[t][e][1] ? MLD_XP_IMG1 : MLD_XP_DUMP);
-        end
+    for (e = 3; e >= 0; e = e - 1)
+    if (en_state[t][e] == MLD_EN_STORE && en_pend[t][e] != 3'd0 && !plan_abort[t] && !plan_fatal) begin
+      st_hit  = 1'b1;
+      st_tag  = t[0];
+      st_idx  = e[1:0];
+      st_part = en_pend[t][e][0] ? MLD_XP_IMG0 : (en_pend[t][e][1] ? MLD_XP_IMG1 : MLD_XP_DUMP);
+    end
   end
 
-  wire [1:0] s_osh = t_osh[st_tag];
+  wire [ 1:0] s_osh = t_osh[st_tag];
   wire [15:0] s_run = 16'd32 << s_osh;
-  wire [8:0] s_mrows = en_mrows[st_tag][st_idx];
+  wire [ 8:0] s_mrows = en_mrows[st_tag][st_idx];
   wire [15:0] s_dump_bytes = (16'd8 << t_mtlog[st_tag]) + 16'd512;
   wire [63:0] s_cols = en_cols[st_tag][st_idx];
 
@@ -363,7 +380,8 @@ module mld_cmd_plan (
       st_xf[MLD_XF_SBASE_LSB+:SPA] = en_sbase[st_tag][st_idx] +
           (st_part == MLD_XP_IMG1 ? ({11'd0, s_mrows} << (5 + s_osh)) : 20'd0);
       st_xf[MLD_XF_SSTR0_LSB+:SPA] = {4'd0, s_run};
-      st_xf[MLD_XF_STRB_LSB+:128] = col_strb(st_part == MLD_XP_IMG1 ? s_cols[63:32] : s_cols[31:0], s_osh);
+      st_xf[MLD_XF_STRB_LSB+:128] =
+          col_strb(st_part == MLD_XP_IMG1 ? s_cols[63:32] : s_cols[31:0], s_osh);
       st_beats = {7'd0, s_mrows} << s_osh;
     end
   end
@@ -378,7 +396,7 @@ module mld_cmd_plan (
     ld_xf[MLD_XF_CNT1_LSB+:16] = 16'd1;
     ld_xf[MLD_XF_CNT2_LSB+:16] = 16'd1;
     if (pick_a) begin
-      ld_xf[MLD_XF_ID_LSB+:6] = {MLD_XK_A, 1'b0, la_buf, bf_iseq[tag][la_buf]};
+      ld_xf[MLD_XF_ID_LSB+:6] = {MLD_XK_A, 1'b0, la_buf, bf_iseq[tag][la_bi]};
       ld_xf[MLD_XF_RUN_LSB+:16] = la_mrows << (5 + esh_a);
       ld_xf[MLD_XF_MBASE_LSB+:40] = la_mem;
       ld_xf[MLD_XF_SBASE_LSB+:SPA] = la_spm;
@@ -403,27 +421,29 @@ module mld_cmd_plan (
   // Next tile
   // ---------------------------------------------------------------
   wire [15:0] it_left = n - it_n0;
-  wire [15:0] it_ncols = it_left < {10'd0, width} ? it_left : {10'd0, width};
-  wire [15:0] it_lastcol = it_n0 + it_ncols - 16'd1;
-  wire it_span = it_lastcol[15:5] != it_n0[15:5];
+  wire [5:0] it_ncols = it_left < {10'd0, width} ? it_left[5:0] : width;
+  wire it_span = {2'd0, it_n0[4:0]} + {1'b0, it_ncols} > 7'd32;
   wire [15:0] it_mleft = m - it_m0;
-  wire [15:0] it_mrows = it_mleft < (16'd1 << mtlog) ? it_mleft : (16'd1 << mtlog);
+  wire [15:0] it_mfull = 16'd1 << mtlog;
+  wire [8:0] it_mrows = it_mleft < it_mfull ? it_mleft[8:0] : it_mfull[8:0];
   wire it_abuf = it_mt[0];
+  wire [2:0] it_ai = {2'd0, it_abuf};
   wire [1:0] it_bnext = (it_bfirst + 2'd1 == nbufs_b) ? 2'd0 : it_bfirst + 2'd1;
   wire [1:0] it_bafter = (it_bnext + 2'd1 == nbufs_b) ? 2'd0 : it_bnext + 2'd1;
   wire [1:0] it_sidx = it_id[1:0] & t_smask[tag];
-  wire it_a_ok = bf_alloc[tag][it_abuf] && bf_occ[tag][it_abuf] == it_mt && bf_cnt[tag][it_abuf] != 8'd0;
+  wire it_a_ok = bf_alloc[tag][it_ai] && bf_occ[tag][it_ai] == it_mt && bf_cnt[tag][it_ai] != 8'd0;
   wire it_b_ok = bf_alloc[tag][it_bfirst+2] && bf_occ[tag][it_bfirst+2] == it_gfirst &&
                  bf_cnt[tag][it_bfirst+2] != 8'd0;
   wire it_b2_ok = !it_span || (bf_alloc[tag][it_bnext+2] && bf_occ[tag][it_bnext+2] == it_gfirst + 16'd1 &&
                                bf_cnt[tag][it_bnext+2] != 8'd0);
-  wire it_s_ok = en_state[tag][it_sidx] == EN_FREE;
+  wire it_s_ok = en_state[tag][it_sidx] == MLD_EN_FREE;
   wire it_last_stripe = it_n0 + {10'd0, width} >= n;
   wire it_last = it_last_stripe && it_mt + 16'd1 == mtiles;
   wire tile_free = !cmd_tile_valid || rcv_tile_ready;
   wire go_tile = tile_free && ps == MLD_PS_RUN && !it_done && it_a_ok && it_b_ok && it_b2_ok && it_s_ok &&
                  t_pready[tag] && !plan_abort[tag] && !plan_fatal;
-  wire [63:0] it_cols = ((64'd1 << it_ncols[5:0]) - 64'd1) << it_n0[4:0];
+  wire [15:0] it_n0_next = it_n0 + {10'd0, width};
+  wire [63:0] it_cols = ((64'd1 << it_ncols) - 64'd1) << it_n0[4:0];
 
   reg [MLD_TC_W-1:0] tile_rec;
   always @(*) begin
@@ -436,9 +456,9 @@ module mld_cmd_plan (
                                      job_rec0[MLD_JR_FLAGS_LSB+MLD_JF_NOCHK]);
     tile_rec[MLD_TC_DUMP] = dump;
     tile_rec[MLD_TC_LASTT] = it_last;
-    tile_rec[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W] = it_mrows[8:0];
+    tile_rec[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W] = it_mrows;
     tile_rec[MLD_TC_KLEN_LSB+:MLD_TC_KLEN_W] = k[12:0];
-    tile_rec[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W] = it_ncols[5:0];
+    tile_rec[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W] = it_ncols;
     tile_rec[MLD_TC_ABASE_LSB+:SPA] = a_base[it_abuf];
     tile_rec[MLD_TC_ASTR_LSB+:SPA] = a_blk_spm;
     tile_rec[MLD_TC_BBASE_LSB+:SPA] = b_base[it_bfirst];
@@ -456,15 +476,15 @@ module mld_cmd_plan (
   wire [1:0] rel_idx = rcv_rel_id[1:0] & t_smask[rcv_rel_tag];
 
   // Done and quiet per tag
-  reg [1:0] any_entry;
-  reg [1:0] any_wait;
+  reg  [1:0] any_entry;
+  reg  [1:0] any_wait;
   always @(*) begin
     for (t = 0; t < 2; t = t + 1) begin
       any_entry[t] = 1'b0;
       any_wait[t]  = 1'b0;
       for (e = 0; e < 4; e = e + 1) begin
-        if (en_state[t][e] != EN_FREE) any_entry[t] = 1'b1;
-        if (en_state[t][e] == EN_WAIT) any_wait[t] = 1'b1;
+        if (en_state[t][e] != MLD_EN_FREE) any_entry[t] = 1'b1;
+        if (en_state[t][e] == MLD_EN_WAIT) any_wait[t] = 1'b1;
       end
     end
   end
@@ -506,7 +526,7 @@ module mld_cmd_plan (
       c_mem_base <= 40'd0;
       p_mem <= 40'd0;
       d_mem_base <= 40'd0;
-      pbytes <= 25'd0;
+      pbytes <= {SPA{1'b0}};
       a_size <= {SPA{1'b0}};
       b_size <= {SPA{1'b0}};
       s_size <= {SPA{1'b0}};
@@ -566,18 +586,18 @@ module mld_cmd_plan (
         t_pready[t] <= 1'b0;
         t_nsl[t] <= 8'd0;
         for (b = 0; b < 5; b = b + 1) begin
-          bf_cnt[t][b] <= 8'd0;
-          bf_iseq[t][b] <= 2'd0;
-          bf_dseq[t][b] <= 2'd0;
-          bf_out[t][b] <= 3'd0;
-          bf_mask[t][b] <= 4'd0;
-          bf_refs[t][b] <= 8'd0;
-          bf_occ[t][b] <= 16'd0;
+          bf_cnt[t][b]   <= 8'd0;
+          bf_iseq[t][b]  <= 2'd0;
+          bf_dseq[t][b]  <= 2'd0;
+          bf_out[t][b]   <= 3'd0;
+          bf_mask[t][b]  <= 4'd0;
+          bf_refs[t][b]  <= 8'd0;
+          bf_occ[t][b]   <= 16'd0;
           bf_alloc[t][b] <= 1'b0;
-          bf_span[t][b] <= 1'b0;
+          bf_span[t][b]  <= 1'b0;
         end
         for (e = 0; e < 4; e = e + 1) begin
-          en_state[t][e] <= EN_FREE;
+          en_state[t][e] <= MLD_EN_FREE;
           en_pend[t][e] <= 3'd0;
           en_out[t][e] <= 3'd0;
           en_abuf[t][e] <= 1'b0;
@@ -629,49 +649,48 @@ module mld_cmd_plan (
 
         MLD_PS_SETUP: begin
           // Sizes of the job's regions
-          nkblk <= {1'b0, k[15:5] + {10'd0, k[4:0] != 5'd0}};
-          nblk <= {1'b0, n[15:5] + {10'd0, n[4:0] != 5'd0}};
-          nslices <= (k + ROWS[15:0] - 16'd1) >> RSH;
-          t_nsl[tag] <= 8'((k + ROWS[15:0] - 16'd1) >> RSH);
-          mtiles <= 16'(({1'b0, m} + (17'd1 << mtlog) - 17'd1) >> mtlog);
-          width <= narrow ? 6'(DCOLS - 1) : 6'(DCOLS);
-          pbytes <= {4'd0, n[15:5] + {10'd0, n[4:0] != 5'd0}, 8'd0} + {5'd0, n[15:5] + {10'd0, n[4:0] != 5'd0}, 7'd0};
-          a_blk_spm <= SPA'(({16'd0, 16'd1} << (mtlog + 4'd5)) << esh_a);
+          nkblk <= {2'b0, k[15:5]} + {12'd0, k[4:0] != 5'd0};
+          nblk <= {2'b0, n[15:5]} + {12'd0, n[4:0] != 5'd0};
+          nslices <= (k >> RSH) + {15'd0, (k & (ROWS[15:0] - 16'd1)) != 16'd0};
+          mtiles <= (m >> mtlog) + {15'd0, (m & m_mask) != 16'd0};
+          width <= narrow ? WIDTH_NARROW : WIDTH_FULL;
+          pbytes <= {n_blocks, 8'd0} + {1'b0, n_blocks, 7'd0};
+          a_blk_spm <= (20'd32 << mtlog) << esh_a;
           a_blk_mem <= {19'd0, m, 5'd0} << esh_a;
           b_blk_mem <= {19'd0, k, 5'd0} << esh_b;
-          b_slice_bytes <= SPA'((ROWS * 32) << esh_b);
-          a_size <= SPA'(({7'd0, k[15:5] + {10'd0, k[4:0] != 5'd0}, 5'd0} << mtlog) << esh_a);
-          b_size <= SPA'({7'd0, k[15:5] + {10'd0, k[4:0] != 5'd0}, 10'd0} << esh_b);
-          s_size <= SPA'((32'd1 << (mtlog + 4'd6 + {2'd0, t_osh[tag]})) +
-                         (dump ? (32'd8 << mtlog) + 32'd512 : 32'd0));
+          b_slice_bytes <= SLICE_BYTES << esh_b;
+          a_size <= ({3'd0, k_blocks, 5'd0} << mtlog) << esh_a;
+          b_size <= ({3'd0, k_blocks, 5'd0} << 5) << esh_b;
+          s_size <= ((20'd64 << mtlog) << t_osh[tag]) + (dump ? (20'd8 << mtlog) + 20'd512 : 20'd0);
           t_cstride[tag] <= {19'd0, m, 5'd0} << t_osh[tag];
-          t_doff[tag] <= SPA'(32'd1 << (mtlog + 4'd6 + {2'd0, t_osh[tag]}));
-          p_base <= tag ? SPA'(HALF_BYTES) : {SPA{1'b0}};
+          t_doff[tag] <= (20'd64 << mtlog) << t_osh[tag];
+          p_base <= tag ? HALF_SPA : {SPA{1'b0}};
           ps <= MLD_PS_BASE;
         end
 
         MLD_PS_BASE: begin
           // Region bases: parameters, B buffers, A buffers, staging
-          b_base[0] <= p_base + pbytes[SPA-1:0];
-          b_base[1] <= p_base + pbytes[SPA-1:0] + b_size;
-          b_base[2] <= p_base + pbytes[SPA-1:0] + (b_size << 1);
-          a_base[0] <= p_base + pbytes[SPA-1:0] + (wide ? b_size + (b_size << 1) : (b_size << 1));
-          a_base[1] <= p_base + pbytes[SPA-1:0] + (wide ? b_size + (b_size << 1) : (b_size << 1)) + a_size;
-          s_base[0] <= p_base + pbytes[SPA-1:0] + (wide ? b_size + (b_size << 1) : (b_size << 1)) + (a_size << 1);
-          s_base[1] <= p_base + pbytes[SPA-1:0] + (wide ? b_size + (b_size << 1) : (b_size << 1)) + (a_size << 1) +
+          b_base[0] <= p_base + pbytes;
+          b_base[1] <= p_base + pbytes + b_size;
+          b_base[2] <= p_base + pbytes + (b_size << 1);
+          a_base[0] <= p_base + pbytes + (wide ? b_size + (b_size << 1) : (b_size << 1));
+          a_base[1] <= p_base + pbytes + (wide ? b_size + (b_size << 1) : (b_size << 1)) + a_size;
+          s_base[0] <= p_base + pbytes + (wide ? b_size + (b_size << 1) : (b_size << 1)) + (a_size << 1);
+          s_base[1] <= p_base + pbytes + (wide ? b_size + (b_size << 1) : (b_size << 1)) + (a_size << 1) +
               s_size;
-          s_base[2] <= p_base + pbytes[SPA-1:0] + (wide ? b_size + (b_size << 1) : (b_size << 1)) + (a_size << 1) +
+          s_base[2] <= p_base + pbytes + (wide ? b_size + (b_size << 1) : (b_size << 1)) + (a_size << 1) +
               (s_size << 1);
-          s_base[3] <= p_base + pbytes[SPA-1:0] + (wide ? b_size + (b_size << 1) : (b_size << 1)) + (a_size << 1) +
+          s_base[3] <= p_base + pbytes + (wide ? b_size + (b_size << 1) : (b_size << 1)) + (a_size << 1) +
               s_size + (s_size << 1);
           t_vcfg[tag] <= {
-            SPA'(t_doff[tag]),
+            t_doff[tag],
             p_base,
             (tag ? job_rec1[MLD_JR_ZP_LSB+:24] : job_rec0[MLD_JR_ZP_LSB+:24]),
             (tag ? job_rec1[MLD_JR_FLAGS_LSB+MLD_JF_CLIP] : job_rec0[MLD_JR_FLAGS_LSB+MLD_JF_CLIP]),
             (tag ? job_rec1[MLD_JR_FLAGS_LSB+MLD_JF_RELU] : job_rec0[MLD_JR_FLAGS_LSB+MLD_JF_RELU]),
             (tag ? job_rec1[MLD_JR_OFMT_LSB+:3] : job_rec0[MLD_JR_OFMT_LSB+:3])
           };
+          t_nsl[tag] <= nslices[7:0];
           load_phase <= 3'd0;
           load_rr <= 1'b0;
           la_mt <= 16'd0;
@@ -731,11 +750,11 @@ module mld_cmd_plan (
         if (load_phase < 3'd3) load_phase <= load_phase + 3'd1;
         if (pick_a) begin
           load_rr <= 1'b0;
-          bf_iseq[tag][la_buf] <= bf_iseq[tag][la_buf] + 2'd1;
+          bf_iseq[tag][la_bi] <= bf_iseq[tag][la_bi] + 2'd1;
           if (la_new) begin
-            bf_alloc[tag][la_buf] <= 1'b1;
-            bf_occ[tag][la_buf] <= la_mt;
-            bf_cnt[tag][la_buf] <= 8'd0;
+            bf_alloc[tag][la_bi] <= 1'b1;
+            bf_occ[tag][la_bi]   <= la_mt;
+            bf_cnt[tag][la_bi]   <= 8'd0;
           end
           if (la_kb + 13'd1 == nkblk) begin
             la_kb <= 13'd0;
@@ -745,7 +764,7 @@ module mld_cmd_plan (
             la_spm <= a_base[~la_buf];
             if (la_mt + 16'd1 == mtiles) la_done <= 1'b1;
           end else begin
-            la_kb <= la_kb + 13'd1;
+            la_kb  <= la_kb + 13'd1;
             la_mem <= la_mem + a_blk_mem;
             la_spm <= la_spm + a_blk_spm;
           end
@@ -755,15 +774,15 @@ module mld_cmd_plan (
           bf_iseq[tag][lb_buf+2] <= bf_iseq[tag][lb_buf+2] + 2'd1;
           if (lb_new) begin
             bf_alloc[tag][lb_buf+2] <= 1'b1;
-            bf_occ[tag][lb_buf+2] <= lb_gseq;
-            bf_cnt[tag][lb_buf+2] <= 8'd0;
-            bf_span[tag][lb_buf+2] <= narrow && {3'd0, lb_blk} + 16'd1 < {3'd0, nblk};
+            bf_occ[tag][lb_buf+2]   <= lb_gseq;
+            bf_cnt[tag][lb_buf+2]   <= 8'd0;
+            bf_span[tag][lb_buf+2]  <= narrow && {3'd0, lb_blk} + 16'd1 < {3'd0, nblk};
           end
           if (lb_slice + 16'd1 == nslices) begin
             lb_slice <= 16'd0;
-            lb_gseq <= lb_gseq + 16'd1;
-            lb_buf <= (lb_buf + 2'd1 == nbufs_b) ? 2'd0 : lb_buf + 2'd1;
-            lb_spm <= b_base[(lb_buf+2'd1 == nbufs_b) ? 2'd0 : lb_buf+2'd1];
+            lb_gseq  <= lb_gseq + 16'd1;
+            lb_buf   <= (lb_buf + 2'd1 == nbufs_b) ? 2'd0 : lb_buf + 2'd1;
+            lb_spm   <= b_base[(lb_buf+2'd1==nbufs_b)?2'd0 : lb_buf+2'd1];
             if (lb_blk + 13'd1 == nblk) begin
               lb_blk <= 13'd0;
               lb_mem <= b_mem_base;
@@ -777,8 +796,8 @@ module mld_cmd_plan (
             end
           end else begin
             lb_slice <= lb_slice + 16'd1;
-            lb_mem <= lb_mem + {20'd0, b_slice_bytes};
-            lb_spm <= lb_spm + b_slice_bytes;
+            lb_mem   <= lb_mem + {20'd0, b_slice_bytes};
+            lb_spm   <= lb_spm + b_slice_bytes;
           end
         end
         if (pick_p) lp_done <= 1'b1;
@@ -786,22 +805,22 @@ module mld_cmd_plan (
 
       // First A and B loads of a job start at their buffers
       if (ps == MLD_PS_BASE) begin
-        la_spm <= p_base + pbytes[SPA-1:0] + (wide ? b_size + (b_size << 1) : (b_size << 1));
-        lb_spm <= p_base + pbytes[SPA-1:0];
+        la_spm <= p_base + pbytes + (wide ? b_size + (b_size << 1) : (b_size << 1));
+        lb_spm <= p_base + pbytes;
       end
 
       // Issue a tile
       if (go_tile) begin
         cmd_tile_valid <= 1'b1;
         cmd_tile <= tile_rec;
-        en_state[tag][it_sidx] <= EN_WAIT;
+        en_state[tag][it_sidx] <= MLD_EN_WAIT;
         en_pend[tag][it_sidx] <= 3'd0;
         en_out[tag][it_sidx] <= 3'd0;
         en_abuf[tag][it_sidx] <= it_abuf;
         en_bfirst[tag][it_sidx] <= {1'b0, it_bfirst} + 3'd2;
         en_bnext[tag][it_sidx] <= {1'b0, it_bnext} + 3'd2;
         en_span[tag][it_sidx] <= it_span;
-        en_mrows[tag][it_sidx] <= it_mrows[8:0];
+        en_mrows[tag][it_sidx] <= it_mrows;
         en_cols[tag][it_sidx] <= it_cols;
         en_cmem[tag][it_sidx] <= it_cblk + ({24'd0, it_m0} << (5 + t_osh[tag]));
         en_dmem[tag][it_sidx] <= it_dmem;
@@ -818,32 +837,34 @@ module mld_cmd_plan (
           it_cblk <= c_mem_base;
           if (it_last) it_done <= 1'b1;
         end else begin
-          it_n0 <= it_n0 + {10'd0, width};
-          if (it_n0[15:5] != (it_n0 + {10'd0, width}) >> 5) begin
+          it_n0 <= it_n0_next;
+          if (it_n0[15:5] != it_n0_next[15:5]) begin
             it_gfirst <= it_gfirst + 16'd1;
             it_bfirst <= it_bnext;
-            it_cblk <= it_cblk + t_cstride[tag];
+            it_cblk   <= it_cblk + t_cstride[tag];
           end
         end
       end
 
       // Release: drop references and queue the store unless the job is being aborted
-      if (rcv_rel_valid && en_state[rcv_rel_tag][rel_idx] == EN_WAIT) begin
+      if (rcv_rel_valid && en_state[rcv_rel_tag][rel_idx] == MLD_EN_WAIT) begin
         if (plan_abort[rcv_rel_tag] || plan_fatal) begin
-          en_state[rcv_rel_tag][rel_idx] <= EN_FREE;
+          en_state[rcv_rel_tag][rel_idx] <= MLD_EN_FREE;
         end else begin
-          en_state[rcv_rel_tag][rel_idx] <= EN_STORE;
-          en_pend[rcv_rel_tag][rel_idx] <= {t_dump[rcv_rel_tag], en_span[rcv_rel_tag][rel_idx], 1'b1};
+          en_state[rcv_rel_tag][rel_idx] <= MLD_EN_STORE;
+          en_pend[rcv_rel_tag][rel_idx] <= {
+            t_dump[rcv_rel_tag], en_span[rcv_rel_tag][rel_idx], 1'b1
+          };
         end
       end
 
       // Reference counts: one issue and one release per cycle can meet on a buffer
       for (t = 0; t < 2; t = t + 1)
-        for (b = 0; b < 5; b = b + 1)
-          bf_refs[t][b] <= bf_refs[t][b] +
+      for (b = 0; b < 5; b = b + 1)
+      bf_refs[t][b] <= bf_refs[t][b] +
               ((go_tile && tag == t[0] && (b == {31'd0, it_abuf} || b == {30'd0, it_bfirst} + 2 ||
                 (it_span && b == {30'd0, it_bnext} + 2))) ? 8'd1 : 8'd0) -
-              ((rcv_rel_valid && rcv_rel_tag == t[0] && en_state[t][rel_idx] == EN_WAIT &&
+              ((rcv_rel_valid && rcv_rel_tag == t[0] && en_state[t][rel_idx] == MLD_EN_WAIT &&
                 (b == {31'd0, en_abuf[t][rel_idx]} || b == {29'd0, en_bfirst[t][rel_idx]} ||
                  (en_span[t][rel_idx] && b == {29'd0, en_bnext[t][rel_idx]}))) ? 8'd1 : 8'd0);
 
@@ -852,13 +873,13 @@ module mld_cmd_plan (
         en_out[dma_xf_done_tag][dma_xf_done_id[3:2]][dma_xf_done_id[1:0]] <= 1'b0;
       end
       for (t = 0; t < 2; t = t + 1)
-        for (e = 0; e < 4; e = e + 1)
-          if (en_state[t][e] == EN_STORE && en_pend[t][e] == 3'd0 &&
+      for (e = 0; e < 4; e = e + 1)
+      if (en_state[t][e] == MLD_EN_STORE && en_pend[t][e] == 3'd0 &&
               (en_out[t][e] == 3'd0 || plan_abort[t]) && !(go_store && st_tag == t[0] && st_idx == e[1:0]))
-            en_state[t][e] <= EN_FREE;
+        en_state[t][e] <= MLD_EN_FREE;
       for (t = 0; t < 2; t = t + 1)
-        if (plan_abort[t])
-          for (e = 0; e < 4; e = e + 1) if (en_state[t][e] == EN_STORE) en_pend[t][e] <= 3'd0;
+      if (plan_abort[t])
+        for (e = 0; e < 4; e = e + 1) if (en_state[t][e] == MLD_EN_STORE) en_pend[t][e] <= 3'd0;
 
       // Loads acknowledged: count slices in issue order
       for (t = 0; t < 2; t = t + 1) begin
@@ -871,7 +892,8 @@ module mld_cmd_plan (
                dn_seq == bf_dseq[t][b])) begin
             bf_mask[t][b][bf_dseq[t][b]] <= 1'b0;
             bf_dseq[t][b] <= bf_dseq[t][b] + 2'd1;
-            if (b < 2) bf_cnt[t][b] <= (bf_cnt[t][b] + SPB > t_nsl[t]) ? t_nsl[t] : bf_cnt[t][b] + SPB;
+            if (b < 2)
+              bf_cnt[t][b] <= (bf_cnt[t][b] + SPB > t_nsl[t]) ? t_nsl[t] : bf_cnt[t][b] + SPB;
             else bf_cnt[t][b] <= bf_cnt[t][b] + 8'd1;
           end
         end
@@ -880,8 +902,8 @@ module mld_cmd_plan (
 
       // Outstanding loads per buffer
       for (t = 0; t < 2; t = t + 1)
-        for (b = 0; b < 5; b = b + 1)
-          bf_out[t][b] <= bf_out[t][b] +
+      for (b = 0; b < 5; b = b + 1)
+      bf_out[t][b] <= bf_out[t][b] +
               ((go_load && tag == t[0] && ((pick_a && b == {31'd0, la_buf}) ||
                                           (pick_b && b == {30'd0, lb_buf} + 2))) ? 3'd1 : 3'd0) -
               ((bf_mask[t][b][bf_dseq[t][b]] ||
@@ -894,19 +916,19 @@ module mld_cmd_plan (
           t_issued[t] <= 1'b0;
           t_pready[t] <= 1'b0;
           for (b = 0; b < 5; b = b + 1) begin
-            bf_cnt[t][b] <= 8'd0;
-            bf_iseq[t][b] <= 2'd0;
-            bf_dseq[t][b] <= 2'd0;
-            bf_out[t][b] <= 3'd0;
-            bf_mask[t][b] <= 4'd0;
-            bf_refs[t][b] <= 8'd0;
+            bf_cnt[t][b]   <= 8'd0;
+            bf_iseq[t][b]  <= 2'd0;
+            bf_dseq[t][b]  <= 2'd0;
+            bf_out[t][b]   <= 3'd0;
+            bf_mask[t][b]  <= 4'd0;
+            bf_refs[t][b]  <= 8'd0;
             bf_alloc[t][b] <= 1'b0;
-            bf_span[t][b] <= 1'b0;
+            bf_span[t][b]  <= 1'b0;
           end
           for (e = 0; e < 4; e = e + 1) begin
-            en_state[t][e] <= EN_FREE;
-            en_pend[t][e] <= 3'd0;
-            en_out[t][e] <= 3'd0;
+            en_state[t][e] <= MLD_EN_FREE;
+            en_pend[t][e]  <= 3'd0;
+            en_out[t][e]   <= 3'd0;
           end
         end
       end

@@ -57,8 +57,11 @@ module mld_cmd_regs (
   parameter SPM_KIB = 512;
   parameter AW = 40;
 
+  // The includes hold constants for every unit
+  /* verilator lint_off UNUSEDPARAM */
   `include "mld_defs.vh"
   `include "mld_cmd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam PCOLS = DCOLS + 3;
   localparam ECC_W = $clog2(DCOLS + 4);
@@ -67,7 +70,10 @@ module mld_cmd_regs (
   input rst_n;
   input s_axil_awvalid;
   output s_axil_awready;
+  // The byte offset within a register is ignored
+  /* verilator lint_off UNUSEDSIGNAL */
   input [11:0] s_axil_awaddr;
+  /* verilator lint_on UNUSEDSIGNAL */
   input s_axil_wvalid;
   output s_axil_wready;
   input [31:0] s_axil_wdata;
@@ -77,7 +83,10 @@ module mld_cmd_regs (
   output reg [1:0] s_axil_bresp;
   input s_axil_arvalid;
   output s_axil_arready;
+  // The byte offset within a register is ignored
+  /* verilator lint_off UNUSEDSIGNAL */
   input [11:0] s_axil_araddr;
+  /* verilator lint_on UNUSEDSIGNAL */
   output reg s_axil_rvalid;
   input s_axil_rready;
   output reg [31:0] s_axil_rdata;
@@ -131,6 +140,11 @@ module mld_cmd_regs (
   reg nonfatal_seen;
 
   wire [63:0] fmap_wide = {{(64 - PCOLS) {1'b0}}, rcv_fmap};
+  // Keep the bits of the map that the write does not cover; bits past the physical columns are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [63:0] fmap_new_lo = {fmap_wide[63:32], s_axil_wdata};
+  wire [63:0] fmap_new_hi = {s_axil_wdata, fmap_wide[31:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign reg_ring_base = {ring_base_hi, ring_base_lo[31:7], 7'd0};
   assign irq = |(irq_status & irq_enable);
@@ -144,7 +158,7 @@ module mld_cmd_regs (
   // Accept a write when address and data are both present
   wire wr_go = live && s_axil_awvalid && s_axil_wvalid && !s_axil_bvalid;
   assign s_axil_awready = wr_go;
-  assign s_axil_wready = wr_go;
+  assign s_axil_wready  = wr_go;
 
   // Hold a read back for one cycle behind a write so that it sees the new value
   wire rd_go = live && s_axil_arvalid && !s_axil_rvalid && !wr_go;
@@ -224,11 +238,11 @@ module mld_cmd_regs (
       cmd_fmap_we <= 1'b0;
       if (wr_ok && !job_busy && waddr == MLD_REG_FAULT_MAP_LO) begin
         cmd_fmap_we <= 1'b1;
-        cmd_fmap_wdata <= {fmap_wide[63:32], s_axil_wdata} >> 0;
+        cmd_fmap_wdata <= fmap_new_lo[PCOLS-1:0];
       end
       if (wr_ok && !job_busy && waddr == MLD_REG_FAULT_MAP_HI) begin
         cmd_fmap_we <= 1'b1;
-        cmd_fmap_wdata <= {s_axil_wdata, fmap_wide[31:0]} >> 0;
+        cmd_fmap_wdata <= fmap_new_hi[PCOLS-1:0];
       end
     end
   end

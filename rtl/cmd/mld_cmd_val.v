@@ -15,20 +15,22 @@ module mld_cmd_val (
   parameter DCOLS = 32;
   parameter SPM_KIB = 512;
 
+  // The includes hold constants for every unit
+  /* verilator lint_off UNUSEDPARAM */
   `include "mld_defs.vh"
   `include "mld_cmd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam HALF_BYTES = SPM_KIB * 512;
   localparam NMAX = SPM_KIB * 8;
   localparam MIN_STAGE = 2 * (2 * MLD_MT_MIN * 32 * 4 + 8 * MLD_MT_MIN + 512);
   localparam KMAX_BYTES = ((HALF_BYTES - (NMAX / 32) * 384 - MIN_STAGE) / 80) / 32 * 32;
-  localparam [23:0] NARROW_RECIP = 24'((1 << 20) / (DCOLS - 1) + 1);
+  localparam [18:0] KMAX_SIZED = KMAX_BYTES[18:0];
+  localparam [15:0] NMAX_SIZED = NMAX[15:0];
+  localparam [26:0] HALF_SIZED = HALF_BYTES[26:0];
+  localparam RECIP = (1 << 20) / (DCOLS - 1) + 1;
+  localparam [23:0] NARROW_RECIP = RECIP[23:0];
 
-  localparam [2:0] V_IDLE = 3'd0;
-  localparam [2:0] V_FIT = 3'd1;
-  localparam [2:0] V_MUL = 3'd2;
-  localparam [2:0] V_WIN = 3'd3;
-  localparam [2:0] V_DONE = 3'd4;
 
   input clk;
   input rst_n;
@@ -40,7 +42,7 @@ module mld_cmd_val (
   output reg [7:0] val_code;
   output reg [MLD_JR_W-1:0] val_job;
 
-  reg [2:0] state;
+  reg  [ 2:0] state;
 
   // Descriptor words
   wire [31:0] w0 = val_dsc[MLD_DW_CTRL*32+:32];
@@ -62,18 +64,15 @@ module mld_cmd_val (
   always @(*) begin
     rsv_bad = (w0 & MLD_DF_RSV_MASK) != 32'd0 || w2[31:16] != 16'd0 || w20[31:24] != 8'd0;
     for (w = MLD_DW_A + 1; w <= MLD_DW_WLIMIT + 1; w = w + 2)
-      if (val_dsc[w*32+8+:24] != 24'd0) rsv_bad = 1'b1;
+    if (val_dsc[w*32+8+:24] != 24'd0) rsv_bad = 1'b1;
     for (w = MLD_DW_RSV_FIRST; w <= MLD_DW_RSV_LAST; w = w + 1)
-      if (val_dsc[w*32+:32] != 32'd0) rsv_bad = 1'b1;
+    if (val_dsc[w*32+:32] != 32'd0) rsv_bad = 1'b1;
   end
 
   // Decoded fields held for the whole check
   reg [15:0] m;
   reg [15:0] n;
   reg [15:0] k;
-  reg [1:0] fmta;
-  reg [1:0] fmtb;
-  reg [2:0] ofmt;
   reg dump;
   reg [1:0] esh_a;
   reg [1:0] esh_b;
@@ -88,7 +87,14 @@ module mld_cmd_val (
   reg [39:0] d_addr;
   reg [39:0] wbase;
   reg [39:0] wlimit;
-  reg [9:0] early;
+  reg crc_bad;
+  reg op_bad;
+  reg fmt_bad;
+  reg flag_bad;
+  reg zero_bad;
+  reg lim_bad;
+  reg align_bad;
+  reg rsv_early;
   reg [MLD_JR_W-1:0] job;
 
   // Output size in bytes as a shift
@@ -103,7 +109,7 @@ module mld_cmd_val (
     end
   endfunction
 
-  // Early checks on the raw descriptor, one bit per code
+  // Fields of the raw descriptor
   wire [1:0] d_fa = w0[MLD_DF_FMTA_LSB+:2];
   wire [1:0] d_fb = w0[MLD_DF_FMTB_LSB+:2];
   wire [2:0] d_of = w0[MLD_DF_OFMT_LSB+:3];
@@ -114,26 +120,27 @@ module mld_cmd_val (
   wire [12:0] d_nkblk = {1'b0, d_k[15:5]} + {12'd0, d_k[4:0] != 5'd0};
   wire [12:0] d_nblk = {2'b0, w1[31:21]} + {12'd0, w1[20:16] != 5'd0};
   wire d_wide = d_fa == MLD_FMT_BF16 || d_fb == MLD_FMT_BF16;
-  wire [17:0] d_ke = d_wide ? {d_nkblk, 6'd0} : {1'b0, d_nkblk, 5'd0};
-  wire d_align_bad =
-      (dsc_addr(val_dsc, MLD_DW_A) & 40'h1F) != 40'd0 ||
-      (dsc_addr(val_dsc, MLD_DW_B) & 40'h1F) != 40'd0 ||
-      (dsc_addr(val_dsc, MLD_DW_C) & 40'h1F) != 40'd0 ||
-      (dsc_addr(val_dsc, MLD_DW_PARAM) & 40'h1F) != 40'd0 ||
-      (dsc_addr(val_dsc, MLD_DW_STATUS) & 40'h1F) != 40'd0 ||
-      (d_dump && (dsc_addr(val_dsc, MLD_DW_DUMP) & 40'h1F) != 40'd0);
-
-  wire [9:0] d_early;
-  assign d_early[0] = 1'b0;
-  assign d_early[1] = !val_crc_ok;
-  assign d_early[2] = w0[7:0] != MLD_OP_GEMM;
-  assign d_early[3] = d_of > MLD_OFMT_FP32 || d_int != (d_fb == MLD_FMT_INT8) || d_int != d_out_int;
-  assign d_early[4] = w0[MLD_DF_CLIP] && d_of != MLD_OFMT_INT8;
-  assign d_early[5] = w1[15:0] == 16'd0 || w1[31:16] == 16'd0 || d_k == 16'd0;
-  assign d_early[6] = d_ke > KMAX_BYTES || w1[31:16] > NMAX;
-  assign d_early[7] = d_align_bad;
-  assign d_early[8] = 1'b0;
-  assign d_early[9] = rsv_bad;
+  wire [18:0] d_ke = d_wide ? {d_nkblk, 6'd0} : {1'b0, d_nkblk, 5'd0};
+  // Checks that need no arithmetic
+  wire d_crc_bad = !val_crc_ok;
+  wire d_op_bad = w0[7:0] != MLD_OP_GEMM;
+  wire d_fmt_bad = d_of > MLD_OFMT_FP32 || d_int != (d_fb == MLD_FMT_INT8) || d_int != d_out_int;
+  wire d_flag_bad = w0[MLD_DF_CLIP] && d_of != MLD_OFMT_INT8;
+  wire d_zero_bad = w1[15:0] == 16'd0 || w1[31:16] == 16'd0 || d_k == 16'd0;
+  wire d_lim_bad = d_ke > KMAX_SIZED || w1[31:16] > NMAX_SIZED;
+  wire d_align_bad = (dsc_addr(
+      val_dsc, MLD_DW_A
+  ) & 40'h1F) != 40'd0 || (dsc_addr(
+      val_dsc, MLD_DW_B
+  ) & 40'h1F) != 40'd0 || (dsc_addr(
+      val_dsc, MLD_DW_C
+  ) & 40'h1F) != 40'd0 || (dsc_addr(
+      val_dsc, MLD_DW_PARAM
+  ) & 40'h1F) != 40'd0 || (dsc_addr(
+      val_dsc, MLD_DW_STATUS
+  ) & 40'h1F) != 40'd0 || (d_dump && (dsc_addr(
+      val_dsc, MLD_DW_DUMP
+  ) & 40'h1F) != 40'd0);
 
   // Tile height search over heights 256 down to 8, three B and four staging buffers before two and two
   reg [3:0] mtlog;
@@ -146,7 +153,7 @@ module mld_cmd_val (
                    (dump ? (({16'd0, 9'd1} << (mtlog + 4'd3)) + 25'd512) : 25'd0);
   wire [26:0] fit_bytes = {2'd0, pbytes} + (wide ? {2'd0, bb} + {1'd0, bb, 1'b0} : {1'd0, bb, 1'b0}) +
                           {1'd0, ab, 1'b0} + (wide ? {sb, 2'b00} : {1'd0, sb, 1'b0});
-  wire fit_ok = fit_bytes <= HALF_BYTES;
+  wire fit_ok = fit_bytes <= HALF_SIZED;
 
   // Shared multiplier: two 12x16 halves, then their sum
   reg [23:0] mul_x;
@@ -176,7 +183,8 @@ module mld_cmd_val (
   reg [23:0] ntiles;
   reg [2:0] region;
   reg sts_bad;
-  wire [16:0] mtiles = ({1'b0, m} + (17'd1 << mtlog) - 17'd1) >> mtlog;
+  wire [16:0] mtiles_wide = ({1'b0, m} + (17'd1 << mtlog) - 17'd1) >> mtlog;
+  wire [15:0] mtiles = mtiles_wide[15:0] | {16{mtiles_wide[16]}};
   reg win_bad;
 
   // Region under the window check
@@ -220,29 +228,26 @@ module mld_cmd_val (
   reg [7:0] final_code;
   always @(*) begin
     final_code = MLD_ERR_NONE;
-    if (early[9]) final_code = MLD_ERR_RESERVED;
+    if (rsv_early) final_code = MLD_ERR_RESERVED;
     if (win_bad) final_code = MLD_ERR_WINDOW;
-    if (early[7]) final_code = MLD_ERR_ALIGN;
-    if (early[6] || !fit_found) final_code = MLD_ERR_LIMIT;
-    if (early[5]) final_code = MLD_ERR_ZERO;
-    if (early[4]) final_code = MLD_ERR_FLAGS;
-    if (early[3]) final_code = MLD_ERR_FORMAT;
-    if (early[2]) final_code = MLD_ERR_OPCODE;
-    if (early[1]) final_code = MLD_ERR_CRC;
+    if (align_bad) final_code = MLD_ERR_ALIGN;
+    if (lim_bad || !fit_found) final_code = MLD_ERR_LIMIT;
+    if (zero_bad) final_code = MLD_ERR_ZERO;
+    if (flag_bad) final_code = MLD_ERR_FLAGS;
+    if (fmt_bad) final_code = MLD_ERR_FORMAT;
+    if (op_bad) final_code = MLD_ERR_OPCODE;
+    if (crc_bad) final_code = MLD_ERR_CRC;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state <= V_IDLE;
+      state <= MLD_VS_IDLE;
       val_done <= 1'b0;
       val_code <= 8'd0;
       val_job <= {MLD_JR_W{1'b0}};
       m <= 16'd0;
       n <= 16'd0;
       k <= 16'd0;
-      fmta <= 2'd0;
-      fmtb <= 2'd0;
-      ofmt <= 3'd0;
       dump <= 1'b0;
       esh_a <= 2'd0;
       esh_b <= 2'd0;
@@ -257,7 +262,14 @@ module mld_cmd_val (
       d_addr <= 40'd0;
       wbase <= 40'd0;
       wlimit <= 40'd0;
-      early <= 10'd0;
+      crc_bad <= 1'b0;
+      op_bad <= 1'b0;
+      fmt_bad <= 1'b0;
+      flag_bad <= 1'b0;
+      zero_bad <= 1'b0;
+      lim_bad <= 1'b0;
+      align_bad <= 1'b0;
+      rsv_early <= 1'b0;
       job <= {MLD_JR_W{1'b0}};
       mtlog <= 4'd0;
       wide <= 1'b0;
@@ -280,15 +292,12 @@ module mld_cmd_val (
     end else begin
       val_done <= 1'b0;
       case (state)
-        V_IDLE: begin
+        MLD_VS_IDLE: begin
           if (val_start) begin
             // Latch fields and run the checks that need no arithmetic
             m <= w1[15:0];
             n <= w1[31:16];
             k <= d_k;
-            fmta <= d_fa;
-            fmtb <= d_fb;
-            ofmt <= d_of;
             dump <= d_dump;
             esh_a <= {1'b0, d_fa == MLD_FMT_BF16};
             esh_b <= {1'b0, d_fb == MLD_FMT_BF16};
@@ -303,7 +312,14 @@ module mld_cmd_val (
             d_addr <= dsc_addr(val_dsc, MLD_DW_DUMP);
             wbase <= dsc_addr(val_dsc, MLD_DW_WBASE);
             wlimit <= dsc_addr(val_dsc, MLD_DW_WLIMIT);
-            early <= d_early;
+            crc_bad <= d_crc_bad;
+            op_bad <= d_op_bad;
+            fmt_bad <= d_fmt_bad;
+            flag_bad <= d_flag_bad;
+            zero_bad <= d_zero_bad;
+            lim_bad <= d_lim_bad;
+            align_bad <= d_align_bad;
+            rsv_early <= rsv_bad;
             job[MLD_JR_A_LSB+:40] <= dsc_addr(val_dsc, MLD_DW_A);
             job[MLD_JR_B_LSB+:40] <= dsc_addr(val_dsc, MLD_DW_B);
             job[MLD_JR_C_LSB+:40] <= dsc_addr(val_dsc, MLD_DW_C);
@@ -326,6 +342,7 @@ module mld_cmd_val (
             job[MLD_JR_FLAGS_LSB+MLD_JF_CLIP] <= w0[MLD_DF_CLIP];
             job[MLD_JR_ZP_LSB+:24] <= w20[23:0];
             job[MLD_JR_COOKIE_LSB+:32] <= val_dsc[MLD_DW_COOKIE*32+:32];
+            job[MLD_JR_WDOG_LSB+:32] <= val_dsc[MLD_DW_WDOG*32+:32];
             bb <= {2'd0, d_nkblk, 10'd0} << (d_fb == MLD_FMT_BF16);
             pbytes <= {4'd0, d_nblk, 8'd0} + {5'd0, d_nblk, 7'd0};
             mtlog <= MLD_MTLOG_MAX[3:0];
@@ -338,25 +355,25 @@ module mld_cmd_val (
               val_job[MLD_JR_STSOK] <= 1'b0;
               val_done <= 1'b1;
             end else begin
-              state <= V_FIT;
+              state <= MLD_VS_FIT;
             end
           end
         end
 
-        V_FIT: begin
+        MLD_VS_FIT: begin
           // Take the first candidate that fits the job's half
           if (fit_ok || (mtlog == MLD_MTLOG_MIN[3:0] && !wide)) begin
             fit_found <= fit_ok;
             mul_step <= 3'd0;
             mul_wait <= 3'd0;
-            state <= V_MUL;
+            state <= MLD_VS_MUL;
           end else begin
             if (!wide) mtlog <= mtlog - 4'd1;
             wide <= !wide;
           end
         end
 
-        V_MUL: begin
+        MLD_VS_MUL: begin
           // Feed one product at a time and collect it two cycles later
           mul_wait <= mul_wait + 3'd1;
           if (mul_wait == 3'd0) begin
@@ -379,7 +396,7 @@ module mld_cmd_val (
               end
               3'd4: begin
                 mul_x <= nstripes;
-                mul_y <= mtiles[15:0];
+                mul_y <= mtiles;
               end
               default: begin
                 mul_x <= ntiles;
@@ -396,19 +413,19 @@ module mld_cmd_val (
               3'd3: nstripes <= {4'd0, mul_p[39:20]};
               3'd4: ntiles <= mul_p[23:0];
               default: begin
-                ext_d <= {1'b0, mul_p} << 3;
+                ext_d  <= {1'b0, mul_p} << 3;
                 region <= 3'd0;
-                state <= V_WIN;
+                state  <= MLD_VS_WIN;
               end
             endcase
           end
         end
 
-        V_WIN: begin
+        MLD_VS_WIN: begin
           if (reg_out) win_bad <= 1'b1;
           if (reg_out && region == 3'd4) sts_bad <= 1'b1;
           region <= region + 3'd1;
-          if (region == 3'd5) state <= V_DONE;
+          if (region == 3'd5) state <= MLD_VS_DONE;
         end
 
         default: begin
@@ -416,9 +433,9 @@ module mld_cmd_val (
           val_job <= job;
           val_job[MLD_JR_MTLOG_LSB+:MLD_JR_MTLOG_W] <= mtlog;
           val_job[MLD_JR_WIDE] <= wide;
-          val_job[MLD_JR_STSOK] <= !early[1] && !sts_bad;
+          val_job[MLD_JR_STSOK] <= !crc_bad && !sts_bad;
           val_done <= 1'b1;
-          state <= V_IDLE;
+          state <= MLD_VS_IDLE;
         end
       endcase
     end

@@ -103,6 +103,19 @@ localparam [1:0] MLD_PS_SETUP  = 2'd1;
 localparam [1:0] MLD_PS_RUN    = 2'd2;
 localparam [1:0] MLD_PS_BASE   = 2'd3;
 
+// Validator states
+localparam MLD_VS_W            = 3;
+localparam [2:0] MLD_VS_IDLE   = 3'd0;
+localparam [2:0] MLD_VS_FIT    = 3'd1;
+localparam [2:0] MLD_VS_MUL    = 3'd2;
+localparam [2:0] MLD_VS_WIN    = 3'd3;
+localparam [2:0] MLD_VS_DONE   = 3'd4;
+
+// Staging entry states
+localparam [1:0] MLD_EN_FREE   = 2'd0;
+localparam [1:0] MLD_EN_WAIT   = 2'd1;
+localparam [1:0] MLD_EN_STORE  = 2'd2;
+
 // Transfer ids: {kind, buffer, sequence}
 localparam [1:0] MLD_XK_A     = 2'd0;
 localparam [1:0] MLD_XK_B     = 2'd1;
@@ -157,7 +170,8 @@ localparam MLD_JR_MTLOG_LSB  = 437;
 localparam MLD_JR_MTLOG_W    = 4;
 localparam MLD_JR_WIDE       = 441;
 localparam MLD_JR_STSOK      = 442;
-localparam MLD_JR_W          = 443;
+localparam MLD_JR_WDOG_LSB   = 443;
+localparam MLD_JR_W          = 475;
 
 // Tile height choices, tallest first
 localparam MLD_MTLOG_MAX    = 8;
