@@ -1,5 +1,8 @@
 // Array checker
 
+// The assertions disable on rst_n synchronously while the flops reset on it asynchronously
+/* verilator lint_off SYNCASYNCNET */
+
 module mld_pea_chk #(
     parameter int ROWS = 32,
     parameter int DCOLS = 32,
@@ -11,7 +14,10 @@ module mld_pea_chk #(
     input logic feed_row_valid,
     input logic feed_wld_valid,
     input logic [$clog2(ROWS)-1:0] feed_wld_k,
+    // The two columns that may take p+1 have no select assertion
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [(DCOLS+3)*2-1:0] feed_wld_sel,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [(DCOLS+3)*ROWS*23-1:0] bc_act,
     input logic pea_res_valid,
     input logic pea_res_valid_dup
