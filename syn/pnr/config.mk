@@ -4,8 +4,8 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(MLD_TOP)
 export DESIGN_NICKNAME = $(MLD_UNIT)
 
-export VERILOG_FILES = $(addprefix $(MLD_ROOT)/,$(shell grep -v '^ *//' $(MLD_ROOT)/rtl/mld_top.f))
-export VERILOG_INCLUDE_DIRS = $(MLD_ROOT)/rtl/include
+export VERILOG_FILES = $(addprefix $(MLD_SRC)/,$(shell grep -v '^ *//' $(MLD_SRC)/rtl/mld_top.f))
+export VERILOG_INCLUDE_DIRS = $(MLD_SRC)/rtl/include
 export VERILOG_DEFINES = -D MLD_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = $(MLD_PARAMS)
 export SDC_FILE = $(MLD_ROOT)/syn/pnr/constraint.sdc

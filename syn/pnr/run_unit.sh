@@ -30,6 +30,17 @@ fi
 
 work="${root}/build/pnr/${unit}"
 mkdir -p "${work}"
+
+# Take the RTL from a commit so that edits in the work tree cannot reach a running flow
+revision="${MLD_REV:-HEAD}"
+if [ ! -f "${work}/src/COMMIT" ]; then
+  rm -rf "${work}/src"
+  mkdir -p "${work}/src"
+  git archive "${revision}" rtl | tar -x -C "${work}/src"
+  git rev-parse "${revision}" > "${work}/src/COMMIT"
+fi
+echo "[pnr] ${unit}: rtl from $(cut -c1-12 "${work}/src/COMMIT")"
+export MLD_SRC="${work}/src"
 export MLD_ROOT="${root}"
 export MLD_UNIT="${unit}"
 export MLD_TOP="${top}"
@@ -79,7 +90,7 @@ cells=$(value cells 3)
 macros=$(value macros 3)
 area=$(value area_um2 3)
 unrouted=$(value unrouted_nets 3)
-summary="unit=${unit} top=${top} params=${params} cells=${cells} macros=${macros} area_um2=${area}"
+summary="unit=${unit} commit=$(cut -c1-12 "${work}/src/COMMIT") top=${top} params=${params} cells=${cells} macros=${macros} area_um2=${area}"
 summary="${summary} wc_wns=$(value WC 4) wc_tns=$(value WC 6) wc_hold=$(value WC 8)"
 summary="${summary} bc_wns=$(value BC 4) bc_tns=$(value BC 6) bc_hold=$(value BC 8) bc_hold_tns=$(value BC 10)"
 summary="${summary} wc_hold_tns=$(value WC 10) drc=${drc} unrouted=${unrouted} runtime_s=${runtime}"

@@ -26,6 +26,15 @@ out="build/synth/${block}"
 period=2500
 mkdir -p "${out}"
 
+# Take the RTL from a commit so that edits in the work tree cannot reach a running job
+rtl_copy=build/synth/src
+if [ ! -f "${rtl_copy}/COMMIT" ]; then
+  rm -rf "${rtl_copy}"
+  mkdir -p "${rtl_copy}"
+  git archive "${MLD_REV:-HEAD}" rtl | tar -x -C "${rtl_copy}"
+  git rev-parse "${MLD_REV:-HEAD}" > "${rtl_copy}/COMMIT"
+fi
+
 # Unpack the slow corner libraries once
 libs=()
 mkdir -p build/synth/lib
@@ -53,7 +62,7 @@ for lib in "${libdir}"/fakeram7_*.lib; do
 done
 
 # Build the slang arguments
-slang_args="-I rtl/include -D SYNTHESIS -D MLD_ASAP7_MACROS --ignore-assertions --top ${top}"
+slang_args="-I ${rtl_copy}/rtl/include -D SYNTHESIS -D MLD_ASAP7_MACROS --ignore-assertions --top ${top}"
 if [ "${params}" != "-" ]; then
   for p in ${params//,/ }; do
     slang_args="${slang_args} -G ${p}"
@@ -67,7 +76,7 @@ fi
 for m in "${macro_names[@]}"; do
   slang_args="${slang_args} --blackboxed-module ${m}"
 done
-files=$(grep -v '^\s*//' rtl/mld_top.f | grep -v '^\s*$' | tr '\n' ' ')
+files=$(grep -v '^\s*//' "${rtl_copy}/rtl/mld_top.f" | grep -v '^\s*$' | sed "s|^|${rtl_copy}/|" | tr '\n' ' ')
 libargs=""
 for l in "${libs[@]}" "${macro_libs[@]}"; do
   libargs="${libargs} -liberty ${l}"
@@ -81,6 +90,8 @@ read_liberty -lib ${macro_libs[*]}
 read_slang ${slang_args} ${files}
 hierarchy -check -top ${top}
 synth -flatten -top ${top}
+splitnets
+rename -wire -suffix _reg t:*DFF*
 dfflibmap ${libargs} ${dont_use}
 abc -D ${period} ${libargs} ${dont_use}
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
@@ -88,13 +99,14 @@ opt_clean -purge
 tee -o ${out}/cells.rpt stat ${libargs}
 write_verilog -noattr ${out}/${top}.v
 YS
-if ! yosys -q -l "${out}/yosys.log" -s "${out}/synth.ys" > /dev/null; then
+if ! yosys -q -l "${out}/yosys.log" -s "${out}/synth.ys" > /dev/null 2>&1; then
   echo "[synth] ${block}: yosys failed, see ${out}/yosys.log"
   grep -iE "error" "${out}/yosys.log" | head -20
   exit 1
 fi
 synth_s=$(( $(date +%s) - start ))
-echo "[synth] ${block}: synthesized in ${synth_s} s, timing"
+warnings=$(grep -c "^Warning" "${out}/yosys.log" || true)
+echo "[synth] ${block}: synthesized in ${synth_s} s with ${warnings} warnings, timing"
 
 # Time data pins only because the reset net is not yet buffered
 cat > "${out}/sta.tcl" <<TCL
@@ -137,6 +149,6 @@ if [ -z "${cells}" ] || [ -z "${area}" ] || [ -z "${wns}" ] || [ -z "${tns}" ]; 
   echo "[synth] ${block}: cell count, area or slack missing"
   exit 1
 fi
-echo "block=${block} top=${top} cells=${cells} area_um2=${area} wns_ps=${wns} tns_ps=${tns} runtime_s=$(( $(date +%s) - start ))" \
+echo "block=${block} commit=$(cut -c1-12 "${rtl_copy}/COMMIT") top=${top} cells=${cells} area_um2=${area} wns_ps=${wns} tns_ps=${tns} runtime_s=$(( $(date +%s) - start ))" \
   > "${out}/summary.txt"
 echo "[synth] ${block}: ${cells} cells, ${area} um2, worst slack ${wns} ps"

@@ -1,0 +1,27 @@
+# Full-size synthesis and unit layout in ASAP7, outside the regression
+
+SYNTH_BLOCKS ?= $(shell awk '!/^\#/ && NF {print $$1}' syn/synth/blocks.txt)
+PNR_UNITS    ?= $(shell awk '!/^\#/ && NF {print $$1}' syn/pnr/units.txt)
+
+.PHONY: synth synth-snapshot pnr pnr-summary gate-level
+.PHONY: $(addprefix synth-,$(SYNTH_BLOCKS)) $(addprefix pnr-,$(PNR_UNITS))
+
+# Synthesize every block from one commit, then tabulate
+synth:
+	@rm -rf $(BUILD)/synth/src
+	@for b in $(SYNTH_BLOCKS); do syn/synth/synth_block.sh $$b || exit 1; done
+	@python3 syn/synth/summarize.py
+
+$(addprefix synth-,$(SYNTH_BLOCKS)): synth-%:
+	@syn/synth/synth_block.sh $*
+
+# Lay out units one after another (make -j 2 pnr runs two at a time)
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@python3 syn/pnr/summarize.py $(PNR_UNITS)
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@rm -rf $(BUILD)/pnr/$*
+	@syn/pnr/run_unit.sh $*
+
+pnr-summary:
+	@python3 syn/pnr/summarize.py $(PNR_UNITS)
