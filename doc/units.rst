@@ -58,9 +58,9 @@ a masked element, which adds no term at all (it is not multiplied by zero).
 
 The wide weight (``MLD_WOP_W`` bits) carries the checksum and magnitude
 weights. A finite FP value is ``(-1)^sign * sig * 2^(exp-176)`` with a
-24-bit ``sig``, so a narrow operand widens by shifting ``sig`` left by 16
-with the same ``exp``. In INT mode ``sig`` holds a signed 16-bit value,
-sign-extended.
+24-bit ``sig``, so a narrow FP operand widens by shifting ``sig`` left by
+16 with the same ``exp``. In INT mode ``sig`` holds a signed 16-bit value,
+sign-extended, and a narrow INT8 weight widens by sign extension.
 
 Tile command and tile map
 -------------------------
@@ -177,8 +177,8 @@ Weights are loaded through ``feed_wld_valid``, ``feed_wld_k``,
 and ``feed_wld_sel[PCOLS*MLD_SEL_W]``, one weight row per cycle. mld_pea
 selects each physical column's weight through its remap multiplexer and
 sends it down the column's load pipeline at ``L`` cycles per row. mld_feed
-inserts a pass's rows only after the last data row of the pass two earlier
-on that buffer has entered row 0, and issues the pass's first data row no
+inserts a pass's rows only after the last row of the pass two earlier on
+that buffer, check rows included, has entered row 0, and issues the pass's first data row no
 earlier than ``ROWS`` cycles after its first weight row.
 
 mld_pea returns ``pea_res_valid``, ``pea_res_valid_dup`` (for mld_saf),
