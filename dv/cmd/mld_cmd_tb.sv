@@ -551,8 +551,9 @@ module mld_cmd_tb;
       abort_tag <= cmd_abort_tag;
       abort_pending <= 1;
       $display("[tb] %0t abort of tag %0d", $time, cmd_abort_tag);
-      // Drop the aborted job's tiles from the fake recovery unit
-      foreach (tiles[i]) if (tiles[i].tag == cmd_abort_tag) tiles[i].ready_at = 0;
+      // The recovery unit drops every unreleased tile of an aborted job
+      for (int i = tiles.size() - 1; i >= 0; i--)
+      if (tiles[i].tag == cmd_abort_tag && !tiles[i].released) tiles.delete(i);
     end
   end
 

@@ -230,6 +230,7 @@ module mld_cmd (
   wire [1:0] plan_done;
   wire [1:0] plan_quiet;
   wire [1:0] plan_xf_hold;
+  wire [1:0] plan_tile_hold;
   wire [1:0] plan_abort;
   wire [1:0] plan_clear;
   wire plan_fatal;
@@ -345,7 +346,8 @@ module mld_cmd (
   );
 
   mld_cmd_job #(
-      .AW(AW)
+      .ROWS(ROWS),
+      .AW  (AW)
   ) u_job (
       .clk(clk),
       .rst_n(rst_n),
@@ -366,6 +368,7 @@ module mld_cmd (
       .plan_done(plan_done),
       .plan_quiet(plan_quiet),
       .plan_xf_hold(plan_xf_hold),
+      .plan_tile_hold(plan_tile_hold),
       .plan_abort(plan_abort),
       .plan_clear(plan_clear),
       .plan_fatal(plan_fatal),
@@ -429,6 +432,7 @@ module mld_cmd (
       .plan_done(plan_done),
       .plan_quiet(plan_quiet),
       .plan_xf_hold(plan_xf_hold),
+      .plan_tile_hold(plan_tile_hold),
       .rcv_fmap(rcv_fmap),
       .cmd_xf_valid(cmd_xf_valid),
       .dma_xf_ready(dma_xf_ready),

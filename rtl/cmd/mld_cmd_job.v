@@ -20,6 +20,7 @@ module mld_cmd_job (
     plan_done,
     plan_quiet,
     plan_xf_hold,
+    plan_tile_hold,
     plan_abort,
     plan_clear,
     plan_fatal,
@@ -65,6 +66,7 @@ module mld_cmd_job (
     cmd_job_state
 );
 
+  parameter ROWS = 32;
   parameter AW = 40;
 
   // The includes hold constants for every unit
@@ -92,6 +94,7 @@ module mld_cmd_job (
   input [1:0] plan_done;
   input [1:0] plan_quiet;
   input [1:0] plan_xf_hold;
+  input [1:0] plan_tile_hold;
   output [1:0] plan_abort;
   output reg [1:0] plan_clear;
   output plan_fatal;
@@ -149,6 +152,7 @@ module mld_cmd_job (
   reg [31:0] cnt_ecc[0:1];
   reg abort_sent[0:1];
   reg [31:0] wdog[0:1];
+  reg [31:0] drain[0:1];
 
   // Ring order counters; a job's tag is bit 0 of its sequence number
   reg [2:0] fseq;
@@ -221,6 +225,20 @@ module mld_cmd_job (
     end
   end
 
+  // Tiles of an aborted job still drain through the datapath and write its staging buffers. Hold
+  // the tag for a bound of four slots of passes of at least 64 rows, because no unit reports the
+  // end of the drain.
+  reg [31:0] drain_bound  [0:1];
+  reg [ 3:0] drain_shift;
+  reg [15:0] drain_passes;
+  always @(*) begin
+    for (t = 0; t < 2; t = t + 1) begin
+      drain_passes = (rec[t][MLD_JR_K_LSB+:16] >> $clog2(ROWS)) + 16'd5;
+      drain_shift = rec[t][MLD_JR_MTLOG_LSB+:4] < 4'd6 ? 4'd9 : rec[t][MLD_JR_MTLOG_LSB+:4] + 4'd3;
+      drain_bound[t] = ({16'd0, drain_passes} << drain_shift) + 32'd4096;
+    end
+  end
+
   // Retries and ECC corrections go to the oldest running job
   wire cnt_tag = (st[rtag] == MLD_JS_RUN) ? rtag : !rtag;
 
@@ -255,6 +273,7 @@ module mld_cmd_job (
         cnt_ecc[t] <= 32'd0;
         abort_sent[t] <= 1'b0;
         wdog[t] <= 32'd0;
+        drain[t] <= 32'd0;
       end
       fseq <= 3'd0;
       pseq <= 3'd0;
@@ -352,18 +371,22 @@ module mld_cmd_job (
             st[t] <= MLD_JS_END;
           end
         end
-        if (st[t] == MLD_JS_DRAIN && (plan_quiet[t] || fatal)) st[t] <= MLD_JS_END;
+        if (st[t] == MLD_JS_DRAIN) begin
+          drain[t] <= drain[t] - 32'd1;
+          if ((plan_quiet[t] && drain[t] == 32'd0) || fatal) st[t] <= MLD_JS_END;
+        end
       end
 
       // Abort one tag at a time because the answer carries no tag, and only once the planner holds
-      // no transfer of that tag, so that nothing of the job reaches the DMA after the abort
+      // no transfer or tile of that tag, so that nothing of the job arrives after the abort
       if (!abort_busy) begin
-        if (st[0] == MLD_JS_ABORT && !abort_sent[0] && !plan_xf_hold[0]) begin
+        if (st[0] == MLD_JS_ABORT && !abort_sent[0] && !plan_xf_hold[0] && (fatal || !plan_tile_hold[0])) begin
           cmd_abort_valid <= 1'b1;
           cmd_abort_tag <= 1'b0;
           abort_sent[0] <= 1'b1;
           abort_busy <= 1'b1;
-        end else if (st[1] == MLD_JS_ABORT && !abort_sent[1] && !plan_xf_hold[1]) begin
+        end else if (st[1] == MLD_JS_ABORT && !abort_sent[1] && !plan_xf_hold[1] &&
+                     (fatal || !plan_tile_hold[1])) begin
           cmd_abort_valid <= 1'b1;
           cmd_abort_tag <= 1'b1;
           abort_sent[1] <= 1'b1;
@@ -372,6 +395,7 @@ module mld_cmd_job (
       end else if (dma_abort_done) begin
         abort_busy <= 1'b0;
         st[cmd_abort_tag] <= MLD_JS_DRAIN;
+        drain[cmd_abort_tag] <= drain_bound[cmd_abort_tag];
       end
 
       // Per-job counters

@@ -14,6 +14,7 @@ module mld_cmd_plan (
     plan_done,
     plan_quiet,
     plan_xf_hold,
+    plan_tile_hold,
     rcv_fmap,
     cmd_xf_valid,
     dma_xf_ready,
@@ -75,6 +76,7 @@ module mld_cmd_plan (
   output [1:0] plan_done;
   output [1:0] plan_quiet;
   output [1:0] plan_xf_hold;
+  output [1:0] plan_tile_hold;
   input [PCOLS-1:0] rcv_fmap;
   output reg cmd_xf_valid;
   input dma_xf_ready;
@@ -493,6 +495,9 @@ module mld_cmd_plan (
   assign plan_done[1] = t_issued[1] && !any_entry[1];
   assign plan_quiet = ~any_wait;
   assign plan_xf_hold = {cmd_xf_valid && cmd_xf[MLD_XF_TAG], cmd_xf_valid && !cmd_xf[MLD_XF_TAG]};
+  assign plan_tile_hold = {
+    cmd_tile_valid && cmd_tile[MLD_TC_TAG], cmd_tile_valid && !cmd_tile[MLD_TC_TAG]
+  };
   assign plan_busy = ps != MLD_PS_IDLE;
   assign cmd_plan_state = {it_done, la_done, lb_done, lp_done, tag, 1'b0, ps};
 
@@ -877,9 +882,13 @@ module mld_cmd_plan (
       if (en_state[t][e] == MLD_EN_STORE && en_pend[t][e] == 3'd0 &&
               (en_out[t][e] == 3'd0 || plan_abort[t]) && !(go_store && st_tag == t[0] && st_idx == e[1:0]))
         en_state[t][e] <= MLD_EN_FREE;
+      // An aborted job gets no more releases, so drop its entries at once
       for (t = 0; t < 2; t = t + 1)
       if (plan_abort[t])
-        for (e = 0; e < 4; e = e + 1) if (en_state[t][e] == MLD_EN_STORE) en_pend[t][e] <= 3'd0;
+        for (e = 0; e < 4; e = e + 1) begin
+          en_state[t][e] <= MLD_EN_FREE;
+          en_pend[t][e]  <= 3'd0;
+        end
 
       // Loads acknowledged: count slices in issue order
       for (t = 0; t < 2; t = t + 1) begin
