@@ -96,7 +96,7 @@ term is more than 2^24 times coarser. The two are then compared after shifting
 one of them by the exponent difference (up to 132 bits). Both shortcuts move
 the result only toward failure and only when the difference is within a
 relative 2^-30 of the bound, so a pass is always a true pass. The
-comparator has three pipeline stages.
+comparator has four pipeline stages.
 
 A check whose inputs contain a NaN or an infinity is not evaluable. The bound
 itself cannot overflow, because ``kappa * 2^-24`` is below one. A
@@ -133,15 +133,15 @@ and the column and weight checks of role columns. It saturates at 0xFFFF.
 When ``CHKEN`` is 0, the verdict is pass with no checks made. All masks and
 counts are zero and the first row is 0x1FF.
 
-The verdict leaves ``2 * ceil(DCOLS / 4) + 10`` cycles after the tile's last
-row on ``acc_fin_valid``, which is 26 cycles at full size and 14 at the
+The verdict leaves ``2 * ceil(DCOLS / 4) + 11`` cycles after the tile's last
+row on ``acc_fin_valid``, which is 27 cycles at full size and 15 at the
 reduced size.
 
 Checksum dump
 -------------
 
 For a tile with ``DUMP`` and ``CHKEN`` set, the checker sends words on
-``chk_dump_*`` starting 11 cycles after the tile's last row, one per cycle,
+``chk_dump_*`` starting 12 cycles after the tile's last row, one per cycle,
 with ``M = MROWS`` and ``N = NCOLS``:
 
 .. list-table::

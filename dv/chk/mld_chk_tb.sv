@@ -9,7 +9,7 @@ module mld_chk_tb;
 
   localparam PCOLS = DCOLS + 3;
   localparam WSUM_W = (DCOLS + 2) * 32;
-  localparam VERDICT_LAT = 2 * ((DCOLS + 3) / 4) + 10;
+  localparam VERDICT_LAT = 2 * ((DCOLS + 3) / 4) + 11;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -79,6 +79,58 @@ module mld_chk_tb;
   );
 
   always #5 clk = !clk;
+
+  // Threshold comparator on its own, against exact rationals
+  logic [31:0] cmp_x = '0, cmp_y = '0, cmp_mag = '0;
+  logic [16:0] cmp_kappa = '0, cmp_nterm = '0;
+  logic cmp_onesided = 1'b0;
+  logic cmp_res_valid, cmp_eval, cmp_pass;
+  logic cmp_done = 1'b0;
+  int cmp_checked = 0;
+
+  mld_chk_cmp u_cmp_check (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cmp_valid    (1'b1),
+      .cmp_x        (cmp_x),
+      .cmp_y        (cmp_y),
+      .cmp_mag      (cmp_mag),
+      .cmp_kappa    (cmp_kappa),
+      .cmp_nterm    (cmp_nterm),
+      .cmp_onesided (cmp_onesided),
+      .cmp_res_valid(cmp_res_valid),
+      .cmp_eval     (cmp_eval),
+      .cmp_pass     (cmp_pass)
+  );
+
+  initial begin
+    string path;
+    int fd;
+    logic [31:0] x, y, mag;
+    logic [16:0] kappa, nterm;
+    logic onesided, evaluable, passed;
+    logic [1:0] expected[$];
+    logic [1:0] result;
+    if (!$value$plusargs("cmp=%s", path)) $fatal(1, "missing +cmp");
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    wait (rst_n);
+    while ($fscanf(fd, "%h %h %h %h %h %h %h %h", x, y, mag, kappa, nterm, onesided, evaluable, passed) == 8) begin
+      @(negedge clk);
+      {cmp_x, cmp_y, cmp_mag, cmp_kappa, cmp_nterm, cmp_onesided} = {x, y, mag, kappa, nterm, onesided};
+      expected.push_back({evaluable, passed});
+      if (expected.size() > MLD_CHK_CMP_LAT) begin
+        result = expected.pop_front();
+        cmp_checked++;
+        if (cmp_eval !== result[1] || (result[1] && cmp_pass !== result[0])) begin
+          if (errors < 20) $display("ERROR comparator gave %b%b, expected %b", cmp_eval, cmp_pass, result);
+          errors++;
+        end
+      end
+    end
+    $display("[tb] threshold comparator: %0d checks compared", cmp_checked);
+    cmp_done = 1'b1;
+  end
 
   // Expected verdicts and dump words
   typedef struct {
@@ -272,6 +324,7 @@ module mld_chk_tb;
     cse_wsum_valid = 1'b0;
     acc_fin_valid = 1'b0;
     repeat (200) @(negedge clk);
+    wait (cmp_done);
 
     if (verdicts.size() != 0 || dumps.size() != 0) begin
       $display("ERROR %0d verdicts and %0d dump words never arrived", verdicts.size(), dumps.size());

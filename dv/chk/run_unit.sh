@@ -18,6 +18,8 @@ done
 echo "[chk] generating tiles for DCOLS=${dcols}"
 python3 dv/chk/mld_chk_gen.py --dcols "${dcols}" --rows "${dcols}" --seed "${seed}" --out "${out}/tiles"
 
+python3 dv/chk/mld_chk_cmp_gen.py --seed "${seed}" --out "${out}/cmp.vec"
+
 # Build at -O0, the simulation is short and the C++ compile dominates
 echo "[chk] building"
 "${verilator}" --binary --timing --assert -Wno-fatal -Irtl/include --x-assign unique --x-initial unique \
@@ -28,4 +30,4 @@ echo "[chk] building"
 
 echo "[chk] running"
 "${out}/obj/Vmld_chk_tb" +verilator+rand+reset+2 +verilator+seed+"${seed}" \
-  +stim="${out}/tiles.stim" +exp="${out}/tiles.exp"
+  +stim="${out}/tiles.stim" +exp="${out}/tiles.exp" +cmp="${out}/cmp.vec"

@@ -48,7 +48,7 @@ module mld_chk (
   localparam ROLE_W = PCOLS * MLD_ROLE_W;
   localparam CHAIN = (DCOLS + 3) / 4;
   localparam ROW_LAT = 2 * CHAIN + 5 + MLD_CHK_CMP_LAT;
-  localparam COL_LAT = 8;
+  localparam COL_LAT = 5 + MLD_CHK_CMP_LAT;
   localparam ALIGN = ROW_LAT - COL_LAT;
   localparam PASS_SHIFT = $clog2(ROWS);
   localparam RANK_W = 6;

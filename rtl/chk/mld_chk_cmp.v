@@ -170,45 +170,78 @@ module mld_chk_cmp (
     shift_s2 <= {1'b0, diff_exp_s1} - {1'b0, thr_exp_s1};
   end
 
-  // Compare diff * 2^shift against thr
+  // Shift one side by the exponent difference
   wire shift_neg = shift_s2[10];
   wire [10:0] shift_mag = shift_neg ? (11'd0 - shift_s2) : shift_s2;
-  wire shift_far = (shift_mag > 11'd66);
   wire [MLD_CHK_CMP_W-1:0] diff_cmp = shift_neg ? {{(MLD_CHK_CMP_W - MLD_CHK_DIFF_W) {1'b0}}, diff_s2} :
       ({{(MLD_CHK_CMP_W - MLD_CHK_DIFF_W) {1'b0}}, diff_s2} << shift_mag);
   wire [MLD_CHK_CMP_W-1:0] thr_cmp = shift_neg ?
       ({{(MLD_CHK_CMP_W - MLD_CHK_THR_W) {1'b0}}, thr_s2} << shift_mag) :
       {{(MLD_CHK_CMP_W - MLD_CHK_THR_W) {1'b0}}, thr_s2};
-  reg bounded;
-  always @(*) begin
-    if (diff_s2 == {MLD_CHK_DIFF_W{1'b0}}) begin
-      bounded = 1'b1;
-    end else if (shift_far) begin
-      bounded = shift_neg && (thr_s2 != {MLD_CHK_THR_W{1'b0}});
-    end else begin
-      bounded = (diff_cmp <= thr_cmp);
-    end
-  end
 
   // Stage 3 registers
   reg valid_s3;
-  reg eval_s3;
-  reg pass_s3;
+  reg finite_s3;
+  reg onesided_s3;
+  reg x_not_above_s3;
+  reg diff_zero_s3;
+  reg shift_far_s3;
+  reg shift_neg_s3;
+  reg thr_zero_s3;
+  reg [MLD_CHK_CMP_W-1:0] diff_cmp_s3;
+  reg [MLD_CHK_CMP_W-1:0] thr_cmp_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s3 <= 1'b0;
-      eval_s3  <= 1'b0;
-      pass_s3  <= 1'b0;
     end else begin
       valid_s3 <= valid_s2;
-      eval_s3  <= finite_s2;
-      pass_s3  <= finite_s2 && ((onesided_s2 && x_not_above_s2) || bounded);
     end
   end
 
-  assign cmp_res_valid = valid_s3;
-  assign cmp_eval = eval_s3;
-  assign cmp_pass = pass_s3;
+  always @(posedge clk) begin
+    finite_s3 <= finite_s2;
+    onesided_s3 <= onesided_s2;
+    x_not_above_s3 <= x_not_above_s2;
+    diff_zero_s3 <= (diff_s2 == {MLD_CHK_DIFF_W{1'b0}});
+    shift_far_s3 <= (shift_mag > 11'd66);
+    shift_neg_s3 <= shift_neg;
+    thr_zero_s3 <= (thr_s2 == {MLD_CHK_THR_W{1'b0}});
+    diff_cmp_s3 <= diff_cmp;
+    thr_cmp_s3 <= thr_cmp;
+  end
+
+  // Compare
+  reg bounded;
+  always @(*) begin
+    if (diff_zero_s3) begin
+      bounded = 1'b1;
+    end else if (shift_far_s3) begin
+      bounded = shift_neg_s3 && !thr_zero_s3;
+    end else begin
+      bounded = (diff_cmp_s3 <= thr_cmp_s3);
+    end
+  end
+
+  // Stage 4 registers
+  reg valid_s4;
+  reg eval_s4;
+  reg pass_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4 <= 1'b0;
+      eval_s4  <= 1'b0;
+      pass_s4  <= 1'b0;
+    end else begin
+      valid_s4 <= valid_s3;
+      eval_s4  <= finite_s3;
+      pass_s4  <= finite_s3 && ((onesided_s3 && x_not_above_s3) || bounded);
+    end
+  end
+
+  assign cmp_res_valid = valid_s4;
+  assign cmp_eval = eval_s4;
+  assign cmp_pass = pass_s4;
 
 endmodule

@@ -342,55 +342,59 @@ module mld_chk_lane (
   );
 
   // Hold results until the column comparator finishes
-  reg [SIDE_W-1:0] side_c5, side_c6, side_c7;
-  reg [31:0] recomb_c5, recomb_c6, recomb_c7;
-  reg int_equal_c5, int_equal_c6, int_equal_c7;
-  reg w_eval_c4, w_pass_c4, w_eval_c5, w_pass_c5, w_eval_c6, w_pass_c6, w_eval_c7, w_pass_c7;
+  localparam TAIL = MLD_CHK_CMP_LAT;
+  reg [SIDE_W-1:0] side_tail_q[1:TAIL];
+  reg [31:0] recomb_tail_q[1:TAIL];
+  reg [TAIL:1] int_equal_tail_q;
+  reg [4:1] w_eval_q, w_pass_q;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : result_tail
+    integer stage_index;
     if (!rst_n) begin
-      side_c5 <= {SIDE_W{1'b0}};
-      side_c6 <= {SIDE_W{1'b0}};
-      side_c7 <= {SIDE_W{1'b0}};
+      for (stage_index = 1; stage_index <= TAIL; stage_index = stage_index + 1) begin
+        side_tail_q[stage_index] <= {SIDE_W{1'b0}};
+      end
     end else begin
-      side_c5 <= side_c4;
-      side_c6 <= side_c5;
-      side_c7 <= side_c6;
+      side_tail_q[1] <= side_c4;
+      for (stage_index = 2; stage_index <= TAIL; stage_index = stage_index + 1) begin
+        side_tail_q[stage_index] <= side_tail_q[stage_index-1];
+      end
     end
   end
 
-  always @(posedge clk) begin
-    recomb_c5 <= recomb;
-    recomb_c6 <= recomb_c5;
-    recomb_c7 <= recomb_c6;
-    int_equal_c5 <= (column_sum == recomb);
-    int_equal_c6 <= int_equal_c5;
-    int_equal_c7 <= int_equal_c6;
-    w_eval_c4 <= w_cmp_eval;
-    w_pass_c4 <= w_cmp_pass;
-    w_eval_c5 <= w_eval_c4;
-    w_pass_c5 <= w_pass_c4;
-    w_eval_c6 <= w_eval_c5;
-    w_pass_c6 <= w_pass_c5;
-    w_eval_c7 <= w_eval_c6;
-    w_pass_c7 <= w_pass_c6;
+  always @(posedge clk) begin : value_tail
+    integer stage_index;
+    recomb_tail_q[1] <= recomb;
+    for (stage_index = 2; stage_index <= TAIL; stage_index = stage_index + 1) begin
+      recomb_tail_q[stage_index] <= recomb_tail_q[stage_index-1];
+    end
+    int_equal_tail_q <= {int_equal_tail_q[TAIL-1:1], column_sum == recomb};
   end
 
-  // The weight comparator result is one cycle ahead of the column result
-  wire int_c7 = side_c7[SIDE_W-2];
-  wire [MLD_CHK_CK_W-1:0] ckind_c7 = side_c7[64+2*MLD_CHK_KAPPA_W+:MLD_CHK_CK_W];
-  wire checked_c7 = int_c7 ? (ckind_c7 == MLD_CHK_CK_DIGIT) : (ckind_c7 != MLD_CHK_CK_NONE);
+  // The weight result comes four cycles ahead of the column result
+  always @(posedge clk) begin
+    w_eval_q <= {w_eval_q[3:1], w_cmp_eval};
+    w_pass_q <= {w_pass_q[3:1], w_cmp_pass};
+  end
+
+  wire [SIDE_W-1:0] side_done = side_tail_q[TAIL];
+  wire int_done = side_done[SIDE_W-2];
+  wire [MLD_CHK_CK_W-1:0] ckind_done = side_done[64+2*MLD_CHK_KAPPA_W+:MLD_CHK_CK_W];
+  wire checked_done = int_done ? (ckind_done == MLD_CHK_CK_DIGIT) : (ckind_done != MLD_CHK_CK_NONE);
+  wire w_eval_done = w_eval_q[4];
+  wire w_pass_done = w_pass_q[4];
 
   assign lane_res_valid = col_cmp_valid;
-  assign lane_col_eval = !checked_c7 || int_c7 || col_cmp_eval;
-  assign lane_col_fail = checked_c7 && (int_c7 ? !int_equal_c7 : (col_cmp_eval && !col_cmp_pass));
-  assign lane_w_eval = int_c7 || w_eval_c7;
-  assign lane_w_fail = int_c7 ? side_c7[SIDE_W-4] : (w_eval_c7 && !w_pass_c7);
-  assign lane_wide_fail = int_c7 && (ckind_c7 == MLD_CHK_CK_DIGIT) && side_c7[SIDE_W-3];
-  assign lane_nonfinite = !int_c7 && side_c7[SIDE_W-5];
-  assign lane_dbe_seen = side_c7[SIDE_W-6];
-  assign lane_mag_small = side_c7[31];
-  assign lane_magrow = side_c7[32+:32];
-  assign lane_recomb = recomb_c7;
+  assign lane_col_eval = !checked_done || int_done || col_cmp_eval;
+  assign lane_col_fail = checked_done &&
+      (int_done ? !int_equal_tail_q[TAIL] : (col_cmp_eval && !col_cmp_pass));
+  assign lane_w_eval = int_done || w_eval_done;
+  assign lane_w_fail = int_done ? side_done[SIDE_W-4] : (w_eval_done && !w_pass_done);
+  assign lane_wide_fail = int_done && (ckind_done == MLD_CHK_CK_DIGIT) && side_done[SIDE_W-3];
+  assign lane_nonfinite = !int_done && side_done[SIDE_W-5];
+  assign lane_dbe_seen = side_done[SIDE_W-6];
+  assign lane_mag_small = side_done[31];
+  assign lane_magrow = side_done[32+:32];
+  assign lane_recomb = recomb_tail_q[TAIL];
 
 endmodule

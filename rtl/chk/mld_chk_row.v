@@ -184,33 +184,32 @@ module mld_chk_row (
       .cmp_pass     (cmp_pass)
   );
 
-  reg [SIDE_W-1:0] side_c1, side_c2, side_c3;
-  reg int_c1, int_c2, int_c3;
-  reg equal_c1, equal_c2, equal_c3;
+  localparam TAIL = MLD_CHK_CMP_LAT;
+  reg [SIDE_W-1:0] side_tail_q[1:TAIL];
+  reg [TAIL:1] int_tail_q;
+  reg [TAIL:1] equal_tail_q;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : side_tail
+    integer stage_index;
     if (!rst_n) begin
-      side_c1 <= {SIDE_W{1'b0}};
-      side_c2 <= {SIDE_W{1'b0}};
-      side_c3 <= {SIDE_W{1'b0}};
+      for (stage_index = 1; stage_index <= TAIL; stage_index = stage_index + 1) begin
+        side_tail_q[stage_index] <= {SIDE_W{1'b0}};
+      end
     end else begin
-      side_c1 <= carry_sum[CARRY_W-1-:SIDE_W];
-      side_c2 <= side_c1;
-      side_c3 <= side_c2;
+      side_tail_q[1] <= carry_sum[CARRY_W-1-:SIDE_W];
+      for (stage_index = 2; stage_index <= TAIL; stage_index = stage_index + 1) begin
+        side_tail_q[stage_index] <= side_tail_q[stage_index-1];
+      end
     end
   end
 
   always @(posedge clk) begin
-    int_c1   <= int_q[SUM_LAT];
-    int_c2   <= int_c1;
-    int_c3   <= int_c2;
-    equal_c1 <= (row_sum == csum_at_sum);
-    equal_c2 <= equal_c1;
-    equal_c3 <= equal_c2;
+    int_tail_q   <= {int_tail_q[TAIL-1:1], int_q[SUM_LAT]};
+    equal_tail_q <= {equal_tail_q[TAIL-1:1], row_sum == csum_at_sum};
   end
 
-  assign row_res_side = side_c3;
-  assign row_res_eval = int_c3 || cmp_eval;
-  assign row_res_fail = int_c3 ? !equal_c3 : (cmp_eval && !cmp_pass);
+  assign row_res_side = side_tail_q[TAIL];
+  assign row_res_eval = int_tail_q[TAIL] || cmp_eval;
+  assign row_res_fail = int_tail_q[TAIL] ? !equal_tail_q[TAIL] : (cmp_eval && !cmp_pass);
 
 endmodule

@@ -17,7 +17,7 @@ localparam MLD_CHK_DIFF_EXACT = 40;
 localparam MLD_CHK_THR_EXACT = 24;
 
 // Comparator stages
-localparam MLD_CHK_CMP_LAT = 3;
+localparam MLD_CHK_CMP_LAT = 4;
 
 // Exponent of the n term, 2^-149
 localparam integer MLD_CHK_NTERM_EXP = -149;
