@@ -23,6 +23,20 @@ module mld_chk_row (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam CHAIN = (DCOLS + 3) / 4;
+  localparam SUM_LAT = 2 * CHAIN + 4;
+
+  input clk;
+  input rst_n;
+  input row_int_in;
+  input [DCOLS*32-1:0] row_lanes_in;
+  input [31:0] row_csum_in;
+  input [31:0] row_mag_in;
+  input [MLD_CHK_KAPPA_W-1:0] row_kappa_in;
+  input [MLD_CHK_KAPPA_W-1:0] row_nterm_in;
+  input [SIDE_W-1:0] row_side_in;
+  output [SIDE_W-1:0] row_res_side;
+  output row_res_eval;
+  output row_res_fail;
 
   // Register the gathered lanes before the first adder
   reg row_int;
@@ -49,20 +63,7 @@ module mld_chk_row (
     row_kappa <= row_kappa_in;
     row_nterm <= row_nterm_in;
   end
-  localparam SUM_LAT = 2 * CHAIN + 4;
 
-  input clk;
-  input rst_n;
-  input row_int_in;
-  input [DCOLS*32-1:0] row_lanes_in;
-  input [31:0] row_csum_in;
-  input [31:0] row_mag_in;
-  input [MLD_CHK_KAPPA_W-1:0] row_kappa_in;
-  input [MLD_CHK_KAPPA_W-1:0] row_nterm_in;
-  input [SIDE_W-1:0] row_side_in;
-  output [SIDE_W-1:0] row_res_side;
-  output row_res_eval;
-  output row_res_fail;
   genvar chain;
   genvar stage;
 
