@@ -440,13 +440,38 @@ module mld_cmd_tb;
   int exp_beats[$];
   int exp_ids[$];
   bit abort_pending = 0;
+  int open_writes = 0;
+  int sts_taken = 0;
   bit abort_tag;
 
   always @(posedge clk) begin
+    // Announcements follow the DMA taking the write, status writes included
     if (cmd_st_exp_valid) begin
-      exp_beats.push_back(int'(cmd_st_exp_beats));
-      exp_ids.push_back(int'(cmd_st_exp_id));
+      if (cmd_st_exp_id == MLD_XID_STATUS) begin
+        check(cmd_st_exp_beats == 16'd1, "status write announced with more than one beat");
+        check(sts_taken > 0, "status write announced before it was taken");
+        sts_taken--;
+      end else begin
+        check(exp_beats.size() > 0, "store announced before it was taken");
+        if (exp_beats.size() > 0) begin
+          check(exp_beats[0] == int'(cmd_st_exp_beats) && exp_ids[0] == int'(cmd_st_exp_id),
+                $sformatf(
+                "store of %0d beats id %0d announced as %0d beats id %0d",
+                exp_beats[0],
+                exp_ids[0],
+                cmd_st_exp_beats,
+                cmd_st_exp_id
+                ));
+          void'(exp_beats.pop_front());
+          void'(exp_ids.pop_front());
+        end
+      end
+      open_writes++;
+      check(open_writes <= 8, $sformatf("%0d writes announced and open", open_writes));
     end
+    if (dma_xf_done_valid && dma_xf_done_dir) open_writes--;
+    if (dma_sts_done_valid) open_writes--;
+    if (cmd_sts_req_valid && dma_sts_req_ready) sts_taken++;
     if (cmd_xf_valid && dma_xf_ready) begin
       automatic xf_t x;
       automatic int job;
@@ -486,13 +511,8 @@ module mld_cmd_tb;
         // A store must follow the release of its tile
         automatic int sb = int'(cmd_xf[MLD_XF_SBASE_LSB+:MLD_SPA_W]);
         automatic bit found = 0;
-        check(exp_beats.size() > 0, "store without an expected beat count");
-        if (exp_beats.size() > 0) begin
-          check(exp_beats[0] == cnt0 * run / 32 && exp_ids[0] == int'(x.id), $sformatf(
-                "store beats %0d id %0d, expected beats %0d", cnt0 * run / 32, x.id, exp_beats[0]));
-          void'(exp_beats.pop_front());
-          void'(exp_ids.pop_front());
-        end
+        exp_beats.push_back(cnt0 * run / 32);
+        exp_ids.push_back(int'(x.id));
         if (x.id[1:0] == MLD_XP_DUMP) begin
           dumps_seen[job]++;
           check(mb >= j_d[job], "dump below its address");
@@ -526,7 +546,11 @@ module mld_cmd_tb;
       dma_abort_done = 0;
       dma_xf_ready = ($urandom_range(0, 4) != 0);
       if (abort_pending) begin
-        foreach (xfs[i]) if (xfs[i].tag == abort_tag) xfs.delete(i);
+        for (int i = xfs.size() - 1; i >= 0; i--)
+          if (xfs[i].tag == abort_tag) begin
+            if (xfs[i].dir) open_writes--;
+            xfs.delete(i);
+          end
         abort_pending  = 0;
         dma_abort_done = 1;
         continue;

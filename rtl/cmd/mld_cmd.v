@@ -231,6 +231,8 @@ module mld_cmd (
   wire [1:0] plan_quiet;
   wire [1:0] plan_xf_hold;
   wire [1:0] plan_tile_hold;
+  wire ann_full;
+  wire sts_tag;
   wire [1:0] plan_abort;
   wire [1:0] plan_clear;
   wire plan_fatal;
@@ -392,6 +394,8 @@ module mld_cmd (
       .cmd_abort_valid(cmd_abort_valid),
       .cmd_abort_tag(cmd_abort_tag),
       .dma_abort_done(dma_abort_done),
+      .ann_full(ann_full),
+      .sts_tag(sts_tag),
       .cmd_sts_req_valid(cmd_sts_req_valid),
       .dma_sts_req_ready(dma_sts_req_ready),
       .cmd_sts_req_addr(cmd_sts_req_addr),
@@ -451,6 +455,10 @@ module mld_cmd (
       .cmd_rel_ready(cmd_rel_ready),
       .rcv_rel_tag(rcv_rel_tag),
       .rcv_rel_id(rcv_rel_id),
+      .sts_fire(cmd_sts_req_valid && dma_sts_req_ready),
+      .sts_tag(sts_tag),
+      .sts_done(dma_sts_done_valid),
+      .ann_full(ann_full),
       .cmd_st_exp_valid(cmd_st_exp_valid),
       .cmd_st_exp_beats(cmd_st_exp_beats),
       .cmd_st_exp_id(cmd_st_exp_id),

@@ -44,6 +44,8 @@ module mld_cmd_job (
     cmd_abort_valid,
     cmd_abort_tag,
     dma_abort_done,
+    ann_full,
+    sts_tag,
     cmd_sts_req_valid,
     dma_sts_req_ready,
     cmd_sts_req_addr,
@@ -118,6 +120,8 @@ module mld_cmd_job (
   output reg cmd_abort_valid;
   output reg cmd_abort_tag;
   input dma_abort_done;
+  input ann_full;
+  output sts_tag;
   output reg cmd_sts_req_valid;
   input dma_sts_req_ready;
   output reg [AW-1:0] cmd_sts_req_addr;
@@ -178,6 +182,7 @@ module mld_cmd_job (
   assign job_fatal = fatal;
   assign plan_fatal = fatal;
   assign cmd_sts_req_strb = 32'hFFFF_FFFF;
+  assign sts_tag = rtag;
 
   genvar g;
   generate
@@ -407,7 +412,7 @@ module mld_cmd_job (
       cnt_ecc[cnt_tag] <= cnt_ecc[cnt_tag] + {24'd0, ecc_count};
 
       // Write status records and advance the tail strictly in ring order
-      if (in_engine != 3'd0 && st[rtag] == MLD_JS_END && !sts_wait) begin
+      if (in_engine != 3'd0 && st[rtag] == MLD_JS_END && !sts_wait && !ann_full) begin
         if (rrec[MLD_JR_STSOK]) begin
           st[rtag] <= MLD_JS_STATUS;
           cmd_sts_req_valid <= 1'b1;

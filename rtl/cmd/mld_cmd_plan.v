@@ -33,6 +33,10 @@ module mld_cmd_plan (
     cmd_rel_ready,
     rcv_rel_tag,
     rcv_rel_id,
+    sts_fire,
+    sts_tag,
+    sts_done,
+    ann_full,
     cmd_st_exp_valid,
     cmd_st_exp_beats,
     cmd_st_exp_id,
@@ -98,6 +102,10 @@ module mld_cmd_plan (
   /* verilator lint_off UNUSEDSIGNAL */
   input [MLD_TC_ID_W-1:0] rcv_rel_id;
   /* verilator lint_on UNUSEDSIGNAL */
+  input sts_fire;
+  input sts_tag;
+  input sts_done;
+  output ann_full;
   output reg cmd_st_exp_valid;
   output reg [15:0] cmd_st_exp_beats;
   output reg [5:0] cmd_st_exp_id;
@@ -416,7 +424,7 @@ module mld_cmd_plan (
   end
 
   wire xf_free = !cmd_xf_valid || dma_xf_ready;
-  wire go_store = xf_free && st_hit;
+  wire go_store = xf_free && st_hit && ann_open < 4'd7;
   wire go_load = xf_free && !st_hit && (pick_a || pick_b || pick_p) && !plan_abort[tag] && !plan_fatal;
 
   // ---------------------------------------------------------------
@@ -501,6 +509,63 @@ module mld_cmd_plan (
   assign plan_busy = ps != MLD_PS_IDLE;
   assign cmd_plan_state = {it_done, la_done, lb_done, lp_done, tag, 1'b0, ps};
 
+  // Stores still open per tag; an aborted job's are forgotten when it retires
+  reg [3:0] ann_tag_open[0:1];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ann_tag_open[0] <= 4'd0;
+      ann_tag_open[1] <= 4'd0;
+    end else begin
+      for (t = 0; t < 2; t = t + 1)
+      if (plan_clear[t]) ann_tag_open[t] <= 4'd0;
+      else
+        ann_tag_open[t] <= ann_tag_open[t] + {3'd0, st_fire && cmd_xf[MLD_XF_TAG] == t[0]} -
+              {3'd0, st_closed && dma_xf_done_tag == t[0]};
+    end
+  end
+
+  // Announce every write to the store beat check when the DMA takes it, in that order. A status
+  // write that meets a store waits one cycle. One slot of eight is kept for status writes.
+  reg [15:0] xf_beats;
+  reg [3:0] ann_open;
+  reg sts_wait_ann;
+  reg sts_wait_tag;
+  wire st_fire = cmd_xf_valid && dma_xf_ready && cmd_xf[MLD_XF_DIR];
+  wire sts_ann = (sts_fire || sts_wait_ann) && !st_fire;
+  wire st_closed = dma_xf_done_valid && dma_xf_done_dir;
+  assign ann_full = ann_open >= 4'd8 || sts_wait_ann;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_st_exp_valid <= 1'b0;
+      cmd_st_exp_beats <= 16'd0;
+      cmd_st_exp_id <= 6'd0;
+      cmd_st_exp_tag <= 1'b0;
+      ann_open <= 4'd0;
+      sts_wait_ann <= 1'b0;
+      sts_wait_tag <= 1'b0;
+    end else begin
+      cmd_st_exp_valid <= st_fire || sts_ann;
+      if (st_fire) begin
+        cmd_st_exp_beats <= xf_beats;
+        cmd_st_exp_id <= cmd_xf[MLD_XF_ID_LSB+:6];
+        cmd_st_exp_tag <= cmd_xf[MLD_XF_TAG];
+      end else if (sts_ann) begin
+        cmd_st_exp_beats <= 16'd1;
+        cmd_st_exp_id <= MLD_XID_STATUS;
+        cmd_st_exp_tag <= sts_wait_ann ? sts_wait_tag : sts_tag;
+      end
+      if (sts_fire && st_fire) begin
+        sts_wait_ann <= 1'b1;
+        sts_wait_tag <= sts_tag;
+      end else if (sts_ann) begin
+        sts_wait_ann <= 1'b0;
+      end
+      ann_open <= ann_open + {3'd0, st_fire} + {3'd0, sts_fire} - {3'd0, st_closed} - {3'd0, sts_done} -
+          ((plan_clear[0] ? ann_tag_open[0] : 4'd0) + (plan_clear[1] ? ann_tag_open[1] : 4'd0));
+    end
+  end
+
   // Load completion for the in-order counters
   wire dn_load = dma_xf_done_valid && !dma_xf_done_dir;
   wire dn_store = dma_xf_done_valid && dma_xf_done_dir;
@@ -572,10 +637,7 @@ module mld_cmd_plan (
       cmd_xf <= {MLD_XF_W{1'b0}};
       cmd_tile_valid <= 1'b0;
       cmd_tile <= {MLD_TC_W{1'b0}};
-      cmd_st_exp_valid <= 1'b0;
-      cmd_st_exp_beats <= 16'd0;
-      cmd_st_exp_id <= 6'd0;
-      cmd_st_exp_tag <= 1'b0;
+      xf_beats <= 16'd0;
       for (b = 0; b < 3; b = b + 1) b_base[b] <= {SPA{1'b0}};
       for (b = 0; b < 2; b = b + 1) a_base[b] <= {SPA{1'b0}};
       for (b = 0; b < 4; b = b + 1) s_base[b] <= {SPA{1'b0}};
@@ -617,7 +679,6 @@ module mld_cmd_plan (
         end
       end
     end else begin
-      cmd_st_exp_valid <= 1'b0;
       if (cmd_xf_valid && dma_xf_ready) cmd_xf_valid <= 1'b0;
       if (cmd_tile_valid && rcv_tile_ready) cmd_tile_valid <= 1'b0;
 
@@ -745,10 +806,7 @@ module mld_cmd_plan (
         cmd_xf <= st_xf;
         en_pend[st_tag][st_idx][st_part] <= 1'b0;
         en_out[st_tag][st_idx][st_part] <= 1'b1;
-        cmd_st_exp_valid <= 1'b1;
-        cmd_st_exp_beats <= st_beats;
-        cmd_st_exp_id <= {MLD_XK_STORE, st_idx, st_part};
-        cmd_st_exp_tag <= st_tag;
+        xf_beats <= st_beats;
       end else if (go_load) begin
         cmd_xf_valid <= 1'b1;
         cmd_xf <= ld_xf;

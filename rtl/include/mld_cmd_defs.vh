@@ -124,6 +124,7 @@ localparam [1:0] MLD_XK_STORE = 2'd3;
 localparam [1:0] MLD_XP_IMG0  = 2'd0;
 localparam [1:0] MLD_XP_IMG1  = 2'd1;
 localparam [1:0] MLD_XP_DUMP  = 2'd2;
+localparam [5:0] MLD_XID_STATUS = 6'h3F;
 
 // Buffer counts per job half
 localparam MLD_ABUFS        = 2;
