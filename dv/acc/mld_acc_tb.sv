@@ -61,6 +61,7 @@ module mld_acc_tb;
 
   mld_acc_fadd u_fadd_check (
       .clk     (clk),
+      .fadd_int(1'b0),
       .fadd_a  (fadd_a),
       .fadd_b  (fadd_b),
       .fadd_sum(fadd_sum)

@@ -120,18 +120,15 @@ module mld_acc (
   wire write_p4 = valid_p4 && !tag_p4[MLD_RT_LAST];
 
   // Result of stage 4
-  wire [DATA_W-1:0] fp_sum_p4;
-  reg [DATA_W-1:0] int_sum_p4;
+  wire [DATA_W-1:0] sum_p4;
   reg [PCOLS-1:0] dbe_p4;
   reg [DATA_W-1:0] result_p4;
 
   always @(*) begin
     if (tag_p4[MLD_RT_FIRST]) begin
       result_p4 = new_p4;
-    end else if (tag_p4[MLD_RT_INTM]) begin
-      result_p4 = int_sum_p4;
     end else begin
-      result_p4 = fp_sum_p4;
+      result_p4 = sum_p4;
     end
   end
 
@@ -341,30 +338,23 @@ module mld_acc (
   end
 
   // Add per lane
-  reg [DATA_W-1:0] int_sum_p3;
-  reg [ PCOLS-1:0] dbe_p3;
+  reg [PCOLS-1:0] dbe_p3;
 
   generate
     for (lane = 0; lane < PCOLS; lane = lane + 1) begin : g_add
       mld_acc_fadd u_fadd (
           .clk     (clk),
+          .fadd_int(tag_p2[MLD_RT_INTM]),
           .fadd_a  (operand_p2[lane*MLD_ACC_WORD_W+:MLD_ACC_WORD_W]),
           .fadd_b  (new_p2[lane*MLD_ACC_WORD_W+:MLD_ACC_WORD_W]),
-          .fadd_sum(fp_sum_p4[lane*MLD_ACC_WORD_W+:MLD_ACC_WORD_W])
+          .fadd_sum(sum_p4[lane*MLD_ACC_WORD_W+:MLD_ACC_WORD_W])
       );
-
-      always @(posedge clk) begin
-        int_sum_p3[lane*MLD_ACC_WORD_W+:MLD_ACC_WORD_W] <=
-            operand_p2[lane*MLD_ACC_WORD_W+:MLD_ACC_WORD_W] +
-            new_p2[lane*MLD_ACC_WORD_W+:MLD_ACC_WORD_W];
-      end
     end
   endgenerate
 
   always @(posedge clk) begin
     dbe_p3 <= read_p2 ? operand_dbe_p2 : {PCOLS{1'b0}};
     dbe_p4 <= dbe_p3;
-    int_sum_p4 <= int_sum_p3;
   end
 
   // Remap data lanes for the post-processor

@@ -1,7 +1,8 @@
-// FP32 adder, two stages
+// FP32 or INT32 adder, two stages
 
 module mld_acc_fadd (
     clk,
+    fadd_int,
     fadd_a,
     fadd_b,
     fadd_sum
@@ -12,6 +13,7 @@ module mld_acc_fadd (
   /* verilator lint_on UNUSEDPARAM */
 
   input clk;
+  input fadd_int;
   input [31:0] fadd_a;
   input [31:0] fadd_b;
   output [31:0] fadd_sum;
@@ -68,6 +70,8 @@ module mld_acc_fadd (
   reg nan_s2;
   reg inf_s2;
   reg inf_sign_s2;
+  reg int_s2;
+  reg [31:0] int_sum_s2;
 
   always @(posedge clk) begin
     sum_s2 <= sum_s1;
@@ -77,6 +81,8 @@ module mld_acc_fadd (
     nan_s2 <= nan_a || nan_b || (inf_a && inf_b && subtract_s1);
     inf_s2 <= inf_a || inf_b;
     inf_sign_s2 <= inf_a ? sign_a : sign_b;
+    int_s2 <= fadd_int;
+    int_sum_s2 <= fadd_a + fadd_b;
   end
 
   // Normalize, stopping at the subnormal exponent
@@ -114,7 +120,7 @@ module mld_acc_fadd (
 
   reg [31:0] sum_q;
   always @(posedge clk) begin
-    sum_q <= result;
+    sum_q <= int_s2 ? int_sum_s2 : result;
   end
 
   assign fadd_sum = sum_q;

@@ -1,4 +1,3 @@
-rtl/chk/mld_chk_add.v
 rtl/chk/mld_chk_cmp.v
 rtl/chk/mld_chk_lane.v
 rtl/chk/mld_chk_row.v

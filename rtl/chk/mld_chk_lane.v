@@ -77,12 +77,12 @@ module mld_chk_lane (
   reg [1:0] pending_valid_q;
   reg [1:0] pending_part_q[0:1];
 
-  mld_chk_add u_running (
-      .clk    (clk),
-      .add_int(lane_int),
-      .add_a  (operand_q),
-      .add_b  (lane_value),
-      .add_sum(running_sum)
+  mld_acc_fadd u_running (
+      .clk     (clk),
+      .fadd_int(lane_int),
+      .fadd_a  (operand_q),
+      .fadd_b  (lane_value),
+      .fadd_sum(running_sum)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -163,6 +163,7 @@ module mld_chk_lane (
   reg [31:0] snap_partial_q[0:3];
   reg [31:0] snap_digit0_q, snap_digit1_q, snap_digit2_q, snap_magrow_q, snap_wcheck_q;
   reg [31:0] snap_wsum_q, snap_wabs_q;
+  reg [31:0] digit_first, digit_second;
   reg [MLD_CHK_WIDE_W-1:0] snap_wide_q;
   reg snap_nonfinite_q;
   reg snap_dbe_q;
@@ -191,6 +192,11 @@ module mld_chk_lane (
       snap_digit2_q <= (lane_kind == MLD_RK_DIG2) ? lane_value : digit2_q;
       snap_magrow_q <= (lane_kind == MLD_RK_MAG) ? lane_value : magrow_q;
       snap_wcheck_q <= (lane_kind == MLD_RK_WCHK) ? lane_value : wcheck_q;
+      // INT recombines as (r1 << 8) + r0, FP as r0 + r1
+      digit_first <= lane_int ? {(lane_kind == MLD_RK_DIG1) ? lane_value[23:0] : digit1_q[23:0], 8'd0} :
+          ((lane_kind == MLD_RK_DIG0) ? lane_value : digit0_q);
+      digit_second <= lane_int ? ((lane_kind == MLD_RK_DIG0) ? lane_value : digit0_q) :
+          ((lane_kind == MLD_RK_DIG1) ? lane_value : digit1_q);
       snap_wsum_q <= lane_wsum;
       snap_wabs_q <= lane_wabs;
       snap_wide_q <= wide_q;
@@ -203,8 +209,6 @@ module mld_chk_lane (
 
   // Combine partial sums and recombine digits
   wire [31:0] pair_low, pair_high, digit_pair, column_sum, recomb;
-  wire [31:0] digit_first = snap_int_q ? {snap_digit1_q[23:0], 8'd0} : snap_digit0_q;
-  wire [31:0] digit_second = snap_int_q ? snap_digit0_q : snap_digit1_q;
   reg [31:0] digit2_c1, digit2_c2;
   reg int_c1, int_c2;
 
@@ -215,44 +219,44 @@ module mld_chk_lane (
     int_c2 <= int_c1;
   end
 
-  mld_chk_add u_pair_low (
-      .clk    (clk),
-      .add_int(snap_int_q),
-      .add_a  (snap_partial_q[0]),
-      .add_b  (snap_partial_q[1]),
-      .add_sum(pair_low)
+  mld_acc_fadd u_pair_low (
+      .clk     (clk),
+      .fadd_int(snap_int_q),
+      .fadd_a  (snap_partial_q[0]),
+      .fadd_b  (snap_partial_q[1]),
+      .fadd_sum(pair_low)
   );
 
-  mld_chk_add u_pair_high (
-      .clk    (clk),
-      .add_int(snap_int_q),
-      .add_a  (snap_partial_q[2]),
-      .add_b  (snap_partial_q[3]),
-      .add_sum(pair_high)
+  mld_acc_fadd u_pair_high (
+      .clk     (clk),
+      .fadd_int(snap_int_q),
+      .fadd_a  (snap_partial_q[2]),
+      .fadd_b  (snap_partial_q[3]),
+      .fadd_sum(pair_high)
   );
 
-  mld_chk_add u_digit_pair (
-      .clk    (clk),
-      .add_int(snap_int_q),
-      .add_a  (digit_first),
-      .add_b  (digit_second),
-      .add_sum(digit_pair)
+  mld_acc_fadd u_digit_pair (
+      .clk     (clk),
+      .fadd_int(snap_int_q),
+      .fadd_a  (digit_first),
+      .fadd_b  (digit_second),
+      .fadd_sum(digit_pair)
   );
 
-  mld_chk_add u_column (
-      .clk    (clk),
-      .add_int(int_c2),
-      .add_a  (pair_low),
-      .add_b  (pair_high),
-      .add_sum(column_sum)
+  mld_acc_fadd u_column (
+      .clk     (clk),
+      .fadd_int(int_c2),
+      .fadd_a  (pair_low),
+      .fadd_b  (pair_high),
+      .fadd_sum(column_sum)
   );
 
-  mld_chk_add u_recomb (
-      .clk    (clk),
-      .add_int(int_c2),
-      .add_a  (digit_pair),
-      .add_b  (digit2_c2),
-      .add_sum(recomb)
+  mld_acc_fadd u_recomb (
+      .clk     (clk),
+      .fadd_int(int_c2),
+      .fadd_a  (digit_pair),
+      .fadd_b  (digit2_c2),
+      .fadd_sum(recomb)
   );
 
   // Weight check, started from the snapshot
