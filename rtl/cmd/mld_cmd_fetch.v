@@ -65,6 +65,7 @@ module mld_cmd_fetch (
   endfunction
 
   wire [31:0] word_data = fet_dsc[{word, 5'd0}+:32];
+  wire [31:0] crc_next = crc_word(crc, word_data);
   wire word_here = {1'b0, word[4:3]} < beats;
   wire crc_step = active && word < MLD_DSC_CRC_WORDS[4:0] && word_here;
   wire beat_take = active && dma_dsc_rsp_valid;
@@ -114,7 +115,7 @@ module mld_cmd_fetch (
         crc  <= MLD_CRC_INIT;
       end else if (crc_step) begin
         word <= word + 5'd1;
-        crc  <= crc_word(crc, word_data);
+        crc  <= crc_next;
       end else if (active && !fet_done && word == MLD_DSC_CRC_WORDS[4:0] && beats_all) begin
         fet_done <= 1'b1;
         fet_crc_ok <= ~crc == fet_dsc[MLD_DW_CRC*32+:32];

@@ -185,6 +185,14 @@ module mld_cmd_plan (
   reg [15:0] it_id;
   reg it_done;
 
+  // Write announcements
+  reg [15:0] xf_beats;
+  reg [3:0] ann_open;
+  reg sts_wait_ann;
+  reg sts_wait_tag;
+  wire st_fire = cmd_xf_valid && dma_xf_ready && cmd_xf[MLD_XF_DIR];
+  wire st_closed = dma_xf_done_valid && dma_xf_done_dir;
+
   // Per-tag constants for stores and the post-processor
   reg [1:0] t_osh[0:1];
   reg [39:0] t_cstride[0:1];
@@ -516,23 +524,20 @@ module mld_cmd_plan (
       ann_tag_open[0] <= 4'd0;
       ann_tag_open[1] <= 4'd0;
     end else begin
-      for (t = 0; t < 2; t = t + 1)
-      if (plan_clear[t]) ann_tag_open[t] <= 4'd0;
+      if (plan_clear[0]) ann_tag_open[0] <= 4'd0;
       else
-        ann_tag_open[t] <= ann_tag_open[t] + {3'd0, st_fire && cmd_xf[MLD_XF_TAG] == t[0]} -
-              {3'd0, st_closed && dma_xf_done_tag == t[0]};
+        ann_tag_open[0] <= ann_tag_open[0] + {3'd0, st_fire && !cmd_xf[MLD_XF_TAG]} -
+            {3'd0, st_closed && !dma_xf_done_tag};
+      if (plan_clear[1]) ann_tag_open[1] <= 4'd0;
+      else
+        ann_tag_open[1] <= ann_tag_open[1] + {3'd0, st_fire && cmd_xf[MLD_XF_TAG]} -
+            {3'd0, st_closed && dma_xf_done_tag};
     end
   end
 
   // Announce every write to the store beat check when the DMA takes it, in that order. A status
   // write that meets a store waits one cycle. One slot of eight is kept for status writes.
-  reg [15:0] xf_beats;
-  reg [3:0] ann_open;
-  reg sts_wait_ann;
-  reg sts_wait_tag;
-  wire st_fire = cmd_xf_valid && dma_xf_ready && cmd_xf[MLD_XF_DIR];
   wire sts_ann = (sts_fire || sts_wait_ann) && !st_fire;
-  wire st_closed = dma_xf_done_valid && dma_xf_done_dir;
   assign ann_full = ann_open >= 4'd8 || sts_wait_ann;
 
   always @(posedge clk or negedge rst_n) begin

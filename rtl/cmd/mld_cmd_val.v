@@ -109,10 +109,21 @@ module mld_cmd_val (
     end
   endfunction
 
+  // Addresses of the descriptor
+  wire [39:0] d_a = dsc_addr(val_dsc, MLD_DW_A);
+  wire [39:0] d_b = dsc_addr(val_dsc, MLD_DW_B);
+  wire [39:0] d_c = dsc_addr(val_dsc, MLD_DW_C);
+  wire [39:0] d_p = dsc_addr(val_dsc, MLD_DW_PARAM);
+  wire [39:0] d_s = dsc_addr(val_dsc, MLD_DW_STATUS);
+  wire [39:0] d_d = dsc_addr(val_dsc, MLD_DW_DUMP);
+  wire [39:0] d_wb = dsc_addr(val_dsc, MLD_DW_WBASE);
+  wire [39:0] d_wl = dsc_addr(val_dsc, MLD_DW_WLIMIT);
+
   // Fields of the raw descriptor
   wire [1:0] d_fa = w0[MLD_DF_FMTA_LSB+:2];
   wire [1:0] d_fb = w0[MLD_DF_FMTB_LSB+:2];
   wire [2:0] d_of = w0[MLD_DF_OFMT_LSB+:3];
+  wire [1:0] d_osh = out_shift(d_of);
   wire d_int = d_fa == MLD_FMT_INT8;
   wire d_out_int = d_of == MLD_OFMT_INT8 || d_of == MLD_OFMT_INT32;
   wire d_dump = w0[MLD_DF_DUMP];
@@ -301,17 +312,17 @@ module mld_cmd_val (
             dump <= d_dump;
             esh_a <= {1'b0, d_fa == MLD_FMT_BF16};
             esh_b <= {1'b0, d_fb == MLD_FMT_BF16};
-            osh <= out_shift(d_of);
+            osh <= d_osh;
             nblk <= d_nblk;
             nkblk <= d_nkblk;
-            a_addr <= dsc_addr(val_dsc, MLD_DW_A);
-            b_addr <= dsc_addr(val_dsc, MLD_DW_B);
-            c_addr <= dsc_addr(val_dsc, MLD_DW_C);
-            p_addr <= dsc_addr(val_dsc, MLD_DW_PARAM);
-            s_addr <= dsc_addr(val_dsc, MLD_DW_STATUS);
-            d_addr <= dsc_addr(val_dsc, MLD_DW_DUMP);
-            wbase <= dsc_addr(val_dsc, MLD_DW_WBASE);
-            wlimit <= dsc_addr(val_dsc, MLD_DW_WLIMIT);
+            a_addr <= d_a;
+            b_addr <= d_b;
+            c_addr <= d_c;
+            p_addr <= d_p;
+            s_addr <= d_s;
+            d_addr <= d_d;
+            wbase <= d_wb;
+            wlimit <= d_wl;
             crc_bad <= d_crc_bad;
             op_bad <= d_op_bad;
             fmt_bad <= d_fmt_bad;
@@ -320,14 +331,14 @@ module mld_cmd_val (
             lim_bad <= d_lim_bad;
             align_bad <= d_align_bad;
             rsv_early <= rsv_bad;
-            job[MLD_JR_A_LSB+:40] <= dsc_addr(val_dsc, MLD_DW_A);
-            job[MLD_JR_B_LSB+:40] <= dsc_addr(val_dsc, MLD_DW_B);
-            job[MLD_JR_C_LSB+:40] <= dsc_addr(val_dsc, MLD_DW_C);
-            job[MLD_JR_P_LSB+:40] <= dsc_addr(val_dsc, MLD_DW_PARAM);
-            job[MLD_JR_S_LSB+:40] <= dsc_addr(val_dsc, MLD_DW_STATUS);
-            job[MLD_JR_D_LSB+:40] <= dsc_addr(val_dsc, MLD_DW_DUMP);
-            job[MLD_JR_WB_LSB+:40] <= dsc_addr(val_dsc, MLD_DW_WBASE);
-            job[MLD_JR_WL_LSB+:40] <= dsc_addr(val_dsc, MLD_DW_WLIMIT);
+            job[MLD_JR_A_LSB+:40] <= d_a;
+            job[MLD_JR_B_LSB+:40] <= d_b;
+            job[MLD_JR_C_LSB+:40] <= d_c;
+            job[MLD_JR_P_LSB+:40] <= d_p;
+            job[MLD_JR_S_LSB+:40] <= d_s;
+            job[MLD_JR_D_LSB+:40] <= d_d;
+            job[MLD_JR_WB_LSB+:40] <= d_wb;
+            job[MLD_JR_WL_LSB+:40] <= d_wl;
             job[MLD_JR_M_LSB+:16] <= w1[15:0];
             job[MLD_JR_N_LSB+:16] <= w1[31:16];
             job[MLD_JR_K_LSB+:16] <= d_k;
@@ -349,7 +360,7 @@ module mld_cmd_val (
             wide <= 1'b1;
             fit_found <= 1'b0;
             win_bad <= 1'b0;
-            sts_bad <= (dsc_addr(val_dsc, MLD_DW_STATUS) & 40'h1F) != 40'd0;
+            sts_bad <= (d_s & 40'h1F) != 40'd0;
             if (val_fetch_err) begin
               val_code <= MLD_ERR_FETCH;
               val_job[MLD_JR_STSOK] <= 1'b0;
