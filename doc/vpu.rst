@@ -247,4 +247,10 @@ tile.
      - ``vpu_tend_poison`` set on exactly those tiles
 
 A rounding fault planted in the lane (sticky bit ignored) fails this test
-with 19 errors.
+with 19 errors. The same testbench at the full size (60 tiles from
+``--dcols 32``) passed once by hand. It is not in ``make test`` because its
+build takes about two minutes.
+
+No timing run has been made. Mapped to generic gates by Yosys, the deepest
+register-to-register path of a lane is the 48-bit sum of the partial
+products (83 gate levels), and every rounding stage is shallower.

@@ -267,6 +267,8 @@ module mld_rcv_tb;
              lane[l*MLD_SEL_W+:MLD_SEL_W]
              ));
       if (narrow && ncols > DCOLS - 1) fail("narrowed tile keeps all columns");
+      if (narrow && dut.prov_q != 0 && rcv_iss_tile[MLD_TC_ATT_LSB+:2] == 0 && ncols != 1)
+        fail("new tile issued while a narrowing diagnosis runs");
       if (ncols == 1) colruns++;
       check_maps++;
       iss_count++;

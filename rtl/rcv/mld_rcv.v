@@ -162,7 +162,7 @@ module mld_rcv (
   reg [PCOLS-1:0] prov_q;
   reg [MLD_SLOT_W-1:0] wit_slot_q;
   reg [1:0] mirror_streak_q;
-  reg [2:0] repair_pend_q;
+  reg [PCOLS-1:0] repair_pend_q;
   reg cnt_retry_q;
   reg cnt_transient_q;
 
@@ -212,20 +212,6 @@ module mld_rcv (
   wire fsm_in_retry = (fsm_state == MLD_RCV_ST_RETRY) || (fsm_state == MLD_RCV_ST_RETRY_NARROW);
 
   integer s;
-
-  // Population count of a column mask
-  function automatic [2:0] count_cols;
-    input [PCOLS-1:0] cols;
-    integer c;
-    begin
-      count_cols = 3'd0;
-      for (c = 0; c < PCOLS; c = c + 1) begin
-        if (cols[c] && (count_cols != 3'd7)) begin
-          count_cols = count_cols + 3'd1;
-        end
-      end
-    end
-  endfunction
 
   // Output format of a job
   function automatic [2:0] job_ofmt;
@@ -457,13 +443,13 @@ module mld_rcv (
   wire abort_wit = cmd_abort_valid && fsm_in_retry &&
       (sl_tile_q[wit_slot_q][MLD_TC_TAG] == cmd_abort_tag) &&
       (sl_state_q[wit_slot_q] == MLD_RCV_SL_RETRY) && !(take_retry && (retry_slot == wit_slot_q));
-  wire new_narrow = (count_cols(fmap_next | dec_new) == 3'd2);
+  wire map_narrow_now = map_narrow && map_current;
 
   mld_rcv_fsm u_fsm (
       .clk(clk),
       .rst_n(rst_n),
       .fsm_start(do_diag),
-      .fsm_narrow(new_narrow),
+      .fsm_narrow(map_narrow_now),
       .fsm_issue(fsm_issue),
       .fsm_done(wit_done),
       .fsm_cancel(abort_wit),
@@ -656,7 +642,6 @@ module mld_rcv (
   assign rcv_rel_class = rel_class_q;
 
   // Fault map, provisional exclusions and counters
-  wire [2:0] repair_new = count_cols(commit_cols & ~fmap_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -664,7 +649,7 @@ module mld_rcv (
       prov_q          <= {PCOLS{1'b0}};
       wit_slot_q      <= {MLD_SLOT_W{1'b0}};
       mirror_streak_q <= 2'd0;
-      repair_pend_q   <= 3'd0;
+      repair_pend_q   <= {PCOLS{1'b0}};
       cnt_retry_q     <= 1'b0;
       cnt_transient_q <= 1'b0;
     end else begin
@@ -688,7 +673,8 @@ module mld_rcv (
         prov_q <= {PCOLS{1'b0}};
         mirror_streak_q <= 2'd0;
       end
-      repair_pend_q <= repair_pend_q + repair_new - {2'd0, (repair_pend_q != 3'd0)};
+      // Pulse once per committed column, lowest first
+      repair_pend_q <= (repair_pend_q & (repair_pend_q - 1'b1)) | (commit_cols & ~fmap_q);
       cnt_retry_q <= do_retry || do_diag;
       cnt_transient_q <= wit_transient;
     end
@@ -699,7 +685,7 @@ module mld_rcv (
   assign rcv_state = fsm_state;
   assign rcv_cnt_retry = cnt_retry_q;
   assign rcv_cnt_transient = cnt_transient_q;
-  assign rcv_cnt_repair = (repair_pend_q != 3'd0);
+  assign rcv_cnt_repair = (repair_pend_q != {PCOLS{1'b0}});
 
   // Queue poison reports, one per cycle
   wire [MLD_SPA_W-1:0] pbase0 = cmd_vcfg[MLD_VC_PBASE_LSB+:MLD_SPA_W];
