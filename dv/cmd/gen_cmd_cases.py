@@ -19,6 +19,9 @@ WIN_LIMIT = 0x4000000
 
 rng = random.Random(7)
 
+# Limits stated in the user guide
+assert (SPM_KIB, KMAX, NMAX) in ((512, 2592, 4096), (64, 256, 512)), (KMAX, NMAX)
+
 
 def cdiv(a, b):
     return -(-a // b)
@@ -157,6 +160,9 @@ add(gemm(8, 8, 8, of=4, flags=1 << 21))
 add(gemm(0, 8, 8))
 add(gemm(8, 8, KMAX + 32))
 add(gemm(8, NMAX + 1, 8))
+# Jobs exactly at the limits
+add(gemm(8, 32, KMAX))
+add(gemm(8, NMAX, 8))
 w = gemm(8, 8, 8); w[8] += 4; add(w)
 w = gemm(8, 8, 8); w[18] = w[8] + 100; add(w)
 w = gemm(8, 8, 8); w[25] = 1; add(w)

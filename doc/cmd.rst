@@ -1,0 +1,307 @@
+Command unit
+============
+
+mld_cmd is the part of the engine that software talks to. It holds the
+AXI4-Lite registers, fetches descriptors from the ring, checks each one, and
+plans a valid GEMM job as a sequence of loads, tiles and stores for mld_dma
+and mld_rcv. When the last store of a job has been acknowledged it writes the
+job's status record and advances ``RING_TAIL``. The register map, descriptor,
+status record and error codes are those of the interface specification. This
+page describes how the unit behaves inside those rules and gives the limits
+that the validator enforces.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``mld_cmd``
+     - structural top, window outputs, ECC count per cycle
+   * - ``mld_cmd_regs``
+     - AXI4-Lite port, registers, counters, interrupt
+   * - ``mld_cmd_fetch``
+     - descriptor request, beat capture, CRC-32 at 32 bits per cycle
+   * - ``mld_cmd_val``
+     - validator, tile height search, extents on a pipelined multiplier
+   * - ``mld_cmd_job``
+     - job state machine: ring order, tags, barrier, aborts, watchdog, status records
+   * - ``mld_cmd_plan``
+     - planner state machine: scratchpad regions, loads, tiles, releases, stores
+   * - ``mld_cmd_chk_bind.sv``
+     - bound SVA checkers (not synthesized)
+
+The job and planner state machines have their own modules and report their
+state on ``cmd_job_state`` and ``cmd_plan_state``, so mld_saf can run shadow
+copies on the same inputs.
+
+Job flow
+--------
+
+While ``CTRL.enable`` is set, ``RING_SIZE`` is a power of two from 2 to
+32768 and ``RING_HEAD`` differs from the fetch pointer, the unit fetches the
+next descriptor as four 256-bit beats. The CRC-32 is folded in one word per
+cycle as the beats land, so it is ready about 31 cycles after the first beat.
+The validator then takes about 40 cycles. A descriptor that fails gets its
+error code at once, and a valid one waits for the planner.
+
+At most two jobs are in the engine. Job ``i`` since reset uses tag ``i mod
+2``, so the tags alternate in ring order. The planner works on one job at a
+time in ring order. As soon as the last tile of a job has been issued, it
+starts the loads of the next job, unless that job has the barrier flag. A
+barrier job is planned only after every older job has written its status
+record, which is after all of their stores were acknowledged.
+
+A job is complete when every tile has been released and every store of it
+has been acknowledged. Status records are written, and ``RING_TAIL``
+advances, strictly in ring order, so a job that failed validation waits for
+the job ahead of it. The status record is written with all 32 strobes set.
+
+Interrupt bits are set when a job retires:
+
+* ``IRQ_STATUS[0]`` for a job without error whose descriptor has the
+  interrupt flag.
+* ``IRQ_STATUS[1]`` for every job that ends with an error code.
+* ``IRQ_STATUS[2]`` when ``rcv_fatal`` or ``saf_fatal`` rises.
+* ``IRQ_STATUS[3]`` for each rising edge of ``saf_nonfatal``.
+
+``ERR_CODE``, ``ERR_ADDR`` and ``ERR_INDEX`` are updated when a failed job
+retires. If the status write of an otherwise good job gets an error
+response, the registers take that code and the status address, and
+``IRQ_STATUS[1]`` is set.
+
+Limits
+------
+
+A job must fit its own half of the scratchpad with the smallest tile
+height. The validator reports LIMIT when one of these rules fails. Here
+``esize`` is the larger element size of A and B (1 byte for INT8 and FP8, 2
+for BF16).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Full build (512 KiB)
+     - Reduced build (64 KiB)
+   * - ``ceil(K/32) * 32 * esize``
+     - at most 2592 bytes (K up to 2592 for 8-bit, 1296 for BF16)
+     - at most 256 bytes (K up to 256 for 8-bit, 128 for BF16)
+   * - ``N``
+     - at most 4096
+     - at most 512
+   * - ``M``
+     - 1 to 65535
+     - 1 to 65535
+
+The K and N limits follow from the region plan below with a tile height of
+8, two B buffers and two staging buffers of the widest output format and a
+dump area.
+
+Other rules that the validator applies:
+
+* Only opcode 0x01 (GEMM) is accepted.
+* INT8 operands pair only with INT8 and give INT8 or raw INT32 output. FP
+  operands give FP8, BF16 or raw FP32 output. Output formats 6 and 7 are
+  undefined.
+* The clip flag is allowed only with INT8 output.
+* The A, B, C, parameter and status addresses, and the dump address when
+  the dump flag is set, must be 32-byte aligned. The window bounds need no
+  alignment.
+* Every region must lie in ``[window base, window limit)``. The extents are
+  ``ceil(K/32) * M * 32 * esize(A)`` for A, ``ceil(N/32) * K * 32 * esize(B)``
+  for B, ``ceil(N/32) * M * 32 * obytes`` for C, ``ceil(N/32) * 384`` for the
+  parameters, 32 bytes for the status record and the dump extent given below.
+* When the fetch returns an error response, the job ends with FETCH and the
+  other checks are skipped, because the descriptor was not received.
+
+Regions and tile height
+-----------------------
+
+The scratchpad is split into two halves, and tag ``t`` owns the half that
+starts at ``t * SPM_KIB * 512``. Inside its half a job lays out its regions
+in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Size
+   * - parameters
+     - ``ceil(N/32) * 384``
+   * - B buffers (3 or 2)
+     - ``ceil(K/32) * 32 * 32 * esize(B)`` each, one 32-column block of all K
+   * - A buffers (2)
+     - ``M_t * ceil(K/32) * 32 * esize(A)`` each, one M-tile of all K
+   * - staging buffers (4 or 2)
+     - ``2 * M_t * 32 * obytes``, plus ``8 * M_t + 512`` with the dump flag
+
+The tile height ``M_t`` is the first of 256, 128, 64, 32, 16 and 8 for
+which the regions fit the half, trying three B and four staging buffers
+before two and two at each height. You need this rule to find the dump
+layout. The 256 x 256 x 256 INT8 job gets ``M_t = 256`` with three B and four
+staging buffers.
+
+The A buffer of an M-tile stays resident across all its N-stripes. B is
+loaded per 32-column block, and a stripe refers to one block, or two when it
+crosses a block boundary. B blocks are loaded again for every M-tile.
+
+Loads, tiles and stores
+-----------------------
+
+Every transfer carries the job tag, and its ID identifies the buffer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID bits 5:4
+     - Kind
+     - Bits 3:0
+   * - 0
+     - A load
+     - buffer in bit 2, sequence in bits 1:0
+   * - 1
+     - B load
+     - buffer in bits 3:2, sequence in bits 1:0
+   * - 2
+     - parameter load
+     - 0
+   * - 3
+     - store
+     - staging buffer in bits 3:2, part in bits 1:0 (0 first image, 1 second image, 2 dump, 3 with bits 3:2 set marks a status write)
+
+The first three loads of a job are B block 0 slice 0, A k-block 0 of M-tile
+0 and the parameter block. After that A and B loads alternate. An A load
+covers one 32-element k-block of the M-tile's rows. A B load covers one
+K-slice of ``ROWS`` rows of a block. At most four loads per buffer are
+outstanding. Completions may arrive in any order, and the readiness counts
+advance only in issue order.
+
+``cmd_a_slices`` and ``cmd_b_slices`` count K-slices of ``ROWS`` rows. In
+the reduced build an A load adds four slices (fewer at the end of K). When a
+B buffer's block is followed by another block of the same stripe, the buffer
+reports the smaller of the two counts, so that a stripe that spans two blocks
+starts only on rows present in both. After an abort, both counts of the tag
+read 255 so that the tag's issued tiles drain.
+
+A tile is issued when its A buffer and its B blocks have at least one slice,
+the parameter block has arrived and its staging buffer is free. Staging
+buffer ``ID mod NS`` is used, where ``NS`` is 4 or 2. The record's ``ASTR``
+is the distance between 32-element k-blocks in the A buffer (``M_t * 32 *
+esize``), ``BBASE2`` is the buffer of the next block and ``BOFF`` equals
+``N0 mod 32``. With two committed columns in ``rcv_fmap`` at the start of
+planning, stripes are ``DCOLS-1`` columns wide for the whole job.
+
+On release the tile's store is queued. Each image is one transfer of
+``MROWS`` runs of ``32 * obytes`` bytes, with a strobe pattern that selects
+the tile's columns of that block. A tile that spans two blocks has two
+transfers. The store beat count announced to mld_saf is ``MROWS * obytes``
+per image. Announcements are made when mld_dma takes the transfer, in that
+order. Status writes are announced as one beat with ID 0x3F. At most eight
+announced writes are open, and one of them is kept for a status write.
+
+Checksum dump
+-------------
+
+With the dump flag, mld_vpu writes the tile's dump words into the tile's
+staging buffer after the two image areas. ``DBASE`` in ``cmd_vcfg`` holds
+that offset from the staging buffer base (``2 * M_t * 32 * obytes``), so word
+``i`` of a tile is at ``SBASE + DBASE + 4 * i``. The area has room for
+``2 * M_t + 128`` words.
+
+In memory, the dump of tile ``t`` (tiles numbered from 0 in planner order)
+starts at ``dump address + t * (8 * M_t + 512)`` and holds the same words in
+the same order. Tiles run M-tile by M-tile and, within an M-tile, stripe by
+stripe. The validator sizes the dump region for narrowed stripes,
+``ceil(M/M_t) * ceil(N/(DCOLS-1)) * (8 * M_t + 512)`` bytes, so a job never
+fails WINDOW because of a column repair.
+
+Errors and aborts
+-----------------
+
+A job error ends only its own job. The first error of a running job is kept,
+with these sources and addresses:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Code
+     - Error address
+   * - ``dma_xf_done_err`` of the job's tag
+     - the reported code (0x10 to 0x14)
+     - ``dma_xf_done_addr``
+   * - ``rcv_job_err_valid``
+     - ``rcv_job_err_code`` (POISON)
+     - ``rcv_job_err_addr``
+   * - ``saf_st_mismatch_valid``
+     - STCOUNT
+     - 0
+   * - watchdog
+     - WATCHDOG
+     - 0
+
+The watchdog counts cycles from the start of planning. Its budget is
+descriptor word 3, or ``WDOG_DEFAULT`` when that word is zero.
+
+On an error the planner stops the job's loads, tiles and stores and frees
+its staging entries. One ``cmd_abort_valid`` pulse with ``cmd_abort_tag``
+goes to mld_dma and mld_rcv once the planner holds no transfer or tile of
+that tag, and only one abort is outstanding at a time. After
+``dma_abort_done`` the tag is held for
+``(floor(K/ROWS) + 5) * 2^max(log2(M_t) + 3, 9) + 4096`` cycles, because tiles
+already issued still drain through the datapath and write into the tag's
+staging buffers. The job then retires with its code.
+
+When ``rcv_fatal`` or ``saf_fatal`` rises, no further descriptor is fetched
+and nothing more is issued or stored. Every job in the engine that has no
+error of its own ends with FATAL, after its abort, and ``STATUS.fatal``
+stays set until reset.
+
+A status record is not written for CRC and FETCH errors, or when the status
+address is not aligned or lies outside the window, because the address
+cannot be trusted. ``RING_TAIL`` still advances past the job.
+
+Register details
+----------------
+
+A write to a read-only register is ignored and answered with OKAY.
+``DOORBELL`` reads as zero. A fault map write sends ``cmd_fmap_we`` with the
+other half of the map taken from ``rcv_fmap``, and it is ignored while a job
+is in the engine. ``RING_HEAD`` and ``RING_TAIL`` are indices below
+``RING_SIZE``. Ring base, size and head must not change while jobs are in
+the engine. ``BUILD2[15:8]`` reads 4, the AXI4 ID width.
+
+Retry pulses and ECC corrections carry no tag, so the status record counts
+them for the oldest running job.
+
+Verification
+------------
+
+The unit testbench (``dv/cmd``) drives the register port and models mld_dma
+and mld_rcv. A script builds a ring of 36 descriptors and the expected
+result of each from its own validator and zlib. The fake DMA completes
+transfers after a random latency and out of order, and the fake recovery
+unit releases a tile only when both its counts are full, in shuffled order,
+and drops an aborted job's tiles. The testbench checks every status record
+and its order, that every valid byte of C is written exactly once, store
+after release, barriers, the first load order, the announced beat counts,
+the counters and the fatal stop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Result
+   * - ``cmd_unit``
+     - full
+     - passes, 36 jobs including two at the limits, every error code except 0x11, 0x13 and 0x14, which take the path of 0x10 and 0x12
+   * - ``cmd_unit_small``
+     - reduced
+     - passes, the same ring
+   * - ``cmd_regs_header``
+     - none
+     - passes, header and RTL offsets and error codes match the specification
