@@ -33,6 +33,9 @@ module mld_rcv_map (
   output reg [PCOLS-1:0] map_excl;
 
   reg [PCOLS-1:0] excl_q;
+  reg [1:0] below_d[0:PCOLS-1];
+  reg [1:0] total_d;
+  reg [PCOLS-1:0] count_excl_q;
   reg [1:0] below[0:PCOLS-1];
   reg [1:0] total;
   reg [PCOLS*MLD_ROLE_W-1:0] role_d;
@@ -55,12 +58,52 @@ module mld_rcv_map (
   end
 
   // Count excluded columns below each column, saturating at three
+  // Each level is a wide OR over the columns below, which keeps the depth logarithmic.
+  reg [  PCOLS:0] one_below;
+  reg [  PCOLS:0] two_below;
+  reg [  PCOLS:0] three_below;
+  reg [PCOLS-1:0] under;
   always @* begin
-    total = 2'd0;
+    for (p = 0; p <= PCOLS; p = p + 1) begin
+      under = {PCOLS{1'b0}};
+      for (k = 0; k < PCOLS; k = k + 1) begin
+        under[k] = (k < p);
+      end
+      one_below[p] = |(excl_q & under);
+    end
+    for (p = 0; p <= PCOLS; p = p + 1) begin
+      under = {PCOLS{1'b0}};
+      for (k = 0; k < PCOLS; k = k + 1) begin
+        under[k] = (k < p) && one_below[k];
+      end
+      two_below[p] = |(excl_q & under);
+    end
+    for (p = 0; p <= PCOLS; p = p + 1) begin
+      under = {PCOLS{1'b0}};
+      for (k = 0; k < PCOLS; k = k + 1) begin
+        under[k] = (k < p) && two_below[k];
+      end
+      three_below[p] = |(excl_q & under);
+    end
     for (p = 0; p < PCOLS; p = p + 1) begin
-      below[p] = total;
-      if (excl_q[p] && (total != 2'd3)) begin
-        total = total + 2'd1;
+      below_d[p] = three_below[p] ? 2'd3 : (two_below[p] ? 2'd2 : {1'b0, one_below[p]});
+    end
+    total_d = three_below[PCOLS] ? 2'd3 : (two_below[PCOLS] ? 2'd2 : {1'b0, one_below[PCOLS]});
+  end
+
+  // Register the counts, the serial count is too deep to share a cycle with the assignment
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_excl_q <= {PCOLS{1'b1}};
+      total <= 2'd0;
+      for (p = 0; p < PCOLS; p = p + 1) begin
+        below[p] <= 2'd0;
+      end
+    end else begin
+      count_excl_q <= excl_q;
+      total <= total_d;
+      for (p = 0; p < PCOLS; p = p + 1) begin
+        below[p] <= below_d[p];
       end
     end
   end
@@ -76,7 +119,7 @@ module mld_rcv_map (
         logical = place + 8'd1;
       end
       offset = p[1:0] - logical[1:0];
-      if (excl_q[p]) begin
+      if (count_excl_q[p]) begin
         role_d[p*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_OFF;
       end else if ((total == 2'd0) && (p == PCOLS - 1)) begin
         role_d[p*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_MIR;
@@ -99,7 +142,7 @@ module mld_rcv_map (
     lane_d = {DCOLS * MLD_SEL_W{1'b0}};
     for (l = 0; l < DCOLS; l = l + 1) begin
       for (k = 2; k >= 0; k = k - 1) begin
-        if (!excl_q[l+k] && (below[l+k] == k[1:0])) begin
+        if (!count_excl_q[l+k] && (below[l+k] == k[1:0])) begin
           lane_d[l*MLD_SEL_W+:MLD_SEL_W] = k[1:0];
         end
       end
@@ -121,7 +164,7 @@ module mld_rcv_map (
       map_lane   <= lane_d;
       map_narrow <= (total == 2'd2);
       map_bad    <= (total == 2'd3);
-      map_excl   <= excl_q;
+      map_excl   <= count_excl_q;
     end
   end
 
