@@ -40,7 +40,7 @@ Tile map
 --------
 
 The map is computed from the excluded columns, which are the committed
-faults plus any columns under diagnosis. A two-stage pipeline forms it, and
+faults plus any columns under diagnosis. A three-stage pipeline forms it, and
 nothing is issued until the map matches the current exclusions. The enabled
 logical columns are data ``0 .. DCOLS-1``, checksum ``DCOLS`` and magnitude
 ``DCOLS+1``. With two excluded columns, logical column ``DCOLS-1`` is dropped.
