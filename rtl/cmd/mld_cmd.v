@@ -239,10 +239,10 @@ module mld_cmd (
   wire [MLD_JR_W-1:0] job_rec0;
   wire [MLD_JR_W-1:0] job_rec1;
 
-  // Released tiles are counted on the handshake
+  // Count released tiles on the handshake
   wire rel_fire = rcv_rel_valid && cmd_rel_ready;
 
-  // Corrected words in this cycle
+  // Count corrected words in this cycle
   reg [7:0] ecc_count;
   integer i;
   always @(*) begin
@@ -250,7 +250,7 @@ module mld_cmd (
     for (i = 0; i < 4; i = i + 1) ecc_count = ecc_count + {7'd0, spm_ecc_corr[i]};
   end
 
-  // Job windows for the DMA checks
+  // Send job windows to the DMA checks
   assign cmd_win_base  = {job_rec1[MLD_JR_WB_LSB+:AW], job_rec0[MLD_JR_WB_LSB+:AW]};
   assign cmd_win_limit = {job_rec1[MLD_JR_WL_LSB+:AW], job_rec0[MLD_JR_WL_LSB+:AW]};
 

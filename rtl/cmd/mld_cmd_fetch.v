@@ -71,7 +71,7 @@ module mld_cmd_fetch (
   wire beat_take = active && dma_dsc_rsp_valid;
   wire beats_all = beats == MLD_DSC_BEATS[2:0];
 
-  // Request and beat collection
+  // Request the descriptor and collect beats
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active <= 1'b0;

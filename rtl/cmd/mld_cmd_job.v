@@ -194,7 +194,7 @@ module mld_cmd_job (
 
   assign cmd_job_state = {abort_busy, sts_wait, st[1], st[0]};
 
-  // Ring geometry
+  // Check ring geometry
   wire size_pow2 = reg_ring_size >= 16'd2 && reg_ring_size <= 16'd32768 &&
                    (reg_ring_size & (reg_ring_size - 16'd1)) == 16'd0;
   wire [15:0] ring_mask = reg_ring_size - 16'd1;
@@ -202,7 +202,7 @@ module mld_cmd_job (
   wire can_fetch = reg_enable && size_pow2 && !fatal && in_engine < 3'd2 && !fet_busy && !any_load &&
                    ((reg_ring_head & ring_mask) != fptr) && !fet_start;
 
-  // Errors arriving from the datapath, per tag
+  // Collect datapath errors per tag
   reg [7:0] err_code[0:1];
   reg [AW-1:0] err_addr[0:1];
   reg err_hit[0:1];
@@ -244,10 +244,10 @@ module mld_cmd_job (
     end
   end
 
-  // Retries and ECC corrections go to the oldest running job
+  // Charge retries and ECC corrections to the oldest running job
   wire cnt_tag = (st[rtag] == MLD_JS_RUN) ? rtag : !rtag;
 
-  // Status record of the oldest job
+  // Assemble the oldest job's status record
   wire [MLD_JR_W-1:0] rrec = rec[rtag];
   wire [255:0] sts_data = {
     cnt_ecc[rtag],
@@ -364,7 +364,7 @@ module mld_cmd_job (
         end
       end
 
-      // Running jobs: completion, errors, watchdog, fatal
+      // Finish, fail or time out running jobs
       for (t = 0; t < 2; t = t + 1) begin
         if (st[t] == MLD_JS_RUN) begin
           wdog[t] <= wdog[t] - 32'd1;
@@ -403,7 +403,7 @@ module mld_cmd_job (
         drain[cmd_abort_tag] <= drain_bound[cmd_abort_tag];
       end
 
-      // Per-job counters
+      // Count events per job
       if (rel_valid) begin
         cnt_tiles[rel_tag] <= cnt_tiles[rel_tag] + 32'd1;
         if (rel_class == MLD_VC_DATAEXC) cnt_dexc[rel_tag] <= cnt_dexc[rel_tag] + 32'd1;

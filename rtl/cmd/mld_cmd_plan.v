@@ -116,9 +116,7 @@ module mld_cmd_plan (
   integer b;
   integer e;
 
-  // ---------------------------------------------------------------
-  // Sequencer: the job being planned
-  // ---------------------------------------------------------------
+  // Job being planned
   reg [MLD_PS_W-1:0] ps;
   reg tag;
   reg [3:0] mtlog;
@@ -205,9 +203,7 @@ module mld_cmd_plan (
   reg t_pready[0:1];
   reg [7:0] t_nsl[0:1];
 
-  // ---------------------------------------------------------------
-  // Load buffers per tag: A 0..1 at index 0..1, B 0..2 at index 2..4
-  // ---------------------------------------------------------------
+  // Load buffers per tag, A 0 and 1 at index 0 and 1, B 0 to 2 at index 2 to 4
   reg [7:0] bf_cnt[0:1][0:4];
   reg [1:0] bf_iseq[0:1][0:4];
   reg [1:0] bf_dseq[0:1][0:4];
@@ -238,14 +234,14 @@ module mld_cmd_plan (
   wire [11:0] k_blocks = {1'b0, k[15:5]} + {11'd0, k[4:0] != 5'd0};
   wire [15:0] m_mask = (16'd1 << mtlog) - 16'd1;
 
-  // Narrow stripes when two columns are committed
+  // Count committed columns
   reg [7:0] fmap_count;
   always @(*) begin
     fmap_count = 8'd0;
     for (b = 0; b < PCOLS; b = b + 1) fmap_count = fmap_count + {7'd0, rcv_fmap[b]};
   end
 
-  // Buffer is free for a new occupant
+  // Test whether a buffer can take a new occupant
   function buf_free_a;
     input [2:0] bi;
     begin
@@ -264,8 +260,7 @@ module mld_cmd_plan (
   endfunction
 
   // Publish slice counts. A buffer whose stripe runs into the next block reports the smaller count.
-  // An aborted job reports full buffers, so that its issued tiles drain through the datapath and
-  // are released; their stores are dropped.
+  // An aborted job reports full buffers, so that its issued tiles can drain through the datapath.
   genvar gt, gb;
   generate
     for (gt = 0; gt < 2; gt = gt + 1) begin : g_pub
@@ -288,9 +283,7 @@ module mld_cmd_plan (
     end
   endgenerate
 
-  // ---------------------------------------------------------------
-  // Next load
-  // ---------------------------------------------------------------
+  // Choose the next load
   wire [1:0] nbufs_b = wide ? 2'd3 : 2'd2;
   wire la_buf = la_mt[0];
   wire [2:0] la_bi = {2'd0, la_buf};
@@ -332,9 +325,7 @@ module mld_cmd_plan (
     endcase
   end
 
-  // ---------------------------------------------------------------
-  // Next store: lowest entry with a pending part
-  // ---------------------------------------------------------------
+  // Choose the next store, lowest entry first
   reg st_hit;
   reg st_tag;
   reg [1:0] st_idx;
@@ -404,7 +395,7 @@ module mld_cmd_plan (
     end
   end
 
-  // Load transfer under construction
+  // Build the load transfer
   reg [MLD_XF_W-1:0] ld_xf;
   always @(*) begin
     ld_xf = {MLD_XF_W{1'b0}};
@@ -435,9 +426,7 @@ module mld_cmd_plan (
   wire go_store = xf_free && st_hit && ann_open < 4'd7;
   wire go_load = xf_free && !st_hit && (pick_a || pick_b || pick_p) && !plan_abort[tag] && !plan_fatal;
 
-  // ---------------------------------------------------------------
-  // Next tile
-  // ---------------------------------------------------------------
+  // Build the next tile
   wire [15:0] it_left = n - it_n0;
   wire [5:0] it_ncols = it_left < {10'd0, width} ? it_left[5:0] : width;
   wire it_span = {2'd0, it_n0[4:0]} + {1'b0, it_ncols} > 7'd32;
@@ -489,11 +478,11 @@ module mld_cmd_plan (
     tile_rec[MLD_TC_M0_LSB+:MLD_TC_M0_W] = it_m0;
   end
 
-  // Release handshake is always taken
+  // Always take releases
   assign cmd_rel_ready = 1'b1;
   wire [1:0] rel_idx = rcv_rel_id[1:0] & t_smask[rcv_rel_tag];
 
-  // Done and quiet per tag
+  // Report done and quiet per tag
   reg  [1:0] any_entry;
   reg  [1:0] any_wait;
   always @(*) begin
@@ -517,7 +506,7 @@ module mld_cmd_plan (
   assign plan_busy = ps != MLD_PS_IDLE;
   assign cmd_plan_state = {it_done, la_done, lb_done, lp_done, tag, 1'b0, ps};
 
-  // Stores still open per tag; an aborted job's are forgotten when it retires
+  // Track open stores per tag and forget an aborted job's at retirement
   reg [3:0] ann_tag_open[0:1];
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -571,7 +560,7 @@ module mld_cmd_plan (
     end
   end
 
-  // Load completion for the in-order counters
+  // Decode load completions
   wire dn_load = dma_xf_done_valid && !dma_xf_done_dir;
   wire dn_store = dma_xf_done_valid && dma_xf_done_dir;
   wire [1:0] dn_kind = dma_xf_done_id[5:4];
@@ -687,7 +676,7 @@ module mld_cmd_plan (
       if (cmd_xf_valid && dma_xf_ready) cmd_xf_valid <= 1'b0;
       if (cmd_tile_valid && rcv_tile_ready) cmd_tile_valid <= 1'b0;
 
-      // Sequencer
+      // Step the sequencer
       case (ps)
         MLD_PS_IDLE: begin
           if (plan_start) begin
@@ -719,7 +708,7 @@ module mld_cmd_plan (
         end
 
         MLD_PS_SETUP: begin
-          // Sizes of the job's regions
+          // Size the job's regions
           nkblk <= {2'b0, k[15:5]} + {12'd0, k[4:0] != 5'd0};
           nblk <= {2'b0, n[15:5]} + {12'd0, n[4:0] != 5'd0};
           nslices <= (k >> RSH) + {15'd0, (k & (ROWS[15:0] - 16'd1)) != 16'd0};
@@ -740,7 +729,7 @@ module mld_cmd_plan (
         end
 
         MLD_PS_BASE: begin
-          // Region bases: parameters, B buffers, A buffers, staging
+          // Place parameters, B buffers, A buffers and staging
           b_base[0] <= p_base + pbytes;
           b_base[1] <= p_base + pbytes + b_size;
           b_base[2] <= p_base + pbytes + (b_size << 1);
@@ -871,7 +860,7 @@ module mld_cmd_plan (
         if (pick_p) lp_done <= 1'b1;
       end
 
-      // First A and B loads of a job start at their buffers
+      // Start the first A and B loads at their buffers
       if (ps == MLD_PS_BASE) begin
         la_spm <= p_base + pbytes + (wide ? b_size + (b_size << 1) : (b_size << 1));
         lb_spm <= p_base + pbytes;
@@ -914,7 +903,7 @@ module mld_cmd_plan (
         end
       end
 
-      // Release: drop references and queue the store unless the job is being aborted
+      // Queue the store of a released tile unless its job is aborted
       if (rcv_rel_valid && en_state[rcv_rel_tag][rel_idx] == MLD_EN_WAIT) begin
         if (plan_abort[rcv_rel_tag] || plan_fatal) begin
           en_state[rcv_rel_tag][rel_idx] <= MLD_EN_FREE;
@@ -926,7 +915,7 @@ module mld_cmd_plan (
         end
       end
 
-      // Reference counts: one issue and one release per cycle can meet on a buffer
+      // Count references; an issue and a release can meet on one buffer
       for (t = 0; t < 2; t = t + 1)
       for (b = 0; b < 5; b = b + 1)
       bf_refs[t][b] <= bf_refs[t][b] +
@@ -936,7 +925,7 @@ module mld_cmd_plan (
                 (b == {31'd0, en_abuf[t][rel_idx]} || b == {29'd0, en_bfirst[t][rel_idx]} ||
                  (en_span[t][rel_idx] && b == {29'd0, en_bnext[t][rel_idx]}))) ? 8'd1 : 8'd0);
 
-      // Store acknowledged
+      // Close acknowledged stores
       if (dn_store && dma_xf_done_id[5:4] == MLD_XK_STORE) begin
         en_out[dma_xf_done_tag][dma_xf_done_id[3:2]][dma_xf_done_id[1:0]] <= 1'b0;
       end
@@ -953,7 +942,7 @@ module mld_cmd_plan (
           en_pend[t][e]  <= 3'd0;
         end
 
-      // Loads acknowledged: count slices in issue order
+      // Count loaded slices in issue order
       for (t = 0; t < 2; t = t + 1) begin
         for (b = 0; b < 5; b = b + 1) begin
           if (dn_load && dma_xf_done_tag == t[0] && dn_kind != MLD_XK_PARAM && dn_buf == b[2:0] &&
@@ -972,7 +961,7 @@ module mld_cmd_plan (
         if (dn_load && dma_xf_done_tag == t[0] && dn_kind == MLD_XK_PARAM) t_pready[t] <= 1'b1;
       end
 
-      // Outstanding loads per buffer
+      // Track outstanding loads per buffer
       for (t = 0; t < 2; t = t + 1)
       for (b = 0; b < 5; b = b + 1)
       bf_out[t][b] <= bf_out[t][b] +

@@ -140,7 +140,7 @@ module mld_cmd_regs (
   reg nonfatal_seen;
 
   wire [63:0] fmap_wide = {{(64 - PCOLS) {1'b0}}, rcv_fmap};
-  // Keep the bits of the map that the write does not cover; bits past the physical columns are dropped
+  // Keep the half of the map that the write does not cover
   /* verilator lint_off UNUSEDSIGNAL */
   wire [63:0] fmap_new_lo = {fmap_wide[63:32], s_axil_wdata};
   wire [63:0] fmap_new_hi = {s_axil_wdata, fmap_wide[31:0]};
@@ -192,7 +192,7 @@ module mld_cmd_regs (
   wire wr_hit_dataexc = wr_ok && waddr == MLD_REG_CNT_DATAEXC;
   wire wr_hit_ecc = wr_ok && waddr == MLD_REG_CNT_ECC;
 
-  // Write response
+  // Answer writes
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s_axil_bvalid <= 1'b0;
@@ -205,7 +205,7 @@ module mld_cmd_regs (
     end
   end
 
-  // Control registers
+  // Write control registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_enable <= 1'b0;
@@ -229,7 +229,7 @@ module mld_cmd_regs (
     end
   end
 
-  // Fault map goes to the recovery unit only while the engine holds no job
+  // Pass fault map writes on only while the engine holds no job
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_fmap_we <= 1'b0;
@@ -247,7 +247,7 @@ module mld_cmd_regs (
     end
   end
 
-  // Interrupt status
+  // Set and clear interrupt bits
   wire fatal_now = job_fatal || saf_fatal;
   wire [MLD_IRQ_W-1:0] irq_set;
   assign irq_set[MLD_IRQ_DONE] = job_end_valid && job_end_code == MLD_ERR_NONE && job_end_irq;
@@ -269,7 +269,7 @@ module mld_cmd_regs (
     end
   end
 
-  // Last failed job
+  // Record the last failed job
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_code  <= 8'd0;
@@ -290,7 +290,7 @@ module mld_cmd_regs (
     for (i = 0; i < 4; i = i + 1) ecc_add = ecc_add + {{ECC_W{1'b0}}, spm_ecc_corr[i]};
   end
 
-  // Event counters
+  // Count events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_tiles <= 32'd0;
@@ -320,7 +320,7 @@ module mld_cmd_regs (
     end
   end
 
-  // Read multiplexer
+  // Select read data
   reg [31:0] rd_value;
   reg rd_mapped;
   always @(*) begin
@@ -363,7 +363,7 @@ module mld_cmd_regs (
     endcase
   end
 
-  // Read response
+  // Answer reads
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s_axil_rvalid <= 1'b0;

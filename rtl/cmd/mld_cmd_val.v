@@ -58,7 +58,7 @@ module mld_cmd_val (
     end
   endfunction
 
-  // Any nonzero reserved field
+  // Find nonzero reserved fields
   reg rsv_bad;
   integer w;
   always @(*) begin
@@ -153,7 +153,7 @@ module mld_cmd_val (
       val_dsc, MLD_DW_DUMP
   ) & 40'h1F) != 40'd0);
 
-  // Tile height search over heights 256 down to 8, three B and four staging buffers before two and two
+  // Try heights from 256 down to 8, three B and four staging buffers before two and two
   reg [3:0] mtlog;
   reg wide;
   reg fit_found;
@@ -198,7 +198,7 @@ module mld_cmd_val (
   wire [15:0] mtiles = mtiles_wide[15:0] | {16{mtiles_wide[16]}};
   reg win_bad;
 
-  // Region under the window check
+  // Select the region under check
   reg [39:0] reg_addr;
   reg [40:0] reg_ext;
   reg reg_on;
@@ -235,7 +235,7 @@ module mld_cmd_val (
   wire [40:0] reg_end = {1'b0, reg_addr} + reg_ext;
   wire reg_out = reg_on && (reg_addr < wbase || reg_end > {1'b0, wlimit});
 
-  // Lowest failing code
+  // Pick the lowest failing code
   reg [7:0] final_code;
   always @(*) begin
     final_code = MLD_ERR_NONE;
@@ -385,7 +385,7 @@ module mld_cmd_val (
         end
 
         MLD_VS_MUL: begin
-          // Feed one product at a time and collect it two cycles later
+          // Feed one product at a time and collect it three cycles later
           mul_wait <= mul_wait + 3'd1;
           if (mul_wait == 3'd0) begin
             case (mul_step)
