@@ -1,3 +1,4 @@
+rtl/chk/mld_chk_add.v
 rtl/chk/mld_chk_cmp.v
 rtl/chk/mld_chk_lane.v
 rtl/chk/mld_chk_row.v

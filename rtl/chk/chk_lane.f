@@ -1,3 +1,4 @@
 rtl/acc/mld_acc_fadd.v
+rtl/chk/mld_chk_add.v
 rtl/chk/mld_chk_cmp.v
 rtl/chk/mld_chk_lane.v

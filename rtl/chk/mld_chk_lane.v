@@ -77,12 +77,12 @@ module mld_chk_lane (
   reg [1:0] pending_valid_q;
   reg [1:0] pending_part_q[0:1];
 
-  mld_acc_fadd u_running (
-      .clk     (clk),
-      .fadd_int(lane_int),
-      .fadd_a  (operand_q),
-      .fadd_b  (lane_value),
-      .fadd_sum(running_sum)
+  mld_chk_add u_running (
+      .clk    (clk),
+      .add_int(lane_int),
+      .add_a  (operand_q),
+      .add_b  (lane_value),
+      .add_sum(running_sum)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -219,44 +219,44 @@ module mld_chk_lane (
     int_c2 <= int_c1;
   end
 
-  mld_acc_fadd u_pair_low (
-      .clk     (clk),
-      .fadd_int(snap_int_q),
-      .fadd_a  (snap_partial_q[0]),
-      .fadd_b  (snap_partial_q[1]),
-      .fadd_sum(pair_low)
+  mld_chk_add u_pair_low (
+      .clk    (clk),
+      .add_int(snap_int_q),
+      .add_a  (snap_partial_q[0]),
+      .add_b  (snap_partial_q[1]),
+      .add_sum(pair_low)
   );
 
-  mld_acc_fadd u_pair_high (
-      .clk     (clk),
-      .fadd_int(snap_int_q),
-      .fadd_a  (snap_partial_q[2]),
-      .fadd_b  (snap_partial_q[3]),
-      .fadd_sum(pair_high)
+  mld_chk_add u_pair_high (
+      .clk    (clk),
+      .add_int(snap_int_q),
+      .add_a  (snap_partial_q[2]),
+      .add_b  (snap_partial_q[3]),
+      .add_sum(pair_high)
   );
 
-  mld_acc_fadd u_digit_pair (
-      .clk     (clk),
-      .fadd_int(snap_int_q),
-      .fadd_a  (digit_first),
-      .fadd_b  (digit_second),
-      .fadd_sum(digit_pair)
+  mld_chk_add u_digit_pair (
+      .clk    (clk),
+      .add_int(snap_int_q),
+      .add_a  (digit_first),
+      .add_b  (digit_second),
+      .add_sum(digit_pair)
   );
 
-  mld_acc_fadd u_column (
-      .clk     (clk),
-      .fadd_int(int_c2),
-      .fadd_a  (pair_low),
-      .fadd_b  (pair_high),
-      .fadd_sum(column_sum)
+  mld_chk_add u_column (
+      .clk    (clk),
+      .add_int(int_c2),
+      .add_a  (pair_low),
+      .add_b  (pair_high),
+      .add_sum(column_sum)
   );
 
-  mld_acc_fadd u_recomb (
-      .clk     (clk),
-      .fadd_int(int_c2),
-      .fadd_a  (digit_pair),
-      .fadd_b  (digit2_c2),
-      .fadd_sum(recomb)
+  mld_chk_add u_recomb (
+      .clk    (clk),
+      .add_int(int_c2),
+      .add_a  (digit_pair),
+      .add_b  (digit2_c2),
+      .add_sum(recomb)
   );
 
   // Weight check, started from the snapshot

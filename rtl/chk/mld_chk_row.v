@@ -104,12 +104,12 @@ module mld_chk_row (
           assign lane_value = delay_q[2*stage];
         end
 
-        mld_acc_fadd u_add (
-            .clk     (clk),
-            .fadd_int((stage == 0) ? row_int : int_q[2*stage]),
-            .fadd_a  (chain_sum[chain][stage]),
-            .fadd_b  (lane_value),
-            .fadd_sum(chain_sum[chain][stage+1])
+        mld_chk_add u_add (
+            .clk    (clk),
+            .add_int((stage == 0) ? row_int : int_q[2*stage]),
+            .add_a  (chain_sum[chain][stage]),
+            .add_b  (lane_value),
+            .add_sum(chain_sum[chain][stage+1])
         );
       end
     end
@@ -118,28 +118,28 @@ module mld_chk_row (
   // Combine as (S0 + S1) + (S2 + S3)
   wire [31:0] pair_low, pair_high, row_sum;
 
-  mld_acc_fadd u_pair_low (
-      .clk     (clk),
-      .fadd_int(int_q[2*CHAIN]),
-      .fadd_a  (chain_sum[0][CHAIN]),
-      .fadd_b  (chain_sum[1][CHAIN]),
-      .fadd_sum(pair_low)
+  mld_chk_add u_pair_low (
+      .clk    (clk),
+      .add_int(int_q[2*CHAIN]),
+      .add_a  (chain_sum[0][CHAIN]),
+      .add_b  (chain_sum[1][CHAIN]),
+      .add_sum(pair_low)
   );
 
-  mld_acc_fadd u_pair_high (
-      .clk     (clk),
-      .fadd_int(int_q[2*CHAIN]),
-      .fadd_a  (chain_sum[2][CHAIN]),
-      .fadd_b  (chain_sum[3][CHAIN]),
-      .fadd_sum(pair_high)
+  mld_chk_add u_pair_high (
+      .clk    (clk),
+      .add_int(int_q[2*CHAIN]),
+      .add_a  (chain_sum[2][CHAIN]),
+      .add_b  (chain_sum[3][CHAIN]),
+      .add_sum(pair_high)
   );
 
-  mld_acc_fadd u_total (
-      .clk     (clk),
-      .fadd_int(int_q[2*CHAIN+2]),
-      .fadd_a  (pair_low),
-      .fadd_b  (pair_high),
-      .fadd_sum(row_sum)
+  mld_chk_add u_total (
+      .clk    (clk),
+      .add_int(int_q[2*CHAIN+2]),
+      .add_a  (pair_low),
+      .add_b  (pair_high),
+      .add_sum(row_sum)
   );
 
   // Delay the checksum, magnitude and sideband to the sum
