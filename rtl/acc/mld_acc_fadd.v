@@ -43,17 +43,21 @@ module mld_acc_fadd (
   wire inf_b = (exp_b == MLD_F32_EXP_MAX) && (fadd_b[22:0] == 23'd0);
   wire subtract_s1 = sign_a ^ sign_b;
 
-  // Order by magnitude
+  // Order by magnitude, with both exponent differences formed beside the compare
+  wire [7:0] a_exp = (exp_a == 8'd0) ? 8'd1 : exp_a;
+  wire [7:0] b_exp = (exp_b == 8'd0) ? 8'd1 : exp_b;
+  wire [MLD_FADD_EXT_W-1:0] a_ext = {exp_a != 8'd0, fadd_a[22:0], 3'b000};
+  wire [MLD_FADD_EXT_W-1:0] b_ext = {exp_b != 8'd0, fadd_b[22:0], 3'b000};
+  wire [7:0] a_minus_b = a_exp - b_exp;
+  wire [7:0] b_minus_a = b_exp - a_exp;
   wire a_larger = (fadd_a[30:0] >= fadd_b[30:0]);
-  wire [31:0] larger = a_larger ? fadd_a : fadd_b;
-  wire [30:0] smaller = a_larger ? fadd_b[30:0] : fadd_a[30:0];
-  wire [7:0] larger_exp = (larger[30:23] == 8'd0) ? 8'd1 : larger[30:23];
-  wire [7:0] smaller_exp = (smaller[30:23] == 8'd0) ? 8'd1 : smaller[30:23];
-  wire [MLD_FADD_EXT_W-1:0] larger_ext = {larger[30:23] != 8'd0, larger[22:0], 3'b000};
-  wire [MLD_FADD_EXT_W-1:0] smaller_ext = {smaller[30:23] != 8'd0, smaller[22:0], 3'b000};
+  wire [7:0] larger_exp = a_larger ? a_exp : b_exp;
+  wire larger_sign = a_larger ? sign_a : sign_b;
+  wire [MLD_FADD_EXT_W-1:0] larger_ext = a_larger ? a_ext : b_ext;
+  wire [MLD_FADD_EXT_W-1:0] smaller_ext = a_larger ? b_ext : a_ext;
 
   // Align the smaller operand and keep a sticky bit
-  wire [7:0] align = larger_exp - smaller_exp;
+  wire [7:0] align = a_larger ? a_minus_b : b_minus_a;
   wire [MLD_FADD_EXT_W-1:0] shifted = smaller_ext >> align;
   wire lost = |(smaller_ext & ~({MLD_FADD_EXT_W{1'b1}} << align));
   wire [MLD_FADD_EXT_W-1:0] aligned = {shifted[MLD_FADD_EXT_W-1:1], shifted[0] | lost};
@@ -76,7 +80,7 @@ module mld_acc_fadd (
   always @(posedge clk) begin
     sum_s2 <= sum_s1;
     exp_s2 <= larger_exp;
-    sign_s2 <= larger[31];
+    sign_s2 <= larger_sign;
     subtract_s2 <= subtract_s1;
     nan_s2 <= nan_a || nan_b || (inf_a && inf_b && subtract_s1);
     inf_s2 <= inf_a || inf_b;
