@@ -130,11 +130,12 @@ module mld_dma_stage (
   wire tag_buf = tag_out[SPM_AW+1];
   wire tag_last = tag_out[SPM_AW];
   wire [SPM_AW-1:0] tag_saddr = tag_out[SPM_AW-1:0];
-  wire [2:0] tag_count;
+  wire [3:0] tag_count;
 
+  // Deep enough for the scratchpad read latency plus margin
   mld_fifo #(
       .WIDTH(SPM_AW + 2),
-      .DEPTH(4)
+      .DEPTH(8)
   ) u_tags (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -271,6 +272,6 @@ module mld_dma_stage (
   assign stage_state = {cur_valid_q, buf_q, pend_count, staged_count, tag_count[1:0]};
 
   // Space was reserved before each read, so these never block
-  wire unused_ready = &{1'b0, tag_out_valid, pend_out_valid, staged_in_ready, buf_in_ready0, buf_in_ready1, buf_out_valid0, buf_out_valid1, tag_count[2]};
+  wire unused_ready = &{1'b0, tag_out_valid, pend_out_valid, staged_in_ready, buf_in_ready0, buf_in_ready1, buf_out_valid0, buf_out_valid1, tag_count[3:2]};
 
 endmodule
