@@ -162,8 +162,12 @@ module mld_cmd_val (
   wire [24:0] ab = {7'd0, nkblk, 5'd0} << (mtlog + {2'd0, esh_a});
   wire [24:0] sb = ({16'd0, 9'd1} << (mtlog + 4'd6 + {2'd0, osh})) +
                    (dump ? (({16'd0, 9'd1} << (mtlog + 4'd3)) + 25'd512) : 25'd0);
-  wire [26:0] fit_bytes = {2'd0, pbytes} + (wide ? {2'd0, bb} + {1'd0, bb, 1'b0} : {1'd0, bb, 1'b0}) +
-                          {1'd0, ab, 1'b0} + (wide ? {sb, 2'b00} : {1'd0, sb, 1'b0});
+  reg fit_phase;
+  reg [24:0] ab_q;
+  reg [24:0] sb_q;
+  reg [26:0] fixed_q;
+  wire [26:0] fixed = {2'd0, pbytes} + (wide ? {2'd0, bb} + {1'd0, bb, 1'b0} : {1'd0, bb, 1'b0});
+  wire [26:0] fit_bytes = fixed_q + {1'd0, ab_q, 1'b0} + (wide ? {sb_q, 2'b00} : {1'd0, sb_q, 1'b0});
   wire fit_ok = fit_bytes <= HALF_SIZED;
 
   // Shared multiplier: two 12x16 halves, then their sum
@@ -285,6 +289,10 @@ module mld_cmd_val (
       mtlog <= 4'd0;
       wide <= 1'b0;
       fit_found <= 1'b0;
+      fit_phase <= 1'b0;
+      ab_q <= 25'd0;
+      sb_q <= 25'd0;
+      fixed_q <= 27'd0;
       bb <= 25'd0;
       pbytes <= 25'd0;
       mul_x <= 24'd0;
@@ -359,6 +367,7 @@ module mld_cmd_val (
             mtlog <= MLD_MTLOG_MAX[3:0];
             wide <= 1'b1;
             fit_found <= 1'b0;
+            fit_phase <= 1'b0;
             win_bad <= 1'b0;
             sts_bad <= (d_s & 40'h1F) != 40'd0;
             if (val_fetch_err) begin
@@ -372,13 +381,17 @@ module mld_cmd_val (
         end
 
         MLD_VS_FIT: begin
-          // Take the first candidate that fits the job's half
-          if (fit_ok || (mtlog == MLD_MTLOG_MIN[3:0] && !wide)) begin
+          // Size the candidate, then take it if it fits the job's half
+          fit_phase <= !fit_phase;
+          ab_q <= ab;
+          sb_q <= sb;
+          fixed_q <= fixed;
+          if (fit_phase && (fit_ok || (mtlog == MLD_MTLOG_MIN[3:0] && !wide))) begin
             fit_found <= fit_ok;
             mul_step <= 3'd0;
             mul_wait <= 3'd0;
             state <= MLD_VS_MUL;
-          end else begin
+          end else if (fit_phase) begin
             if (!wide) mtlog <= mtlog - 4'd1;
             wide <= !wide;
           end
