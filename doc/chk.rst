@@ -246,5 +246,20 @@ the verdict latency, kappa and n, and every dump word.
 Timing
 ------
 
-``make syn-chk_lane`` synthesizes one column check lane (``mld_chk_lane``)
-for ASAP7 and times it at 2.5 ns in the slow corner.
+``make syn-chk_lane`` synthesizes one column check lane (``mld_chk_lane``,
+about 28,000 cells) for ASAP7 and times it at 2.5 ns in the slow corner,
+before placement and without buffering. The results were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Paths
+     - Worst slack
+   * - all
+     - -2073 ps, from ``lane_valid`` through the unbuffered snapshot enable (fanout above 500)
+   * - flop to flop
+     - -320 ps, in the first stage of the FP adder behind a fanout of 65
+
+Neither meets 400 MHz yet. The snapshot enable needs a buffer tree, and the
+adder's first stage (magnitude compare, alignment shift and 28-bit add) must
+be split further. The accumulator has not been synthesized.
