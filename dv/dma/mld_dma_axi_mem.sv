@@ -5,36 +5,36 @@ module mld_dma_axi_mem (
     input  logic         rst_n,
     input  logic         awvalid,
     output logic         awready,
-    input  logic [3:0]   awid,
-    input  logic [39:0]  awaddr,
-    input  logic [7:0]   awlen,
-    input  logic [2:0]   awsize,
-    input  logic [1:0]   awburst,
-    input  logic [3:0]   awcache,
-    input  logic [2:0]   awprot,
+    input  logic [  3:0] awid,
+    input  logic [ 39:0] awaddr,
+    input  logic [  7:0] awlen,
+    input  logic [  2:0] awsize,
+    input  logic [  1:0] awburst,
+    input  logic [  3:0] awcache,
+    input  logic [  2:0] awprot,
     input  logic         wvalid,
     output logic         wready,
     input  logic [255:0] wdata,
-    input  logic [31:0]  wstrb,
+    input  logic [ 31:0] wstrb,
     input  logic         wlast,
     output logic         bvalid,
     input  logic         bready,
-    output logic [3:0]   bid,
-    output logic [1:0]   bresp,
+    output logic [  3:0] bid,
+    output logic [  1:0] bresp,
     input  logic         arvalid,
     output logic         arready,
-    input  logic [3:0]   arid,
-    input  logic [39:0]  araddr,
-    input  logic [7:0]   arlen,
-    input  logic [2:0]   arsize,
-    input  logic [1:0]   arburst,
-    input  logic [3:0]   arcache,
-    input  logic [2:0]   arprot,
+    input  logic [  3:0] arid,
+    input  logic [ 39:0] araddr,
+    input  logic [  7:0] arlen,
+    input  logic [  2:0] arsize,
+    input  logic [  1:0] arburst,
+    input  logic [  3:0] arcache,
+    input  logic [  2:0] arprot,
     output logic         rvalid,
     input  logic         rready,
-    output logic [3:0]   rid,
+    output logic [  3:0] rid,
     output logic [255:0] rdata,
-    output logic [1:0]   rresp,
+    output logic [  1:0] rresp,
     output logic         rlast
 );
 
@@ -98,11 +98,13 @@ module mld_dma_axi_mem (
   bit r_taken;
   bit b_taken;
 
-  task automatic protocol_check(string channel, logic [39:0] addr, logic [7:0] len, logic [2:0] size,
-                                logic [1:0] burst, logic [3:0] cache, logic [2:0] prot);
+  task automatic protocol_check(string channel, logic [39:0] addr, logic [7:0] len,
+                                logic [2:0] size, logic [1:0] burst, logic [3:0] cache,
+                                logic [2:0] prot);
     if (size != 3'd5 || burst != 2'b01 || cache != 4'b0011 || prot != 3'b000 || len > 8'd15) begin
       errors++;
-      $display("ERROR %s attributes size %0d burst %0d cache %h prot %0d len %0d", channel, size, burst, cache, prot, len);
+      $display("ERROR %s attributes size %0d burst %0d cache %h prot %0d len %0d", channel, size,
+               burst, cache, prot, len);
     end
     if (addr[4:0] != 5'd0) begin
       errors++;
@@ -244,14 +246,14 @@ module mld_dma_axi_mem (
     if (!rst_n) begin
       arready = 1'b0;
       awready = 1'b0;
-      wready = 1'b0;
-      rvalid = 1'b0;
-      bvalid = 1'b0;
-      rlast = 1'b0;
+      wready  = 1'b0;
+      rvalid  = 1'b0;
+      bvalid  = 1'b0;
+      rlast   = 1'b0;
     end else begin
       arready = ($urandom_range(0, 99) < ready_pct);
       awready = ($urandom_range(0, 99) < ready_pct);
-      wready = ($urandom_range(0, 99) < ready_pct);
+      wready  = ($urandom_range(0, 99) < ready_pct);
 
       // Pick any ready burst, so beats of different IDs interleave
       if (!rvalid || r_taken) begin
@@ -259,13 +261,14 @@ module mld_dma_axi_mem (
         rvalid = 1'b0;
         foreach (reads[index]) if (reads[index].due <= cycle) ready_list.push_back(index);
         if (ready_list.size() > 0 && $urandom_range(0, 99) < valid_pct) begin
-          r_pick = interleave ? ready_list[$urandom_range(0, ready_list.size() - 1)] : ready_list[0];
+          r_pick = interleave ? ready_list[$urandom_range(0, ready_list.size()-1)] : ready_list[0];
           rvalid = 1'b1;
           rid = reads[r_pick].id;
           rlast = (reads[r_pick].beat == reads[r_pick].len);
           rresp = (reads[r_pick].beat == reads[r_pick].err_beat) ? reads[r_pick].err_resp : 2'b00;
           for (int lane = 0; lane < 32; lane++)
-            rdata[lane*8+:8] = peek(longint'(reads[r_pick].addr) + longint'(reads[r_pick].beat) * 32 + lane);
+          rdata[lane*8+:8] =
+              peek(longint'(reads[r_pick].addr) + longint'(reads[r_pick].beat) * 32 + lane);
         end
       end
 
@@ -274,7 +277,7 @@ module mld_dma_axi_mem (
         bvalid = 1'b0;
         foreach (responses[index]) if (responses[index].due <= cycle) ready_list.push_back(index);
         if (ready_list.size() > 0 && $urandom_range(0, 99) < valid_pct) begin
-          r_pick_b = ready_list[$urandom_range(0, ready_list.size() - 1)];
+          r_pick_b = ready_list[$urandom_range(0, ready_list.size()-1)];
           bvalid = 1'b1;
           bid = responses[r_pick_b].id;
           bresp = responses[r_pick_b].err_resp;

@@ -5,36 +5,49 @@ module mld_dma_axi_chk (
     input logic         rst_n,
     input logic         awvalid,
     input logic         awready,
-    input logic [3:0]   awid,
-    input logic [39:0]  awaddr,
-    input logic [7:0]   awlen,
+    input logic [  3:0] awid,
+    input logic [ 39:0] awaddr,
+    input logic [  7:0] awlen,
     input logic         wvalid,
     input logic         wready,
     input logic [255:0] wdata,
-    input logic [31:0]  wstrb,
+    input logic [ 31:0] wstrb,
     input logic         wlast,
     input logic         bvalid,
     input logic         bready,
     input logic         arvalid,
     input logic         arready,
-    input logic [3:0]   arid,
-    input logic [39:0]  araddr,
-    input logic [7:0]   arlen,
+    input logic [  3:0] arid,
+    input logic [ 39:0] araddr,
+    input logic [  7:0] arlen,
     input logic         rvalid,
     input logic         rready,
     input logic         rlast
 );
 
   // Handshakes hold until accepted
-  a_ar_hold : assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable({arid, araddr, arlen}));
-  a_aw_hold : assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable({awid, awaddr, awlen}));
-  a_w_hold : assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable({wdata, wstrb, wlast}));
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+      {arid, araddr, arlen}
+  ));
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      {awid, awaddr, awlen}
+  ));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      {wdata, wstrb, wlast}
+  ));
 
   // Bursts stay inside one 4 KiB page
-  a_ar_page : assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> {1'b0, araddr[11:0]} + ({5'd0, arlen} + 13'd1) * 13'd32 <= 13'd4096);
-  a_aw_page : assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> {1'b0, awaddr[11:0]} + ({5'd0, awlen} + 13'd1) * 13'd32 <= 13'd4096);
-  a_ar_len : assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> arlen < 8'd16 && araddr[4:0] == 5'd0);
-  a_aw_len : assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> awlen < 8'd16 && awaddr[4:0] == 5'd0 && awid < 4'd8);
+  a_ar_page :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> {1'b0, araddr[11:0]} + ({5'd0, arlen} + 13'd1) * 13'd32 <= 13'd4096);
+  a_aw_page :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> {1'b0, awaddr[11:0]} + ({5'd0, awlen} + 13'd1) * 13'd32 <= 13'd4096);
+  a_ar_len :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> arlen < 8'd16 && araddr[4:0] == 5'd0);
+  a_aw_len :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> awlen < 8'd16 && awaddr[4:0] == 5'd0 && awid < 4'd8);
 
   // Count open transactions
   int reads_open;
@@ -49,8 +62,10 @@ module mld_dma_axi_chk (
     end
   end
 
-  a_reads_open : assert property (@(posedge clk) disable iff (!rst_n) reads_open <= 16 && reads_open >= 0);
-  a_writes_open : assert property (@(posedge clk) disable iff (!rst_n) writes_open <= 8 && writes_open >= 0);
+  a_reads_open :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_open <= 16 && reads_open >= 0);
+  a_writes_open :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_open <= 8 && writes_open >= 0);
 
   // Track burst lengths to place WLAST, allowing data ahead of its address
   int lens[int];
@@ -83,9 +98,19 @@ module mld_dma_axi_chk (
     expect_len = lens.exists(w_burst) ? lens[w_burst] : int'(awlen);
   end
 
-  a_wlast : assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wlast == (w_beat == expect_len))
-  else $error("WLAST %0d on beat %0d, burst length %0d, bursts %0d of %0d addressed", wlast, w_beat, expect_len + 1, w_burst, aw_seen);
-  a_w_has_address : assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> (w_burst < aw_seen) || awvalid);
+  a_wlast :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wlast == (w_beat == expect_len))
+  else
+    $error(
+        "WLAST %0d on beat %0d, burst length %0d, bursts %0d of %0d addressed",
+        wlast,
+        w_beat,
+        expect_len + 1,
+        w_burst,
+        aw_seen
+    );
+  a_w_has_address :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> (w_burst < aw_seen) || awvalid);
 
 endmodule
 
@@ -94,18 +119,21 @@ module mld_dma_id_chk (
     input logic        rst_n,
     input logic [15:0] rd_free,
     input logic        alloc_valid,
-    input logic [3:0]  alloc_id,
+    input logic [ 3:0] alloc_id,
     input logic        rvalid,
-    input logic [3:0]  rid,
-    input logic [7:0]  wr_free,
+    input logic [ 3:0] rid,
+    input logic [ 7:0] wr_free,
     input logic        bvalid,
-    input logic [3:0]  bid
+    input logic [ 3:0] bid
 );
 
   // Identifier tables: allocate only free entries, answer only busy ones
-  a_alloc_free : assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> rd_free[alloc_id]);
-  a_r_busy : assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> !rd_free[rid]);
-  a_b_busy : assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> bid < 4'd8 && !wr_free[bid[2:0]]);
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> rd_free[alloc_id]);
+  a_r_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> !rd_free[rid]);
+  a_b_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> bid < 4'd8 && !wr_free[bid[2:0]]);
 
 endmodule
 
@@ -119,8 +147,10 @@ module mld_dma_space_chk (
 );
 
   // Space was reserved before the push, so the FIFO is never full here
-  a_no_overflow : assert property (@(posedge clk) disable iff (!rst_n) push |-> ready);
-  a_no_underflow : assert property (@(posedge clk) disable iff (!rst_n) pop |-> valid);
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> ready);
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> valid);
 
 endmodule
 

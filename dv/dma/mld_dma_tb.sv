@@ -18,7 +18,19 @@ module mld_dma_tb;
   always #1 clk = ~clk;
 
   // AXI wires
-  logic awvalid, awready, wvalid, wready, wlast, bvalid, bready, arvalid, arready, rvalid, rready, rlast;
+  logic
+      awvalid,
+      awready,
+      wvalid,
+      wready,
+      wlast,
+      bvalid,
+      bready,
+      arvalid,
+      arready,
+      rvalid,
+      rready,
+      rlast;
   logic [3:0] awid, bid, arid, rid;
   logic [39:0] awaddr, araddr;
   logic [7:0] awlen, arlen;
@@ -72,7 +84,7 @@ module mld_dma_tb;
   logic [7:0] spm_rsp_poison;
   logic [MLD_XF_W-1:0] unused_state;
 
-  assign win_base = {40'(WIN_BASE[1]), 40'(WIN_BASE[0])};
+  assign win_base  = {40'(WIN_BASE[1]), 40'(WIN_BASE[0])};
   assign win_limit = {40'(WIN_BASE[1] + WIN_SIZE), 40'(WIN_BASE[0] + WIN_SIZE)};
 
   mld_dma #(
@@ -211,13 +223,13 @@ module mld_dma_tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       rsp_pipe_valid <= '0;
-      spm_rsp_valid <= 1'b0;
+      spm_rsp_valid  <= 1'b0;
     end else begin
       if (spm_req_valid && spm_req_ready && spm_req_write) begin
         for (int lane = 0; lane < 8; lane++) begin
           if (spm_req_wmask[lane]) begin
             for (int index = 0; index < 4; index++)
-              spm[int'(spm_req_addr) + lane * 4 + index] = spm_req_wdata[lane*32+index*8+:8];
+            spm[int'(spm_req_addr)+lane*4+index] = spm_req_wdata[lane*32+index*8+:8];
           end
         end
       end
@@ -226,7 +238,8 @@ module mld_dma_tb;
       rsp_pipe_addr[1] <= rsp_pipe_addr[0];
       spm_rsp_valid <= rsp_pipe_valid[1];
       for (int lane = 0; lane < 8; lane++) begin
-        for (int index = 0; index < 4; index++) spm_rsp_data[lane*32+index*8+:8] <= spm[int'(rsp_pipe_addr[1]) + lane * 4 + index];
+        for (int index = 0; index < 4; index++)
+        spm_rsp_data[lane*32+index*8+:8] <= spm[int'(rsp_pipe_addr[1])+lane*4+index];
         spm_rsp_poison[lane] <= spm_poison.exists((int'(rsp_pipe_addr[1]) >> 2) + lane);
       end
     end
@@ -236,22 +249,22 @@ module mld_dma_tb;
   // Transfers and their expected outcome
 
   typedef struct {
-    bit          dir;
-    bit          tag;
-    int          id;
-    int          run;
-    int          cnt[3];
-    longint      mbase;
-    longint      mstr[3];
-    int          sbase;
-    int          sstr[3];
+    bit           dir;
+    bit           tag;
+    int           id;
+    int           run;
+    int           cnt[3];
+    longint       mbase;
+    longint       mstr[3];
+    int           sbase;
+    int           sstr[3];
     logic [127:0] strb;
-    logic [7:0]  expect_err;
-    longint      expect_addr;
-    int          beats;
-    bit          active;
-    bit          done;
-    longint      issued_at;
+    logic [7:0]   expect_err;
+    longint       expect_addr;
+    int           beats;
+    bit           active;
+    bit           done;
+    longint       issued_at;
   } xf_t;
 
   xf_t xfs[64];
@@ -303,34 +316,35 @@ module mld_dma_tb;
 
   function automatic void bursts_of(xf_t item, ref burst_t list[$]);
     list.delete();
-    if (item.mbase % 32 != 0 || item.mstr[0] % 32 != 0 || item.mstr[1] % 32 != 0 || item.mstr[2] % 32 != 0) return;
+    if (item.mbase % 32 != 0 || item.mstr[0] % 32 != 0 || item.mstr[1] % 32 != 0 || item.mstr[2] % 32 != 0)
+      return;
     for (int i2 = 0; i2 < item.cnt[2]; i2++)
-      for (int i1 = 0; i1 < item.cnt[1]; i1++)
-        for (int i0 = 0; i0 < item.cnt[0]; i0++) begin
-          longint maddr;
-          int saddr;
-          int left;
-          maddr = run_maddr(item, i0, i1, i2);
-          saddr = run_saddr(item, i0, i1, i2);
-          left = (item.run + 31) / 32;
-          while (left > 0) begin
-            burst_t one;
-            int page;
-            page = int'((4096 - (maddr % 4096)) / 32);
-            one.maddr = maddr;
-            one.saddr = saddr;
-            one.beats = (left < 16) ? left : 16;
-            if (page < one.beats) one.beats = page;
-            if (one.beats <= 0) begin
-              $display("ERROR burst split stalled at %h", maddr);
-              $finish;
-            end
-            list.push_back(one);
-            maddr += one.beats * 32;
-            saddr += one.beats * 32;
-            left -= one.beats;
-          end
+    for (int i1 = 0; i1 < item.cnt[1]; i1++)
+    for (int i0 = 0; i0 < item.cnt[0]; i0++) begin
+      longint maddr;
+      int saddr;
+      int left;
+      maddr = run_maddr(item, i0, i1, i2);
+      saddr = run_saddr(item, i0, i1, i2);
+      left  = (item.run + 31) / 32;
+      while (left > 0) begin
+        burst_t one;
+        int page;
+        page = int'((4096 - (maddr % 4096)) / 32);
+        one.maddr = maddr;
+        one.saddr = saddr;
+        one.beats = (left < 16) ? left : 16;
+        if (page < one.beats) one.beats = page;
+        if (one.beats <= 0) begin
+          $display("ERROR burst split stalled at %h", maddr);
+          $finish;
         end
+        list.push_back(one);
+        maddr += one.beats * 32;
+        saddr += one.beats * 32;
+        left -= one.beats;
+      end
+    end
   endfunction
 
   function automatic int round32(int value);
@@ -340,11 +354,11 @@ module mld_dma_tb;
   // Build a random transfer inside its tag's window and a free scratchpad slot
   function automatic xf_t random_xf(bit dir, bit tag, int max_run);
     xf_t item;
-    int span;
+    int  span;
     item.dir = dir;
     item.tag = tag;
-    item.id = next_id;
-    next_id = (next_id + 1) % 64;
+    item.id  = next_id;
+    next_id  = (next_id + 1) % 64;
     do begin
       item.run = 4 * $urandom_range(1, max_run / 4);
       item.cnt[0] = $urandom_range(1, 4);
@@ -359,10 +373,10 @@ module mld_dma_tb;
     item.mstr[1] = item.mstr[0] * item.cnt[0] + 32 * $urandom_range(0, 40);
     item.mstr[2] = item.mstr[1] * item.cnt[1] + 4096 * $urandom_range(0, 2);
     // Start near a page end so that bursts split at 4 KiB
-    item.mbase = next_mem[tag] + 4096 - 32 * $urandom_range(1, 20);
+    item.mbase   = next_mem[tag] + 4096 - 32 * $urandom_range(1, 20);
     next_mem[tag] += 64'h10_0000;
     item.sbase = next_slot * SPM_SLOT;
-    next_slot = (next_slot + 1) % (SPM_BYTES / SPM_SLOT);
+    next_slot  = (next_slot + 1) % (SPM_BYTES / SPM_SLOT);
     for (int index = 0; index < 4; index++) item.strb[index*32+:32] = $urandom;
     if ($urandom_range(0, 2) == 0) item.strb = '1;
     item.expect_err = MLD_ERR_NONE;
@@ -411,35 +425,38 @@ module mld_dma_tb;
     int extent;
     item = xfs[id];
     bad = 0;
-    extent = run_saddr(item, item.cnt[0] - 1, item.cnt[1] - 1, item.cnt[2] - 1) - item.sbase + round32(item.run);
+    extent = run_saddr(item, item.cnt[0] - 1, item.cnt[1] - 1, item.cnt[2] - 1) - item.sbase +
+        round32(item.run);
     if (extent < SPM_SLOT) extent = SPM_SLOT;
     if (!item.dir) begin
       for (int index = 0; index < SPM_SPAN; index++) expect_spm[index] = spm_before[id][index];
       for (int i2 = 0; i2 < item.cnt[2]; i2++)
-        for (int i1 = 0; i1 < item.cnt[1]; i1++)
-          for (int i0 = 0; i0 < item.cnt[0]; i0++)
-            for (int b = 0; b < item.run; b++)
-              expect_spm[run_saddr(item, i0, i1, i2)-item.sbase+b] = u_mem.peek(run_maddr(item, i0, i1, i2) + b);
+      for (int i1 = 0; i1 < item.cnt[1]; i1++)
+      for (int i0 = 0; i0 < item.cnt[0]; i0++)
+      for (int b = 0; b < item.run; b++)
+      expect_spm[run_saddr(item, i0, i1, i2)-item.sbase+b] =
+          u_mem.peek(run_maddr(item, i0, i1, i2) + b);
       for (int index = 0; index < extent; index++) begin
         if (spm[item.sbase+index] !== expect_spm[index]) bad++;
       end
     end else begin
       for (int i2 = 0; i2 < item.cnt[2]; i2++)
-        for (int i1 = 0; i1 < item.cnt[1]; i1++)
-          for (int i0 = 0; i0 < item.cnt[0]; i0++)
-            for (int b = 0; b < round32(item.run); b++) begin
-              longint maddr;
-              logic [7:0] want;
-              maddr = run_maddr(item, i0, i1, i2) + b;
-              if (b < item.run && (b >= 128 || item.strb[b])) want = spm[run_saddr(item, i0, i1, i2)+b];
-              else want = u_mem.initial_byte(maddr);
-              if (u_mem.peek(maddr) !== want) bad++;
-            end
+      for (int i1 = 0; i1 < item.cnt[1]; i1++)
+      for (int i0 = 0; i0 < item.cnt[0]; i0++)
+      for (int b = 0; b < round32(item.run); b++) begin
+        longint maddr;
+        logic [7:0] want;
+        maddr = run_maddr(item, i0, i1, i2) + b;
+        if (b < item.run && (b >= 128 || item.strb[b])) want = spm[run_saddr(item, i0, i1, i2)+b];
+        else want = u_mem.initial_byte(maddr);
+        if (u_mem.peek(maddr) !== want) bad++;
+      end
     end
     checks++;
     if (bad != 0) begin
       errors++;
-      $display("ERROR transfer %0d (%s): %0d bytes differ", item.id, item.dir ? "store" : "load", bad);
+      $display("ERROR transfer %0d (%s): %0d bytes differ", item.id, item.dir ? "store" : "load",
+               bad);
     end
   endtask
 
@@ -447,10 +464,14 @@ module mld_dma_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
-      if ($test$plusargs("trace") && rvalid && rready) $display("%0d R id %0d resp %0d last %0d", cycle, rid, rresp, rlast);
-      if ($test$plusargs("trace") && arvalid && arready) $display("%0d AR id %0d addr %h len %0d", cycle, arid, araddr, arlen);
-      if ($test$plusargs("trace") && bvalid && bready) $display("%0d B id %0d resp %0d", cycle, bid, bresp);
-      if ($test$plusargs("trace") && awvalid && awready) $display("%0d AW id %0d addr %h len %0d", cycle, awid, awaddr, awlen);
+      if ($test$plusargs("trace") && rvalid && rready)
+        $display("%0d R id %0d resp %0d last %0d", cycle, rid, rresp, rlast);
+      if ($test$plusargs("trace") && arvalid && arready)
+        $display("%0d AR id %0d addr %h len %0d", cycle, arid, araddr, arlen);
+      if ($test$plusargs("trace") && bvalid && bready)
+        $display("%0d B id %0d resp %0d", cycle, bid, bresp);
+      if ($test$plusargs("trace") && awvalid && awready)
+        $display("%0d AW id %0d addr %h len %0d", cycle, awid, awaddr, awlen);
       if (done_valid) begin
         completions++;
         if (!xfs[done_id].active || xfs[done_id].done) begin
@@ -461,12 +482,14 @@ module mld_dma_tb;
           checks++;
           if (done_tag != xfs[done_id].tag || done_dir != xfs[done_id].dir || done_err != xfs[done_id].expect_err) begin
             errors++;
-            $display("ERROR transfer %0d: tag %0d dir %0d err %h, expected %0d %0d %h", done_id, done_tag, done_dir, done_err,
-                     xfs[done_id].tag, xfs[done_id].dir, xfs[done_id].expect_err);
+            $display("ERROR transfer %0d: tag %0d dir %0d err %h, expected %0d %0d %h", done_id,
+                     done_tag, done_dir, done_err, xfs[done_id].tag, xfs[done_id].dir,
+                     xfs[done_id].expect_err);
           end
           if (done_err != MLD_ERR_NONE && longint'(done_addr) != xfs[done_id].expect_addr) begin
             errors++;
-            $display("ERROR transfer %0d: error address %h expected %h", done_id, done_addr, xfs[done_id].expect_addr);
+            $display("ERROR transfer %0d: error address %h expected %h", done_id, done_addr,
+                     xfs[done_id].expect_addr);
           end
           if (done_err == MLD_ERR_NONE) check_data(int'(done_id));
         end
@@ -475,7 +498,8 @@ module mld_dma_tb;
         checks++;
         if (xfs[st_id].expect_err == MLD_ERR_NONE && int'(st_beats) != xfs[st_id].beats) begin
           errors++;
-          $display("ERROR store %0d sent %0d beats, expected %0d", st_id, st_beats, xfs[st_id].beats);
+          $display("ERROR store %0d sent %0d beats, expected %0d", st_id, st_beats,
+                   xfs[st_id].beats);
         end
       end
     end
@@ -527,7 +551,7 @@ module mld_dma_tb;
     for (int index = 0; index < SPM_BYTES; index++) spm[index] = 8'($urandom);
     for (int id = 0; id < 64; id++) begin
       xfs[id].active = 0;
-      xfs[id].done = 0;
+      xfs[id].done   = 0;
     end
     repeat (4) @(posedge clk);
     #0.1 rst_n = 1'b1;
@@ -567,10 +591,11 @@ module mld_dma_tb;
       int beat;
       bit store;
       store = (round % 2 == 1);
-      item = random_xf(store, round % 2 == 0, 512);
+      item  = random_xf(store, round % 2 == 0, 512);
       bursts_of(item, list);
       pick = $urandom_range(0, list.size() - 1);
-      beat = (round % 3 == 0) ? 0 : (round % 3 == 1) ? list[pick].beats - 1 : $urandom_range(0, list[pick].beats - 1);
+      beat = (round % 3 == 0) ?
+          0 : (round % 3 == 1) ? list[pick].beats - 1 : $urandom_range(0, list[pick].beats - 1);
       if (!store) begin
         u_mem.read_error_beat[list[pick].maddr] = beat;
         u_mem.read_error_resp[list[pick].maddr] = (round % 4 < 2) ? 2'b10 : 2'b11;
@@ -597,9 +622,11 @@ module mld_dma_tb;
       bursts_of(item, list);
       pick = $urandom_range(0, list.size() - 1);
       lane = (list[pick].saddr >> 2) + $urandom_range(0, list[pick].beats * 8 - 1);
-      if (lane * 4 >= run_saddr(item, 0, 0, 0) + 0 && (lane * 4 - list[pick].saddr) < item.run) begin
+      if (lane * 4 >= run_saddr(
+              item, 0, 0, 0
+          ) + 0 && (lane * 4 - list[pick].saddr) < item.run) begin
         spm_poison[lane] = 1'b1;
-        item.expect_err = MLD_ERR_POISON;
+        item.expect_err  = MLD_ERR_POISON;
         item.expect_addr = lane * 4;
         for (int earlier = 0; earlier < pick; earlier++) begin
           for (int index = 0; index < list[earlier].beats * 8; index++) begin
@@ -611,7 +638,11 @@ module mld_dma_tb;
         if (item.expect_addr != 0) begin
           checks++;
           for (int index = 0; index < list[pick].beats * 32; index++) begin
-            if (u_mem.peek(list[pick].maddr + index) !== u_mem.initial_byte(list[pick].maddr + index)) begin
+            if (u_mem.peek(
+                    list[pick].maddr + index
+                ) !== u_mem.initial_byte(
+                    list[pick].maddr + index
+                )) begin
               errors++;
               $display("ERROR poisoned burst at %h reached memory", list[pick].maddr);
               break;
@@ -652,7 +683,7 @@ module mld_dma_tb;
     repeat (50) @(posedge clk);
     @(negedge clk);
     abort_valid = 1'b1;
-    abort_tag = 1'b1;
+    abort_tag   = 1'b1;
     @(negedge clk);
     abort_valid = 1'b0;
     start = cycle;
@@ -662,8 +693,8 @@ module mld_dma_tb;
       errors++;
       $display("ERROR abort never finished");
     end else begin
-      $display("[dma]   abort done after %0d cycles, %0d reads and %0d writes open", cycle - start, u_mem.reads_open,
-               u_mem.writes_open);
+      $display("[dma]   abort done after %0d cycles, %0d reads and %0d writes open", cycle - start,
+               u_mem.reads_open, u_mem.writes_open);
       if (u_mem.reads_open != 0 || u_mem.writes_open != 0) begin
         errors++;
         $display("ERROR transactions still open after abort");
@@ -682,7 +713,7 @@ module mld_dma_tb;
       logic [255:0] want;
       int beat;
       @(negedge clk);
-      dsc_addr = 40'(WIN_BASE[0] + 64'h8000_0000 + round * 128);
+      dsc_addr  = 40'(WIN_BASE[0] + 64'h8000_0000 + round * 128);
       dsc_valid = 1'b1;
       do @(posedge clk); while (!dsc_ready);
       #0.1 dsc_valid = 1'b0;
@@ -690,7 +721,8 @@ module mld_dma_tb;
       while (beat < 4) begin
         @(posedge clk);
         if (dsc_rsp_valid) begin
-          for (int lane = 0; lane < 32; lane++) want[lane*8+:8] = u_mem.peek(longint'(dsc_addr) + beat * 32 + lane);
+          for (int lane = 0; lane < 32; lane++)
+          want[lane*8+:8] = u_mem.peek(longint'(dsc_addr) + beat * 32 + lane);
           checks++;
           if (dsc_rsp_data !== want || dsc_rsp_err != 8'h00 || dsc_rsp_last != (beat == 3)) begin
             errors++;
@@ -700,9 +732,9 @@ module mld_dma_tb;
         end
       end
       @(negedge clk);
-      sts_addr = 40'(WIN_BASE[1] + 64'h8000_0000 + round * 32);
-      sts_data = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
-      sts_strb = (round == 0) ? 32'hffff_ffff : $urandom;
+      sts_addr  = 40'(WIN_BASE[1] + 64'h8000_0000 + round * 32);
+      sts_data  = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      sts_strb  = (round == 0) ? 32'hffff_ffff : $urandom;
       sts_valid = 1'b1;
       do @(posedge clk); while (!sts_ready);
       #0.1 sts_valid = 1'b0;
@@ -710,7 +742,8 @@ module mld_dma_tb;
       checks++;
       for (int lane = 0; lane < 32; lane++) begin
         logic [7:0] want_byte;
-        want_byte = sts_strb[lane] ? sts_data[lane*8+:8] : u_mem.initial_byte(longint'(sts_addr) + lane);
+        want_byte = sts_strb[lane] ? sts_data[lane*8+:8] :
+            u_mem.initial_byte(longint'(sts_addr) + lane);
         if (u_mem.peek(longint'(sts_addr) + lane) !== want_byte || sts_done_err != 8'h00) begin
           errors++;
           $display("ERROR status byte %0d mismatch", lane);
@@ -757,9 +790,10 @@ module mld_dma_tb;
     submit(item);
     wait_all(40000);
     finish = cycle;
-    $display("[dma]   load: %0d beats, %0d cycles from request to completion, %0.3f beats per cycle once data flows",
-             u_mem.r_beats - beats_before, finish - start,
-             real'(u_mem.r_beats - beats_before) / real'(u_mem.r_last - u_mem.r_first + 1));
+    $display(
+        "[dma]   load: %0d beats, %0d cycles from request to completion, %0.3f beats per cycle once data flows",
+        u_mem.r_beats - beats_before, finish - start,
+        real'(u_mem.r_beats - beats_before) / real'(u_mem.r_last - u_mem.r_first + 1));
     if (real'(u_mem.r_beats - beats_before) / real'(u_mem.r_last - u_mem.r_first + 1) < 0.95) begin
       errors++;
       $display("ERROR load throughput too low");
@@ -784,14 +818,16 @@ module mld_dma_tb;
     #0.1 cmd_xf_valid = 1'b0;
     wait_all(40000);
     finish = cycle;
-    $display("[dma]   store: %0d beats, %0d cycles from request to completion, %0.3f beats per cycle once data flows",
-             u_mem.w_beats - beats_before, finish - start,
-             real'(u_mem.w_beats - beats_before) / real'(u_mem.w_last - u_mem.w_first + 1));
+    $display(
+        "[dma]   store: %0d beats, %0d cycles from request to completion, %0.3f beats per cycle once data flows",
+        u_mem.w_beats - beats_before, finish - start,
+        real'(u_mem.w_beats - beats_before) / real'(u_mem.w_last - u_mem.w_first + 1));
     if (real'(u_mem.w_beats - beats_before) / real'(u_mem.w_last - u_mem.w_first + 1) < 0.95) begin
       errors++;
       $display("ERROR store throughput too low");
     end
-    $display("[dma]   most reads open %0d, most writes open %0d", u_mem.reads_open_max, u_mem.writes_open_max);
+    $display("[dma]   most reads open %0d, most writes open %0d", u_mem.reads_open_max,
+             u_mem.writes_open_max);
 
     errors += u_mem.errors;
     $display("[dma] %0d completions, %0d checks, %0d errors", completions, checks, errors);

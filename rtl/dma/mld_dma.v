@@ -969,47 +969,54 @@ module mld_dma (
   wire accept_xf = cmd_xf_valid && dma_xf_ready;
   wire accept_tag = cmd_xf[MLD_XF_TAG];
   reg abort_done_q;
-  reg [1:0] abort_fire;
-  integer tag;
+  wire [1:0] abort_ready;
+  wire [1:0] abort_fire;
 
-  always @* begin
-    abort_fire = 2'b00;
-    for (tag = 0; tag < 2; tag = tag + 1) begin
-      abort_fire[tag] = aborting_q[tag] && (live_q[tag] == 8'd0);
+  // Finish one abort per cycle, tag 0 first
+  assign abort_fire = {abort_ready[1] && !abort_ready[0], abort_ready[0]};
+
+  genvar gtag;
+  generate
+    for (gtag = 0; gtag < 2; gtag = gtag + 1) begin : g_tag
+      localparam [0:0] TAG = gtag;
+
+      wire error_here = (ld_err_event && (ld_err_tag == TAG)) || (st_werr_kept && (st_werr_tag == TAG))
+                      || (st_perr_kept && (st_perr_tag == TAG));
+
+      assign abort_ready[gtag] = aborting_q[gtag] && (live_q[gtag] == 8'd0);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          halted_q[gtag]   <= 1'b0;
+          aborting_q[gtag] <= 1'b0;
+          live_q[gtag]     <= 8'd0;
+        end else begin
+          live_q[gtag] <= live_q[gtag]
+                        + {7'd0, accept_xf && (accept_tag == TAG)}
+                        - {7'd0, refuse_valid_q && (refuse_tag_q == TAG)}
+                        - {7'd0, retire_now && (retire_tag == TAG)}
+                        - {7'd0, ldq_drop && (ldq_tag == TAG)}
+                        - {7'd0, stq_drop && (stq_tag == TAG)};
+          if (error_here) begin
+            halted_q[gtag] <= 1'b1;
+          end else if (live_q[gtag] == 8'd0) begin
+            halted_q[gtag] <= 1'b0;
+          end
+          if (cmd_abort_valid && (cmd_abort_tag == TAG)) begin
+            aborting_q[gtag] <= 1'b1;
+          end else if (abort_fire[gtag]) begin
+            aborting_q[gtag] <= 1'b0;
+          end
+        end
+      end
     end
-    if (abort_fire[0]) begin
-      abort_fire[1] = 1'b0;
-    end
-  end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      halted_q     <= 2'b00;
-      aborting_q   <= 2'b00;
       abort_done_q <= 1'b0;
-      live_q[0]    <= 8'd0;
-      live_q[1]    <= 8'd0;
     end else begin
       abort_done_q <= |abort_fire;
-      for (tag = 0; tag < 2; tag = tag + 1) begin
-        live_q[tag] <= live_q[tag]
-                     + {7'd0, accept_xf && (accept_tag == tag[0])}
-                     - {7'd0, refuse_valid_q && (refuse_tag_q == tag[0])}
-                     - {7'd0, retire_now && (retire_tag == tag[0])}
-                     - {7'd0, ldq_drop && (ldq_tag == tag[0])}
-                     - {7'd0, stq_drop && (stq_tag == tag[0])};
-        if ((ld_err_event && (ld_err_tag == tag[0])) || (st_werr_kept && (st_werr_tag == tag[0]))
-            || (st_perr_kept && (st_perr_tag == tag[0]))) begin
-          halted_q[tag] <= 1'b1;
-        end else if (live_q[tag] == 8'd0) begin
-          halted_q[tag] <= 1'b0;
-        end
-        if (cmd_abort_valid && (cmd_abort_tag == tag[0])) begin
-          aborting_q[tag] <= 1'b1;
-        end else if (abort_fire[tag]) begin
-          aborting_q[tag] <= 1'b0;
-        end
-      end
     end
   end
 
