@@ -2,6 +2,7 @@
 """Build checker test tiles, the rows mld_acc would deliver, and the expected verdicts"""
 import argparse
 import random
+import struct
 import sys
 from fractions import Fraction
 
@@ -18,11 +19,8 @@ MASK32 = 0xFFFFFFFF
 
 
 def bf16(value):
-    """Nearest BF16 value of a float, as FP32 bits"""
-    bits = from_fraction(Fraction(value)) if value == 0 else None
-    import struct
-    bits = struct.unpack('>I', struct.pack('>f', value))[0]
-    return keep_bits(bits, 8)
+    """BF16 value of a float, cut toward zero, as FP32 bits"""
+    return keep_bits(struct.unpack('>I', struct.pack('>f', value))[0], 8)
 
 
 class Plan:
@@ -397,7 +395,6 @@ def edge_wsum(tile, lane, inside):
 
 
 def from_fraction_near(value):
-    import struct
     return struct.unpack('>I', struct.pack('>f', float(value)))[0]
 
 
