@@ -146,7 +146,7 @@ Bursts that finished before the error keep the data they wrote.
 Shadow state
 ------------
 
-``dma_rd_state`` is ``{ar_state[9:0], r_state[19:0]}`` and ``dma_wr_state``
+``dma_rd_state`` is ``{ar_state[20:0], r_state[19:0]}`` and ``dma_wr_state``
 is ``{aw_state[8:0], w_state[11:0], b_state[7:0]}``. Each part is the
 register state of one channel module, so a shadow copy of that module fed
 from the same inputs must match it in every cycle.

@@ -136,8 +136,8 @@ Error correction
 
 Every read returns corrected data. A lane with an uncorrectable word sets its
 poison bit, and its data bits are undefined. ``spm_ecc_corr`` gives the
-number of corrected lanes in the reads that complete in each cycle,
-scrubber reads included, and saturates at 15.
+number of corrected lanes among the reads whose responses were valid in the
+previous cycle, scrubber reads included, and saturates at 15.
 
 Scrubber
 --------

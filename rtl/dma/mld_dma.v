@@ -188,7 +188,6 @@ module mld_dma (
   assign m_axi_arcache = MLD_DMA_CACHE;
   assign m_axi_arprot  = MLD_DMA_PROT;
 
-  // ---------------------------------------------------------------------------
   // Transfer check
 
   reg [2:0] chk_step_q;
@@ -296,7 +295,6 @@ module mld_dma (
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Transfer queues
 
   wire ldq_valid;
@@ -338,7 +336,6 @@ module mld_dma (
       .count    (stq_count)
   );
 
-  // ---------------------------------------------------------------------------
   // Tags: halted after an error, aborting on request
 
   reg [1:0] halted_q;
@@ -346,7 +343,6 @@ module mld_dma (
   reg [7:0] live_q[0:1];
   wire [1:0] tag_stop = halted_q | aborting_q;
 
-  // ---------------------------------------------------------------------------
   // Transfer slots, one table per direction
 
   reg [MLD_DMA_SLOTS-1:0] ld_used_q;
@@ -747,7 +743,6 @@ module mld_dma (
 
   assign dma_sts_done_valid = sts_done_valid;
 
-  // ---------------------------------------------------------------------------
   // Scratchpad port, shared by load writes and staging reads in turn
 
   reg  spm_turn_q;
@@ -769,7 +764,6 @@ module mld_dma (
     end
   end
 
-  // ---------------------------------------------------------------------------
   // Slot bookkeeping and completion
 
   wire ld_burst_take = ld_burst_valid && ld_burst_ready;
@@ -963,7 +957,6 @@ module mld_dma (
   assign dma_st_id = done_id_q;
   assign dma_st_tag = done_tag_q;
 
-  // ---------------------------------------------------------------------------
   // Tag life: count transfers from acceptance to retirement
 
   wire accept_xf = cmd_xf_valid && dma_xf_ready;

@@ -106,15 +106,6 @@ module mld_dma_ar (
   assign m_axi_araddr = araddr_q;
   assign m_axi_arlen = {4'd0, arlen_q};
 
-  // Count identifiers in use for the shadow comparison
-  reg [4:0] busy_ids;
-  always @* begin
-    busy_ids = 5'd0;
-    for (index = 0; index < MLD_DMA_RD_IDS; index = index + 1) begin
-      busy_ids = busy_ids + {4'd0, !free_q[index]};
-    end
-  end
-
-  assign ar_state = {arvalid_q, arid_q, busy_ids};
+  assign ar_state = {arvalid_q, arid_q, free_q};
 
 endmodule

@@ -26,7 +26,7 @@ localparam MLD_DMA_SLOT_W      = 2;
 localparam MLD_DMA_STAGE_DEPTH = 16;
 
 // Channel state vectors for the shadow copies
-localparam MLD_DMA_AR_STATE_W  = 10;
+localparam MLD_DMA_AR_STATE_W  = 21;
 localparam MLD_DMA_R_STATE_W   = 20;
 localparam MLD_DMA_AW_STATE_W  = 9;
 localparam MLD_DMA_W_STATE_W   = 12;

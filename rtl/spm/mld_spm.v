@@ -163,6 +163,7 @@ module mld_spm (
   wire [MLD_SPM_BANKS*MLD_SPM_LANES-1:0] bank_rd_corr;
   wire [MLD_SPM_BANKS*MLD_SPM_LANES-1:0] bank_rd_unc;
   wire [MLD_SPM_BANKS-1:0] bank_rd_valid;
+  wire [MLD_SPM_BANKS*MLD_SPM_LANES-1:0] rd_lane_valid;
 
   mld_spm_scrub #(
       .ROW_W         (ROW_W),
@@ -428,16 +429,40 @@ module mld_spm (
   assign spm_vrd_rsp_poison = vrd_rsp_poison_q;
   assign spm_dma_rsp_poison = dma_rsp_poison_q;
 
-  // Count corrected lanes of every read, saturating at 15
-  reg [6:0] corr_sum;
+  // Register corrected lanes of every read, then count them in a tree
+  reg [MLD_SPM_BANKS*MLD_SPM_LANES-1:0] corr_q;
   reg [3:0] ecc_corr_q;
-  integer lane;
-  always @* begin
-    corr_sum = 7'd0;
-    for (lane = 0; lane < MLD_SPM_BANKS * MLD_SPM_LANES; lane = lane + 1) begin
-      corr_sum = corr_sum + {6'd0, bank_rd_corr[lane] && bank_rd_valid[lane/MLD_SPM_LANES]};
+  wire [2:0] bank_count[0:15];
+  wire [3:0] pair_count[0:7];
+  wire [4:0] quad_count[0:3];
+  wire [5:0] half_count[0:1];
+  wire [6:0] corr_sum = {1'b0, half_count[0]} + {1'b0, half_count[1]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_q <= {(MLD_SPM_BANKS * MLD_SPM_LANES) {1'b0}};
+    end else begin
+      corr_q <= bank_rd_corr & rd_lane_valid;
     end
   end
+
+  genvar node;
+  generate
+    for (node = 0; node < 16; node = node + 1) begin : g_count_bank
+      assign rd_lane_valid[node*4+:4] = {4{bank_rd_valid[node]}};
+      assign bank_count[node] = {2'd0, corr_q[node*4]} + {2'd0, corr_q[node*4+1]}
+                              + {2'd0, corr_q[node*4+2]} + {2'd0, corr_q[node*4+3]};
+    end
+    for (node = 0; node < 8; node = node + 1) begin : g_count_pair
+      assign pair_count[node] = {1'b0, bank_count[2*node]} + {1'b0, bank_count[2*node+1]};
+    end
+    for (node = 0; node < 4; node = node + 1) begin : g_count_quad
+      assign quad_count[node] = {1'b0, pair_count[2*node]} + {1'b0, pair_count[2*node+1]};
+    end
+    for (node = 0; node < 2; node = node + 1) begin : g_count_half
+      assign half_count[node] = {1'b0, quad_count[2*node]} + {1'b0, quad_count[2*node+1]};
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
