@@ -10,7 +10,8 @@ OUT = sys.argv[4]
 
 HALF = SPM_KIB * 512
 NMAX = SPM_KIB * 8
-MIN_STAGE = 2 * (2 * 8 * 32 * 4 + 8 * 8 + 512)
+MIN_STAGE = 2 * (2 * 8 * 32 * 4)
+DUMP = 4096
 KMAX = ((HALF - (NMAX // 32) * 384 - MIN_STAGE) // 80) // 32 * 32
 RING_BASE = 0x10000
 RING_SIZE = 64
@@ -38,13 +39,13 @@ def osize(f):
 def tile_height(m, n, k, fa, fb, of, dump):
     """Tallest tile that fits a job's half of the scratchpad."""
     kc = cdiv(k, 32) * 32
-    p = cdiv(n, 32) * 384
+    p = 0 if of in (4, 5) else cdiv(n, 32) * 384
     bbuf = kc * 32 * esize(fb)
     for mtlog in range(8, 2, -1):
         mt = 1 << mtlog
         for nb, ns in ((3, 4), (2, 2)):
             abuf = mt * kc * esize(fa)
-            sbuf = 2 * mt * 32 * osize(of) + ((8 * mt + 512) if dump else 0)
+            sbuf = 2 * mt * 32 * osize(of) + (DUMP if dump else 0)
             if p + nb * bbuf + 2 * abuf + ns * sbuf <= HALF:
                 return mt
     return None
@@ -55,6 +56,9 @@ def expected_code(w, crc_ok):
     fa, fb, of = (w[0] >> 8) & 3, (w[0] >> 10) & 3, (w[0] >> 12) & 7
     dump = (w[0] >> 19) & 1
     clip = (w[0] >> 21) & 1
+    relu = (w[0] >> 20) & 1
+    nochk = (w[0] >> 18) & 1
+    raw = of in (4, 5)
     m, n, k = w[1] & 0xFFFF, w[1] >> 16, w[2] & 0xFFFF
 
     def addr(i):
@@ -68,7 +72,7 @@ def expected_code(w, crc_ok):
     is_int = fa == 0
     if of > 5 or is_int != (fb == 0) or is_int != (of in (0, 4)):
         codes.append(0x03)
-    if clip and of != 0:
+    if (clip and of != 0) or (relu and raw) or (dump and nochk):
         codes.append(0x04)
     if m == 0 or n == 0 or k == 0:
         codes.append(0x05)
@@ -76,14 +80,14 @@ def expected_code(w, crc_ok):
     mt = tile_height(m, n, k, fa, fb, of, dump)
     if cdiv(k, 32) * 32 * emax > KMAX or n > NMAX or mt is None:
         codes.append(0x06)
-    regions = [4, 6, 8, 10, 12] + ([14] if dump else [])
+    regions = [4, 6, 8] + ([] if raw else [10]) + [12] + ([14] if dump else [])
     if any(addr(i) % 32 for i in regions):
         codes.append(0x07)
     if mt is not None and m and n and k:
         nb, nk = cdiv(n, 32), cdiv(k, 32)
         ntiles = cdiv(m, mt) * cdiv(n, DCOLS - 1)
         ext = {4: nk * m * 32 * esize(fa), 6: nb * k * 32 * esize(fb), 8: nb * m * 32 * osize(of),
-               10: nb * 384, 12: 32, 14: ntiles * (8 * mt + 512)}
+               10: nb * 384, 12: 32, 14: ntiles * DUMP}
         wb, wl = addr(16), addr(18)
         if any(addr(i) < wb or addr(i) + ext[i] > wl for i in regions):
             codes.append(0x08)
@@ -115,7 +119,7 @@ def gemm(m, n, k, fa=0, fb=0, of=0, flags=0, cookie=None):
     c = alloc(nb * m * 32 * osize(of))
     p = alloc(nb * 384)
     s = alloc(32)
-    d = alloc(cdiv(m, 8) * cdiv(n, DCOLS - 1) * (8 * 256 + 512))
+    d = alloc(cdiv(m, 8) * cdiv(n, DCOLS - 1) * 4096)
     for i, v in zip((4, 6, 8, 10, 12, 14), (a, b, c, p, s, d)):
         w[i], w[i + 1] = v & 0xFFFFFFFF, v >> 32
     w[16], w[17] = WIN_BASE, 0
@@ -157,6 +161,9 @@ w = gemm(8, 8, 8); w[0] = (w[0] & ~0xFF) | 0x02; add(w)
 add(gemm(8, 8, 8, fa=0, fb=1, of=0))
 add(gemm(8, 8, 8, of=3))
 add(gemm(8, 8, 8, of=4, flags=1 << 21))
+w = gemm(8, 8, 8, of=4, flags=1 << 20); add(w)
+w = gemm(8, 8, 8, flags=(1 << 19) | (1 << 18)); add(w)
+w = gemm(8, 8, 8, of=5, fa=1, fb=1); w[10] |= 8; add(w)
 add(gemm(0, 8, 8))
 add(gemm(8, 8, KMAX + 32))
 add(gemm(8, NMAX + 1, 8))

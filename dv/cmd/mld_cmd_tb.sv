@@ -243,9 +243,13 @@ module mld_cmd_tb;
                 "job %0d released %0d tiles, expected %0d", idx, d[159:128], j_tiles[idx]));
           check_cover(idx);
           check(
-              first_kinds[idx].size() == 3 && first_kinds[idx][0] == MLD_XK_B && first_kinds[idx][1] == MLD_XK_A &&
-                first_kinds[idx][2] == MLD_XK_PARAM,
+              first_kinds[idx].size() >= 2 && first_kinds[idx][0] == MLD_XK_B &&
+                first_kinds[idx][1] == MLD_XK_A &&
+                (j_ob[idx] == 4 || (first_kinds[idx].size() == 3 && first_kinds[idx][2] == MLD_XK_PARAM)),
               $sformatf("job %0d first loads out of order", idx));
+          foreach (first_kinds[idx][q])
+          check(j_ob[idx] != 4 || first_kinds[idx][q] != MLD_XK_PARAM, $sformatf(
+                "job %0d loads parameters for raw output", idx));
           if (j_flags[idx][3])
             check(dumps_seen[idx] == j_tiles[idx], $sformatf(
                   "job %0d stored %0d dumps", idx, dumps_seen[idx]));
@@ -547,10 +551,10 @@ module mld_cmd_tb;
       dma_xf_ready = ($urandom_range(0, 4) != 0);
       if (abort_pending) begin
         for (int i = xfs.size() - 1; i >= 0; i--)
-          if (xfs[i].tag == abort_tag) begin
-            if (xfs[i].dir) open_writes--;
-            xfs.delete(i);
-          end
+        if (xfs[i].tag == abort_tag) begin
+          if (xfs[i].dir) open_writes--;
+          xfs.delete(i);
+        end
         abort_pending  = 0;
         dma_abort_done = 1;
         continue;

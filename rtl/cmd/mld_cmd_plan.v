@@ -139,6 +139,7 @@ module mld_cmd_plan (
   reg [39:0] p_mem;
   reg [39:0] d_mem_base;
   reg [SPA-1:0] pbytes;
+  reg raw;
   reg [SPA-1:0] a_size;
   reg [SPA-1:0] b_size;
   reg [SPA-1:0] s_size;
@@ -194,7 +195,6 @@ module mld_cmd_plan (
   // Per-tag constants for stores and the post-processor
   reg [1:0] t_osh[0:1];
   reg [39:0] t_cstride[0:1];
-  reg [3:0] t_mtlog[0:1];
   reg [SPA-1:0] t_doff[0:1];
   reg t_dump[0:1];
   reg [1:0] t_smask[0:1];
@@ -313,16 +313,19 @@ module mld_cmd_plan (
       3'd0: pick_b = lb_ok;
       3'd1: pick_a = la_ok;
       3'd2: pick_p = lp_ok;
-      default: begin
-        if (la_ok && lb_ok) begin
-          pick_a = load_rr;
-          pick_b = !load_rr;
-        end else begin
-          pick_a = la_ok;
-          pick_b = lb_ok;
-        end
-      end
+      default: ;
     endcase
+
+    // Alternate A and B once the first loads are out; raw output has no parameter load
+    if (load_phase == 3'd3 || (load_phase == 3'd2 && lp_done)) begin
+      if (la_ok && lb_ok) begin
+        pick_a = load_rr;
+        pick_b = !load_rr;
+      end else begin
+        pick_a = la_ok;
+        pick_b = lb_ok;
+      end
+    end
   end
 
   // Choose the next store, lowest entry first
@@ -348,7 +351,6 @@ module mld_cmd_plan (
   wire [ 1:0] s_osh = t_osh[st_tag];
   wire [15:0] s_run = 16'd32 << s_osh;
   wire [ 8:0] s_mrows = en_mrows[st_tag][st_idx];
-  wire [15:0] s_dump_bytes = (16'd8 << t_mtlog[st_tag]) + 16'd512;
   wire [63:0] s_cols = en_cols[st_tag][st_idx];
 
   // Expand a column mask into byte strobes
@@ -373,13 +375,13 @@ module mld_cmd_plan (
     st_xf[MLD_XF_CNT2_LSB+:16] = 16'd1;
     if (st_part == MLD_XP_DUMP) begin
       st_xf[MLD_XF_RUN_LSB+:16] = 16'd64;
-      st_xf[MLD_XF_CNT0_LSB+:16] = s_dump_bytes >> 6;
+      st_xf[MLD_XF_CNT0_LSB+:16] = MLD_DUMP_BYTES[21:6];
       st_xf[MLD_XF_MBASE_LSB+:40] = en_dmem[st_tag][st_idx];
       st_xf[MLD_XF_MSTR0_LSB+:32] = 32'd64;
       st_xf[MLD_XF_SBASE_LSB+:SPA] = en_sbase[st_tag][st_idx] + t_doff[st_tag];
       st_xf[MLD_XF_SSTR0_LSB+:SPA] = 20'd64;
       st_xf[MLD_XF_STRB_LSB+:128] = {128{1'b1}};
-      st_beats = s_dump_bytes >> 5;
+      st_beats = MLD_DUMP_BYTES[20:5];
     end else begin
       st_xf[MLD_XF_RUN_LSB+:16] = s_run;
       st_xf[MLD_XF_CNT0_LSB+:16] = {7'd0, s_mrows};
@@ -591,6 +593,7 @@ module mld_cmd_plan (
       p_mem <= 40'd0;
       d_mem_base <= 40'd0;
       pbytes <= {SPA{1'b0}};
+      raw <= 1'b0;
       a_size <= {SPA{1'b0}};
       b_size <= {SPA{1'b0}};
       s_size <= {SPA{1'b0}};
@@ -638,7 +641,6 @@ module mld_cmd_plan (
       for (t = 0; t < 2; t = t + 1) begin
         t_osh[t] <= 2'd0;
         t_cstride[t] <= 40'd0;
-        t_mtlog[t] <= 4'd0;
         t_doff[t] <= {SPA{1'b0}};
         t_dump[t] <= 1'b0;
         t_smask[t] <= 2'd0;
@@ -698,10 +700,10 @@ module mld_cmd_plan (
             d_mem_base <= srec[MLD_JR_D_LSB+:40];
             t_issued[plan_tag] <= 1'b0;
             t_pready[plan_tag] <= 1'b0;
+            raw <= srec[MLD_JR_OFMT_LSB+:3] == MLD_OFMT_INT32 || srec[MLD_JR_OFMT_LSB+:3] == MLD_OFMT_FP32;
             t_osh[plan_tag] <= srec[MLD_JR_OFMT_LSB+:3] == MLD_OFMT_BF16 ? 2'd1 :
                 ((srec[MLD_JR_OFMT_LSB+:3] == MLD_OFMT_INT32 || srec[MLD_JR_OFMT_LSB+:3] == MLD_OFMT_FP32) ?
                  2'd2 : 2'd0);
-            t_mtlog[plan_tag] <= srec[MLD_JR_MTLOG_LSB+:4];
             t_dump[plan_tag] <= srec[MLD_JR_FLAGS_LSB+MLD_JF_DUMP];
             t_smask[plan_tag] <= srec[MLD_JR_WIDE] ? 2'd3 : 2'd1;
           end
@@ -714,14 +716,14 @@ module mld_cmd_plan (
           nslices <= (k >> RSH) + {15'd0, (k & (ROWS[15:0] - 16'd1)) != 16'd0};
           mtiles <= (m >> mtlog) + {15'd0, (m & m_mask) != 16'd0};
           width <= narrow ? WIDTH_NARROW : WIDTH_FULL;
-          pbytes <= {n_blocks, 8'd0} + {1'b0, n_blocks, 7'd0};
+          pbytes <= raw ? {SPA{1'b0}} : {n_blocks, 8'd0} + {1'b0, n_blocks, 7'd0};
           a_blk_spm <= (20'd32 << mtlog) << esh_a;
           a_blk_mem <= {19'd0, m, 5'd0} << esh_a;
           b_blk_mem <= {19'd0, k, 5'd0} << esh_b;
           b_slice_bytes <= SLICE_BYTES << esh_b;
           a_size <= ({3'd0, k_blocks, 5'd0} << mtlog) << esh_a;
           b_size <= ({3'd0, k_blocks, 5'd0} << 5) << esh_b;
-          s_size <= ((20'd64 << mtlog) << t_osh[tag]) + (dump ? (20'd8 << mtlog) + 20'd512 : 20'd0);
+          s_size <= ((20'd64 << mtlog) << t_osh[tag]) + (dump ? MLD_DUMP_BYTES[SPA-1:0] : {SPA{1'b0}});
           t_cstride[tag] <= {19'd0, m, 5'd0} << t_osh[tag];
           t_doff[tag] <= (20'd64 << mtlog) << t_osh[tag];
           p_base <= tag ? HALF_SPA : {SPA{1'b0}};
@@ -766,7 +768,8 @@ module mld_cmd_plan (
           lb_mem <= b_mem_base;
           lb_blk_mem <= b_mem_base;
           lb_done <= 1'b0;
-          lp_done <= 1'b0;
+          lp_done <= raw;
+          t_pready[tag] <= raw;
           it_mt <= 16'd0;
           it_m0 <= 16'd0;
           it_n0 <= 16'd0;
@@ -883,7 +886,7 @@ module mld_cmd_plan (
         en_dmem[tag][it_sidx] <= it_dmem;
         en_sbase[tag][it_sidx] <= s_base[it_sidx];
         it_id <= it_id + 16'd1;
-        it_dmem <= it_dmem + {24'd0, (16'd8 << mtlog) + 16'd512};
+        it_dmem <= it_dmem + {15'd0, MLD_DUMP_BYTES};
         if (it_last_stripe) begin
           it_n0 <= 16'd0;
           it_mt <= it_mt + 16'd1;

@@ -23,7 +23,7 @@ module mld_cmd_val (
 
   localparam HALF_BYTES = SPM_KIB * 512;
   localparam NMAX = SPM_KIB * 8;
-  localparam MIN_STAGE = 2 * (2 * MLD_MT_MIN * 32 * 4 + 8 * MLD_MT_MIN + 512);
+  localparam MIN_STAGE = 2 * (2 * MLD_MT_MIN * 32 * 4);
   localparam KMAX_BYTES = ((HALF_BYTES - (NMAX / 32) * 384 - MIN_STAGE) / 80) / 32 * 32;
   localparam [18:0] KMAX_SIZED = KMAX_BYTES[18:0];
   localparam [15:0] NMAX_SIZED = NMAX[15:0];
@@ -126,6 +126,7 @@ module mld_cmd_val (
   wire [1:0] d_osh = out_shift(d_of);
   wire d_int = d_fa == MLD_FMT_INT8;
   wire d_out_int = d_of == MLD_OFMT_INT8 || d_of == MLD_OFMT_INT32;
+  wire d_raw = d_of == MLD_OFMT_INT32 || d_of == MLD_OFMT_FP32;
   wire d_dump = w0[MLD_DF_DUMP];
   wire [15:0] d_k = w2[15:0];
   wire [12:0] d_nkblk = {1'b0, d_k[15:5]} + {12'd0, d_k[4:0] != 5'd0};
@@ -136,22 +137,12 @@ module mld_cmd_val (
   wire d_crc_bad = !val_crc_ok;
   wire d_op_bad = w0[7:0] != MLD_OP_GEMM;
   wire d_fmt_bad = d_of > MLD_OFMT_FP32 || d_int != (d_fb == MLD_FMT_INT8) || d_int != d_out_int;
-  wire d_flag_bad = w0[MLD_DF_CLIP] && d_of != MLD_OFMT_INT8;
+  wire d_flag_bad = (w0[MLD_DF_CLIP] && d_of != MLD_OFMT_INT8) || (w0[MLD_DF_RELU] && d_raw) ||
+                    (d_dump && w0[MLD_DF_NOCHK]);
   wire d_zero_bad = w1[15:0] == 16'd0 || w1[31:16] == 16'd0 || d_k == 16'd0;
   wire d_lim_bad = d_ke > KMAX_SIZED || w1[31:16] > NMAX_SIZED;
-  wire d_align_bad = (dsc_addr(
-      val_dsc, MLD_DW_A
-  ) & 40'h1F) != 40'd0 || (dsc_addr(
-      val_dsc, MLD_DW_B
-  ) & 40'h1F) != 40'd0 || (dsc_addr(
-      val_dsc, MLD_DW_C
-  ) & 40'h1F) != 40'd0 || (dsc_addr(
-      val_dsc, MLD_DW_PARAM
-  ) & 40'h1F) != 40'd0 || (dsc_addr(
-      val_dsc, MLD_DW_STATUS
-  ) & 40'h1F) != 40'd0 || (d_dump && (dsc_addr(
-      val_dsc, MLD_DW_DUMP
-  ) & 40'h1F) != 40'd0);
+  wire d_align_bad = d_a[4:0] != 5'd0 || d_b[4:0] != 5'd0 || d_c[4:0] != 5'd0 ||
+                     (!d_raw && d_p[4:0] != 5'd0) || d_s[4:0] != 5'd0 || (d_dump && d_d[4:0] != 5'd0);
 
   // Try heights from 256 down to 8, three B and four staging buffers before two and two
   reg [3:0] mtlog;
@@ -159,9 +150,10 @@ module mld_cmd_val (
   reg fit_found;
   reg [24:0] bb;
   reg [24:0] pbytes;
+  reg raw;
   wire [24:0] ab = {7'd0, nkblk, 5'd0} << (mtlog + {2'd0, esh_a});
   wire [24:0] sb = ({16'd0, 9'd1} << (mtlog + 4'd6 + {2'd0, osh})) +
-                   (dump ? (({16'd0, 9'd1} << (mtlog + 4'd3)) + 25'd512) : 25'd0);
+                   (dump ? MLD_DUMP_BYTES : 25'd0);
   reg fit_phase;
   reg [24:0] ab_q;
   reg [24:0] sb_q;
@@ -195,7 +187,6 @@ module mld_cmd_val (
   reg [40:0] ext_c;
   reg [40:0] ext_d;
   reg [23:0] nstripes;
-  reg [23:0] ntiles;
   reg [2:0] region;
   reg sts_bad;
   wire [16:0] mtiles_wide = ({1'b0, m} + (17'd1 << mtlog) - 17'd1) >> mtlog;
@@ -224,6 +215,7 @@ module mld_cmd_val (
       3'd3: begin
         reg_addr = p_addr;
         reg_ext  = {16'd0, pbytes};
+        reg_on   = !raw;
       end
       3'd4: begin
         reg_addr = s_addr;
@@ -295,6 +287,7 @@ module mld_cmd_val (
       fixed_q <= 27'd0;
       bb <= 25'd0;
       pbytes <= 25'd0;
+      raw <= 1'b0;
       mul_x <= 24'd0;
       mul_y <= 16'd0;
       mul_step <= 3'd0;
@@ -304,7 +297,6 @@ module mld_cmd_val (
       ext_c <= 41'd0;
       ext_d <= 41'd0;
       nstripes <= 24'd0;
-      ntiles <= 24'd0;
       region <= 3'd0;
       win_bad <= 1'b0;
       sts_bad <= 1'b0;
@@ -363,7 +355,8 @@ module mld_cmd_val (
             job[MLD_JR_COOKIE_LSB+:32] <= val_dsc[MLD_DW_COOKIE*32+:32];
             job[MLD_JR_WDOG_LSB+:32] <= val_dsc[MLD_DW_WDOG*32+:32];
             bb <= {2'd0, d_nkblk, 10'd0} << (d_fb == MLD_FMT_BF16);
-            pbytes <= {4'd0, d_nblk, 8'd0} + {5'd0, d_nblk, 7'd0};
+            pbytes <= d_raw ? 25'd0 : {4'd0, d_nblk, 8'd0} + {5'd0, d_nblk, 7'd0};
+            raw <= d_raw;
             mtlog <= MLD_MTLOG_MAX[3:0];
             wide <= 1'b1;
             fit_found <= 1'b0;
@@ -418,13 +411,9 @@ module mld_cmd_val (
                 mul_x <= NARROW_RECIP;
                 mul_y <= n + DCOLS[15:0] - 16'd2;
               end
-              3'd4: begin
+              default: begin
                 mul_x <= nstripes;
                 mul_y <= mtiles;
-              end
-              default: begin
-                mul_x <= ntiles;
-                mul_y <= (16'd1 << mtlog) + 16'd64;
               end
             endcase
           end else if (mul_wait == 3'd3) begin
@@ -435,9 +424,8 @@ module mld_cmd_val (
               3'd1: ext_b <= {1'b0, mul_p} << (5 + esh_b);
               3'd2: ext_c <= {1'b0, mul_p} << (5 + osh);
               3'd3: nstripes <= {4'd0, mul_p[39:20]};
-              3'd4: ntiles <= mul_p[23:0];
               default: begin
-                ext_d  <= {1'b0, mul_p} << 3;
+                ext_d  <= {1'b0, mul_p} << 12;
                 region <= 3'd0;
                 state  <= MLD_VS_WIN;
               end

@@ -134,6 +134,13 @@ localparam MLD_LOAD_SEQ     = 4;
 localparam MLD_MT_MAX       = 256;
 localparam MLD_MT_MIN       = 8;
 
+// Checksum dump record per tile, word offsets of its parts
+localparam [24:0] MLD_DUMP_BYTES  = 25'd4096;
+localparam MLD_DUMP_CSUM_COL      = 0;
+localparam MLD_DUMP_MAG_COL       = 256;
+localparam MLD_DUMP_CSUM_ROW      = 512;
+localparam MLD_DUMP_MAG_ROW       = 576;
+
 // Status record
 localparam MLD_STS_BYTES    = 32;
 
