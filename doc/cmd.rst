@@ -97,8 +97,9 @@ for BF16).
      - 1 to 65535
 
 The K and N limits follow from the region plan below with a tile height of
-8, two B buffers and two staging buffers of the widest output format and a
-dump area.
+8, two B buffers and two staging buffers of the widest output format. A job
+with the dump flag must also fit with its dump records at some tile height,
+or it fails with LIMIT.
 
 Other rules that the validator applies:
 
@@ -106,14 +107,16 @@ Other rules that the validator applies:
 * INT8 operands pair only with INT8 and give INT8 or raw INT32 output. FP
   operands give FP8, BF16 or raw FP32 output. Output formats 6 and 7 are
   undefined.
-* The clip flag is allowed only with INT8 output.
-* The A, B, C, parameter and status addresses, and the dump address when
-  the dump flag is set, must be 32-byte aligned. The window bounds need no
-  alignment.
+* The clip flag is allowed only with INT8 output, ReLU only with an output
+  that is not raw, and the dump flag only with check rows on.
+* The A, B, C and status addresses, the parameter address unless the output
+  is raw, and the dump address when the dump flag is set must be 32-byte
+  aligned. The window bounds need no alignment.
 * Every region must lie in ``[window base, window limit)``. The extents are
   ``ceil(K/32) * M * 32 * esize(A)`` for A, ``ceil(N/32) * K * 32 * esize(B)``
   for B, ``ceil(N/32) * M * 32 * obytes`` for C, ``ceil(N/32) * 384`` for the
-  parameters, 32 bytes for the status record and the dump extent given below.
+  parameters (not checked for raw output), 32 bytes for the status record and
+  the dump extent given below.
 * When the fetch returns an error response, the job ends with FETCH and the
   other checks are skipped, because the descriptor was not received.
 
@@ -130,13 +133,13 @@ in this order:
    * - Region
      - Size
    * - parameters
-     - ``ceil(N/32) * 384``
+     - ``ceil(N/32) * 384``, none for raw output
    * - B buffers (3 or 2)
      - ``ceil(K/32) * 32 * 32 * esize(B)`` each, one 32-column block of all K
    * - A buffers (2)
      - ``M_t * ceil(K/32) * 32 * esize(A)`` each, one M-tile of all K
    * - staging buffers (4 or 2)
-     - ``2 * M_t * 32 * obytes``, plus ``8 * M_t + 512`` with the dump flag
+     - ``2 * M_t * 32 * obytes``, plus 4096 with the dump flag
 
 The tile height ``M_t`` is the first of 256, 128, 64, 32, 16 and 8 for
 which the regions fit the half, trying three B and four staging buffers
@@ -173,7 +176,8 @@ Every transfer carries the job tag, and its ID identifies the buffer:
      - staging buffer in bits 3:2, part in bits 1:0 (0 first image, 1 second image, 2 dump, 3 with bits 3:2 set marks a status write)
 
 The first three loads of a job are B block 0 slice 0, A k-block 0 of M-tile
-0 and the parameter block. After that A and B loads alternate. An A load
+0 and the parameter block. A job with raw output reads no parameters. After
+that A and B loads alternate. An A load
 covers one 32-element k-block of the M-tile's rows. A B load covers one
 K-slice of ``ROWS`` rows of a block. At most four loads per buffer are
 outstanding. Completions may arrive in any order, and the readiness counts
@@ -205,18 +209,34 @@ announced writes are open, and one of them is kept for a status write.
 Checksum dump
 -------------
 
-With the dump flag, mld_vpu writes the tile's dump words into the tile's
-staging buffer after the two image areas. ``DBASE`` in ``cmd_vcfg`` holds
-that offset from the staging buffer base (``2 * M_t * 32 * obytes``), so word
-``i`` of a tile is at ``SBASE + DBASE + 4 * i``. The area has room for
-``2 * M_t + 128`` words.
+With the dump flag, every tile leaves a record of 4096 bytes in memory. The
+record of tile ``t`` (tiles numbered from 0 in planner order, M-tile by
+M-tile and stripe by stripe within it) starts at ``dump address + 4096 *
+t``. It holds 32-bit words at these word offsets:
 
-In memory, the dump of tile ``t`` (tiles numbered from 0 in planner order)
-starts at ``dump address + t * (8 * M_t + 512)`` and holds the same words in
-the same order. Tiles run M-tile by M-tile and, within an M-tile, stripe by
-stripe. The validator sizes the dump region for narrowed stripes,
-``ceil(M/M_t) * ceil(N/(DCOLS-1)) * (8 * M_t + 512)`` bytes, so a job never
-fails WINDOW because of a column repair.
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Contents
+   * - ``i`` (0 to ``MROWS-1``)
+     - checksum column at data row ``i``
+   * - ``256 + i``
+     - magnitude column at data row ``i`` (FP only)
+   * - ``512 + l``
+     - recombined checksum row at logical column ``l`` (``l = DCOLS`` is the checksum column, ``DCOLS+1`` the magnitude column)
+   * - ``576 + l``
+     - magnitude row at logical column ``l`` (FP only)
+
+Every other word of the record is zero. mld_vpu builds the record in the
+tile's staging buffer after the two image areas, so the record of a tile is
+at ``SBASE + DBASE``, where ``DBASE`` in ``cmd_vcfg`` is the offset
+``2 * M_t * 32 * obytes``. The planner stores the record as one transfer of
+32 runs of 128 bytes after the tile's images.
+
+The validator sizes the dump region for narrowed stripes, ``ceil(M/M_t) *
+ceil(N/(DCOLS-1)) * 4096`` bytes, so a job never fails WINDOW because of a
+column repair.
 
 Errors and aborts
 -----------------
@@ -281,7 +301,7 @@ Verification
 ------------
 
 The unit testbench (``dv/cmd``) drives the register port and models mld_dma
-and mld_rcv. A script builds a ring of 36 descriptors and the expected
+and mld_rcv. A script builds a ring of 39 descriptors and the expected
 result of each from its own validator and zlib. The fake DMA completes
 transfers after a random latency and out of order, and the fake recovery
 unit releases a tile only when both its counts are full, in shuffled order,
@@ -298,7 +318,7 @@ the counters and the fatal stop.
      - Result
    * - ``cmd_unit``
      - full
-     - passes, 36 jobs including two at the limits, every error code except 0x11, 0x13 and 0x14, which take the path of 0x10 and 0x12
+     - passes, 39 jobs including two at the limits, every error code except 0x11, 0x13 and 0x14, which take the path of 0x10 and 0x12
    * - ``cmd_unit_small``
      - reduced
      - passes, the same ring
