@@ -4,7 +4,8 @@
 localparam MLD_ACC_WORD_W = 32;
 localparam MLD_ACC_CODE_W = 39;
 
-// Inverting these two check bits leaves a syndrome of weight two, which the decoder reports as uncorrectable
+// Invert these two check bits to poison a word. A syndrome of weight two always
+// decodes as uncorrectable.
 localparam [6:0] MLD_ACC_POISON = 7'b000_0011;
 
 // Banks split by row parity
@@ -14,16 +15,11 @@ localparam MLD_ACC_BANK_AW = 8;
 
 // Write queue per bank
 localparam MLD_ACC_WQ_DEPTH = 2;
-localparam MLD_ACC_WQ_CNT_W = 2;
 
-// Cycles from pea_res_valid to acc_fin_valid, and to acc_out_valid
+// Cycles from pea_res_valid to acc_fin_valid
 localparam MLD_ACC_FIN_LAT = 6;
-localparam MLD_ACC_OUT_LAT = 6;
 
 // FP32 fields
-localparam MLD_F32_W = 32;
-localparam MLD_F32_EXP_W = 8;
-localparam MLD_F32_FRAC_W = 23;
 localparam MLD_F32_SIG_W = 24;
 localparam [31:0] MLD_F32_QNAN = 32'h7FC0_0000;
 localparam [7:0] MLD_F32_EXP_MAX = 8'hFF;

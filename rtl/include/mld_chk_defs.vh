@@ -12,15 +12,11 @@ localparam MLD_CHK_REG_W = 32;
 localparam MLD_CHK_DIFF_W = 66;
 localparam MLD_CHK_THR_W = 66;
 localparam MLD_CHK_CMP_W = 132;
-localparam MLD_CHK_EXP_W = 10;
 localparam MLD_CHK_DIFF_EXACT = 40;
 localparam MLD_CHK_THR_EXACT = 24;
 
 // Comparator stages
 localparam MLD_CHK_CMP_LAT = 4;
-
-// Exponent of the n term, 2^-149
-localparam integer MLD_CHK_NTERM_EXP = -149;
 
 // Wide INT column sums
 localparam MLD_CHK_WIDE_W = 40;
@@ -38,9 +34,6 @@ localparam MLD_CHK_CK_W = 2;
 localparam [1:0] MLD_CHK_CK_NONE = 2'd0;
 localparam [1:0] MLD_CHK_CK_DIGIT = 2'd1;
 localparam [1:0] MLD_CHK_CK_CORNER = 2'd2;
-
-// Logical column index of a weight sum
-localparam MLD_CHK_LOG_W = 6;
 
 // Magnitude limit for the non-finite rule, exponent field of 2^127
 localparam [7:0] MLD_CHK_CORNER_EXP_LIM = 8'd254;
