@@ -2,7 +2,7 @@
 
 TOP_TB_F    ?= rtl/mld_top.f
 TOP_TB_SV   := dv/common/mld_tb_pkg.sv dv/common/mld_axil_if.sv dv/common/mld_axi_mem.sv \
-               dv/top/mld_top_tb.sv
+               dv/top/mld_top_if.sv dv/top/mld_top_tb_pkg.sv dv/top/mld_top_tb.sv
 TOP_TB_C    := dv/common/mld_tb_mem.c dv/common/mld_tb_sb.c dv/common/mld_tb_gen.c \
                $(filter-out %_dpi.c,$(wildcard dv/model/mld_model*.c))
 TOP_TB_DEPS := $(TOP_TB_SV) $(TOP_TB_C) $(wildcard dv/top/*.svh dv/model/*.h) \

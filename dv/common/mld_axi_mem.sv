@@ -80,82 +80,15 @@ module mld_axi_mem #(
     logic         last;
   } wbeat_t;
 
-  typedef struct {
-    bit         write;
-    longint     lo;
-    longint     hi;
-    int         beat;
-    logic [1:0] resp;
-    int         remaining;
-  } inject_t;
-
-  // Knobs
-  int     rd_latency = 200;
-  int     rd_jitter = 0;
-  int     wr_latency = 4;
-  int     ar_ready_pct = 100;
-  int     aw_ready_pct = 100;
-  int     w_ready_pct = 100;
-  int     r_gap_pct = 0;
-  int     b_gap_pct = 0;
-  bit     reorder = 0;
-  bit     interleave = 0;
-
-  // Statistics
-  longint cycle = 0;
-  longint rd_bursts = 0;
-  longint wr_bursts = 0;
-  longint rd_beats = 0;
-  longint wr_beats = 0;
-  longint rd_errors_sent = 0;
-  longint wr_errors_sent = 0;
-  int     proto_errors = 0;
-  int     rd_outstanding_max = 0;
-  bit     ids_interleaved = 0;
-  bit     ids_reordered = 0;
+  mld_tb_pkg::mld_axi_mem_ctl ctl = mld_tb_pkg::mem_ctl();
 
   burst_t rd_q[$];
   burst_t aw_q[$];
   burst_t b_q[$];
   wbeat_t w_q[$];
-  inject_t injects[$];
   longint serial = 0;
-  longint last_inject_addr = -1;
   longint last_r_serial = -1;
   longint last_r_done_serial = -1;
-
-  // Configuration helpers
-  function automatic void set_random(int ready_pct, int gap_pct, bit mix);
-    ar_ready_pct = ready_pct;
-    aw_ready_pct = ready_pct;
-    w_ready_pct  = ready_pct;
-    r_gap_pct    = gap_pct;
-    b_gap_pct    = gap_pct;
-    reorder      = mix;
-    interleave   = mix;
-  endfunction
-
-  function automatic void inject(bit write, longint lo, longint hi, int beat, logic [1:0] resp,
-                                 int count = 1);
-    inject_t rule;
-    rule.write = write;
-    rule.lo = lo;
-    rule.hi = hi;
-    rule.beat = beat;
-    rule.resp = resp;
-    rule.remaining = count;
-    injects.push_back(rule);
-  endfunction
-
-  function automatic void inject_clear();
-    injects.delete();
-  endfunction
-
-  function automatic int injects_left();
-    int left = 0;
-    foreach (injects[i]) left += injects[i].remaining;
-    return left;
-  endfunction
 
   function automatic bit chance(int pct);
     if (pct >= 100) return 1;
@@ -175,24 +108,24 @@ module mld_axi_mem #(
       burst.err_resp = RESP_DECERR;
       return;
     end
-    foreach (injects[i]) begin
-      if (injects[i].write != write || injects[i].remaining == 0) continue;
-      if (burst.addr >= injects[i].hi || last_byte <= injects[i].lo) continue;
-      burst.err_beat = (injects[i].beat < 0 || injects[i].beat > burst.len) ? burst.len :
-          injects[i].beat;
-      burst.err_resp = injects[i].resp;
-      injects[i].remaining--;
-      last_inject_addr = burst.addr;
-      $display("[axi_mem] %0d: inject %s %s on burst 0x%0h len %0d beat %0d", cycle,
-               write ? "write" : "read", injects[i].resp == RESP_SLVERR ? "SLVERR" : "DECERR",
+    foreach (ctl.injects[i]) begin
+      if (ctl.injects[i].write != write || ctl.injects[i].remaining == 0) continue;
+      if (burst.addr >= ctl.injects[i].hi || last_byte <= ctl.injects[i].lo) continue;
+      burst.err_beat = (ctl.injects[i].beat < 0 || ctl.injects[i].beat > burst.len) ? burst.len :
+          ctl.injects[i].beat;
+      burst.err_resp = ctl.injects[i].resp;
+      ctl.injects[i].remaining--;
+      ctl.last_inject_addr = burst.addr;
+      $display("[axi_mem] %0d: inject %s %s on burst 0x%0h len %0d beat %0d", ctl.cycle,
+               write ? "write" : "read", ctl.injects[i].resp == RESP_SLVERR ? "SLVERR" : "DECERR",
                burst.addr, burst.len, burst.err_beat);
       return;
     end
   endfunction
 
   function automatic void proto_fail(string what);
-    proto_errors++;
-    $display("[axi_mem] %0d: PROTOCOL ERROR %s", cycle, what);
+    ctl.proto_errors++;
+    $display("[axi_mem] %0d: PROTOCOL ERROR %s", ctl.cycle, what);
   endfunction
 
   // Check one address request
@@ -214,16 +147,16 @@ module mld_axi_mem #(
   function automatic int pick_read();
     int candidates[$];
     bit seen[16];
-    if (!interleave) begin
+    if (!ctl.interleave) begin
       foreach (rd_q[i]) if (rd_q[i].beat > 0) return i;
     end
     foreach (rd_q[i]) begin
       if (seen[rd_q[i].id]) continue;
       seen[rd_q[i].id] = 1;
-      if (rd_q[i].ready_at <= cycle) candidates.push_back(i);
+      if (rd_q[i].ready_at <= ctl.cycle) candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
-    if (!reorder) return candidates[0];
+    if (!ctl.reorder) return candidates[0];
     return candidates[$urandom%candidates.size()];
   endfunction
 
@@ -233,10 +166,10 @@ module mld_axi_mem #(
     foreach (b_q[i]) begin
       if (seen[b_q[i].id]) continue;
       seen[b_q[i].id] = 1;
-      if (b_q[i].ready_at <= cycle) candidates.push_back(i);
+      if (b_q[i].ready_at <= ctl.cycle) candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
-    if (!reorder) return candidates[0];
+    if (!ctl.reorder) return candidates[0];
     return candidates[$urandom%candidates.size()];
   endfunction
 
@@ -250,11 +183,11 @@ module mld_axi_mem #(
                              burst.beat, burst.addr, burst.len));
       burst.data.push_back(beat.data);
       burst.strb.push_back(beat.strb);
-      wr_beats++;
+      ctl.wr_beats++;
       burst.beat++;
       aw_q[0] = burst;
       if (burst.beat > burst.len) begin
-        burst.ready_at = cycle + wr_latency + (b_gap_pct > 0 ? $urandom % 8 : 0);
+        burst.ready_at = ctl.cycle + ctl.wr_latency + (ctl.b_gap_pct > 0 ? $urandom % 8 : 0);
         b_q.push_back(burst);
         void'(aw_q.pop_front());
       end
@@ -267,13 +200,13 @@ module mld_axi_mem #(
     burst_t burst;
     logic [255:0] beat_data;
     rvalid <= 1'b0;
-    if (chance(r_gap_pct)) return;
+    if (chance(ctl.r_gap_pct)) return;
     pick = pick_read();
     if (pick < 0) return;
     burst = rd_q[pick];
-    if (last_r_serial >= 0 && burst.serial != last_r_serial && burst.beat > 0) ids_interleaved = 1;
+    if (last_r_serial >= 0 && burst.serial != last_r_serial && burst.beat > 0) ctl.ids_interleaved = 1;
     if (burst.beat == 0 && rd_q[0].serial != burst.serial && rd_q[0].id != burst.id)
-      ids_reordered = 1;
+      ctl.ids_reordered = 1;
     last_r_serial = burst.serial;
     tbmem_read_beat(burst.addr + burst.beat * 32, beat_data);
     rvalid <= 1'b1;
@@ -282,7 +215,7 @@ module mld_axi_mem #(
     rlast <= burst.beat == burst.len;
     if (burst.err_beat == burst.beat || burst.err_all) begin
       rresp <= burst.err_resp;
-      rd_errors_sent++;
+      ctl.rd_errors_sent++;
     end else begin
       rresp <= RESP_OKAY;
     end
@@ -295,9 +228,10 @@ module mld_axi_mem #(
       proto_fail("read beat accepted with no burst");
       return;
     end
-    rd_beats++;
+    ctl.rd_beats++;
     rd_q[index].beat++;
     if (rd_q[index].beat > rd_q[index].len) rd_q.delete(index);
+    ctl.rd_open = rd_q.size();
   endfunction
 
   // Write data becomes visible when its response is sent, the latest time AXI allows
@@ -311,14 +245,14 @@ module mld_axi_mem #(
   function automatic void next_write_response();
     int pick;
     bvalid <= 1'b0;
-    if (chance(b_gap_pct)) return;
+    if (chance(ctl.b_gap_pct)) return;
     pick = pick_write_response();
     if (pick < 0) return;
     apply_write(b_q[pick]);
     bvalid <= 1'b1;
     bid <= b_q[pick].id;
     bresp <= b_q[pick].err_resp;
-    if (b_q[pick].err_resp != RESP_OKAY) wr_errors_sent++;
+    if (b_q[pick].err_resp != RESP_OKAY) ctl.wr_errors_sent++;
     b_q.delete(pick);
   endfunction
 
@@ -326,6 +260,7 @@ module mld_axi_mem #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_q.delete();
+      ctl.rd_open = 0;
       aw_q.delete();
       b_q.delete();
       w_q.delete();
@@ -343,7 +278,7 @@ module mld_axi_mem #(
       bresp   <= '0;
     end else begin
       burst_t burst;
-      cycle++;
+      ctl.cycle++;
 
       // Accept read requests
       if (arvalid && arready) begin
@@ -352,12 +287,13 @@ module mld_axi_mem #(
         burst.addr = araddr;
         burst.len = arlen;
         burst.beat = 0;
-        burst.ready_at = cycle + rd_latency + (rd_jitter > 0 ? $urandom % rd_jitter : 0);
+        burst.ready_at = ctl.cycle + ctl.rd_latency + (ctl.rd_jitter > 0 ? $urandom % ctl.rd_jitter : 0);
         burst.serial = serial++;
         match_inject(0, burst);
         rd_q.push_back(burst);
-        rd_bursts++;
-        if (rd_q.size() > rd_outstanding_max) rd_outstanding_max = rd_q.size();
+        ctl.rd_bursts++;
+        if (rd_q.size() > ctl.rd_outstanding_max) ctl.rd_outstanding_max = rd_q.size();
+        ctl.rd_open = rd_q.size();
       end
 
       // Accept write requests and data
@@ -373,7 +309,7 @@ module mld_axi_mem #(
         burst.strb.delete();
         match_inject(1, burst);
         aw_q.push_back(burst);
-        wr_bursts++;
+        ctl.wr_bursts++;
       end
       if (wvalid && wready) begin
         wbeat_t beat;
@@ -393,10 +329,10 @@ module mld_axi_mem #(
       end
       if (!bvalid || bready) next_write_response();
 
-      // Draw ready for the next cycle
-      arready <= chance(ar_ready_pct);
-      awready <= chance(aw_ready_pct);
-      wready  <= chance(w_ready_pct) && w_q.size() < W_BUFFER;
+      // Draw ready for the next ctl.cycle
+      arready <= chance(ctl.ar_ready_pct);
+      awready <= chance(ctl.aw_ready_pct);
+      wready  <= chance(ctl.w_ready_pct) && w_q.size() < W_BUFFER;
     end
   end
 

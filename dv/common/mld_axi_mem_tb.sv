@@ -80,6 +80,7 @@ module mld_axi_mem_tb;
     int         len;
   } req_t;
 
+  mld_axi_mem_ctl ctl = mem_ctl();
   int errors = 0;
   longint cycles = 0;
   byte shadow[longint];
@@ -226,10 +227,10 @@ module mld_axi_mem_tb;
     tbmem_init(MEM_BYTES);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    mem.set_random(70, 20, 1);
-    mem.rd_latency = 60;
-    mem.rd_jitter = 30;
-    mem.wr_latency = 10;
+    ctl.set_random(70, 20, 1);
+    ctl.rd_latency = 60;
+    ctl.rd_jitter = 30;
+    ctl.wr_latency = 10;
 
     // Write random bursts
     $display("[mem_tb] writing 60 bursts");
@@ -251,14 +252,14 @@ module mld_axi_mem_tb;
       issue_read(4'($urandom % 16), written[i].addr, written[i].len);
     end
     drain_reads();
-    if (!mem.ids_interleaved) fail("no interleaving across IDs seen");
-    if (!mem.ids_reordered) fail("no reordering across IDs seen");
-    $display("[mem_tb] %0d read beats checked, most open %0d", mem.rd_beats, mem.rd_outstanding_max);
+    if (!ctl.ids_interleaved) fail("no interleaving across IDs seen");
+    if (!ctl.ids_reordered) fail("no reordering across IDs seen");
+    $display("[mem_tb] %0d read beats checked, most open %0d", ctl.rd_beats, ctl.rd_outstanding_max);
 
     // Read latency
-    mem.set_random(100, 0, 0);
-    mem.rd_latency = 200;
-    mem.rd_jitter = 0;
+    ctl.set_random(100, 0, 0);
+    ctl.rd_latency = 200;
+    ctl.rd_jitter = 0;
     first_beat_cycle = -1;
     begin
       longint start;
@@ -269,18 +270,18 @@ module mld_axi_mem_tb;
         fail($sformatf("first beat after %0d cycles, latency is 200", first_beat_cycle - start));
       $display("[mem_tb] read latency %0d cycles", first_beat_cycle - start);
     end
-    mem.rd_latency = 20;
+    ctl.rd_latency = 20;
 
     // Error on beat 2 of a read burst
     $display("[mem_tb] injected read and write errors");
     resp_seen.delete();
-    mem.inject(0, 4096, 4096 + 512, 2, RESP_SLVERR);
+    ctl.inject(0, 4096, 4096 + 512, 2, RESP_SLVERR);
     issue_read(3, 4096, 5);
     drain_reads();
     foreach (resp_seen[i])
       if (resp_seen[i] !== (i == 2 ? RESP_SLVERR : RESP_OKAY))
         fail($sformatf("read beat %0d answered %b", i, resp_seen[i]));
-    if (mem.last_inject_addr != 4096) fail("injected burst address not recorded");
+    if (ctl.last_inject_addr != 4096) fail("injected burst address not recorded");
 
     // Out of range reads fail on every beat
     resp_seen.delete();
@@ -290,7 +291,7 @@ module mld_axi_mem_tb;
       if (resp_seen[i] !== RESP_DECERR) fail($sformatf("out of range beat %0d answered %b", i, resp_seen[i]));
 
     // Write errors
-    mem.inject(1, 8192 + 64, 8192 + 96, -1, RESP_DECERR);
+    ctl.inject(1, 8192 + 64, 8192 + 96, -1, RESP_DECERR);
     write_burst(2, 8192, 3, resp);
     if (resp !== RESP_DECERR) fail($sformatf("write error answered %b", resp));
     write_burst(2, 8192, 3, resp);
@@ -300,11 +301,11 @@ module mld_axi_mem_tb;
     $display("[mem_tb] protocol checks");
     begin
       int errors_before;
-      errors_before = mem.proto_errors;
+      errors_before = ctl.proto_errors;
       issue_read(0, 4096 - 64, 3);
       drain_reads();
-      if (mem.proto_errors != errors_before + 1) fail("4 KiB crossing not flagged");
-      errors_before = mem.proto_errors;
+      if (ctl.proto_errors != errors_before + 1) fail("4 KiB crossing not flagged");
+      errors_before = ctl.proto_errors;
       awvalid = 1'b1;
       awid    = 0;
       awaddr  = 40'h3000;
@@ -317,8 +318,8 @@ module mld_axi_mem_tb;
       handshake("W");
       wvalid = 1'b0;
       repeat (4) @(posedge clk);
-      if (mem.proto_errors != errors_before + 1) fail("early WLAST not flagged");
-      mem.proto_errors = 0;
+      if (ctl.proto_errors != errors_before + 1) fail("early WLAST not flagged");
+      ctl.proto_errors = 0;
     end
     repeat (400) @(posedge clk);
 

@@ -75,6 +75,85 @@ package mld_tb_pkg;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
 
+
+  // Settings, statistics and error injection of the AXI memory model
+  typedef struct {
+    bit         write;
+    longint     lo;
+    longint     hi;
+    int         beat;
+    logic [1:0] resp;
+    int         remaining;
+  } inject_t;
+
+  class mld_axi_mem_ctl;
+    int      rd_latency = 200;
+    int      rd_jitter = 0;
+    int      wr_latency = 4;
+    int      ar_ready_pct = 100;
+    int      aw_ready_pct = 100;
+    int      w_ready_pct = 100;
+    int      r_gap_pct = 0;
+    int      b_gap_pct = 0;
+    bit      reorder = 0;
+    bit      interleave = 0;
+
+    longint  cycle = 0;
+    longint  rd_bursts = 0;
+    longint  wr_bursts = 0;
+    longint  rd_beats = 0;
+    longint  wr_beats = 0;
+    longint  rd_errors_sent = 0;
+    longint  wr_errors_sent = 0;
+    int      rd_open = 0;
+    int      proto_errors = 0;
+    int      rd_outstanding_max = 0;
+    bit      ids_interleaved = 0;
+    bit      ids_reordered = 0;
+    inject_t injects[$];
+    longint  last_inject_addr = -1;
+
+    function void set_random(int ready_pct, int gap_pct, bit mix);
+      ar_ready_pct = ready_pct;
+      aw_ready_pct = ready_pct;
+      w_ready_pct  = ready_pct;
+      r_gap_pct    = gap_pct;
+      b_gap_pct    = gap_pct;
+      reorder      = mix;
+      interleave   = mix;
+    endfunction
+
+    function void inject(bit write, longint lo, longint hi, int beat, logic [1:0] resp,
+                         int count = 1);
+      inject_t rule;
+      rule.write = write;
+      rule.lo = lo;
+      rule.hi = hi;
+      rule.beat = beat;
+      rule.resp = resp;
+      rule.remaining = count;
+      injects.push_back(rule);
+    endfunction
+
+    function void inject_clear();
+      injects.delete();
+    endfunction
+
+    function int injects_left();
+      int left = 0;
+      foreach (injects[i]) left += injects[i].remaining;
+      return left;
+    endfunction
+  endclass
+
+  // One memory model per simulation shares this object with the testbench
+  mld_axi_mem_ctl mem_ctl_handle;
+
+  function automatic mld_axi_mem_ctl mem_ctl();
+    if (mem_ctl_handle == null) mem_ctl_handle = new();
+    return mem_ctl_handle;
+  endfunction
+
   // Memory image in C
   import "DPI-C" function void tbmem_init(input longint size);
   import "DPI-C" function int tbmem_rd8(input longint addr);
@@ -106,6 +185,80 @@ package mld_tb_pkg;
   import "DPI-C" function longint tbmem_stray_bytes();
   import "DPI-C" function longint tbmem_stray_first();
   import "DPI-C" function void tbmem_stray_clear();
+
+  // Scoreboard and generators in C
+  import "DPI-C" function int sb_submit(
+    input longint desc_addr,
+    input int ring_index,
+    input int rows,
+    input int dcols,
+    input int spm_kib,
+    input int fmap_lo,
+    input int fmap_hi
+  );
+  import "DPI-C" function int sb_code(input int handle);
+  import "DPI-C" function int sb_st_word(
+    input int handle,
+    input int index
+  );
+  import "DPI-C" function longint sb_dump_bytes(input int handle);
+  import "DPI-C" function void sb_release(input int handle);
+  import "DPI-C" function int sb_status_written(input int handle);
+  import "DPI-C" function int sb_partial_check(input int handle);
+  import "DPI-C" function void sb_expect_status(
+    input int handle,
+    input int word,
+    input int value
+  );
+  import "DPI-C" function void sb_accept_outputs(
+    input int handle,
+    input int status_from_word
+  );
+  import "DPI-C" function int sb_compare(
+    input longint lo,
+    input longint hi,
+    input int quiet
+  );
+  import "DPI-C" function int sb_job_compare(input int handle);
+  import "DPI-C" function int sb_validate(
+    input longint addr,
+    input int spm_kib,
+    input int dcols
+  );
+  import "DPI-C" function void tbmem_sync_golden(
+    input longint lo,
+    input longint hi
+  );
+  import "DPI-C" function void tbgen_seed(input int seed);
+  import "DPI-C" function void tbgen_matrix(
+    input longint base,
+    input int fmt,
+    input int rows,
+    input int cols,
+    input int mode,
+    input real range
+  );
+  import "DPI-C" function void tbgen_element(
+    input longint base,
+    input int fmt,
+    input int rows,
+    input int row,
+    input int col,
+    input int code
+  );
+  import "DPI-C" function int tbgen_nan_code(input int fmt);
+  import "DPI-C" function void tbgen_params(
+    input longint base,
+    input int n,
+    input int fp,
+    input int identity
+  );
+  import "DPI-C" function int unsigned tbgen_random();
+
+  localparam int GEN_RANDOM = 0;
+  localparam int GEN_TINY = 1;
+  localparam int GEN_CANCEL = 2;
+  localparam int GEN_SMALL = 3;
 
   // Descriptor fields
   typedef struct {

@@ -1,96 +1,19 @@
 // mld_top testbench
 module mld_top_tb;
   import mld_tb_pkg::*;
+  import mld_top_tb_pkg::*;
 
   parameter int ROWS = 8;
   parameter int DCOLS = 8;
   parameter int SPM_KIB = 64;
   parameter int AW = 40;
 
-  localparam int PCOLS = DCOLS + 3;
-  localparam longint MEM_BYTES = 64'h80_0000;
-  localparam longint RING_BASE = 64'h1000;
-  localparam longint STATUS_BASE = 64'h1_0000;
-  localparam longint HEAP_BASE = 64'h4_0000;
-
-  // Scoreboard and generators in C
-  import "DPI-C" function int sb_submit(
-    input longint desc_addr,
-    input int ring_index,
-    input int rows,
-    input int dcols,
-    input int spm_kib,
-    input int fmap_lo,
-    input int fmap_hi
-  );
-  import "DPI-C" function int sb_code(input int handle);
-  import "DPI-C" function int sb_st_word(
-    input int handle,
-    input int index
-  );
-  import "DPI-C" function longint sb_dump_bytes(input int handle);
-  import "DPI-C" function void sb_release(input int handle);
-  import "DPI-C" function int sb_status_written(input int handle);
-  import "DPI-C" function int sb_partial_check(input int handle);
-  import "DPI-C" function void sb_expect_status(
-    input int handle,
-    input int word,
-    input int value
-  );
-  import "DPI-C" function void sb_accept_outputs(
-    input int handle,
-    input int status_from_word
-  );
-  import "DPI-C" function int sb_compare(
-    input longint lo,
-    input longint hi,
-    input int quiet
-  );
-  import "DPI-C" function int sb_job_compare(input int handle);
-  import "DPI-C" function int sb_validate(
-    input longint addr,
-    input int spm_kib,
-    input int dcols
-  );
-  import "DPI-C" function void tbmem_sync_golden(
-    input longint lo,
-    input longint hi
-  );
-  import "DPI-C" function void tbgen_seed(input int seed);
-  import "DPI-C" function void tbgen_matrix(
-    input longint base,
-    input int fmt,
-    input int rows,
-    input int cols,
-    input int mode,
-    input real range
-  );
-  import "DPI-C" function void tbgen_element(
-    input longint base,
-    input int fmt,
-    input int rows,
-    input int row,
-    input int col,
-    input int code
-  );
-  import "DPI-C" function int tbgen_nan_code(input int fmt);
-  import "DPI-C" function void tbgen_params(
-    input longint base,
-    input int n,
-    input int fp,
-    input int identity
-  );
-  import "DPI-C" function int unsigned tbgen_random();
-
-  localparam int GEN_RANDOM = 0;
-  localparam int GEN_TINY = 1;
-  localparam int GEN_CANCEL = 2;
-  localparam int GEN_SMALL = 3;
-
-  // Clock and reset
+  // Clock, reset and control
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
   always #1250 clk = ~clk;
+
+  mld_top_if top (.clk(clk));
+  wire rst_n = top.rst_n;
 
   // Register port
   mld_axil_if axil (.clk(clk));
@@ -245,7 +168,69 @@ module mld_top_tb;
       .rready(m_axi_rready)
   );
 
-  `include "mld_top_env.svh"
-  `include "mld_top_tests.svh"
+  assign top.irq = irq;
+  assign top.alarm_fatal = alarm_fatal;
+  assign top.alarm_fatal_n = alarm_fatal_n;
+  assign top.alarm_nonfatal = alarm_nonfatal;
+  assign top.alarm_nonfatal_n = alarm_nonfatal_n;
+  assign top.alarm_cause = alarm_cause;
+
+  // Cycle count and watchdog
+  always @(posedge clk) begin
+    top.cycles++;
+    if (top.cycles == top.budget) begin
+      $display("[tb] WATCHDOG: the test exceeded its budget of %0d cycles", top.budget);
+      $display("TEST FAILED");
+      $fatal(1, "cycle budget exceeded");
+    end
+  end
+
+  // Check that no port takes a transfer in reset or at the two edges after it
+  always @(posedge clk) begin
+    if (!rst_n) top.edges_since_release = 0;
+    else if (top.edges_since_release < 3) top.edges_since_release++;
+    if (!rst_n || top.edges_since_release <= 2) begin
+      if (axil.awready !== 1'b0 || axil.wready !== 1'b0 || axil.arready !== 1'b0) begin
+        if (top.guard_violations < 5)
+          $display("[tb] ERROR %0d: register port ready (aw %b w %b ar %b) during reset",
+                   top.cycles, axil.awready, axil.wready, axil.arready);
+        top.guard_violations++;
+      end
+      if (m_axi_arvalid !== 1'b0 || m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0) begin
+        if (top.guard_violations < 5)
+          $display("[tb] ERROR %0d: memory port valid (ar %b aw %b w %b) during reset",
+                   top.cycles, m_axi_arvalid, m_axi_awvalid, m_axi_wvalid);
+        top.guard_violations++;
+      end
+    end
+  end
+
+  // Record alarms
+  always @(posedge clk) begin
+    if (rst_n && top.edges_since_release > 2) begin
+      if (alarm_fatal !== ~alarm_fatal_n || alarm_nonfatal !== ~alarm_nonfatal_n) begin
+        if (top.alarm_pair_errors < 5)
+          $display("[tb] ERROR %0d: alarm pair out of step (fatal %b/%b, nonfatal %b/%b)",
+                   top.cycles, alarm_fatal, alarm_fatal_n, alarm_nonfatal, alarm_nonfatal_n);
+        top.alarm_pair_errors++;
+      end
+      if (alarm_fatal === 1'b1 && !top.fatal_seen) begin
+        $display("[tb] %0d: fatal alarm, cause 0x%02h", top.cycles, alarm_cause);
+        top.fatal_seen = 1;
+      end
+      if (alarm_nonfatal === 1'b1 && !top.nonfatal_seen) begin
+        $display("[tb] %0d: non-fatal alarm, cause 0x%02h", top.cycles, alarm_cause);
+        top.nonfatal_seen = 1;
+      end
+    end
+  end
+
+  // Run the test named on the command line
+  initial begin
+    mld_top_tests env;
+    top.rst_n = 1'b0;
+    env = new(axil, top, ROWS, DCOLS, SPM_KIB, AW);
+    env.main();
+  end
 
 endmodule

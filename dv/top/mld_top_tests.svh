@@ -1,603 +1,612 @@
 // Top-level tests
+class mld_top_tests extends mld_top_env;
+  function new(virtual mld_axil_if axil, virtual mld_top_if top, int rows, int dcols,
+               int spm_kib, int aw);
+    super.new(axil, top, rows, dcols, spm_kib, aw);
+  endfunction
 
-function automatic longint c_elem_addr(desc_t d, int row, int col);
-  return d.c_addr + ((longint'(col / 32) * d.m + row) * 32 + col % 32) * out_bytes(d.ofmt);
-endfunction
+  // Top-level tests
 
-// Run a list of GEMMs one at a time
-task automatic run_gemm(int fmt_a, int fmt_b, int ofmt, int m, int n, int k, int mode_a,
-                        real range_a, int mode_b, real range_b, bit relu = 0, bit clip = 0);
-  mld_job job = make_gemm(fmt_a, fmt_b, ofmt, m, n, k, mode_a, range_a, mode_b, range_b);
-  job.d.relu = relu;
-  job.d.clip = clip;
-  if (clip) begin
-    job.d.clip_lo = -100 + $urandom % 50;
-    job.d.clip_hi = 20 + $urandom % 80;
-  end
-  run_job(job);
-endtask
+  function longint c_elem_addr(desc_t d, int row, int col);
+    return d.c_addr + ((longint'(col / 32) * d.m + row) * 32 + col % 32) * out_bytes(d.ofmt);
+  endfunction
 
-// 2x2 example with and without the checksum dump
-task automatic test_smoke_2x2();
-  mld_job job;
-  int expected[4] = '{19, 22, 43, 50};
-  budget = 300_000;
-  start_test();
-
-  // Check identification and build registers
-  reg_expect("ID", REG_ID, 32'h4D4C_4430);
-  reg_expect("VERSION", REG_VERSION, 32'h0001_0000);
-  reg_expect("BUILD", REG_BUILD, {16'(SPM_KIB), 8'(DCOLS), 8'(ROWS)});
-  reg_expect("BUILD2", REG_BUILD2, {16'h0, 8'd4, 8'(AW)});
-  reg_expect("WDOG_DEFAULT", REG_WDOG_DEFAULT, 32'h0010_0000);
-
-  for (int pass = 0; pass < 2; pass++) begin
-    job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 2, 2, 2);
-    tbgen_element(job.d.a_addr, FMT_INT8, 2, 0, 0, 1);
-    tbgen_element(job.d.a_addr, FMT_INT8, 2, 0, 1, 2);
-    tbgen_element(job.d.a_addr, FMT_INT8, 2, 1, 0, 3);
-    tbgen_element(job.d.a_addr, FMT_INT8, 2, 1, 1, 4);
-    tbgen_element(job.d.b_addr, FMT_INT8, 2, 0, 0, 5);
-    tbgen_element(job.d.b_addr, FMT_INT8, 2, 0, 1, 6);
-    tbgen_element(job.d.b_addr, FMT_INT8, 2, 1, 0, 7);
-    tbgen_element(job.d.b_addr, FMT_INT8, 2, 1, 1, 8);
-    if (pass == 1) enable_dump(job);
-    run_job(job, 100_000);
-
-    // Check C against the known product
-    for (int i = 0; i < 4; i++)
-      expect_eq($sformatf("C[%0d][%0d]", i / 2, i % 2), tbmem_rd32(c_elem_addr(job.d, i / 2, i % 2)),
-                expected[i]);
-
-    // Check the dump record of the single tile
-    if (pass == 1) begin
-      expect_eq("dump checksum column row 0", tbmem_rd32(job.d.d_addr + 4 * 0), 41);
-      expect_eq("dump checksum column row 1", tbmem_rd32(job.d.d_addr + 4 * 1), 93);
-      expect_eq("dump checksum row column 0", tbmem_rd32(job.d.d_addr + 4 * 512), 62);
-      expect_eq("dump checksum row column 1", tbmem_rd32(job.d.d_addr + 4 * 513), 72);
-      expect_eq("dump corner", tbmem_rd32(job.d.d_addr + 4 * (512 + DCOLS)), 134);
+  // Run a list of GEMMs one at a time
+  task run_gemm(int fmt_a, int fmt_b, int ofmt, int m, int n, int k, int mode_a,
+                          real range_a, int mode_b, real range_b, bit relu = 0, bit clip = 0);
+    mld_job job = make_gemm(fmt_a, fmt_b, ofmt, m, n, k, mode_a, range_a, mode_b, range_b);
+    job.d.relu = relu;
+    job.d.clip = clip;
+    if (clip) begin
+      job.d.clip_lo = -100 + $urandom % 50;
+      job.d.clip_hi = 20 + $urandom % 80;
     end
-    $display("[tb] %0d: 2x2 product %s checked", cycles, pass ? "with dump" : "");
-  end
-  reg_expect("CNT_TILES", REG_CNT_TILES, 2);
-endtask
-
-// Random INT8 GEMMs
-task automatic test_gemm_int8();
-  int sizes[3] = '{30, 34, 38};
-  budget = 3_000_000;
-  start_test();
-  mem.set_random(80, 10, 1);
-  mem.rd_jitter = 40;
-
-  foreach (sizes[i]) run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, sizes[i], sizes[i], sizes[i], GEN_RANDOM, 1, GEN_RANDOM, 1);
-  run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 30, 38, 34, GEN_RANDOM, 1, GEN_RANDOM, 1);
-  run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 256, 34, 38, GEN_RANDOM, 1, GEN_RANDOM, 1);
-  run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 1, 1, 1, GEN_RANDOM, 1, GEN_RANDOM, 1);
-  run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 37, 17, 100, GEN_CANCEL, 1, GEN_RANDOM, 1);
-
-  // Requantized outputs
-  run_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 34, 38, 30, GEN_RANDOM, 1, GEN_RANDOM, 1);
-  run_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 38, 30, 34, GEN_RANDOM, 1, GEN_RANDOM, 1, 1, 0);
-  run_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 30, 34, 38, GEN_RANDOM, 1, GEN_RANDOM, 1, 0, 1);
-  reg_expect("CNT_DATAEXC", REG_CNT_DATAEXC, 0);
-  reg_expect("CNT_RETRIES", REG_CNT_RETRIES, 0);
-endtask
-
-// Random BF16 GEMMs
-task automatic test_gemm_bf16();
-  budget = 3_000_000;
-  start_test();
-  mem.set_random(80, 10, 1);
-
-  run_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 30, 30, 30, GEN_RANDOM, 1, GEN_RANDOM, 1);
-  run_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 34, 34, 34, GEN_RANDOM, 100, GEN_RANDOM, 100);
-  run_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 38, 38, 38, GEN_CANCEL, 100, GEN_RANDOM, 1);
-  run_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 30, 34, 38, GEN_TINY, 1, GEN_RANDOM, 100);
-  run_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 34, 38, 30, GEN_TINY, 1, GEN_TINY, 1);
-  run_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 256, 30, 34, GEN_RANDOM, 1, GEN_RANDOM, 100);
-  run_gemm(FMT_BF16, FMT_BF16, OFMT_BF16, 38, 34, 30, GEN_RANDOM, 100, GEN_RANDOM, 1);
-  run_gemm(FMT_BF16, FMT_BF16, OFMT_BF16, 30, 38, 34, GEN_RANDOM, 1, GEN_RANDOM, 1, 1, 0);
-  reg_expect("CNT_DATAEXC", REG_CNT_DATAEXC, 0);
-  reg_expect("CNT_RETRIES", REG_CNT_RETRIES, 0);
-endtask
-
-// Random FP8 GEMMs, both formats and mixed
-task automatic test_gemm_fp8();
-  budget = 3_000_000;
-  start_test();
-  mem.set_random(80, 10, 1);
-
-  run_gemm(FMT_E4M3, FMT_E4M3, OFMT_FP32, 30, 30, 30, GEN_RANDOM, 1, GEN_RANDOM, 1);
-  run_gemm(FMT_E5M2, FMT_E5M2, OFMT_FP32, 34, 34, 34, GEN_RANDOM, 100, GEN_RANDOM, 100);
-  run_gemm(FMT_E4M3, FMT_E5M2, OFMT_FP32, 38, 38, 38, GEN_RANDOM, 100, GEN_RANDOM, 1);
-  run_gemm(FMT_E5M2, FMT_E4M3, OFMT_FP32, 30, 34, 38, GEN_CANCEL, 100, GEN_RANDOM, 100);
-  run_gemm(FMT_E4M3, FMT_E4M3, OFMT_FP32, 34, 38, 30, GEN_TINY, 1, GEN_TINY, 1);
-  run_gemm(FMT_E5M2, FMT_E5M2, OFMT_FP32, 38, 30, 34, GEN_TINY, 1, GEN_RANDOM, 100);
-  run_gemm(FMT_BF16, FMT_E4M3, OFMT_FP32, 30, 38, 34, GEN_RANDOM, 100, GEN_RANDOM, 100);
-  run_gemm(FMT_E5M2, FMT_BF16, OFMT_FP32, 34, 30, 38, GEN_RANDOM, 1, GEN_RANDOM, 100);
-  run_gemm(FMT_E4M3, FMT_E4M3, OFMT_FP32, 256, 34, 30, GEN_RANDOM, 100, GEN_RANDOM, 1);
-  run_gemm(FMT_E4M3, FMT_E5M2, OFMT_E4M3, 38, 38, 30, GEN_RANDOM, 1, GEN_RANDOM, 1);
-  run_gemm(FMT_E5M2, FMT_E4M3, OFMT_E5M2, 30, 34, 38, GEN_RANDOM, 100, GEN_RANDOM, 100, 1, 0);
-  reg_expect("CNT_DATAEXC", REG_CNT_DATAEXC, 0);
-  reg_expect("CNT_RETRIES", REG_CNT_RETRIES, 0);
-endtask
-
-// A NaN in A is a data exception and never a repair
-task automatic test_nan_a();
-  int formats[3] = '{FMT_BF16, FMT_E4M3, FMT_E5M2};
-  logic [31:0] count;
-  int expected_exc = 0;
-  budget = 1_000_000;
-  start_test();
-
-  foreach (formats[i]) begin
-    mld_job job = make_gemm(formats[i], formats[i], OFMT_FP32, 20, 12, 40);
-    tbgen_element(job.d.a_addr, formats[i], 20, 5 + i, 17, tbgen_nan_code(formats[i]));
     run_job(job);
-    expected_exc += job.st[6];
-    if (job.st[6] < 1 || tbmem_rd32(job.d.s_addr + 24) < 1)
-      fail($sformatf("job %0d: %0d data exceptions reported, %0d predicted, at least 1 expected",
-                     job.index, tbmem_rd32(job.d.s_addr + 24), job.st[6]));
-    reg_read(REG_CNT_DATAEXC, count);
-    expect_eq("CNT_DATAEXC", count, expected_exc);
-    reg_expect("CNT_REPAIRS", REG_CNT_REPAIRS, 0);
-    reg_expect("FAULT_MAP_LO", REG_FAULT_MAP_LO, 0);
-    reg_expect("FAULT_MAP_HI", REG_FAULT_MAP_HI, 0);
-  end
-endtask
+  endtask
 
-// Preloaded fault maps with one and two committed columns
-task automatic test_faultmap();
-  longint maps[5] = '{
-      64'd1 << 2,
-      64'd1 << DCOLS,
-      (64'd1 << 3) | (64'd1 << (DCOLS + 1)),
-      (64'd1 << (DCOLS - 1)) | (64'd1 << (DCOLS + 2)),
-      64'd1
-  };
-  budget = 3_000_000;
-  start_test();
+  // 2x2 example with and without the checksum dump
+  task test_smoke_2x2();
+    mld_job job;
+    int expected[4] = '{19, 22, 43, 50};
+    top.budget = 300_000;
+    start_test();
 
-  foreach (maps[i]) begin
-    longint map = maps[i];
-    reg_write(REG_FAULT_MAP_LO, map[31:0]);
-    reg_write(REG_FAULT_MAP_HI, 32'(map[34:32]));
-    reg_expect("FAULT_MAP_LO", REG_FAULT_MAP_LO, map[31:0]);
-    fmap_lo = map[31:0];
-    fmap_hi = 0;
-    $display("[tb] %0d: fault map 0x%0h, %0d committed columns", cycles, map, $countones(map));
-    run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 30, 3 * DCOLS + 2, 38, GEN_RANDOM, 1, GEN_RANDOM, 1);
-    run_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 34, 2 * DCOLS + 3, 30, GEN_RANDOM, 100, GEN_RANDOM, 1);
-    begin
-      mld_job job = make_gemm(FMT_E4M3, FMT_E5M2, OFMT_FP32, 17, DCOLS + 5, 33);
-      enable_dump(job);
-      run_job(job);
+    // Check identification and build registers
+    reg_expect("ID", REG_ID, 32'h4D4C_4430);
+    reg_expect("VERSION", REG_VERSION, 32'h0001_0000);
+    reg_expect("BUILD", REG_BUILD, {16'(spm_kib), 8'(dcols), 8'(rows)});
+    reg_expect("BUILD2", REG_BUILD2, {16'h0, 8'd4, 8'(aw)});
+    reg_expect("WDOG_DEFAULT", REG_WDOG_DEFAULT, 32'h0010_0000);
+
+    for (int pass = 0; pass < 2; pass++) begin
+      job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 2, 2, 2);
+      tbgen_element(job.d.a_addr, FMT_INT8, 2, 0, 0, 1);
+      tbgen_element(job.d.a_addr, FMT_INT8, 2, 0, 1, 2);
+      tbgen_element(job.d.a_addr, FMT_INT8, 2, 1, 0, 3);
+      tbgen_element(job.d.a_addr, FMT_INT8, 2, 1, 1, 4);
+      tbgen_element(job.d.b_addr, FMT_INT8, 2, 0, 0, 5);
+      tbgen_element(job.d.b_addr, FMT_INT8, 2, 0, 1, 6);
+      tbgen_element(job.d.b_addr, FMT_INT8, 2, 1, 0, 7);
+      tbgen_element(job.d.b_addr, FMT_INT8, 2, 1, 1, 8);
+      if (pass == 1) enable_dump(job);
+      run_job(job, 100_000);
+
+      // Check C against the known product
+      for (int i = 0; i < 4; i++)
+        expect_eq($sformatf("C[%0d][%0d]", i / 2, i % 2), tbmem_rd32(c_elem_addr(job.d, i / 2, i % 2)),
+                  expected[i]);
+
+      // Check the dump record of the single tile
+      if (pass == 1) begin
+        expect_eq("dump checksum column row 0", tbmem_rd32(job.d.d_addr + 4 * 0), 41);
+        expect_eq("dump checksum column row 1", tbmem_rd32(job.d.d_addr + 4 * 1), 93);
+        expect_eq("dump checksum row column 0", tbmem_rd32(job.d.d_addr + 4 * 512), 62);
+        expect_eq("dump checksum row column 1", tbmem_rd32(job.d.d_addr + 4 * 513), 72);
+        expect_eq("dump corner", tbmem_rd32(job.d.d_addr + 4 * (512 + dcols)), 134);
+      end
+      $display("[tb] %0d: 2x2 product %s checked", top.cycles, pass ? "with dump" : "");
     end
-    reg_expect("FAULT_MAP_LO after jobs", REG_FAULT_MAP_LO, map[31:0]);
-    reg_expect("CNT_REPAIRS", REG_CNT_REPAIRS, 0);
+    reg_expect("CNT_TILES", REG_CNT_TILES, 2);
+  endtask
+
+  // Random INT8 GEMMs
+  task test_gemm_int8();
+    int sizes[3] = '{30, 34, 38};
+    top.budget = 3_000_000;
+    start_test();
+    mem.set_random(80, 10, 1);
+    mem.rd_jitter = 40;
+
+    foreach (sizes[i]) run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, sizes[i], sizes[i], sizes[i], GEN_RANDOM, 1, GEN_RANDOM, 1);
+    run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 30, 38, 34, GEN_RANDOM, 1, GEN_RANDOM, 1);
+    run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 256, 34, 38, GEN_RANDOM, 1, GEN_RANDOM, 1);
+    run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 1, 1, 1, GEN_RANDOM, 1, GEN_RANDOM, 1);
+    run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 37, 17, 100, GEN_CANCEL, 1, GEN_RANDOM, 1);
+
+    // Requantized outputs
+    run_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 34, 38, 30, GEN_RANDOM, 1, GEN_RANDOM, 1);
+    run_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 38, 30, 34, GEN_RANDOM, 1, GEN_RANDOM, 1, 1, 0);
+    run_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 30, 34, 38, GEN_RANDOM, 1, GEN_RANDOM, 1, 0, 1);
+    reg_expect("CNT_DATAEXC", REG_CNT_DATAEXC, 0);
     reg_expect("CNT_RETRIES", REG_CNT_RETRIES, 0);
-  end
-  reg_write(REG_FAULT_MAP_LO, 0);
-  fmap_lo = 0;
-endtask
+  endtask
 
-// Each validator code, then a good job
-task automatic test_desc_errors();
-  logic [31:0] data;
-  budget = 3_000_000;
-  start_test();
-  reg_write(REG_IRQ_ENABLE, 32'h3);
+  // Random BF16 GEMMs
+  task test_gemm_bf16();
+    top.budget = 3_000_000;
+    start_test();
+    mem.set_random(80, 10, 1);
 
-  for (int c = 0; c < 20; c++) begin
-    mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 16, 16, 16);
-    mld_job good;
-    string what;
-    case (c)
-      0: begin what = "bad CRC"; job.d.bad_crc = 1; job.expect_code = ERR_CRC; end
-      1: begin what = "opcode 0x02"; job.d.opcode = 8'h02; job.expect_code = ERR_OPCODE; end
-      2: begin what = "opcode 0x00"; job.d.opcode = 8'h00; job.expect_code = ERR_OPCODE; end
-      3: begin what = "INT8 with E4M3"; job.d.fmt_b = FMT_E4M3; job.expect_code = ERR_FORMAT; end
-      4: begin what = "output format 6"; job.d.ofmt = 6; job.expect_code = ERR_FORMAT; end
-      5: begin what = "FP with raw INT32"; job.d.fmt_a = FMT_BF16; job.d.fmt_b = FMT_BF16; job.expect_code = ERR_FORMAT; end
-      6: begin what = "clip on raw output"; job.d.clip = 1; job.expect_code = ERR_FLAGS; end
-      7: begin what = "dump with check rows off"; job.d.dump = 1; job.d.check_off = 1; job.d.d_addr = alloc(dump_bytes(job.d), 4096); job.expect_code = ERR_FLAGS; end
-      8: begin what = "M zero"; job.d.m = 0; job.expect_code = ERR_ZERO; end
-      9: begin what = "N zero"; job.d.n = 0; job.expect_code = ERR_ZERO; end
-      10: begin what = "K zero"; job.d.k = 0; job.expect_code = ERR_ZERO; end
-      11: begin what = "K over the limit"; job.d.k = 16'hF000; job.expect_code = ERR_LIMIT; end
-      12: begin what = "A misaligned"; job.d.a_addr += 16; job.expect_code = ERR_ALIGN; end
-      13: begin what = "C misaligned"; job.d.c_addr += 8; job.expect_code = ERR_ALIGN; end
-      14: begin what = "C past the window"; job.d.win_limit = job.d.c_addr + c_bytes(job.d) - 32; job.expect_code = ERR_WINDOW; end
-      15: begin what = "A below the window"; job.d.win_base = STATUS_BASE; job.d.a_addr = STATUS_BASE - 1024; job.expect_code = ERR_WINDOW; end
-      16: begin what = "reserved bit in word 0"; job.d.extra_word = 0; job.d.extra_bits = 1 << 24; job.expect_code = ERR_RESERVED; end
-      17: begin what = "reserved word 27"; job.d.extra_word = 27; job.d.extra_bits = 32'h8000_0000; job.expect_code = ERR_RESERVED; end
-      18: begin what = "ZERO and RESERVED together"; job.d.m = 0; job.d.extra_word = 22; job.d.extra_bits = 1; job.expect_code = ERR_ZERO; end
-      19: begin what = "FETCH"; job.expect_code = ERR_FETCH; end
-      default: ;
-    endcase
-    $display("[tb] %0d: case %0d, %s", cycles, c, what);
+    run_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 30, 30, 30, GEN_RANDOM, 1, GEN_RANDOM, 1);
+    run_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 34, 34, 34, GEN_RANDOM, 100, GEN_RANDOM, 100);
+    run_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 38, 38, 38, GEN_CANCEL, 100, GEN_RANDOM, 1);
+    run_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 30, 34, 38, GEN_TINY, 1, GEN_RANDOM, 100);
+    run_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 34, 38, 30, GEN_TINY, 1, GEN_TINY, 1);
+    run_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 256, 30, 34, GEN_RANDOM, 1, GEN_RANDOM, 100);
+    run_gemm(FMT_BF16, FMT_BF16, OFMT_BF16, 38, 34, 30, GEN_RANDOM, 100, GEN_RANDOM, 1);
+    run_gemm(FMT_BF16, FMT_BF16, OFMT_BF16, 30, 38, 34, GEN_RANDOM, 1, GEN_RANDOM, 1, 1, 0);
+    reg_expect("CNT_DATAEXC", REG_CNT_DATAEXC, 0);
+    reg_expect("CNT_RETRIES", REG_CNT_RETRIES, 0);
+  endtask
 
-    if (job.expect_code == ERR_FETCH) begin
-      // The engine never sees this descriptor, so nothing but the registers can change
-      desc_words_t words = desc_pack(job.d);
-      longint slot = RING_BASE + 128 * ring_head;
-      foreach (words[i]) tbmem_wr32(slot + 4 * i, words[i]);
-      mem.inject(0, slot, slot + 128, 1, RESP_SLVERR);
-      job.index = ring_head;
-      job.desc_addr = slot;
-      ring_head = (ring_head + 1) % ring_entries;
-      doorbell();
-      wait_idle();
-      if (mem.injects_left() != 0) fail("descriptor fetch never hit the injected error");
-      mem.inject_clear();
-      reg_expect("ERR_CODE", REG_ERR_CODE, ERR_FETCH);
-      reg_expect("ERR_INDEX", REG_ERR_INDEX, job.index);
-      reg_expect("ERR_ADDR_LO", REG_ERR_ADDR_LO, job.desc_addr[31:0]);
-    end else begin
+  // Random FP8 GEMMs, both formats and mixed
+  task test_gemm_fp8();
+    top.budget = 3_000_000;
+    start_test();
+    mem.set_random(80, 10, 1);
+
+    run_gemm(FMT_E4M3, FMT_E4M3, OFMT_FP32, 30, 30, 30, GEN_RANDOM, 1, GEN_RANDOM, 1);
+    run_gemm(FMT_E5M2, FMT_E5M2, OFMT_FP32, 34, 34, 34, GEN_RANDOM, 100, GEN_RANDOM, 100);
+    run_gemm(FMT_E4M3, FMT_E5M2, OFMT_FP32, 38, 38, 38, GEN_RANDOM, 100, GEN_RANDOM, 1);
+    run_gemm(FMT_E5M2, FMT_E4M3, OFMT_FP32, 30, 34, 38, GEN_CANCEL, 100, GEN_RANDOM, 100);
+    run_gemm(FMT_E4M3, FMT_E4M3, OFMT_FP32, 34, 38, 30, GEN_TINY, 1, GEN_TINY, 1);
+    run_gemm(FMT_E5M2, FMT_E5M2, OFMT_FP32, 38, 30, 34, GEN_TINY, 1, GEN_RANDOM, 100);
+    run_gemm(FMT_BF16, FMT_E4M3, OFMT_FP32, 30, 38, 34, GEN_RANDOM, 100, GEN_RANDOM, 100);
+    run_gemm(FMT_E5M2, FMT_BF16, OFMT_FP32, 34, 30, 38, GEN_RANDOM, 1, GEN_RANDOM, 100);
+    run_gemm(FMT_E4M3, FMT_E4M3, OFMT_FP32, 256, 34, 30, GEN_RANDOM, 100, GEN_RANDOM, 1);
+    run_gemm(FMT_E4M3, FMT_E5M2, OFMT_E4M3, 38, 38, 30, GEN_RANDOM, 1, GEN_RANDOM, 1);
+    run_gemm(FMT_E5M2, FMT_E4M3, OFMT_E5M2, 30, 34, 38, GEN_RANDOM, 100, GEN_RANDOM, 100, 1, 0);
+    reg_expect("CNT_DATAEXC", REG_CNT_DATAEXC, 0);
+    reg_expect("CNT_RETRIES", REG_CNT_RETRIES, 0);
+  endtask
+
+  // A NaN in A is a data exception and never a repair
+  task test_nan_a();
+    int formats[3] = '{FMT_BF16, FMT_E4M3, FMT_E5M2};
+    logic [31:0] count;
+    int expected_exc = 0;
+    top.budget = 1_000_000;
+    start_test();
+
+    foreach (formats[i]) begin
+      mld_job job = make_gemm(formats[i], formats[i], OFMT_FP32, 20, 12, 40);
+      tbgen_element(job.d.a_addr, formats[i], 20, 5 + i, 17, tbgen_nan_code(formats[i]));
       run_job(job);
+      expected_exc += job.st[6];
+      if (job.st[6] < 1 || tbmem_rd32(job.d.s_addr + 24) < 1)
+        fail($sformatf("job %0d: %0d data exceptions reported, %0d predicted, at least 1 expected",
+                       job.index, tbmem_rd32(job.d.s_addr + 24), job.st[6]));
+      reg_read(REG_CNT_DATAEXC, count);
+      expect_eq("CNT_DATAEXC", count, expected_exc);
+      reg_expect("CNT_REPAIRS", REG_CNT_REPAIRS, 0);
+      reg_expect("FAULT_MAP_LO", REG_FAULT_MAP_LO, 0);
+      reg_expect("FAULT_MAP_HI", REG_FAULT_MAP_HI, 0);
+    end
+  endtask
+
+  // Preloaded fault maps with one and two committed columns
+  task test_faultmap();
+    longint maps[5] = '{
+        64'd1 << 2,
+        64'd1 << dcols,
+        (64'd1 << 3) | (64'd1 << (dcols + 1)),
+        (64'd1 << (dcols - 1)) | (64'd1 << (dcols + 2)),
+        64'd1
+    };
+    top.budget = 3_000_000;
+    start_test();
+
+    foreach (maps[i]) begin
+      longint map = maps[i];
+      reg_write(REG_FAULT_MAP_LO, map[31:0]);
+      reg_write(REG_FAULT_MAP_HI, 32'(map[34:32]));
+      reg_expect("FAULT_MAP_LO", REG_FAULT_MAP_LO, map[31:0]);
+      fmap_lo = map[31:0];
+      fmap_hi = 0;
+      $display("[tb] %0d: fault map 0x%0h, %0d committed columns", top.cycles, map, $countones(map));
+      run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 30, 3 * dcols + 2, 38, GEN_RANDOM, 1, GEN_RANDOM, 1);
+      run_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 34, 2 * dcols + 3, 30, GEN_RANDOM, 100, GEN_RANDOM, 1);
+      begin
+        mld_job job = make_gemm(FMT_E4M3, FMT_E5M2, OFMT_FP32, 17, dcols + 5, 33);
+        enable_dump(job);
+        run_job(job);
+      end
+      reg_expect("FAULT_MAP_LO after jobs", REG_FAULT_MAP_LO, map[31:0]);
+      reg_expect("CNT_REPAIRS", REG_CNT_REPAIRS, 0);
+      reg_expect("CNT_RETRIES", REG_CNT_RETRIES, 0);
+    end
+    reg_write(REG_FAULT_MAP_LO, 0);
+    fmap_lo = 0;
+  endtask
+
+  // Each validator code, then a good job
+  task test_desc_errors();
+    logic [31:0] data;
+    top.budget = 3_000_000;
+    start_test();
+    reg_write(REG_IRQ_ENABLE, 32'h3);
+
+    for (int c = 0; c < 20; c++) begin
+      mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 16, 16, 16);
+      mld_job good;
+      string what;
+      case (c)
+        0: begin what = "bad CRC"; job.d.bad_crc = 1; job.expect_code = ERR_CRC; end
+        1: begin what = "opcode 0x02"; job.d.opcode = 8'h02; job.expect_code = ERR_OPCODE; end
+        2: begin what = "opcode 0x00"; job.d.opcode = 8'h00; job.expect_code = ERR_OPCODE; end
+        3: begin what = "INT8 with E4M3"; job.d.fmt_b = FMT_E4M3; job.expect_code = ERR_FORMAT; end
+        4: begin what = "output format 6"; job.d.ofmt = 6; job.expect_code = ERR_FORMAT; end
+        5: begin what = "FP with raw INT32"; job.d.fmt_a = FMT_BF16; job.d.fmt_b = FMT_BF16; job.expect_code = ERR_FORMAT; end
+        6: begin what = "clip on raw output"; job.d.clip = 1; job.expect_code = ERR_FLAGS; end
+        7: begin what = "dump with check rows off"; job.d.dump = 1; job.d.check_off = 1; job.d.d_addr = alloc(dump_bytes(job.d), 4096); job.expect_code = ERR_FLAGS; end
+        8: begin what = "M zero"; job.d.m = 0; job.expect_code = ERR_ZERO; end
+        9: begin what = "N zero"; job.d.n = 0; job.expect_code = ERR_ZERO; end
+        10: begin what = "K zero"; job.d.k = 0; job.expect_code = ERR_ZERO; end
+        11: begin what = "K over the limit"; job.d.k = 16'hF000; job.expect_code = ERR_LIMIT; end
+        12: begin what = "A misaligned"; job.d.a_addr += 16; job.expect_code = ERR_ALIGN; end
+        13: begin what = "C misaligned"; job.d.c_addr += 8; job.expect_code = ERR_ALIGN; end
+        14: begin what = "C past the window"; job.d.win_limit = job.d.c_addr + c_bytes(job.d) - 32; job.expect_code = ERR_WINDOW; end
+        15: begin what = "A below the window"; job.d.win_base = STATUS_BASE; job.d.a_addr = STATUS_BASE - 1024; job.expect_code = ERR_WINDOW; end
+        16: begin what = "reserved bit in word 0"; job.d.extra_word = 0; job.d.extra_bits = 1 << 24; job.expect_code = ERR_RESERVED; end
+        17: begin what = "reserved word 27"; job.d.extra_word = 27; job.d.extra_bits = 32'h8000_0000; job.expect_code = ERR_RESERVED; end
+        18: begin what = "ZERO and RESERVED together"; job.d.m = 0; job.d.extra_word = 22; job.d.extra_bits = 1; job.expect_code = ERR_ZERO; end
+        19: begin what = "FETCH"; job.expect_code = ERR_FETCH; end
+        default: ;
+      endcase
+      $display("[tb] %0d: case %0d, %s", top.cycles, c, what);
+
+      if (job.expect_code == ERR_FETCH) begin
+        // The engine never sees this descriptor, so nothing but the registers can change
+        desc_words_t words = desc_pack(job.d);
+        longint slot = RING_BASE + 128 * ring_head;
+        foreach (words[i]) tbmem_wr32(slot + 4 * i, words[i]);
+        mem.inject(0, slot, slot + 128, 1, RESP_SLVERR);
+        job.index = ring_head;
+        job.desc_addr = slot;
+        ring_head = (ring_head + 1) % ring_entries;
+        doorbell();
+        wait_idle();
+        if (mem.injects_left() != 0) fail("descriptor fetch never hit the injected error");
+        mem.inject_clear();
+        reg_expect("ERR_CODE", REG_ERR_CODE, ERR_FETCH);
+        reg_expect("ERR_INDEX", REG_ERR_INDEX, job.index);
+        reg_expect("ERR_ADDR_LO", REG_ERR_ADDR_LO, job.desc_addr[31:0]);
+      end else begin
+        run_job(job);
+      end
+
+      // Check the error interrupt and clear it
+      reg_read(REG_IRQ_STATUS, data);
+      if (!data[IRQ_ERROR]) fail($sformatf("case %0d: IRQ_STATUS 0x%0h without the error bit", c, data));
+      if (top.irq !== 1'b1) fail($sformatf("case %0d: top.irq low with the error bit enabled", c));
+      reg_write(REG_IRQ_STATUS, data);
+      reg_expect("IRQ_STATUS after clear", REG_IRQ_STATUS, 0);
+
+      // The next job must run normally
+      good = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 12, 20, 24);
+      run_job(good);
+    end
+  endtask
+
+  // Bus errors on loads and stores, alone and with two jobs in flight
+  task test_bus_errors();
+    mld_job job;
+    mld_job next;
+    top.budget = 3_000_000;
+    start_test();
+    mem.set_random(85, 5, 1);
+
+    // SLVERR in the middle of an A burst
+    $display("[tb] %0d: SLVERR on a read of A", top.cycles);
+    job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 16, 64);
+    mem.inject(0, job.d.a_addr + 1024, job.d.a_addr + 2048, 1, RESP_SLVERR);
+    job.expect_code = ERR_RD_SLV;
+    job.outputs_free = 1;
+    run_bus_error_job(job);
+    run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 20, 20, 20, GEN_RANDOM, 1, GEN_RANDOM, 1);
+
+    // DECERR in the middle of a B burst
+    $display("[tb] %0d: DECERR on a read of B", top.cycles);
+    job = make_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 24, 40, 64);
+    mem.inject(0, job.d.b_addr + 2048, job.d.b_addr + 4096, 2, RESP_DECERR);
+    job.expect_code = ERR_RD_DEC;
+    job.outputs_free = 1;
+    run_bus_error_job(job);
+    run_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 20, 20, 20, GEN_RANDOM, 1, GEN_RANDOM, 1);
+
+    // SLVERR on the last store burst
+    $display("[tb] %0d: SLVERR on the last write of C", top.cycles);
+    job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 40, 24, 32);
+    mem.inject(1, job.d.c_addr + c_bytes(job.d) - 32, job.d.c_addr + c_bytes(job.d), -1, RESP_SLVERR);
+    job.expect_code = ERR_WR_SLV;
+    job.outputs_free = 1;
+    run_bus_error_job(job);
+    run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 20, 20, 20, GEN_RANDOM, 1, GEN_RANDOM, 1);
+
+    // DECERR on the next job's load while the first computes
+    $display("[tb] %0d: DECERR on job J+1's load while J computes", top.cycles);
+    job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 96, 32, 64);
+    next = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 32, 16, 64);
+    mem.inject(0, next.d.a_addr, next.d.a_addr + a_bytes(next.d), 1, RESP_DECERR);
+    next.expect_code = ERR_RD_DEC;
+    next.outputs_free = 1;
+    run_pair(job, next, 2);
+
+    // SLVERR on J's last store while J+1 prefetches
+    $display("[tb] %0d: SLVERR on job J's last store while J+1 prefetches", top.cycles);
+    job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 24, 48);
+    next = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 24, 48);
+    mem.inject(1, job.d.c_addr + c_bytes(job.d) - 32, job.d.c_addr + c_bytes(job.d), -1, RESP_SLVERR);
+    job.expect_code = ERR_WR_SLV;
+    job.outputs_free = 1;
+    run_pair(job, next, 1);
+
+    // Bad CRC on J+1 while J stores
+    $display("[tb] %0d: bad CRC on job J+1 while J stores", top.cycles);
+    job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 32, 32);
+    next = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 16, 16, 16);
+    next.d.bad_crc = 1;
+    next.expect_code = ERR_CRC;
+    run_pair(job, next, 2);
+    run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 20, 20, 20, GEN_RANDOM, 1, GEN_RANDOM, 1);
+  endtask
+
+  task run_bus_error_job(mld_job job);
+    submit(job);
+    wait_idle();
+    if (mem.injects_left() != 0) fail("no burst hit the injected error");
+    job.err_addr_known = 1;
+    job.expect_err_addr = mem.last_inject_addr;
+    mem.inject_clear();
+    check_job(job);
+  endtask
+
+  // Two jobs in one doorbell; failing says which of them owns the last error
+  task run_pair(mld_job first, mld_job second, int last_failed);
+    submit(first, 0);
+    submit(second, 1);
+    wait_idle();
+    if (mem.injects_left() != 0) fail("no burst hit the injected error");
+    if (first.outputs_free || second.outputs_free) begin
+      first.err_addr_known = first.outputs_free;
+      second.err_addr_known = second.outputs_free;
+      first.expect_err_addr = mem.last_inject_addr;
+      second.expect_err_addr = mem.last_inject_addr;
+    end
+    mem.inject_clear();
+    check_job(first, last_failed == 1);
+    check_job(second, last_failed == 2);
+  endtask
+
+  // Reset during loads, compute and stores
+  task test_reset();
+    string phases[3] = '{"loads", "compute", "stores"};
+    logic [31:0] data;
+    logic [1:0] resp;
+    top.budget = 2_000_000;
+    start_test();
+    mem.set_random(90, 5, 1);
+
+    foreach (phases[p]) begin
+      mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 128, 64, 64);
+      longint operand_beats = (a_bytes(job.d) + b_bytes(job.d)) / 32;
+      longint start;
+      submit(job);
+      start = top.cycles;
+
+      // Wait for the phase
+      case (p)
+        0: while (!(mem.rd_beats > 8 || top.cycles - start > 100_000)) @(posedge top.clk);
+        1: while (!(mem.rd_beats >= operand_beats || top.cycles - start > 100_000)) @(posedge top.clk);
+        default: while (!(mem.wr_bursts > 0 || top.cycles - start > 100_000)) @(posedge top.clk);
+      endcase
+      $display("[tb] %0d: reset during %s (%0d read beats, %0d write bursts, %0d reads open)", top.cycles,
+               phases[p], mem.rd_beats, mem.wr_bursts, mem.rd_open);
+      if (p == 1 && mem.wr_bursts > 0) $display("[tb] note: stores had already begun");
+
+      // Hold reset while a register write waits
+      fork
+        begin
+          @(negedge top.clk);
+          top.rst_n = 1'b0;
+          repeat (6) @(negedge top.clk);
+          top.rst_n = 1'b1;
+        end
+        begin
+          @(negedge top.clk);
+          @(negedge top.clk);
+          axil.write_raw(REG_RING_BASE_LO, RING_BASE[31:0], 4'hF, resp);
+        end
+      join
+      if (resp !== RESP_OKAY) fail($sformatf("register write across reset answered %b", resp));
+
+      // Check the registers are back at their reset values
+      reg_expect("RING_HEAD", REG_RING_HEAD, 0);
+      reg_expect("RING_TAIL", REG_RING_TAIL, 0);
+      reg_expect("CTRL", REG_CTRL, 0);
+      reg_expect("STATUS", REG_STATUS, 0);
+      reg_expect("IRQ_STATUS", REG_IRQ_STATUS, 0);
+      reg_expect("CNT_TILES", REG_CNT_TILES, 0);
+      reg_expect("FAULT_MAP_LO", REG_FAULT_MAP_LO, 0);
+      reg_expect("ERR_CODE", REG_ERR_CODE, 0);
+      reg_expect("RING_BASE_LO", REG_RING_BASE_LO, RING_BASE[31:0]);
+
+      // Every stored byte must be a checked result
+      if (sb_partial_check(job.handle) != 0) fail("an interrupted job wrote bytes that are not results");
+      sb_accept_outputs(job.handle, 0);
+      sb_release(job.handle);
+
+      // Start a new job right away
+      ring_head = 0;
+      ring_tail = 0;
+      ring_setup(8);
+      begin
+        mld_job again = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 24, 24, 24);
+        run_job(again);
+      end
     end
 
-    // Check the error interrupt and clear it
-    reg_read(REG_IRQ_STATUS, data);
-    if (!data[IRQ_ERROR]) fail($sformatf("case %0d: IRQ_STATUS 0x%0h without the error bit", c, data));
-    if (irq !== 1'b1) fail($sformatf("case %0d: irq low with the error bit enabled", c));
-    reg_write(REG_IRQ_STATUS, data);
-    reg_expect("IRQ_STATUS after clear", REG_IRQ_STATUS, 0);
-
-    // The next job must run normally
-    good = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 12, 20, 24);
-    run_job(good);
-  end
-endtask
-
-// Bus errors on loads and stores, alone and with two jobs in flight
-task automatic test_bus_errors();
-  mld_job job;
-  mld_job next;
-  budget = 3_000_000;
-  start_test();
-  mem.set_random(85, 5, 1);
-
-  // SLVERR in the middle of an A burst
-  $display("[tb] %0d: SLVERR on a read of A", cycles);
-  job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 16, 64);
-  mem.inject(0, job.d.a_addr + 1024, job.d.a_addr + 2048, 1, RESP_SLVERR);
-  job.expect_code = ERR_RD_SLV;
-  job.outputs_free = 1;
-  run_bus_error_job(job);
-  run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 20, 20, 20, GEN_RANDOM, 1, GEN_RANDOM, 1);
-
-  // DECERR in the middle of a B burst
-  $display("[tb] %0d: DECERR on a read of B", cycles);
-  job = make_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 24, 40, 64);
-  mem.inject(0, job.d.b_addr + 2048, job.d.b_addr + 4096, 2, RESP_DECERR);
-  job.expect_code = ERR_RD_DEC;
-  job.outputs_free = 1;
-  run_bus_error_job(job);
-  run_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 20, 20, 20, GEN_RANDOM, 1, GEN_RANDOM, 1);
-
-  // SLVERR on the last store burst
-  $display("[tb] %0d: SLVERR on the last write of C", cycles);
-  job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 40, 24, 32);
-  mem.inject(1, job.d.c_addr + c_bytes(job.d) - 32, job.d.c_addr + c_bytes(job.d), -1, RESP_SLVERR);
-  job.expect_code = ERR_WR_SLV;
-  job.outputs_free = 1;
-  run_bus_error_job(job);
-  run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 20, 20, 20, GEN_RANDOM, 1, GEN_RANDOM, 1);
-
-  // DECERR on the next job's load while the first computes
-  $display("[tb] %0d: DECERR on job J+1's load while J computes", cycles);
-  job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 96, 32, 64);
-  next = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 32, 16, 64);
-  mem.inject(0, next.d.a_addr, next.d.a_addr + a_bytes(next.d), 1, RESP_DECERR);
-  next.expect_code = ERR_RD_DEC;
-  next.outputs_free = 1;
-  run_pair(job, next, 2);
-
-  // SLVERR on J's last store while J+1 prefetches
-  $display("[tb] %0d: SLVERR on job J's last store while J+1 prefetches", cycles);
-  job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 24, 48);
-  next = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 24, 48);
-  mem.inject(1, job.d.c_addr + c_bytes(job.d) - 32, job.d.c_addr + c_bytes(job.d), -1, RESP_SLVERR);
-  job.expect_code = ERR_WR_SLV;
-  job.outputs_free = 1;
-  run_pair(job, next, 1);
-
-  // Bad CRC on J+1 while J stores
-  $display("[tb] %0d: bad CRC on job J+1 while J stores", cycles);
-  job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 32, 32);
-  next = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 16, 16, 16);
-  next.d.bad_crc = 1;
-  next.expect_code = ERR_CRC;
-  run_pair(job, next, 2);
-  run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 20, 20, 20, GEN_RANDOM, 1, GEN_RANDOM, 1);
-endtask
-
-task automatic run_bus_error_job(mld_job job);
-  submit(job);
-  wait_idle();
-  if (mem.injects_left() != 0) fail("no burst hit the injected error");
-  job.err_addr_known = 1;
-  job.expect_err_addr = mem.last_inject_addr;
-  mem.inject_clear();
-  check_job(job);
-endtask
-
-// Two jobs in one doorbell; failing says which of them owns the last error
-task automatic run_pair(mld_job first, mld_job second, int last_failed);
-  submit(first, 0);
-  submit(second, 1);
-  wait_idle();
-  if (mem.injects_left() != 0) fail("no burst hit the injected error");
-  if (first.outputs_free || second.outputs_free) begin
-    first.err_addr_known = first.outputs_free;
-    second.err_addr_known = second.outputs_free;
-    first.expect_err_addr = mem.last_inject_addr;
-    second.expect_err_addr = mem.last_inject_addr;
-  end
-  mem.inject_clear();
-  check_job(first, last_failed == 1);
-  check_job(second, last_failed == 2);
-endtask
-
-// Reset during loads, compute and stores
-task automatic test_reset();
-  string phases[3] = '{"loads", "compute", "stores"};
-  logic [31:0] data;
-  logic [1:0] resp;
-  budget = 2_000_000;
-  start_test();
-  mem.set_random(90, 5, 1);
-
-  foreach (phases[p]) begin
-    mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 128, 64, 64);
-    longint operand_beats = (a_bytes(job.d) + b_bytes(job.d)) / 32;
-    longint start;
-    submit(job);
-    start = cycles;
-
-    // Wait for the phase
-    case (p)
-      0: wait (mem.rd_beats > 8 || cycles - start > 100_000);
-      1: wait (mem.rd_beats >= operand_beats || cycles - start > 100_000);
-      default: wait (mem.wr_bursts > 0 || cycles - start > 100_000);
-    endcase
-    $display("[tb] %0d: reset during %s (%0d read beats, %0d write bursts, %0d reads open)", cycles,
-             phases[p], mem.rd_beats, mem.wr_bursts, mem.rd_q.size());
-    if (p == 1 && mem.wr_bursts > 0) $display("[tb] note: stores had already begun");
-
-    // Hold reset while a register write waits
-    fork
-      begin
-        @(negedge clk);
-        rst_n = 1'b0;
-        repeat (6) @(negedge clk);
-        rst_n = 1'b1;
-      end
-      begin
-        @(negedge clk);
-        @(negedge clk);
-        axil.write_raw(REG_RING_BASE_LO, RING_BASE[31:0], 4'hF, resp);
-      end
-    join
-    if (resp !== RESP_OKAY) fail($sformatf("register write across reset answered %b", resp));
-
-    // Check the registers are back at their reset values
-    reg_expect("RING_HEAD", REG_RING_HEAD, 0);
-    reg_expect("RING_TAIL", REG_RING_TAIL, 0);
-    reg_expect("CTRL", REG_CTRL, 0);
-    reg_expect("STATUS", REG_STATUS, 0);
-    reg_expect("IRQ_STATUS", REG_IRQ_STATUS, 0);
-    reg_expect("CNT_TILES", REG_CNT_TILES, 0);
-    reg_expect("FAULT_MAP_LO", REG_FAULT_MAP_LO, 0);
-    reg_expect("ERR_CODE", REG_ERR_CODE, 0);
-    reg_expect("RING_BASE_LO", REG_RING_BASE_LO, RING_BASE[31:0]);
-
-    // Every stored byte must be a checked result
-    if (sb_partial_check(job.handle) != 0) fail("an interrupted job wrote bytes that are not results");
-    sb_accept_outputs(job.handle, 0);
-    sb_release(job.handle);
-
-    // Start a new job right away
-    ring_head = 0;
-    ring_tail = 0;
+    // Reset while idle, then a register access in the first cycle after release
+    @(negedge top.clk);
+    top.rst_n = 1'b0;
+    axil.arvalid = 1'b1;
+    axil.araddr  = REG_ID;
+    axil.rready  = 1'b1;
+    repeat (4) @(negedge top.clk);
+    top.rst_n = 1'b1;
+    begin
+      int waited = 0;
+      bit hit;
+      do begin
+        @(negedge top.clk);
+        hit = axil.arready;
+        @(posedge top.clk);
+        #1;
+        waited++;
+      end while (!hit && waited < 50);
+      axil.arvalid = 1'b0;
+      do begin
+        @(negedge top.clk);
+        hit  = axil.rvalid;
+        data = axil.rdata;
+        @(posedge top.clk);
+        #1;
+        waited++;
+      end while (!hit && waited < 100);
+      axil.rready = 1'b0;
+      expect_eq("ID read right after reset", data, 32'h4D4C_4430);
+      if (waited > 10) fail($sformatf("register read took %0d top.cycles after reset", waited));
+    end
     ring_setup(8);
     begin
-      mld_job again = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 24, 24, 24);
-      run_job(again);
+      mld_job last = make_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 20, 20, 20);
+      run_job(last);
     end
-  end
+  endtask
 
-  // Reset while idle, then a register access in the first cycle after release
-  @(negedge clk);
-  rst_n = 1'b0;
-  axil.arvalid = 1'b1;
-  axil.araddr  = REG_ID;
-  axil.rready  = 1'b1;
-  repeat (4) @(negedge clk);
-  rst_n = 1'b1;
-  begin
-    int waited = 0;
-    bit hit;
-    do begin
-      @(negedge clk);
-      hit = axil.arready;
-      @(posedge clk);
-      #1;
-      waited++;
-    end while (!hit && waited < 50);
-    axil.arvalid = 1'b0;
-    do begin
-      @(negedge clk);
-      hit  = axil.rvalid;
-      data = axil.rdata;
-      @(posedge clk);
-      #1;
-      waited++;
-    end while (!hit && waited < 100);
-    axil.rready = 1'b0;
-    expect_eq("ID read right after reset", data, 32'h4D4C_4430);
-    if (waited > 10) fail($sformatf("register read took %0d cycles after reset", waited));
-  end
-  ring_setup(8);
-  begin
-    mld_job last = make_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 20, 20, 20);
-    run_job(last);
-  end
-endtask
+  // Ring wrap-around, barriers, overlap and interrupts
+  task test_ring();
+    logic [31:0] data;
+    mld_job jobs[$];
+    int most_in_engine = 0;
+    top.budget = 3_000_000;
+    start_test(4);
+    mem.set_random(85, 10, 1);
 
-// Ring wrap-around, barriers, overlap and interrupts
-task automatic test_ring();
-  logic [31:0] data;
-  mld_job jobs[$];
-  int most_in_engine = 0;
-  budget = 3_000_000;
-  start_test(4);
-  mem.set_random(85, 10, 1);
+    // Three rounds of three jobs wrap a ring of four slots
+    for (int round = 0; round < 3; round++) begin
+      jobs.delete();
+      for (int i = 0; i < 3; i++) begin
+        mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 8 + $urandom % 40, 8 + $urandom % 40,
+                              8 + $urandom % 40);
+        jobs.push_back(job);
+        submit(jobs[i], i == 2);
+      end
+      reg_expect("RING_HEAD", REG_RING_HEAD, ring_head);
 
-  // Three rounds of three jobs wrap a ring of four slots
-  for (int round = 0; round < 3; round++) begin
-    jobs.delete();
-    for (int i = 0; i < 3; i++) begin
-      mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 8 + $urandom % 40, 8 + $urandom % 40,
-                            8 + $urandom % 40);
-      jobs.push_back(job);
-      submit(jobs[i], i == 2);
+      // Watch the number of jobs in the engine
+      do begin
+        reg_read(REG_STATUS, data);
+        if (int'(data[3:2]) > most_in_engine) most_in_engine = int'(data[3:2]);
+        reg_read(REG_RING_TAIL, data);
+      end while (int'(data[15:0]) != ring_head && top.cycles < top.budget - 1000);
+      ring_tail = ring_head;
+      foreach (jobs[i]) check_job(jobs[i]);
+      $display("[tb] %0d: round %0d done, head %0d", top.cycles, round, ring_head);
     end
-    reg_expect("RING_HEAD", REG_RING_HEAD, ring_head);
+    if (most_in_engine < 2) fail($sformatf("at most %0d job seen in the engine", most_in_engine));
 
-    // Watch the number of jobs in the engine
-    do begin
-      reg_read(REG_STATUS, data);
-      if (int'(data[3:2]) > most_in_engine) most_in_engine = int'(data[3:2]);
-      reg_read(REG_RING_TAIL, data);
-    end while (int'(data[15:0]) != ring_head && cycles < budget - 1000);
-    ring_tail = ring_head;
-    foreach (jobs[i]) check_job(jobs[i]);
-    $display("[tb] %0d: round %0d done, head %0d", cycles, round, ring_head);
-  end
-  if (most_in_engine < 2) fail($sformatf("at most %0d job seen in the engine", most_in_engine));
-
-  // A barrier job reads what the job before it wrote, from a memory with slow write responses
-  $display("[tb] %0d: barrier", cycles);
-  mem.wr_latency = 400;
-  begin
-    mld_job producer = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 48, 64, 40);
-    mld_job consumer = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 48, 16, 64);
-    tbgen_params(producer.d.p_addr, 64, 0, 0);
-    consumer.d.a_addr = producer.d.c_addr;
-    consumer.d.barrier = 1;
-    submit(producer, 0);
-    submit(consumer, 1);
-    wait_idle();
-    check_job(producer);
-    check_job(consumer);
-  end
-  mem.wr_latency = 4;
-
-  // Interrupt on completion
-  $display("[tb] %0d: interrupts", cycles);
-  reg_write(REG_IRQ_ENABLE, 32'h1);
-  begin
-    mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 16, 16, 16);
-    longint start;
-    job.d.irq = 1;
-    submit(job);
-    start = cycles;
-    wait (irq === 1'b1 || cycles - start > 200_000);
-    if (irq !== 1'b1) fail("no interrupt for a job with the interrupt flag");
-    wait_idle();
-    check_job(job);
-    reg_read(REG_IRQ_STATUS, data);
-    if (!data[IRQ_DONE]) fail($sformatf("IRQ_STATUS 0x%0h without the done bit", data));
-    reg_write(REG_IRQ_STATUS, 32'h1);
-    wait_cycles(4);
-    if (irq !== 1'b0) fail("irq still high after clearing IRQ_STATUS");
-  end
-
-  // An error sets its own bit, which is masked until enabled
-  begin
-    mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 16, 16, 16);
-    job.d.bad_crc = 1;
-    job.expect_code = ERR_CRC;
-    run_job(job);
-    reg_read(REG_IRQ_STATUS, data);
-    if (!data[IRQ_ERROR]) fail($sformatf("IRQ_STATUS 0x%0h without the error bit", data));
-    if (irq !== 1'b0) fail("irq high for a masked error");
-    reg_write(REG_IRQ_ENABLE, 32'h2);
-    wait_cycles(4);
-    if (irq !== 1'b1) fail("irq low with the error bit enabled");
-    reg_write(REG_IRQ_STATUS, 32'h2);
-    wait_cycles(4);
-    if (irq !== 1'b0) fail("irq still high after clearing the error bit");
-  end
-
-  // CTRL.enable holds descriptors back
-  reg_write(REG_CTRL, 0);
-  begin
-    mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 16, 16, 16);
-    submit(job);
-    wait_cycles(2000);
-    reg_expect("RING_TAIL while disabled", REG_RING_TAIL, ring_tail);
-    reg_write(REG_CTRL, 1);
-    wait_idle();
-    check_job(job);
-  end
-endtask
-
-// Full-size throughput and the cost of checking
-task automatic test_perf_256();
-  longint spent[2];
-  real peak_pct;
-  real check_pct;
-  budget = 400_000;
-  start_test();
-  mem.rd_latency = 200;
-  reg_write(REG_IRQ_ENABLE, 32'h1);
-
-  for (int pass = 0; pass < 2; pass++) begin
-    mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 256, 256, 256);
-    longint start;
-    job.d.irq = 1;
-    job.d.check_off = pass == 1;
-    submit(job, 0);
-    start = cycles;
-    doorbell();
-    wait (irq === 1'b1 || cycles - start > 150_000);
-    spent[pass] = cycles - start;
-    if (irq !== 1'b1) fail("job did not complete");
-    wait_idle();
-    check_job(job);
-    reg_write(REG_IRQ_STATUS, 32'h1);
-    $display("[tb] %0d: 256x256x256 with check rows %s: %0d cycles", cycles, pass == 1 ? "off" : "on",
-             spent[pass]);
-  end
-
-  peak_pct  = 100.0 * 16384.0 / spent[0];
-  check_pct = 100.0 * (spent[0] - spent[1]) / spent[1];
-  $display("FIGURE perf_256: %0d cycles from doorbell to completion, %.1f%% of peak, checking costs %.2f%% (%0d cycles without check rows)",
-           spent[0], peak_pct, check_pct, spent[1]);
-  if (peak_pct < 85.0) fail($sformatf("throughput %.1f%% of peak is below 85%%", peak_pct));
-  if (check_pct > 3.0) fail($sformatf("checking costs %.2f%%, above 3%%", check_pct));
-endtask
-
-task automatic run_test(string name);
-  case (name)
-    "smoke_2x2": test_smoke_2x2();
-    "gemm_int8": test_gemm_int8();
-    "gemm_bf16": test_gemm_bf16();
-    "gemm_fp8": test_gemm_fp8();
-    "nan_a": test_nan_a();
-    "faultmap": test_faultmap();
-    "desc_errors": test_desc_errors();
-    "bus_errors": test_bus_errors();
-    "reset": test_reset();
-    "ring": test_ring();
-    "perf_256": test_perf_256();
-    default: begin
-      $display("TEST FAILED: unknown test %s", name);
-      $fatal(1, "unknown test");
+    // A barrier job reads what the job before it wrote, from a memory with slow write responses
+    $display("[tb] %0d: barrier", top.cycles);
+    mem.wr_latency = 400;
+    begin
+      mld_job producer = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 48, 64, 40);
+      mld_job consumer = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 48, 16, 64);
+      tbgen_params(producer.d.p_addr, 64, 0, 0);
+      consumer.d.a_addr = producer.d.c_addr;
+      consumer.d.barrier = 1;
+      submit(producer, 0);
+      submit(consumer, 1);
+      wait_idle();
+      check_job(producer);
+      check_job(consumer);
     end
-  endcase
-endtask
+    mem.wr_latency = 4;
+
+    // Interrupt on completion
+    $display("[tb] %0d: interrupts", top.cycles);
+    reg_write(REG_IRQ_ENABLE, 32'h1);
+    begin
+      mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 16, 16, 16);
+      longint start;
+      job.d.irq = 1;
+      submit(job);
+      start = top.cycles;
+      while (!(top.irq === 1'b1 || top.cycles - start > 200_000)) @(posedge top.clk);
+      if (top.irq !== 1'b1) fail("no interrupt for a job with the interrupt flag");
+      wait_idle();
+      check_job(job);
+      reg_read(REG_IRQ_STATUS, data);
+      if (!data[IRQ_DONE]) fail($sformatf("IRQ_STATUS 0x%0h without the done bit", data));
+      reg_write(REG_IRQ_STATUS, 32'h1);
+      wait_cycles(4);
+      if (top.irq !== 1'b0) fail("top.irq still high after clearing IRQ_STATUS");
+    end
+
+    // An error sets its own bit, which is masked until enabled
+    begin
+      mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 16, 16, 16);
+      job.d.bad_crc = 1;
+      job.expect_code = ERR_CRC;
+      run_job(job);
+      reg_read(REG_IRQ_STATUS, data);
+      if (!data[IRQ_ERROR]) fail($sformatf("IRQ_STATUS 0x%0h without the error bit", data));
+      if (top.irq !== 1'b0) fail("top.irq high for a masked error");
+      reg_write(REG_IRQ_ENABLE, 32'h2);
+      wait_cycles(4);
+      if (top.irq !== 1'b1) fail("top.irq low with the error bit enabled");
+      reg_write(REG_IRQ_STATUS, 32'h2);
+      wait_cycles(4);
+      if (top.irq !== 1'b0) fail("top.irq still high after clearing the error bit");
+    end
+
+    // CTRL.enable holds descriptors back
+    reg_write(REG_CTRL, 0);
+    begin
+      mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 16, 16, 16);
+      submit(job);
+      wait_cycles(2000);
+      reg_expect("RING_TAIL while disabled", REG_RING_TAIL, ring_tail);
+      reg_write(REG_CTRL, 1);
+      wait_idle();
+      check_job(job);
+    end
+  endtask
+
+  // Full-size throughput and the cost of checking
+  task test_perf_256();
+    longint spent[2];
+    real peak_pct;
+    real check_pct;
+    top.budget = 400_000;
+    start_test();
+    mem.rd_latency = 200;
+    reg_write(REG_IRQ_ENABLE, 32'h1);
+
+    for (int pass = 0; pass < 2; pass++) begin
+      mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 256, 256, 256);
+      longint start;
+      job.d.irq = 1;
+      job.d.check_off = pass == 1;
+      submit(job, 0);
+      start = top.cycles;
+      doorbell();
+      while (!(top.irq === 1'b1 || top.cycles - start > 150_000)) @(posedge top.clk);
+      spent[pass] = top.cycles - start;
+      if (top.irq !== 1'b1) fail("job did not complete");
+      wait_idle();
+      check_job(job);
+      reg_write(REG_IRQ_STATUS, 32'h1);
+      $display("[tb] %0d: 256x256x256 with check rows %s: %0d top.cycles", top.cycles, pass == 1 ? "off" : "on",
+               spent[pass]);
+    end
+
+    peak_pct  = 100.0 * 16384.0 / spent[0];
+    check_pct = 100.0 * (spent[0] - spent[1]) / spent[1];
+    $display("FIGURE perf_256: %0d top.cycles from doorbell to completion, %.1f%% of peak, checking costs %.2f%% (%0d top.cycles without check rows)",
+             spent[0], peak_pct, check_pct, spent[1]);
+    if (peak_pct < 85.0) fail($sformatf("throughput %.1f%% of peak is below 85%%", peak_pct));
+    if (check_pct > 3.0) fail($sformatf("checking costs %.2f%%, above 3%%", check_pct));
+  endtask
+
+  virtual task run_test(string name);
+    case (name)
+      "smoke_2x2": test_smoke_2x2();
+      "gemm_int8": test_gemm_int8();
+      "gemm_bf16": test_gemm_bf16();
+      "gemm_fp8": test_gemm_fp8();
+      "nan_a": test_nan_a();
+      "faultmap": test_faultmap();
+      "desc_errors": test_desc_errors();
+      "bus_errors": test_bus_errors();
+      "reset": test_reset();
+      "ring": test_ring();
+      "perf_256": test_perf_256();
+      default: begin
+        $display("TEST FAILED: unknown test %s", name);
+        $fatal(1, "unknown test");
+      end
+    endcase
+  endtask
+
+endclass

@@ -1,0 +1,20 @@
+// Testbench control and monitor signals
+interface mld_top_if (
+    input logic clk
+);
+  logic       rst_n;
+  logic       irq;
+  logic       alarm_fatal;
+  logic       alarm_fatal_n;
+  logic       alarm_nonfatal;
+  logic       alarm_nonfatal_n;
+  logic [7:0] alarm_cause;
+
+  longint     cycles = 0;
+  longint     budget = 2_000_000;
+  int         edges_since_release = 0;
+  int         guard_violations = 0;
+  int         alarm_pair_errors = 0;
+  bit         fatal_seen = 0;
+  bit         nonfatal_seen = 0;
+endinterface

@@ -1,0 +1,13 @@
+// Top-level testbench classes
+package mld_top_tb_pkg;
+  import mld_tb_pkg::*;
+
+  localparam longint MEM_BYTES = 64'h80_0000;
+  localparam longint RING_BASE = 64'h1000;
+  localparam longint STATUS_BASE = 64'h1_0000;
+  localparam longint HEAP_BASE = 64'h4_0000;
+
+  `include "mld_top_env.svh"
+  `include "mld_top_tests.svh"
+
+endpackage
