@@ -6,8 +6,11 @@ module mld_feed_skew (
     lanes_out
 );
   parameter ROWS = 32;
+  // Every feed module takes the same parameter set, so some go unused
+  /* verilator lint_off UNUSEDPARAM */
   parameter DCOLS = 32;
   parameter SPM_KIB = 512;
+  /* verilator lint_on UNUSEDPARAM */
   parameter L = 3;
 
   `include "mld_defs.vh"

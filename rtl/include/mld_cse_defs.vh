@@ -1,5 +1,8 @@
 // Checksum encoder constants
 
+// Every module of the unit uses a subset of these constants
+/* verilator lint_off UNUSEDPARAM */
+
 // FP32 fields and special values
 localparam [31:0] MLD_CSE_FP_ZERO = 32'h0000_0000;
 localparam [31:0] MLD_CSE_FP_QNAN = 32'h7FC0_0000;
@@ -38,3 +41,5 @@ localparam MLD_CSE_ROW_DIG1 = 1;
 localparam MLD_CSE_ROW_DIG2 = 2;
 localparam MLD_CSE_ROW_MAG = 3;
 localparam MLD_CSE_ROW_WCHK = 4;
+
+/* verilator lint_on UNUSEDPARAM */

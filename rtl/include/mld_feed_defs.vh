@@ -1,5 +1,8 @@
 // Feed constants
 
+// Every module of the unit uses a subset of these constants
+/* verilator lint_off UNUSEDPARAM */
+
 // Post-processor input credits, sized from the array depth
 localparam MLD_VPU_CREDITS = 2 * L * ROWS + 64;
 localparam MLD_FEED_CRD_W = $clog2(MLD_VPU_CREDITS + 1);
@@ -62,3 +65,5 @@ localparam [8:0] MLD_FEED_BF16_EXP_OFS = 9'd26;
 // Weight check row activation of one
 localparam [8:0] MLD_FEED_ONE_EXP = 9'd153;
 localparam [7:0] MLD_FEED_ONE_SIG = 8'h80;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -70,10 +70,13 @@ module mld_top (
 
   localparam L = 3;
 
+  // Take the state widths from the unit include files, which hold more than the top uses
+  /* verilator lint_off UNUSEDPARAM */
   `include "mld_defs.vh"
   `include "mld_feed_defs.vh"
   `include "mld_dma_defs.vh"
   `include "mld_rcv_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
   localparam PCOLS = DCOLS + 3;
   localparam SPA = $clog2(SPM_KIB * 1024);
   localparam ROW_W = $clog2(ROWS);
