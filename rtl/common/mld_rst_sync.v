@@ -9,12 +9,9 @@ module mld_rst_sync (
   input rst_n_in;
   output rst_n_out;
 
-  // The first stage feeds the second, whose output is the units' asynchronous reset
-  /* verilator lint_off SYNCASYNCNET */
-  // The released reset feeds asynchronous resets downstream, which is the purpose here
+  // The second stage is the units' asynchronous reset, fed from the first stage on purpose
   /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
-  /* verilator lint_on SYNCASYNCNET */
   /* verilator lint_on SYNCASYNCNET */
 
   // Assert asynchronously, release on the second clock edge
