@@ -174,10 +174,15 @@ memory and scratchpad.
      - 1.000
    * - store of 1024 beats, beats per cycle while data flows
      - 1.000
+   * - the same store with 200 cycles of write response latency
+     - 0.616
    * - most reads open
      - 16
    * - most writes open
      - 8
+
+Eight open writes hold 128 beats, so a store slows down when write
+responses take longer than about 110 cycles.
 
 The bound checkers in ``dv/dma/mld_dma_chk.sv`` assert that VALID holds with
 a stable payload until READY, that no burst crosses 4 KiB, that WLAST is on

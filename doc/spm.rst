@@ -196,4 +196,6 @@ sweep time, the longest wait of every client and the feed rate. The bound
 checker ``dv/spm/mld_spm_chk.sv`` asserts that grants never share a bank,
 that reads answer in exactly three cycles, that the scrubber's forced slot is
 always granted and that no client waits past its bound. ``common_secded``
-checks the codec on 400 words for every single-bit and double-bit error.
+checks the codec on 400 words for every single-bit and double-bit error,
+and ``common_fifo`` checks ``mld_fifo`` at depths 1, 3, 4 and 16 against a
+queue.

@@ -826,6 +826,24 @@ module mld_dma_tb;
       errors++;
       $display("ERROR store throughput too low");
     end
+    // Eight open writes cover 128 beats, so a slow write response limits stores
+    u_mem.write_latency = 200;
+    item.id = next_id;
+    next_id = (next_id + 1) % 64;
+    item.mbase = WIN_BASE[0] + 64'h6000_0000;
+    beats_before = u_mem.w_beats;
+    u_mem.w_first = 0;
+    xfs[item.id] = item;
+    xfs[item.id].beats = total_beats(item);
+    xfs[item.id].active = 1;
+    @(negedge clk);
+    cmd_xf = pack(item);
+    cmd_xf_valid = 1'b1;
+    do @(posedge clk); while (!dma_xf_ready);
+    #0.1 cmd_xf_valid = 1'b0;
+    wait_all(40000);
+    $display("[dma]   store with 200-cycle write responses: %0.3f beats per cycle once data flows",
+             real'(u_mem.w_beats - beats_before) / real'(u_mem.w_last - u_mem.w_first + 1));
     $display("[dma]   most reads open %0d, most writes open %0d", u_mem.reads_open_max,
              u_mem.writes_open_max);
 
