@@ -28,6 +28,10 @@ def main():
         for _ in range(args.count):
             kappa = rng.randint(1, 40000)
             nterm = rng.randint(1, 40000)
+            if rng.random() < 0.3:
+                # Keep n within 64 kappa, as every real tile does
+                nterm = rng.randint(40001, (1 << 21) - 1)
+                kappa = max(kappa, nterm // 64)
             exponent = rng.choice([0, rng.randint(1, 30), rng.randint(1, 254), rng.randint(200, 254)])
             mag = rng.getrandbits(1) << 31 | exponent << 23 | rng.getrandbits(23)
             if rng.random() < 0.03:
@@ -45,7 +49,7 @@ def main():
             onesided = rng.random() < 0.3
             evaluable, ok = fp_check(x, y, mag, kappa, nterm, onesided)
             passed += evaluable and ok
-            handle.write('%08x %08x %08x %05x %05x %x %x %x\n' % (x, y, mag, kappa, nterm, onesided,
+            handle.write('%08x %08x %08x %05x %06x %x %x %x\n' % (x, y, mag, kappa, nterm, onesided,
                                                                   evaluable, ok))
     print('[gen] %d comparator vectors, %d within the bound' % (args.count, passed))
 

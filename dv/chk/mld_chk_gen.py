@@ -498,6 +498,21 @@ def main():
     tiny = Tile(True, tiny_a, tiny_b, full, dcols, rows)
     out.group([inside, outside, tiny], ['fp edge inside', 'fp edge outside', 'fp subnormal range'])
 
+    # Products that round away in the subnormal range, where n = b alone is too small
+    a = [[from_fraction(Fraction(1, 1 << 21))] * 32 for _ in range(32)]
+    b = [[from_fraction(Fraction(13, 1 << 133))] * dcols for _ in range(32)]
+    vanish = Tile(True, a, b, full, dcols, rows)
+    expected = model_verdict(vanish)
+    new_nterm = vanish.nterm
+    vanish.nterm = kappa_nterm(32, 32, rows, old_rule=True)[1]
+    old = model_verdict(vanish)
+    vanish.nterm = new_nterm
+    print('[gen] vanishing products: n %d gives %s, n = b = %d would give %s' % (
+        new_nterm, CLASS_NAMES[expected['cls']], kappa_nterm(32, 32, rows, old_rule=True)[1],
+        CLASS_NAMES[old['cls']]))
+    assert expected['cls'] == VC_PASS and old['cls'] == VC_UNLOC
+    out.group([vanish], ['fp vanishing products'])
+
     # Checking off, then the dumps
     a, b = random_int(rng, 5, rows, dcols)
     off = Tile(False, a, b, full, dcols, rows, chken=False)

@@ -59,11 +59,13 @@ def interleaved_sum(values):
     return fadd(fadd(partial[0], partial[1]), fadd(partial[2], partial[3]))
 
 
-def kappa_nterm(klen, mrows, rows):
-    passes = (klen + rows - 1) // rows
+def kappa_nterm(klen, mrows, rows, old_rule=False):
+    """Kappa and n of a tile, or n = b with old_rule"""
+    passes = -(-klen // rows)
     depth = max(mrows, 32)
-    base = 4 * (klen + passes) + 2 * ((depth + 3) // 4) + 8
-    return base + (base >> 4) + 1, base
+    base = 4 * (klen + passes) + 2 * -(-depth // 4) + 8
+    subnormal = 0 if old_rule else -(-klen * (depth + 3) // 2)
+    return base + (base >> 4) + 1, base + subnormal
 
 
 def fadd_up(a, b):

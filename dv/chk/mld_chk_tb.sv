@@ -82,7 +82,8 @@ module mld_chk_tb;
 
   // Threshold comparator on its own, against exact rationals
   logic [31:0] cmp_x = '0, cmp_y = '0, cmp_mag = '0;
-  logic [16:0] cmp_kappa = '0, cmp_nterm = '0;
+  logic [MLD_CHK_KAPPA_W-1:0] cmp_kappa = '0;
+  logic [MLD_CHK_NTERM_W-1:0] cmp_nterm = '0;
   logic cmp_onesided = 1'b0;
   logic cmp_res_valid, cmp_eval, cmp_pass;
   logic cmp_done = 1'b0;
@@ -107,7 +108,8 @@ module mld_chk_tb;
     string path;
     int fd;
     logic [31:0] x, y, mag;
-    logic [16:0] kappa, nterm;
+    logic [MLD_CHK_KAPPA_W-1:0] kappa;
+    logic [MLD_CHK_NTERM_W-1:0] nterm;
     logic onesided, evaluable, passed;
     logic [1:0] expected[$];
     logic [1:0] result;

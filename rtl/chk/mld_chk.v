@@ -227,7 +227,7 @@ module mld_chk (
     end
   end
 
-  // Kappa and n from K and M_t
+  // Kappa and the base of n from K and M_t
   wire [MLD_TC_KLEN_W-1:0] derive_klen = tile_klen_q[derive_slot_q];
   wire [MLD_TC_MROWS_W-1:0] derive_mrows = tile_mrows_q[derive_slot_q];
   wire [15:0] pass_count = ({3'd0, derive_klen} + ROWS[15:0] - 16'd1) >> PASS_SHIFT;
@@ -236,6 +236,48 @@ module mld_chk (
     ({1'b0, 3'd0, derive_klen} + {1'b0, pass_count}) << 2
   } + {1'b0, ((depth + 16'd3) >> 2) << 1} + 17'd8;
   wire [MLD_CHK_KAPPA_W-1:0] kappa_value = base_count + (base_count >> 4) + 17'd1;
+
+  // Take the factors of K * (D + 3) straight from the issued tile
+  localparam PRODUCT_W = MLD_TC_KLEN_W + MLD_CHK_SPAN_W;
+  wire [MLD_TC_MROWS_W-1:0] issue_mrows = rcv_iss_tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W];
+  reg  [ MLD_TC_KLEN_W-1:0] factor_klen_q;
+  reg  [MLD_CHK_SPAN_W-1:0] factor_span_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      factor_klen_q <= {MLD_TC_KLEN_W{1'b0}};
+      factor_span_q <= {MLD_CHK_SPAN_W{1'b0}};
+    end else if (issue) begin
+      factor_klen_q <= rcv_iss_tile[MLD_TC_KLEN_LSB+:MLD_TC_KLEN_W];
+      factor_span_q <= ((issue_mrows > 9'd32) ? issue_mrows : 9'd32) + 9'd3;
+    end
+  end
+
+  // Multiply in the plan cycle, add the base one cycle later
+  reg nterm_valid_q;
+  reg [MLD_SLOT_W-1:0] nterm_slot_q;
+  reg [PRODUCT_W-1:0] nterm_product_q;
+  reg [MLD_CHK_KAPPA_W-1:0] nterm_base_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nterm_valid_q <= 1'b0;
+      nterm_slot_q <= {MLD_SLOT_W{1'b0}};
+      nterm_product_q <= {PRODUCT_W{1'b0}};
+      nterm_base_q <= {MLD_CHK_KAPPA_W{1'b0}};
+    end else begin
+      nterm_valid_q <= derive_valid_q;
+      if (derive_valid_q) begin
+        nterm_slot_q <= derive_slot_q;
+        nterm_product_q <= factor_klen_q * factor_span_q;
+        nterm_base_q <= base_count;
+      end
+    end
+  end
+
+  // Halve the product rounding up
+  wire [MLD_CHK_NTERM_W-1:0] nterm_value = {{(MLD_CHK_NTERM_W - MLD_CHK_KAPPA_W) {1'b0}}, nterm_base_q} +
+      nterm_product_q[PRODUCT_W-1:1] + {{(MLD_CHK_NTERM_W - 1) {1'b0}}, nterm_product_q[0]};
 
   reg [PCOLS-1:0] plan_is_role_q[0:MLD_SLOTS-1];
   reg [PCOLS-1:0] plan_is_obs_q[0:MLD_SLOTS-1];
@@ -246,7 +288,7 @@ module mld_chk (
   reg [1:0] plan_csum_at_q[0:MLD_SLOTS-1];
   reg [1:0] plan_mag_at_q[0:MLD_SLOTS-1];
   reg [MLD_CHK_KAPPA_W-1:0] plan_kappa_q[0:MLD_SLOTS-1];
-  reg [MLD_CHK_KAPPA_W-1:0] plan_nterm_q[0:MLD_SLOTS-1];
+  reg [MLD_CHK_NTERM_W-1:0] plan_nterm_q[0:MLD_SLOTS-1];
   reg [MLD_RT_ROW_W-1:0] plan_end_row_q[0:MLD_SLOTS-1];
 
   wire derive_fp = tile_fp_q[derive_slot_q];
@@ -267,7 +309,6 @@ module mld_chk (
         plan_csum_at_q[slot_index] <= 2'd0;
         plan_mag_at_q[slot_index] <= 2'd0;
         plan_kappa_q[slot_index] <= {MLD_CHK_KAPPA_W{1'b0}};
-        plan_nterm_q[slot_index] <= {MLD_CHK_KAPPA_W{1'b0}};
         plan_end_row_q[slot_index] <= {MLD_RT_ROW_W{1'b0}};
       end
     end else if (derive_valid_q) begin
@@ -280,8 +321,18 @@ module mld_chk (
       plan_csum_at_q[derive_slot_q] <= plan_csum_at;
       plan_mag_at_q[derive_slot_q] <= plan_mag_at;
       plan_kappa_q[derive_slot_q] <= kappa_value;
-      plan_nterm_q[derive_slot_q] <= base_count;
       plan_end_row_q[derive_slot_q] <= derive_end_row;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : nterm_store
+    integer slot_index;
+    if (!rst_n) begin
+      for (slot_index = 0; slot_index < MLD_SLOTS; slot_index = slot_index + 1) begin
+        plan_nterm_q[slot_index] <= {MLD_CHK_NTERM_W{1'b0}};
+      end
+    end else if (nterm_valid_q) begin
+      plan_nterm_q[nterm_slot_q] <= nterm_value;
     end
   end
 
@@ -344,7 +395,7 @@ module mld_chk (
   wire [31:0] csum_r0 = data_r0[(DCOLS-1+{30'd0, plan_csum_at_q[slot_r0]})*32+:32];
   wire [31:0] mag_r0 = data_r0[(DCOLS-1+{30'd0, plan_mag_at_q[slot_r0]})*32+:32];
   wire [MLD_CHK_KAPPA_W-1:0] kappa_r0 = plan_kappa_q[slot_r0];
-  wire [MLD_CHK_KAPPA_W-1:0] nterm_r0 = plan_nterm_q[slot_r0];
+  wire [MLD_CHK_NTERM_W-1:0] nterm_r0 = plan_nterm_q[slot_r0];
   wire [PCOLS*3-1:0] wsel_r0 = plan_wsel_q[slot_r0];
   wire [PCOLS*MLD_CHK_CK_W-1:0] ckind_r0 = plan_ckind_q[slot_r0];
   wire [WSUM_W-1:0] wsum_r0 = wsum_q[slot_r0];
@@ -649,7 +700,7 @@ module mld_chk (
         end
         if (res_chken && res_fp) begin
           kappa_q <= {{(MLD_CHK_REG_W - MLD_CHK_KAPPA_W) {1'b0}}, plan_kappa_q[res_slot]};
-          nterm_q <= {{(MLD_CHK_REG_W - MLD_CHK_KAPPA_W) {1'b0}}, plan_nterm_q[res_slot]};
+          nterm_q <= {{(MLD_CHK_REG_W - MLD_CHK_NTERM_W) {1'b0}}, plan_nterm_q[res_slot]};
         end
       end
     end

@@ -1,12 +1,16 @@
 // Checker assertions
 
 module mld_chk_sva #(
-    parameter int PCOLS = 35,
+    parameter int PCOLS   = 35,
     parameter int ROW_LAT = 23,
-    parameter int ALIGN = 15
+    parameter int ALIGN   = 15
 ) (
     input logic clk,
     input logic rst_n,
+    input logic issue,
+    input logic [1:0] issue_slot,
+    input logic fin_valid,
+    input logic [1:0] fin_slot,
     input logic end_r0,
     input logic res_valid,
     input logic res_end,
@@ -21,9 +25,20 @@ module mld_chk_sva #(
     input logic dump_reading
 );
 
+  // Check a tile's rows wait for its n term, two cycles after the issue
+  plan_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fin_valid |-> !(issue && (issue_slot == fin_slot)) &&
+      !($past(
+      issue
+  ) && ($past(
+      issue_slot
+  ) == fin_slot)))
+  else $error("finished row of slot %0d arrived before its plan", fin_slot);
+
   // Check every tile end gives exactly one verdict a fixed time later
   verdict_follows_end :
-  assert property (@(posedge clk) disable iff (!rst_n) end_r0 |-> ##(ROW_LAT + 1) chk_vrd_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) end_r0 |-> ##(ROW_LAT+1) chk_vrd_valid)
   else $error("tile end without a verdict");
 
   verdict_has_end :
@@ -32,7 +47,7 @@ module mld_chk_sva #(
 
   // Check the column results meet the tile's last row check
   columns_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_done |-> ##ALIGN (res_valid && res_end))
+  assert property (@(posedge clk) disable iff (!rst_n) lane_done |-> ##ALIGN(res_valid && res_end))
   else $error("column results out of step with the row checks");
 
   // Check a column is never both a failing role and an observer
@@ -59,6 +74,10 @@ bind mld_chk mld_chk_sva #(
 ) u_chk_sva (
     .clk              (clk),
     .rst_n            (rst_n),
+    .issue            (issue),
+    .issue_slot       (rcv_iss_slot),
+    .fin_valid        (acc_fin_valid),
+    .fin_slot         (acc_fin_tag[MLD_RT_SLOT_LSB+:MLD_SLOT_W]),
     .end_r0           (end_r0),
     .res_valid        (res_valid),
     .res_end          (res_end),

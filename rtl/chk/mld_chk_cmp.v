@@ -30,7 +30,7 @@ module mld_chk_cmp (
   input [31:0] cmp_mag;
   /* verilator lint_on UNUSEDSIGNAL */
   input [MLD_CHK_KAPPA_W-1:0] cmp_kappa;
-  input [MLD_CHK_KAPPA_W-1:0] cmp_nterm;
+  input [MLD_CHK_NTERM_W-1:0] cmp_nterm;
   input cmp_onesided;
   output cmp_res_valid;
   output cmp_eval;
@@ -84,7 +84,7 @@ module mld_chk_cmp (
   reg [9:0] exp_gap_s1;
   reg [MAIN_W-1:0] main_s1;
   reg [9:0] m_exp_s1;
-  reg [MLD_CHK_KAPPA_W-1:0] nterm_s1;
+  reg [MLD_CHK_NTERM_W-1:0] nterm_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,7 +126,7 @@ module mld_chk_cmp (
   wire main_above = (m_exp_s1 >= 10'd25);
   wire [9:0] main_gap = main_above ? (m_exp_s1 - 10'd25) : (10'd25 - m_exp_s1);
   wire [MLD_CHK_THR_W-1:0] main_wide = {{(MLD_CHK_THR_W - MAIN_W) {1'b0}}, main_s1};
-  wire [MLD_CHK_THR_W-1:0] nterm_wide = {{(MLD_CHK_THR_W - MLD_CHK_KAPPA_W) {1'b0}}, nterm_s1};
+  wire [MLD_CHK_THR_W-1:0] nterm_wide = {{(MLD_CHK_THR_W - MLD_CHK_NTERM_W) {1'b0}}, nterm_s1};
   reg [MLD_CHK_THR_W-1:0] thr_s1;
   reg [9:0] thr_exp_s1;
 

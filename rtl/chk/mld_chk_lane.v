@@ -49,7 +49,7 @@ module mld_chk_lane (
   input [31:0] lane_wsum;
   input [31:0] lane_wabs;
   input [MLD_CHK_KAPPA_W-1:0] lane_kappa;
-  input [MLD_CHK_KAPPA_W-1:0] lane_nterm;
+  input [MLD_CHK_NTERM_W-1:0] lane_nterm;
   output lane_res_valid;
   output lane_col_eval;
   output lane_col_fail;
@@ -167,7 +167,8 @@ module mld_chk_lane (
   reg [MLD_CHK_WIDE_W-1:0] snap_wide_q;
   reg snap_nonfinite_q;
   reg snap_dbe_q;
-  reg [MLD_CHK_KAPPA_W-1:0] snap_kappa_q, snap_nterm_q;
+  reg [MLD_CHK_KAPPA_W-1:0] snap_kappa_q;
+  reg [MLD_CHK_NTERM_W-1:0] snap_nterm_q;
 
   wire take = lane_valid && lane_end;
 
@@ -283,7 +284,8 @@ module mld_chk_lane (
   );
 
   // Carry the snapshot beside the adders
-  localparam SIDE_W = 6 + MLD_CHK_CK_W + 2 * MLD_CHK_KAPPA_W + 64;
+  localparam SIDE_W = 6 + MLD_CHK_CK_W + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W + 64;
+  localparam CK_AT = 64 + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W;
   localparam SIDE_STAGES = 4;
   wire [MLD_CHK_WIDE_W-1:0] recomb_wide = {{(MLD_CHK_WIDE_W - 32) {snap_digit1_q[31]}}, snap_digit1_q} * 256 +
       {{(MLD_CHK_WIDE_W - 32) {snap_digit0_q[31]}}, snap_digit0_q};
@@ -321,9 +323,9 @@ module mld_chk_lane (
 
   wire [SIDE_W-1:0] side_c4 = side_q[SIDE_STAGES];
   wire valid_c4 = side_c4[SIDE_W-1];
-  wire [MLD_CHK_CK_W-1:0] ckind_c4 = side_c4[64+2*MLD_CHK_KAPPA_W+:MLD_CHK_CK_W];
-  wire [MLD_CHK_KAPPA_W-1:0] kappa_c4 = side_c4[64+MLD_CHK_KAPPA_W+:MLD_CHK_KAPPA_W];
-  wire [MLD_CHK_KAPPA_W-1:0] nterm_c4 = side_c4[64+:MLD_CHK_KAPPA_W];
+  wire [MLD_CHK_CK_W-1:0] ckind_c4 = side_c4[CK_AT+:MLD_CHK_CK_W];
+  wire [MLD_CHK_KAPPA_W-1:0] kappa_c4 = side_c4[64+MLD_CHK_NTERM_W+:MLD_CHK_KAPPA_W];
+  wire [MLD_CHK_NTERM_W-1:0] nterm_c4 = side_c4[64+:MLD_CHK_NTERM_W];
   wire [31:0] magrow_c4 = side_c4[32+:32];
   wire corner_c4 = (ckind_c4 == MLD_CHK_CK_CORNER);
 
@@ -383,7 +385,7 @@ module mld_chk_lane (
 
   wire [SIDE_W-1:0] side_done = side_tail_q[TAIL];
   wire int_done = side_done[SIDE_W-2];
-  wire [MLD_CHK_CK_W-1:0] ckind_done = side_done[64+2*MLD_CHK_KAPPA_W+:MLD_CHK_CK_W];
+  wire [MLD_CHK_CK_W-1:0] ckind_done = side_done[CK_AT+:MLD_CHK_CK_W];
   wire checked_done = int_done ? (ckind_done == MLD_CHK_CK_DIGIT) : (ckind_done != MLD_CHK_CK_NONE);
   wire w_eval_done = w_eval_q[4];
   wire w_pass_done = w_pass_q[4];

@@ -32,7 +32,7 @@ module mld_chk_row (
   input [31:0] row_csum_in;
   input [31:0] row_mag_in;
   input [MLD_CHK_KAPPA_W-1:0] row_kappa_in;
-  input [MLD_CHK_KAPPA_W-1:0] row_nterm_in;
+  input [MLD_CHK_NTERM_W-1:0] row_nterm_in;
   input [SIDE_W-1:0] row_side_in;
   output [SIDE_W-1:0] row_res_side;
   output row_res_eval;
@@ -44,7 +44,7 @@ module mld_chk_row (
   reg [31:0] row_csum;
   reg [31:0] row_mag;
   reg [MLD_CHK_KAPPA_W-1:0] row_kappa;
-  reg [MLD_CHK_KAPPA_W-1:0] row_nterm;
+  reg [MLD_CHK_NTERM_W-1:0] row_nterm;
   reg [SIDE_W-1:0] row_side;
 
   always @(posedge clk or negedge rst_n) begin
@@ -143,7 +143,7 @@ module mld_chk_row (
   );
 
   // Delay the checksum, magnitude and sideband to the sum
-  localparam CARRY_W = SIDE_W + 64 + 2 * MLD_CHK_KAPPA_W;
+  localparam CARRY_W = SIDE_W + 64 + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W;
   reg [CARRY_W-1:0] carry_q[1:SUM_LAT];
 
   always @(posedge clk or negedge rst_n) begin : carry_delay
@@ -161,8 +161,8 @@ module mld_chk_row (
   end
 
   wire [CARRY_W-1:0] carry_sum = carry_q[SUM_LAT];
-  wire [31:0] csum_at_sum = carry_sum[64+2*MLD_CHK_KAPPA_W-32+:32];
-  wire [31:0] mag_at_sum = carry_sum[2*MLD_CHK_KAPPA_W+:32];
+  wire [31:0] csum_at_sum = carry_sum[32+MLD_CHK_KAPPA_W+MLD_CHK_NTERM_W+:32];
+  wire [31:0] mag_at_sum = carry_sum[MLD_CHK_KAPPA_W+MLD_CHK_NTERM_W+:32];
 
   // Compare
   wire cmp_eval, cmp_pass;
@@ -177,8 +177,8 @@ module mld_chk_row (
       .cmp_x        (row_sum),
       .cmp_y        (csum_at_sum),
       .cmp_mag      (mag_at_sum),
-      .cmp_kappa    (carry_sum[MLD_CHK_KAPPA_W+:MLD_CHK_KAPPA_W]),
-      .cmp_nterm    (carry_sum[0+:MLD_CHK_KAPPA_W]),
+      .cmp_kappa    (carry_sum[MLD_CHK_NTERM_W+:MLD_CHK_KAPPA_W]),
+      .cmp_nterm    (carry_sum[0+:MLD_CHK_NTERM_W]),
       .cmp_onesided (1'b0),
       .cmp_res_valid(cmp_valid),
       .cmp_eval     (cmp_eval),

@@ -6,6 +6,8 @@ localparam MLD_CHK_NCHK_FP = 5;
 
 // Kappa and n
 localparam MLD_CHK_KAPPA_W = 17;
+localparam MLD_CHK_NTERM_W = 21;
+localparam MLD_CHK_SPAN_W = 9;
 localparam MLD_CHK_REG_W = 32;
 
 // Threshold comparator: wide integer significands
