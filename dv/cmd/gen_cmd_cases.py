@@ -217,9 +217,10 @@ with open(OUT + "/jobs.txt", "w") as f:
         stsw = int(code not in (0x01, 0x0A) and sa % 32 == 0 and WIN_BASE <= sa and sa + 32 <= wl)
         if phase == 2 and inject == "none":
             stsw, code = 2, 0x40
-        f.write("%d %x %d %d %d %d %d %x %x %d %x %x %d %d %d\n" % (
+        f.write("%d %x %d %d %d %d %d %x %x %d %x %x %d %d %d %x %x %d %d\n" % (
             i, code, m, n, k, osize(of), tiles, w[8] | (w[9] << 32), w[12] | (w[13] << 32),
-            inj, w[21], w[14] | (w[15] << 32), mt or 0, (w[0] >> 16) & 0x3F, stsw))
+            inj, w[21], w[14] | (w[15] << 32), mt or 0, (w[0] >> 16) & 0x3F, stsw,
+            w[4] | (w[5] << 32), w[6] | (w[7] << 32), esize((w[0] >> 8) & 3), esize((w[0] >> 10) & 3)))
 print("generated %d descriptors, KMAX %d bytes, NMAX %d" % (len(jobs), KMAX, NMAX))
 for i, (w, code, mt, inject, phase) in enumerate(jobs):
     print("  job %2d expects code 0x%02x tile height %s" % (i, code, mt))

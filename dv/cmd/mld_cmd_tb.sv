@@ -123,7 +123,10 @@ module mld_cmd_tb;
       j_inj[64],
       j_mt[64],
       j_flags[64];
-  longint j_c[64], j_s[64], j_d[64];
+  longint j_c[64], j_s[64], j_d[64], j_a[64], j_b[64];
+  int j_ea[64], j_eb[64];
+  longint spm_a_m0[2][longint];
+  longint spm_b_blk[2][longint];
   bit [31:0] j_cookie[64];
   int sts_seen[64];
   int sts_order[$];
@@ -373,6 +376,23 @@ module mld_cmd_tb;
         check(sa >= t.tag * HALF && sa < (t.tag + 1) * HALF, $sformatf(
               "tile buffer 0x%0x outside its half", sa));
       end
+      begin
+        automatic longint ab = longint'(cmd_tile[MLD_TC_ABASE_LSB+:MLD_SPA_W]);
+        automatic longint bb = longint'(cmd_tile[MLD_TC_BBASE_LSB+:MLD_SPA_W]);
+        automatic longint bb2 = longint'(cmd_tile[MLD_TC_BBASE2_LSB+:MLD_SPA_W]);
+        automatic int n0 = int'(cmd_tile[MLD_TC_N0_LSB+:16]);
+        automatic int nc = int'(cmd_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W]);
+        check(spm_a_m0[t.tag].exists(ab
+              ) && spm_a_m0[t.tag][ab] == longint'(cmd_tile[MLD_TC_M0_LSB+:16]), $sformatf(
+              "tile %0d of job %0d reads the wrong A rows", t.id, t.job));
+        check(spm_b_blk[t.tag].exists(bb) && spm_b_blk[t.tag][bb] == longint'(n0 / 32), $sformatf(
+              "tile %0d of job %0d reads the wrong B block", t.id, t.job));
+        if ((n0 % 32) + nc > 32)
+          check(spm_b_blk[t.tag].exists(bb2) && spm_b_blk[t.tag][bb2] == longint'(n0 / 32 + 1),
+                $sformatf("tile %0d of job %0d reads the wrong second B block", t.id, t.job));
+        check(int'(cmd_tile[MLD_TC_BOFF_LSB+:MLD_TC_BOFF_W]) == n0 % 32,
+              "BOFF differs from N0 mod 32");
+      end
       if (tiles.size() == 0 || tiles[$].job != t.job) begin
         if (j_inj[t.job] == 3) fork_poison(t.tag);
         if (j_inj[t.job] == 6) rcv_fatal <= 1'b1;
@@ -495,6 +515,18 @@ module mld_cmd_tb;
           mb >= longint'(cmd_win_base[x.tag*AW+:AW]) && mb + run <= longint'(cmd_win_limit[x.tag*AW+:AW]),
           $sformatf("transfer of job %0d outside its window", job));
       if (!x.dir && first_kinds[job].size() < 3) first_kinds[job].push_back(int'(x.id[5:4]));
+      // Note which block of A or B each buffer receives
+      if (!x.dir) begin
+        automatic longint sb = longint'(cmd_xf[MLD_XF_SBASE_LSB+:MLD_SPA_W]);
+        if (x.id[5:4] == MLD_XK_B) begin
+          automatic longint blk_bytes = longint'(j_k[job]) * 32 * j_eb[job];
+          automatic longint slice_bytes = longint'(ROWS) * 32 * j_eb[job];
+          automatic longint off = mb - j_b[job];
+          spm_b_blk[x.tag][sb-((off%blk_bytes)/slice_bytes)*slice_bytes] = off / blk_bytes;
+        end
+        if (x.id[5:4] == MLD_XK_A && (mb - j_a[job]) < longint'(j_m[job]) * 32 * j_ea[job])
+          spm_a_m0[x.tag][sb] = (mb - j_a[job]) / (32 * j_ea[job]);
+      end
       if (x.dir && stores_seen[job] == 0 && dumps_seen[job] == 0) begin
         if (j_inj[job] == 4) x.err = MLD_ERR_WR_SLV;
         if (j_inj[job] == 5) fork_stcount(x.tag);
@@ -610,7 +642,7 @@ module mld_cmd_tb;
     for (int i = 0; i < njobs; i++) begin
       n = $fscanf(
           fd,
-          "%d %h %d %d %d %d %d %h %h %d %h %h %d %d %d",
+          "%d %h %d %d %d %d %d %h %h %d %h %h %d %d %d %h %h %d %d",
           idx,
           j_code[i],
           j_m[i],
@@ -625,7 +657,11 @@ module mld_cmd_tb;
           j_d[i],
           j_mt[i],
           j_flags[i],
-          j_stsw[i]
+          j_stsw[i],
+          j_a[i],
+          j_b[i],
+          j_ea[i],
+          j_eb[i]
       );
     end
     $fclose(fd);
