@@ -306,9 +306,10 @@ result of each from its own validator and zlib. The fake DMA completes
 transfers after a random latency and out of order, and the fake recovery
 unit releases a tile only when both its counts are full, in shuffled order,
 and drops an aborted job's tiles. The testbench checks every status record
-and its order, that every valid byte of C is written exactly once, store
-after release, barriers, the first load order, the announced beat counts,
-the counters and the fatal stop.
+and its order, that every valid byte of C is written exactly once, that each
+tile points at the A rows and B blocks its buffers received, store after
+release, barriers, the first load order, the announced beat counts, the
+counters and the fatal stop. The bound checkers run in both unit tests.
 
 .. list-table::
    :header-rows: 1
