@@ -43,28 +43,36 @@ module mld_acc_fadd (
   wire inf_b = (exp_b == MLD_F32_EXP_MAX) && (fadd_b[22:0] == 23'd0);
   wire subtract_s1 = sign_a ^ sign_b;
 
-  // Order by magnitude, with both exponent differences formed beside the compare
+  // Order by exponent alone, so the shifters start early
   wire [7:0] a_exp = (exp_a == 8'd0) ? 8'd1 : exp_a;
   wire [7:0] b_exp = (exp_b == 8'd0) ? 8'd1 : exp_b;
   wire [MLD_FADD_EXT_W-1:0] a_ext = {exp_a != 8'd0, fadd_a[22:0], 3'b000};
   wire [MLD_FADD_EXT_W-1:0] b_ext = {exp_b != 8'd0, fadd_b[22:0], 3'b000};
-  wire [7:0] a_minus_b = a_exp - b_exp;
+  wire [8:0] a_minus_b = {1'b0, a_exp} - {1'b0, b_exp};
   wire [7:0] b_minus_a = b_exp - a_exp;
-  wire a_larger = (fadd_a[30:0] >= fadd_b[30:0]);
-  wire [7:0] larger_exp = a_larger ? a_exp : b_exp;
-  wire larger_sign = a_larger ? sign_a : sign_b;
-  wire [MLD_FADD_EXT_W-1:0] larger_ext = a_larger ? a_ext : b_ext;
-  wire [MLD_FADD_EXT_W-1:0] smaller_ext = a_larger ? b_ext : a_ext;
+  wire a_exp_first = !a_minus_b[8];
+  wire [7:0] larger_exp = a_exp_first ? a_exp : b_exp;
 
-  // Align the smaller operand and keep a sticky bit
-  wire [7:0] align = a_larger ? a_minus_b : b_minus_a;
-  wire [MLD_FADD_EXT_W-1:0] shifted = smaller_ext >> align;
-  wire lost = |(smaller_ext & ~({MLD_FADD_EXT_W{1'b1}} << align));
-  wire [MLD_FADD_EXT_W-1:0] aligned = {shifted[MLD_FADD_EXT_W-1:1], shifted[0] | lost};
+  // Align both operands, keeping a sticky bit, and pick the smaller one afterwards
+  wire [MLD_FADD_EXT_W-1:0] a_shifted = a_ext >> b_minus_a;
+  wire [MLD_FADD_EXT_W-1:0] b_shifted = b_ext >> a_minus_b[7:0];
+  wire a_lost = |(a_ext & ~({MLD_FADD_EXT_W{1'b1}} << b_minus_a));
+  wire b_lost = |(b_ext & ~({MLD_FADD_EXT_W{1'b1}} << a_minus_b[7:0]));
+  wire [MLD_FADD_EXT_W-1:0] larger_ext = a_exp_first ? a_ext : b_ext;
+  wire [MLD_FADD_EXT_W-1:0] aligned = a_exp_first ? {b_shifted[MLD_FADD_EXT_W-1:1], b_shifted[0] | b_lost} :
+      {a_shifted[MLD_FADD_EXT_W-1:1], a_shifted[0] | a_lost};
+
+  // Equal exponents can leave b the larger magnitude. Its difference needs no shift, so it is
+  // formed beside the main adder and the full compare only picks the result.
+  wire a_larger = (fadd_a[30:0] >= fadd_b[30:0]);
+  wire larger_sign = a_larger ? sign_a : sign_b;
+  wire reverse = subtract_s1 && (a_larger != a_exp_first);
 
   // Add or subtract magnitudes
-  wire [MLD_FADD_EXT_W:0] sum_s1 = subtract_s1 ? ({1'b0, larger_ext} - {1'b0, aligned})
-                                                : ({1'b0, larger_ext} + {1'b0, aligned});
+  wire [MLD_FADD_EXT_W:0] forward_sum = subtract_s1 ? ({1'b0, larger_ext} - {1'b0, aligned})
+                                                    : ({1'b0, larger_ext} + {1'b0, aligned});
+  wire [MLD_FADD_EXT_W:0] reverse_sum = {1'b0, b_ext} - {1'b0, a_ext};
+  wire [MLD_FADD_EXT_W:0] sum_s1 = reverse ? reverse_sum : forward_sum;
 
   // Stage 1 registers
   reg [MLD_FADD_EXT_W:0] sum_s2;

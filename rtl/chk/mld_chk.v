@@ -384,12 +384,25 @@ module mld_chk (
     dbe_r0  <= acc_fin_dbe;
   end
 
+  // Find the tile's last row on the way in, so the lanes get their snapshot enable from a flop
+  wire [MLD_SLOT_W-1:0] fin_slot = acc_fin_tag[MLD_RT_SLOT_LSB+:MLD_SLOT_W];
+  wire end_next = acc_fin_valid &&
+      (acc_fin_tag[MLD_RT_ROW_LSB+:MLD_RT_ROW_W] == plan_end_row_q[fin_slot]);
+  reg end_r0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_r0 <= 1'b0;
+    end else begin
+      end_r0 <= end_next;
+    end
+  end
+
   wire [MLD_SLOT_W-1:0] slot_r0 = tag_r0[MLD_RT_SLOT_LSB+:MLD_SLOT_W];
   wire [MLD_RK_W-1:0] kind_r0 = tag_r0[MLD_RT_KIND_LSB+:MLD_RK_W];
   wire [MLD_RT_ROW_W-1:0] row_r0 = tag_r0[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
   wire fp_r0 = tile_fp_q[slot_r0];
   wire chken_r0 = tile_chken_q[slot_r0];
-  wire end_r0 = valid_r0 && (row_r0 == plan_end_row_q[slot_r0]);
   wire [DCOLS*2-1:0] offset_r0 = plan_offset_q[slot_r0];
   wire [DCOLS-1:0] lane_used_r0 = plan_lane_used_q[slot_r0];
   wire [31:0] csum_r0 = data_r0[(DCOLS-1+{30'd0, plan_csum_at_q[slot_r0]})*32+:32];
@@ -491,6 +504,7 @@ module mld_chk (
           .lane_row      (row_r0),
           .lane_next_row (acc_fin_tag[MLD_RT_ROW_LSB+:MLD_RT_ROW_W]),
           .lane_end      (end_r0),
+          .lane_end_next (end_next),
           .lane_value    (data_r0[lane*32+:32]),
           .lane_dbe      (dbe_r0[lane]),
           .lane_ckind    (ckind_r0[lane*MLD_CHK_CK_W+:MLD_CHK_CK_W]),

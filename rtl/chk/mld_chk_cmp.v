@@ -84,7 +84,13 @@ module mld_chk_cmp (
   reg [9:0] exp_gap_s1;
   reg [MAIN_W-1:0] main_s1;
   reg [9:0] m_exp_s1;
+  reg main_above_s1;
+  reg [9:0] main_gap_s1;
   reg [MLD_CHK_NTERM_W-1:0] nterm_s1;
+
+  // Form the threshold's exponent gap ahead of the multiply result
+  wire main_above_s0 = (m_exp >= 10'd25);
+  wire [9:0] main_gap_s0 = main_above_s0 ? (m_exp - 10'd25) : (10'd25 - m_exp);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,6 +112,8 @@ module mld_chk_cmp (
     exp_gap_s1 <= exp_gap;
     main_s1 <= cmp_kappa * m_sig;
     m_exp_s1 <= m_exp;
+    main_above_s1 <= main_above_s0;
+    main_gap_s1 <= main_gap_s0;
     nterm_s1 <= cmp_nterm;
   end
 
@@ -123,8 +131,8 @@ module mld_chk_cmp (
   wire [9:0] diff_exp_s1 = near ? (second_exp_s1 + 10'd24) : (first_exp_s1 - 10'd16);
 
   // Threshold, exact unless the n term falls far below the main term, where it is dropped
-  wire main_above = (m_exp_s1 >= 10'd25);
-  wire [9:0] main_gap = main_above ? (m_exp_s1 - 10'd25) : (10'd25 - m_exp_s1);
+  wire main_above = main_above_s1;
+  wire [9:0] main_gap = main_gap_s1;
   wire [MLD_CHK_THR_W-1:0] main_wide = {{(MLD_CHK_THR_W - MAIN_W) {1'b0}}, main_s1};
   wire [MLD_CHK_THR_W-1:0] nterm_wide = {{(MLD_CHK_THR_W - MLD_CHK_NTERM_W) {1'b0}}, nterm_s1};
   reg [MLD_CHK_THR_W-1:0] thr_s1;

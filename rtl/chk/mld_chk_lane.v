@@ -9,6 +9,7 @@ module mld_chk_lane (
     lane_row,
     lane_next_row,
     lane_end,
+    lane_end_next,
     lane_value,
     lane_dbe,
     lane_ckind,
@@ -43,6 +44,7 @@ module mld_chk_lane (
   input [MLD_RT_ROW_W-1:0] lane_row;
   input [MLD_RT_ROW_W-1:0] lane_next_row;
   input lane_end;
+  input lane_end_next;
   input [31:0] lane_value;
   input lane_dbe;
   input [MLD_CHK_CK_W-1:0] lane_ckind;
@@ -170,12 +172,15 @@ module mld_chk_lane (
   reg [MLD_CHK_KAPPA_W-1:0] snap_kappa_q;
   reg [MLD_CHK_NTERM_W-1:0] snap_nterm_q;
 
-  wire take = lane_valid && lane_end;
+  // Register the snapshot enable a cycle ahead, because it drives every snapshot flop
+  reg take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      take <= 1'b0;
       snap_valid_q <= 1'b0;
     end else begin
+      take <= lane_end_next;
       snap_valid_q <= take;
     end
   end
