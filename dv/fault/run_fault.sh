@@ -36,7 +36,7 @@ case "${mode}" in
     ;;
   full)
     echo "[fault] full campaign"
-    python3 dv/fault/mld_fault_campaign.py "$@" | tee "${out}/campaign.log"
+    python3 dv/fault/mld_fault_campaign.py --csv "${out}/faults.csv" "$@" | tee "${out}/campaign.log"
     ;;
   *)
     echo "[fault] unknown mode ${mode}"
