@@ -112,7 +112,10 @@ module mld_acc (
   // Decode row tags
   wire [MLD_RT_ROW_W-1:0] row_p0 = tag_p0[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
   wire [MLD_RT_ROW_W-1:0] row_p1 = tag_p1[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [MLD_RT_ROW_W-1:0] row_p2 = tag_p2[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [MLD_RT_ROW_W-1:0] row_p4 = tag_p4[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
   wire read_p0 = valid_p0 && !tag_p0[MLD_RT_FIRST];
   wire read_p1 = valid_p1 && !tag_p1[MLD_RT_FIRST];
@@ -314,9 +317,25 @@ module mld_acc (
     old_dbe_p2 <= read_p1 ? old_dbe_p1 : {PCOLS{1'b0}};
   end
 
+  // Decide the late forward a cycle early, so the adder loop sees only registered selects
+  wire [MLD_RT_ROW_W-1:0] row_p3 = tag_p3[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
+  wire write_p3 = valid_p3 && !tag_p3[MLD_RT_LAST];
+  wire hit_next = write_p3 && (row_p3 == row_p1);
+  reg take_sum_p2, take_new_p2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_sum_p2 <= 1'b0;
+      take_new_p2 <= 1'b0;
+    end else begin
+      take_sum_p2 <= hit_next && !tag_p3[MLD_RT_FIRST];
+      take_new_p2 <= hit_next && tag_p3[MLD_RT_FIRST];
+    end
+  end
+
   // Late forward into the adder, for a row updated two cycles earlier
-  wire hit_p2 = write_p4 && (row_p4 == row_p2);
-  wire [DATA_W-1:0] operand_p2 = hit_p2 ? result_p4 : old_p2;
+  wire hit_p2 = take_sum_p2 || take_new_p2;
+  wire [DATA_W-1:0] operand_p2 = take_sum_p2 ? sum_p4 : (take_new_p2 ? new_p4 : old_p2);
   wire [PCOLS-1:0] operand_dbe_p2 = hit_p2 ? dbe_p4 : old_dbe_p2;
 
   // Count corrections only of words that were used, because a row overtaken by a later
