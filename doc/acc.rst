@@ -148,3 +148,17 @@ random INT and FP tiles with gaps inside and between passes, single-bit and
 double-bit errors injected into the RAM model, and one tile of 258 rows over
 24 passes. Every finished and output row is compared with a Python model, and
 the test fails if no write went through a write queue.
+
+Timing
+------
+
+You can time the accumulator with ``make syn-unit SYN_TOP=mld_acc
+SYN_FILES=<list> SYN_PARAMS="ROWS=8 DCOLS=8"``, where the list replaces
+``mld_ram_sp`` by a one-flop stand-in so that the RAM arrays are not
+synthesized as flops. At 2.5 ns in the slow corner, before placement and
+without buffering, the adder loop (``sum_p4`` back into the adder) had a
+worst slack of -3803 ps at the reduced size. Most of it is the unbuffered
+late-forward select, which drives every lane bit (565 loads). That select is
+now registered a cycle early (``take_sum_p2`` and ``take_new_p2``), which
+keeps the latencies above, but the loop has not been timed again, and the
+row-parity bank select (above 1,000 loads) still needs a buffer tree.

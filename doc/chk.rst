@@ -80,11 +80,18 @@ An FP check passes when ``|x - y| <= kappa * 2^-24 * mag + n * 2^-149``. The
 checker computes, for every FP tile, with ``P = ceil(K / ROWS)`` passes and
 ``D = max(M_t, 32)``:
 
-``b = 4 (K + P) + 2 ceil(D / 4) + 8``, ``n = b``, ``kappa = b + (b >> 4) + 1``
+``b = 4 (K + P) + 2 ceil(D / 4) + 8``, ``kappa = b + (b >> 4) + 1``,
+``n = b + ceil(K (D + 3) / 2)``
 
 Note that ``P`` counts the passes of the build, so a reduced build gets a
-larger ``kappa`` than the full build for the same K. ``chk_kappa`` and
-``chk_nterm`` hold the values of the last FP tile that was checked.
+larger ``kappa`` than the full build for the same K. The second term of ``n``
+covers the MACs that round in the subnormal range. It is one 13 by 9 bit
+product per tile. The factors are registered on the issue handshake, the
+product one cycle later and ``n`` one cycle after that. A tile's first
+finished row must therefore arrive on ``acc_fin_valid`` at least two cycles
+after its issue, which the bound assertion ``plan_ready`` checks. In the
+engine the array alone takes far longer. ``chk_kappa`` and ``chk_nterm``
+hold the values of the last FP tile that was checked (``n`` needs 21 bits).
 
 The comparison uses integers, not FP arithmetic. Each operand is an integer
 significand times a power of two. The difference is formed exactly as a 66-bit
@@ -92,7 +99,8 @@ integer when the exponents of ``x`` and ``y`` differ by at most 40. Otherwise
 the smaller operand is replaced by a bound of 2^23 units of 2^-40 of the
 larger one. The bound is formed exactly as ``kappa * sig(mag)`` plus
 ``n`` shifted to a common exponent, except that ``n`` is dropped when the main
-term is more than 2^24 times coarser. The two are then compared after shifting
+term is more than 2^24 times coarser. Because ``n`` never exceeds 64 times
+``kappa``, the dropped part is then below 2^-40 of the bound. The two are then compared after shifting
 one of them by the exponent difference (up to 132 bits). Both shortcuts move
 the result only toward failure and only when the difference is within a
 relative 2^-30 of the bound, so a pass is always a true pass. The
@@ -238,6 +246,8 @@ the verdict latency, kappa and n, and every dump word.
      - pass, located
    * - FP products in the subnormal range
      - pass
+   * - FP products that round to zero (every ``a = 2^-21``, every ``b = 13 * 2^-133``, M_t = K = 32)
+     - pass, and the generator asserts that ``n = b`` would give unlocated
    * - ``CHKEN`` 0 with a wrong value
      - pass
    * - INT 2x2 and FP tiles with ``DUMP``
@@ -247,19 +257,29 @@ Timing
 ------
 
 ``make syn-chk_lane`` synthesizes one column check lane (``mld_chk_lane``,
-about 28,000 cells) for ASAP7 and times it at 2.5 ns in the slow corner,
-before placement and without buffering. The results were:
+about 28,600 cells) for ASAP7 and times it at 2.5 ns in the slow corner,
+before placement and without buffering. The summary line of that target
+includes the reset, so the figures below exclude ``rst_n`` and come from a
+separate timing run on the same netlist.
 
 .. list-table::
    :header-rows: 1
 
    * - Paths
      - Worst slack
-   * - all
-     - -2073 ps, from ``lane_valid`` through the unbuffered snapshot enable (fanout above 500)
-   * - flop to flop
-     - -320 ps, in the first stage of the FP adder behind a fanout of 65
+   * - input to flop
+     - +61 ps
+   * - snapshot enable (one flop, about 600 loads)
+     - -2422 ps
+   * - other flop to flop
+     - -90 ps, threshold add of the weight comparator
+   * - FP adder first stage
+     - -70 ps
 
-Neither meets 400 MHz yet. The snapshot enable needs a buffer tree, and the
-adder's first stage (magnitude compare, alignment shift and 28-bit add) must
-be split further. The accumulator has not been synthesized.
+The snapshot enable now comes from a flop, loaded one cycle ahead from
+``lane_end_next``. Duplicating it does not help in this flow, because Yosys
+merges identical flops even when they are marked keep, so the net must be
+buffered during placement. The adder orders its operands by exponent and
+aligns both before the add, and the comparator registers the exponent gap of
+the bound one stage earlier. Neither change moves the verdict latency. The
+lane still misses 400 MHz by about 90 ps.
