@@ -102,14 +102,15 @@ module mld_cse (
   reg dl_last[0:WLAT];
   reg dl_any[0:WLAT];
   reg [31:0] dl_isum[0:WLAT];
-  integer stage;
+  integer stage0;
+  integer stage1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (stage = 0; stage <= WLAT; stage = stage + 1) dl_valid[stage] <= 1'b0;
+      for (stage0 = 0; stage0 <= WLAT; stage0 = stage0 + 1) dl_valid[stage0] <= 1'b0;
     end else begin
       dl_valid[0] <= feed_cse_wrow_valid && cse_wrow_ready;
-      for (stage = 1; stage <= WLAT; stage = stage + 1) dl_valid[stage] <= dl_valid[stage-1];
+      for (stage0 = 1; stage0 <= WLAT; stage0 = stage0 + 1) dl_valid[stage0] <= dl_valid[stage0-1];
     end
   end
 
@@ -120,13 +121,13 @@ module mld_cse (
     dl_last[0]  <= feed_cse_wrow_last;
     dl_any[0]   <= tap_any;
     dl_isum[0]  <= {tap_isum, tap_imag};
-    for (stage = 1; stage <= WLAT; stage = stage + 1) begin
-      dl_row[stage]   <= dl_row[stage-1];
-      dl_int[stage]   <= dl_int[stage-1];
-      dl_first[stage] <= dl_first[stage-1];
-      dl_last[stage]  <= dl_last[stage-1];
-      dl_any[stage]   <= dl_any[stage-1];
-      dl_isum[stage]  <= dl_isum[stage-1];
+    for (stage1 = 1; stage1 <= WLAT; stage1 = stage1 + 1) begin
+      dl_row[stage1]   <= dl_row[stage1-1];
+      dl_int[stage1]   <= dl_int[stage1-1];
+      dl_first[stage1] <= dl_first[stage1-1];
+      dl_last[stage1]  <= dl_last[stage1-1];
+      dl_any[stage1]   <= dl_any[stage1-1];
+      dl_isum[stage1]  <= dl_isum[stage1-1];
     end
   end
 
@@ -506,14 +507,16 @@ module mld_cse (
   wire [1:0] row_index = feed_cse_arow_first ? 2'd0 : row_index_q;
   reg a_nonfinite_q;
   reg tap_a_nonfinite;
-  integer lane;
+  integer lane0;
+  integer lane1;
+  integer lane2;
 
   always @(*) begin
     tap_a_nonfinite = 1'b0;
-    for (lane = 0; lane < ROWS; lane = lane + 1) begin
-      if (!feed_cse_arow[lane*MLD_OP_W+MLD_OP_SKIP]) begin
-        tap_a_nonfinite = tap_a_nonfinite | feed_cse_arow[lane*MLD_OP_W+MLD_OP_NAN]
-                          | feed_cse_arow[lane*MLD_OP_W+MLD_OP_INF];
+    for (lane0 = 0; lane0 < ROWS; lane0 = lane0 + 1) begin
+      if (!feed_cse_arow[lane0*MLD_OP_W+MLD_OP_SKIP]) begin
+        tap_a_nonfinite = tap_a_nonfinite | feed_cse_arow[lane0*MLD_OP_W+MLD_OP_NAN]
+                          | feed_cse_arow[lane0*MLD_OP_W+MLD_OP_INF];
       end
     end
   end
@@ -533,13 +536,13 @@ module mld_cse (
   // Sum integer columns at the tap
   always @(posedge clk) begin
     if (feed_cse_arow_valid) begin
-      for (lane = 0; lane < ROWS; lane = lane + 1) begin
-        lane_any_q[lane] <= (feed_cse_arow_first ? 1'b0 : lane_any_q[lane])
-                            | !feed_cse_arow[lane*MLD_OP_W+MLD_OP_SKIP];
+      for (lane1 = 0; lane1 < ROWS; lane1 = lane1 + 1) begin
+        lane_any_q[lane1] <= (feed_cse_arow_first ? 1'b0 : lane_any_q[lane1])
+                            | !feed_cse_arow[lane1*MLD_OP_W+MLD_OP_SKIP];
         if (feed_cse_arow_chk && feed_cse_arow_int) begin
-          lane_isum_q[lane] <= (feed_cse_arow_first ? 16'sd0 : lane_isum_q[lane])
-              + (feed_cse_arow[lane*MLD_OP_W+MLD_OP_SKIP] ? 16'sd0
-                 : {{8{feed_cse_arow[lane*MLD_OP_W+7]}}, feed_cse_arow[lane*MLD_OP_W+:8]});
+          lane_isum_q[lane1] <= (feed_cse_arow_first ? 16'sd0 : lane_isum_q[lane1])
+              + (feed_cse_arow[lane1*MLD_OP_W+MLD_OP_SKIP] ? 16'sd0
+                 : {{8{feed_cse_arow[lane1*MLD_OP_W+7]}}, feed_cse_arow[lane1*MLD_OP_W+:8]});
         end
       end
     end
@@ -650,12 +653,12 @@ module mld_cse (
   reg signed [15:0] high_part;
   /* verilator lint_on UNUSEDSIGNAL */
   always @(*) begin
-    for (lane = 0; lane < ROWS; lane = lane + 1) begin
-      high_part = lane_isum_q[lane] - {{8{lane_isum_q[lane][7]}}, lane_isum_q[lane][7:0]};
-      int_digit0[lane*MLD_OP_W+:MLD_OP_W] = {!lane_any_q[lane], 12'd0, lane_isum_q[lane][7:0]};
-      int_digit1[lane*MLD_OP_W+:MLD_OP_W] = {!lane_any_q[lane], 12'd0, high_part[15:8]};
-      ones_row[lane*MLD_OP_W+:MLD_OP_W] = pass_int_q ? {!lane_any_q[lane], 12'd0, 8'd1}
-                                                      : {!lane_any_q[lane], 3'b000, 9'd153, 8'h80};
+    for (lane2 = 0; lane2 < ROWS; lane2 = lane2 + 1) begin
+      high_part = lane_isum_q[lane2] - {{8{lane_isum_q[lane2][7]}}, lane_isum_q[lane2][7:0]};
+      int_digit0[lane2*MLD_OP_W+:MLD_OP_W] = {!lane_any_q[lane2], 12'd0, lane_isum_q[lane2][7:0]};
+      int_digit1[lane2*MLD_OP_W+:MLD_OP_W] = {!lane_any_q[lane2], 12'd0, high_part[15:8]};
+      ones_row[lane2*MLD_OP_W+:MLD_OP_W] = pass_int_q ? {!lane_any_q[lane2], 12'd0, 8'd1}
+                                                      : {!lane_any_q[lane2], 3'b000, 9'd153, 8'h80};
     end
   end
 

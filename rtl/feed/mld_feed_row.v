@@ -307,7 +307,8 @@ module mld_feed_row (
   reg [ROWS*MLD_ACT_W-1:0] issue_lanes;
   reg issue_valid;
   reg [MLD_RT_W-1:0] issue_tag;
-  integer index;
+  integer index0;
+  integer index1;
   always @(*) begin
     issue_valid = data_go || check_go;
     issue_tag = {MLD_RT_W{1'b0}};
@@ -317,11 +318,11 @@ module mld_feed_row (
     issue_tag[MLD_RT_FIRST] = first_pass;
     issue_tag[MLD_RT_LAST] = last_pass;
     issue_tag[MLD_RT_INTM] = int_mode;
-    for (index = 0; index < ROWS; index = index + 1) begin
-      issue_lanes[index*MLD_ACT_W+:MLD_ACT_W] = {
+    for (index0 = 0; index0 < ROWS; index0 = index0 + 1) begin
+      issue_lanes[index0*MLD_ACT_W+:MLD_ACT_W] = {
         bufsel,
         check_go && (check_kind == MLD_RK_MAG),
-        data_go ? data_lanes[index*MLD_OP_W+:MLD_OP_W] : check_lanes[index*MLD_OP_W+:MLD_OP_W]
+        data_go ? data_lanes[index0*MLD_OP_W+:MLD_OP_W] : check_lanes[index0*MLD_OP_W+:MLD_OP_W]
       };
     end
   end
@@ -361,8 +362,8 @@ module mld_feed_row (
   wire [ 6:0] last_byte = {1'b0, first_byte} + (wide_elem ? {kval, 1'b0} : {1'b0, kval}) - 7'd1;
   reg  [15:0] used_lanes;
   always @(*) begin
-    for (index = 0; index < 16; index = index + 1) begin
-      used_lanes[index] = (index * 4 + 3 >= first_byte) && (index * 4 <= last_byte);
+    for (index1 = 0; index1 < 16; index1 = index1 + 1) begin
+      used_lanes[index1] = (index1 * 4 + 3 >= first_byte) && (index1 * 4 <= last_byte);
     end
   end
 

@@ -211,7 +211,10 @@ module mld_rcv (
   wire [MLD_RCV_ST_W-1:0] fsm_state;
   wire fsm_in_retry = (fsm_state == MLD_RCV_ST_RETRY) || (fsm_state == MLD_RCV_ST_RETRY_NARROW);
 
-  integer s;
+  integer s0;
+  integer s1;
+  integer s2;
+  integer s3;
 
   // Output format of a job
   function automatic [2:0] job_ofmt;
@@ -283,21 +286,21 @@ module mld_rcv (
   reg slot_good;
 
   always @* begin
-    for (s = 0; s < MLD_SLOTS; s = s + 1) begin
-      done_vec[s] = (sl_state_q[s] == MLD_RCV_SL_RUN) && sl_vrd_q[s] && sl_tend_q[s] && sl_tcnt_q[s];
-      slot_new = sl_rfail_q[s] & ~excl;
-      slot_good = ((sl_class_q[s] == MLD_VC_PASS) || (sl_class_q[s] == MLD_VC_DATAEXC)) &&
-          sl_tend_ok_q[s] && sl_tcnt_ok_q[s];
-      needs_fsm[s] = !sl_abort_q[s] && !sl_poison_q[s] && !slot_good &&
-          (sl_tile_q[s][MLD_TC_ATT_LSB+:MLD_TC_ATT_W] != MLD_RCV_LAST_ATT) &&
-          (sl_class_q[s] == MLD_VC_LOCATED) && (slot_new != {PCOLS{1'b0}});
+    for (s0 = 0; s0 < MLD_SLOTS; s0 = s0 + 1) begin
+      done_vec[s0] = (sl_state_q[s0] == MLD_RCV_SL_RUN) && sl_vrd_q[s0] && sl_tend_q[s0] && sl_tcnt_q[s0];
+      slot_new = sl_rfail_q[s0] & ~excl;
+      slot_good = ((sl_class_q[s0] == MLD_VC_PASS) || (sl_class_q[s0] == MLD_VC_DATAEXC)) &&
+          sl_tend_ok_q[s0] && sl_tcnt_ok_q[s0];
+      needs_fsm[s0] = !sl_abort_q[s0] && !sl_poison_q[s0] && !slot_good &&
+          (sl_tile_q[s0][MLD_TC_ATT_LSB+:MLD_TC_ATT_W] != MLD_RCV_LAST_ATT) &&
+          (sl_class_q[s0] == MLD_VC_LOCATED) && (slot_new != {PCOLS{1'b0}});
     end
     dec_valid = 1'b0;
     dec_slot  = {MLD_SLOT_W{1'b0}};
-    for (s = MLD_SLOTS - 1; s >= 0; s = s - 1) begin
-      if (done_vec[s] && !(needs_fsm[s] && fsm_busy && !sl_wit_q[s])) begin
+    for (s0 = MLD_SLOTS - 1; s0 >= 0; s0 = s0 - 1) begin
+      if (done_vec[s0] && !(needs_fsm[s0] && fsm_busy && !sl_wit_q[s0])) begin
         dec_valid = 1'b1;
-        dec_slot  = s[MLD_SLOT_W-1:0];
+        dec_slot  = s0[MLD_SLOT_W-1:0];
       end
     end
     dec_tile = sl_tile_q[dec_slot];
@@ -392,16 +395,16 @@ module mld_rcv (
     free_any   = 1'b0;
     retry_slot = {MLD_SLOT_W{1'b0}};
     free_slot  = {MLD_SLOT_W{1'b0}};
-    for (s = MLD_SLOTS - 1; s >= 0; s = s - 1) begin
-      retry_vec[s] = (sl_state_q[s] == MLD_RCV_SL_RETRY);
-      free_vec[s]  = (sl_state_q[s] == MLD_RCV_SL_FREE);
-      if (retry_vec[s]) begin
+    for (s1 = MLD_SLOTS - 1; s1 >= 0; s1 = s1 - 1) begin
+      retry_vec[s1] = (sl_state_q[s1] == MLD_RCV_SL_RETRY);
+      free_vec[s1]  = (sl_state_q[s1] == MLD_RCV_SL_FREE);
+      if (retry_vec[s1]) begin
         retry_any  = 1'b1;
-        retry_slot = s[MLD_SLOT_W-1:0];
+        retry_slot = s1[MLD_SLOT_W-1:0];
       end
-      if (free_vec[s]) begin
+      if (free_vec[s1]) begin
         free_any  = 1'b1;
-        free_slot = s[MLD_SLOT_W-1:0];
+        free_slot = s1[MLD_SLOT_W-1:0];
       end
     end
     load_ok = (!iss_valid_q || feed_iss_ready) && map_current && !map_bad && !fsm_dead;
@@ -466,10 +469,10 @@ module mld_rcv (
   always @* begin
     rel_any  = 1'b0;
     rel_pick = {MLD_SLOT_W{1'b0}};
-    for (s = MLD_SLOTS - 1; s >= 0; s = s - 1) begin
-      if (sl_state_q[s] == MLD_RCV_SL_REL) begin
+    for (s2 = MLD_SLOTS - 1; s2 >= 0; s2 = s2 - 1) begin
+      if (sl_state_q[s2] == MLD_RCV_SL_REL) begin
         rel_any  = 1'b1;
-        rel_pick = s[MLD_SLOT_W-1:0];
+        rel_pick = s2[MLD_SLOT_W-1:0];
       end
     end
   end
@@ -479,16 +482,16 @@ module mld_rcv (
   // Update the slot table
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (s = 0; s < MLD_SLOTS; s = s + 1) begin
-        sl_state_q[s] <= MLD_RCV_SL_FREE;
-        sl_tile_q[s]  <= {MLD_TC_W{1'b0}};
-        sl_role_q[s]  <= {ROLE_BUS{1'b0}};
-        sl_sel_q[s]   <= {SEL_BUS{1'b0}};
-        sl_expw_q[s]  <= 16'd0;
-        sl_class_q[s] <= MLD_VC_PASS;
-        sl_rfail_q[s] <= {PCOLS{1'b0}};
-        sl_ofail_q[s] <= {PCOLS{1'b0}};
-        sl_oeval_q[s] <= {PCOLS{1'b0}};
+      for (s3 = 0; s3 < MLD_SLOTS; s3 = s3 + 1) begin
+        sl_state_q[s3] <= MLD_RCV_SL_FREE;
+        sl_tile_q[s3]  <= {MLD_TC_W{1'b0}};
+        sl_role_q[s3]  <= {ROLE_BUS{1'b0}};
+        sl_sel_q[s3]   <= {SEL_BUS{1'b0}};
+        sl_expw_q[s3]  <= 16'd0;
+        sl_class_q[s3] <= MLD_VC_PASS;
+        sl_rfail_q[s3] <= {PCOLS{1'b0}};
+        sl_ofail_q[s3] <= {PCOLS{1'b0}};
+        sl_oeval_q[s3] <= {PCOLS{1'b0}};
       end
       sl_vrd_q     <= {MLD_SLOTS{1'b0}};
       sl_tend_q    <= {MLD_SLOTS{1'b0}};
@@ -526,11 +529,11 @@ module mld_rcv (
 
       // Drop the tiles of an aborted job
       if (cmd_abort_valid) begin
-        for (s = 0; s < MLD_SLOTS; s = s + 1) begin
-          if ((sl_state_q[s] != MLD_RCV_SL_FREE) && (sl_tile_q[s][MLD_TC_TAG] == cmd_abort_tag)) begin
-            sl_abort_q[s] <= 1'b1;
-            if ((sl_state_q[s] == MLD_RCV_SL_RETRY) || (sl_state_q[s] == MLD_RCV_SL_REL)) begin
-              sl_state_q[s] <= MLD_RCV_SL_FREE;
+        for (s3 = 0; s3 < MLD_SLOTS; s3 = s3 + 1) begin
+          if ((sl_state_q[s3] != MLD_RCV_SL_FREE) && (sl_tile_q[s3][MLD_TC_TAG] == cmd_abort_tag)) begin
+            sl_abort_q[s3] <= 1'b1;
+            if ((sl_state_q[s3] == MLD_RCV_SL_RETRY) || (sl_state_q[s3] == MLD_RCV_SL_REL)) begin
+              sl_state_q[s3] <= MLD_RCV_SL_FREE;
             end
           end
         end

@@ -44,9 +44,12 @@ module mld_rcv_map (
   reg [7:0] place;
   reg [7:0] logical;
   reg [1:0] offset;
-  integer p;
+  integer p0;
+  integer p1;
+  integer p2;
   integer l;
-  integer k;
+  integer k0;
+  integer k1;
 
   // Register the exclusion mask
   always @(posedge clk or negedge rst_n) begin
@@ -64,29 +67,29 @@ module mld_rcv_map (
   reg [  PCOLS:0] three_below;
   reg [PCOLS-1:0] under;
   always @* begin
-    for (p = 0; p <= PCOLS; p = p + 1) begin
+    for (p0 = 0; p0 <= PCOLS; p0 = p0 + 1) begin
       under = {PCOLS{1'b0}};
-      for (k = 0; k < PCOLS; k = k + 1) begin
-        under[k] = (k < p);
+      for (k0 = 0; k0 < PCOLS; k0 = k0 + 1) begin
+        under[k0] = (k0 < p0);
       end
-      one_below[p] = |(excl_q & under);
+      one_below[p0] = |(excl_q & under);
     end
-    for (p = 0; p <= PCOLS; p = p + 1) begin
+    for (p0 = 0; p0 <= PCOLS; p0 = p0 + 1) begin
       under = {PCOLS{1'b0}};
-      for (k = 0; k < PCOLS; k = k + 1) begin
-        under[k] = (k < p) && one_below[k];
+      for (k0 = 0; k0 < PCOLS; k0 = k0 + 1) begin
+        under[k0] = (k0 < p0) && one_below[k0];
       end
-      two_below[p] = |(excl_q & under);
+      two_below[p0] = |(excl_q & under);
     end
-    for (p = 0; p <= PCOLS; p = p + 1) begin
+    for (p0 = 0; p0 <= PCOLS; p0 = p0 + 1) begin
       under = {PCOLS{1'b0}};
-      for (k = 0; k < PCOLS; k = k + 1) begin
-        under[k] = (k < p) && two_below[k];
+      for (k0 = 0; k0 < PCOLS; k0 = k0 + 1) begin
+        under[k0] = (k0 < p0) && two_below[k0];
       end
-      three_below[p] = |(excl_q & under);
+      three_below[p0] = |(excl_q & under);
     end
-    for (p = 0; p < PCOLS; p = p + 1) begin
-      below_d[p] = three_below[p] ? 2'd3 : (two_below[p] ? 2'd2 : {1'b0, one_below[p]});
+    for (p0 = 0; p0 < PCOLS; p0 = p0 + 1) begin
+      below_d[p0] = three_below[p0] ? 2'd3 : (two_below[p0] ? 2'd2 : {1'b0, one_below[p0]});
     end
     total_d = three_below[PCOLS] ? 2'd3 : (two_below[PCOLS] ? 2'd2 : {1'b0, one_below[PCOLS]});
   end
@@ -96,14 +99,14 @@ module mld_rcv_map (
     if (!rst_n) begin
       count_excl_q <= {PCOLS{1'b1}};
       total <= 2'd0;
-      for (p = 0; p < PCOLS; p = p + 1) begin
-        below[p] <= 2'd0;
+      for (p1 = 0; p1 < PCOLS; p1 = p1 + 1) begin
+        below[p1] <= 2'd0;
       end
     end else begin
       count_excl_q <= excl_q;
       total <= total_d;
-      for (p = 0; p < PCOLS; p = p + 1) begin
-        below[p] <= below_d[p];
+      for (p1 = 0; p1 < PCOLS; p1 = p1 + 1) begin
+        below[p1] <= below_d[p1];
       end
     end
   end
@@ -112,27 +115,27 @@ module mld_rcv_map (
   always @* begin
     role_d = {PCOLS * MLD_ROLE_W{1'b0}};
     sel_d  = {PCOLS * MLD_SEL_W{1'b0}};
-    for (p = 0; p < PCOLS; p = p + 1) begin
-      place   = p[7:0] - {6'd0, below[p]};
+    for (p2 = 0; p2 < PCOLS; p2 = p2 + 1) begin
+      place   = p2[7:0] - {6'd0, below[p2]};
       logical = place;
       if ((total == 2'd2) && (place >= DATA_COLS - 8'd1)) begin
         logical = place + 8'd1;
       end
-      offset = p[1:0] - logical[1:0];
-      if (count_excl_q[p]) begin
-        role_d[p*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_OFF;
-      end else if ((total == 2'd0) && (p == PCOLS - 1)) begin
-        role_d[p*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_MIR;
-        sel_d[p*MLD_SEL_W+:MLD_SEL_W] = MLD_SEL_M1;
+      offset = p2[1:0] - logical[1:0];
+      if (count_excl_q[p2]) begin
+        role_d[p2*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_OFF;
+      end else if ((total == 2'd0) && (p2 == PCOLS - 1)) begin
+        role_d[p2*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_MIR;
+        sel_d[p2*MLD_SEL_W+:MLD_SEL_W] = MLD_SEL_M1;
       end else begin
         if (logical < DATA_COLS) begin
-          role_d[p*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_DATA;
+          role_d[p2*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_DATA;
         end else if (logical == DATA_COLS) begin
-          role_d[p*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_CSUM;
+          role_d[p2*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_CSUM;
         end else begin
-          role_d[p*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_MAG;
+          role_d[p2*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_MAG;
         end
-        sel_d[p*MLD_SEL_W+:MLD_SEL_W] = offset;
+        sel_d[p2*MLD_SEL_W+:MLD_SEL_W] = offset;
       end
     end
   end
@@ -141,9 +144,9 @@ module mld_rcv_map (
   always @* begin
     lane_d = {DCOLS * MLD_SEL_W{1'b0}};
     for (l = 0; l < DCOLS; l = l + 1) begin
-      for (k = 2; k >= 0; k = k - 1) begin
-        if (!count_excl_q[l+k] && (below[l+k] == k[1:0])) begin
-          lane_d[l*MLD_SEL_W+:MLD_SEL_W] = k[1:0];
+      for (k1 = 2; k1 >= 0; k1 = k1 - 1) begin
+        if (!count_excl_q[l+k1] && (below[l+k1] == k1[1:0])) begin
+          lane_d[l*MLD_SEL_W+:MLD_SEL_W] = k1[1:0];
         end
       end
     end

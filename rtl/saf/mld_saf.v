@@ -114,7 +114,9 @@ module mld_saf (
   output alarm_nonfatal_n;
   output [MLD_SAF_CAUSE_W-1:0] alarm_cause;
 
-  integer s;
+  integer s0;
+  integer s1;
+  integer s2;
   integer e;
 
   // Expected counts per slot
@@ -157,19 +159,19 @@ module mld_saf (
   // Capture the record, then form the array row count a cycle later
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (s = 0; s < MLD_SLOTS; s = s + 1) begin
-        exp_pass_q[s] <= {(MLD_TC_KLEN_W + 1) {1'b0}};
-        exp_rows_q[s] <= 10'd0;
-        exp_data_q[s] <= 9'd0;
-        exp_wr_q[s]   <= 16'd0;
-        exp_all_q[s]  <= {MLD_SAF_CNT_W{1'b0}};
+      for (s0 = 0; s0 < MLD_SLOTS; s0 = s0 + 1) begin
+        exp_pass_q[s0] <= {(MLD_TC_KLEN_W + 1) {1'b0}};
+        exp_rows_q[s0] <= 10'd0;
+        exp_data_q[s0] <= 9'd0;
+        exp_wr_q[s0]   <= 16'd0;
+        exp_all_q[s0]  <= {MLD_SAF_CNT_W{1'b0}};
       end
       sized_q <= {MLD_SLOTS{1'b0}};
     end else begin
-      for (s = 0; s < MLD_SLOTS; s = s + 1) begin
-        if (!sized_q[s]) begin
-          exp_all_q[s] <= exp_pass_q[s] * exp_rows_q[s];
-          sized_q[s]   <= 1'b1;
+      for (s0 = 0; s0 < MLD_SLOTS; s0 = s0 + 1) begin
+        if (!sized_q[s0]) begin
+          exp_all_q[s0] <= exp_pass_q[s0] * exp_rows_q[s0];
+          sized_q[s0]   <= 1'b1;
         end
       end
       if (issue) begin
@@ -185,12 +187,12 @@ module mld_saf (
   // Count elements at every tap
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (s = 0; s < MLD_SLOTS; s = s + 1) begin
-        cnt_feed_q[s] <= {MLD_SAF_CNT_W{1'b0}};
-        cnt_pea_q[s]  <= {MLD_SAF_CNT_W{1'b0}};
-        cnt_fin_q[s]  <= {MLD_SAF_CNT_W{1'b0}};
-        cnt_row_q[s]  <= {MLD_SAF_CNT_W{1'b0}};
-        cnt_wr_q[s]   <= {MLD_SAF_CNT_W{1'b0}};
+      for (s1 = 0; s1 < MLD_SLOTS; s1 = s1 + 1) begin
+        cnt_feed_q[s1] <= {MLD_SAF_CNT_W{1'b0}};
+        cnt_pea_q[s1]  <= {MLD_SAF_CNT_W{1'b0}};
+        cnt_fin_q[s1]  <= {MLD_SAF_CNT_W{1'b0}};
+        cnt_row_q[s1]  <= {MLD_SAF_CNT_W{1'b0}};
+        cnt_wr_q[s1]   <= {MLD_SAF_CNT_W{1'b0}};
       end
     end else begin
       if (feed_row_valid) begin
@@ -225,10 +227,10 @@ module mld_saf (
   always @* begin
     tcnt_any  = 1'b0;
     tcnt_pick = {MLD_SLOT_W{1'b0}};
-    for (s = MLD_SLOTS - 1; s >= 0; s = s - 1) begin
-      if (seen_vrd_q[s] && seen_tend_q[s]) begin
+    for (s2 = MLD_SLOTS - 1; s2 >= 0; s2 = s2 - 1) begin
+      if (seen_vrd_q[s2] && seen_tend_q[s2]) begin
         tcnt_any  = 1'b1;
-        tcnt_pick = s[MLD_SLOT_W-1:0];
+        tcnt_pick = s2[MLD_SLOT_W-1:0];
       end
     end
     tcnt_ok_d = (cnt_feed_q[tcnt_pick] == exp_all_q[tcnt_pick]) &&

@@ -99,9 +99,12 @@ module mld_vpu (
   output [MLD_SLOT_W-1:0] vpu_row_slot;
   output [MLD_SLOT_W-1:0] vpu_wr_slot;
 
-  integer s;
-  integer p;
-  integer j;
+  integer s0;
+  integer s1;
+  integer p0;
+  integer p1;
+  integer j0;
+  integer j1;
   integer w;
 
   // Tile table, captured on the issue handshake
@@ -347,12 +350,12 @@ module mld_vpu (
   always @* begin
     rot_data  = {POS * 32{1'b0}};
     rot_valid = {POS{1'b0}};
-    for (p = 0; p < POS; p = p + 1) begin
-      lane_index = p[6:0] - {2'd0, head_place};
-      for (j = 0; j < DCOLS; j = j + 1) begin
-        if (lane_index == j[6:0]) begin
-          rot_data[p*32+:32] = head_lanes[j*32+:32];
-          rot_valid[p] = (j < head_ncols);
+    for (p0 = 0; p0 < POS; p0 = p0 + 1) begin
+      lane_index = p0[6:0] - {2'd0, head_place};
+      for (j0 = 0; j0 < DCOLS; j0 = j0 + 1) begin
+        if (lane_index == j0[6:0]) begin
+          rot_data[p0*32+:32] = head_lanes[j0*32+:32];
+          rot_valid[p0] = (j0 < head_ncols);
         end
       end
     end
@@ -395,19 +398,19 @@ module mld_vpu (
     row_wmask = 16'd0;
     narrow_bytes = 256'd0;
     narrow_lanes = 8'd0;
-    for (j = 0; j < 32; j = j + 1) begin
-      p = (r_block ? 32 : 0) + j;
+    for (j1 = 0; j1 < 32; j1 = j1 + 1) begin
+      p1 = (r_block ? 32 : 0) + j1;
       if (r_wide) begin
-        if ((j >> 4) == (r_half ? 1 : 0)) begin
-          row_wdata[(j&15)*32+:32] = r_data_q[p*32+:32];
-          row_wmask[j&15] = r_mask_q[p];
+        if ((j1 >> 4) == (r_half ? 1 : 0)) begin
+          row_wdata[(j1&15)*32+:32] = r_data_q[p1*32+:32];
+          row_wmask[j1&15] = r_mask_q[p1];
         end
       end else if (r_half_word) begin
-        narrow_bytes[j*8+:8] = r_data_q[p*32+:8];
-        narrow_lanes[j>>2]   = narrow_lanes[j>>2] | r_mask_q[p];
+        narrow_bytes[j1*8+:8] = r_data_q[p1*32+:8];
+        narrow_lanes[j1>>2]   = narrow_lanes[j1>>2] | r_mask_q[p1];
       end else begin
-        row_wdata[j*16+:16] = r_data_q[p*32+:16];
-        row_wmask[j>>1] = row_wmask[j>>1] | r_mask_q[p];
+        row_wdata[j1*16+:16] = r_data_q[p1*32+:16];
+        row_wmask[j1>>1] = row_wmask[j1>>1] | r_mask_q[p1];
       end
     end
     if (r_half_word) begin
@@ -601,11 +604,11 @@ module mld_vpu (
   always @* begin
     tend_any  = 1'b0;
     tend_pick = {MLD_SLOT_W{1'b0}};
-    for (s = MLD_SLOTS - 1; s >= 0; s = s - 1) begin
-      if (sl_active_q[s] && !sl_sent_q[s] && (sl_rows_done_q[s] == sl_mrows_q[s]) &&
-          (sl_dump_done_q[s] == sl_dump_q[s])) begin
+    for (s0 = MLD_SLOTS - 1; s0 >= 0; s0 = s0 - 1) begin
+      if (sl_active_q[s0] && !sl_sent_q[s0] && (sl_rows_done_q[s0] == sl_mrows_q[s0]) &&
+          (sl_dump_done_q[s0] == sl_dump_q[s0])) begin
         tend_any  = 1'b1;
-        tend_pick = s[MLD_SLOT_W-1:0];
+        tend_pick = s0[MLD_SLOT_W-1:0];
       end
     end
   end
@@ -628,22 +631,22 @@ module mld_vpu (
       sl_clip_q    <= {MLD_SLOTS{1'b0}};
       sl_two_q     <= {MLD_SLOTS{1'b0}};
       sl_lost_q    <= {MLD_SLOTS{1'b0}};
-      for (s = 0; s < MLD_SLOTS; s = s + 1) begin
-        sl_place_q[s]     <= 5'd0;
-        sl_ncols_q[s]     <= {MLD_TC_NCOLS_W{1'b0}};
-        sl_mrows_q[s]     <= 9'd0;
-        sl_sbase_q[s]     <= {SPAW{1'b0}};
-        sl_dbase_q[s]     <= {SPAW{1'b0}};
-        sl_ofmt_q[s]      <= 3'd0;
-        sl_zp_q[s]        <= 8'd0;
-        sl_clo_q[s]       <= 8'd0;
-        sl_chi_q[s]       <= 8'd0;
-        sl_dump_q[s]      <= 16'd0;
-        sl_rows_done_q[s] <= 9'd0;
-        sl_dump_rx_q[s]   <= 16'd0;
-        sl_dump_done_q[s] <= 16'd0;
-        sl_wr_gen_q[s]    <= 16'd0;
-        sl_wr_acc_q[s]    <= 16'd0;
+      for (s1 = 0; s1 < MLD_SLOTS; s1 = s1 + 1) begin
+        sl_place_q[s1]     <= 5'd0;
+        sl_ncols_q[s1]     <= {MLD_TC_NCOLS_W{1'b0}};
+        sl_mrows_q[s1]     <= 9'd0;
+        sl_sbase_q[s1]     <= {SPAW{1'b0}};
+        sl_dbase_q[s1]     <= {SPAW{1'b0}};
+        sl_ofmt_q[s1]      <= 3'd0;
+        sl_zp_q[s1]        <= 8'd0;
+        sl_clo_q[s1]       <= 8'd0;
+        sl_chi_q[s1]       <= 8'd0;
+        sl_dump_q[s1]      <= 16'd0;
+        sl_rows_done_q[s1] <= 9'd0;
+        sl_dump_rx_q[s1]   <= 16'd0;
+        sl_dump_done_q[s1] <= 16'd0;
+        sl_wr_gen_q[s1]    <= 16'd0;
+        sl_wr_acc_q[s1]    <= 16'd0;
       end
       tend_valid_q   <= 1'b0;
       tend_slot_q    <= {MLD_SLOT_W{1'b0}};
@@ -665,10 +668,10 @@ module mld_vpu (
       if (dl_lost) begin
         sl_lost_q[dl_slot_q] <= 1'b1;
       end
-      for (s = 0; s < MLD_SLOTS; s = s + 1) begin
-        sl_dump_done_q[s] <= sl_dump_done_q[s] +
-            ((dl_lost && (dl_slot_q == s[MLD_SLOT_W-1:0])) ? {11'd0, dl_words} : 16'd0) +
-            ((wr_fire && (wr_slot_q == s[MLD_SLOT_W-1:0])) ? {11'd0, wr_words_q} : 16'd0);
+      for (s1 = 0; s1 < MLD_SLOTS; s1 = s1 + 1) begin
+        sl_dump_done_q[s1] <= sl_dump_done_q[s1] +
+            ((dl_lost && (dl_slot_q == s1[MLD_SLOT_W-1:0])) ? {11'd0, dl_words} : 16'd0) +
+            ((wr_fire && (wr_slot_q == s1[MLD_SLOT_W-1:0])) ? {11'd0, wr_words_q} : 16'd0);
       end
       if (wr_fire) begin
         sl_wr_acc_q[wr_slot_q] <= sl_wr_acc_q[wr_slot_q] + 16'd1;
