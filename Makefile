@@ -7,8 +7,10 @@ export TMPDIR ?= /tmp
 
 VERILATOR  ?= verilator
 VFLAGS     := -Wall --assert -Irtl/include
+JOBS       ?= 2
 VTBFLAGS   := --binary --timing --assert -Wno-fatal -Irtl/include -Idv/common \
-              --x-assign unique --x-initial unique -j 2 --build-jobs 2
+              --x-assign unique --x-initial unique -j $(JOBS) --build-jobs $(JOBS) \
+              --output-split 20000 --output-split-cfuncs 2000
 
 TESTS      :=
 LINT_TOPS  :=

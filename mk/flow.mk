@@ -27,3 +27,9 @@ lint-slang:
 elab:
 	@mkdir -p $(BUILD)/elab
 	@scripts/elab.sh $(BUILD)/elab
+
+# Elaborate the full-size build too, outside CI because it takes about ten minutes
+.PHONY: elab-full
+elab-full:
+	@mkdir -p $(BUILD)/elab
+	@ELAB_SIZES="8:8:64 32:32:512" scripts/elab.sh $(BUILD)/elab

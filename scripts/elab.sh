@@ -4,15 +4,15 @@ set -euo pipefail
 out="$1"
 export TMPDIR=/tmp
 files=$(grep -v '^\s*//' rtl/mld_top.f | grep -v '^\s*$' | tr '\n' ' ')
-for size in "8 8 64" "32 32 512"; do
-  set -- ${size}
+sizes="${ELAB_SIZES:-8:8:64}"
+for size in ${sizes}; do
+  set -- ${size//:/ }
   tag="r$1c$2"
   echo "[elab] rows=$1 dcols=$2 spm=$3 KiB"
   cat > "${out}/elab_${tag}.ys" <<YS
 read_slang -I rtl/include --top mld_top -G ROWS=$1 -G DCOLS=$2 -G SPM_KIB=$3 -G AW=40 ${files}
 hierarchy -check -top mld_top
 proc
-opt_clean
 tee -o ${out}/latches_${tag}.txt select -list t:\$dlatch t:\$adlatch t:\$dlatchsr
 check -assert
 YS
