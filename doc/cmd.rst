@@ -326,3 +326,17 @@ counters and the fatal stop. The bound checkers run in both unit tests.
    * - ``cmd_regs_header``
      - none
      - passes, header and RTL offsets and error codes match the specification
+
+A generic Yosys synthesis of ``mld_cmd`` at the full size (``synth -flatten``,
+no cell library) gives these figures. They are a size guide, not an ASAP7
+result, and no timing was run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Value
+   * - cells
+     - 37114
+   * - flip-flops
+     - 8263
