@@ -232,7 +232,7 @@ Every other word of the record is zero. mld_vpu builds the record in the
 tile's staging buffer after the two image areas, so the record of a tile is
 at ``SBASE + DBASE``, where ``DBASE`` in ``cmd_vcfg`` is the offset
 ``2 * M_t * 32 * obytes``. The planner stores the record as one transfer of
-32 runs of 128 bytes after the tile's images.
+64 runs of 64 bytes after the tile's images.
 
 The validator sizes the dump region for narrowed stripes, ``ceil(M/M_t) *
 ceil(N/(DCOLS-1)) * 4096`` bytes, so a job never fails WINDOW because of a
