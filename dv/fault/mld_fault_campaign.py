@@ -63,11 +63,10 @@ def make_operands(fmt, size, limit, rng):
     if fmt == FMT_INT8:
         a = rng.integers(-128, 128, (size, size)).astype(np.int8)
         b = rng.integers(-128, 128, (size, size)).astype(np.int8)
-        return (a.view(np.uint8).astype(np.uint16), b.view(np.uint8).astype(np.uint16),
-                a.astype(np.float64), b.astype(np.float64))
-    a_codes, a_values = to_codes(rng.uniform(-limit, limit, (size, size)), fmt)
-    b_codes, b_values = to_codes(rng.uniform(-limit, limit, (size, size)), fmt)
-    return a_codes, b_codes, a_values.astype(np.float64), b_values.astype(np.float64)
+        return a.view(np.uint8).astype(np.uint16), b.view(np.uint8).astype(np.uint16)
+    a_codes, _ = to_codes(rng.uniform(-limit, limit, (size, size)), fmt)
+    b_codes, _ = to_codes(rng.uniform(-limit, limit, (size, size)), fmt)
+    return a_codes, b_codes
 
 
 # Operand values
@@ -164,13 +163,11 @@ class Pass:
 
 
 class Tile:
-    def __init__(self, name, fmt, a_codes, b_codes, a_values, b_values):
+    def __init__(self, name, fmt, a_codes, b_codes):
         self.name = name
         self.fmt = fmt
         self.a_codes = a_codes
         self.b_codes = b_codes
-        self.a_values = a_values
-        self.b_values = b_values
         self.passes = []
 
 
@@ -453,14 +450,13 @@ def main():
         if args.only not in name:
             continue
         rng = np.random.default_rng(args.seed + 101 * index)
-        a_codes, b_codes, a_values, b_values = make_operands(fmt, size, limit, rng)
+        a_codes, b_codes = make_operands(fmt, size, limit, rng)
         indices = []
         for first in range(0, size, DCOLS):
             last = min(size, first + DCOLS)
             if args.pcol >= last - first:
                 continue
-            tile = Tile("%s cols %d-%d" % (name, first, last - 1), fmt, a_codes, b_codes[:, first:last].copy(),
-                        a_values, b_values[:, first:last])
+            tile = Tile("%s cols %d-%d" % (name, first, last - 1), fmt, a_codes, b_codes[:, first:last].copy())
             record_tile(model, tile, args.pcol)
             indices.append(len(tiles))
             tiles.append(tile)

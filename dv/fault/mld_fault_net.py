@@ -165,7 +165,6 @@ class FaultSim:
             np.bitwise_or(values, mask[1], out=values)
 
     def run(self, stimulus, inputs, output, progress=None):
-        """stimulus: cycles x len(inputs) bits; returns cycles x slots output words"""
         sim = self.sim
         width = len(output)
         cycles = stimulus.shape[0]
