@@ -365,16 +365,19 @@ module mld_dma (
 
   reg [MLD_DMA_SLOT_W-1:0] ld_free_slot;
   reg [MLD_DMA_SLOT_W-1:0] st_free_slot;
-  integer slot;
+  integer slot0;
+  integer slot1;
+  integer slot2;
+  integer slot3;
   always @* begin
     ld_free_slot = {MLD_DMA_SLOT_W{1'b0}};
     st_free_slot = {MLD_DMA_SLOT_W{1'b0}};
-    for (slot = MLD_DMA_SLOTS - 1; slot >= 0; slot = slot - 1) begin
-      if (!ld_used_q[slot]) begin
-        ld_free_slot = slot[MLD_DMA_SLOT_W-1:0];
+    for (slot0 = MLD_DMA_SLOTS - 1; slot0 >= 0; slot0 = slot0 - 1) begin
+      if (!ld_used_q[slot0]) begin
+        ld_free_slot = slot0[MLD_DMA_SLOT_W-1:0];
       end
-      if (!st_used_q[slot]) begin
-        st_free_slot = slot[MLD_DMA_SLOT_W-1:0];
+      if (!st_used_q[slot0]) begin
+        st_free_slot = slot0[MLD_DMA_SLOT_W-1:0];
       end
     end
   end
@@ -772,9 +775,9 @@ module mld_dma (
   reg [MLD_DMA_SLOTS-1:0] ld_retire;
   reg [MLD_DMA_SLOTS-1:0] st_retire;
   always @* begin
-    for (slot = 0; slot < MLD_DMA_SLOTS; slot = slot + 1) begin
-      ld_retire[slot] = ld_used_q[slot] && ld_issued_q[slot] && (ld_out_q[slot] == {OUT_W{1'b0}});
-      st_retire[slot] = st_used_q[slot] && st_issued_q[slot] && (st_out_q[slot] == {OUT_W{1'b0}});
+    for (slot1 = 0; slot1 < MLD_DMA_SLOTS; slot1 = slot1 + 1) begin
+      ld_retire[slot1] = ld_used_q[slot1] && ld_issued_q[slot1] && (ld_out_q[slot1] == {OUT_W{1'b0}});
+      st_retire[slot1] = st_used_q[slot1] && st_issued_q[slot1] && (st_out_q[slot1] == {OUT_W{1'b0}});
     end
   end
 
@@ -786,18 +789,18 @@ module mld_dma (
     pick_valid = 1'b0;
     pick_store_side = 1'b0;
     pick_slot = {MLD_DMA_SLOT_W{1'b0}};
-    for (slot = MLD_DMA_SLOTS - 1; slot >= 0; slot = slot - 1) begin
-      if (st_retire[slot]) begin
+    for (slot2 = MLD_DMA_SLOTS - 1; slot2 >= 0; slot2 = slot2 - 1) begin
+      if (st_retire[slot2]) begin
         pick_valid = 1'b1;
         pick_store_side = 1'b1;
-        pick_slot = slot[MLD_DMA_SLOT_W-1:0];
+        pick_slot = slot2[MLD_DMA_SLOT_W-1:0];
       end
     end
-    for (slot = MLD_DMA_SLOTS - 1; slot >= 0; slot = slot - 1) begin
-      if (ld_retire[slot]) begin
+    for (slot2 = MLD_DMA_SLOTS - 1; slot2 >= 0; slot2 = slot2 - 1) begin
+      if (ld_retire[slot2]) begin
         pick_valid = 1'b1;
         pick_store_side = 1'b0;
-        pick_slot = slot[MLD_DMA_SLOT_W-1:0];
+        pick_slot = slot2[MLD_DMA_SLOT_W-1:0];
       end
     end
   end
@@ -827,24 +830,24 @@ module mld_dma (
       st_used_q   <= {MLD_DMA_SLOTS{1'b0}};
       st_issued_q <= {MLD_DMA_SLOTS{1'b0}};
       st_tag_q    <= {MLD_DMA_SLOTS{1'b0}};
-      for (slot = 0; slot < MLD_DMA_SLOTS; slot = slot + 1) begin
-        ld_out_q[slot]   <= {OUT_W{1'b0}};
-        ld_err_q[slot]   <= MLD_ERR_NONE;
-        st_out_q[slot]   <= {OUT_W{1'b0}};
-        st_err_q[slot]   <= MLD_ERR_NONE;
-        st_beats_q[slot] <= 16'd0;
+      for (slot3 = 0; slot3 < MLD_DMA_SLOTS; slot3 = slot3 + 1) begin
+        ld_out_q[slot3]   <= {OUT_W{1'b0}};
+        ld_err_q[slot3]   <= MLD_ERR_NONE;
+        st_out_q[slot3]   <= {OUT_W{1'b0}};
+        st_err_q[slot3]   <= MLD_ERR_NONE;
+        st_beats_q[slot3] <= 16'd0;
       end
     end else begin
-      for (slot = 0; slot < MLD_DMA_SLOTS; slot = slot + 1) begin
-        ld_out_q[slot] <= ld_out_q[slot]
-                        + {{(OUT_W - 1) {1'b0}}, ld_burst_take && (ld_burst_slot == slot[MLD_DMA_SLOT_W-1:0])}
-                        - {{(OUT_W - 1) {1'b0}}, ld_burst_done && (ld_burst_done_slot == slot[MLD_DMA_SLOT_W-1:0])};
-        st_out_q[slot] <= st_out_q[slot]
-                        + {{(OUT_W - 1) {1'b0}}, st_burst_take && (st_burst_slot == slot[MLD_DMA_SLOT_W-1:0])}
-                        - {{(OUT_W - 1) {1'b0}}, st_burst_done && (st_burst_done_slot == slot[MLD_DMA_SLOT_W-1:0])}
-                        - {{(OUT_W - 1) {1'b0}}, drop_valid && (drop_slot == slot[MLD_DMA_SLOT_W-1:0])};
-        if (w_beat_valid && (w_beat_slot == slot[MLD_DMA_SLOT_W-1:0])) begin
-          st_beats_q[slot] <= st_beats_q[slot] + 16'd1;
+      for (slot3 = 0; slot3 < MLD_DMA_SLOTS; slot3 = slot3 + 1) begin
+        ld_out_q[slot3] <= ld_out_q[slot3]
+                        + {{(OUT_W - 1) {1'b0}}, ld_burst_take && (ld_burst_slot == slot3[MLD_DMA_SLOT_W-1:0])}
+                        - {{(OUT_W - 1) {1'b0}}, ld_burst_done && (ld_burst_done_slot == slot3[MLD_DMA_SLOT_W-1:0])};
+        st_out_q[slot3] <= st_out_q[slot3]
+                        + {{(OUT_W - 1) {1'b0}}, st_burst_take && (st_burst_slot == slot3[MLD_DMA_SLOT_W-1:0])}
+                        - {{(OUT_W - 1) {1'b0}}, st_burst_done && (st_burst_done_slot == slot3[MLD_DMA_SLOT_W-1:0])}
+                        - {{(OUT_W - 1) {1'b0}}, drop_valid && (drop_slot == slot3[MLD_DMA_SLOT_W-1:0])};
+        if (w_beat_valid && (w_beat_slot == slot3[MLD_DMA_SLOT_W-1:0])) begin
+          st_beats_q[slot3] <= st_beats_q[slot3] + 16'd1;
         end
       end
 
