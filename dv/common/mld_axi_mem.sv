@@ -256,6 +256,8 @@ module mld_axi_mem #(
     b_q.delete(pick);
   endfunction
 
+  bit trace = $test$plusargs("trace_axi");
+
   // Request, data and response engine
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,6 +292,8 @@ module mld_axi_mem #(
         burst.ready_at = ctl.cycle + ctl.rd_latency + (ctl.rd_jitter > 0 ? $urandom % ctl.rd_jitter : 0);
         burst.serial = serial++;
         match_inject(0, burst);
+        if (trace)
+          $display("[axi_mem] %0d: AR id %0d addr 0x%0h len %0d", ctl.cycle, arid, araddr, arlen);
         rd_q.push_back(burst);
         ctl.rd_bursts++;
         if (rd_q.size() > ctl.rd_outstanding_max) ctl.rd_outstanding_max = rd_q.size();
@@ -308,6 +312,8 @@ module mld_axi_mem #(
         burst.data.delete();
         burst.strb.delete();
         match_inject(1, burst);
+        if (trace)
+          $display("[axi_mem] %0d: AW id %0d addr 0x%0h len %0d", ctl.cycle, awid, awaddr, awlen);
         aw_q.push_back(burst);
         ctl.wr_bursts++;
       end

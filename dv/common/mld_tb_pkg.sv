@@ -113,7 +113,9 @@ package mld_tb_pkg;
     inject_t injects[$];
     longint  last_inject_addr = -1;
 
+    // A run with +axi_calm keeps the memory ideal, to tell timing faults from data faults
     function void set_random(int ready_pct, int gap_pct, bit mix);
+      if ($test$plusargs("axi_calm")) return;
       ar_ready_pct = ready_pct;
       aw_ready_pct = ready_pct;
       w_ready_pct  = ready_pct;
@@ -193,6 +195,7 @@ package mld_tb_pkg;
     input int rows,
     input int dcols,
     input int spm_kib,
+    input int m_tile,
     input int fmap_lo,
     input int fmap_hi
   );
@@ -204,6 +207,7 @@ package mld_tb_pkg;
   import "DPI-C" function longint sb_dump_bytes(input int handle);
   import "DPI-C" function void sb_release(input int handle);
   import "DPI-C" function int sb_status_written(input int handle);
+  import "DPI-C" function void sb_revert(input int handle);
   import "DPI-C" function int sb_partial_check(input int handle);
   import "DPI-C" function void sb_expect_status(
     input int handle,

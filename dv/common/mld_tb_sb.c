@@ -23,11 +23,13 @@ typedef struct {
   int used;
   uint64_t desc_addr;
   uint64_t c_lo, c_hi;
+  uint32_t m, n, obytes;
   uint64_t s_addr;
   uint64_t d_lo, d_hi;
   int code;
   int status_written;
   uint8_t *c_before;
+  uint8_t *d_before;
   unsigned int st[MLD_ST_WORDS];
 } sb_job_t;
 
@@ -63,8 +65,8 @@ static int fmt_bytes(int ofmt) {
 }
 
 // Run the model on the expected image and record the regions it may write
-int sb_submit(long long desc_addr, int ring_index, int rows, int dcols, int spm_kib, int fmap_lo,
-              int fmap_hi) {
+int sb_submit(long long desc_addr, int ring_index, int rows, int dcols, int spm_kib, int m_tile,
+              int fmap_lo, int fmap_hi) {
   uint8_t *golden = tbmem_golden();
   uint64_t size = tbmem_image_size();
   uint8_t desc[128];
@@ -97,6 +99,9 @@ int sb_submit(long long desc_addr, int ring_index, int rows, int dcols, int spm_
   int ofmt = (w0 >> 12) & 7;
   job->c_lo = addr_at(desc, 8);
   job->c_hi = job->c_lo + (uint64_t)((n + 31) / 32) * m * 32 * fmt_bytes(ofmt);
+  job->m = m;
+  job->n = n;
+  job->obytes = (uint32_t)fmt_bytes(ofmt);
   job->s_addr = addr_at(desc, 12);
   job->d_lo = addr_at(desc, 14);
   job->d_hi = job->d_lo;
@@ -108,7 +113,7 @@ int sb_submit(long long desc_addr, int ring_index, int rows, int dcols, int spm_
   opt[MLD_JOB_ROWS] = rows;
   opt[MLD_JOB_DCOLS] = dcols;
   opt[MLD_JOB_SPM_KIB] = spm_kib;
-  opt[MLD_JOB_MT] = 0;
+  opt[MLD_JOB_MT] = m_tile;
   opt[MLD_JOB_RING_INDEX] = ring_index;
   opt[MLD_JOB_FMAP_LO] = fmap_lo;
   opt[MLD_JOB_FMAP_HI] = fmap_hi;
@@ -129,8 +134,30 @@ int sb_submit(long long desc_addr, int ring_index, int rows, int dcols, int spm_
   job->status_written = memcmp(before + job->s_addr, golden + job->s_addr, 32) != 0;
   job->c_before = (uint8_t *)malloc(job->c_hi - job->c_lo);
   memcpy(job->c_before, before + job->c_lo, job->c_hi - job->c_lo);
-  free(before);
   job->d_hi = (job->d_hi + 31) & ~(uint64_t)31;
+  if (job->d_hi > job->d_lo) {
+    job->d_before = (uint8_t *)malloc(job->d_hi - job->d_lo);
+    memcpy(job->d_before, before + job->d_lo, job->d_hi - job->d_lo);
+  }
+  free(before);
+
+  // Cross-check the model on INT8 jobs with raw output by a plain matrix product
+  if (job->code == 0 && ofmt == MLD_MODEL_OFMT_INT32 && ((w0 >> 8) & 15) == 0) {
+    uint64_t a_addr = addr_at(desc, 4), b_addr = addr_at(desc, 6);
+    uint32_t k_len = word_at(desc, 8) & 0xFFFF;
+    int wrong = 0;
+    for (uint32_t i = 0; i < m; i++)
+      for (uint32_t j = 0; j < n; j++) {
+        uint32_t sum = 0;
+        for (uint32_t k = 0; k < k_len; k++) {
+          int8_t a = (int8_t)golden[a_addr + ((uint64_t)(k / 32) * m + i) * 32 + k % 32];
+          int8_t b = (int8_t)golden[b_addr + ((uint64_t)(j / 32) * k_len + k) * 32 + j % 32];
+          sum += (uint32_t)(a * b);
+        }
+        if (word_at(golden, job->c_lo + (((uint64_t)(j / 32) * m + i) * 32 + j % 32) * 4) != sum) wrong++;
+      }
+    if (wrong) printf("[sb] MODEL DISAGREES with the plain INT8 product in %d elements\n", wrong);
+  }
 
   name_region(job->c_lo, job->c_hi, "C");
   name_region(job->s_addr, job->s_addr + 32, "status");
@@ -152,7 +179,9 @@ int sb_status_written(int handle) { return jobs[handle].status_written; }
 void sb_release(int handle) {
   if (handle < 0 || handle >= MAX_JOBS) return;
   free(jobs[handle].c_before);
+  free(jobs[handle].d_before);
   jobs[handle].c_before = NULL;
+  jobs[handle].d_before = NULL;
   jobs[handle].used = 0;
 }
 
@@ -181,6 +210,14 @@ void sb_expect_status(int handle, int word, int value) {
   sb_job_t *job = &jobs[handle];
   uint8_t *golden = tbmem_golden();
   for (int b = 0; b < 4; b++) golden[job->s_addr + 4 * word + b] = ((uint32_t)value >> (8 * b)) & 0xFF;
+}
+
+// Undo the model's outputs for a job that the specification rejects
+void sb_revert(int handle) {
+  sb_job_t *job = &jobs[handle];
+  uint8_t *golden = tbmem_golden();
+  memcpy(golden + job->c_lo, job->c_before, job->c_hi - job->c_lo);
+  if (job->d_before) memcpy(golden + job->d_lo, job->d_before, job->d_hi - job->d_lo);
 }
 
 // Accept the design's C and dump bytes for a job that ended with an error
@@ -219,9 +256,35 @@ int sb_compare(long long lo, long long hi, int quiet) {
   return mismatches;
 }
 
+// Name the element of C that a byte belongs to
+static void c_element(const sb_job_t *job, uint64_t addr, uint32_t *row, uint32_t *col) {
+  uint64_t offset = addr - job->c_lo;
+  uint64_t block_bytes = (uint64_t)job->m * 32 * job->obytes;
+  uint64_t within = offset % block_bytes;
+  *row = (uint32_t)(within / (32 * job->obytes));
+  *col = (uint32_t)(offset / block_bytes * 32 + (within % (32 * job->obytes)) / job->obytes);
+}
+
 int sb_job_compare(int handle) {
   sb_job_t *job = &jobs[handle];
-  int bad = sb_compare((long long)job->c_lo, (long long)job->c_hi, 0);
+  uint8_t *image = tbmem_image();
+  uint8_t *golden = tbmem_golden();
+  int bad = 0;
+  for (uint64_t a = job->c_lo; a < job->c_hi; a += job->obytes) {
+    uint32_t row, col, expected = 0, seen = 0;
+    if (!memcmp(image + a, golden + a, job->obytes)) continue;
+    for (int b = (int)job->obytes - 1; b >= 0; b--) {
+      expected = expected << 8 | golden[a + b];
+      seen = seen << 8 | image[a + b];
+    }
+    c_element(job, a, &row, &col);
+    if (bad < MAX_REPORT)
+      printf("[sb] MISMATCH C[%u][%u]%s at 0x%llx: expected 0x%0*x, seen 0x%0*x\n", row, col,
+             col >= job->n ? " (padding)" : "", (unsigned long long)a, 2 * job->obytes, expected,
+             2 * job->obytes, seen);
+    bad++;
+  }
+  if (bad > MAX_REPORT) printf("[sb] ... %d mismatching elements of C in all\n", bad);
   bad += sb_compare((long long)job->s_addr, (long long)job->s_addr + 32, 0);
   if (job->d_hi > job->d_lo) bad += sb_compare((long long)job->d_lo, (long long)job->d_hi, 0);
   return bad;

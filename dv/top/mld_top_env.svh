@@ -119,9 +119,26 @@ class mld_top_env;
     return ($countones({fmap_hi, fmap_lo}) == 2) ? dcols - 1 : dcols;
   endfunction
 
+  // Tile height chosen by the planner from the scratchpad region plan
+  function int tile_height(desc_t d);
+    longint half = longint'(spm_kib) * 512;
+    longint k_blocks = blocks(d.k);
+    longint params = (d.ofmt == OFMT_INT32 || d.ofmt == OFMT_FP32) ? 0 : blocks(d.n) * 384;
+    longint b_buffer = k_blocks * 32 * 32 * elem_bytes(d.fmt_b);
+    int heights[6] = '{256, 128, 64, 32, 16, 8};
+    foreach (heights[i]) begin
+      longint a_buffer = heights[i] * k_blocks * 32 * elem_bytes(d.fmt_a);
+      longint staging = 2 * heights[i] * 32 * out_bytes(d.ofmt) + (d.dump ? 4096 : 0);
+      if (params + 3 * b_buffer + 2 * a_buffer + 4 * staging <= half) return heights[i];
+      if (params + 2 * b_buffer + 2 * a_buffer + 2 * staging <= half) return heights[i];
+    end
+    return 8;
+  endfunction
+
+  // Dump extent as the validator sizes it, for narrowed stripes
   function longint dump_bytes(desc_t d);
-    longint m_tiles = (d.m + 255) / 256;
-    return m_tiles * ((d.n + stripe_width() - 1) / stripe_width()) * 4096;
+    longint m_tiles = (d.m + tile_height(d) - 1) / tile_height(d);
+    return m_tiles * ((d.n + dcols - 2) / (dcols - 1)) * 4096;
   endfunction
 
   // Build a GEMM job with fresh operands
@@ -166,14 +183,23 @@ class mld_top_env;
     foreach (words[i]) tbmem_wr32(slot + 4 * i, words[i]);
     job.desc_addr = slot;
     job.index = ring_head;
-    job.handle = sb_submit(slot, ring_head, rows, dcols, spm_kib, fmap_lo, fmap_hi);
+    job.handle = sb_submit(slot, ring_head, rows, dcols, spm_kib, tile_height(job.d), fmap_lo,
+                           fmap_hi);
     if (job.handle < 0) $fatal(1, "scoreboard refused the job");
     job.model_code = sb_code(job.handle);
     foreach (job.st[i]) job.st[i] = sb_st_word(job.handle, i);
     if (job.expect_code < 0) job.expect_code = job.model_code;
-    else if (job.expect_code < ERR_FETCH && job.model_code != job.expect_code)
+    else if (job.expect_code < ERR_FETCH && job.model_code != job.expect_code) begin
+      // Predict the rejected job from the specification instead of the model
       fail($sformatf("model gives code %s for a job that must give %s", err_name(job.model_code),
                      err_name(job.expect_code)));
+      sb_revert(job.handle);
+      sb_expect_status(job.handle, 0, job.expect_code | 32'h100 | (job.index << 16));
+      sb_expect_status(job.handle, 1, job.d.cookie);
+      sb_expect_status(job.handle, 2, slot[31:0]);
+      sb_expect_status(job.handle, 3, 32'(slot[39:32]));
+      for (int w = 4; w < 8; w++) sb_expect_status(job.handle, w, 0);
+    end
     if (job.d.dump) tbmem_region_add(job.d.d_addr, job.d.d_addr + dump_bytes(job.d));
     if (job.expect_code == ERR_NONE) begin
       fmap_lo = job.st[13];
@@ -241,7 +267,7 @@ class mld_top_env;
       end
     end
     bad = sb_job_compare(job.handle);
-    if (bad) fail($sformatf("job %0d: %0d output bytes differ from the model", job.index, bad));
+    if (bad) fail($sformatf("job %0d: %0d output elements or bytes differ from the model", job.index, bad));
 
     if (check_regs && job.expect_code != ERR_NONE) begin
       reg_expect("ERR_CODE", REG_ERR_CODE, job.expect_code);

@@ -189,7 +189,8 @@ module mld_top_tb;
   always @(posedge clk) begin
     if (!rst_n) top.edges_since_release = 0;
     else if (top.edges_since_release < 3) top.edges_since_release++;
-    if (!rst_n || top.edges_since_release <= 2) begin
+    // Skip the first edge, where flops with random initial state have not yet seen reset
+    if ((!rst_n || top.edges_since_release <= 2) && top.cycles > 1) begin
       if (axil.awready !== 1'b0 || axil.wready !== 1'b0 || axil.arready !== 1'b0) begin
         if (top.guard_violations < 5)
           $display("[tb] ERROR %0d: register port ready (aw %b w %b ar %b) during reset",
@@ -228,6 +229,10 @@ module mld_top_tb;
   // Run the test named on the command line
   initial begin
     mld_top_tests env;
+
+    // Assert reset with an edge at time 0 so that asynchronous resets act at once
+    top.rst_n = 1'b1;
+    #1;
     top.rst_n = 1'b0;
     env = new(axil, top, ROWS, DCOLS, SPM_KIB, AW);
     env.main();

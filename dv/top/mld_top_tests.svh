@@ -196,7 +196,7 @@ class mld_top_tests extends mld_top_env;
     start_test();
     reg_write(REG_IRQ_ENABLE, 32'h3);
 
-    for (int c = 0; c < 20; c++) begin
+    for (int c = 0; c < 22; c++) begin
       mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 16, 16, 16);
       mld_job good;
       string what;
@@ -221,6 +221,8 @@ class mld_top_tests extends mld_top_env;
         17: begin what = "reserved word 27"; job.d.extra_word = 27; job.d.extra_bits = 32'h8000_0000; job.expect_code = ERR_RESERVED; end
         18: begin what = "ZERO and RESERVED together"; job.d.m = 0; job.d.extra_word = 22; job.d.extra_bits = 1; job.expect_code = ERR_ZERO; end
         19: begin what = "FETCH"; job.expect_code = ERR_FETCH; end
+        20: begin what = "K one block past the limit"; job.d.k = (spm_kib == 64 ? 256 : 2592) + 32; job.expect_code = ERR_LIMIT; end
+        21: begin what = "N past the limit"; job.d.n = (spm_kib == 64 ? 512 : 4096) + 8; job.expect_code = ERR_LIMIT; end
         default: ;
       endcase
       $display("[tb] %0d: case %0d, %s", top.cycles, c, what);
@@ -248,7 +250,7 @@ class mld_top_tests extends mld_top_env;
       // Check the error interrupt and clear it
       reg_read(REG_IRQ_STATUS, data);
       if (!data[IRQ_ERROR]) fail($sformatf("case %0d: IRQ_STATUS 0x%0h without the error bit", c, data));
-      if (top.irq !== 1'b1) fail($sformatf("case %0d: top.irq low with the error bit enabled", c));
+      if (top.irq !== 1'b1) fail($sformatf("case %0d: irq low with the error bit enabled", c));
       reg_write(REG_IRQ_STATUS, data);
       reg_expect("IRQ_STATUS after clear", REG_IRQ_STATUS, 0);
 
@@ -445,7 +447,7 @@ class mld_top_tests extends mld_top_env;
       end while (!hit && waited < 100);
       axil.rready = 1'b0;
       expect_eq("ID read right after reset", data, 32'h4D4C_4430);
-      if (waited > 10) fail($sformatf("register read took %0d top.cycles after reset", waited));
+      if (waited > 10) fail($sformatf("register read took %0d cycles after reset", waited));
     end
     ring_setup(8);
     begin
@@ -520,7 +522,7 @@ class mld_top_tests extends mld_top_env;
       if (!data[IRQ_DONE]) fail($sformatf("IRQ_STATUS 0x%0h without the done bit", data));
       reg_write(REG_IRQ_STATUS, 32'h1);
       wait_cycles(4);
-      if (top.irq !== 1'b0) fail("top.irq still high after clearing IRQ_STATUS");
+      if (top.irq !== 1'b0) fail("irq still high after clearing IRQ_STATUS");
     end
 
     // An error sets its own bit, which is masked until enabled
@@ -531,13 +533,13 @@ class mld_top_tests extends mld_top_env;
       run_job(job);
       reg_read(REG_IRQ_STATUS, data);
       if (!data[IRQ_ERROR]) fail($sformatf("IRQ_STATUS 0x%0h without the error bit", data));
-      if (top.irq !== 1'b0) fail("top.irq high for a masked error");
+      if (top.irq !== 1'b0) fail("irq high for a masked error");
       reg_write(REG_IRQ_ENABLE, 32'h2);
       wait_cycles(4);
-      if (top.irq !== 1'b1) fail("top.irq low with the error bit enabled");
+      if (top.irq !== 1'b1) fail("irq low with the error bit enabled");
       reg_write(REG_IRQ_STATUS, 32'h2);
       wait_cycles(4);
-      if (top.irq !== 1'b0) fail("top.irq still high after clearing the error bit");
+      if (top.irq !== 1'b0) fail("irq still high after clearing the error bit");
     end
 
     // CTRL.enable holds descriptors back
@@ -577,13 +579,13 @@ class mld_top_tests extends mld_top_env;
       wait_idle();
       check_job(job);
       reg_write(REG_IRQ_STATUS, 32'h1);
-      $display("[tb] %0d: 256x256x256 with check rows %s: %0d top.cycles", top.cycles, pass == 1 ? "off" : "on",
+      $display("[tb] %0d: 256x256x256 with check rows %s: %0d cycles", top.cycles, pass == 1 ? "off" : "on",
                spent[pass]);
     end
 
     peak_pct  = 100.0 * 16384.0 / spent[0];
     check_pct = 100.0 * (spent[0] - spent[1]) / spent[1];
-    $display("FIGURE perf_256: %0d top.cycles from doorbell to completion, %.1f%% of peak, checking costs %.2f%% (%0d top.cycles without check rows)",
+    $display("FIGURE perf_256: %0d cycles from doorbell to completion, %.1f%% of peak, checking costs %.2f%% (%0d cycles without check rows)",
              spent[0], peak_pct, check_pct, spent[1]);
     if (peak_pct < 85.0) fail($sformatf("throughput %.1f%% of peak is below 85%%", peak_pct));
     if (check_pct > 3.0) fail($sformatf("checking costs %.2f%%, above 3%%", check_pct));
