@@ -396,7 +396,7 @@ Error codes
      - M, N or K is zero
    * - 0x06
      - LIMIT
-     - a size exceeds the limits in Limits
+     - a size exceeds the limits of the planner (cmd.rst, Limits)
    * - 0x07
      - ALIGN
      - an address is not 32-byte aligned, or the status address is not 32-byte aligned
@@ -435,3 +435,23 @@ When several checks fail, the lowest code is reported. The error address is
 the descriptor address for codes 0x01 to 0x0A, the address of the failing
 beat's burst for codes 0x10 to 0x14, and the scratchpad byte address for
 0x20.
+
+Scratchpad collisions
+---------------------
+
+Requests from different clients to the same scratchpad address always meet
+in one bank, so they are never accepted in the same cycle. The bank serves
+them in its arbitration order (a forced scrub, then clients that have waited
+four or more cycles, then the feed, the DMA, the post-processor write, the
+post-processor read and an idle scrub), and the request served later sees
+the result of the earlier one. The planner never gives one buffer to two
+clients at once, so this order matters only for a faulty job.
+
+Memory port collisions
+----------------------
+
+Reads and writes of different jobs use the same memory port. Their order is
+free, except that a job with the barrier flag issues no load before every
+write of earlier jobs has been acknowledged, and status records are written
+in ring order. Write data can reach the port before the address of its
+burst, which AXI4 allows, so the memory must accept it.
