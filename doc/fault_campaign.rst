@@ -19,7 +19,7 @@ Running the campaign
 undetected fault above the threshold and the run time. It exits with an
 error if a detection rate misses its target. The per-fault classes go to
 ``build/fault/faults.csv`` and the log to ``build/fault/campaign.log``. The
-run takes about 11 minutes on 2 cores.
+run takes 9 to 11 minutes on 2 cores of a busy machine.
 
 ``make test-fault_smoke`` is the regression version (see `Smoke test`_).
 

@@ -5,7 +5,7 @@ TESTS += fault_smoke
 test-fault_smoke:
 	@scripts/run_test.sh fault_smoke dv/fault/run_fault.sh smoke
 
-# Every collapsed fault on all workloads, outside CI (about a quarter of an hour on 2 cores)
+# Every collapsed fault on all workloads, outside CI (about 10 minutes on 2 cores)
 .PHONY: faults
 faults:
 	@dv/fault/run_fault.sh full
