@@ -59,5 +59,9 @@ The specification is split into these pages:
      - the units
    * - verification.rst
      - reference model, testbenches and test list
+   * - fault_campaign.rst
+     - stuck-at campaign on one PE
+   * - implementation.rst
+     - synthesis, timing and layout
    * - design_review.rst
      - review findings and the tests that cover them

@@ -140,4 +140,4 @@ Not covered yet
 * The model has no accumulator ECC, element counters, post-processor lane check or store beat counts, so those verdict inputs come only from the RTL tests.
 * Bus errors, poison and the watchdog are outside the model. The testbench sets those status codes itself.
 * Depthwise convolution, pooling and the residual add are not modelled. The depthwise check rule (a pixel of ones through every lane, compared with the filter tap sum formed outside the lane) is to be tested once the unit exists.
-* The stuck-at campaign on one PE (Yosys and kyupy) is not run yet. It will use ``mld_model_set_hook``.
+* The stuck-at campaign (fault_campaign.rst) covers one narrow PE only. The wide PE, the load pipelines, the broadcast tree and the other units have no stuck-at figures.
