@@ -23,7 +23,9 @@ typedef struct {
   int used;
   uint64_t desc_addr;
   uint64_t c_lo, c_hi;
-  uint32_t m, n, obytes;
+  uint32_t m, n, k, obytes;
+  uint64_t a_addr, b_addr;
+  int int8_raw;
   uint64_t s_addr;
   uint64_t d_lo, d_hi;
   int code;
@@ -102,6 +104,10 @@ int sb_submit(long long desc_addr, int ring_index, int rows, int dcols, int spm_
   job->m = m;
   job->n = n;
   job->obytes = (uint32_t)fmt_bytes(ofmt);
+  job->k = word_at(desc, 8) & 0xFFFF;
+  job->a_addr = addr_at(desc, 4);
+  job->b_addr = addr_at(desc, 6);
+  job->int8_raw = ofmt == MLD_MODEL_OFMT_INT32 && ((w0 >> 8) & 15) == 0;
   job->s_addr = addr_at(desc, 12);
   job->d_lo = addr_at(desc, 14);
   job->d_hi = job->d_lo;
@@ -265,6 +271,23 @@ static void c_element(const sb_job_t *job, uint64_t addr, uint32_t *row, uint32_
   *col = (uint32_t)(offset / block_bytes * 32 + (within % (32 * job->obytes)) / job->obytes);
 }
 
+// Look for a pass that is missing or counted twice in a wrong INT8 result
+static void explain_int8(const sb_job_t *job, uint32_t row, uint32_t col, uint32_t seen) {
+  const uint8_t *golden = tbmem_golden();
+  uint32_t total = 0, part[512] = {0};
+  int rows = 8;
+  for (uint32_t k = 0; k < job->k; k++) {
+    int8_t a = (int8_t)golden[job->a_addr + ((uint64_t)(k / 32) * job->m + row) * 32 + k % 32];
+    int8_t b = (int8_t)golden[job->b_addr + ((uint64_t)(col / 32) * job->k + k) * 32 + col % 32];
+    part[(k / rows) % 512] += (uint32_t)(a * b);
+    total += (uint32_t)(a * b);
+  }
+  for (uint32_t p = 0; p * rows < job->k; p++) {
+    if (seen == total - part[p]) printf("[sb] note: C[%u][%u] equals the product without k %u..%u\n", row, col, p * rows, p * rows + rows - 1);
+    if (seen == total + part[p]) printf("[sb] note: C[%u][%u] equals the product with k %u..%u twice\n", row, col, p * rows, p * rows + rows - 1);
+  }
+}
+
 int sb_job_compare(int handle) {
   sb_job_t *job = &jobs[handle];
   uint8_t *image = tbmem_image();
@@ -278,6 +301,7 @@ int sb_job_compare(int handle) {
       seen = seen << 8 | image[a + b];
     }
     c_element(job, a, &row, &col);
+    if (bad == 0 && job->int8_raw && col < job->n) explain_int8(job, row, col, seen);
     if (bad < MAX_REPORT)
       printf("[sb] MISMATCH C[%u][%u]%s at 0x%llx: expected 0x%0*x, seen 0x%0*x\n", row, col,
              col >= job->n ? " (padding)" : "", (unsigned long long)a, 2 * job->obytes, expected,

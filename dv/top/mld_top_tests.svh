@@ -64,7 +64,7 @@ class mld_top_tests extends mld_top_env;
         expect_eq("dump checksum row column 1", tbmem_rd32(job.d.d_addr + 4 * 513), 72);
         expect_eq("dump corner", tbmem_rd32(job.d.d_addr + 4 * (512 + dcols)), 134);
       end
-      $display("[tb] %0d: 2x2 product %s checked", top.cycles, pass ? "with dump" : "");
+      $display("[tb] %0d: 2x2 product checked %s the dump", top.cycles, pass == 1 ? "with" : "without");
     end
     reg_expect("CNT_TILES", REG_CNT_TILES, 2);
   endtask
