@@ -203,8 +203,10 @@ On release the tile's store is queued. Each image is one transfer of
 the tile's columns of that block. A tile that spans two blocks has two
 transfers. The store beat count announced to mld_saf is ``MROWS * obytes``
 per image. Announcements are made when mld_dma takes the transfer, in that
-order. Status writes are announced as one beat with ID 0x3F. At most eight
-announced writes are open, and one of them is kept for a status write.
+order. Status writes are announced as one beat with ID 0x3F. At most seven
+stores are open. A status write waits until no store is open, because
+mld_dma sends it ahead of queued stores. Stores that an abort drops are no
+longer counted once ``dma_abort_done`` arrives.
 
 Checksum dump
 -------------

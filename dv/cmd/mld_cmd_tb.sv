@@ -465,6 +465,7 @@ module mld_cmd_tb;
   int exp_ids[$];
   bit abort_pending = 0;
   int open_writes = 0;
+  int stores_open = 0;
   int sts_taken = 0;
   bit abort_tag;
 
@@ -495,7 +496,11 @@ module mld_cmd_tb;
     end
     if (dma_xf_done_valid && dma_xf_done_dir) open_writes--;
     if (dma_sts_done_valid) open_writes--;
-    if (cmd_sts_req_valid && dma_sts_req_ready) sts_taken++;
+    if (cmd_sts_req_valid && dma_sts_req_ready) begin
+      sts_taken++;
+      check(stores_open == 0, $sformatf("status write taken with %0d stores open", stores_open));
+    end
+    if (dma_xf_done_valid && dma_xf_done_dir) stores_open--;
     if (cmd_xf_valid && dma_xf_ready) begin
       automatic xf_t x;
       automatic int job;
@@ -549,6 +554,7 @@ module mld_cmd_tb;
         automatic bit found = 0;
         exp_beats.push_back(cnt0 * run / 32);
         exp_ids.push_back(int'(x.id));
+        stores_open++;
         if (x.id[1:0] == MLD_XP_DUMP) begin
           dumps_seen[job]++;
           check(mb >= j_d[job], "dump below its address");
@@ -584,7 +590,10 @@ module mld_cmd_tb;
       if (abort_pending) begin
         for (int i = xfs.size() - 1; i >= 0; i--)
         if (xfs[i].tag == abort_tag) begin
-          if (xfs[i].dir) open_writes--;
+          if (xfs[i].dir) begin
+            open_writes--;
+            stores_open--;
+          end
           xfs.delete(i);
         end
         abort_pending  = 0;

@@ -458,6 +458,8 @@ module mld_cmd (
       .sts_fire(cmd_sts_req_valid && dma_sts_req_ready),
       .sts_tag(sts_tag),
       .sts_done(dma_sts_done_valid),
+      .abort_done(dma_abort_done),
+      .abort_tag(cmd_abort_tag),
       .ann_full(ann_full),
       .cmd_st_exp_valid(cmd_st_exp_valid),
       .cmd_st_exp_beats(cmd_st_exp_beats),

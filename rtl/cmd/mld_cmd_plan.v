@@ -36,6 +36,8 @@ module mld_cmd_plan (
     sts_fire,
     sts_tag,
     sts_done,
+    abort_done,
+    abort_tag,
     ann_full,
     cmd_st_exp_valid,
     cmd_st_exp_beats,
@@ -105,6 +107,8 @@ module mld_cmd_plan (
   input sts_fire;
   input sts_tag;
   input sts_done;
+  input abort_done;
+  input abort_tag;
   output ann_full;
   output reg cmd_st_exp_valid;
   output reg [15:0] cmd_st_exp_beats;
@@ -508,18 +512,18 @@ module mld_cmd_plan (
   assign plan_busy = ps != MLD_PS_IDLE;
   assign cmd_plan_state = {it_done, la_done, lb_done, lp_done, tag, 1'b0, ps};
 
-  // Track open stores per tag and forget an aborted job's at retirement
+  // Track open stores per tag and forget those of an aborted job
   reg [3:0] ann_tag_open[0:1];
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ann_tag_open[0] <= 4'd0;
       ann_tag_open[1] <= 4'd0;
     end else begin
-      if (plan_clear[0]) ann_tag_open[0] <= 4'd0;
+      if (plan_clear[0] || (abort_done && !abort_tag)) ann_tag_open[0] <= 4'd0;
       else
         ann_tag_open[0] <= ann_tag_open[0] + {3'd0, st_fire && !cmd_xf[MLD_XF_TAG]} -
             {3'd0, st_closed && !dma_xf_done_tag};
-      if (plan_clear[1]) ann_tag_open[1] <= 4'd0;
+      if (plan_clear[1] || (abort_done && abort_tag)) ann_tag_open[1] <= 4'd0;
       else
         ann_tag_open[1] <= ann_tag_open[1] + {3'd0, st_fire && cmd_xf[MLD_XF_TAG]} -
             {3'd0, st_closed && dma_xf_done_tag};
@@ -527,9 +531,11 @@ module mld_cmd_plan (
   end
 
   // Announce every write to the store beat check when the DMA takes it, in that order. A status
-  // write that meets a store waits one cycle. One slot of eight is kept for status writes.
+  // write that meets a store waits one cycle. Stores dropped by an abort never complete, so
+  // they are no longer counted once the abort is done.
   wire sts_ann = (sts_fire || sts_wait_ann) && !st_fire;
-  assign ann_full = ann_open >= 4'd8 || sts_wait_ann;
+  // Hold a status write until no store is open, because mld_dma sends it ahead of queued stores
+  assign ann_full = ann_open != 4'd0 || sts_wait_ann || (cmd_xf_valid && cmd_xf[MLD_XF_DIR]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -558,7 +564,8 @@ module mld_cmd_plan (
         sts_wait_ann <= 1'b0;
       end
       ann_open <= ann_open + {3'd0, st_fire} + {3'd0, sts_fire} - {3'd0, st_closed} - {3'd0, sts_done} -
-          ((plan_clear[0] ? ann_tag_open[0] : 4'd0) + (plan_clear[1] ? ann_tag_open[1] : 4'd0));
+          ((plan_clear[0] || (abort_done && !abort_tag) ? ann_tag_open[0] : 4'd0) +
+           (plan_clear[1] || (abort_done && abort_tag) ? ann_tag_open[1] : 4'd0));
     end
   end
 
