@@ -177,11 +177,10 @@ Every transfer carries the job tag, and its ID identifies the buffer:
 
 The first three loads of a job are B block 0 slice 0, A k-block 0 of M-tile
 0 and the parameter block. A job with raw output reads no parameters. After
-that A and B loads alternate. An A load
-covers one 32-element k-block of the M-tile's rows. A B load covers one
-K-slice of ``ROWS`` rows of a block. At most four loads per buffer are
-outstanding. Completions may arrive in any order, and the readiness counts
-advance only in issue order.
+that A and B loads alternate. An A load covers one 32-element k-block of the
+M-tile's rows, and a B load covers one K-slice of ``ROWS`` rows of a block.
+At most four loads per buffer are outstanding. Completions may arrive in any
+order, and the readiness counts advance only in issue order.
 
 ``cmd_a_slices`` and ``cmd_b_slices`` count K-slices of ``ROWS`` rows. In
 the reduced build an A load adds four slices (fewer at the end of K). When a
