@@ -67,7 +67,7 @@ def make_tile(rng, dcols, index, slot, tag, base):
     tile = {
         "slot": slot, "tag": tag, "intm": intm, "n0": n0, "ncols": ncols, "mrows": mrows,
         "dump": dump, "chken": dump or rng.random() < 0.5,
-        "sbase": base, "pbase": 0x6000 + slot * 0x800, "dbase": 0x8000,
+        "sbase": base, "pbase": 0xC000 + slot * 0x800,
         "poison": index % 11 == 5, "mismatch": index % 13 == 7,
     }
 
@@ -116,11 +116,15 @@ def make_tile(rng, dcols, index, slot, tag, base):
             for b in range(obytes):
                 expect[addr + b] = (value >> (8 * b)) & 0xFF
 
-    words = [rng.getrandbits(32) for _ in range(ref.dump_words(tile, dcols))]
-    dump_base = tile["dbase"] + slot * 4096
-    for i, word in enumerate(words):
-        for b in range(4):
-            expect[dump_base + 4 * i + b] = (word >> (8 * b)) & 0xFF
+    # Record after both images, sometimes a few lines further out
+    tile["dbase"] = 2 * image + (64 * rng.randint(1, 8) if rng.random() < 0.25 else 0)
+    words = [rng.getrandbits(32) for _ in range(ref.dump_words(tile))]
+    dump_base = base + tile["dbase"]
+    if words:
+        record = ref.dump_record(words, mrows, ncols, dcols)
+        for offset, word in enumerate(record):
+            for b in range(4):
+                expect[dump_base + 4 * offset + b] = (word >> (8 * b)) & 0xFF
     regions = [(base, base + 2 * image), (dump_base, dump_base + 4096)]
     return tile, cfg, params, rows, words, expect, regions
 
@@ -139,13 +143,13 @@ def main():
         for index in range(args.tiles):
             slot = index % SLOTS
             tag = rng.getrandbits(1)
-            base = 0x1800 * slot
+            base = 0x3000 * slot
             tile, cfg, params, rows, words, expect, regions = make_tile(rng, args.dcols, index, slot, tag, base)
             fields = [slot, tag, int(tile["intm"]), cfg["ofmt"], int(cfg["relu"]), int(cfg["clip"]),
                       cfg["zp"], cfg["clo"], cfg["chi"], tile["pbase"], tile["dbase"], tile["n0"],
                       tile["ncols"], tile["mrows"], tile["sbase"], int(tile["dump"]), int(tile["chken"]),
                       tile["poison_addr"], int(tile["mismatch"]),
-                      ref.expected_writes(tile, cfg, args.dcols)]
+                      ref.expected_writes(tile, cfg)]
             out.write(" ".join(str(f) for f in fields) + "\n")
             out.write(f"{regions[0][0]} {regions[0][1]} {regions[1][0]} {regions[1][1]}\n")
             out.write(f"{len(params)}\n")

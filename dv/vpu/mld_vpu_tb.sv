@@ -310,6 +310,8 @@ module mld_vpu_tb;
   task automatic send_dumps();
     while (hold_writes) @(negedge clk);
     foreach (group[g]) begin
+      // Space records as the checker does, the next tile's rows and its latency in between
+      if (group[g].words.size() > 0) repeat (group[g].mrows + 12) @(negedge clk);
       for (int i = 0; i < group[g].words.size(); i++) begin
         while (($urandom % 3) == 0) begin
           chk_dump_valid = 1'b0;

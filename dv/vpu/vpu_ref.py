@@ -91,13 +91,39 @@ def lane_result(acc, bias, mult, shift, cfg, intm):
     return acc & 0xFFFFFFFF
 
 
-def dump_words(tile, dcols):
+REC_WORDS = 1024
+
+
+def dump_words(tile):
+    """Words the checker sends for a tile, in its index order."""
     if tile["dump"] and tile["chken"]:
-        return 2 * tile["mrows"] + 2 * (dcols + 2)
+        return 2 * tile["mrows"] + 2 * tile["ncols"] + 3
     return 0
 
 
-def expected_writes(tile, cfg, dcols):
+def dump_record(words, mrows, ncols, dcols):
+    """Place the checker's words into the 1024-word record, zero elsewhere."""
+    record = [0] * REC_WORDS
+    csum_col = words[:mrows]
+    mag_col = words[mrows:2 * mrows]
+    csum_row = words[2 * mrows:2 * mrows + ncols + 1]
+    mag_row = words[2 * mrows + ncols + 1:]
+    assert len(mag_row) == ncols + 2
+    for i, word in enumerate(csum_col):
+        record[i] = word
+    for i, word in enumerate(mag_col):
+        record[256 + i] = word
+    for column, word in enumerate(csum_row[:ncols]):
+        record[512 + column] = word
+    record[512 + dcols] = csum_row[ncols]
+    for column, word in enumerate(mag_row[:ncols]):
+        record[576 + column] = word
+    record[576 + dcols] = mag_row[ncols]
+    record[576 + dcols + 1] = mag_row[ncols + 1]
+    return record
+
+
+def expected_writes(tile, cfg):
     blocks = 2 if (tile["n0"] % 32) + tile["ncols"] > 32 else 1
     halves = 2 if cfg["ofmt"] in (OFMT_INT32, OFMT_FP32) else 1
-    return tile["mrows"] * blocks * halves + (dump_words(tile, dcols) + 15) // 16
+    return tile["mrows"] * blocks * halves + (64 if dump_words(tile) else 0)

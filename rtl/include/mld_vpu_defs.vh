@@ -5,17 +5,17 @@ localparam MLD_VPU_BLOCK = 32;
 localparam MLD_VPU_PORT_BYTES = 64;
 localparam MLD_VPU_PORT_LANES = 16;
 
-// Checksum dump area, one 4 KiB window per slot below DBASE
+// Checksum dump record, word offsets within the 4 KiB record
 localparam MLD_VPU_DUMP_IDX_W = 10;
-localparam MLD_VPU_DUMP_STRIDE = 4096;
+localparam [9:0] MLD_VPU_REC_MAG_COL = 10'd256;
+localparam [9:0] MLD_VPU_REC_CSUM_ROW = 10'd512;
+localparam [9:0] MLD_VPU_REC_MAG_ROW = 10'd576;
+localparam [9:0] MLD_VPU_REC_CORNER = DCOLS[9:0];
+localparam [6:0] MLD_VPU_REC_LINES = 7'd64;
 
 // Parameter block
 localparam MLD_VPU_PGROUP_BYTES = 384;
 localparam MLD_VPU_PVEC_BYTES = 128;
-
-// Dump words per logical column pair of a tile
-localparam integer MLD_VPU_DUMP_COLS_INT = 2 * (DCOLS + 2);
-localparam [15:0] MLD_VPU_DUMP_COLS = MLD_VPU_DUMP_COLS_INT[15:0];
 
 // Lane result pipeline depth
 localparam MLD_VPU_LANE_LAT = 13;
@@ -23,16 +23,14 @@ localparam MLD_VPU_LANE_LAT = 13;
 // Write FIFO depth in port words
 localparam MLD_VPU_WFIFO_DEPTH = 16;
 
-// Dump words of one tile: two per data row and two per logical column
-function automatic [15:0] mld_vpu_dump_words;
+// Dump lines of one tile, the whole record or nothing
+function automatic [15:0] mld_vpu_dump_lines;
   input [MLD_TC_W-1:0] tile;
-  reg [15:0] rows;
   begin
-    rows = {7'd0, tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W]};
     if (tile[MLD_TC_DUMP] && tile[MLD_TC_CHKEN]) begin
-      mld_vpu_dump_words = (rows << 1) + MLD_VPU_DUMP_COLS;
+      mld_vpu_dump_lines = {9'd0, MLD_VPU_REC_LINES};
     end else begin
-      mld_vpu_dump_words = 16'd0;
+      mld_vpu_dump_lines = 16'd0;
     end
   end
 endfunction
@@ -53,14 +51,12 @@ function automatic [15:0] mld_vpu_writes;
   input [MLD_TC_W-1:0] tile;
   input [2:0] ofmt;
   reg [15:0] rows;
-  reg [15:0] dump;
   reg [1:0] shift;
   begin
     rows = {7'd0, tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W]};
-    dump = mld_vpu_dump_words(tile);
     shift = {1'b0, mld_vpu_two_blocks(
                 tile[MLD_TC_N0_LSB+:5], tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W])} +
             {1'b0, (ofmt == MLD_OFMT_INT32) || (ofmt == MLD_OFMT_FP32)};
-    mld_vpu_writes = (rows << shift) + ((dump + 16'd15) >> 4);
+    mld_vpu_writes = (rows << shift) + mld_vpu_dump_lines(tile);
   end
 endfunction

@@ -56,8 +56,8 @@ module mld_vpu (
   localparam RES_DEPTH = MLD_VPU_WFIFO_DEPTH;
   localparam RES_W = DATA_W + MLD_SLOT_W + 9;
   localparam RES_CNT_W = $clog2(RES_DEPTH + 1);
-  localparam DUMP_W = 512 + 16 + 6 + MLD_SLOT_W;
-  localparam DUMP_DEPTH = 8;
+  localparam DUMP_W = 512 + 6 + 1 + MLD_SLOT_W;
+  localparam DUMP_DEPTH = 16;
   localparam POS = 64;
 
   input clk;
@@ -105,7 +105,6 @@ module mld_vpu (
   integer p1;
   integer j0;
   integer j1;
-  integer w;
 
   // Tile table, captured on the issue handshake
   reg [MLD_SLOTS-1:0] sl_active_q;
@@ -120,14 +119,13 @@ module mld_vpu (
   reg [MLD_TC_NCOLS_W-1:0] sl_ncols_q[0:MLD_SLOTS-1];
   reg [8:0] sl_mrows_q[0:MLD_SLOTS-1];
   reg [SPAW-1:0] sl_sbase_q[0:MLD_SLOTS-1];
-  reg [SPAW-1:0] sl_dbase_q[0:MLD_SLOTS-1];
+  reg [SPAW-1:0] sl_rbase_q[0:MLD_SLOTS-1];
   reg [2:0] sl_ofmt_q[0:MLD_SLOTS-1];
   reg [7:0] sl_zp_q[0:MLD_SLOTS-1];
   reg [7:0] sl_clo_q[0:MLD_SLOTS-1];
   reg [7:0] sl_chi_q[0:MLD_SLOTS-1];
   reg [15:0] sl_dump_q[0:MLD_SLOTS-1];
   reg [8:0] sl_rows_done_q[0:MLD_SLOTS-1];
-  reg [15:0] sl_dump_rx_q[0:MLD_SLOTS-1];
   reg [15:0] sl_dump_done_q[0:MLD_SLOTS-1];
   reg [15:0] sl_wr_gen_q[0:MLD_SLOTS-1];
   reg [15:0] sl_wr_acc_q[0:MLD_SLOTS-1];
@@ -142,6 +140,7 @@ module mld_vpu (
   wire [4:0] iss_place = rcv_iss_tile[MLD_TC_N0_LSB+:5];
   wire [MLD_TC_NCOLS_W-1:0] iss_ncols = rcv_iss_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W];
   wire [10:0] iss_group = rcv_iss_tile[MLD_TC_N0_LSB+5+:11];
+  wire [SPAW-1:0] iss_rbase = rcv_iss_tile[MLD_TC_SBASE_LSB+:SPAW] + iss_cfg[MLD_VC_DBASE_LSB+:SPAW];
   wire [SPAW-1:0] iss_pbase = iss_cfg[MLD_VC_PBASE_LSB+:SPAW];
   wire [SPAW-1:0] iss_gbase = iss_pbase + ({{(SPAW - 11) {1'b0}}, iss_group} << 8) +
       ({{(SPAW - 11) {1'b0}}, iss_group} << 7);
@@ -424,27 +423,132 @@ module mld_vpu (
     end
   end
 
-  // Gather dump words into port lines
+  // Register the checker's dump word
+  reg di_valid_q;
+  reg [MLD_SLOT_W-1:0] di_slot_q;
+  reg [MLD_VPU_DUMP_IDX_W-1:0] di_index_q;
+  reg [31:0] di_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      di_valid_q <= 1'b0;
+      di_slot_q  <= {MLD_SLOT_W{1'b0}};
+      di_index_q <= {MLD_VPU_DUMP_IDX_W{1'b0}};
+    end else begin
+      di_valid_q <= chk_dump_valid;
+      di_slot_q  <= chk_dump_slot;
+      di_index_q <= chk_dump_index;
+    end
+  end
+
+  always @(posedge clk) begin
+    di_data_q <= chk_dump_data;
+  end
+
+  // Map the checker index to its record word
+  wire [9:0] di_rows = {1'b0, sl_mrows_q[di_slot_q]};
+  wire [9:0] di_two_rows = {sl_mrows_q[di_slot_q], 1'b0};
+  wire [9:0] di_cols = {{(10 - MLD_TC_NCOLS_W) {1'b0}}, sl_ncols_q[di_slot_q]};
+  wire [9:0] di_column = di_index_q - di_two_rows;
+  wire [9:0] di_magrow = di_column - di_cols - 10'd1;
+  reg [9:0] di_offset;
+  reg di_last;
+
+  always @* begin
+    di_last = 1'b0;
+    if (di_index_q < di_rows) begin
+      di_offset = di_index_q;
+    end else if (di_index_q < di_two_rows) begin
+      di_offset = MLD_VPU_REC_MAG_COL + di_index_q - di_rows;
+    end else if (di_column < di_cols) begin
+      di_offset = MLD_VPU_REC_CSUM_ROW + di_column;
+    end else if (di_column == di_cols) begin
+      di_offset = MLD_VPU_REC_CSUM_ROW + MLD_VPU_REC_CORNER;
+    end else if (di_magrow < di_cols) begin
+      di_offset = MLD_VPU_REC_MAG_ROW + di_magrow;
+    end else if (di_magrow == di_cols) begin
+      di_offset = MLD_VPU_REC_MAG_ROW + MLD_VPU_REC_CORNER;
+    end else begin
+      di_offset = MLD_VPU_REC_MAG_ROW + MLD_VPU_REC_CORNER + 10'd1;
+      di_last   = 1'b1;
+    end
+  end
+
+  reg dw_valid_q;
+  reg dw_last_q;
+  reg [MLD_SLOT_W-1:0] dw_slot_q;
+  reg [9:0] dw_offset_q;
+  reg [31:0] dw_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dw_valid_q  <= 1'b0;
+      dw_last_q   <= 1'b0;
+      dw_slot_q   <= {MLD_SLOT_W{1'b0}};
+      dw_offset_q <= 10'd0;
+    end else begin
+      dw_valid_q  <= di_valid_q;
+      dw_last_q   <= di_valid_q && di_last;
+      dw_slot_q   <= di_slot_q;
+      dw_offset_q <= di_offset;
+    end
+  end
+
+  always @(posedge clk) begin
+    dw_data_q <= di_data_q;
+  end
+
+  // Gather record words into lines, zero where no word lands
   reg dl_valid_q;
-  reg dl_complete_q;
+  reg dl_last_q;
+  reg dl_parity_q;
   reg [MLD_SLOT_W-1:0] dl_slot_q;
   reg [5:0] dl_line_q;
   reg [511:0] dl_data_q;
-  reg [15:0] dl_mask_q;
-  wire [5:0] dump_line = chk_dump_index[9:4];
-  wire [3:0] dump_word = chk_dump_index[3:0];
-  wire dl_other = dl_valid_q && ((dl_slot_q != chk_dump_slot) || (dl_line_q != dump_line));
-  wire dl_flush = dl_valid_q && (dl_complete_q || (chk_dump_valid && dl_other));
-  wire [15:0] dl_mask_next = ((chk_dump_valid && dl_valid_q && !dl_flush) ? dl_mask_q : 16'd0) |
-      (16'd1 << dump_word);
-  wire dl_last_word = (sl_dump_rx_q[chk_dump_slot] + 16'd1 == sl_dump_q[chk_dump_slot]);
+  wire [5:0] dump_line = dw_offset_q[9:4];
+  wire [3:0] dump_word = dw_offset_q[3:0];
+  wire dl_other = (dl_slot_q != dw_slot_q) || (dl_line_q != dump_line);
+  wire dl_flush = dl_valid_q && (dl_last_q || (dw_valid_q && dl_other));
+  wire dl_fresh = !dl_valid_q || dl_flush;
+  wire [511:0] dl_word_bits = {480'd0, dw_data_q} << {dump_word, 5'd0};
+  wire dl_end = dl_flush && dl_last_q;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dl_valid_q  <= 1'b0;
+      dl_last_q   <= 1'b0;
+      dl_parity_q <= 1'b0;
+      dl_slot_q   <= {MLD_SLOT_W{1'b0}};
+      dl_line_q   <= 6'd0;
+    end else begin
+      if (dl_end) begin
+        dl_parity_q <= !dl_parity_q;
+      end
+      if (dw_valid_q) begin
+        dl_valid_q <= 1'b1;
+        dl_last_q  <= dw_last_q;
+        dl_slot_q  <= dw_slot_q;
+        dl_line_q  <= dump_line;
+      end else if (dl_flush) begin
+        dl_valid_q <= 1'b0;
+        dl_last_q  <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dw_valid_q) begin
+      dl_data_q <= (dl_fresh ? 512'd0 : dl_data_q) | dl_word_bits;
+    end
+  end
+
+  // Queue lines that carry words
   wire dq_valid;
   wire dq_pop;
   wire dq_in_ready;
   wire [DUMP_W-1:0] dq_data;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Lines drain far faster than words arrive
+  // Occupancy is not needed, a full queue is caught by dl_lost
   wire [$clog2(DUMP_DEPTH+1)-1:0] dq_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -456,59 +560,55 @@ module mld_vpu (
       .rst_n(rst_n),
       .in_valid(dl_flush),
       .in_ready(dq_in_ready),
-      .in_data({dl_slot_q, dl_line_q, dl_mask_q, dl_data_q}),
+      .in_data({dl_slot_q, dl_parity_q, dl_line_q, dl_data_q}),
       .out_valid(dq_valid),
       .out_ready(dq_pop),
       .out_data(dq_data),
       .count(dq_count)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dl_valid_q    <= 1'b0;
-      dl_complete_q <= 1'b0;
-      dl_slot_q     <= {MLD_SLOT_W{1'b0}};
-      dl_line_q     <= 6'd0;
-      dl_mask_q     <= 16'd0;
-    end else begin
-      if (chk_dump_valid) begin
-        dl_valid_q    <= 1'b1;
-        dl_slot_q     <= chk_dump_slot;
-        dl_line_q     <= dump_line;
-        dl_mask_q     <= dl_mask_next;
-        dl_complete_q <= (dl_mask_next == 16'hFFFF) || dl_last_word;
-      end else if (dl_flush) begin
-        dl_valid_q    <= 1'b0;
-        dl_complete_q <= 1'b0;
-      end
-    end
-  end
+  // Remember the slot of every record whose last word is in
+  wire de_valid;
+  wire de_pop;
+  wire de_in_ready;
+  wire [MLD_SLOT_W-1:0] de_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // One entry per slot at most, so the count is not needed
+  wire [$clog2(MLD_SLOTS+1)-1:0] de_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(posedge clk) begin
-    if (chk_dump_valid) begin
-      dl_data_q[dump_word*32+:32] <= chk_dump_data;
-    end
-  end
+  mld_fifo #(
+      .WIDTH(MLD_SLOT_W),
+      .DEPTH(MLD_SLOTS)
+  ) u_dump_end (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(dl_end),
+      .in_ready(de_in_ready),
+      .in_data(dl_slot_q),
+      .out_valid(de_valid),
+      .out_ready(de_pop),
+      .out_data(de_slot),
+      .count(de_count)
+  );
 
-  wire [511:0] dq_wdata = dq_data[511:0];
-  wire [15:0] dq_mask = dq_data[512+:16];
-  wire [5:0] dq_line = dq_data[528+:6];
-  wire [MLD_SLOT_W-1:0] dq_slot = dq_data[534+:MLD_SLOT_W];
-  wire [SPAW-1:0] dq_addr = sl_dbase_q[dq_slot] + ({{(SPAW - MLD_SLOT_W) {1'b0}}, dq_slot} << 12) +
-      ({{(SPAW - 6) {1'b0}}, dq_line} << 6);
-  reg [4:0] dq_words;
-  reg [4:0] dl_words;
-  always @* begin
-    dq_words = 5'd0;
-    dl_words = 5'd0;
-    for (w = 0; w < 16; w = w + 1) begin
-      dq_words = dq_words + {4'd0, dq_mask[w]};
-      dl_words = dl_words + {4'd0, dl_mask_q[w]};
-    end
-  end
-
-  // A line that finds the queue full is dropped and counted as done, so the tile still ends and fails
+  // A line that finds the queue full is dropped, so its words read as zero and the run fails
   wire dl_lost = dl_flush && !dq_in_ready;
+  wire de_lost = dl_end && !de_in_ready;
+
+  // Walk the record lines in order
+  wire [511:0] dq_wdata = dq_data[511:0];
+  wire [5:0] dq_line = dq_data[512+:6];
+  wire dq_parity = dq_data[518];
+  wire [MLD_SLOT_W-1:0] dq_slot = dq_data[519+:MLD_SLOT_W];
+  reg [5:0] dz_line_q;
+  reg dz_parity_q;
+  wire dz_match = dq_valid && (dq_parity == dz_parity_q);
+  wire dz_data = dz_match && (dq_line == dz_line_q);
+  wire dz_zero = dz_match ? (dq_line != dz_line_q) : de_valid;
+  wire dz_any = dz_data || dz_zero;
+  wire [MLD_SLOT_W-1:0] dz_slot = dz_match ? dq_slot : de_slot;
+  wire [SPAW-1:0] dz_addr = sl_rbase_q[dz_slot] + ({{(SPAW - 6) {1'b0}}, dz_line_q} << 6);
 
   // Port write register, dump lines first
   reg wr_valid_q;
@@ -517,12 +617,14 @@ module mld_vpu (
   reg [15:0] wr_mask_q;
   reg [MLD_SLOT_W-1:0] wr_slot_q;
   reg wr_row_end_q;
-  reg [4:0] wr_words_q;
+  reg wr_dump_q;
   wire wr_fire = wr_valid_q && spm_vwr_req_ready;
   wire wr_load = !wr_valid_q || wr_fire;
-  wire take_dump = wr_load && dq_valid;
-  wire take_row = wr_load && !dq_valid && r_valid_q;
-  assign dq_pop = take_dump;
+  wire take_dump = wr_load && dz_any;
+  wire take_row = wr_load && !dz_any && r_valid_q;
+  wire dz_end = take_dump && (dz_line_q == 6'd63);
+  assign dq_pop = take_dump && dz_data;
+  assign de_pop = dz_end;
   wire r_free = !r_valid_q || (take_row && r_done);
   assign res_pop = res_valid && r_free;
 
@@ -562,22 +664,28 @@ module mld_vpu (
       wr_mask_q    <= 16'd0;
       wr_slot_q    <= {MLD_SLOT_W{1'b0}};
       wr_row_end_q <= 1'b0;
-      wr_words_q   <= 5'd0;
+      wr_dump_q    <= 1'b0;
+      dz_line_q    <= 6'd0;
+      dz_parity_q  <= 1'b0;
     end else begin
       if (take_dump) begin
         wr_valid_q   <= 1'b1;
-        wr_addr_q    <= dq_addr;
-        wr_mask_q    <= dq_mask;
-        wr_slot_q    <= dq_slot;
+        wr_addr_q    <= dz_addr;
+        wr_mask_q    <= 16'hFFFF;
+        wr_slot_q    <= dz_slot;
         wr_row_end_q <= 1'b0;
-        wr_words_q   <= dq_words;
+        wr_dump_q    <= 1'b1;
+        dz_line_q    <= dz_line_q + 6'd1;
+        if (dz_end) begin
+          dz_parity_q <= !dz_parity_q;
+        end
       end else if (take_row) begin
         wr_valid_q   <= 1'b1;
         wr_addr_q    <= {row_addr[SPAW-1:6], 6'd0};
         wr_mask_q    <= row_wmask;
         wr_slot_q    <= r_slot_q;
         wr_row_end_q <= r_done;
-        wr_words_q   <= 5'd0;
+        wr_dump_q    <= 1'b0;
       end else if (wr_fire) begin
         wr_valid_q <= 1'b0;
       end
@@ -586,7 +694,7 @@ module mld_vpu (
 
   always @(posedge clk) begin
     if (take_dump) begin
-      wr_data_q <= dq_wdata;
+      wr_data_q <= dz_data ? dq_wdata : 512'd0;
     end else if (take_row) begin
       wr_data_q <= row_wdata;
     end
@@ -636,14 +744,13 @@ module mld_vpu (
         sl_ncols_q[s1]     <= {MLD_TC_NCOLS_W{1'b0}};
         sl_mrows_q[s1]     <= 9'd0;
         sl_sbase_q[s1]     <= {SPAW{1'b0}};
-        sl_dbase_q[s1]     <= {SPAW{1'b0}};
+        sl_rbase_q[s1]     <= {SPAW{1'b0}};
         sl_ofmt_q[s1]      <= 3'd0;
         sl_zp_q[s1]        <= 8'd0;
         sl_clo_q[s1]       <= 8'd0;
         sl_chi_q[s1]       <= 8'd0;
         sl_dump_q[s1]      <= 16'd0;
         sl_rows_done_q[s1] <= 9'd0;
-        sl_dump_rx_q[s1]   <= 16'd0;
         sl_dump_done_q[s1] <= 16'd0;
         sl_wr_gen_q[s1]    <= 16'd0;
         sl_wr_acc_q[s1]    <= 16'd0;
@@ -659,22 +766,17 @@ module mld_vpu (
       if (check_fail) begin
         sl_lane_ok_q[out_slot] <= 1'b0;
       end
-      if (chk_dump_valid) begin
-        sl_dump_rx_q[chk_dump_slot] <= sl_dump_rx_q[chk_dump_slot] + 16'd1;
-      end
       if (take_dump || take_row) begin
-        sl_wr_gen_q[take_dump ? dq_slot : r_slot_q] <= sl_wr_gen_q[take_dump ? dq_slot : r_slot_q] + 16'd1;
+        sl_wr_gen_q[take_dump ? dz_slot : r_slot_q] <= sl_wr_gen_q[take_dump ? dz_slot : r_slot_q] + 16'd1;
       end
-      if (dl_lost) begin
+      if (dl_lost || de_lost) begin
         sl_lost_q[dl_slot_q] <= 1'b1;
-      end
-      for (s1 = 0; s1 < MLD_SLOTS; s1 = s1 + 1) begin
-        sl_dump_done_q[s1] <= sl_dump_done_q[s1] +
-            ((dl_lost && (dl_slot_q == s1[MLD_SLOT_W-1:0])) ? {11'd0, dl_words} : 16'd0) +
-            ((wr_fire && (wr_slot_q == s1[MLD_SLOT_W-1:0])) ? {11'd0, wr_words_q} : 16'd0);
       end
       if (wr_fire) begin
         sl_wr_acc_q[wr_slot_q] <= sl_wr_acc_q[wr_slot_q] + 16'd1;
+        if (wr_dump_q) begin
+          sl_dump_done_q[wr_slot_q] <= sl_dump_done_q[wr_slot_q] + 16'd1;
+        end
         if (wr_row_end_q) begin
           sl_rows_done_q[wr_slot_q] <= sl_rows_done_q[wr_slot_q] + 9'd1;
         end
@@ -705,14 +807,13 @@ module mld_vpu (
         sl_ncols_q[rcv_iss_slot]     <= iss_ncols;
         sl_mrows_q[rcv_iss_slot]     <= rcv_iss_tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W];
         sl_sbase_q[rcv_iss_slot]     <= rcv_iss_tile[MLD_TC_SBASE_LSB+:SPAW];
-        sl_dbase_q[rcv_iss_slot]     <= iss_cfg[MLD_VC_DBASE_LSB+:SPAW];
+        sl_rbase_q[rcv_iss_slot]     <= iss_rbase;
         sl_ofmt_q[rcv_iss_slot]      <= iss_ofmt;
         sl_zp_q[rcv_iss_slot]        <= iss_cfg[MLD_VC_ZP_LSB+:8];
         sl_clo_q[rcv_iss_slot]       <= iss_cfg[MLD_VC_CLO_LSB+:8];
         sl_chi_q[rcv_iss_slot]       <= iss_cfg[MLD_VC_CHI_LSB+:8];
-        sl_dump_q[rcv_iss_slot]      <= mld_vpu_dump_words(rcv_iss_tile);
+        sl_dump_q[rcv_iss_slot]      <= mld_vpu_dump_lines(rcv_iss_tile);
         sl_rows_done_q[rcv_iss_slot] <= 9'd0;
-        sl_dump_rx_q[rcv_iss_slot]   <= 16'd0;
         sl_dump_done_q[rcv_iss_slot] <= 16'd0;
         sl_wr_gen_q[rcv_iss_slot]    <= 16'd0;
         sl_wr_acc_q[rcv_iss_slot]    <= 16'd0;

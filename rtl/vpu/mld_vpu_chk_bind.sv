@@ -12,6 +12,12 @@ module mld_vpu_chk #(
     input logic out_row,
     input logic res_in_ready,
     input logic dl_lost,
+    input logic de_lost,
+    input logic dz_match,
+    input logic dz_end,
+    input logic de_valid,
+    input logic [5:0] dq_line,
+    input logic [5:0] dz_line,
     input logic vpu_wr_req_valid,
     input logic spm_vwr_req_ready,
     input logic [SPAW-1:0] vpu_wr_req_addr,
@@ -37,6 +43,17 @@ module mld_vpu_chk #(
   // Dump lines are never dropped
   assert property (@(posedge clk) disable iff (!rst_n) !dl_lost)
   else $error("dump line dropped, write port stalled too long");
+
+  // Record ends fit the slot count
+  assert property (@(posedge clk) disable iff (!rst_n) !de_lost)
+  else $error("dump record end lost");
+
+  // Record lines come in ascending order
+  assert property (@(posedge clk) disable iff (!rst_n) dz_match |-> dq_line >= dz_line)
+  else $error("dump line behind the record walk");
+
+  assert property (@(posedge clk) disable iff (!rst_n) dz_end |-> de_valid)
+  else $error("dump record closed before its last word");
 
   // Write requests hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -70,6 +87,12 @@ bind mld_vpu mld_vpu_chk #(
     .out_row(out_row),
     .res_in_ready(res_in_ready),
     .dl_lost(dl_lost),
+    .de_lost(de_lost),
+    .dz_match(dz_match),
+    .dz_end(dz_end),
+    .de_valid(de_valid),
+    .dq_line(dq_line),
+    .dz_line(dz_line_q),
     .vpu_wr_req_valid(vpu_wr_req_valid),
     .spm_vwr_req_ready(spm_vwr_req_ready),
     .vpu_wr_req_addr(vpu_wr_req_addr),
