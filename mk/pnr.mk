@@ -25,3 +25,8 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 
 pnr-summary:
 	@python3 syn/pnr/summarize.py $(PNR_UNITS)
+
+# Start the synthesized safety monitor from X and check its outputs after reset
+gate-level:
+	@test -f $(BUILD)/synth/saf/mld_saf.v || syn/synth/synth_block.sh saf
+	@syn/synth/gate_level.sh

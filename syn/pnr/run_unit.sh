@@ -54,8 +54,9 @@ reports="${work}/reports/asap7/${unit}/base"
 
 # Run the flow stage by stage
 start=$(date +%s)
-for stage in synth floorplan place cts route "${logs}/6_report.log"; do
-  name=$(basename "${stage}" .log)
+results="${work}/results/asap7/${unit}/base"
+for stage in synth floorplan place cts route "${logs}/6_report.log" "${results}/6_final.sdc"; do
+  name=$(basename "${stage}")
   echo "[pnr] ${unit}: ${name} ($(( $(date +%s) - start )) s)"
   if ! "${flow[@]}" "${stage}" >> "${work}/flow.log" 2>&1; then
     echo "[pnr] ${unit}: ${name} failed, see ${work}/flow.log"
@@ -63,7 +64,12 @@ for stage in synth floorplan place cts route "${logs}/6_report.log"; do
     exit 1
   fi
 done
-runtime=$(( $(date +%s) - start ))
+
+# Keep the wall time of the first complete run, so a rerun for the report does not replace it
+if [ ! -f "${work}/runtime_s" ]; then
+  echo $(( $(date +%s) - start )) > "${work}/runtime_s"
+fi
+runtime=$(cat "${work}/runtime_s")
 
 # Measure the routed block at both corners
 echo "[pnr] ${unit}: reporting"

@@ -83,6 +83,9 @@ for l in "${libs[@]}" "${macro_libs[@]}"; do
 done
 dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
 
+# Give abc the port drive and flop load, or it leaves high-fanout nets unbuffered
+printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898\n' > "${out}/abc.constr"
+
 echo "[synth] ${block}: synthesizing ${top} ${params}"
 start=$(date +%s)
 cat > "${out}/synth.ys" <<YS
@@ -93,7 +96,7 @@ synth -flatten -top ${top}
 splitnets
 rename -wire -suffix _reg t:*DFF*
 dfflibmap ${libargs} ${dont_use}
-abc -D ${period} ${libargs} ${dont_use}
+abc -D ${period} -constr ${out}/abc.constr ${libargs} ${dont_use}
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 opt_clean -purge
 tee -o ${out}/cells.rpt stat ${libargs}
