@@ -174,23 +174,66 @@ A tile that spans two blocks doubles the writes per row and halves the rate.
 Checksum dump
 -------------
 
-When a tile has ``DUMP`` and ``CHKEN`` set, mld_vpu expects exactly
-``2 * MROWS + 2 * (DCOLS + 2)`` dump words. Word ``i`` of the tile in slot
-``s`` is written to ``DBASE + s * 4096 + 4 * i``. ``DBASE`` must be 64-byte
-aligned and the dump area is 16 KiB. mld_chk must send each index once, in
-ascending order, and must not interleave the dumps of two slots. Words are
-gathered into 64-byte lines, and a line is written when it is full or holds
-the tile's last word. Dump lines go ahead of row writes on the write port.
-The dump queue holds 8 lines. A line that finds it full is dropped, the run
-ends with ``vpu_tend_wacc`` clear and the bound checker flags it.
+When a tile has ``DUMP`` and ``CHKEN`` set, mld_vpu builds the tile's 4096-byte
+dump record in the staging buffer at ``SBASE + DBASE``, where ``DBASE`` from
+``cmd_vcfg`` is an offset from the tile's staging base. The planner sets it to
+``2 * M_t * 32 * obytes``, just past the two images, and it must be 64-byte
+aligned. mld_vpu writes all 64 lines of the record with full lane masks, so
+you get zeros wherever no dump word lands even though the staging buffer
+still holds data of earlier tiles.
 
-Because the dump area belongs to the slot, mld_cmd must store a released
-tile's dump before the next tile of that slot writes its first dump word.
+mld_chk sends ``2M + 2N + 3`` words in index order, with ``M = MROWS`` and
+``N = NCOLS``. Each index is placed at this record word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker index
+     - Record word
+   * - ``i`` (0 to M-1)
+     - ``i``
+   * - ``M + i``
+     - ``256 + i``
+   * - ``2M + j`` (0 to N-1)
+     - ``512 + j``
+   * - ``2M + N``
+     - ``512 + DCOLS``
+   * - ``2M + N + 1 + j``
+     - ``576 + j``
+   * - ``2M + 2N + 1``
+     - ``576 + DCOLS``
+   * - ``2M + 2N + 2``
+     - ``577 + DCOLS``
+
+Word ``512 + DCOLS + 1`` (the checksum row at the magnitude column) gets no
+dump word and stays zero, as do the words between ``N`` and ``DCOLS`` in
+both row groups. Index ``2M + 2N + 2`` closes the record.
+
+The mapping takes two register stages after the checker port. Because record
+words rise with the index, one line register is enough. It is queued when
+the next word falls in a later line and when it holds the record's last
+word. The dump queue holds 16 lines, and only lines that carry words enter
+it. On the port side the record is walked from line 0 to 63. A line that
+matches the queue head is written with its words, and every other line is
+written as zeros. After the last queued line the walk fills the remaining
+lines up to 63. Dump lines go ahead of row writes, so a dumped tile takes at
+least 64 port cycles away from the rows.
+
+mld_chk must send the words of one record in ascending index order and must
+not interleave two records. A line that finds the queue full is dropped and
+written as zeros, the run ends with ``vpu_tend_wacc`` clear and the bound
+checker flags it. With records spaced as mld_chk spaces them (the next
+tile's rows and the 12-cycle latency between records) the queue stayed at 6
+lines or fewer in the unit test.
+
+Because the record sits in the slot's staging buffer, mld_cmd must store it
+before the next tile of that slot is issued. The tile-end record already
+implies this, because it comes only after all 64 lines have been accepted.
 
 Tile-end record
 ---------------
 
-A run ends when every row write and every dump word of the tile has been
+A run ends when every row write and every dump line of the tile has been
 accepted by the scratchpad.
 
 .. list-table::
@@ -208,7 +251,8 @@ accepted by the scratchpad.
      - a parameter word of the tile was poisoned
 
 The expected count that mld_rcv and mld_saf compare with is
-``MROWS * blocks * (2 for INT32 and FP32, else 1) + ceil(dump words / 16)``.
+``MROWS * blocks * (2 for INT32 and FP32, else 1)``, plus 64 for a tile with
+``DUMP`` and ``CHKEN`` set. ``mld_vpu_writes`` in mld_vpu_defs.vh computes it.
 ``vpu_row_valid`` pulses once per row leaving the lanes and ``vpu_wr_slot``
 names the slot of every write, dump lines included.
 
@@ -224,7 +268,8 @@ Verification
 
 ``make test-vpu_unit`` generates 200 tiles with dv/vpu/gen_vpu_cases.py,
 whose expected bytes come from dv/vpu/vpu_ref.py (NumPy FP32 arithmetic and
-ml_dtypes conversions). The testbench models both scratchpad ports with
+ml_dtypes conversions, and the dump record built from the checker's index
+table). About a quarter of the tiles carry a dump. The testbench models both scratchpad ports with
 random backpressure and read latency and checks the following for every
 tile.
 
@@ -233,9 +278,11 @@ tile.
 
    * - Check
      - Result
-   * - every staging and dump byte against the reference
+   * - every staging byte against the reference
      - pass on 200 tiles of all six output formats, with NaN, infinities, subnormals and overflow
-   * - no byte written outside the tile's images and dump window
+   * - all 4096 bytes of every dump record, zeros included
+     - pass on 50 dumped tiles, some with ``DBASE`` beyond the images
+   * - no byte written outside the tile's images and dump record
      - pass
    * - write count against the formula, every write accepted
      - pass
@@ -247,7 +294,9 @@ tile.
      - ``vpu_tend_poison`` set on exactly those tiles
 
 A rounding fault planted in the lane (sticky bit ignored) fails this test
-with 19 errors. The same testbench at the full size (60 tiles from
+with 19 errors. Two planted dump faults fail it on all 50 dumped tiles: zero
+lines that carry the queue head's data instead of zeros, and the last word
+placed one word too far. The same testbench at the full size (60 tiles from
 ``--dcols 32``) passed once by hand. It is not in ``make test`` because its
 build takes about two minutes.
 

@@ -240,6 +240,12 @@ module mld_vpu_tb;
     end
   end
 
+  // Track the deepest dump line queue
+  int max_dump_queue = 0;
+  always @(posedge clk) begin
+    if (rst_n && int'(dut.dq_count) > max_dump_queue) max_dump_queue = int'(dut.dq_count);
+  end
+
   // Spoil the check lane once on a marked tile
   int mismatch_slot = -1;
   always @(negedge clk) begin
@@ -440,6 +446,7 @@ module mld_vpu_tb;
       first += group.size();
     end
     $display("[vpu] lowest credit count %0d of %0d", min_credits, CREDITS);
+    $display("[vpu] deepest dump line queue %0d of 16", max_dump_queue);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
