@@ -558,9 +558,10 @@ class mld_top_tests extends mld_top_env;
   // Full-size throughput and the cost of checking
   task test_perf_256();
     longint spent[2];
+    bit completed[2];
     real peak_pct;
     real check_pct;
-    top.budget = 400_000;
+    top.budget = 200_000;
     start_test();
     mem.rd_latency = 200;
     reg_write(REG_IRQ_ENABLE, 32'h1);
@@ -573,16 +574,24 @@ class mld_top_tests extends mld_top_env;
       submit(job, 0);
       start = top.cycles;
       doorbell();
-      while (!(top.irq === 1'b1 || top.cycles - start > 150_000)) @(posedge top.clk);
+
+      // Wait at most three times the target so that a slow or failed job ends the test early
+      while (!(top.irq === 1'b1 || top.cycles - start > 60_000)) @(posedge top.clk);
       spent[pass] = top.cycles - start;
-      if (top.irq !== 1'b1) fail("job did not complete");
-      wait_idle();
+      completed[pass] = top.irq === 1'b1;
+      if (!completed[pass]) fail("no completion interrupt within 60000 cycles");
+      wait_idle(20_000);
       check_job(job);
-      reg_write(REG_IRQ_STATUS, 32'h1);
-      $display("[tb] %0d: 256x256x256 with check rows %s: %0d cycles", top.cycles, pass == 1 ? "off" : "on",
-               spent[pass]);
+      reg_write(REG_IRQ_STATUS, 32'h3);
+      $display("[tb] %0d: 256x256x256 with check rows %s: %0d cycles", top.cycles,
+               pass == 1 ? "off" : "on", spent[pass]);
     end
 
+    if (!completed[0] || !completed[1]) begin
+      $display("FIGURE perf_256: not measured, %s", completed[0] ?
+               "the job without check rows did not complete" : "the job did not complete");
+      return;
+    end
     peak_pct  = 100.0 * 16384.0 / spent[0];
     check_pct = 100.0 * (spent[0] - spent[1]) / spent[1];
     $display("FIGURE perf_256: %0d cycles from doorbell to completion, %.1f%% of peak, checking costs %.2f%% (%0d cycles without check rows)",
