@@ -269,9 +269,9 @@ Verification
 ``make test-vpu_unit`` generates 200 tiles with dv/vpu/gen_vpu_cases.py,
 whose expected bytes come from dv/vpu/vpu_ref.py (NumPy FP32 arithmetic and
 ml_dtypes conversions, and the dump record built from the checker's index
-table). About a quarter of the tiles carry a dump. The testbench models both scratchpad ports with
-random backpressure and read latency and checks the following for every
-tile.
+table). About a quarter of the tiles carry a dump. The testbench models both
+scratchpad ports with random backpressure and read latency and checks the
+following for every tile.
 
 .. list-table::
    :header-rows: 1
