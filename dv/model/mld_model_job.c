@@ -113,9 +113,38 @@ static unsigned long long tile_count(const desc_t *d, unsigned m_tile, unsigned 
   return (unsigned long long)((d->m + m_tile - 1) / m_tile) * ((d->n + width - 1) / width);
 }
 
+/* Planner limits of a build: K bytes per row of A or B, and N */
+static void build_limits(int spm_kib, unsigned *k_bytes, unsigned *n_max) {
+  if (spm_kib >= 512) {
+    *k_bytes = 2592;
+    *n_max = 4096;
+  } else {
+    *k_bytes = 256;
+    *n_max = 512;
+  }
+}
+
+/* Tile height from the scratchpad region plan, 0 when no height fits */
+static unsigned plan_tile_height(const desc_t *d, int spm_kib) {
+  static const unsigned heights[6] = {256, 128, 64, 32, 16, 8};
+  unsigned long long half = (unsigned long long)spm_kib * 512;
+  unsigned long long params = raw_output(d->ofmt) ? 0 : (unsigned long long)blocks(d->n) * 384;
+  unsigned long long b_buffer = (unsigned long long)blocks(d->k) * 32 * 32 * elem_bytes(d->fmt_b);
+  int i;
+
+  for (i = 0; i < 6; i++) {
+    unsigned long long a_buffer = (unsigned long long)heights[i] * blocks(d->k) * 32 * elem_bytes(d->fmt_a);
+    unsigned long long staging = 2ull * heights[i] * 32 * out_bytes(d->ofmt) + (d->dump ? DUMP_RECORD_BYTES : 0);
+    if (params + 3 * b_buffer + 2 * a_buffer + 4 * staging <= half) return heights[i];
+    if (params + 2 * b_buffer + 2 * a_buffer + 2 * staging <= half) return heights[i];
+  }
+  return 0;
+}
+
 static int validate_parsed(const desc_t *d, int spm_kib, int dcols, unsigned m_tile) {
   int code = 0x100, fp_a = d->fmt_a != MLD_MODEL_FMT_INT8, fp_b = d->fmt_b != MLD_MODEL_FMT_INT8, i;
-  unsigned kmax;
+  int esize = elem_bytes(d->fmt_a) > elem_bytes(d->fmt_b) ? elem_bytes(d->fmt_a) : elem_bytes(d->fmt_b);
+  unsigned k_bytes, n_max;
   unsigned long long a_size, b_size, c_size, p_size;
 
 #define FAIL(x) \
@@ -146,16 +175,18 @@ static int validate_parsed(const desc_t *d, int spm_kib, int dcols, unsigned m_t
 
   /* Sizes */
   if (d->m == 0 || d->n == 0 || d->k == 0) FAIL(ERR_ZERO);
-  kmax = (unsigned)(4608ull * (unsigned)spm_kib / 512u);
-  if (d->fmt_a == MLD_MODEL_FMT_BF16 || d->fmt_b == MLD_MODEL_FMT_BF16) kmax /= 2;
-  if (d->k > kmax) FAIL(ERR_LIMIT);
+  build_limits(spm_kib, &k_bytes, &n_max);
+  if ((unsigned long long)blocks(d->k) * 32 * esize > k_bytes || d->n > n_max) FAIL(ERR_LIMIT);
+
+  /* A dump record per tile must also fit at some tile height */
+  if (d->dump && !plan_tile_height(d, spm_kib)) FAIL(ERR_LIMIT);
 
   /* Alignment */
   if ((d->a_addr | d->b_addr | d->c_addr | d->s_addr) & 31) FAIL(ERR_ALIGN);
   if (!raw_output(d->ofmt) && (d->p_addr & 31)) FAIL(ERR_ALIGN);
   if (d->dump && (d->d_addr & 31)) FAIL(ERR_ALIGN);
 
-  /* Window */
+  /* Window, with the dump sized for narrowed stripes */
   a_size = (unsigned long long)blocks(d->k) * d->m * 32 * elem_bytes(d->fmt_a);
   b_size = (unsigned long long)blocks(d->n) * d->k * 32 * elem_bytes(d->fmt_b);
   c_size = (unsigned long long)blocks(d->n) * d->m * 32 * out_bytes(d->ofmt);
@@ -165,20 +196,24 @@ static int validate_parsed(const desc_t *d, int spm_kib, int dcols, unsigned m_t
         !inside(d, d->s_addr, 32))
       FAIL(ERR_WINDOW);
     if (!raw_output(d->ofmt) && !inside(d, d->p_addr, p_size)) FAIL(ERR_WINDOW);
-    if (d->dump && !inside(d, d->d_addr, tile_count(d, m_tile, (unsigned)dcols) * DUMP_RECORD_BYTES))
+    if (d->dump && m_tile && !inside(d, d->d_addr, tile_count(d, m_tile, (unsigned)dcols - 1) * DUMP_RECORD_BYTES))
       FAIL(ERR_WINDOW);
   }
 #undef FAIL
   return code == 0x100 ? ERR_NONE : code;
 }
 
-static unsigned default_m_tile(const desc_t *d) { return d->m < MLD_MODEL_MAX_MT ? d->m : MLD_MODEL_MAX_MT; }
+/* Tile height of a job: the planner's choice, or 8 when the job cannot be planned */
+static unsigned default_m_tile(const desc_t *d, int spm_kib) {
+  unsigned height = plan_tile_height(d, spm_kib);
+  return height ? height : 8;
+}
 
 int mld_model_validate(const unsigned char *desc, int spm_kib, int dcols) {
   desc_t d;
   parse(desc, &d);
   if (mld_model_crc32(desc, 124) != d.word[31]) return ERR_CRC;
-  return validate_parsed(&d, spm_kib, dcols, default_m_tile(&d) ? default_m_tile(&d) : 1);
+  return validate_parsed(&d, spm_kib, dcols, default_m_tile(&d, spm_kib));
 }
 
 /* Recovery decisions (mld_rcv) */
@@ -378,8 +413,7 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
 
   memset(st, 0, sizeof(unsigned int) * MLD_ST_WORDS);
   parse(desc, &d);
-  m_tile = opt[MLD_JOB_MT] > 0 ? (unsigned)opt[MLD_JOB_MT] : default_m_tile(&d);
-  if (m_tile == 0) m_tile = 1;
+  m_tile = opt[MLD_JOB_MT] > 0 ? (unsigned)opt[MLD_JOB_MT] : default_m_tile(&d, opt[MLD_JOB_SPM_KIB]);
   state[0] = (unsigned)opt[MLD_JOB_FMAP_LO];
   state[1] = (unsigned)opt[MLD_JOB_FMAP_HI];
 
@@ -388,10 +422,7 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
     finish(&img, &d, ERR_CRC, ring, desc_addr, st, 0);
     return ERR_CRC;
   }
-  code = validate_parsed(&d, opt[MLD_JOB_SPM_KIB], popcount64(state[0] | ((unsigned long long)state[1] << 32)) == 2
-                                                        ? dcols - 1
-                                                        : dcols,
-                         m_tile);
+  code = validate_parsed(&d, opt[MLD_JOB_SPM_KIB], dcols, m_tile);
   if (code) {
     int writable = !(d.s_addr & 31) && inside(&d, d.s_addr, 32);
     finish(&img, &d, code, ring, desc_addr, st, writable);

@@ -452,6 +452,41 @@ def test_validate(model):
     bad[124] ^= 1
     check(model.lib.mld_model_validate(bytes(bad), 512, 32) == 0x01, "bad CRC")
 
+    # Check the K and N limits of both builds at and one step past the edge
+    print("[validate] K and N limits of the full and reduced builds")
+    wide = dict(good)
+    wide.update({10: base + 0x1000, 18: 0xFFFFFF00, 19: 0xFF})
+    int8_out = 0x01 | (OFMT_INT8 << 12)
+    bf16_raw = 0x01 | (FMT_BF16 << 8) | (FMT_BF16 << 10) | (OFMT_FP32 << 12)
+    limits = [(512, {2: 2592}, 0x00), (512, {2: 2593}, 0x06), (512, {0: bf16_raw, 2: 1280}, 0x00),
+              (512, {0: bf16_raw, 2: 1281}, 0x06), (512, {0: bf16_raw, 2: 1296}, 0x06), (512, {1: 8 | (4096 << 16)}, 0x00),
+              (512, {1: 8 | (4097 << 16)}, 0x06), (64, {2: 256}, 0x00), (64, {2: 257}, 0x06),
+              (64, {0: bf16_raw, 2: 128}, 0x00), (64, {0: bf16_raw, 2: 129}, 0x06),
+              (64, {1: 8 | (512 << 16)}, 0x00), (64, {1: 8 | (513 << 16)}, 0x06),
+              (64, {0: 0x01 | (FMT_BF16 << 8) | (FMT_E4M3 << 10) | (OFMT_FP32 << 12), 2: 129}, 0x06),
+              (512, {1: 65535 | (8 << 16)}, 0x00),
+              (512, {0: int8_out, 1: 8 | (4096 << 16), 2: 2592}, 0x00),
+              (512, {0: int8_out | (1 << 19), 1: 8 | (4096 << 16), 2: 2592, 14: base + 0x2000}, 0x06),
+              (512, {0: int8_out | (1 << 19), 1: 8 | (2048 << 16), 2: 2592, 14: base + 0x2000}, 0x00)]
+    for spm_kib, change, expected in limits:
+        fields = dict(wide)
+        fields.update(change)
+        code = model.lib.mld_model_validate(descriptor(fields), spm_kib, 32 if spm_kib == 512 else 8)
+        check(code == expected, "%d KiB descriptor %s: code %#x, expected %#x" % (spm_kib, change, code, expected))
+
+    # Check the tile height search on jobs stopped by a reserved word
+    print("[validate] tile height from the region plan")
+    for spm_kib, change, height in [(512, {0: int8_out, 1: 256 | (256 << 16), 2: 256}, 256),
+                                    (512, {1: 256 | (256 << 16), 2: 256}, 128),
+                                    (64, {1: 64 | (64 << 16), 2: 64}, 32),
+                                    (64, {0: int8_out, 1: 64 | (64 << 16), 2: 64}, 64)]:
+        fields = dict(wide)
+        fields.update(change)
+        fields[25] = 1
+        image = np.zeros(0x1000, dtype=np.uint8)
+        code, st = model.job(descriptor(fields), base, image, base, rows=8, dcols=8, spm_kib=spm_kib)
+        check(code == 0x09 and st[15] == height, "%d KiB %s: tile height %d, expected %d" % (spm_kib, change, st[15], height))
+
 
 def main():
     model = Model(sys.argv[1] if len(sys.argv) > 1 else "build/model/libmld_model.so")
