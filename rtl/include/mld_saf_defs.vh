@@ -17,3 +17,6 @@ localparam MLD_SAF_TAPS = 5;
 // Outstanding store expectations
 localparam MLD_SAF_STQ = 8;
 localparam MLD_SAF_STQ_W = 3;
+
+// Transfer id that mld_cmd gives its status writes
+localparam [5:0] MLD_SAF_STATUS_ID = 6'h3F;

@@ -332,6 +332,11 @@ module mld_saf (
       if (beat && cnt_open) begin
         st_cnt_q[st_cptr_q] <= st_cnt_q[st_cptr_q] + 16'd1;
       end
+
+      // Retire a status write on its last beat, because mld_dma reports only stores
+      if (beat && cnt_last && (st_id_q[st_cptr_q] == MLD_SAF_STATUS_ID)) begin
+        st_valid_q[st_cptr_q] <= 1'b0;
+      end
       if (beat && !cnt_open) begin
         st_orphan_q <= 1'b1;
       end
