@@ -7,8 +7,9 @@ TOP_TB_C    := dv/common/mld_tb_mem.c dv/common/mld_tb_sb.c dv/common/mld_tb_gen
                $(filter-out %_dpi.c,$(wildcard dv/model/mld_model*.c))
 TOP_TB_DEPS := $(TOP_TB_SV) $(TOP_TB_C) $(wildcard dv/top/*.svh dv/model/*.h) \
                $(wildcard $(TOP_TB_F) rtl/*/*.v rtl/include/*.vh)
-TOP_SMALL   := $(BUILD)/top/small/Vmld_top_tb
-TOP_FULL    := $(BUILD)/top/full/Vmld_top_tb
+TOP_DIR     ?= $(BUILD)/top
+TOP_SMALL   := $(TOP_DIR)/small/Vmld_top_tb
+TOP_FULL    := $(TOP_DIR)/full/Vmld_top_tb
 
 # Build one binary per array size
 define top_build
@@ -16,16 +17,16 @@ define top_build
 	@echo "[top] building $(1)"
 	@$(VERILATOR) $(VTBFLAGS) -Idv/top -f $(TOP_TB_F) $(TOP_TB_SV) $(TOP_TB_C) \
 	  --top-module mld_top_tb --timescale 1ps/1ps $(2) -CFLAGS "-I$(CURDIR)/dv/model -O1" \
-	  -Mdir $(BUILD)/top/$(1) -o Vmld_top_tb > $(BUILD)/top/$(1).log 2>&1 \
-	  || { tail -n 40 $(BUILD)/top/$(1).log; exit 1; }
+	  -Mdir $(TOP_DIR)/$(1) -o Vmld_top_tb > $(TOP_DIR)/$(1).log 2>&1 \
+	  || { tail -n 40 $(TOP_DIR)/$(1).log; exit 1; }
 endef
 
 $(TOP_SMALL): $(TOP_TB_DEPS)
-	@mkdir -p $(BUILD)/top
+	@mkdir -p $(TOP_DIR)
 	$(call top_build,small,-GROWS=8 -GDCOLS=8 -GSPM_KIB=64 -GAW=40)
 
 $(TOP_FULL): $(TOP_TB_DEPS)
-	@mkdir -p $(BUILD)/top
+	@mkdir -p $(TOP_DIR)
 	$(call top_build,full,-GROWS=32 -GDCOLS=32 -GSPM_KIB=512 -GAW=40)
 
 .PHONY: top-build
@@ -100,6 +101,11 @@ TESTS += top_ring
 .PHONY: test-top_ring
 test-top_ring:
 	@scripts/run_test.sh top_ring $(call top_run,SMALL,ring,20)
+
+TESTS += top_repair
+.PHONY: test-top_repair
+test-top_repair:
+	@scripts/run_test.sh top_repair $(call top_run,SMALL,repair,22)
 
 TESTS += top_perf_256
 .PHONY: test-top_perf_256

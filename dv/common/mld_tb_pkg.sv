@@ -224,6 +224,17 @@ package mld_tb_pkg;
     input int quiet
   );
   import "DPI-C" function int sb_job_compare(input int handle);
+  import "DPI-C" function void sb_fault_stuck(
+    input int pcol,
+    input int bit_index,
+    input int value
+  );
+  import "DPI-C" function void sb_fault_flip(
+    input int pcol,
+    input int bit_index,
+    input int rows
+  );
+  import "DPI-C" function void sb_fault_clear();
   import "DPI-C" function int sb_validate(
     input longint addr,
     input int spm_kib,

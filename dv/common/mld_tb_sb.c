@@ -323,6 +323,38 @@ int sb_validate(long long addr, int spm_kib, int dcols) {
   return mld_model_validate(tbmem_golden() + addr, spm_kib, dcols);
 }
 
+// Fault injection in the model, mirroring the testbench's forces on the array results
+static int flip_col = -1, flip_bit, flip_rows, flip_tiles;
+
+static void flip_hook(void *ctx, int pcol, int pass, int attempt, int nrows, int lanes, const unsigned int *act,
+                      const unsigned long long *wgt, const int *kind, unsigned int *out) {
+  (void)ctx;
+  (void)lanes;
+  (void)act;
+  (void)wgt;
+  (void)kind;
+  if (pcol != flip_col || attempt != 0 || pass != 0) return;
+  flip_tiles++;
+  if (flip_tiles != 1) return;
+  for (int r = 0; r < nrows && r < flip_rows; r++) out[r] ^= 1u << flip_bit;
+}
+
+void sb_fault_stuck(int pcol, int bit, int value) { mld_model_set_stuck(pcol, bit, value, 0xFF); }
+
+// Flip a bit in the first rows of the first pass of the job's first tile only
+void sb_fault_flip(int pcol, int bit, int rows) {
+  flip_col = pcol;
+  flip_bit = bit;
+  flip_rows = rows;
+  flip_tiles = 0;
+  mld_model_set_hook(flip_hook, NULL, pcol);
+}
+
+void sb_fault_clear(void) {
+  flip_col = -1;
+  mld_model_clear_faults();
+}
+
 #ifdef __cplusplus
 }
 #endif

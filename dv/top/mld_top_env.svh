@@ -189,17 +189,9 @@ class mld_top_env;
     job.model_code = sb_code(job.handle);
     foreach (job.st[i]) job.st[i] = sb_st_word(job.handle, i);
     if (job.expect_code < 0) job.expect_code = job.model_code;
-    else if (job.expect_code < ERR_FETCH && job.model_code != job.expect_code) begin
-      // Predict the rejected job from the specification instead of the model
+    else if (job.expect_code < ERR_FETCH && job.model_code != job.expect_code)
       fail($sformatf("model gives code %s for a job that must give %s", err_name(job.model_code),
                      err_name(job.expect_code)));
-      sb_revert(job.handle);
-      sb_expect_status(job.handle, 0, job.expect_code | 32'h100 | (job.index << 16));
-      sb_expect_status(job.handle, 1, job.d.cookie);
-      sb_expect_status(job.handle, 2, slot[31:0]);
-      sb_expect_status(job.handle, 3, 32'(slot[39:32]));
-      for (int w = 4; w < 8; w++) sb_expect_status(job.handle, w, 0);
-    end
     if (job.d.dump) tbmem_region_add(job.d.d_addr, job.d.d_addr + dump_bytes(job.d));
     if (job.expect_code == ERR_NONE) begin
       fmap_lo = job.st[13];

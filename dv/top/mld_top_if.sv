@@ -17,4 +17,11 @@ interface mld_top_if (
   int         alarm_pair_errors = 0;
   bit         fatal_seen = 0;
   bit         nonfatal_seen = 0;
+
+  // Array result fault: mode 0 off, 1 stuck for as long as it is set, 2 flip on the next valid rows
+  int         fault_mode = 0;
+  int         fault_col = 0;
+  int         fault_bit = 0;
+  bit         fault_value = 0;
+  int         fault_rows_left = 0;
 endinterface

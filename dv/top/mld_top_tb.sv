@@ -226,6 +226,44 @@ module mld_top_tb;
     end
   end
 
+  // Force array result bits
+  //
+  // Forces need constant selects, so only the bits in FAULT_BITS of each physical column can be
+  // hit. A flipped bit is forced from the falling edge to just after the rising edge where the
+  // row is taken, then released so that the next row is seen unforced.
+  localparam int FAULT_BITS[2] = '{5, 20};
+
+  for (genvar c = 0; c < DCOLS + 3; c++) begin : g_fault_col
+    for (genvar b = 0; b < 2; b++) begin : g_fault_bit
+      localparam int Index = 32 * c + FAULT_BITS[b];
+      logic forced = 1'b0;
+      logic value;
+
+      always @(negedge clk) begin
+        if (top.fault_col == c && top.fault_bit == FAULT_BITS[b] && top.fault_mode == 1) begin
+          if (!forced) begin
+            value = top.fault_value;
+            force dut.u_pea.pea_res_data[Index] = value;
+            forced = 1'b1;
+          end
+        end else if (top.fault_col == c && top.fault_bit == FAULT_BITS[b] && top.fault_mode == 2 &&
+                     top.fault_rows_left > 0 && dut.u_pea.pea_res_valid === 1'b1) begin
+          value = ~dut.u_pea.pea_res_data[Index];
+          force dut.u_pea.pea_res_data[Index] = value;
+          forced = 1'b1;
+          top.fault_rows_left--;
+          @(posedge clk);
+          #1;
+          release dut.u_pea.pea_res_data[Index];
+          forced = 1'b0;
+        end else if (forced) begin
+          release dut.u_pea.pea_res_data[Index];
+          forced = 1'b0;
+        end
+      end
+    end
+  end
+
   // Run the test named on the command line
   initial begin
     mld_top_tests env;

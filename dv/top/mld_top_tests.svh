@@ -566,12 +566,14 @@ class mld_top_tests extends mld_top_env;
     mem.rd_latency = 200;
     reg_write(REG_IRQ_ENABLE, 32'h1);
 
+    // Run the INT8 job with requantized INT8 output, with and without check rows
     for (int pass = 0; pass < 2; pass++) begin
-      mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 256, 256, 256);
+      mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 256, 256, 256);
       longint start;
       job.d.irq = 1;
       job.d.check_off = pass == 1;
       submit(job, 0);
+      if (job.st[15] != 256) fail($sformatf("the model plans M_t %0d, expected 256", job.st[15]));
       start = top.cycles;
       doorbell();
 
@@ -583,7 +585,7 @@ class mld_top_tests extends mld_top_env;
       wait_idle(20_000);
       check_job(job);
       reg_write(REG_IRQ_STATUS, 32'h3);
-      $display("[tb] %0d: 256x256x256 with check rows %s: %0d cycles", top.cycles,
+      $display("[tb] %0d: 256x256x256 INT8 to INT8 with check rows %s: %0d cycles", top.cycles,
                pass == 1 ? "off" : "on", spent[pass]);
     end
 
@@ -594,10 +596,128 @@ class mld_top_tests extends mld_top_env;
     end
     peak_pct  = 100.0 * 16384.0 / spent[0];
     check_pct = 100.0 * (spent[0] - spent[1]) / spent[1];
-    $display("FIGURE perf_256: %0d cycles from doorbell to completion, %.1f%% of peak, checking costs %.2f%% (%0d cycles without check rows)",
-             spent[0], peak_pct, check_pct, spent[1]);
+    $display("FIGURE perf_256 cycles: %0d from doorbell to completion (%0d without check rows)", spent[0],
+             spent[1]);
+    $display("FIGURE perf_256 peak: %.1f%% of 16384 ideal cycles (target 85%%)", peak_pct);
+    $display("FIGURE perf_256 checking: %.2f%% (target 3%%)", check_pct);
     if (peak_pct < 85.0) fail($sformatf("throughput %.1f%% of peak is below 85%%", peak_pct));
     if (check_pct > 3.0) fail($sformatf("checking costs %.2f%%, above 3%%", check_pct));
+  endtask
+
+  // Clear the committed columns and the recovery counters
+  task clear_repairs();
+    reg_write(REG_FAULT_MAP_LO, 0);
+    reg_write(REG_FAULT_MAP_HI, 0);
+    fmap_lo = 0;
+    fmap_hi = 0;
+    reg_write(REG_CNT_RETRIES, 0);
+    reg_write(REG_CNT_TRANSIENT, 0);
+    reg_write(REG_CNT_REPAIRS, 0);
+    reg_write(REG_CNT_TILES, 0);
+  endtask
+
+  task reg_value(logic [11:0] addr, output int value);
+    logic [31:0] data;
+    reg_read(addr, data);
+    value = int'(data);
+  endtask
+
+  // Submit a job whose array results are hit by the armed fault, and predict it with the same fault
+  task run_faulty(mld_job job, int retries_max = 0);
+    submit(job);
+    sb_fault_clear();
+    wait_idle();
+
+    // Tiles issued before a commit may each take one plain retry, up to the slot count
+    if (retries_max > job.st[5]) begin
+      int seen = tbmem_rd32(job.d.s_addr + 20);
+      if (seen >= job.st[5] && seen <= retries_max) sb_expect_status(job.handle, 5, seen);
+    end
+    check_job(job);
+  endtask
+
+  // Stuck and transient faults on the array outputs, and a stuck spare
+  task test_repair();
+    int data_col = 2;
+    int spare_col = dcols + 2;
+    int retries;
+    top.budget = 3_000_000;
+    start_test();
+    mem.set_random(90, 5, 1);
+
+    // Commit a data column with a stuck bit and run later tiles without retry
+    $display("[tb] %0d: bit 5 of physical column %0d stuck at 1", top.cycles, data_col);
+    clear_repairs();
+    top.fault_col = data_col;
+    top.fault_bit = 5;
+    top.fault_value = 1'b1;
+    top.fault_mode = 1;
+    sb_fault_stuck(data_col, 5, 1);
+    begin
+      mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 96, 3 * dcols + 2, 48);
+      run_faulty(job, 4);
+      if (job.st[13] != 1 << data_col) fail($sformatf("the model commits 0x%0h", job.st[13]));
+    end
+    reg_expect("FAULT_MAP_LO after the stuck column", REG_FAULT_MAP_LO, 1 << data_col);
+    reg_expect("CNT_REPAIRS after the stuck column", REG_CNT_REPAIRS, 1);
+    reg_expect("CNT_TRANSIENT after the stuck column", REG_CNT_TRANSIENT, 0);
+    reg_value(REG_CNT_RETRIES, retries);
+    $display("[tb] %0d: %0d retries for the stuck column", top.cycles, retries);
+    if (retries < 1) fail("a stuck column was committed without a retry");
+
+    // Run a second job on the repaired map with the bit still stuck
+    sb_fault_stuck(data_col, 5, 1);
+    begin
+      mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 64, 2 * dcols + 3, 40);
+      run_faulty(job);
+    end
+    reg_expect("CNT_RETRIES after a job on the repaired map", REG_CNT_RETRIES, retries);
+    reg_expect("CNT_REPAIRS after a job on the repaired map", REG_CNT_REPAIRS, 1);
+    reg_expect("FAULT_MAP_LO after a job on the repaired map", REG_FAULT_MAP_LO, 1 << data_col);
+    top.fault_mode = 0;
+    wait_cycles(2);
+
+    // Flip a bit in the first rows of the first tile only
+    $display("[tb] %0d: bit 20 of physical column %0d flipped in four rows of the first tile", top.cycles,
+             data_col + 3);
+    clear_repairs();
+    top.fault_col = data_col + 3;
+    top.fault_bit = 20;
+    top.fault_rows_left = 4;
+    top.fault_mode = 2;
+    sb_fault_flip(data_col + 3, 20, 4);
+    begin
+      mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 2 * dcols + 1, 56);
+      run_faulty(job);
+      if (job.st[10] != 1 || job.st[5] != 1)
+        fail($sformatf("the model predicts %0d transients and %0d retries", job.st[10], job.st[5]));
+    end
+    if (top.fault_rows_left != 0) fail($sformatf("%0d flipped rows never came", top.fault_rows_left));
+    top.fault_mode = 0;
+    reg_expect("FAULT_MAP_LO after the transient", REG_FAULT_MAP_LO, 0);
+    reg_expect("CNT_TRANSIENT after the transient", REG_CNT_TRANSIENT, 1);
+    reg_expect("CNT_RETRIES after the transient", REG_CNT_RETRIES, 1);
+    reg_expect("CNT_REPAIRS after the transient", REG_CNT_REPAIRS, 0);
+
+    // Commit the spare after its mirror check fails on two tiles in a row
+    $display("[tb] %0d: bit 5 of the spare column %0d stuck at 1", top.cycles, spare_col);
+    clear_repairs();
+    top.fault_col = spare_col;
+    top.fault_bit = 5;
+    top.fault_value = 1'b1;
+    top.fault_mode = 1;
+    sb_fault_stuck(spare_col, 5, 1);
+    begin
+      mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 3 * dcols, 64);
+      run_faulty(job);
+      if (job.st[13] != 1 << spare_col) fail($sformatf("the model commits 0x%0h", job.st[13]));
+    end
+    reg_expect("FAULT_MAP_LO after the stuck spare", REG_FAULT_MAP_LO, 1 << spare_col);
+    reg_expect("CNT_REPAIRS after the stuck spare", REG_CNT_REPAIRS, 1);
+    reg_expect("CNT_RETRIES after the stuck spare", REG_CNT_RETRIES, 0);
+    top.fault_mode = 0;
+    wait_cycles(2);
+    clear_repairs();
   endtask
 
   virtual task run_test(string name);
@@ -613,6 +733,7 @@ class mld_top_tests extends mld_top_env;
       "reset": test_reset();
       "ring": test_ring();
       "perf_256": test_perf_256();
+      "repair": test_repair();
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $fatal(1, "unknown test");
