@@ -98,10 +98,11 @@ module mld_feed_chk #(
   wire tag = issue_pass[MLD_FEED_PD_TAG];
   wire [1:0] a_index = {tag, issue_pass[MLD_FEED_PD_ABUF]};
   wire [2:0] b_index = {tag, issue_pass[MLD_FEED_PD_BBUF_LSB+:2]};
-  wire [7:0] slice = issue_pass[MLD_FEED_PD_K0_LSB+5+:8];
+  wire [12:0] slice = issue_pass[MLD_FEED_PD_K0_LSB+:13] >> $clog2(ROWS);
   a_slices_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    data_go |-> cmd_a_slices[a_index*8+:8] > slice && cmd_b_slices[b_index*8+:8] > slice);
+    data_go |-> {5'd0, cmd_a_slices[a_index*8+:8]} > slice &&
+        {5'd0, cmd_b_slices[b_index*8+:8]} > slice);
 
   // Back-to-back rows alternate accumulator banks, so odd passes are padded
   a_bank_parity :

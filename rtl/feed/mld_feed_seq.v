@@ -26,6 +26,7 @@ module mld_feed_seq (
   `include "mld_defs.vh"
   `include "mld_feed_defs.vh"
 
+  localparam ROWS_LOG = $clog2(ROWS);
 
   input clk;
   input rst_n;
@@ -63,10 +64,12 @@ module mld_feed_seq (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Check slice readiness
-  wire [7:0] slice = k0_q[12:5];
+  // The counts are in K-slices of ROWS rows, so pass s needs both counts above s. Compare at
+  // full width to avoid launching early when the pass index passes 255.
+  wire [12:0] slice = k0_q >> ROWS_LOG;
   wire [7:0] a_count = cmd_a_slices[{tag, abuf}*8+:8];
   wire [7:0] b_count = cmd_b_slices[{tag, bbuf}*8+:8];
-  wire slices_ready = (a_count > slice) && (b_count > slice);
+  wire slices_ready = ({5'd0, a_count} > slice) && ({5'd0, b_count} > slice);
 
   // Bound passes in flight so a buffer is reloaded only after its readers
   wire gate_open = (outstanding_q < 2'd2);
