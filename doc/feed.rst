@@ -46,7 +46,8 @@ hold at row-0 timing and are asserted by the bound checker.
 * The first data row of a pass enters only after every weight row of that
   pass has been loaded, which is at least ``ROWS`` cycles after the first.
 * A pass is launched only when ``cmd_a_slices[{TAG, ABUF}]`` and
-  ``cmd_b_slices[{TAG, BBUF}]`` both exceed ``k0 >> 5``.
+  ``cmd_b_slices[{TAG, BBUF}]`` both exceed the pass index ``k0 / ROWS``,
+  because the counts are in K-slices of ``ROWS`` rows.
 * Two rows that enter on consecutive cycles always have accumulator rows of
   different parity. A pass with an odd number of rows is followed by one idle
   slot.
