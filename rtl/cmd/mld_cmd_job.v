@@ -206,26 +206,28 @@ module mld_cmd_job (
   reg [7:0] err_code[0:1];
   reg [AW-1:0] err_addr[0:1];
   reg err_hit[0:1];
-  integer t;
+  integer t0;
+  integer t1;
+  integer t2;
   always @(*) begin
-    for (t = 0; t < 2; t = t + 1) begin
-      err_hit[t]  = 1'b0;
-      err_code[t] = 8'hFF;
-      err_addr[t] = {AW{1'b0}};
-      if (saf_st_mismatch_valid && saf_st_mismatch_tag == t[0]) begin
-        err_hit[t]  = 1'b1;
-        err_code[t] = MLD_ERR_STCOUNT;
+    for (t0 = 0; t0 < 2; t0 = t0 + 1) begin
+      err_hit[t0]  = 1'b0;
+      err_code[t0] = 8'hFF;
+      err_addr[t0] = {AW{1'b0}};
+      if (saf_st_mismatch_valid && saf_st_mismatch_tag == t0[0]) begin
+        err_hit[t0]  = 1'b1;
+        err_code[t0] = MLD_ERR_STCOUNT;
       end
-      if (rcv_job_err_valid && rcv_job_err_tag == t[0] && rcv_job_err_code <= err_code[t]) begin
-        err_hit[t]  = 1'b1;
-        err_code[t] = rcv_job_err_code;
-        err_addr[t] = rcv_job_err_addr;
+      if (rcv_job_err_valid && rcv_job_err_tag == t0[0] && rcv_job_err_code <= err_code[t0]) begin
+        err_hit[t0]  = 1'b1;
+        err_code[t0] = rcv_job_err_code;
+        err_addr[t0] = rcv_job_err_addr;
       end
-      if (dma_xf_done_valid && dma_xf_done_err != 8'd0 && dma_xf_done_tag == t[0] &&
-          dma_xf_done_err <= err_code[t]) begin
-        err_hit[t]  = 1'b1;
-        err_code[t] = dma_xf_done_err;
-        err_addr[t] = dma_xf_done_addr;
+      if (dma_xf_done_valid && dma_xf_done_err != 8'd0 && dma_xf_done_tag == t0[0] &&
+          dma_xf_done_err <= err_code[t0]) begin
+        err_hit[t0]  = 1'b1;
+        err_code[t0] = dma_xf_done_err;
+        err_addr[t0] = dma_xf_done_addr;
       end
     end
   end
@@ -237,10 +239,10 @@ module mld_cmd_job (
   reg [ 3:0] drain_shift;
   reg [15:0] drain_passes;
   always @(*) begin
-    for (t = 0; t < 2; t = t + 1) begin
-      drain_passes = (rec[t][MLD_JR_K_LSB+:16] >> $clog2(ROWS)) + 16'd5;
-      drain_shift = rec[t][MLD_JR_MTLOG_LSB+:4] < 4'd6 ? 4'd9 : rec[t][MLD_JR_MTLOG_LSB+:4] + 4'd3;
-      drain_bound[t] = ({16'd0, drain_passes} << drain_shift) + 32'd4096;
+    for (t1 = 0; t1 < 2; t1 = t1 + 1) begin
+      drain_passes = (rec[t1][MLD_JR_K_LSB+:16] >> $clog2(ROWS)) + 16'd5;
+      drain_shift = rec[t1][MLD_JR_MTLOG_LSB+:4] < 4'd6 ? 4'd9 : rec[t1][MLD_JR_MTLOG_LSB+:4] + 4'd3;
+      drain_bound[t1] = ({16'd0, drain_passes} << drain_shift) + 32'd4096;
     end
   end
 
@@ -265,20 +267,20 @@ module mld_cmd_job (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (t = 0; t < 2; t = t + 1) begin
-        st[t] <= MLD_JS_EMPTY;
-        rec[t] <= {MLD_JR_W{1'b0}};
-        index[t] <= 16'd0;
-        dsc_addr[t] <= {AW{1'b0}};
-        code[t] <= 8'd0;
-        eaddr[t] <= {AW{1'b0}};
-        cnt_tiles[t] <= 32'd0;
-        cnt_retry[t] <= 32'd0;
-        cnt_dexc[t] <= 32'd0;
-        cnt_ecc[t] <= 32'd0;
-        abort_sent[t] <= 1'b0;
-        wdog[t] <= 32'd0;
-        drain[t] <= 32'd0;
+      for (t2 = 0; t2 < 2; t2 = t2 + 1) begin
+        st[t2] <= MLD_JS_EMPTY;
+        rec[t2] <= {MLD_JR_W{1'b0}};
+        index[t2] <= 16'd0;
+        dsc_addr[t2] <= {AW{1'b0}};
+        code[t2] <= 8'd0;
+        eaddr[t2] <= {AW{1'b0}};
+        cnt_tiles[t2] <= 32'd0;
+        cnt_retry[t2] <= 32'd0;
+        cnt_dexc[t2] <= 32'd0;
+        cnt_ecc[t2] <= 32'd0;
+        abort_sent[t2] <= 1'b0;
+        wdog[t2] <= 32'd0;
+        drain[t2] <= 32'd0;
       end
       fseq <= 3'd0;
       pseq <= 3'd0;
@@ -330,18 +332,18 @@ module mld_cmd_job (
       end
 
       // Take the validator verdict
-      for (t = 0; t < 2; t = t + 1) begin
-        if (st[t] == MLD_JS_LOAD && val_done) begin
-          rec[t] <= val_job;
+      for (t2 = 0; t2 < 2; t2 = t2 + 1) begin
+        if (st[t2] == MLD_JS_LOAD && val_done) begin
+          rec[t2] <= val_job;
           if (val_code != MLD_ERR_NONE) begin
-            st[t] <= MLD_JS_END;
-            code[t] <= val_code;
-            eaddr[t] <= dsc_addr[t];
+            st[t2] <= MLD_JS_END;
+            code[t2] <= val_code;
+            eaddr[t2] <= dsc_addr[t2];
           end else if (fatal) begin
-            st[t]   <= MLD_JS_END;
-            code[t] <= MLD_ERR_FATAL;
+            st[t2]   <= MLD_JS_END;
+            code[t2] <= MLD_ERR_FATAL;
           end else begin
-            st[t] <= MLD_JS_READY;
+            st[t2] <= MLD_JS_READY;
           end
         end
       end
@@ -365,20 +367,20 @@ module mld_cmd_job (
       end
 
       // Finish, fail or time out running jobs
-      for (t = 0; t < 2; t = t + 1) begin
-        if (st[t] == MLD_JS_RUN) begin
-          wdog[t] <= wdog[t] - 32'd1;
-          if (err_hit[t] || fatal || wdog[t] == 32'd1) begin
-            st[t] <= MLD_JS_ABORT;
-            code[t] <= err_hit[t] ? err_code[t] : (fatal ? MLD_ERR_FATAL : MLD_ERR_WATCHDOG);
-            eaddr[t] <= err_hit[t] ? err_addr[t] : {AW{1'b0}};
-          end else if (plan_done[t]) begin
-            st[t] <= MLD_JS_END;
+      for (t2 = 0; t2 < 2; t2 = t2 + 1) begin
+        if (st[t2] == MLD_JS_RUN) begin
+          wdog[t2] <= wdog[t2] - 32'd1;
+          if (err_hit[t2] || fatal || wdog[t2] == 32'd1) begin
+            st[t2] <= MLD_JS_ABORT;
+            code[t2] <= err_hit[t2] ? err_code[t2] : (fatal ? MLD_ERR_FATAL : MLD_ERR_WATCHDOG);
+            eaddr[t2] <= err_hit[t2] ? err_addr[t2] : {AW{1'b0}};
+          end else if (plan_done[t2]) begin
+            st[t2] <= MLD_JS_END;
           end
         end
-        if (st[t] == MLD_JS_DRAIN) begin
-          drain[t] <= drain[t] - 32'd1;
-          if ((plan_quiet[t] && drain[t] == 32'd0) || fatal) st[t] <= MLD_JS_END;
+        if (st[t2] == MLD_JS_DRAIN) begin
+          drain[t2] <= drain[t2] - 32'd1;
+          if ((plan_quiet[t2] && drain[t2] == 32'd0) || fatal) st[t2] <= MLD_JS_END;
         end
       end
 

@@ -116,9 +116,14 @@ module mld_cmd_plan (
   output reg cmd_st_exp_tag;
   output [7:0] cmd_plan_state;
 
-  integer t;
-  integer b;
-  integer e;
+  integer t0;
+  integer t1;
+  integer t2;
+  integer b0;
+  integer b1;
+  integer e0;
+  integer e1;
+  integer e2;
 
   // Job being planned
   reg [MLD_PS_W-1:0] ps;
@@ -242,7 +247,7 @@ module mld_cmd_plan (
   reg [7:0] fmap_count;
   always @(*) begin
     fmap_count = 8'd0;
-    for (b = 0; b < PCOLS; b = b + 1) fmap_count = fmap_count + {7'd0, rcv_fmap[b]};
+    for (b0 = 0; b0 < PCOLS; b0 = b0 + 1) fmap_count = fmap_count + {7'd0, rcv_fmap[b0]};
   end
 
   // Test whether a buffer can take a new occupant
@@ -342,13 +347,13 @@ module mld_cmd_plan (
     st_tag  = 1'b0;
     st_idx  = 2'd0;
     st_part = 2'd0;
-    for (t = 1; t >= 0; t = t - 1)
-    for (e = 3; e >= 0; e = e - 1)
-    if (en_state[t][e] == MLD_EN_STORE && en_pend[t][e] != 3'd0 && !plan_abort[t] && !plan_fatal) begin
-      st_hit  = 1'b1;
-      st_tag  = t[0];
-      st_idx  = e[1:0];
-      st_part = en_pend[t][e][0] ? MLD_XP_IMG0 : (en_pend[t][e][1] ? MLD_XP_IMG1 : MLD_XP_DUMP);
+    for (t0 = 1; t0 >= 0; t0 = t0 - 1)
+    for (e0 = 3; e0 >= 0; e0 = e0 - 1)
+    if (en_state[t0][e0] == MLD_EN_STORE && en_pend[t0][e0] != 3'd0 && !plan_abort[t0] && !plan_fatal) begin
+      st_hit = 1'b1;
+      st_tag = t0[0];
+      st_idx = e0[1:0];
+      st_part = en_pend[t0][e0][0] ? MLD_XP_IMG0 : (en_pend[t0][e0][1] ? MLD_XP_IMG1 : MLD_XP_DUMP);
     end
   end
 
@@ -492,12 +497,12 @@ module mld_cmd_plan (
   reg  [1:0] any_entry;
   reg  [1:0] any_wait;
   always @(*) begin
-    for (t = 0; t < 2; t = t + 1) begin
-      any_entry[t] = 1'b0;
-      any_wait[t]  = 1'b0;
-      for (e = 0; e < 4; e = e + 1) begin
-        if (en_state[t][e] != MLD_EN_FREE) any_entry[t] = 1'b1;
-        if (en_state[t][e] == MLD_EN_WAIT) any_wait[t] = 1'b1;
+    for (t1 = 0; t1 < 2; t1 = t1 + 1) begin
+      any_entry[t1] = 1'b0;
+      any_wait[t1]  = 1'b0;
+      for (e1 = 0; e1 < 4; e1 = e1 + 1) begin
+        if (en_state[t1][e1] != MLD_EN_FREE) any_entry[t1] = 1'b1;
+        if (en_state[t1][e1] == MLD_EN_WAIT) any_wait[t1] = 1'b1;
       end
     end
   end
@@ -642,43 +647,43 @@ module mld_cmd_plan (
       cmd_tile_valid <= 1'b0;
       cmd_tile <= {MLD_TC_W{1'b0}};
       xf_beats <= 16'd0;
-      for (b = 0; b < 3; b = b + 1) b_base[b] <= {SPA{1'b0}};
-      for (b = 0; b < 2; b = b + 1) a_base[b] <= {SPA{1'b0}};
-      for (b = 0; b < 4; b = b + 1) s_base[b] <= {SPA{1'b0}};
-      for (t = 0; t < 2; t = t + 1) begin
-        t_osh[t] <= 2'd0;
-        t_cstride[t] <= 40'd0;
-        t_doff[t] <= {SPA{1'b0}};
-        t_dump[t] <= 1'b0;
-        t_smask[t] <= 2'd0;
-        t_vcfg[t] <= {MLD_VCFG_W{1'b0}};
-        t_issued[t] <= 1'b0;
-        t_pready[t] <= 1'b0;
-        t_nsl[t] <= 8'd0;
-        for (b = 0; b < 5; b = b + 1) begin
-          bf_cnt[t][b]   <= 8'd0;
-          bf_iseq[t][b]  <= 2'd0;
-          bf_dseq[t][b]  <= 2'd0;
-          bf_out[t][b]   <= 3'd0;
-          bf_mask[t][b]  <= 4'd0;
-          bf_refs[t][b]  <= 8'd0;
-          bf_occ[t][b]   <= 16'd0;
-          bf_alloc[t][b] <= 1'b0;
-          bf_span[t][b]  <= 1'b0;
+      for (b1 = 0; b1 < 3; b1 = b1 + 1) b_base[b1] <= {SPA{1'b0}};
+      for (b1 = 0; b1 < 2; b1 = b1 + 1) a_base[b1] <= {SPA{1'b0}};
+      for (b1 = 0; b1 < 4; b1 = b1 + 1) s_base[b1] <= {SPA{1'b0}};
+      for (t2 = 0; t2 < 2; t2 = t2 + 1) begin
+        t_osh[t2] <= 2'd0;
+        t_cstride[t2] <= 40'd0;
+        t_doff[t2] <= {SPA{1'b0}};
+        t_dump[t2] <= 1'b0;
+        t_smask[t2] <= 2'd0;
+        t_vcfg[t2] <= {MLD_VCFG_W{1'b0}};
+        t_issued[t2] <= 1'b0;
+        t_pready[t2] <= 1'b0;
+        t_nsl[t2] <= 8'd0;
+        for (b1 = 0; b1 < 5; b1 = b1 + 1) begin
+          bf_cnt[t2][b1]   <= 8'd0;
+          bf_iseq[t2][b1]  <= 2'd0;
+          bf_dseq[t2][b1]  <= 2'd0;
+          bf_out[t2][b1]   <= 3'd0;
+          bf_mask[t2][b1]  <= 4'd0;
+          bf_refs[t2][b1]  <= 8'd0;
+          bf_occ[t2][b1]   <= 16'd0;
+          bf_alloc[t2][b1] <= 1'b0;
+          bf_span[t2][b1]  <= 1'b0;
         end
-        for (e = 0; e < 4; e = e + 1) begin
-          en_state[t][e] <= MLD_EN_FREE;
-          en_pend[t][e] <= 3'd0;
-          en_out[t][e] <= 3'd0;
-          en_abuf[t][e] <= 1'b0;
-          en_bfirst[t][e] <= 3'd0;
-          en_bnext[t][e] <= 3'd0;
-          en_span[t][e] <= 1'b0;
-          en_mrows[t][e] <= 9'd0;
-          en_cols[t][e] <= 64'd0;
-          en_cmem[t][e] <= 40'd0;
-          en_dmem[t][e] <= 40'd0;
-          en_sbase[t][e] <= {SPA{1'b0}};
+        for (e2 = 0; e2 < 4; e2 = e2 + 1) begin
+          en_state[t2][e2] <= MLD_EN_FREE;
+          en_pend[t2][e2] <= 3'd0;
+          en_out[t2][e2] <= 3'd0;
+          en_abuf[t2][e2] <= 1'b0;
+          en_bfirst[t2][e2] <= 3'd0;
+          en_bnext[t2][e2] <= 3'd0;
+          en_span[t2][e2] <= 1'b0;
+          en_mrows[t2][e2] <= 9'd0;
+          en_cols[t2][e2] <= 64'd0;
+          en_cmem[t2][e2] <= 40'd0;
+          en_dmem[t2][e2] <= 40'd0;
+          en_sbase[t2][e2] <= {SPA{1'b0}};
         end
       end
     end else begin
@@ -926,80 +931,80 @@ module mld_cmd_plan (
       end
 
       // Count references; an issue and a release can meet on one buffer
-      for (t = 0; t < 2; t = t + 1)
-      for (b = 0; b < 5; b = b + 1)
-      bf_refs[t][b] <= bf_refs[t][b] +
-              ((go_tile && tag == t[0] && (b == {31'd0, it_abuf} || b == {30'd0, it_bfirst} + 2 ||
-                (it_span && b == {30'd0, it_bnext} + 2))) ? 8'd1 : 8'd0) -
-              ((rcv_rel_valid && rcv_rel_tag == t[0] && en_state[t][rel_idx] == MLD_EN_WAIT &&
-                (b == {31'd0, en_abuf[t][rel_idx]} || b == {29'd0, en_bfirst[t][rel_idx]} ||
-                 (en_span[t][rel_idx] && b == {29'd0, en_bnext[t][rel_idx]}))) ? 8'd1 : 8'd0);
+      for (t2 = 0; t2 < 2; t2 = t2 + 1)
+      for (b1 = 0; b1 < 5; b1 = b1 + 1)
+      bf_refs[t2][b1] <= bf_refs[t2][b1] +
+              ((go_tile && tag == t2[0] && (b1 == {31'd0, it_abuf} || b1 == {30'd0, it_bfirst} + 2 ||
+                (it_span && b1 == {30'd0, it_bnext} + 2))) ? 8'd1 : 8'd0) -
+              ((rcv_rel_valid && rcv_rel_tag == t2[0] && en_state[t2][rel_idx] == MLD_EN_WAIT &&
+                (b1 == {31'd0, en_abuf[t2][rel_idx]} || b1 == {29'd0, en_bfirst[t2][rel_idx]} ||
+                 (en_span[t2][rel_idx] && b1 == {29'd0, en_bnext[t2][rel_idx]}))) ? 8'd1 : 8'd0);
 
       // Close acknowledged stores
       if (dn_store && dma_xf_done_id[5:4] == MLD_XK_STORE) begin
         en_out[dma_xf_done_tag][dma_xf_done_id[3:2]][dma_xf_done_id[1:0]] <= 1'b0;
       end
-      for (t = 0; t < 2; t = t + 1)
-      for (e = 0; e < 4; e = e + 1)
-      if (en_state[t][e] == MLD_EN_STORE && en_pend[t][e] == 3'd0 &&
-              (en_out[t][e] == 3'd0 || plan_abort[t]) && !(go_store && st_tag == t[0] && st_idx == e[1:0]))
-        en_state[t][e] <= MLD_EN_FREE;
+      for (t2 = 0; t2 < 2; t2 = t2 + 1)
+      for (e2 = 0; e2 < 4; e2 = e2 + 1)
+      if (en_state[t2][e2] == MLD_EN_STORE && en_pend[t2][e2] == 3'd0 &&
+              (en_out[t2][e2] == 3'd0 || plan_abort[t2]) && !(go_store && st_tag == t2[0] && st_idx == e2[1:0]))
+        en_state[t2][e2] <= MLD_EN_FREE;
       // An aborted job gets no more releases, so drop its entries at once
-      for (t = 0; t < 2; t = t + 1)
-      if (plan_abort[t])
-        for (e = 0; e < 4; e = e + 1) begin
-          en_state[t][e] <= MLD_EN_FREE;
-          en_pend[t][e]  <= 3'd0;
+      for (t2 = 0; t2 < 2; t2 = t2 + 1)
+      if (plan_abort[t2])
+        for (e2 = 0; e2 < 4; e2 = e2 + 1) begin
+          en_state[t2][e2] <= MLD_EN_FREE;
+          en_pend[t2][e2]  <= 3'd0;
         end
 
       // Count loaded slices in issue order
-      for (t = 0; t < 2; t = t + 1) begin
-        for (b = 0; b < 5; b = b + 1) begin
-          if (dn_load && dma_xf_done_tag == t[0] && dn_kind != MLD_XK_PARAM && dn_buf == b[2:0] &&
-              dn_seq != bf_dseq[t][b])
-            bf_mask[t][b][dn_seq] <= 1'b1;
-          if (bf_mask[t][b][bf_dseq[t][b]] ||
-              (dn_load && dma_xf_done_tag == t[0] && dn_kind != MLD_XK_PARAM && dn_buf == b[2:0] &&
-               dn_seq == bf_dseq[t][b])) begin
-            bf_mask[t][b][bf_dseq[t][b]] <= 1'b0;
-            bf_dseq[t][b] <= bf_dseq[t][b] + 2'd1;
-            if (b < 2)
-              bf_cnt[t][b] <= (bf_cnt[t][b] + SPB > t_nsl[t]) ? t_nsl[t] : bf_cnt[t][b] + SPB;
-            else bf_cnt[t][b] <= bf_cnt[t][b] + 8'd1;
+      for (t2 = 0; t2 < 2; t2 = t2 + 1) begin
+        for (b1 = 0; b1 < 5; b1 = b1 + 1) begin
+          if (dn_load && dma_xf_done_tag == t2[0] && dn_kind != MLD_XK_PARAM && dn_buf == b1[2:0] &&
+              dn_seq != bf_dseq[t2][b1])
+            bf_mask[t2][b1][dn_seq] <= 1'b1;
+          if (bf_mask[t2][b1][bf_dseq[t2][b1]] ||
+              (dn_load && dma_xf_done_tag == t2[0] && dn_kind != MLD_XK_PARAM && dn_buf == b1[2:0] &&
+               dn_seq == bf_dseq[t2][b1])) begin
+            bf_mask[t2][b1][bf_dseq[t2][b1]] <= 1'b0;
+            bf_dseq[t2][b1] <= bf_dseq[t2][b1] + 2'd1;
+            if (b1 < 2)
+              bf_cnt[t2][b1] <= (bf_cnt[t2][b1] + SPB > t_nsl[t2]) ? t_nsl[t2] : bf_cnt[t2][b1] + SPB;
+            else bf_cnt[t2][b1] <= bf_cnt[t2][b1] + 8'd1;
           end
         end
-        if (dn_load && dma_xf_done_tag == t[0] && dn_kind == MLD_XK_PARAM) t_pready[t] <= 1'b1;
+        if (dn_load && dma_xf_done_tag == t2[0] && dn_kind == MLD_XK_PARAM) t_pready[t2] <= 1'b1;
       end
 
       // Track outstanding loads per buffer
-      for (t = 0; t < 2; t = t + 1)
-      for (b = 0; b < 5; b = b + 1)
-      bf_out[t][b] <= bf_out[t][b] +
-              ((go_load && tag == t[0] && ((pick_a && b == {31'd0, la_buf}) ||
-                                          (pick_b && b == {30'd0, lb_buf} + 2))) ? 3'd1 : 3'd0) -
-              ((bf_mask[t][b][bf_dseq[t][b]] ||
-                (dn_load && dma_xf_done_tag == t[0] && dn_kind != MLD_XK_PARAM && dn_buf == b[2:0] &&
-                 dn_seq == bf_dseq[t][b])) ? 3'd1 : 3'd0);
+      for (t2 = 0; t2 < 2; t2 = t2 + 1)
+      for (b1 = 0; b1 < 5; b1 = b1 + 1)
+      bf_out[t2][b1] <= bf_out[t2][b1] +
+              ((go_load && tag == t2[0] && ((pick_a && b1 == {31'd0, la_buf}) ||
+                                          (pick_b && b1 == {30'd0, lb_buf} + 2))) ? 3'd1 : 3'd0) -
+              ((bf_mask[t2][b1][bf_dseq[t2][b1]] ||
+                (dn_load && dma_xf_done_tag == t2[0] && dn_kind != MLD_XK_PARAM && dn_buf == b1[2:0] &&
+                 dn_seq == bf_dseq[t2][b1])) ? 3'd1 : 3'd0);
 
       // Forget a retired job
-      for (t = 0; t < 2; t = t + 1) begin
-        if (plan_clear[t]) begin
-          t_issued[t] <= 1'b0;
-          t_pready[t] <= 1'b0;
-          for (b = 0; b < 5; b = b + 1) begin
-            bf_cnt[t][b]   <= 8'd0;
-            bf_iseq[t][b]  <= 2'd0;
-            bf_dseq[t][b]  <= 2'd0;
-            bf_out[t][b]   <= 3'd0;
-            bf_mask[t][b]  <= 4'd0;
-            bf_refs[t][b]  <= 8'd0;
-            bf_alloc[t][b] <= 1'b0;
-            bf_span[t][b]  <= 1'b0;
+      for (t2 = 0; t2 < 2; t2 = t2 + 1) begin
+        if (plan_clear[t2]) begin
+          t_issued[t2] <= 1'b0;
+          t_pready[t2] <= 1'b0;
+          for (b1 = 0; b1 < 5; b1 = b1 + 1) begin
+            bf_cnt[t2][b1]   <= 8'd0;
+            bf_iseq[t2][b1]  <= 2'd0;
+            bf_dseq[t2][b1]  <= 2'd0;
+            bf_out[t2][b1]   <= 3'd0;
+            bf_mask[t2][b1]  <= 4'd0;
+            bf_refs[t2][b1]  <= 8'd0;
+            bf_alloc[t2][b1] <= 1'b0;
+            bf_span[t2][b1]  <= 1'b0;
           end
-          for (e = 0; e < 4; e = e + 1) begin
-            en_state[t][e] <= MLD_EN_FREE;
-            en_pend[t][e]  <= 3'd0;
-            en_out[t][e]   <= 3'd0;
+          for (e2 = 0; e2 < 4; e2 = e2 + 1) begin
+            en_state[t2][e2] <= MLD_EN_FREE;
+            en_pend[t2][e2]  <= 3'd0;
+            en_out[t2][e2]   <= 3'd0;
           end
         end
       end
