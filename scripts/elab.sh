@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
 # Elaborate mld_top with Yosys and fail on latches, loops and driver faults
+# Drivers are checked before any optimization, latches after dead logic is removed,
+# so a loop variable that keeps its last value is not counted as a latch
 set -euo pipefail
 out="$1"
 export TMPDIR=/tmp
@@ -13,8 +15,9 @@ for size in ${sizes}; do
 read_slang -I rtl/include --top mld_top -G ROWS=$1 -G DCOLS=$2 -G SPM_KIB=$3 -G AW=40 ${files}
 hierarchy -check -top mld_top
 proc
-tee -o ${out}/latches_${tag}.txt select -list t:\$dlatch t:\$adlatch t:\$dlatchsr
 check -assert
+opt_clean
+tee -o ${out}/latches_${tag}.txt select -list t:\$dlatch t:\$adlatch t:\$dlatchsr
 YS
   if ! yosys -q -l "${out}/elab_${tag}.log" -s "${out}/elab_${tag}.ys" > /dev/null; then
     echo "[elab] yosys failed for ${tag}, see ${out}/elab_${tag}.log"

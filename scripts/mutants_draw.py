@@ -34,7 +34,7 @@ DATAPATH = {"pea", "acc", "chk", "cse", "feed", "vpu", "spm"}
 UNIT_TEST = {
     "pea": "pea_unit", "acc": "acc_unit", "chk": "chk_unit", "cse": "feed_unit",
     "feed": "feed_unit", "vpu": "vpu_unit", "spm": "spm_unit", "dma": "dma_unit",
-    "cmd": "cmd_unit", "rcv": "rcv_unit", "saf": "top_smoke_2x2",
+    "cmd": "cmd_unit", "rcv": "rcv_unit", "saf": "saf_unit",
 }
 
 

@@ -1,59 +1,89 @@
 #!/usr/bin/env python3
-"""Apply each mutant of the table to a copy of the tree and run its test."""
+"""Apply each planted test bug of the table to a copy of the tree and run its test."""
+import concurrent.futures
+import os
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
 
 TABLE = pathlib.Path("dv/mutants/mutants.tsv")
-WAIVED = pathlib.Path("dv/mutants/waived.tsv")
+README = pathlib.Path("README.md")
+
+
+def known_survivors():
+    text = README.read_text()
+    section = re.search(r"^## Known issues\n(.*?)(?=^## |\Z)", text, re.S | re.M)
+    if not section:
+        return set()
+    return set(re.findall(r"^- `mutant:(M\d+)`", section.group(1), re.M))
+
+
+def locate(lines, number, old):
+    # Find the drawn line near its recorded number, because later edits move lines
+    index = number - 1
+    for distance in range(0, 200):
+        for candidate in (index - distance, index + distance):
+            if 0 <= candidate < len(lines) and lines[candidate].strip() == old:
+                return candidate
+    return None
+
+
+def run_one(row):
+    ident, path, number, old, new, test = row
+    work = pathlib.Path("build/mutants") / ident
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+    target = work / path
+    lines = target.read_text().splitlines()
+    index = locate(lines, int(number), old)
+    if index is None:
+        shutil.rmtree(work)
+        return ident, "gone", f"{path}: line no longer present"
+    lines[index] = lines[index].replace(old, new)
+    target.write_text("\n".join(lines) + "\n")
+    env = dict(os.environ, JOBS="2")
+    subprocess.run(["make", "--no-print-directory", f"test-{test}"], cwd=work, env=env,
+                   stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    result = work / "build/results" / test
+    state = result.read_text().strip() if result.exists() else "missing"
+    log = work / "build/logs" / f"{test}.log"
+    text = log.read_text(errors="replace") if log.exists() else ""
+    built = "%Error" not in text and "error:" not in text
+    shutil.rmtree(work)
+    if state == "fail" and built:
+        return ident, "killed", f"{path}:{index + 1} by {test}"
+    if not built:
+        return ident, "no-build", f"{path}:{index + 1} did not build"
+    return ident, "survived", f"{path}:{index + 1} passes {test}"
 
 
 def main():
     only = set(sys.argv[1:])
     rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
-    waived = {}
-    if WAIVED.exists():
-        for line in WAIVED.read_text().splitlines()[1:]:
-            if line.strip():
-                ident, reason = line.split("\t", 1)
-                waived[ident] = reason
-    survivors = []
-    for ident, path, number, old, new, test in rows:
-        if only and ident not in only:
-            continue
-        work = pathlib.Path("build/mutants") / ident
-        if work.exists():
-            shutil.rmtree(work)
-        shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
-        target = work / path
-        lines = target.read_text().splitlines()
-        index = int(number) - 1
-        if index >= len(lines) or lines[index].strip() != old:
-            print(f"[mutants] {ident}: line changed since the draw, not applied")
-            survivors.append(ident)
-            continue
-        lines[index] = lines[index].replace(old, new)
-        target.write_text("\n".join(lines) + "\n")
-        print(f"[mutants] {ident}: {path}:{number} running {test}")
-        subprocess.run(["make", "--no-print-directory", f"test-{test}"], cwd=work,
-                       stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
-        result = work / "build/results" / test
-        state = result.read_text().strip() if result.exists() else "missing"
-        log = work / "build/logs" / f"{test}.log"
-        built = log.exists() and "%Error" not in log.read_text(errors="replace")
-        if state == "fail" and built:
-            print(f"[mutants] {ident}: killed")
-        elif ident in waived:
-            print(f"[mutants] {ident}: survived, waived ({waived[ident]})")
-        else:
-            print(f"[mutants] {ident}: SURVIVED ({state}, built={built})")
-            survivors.append(ident)
-        shutil.rmtree(work)
-    if survivors:
-        print(f"[mutants] survivors: {' '.join(survivors)}")
+    rows = [row for row in rows if not only or row[0] in only]
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    print(f"[mutants] {len(rows)} planted test bugs, {workers} at a time")
+    known = known_survivors()
+    unexpected = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        for ident, state, detail in pool.map(run_one, rows):
+            note = ""
+            if state != "killed":
+                if ident in known:
+                    note = " (known issue)"
+                else:
+                    unexpected.append(ident)
+            elif ident in known:
+                note = " (listed as a known issue, remove it from the list)"
+                unexpected.append(ident)
+            print(f"[mutants] {ident}: {state}, {detail}{note}", flush=True)
+    if unexpected:
+        print(f"[mutants] unexpected: {' '.join(unexpected)}")
         sys.exit(1)
-    print("TEST PASSED")
+    print("[mutants] every planted test bug killed or listed")
 
 
 if __name__ == "__main__":
