@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Draw mutant lines once with shuf and append them to the mutant table."""
+import hashlib
 import pathlib
 import re
 import subprocess
@@ -47,27 +48,53 @@ def candidates(units):
                 stripped = code.strip()
                 if not stripped or stripped.startswith(("input", "output", "wire", "reg", "localparam", "parameter", "`", "module", "end", ".")):
                     continue
-                if any(re.search(pattern, code) for pattern, _ in OPERATORS):
+                if mutable(code):
                     rows.append(f"{path}:{number}")
     return rows
 
 
 def draw(rows, count):
     if not SEED.exists():
-        SEED.write_text("malindang mutant draw\n" * 64)
+        # Build a fixed random source from a hash chain, so the draw can be repeated
+        block = hashlib.sha256(b"malindang mutant draw").digest()
+        chunks = []
+        for _ in range(32768):
+            block = hashlib.sha256(block).digest()
+            chunks.append(block)
+        SEED.write_bytes(b"".join(chunks))
     result = subprocess.run(["shuf", "-n", str(count), f"--random-source={SEED}"],
                             input="\n".join(rows) + "\n", capture_output=True, text=True, check=True)
     return [line for line in result.stdout.splitlines() if line]
+
+
+ASSIGN = re.compile(r"^\s*[\w.\[\]{}:+\-*' ,]+?(<=|=)(?!=)")
+
+
+def split_assignment(code):
+    # Keep the target and the assignment operator out of reach of the operators
+    match = ASSIGN.match(code)
+    if match and not code.lstrip().startswith(("if", "for", "while", "case", "assign")):
+        return code[:match.end()], code[match.end():]
+    if code.lstrip().startswith("assign"):
+        head, sep, tail = code.partition("=")
+        return head + sep, tail
+    return "", code
+
+
+def mutable(code):
+    _, rhs = split_assignment(code)
+    return any(re.search(pattern, rhs) for pattern, _ in OPERATORS)
 
 
 def mutate(location):
     path, number = location.rsplit(":", 1)
     text = pathlib.Path(path).read_text().splitlines()[int(number) - 1]
     code, _, comment = text.partition("//")
+    head, rhs = split_assignment(code)
     for pattern, replacement in OPERATORS:
-        match = re.search(pattern, code)
+        match = re.search(pattern, rhs)
         if match:
-            new = code[:match.start()] + replacement + code[match.end():]
+            new = head + rhs[:match.start()] + replacement + rhs[match.end():]
             return text.strip(), (new + ("//" + comment if comment else "")).strip()
     return None
 
