@@ -107,6 +107,21 @@ if ! yosys -q -l "${out}/yosys.log" -s "${out}/synth.ys" > /dev/null 2>&1; then
   grep -iE "error" "${out}/yosys.log" | head -20
   exit 1
 fi
+
+# Drop the parameters of black-box instances, which the timer cannot read
+if [ "${blackboxes}" != "-" ]; then
+  python3 - "${out}/${top}.v" ${blackboxes//,/ } <<'PY'
+import re
+import sys
+
+path, names = sys.argv[1], sys.argv[2:]
+text = open(path).read()
+pattern = r"(\n\s*(?:%s)\s*)#\(\n(?:\s*\.\w+\([^\n]*\),?\n)*\s*\)" % "|".join(names)
+text, count = re.subn(pattern, r"\1", text)
+open(path, "w").write(text)
+print(f"[synth] removed parameters from {count} black-box instances")
+PY
+fi
 synth_s=$(( $(date +%s) - start ))
 warnings=$(grep -c "^Warning" "${out}/yosys.log" || true)
 echo "[synth] ${block}: synthesized in ${synth_s} s with ${warnings} warnings, timing"
