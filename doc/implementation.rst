@@ -42,8 +42,10 @@ Full-size synthesis
 -------------------
 
 Run ``make synth``. Each block is synthesized flat by ``syn/synth/synth_block.sh``
-and timed against the SS RVT libraries. A block whose report lacks a
-section fails the run. The results are written to ``build/synth/``:
+and timed against the SS RVT libraries. The mapper is given the port drive
+and the flop load, so high-fanout nets are buffered before timing. A block
+that fails to synthesize or whose report lacks a section fails the run, after
+the remaining blocks have been run. The results are written to ``build/synth/``:
 
 .. list-table::
    :header-rows: 1
@@ -214,7 +216,8 @@ negative at either corner. ``make pnr-summary`` collects
 ``build/pnr/<unit>/summary.txt`` into ``build/pnr/summary.txt``.
 
 The array is laid out by its PE (mld_pe_narrow and mld_pe_wide). The column
-(mld_pea_col at ROWS=8) is in the unit list but is about 30,000 cells.
+(mld_pea_col at ROWS=8, about 26,000 cells) is in the unit list, but it has
+not been laid out yet.
 
 The table below was measured with ``make pnr-<unit>``. Slack is in ps,
 area in um2 and runtime is the wall time of the flow on a shared machine.
@@ -276,7 +279,9 @@ models. The testbench holds every input unknown and then idle while
 ``rst_n`` is asserted, releases reset and checks on every cycle that the
 valid, fatal, nonfatal, cause and alarm outputs are known. It also checks that
 the idle monitor raises no alarm. It ends with ``TEST PASSED`` only when every
-sample passes.
+sample passes. The check passes on the full-size netlist, with all 23 control
+bits known in each of the 36 samples. The same testbench fails on every
+sample when ``rst_n`` is never asserted.
 
 Not run
 -------

@@ -6,11 +6,13 @@ PNR_UNITS    ?= $(shell awk '!/^\#/ && NF {print $$1}' syn/pnr/units.txt)
 .PHONY: synth synth-snapshot pnr pnr-summary gate-level
 .PHONY: $(addprefix synth-,$(SYNTH_BLOCKS)) $(addprefix pnr-,$(PNR_UNITS))
 
-# Synthesize every block from one commit, then tabulate
+# Synthesize every block from one commit, then tabulate and fail on any missing block
 synth:
 	@rm -rf $(BUILD)/synth/src
-	@for b in $(SYNTH_BLOCKS); do syn/synth/synth_block.sh $$b || exit 1; done
-	@python3 syn/synth/summarize.py
+	@failed=""; \
+	for b in $(SYNTH_BLOCKS); do syn/synth/synth_block.sh $$b || failed="$$failed $$b"; done; \
+	python3 syn/synth/summarize.py; \
+	if [ -n "$$failed" ]; then echo "[synth] failed:$$failed"; exit 1; fi
 
 $(addprefix synth-,$(SYNTH_BLOCKS)): synth-%:
 	@syn/synth/synth_block.sh $*
