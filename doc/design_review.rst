@@ -29,7 +29,7 @@ covers it. A row whose test does not exist yet says so.
      - A permanent data-column fault: the witness failed as intended, but its failure counted against the retry, so every permanent repair ended fatal, and a committed column kept failing later tiles.
      - serious
      - Role and observer columns are kept apart. Release depends on role columns only, observers are evidence for mld_rcv, and committed columns are masked from every check.
-     - model_py (permanent and transient repair at job level). The top-level repair test is not written yet.
+     - model_py (permanent and transient repair at job level) and top_repair (stuck data column, one-tile transient and stuck spare through the design), which passes.
    * - 4
      - A stuck weight register corrupts data and check rows alike, so the column check passes and only row checks fail. The fault was unlocated and fatal instead of repaired.
      - serious
@@ -39,7 +39,7 @@ covers it. A row whose test does not exist yet says so.
      - An SLVERR on the last store of job J while J+1 prefetched freed J+1's buffers, and J+1 reported success on overwritten data. A DECERR on J+1 aborted J instead.
      - serious
      - Loads, stores, tiles and buffers carry a job tag, an error ends its own job only, and status and tail advance in ring order.
-     - Top-level error tests, not written yet.
+     - top_desc_errors, which passes, and top_bus_errors, which fails. After a job ends with WR_SLVERR on its last store, the next good job (20x20x20 INT8) ends with STCOUNT and raises the non-fatal alarm with cause 0x10.
    * - 6
      - A double-bit error in an A buffer word entered before the checksum tap, so every check passed and the tile was written silently. The same holds for staging, bias, scale and residual reads.
      - serious
@@ -54,7 +54,7 @@ covers it. A row whose test does not exist yet says so.
      - M_t = 256 with three or five check rows needs 259 to 261 accumulator rows, so check rows overwrote data rows.
      - serious
      - The accumulator holds at least 261 rows.
-     - Top-level 256x256x256 INT8 and BF16 M = 256 GEMMs, not written yet. The model runs M_t = 256 tiles in falsealarm.
+     - top_perf_256 (256x256x256 INT8 at M_t = 256, bit-exact against the model) and top_gemm_bf16 (M = 256). The model runs M_t = 256 tiles in falsealarm.
    * - 9
      - FP32 running sums in mld_cse and mld_chk need about 4.6 ns per add against a 2.5 ns cycle.
      - serious
@@ -64,7 +64,7 @@ covers it. A row whose test does not exist yet says so.
      - The 256x256x256 INT8 GEMM waited for the whole A block before its first pass and reached 82% of peak against 85%.
      - serious
      - Readiness is counted per K-slice and the first loads are B slice 0 then A slice 0.
-     - Top-level performance test, not written yet.
+     - top_perf_256, which fails. The job is bit-exact but takes 20,151 cycles (81.3% of peak) with check rows and 18,429 without, so checking costs 9.34%.
    * - 11
      - Retrying the last tile of a job costs the verdict latency plus the weight reload, above 100 cycles with nothing in flight behind it.
      - serious
@@ -119,7 +119,7 @@ covers it. A row whose test does not exist yet says so.
      - The 2x2 acceptance needs the checksum column and row, which no port or register showed.
      - minor
      - A descriptor flag stores each tile's checksum column, recombined checksum row and magnitudes beside the result.
-     - model_py and model_dpi (41, 93, 62, 72, 134 through the dump area). The top-level test is not written yet.
+     - model_py and model_dpi (41, 93, 62, 72, 134 through the dump area), and top_smoke_2x2, which fails. With the dump flag the design writes the checksum column into C and leaves word ``512 + DCOLS + 1`` of the record at zero.
    * - 22
      - A fault that turns a finite result into infinity or NaN would be released as a data exception.
      - serious

@@ -55,7 +55,7 @@ The integrator aligns the units with them.
    * - Point
      - Decision
    * - tile height
-     - ``min(M, 256)`` unless the option word gives M_t
+     - the planner's choice from the region plan in doc/cmd.rst (the first of 256 down to 8 that fits), unless the option word gives M_t
    * - tile order and stripes
      - M-tiles outer, N-stripes inner. A stripe is ``DCOLS`` wide, or ``DCOLS - 1`` with two committed columns, starting where the previous one ended
    * - unused data columns of an edge tile
@@ -66,10 +66,10 @@ The integrator aligns the units with them.
      - INT8 inputs allow INT8 and raw INT32 output, FP inputs allow E4M3, E5M2, BF16 and raw FP32. Others give FORMAT
    * - flags
      - clip without INT8 output, ReLU with raw output, and dump with check rows off give FLAGS
-   * - K limit
-     - ``4608 * SPM_KIB / 512`` for 8-bit operands, half of it when A or B is BF16
+   * - K and N limits
+     - ``ceil(K/32) * 32 * esize`` at most 2592 bytes and N at most 4096 at 512 KiB, 256 bytes and 512 at 64 KiB. A job with the dump flag that fits at no tile height also gives LIMIT
    * - regions for WINDOW and ALIGN
-     - A, B, C and status always, parameters unless the output is raw, dump when flagged
+     - A, B, C and status always, parameters unless the output is raw, dump when flagged. The dump extent assumes stripes of ``DCOLS - 1`` columns
    * - status on a failed descriptor
      - never written after a CRC failure. Otherwise written when the status address is aligned and inside the window
    * - dump area
@@ -86,6 +86,10 @@ The integrator aligns the units with them.
 The INT8 and FP epilogue follow the architecture as read, because the
 post-processor page is not written yet. They will be aligned with it.
 
+The K limit is applied as the formula of the command unit guide. For BF16
+at 512 KiB this allows K up to 1280, because ``ceil(1296/32) * 32 * 2`` is
+2624 bytes. The guide's example value of 1296 does not meet its own rule.
+
 Tests
 -----
 
@@ -97,13 +101,43 @@ Tests
      - Covers
    * - ``model_py``
      - ``make test``
-     - decode of every code against ml_dtypes, encode with round to nearest even against ml_dtypes, 12,000 MACs against softfloat ``f32_mulAdd`` (random bits, narrow products, subnormal accumulators), upward adds against softfloat, CRC-32 against zlib, the accumulation order against a softfloat emulation, INT8 tiles against NumPy, the 2x2 example with its checksums, 54 fault-free FP tiles in six value sets, the subnormal counterexample, stuck output bits and a weight fault located, mirror failure as observer, job-level requantization, raw output, permanent and transient repair, the remap with wide-column faults, and every descriptor error code up to RESERVED
+     - decode of every code against ml_dtypes, encode with round to nearest even against ml_dtypes, 12,000 MACs against softfloat ``f32_mulAdd`` (random bits, narrow products, subnormal accumulators), upward adds against softfloat, CRC-32 against zlib, the accumulation order against a softfloat emulation, INT8 tiles against NumPy, the 2x2 example with its checksums, 54 fault-free FP tiles in six value sets, the subnormal counterexample, stuck output bits and a weight fault located, mirror failure as observer, job-level requantization, raw output, permanent and transient repair, the remap with wide-column faults, every descriptor error code up to RESERVED, the K and N limits of both builds at and one step past the edge, LIMIT for a dump that fits at no tile height, and the tile height of four jobs
    * - ``model_dpi``
      - ``make test``
      - the 2x2 job and descriptor CRC through the DPI package in Verilator
    * - ``falsealarm``
      - ``make falsealarm``
      - 100,000 fault-free FP tiles (M_t 30 to 64, K 30 to 96, 32 columns, E4M3, E5M2 and BF16) in the sets (-1,1), (-100,100), cancelling columns, tiny values, all-negative B columns and +-0.5 weights with zero row sums. It fails at one false alarm or more and reports the old rule ``n = b`` beside the specified one
+
+Top-level tests
+---------------
+
+The top-level testbench and its full test list are described in
+``dv/top/README.rst``. These tests exercise the model's recovery decisions
+through the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Checks
+   * - ``top_repair``
+     - reduced
+     - bit 5 of physical column 2 stuck at 1 on ``u_pea.pea_res_data`` for two jobs: C bit-exact, ``FAULT_MAP`` holds column 2, ``CNT_REPAIRS`` 1, ``CNT_RETRIES`` at least 1, and the second job adds no retry. Bit 20 of column 5 flipped in four rows of the first tile: C bit-exact, ``FAULT_MAP`` 0, ``CNT_TRANSIENT`` 1, ``CNT_RETRIES`` 1. Bit 5 of the spare stuck at 1: spare committed, ``CNT_REPAIRS`` 1, no retry, C bit-exact
+   * - ``top_perf_256``
+     - full
+     - 256x256x256 INT8 with requantized INT8 output in the native layouts, from a memory with 200 cycles of read latency, at least 85% of peak (16,384 ideal cycles) and at most 3% cost of checking
+   * - ``top_desc_errors``
+     - reduced
+     - every validator code and FETCH, with the expected codes from the specification, which must equal the model's
+
+The model injects the same fault as the testbench. A stuck bit goes
+through ``mld_model_set_stuck`` on every attempt, and the flipped rows go
+through the column hook on the first attempt of the first tile. Tiles
+already issued when a column is committed may each take one plain retry,
+so ``top_repair`` accepts from one retry up to the four slots in the
+stuck-column job.
 
 Results
 -------
@@ -114,7 +148,13 @@ Results
    * - Run
      - Result
    * - ``model_py``
-     - passes in about 6 s
+     - passes in about 5 s
+   * - ``top_repair``
+     - passes in about 2 s of simulation. The stuck data column took 2 retries
+   * - ``top_desc_errors``
+     - passes, the model agrees with every expected code
+   * - ``top_perf_256``
+     - fails both targets with bit-exact results: 20,151 cycles from doorbell to completion (81.3% of peak) and 18,429 without check rows, so checking costs 9.34%. The run takes about 46 s
    * - ``model_dpi``
      - passes, about 15 s of which is the C++ build
    * - ``falsealarm``
@@ -136,7 +176,8 @@ The top-level testbench records these cover points:
 Not covered yet
 ---------------
 
-* Every top-level test named in doc/design_review.rst is still to be written.
+* Most top-level tests named in doc/design_review.rst are still to be written. Their rows say which.
+* A forced fault can hit only bits 5 and 20 of a physical column, because a force needs a constant select.
 * The model has no accumulator ECC, element counters, post-processor lane check or store beat counts, so those verdict inputs come only from the RTL tests.
 * Bus errors, poison and the watchdog are outside the model. The testbench sets those status codes itself.
 * Depthwise convolution, pooling and the residual add are not modelled. The depthwise check rule (a pixel of ones through every lane, compared with the filter tap sum formed outside the lane) is to be tested once the unit exists.
