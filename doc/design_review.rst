@@ -54,7 +54,7 @@ covers it. A row whose test does not exist yet says so.
      - M_t = 256 with three or five check rows needs 259 to 261 accumulator rows, so check rows overwrote data rows.
      - serious
      - The accumulator holds at least 261 rows.
-     - top_perf_256 (256x256x256 INT8 at M_t = 256, bit-exact against the model) and top_gemm_bf16 (M = 256). The model runs M_t = 256 tiles in falsealarm.
+     - top_perf_256 (256x256x256 INT8 at M_t = 256) gives bit-exact results, although the test fails its performance targets. top_gemm_bf16 (M = 256) passes. The model runs M_t = 256 tiles in falsealarm.
    * - 9
      - FP32 running sums in mld_cse and mld_chk need about 4.6 ns per add against a 2.5 ns cycle.
      - serious
