@@ -225,7 +225,7 @@ t``. It holds 32-bit words at these word offsets:
    * - ``256 + i``
      - magnitude column at data row ``i`` (FP only)
    * - ``512 + l``
-     - recombined checksum row at logical column ``l`` (``l = DCOLS`` is the checksum column, ``DCOLS+1`` the magnitude column)
+     - recombined checksum row at logical column ``l`` (``l = DCOLS`` is the checksum column, the corner; the magnitude column has no word here)
    * - ``576 + l``
      - magnitude row at logical column ``l`` (FP only)
 

@@ -520,7 +520,8 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
             memcpy(&value, &sum, 4);
             store(&img, rec + 4 * (DUMP_MAG_ROW + (unsigned)l), 4, fin[(size_t)(mt + 3) * pcols + p]);
           }
-          store(&img, rec + 4 * (DUMP_CSUM_ROW + (unsigned)l), 4, value);
+          /* The magnitude column has no checksum-row word in the record */
+          if (role[p] != MLD_MODEL_ROLE_MAG) store(&img, rec + 4 * (DUMP_CSUM_ROW + (unsigned)l), 4, value);
         }
       }
       tile_id++;
