@@ -42,7 +42,7 @@ The specification is in `doc/` (start with `doc/overview.rst` and
 
 ## Build and test
 
-Test command: `make lint test elab`
+Test command: `make lint test elab mutants`
 
 | Target | What it runs |
 | --- | --- |
@@ -51,7 +51,7 @@ Test command: `make lint test elab`
 | `make elab` | Yosys elaboration, rejecting latches, loops, undriven and multiply driven nets |
 | `make syn-units` | Yosys and OpenSTA timing of one narrow PE, one wide PE and one checker lane |
 | `make falsealarm` | 100,000 fault-free FP tiles on the reference model |
-| `make mutants` | the planted-fault table in `dv/mutants/` |
+| `make mutants` | the planted test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 
 Verilator 5.052, Yosys with slang, Python 3 with NumPy, ml-dtypes and
 softfloatpy are needed. `.ci/run` installs the Python packages into
