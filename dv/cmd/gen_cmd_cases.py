@@ -188,6 +188,8 @@ add(gemm(64, 96, 64), inject="poison")
 add(gemm(32, 32, 32))
 add(gemm(64, 64, 32), inject="wrerr")
 add(gemm(40, 40, 40, of=4))
+# Raw output with one k-block, too tall for 256-row staging in the reduced build
+add(gemm(80, 40, 32, of=4))
 add(gemm(64, 64, 32), inject="stcount")
 add(gemm(24, 200, 72, flags=1 << 16))
 # A job past its own cycle budget

@@ -152,8 +152,9 @@ module mld_cmd_val (
   reg [24:0] pbytes;
   reg raw;
   wire [24:0] ab = {7'd0, nkblk, 5'd0} << (mtlog + {2'd0, esh_a});
-  wire [24:0] sb = ({16'd0, 9'd1} << (mtlog + 4'd6 + {2'd0, osh})) +
-                   (dump ? MLD_DUMP_BYTES : 25'd0);
+  // Widen the shift to five bits because a 256-row tile of 4-byte output needs a shift of 16
+  wire [4:0] sb_shift = {1'b0, mtlog} + 5'd6 + {3'd0, osh};
+  wire [24:0] sb = ({24'd0, 1'b1} << sb_shift) + (dump ? MLD_DUMP_BYTES : 25'd0);
   reg fit_phase;
   reg [24:0] ab_q;
   reg [24:0] sb_q;
