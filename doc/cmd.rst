@@ -223,7 +223,7 @@ t``. It holds 32-bit words at these word offsets:
    * - ``i`` (0 to ``MROWS-1``)
      - checksum column at data row ``i``
    * - ``256 + i``
-     - magnitude column at data row ``i`` (FP only)
+     - magnitude column at data row ``i``
    * - ``512 + l``
      - recombined checksum row at logical column ``l`` (``l = DCOLS`` is the checksum column, the corner; the magnitude column has no word here)
    * - ``576 + l``

@@ -501,7 +501,7 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
         }
         for (i = 0; i < mt; i++) {
           store(&img, rec + 4 * (DUMP_CSUM_COL + i), 4, fin[(size_t)i * pcols + csum_p]);
-          if (kinds == 5) store(&img, rec + 4 * (DUMP_MAG_COL + i), 4, fin[(size_t)i * pcols + mag_p]);
+          store(&img, rec + 4 * (DUMP_MAG_COL + i), 4, fin[(size_t)i * pcols + mag_p]);
         }
         for (p = 0; p < pcols; p++) {
           int l = logical[p];
