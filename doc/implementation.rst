@@ -118,6 +118,12 @@ setup slack of one block.
      - 40,976
      - 663
      - 0
+   * - mld_chk shell
+     - 1
+     - 169,765
+     - 25,634
+     - -680
+     - -425,211
    * - mld_chk_lane
      - 35
      - 27,937
@@ -149,45 +155,41 @@ setup slack of one block.
      - 58
      - 0
 
-The array alone comes to about 3.82 million cells (0.51 mm2 of cell area).
-The ten worst endpoints are in mld_rcv and mld_chk_lane:
+The array alone comes to about 3.82 million cells (0.51 mm2 of cell area) and
+the checker to about 1.15 million.
+
+The ten worst endpoints are all in the mld_chk shell:
 
 .. list-table::
    :header-rows: 1
 
    * - Slack (ps)
-     - Block
      - Endpoint
-   * - -535
-     - mld_rcv
-     - ``u_fsm.state_q[1]``
-   * - -525
-     - mld_rcv
-     - ``u_fsm.state_q[0]``
-   * - -499
-     - mld_rcv
-     - ``repair_pend_q[2]``
-   * - -498
-     - mld_rcv
-     - ``repair_pend_q[1]``
-   * - -416
-     - mld_chk_lane
-     - ``u_running.u_fadd.sum_s2[26]``
-   * - -382
-     - mld_chk_lane
-     - ``u_running.u_fadd.sum_s2[25]``
-   * - -364
-     - mld_rcv
-     - ``repair_pend_q[0]``
-   * - -347
-     - mld_chk_lane
-     - ``u_running.u_fadd.sum_s2[23]``
-   * - -340
-     - mld_chk_lane
-     - ``u_running.u_fadd.sum_s2[27]``
-   * - -317
-     - mld_chk_lane
-     - ``u_running.u_fadd.sum_s2[24]``
+   * - -680
+     - ``plan_ckind_q[121]``
+   * - -680
+     - ``plan_ckind_q[191]``
+   * - -680
+     - ``plan_ckind_q[261]``
+   * - -680
+     - ``plan_ckind_q[51]``
+   * - -673
+     - ``plan_ckind_q[169]``
+   * - -673
+     - ``plan_ckind_q[239]``
+   * - -673
+     - ``plan_ckind_q[29]``
+   * - -673
+     - ``plan_ckind_q[99]``
+   * - -670
+     - ``plan_ckind_q[167]``
+   * - -670
+     - ``plan_ckind_q[237]``
+
+They start at ``derive_slot_q`` and end in the check-kind plan registers. The
+next worst are in mld_rcv (-535 ps into ``u_fsm.state_q`` and
+``repair_pend_q``) and in mld_chk_lane (-416 ps into
+``u_running.u_fadd.sum_s2``).
 
 In mld_rcv the failing paths start at ``prov_q`` and run through the
 column exclusion and the repair decision into the recovery state machine.
@@ -293,7 +295,7 @@ The following was not run or did not finish:
 * mld_acc does not elaborate with ``MLD_ASAP7_MACROS``, because its
   256 x 39 bank has no ASAP7 macro and the wrapper stops with an error. It is
   missing from both flows until a macro shape is chosen.
-* The synthesis of mld_cse, the mld_chk shell and the mld_vpu shell had not
-  finished (the mld_vpu shell alone is about 216,000 cells).
+* The synthesis of mld_cse and of the mld_vpu shell had not finished, so
+  neither is in the table. The mld_vpu shell alone is about 216,000 cells.
 * The layout of mld_rcv, mld_pea_col and every larger unit was not run. On
   the shared machine a 5,000-cell unit takes 25 to 90 minutes.
