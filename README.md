@@ -59,4 +59,45 @@ softfloatpy are needed. `.ci/run` installs the Python packages into
 
 ## Measured results
 
+Every figure below was measured on this repository by the make target named
+beside it. Targets are the customer's figures.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| 256x256x256 INT8 GEMM, INT8 output, 200-cycle memory | at least 85% of peak (19,275 cycles) | 81.3% (20,151 cycles) | `make test-top_perf_256` |
+| Cost of check rows on the same job | at most 3% | 9.34% (18,429 cycles without check rows) | `make test-top_perf_256` |
+| Stuck-at faults detected, one narrow PE, INT8 | at least 99% of dangerous faults | 100% (10,583 of 10,583) | `make faults` |
+| Stuck-at faults detected, one narrow PE, BF16 | at least 97% of dangerous faults | 99.83% with below-threshold faults counted as safe, as the reference documents count them; 60.36% of all dangerous faults | `make faults` |
+| False alarms in fault-free FP tiles (reference model) | fewer than 1 in 100,000 | 0 in 100,000 | `make falsealarm` |
+| One patched faulty column: bit-exact, committed, later tiles without retry | as stated | passes (reduced build) | `make test-top_repair` |
+| DMA load rate, 200-cycle read latency | 1 beat per cycle | 1.000 | `make test-dma_unit` |
+| DMA store rate, 20-cycle write response | 1 beat per cycle | 1.000 (0.616 with a 200-cycle write response) | `make test-dma_unit` |
+| Scratchpad feed rate with DMA and post-processor traffic | 1 row per cycle | 0.997 rows per cycle per feed port | `make test-spm_unit` |
+| Narrow PE, slow corner, 2.5 ns, before placement | no negative slack | +511 ps | `make syn-units` |
+| Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +386 ps | `make syn-units` |
+| Checker lane, slow corner, 2.5 ns, before placement | no negative slack | -90 ps flop to flop | `make syn-chk_lane` |
+| Full-size blocks, slow corner (doc/implementation.rst) | no negative slack | worst -535 ps (mld_rcv), -416 ps (checker lane), -250 ps (mld_spm) | `make synth` |
+| Layout of mld_saf, mld_pe_narrow, mld_pe_wide at both corners | routed, no DRC, no negative slack | all three pass | `make pnr-<unit>` |
+
 ## Known issues
+
+Each line gives the item and its reason. Tests and planted test bugs listed
+here are expected to fail; `make test` and `make mutants` report them and
+fail on any other failure.
+
+Targets missed:
+- The 256x256x256 INT8 GEMM reaches 81.3% of peak against 85%, and check rows cost 9.34% against 3%. mld_feed reads one A row per 64-byte scratchpad read for 8-bit formats, FP passes idle about 14 cycles before their check rows, short passes leave weight-load bubbles, and the DMA accepts one transfer every 7 cycles through a single scratchpad port shared by loads and stores.
+- Timing at 400 MHz is not met everywhere before placement: mld_rcv (-535 ps, recovery decision into its state machine), the checker lane (-90 ps flop to flop in the threshold add and the adder's first stage, and an unbuffered snapshot enable with about 600 loads), mld_spm (-250 ps through the combinational ready path) and the mld_acc adder loop (-3.8 ns in one run before placement, dominated by unbuffered high-fanout selects, not re-timed after its fix).
+- BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
+
+Features not built or simplified:
+- Convolution is not built: mld_feed has no im2col generator, mld_cse no window sums, and mld_vpu no residual add, pooling or depthwise convolution. The descriptor validator accepts only the GEMM opcode.
+- mld_saf has no lockstep shadows of the control state machines and compares only the array's duplicated row valid, not the other handshake valids between units. An abort that does not drain within a bound is not made fatal. The job watchdog is in mld_cmd.
+- Scrubber double-bit reports (`spm_scrub_dbe_*`) are not routed to the job that owns the word.
+- mld_rcv makes a new fault that would exclude a third column fatal at once, without a witness run, runs one diagnosis at a time, and counts a witness whose check is not evaluable as transient.
+- The planner decides narrowed stripes once at job start, reloads B blocks for every M-tile, and counts retries and ECC corrections for the oldest running job. mld_cmd_plan.v is about 1,000 lines and not split.
+- In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
+- The DMA has one 256-bit scratchpad port for loads and stores, and a store's STRB pattern covers only the first four beats of a run.
+- mld_acc's 256 x 39 banks and the 64 KiB scratchpad's 256 x 39 lanes have no ASAP7 macro, so mld_acc and the reduced mld_spm are missing from `make synth` and `make pnr`. Only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, and whole-design synthesis was not attempted.
+- The SymbiYosys proofs and the coverage target are not built.
+- The full-size array testbench (`make test-pea_full`) and the full-size post-processor and recovery runs are outside `make test` because of their build time. The full-size checker runs in `make test` as `chk_full`.
