@@ -76,7 +76,7 @@ beside it. Targets are the customer's figures.
 | Narrow PE, slow corner, 2.5 ns, before placement | no negative slack | +511 ps | `make syn-units` |
 | Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +386 ps | `make syn-units` |
 | Checker lane, slow corner, 2.5 ns, before placement | no negative slack | -90 ps flop to flop | `make syn-chk_lane` |
-| Full-size blocks, slow corner (doc/implementation.rst) | no negative slack | worst -535 ps (mld_rcv), -416 ps (checker lane), -250 ps (mld_spm) | `make synth` |
+| Full-size blocks, slow corner (doc/implementation.rst) | no negative slack | worst -680 ps (checker shell), -535 ps (mld_rcv), -416 ps (checker lane), -250 ps (mld_spm) | `make synth` |
 | Layout of mld_saf, mld_pe_narrow, mld_pe_wide at both corners | routed, no DRC, no negative slack | all three pass | `make pnr-<unit>` |
 
 ## Known issues
@@ -87,7 +87,7 @@ fail on any other failure.
 
 Targets missed:
 - The 256x256x256 INT8 GEMM reaches 81.3% of peak against 85%, and check rows cost 9.34% against 3%. mld_feed reads one A row per 64-byte scratchpad read for 8-bit formats, FP passes idle about 14 cycles before their check rows, short passes leave weight-load bubbles, and the DMA accepts one transfer every 7 cycles through a single scratchpad port shared by loads and stores.
-- Timing at 400 MHz is not met everywhere before placement: mld_rcv (-535 ps, recovery decision into its state machine), the checker lane (-90 ps flop to flop in the threshold add and the adder's first stage, and an unbuffered snapshot enable with about 600 loads), mld_spm (-250 ps through the combinational ready path) and the mld_acc adder loop (-3.8 ns in one run before placement, dominated by unbuffered high-fanout selects, not re-timed after its fix).
+- Timing at 400 MHz is not met everywhere before placement: the checker shell (-680 ps, slot table read into the row-kind plan register), mld_rcv (-535 ps, recovery decision into its state machine), the checker lane (-90 ps flop to flop in the threshold add and the adder's first stage, and an unbuffered snapshot enable with about 600 loads), mld_spm (-250 ps through the combinational ready path) and the mld_acc adder loop (-3.8 ns in one run before placement, dominated by unbuffered high-fanout selects, not re-timed after its fix).
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 
 Features not built or simplified:
@@ -98,6 +98,6 @@ Features not built or simplified:
 - The planner decides narrowed stripes once at job start, reloads B blocks for every M-tile, and counts retries and ECC corrections for the oldest running job. mld_cmd_plan.v is about 1,000 lines and not split.
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores, and a store's STRB pattern covers only the first four beats of a run.
-- mld_acc's 256 x 39 banks and the 64 KiB scratchpad's 256 x 39 lanes have no ASAP7 macro, so mld_acc and the reduced mld_spm are missing from `make synth` and `make pnr`. Only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, and whole-design synthesis was not attempted.
+- mld_acc's 256 x 39 banks and the 64 KiB scratchpad's 256 x 39 lanes have no ASAP7 macro, so mld_acc and the reduced mld_spm are missing from `make synth` and `make pnr`. Only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run, synthesis of mld_cse and the mld_vpu shell did not finish, and whole-design synthesis was not attempted.
 - The SymbiYosys proofs and the coverage target are not built.
 - The full-size array testbench (`make test-pea_full`) and the full-size post-processor and recovery runs are outside `make test` because of their build time. The full-size checker runs in `make test` as `chk_full`.
