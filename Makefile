@@ -20,10 +20,14 @@ all: lint test elab
 
 include $(sort $(wildcard mk/*.mk))
 
-# Run every registered test and compare with the known-issues list
+# Build the shared top-level testbenches first, then run every registered test
+# TEST_JOBS at a time, and compare the results with the known-issues list
+TEST_JOBS  ?= 1
+TOP_JOBS   ?= $(JOBS)
 test:
 	@rm -rf $(RESULTS); mkdir -p $(RESULTS)
-	@for t in $(TESTS); do $(MAKE) --no-print-directory test-$$t || true; done
+	@$(MAKE) --no-print-directory -j 2 top-build JOBS=$(TOP_JOBS) || echo "[test] top-level testbench build failed"
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix test-,$(TESTS)) || true
 	@python3 scripts/check_results.py $(RESULTS) README.md $(TESTS)
 
 clean:
