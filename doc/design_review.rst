@@ -124,12 +124,12 @@ covers it. A row whose test does not exist yet says so.
      - A fault that turns a finite result into infinity or NaN would be released as a data exception.
      - serious
      - A non-finite result fails its column unless mld_cse saw a non-finite operand or the magnitude allows overflow.
-     - Rule in the model and doc/numerics.rst. No directed test yet.
+     - chk_unit (infinity from a fault in one data lane is located, infinity from an operand is a data exception), and the rule in the model.
    * - 23
      - The two-bank accumulator falls one write behind per middle pass when a pass has an odd number of rows.
      - serious
      - mld_feed follows a pass with an odd row count by one idle slot.
-     - Top-level tests with odd M_t, not written yet.
+     - acc_unit (a 258-row tile over 24 passes, with an assertion that the write queue never overflows), the mld_feed bound assertion that consecutive rows alternate banks, and the top-level GEMMs with 30, 34 and 38 rows.
    * - 24
      - The depthwise check uses the same faulty filter weight as the data, so a weight fault passes it.
      - serious
@@ -139,9 +139,9 @@ covers it. A row whose test does not exist yet says so.
      - An even number of stuck sign bits in one INT8 column cancels modulo 2^32 and is unlocatable.
      - serious
      - INT column checks use sign-extended 40-bit column sums.
-     - model_py (stuck bit 31 in an INT8 column is located).
+     - chk_unit (A column [-1, -1, 3], B = [1], bit 31 stuck at 0 in one data lane is located) and model_py.
    * - 26
      - Two faults among the three wide columns leave no wide column for the checksum.
      - serious
      - Physical column 31 is wide, and columns 31 and 32 also take logical column p+1.
-     - model_py (map with faults in columns 33 and 34). The top-level test is not written yet.
+     - rcv_unit (every map of up to two faulty columns, wide pairs included, against an independent enumeration), pea_unit (every remap select, p+1 included) and model_py. No top-level test yet.
