@@ -86,7 +86,7 @@ here are expected to fail; `make test` and `make mutants` report them and
 fail on any other failure.
 
 Targets missed:
-- The 256x256x256 INT8 GEMM reaches 81.3% of peak against 85%, and check rows cost 9.34% against 3%. mld_feed reads one A row per 64-byte scratchpad read for 8-bit formats, FP passes idle about 14 cycles before their check rows, short passes leave weight-load bubbles, and the DMA accepts one transfer every 7 cycles through a single scratchpad port shared by loads and stores.
+- `test:top_perf_256`: the 256x256x256 INT8 GEMM reaches 81.3% of peak against 85%, and check rows cost 9.34% against 3%, with results bit-exact. mld_feed reads one A row per 64-byte scratchpad read for 8-bit formats, FP passes idle about 14 cycles before their check rows, short passes leave weight-load bubbles, and the DMA accepts one transfer every 7 cycles through a single scratchpad port shared by loads and stores.
 - Timing at 400 MHz is not met everywhere before placement: the checker shell (-680 ps, slot table read into the row-kind plan register), mld_rcv (-535 ps, recovery decision into its state machine), the checker lane (-90 ps flop to flop in the threshold add and the adder's first stage, and an unbuffered snapshot enable with about 600 loads), mld_spm (-250 ps through the combinational ready path) and the mld_acc adder loop (-3.8 ns in one run before placement, dominated by unbuffered high-fanout selects, not re-timed after its fix).
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 
