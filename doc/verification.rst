@@ -47,7 +47,7 @@ Model decisions
 ---------------
 
 These points were open in the specification and are fixed by the model.
-The integrator aligns the units with them.
+The units follow them.
 
 .. list-table::
    :header-rows: 1
