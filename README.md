@@ -100,4 +100,5 @@ Features not built or simplified:
 - The DMA has one 256-bit scratchpad port for loads and stores, and a store's STRB pattern covers only the first four beats of a run.
 - mld_acc's 256 x 39 banks and the 64 KiB scratchpad's 256 x 39 lanes have no ASAP7 macro, so mld_acc and the reduced mld_spm are missing from `make synth` and `make pnr`. Only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run, synthesis of mld_cse and the mld_vpu shell did not finish, and whole-design synthesis was not attempted.
 - The SymbiYosys proofs and the coverage target are not built.
+- Some design review findings have unit-level tests only: double-bit errors in A, B, parameter and staging words ending the job with no byte written (spm_unit, dma_unit and vpu_unit cover poison per client), a dropped store beat ending the job without a retry (saf_unit), and a forced post-processor lane mismatch under raw FP32 output (vpu_unit). The top-level tests for them, for 30x96x30 and back-to-back 60x60 BF16 tiles, and for two faults among the wide columns are not written yet (doc/design_review.rst says which).
 - The full-size array testbench (`make test-pea_full`) and the full-size post-processor and recovery runs are outside `make test` because of their build time. The full-size checker runs in `make test` as `chk_full`.
