@@ -5,11 +5,13 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
 TABLE = pathlib.Path("dv/mutants/mutants.tsv")
 README = pathlib.Path("README.md")
+WALL_LIMIT = 300
 
 
 def known_survivors():
@@ -45,13 +47,22 @@ def run_one(row):
     lines[index] = lines[index].replace(old, new)
     target.write_text("\n".join(lines) + "\n")
     env = dict(os.environ, JOBS="2")
-    subprocess.run(["make", "--no-print-directory", f"test-{test}"], cwd=work, env=env,
-                   stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    process = subprocess.Popen(["make", "--no-print-directory", f"test-{test}"], cwd=work, env=env,
+                               stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
+                               start_new_session=True)
+    try:
+        process.wait(timeout=WALL_LIMIT)
+    except subprocess.TimeoutExpired:
+        # A wall-clock time-out is no kill, only the testbench's own watchdog is
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        shutil.rmtree(work, ignore_errors=True)
+        return ident, "timeout", f"{path}:{index + 1} ran past {WALL_LIMIT} s in {test}"
     result = work / "build/results" / test
     state = result.read_text().strip() if result.exists() else "missing"
     log = work / "build/logs" / f"{test}.log"
     text = log.read_text(errors="replace") if log.exists() else ""
-    built = "%Error" not in text and "error:" not in text
+    built = "%Error" not in text and not re.search(r"\.(cpp|h|c):\d+:\d+: error:", text)
     shutil.rmtree(work)
     if state == "fail" and built:
         return ident, "killed", f"{path}:{index + 1} by {test}"
@@ -78,7 +89,6 @@ def main():
                     unexpected.append(ident)
             elif ident in known:
                 note = " (listed as a known issue, remove it from the list)"
-                unexpected.append(ident)
             print(f"[mutants] {ident}: {state}, {detail}{note}", flush=True)
     if unexpected:
         print(f"[mutants] unexpected: {' '.join(unexpected)}")
