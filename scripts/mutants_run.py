@@ -62,7 +62,9 @@ def run_one(row):
     state = result.read_text().strip() if result.exists() else "missing"
     log = work / "build/logs" / f"{test}.log"
     text = log.read_text(errors="replace") if log.exists() else ""
-    built = "%Error" not in text and not re.search(r"\.(cpp|h|c):\d+:\d+: error:", text)
+    # Count only compile errors, because a failing assertion also prints %Error at run time
+    compile_error = re.search(r"^%Error: (?!.*(Assertion failed|Verilog \$stop|Verilog \$fatal))", text, re.M)
+    built = not compile_error and not re.search(r"\.(cpp|h|c):\d+:\d+: error:", text)
     shutil.rmtree(work)
     if state == "fail" and built:
         return ident, "killed", f"{path}:{index + 1} by {test}"
