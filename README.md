@@ -90,19 +90,19 @@ Targets missed:
 - Timing at 400 MHz is not met everywhere before placement: the checker shell (-680 ps, slot table read into the row-kind plan register), mld_rcv (-535 ps, recovery decision into its state machine), the checker lane (-90 ps flop to flop in the threshold add and the adder's first stage, and an unbuffered snapshot enable with about 600 loads), mld_spm (-250 ps through the combinational ready path) and the mld_acc adder loop (-3.8 ns in one run before placement, dominated by unbuffered high-fanout selects, not re-timed after its fix).
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 
-Planted test bugs that the tests do not catch (table in `dv/mutants/mutants.tsv`; none has a new test or an equivalence proof yet):
-- `mutant:M05`: mld_cmd_plan.v buffer-free condition with the reference count test inverted passes cmd_unit, because its ring never reuses a buffer while a reader is outstanding.
-- `mutant:M06`: the reset value of `wlast_q` in mld_dma_w.v passes dma_unit; the flop is loaded before its first use, so the change may be invisible (not proved).
-- `mutant:M07`: mld_dma_stage.v `burst_ready` with `&&` changed to `||` hangs dma_unit, which has no cycle watchdog for this case, so the run ends at the wall-clock limit.
-- `mutant:M08`: the reset value of `cmd_tile` in mld_cmd_plan.v passes cmd_unit; the record is loaded before its valid rises, so the change may be invisible (not proved).
-- `mutant:M10`: mld_rcv.v release condition with `&&` changed to `||` between the tile-end and count results passes rcv_unit, which never fails one without the other.
-- `mutant:M17`: the ECC correction count sum in mld_spm.v with `+` changed to `-` passes spm_unit, which checks corrections per client but not this bank total.
-- `mutant:M18`: mld_feed_wld.v read-pair condition changed hangs feed_unit, which ends at the wall-clock limit instead of a cycle watchdog.
-- `mutant:M21`: the magnitude weight-sum select in mld_chk.v passes chk_unit, whose cases never make that lane's weight check decide a verdict.
-- `mutant:M22`: the magnitude-row dump offset in mld_chk_dump.v passes chk_unit, whose dump cases use the unshifted map only.
-- `mutant:M24`: the post-processor lane pipeline loop bound in mld_vpu.v passes vpu_unit; the extra stage may be unused (not proved).
-- `mutant:M26`: the scrubber's lane scan with lane 0 skipped passes spm_unit, whose injected errors are never in lane 0 of a scrubbed word.
-- `mutant:M30`: the reset value of `nterm_slot_q` in mld_chk.v passes chk_unit; it is loaded before use, so the change may be invisible (not proved).
+Planted test bugs that the tests do not catch (table in `dv/mutants/mutants.tsv`; the cause of each survival has not been analysed, and none has a new test or an equivalence proof yet):
+- `mutant:M05`: mld_cmd_plan.v line 258, `==` changed to `!=` in the buffer-free condition, passes cmd_unit.
+- `mutant:M06`: mld_dma_w.v line 135, reset value of `wlast_q` changed, passes dma_unit.
+- `mutant:M07`: mld_dma_stage.v line 95, `&&` changed to `||` in `burst_ready`, makes dma_unit run past the wall-clock limit instead of failing on a cycle watchdog.
+- `mutant:M08`: mld_cmd_plan.v line 648, reset value of `cmd_tile` changed, passes cmd_unit.
+- `mutant:M10`: mld_rcv.v line 293, `&&` changed to `||` in the release condition, passes rcv_unit.
+- `mutant:M17`: mld_spm.v line 453, `+` changed to `-` in the correction count sum, passes spm_unit.
+- `mutant:M18`: mld_feed_wld.v line 260, `==` changed to `!=`, makes feed_unit run past the wall-clock limit instead of failing on a cycle watchdog.
+- `mutant:M21`: mld_chk.v line 481, the magnitude weight-sum select changed, passes chk_unit.
+- `mutant:M22`: mld_chk_dump.v line 108, `+` changed to `-` in the magnitude-row dump offset, passes chk_unit.
+- `mutant:M24`: mld_vpu.v line 274, loop bound `<` changed to `<=`, passes vpu_unit.
+- `mutant:M26`: mld_spm_scrub.v line 93, lane scan bound `>=` changed to `>`, passes spm_unit.
+- `mutant:M30`: mld_chk.v line 265, reset value of `nterm_slot_q` changed, passes chk_unit.
 
 Features not built or simplified:
 - Convolution is not built: mld_feed has no im2col generator, mld_cse no window sums, and mld_vpu no residual add, pooling or depthwise convolution. The descriptor validator accepts only the GEMM opcode.
