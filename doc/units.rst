@@ -305,6 +305,83 @@ column ``n`` are at ``PBASE + (n >> 5) * 384 + v * 128 + (n mod 32) * 4`` for
 vector ``v`` (bias, multiplier or scale, shift). ``DBASE`` is the scratchpad
 address of the job's dump area.
 
+Window tiles
+------------
+
+Convolution, depthwise convolution and pooling (doc/conv.rst) use the same
+tile command with the fields below. ``OPK`` selects the kind: GEMM and
+convolution tiles run on the array and are judged by mld_chk, depthwise and
+pooling tiles (window tiles) run in the mld_vpu lanes only. mld_chk and
+mld_acc take no rows for a window tile, and mld_rcv releases it on its
+tile-end record alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``OPK``
+     - ``MLD_OPK_GEMM``, ``MLD_OPK_CONV``, ``MLD_OPK_DW`` or ``MLD_OPK_POOL``
+   * - ``IY0``
+     - first input row of the tile's windows, ``oy0*SH - PT``, signed
+   * - ``IYLO``
+     - first input row held in the tile's band, ``max(0, IY0)``
+   * - ``MROWS``
+     - ``R * OW`` output pixels, whole output rows
+   * - ``ABASE``, ``ASTR``
+     - band of channel group 0 and the byte distance between channel groups of the band; pixel ``(iy, ix)`` of group ``g`` is at ``ABASE + g*ASTR + ((iy - IYLO)*W + ix) * 32 * esize(A)``
+   * - ``BBASE``
+     - convolution: the B block as for GEMM; depthwise: the ``KH*KW`` weight rows of the channel group, 32 elements each
+   * - ``N0``, ``NCOLS``
+     - first output channel and the channels of the tile; a window tile covers channels ``N0`` to ``N0 + NCOLS - 1`` of one channel group, in lanes ``0`` to ``NCOLS - 1``
+
+mld_cmd sends each job's window geometry (``MLD_CC*`` record) on
+``cmd_ccfg[2*MLD_CCFG_W]``, indexed by job tag, to mld_feed and mld_vpu:
+the kind, the average flag, ``H``, ``W``, ``OW``, ``KH``, ``KW``, ``SH``,
+``SW``, ``DH``, ``DW``, ``PL``, the number of channel groups ``CG`` and the
+valid channels ``CLAST`` (1 to 32) of the last group. For a window job
+``cmd_a_slices`` counts the channel groups of the tile's band that have
+arrived, in group order. A convolution pass that reads channel group ``g``
+starts when that count exceeds ``g``, a window tile when it is at least one.
+
+mld_feed streams a window tile to mld_vpu on a valid/ready handshake:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``feed_win_valid``, ``vpu_win_ready``
+     - handshake
+   * - ``feed_win_slot[MLD_SLOT_W]``
+     - tile slot
+   * - ``feed_win_kind[MLD_WK_W]``
+     - data pixel, window-sum pixel, absolute-sum pixel or ones pixel
+   * - ``feed_win_tap[MLD_WTAP_W]``
+     - tap ``t = kh*KW + kw``
+   * - ``feed_win_plast``
+     - last tap of the pixel
+   * - ``feed_win_rlast``
+     - last tap of the output row's last pixel, check pixels included
+   * - ``feed_win_tlast``
+     - last transfer of the tile
+   * - ``feed_win_data[DCOLS*MLD_WOP_W]``
+     - one wide operand per lane; a masked tap or channel has the skip bit set
+
+An output row is sent as its ``OW`` data pixels, each as ``KH*KW`` taps in
+ascending ``t``, then, for depthwise convolution with check rows enabled,
+the window-sum pixel, for FP the absolute-sum pixel, and the ones pixel. An
+INT8 window sum fits the 16-bit signed integer of the wide operand. Pooling
+has no check pixels. mld_vpu reads the depthwise weights of the tile from
+``BBASE`` through its read port when the tile is issued.
+
+The residual flag and the offset of the residual image inside the staging
+buffer are in ``cmd_vcfg`` (``MLD_VC_RES``, ``MLD_VC_ROFS``). mld_cmd loads
+the tile's residual rows to ``SBASE + ROFS`` in the staging image layout
+before it plans the tile, and mld_vpu reads row ``r`` from
+``SBASE + ROFS + r * 32 * obytes`` (the second image follows at
+``MROWS * 32 * obytes``).
+
 Module headers
 --------------
 

@@ -757,6 +757,8 @@ module mld_cmd_plan (
           s_base[3] <= p_base + pbytes + (wide ? b_size + (b_size << 1) : (b_size << 1)) + (a_size << 1) +
               s_size + (s_size << 1);
           t_vcfg[tag] <= {
+            {MLD_SPA_W{1'b0}},
+            1'b0,
             t_doff[tag],
             p_base,
             (tag ? job_rec1[MLD_JR_ZP_LSB+:24] : job_rec0[MLD_JR_ZP_LSB+:24]),

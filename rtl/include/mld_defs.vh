@@ -113,7 +113,50 @@ localparam MLD_TC_M0_LSB     = 176;
 localparam MLD_TC_M0_W       = 16;
 localparam MLD_TC_ATT_LSB    = 192;
 localparam MLD_TC_ATT_W      = 2;
-localparam MLD_TC_W          = 194;
+localparam MLD_TC_OPK_LSB    = 194;
+localparam MLD_TC_OPK_W      = 2;
+localparam MLD_TC_IY0_LSB    = 196;
+localparam MLD_TC_IY0_W      = 13;
+localparam MLD_TC_IYLO_LSB   = 209;
+localparam MLD_TC_IYLO_W     = 12;
+localparam MLD_TC_W          = 221;
+
+// Tile kinds: array tiles (GEMM, convolution) and post-processor window tiles
+localparam [1:0] MLD_OPK_GEMM = 2'd0;
+localparam [1:0] MLD_OPK_CONV = 2'd1;
+localparam [1:0] MLD_OPK_DW   = 2'd2;
+localparam [1:0] MLD_OPK_POOL = 2'd3;
+
+// Window geometry, one per job tag
+localparam MLD_CC_OPK_LSB    = 0;
+localparam MLD_CC_AVG        = 2;
+localparam MLD_CC_H_LSB      = 3;
+localparam MLD_CC_W_LSB      = 15;
+localparam MLD_CC_HW_W       = 12;
+localparam MLD_CC_OW_LSB     = 27;
+localparam MLD_CC_OW_W       = 9;
+localparam MLD_CC_KH_LSB     = 36;
+localparam MLD_CC_KW_LSB     = 39;
+localparam MLD_CC_SH_LSB     = 42;
+localparam MLD_CC_SW_LSB     = 45;
+localparam MLD_CC_DH_LSB     = 48;
+localparam MLD_CC_DW_LSB     = 51;
+localparam MLD_CC_PADL_LSB   = 54;
+localparam MLD_CC_F_W        = 3;
+localparam MLD_CC_CG_LSB     = 57;
+localparam MLD_CC_CG_W       = 7;
+localparam MLD_CC_CLAST_LSB  = 64;
+localparam MLD_CC_CLAST_W    = 6;
+localparam MLD_CCFG_W        = 70;
+
+// Window stream from mld_feed to mld_vpu: pixel kinds
+localparam MLD_WK_W          = 2;
+localparam [1:0] MLD_WK_DATA = 2'd0;
+localparam [1:0] MLD_WK_WSUM = 2'd1;
+localparam [1:0] MLD_WK_WABS = 2'd2;
+localparam [1:0] MLD_WK_ONES = 2'd3;
+localparam MLD_WTAP_W        = 4;
+localparam MLD_WTAPS_MAX     = 9;
 
 // Verdict classes
 localparam MLD_VC_W          = 2;
@@ -156,7 +199,9 @@ localparam MLD_VC_CLO_LSB    = 13;
 localparam MLD_VC_CHI_LSB    = 21;
 localparam MLD_VC_PBASE_LSB  = 29;
 localparam MLD_VC_DBASE_LSB  = 49;
-localparam MLD_VCFG_W        = 69;
+localparam MLD_VC_RES        = 69;
+localparam MLD_VC_ROFS_LSB   = 70;
+localparam MLD_VCFG_W        = 90;
 
 // Output formats
 localparam [2:0] MLD_OFMT_INT8  = 3'd0;
@@ -179,6 +224,11 @@ localparam [7:0] MLD_ERR_ALIGN     = 8'h07;
 localparam [7:0] MLD_ERR_WINDOW    = 8'h08;
 localparam [7:0] MLD_ERR_RESERVED  = 8'h09;
 localparam [7:0] MLD_ERR_FETCH     = 8'h0A;
+localparam [7:0] MLD_ERR_KERNEL    = 8'h0B;
+localparam [7:0] MLD_ERR_STRIDE    = 8'h0C;
+localparam [7:0] MLD_ERR_DILATION  = 8'h0D;
+localparam [7:0] MLD_ERR_PADDING   = 8'h0E;
+localparam [7:0] MLD_ERR_FOOTPRINT = 8'h0F;
 localparam [7:0] MLD_ERR_RD_SLV    = 8'h10;
 localparam [7:0] MLD_ERR_RD_DEC    = 8'h11;
 localparam [7:0] MLD_ERR_WR_SLV    = 8'h12;
