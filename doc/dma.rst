@@ -52,6 +52,10 @@ the check is pipelined over that many stages. Two checked transfers can
 wait in each direction's queue, and each direction runs up to four
 transfers at once.
 
+Runs of 32, 64 or 128 bytes whose ``MSTR0`` and ``SSTR0`` both equal
+``RUN`` follow each other on both sides, so the ``CNT0`` runs of each set are
+merged into one run of ``CNT0 * RUN`` bytes when that is below 4096 beats. A
+tile image store is such a transfer, and it leaves as bursts of 16 beats.
 Each run is cut into bursts of at most 16 beats that end at 4 KiB
 boundaries, and a burst never spans two runs. When ``RUN`` is not a multiple
 of 32, the last beat of each run is partial. A load then writes only the
@@ -75,7 +79,9 @@ staging buffers. Only when every beat of the burst is there and none is
 poisoned is the burst's AW issued. Its W beats follow in AW order, and they
 can reach the port before the AW handshake completes, which AXI4 allows.
 WSTRB comes from the transfer's ``STRB`` pattern: beat ``j`` of a run uses
-``STRB[32*j+31:32*j]`` for ``j`` below 4 and all ones after that, and the
+``STRB[32*j+31:32*j]`` for ``j`` below 4 and all ones after that. In a merged
+run the pattern restarts at every original run, so every row of a tile image
+gets its strobes, and the
 partial last beat of a run is trimmed as described above. Up to eight writes
 are open, each with its own ID from 0 to 7. A store completes when the last
 B response has arrived. With the completion, ``dma_st_beats_valid`` reports

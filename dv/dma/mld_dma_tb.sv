@@ -276,6 +276,7 @@ module mld_dma_tb;
   longint next_mem[2] = '{64'h10_0000_0000, 64'h20_0000_0000};
   int next_slot = 0;
   longint cycle = 0;
+  int aw_count = 0;
 
   function automatic logic [MLD_XF_W-1:0] pack(xf_t item);
     logic [MLD_XF_W-1:0] bits;
@@ -314,19 +315,25 @@ module mld_dma_tb;
     int     beats;
   } burst_t;
 
+  // Rows of 1, 2 or 4 whole beats that follow each other on both sides form one run (doc/dma.rst)
+  function automatic bit merged(xf_t item);
+    return (item.run == 32 || item.run == 64 || item.run == 128) && item.mstr[0] == item.run &&
+        item.sstr[0] == item.run && item.cnt[0] * item.run / 32 < 4096;
+  endfunction
+
   function automatic void bursts_of(xf_t item, ref burst_t list[$]);
     list.delete();
     if (item.mbase % 32 != 0 || item.mstr[0] % 32 != 0 || item.mstr[1] % 32 != 0 || item.mstr[2] % 32 != 0)
       return;
     for (int i2 = 0; i2 < item.cnt[2]; i2++)
     for (int i1 = 0; i1 < item.cnt[1]; i1++)
-    for (int i0 = 0; i0 < item.cnt[0]; i0++) begin
+    for (int i0 = 0; i0 < (merged(item) ? 1 : item.cnt[0]); i0++) begin
       longint maddr;
       int saddr;
       int left;
       maddr = run_maddr(item, i0, i1, i2);
       saddr = run_saddr(item, i0, i1, i2);
-      left  = (item.run + 31) / 32;
+      left  = merged(item) ? item.cnt[0] * item.run / 32 : (item.run + 31) / 32;
       while (left > 0) begin
         burst_t one;
         int page;
@@ -370,6 +377,20 @@ module mld_dma_tb;
       span = item.sstr[2] * item.cnt[2];
     end while (span > SPM_SLOT);
     item.mstr[0] = longint'(round32(item.run)) + 32 * $urandom_range(0, 3);
+    // Make every third transfer a block of back-to-back rows
+    if ($urandom_range(0, 2) == 0) begin
+      do begin
+        item.run = 32 << $urandom_range(0, 2);
+        item.cnt[0] = $urandom_range(2, 12);
+        item.cnt[1] = $urandom_range(1, 2);
+        item.cnt[2] = 1;
+        item.sstr[0] = item.run;
+        item.sstr[1] = item.sstr[0] * item.cnt[0] + 32 * $urandom_range(0, 1);
+        item.sstr[2] = item.sstr[1] * item.cnt[1];
+        span = item.sstr[2] * item.cnt[2];
+      end while (span > SPM_SLOT);
+      item.mstr[0] = item.run;
+    end
     item.mstr[1] = item.mstr[0] * item.cnt[0] + 32 * $urandom_range(0, 40);
     item.mstr[2] = item.mstr[1] * item.cnt[1] + 4096 * $urandom_range(0, 2);
     // Start near a page end so that bursts split at 4 KiB
@@ -472,6 +493,7 @@ module mld_dma_tb;
         $display("%0d B id %0d resp %0d", cycle, bid, bresp);
       if ($test$plusargs("trace") && awvalid && awready)
         $display("%0d AW id %0d addr %h len %0d", cycle, awid, awaddr, awlen);
+      if (awvalid && awready) aw_count++;
       if (done_valid) begin
         completions++;
         if (!xfs[done_id].active || xfs[done_id].done) begin
@@ -844,6 +866,38 @@ module mld_dma_tb;
     wait_all(40000);
     $display("[dma]   store with 200-cycle write responses: %0.3f beats per cycle once data flows",
              real'(u_mem.w_beats - beats_before) / real'(u_mem.w_last - u_mem.w_first + 1));
+    // Store a tile image of 256 rows of 32 bytes with a partial strobe pattern
+    u_mem.write_latency = 20;
+    begin
+      burst_t list[$];
+      int aw_before;
+      item = random_xf(1, 0, 256);
+      item.run = 32;
+      item.cnt = '{256, 1, 1};
+      item.mstr = '{32, 8192, 8192};
+      item.sstr = '{32, 8192, 8192};
+      item.sbase = 0;
+      item.mbase = WIN_BASE[0] + 64'h7000_0000 + 64'h0F00;
+      for (int index = 0; index < 4; index++) item.strb[index*32+:32] = 32'hFFFF_FFF0;
+      bursts_of(item, list);
+      aw_before = aw_count;
+      beats_before = u_mem.w_beats;
+      u_mem.w_first = 0;
+      submit(item);
+      wait_all(40000);
+      $display("[dma]   tile image store: %0d bursts for %0d rows, %0.3f beats per cycle once data flows",
+               aw_count - aw_before, item.cnt[0],
+               real'(u_mem.w_beats - beats_before) / real'(u_mem.w_last - u_mem.w_first + 1));
+      if (aw_count - aw_before != list.size() || list.size() != 17) begin
+        errors++;
+        $display("ERROR tile image store took %0d bursts, expected %0d (17)", aw_count - aw_before,
+                 list.size());
+      end
+      if (real'(u_mem.w_beats - beats_before) / real'(u_mem.w_last - u_mem.w_first + 1) < 0.95) begin
+        errors++;
+        $display("ERROR tile image store throughput too low");
+      end
+    end
     $display("[dma]   most reads open %0d, most writes open %0d", u_mem.reads_open_max,
              u_mem.writes_open_max);
 

@@ -65,6 +65,21 @@ module mld_dma_agen (
   wire [15:0] xf_cnt2 = xf[MLD_XF_CNT2_LSB+:MLD_XF_CNT_W];
   wire xf_empty = (xf_run[15:2] == 14'd0) || (xf_cnt0 == 16'd0) || (xf_cnt1 == 16'd0) || (xf_cnt2 == 16'd0);
 
+  // Merge back-to-back rows of 1, 2 or 4 beats into one run
+  wire [AW-1:0] xf_mstr0 = {{(AW - MLD_XF_MSTR_W) {1'b0}}, xf[MLD_XF_MSTR0_LSB+:MLD_XF_MSTR_W]};
+  wire [SPM_AW-1:0] xf_sstr0 = xf[MLD_XF_SSTR0_LSB+:SPM_AW];
+  wire [AW-1:0] xf_run_wide = {{(AW - 16) {1'b0}}, xf_run};
+  wire [SPM_AW-1:0] xf_run_spm = xf_run[SPM_AW-1:0];
+  wire row_whole = (xf_run[4:0] == 5'd0);
+  wire row_1 = row_whole && (xf_run[15:5] == 11'd1);
+  wire row_2 = row_whole && (xf_run[15:5] == 11'd2);
+  wire row_4 = row_whole && (xf_run[15:5] == 11'd4);
+  wire merge_fits = row_1 ? (xf_cnt0[15:12] == 4'd0) : row_2 ? (xf_cnt0[15:11] == 5'd0) : (xf_cnt0[15:10] == 6'd0);
+  wire merge = (row_1 || row_2 || row_4) && merge_fits && (xf_mstr0 == xf_run_wide) && (xf_sstr0 == xf_run_spm);
+  wire [1:0] merge_per = row_1 ? MLD_DMA_PER_1 : row_2 ? MLD_DMA_PER_2 : MLD_DMA_PER_4;
+  wire [15:0] merge_beats = row_1 ? xf_cnt0 : row_2 ? {xf_cnt0[14:0], 1'b0} : {xf_cnt0[13:0], 2'b00};
+  wire [MLD_DMA_RUN_BEATS_W-1:0] plain_beats = xf_run[15:5] + {10'd0, (xf_run[4:2] != 3'd0)};
+
   reg active_q;
   reg tag_q;
   reg [MLD_DMA_SLOT_W-1:0] slot_q;
@@ -122,7 +137,18 @@ module mld_dma_agen (
   wire last_run = (idx0_q == last0_q) && (idx1_q == last1_q) && (idx2_q == last2_q);
   wire emit = active_q && !stop && out_free;
   wire [AW-1:0] step_bytes = {{(AW - MLD_DMA_RUN_BEATS_W - 5) {1'b0}}, len_beats, 5'd0};
-  wire [MLD_DMA_RUN_BEATS_W:0] run_beat_sum = {{(MLD_DMA_RUN_BEATS_W - MLD_DMA_RUN_BEAT_W + 1) {1'b0}}, run_beat_q} + {1'b0, len_beats};
+  wire [1:0] run_per = run_beat_q[MLD_DMA_RUN_POS_W+:2];
+  wire [MLD_DMA_RUN_POS_W-1:0] run_pos = run_beat_q[MLD_DMA_RUN_POS_W-1:0];
+  wire [MLD_DMA_RUN_BEATS_W:0] run_beat_sum = {{(MLD_DMA_RUN_BEATS_W - MLD_DMA_RUN_POS_W + 1) {1'b0}}, run_pos} + {1'b0, len_beats};
+  reg [MLD_DMA_RUN_POS_W-1:0] pos_next;
+  always @* begin
+    case (run_per)
+      MLD_DMA_PER_1: pos_next = 3'd0;
+      MLD_DMA_PER_2: pos_next = {2'd0, run_beat_sum[0]};
+      MLD_DMA_PER_4: pos_next = {1'b0, run_beat_sum[1:0]};
+      default:       pos_next = (run_beat_sum >= 13'd4) ? 3'd4 : run_beat_sum[2:0];
+    endcase
+  end
 
   // Candidate bases for the next run
   wire [AW-1:0] mnext0 = mrun_q + mstr0_q;
@@ -172,16 +198,16 @@ module mld_dma_agen (
   // Walk runs, sets and groups
   always @(posedge clk) begin
     if (xf_valid && xf_ready) begin
-      last0_q     <= xf_cnt0 - 1'b1;
+      last0_q     <= merge ? 16'd0 : xf_cnt0 - 1'b1;
       last1_q     <= xf_cnt1 - 1'b1;
       last2_q     <= xf_cnt2 - 1'b1;
       idx0_q      <= 16'd0;
       idx1_q      <= 16'd0;
       idx2_q      <= 16'd0;
-      mstr0_q     <= {{(AW - MLD_XF_MSTR_W) {1'b0}}, xf[MLD_XF_MSTR0_LSB+:MLD_XF_MSTR_W]};
+      mstr0_q     <= xf_mstr0;
       mstr1_q     <= {{(AW - MLD_XF_MSTR_W) {1'b0}}, xf[MLD_XF_MSTR1_LSB+:MLD_XF_MSTR_W]};
       mstr2_q     <= {{(AW - MLD_XF_MSTR_W) {1'b0}}, xf[MLD_XF_MSTR2_LSB+:MLD_XF_MSTR_W]};
-      sstr0_q     <= xf[MLD_XF_SSTR0_LSB+:SPM_AW];
+      sstr0_q     <= xf_sstr0;
       sstr1_q     <= xf[MLD_XF_SSTR1_LSB+:SPM_AW];
       sstr2_q     <= xf[MLD_XF_SSTR2_LSB+:SPM_AW];
       mcur_q      <= xf[MLD_XF_MBASE_LSB+:AW];
@@ -192,9 +218,9 @@ module mld_dma_agen (
       srun_q      <= xf[MLD_XF_SBASE_LSB+:SPM_AW];
       sset_q      <= xf[MLD_XF_SBASE_LSB+:SPM_AW];
       sgrp_q      <= xf[MLD_XF_SBASE_LSB+:SPM_AW];
-      run_beats_q <= xf_run[15:5] + {10'd0, (xf_run[4:2] != 3'd0)};
-      left_q      <= xf_run[15:5] + {10'd0, (xf_run[4:2] != 3'd0)};
-      run_beat_q  <= {MLD_DMA_RUN_BEAT_W{1'b0}};
+      run_beats_q <= merge ? merge_beats[MLD_DMA_RUN_BEATS_W-1:0] : plain_beats;
+      left_q      <= merge ? merge_beats[MLD_DMA_RUN_BEATS_W-1:0] : plain_beats;
+      run_beat_q  <= {(merge ? merge_per : MLD_DMA_PER_NONE), {MLD_DMA_RUN_POS_W{1'b0}}};
       run_lanes_q <= (xf_run[4:2] == 3'd0) ? 8'hff : ~(8'hff << xf_run[4:2]);
     end else if (emit) begin
       out_slot_q     <= slot_q;
@@ -209,10 +235,10 @@ module mld_dma_agen (
         mcur_q     <= mcur_q + step_bytes;
         scur_q     <= scur_q + step_bytes[SPM_AW-1:0];
         left_q     <= left_q - len_beats;
-        run_beat_q <= (run_beat_sum >= 13'd4) ? 3'd4 : run_beat_sum[2:0];
+        run_beat_q <= {run_per, pos_next};
       end else begin
         left_q     <= run_beats_q;
-        run_beat_q <= {MLD_DMA_RUN_BEAT_W{1'b0}};
+        run_beat_q <= {run_per, {MLD_DMA_RUN_POS_W{1'b0}}};
         if (idx0_q != last0_q) begin
           idx0_q <= idx0_q + 1'b1;
           mrun_q <= mnext0;

@@ -102,11 +102,22 @@ module mld_dma_w (
   assign buf_pop = {step && !job_status && job_buf, step && !job_status && !job_buf};
 
   // Build the strobe from the run pattern and the partial last beat
-  wire [MLD_DMA_RUN_BEAT_W-1:0] run_pos = (beat_q == {MLD_DMA_LEN_W{1'b0}}) ? job_run_beat : run_pos_q;
+  wire [MLD_DMA_RUN_BEAT_W-1:0] run_beat = (beat_q == {MLD_DMA_LEN_W{1'b0}}) ? job_run_beat : run_pos_q;
+  wire [1:0] run_per = run_beat[MLD_DMA_RUN_POS_W+:2];
+  wire [MLD_DMA_RUN_POS_W-1:0] run_pos = run_beat[MLD_DMA_RUN_POS_W-1:0];
   wire [MLD_XF_STRB_W-1:0] pattern = slot_strb[job_slot*MLD_XF_STRB_W+:MLD_XF_STRB_W];
+  reg [MLD_DMA_RUN_POS_W-1:0] pos_next;
   reg [31:0] run_strb;
   reg [31:0] lane_strb;
   integer lane;
+  always @* begin
+    case (run_per)
+      MLD_DMA_PER_1: pos_next = 3'd0;
+      MLD_DMA_PER_2: pos_next = {2'd0, ~run_pos[0]};
+      MLD_DMA_PER_4: pos_next = {1'b0, run_pos[1:0] + 2'd1};
+      default:       pos_next = (run_pos == 3'd4) ? 3'd4 : run_pos + 1'b1;
+    endcase
+  end
   always @* begin
     run_strb  = (run_pos < 3'd4) ? pattern[run_pos[1:0]*32+:32] : 32'hffff_ffff;
     lane_strb = 32'hffff_ffff;
@@ -145,7 +156,7 @@ module mld_dma_w (
       end
       if (step) begin
         beat_q    <= job_last ? {MLD_DMA_LEN_W{1'b0}} : beat_q + 1'b1;
-        run_pos_q <= (run_pos == 3'd4) ? 3'd4 : run_pos + 1'b1;
+        run_pos_q <= {run_per, pos_next};
       end
     end
   end
