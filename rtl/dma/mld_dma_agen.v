@@ -77,7 +77,8 @@ module mld_dma_agen (
   wire merge_fits = row_1 ? (xf_cnt0[15:12] == 4'd0) : row_2 ? (xf_cnt0[15:11] == 5'd0) : (xf_cnt0[15:10] == 6'd0);
   wire merge = (row_1 || row_2 || row_4) && merge_fits && (xf_mstr0 == xf_run_wide) && (xf_sstr0 == xf_run_spm);
   wire [1:0] merge_per = row_1 ? MLD_DMA_PER_1 : row_2 ? MLD_DMA_PER_2 : MLD_DMA_PER_4;
-  wire [15:0] merge_beats = row_1 ? xf_cnt0 : row_2 ? {xf_cnt0[14:0], 1'b0} : {xf_cnt0[13:0], 2'b00};
+  wire [MLD_DMA_RUN_BEATS_W-1:0] merge_beats = row_1 ? xf_cnt0[MLD_DMA_RUN_BEATS_W-1:0] :
+      row_2 ? {xf_cnt0[MLD_DMA_RUN_BEATS_W-2:0], 1'b0} : {xf_cnt0[MLD_DMA_RUN_BEATS_W-3:0], 2'b00};
   wire [MLD_DMA_RUN_BEATS_W-1:0] plain_beats = xf_run[15:5] + {10'd0, (xf_run[4:2] != 3'd0)};
 
   reg active_q;
@@ -218,8 +219,8 @@ module mld_dma_agen (
       srun_q      <= xf[MLD_XF_SBASE_LSB+:SPM_AW];
       sset_q      <= xf[MLD_XF_SBASE_LSB+:SPM_AW];
       sgrp_q      <= xf[MLD_XF_SBASE_LSB+:SPM_AW];
-      run_beats_q <= merge ? merge_beats[MLD_DMA_RUN_BEATS_W-1:0] : plain_beats;
-      left_q      <= merge ? merge_beats[MLD_DMA_RUN_BEATS_W-1:0] : plain_beats;
+      run_beats_q <= merge ? merge_beats : plain_beats;
+      left_q      <= merge ? merge_beats : plain_beats;
       run_beat_q  <= {(merge ? merge_per : MLD_DMA_PER_NONE), {MLD_DMA_RUN_POS_W{1'b0}}};
       run_lanes_q <= (xf_run[4:2] == 3'd0) ? 8'hff : ~(8'hff << xf_run[4:2]);
     end else if (emit) begin
