@@ -119,8 +119,8 @@ module mld_acc_tb;
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       always @(negedge clk) begin
         if (inject && inject_lane == lane && inject_bank == bank) begin
-          dut.g_lane[lane].g_bank[bank].u_ram.mem[inject_addr] =
-              dut.g_lane[lane].g_bank[bank].u_ram.mem[inject_addr] ^ inject_mask;
+          dut.g_bank[bank].u_ram.mem[inject_addr][lane*39+:39] =
+              dut.g_bank[bank].u_ram.mem[inject_addr][lane*39+:39] ^ inject_mask;
         end
       end
     end

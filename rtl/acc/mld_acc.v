@@ -207,36 +207,42 @@ module mld_acc (
   wire [PCOLS-1:0] ram_uncorrectable_p1;
   reg bank_p1;
 
-  generate
-    for (lane = 0; lane < PCOLS; lane = lane + 1) begin : g_lane
-      wire [MLD_ACC_CODE_W-1:0] rdata[0:MLD_ACC_BANKS-1];
+  // Keep every lane of a bank in one wide RAM, because a row is always written whole
+  wire [PCOLS*MLD_ACC_CODE_W-1:0] bank_rcode[0:MLD_ACC_BANKS-1];
 
-      for (bank = 0; bank < MLD_ACC_BANKS; bank = bank + 1) begin : g_bank
+  generate
+    for (bank = 0; bank < MLD_ACC_BANKS; bank = bank + 1) begin : g_bank
+      wire [PCOLS*MLD_ACC_CODE_W-1:0] wcode;
+
+      for (lane = 0; lane < PCOLS; lane = lane + 1) begin : g_lane
         wire [MLD_ACC_CODE_W-1:0] code;
-        wire [MLD_ACC_CODE_W-1:0] wcode = code ^ {
-          (bank_wpoison[bank][lane] ? MLD_ACC_POISON : 7'd0), 32'd0
-        };
 
         mld_secded_enc u_enc (
             .data(bank_wdata[bank][lane*MLD_ACC_WORD_W+:MLD_ACC_WORD_W]),
             .code(code)
         );
 
-        mld_ram_sp #(
-            .WIDTH(MLD_ACC_CODE_W),
-            .DEPTH(MLD_ACC_BANK_DEPTH)
-        ) u_ram (
-            .clk  (clk),
-            .ce   (bank_read[bank] || bank_write[bank]),
-            .we   (bank_write[bank]),
-            .addr (bank_addr[bank]),
-            .wdata(wcode),
-            .rdata(rdata[bank])
-        );
+        assign wcode[lane*MLD_ACC_CODE_W+:MLD_ACC_CODE_W] = code ^ {
+          (bank_wpoison[bank][lane] ? MLD_ACC_POISON : 7'd0), 32'd0
+        };
       end
 
+      mld_ram_sp #(
+          .WIDTH(PCOLS * MLD_ACC_CODE_W),
+          .DEPTH(MLD_ACC_BANK_DEPTH)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (bank_read[bank] || bank_write[bank]),
+          .we   (bank_write[bank]),
+          .addr (bank_addr[bank]),
+          .wdata(wcode),
+          .rdata(bank_rcode[bank])
+      );
+    end
+
+    for (lane = 0; lane < PCOLS; lane = lane + 1) begin : g_lane
       mld_secded_dec u_dec (
-          .code         (rdata[bank_p1]),
+          .code         (bank_rcode[bank_p1][lane*MLD_ACC_CODE_W+:MLD_ACC_CODE_W]),
           .data         (ram_data_p1[lane*MLD_ACC_WORD_W+:MLD_ACC_WORD_W]),
           .corrected    (ram_corrected_p1[lane]),
           .uncorrectable(ram_uncorrectable_p1[lane])

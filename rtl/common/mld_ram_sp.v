@@ -131,6 +131,79 @@ module mld_ram_sp (
             .rd_out (macro_rdata)
         );
       end
+    end else if ((WIDTH * DEPTH > 4096) && (DEPTH <= 256)) begin : g_tiled
+      // Tile the width with macros of the next depth up: full 256-bit slices, then a
+      // remainder of narrow slices when they cost fewer bits than one more wide slice
+      localparam MACRO_DEPTH = (DEPTH <= 64) ? 64 : 256;
+      localparam MACRO_AW = (DEPTH <= 64) ? 6 : 8;
+      localparam WIDE_SLICES = WIDTH / 256;
+      localparam REST = WIDTH - WIDE_SLICES * 256;
+      localparam NARROW_W = (DEPTH <= 64) ? 28 : 32;
+      localparam NARROW_SLICES = (REST == 0) ? 0 : (REST <= 2 * NARROW_W) ? (REST + NARROW_W - 1) / NARROW_W : 0;
+      localparam EXTRA_WIDE = ((REST != 0) && (NARROW_SLICES == 0)) ? 1 : 0;
+      localparam PADDED_W = (WIDE_SLICES + EXTRA_WIDE) * 256 + NARROW_SLICES * NARROW_W;
+
+      wire [MACRO_AW-1:0] macro_addr = {{(MACRO_AW - ADDR_W) {1'b0}}, addr};
+      wire [PADDED_W-1:0] macro_wdata = {{(PADDED_W - WIDTH) {1'b0}}, wdata};
+      wire [PADDED_W-1:0] macro_rdata;
+      reg read_pending_q;
+      reg [WIDTH-1:0] hold_q;
+
+      // The macro outputs are undefined on idle cycles, so keep the last read here
+      always @(posedge clk) begin
+        read_pending_q <= ce && !we;
+        if (read_pending_q) begin
+          hold_q <= macro_rdata[WIDTH-1:0];
+        end
+      end
+
+      assign rdata = read_pending_q ? macro_rdata[WIDTH-1:0] : hold_q;
+
+      genvar slice;
+      for (slice = 0; slice < WIDE_SLICES + EXTRA_WIDE; slice = slice + 1) begin : g_wide
+        if (MACRO_DEPTH == 64) begin : g_64
+          fakeram7_64x256 u_macro (
+              .clk    (clk),
+              .ce_in  (ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (macro_wdata[slice*256+:256]),
+              .rd_out (macro_rdata[slice*256+:256])
+          );
+        end else begin : g_256
+          fakeram7_256x256 u_macro (
+              .clk    (clk),
+              .ce_in  (ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (macro_wdata[slice*256+:256]),
+              .rd_out (macro_rdata[slice*256+:256])
+          );
+        end
+      end
+
+      for (slice = 0; slice < NARROW_SLICES; slice = slice + 1) begin : g_narrow
+        localparam BASE = (WIDE_SLICES + EXTRA_WIDE) * 256 + slice * NARROW_W;
+        if (MACRO_DEPTH == 64) begin : g_64
+          fakeram7_64x28 u_macro (
+              .clk    (clk),
+              .ce_in  (ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (macro_wdata[BASE+:NARROW_W]),
+              .rd_out (macro_rdata[BASE+:NARROW_W])
+          );
+        end else begin : g_256
+          fakeram7_256x32 u_macro (
+              .clk    (clk),
+              .ce_in  (ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (macro_wdata[BASE+:NARROW_W]),
+              .rd_out (macro_rdata[BASE+:NARROW_W])
+          );
+        end
+      end
     end else begin : g_no_macro
       // Stop elaboration rather than let the flow refuse a large flop array later
       if (WIDTH * DEPTH > 4096) begin : g_missing
