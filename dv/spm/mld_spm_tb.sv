@@ -6,6 +6,7 @@ module mld_spm_tb;
   localparam int SPM_AW = $clog2(SPM_KIB * 1024);
   localparam int LANES = SPM_KIB * 256;
   localparam int WORDS = SPM_KIB * 64;
+  localparam int ROWS = SPM_KIB * 4;
   localparam int CLIENTS = 5;
   localparam int ACT = 0;
   localparam int WGT = 1;
@@ -49,8 +50,14 @@ module mld_spm_tb;
   logic [511:0] vrd_rsp_data;
   logic [15:0] vrd_rsp_poison;
   logic [3:0] ecc_corr;
+  logic [7:0] ecc_corr_job;
   logic dbe_valid;
   logic [SPM_AW-1:0] dbe_addr;
+  logic [1:0] job_active = 2'b00;
+  logic job_err_valid;
+  logic job_err_tag;
+  logic [SPM_AW-1:0] job_err_addr;
+  logic scrub_alarm;
 
   mld_spm #(
       .SPM_KIB(SPM_KIB)
@@ -90,8 +97,14 @@ module mld_spm_tb;
       .vpu_wr_req_wdata   (req_wdata[VWR]),
       .vpu_wr_req_wmask   (req_wmask[VWR]),
       .spm_ecc_corr       (ecc_corr),
+      .spm_ecc_corr_job   (ecc_corr_job),
       .spm_scrub_dbe_valid(dbe_valid),
-      .spm_scrub_dbe_addr (dbe_addr)
+      .spm_scrub_dbe_addr (dbe_addr),
+      .cmd_job_active     (job_active),
+      .spm_job_err_valid  (job_err_valid),
+      .spm_job_err_tag    (job_err_tag),
+      .spm_job_err_addr   (job_err_addr),
+      .spm_scrub_alarm    (scrub_alarm)
   );
 
   // Reference memory: one 32-bit word per lane and its injected error state
@@ -112,6 +125,13 @@ module mld_spm_tb;
   int wait_now[CLIENTS];
   int wait_max[CLIENTS];
   longint ecc_total = 0;
+  longint ecc_job_total[2] = '{0, 0};
+  int job_reports[2] = '{0, 0};
+  int alarms = 0;
+  int routing_bad = 0;
+  int lowest_bad = 0;
+  bit check_lowest = 1'b0;
+  logic [1:0] job_active_seen = 2'b00;
   int dbe_reports = 0;
   int dbe_bad = 0;
   bit dbe_seen[int];
@@ -169,6 +189,13 @@ module mld_spm_tb;
     if (rst_n) begin
       cycle++;
       ecc_total += ecc_corr;
+      ecc_job_total[0] += ecc_corr_job[3:0];
+      ecc_job_total[1] += ecc_corr_job[7:4];
+      if (ecc_corr != 4'd15 && ecc_corr != ecc_corr_job[3:0] + ecc_corr_job[7:4]) begin
+        errors++;
+        $display("ERROR corrections %0d split into %0d and %0d", ecc_corr, ecc_corr_job[3:0],
+                 ecc_corr_job[7:4]);
+      end
 
       for (int client = 0; client < CLIENTS; client++) begin
         if (req_valid[client] && !req_ready[client]) begin
@@ -226,7 +253,53 @@ module mld_spm_tb;
           $display("ERROR scrub reported %h, lane state %0d", dbe_addr,
                    lane_err[int'(dbe_addr>>2)]);
         end
+
+        // With no client traffic the report names the lowest double-bit lane of the word
+        if (check_lowest) begin
+          int lowest;
+          lowest = -1;
+          for (int lane = 3; lane >= 0; lane--) begin
+            if (lane_err[int'(dbe_addr>>4)*4+lane] == 2) lowest = lane;
+          end
+          if (int'(dbe_addr[3:2]) != lowest) begin
+            lowest_bad++;
+            errors++;
+            $display("ERROR scrub reported lane %0d of word %h, lowest double-bit lane %0d",
+                     dbe_addr[3:2], dbe_addr >> 4, lowest);
+          end
+        end
       end
+
+      // Every report goes to the job that owns its half or raises the alarm
+      if (job_err_valid || scrub_alarm) begin
+        if (!dbe_valid || (job_err_valid && scrub_alarm)) begin
+          routing_bad++;
+          errors++;
+          $display("ERROR job error %0d and alarm %0d without one scrub report", job_err_valid,
+                   scrub_alarm);
+        end else if (job_err_valid) begin
+          job_reports[job_err_tag]++;
+          if (job_err_tag != dbe_addr[SPM_AW-1] || !job_active_seen[job_err_tag] ||
+              job_err_addr != dbe_addr) begin
+            routing_bad++;
+            errors++;
+            $display("ERROR report %h routed to tag %0d with jobs %b", dbe_addr, job_err_tag,
+                     job_active);
+          end
+        end else begin
+          alarms++;
+          if (job_active_seen[dbe_addr[SPM_AW-1]]) begin
+            routing_bad++;
+            errors++;
+            $display("ERROR report %h raised the alarm while its job runs", dbe_addr);
+          end
+        end
+      end else if (dbe_valid) begin
+        routing_bad++;
+        errors++;
+        $display("ERROR report %h reached neither a job nor the alarm", dbe_addr);
+      end
+      job_active_seen = job_active;
     end
   end
 
@@ -313,6 +386,35 @@ module mld_spm_tb;
     repeat (6) @(posedge clk);
   endtask
 
+  // Double-bit lanes of the multi-lane words and the running jobs of each sweep
+  localparam logic [3:0] MULTI_DOUBLE[4] = '{4'b0101, 4'b0011, 4'b1001, 4'b1111};
+  localparam logic [1:0] JOB_PATTERN[4] = '{2'b01, 2'b10, 2'b00, 2'b11};
+
+  function automatic int clean_word();
+    int word;
+    do
+    word = $urandom_range(0, WORDS - 1);
+    while (lane_err[word*4] != 0 || lane_err[word*4+1] != 0 || lane_err[word*4+2] != 0 ||
+           lane_err[word*4+3] != 0);
+    return word;
+  endfunction
+
+  // Pick a clean 64-byte block well away from the row under scrub
+  function automatic int far_block();
+    int block;
+    int scrub_row;
+    int distance;
+    bit clean;
+    scrub_row = int'(dut.u_scrub.word_q >> 4);
+    do begin
+      block = $urandom_range(0, LANES / 16 - 1);
+      distance = ((block >> 2) - scrub_row + ROWS) % ROWS;
+      clean = 1'b1;
+      for (int index = 0; index < 16; index++) if (lane_err[block*16+index] != 0) clean = 1'b0;
+    end while (!clean || distance < 2 || distance > ROWS - 6);
+    return block;
+  endfunction
+
   function automatic int clean_lane();
     int lane;
     do lane = $urandom_range(0, LANES - 1); while (lane_err[lane] != 0);
@@ -332,6 +434,7 @@ module mld_spm_tb;
     longint ecc_before;
     int doubles[$];
     int singles[$];
+    int exact_bad;
 
     req_valid = '0;
     req_write = '0;
@@ -428,6 +531,15 @@ module mld_spm_tb;
       lane = clean_lane();
       inject(lane, 2);
     end
+
+    // Put several double-bit lanes into one word, lane 0 among them
+    foreach (MULTI_DOUBLE[pattern]) begin
+      int word;
+      word = clean_word();
+      for (int lane_in_word = 0; lane_in_word < 4; lane_in_word++) begin
+        if (MULTI_DOUBLE[pattern][lane_in_word]) inject(word * 4 + lane_in_word, 2);
+      end
+    end
     for (int index = 0; index < LANES; index++) begin
       if (lane_err[index] == 2) doubles.push_back(index);
     end
@@ -442,7 +554,10 @@ module mld_spm_tb;
     sweep_max = 0;
     first_sweep = 1;
     start = cycle;
-    while (sweeps < 3) begin
+    check_lowest = 1'b1;
+    @(negedge clk);
+    job_active = JOB_PATTERN[0];
+    while (sweeps < 4) begin
       @(posedge clk);
       if (dut.scrub_sweep_done) begin
         sweep_cycles = int'(cycle - start);
@@ -450,8 +565,19 @@ module mld_spm_tb;
         first_sweep = 0;
         start = cycle;
         sweeps++;
+        @(negedge clk);
+        job_active = JOB_PATTERN[sweeps%4];
       end
     end
+    check_lowest = 1'b0;
+    job_active   = 2'b00;
+    $display("[spm]   reports to job 0: %0d, to job 1: %0d, alarms: %0d", job_reports[0],
+             job_reports[1], alarms);
+    if (job_reports[0] == 0 || job_reports[1] == 0 || alarms == 0) begin
+      errors++;
+      $display("ERROR double-bit reports did not reach both jobs and the alarm");
+    end
+    $display("[spm]   %0d reports named a lane above the lowest double-bit lane", lowest_bad);
     $display("[spm]   longest full sweep %0d cycles, bound %0d", sweep_max, WORDS * SCRUB_INTERVAL);
     if (sweep_max > WORDS * SCRUB_INTERVAL || sweep_max == 0) begin
       errors++;
@@ -479,8 +605,40 @@ module mld_spm_tb;
       $display("ERROR scrubbed lanes still needed correction");
     end
 
+    // Count corrections of one read exactly, split by scratchpad half
+    $display("[spm] phase 7: correction count per read");
+    exact_bad = 0;
+    for (int round = 0; round < 48; round++) begin
+      int block;
+      logic [15:0] mask;
+      longint total_before;
+      longint job_before[2];
+      int expected;
+      int half;
+      block = far_block();
+      mask  = 16'($urandom);
+      if (round < 16) mask = 16'h0002 << (round & 14);
+      if (mask == 16'h0000 || mask == 16'hffff) mask = 16'h0202;
+      expected = $countones(mask);
+      for (int index = 0; index < 16; index++) if (mask[index]) inject(block * 16 + index, 1);
+      total_before = ecc_total;
+      job_before   = ecc_job_total;
+      read_once(ACT, SPM_AW'(block * 64));
+      half = (block * 64) / (SPM_KIB * 512);
+      if (ecc_total - total_before != longint'(expected) ||
+          ecc_job_total[half] - job_before[half] != longint'(expected) ||
+          ecc_job_total[1-half] != job_before[1-half]) begin
+        exact_bad++;
+        errors++;
+        $display("ERROR block %0d mask %h: %0d corrections (%0d and %0d by half), expected %0d",
+                 block, mask, ecc_total - total_before, ecc_job_total[0] - job_before[0],
+                 ecc_job_total[1] - job_before[1], expected);
+      end
+    end
+    $display("[spm]   48 reads, %0d with a wrong correction count", exact_bad);
+
     // Worst-case wait with every client pressing on one bank group
-    $display("[spm] phase 7: hammer one bank group");
+    $display("[spm] phase 8: hammer one bank group");
     for (int index = 0; index < LANES; index++) lane_err[index] = (lane_err[index] == 2) ? 2 : 0;
     for (int client = 0; client < CLIENTS; client++) begin
       rate[client] = 100;
@@ -499,7 +657,7 @@ module mld_spm_tb;
     end
 
     // Feed streams next to DMA and post-processor writes
-    $display("[spm] phase 8: feed streams with DMA and VPU writes");
+    $display("[spm] phase 9: feed streams with DMA and VPU writes");
     mode = 2;
     rate[ACT] = 100;
     rate[WGT] = 100;

@@ -36,8 +36,14 @@ module mld_spm (
     vpu_wr_req_wdata,
     vpu_wr_req_wmask,
     spm_ecc_corr,
+    spm_ecc_corr_job,
     spm_scrub_dbe_valid,
-    spm_scrub_dbe_addr
+    spm_scrub_dbe_addr,
+    cmd_job_active,
+    spm_job_err_valid,
+    spm_job_err_tag,
+    spm_job_err_addr,
+    spm_scrub_alarm
 );
   parameter SPM_KIB = 512;
 
@@ -94,8 +100,14 @@ module mld_spm (
   /* verilator lint_on UNUSEDSIGNAL */
 
   output [3:0] spm_ecc_corr;
+  output [7:0] spm_ecc_corr_job;
   output spm_scrub_dbe_valid;
   output [SPM_AW-1:0] spm_scrub_dbe_addr;
+  input [1:0] cmd_job_active;
+  output spm_job_err_valid;
+  output spm_job_err_tag;
+  output [SPM_AW-1:0] spm_job_err_addr;
+  output spm_scrub_alarm;
 
   // Client request view
   wire [MLD_SPM_CLIENTS-1:0] req_valid;
@@ -164,6 +176,9 @@ module mld_spm (
   wire [MLD_SPM_BANKS*MLD_SPM_LANES-1:0] bank_rd_unc;
   wire [MLD_SPM_BANKS-1:0] bank_rd_valid;
   wire [MLD_SPM_BANKS*MLD_SPM_LANES-1:0] rd_lane_valid;
+  wire [MLD_SPM_BANKS*MLD_SPM_LANES-1:0] rd_lane_upper;
+  wire scrub_dbe_valid;
+  wire [SPM_AW-1:0] scrub_dbe_addr;
 
   mld_spm_scrub #(
       .ROW_W         (ROW_W),
@@ -184,8 +199,8 @@ module mld_spm (
       .scrub_write      (scrub_write),
       .scrub_lane_en    (scrub_lane_en),
       .scrub_wdata      (scrub_wdata),
-      .scrub_dbe_valid  (spm_scrub_dbe_valid),
-      .scrub_dbe_addr   (spm_scrub_dbe_addr),
+      .scrub_dbe_valid  (scrub_dbe_valid),
+      .scrub_dbe_addr   (scrub_dbe_addr),
       .scrub_sweep_done (scrub_sweep_done)
   );
 
@@ -211,44 +226,85 @@ module mld_spm (
     end
   endgenerate
 
-  // Grant banks in priority order: forced scrub, waiting clients, feed, others, idle scrub
-  reg [MLD_SPM_BANKS-1:0] taken;
-  integer slot;
-  reg [2:0] pick;
+  // Bank group of each client, every pair of clients in one group shares a bank
+  wire [1:0] req_group[0:MLD_SPM_CLIENTS-1];
+
+  assign req_group[MLD_SPM_C_ACT] = feed_act_req_addr[7:6];
+  assign req_group[MLD_SPM_C_WGT] = feed_wgt_req_addr[7:6];
+  assign req_group[MLD_SPM_C_DMA] = dma_spm_req_addr[7:6];
+  assign req_group[MLD_SPM_C_VWR] = vpu_wr_req_addr[7:6];
+  assign req_group[MLD_SPM_C_VRD] = vpu_rd_req_addr[7:6];
+
+  // Rank clients from the registered wait counters
+  // The rank arrives from flops, so only the group compare and one wide AND follow the addresses.
+  reg [MLD_SPM_CLIENTS-1:0] ahead[0:MLD_SPM_CLIENTS-1];
+  integer first;
+  integer second;
+  integer order;
+  integer rank_urgent[0:MLD_SPM_CLIENTS-1];
+  integer rank_normal[0:MLD_SPM_CLIENTS-1];
+
   always @* begin
+    for (order = 0; order < MLD_SPM_CLIENTS; order = order + 1) begin
+      rank_urgent[MLD_SPM_URGENT_ORDER[order*3+:3]] = order;
+      rank_normal[MLD_SPM_NORMAL_ORDER[order*3+:3]] = order;
+    end
+    for (first = 0; first < MLD_SPM_CLIENTS; first = first + 1) begin
+      for (second = 0; second < MLD_SPM_CLIENTS; second = second + 1) begin
+        if (first == second) begin
+          ahead[second][first] = 1'b0;
+        end else if (urgent[first] != urgent[second]) begin
+          ahead[second][first] = urgent[first];
+        end else if (urgent[first]) begin
+          ahead[second][first] = (rank_urgent[first] < rank_urgent[second]);
+        end else begin
+          ahead[second][first] = (rank_normal[first] < rank_normal[second]);
+        end
+      end
+    end
+  end
+
+  // Keep clients off the bank of a forced scrub
+  wire [MLD_SPM_CLIENTS-1:0] scrub_blocks;
+  wire [MLD_SPM_CLIENTS-1:0] eligible;
+
+  genvar client_index;
+  generate
+    for (
+        client_index = 0; client_index < MLD_SPM_CLIENTS; client_index = client_index + 1
+    ) begin : g_eligible
+      assign scrub_blocks[client_index] = scrub_forced &&
+          ((req_banks[client_index] & scrub_banks) != 16'h0000);
+      assign eligible[client_index] = req_valid[client_index] && !scrub_blocks[client_index] &&
+          !init_active_q;
+    end
+  endgenerate
+
+  // Grant the first eligible client of each bank group, then the idle scrub
+  reg [MLD_SPM_CLIENTS-1:0] beaten;
+  reg [MLD_SPM_BANKS-1:0] taken;
+  integer rival;
+  integer slot;
+
+  always @* begin
+    for (slot = 0; slot < MLD_SPM_CLIENTS; slot = slot + 1) begin
+      beaten[slot] = 1'b0;
+      for (rival = 0; rival < MLD_SPM_CLIENTS; rival = rival + 1) begin
+        if (ahead[slot][rival] && eligible[rival] && (req_group[rival] == req_group[slot])) begin
+          beaten[slot] = 1'b1;
+        end
+      end
+      grant[slot] = eligible[slot] && !beaten[slot];
+    end
+
     taken = {MLD_SPM_BANKS{1'b0}};
-    grant = {MLD_SPM_CLIENTS{1'b0}};
-    scrub_grant = 1'b0;
-
-    if (scrub_forced) begin
-      scrub_grant = 1'b1;
-      taken = scrub_banks;
-    end
-
     for (slot = 0; slot < MLD_SPM_CLIENTS; slot = slot + 1) begin
-      pick = MLD_SPM_URGENT_ORDER[slot*3+:3];
-      if (req_valid[pick] && urgent[pick] && ((req_banks[pick] & taken) == 16'h0000)) begin
-        grant[pick] = 1'b1;
-        taken = taken | req_banks[pick];
+      if (grant[slot]) begin
+        taken = taken | req_banks[slot];
       end
     end
-
-    for (slot = 0; slot < MLD_SPM_CLIENTS; slot = slot + 1) begin
-      pick = MLD_SPM_NORMAL_ORDER[slot*3+:3];
-      if (req_valid[pick] && !urgent[pick] && ((req_banks[pick] & taken) == 16'h0000)) begin
-        grant[pick] = 1'b1;
-        taken = taken | req_banks[pick];
-      end
-    end
-
-    if (scrub_want && !scrub_forced && ((scrub_banks & taken) == 16'h0000)) begin
-      scrub_grant = 1'b1;
-    end
-
-    if (init_active_q) begin
-      grant = {MLD_SPM_CLIENTS{1'b0}};
-      scrub_grant = 1'b0;
-    end
+    scrub_grant = !init_active_q &&
+        (scrub_forced || (scrub_want && ((scrub_banks & taken) == 16'h0000)));
   end
 
   assign spm_act_req_ready = grant[MLD_SPM_C_ACT];
@@ -319,6 +375,22 @@ module mld_spm (
           op_wdata   = scrub_wdata;
         end
       end
+
+      // Follow the scratchpad half of each read to its corrected lanes
+      reg upper_q1;
+      reg upper_q2;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          upper_q1 <= 1'b0;
+          upper_q2 <= 1'b0;
+        end else begin
+          upper_q1 <= op_row[ROW_W-1];
+          upper_q2 <= upper_q1;
+        end
+      end
+
+      assign rd_lane_upper[bank*MLD_SPM_LANES+:MLD_SPM_LANES] = {MLD_SPM_LANES{upper_q2}};
 
       mld_spm_bank #(
           .ROW_W(ROW_W)
@@ -437,12 +509,22 @@ module mld_spm (
   wire [4:0] quad_count[0:3];
   wire [5:0] half_count[0:1];
   wire [6:0] corr_sum = {1'b0, half_count[0]} + {1'b0, half_count[1]};
+  reg [MLD_SPM_BANKS*MLD_SPM_LANES-1:0] upper_corr_q;
+  reg [7:0] ecc_corr_job_q;
+  wire [2:0] upper_bank_count[0:15];
+  wire [3:0] upper_pair_count[0:7];
+  wire [4:0] upper_quad_count[0:3];
+  wire [5:0] upper_half_count[0:1];
+  wire [6:0] upper_sum = {1'b0, upper_half_count[0]} + {1'b0, upper_half_count[1]};
+  wire [6:0] lower_sum = corr_sum - upper_sum;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      corr_q <= {(MLD_SPM_BANKS * MLD_SPM_LANES) {1'b0}};
+      corr_q       <= {(MLD_SPM_BANKS * MLD_SPM_LANES) {1'b0}};
+      upper_corr_q <= {(MLD_SPM_BANKS * MLD_SPM_LANES) {1'b0}};
     end else begin
-      corr_q <= bank_rd_corr & rd_lane_valid;
+      corr_q       <= bank_rd_corr & rd_lane_valid;
+      upper_corr_q <= bank_rd_corr & rd_lane_valid & rd_lane_upper;
     end
   end
 
@@ -464,14 +546,73 @@ module mld_spm (
     end
   endgenerate
 
+  // Count the corrections of the upper half, which tag 1 owns
+  generate
+    for (node = 0; node < 16; node = node + 1) begin : g_upper_bank
+      assign upper_bank_count[node] = {2'd0, upper_corr_q[node*4]} +
+          {2'd0, upper_corr_q[node*4+1]} + {2'd0, upper_corr_q[node*4+2]} +
+          {2'd0, upper_corr_q[node*4+3]};
+    end
+    for (node = 0; node < 8; node = node + 1) begin : g_upper_pair
+      assign upper_pair_count[node] = {1'b0, upper_bank_count[2*node]} +
+          {1'b0, upper_bank_count[2*node+1]};
+    end
+    for (node = 0; node < 4; node = node + 1) begin : g_upper_quad
+      assign upper_quad_count[node] = {1'b0, upper_pair_count[2*node]} +
+          {1'b0, upper_pair_count[2*node+1]};
+    end
+    for (node = 0; node < 2; node = node + 1) begin : g_upper_half
+      assign upper_half_count[node] = {1'b0, upper_quad_count[2*node]} +
+          {1'b0, upper_quad_count[2*node+1]};
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ecc_corr_q <= 4'd0;
+      ecc_corr_q     <= 4'd0;
+      ecc_corr_job_q <= 8'd0;
     end else begin
-      ecc_corr_q <= (corr_sum > 7'd15) ? 4'd15 : corr_sum[3:0];
+      ecc_corr_q          <= (corr_sum > 7'd15) ? 4'd15 : corr_sum[3:0];
+      ecc_corr_job_q[3:0] <= (lower_sum > 7'd15) ? 4'd15 : lower_sum[3:0];
+      ecc_corr_job_q[7:4] <= (upper_sum > 7'd15) ? 4'd15 : upper_sum[3:0];
     end
   end
 
   assign spm_ecc_corr = ecc_corr_q;
+  assign spm_ecc_corr_job = ecc_corr_job_q;
+
+  // Route a scrubber double-bit error to the job that owns its half
+  reg dbe_valid_q;
+  reg [SPM_AW-1:0] dbe_addr_q;
+  reg job_err_valid_q;
+  reg job_err_tag_q;
+  reg scrub_alarm_q;
+  wire dbe_tag = scrub_dbe_addr[SPM_AW-1];
+  wire dbe_owned = cmd_job_active[dbe_tag];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dbe_valid_q     <= 1'b0;
+      dbe_addr_q      <= {SPM_AW{1'b0}};
+      job_err_valid_q <= 1'b0;
+      job_err_tag_q   <= 1'b0;
+      scrub_alarm_q   <= 1'b0;
+    end else begin
+      dbe_valid_q     <= scrub_dbe_valid;
+      job_err_valid_q <= scrub_dbe_valid && dbe_owned;
+      scrub_alarm_q   <= scrub_dbe_valid && !dbe_owned;
+      if (scrub_dbe_valid) begin
+        dbe_addr_q    <= scrub_dbe_addr;
+        job_err_tag_q <= dbe_tag;
+      end
+    end
+  end
+
+  assign spm_scrub_dbe_valid = dbe_valid_q;
+  assign spm_scrub_dbe_addr  = dbe_addr_q;
+  assign spm_job_err_valid   = job_err_valid_q;
+  assign spm_job_err_tag     = job_err_tag_q;
+  assign spm_job_err_addr    = dbe_addr_q;
+  assign spm_scrub_alarm     = scrub_alarm_q;
 
 endmodule
