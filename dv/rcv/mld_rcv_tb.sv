@@ -38,6 +38,15 @@ module mld_rcv_tb;
   logic [15:0] vpu_tend_wcount;
   logic vpu_tend_wacc;
   logic vpu_tend_poison;
+  logic [7:0] vpu_tend_lane;
+  logic vpu_tend_dexc;
+  logic spm_job_err_valid;
+  logic spm_job_err_tag;
+  logic [SPAW-1:0] spm_job_err_addr;
+  logic [7:0] rcv_fatal_lane;
+  logic rcv_cnt_retry_tag;
+  logic rcv_cnt_transient_tag;
+  logic rcv_cnt_repair_tag;
   logic saf_tcnt_valid;
   logic [MLD_SLOT_W-1:0] saf_tcnt_slot;
   logic saf_tcnt_ok;
@@ -97,18 +106,24 @@ module mld_rcv_tb;
       .vpu_tend_wcount(vpu_tend_wcount),
       .vpu_tend_wacc(vpu_tend_wacc),
       .vpu_tend_poison(vpu_tend_poison),
+      .vpu_tend_lane(vpu_tend_lane),
+      .vpu_tend_dexc(vpu_tend_dexc),
       .saf_tcnt_valid(saf_tcnt_valid),
       .saf_tcnt_slot(saf_tcnt_slot),
       .saf_tcnt_ok(saf_tcnt_ok),
       .feed_poison_valid(feed_poison_valid),
       .feed_poison_slot(feed_poison_slot),
       .feed_poison_addr(feed_poison_addr),
+      .spm_job_err_valid(spm_job_err_valid),
+      .spm_job_err_tag(spm_job_err_tag),
+      .spm_job_err_addr(spm_job_err_addr),
       .rcv_rel_valid(rcv_rel_valid),
       .cmd_rel_ready(cmd_rel_ready),
       .rcv_rel_tag(rcv_rel_tag),
       .rcv_rel_id(rcv_rel_id),
       .rcv_rel_class(rcv_rel_class),
       .rcv_fatal(rcv_fatal),
+      .rcv_fatal_lane(rcv_fatal_lane),
       .rcv_job_err_valid(rcv_job_err_valid),
       .rcv_job_err_tag(rcv_job_err_tag),
       .rcv_job_err_code(rcv_job_err_code),
@@ -119,6 +134,9 @@ module mld_rcv_tb;
       .rcv_cnt_retry(rcv_cnt_retry),
       .rcv_cnt_transient(rcv_cnt_transient),
       .rcv_cnt_repair(rcv_cnt_repair),
+      .rcv_cnt_retry_tag(rcv_cnt_retry_tag),
+      .rcv_cnt_transient_tag(rcv_cnt_transient_tag),
+      .rcv_cnt_repair_tag(rcv_cnt_repair_tag),
       .cmd_abort_valid(cmd_abort_valid),
       .cmd_abort_tag(cmd_abort_tag),
       .rcv_state(rcv_state)
@@ -130,7 +148,7 @@ module mld_rcv_tb;
 
   task automatic fail(input string msg);
     errors++;
-    if (errors < 30) $display("ERROR: %s", msg);
+    if (errors < 100) $display("ERROR: %s", msg);
   endtask
 
   // Expected map by listing the healthy columns and dealing out the logical ones
@@ -168,9 +186,10 @@ module mld_rcv_tb;
   endfunction
 
   function automatic logic [MLD_TC_W-1:0] make_tile(input int id, input int tag, input int ncols,
-                                                    input int n0);
+                                                    input int n0, input logic [1:0] opk);
     logic [MLD_TC_W-1:0] t;
     t = '0;
+    t[MLD_TC_OPK_LSB+:MLD_TC_OPK_W] = opk;
     t[MLD_TC_TAG] = tag[0];
     t[MLD_TC_ID_LSB+:MLD_TC_ID_W] = id[15:0];
     t[MLD_TC_FMTA_LSB+:2] = MLD_FMT_INT8;
@@ -182,6 +201,21 @@ module mld_rcv_tb;
     t[MLD_TC_SBASE_LSB+:20] = 20'h04000;
     t[MLD_TC_N0_LSB+:16] = n0[15:0];
     return t;
+  endfunction
+
+  // Planned columns and kind of each tile, every second odd tile is a window tile when enabled
+  function automatic int planned_cols(input int id);
+    return (id % 3 == 0) ? DCOLS : DCOLS - (id % 3);
+  endfunction
+
+  function automatic logic [1:0] planned_kind(input int id);
+    if (!windows || id % 2 == 0) return MLD_OPK_GEMM;
+    return (id % 4 == 1) ? MLD_OPK_DW : MLD_OPK_POOL;
+  endfunction
+
+  function automatic logic is_window(input logic [MLD_TC_W-1:0] t);
+    return t[MLD_TC_OPK_LSB+:MLD_TC_OPK_W] == MLD_OPK_DW ||
+        t[MLD_TC_OPK_LSB+:MLD_TC_OPK_W] == MLD_OPK_POOL;
   endfunction
 
   // Write count the post-processor would report for a tile
@@ -198,6 +232,20 @@ module mld_rcv_tb;
   int unloc_times;
   int mirror_bad_tiles[$];
   int lane_bad_id;
+  int lane_times;
+  int noeval_id;
+  int dexc_id;
+  bit windows;
+  int retry_tags[2];
+  int reissue_tags[2];
+  int transient_tags[2];
+  int repair_tag_bad;
+  int last_wit_tag;
+  int repair_tag_want;
+  int exc_released;
+  int window_runs;
+  logic [AW-1:0] err_addr_want;
+  int err_tag_want;
   int poison_id;
   int abort_id;
   int ntiles;
@@ -223,13 +271,13 @@ module mld_rcv_tb;
   end
   always @(negedge clk) begin
     cmd_tile_valid = rst_n && (sent < ntiles) && (($urandom % 3) != 0);
-    cmd_tile =
-        make_tile(sent, sent % 2, (sent % 3 == 0) ? DCOLS : DCOLS - (sent % 3), 32 * (sent % 4));
+    cmd_tile = make_tile(sent, sent % 2, planned_cols(sent), 32 * (sent % 4), planned_kind(sent));
     feed_iss_ready = ($urandom % 4) != 0;
     cmd_rel_ready = ($urandom % 3) != 0;
   end
 
-  // Check every issued map and schedule its results
+  // Check every issued map against the exclusions of the cycle it was loaded in
+  logic [PCOLS-1:0] load_excl;
   always @(posedge clk) begin
     if (rst_n && rcv_iss_valid && feed_iss_ready) begin
       automatic run_t r;
@@ -241,7 +289,7 @@ module mld_rcv_tb;
       automatic int ncols = rcv_iss_tile[MLD_TC_NCOLS_LSB+:6];
       for (int p = 0; p < PCOLS; p++)
       if (rcv_iss_role[p*MLD_ROLE_W+:MLD_ROLE_W] == MLD_ROLE_WIT) wit[p] = 1'b1;
-      expected_map(rcv_fmap | dut.prov_q, role, sel, lane, narrow, bad);
+      expected_map(load_excl, role, sel, lane, narrow, bad);
       if (bad) fail("tile issued on an impossible map");
       for (int p = 0; p < PCOLS; p++) begin
         if (!wit[p] && (rcv_iss_role[p*MLD_ROLE_W+:MLD_ROLE_W] != role[p*MLD_ROLE_W+:MLD_ROLE_W] ||
@@ -253,12 +301,12 @@ module mld_rcv_tb;
                rcv_iss_sel[p*MLD_SEL_W+:MLD_SEL_W],
                role[p*MLD_ROLE_W+:MLD_ROLE_W],
                sel[p*MLD_SEL_W+:MLD_SEL_W],
-               rcv_fmap | dut.prov_q
+               load_excl
                ));
         if (wit[p] && !dut.prov_q[p])
           fail($sformatf("witness on column %0d outside the diagnosis", p));
       end
-      for (int l = 0; l < ncols; l++)
+      for (int l = 0; l < (is_window(rcv_iss_tile) ? 0 : ncols); l++)
       if (rcv_iss_lane[l*MLD_SEL_W+:MLD_SEL_W] != lane[l*MLD_SEL_W+:MLD_SEL_W])
         fail($sformatf(
              "lane %0d select %0d, expected %0d",
@@ -266,10 +314,20 @@ module mld_rcv_tb;
              rcv_iss_lane[l*MLD_SEL_W+:MLD_SEL_W],
              lane[l*MLD_SEL_W+:MLD_SEL_W]
              ));
-      if (narrow && ncols > DCOLS - 1) fail("narrowed tile keeps all columns");
+      if (narrow && ncols > DCOLS - 1 && !is_window(rcv_iss_tile))
+        fail("narrowed tile keeps all columns");
       if (narrow && dut.prov_q != 0 && rcv_iss_tile[MLD_TC_ATT_LSB+:2] == 0 && ncols != 1)
         fail("new tile issued while a narrowing diagnosis runs");
       if (ncols == 1) colruns++;
+      if (is_window(rcv_iss_tile)) begin
+        window_runs++;
+        if (ncols != planned_cols(int'(rcv_iss_tile[MLD_TC_ID_LSB+:16])))
+          fail($sformatf(
+               "window tile %0d issued with %0d columns", rcv_iss_tile[MLD_TC_ID_LSB+:16], ncols));
+      end
+      if (rcv_iss_tile[MLD_TC_ATT_LSB+:2] != 0 && ncols != 1)
+        reissue_tags[rcv_iss_tile[MLD_TC_TAG]]++;
+      if (wit != 0) last_wit_tag = rcv_iss_tile[MLD_TC_TAG];
       check_maps++;
       iss_count++;
       r.slot = rcv_iss_slot;
@@ -278,6 +336,7 @@ module mld_rcv_tb;
       r.role = rcv_iss_role;
       runs.push_back(r);
     end
+    if (!rcv_iss_valid || feed_iss_ready) load_excl = rcv_fmap | dut.prov_q;
   end
 
   // Play the checker, post-processor and counters for finished runs
@@ -301,11 +360,12 @@ module mld_rcv_tb;
         end
         if (ro == MLD_ROLE_DATA || ro == MLD_ROLE_CSUM || ro == MLD_ROLE_MAG) rfail[p] = broken;
         if (ro == MLD_ROLE_MIR || ro == MLD_ROLE_WIT) begin
-          oeval[p] = 1'b1;
-          ofail[p] = broken;
+          oeval[p] = !(ro == MLD_ROLE_WIT && id == noeval_id);
+          ofail[p] = broken && oeval[p];
         end
       end
-      chk_vrd_valid = 1'b1;
+      // Window tiles get neither a verdict nor a count result
+      chk_vrd_valid = !is_window(r.tile);
       chk_vrd_slot = r.slot[1:0];
       chk_vrd_role_fail = rfail;
       chk_vrd_obs_fail = ofail;
@@ -316,11 +376,13 @@ module mld_rcv_tb;
       else chk_vrd_class = MLD_VC_PASS;
       vpu_tend_valid = 1'b1;
       vpu_tend_slot = r.slot[1:0];
-      vpu_tend_lane_ok = !(id == lane_bad_id && att == 0);
+      vpu_tend_lane_ok = !(id == lane_bad_id && att < lane_times);
+      vpu_tend_lane = vpu_tend_lane_ok ? 8'h00 : 8'(3 + id % 4);
+      vpu_tend_dexc = is_window(r.tile) && (id == dexc_id);
       vpu_tend_wcount = 16'(writes_of(r.tile));
       vpu_tend_wacc = 1'b1;
       vpu_tend_poison = 1'b0;
-      saf_tcnt_valid = 1'b1;
+      saf_tcnt_valid = !is_window(r.tile);
       saf_tcnt_slot = r.slot[1:0];
       saf_tcnt_ok = 1'b1;
       if (id == poison_id) begin
@@ -340,14 +402,23 @@ module mld_rcv_tb;
         released[int'(rcv_rel_id)] = 1;
         if (rcv_rel_tag != rcv_rel_id[0])
           fail($sformatf("tile %0d released with tag %0d", rcv_rel_id, rcv_rel_tag));
+        if (rcv_rel_class != ((int'(rcv_rel_id) == dexc_id) ? MLD_VC_DATAEXC : MLD_VC_PASS))
+          fail($sformatf("tile %0d released with class %0d", rcv_rel_id, rcv_rel_class));
+        if (rcv_rel_class == MLD_VC_DATAEXC) exc_released++;
       end
       retries += rcv_cnt_retry;
       transients += rcv_cnt_transient;
       repairs += rcv_cnt_repair;
+      if (rcv_cnt_retry) retry_tags[rcv_cnt_retry_tag]++;
+      if (rcv_cnt_transient) transient_tags[rcv_cnt_transient_tag]++;
+      if (rcv_cnt_repair &&
+          int'(rcv_cnt_repair_tag) != ((repair_tag_want >= 0) ? repair_tag_want : last_wit_tag))
+        repair_tag_bad++;
       if (rcv_job_err_valid) begin
         job_errs++;
-        if (rcv_job_err_code != MLD_ERR_POISON || rcv_job_err_addr != AW'(16'h1240))
-          fail("poison report with the wrong code or address");
+        if (rcv_job_err_code != MLD_ERR_POISON || rcv_job_err_addr != err_addr_want ||
+            (err_tag_want >= 0 && int'(rcv_job_err_tag) != err_tag_want))
+          fail("poison report with the wrong code, address or tag");
       end
     end
   end
@@ -363,9 +434,31 @@ module mld_rcv_tb;
     int exp_fatal, exp_retries, exp_transients, exp_repairs, exp_colruns;
   } case_t;
 
-  task automatic run_case(input case_t c);
+  // Settings added for window tiles, witnesses without a result and scrubber errors
+  typedef struct {
+    bit windows;
+    int lane_times;
+    int noeval_id;
+    int dexc_id;
+    int scrub_tag;
+    int exp_lane;
+  } knob_t;
+
+  function automatic knob_t plain();
+    knob_t k;
+    k.windows = 0;
+    k.lane_times = 1;
+    k.noeval_id = -1;
+    k.dexc_id = -1;
+    k.scrub_tag = -1;
+    k.exp_lane = -1;
+    return k;
+  endfunction
+
+  task automatic run_case(input case_t c, input knob_t k);
     int waited;
     int missing;
+    int scrub_sent;
     rst_n = 1'b0;
     runs.delete();
     released.delete();
@@ -378,6 +471,21 @@ module mld_rcv_tb;
     if (c.mirror_a >= 0) mirror_bad_tiles.push_back(c.mirror_a);
     if (c.mirror_b >= 0) mirror_bad_tiles.push_back(c.mirror_b);
     lane_bad_id = c.lane_bad_id;
+    lane_times = k.lane_times;
+    noeval_id = k.noeval_id;
+    dexc_id = k.dexc_id;
+    windows = k.windows;
+    retry_tags = '{0, 0};
+    reissue_tags = '{0, 0};
+    transient_tags = '{0, 0};
+    repair_tag_bad = 0;
+    last_wit_tag = -1;
+    repair_tag_want = (c.mirror_b >= 0) ? c.mirror_b % 2 : -1;
+    exc_released = 0;
+    window_runs = 0;
+    scrub_sent = 0;
+    err_addr_want = (k.scrub_tag >= 0) ? AW'(16'h5a40) : AW'(16'h1240);
+    err_tag_want = (k.scrub_tag >= 0) ? k.scrub_tag : c.poison_id % 2;
     poison_id = c.poison_id;
     abort_id = c.abort_id;
     retries = 0;
@@ -404,6 +512,16 @@ module mld_rcv_tb;
       @(negedge clk);
       waited++;
       if (rcv_fatal && waited > 300) break;
+
+      // Report a scrubber double-bit error for one job while tiles run
+      if (k.scrub_tag >= 0 && scrub_sent == 0 && sent > 4) begin
+        spm_job_err_valid = 1'b1;
+        spm_job_err_tag = k.scrub_tag[0];
+        spm_job_err_addr = SPAW'(16'h5a40);
+        scrub_sent = 1;
+        @(negedge clk);
+        spm_job_err_valid = 1'b0;
+      end
 
       // Abort the job of the chosen tile right after it was taken
       if (abort_id >= 0 && sent > abort_id) begin
@@ -436,8 +554,31 @@ module mld_rcv_tb;
     if ((c.exp_colruns == 0) != (colruns == 0) || colruns < c.exp_colruns)
       fail($sformatf(
            "%s: %0d one-column runs, expected at least %0d", c.name, colruns, c.exp_colruns));
-    if (c.poison_id >= 0 && job_errs != 1)
+    if ((c.poison_id >= 0 || k.scrub_tag >= 0) && job_errs != 1)
       fail($sformatf("%s: %0d poison reports", c.name, job_errs));
+    if (c.poison_id < 0 && k.scrub_tag < 0 && job_errs != 0)
+      fail($sformatf("%s: %0d unexpected job errors", c.name, job_errs));
+
+    // Compare counter tags with the tiles they belong to
+    if (!c.exp_fatal && c.abort_id < 0 && retry_tags != reissue_tags)
+      fail($sformatf(
+           "%s: retries by tag %0d %0d, runs issued again %0d %0d",
+           c.name,
+           retry_tags[0],
+           retry_tags[1],
+           reissue_tags[0],
+           reissue_tags[1]
+           ));
+    if (c.trans_id >= 0 && transient_tags[c.trans_id%2] != c.exp_transients)
+      fail($sformatf(
+           "%s: %0d transients on tag %0d", c.name, transient_tags[c.trans_id%2], c.trans_id % 2));
+    if (repair_tag_bad != 0)
+      fail($sformatf("%s: %0d repairs with the wrong tag", c.name, repair_tag_bad));
+    if (rcv_fatal && rcv_fatal_lane != ((k.exp_lane >= 0) ? 8'(k.exp_lane) : 8'hff))
+      fail($sformatf("%s: fatal lane %0d", c.name, rcv_fatal_lane));
+    if (k.windows && window_runs == 0) fail($sformatf("%s: no window tile issued", c.name));
+    if (!c.exp_fatal && (k.dexc_id >= 0) != (exc_released == 1))
+      fail($sformatf("%s: %0d tiles released as data exceptions", c.name, exc_released));
     if (!c.exp_fatal) begin
       missing = 0;
       for (int id = 0; id < ntiles; id++) begin
@@ -504,6 +645,7 @@ module mld_rcv_tb;
   initial begin
     case_t cases[$];
     case_t c;
+    knob_t k;
     logic [PCOLS-1:0] none = '0;
     logic [PCOLS-1:0] col2 = PCOLS'(1) << 2;
     logic [PCOLS-1:0] col5 = PCOLS'(1) << 5;
@@ -515,10 +657,21 @@ module mld_rcv_tb;
     vpu_tend_valid = 1'b0;
     saf_tcnt_valid = 1'b0;
     feed_poison_valid = 1'b0;
+    vpu_tend_lane = 8'd0;
+    vpu_tend_dexc = 1'b0;
+    spm_job_err_valid = 1'b0;
+    spm_job_err_tag = 1'b0;
+    spm_job_err_addr = '0;
     cmd_fmap_we = 1'b0;
     cmd_abort_valid = 1'b0;
     cmd_abort_tag = 1'b0;
     cmd_vcfg = '0;
+    windows = 0;
+    noeval_id = -1;
+    dexc_id = -1;
+    lane_times = 1;
+    err_addr_want = AW'(16'h1240);
+    err_tag_want = -1;
     check_maps = 0;
     iss_count = 0;
 
@@ -552,7 +705,79 @@ module mld_rcv_tb;
     cases.push_back('{"abort", none, none, -1, 0, -1, 0, -1, -1, -1, -1, 5, none, 0, 0, 0, 0, 0});
     cases.push_back('{"wide pair", wide2, wide2, -1, 0, -1, 0, -1, -1, -1, -1, -1, wide2, 0, 0, 0,
                     0, 4});
-    foreach (cases[i]) run_case(cases[i]);
+    foreach (cases[i]) run_case(cases[i], plain());
+
+    // Witness without a result, third column, window tiles and scrubber errors
+    k = plain();
+    k.noeval_id = 3;
+    run_case(
+        '{"unevaluable witness", none, none, 3, 2, -1, 0, -1, -1, -1, -1, -1, col2, 0, 1, 0, 1, 0},
+        k);
+    run_case(
+        '{
+            "third column transient",
+            wide2,
+            none,
+            3,
+            2,
+            -1,
+            0,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            wide2,
+            0,
+            1,
+            1,
+            0,
+            4
+        },
+        plain());
+    k = plain();
+    k.windows = 1;
+    run_case('{"window clean", none, none, -1, 0, -1, 0, -1, -1, -1, -1, -1, none, 0, 0, 0, 0, 0},
+             k);
+    run_case(
+        '{
+            "window narrowed",
+            col2 | col5,
+            none,
+            -1,
+            0,
+            -1,
+            0,
+            -1,
+            -1,
+            -1,
+            -1,
+            -1,
+            col2 | col5,
+            0,
+            0,
+            0,
+            0,
+            2
+        },
+        k);
+    run_case(
+        '{"window lane once", none, none, -1, 0, -1, 0, -1, -1, 5, -1, -1, none, 0, 1, 0, 0, 0}, k);
+    k.lane_times = 2;
+    k.exp_lane   = 3 + 5 % 4;
+    run_case(
+        '{"window lane twice", none, none, -1, 0, -1, 0, -1, -1, 5, -1, -1, none, 1, 1, 0, 0, 0},
+        k);
+    k = plain();
+    k.windows = 1;
+    k.dexc_id = 7;
+    run_case(
+        '{"window exception", none, none, -1, 0, -1, 0, -1, -1, -1, -1, -1, none, 0, 0, 0, 0, 0},
+        k);
+    k = plain();
+    k.scrub_tag = 1;
+    run_case('{"scrub error", none, none, -1, 0, -1, 0, -1, -1, -1, -1, -1, none, 0, 0, 0, 0, 0},
+             k);
 
     $display("[rcv] %0d maps checked on issue", check_maps);
     if (errors == 0) $display("TEST PASSED");

@@ -22,3 +22,6 @@ localparam [1:0] MLD_RCV_LAST_ATT = 2'd2;
 
 // Spare diagnosis, mirror failures in a row before commit
 localparam [1:0] MLD_RCV_MIRROR_LIMIT = 2'd2;
+
+// Failing lane of a tile end, none recorded
+localparam [7:0] MLD_RCV_NO_LANE = 8'hff;

@@ -28,18 +28,24 @@ module mld_rcv (
     vpu_tend_wcount,
     vpu_tend_wacc,
     vpu_tend_poison,
+    vpu_tend_lane,
+    vpu_tend_dexc,
     saf_tcnt_valid,
     saf_tcnt_slot,
     saf_tcnt_ok,
     feed_poison_valid,
     feed_poison_slot,
     feed_poison_addr,
+    spm_job_err_valid,
+    spm_job_err_tag,
+    spm_job_err_addr,
     rcv_rel_valid,
     cmd_rel_ready,
     rcv_rel_tag,
     rcv_rel_id,
     rcv_rel_class,
     rcv_fatal,
+    rcv_fatal_lane,
     rcv_job_err_valid,
     rcv_job_err_tag,
     rcv_job_err_code,
@@ -50,6 +56,9 @@ module mld_rcv (
     rcv_cnt_retry,
     rcv_cnt_transient,
     rcv_cnt_repair,
+    rcv_cnt_retry_tag,
+    rcv_cnt_transient_tag,
+    rcv_cnt_repair_tag,
     cmd_abort_valid,
     cmd_abort_tag,
     rcv_state
@@ -111,18 +120,24 @@ module mld_rcv (
   input [15:0] vpu_tend_wcount;
   input vpu_tend_wacc;
   input vpu_tend_poison;
+  input [7:0] vpu_tend_lane;
+  input vpu_tend_dexc;
   input saf_tcnt_valid;
   input [MLD_SLOT_W-1:0] saf_tcnt_slot;
   input saf_tcnt_ok;
   input feed_poison_valid;
   input [MLD_SLOT_W-1:0] feed_poison_slot;
   input [SPAW-1:0] feed_poison_addr;
+  input spm_job_err_valid;
+  input spm_job_err_tag;
+  input [SPAW-1:0] spm_job_err_addr;
   output rcv_rel_valid;
   input cmd_rel_ready;
   output rcv_rel_tag;
   output [MLD_TC_ID_W-1:0] rcv_rel_id;
   output [MLD_VC_W-1:0] rcv_rel_class;
   output rcv_fatal;
+  output [7:0] rcv_fatal_lane;
   output rcv_job_err_valid;
   output rcv_job_err_tag;
   output [MLD_ERR_W-1:0] rcv_job_err_code;
@@ -133,6 +148,9 @@ module mld_rcv (
   output rcv_cnt_retry;
   output rcv_cnt_transient;
   output rcv_cnt_repair;
+  output rcv_cnt_retry_tag;
+  output rcv_cnt_transient_tag;
+  output rcv_cnt_repair_tag;
   input cmd_abort_valid;
   input cmd_abort_tag;
   output [MLD_RCV_ST_W-1:0] rcv_state;
@@ -156,15 +174,26 @@ module mld_rcv (
   reg [MLD_SLOTS-1:0] sl_poison_q;
   reg [MLD_SLOTS-1:0] sl_wit_q;
   reg [MLD_SLOTS-1:0] sl_colrun_q;
+  reg [MLD_SLOTS-1:0] sl_win_q;
+  reg [MLD_SLOTS-1:0] sl_third_q;
+  reg [PCOLS-1:0] sl_suspect_q[0:MLD_SLOTS-1];
+  reg [7:0] sl_lane_q[0:MLD_SLOTS-1];
 
   // Fault map and diagnosis
   reg [PCOLS-1:0] fmap_q;
   reg [PCOLS-1:0] prov_q;
   reg [MLD_SLOT_W-1:0] wit_slot_q;
   reg [1:0] mirror_streak_q;
-  reg [PCOLS-1:0] repair_pend_q;
+  reg [PCOLS-1:0] commit_q;
+  reg commit_tag_q;
+  reg [PCOLS-1:0] repair_pend_q[0:1];
   reg cnt_retry_q;
+  reg cnt_retry_tag_q;
   reg cnt_transient_q;
+  reg cnt_transient_tag_q;
+  reg cnt_repair_q;
+  reg cnt_repair_tag_q;
+  reg [7:0] fatal_lane_q;
 
   // Issue register
   reg iss_valid_q;
@@ -192,6 +221,9 @@ module mld_rcv (
   reg err_vpu_q;
   reg err_vpu_tag_q;
   reg [AW-1:0] err_vpu_addr_q;
+  reg err_spm_q;
+  reg err_spm_tag_q;
+  reg [AW-1:0] err_spm_addr_q;
   reg err_valid_q;
   reg err_tag_q;
   reg [AW-1:0] err_addr_q;
@@ -215,6 +247,40 @@ module mld_rcv (
   integer s1;
   integer s2;
   integer s3;
+
+  // Count set bits in a pairwise tree, saturating at three
+  function automatic [1:0] count_sat3;
+    input [PCOLS-1:0] bits;
+    reg [127:0] level;
+    reg [2:0] sum;
+    integer width;
+    integer i;
+    begin
+      level = 128'd0;
+      for (i = 0; i < PCOLS; i = i + 1) begin
+        level[2*i+:2] = {1'b0, bits[i]};
+      end
+      for (width = 64; width > 1; width = width >> 1) begin
+        for (i = 0; i < (width >> 1); i = i + 1) begin
+          sum = {1'b0, level[4*i+:2]} + {1'b0, level[4*i+2+:2]};
+          level[2*i+:2] = sum[2] ? 2'd3 : sum[1:0];
+        end
+        for (i = (width >> 1); i < width; i = i + 1) begin
+          level[2*i+:2] = 2'd0;
+        end
+      end
+      count_sat3 = level[1:0];
+    end
+  endfunction
+
+  // Window tiles run in the post-processor lanes only
+  function automatic window_kind;
+    input [MLD_TC_W-1:0] tile;
+    begin
+      window_kind = (tile[MLD_TC_OPK_LSB+:MLD_TC_OPK_W] == MLD_OPK_DW) ||
+          (tile[MLD_TC_OPK_LSB+:MLD_TC_OPK_W] == MLD_OPK_POOL);
+    end
+  endfunction
 
   // Output format of a job
   function automatic [2:0] job_ofmt;
@@ -282,6 +348,7 @@ module mld_rcv (
   reg dec_good;
   reg dec_located;
   reg [PCOLS-1:0] dec_new;
+  reg dec_tag;
   reg [PCOLS-1:0] slot_new;
   reg slot_good;
 
@@ -310,15 +377,20 @@ module mld_rcv (
         sl_tend_ok_q[dec_slot] && sl_tcnt_ok_q[dec_slot];
     dec_located = (sl_class_q[dec_slot] == MLD_VC_LOCATED);
     dec_new = sl_rfail_q[dec_slot] & ~excl;
+    dec_tag = dec_tile[MLD_TC_TAG];
   end
 
-  // Decide release, retry, diagnosis or fatal
+  // Decision terms
   reg do_free;
   reg do_rel;
   reg do_colrun;
   reg do_retry;
   reg do_diag;
+  reg do_third;
   reg do_fatal;
+  reg third_done;
+  reg third_again;
+  reg third_new;
   reg wit_done;
   reg [PCOLS-1:0] perm_cols;
   reg wit_transient;
@@ -327,36 +399,17 @@ module mld_rcv (
   reg [PCOLS-1:0] commit_cols;
   reg [PCOLS-1:0] fmap_next;
 
+  // Weigh witness and mirror evidence
   always @* begin
-    do_free = 1'b0;
-    do_rel = 1'b0;
-    do_colrun = 1'b0;
-    do_retry = 1'b0;
-    do_diag = 1'b0;
-    do_fatal = 1'b0;
-    if (dec_valid) begin
-      if (dec_dead) begin
-        do_free = 1'b1;
-      end else if (dec_good) begin
-        do_colrun = sl_colrun_q[dec_slot];
-        do_rel = !sl_colrun_q[dec_slot];
-      end else if (dec_att == MLD_RCV_LAST_ATT) begin
-        do_fatal = 1'b1;
-      end else if (dec_located && (dec_new != {PCOLS{1'b0}})) begin
-        do_diag = 1'b1;
-      end else if (dec_att == 2'd0) begin
-        do_retry = 1'b1;
-      end else begin
-        do_fatal = 1'b1;
-      end
-    end
-
-    // Witness result decides permanent or transient
     wit_done = dec_valid && sl_wit_q[dec_slot];
-    perm_cols = prov_q & sl_ofail_q[dec_slot] & sl_oeval_q[dec_slot];
-    wit_transient = wit_done && ((prov_q & ~perm_cols) != {PCOLS{1'b0}});
+    third_done = dec_valid && sl_third_q[dec_slot];
 
-    // Mirror failures on consecutive tiles condemn the spare
+    // Treat a witness whose check could not be evaluated as failing
+    perm_cols = prov_q & (sl_ofail_q[dec_slot] | ~sl_oeval_q[dec_slot]);
+    wit_transient = (wit_done && ((prov_q & ~perm_cols) != {PCOLS{1'b0}})) ||
+        (third_done && dec_good && !dec_dead);
+
+    // Condemn the spare after mirror failures on consecutive tiles
     mirror_seen = dec_valid &&
         (sl_role_q[dec_slot][SPARE*MLD_ROLE_W+:MLD_ROLE_W] == MLD_ROLE_MIR) &&
         sl_oeval_q[dec_slot][SPARE];
@@ -369,7 +422,42 @@ module mld_rcv (
     if (mirror_fail && (mirror_streak_q == MLD_RCV_MIRROR_LIMIT - 2'd1)) begin
       commit_cols[SPARE] = 1'b1;
     end
-    fmap_next = fmap_q | commit_cols;
+    fmap_next   = fmap_q | commit_cols;
+
+    // Check whether new columns would leave too few for the map
+    third_again = (sl_rfail_q[dec_slot] & sl_suspect_q[dec_slot]) != {PCOLS{1'b0}};
+    third_new   = (count_sat3(fmap_next | dec_new) == 2'd3);
+  end
+
+  // Decide release, retry, diagnosis or fatal
+  always @* begin
+    do_free = 1'b0;
+    do_rel = 1'b0;
+    do_colrun = 1'b0;
+    do_retry = 1'b0;
+    do_diag = 1'b0;
+    do_third = 1'b0;
+    do_fatal = 1'b0;
+    if (dec_valid) begin
+      if (dec_dead) begin
+        do_free = 1'b1;
+      end else if (dec_good) begin
+        do_colrun = sl_colrun_q[dec_slot];
+        do_rel = !sl_colrun_q[dec_slot];
+      end else if (dec_att == MLD_RCV_LAST_ATT) begin
+        do_fatal = 1'b1;
+      end else if (third_done && third_again) begin
+        do_fatal = 1'b1;
+      end else if (dec_located && (dec_new != {PCOLS{1'b0}}) && third_new) begin
+        do_third = 1'b1;
+      end else if (dec_located && (dec_new != {PCOLS{1'b0}})) begin
+        do_diag = 1'b1;
+      end else if (dec_att == 2'd0) begin
+        do_retry = 1'b1;
+      end else begin
+        do_fatal = 1'b1;
+      end
+    end
   end
 
   // Choose the next issue
@@ -387,6 +475,7 @@ module mld_rcv (
   reg [ROLE_BUS-1:0] next_role;
   reg [SEL_BUS-1:0] next_sel;
   reg next_clamped;
+  reg next_window;
   reg [MLD_SLOT_W-1:0] next_slot;
   integer c;
 
@@ -421,8 +510,9 @@ module mld_rcv (
     end
 
     // Drop the last logical column on a narrowed map
+    next_window  = window_kind(next_tile);
     next_clamped = 1'b0;
-    if (map_narrow && (next_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W] > NARROW_COLS)) begin
+    if (map_narrow && !next_window && (next_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W] > NARROW_COLS)) begin
       next_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W] = NARROW_COLS;
       next_clamped = 1'b1;
     end
@@ -484,14 +574,16 @@ module mld_rcv (
     if (!rst_n) begin
       for (s3 = 0; s3 < MLD_SLOTS; s3 = s3 + 1) begin
         sl_state_q[s3] <= MLD_RCV_SL_FREE;
-        sl_tile_q[s3]  <= {MLD_TC_W{1'b0}};
-        sl_role_q[s3]  <= {ROLE_BUS{1'b0}};
-        sl_sel_q[s3]   <= {SEL_BUS{1'b0}};
-        sl_expw_q[s3]  <= 16'd0;
+        sl_tile_q[s3] <= {MLD_TC_W{1'b0}};
+        sl_role_q[s3] <= {ROLE_BUS{1'b0}};
+        sl_sel_q[s3] <= {SEL_BUS{1'b0}};
+        sl_expw_q[s3] <= 16'd0;
         sl_class_q[s3] <= MLD_VC_PASS;
         sl_rfail_q[s3] <= {PCOLS{1'b0}};
         sl_ofail_q[s3] <= {PCOLS{1'b0}};
         sl_oeval_q[s3] <= {PCOLS{1'b0}};
+        sl_suspect_q[s3] <= {PCOLS{1'b0}};
+        sl_lane_q[s3] <= MLD_RCV_NO_LANE;
       end
       sl_vrd_q     <= {MLD_SLOTS{1'b0}};
       sl_tend_q    <= {MLD_SLOTS{1'b0}};
@@ -502,9 +594,11 @@ module mld_rcv (
       sl_poison_q  <= {MLD_SLOTS{1'b0}};
       sl_wit_q     <= {MLD_SLOTS{1'b0}};
       sl_colrun_q  <= {MLD_SLOTS{1'b0}};
+      sl_win_q     <= {MLD_SLOTS{1'b0}};
+      sl_third_q   <= {MLD_SLOTS{1'b0}};
     end else begin
-      // Capture results
-      if (chk_vrd_valid) begin
+      // Capture results, a window tile has only its tile end
+      if (chk_vrd_valid && !sl_win_q[chk_vrd_slot]) begin
         sl_vrd_q[chk_vrd_slot]   <= 1'b1;
         sl_class_q[chk_vrd_slot] <= chk_vrd_class;
         sl_rfail_q[chk_vrd_slot] <= chk_vrd_role_fail;
@@ -515,11 +609,15 @@ module mld_rcv (
         sl_tend_q[vpu_tend_slot] <= 1'b1;
         sl_tend_ok_q[vpu_tend_slot] <= vpu_tend_lane_ok && vpu_tend_wacc && !vpu_tend_poison &&
             (vpu_tend_wcount == sl_expw_q[vpu_tend_slot]);
+        sl_lane_q[vpu_tend_slot] <= vpu_tend_lane_ok ? MLD_RCV_NO_LANE : vpu_tend_lane;
+        if (sl_win_q[vpu_tend_slot]) begin
+          sl_class_q[vpu_tend_slot] <= vpu_tend_dexc ? MLD_VC_DATAEXC : MLD_VC_PASS;
+        end
         if (vpu_tend_poison) begin
           sl_poison_q[vpu_tend_slot] <= 1'b1;
         end
       end
-      if (saf_tcnt_valid) begin
+      if (saf_tcnt_valid && !sl_win_q[saf_tcnt_slot]) begin
         sl_tcnt_q[saf_tcnt_slot] <= 1'b1;
         sl_tcnt_ok_q[saf_tcnt_slot] <= saf_tcnt_ok;
       end
@@ -541,7 +639,11 @@ module mld_rcv (
 
       // Apply the decision
       if (dec_valid) begin
-        sl_wit_q[dec_slot] <= 1'b0;
+        sl_wit_q[dec_slot]   <= 1'b0;
+        sl_third_q[dec_slot] <= do_third;
+        if (do_third) begin
+          sl_suspect_q[dec_slot] <= dec_new;
+        end
         if (do_free || do_fatal) begin
           sl_state_q[dec_slot] <= MLD_RCV_SL_FREE;
         end else if (do_rel) begin
@@ -558,16 +660,28 @@ module mld_rcv (
 
       // Load the issue register
       if (take_retry || take_new) begin
-        sl_state_q[next_slot] <= MLD_RCV_SL_RUN;
-        sl_tile_q[next_slot]  <= next_tile;
-        sl_role_q[next_slot]  <= next_role;
-        sl_sel_q[next_slot]   <= next_sel;
-        sl_expw_q[next_slot]  <= mld_vpu_writes(next_tile, job_ofmt(next_tile[MLD_TC_TAG]));
-        sl_vrd_q[next_slot]   <= 1'b0;
-        sl_tend_q[next_slot]  <= 1'b0;
-        sl_tcnt_q[next_slot]  <= 1'b0;
-        sl_wit_q[next_slot]   <= witness_run && take_retry;
+        sl_state_q[next_slot]   <= MLD_RCV_SL_RUN;
+        sl_tile_q[next_slot]    <= next_tile;
+        sl_role_q[next_slot]    <= next_role;
+        sl_sel_q[next_slot]     <= next_sel;
+        sl_expw_q[next_slot]    <= mld_vpu_writes(next_tile, job_ofmt(next_tile[MLD_TC_TAG]));
+        sl_tend_q[next_slot]    <= 1'b0;
+        sl_wit_q[next_slot]     <= witness_run && take_retry;
+        sl_win_q[next_slot]     <= next_window;
+        sl_lane_q[next_slot]    <= MLD_RCV_NO_LANE;
+
+        // Stand in for the verdict and count that a window tile never gets
+        sl_vrd_q[next_slot]     <= next_window;
+        sl_tcnt_q[next_slot]    <= next_window;
+        sl_tcnt_ok_q[next_slot] <= next_window;
+        if (next_window) begin
+          sl_class_q[next_slot] <= MLD_VC_PASS;
+          sl_rfail_q[next_slot] <= {PCOLS{1'b0}};
+          sl_ofail_q[next_slot] <= {PCOLS{1'b0}};
+          sl_oeval_q[next_slot] <= {PCOLS{1'b0}};
+        end
         if (take_new) begin
+          sl_third_q[next_slot]  <= 1'b0;
           sl_abort_q[next_slot]  <= 1'b0;
           sl_poison_q[next_slot] <= 1'b0;
           sl_colrun_q[next_slot] <= next_clamped;
@@ -645,16 +759,13 @@ module mld_rcv (
   assign rcv_rel_class = rel_class_q;
 
   // Fault map, provisional exclusions and counters
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fmap_q          <= {PCOLS{1'b0}};
       prov_q          <= {PCOLS{1'b0}};
       wit_slot_q      <= {MLD_SLOT_W{1'b0}};
       mirror_streak_q <= 2'd0;
-      repair_pend_q   <= {PCOLS{1'b0}};
-      cnt_retry_q     <= 1'b0;
-      cnt_transient_q <= 1'b0;
+      fatal_lane_q    <= MLD_RCV_NO_LANE;
     end else begin
       fmap_q <= fmap_next;
       if (wit_done || abort_wit) begin
@@ -676,19 +787,65 @@ module mld_rcv (
         prov_q <= {PCOLS{1'b0}};
         mirror_streak_q <= 2'd0;
       end
-      // Pulse once per committed column, lowest first
-      repair_pend_q <= (repair_pend_q & (repair_pend_q - 1'b1)) | (commit_cols & ~fmap_q);
-      cnt_retry_q <= do_retry || do_diag;
-      cnt_transient_q <= wit_transient;
+      if (do_fatal) begin
+        fatal_lane_q <= sl_lane_q[dec_slot];
+      end
+    end
+  end
+
+  // Pulse each counter event with the job tag of its tile
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_retry_q         <= 1'b0;
+      cnt_retry_tag_q     <= 1'b0;
+      cnt_transient_q     <= 1'b0;
+      cnt_transient_tag_q <= 1'b0;
+    end else begin
+      cnt_retry_q         <= do_retry || do_diag || do_third;
+      cnt_retry_tag_q     <= dec_tag;
+      cnt_transient_q     <= wit_transient;
+      cnt_transient_tag_q <= dec_tag;
+    end
+  end
+
+  // Pulse once per committed column, tag 0 first and lowest column first
+  // The commit is registered first, so the exclusion logic does not reach the pending sets.
+  wire repair_any0 = (repair_pend_q[0] != {PCOLS{1'b0}});
+  wire repair_any1 = (repair_pend_q[1] != {PCOLS{1'b0}});
+  wire [PCOLS-1:0] repair_left0 = repair_pend_q[0] & (repair_pend_q[0] - 1'b1);
+  wire [PCOLS-1:0] repair_left1 = repair_pend_q[1] & (repair_pend_q[1] - 1'b1);
+  wire [PCOLS-1:0] repair_add0 = commit_tag_q ? {PCOLS{1'b0}} : commit_q;
+  wire [PCOLS-1:0] repair_add1 = commit_tag_q ? commit_q : {PCOLS{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_q         <= {PCOLS{1'b0}};
+      commit_tag_q     <= 1'b0;
+      repair_pend_q[0] <= {PCOLS{1'b0}};
+      repair_pend_q[1] <= {PCOLS{1'b0}};
+      cnt_repair_q     <= 1'b0;
+      cnt_repair_tag_q <= 1'b0;
+    end else begin
+      commit_q <= commit_cols & ~fmap_q;
+      commit_tag_q <= dec_tag;
+      repair_pend_q[0] <= (repair_any0 ? repair_left0 : repair_pend_q[0]) | repair_add0;
+      repair_pend_q[1] <= ((repair_any1 && !repair_any0) ? repair_left1 : repair_pend_q[1]) |
+          repair_add1;
+      cnt_repair_q <= repair_any0 || repair_any1;
+      cnt_repair_tag_q <= !repair_any0;
     end
   end
 
   assign rcv_fmap = fmap_q;
   assign rcv_fatal = fsm_dead;
+  assign rcv_fatal_lane = fatal_lane_q;
   assign rcv_state = fsm_state;
   assign rcv_cnt_retry = cnt_retry_q;
+  assign rcv_cnt_retry_tag = cnt_retry_tag_q;
   assign rcv_cnt_transient = cnt_transient_q;
-  assign rcv_cnt_repair = (repair_pend_q != {PCOLS{1'b0}});
+  assign rcv_cnt_transient_tag = cnt_transient_tag_q;
+  assign rcv_cnt_repair = cnt_repair_q;
+  assign rcv_cnt_repair_tag = cnt_repair_tag_q;
 
   // Queue poison reports, one per cycle
   wire [MLD_SPA_W-1:0] pbase0 = cmd_vcfg[MLD_VC_PBASE_LSB+:MLD_SPA_W];
@@ -706,6 +863,9 @@ module mld_rcv (
       err_vpu_q       <= 1'b0;
       err_vpu_tag_q   <= 1'b0;
       err_vpu_addr_q  <= {AW{1'b0}};
+      err_spm_q       <= 1'b0;
+      err_spm_tag_q   <= 1'b0;
+      err_spm_addr_q  <= {AW{1'b0}};
       err_valid_q     <= 1'b0;
       err_tag_q       <= 1'b0;
       err_addr_q      <= {AW{1'b0}};
@@ -721,6 +881,11 @@ module mld_rcv (
         err_tag_q   <= err_vpu_tag_q;
         err_addr_q  <= err_vpu_addr_q;
         err_vpu_q   <= 1'b0;
+      end else if (err_spm_q) begin
+        err_valid_q <= 1'b1;
+        err_tag_q   <= err_spm_tag_q;
+        err_addr_q  <= err_spm_addr_q;
+        err_spm_q   <= 1'b0;
       end
       if (feed_report && !err_feed_q) begin
         err_feed_q      <= 1'b1;
@@ -731,6 +896,11 @@ module mld_rcv (
         err_vpu_q      <= 1'b1;
         err_vpu_tag_q  <= vpu_tag;
         err_vpu_addr_q <= {{(AW - MLD_SPA_W) {1'b0}}, vpu_tag ? pbase1 : pbase0};
+      end
+      if (spm_job_err_valid && !err_spm_q) begin
+        err_spm_q      <= 1'b1;
+        err_spm_tag_q  <= spm_job_err_tag;
+        err_spm_addr_q <= {{(AW - SPAW) {1'b0}}, spm_job_err_addr};
       end
     end
   end

@@ -1,7 +1,8 @@
 // Recovery unit checkers
 
 module mld_rcv_chk #(
-    parameter DCOLS = 32
+    parameter DCOLS = 32,
+    parameter TC_W  = 221
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,7 +13,7 @@ module mld_rcv_chk #(
     input logic rcv_iss_valid,
     input logic feed_iss_ready,
     input logic [1:0] rcv_iss_slot,
-    input logic [193:0] rcv_iss_tile,
+    input logic [TC_W-1:0] rcv_iss_tile,
     input logic [(DCOLS+3)*3-1:0] rcv_iss_role,
     input logic [(DCOLS+3)*2-1:0] rcv_iss_sel,
     input logic [DCOLS+2:0] excl,
@@ -23,7 +24,11 @@ module mld_rcv_chk #(
     input logic [3:0] slot_vrd,
     input logic [3:0] slot_tend_ok,
     input logic [3:0] slot_tcnt_ok,
-    input logic [1:0] slot_class[4]
+    input logic [1:0] slot_class[4],
+    input logic [3:0] slot_window,
+    input logic [3:0] slot_colrun,
+    input logic rcv_cnt_repair,
+    input logic [DCOLS+2:0] fmap
 );
   localparam PCOLS = DCOLS + 3;
 
@@ -85,6 +90,20 @@ module mld_rcv_chk #(
       (slot_class[rel_pick] == 2'd0 || slot_class[rel_pick] == 2'd1))
   else $error("release without a passing verdict and tile end");
 
+  // The map never excludes more than two columns while tiles issue
+  assert property (@(posedge clk) disable iff (!rst_n || rcv_fatal) rcv_iss_valid |-> $countones(
+      excl
+  ) <= 2)
+  else $error("tile issued with three excluded columns");
+
+  // A window tile never owes a one-column run
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_window & slot_colrun) == 4'd0)
+  else $error("window tile narrowed");
+
+  // A repair is counted only for a committed column
+  assert property (@(posedge clk) disable iff (!rst_n) rcv_cnt_repair |-> fmap != '0)
+  else $error("repair counted with an empty fault map");
+
   // Fatal is held until reset
   assert property (@(posedge clk) disable iff (!rst_n) rcv_fatal |=> rcv_fatal)
   else $error("fatal dropped");
@@ -92,7 +111,8 @@ module mld_rcv_chk #(
 endmodule
 
 bind mld_rcv mld_rcv_chk #(
-    .DCOLS(DCOLS)
+    .DCOLS(DCOLS),
+    .TC_W (MLD_TC_W)
 ) u_rcv_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -114,5 +134,9 @@ bind mld_rcv mld_rcv_chk #(
     .slot_vrd(sl_vrd_q),
     .slot_tend_ok(sl_tend_ok_q),
     .slot_tcnt_ok(sl_tcnt_ok_q),
-    .slot_class(sl_class_q)
+    .slot_class(sl_class_q),
+    .slot_window(sl_win_q),
+    .slot_colrun(sl_colrun_q),
+    .rcv_cnt_repair(rcv_cnt_repair),
+    .fmap(rcv_fmap)
 );
