@@ -275,10 +275,9 @@ module mld_rcv (
 
   // Window tiles run in the post-processor lanes only
   function automatic window_kind;
-    input [MLD_TC_W-1:0] tile;
+    input [MLD_TC_OPK_W-1:0] opk;
     begin
-      window_kind = (tile[MLD_TC_OPK_LSB+:MLD_TC_OPK_W] == MLD_OPK_DW) ||
-          (tile[MLD_TC_OPK_LSB+:MLD_TC_OPK_W] == MLD_OPK_POOL);
+      window_kind = (opk == MLD_OPK_DW) || (opk == MLD_OPK_POOL);
     end
   endfunction
 
@@ -510,7 +509,7 @@ module mld_rcv (
     end
 
     // Drop the last logical column on a narrowed map
-    next_window  = window_kind(next_tile);
+    next_window  = window_kind(next_tile[MLD_TC_OPK_LSB+:MLD_TC_OPK_W]);
     next_clamped = 1'b0;
     if (map_narrow && !next_window && (next_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W] > NARROW_COLS)) begin
       next_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W] = NARROW_COLS;
