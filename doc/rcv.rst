@@ -94,6 +94,10 @@ excluded columns lie above them. For example, with faults at ``DCOLS`` and
 ``DCOLS+2`` the checksum runs on ``DCOLS-1`` with select 3 and the magnitude
 on ``DCOLS+1`` with select 0.
 
+Window tiles (``OPK`` is ``MLD_OPK_DW`` or ``MLD_OPK_POOL``) run in the
+mld_vpu lanes and never use the array, so they are issued with their full
+``NCOLS`` on any map and never owe a one-column run.
+
 When a tile with ``NCOLS = DCOLS`` is issued on a narrowed map, its record
 carries ``NCOLS = DCOLS-1`` and the slot remembers the missing column. After
 that run passes, the slot is issued once more as a one-column run for logical
@@ -132,12 +136,23 @@ The expected write count is computed at issue by ``mld_vpu_writes`` in
 in a different order from tile ``ID`` when a tile was retried, so mld_cmd
 must match them by tag and ID.
 
+A window tile gets no checker verdict and no count result, and it is
+released on its tile-end record alone. The record must have
+``vpu_tend_lane_ok`` and ``vpu_tend_wacc`` set, ``vpu_tend_poison`` clear
+and the expected write count. Its release class is data exception when
+``vpu_tend_dexc`` is set (a depthwise check that could not be evaluated) and
+pass otherwise. A verdict or count result that arrives for a window tile's
+slot is ignored.
+
 Recovery decisions
 ------------------
 
 One finished run is decided per cycle. A run that fails release counts as
-unlocated unless the checker class is located. In the table, new columns are
-the failing role columns that are not already excluded.
+unlocated unless the checker class is located. A failing window tile is
+therefore always unlocated. In the table, new columns are the failing role
+columns that are not already excluded, and a third column means that the new
+columns together with the committed ones would exclude three or more
+columns.
 
 .. list-table::
    :header-rows: 1
@@ -151,8 +166,14 @@ the failing role columns that are not already excluded.
    * - third run (``ATT`` 2)
      - fails
      - fatal
+   * - third-column witness run
+     - located again on a column it was run for
+     - fatal
    * - first or second
-     - located with new columns
+     - located with new columns, a third column
+     - third-column witness run
+   * - first or second
+     - located with new columns, no third column
      - witness retry with those columns excluded
    * - first
      - located with no new columns, or unlocated
@@ -162,11 +183,13 @@ the failing role columns that are not already excluded.
      - fatal
 
 A witness retry excludes the failing columns ``F`` from the map. Each column
-in ``F`` gets role witness and keeps the select it had in the failed run. When
-that run's verdict arrives, every column of ``F`` whose observer check was
-evaluated and failed is committed to the fault map. Otherwise the fault was
-transient and the map is unchanged. The retry is released only on its own
-role checks. Tiles issued while the diagnosis runs use the map without ``F``.
+in ``F`` gets role witness and keeps the select it had in the failed run.
+When that run's verdict arrives, every column of ``F`` whose observer check
+failed is committed to the fault map. A witness whose column check is not
+evaluable is not transient. It counts as a failing witness, so its column is
+committed as permanent. Only a column whose check was evaluated and passed
+is transient, and then the map is unchanged. The retry is released only on
+its own role checks. Tiles issued while the diagnosis runs use the map without ``F``.
 If that map is narrowed, new tiles wait until the witness verdict is in.
 Only one diagnosis runs at a time. A tile that locates other new columns
 meanwhile waits for its decision until the diagnosis ends.
@@ -174,12 +197,21 @@ meanwhile waits for its decision until the diagnosis ends.
 A mirror failure does not hold a tile. When the spare is a mirror and its
 observer check fails on two decided tiles in a row, the spare is committed.
 
-The engine goes fatal when the decision table says so and when the excluded
-columns reach three, which also covers a third permanent column and a
-preloaded map with three columns. A new column that would make three
-excluded columns is therefore fatal at once, without a witness run.
-``rcv_fatal`` stays high until reset, nothing more is issued or released, and
-a release or issue being presented is withdrawn.
+A new located fault that would exclude a third column first gets its
+witness run. This is a retry with the same map, in which the faulty column
+computes its own logical column. The fatal decision follows only if that
+witness fails again, that is, if the retry is located on one of the columns
+it was run for. When the retry passes, the tile is released and the fault
+counts as transient. When it fails in another way, the decision table
+applies as for any run. The third-column witness run needs no provisional
+map, so it does not occupy the diagnosis.
+
+The engine goes fatal when the decision table says so and when a preloaded
+map excludes three columns. ``rcv_fatal`` stays high until reset, nothing
+more is issued or released, and a release or issue being presented is
+withdrawn. ``rcv_fatal_lane`` then holds the failing lane that the tile-end
+record of the fatal run reported on ``vpu_tend_lane``, or 255 when its lane
+check passed.
 
 Poison and abort
 ----------------
@@ -190,10 +222,46 @@ slot poisoned. The tile drains but is never released, and one
 address. For an operand that is ``feed_poison_addr``. The tile-end record has
 no address, so for a parameter read it is the job's ``PBASE``.
 
+``spm_job_err_valid`` reports a scrubber double-bit error in the scratchpad
+half of a running job. It is passed on as one ``rcv_job_err_valid`` pulse
+with ``spm_job_err_tag``, ``MLD_ERR_POISON`` and ``spm_job_err_addr``. The
+slots are not marked, so mld_cmd must end the job and abort it as it does
+for any job error. One report of each source (operand, parameter read and
+scrubber) can wait at a time, and a report that arrives while its source
+still waits is dropped, because the job ends on the first one.
+
 ``cmd_abort_valid`` marks every busy slot of that tag. A marked slot that
 waits for a retry or for the release register is freed at once. Slots still
 running drain and are then freed. A release already presented stays valid
 until ``cmd_rel_ready``, so mld_cmd must discard it.
+
+Ports
+-----
+
+The ports below are specific to mld_rcv. The others are described with the
+unit interfaces.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``vpu_tend_lane[8]``
+     - from mld_vpu
+     - failing lane of the tile end, valid when ``vpu_tend_lane_ok`` is clear
+   * - ``vpu_tend_dexc``
+     - from mld_vpu
+     - a depthwise check of a window tile was not evaluable
+   * - ``spm_job_err_valid``, ``spm_job_err_tag``, ``spm_job_err_addr``
+     - from mld_spm
+     - scrubber double-bit error in the half of a running job
+   * - ``rcv_fatal_lane[8]``
+     - to mld_cmd
+     - failing lane of the fatal run, 255 when none
+   * - ``rcv_cnt_retry_tag``, ``rcv_cnt_transient_tag``, ``rcv_cnt_repair_tag``
+     - to mld_cmd
+     - job tag of each counter pulse
 
 Counters and state
 ------------------
@@ -202,13 +270,22 @@ Counters and state
    :header-rows: 1
 
    * - Signal
+     - Tag
      - Pulses
    * - ``rcv_cnt_retry``
-     - once per retry decision (plain or witness)
+     - ``rcv_cnt_retry_tag``
+     - once per retry decision (plain, witness or third-column witness)
    * - ``rcv_cnt_transient``
-     - once per diagnosis in which a column of ``F`` passed
+     - ``rcv_cnt_transient_tag``
+     - once per diagnosis in which a column of ``F`` passed, and once per passing third-column witness run
    * - ``rcv_cnt_repair``
-     - once per committed column, one per cycle
+     - ``rcv_cnt_repair_tag``
+     - once per committed column, one per cycle, tag 0 first
+
+Every pulse carries the job tag of the tile it belongs to, which is the tile
+that was decided. A repair belongs to the witness run that committed the
+column, or to the tile whose mirror failure committed the spare. Data
+exceptions are counted by mld_cmd from ``rcv_rel_class`` and ``rcv_rel_tag``.
 
 ``cmd_fmap_we`` replaces the committed map and ends any diagnosis. It must
 only be used while no tile is in the engine. ``rcv_state`` is the
@@ -251,7 +328,19 @@ it builds by listing the healthy columns.
    * - second permanent column
      - narrowed map, one-column runs issued, all tiles released
    * - third permanent column, unlocated twice
-     - fatal
+     - fatal, the third column after its third-column witness run
+   * - witness check not evaluable
+     - column committed, one repair, no transient
+   * - transient fault on a third column
+     - one third-column witness run, one transient, all tiles released
+   * - window tiles, also on a narrowed map
+     - released on the tile end alone, issued with full ``NCOLS``, no one-column run
+   * - window lane mismatch once, twice
+     - one plain retry and all tiles released, or fatal with the lane on ``rcv_fatal_lane``
+   * - window depthwise check not evaluable
+     - released once with class data exception
+   * - scrubber error for job 1
+     - one job error with tag 1 and the reported address
    * - lane mismatch, unlocated once
      - one plain retry, all tiles released
    * - mirror failing on consecutive and on separate tiles
@@ -261,9 +350,15 @@ it builds by listing the healthy columns.
    * - abort of one job while its tiles run
      - its unreleased tiles are never released (one presented release excepted), the other job's tiles all are
 
+In every case the retry pulses of each tag must equal the runs issued
+again for that tag, transients must carry the tag of the faulty tile and
+repairs the tag of the witness run or mirror tile.
+
 The bound checker asserts that every enabled logical column is placed on
-exactly one healthy column, that a tile is accepted only into a free slot,
-that a release has a passing verdict, tile-end record and count, and that
-issue and release hold until taken. The same test at the full size passed
+exactly one healthy column, that no issued map excludes more than two
+columns, that a tile is accepted only into a free slot, that a release has a
+passing verdict, tile-end record and count, that a window tile never owes a
+one-column run, that a repair is counted only with a committed column, and
+that issue and release hold until taken. The same test at the full size passed
 once by hand. It is not in ``make test`` because its build takes several
 minutes.

@@ -56,8 +56,8 @@ Ports
      - ``vpu_wr_req_valid``, ``spm_vwr_req_ready``, ``vpu_wr_req_addr``, ``vpu_wr_req_wdata[512]``, ``vpu_wr_req_wmask[16]``
      - none
    * - status
-     - 
-     - ``spm_ecc_corr[4]``, ``spm_scrub_dbe_valid``, ``spm_scrub_dbe_addr``
+     - ``cmd_job_active[2]``
+     - ``spm_ecc_corr[4]``, ``spm_ecc_corr_job[8]``, ``spm_scrub_dbe_valid``, ``spm_scrub_dbe_addr``, ``spm_job_err_valid``, ``spm_job_err_tag``, ``spm_job_err_addr``, ``spm_scrub_alarm``
 
 Requests and responses
 ----------------------
@@ -89,6 +89,14 @@ taken in that cycle:
 #. mld_dma, vpu write, vpu read,
 #. the scrubber, when it is allowed to take an idle bank.
 
+Every client request covers exactly one group of four banks
+(``addr[7:6]``), and two requests in the same group always share a bank, so
+the order above reduces to one rule per group. A client is granted when it
+is valid, its banks are not taken by a due scrubber slot, and no client
+ahead of it in the order is eligible in the same group. The order of the
+clients comes from the registered wait counters, so only the group compare
+and one level of masking lie between a client's address and every ready.
+
 A client that has waited four cycles cannot be passed by a client that has
 not. Every blocked cycle after that is spent on a grant to the scrubber or to
 a waiting client ahead of it, and each of those can be served only once in
@@ -108,7 +116,7 @@ that time, which gives the bounds below. They hold for any traffic.
      - 6
    * - vpu read
      - 7
-     - 6
+     - 7
    * - feed activations
      - 8
      - 8
@@ -138,6 +146,9 @@ Every read returns corrected data. A lane with an uncorrectable word sets its
 poison bit, and its data bits are undefined. ``spm_ecc_corr`` gives the
 number of corrected lanes among the reads whose responses were valid in the
 previous cycle, scrubber reads included, and saturates at 15.
+``spm_ecc_corr_job`` splits the same corrections by the half of the
+scratchpad that holds the lane, bits ``[3:0]`` for the lower half (tag 0)
+and ``[7:4]`` for the upper half (tag 1), each saturating at 15.
 
 Scrubber
 --------
@@ -150,6 +161,14 @@ a one-cycle pulse on ``spm_scrub_dbe_valid`` and the byte address of the
 lowest uncorrectable lane of the word on ``spm_scrub_dbe_addr``. The word is
 left as it is, so it is reported again on every sweep until a client
 rewrites the lane.
+
+Every report also goes to exactly one of two places. When the job whose tag
+owns the half of the address is running (``cmd_job_active``), the report
+pulses ``spm_job_err_valid`` with that tag on ``spm_job_err_tag`` and the
+address on ``spm_job_err_addr``, and mld_rcv ends the job with
+``MLD_ERR_POISON``. Otherwise ``spm_scrub_alarm`` pulses for the non-fatal
+alarm of mld_saf. All of these outputs are registered and pulse together
+with ``spm_scrub_dbe_valid``, one cycle after the scrubber's own report.
 
 The scrubber may use an idle bank once eight cycles have passed since its
 last access, and it takes its bank ahead of every client once 16 cycles have
@@ -173,14 +192,14 @@ cycles for every word that needs a write-back.
      - 4096
      - 65,536
      - 164 us
-     - 33,104 (idle clients)
+     - 33,088 (idle clients)
 
 Bandwidth
 ---------
 
 The two feed ports cover eight of the sixteen banks in a cycle. When they
 stream consecutive rows while mld_dma requests in every cycle and the vpu
-writes one row in four cycles, each feed port is accepted in 99.7% of the
+writes one row in four cycles, each feed port is accepted in 99.6% of the
 cycles in ``spm_unit``. A feed stall can only come from a client that has
 waited four cycles or from the scrubber's forced slot.
 
@@ -192,7 +211,13 @@ reference memory. It checks every response of every client for data and
 poison, checks that corrections are counted, injects single-bit and
 double-bit errors by writing the ``mem`` arrays of the RAM models, checks
 that the scrubber repairs and reports them within one sweep, and prints the
-sweep time, the longest wait of every client and the feed rate. The bound
+sweep time, the longest wait of every client and the feed rate. Words with
+several double-bit lanes, lane 0 among them, check that the report names the
+lowest one. The test changes ``cmd_job_active`` between sweeps and checks
+that each report reaches the running job of its half or the alarm, and that
+both tags and the alarm were seen. A further phase injects single-bit errors
+into a chosen set of lanes of one 64-byte block, reads it once, and requires
+exactly that many corrections, all in the field of the block's half. The bound
 checker ``dv/spm/mld_spm_chk.sv`` asserts that grants never share a bank,
 that reads answer in exactly three cycles, that the scrubber's forced slot is
 always granted and that no client waits past its bound. ``common_secded``

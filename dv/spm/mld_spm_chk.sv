@@ -12,13 +12,17 @@ module mld_spm_chk (
     input logic [15:0] banks_vrd,
     input logic        scrub_grant,
     input logic        scrub_forced,
+    input logic        scrub_want,
     input logic [15:0] scrub_banks,
     input logic        init_active,
     input logic        act_rsp_valid,
     input logic        wgt_rsp_valid,
     input logic        vrd_rsp_valid,
     input logic        dma_rsp_valid,
-    input logic        dma_write
+    input logic        dma_write,
+    input logic        dbe_valid,
+    input logic        job_err_valid,
+    input logic        scrub_alarm
 );
 
   localparam int URGENT_WAIT = 4;
@@ -67,6 +71,59 @@ module mld_spm_chk (
       grant[2] && !dma_write, 3
   ));
 
+  // Reference arbiter: the ordered list of the specification, granted one client at a time
+  localparam int URGENT_ORDER[5] = '{2, 3, 4, 0, 1};
+  localparam int NORMAL_ORDER[5] = '{0, 1, 2, 3, 4};
+  int pending[5];
+  logic [4:0] ref_grant;
+  logic ref_scrub;
+  always_comb begin
+    logic [15:0] taken;
+    logic [15:0] banks [5];
+    banks = '{banks_act, banks_wgt, banks_dma, banks_vwr, banks_vrd};
+    taken = scrub_forced ? scrub_banks : '0;
+    ref_grant = '0;
+    foreach (URGENT_ORDER[index]) begin
+      automatic int client = URGENT_ORDER[index];
+      if (req_valid[client] && pending[client] >= URGENT_WAIT && (banks[client] & taken) == '0) begin
+        ref_grant[client] = 1'b1;
+        taken |= banks[client];
+      end
+    end
+    foreach (NORMAL_ORDER[index]) begin
+      automatic int client = NORMAL_ORDER[index];
+      if (req_valid[client] && pending[client] < URGENT_WAIT && (banks[client] & taken) == '0) begin
+        ref_grant[client] = 1'b1;
+        taken |= banks[client];
+      end
+    end
+    ref_scrub = scrub_forced || (scrub_want && (scrub_banks & taken) == '0);
+    if (init_active) begin
+      ref_grant = '0;
+      ref_scrub = 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < 5; index++) pending[index] <= 0;
+    end else begin
+      for (int index = 0; index < 5; index++)
+      pending[index] <= (req_valid[index] && !grant[index]) ? pending[index] + 1 : 0;
+    end
+  end
+
+  a_grant_reference :
+  assert property (@(posedge clk) disable iff (!rst_n) grant == ref_grant && scrub_grant == ref_scrub)
+  else $error("grant %b scrub %b, reference %b %b", grant, scrub_grant, ref_grant, ref_scrub);
+
+  // Scrubber reports reach one job or the alarm
+  a_report_routed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dbe_valid |-> (job_err_valid != scrub_alarm));
+  a_route_needs_report :
+  assert property (@(posedge clk) disable iff (!rst_n) (job_err_valid || scrub_alarm) |-> dbe_valid);
+
   // Starvation bound per client
   int waited[5];
   always @(posedge clk or negedge rst_n) begin
@@ -103,11 +160,15 @@ bind mld_spm mld_spm_chk u_chk (
     .banks_vrd    (req_banks[4]),
     .scrub_grant  (scrub_grant),
     .scrub_forced (scrub_forced),
+    .scrub_want   (scrub_want),
     .scrub_banks  (scrub_banks),
     .init_active  (init_active_q),
     .act_rsp_valid(spm_act_rsp_valid),
     .wgt_rsp_valid(spm_wgt_rsp_valid),
     .vrd_rsp_valid(spm_vrd_rsp_valid),
     .dma_rsp_valid(spm_dma_rsp_valid),
-    .dma_write    (dma_spm_req_write)
+    .dma_write    (dma_spm_req_write),
+    .dbe_valid    (spm_scrub_dbe_valid),
+    .job_err_valid(spm_job_err_valid),
+    .scrub_alarm  (spm_scrub_alarm)
 );
