@@ -228,6 +228,8 @@ module mld_rcv_tb;
   logic [PCOLS-1:0] perm_faults;
   int trans_id;
   int trans_col;
+  int trans2_id;
+  int trans2_col;
   int unloc_id;
   int unloc_times;
   int mirror_bad_tiles[$];
@@ -354,7 +356,10 @@ module mld_rcv_tb;
       automatic logic [PCOLS-1:0] oeval = '0;
       for (int p = 0; p < PCOLS; p++) begin
         automatic logic [2:0] ro = r.role[p*MLD_ROLE_W+:MLD_ROLE_W];
-        automatic logic broken = perm_faults[p] || (id == trans_id && att == 0 && p == trans_col);
+        automatic
+        logic
+        broken = perm_faults[p] || (id == trans_id && att == 0 && p == trans_col) ||
+            (id == trans2_id && att == 0 && p == trans2_col);
         if (ro == MLD_ROLE_MIR) begin
           foreach (mirror_bad_tiles[k]) if (mirror_bad_tiles[k] == id) broken = 1'b1;
         end
@@ -442,6 +447,8 @@ module mld_rcv_tb;
     int dexc_id;
     int scrub_tag;
     int exp_lane;
+    int trans2_id;
+    int trans2_col;
   } knob_t;
 
   function automatic knob_t plain();
@@ -452,6 +459,8 @@ module mld_rcv_tb;
     k.dexc_id = -1;
     k.scrub_tag = -1;
     k.exp_lane = -1;
+    k.trans2_id = -1;
+    k.trans2_col = 0;
     return k;
   endfunction
 
@@ -473,6 +482,8 @@ module mld_rcv_tb;
     lane_bad_id = c.lane_bad_id;
     lane_times = k.lane_times;
     noeval_id = k.noeval_id;
+    trans2_id = k.trans2_id;
+    trans2_col = k.trans2_col;
     dexc_id = k.dexc_id;
     windows = k.windows;
     retry_tags = '{0, 0};
@@ -569,7 +580,11 @@ module mld_rcv_tb;
            reissue_tags[0],
            reissue_tags[1]
            ));
-    if (c.trans_id >= 0 && transient_tags[c.trans_id%2] != c.exp_transients)
+    if (k.trans2_id >= 0 && (transient_tags[0] != (c.trans_id % 2 == 0) + (k.trans2_id % 2 == 0) ||
+                             transient_tags[1] != (c.trans_id % 2 == 1) + (k.trans2_id % 2 == 1)))
+      fail($sformatf("%s: transients by tag %0d %0d", c.name, transient_tags[0], transient_tags[1]
+           ));
+    if (c.trans_id >= 0 && k.trans2_id < 0 && transient_tags[c.trans_id%2] != c.exp_transients)
       fail($sformatf(
            "%s: %0d transients on tag %0d", c.name, transient_tags[c.trans_id%2], c.trans_id % 2));
     if (repair_tag_bad != 0)
@@ -668,6 +683,7 @@ module mld_rcv_tb;
     cmd_vcfg = '0;
     windows = 0;
     noeval_id = -1;
+    trans2_id = -1;
     dexc_id = -1;
     lane_times = 1;
     err_addr_want = AW'(16'h1240);
@@ -708,6 +724,12 @@ module mld_rcv_tb;
     foreach (cases[i]) run_case(cases[i], plain());
 
     // Witness without a result, third column, window tiles and scrubber errors
+    // A second fault located while the first diagnosis runs waits for its own
+    k = plain();
+    k.trans2_id = 4;
+    k.trans2_col = 5;
+    run_case('{"two transients", none, none, 3, 2, -1, 0, -1, -1, -1, -1, -1, none, 0, 2, 2, 0, 0},
+             k);
     k = plain();
     k.noeval_id = 3;
     run_case(
