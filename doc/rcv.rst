@@ -329,6 +329,8 @@ it builds by listing the healthy columns.
      - narrowed map, one-column runs issued, all tiles released
    * - third permanent column, unlocated twice
      - fatal, the third column after its third-column witness run
+   * - transients on two tiles, the second located while the first diagnosis runs
+     - the second waits, two retries and two transients, one on each tag
    * - witness check not evaluable
      - column committed, one repair, no transient
    * - transient fault on a third column
