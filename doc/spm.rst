@@ -219,7 +219,9 @@ both tags and the alarm were seen. A further phase injects single-bit errors
 into a chosen set of lanes of one 64-byte block, reads it once, and requires
 exactly that many corrections, all in the field of the block's half. The bound
 checker ``dv/spm/mld_spm_chk.sv`` asserts that grants never share a bank,
-that reads answer in exactly three cycles, that the scrubber's forced slot is
+that every grant equals that of a reference arbiter which walks the ordered
+list one client at a time, that every scrubber report reaches exactly one
+job or the alarm, that reads answer in exactly three cycles, that the scrubber's forced slot is
 always granted and that no client waits past its bound. ``common_secded``
 checks the codec on 400 words for every single-bit and double-bit error,
 and ``common_fifo`` checks ``mld_fifo`` at depths 1, 3, 4 and 16 against a
