@@ -327,8 +327,27 @@ module mld_top (
   wire rcv_cnt_retry;
   wire rcv_cnt_transient;
   wire rcv_cnt_repair;
+  wire [7:0] rcv_fatal_lane;
+  wire rcv_cnt_retry_tag;
+  wire rcv_cnt_transient_tag;
+  wire rcv_cnt_repair_tag;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MLD_RCV_ST_W-1:0] rcv_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Scrubber routing and per-job corrections
+  wire [7:0] spm_ecc_corr_job;
+  wire spm_job_err_valid;
+  wire spm_job_err_tag;
+  wire [SPA-1:0] spm_job_err_addr;
+  wire spm_scrub_alarm;
+
+  // Integration ties
+  wire [7:0] vpu_tend_lane = 8'hFF;
+  wire vpu_tend_dexc = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire integration_unused = &{1'b0, rcv_fatal_lane, rcv_cnt_retry_tag, rcv_cnt_transient_tag,
+                              rcv_cnt_repair_tag, spm_ecc_corr_job, spm_scrub_alarm};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // mld_vpu outputs
@@ -603,7 +622,13 @@ module mld_top (
       .vpu_wr_req_wmask(vpu_wr_req_wmask),
       .spm_ecc_corr(spm_ecc_corr),
       .spm_scrub_dbe_valid(spm_scrub_dbe_valid),
-      .spm_scrub_dbe_addr(spm_scrub_dbe_addr)
+      .spm_scrub_dbe_addr(spm_scrub_dbe_addr),
+      .spm_ecc_corr_job(spm_ecc_corr_job),
+      .cmd_job_active(cmd_job_active),
+      .spm_job_err_valid(spm_job_err_valid),
+      .spm_job_err_tag(spm_job_err_tag),
+      .spm_job_err_addr(spm_job_err_addr),
+      .spm_scrub_alarm(spm_scrub_alarm)
   );
 
   // Operand feed
@@ -821,6 +846,11 @@ module mld_top (
       .vpu_tend_wcount(vpu_tend_wcount),
       .vpu_tend_wacc(vpu_tend_wacc),
       .vpu_tend_poison(vpu_tend_poison),
+      .vpu_tend_lane(vpu_tend_lane),
+      .vpu_tend_dexc(vpu_tend_dexc),
+      .spm_job_err_valid(spm_job_err_valid),
+      .spm_job_err_tag(spm_job_err_tag),
+      .spm_job_err_addr(spm_job_err_addr),
       .saf_tcnt_valid(saf_tcnt_valid),
       .saf_tcnt_slot(saf_tcnt_slot),
       .saf_tcnt_ok(saf_tcnt_ok),
@@ -843,6 +873,10 @@ module mld_top (
       .rcv_cnt_retry(rcv_cnt_retry),
       .rcv_cnt_transient(rcv_cnt_transient),
       .rcv_cnt_repair(rcv_cnt_repair),
+      .rcv_fatal_lane(rcv_fatal_lane),
+      .rcv_cnt_retry_tag(rcv_cnt_retry_tag),
+      .rcv_cnt_transient_tag(rcv_cnt_transient_tag),
+      .rcv_cnt_repair_tag(rcv_cnt_repair_tag),
       .cmd_abort_valid(cmd_abort_valid),
       .cmd_abort_tag(cmd_abort_tag),
       .rcv_state(rcv_state)
