@@ -134,14 +134,74 @@ module mld_chk (
     end
   end
 
-  wire [ROLE_W-1:0] derive_role = tile_role_q[derive_slot_q];
+  // Rank the data and active columns of the map one cycle after capture
+  reg [ROLE_W-1:0] derive_role_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      derive_role_q <= {ROLE_W{1'b0}};
+    end else if (issue) begin
+      derive_role_q <= rcv_iss_role;
+    end
+  end
+
+  reg [RANK_W-1:0] data_rank, active_rank;
+  reg [PCOLS*RANK_W-1:0] derive_rank, derive_active;
+  reg [MLD_ROLE_W-1:0] rank_role;
+
+  always @(*) begin : column_rank
+    integer lane_index;
+    data_rank   = {RANK_W{1'b0}};
+    active_rank = {RANK_W{1'b0}};
+    for (lane_index = 0; lane_index < PCOLS; lane_index = lane_index + 1) begin
+      rank_role = derive_role_q[lane_index*MLD_ROLE_W+:MLD_ROLE_W];
+      derive_rank[lane_index*RANK_W+:RANK_W] = data_rank;
+      derive_active[lane_index*RANK_W+:RANK_W] = active_rank;
+      if (rank_role == MLD_ROLE_DATA) begin
+        data_rank = data_rank + 1'b1;
+      end
+      if (rank_role != MLD_ROLE_OFF) begin
+        active_rank = active_rank + 1'b1;
+      end
+    end
+  end
+
+  // Register the ranks, then derive the plan from them
+  reg plan_valid_q;
+  reg [MLD_SLOT_W-1:0] plan_slot_q;
+  reg [ROLE_W-1:0] plan_role_q;
+  reg [PCOLS*RANK_W-1:0] plan_rank_q;
+  reg [PCOLS*RANK_W-1:0] plan_active_q;
+  reg [RANK_W-1:0] plan_total_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_valid_q  <= 1'b0;
+      plan_slot_q   <= {MLD_SLOT_W{1'b0}};
+      plan_role_q   <= {ROLE_W{1'b0}};
+      plan_rank_q   <= {(PCOLS * RANK_W) {1'b0}};
+      plan_active_q <= {(PCOLS * RANK_W) {1'b0}};
+      plan_total_q  <= {RANK_W{1'b0}};
+    end else begin
+      plan_valid_q <= derive_valid_q;
+      if (derive_valid_q) begin
+        plan_slot_q   <= derive_slot_q;
+        plan_role_q   <= derive_role_q;
+        plan_rank_q   <= derive_rank;
+        plan_active_q <= derive_active;
+        plan_total_q  <= active_rank;
+      end
+    end
+  end
+
+  wire [ROLE_W-1:0] derive_role = plan_role_q;
   reg [PCOLS-1:0] plan_is_role, plan_is_obs;
   reg [PCOLS*MLD_CHK_CK_W-1:0] plan_ckind;
   reg [PCOLS*3-1:0] plan_wsel;
   reg [DCOLS*2-1:0] plan_offset;
   reg [DCOLS-1:0] plan_lane_used;
   reg [1:0] plan_csum_at, plan_mag_at;
-  reg [RANK_W-1:0] data_rank, active_rank, active_total, old_width;
+  reg [RANK_W-1:0] active_total, old_width;
   reg [RANK_W-1:0] rank_of[0:PCOLS-1];
   reg [RANK_W-1:0] active_of[0:PCOLS-1];
   reg [MLD_ROLE_W-1:0] role_of;
@@ -150,20 +210,11 @@ module mld_chk (
   always @(*) begin : column_plan
     integer lane_index;
     integer stage_index;
-    data_rank   = {RANK_W{1'b0}};
-    active_rank = {RANK_W{1'b0}};
     for (lane_index = 0; lane_index < PCOLS; lane_index = lane_index + 1) begin
-      role_of = derive_role[lane_index*MLD_ROLE_W+:MLD_ROLE_W];
-      rank_of[lane_index] = data_rank;
-      active_of[lane_index] = active_rank;
-      if (role_of == MLD_ROLE_DATA) begin
-        data_rank = data_rank + 1'b1;
-      end
-      if (role_of != MLD_ROLE_OFF) begin
-        active_rank = active_rank + 1'b1;
-      end
+      rank_of[lane_index]   = plan_rank_q[lane_index*RANK_W+:RANK_W];
+      active_of[lane_index] = plan_active_q[lane_index*RANK_W+:RANK_W];
     end
-    active_total = active_rank;
+    active_total = plan_total_q;
 
     // A witness keeps the logical column it had before the map shifted it out
     old_width = (active_total - 6'd2 < DCOLS[RANK_W-1:0]) ? (active_total - 6'd2) : DCOLS[RANK_W-1:0];
@@ -311,17 +362,21 @@ module mld_chk (
         plan_kappa_q[slot_index] <= {MLD_CHK_KAPPA_W{1'b0}};
         plan_end_row_q[slot_index] <= {MLD_RT_ROW_W{1'b0}};
       end
-    end else if (derive_valid_q) begin
-      plan_is_role_q[derive_slot_q] <= plan_is_role;
-      plan_is_obs_q[derive_slot_q] <= plan_is_obs;
-      plan_ckind_q[derive_slot_q] <= plan_ckind;
-      plan_wsel_q[derive_slot_q] <= plan_wsel;
-      plan_offset_q[derive_slot_q] <= plan_offset;
-      plan_lane_used_q[derive_slot_q] <= plan_lane_used;
-      plan_csum_at_q[derive_slot_q] <= plan_csum_at;
-      plan_mag_at_q[derive_slot_q] <= plan_mag_at;
-      plan_kappa_q[derive_slot_q] <= kappa_value;
-      plan_end_row_q[derive_slot_q] <= derive_end_row;
+    end else begin
+      if (plan_valid_q) begin
+        plan_is_role_q[plan_slot_q] <= plan_is_role;
+        plan_is_obs_q[plan_slot_q] <= plan_is_obs;
+        plan_ckind_q[plan_slot_q] <= plan_ckind;
+        plan_wsel_q[plan_slot_q] <= plan_wsel;
+        plan_offset_q[plan_slot_q] <= plan_offset;
+        plan_lane_used_q[plan_slot_q] <= plan_lane_used;
+        plan_csum_at_q[plan_slot_q] <= plan_csum_at;
+        plan_mag_at_q[plan_slot_q] <= plan_mag_at;
+      end
+      if (derive_valid_q) begin
+        plan_kappa_q[derive_slot_q]   <= kappa_value;
+        plan_end_row_q[derive_slot_q] <= derive_end_row;
+      end
     end
   end
 
