@@ -172,32 +172,46 @@ module mld_chk_lane (
   reg [MLD_CHK_KAPPA_W-1:0] snap_kappa_q;
   reg [MLD_CHK_NTERM_W-1:0] snap_nterm_q;
 
-  // Register the snapshot enable a cycle ahead, because it drives every snapshot flop
-  reg take;
+  // Register the snapshot enable a cycle ahead in four kept copies, because together they drive
+  // about 600 snapshot flops and one net of that fanout costs a buffer tree in the cycle
+  (* keep = "true" *) reg [3:0] take_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      take <= 1'b0;
+      take_q <= 4'd0;
       snap_valid_q <= 1'b0;
     end else begin
-      take <= lane_end_next;
-      snap_valid_q <= take;
+      take_q <= {4{lane_end_next}};
+      snap_valid_q <= take_q[0];
     end
   end
 
-  always @(posedge clk) begin : snapshot
+  // Snapshot the partial sums and the tile's settings
+  always @(posedge clk) begin : snapshot_sums
     integer index;
-    if (take) begin
+    if (take_q[0]) begin
       snap_int_q   <= lane_int;
       snap_ckind_q <= lane_ckind;
       for (index = 0; index < 4; index = index + 1) begin
         snap_partial_q[index] <= partial_used_q[index] ? partial_q[index] : 32'd0;
       end
+    end
+  end
+
+  // Snapshot the check row values
+  always @(posedge clk) begin
+    if (take_q[1]) begin
       snap_digit0_q <= (lane_kind == MLD_RK_DIG0) ? lane_value : digit0_q;
       snap_digit1_q <= (lane_kind == MLD_RK_DIG1) ? lane_value : digit1_q;
       snap_digit2_q <= (lane_kind == MLD_RK_DIG2) ? lane_value : digit2_q;
       snap_magrow_q <= (lane_kind == MLD_RK_MAG) ? lane_value : magrow_q;
       snap_wcheck_q <= (lane_kind == MLD_RK_WCHK) ? lane_value : wcheck_q;
+    end
+  end
+
+  // Snapshot the digit pair and the weight sums
+  always @(posedge clk) begin
+    if (take_q[2]) begin
       // INT recombines as (r1 << 8) + r0, FP as r0 + r1
       digit_first <= lane_int ? {(lane_kind == MLD_RK_DIG1) ? lane_value[23:0] : digit1_q[23:0], 8'd0} :
           ((lane_kind == MLD_RK_DIG0) ? lane_value : digit0_q);
@@ -205,6 +219,12 @@ module mld_chk_lane (
           ((lane_kind == MLD_RK_DIG1) ? lane_value : digit1_q);
       snap_wsum_q <= lane_wsum;
       snap_wabs_q <= lane_wabs;
+    end
+  end
+
+  // Snapshot the wide sum, the flags and the threshold factors
+  always @(posedge clk) begin
+    if (take_q[3]) begin
       snap_wide_q <= wide_q;
       snap_nonfinite_q <= nonfinite_q || value_nonfinite;
       snap_dbe_q <= dbe_q || lane_dbe;
