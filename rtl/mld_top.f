@@ -5,6 +5,7 @@ rtl/common/mld_rst_sync.v
 rtl/common/mld_secded_dec.v
 rtl/common/mld_secded_enc.v
 rtl/cmd/mld_cmd.v
+rtl/cmd/mld_cmd_div.v
 rtl/cmd/mld_cmd_fetch.v
 rtl/cmd/mld_cmd_job.v
 rtl/cmd/mld_cmd_plan.v

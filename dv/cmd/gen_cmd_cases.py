@@ -14,9 +14,9 @@ MIN_STAGE = 2 * (2 * 8 * 32 * 4)
 DUMP = 4096
 KMAX = ((HALF - (NMAX // 32) * 384 - MIN_STAGE) // 80) // 32 * 32
 RING_BASE = 0x10000
-RING_SIZE = 64
+RING_SIZE = 128
 WIN_BASE = 0x100000
-WIN_LIMIT = 0x4000000
+WIN_LIMIT = 0x10000000
 
 rng = random.Random(7)
 
@@ -36,7 +36,7 @@ def osize(f):
     return {0: 1, 1: 1, 2: 1, 3: 2, 4: 4, 5: 4}.get(f, 1)
 
 
-def tile_height(m, n, k, fa, fb, of, dump):
+def tile_height(m, n, k, fa, fb, of, dump, res=0):
     """Tallest tile that fits a job's half of the scratchpad."""
     kc = cdiv(k, 32) * 32
     p = 0 if of in (4, 5) else cdiv(n, 32) * 384
@@ -45,10 +45,52 @@ def tile_height(m, n, k, fa, fb, of, dump):
         mt = 1 << mtlog
         for nb, ns in ((3, 4), (2, 2)):
             abuf = mt * kc * esize(fa)
-            sbuf = 2 * mt * 32 * osize(of) + (DUMP if dump else 0)
+            sbuf = 2 * mt * 32 * osize(of) * (2 if res else 1) + (DUMP if dump else 0)
             if p + nb * bbuf + 2 * abuf + ns * sbuf <= HALF:
                 return mt
     return None
+
+
+def window_geometry(w):
+    """Fields of a window descriptor and its output size."""
+    g = dict(h=w[22] & 0xFFFF, w=w[22] >> 16, c=w[23] & 0xFFFF, co=w[23] >> 16,
+             kh=w[24] & 15, kw=(w[24] >> 4) & 15, sh=(w[24] >> 8) & 15, sw=(w[24] >> 12) & 15,
+             dh=(w[24] >> 16) & 15, dw=(w[24] >> 20) & 15,
+             pt=w[25] & 0xFF, pb=(w[25] >> 8) & 0xFF, pl=(w[25] >> 16) & 0xFF, pr=w[25] >> 24)
+    g["cg"] = cdiv(g["c"], 32)
+    eh = g["h"] + g["pt"] + g["pb"] - g["dh"] * (g["kh"] - 1) - 1
+    ew = g["w"] + g["pl"] + g["pr"] - g["dw"] * (g["kw"] - 1) - 1
+    g["oh"] = eh // g["sh"] + 1 if g["sh"] and eh >= 0 else 0
+    g["ow"] = ew // g["sw"] + 1 if g["sw"] and ew >= 0 else 0
+    return g
+
+
+def band_rows(g, r):
+    return min(g["h"], (r - 1) * g["sh"] + (g["kh"] - 1) * g["dh"] + 1)
+
+
+def window_fit(op, g, fa, fb, of, dump, res):
+    """Tallest tile of whole output rows that fits, trying every R from the top."""
+    conv = op == 2
+    n = g["co"] if conv else g["c"]
+    p = 0 if of in (4, 5) or op >= 4 else cdiv(n, 32) * 384
+    if conv:
+        bbuf = g["kh"] * g["kw"] * g["cg"] * 32 * 32 * esize(fb)
+    elif op == 3:
+        bbuf = g["kh"] * g["kw"] * 32 * esize(fb)
+    else:
+        bbuf = 0
+    groups = g["cg"] if conv else 1
+    best = None
+    for r in range(1, min(g["oh"], 256) + 1):
+        mt = r * g["ow"]
+        if mt > 256:
+            break
+        abuf = groups * band_rows(g, r) * g["w"] * 32 * esize(fa)
+        sbuf = 2 * mt * 32 * osize(of) * (2 if res else 1) + (DUMP if dump else 0)
+        if p + 2 * bbuf + 2 * abuf + 2 * sbuf <= HALF:
+            best = (r, p + 3 * bbuf + 2 * abuf + 4 * sbuf <= HALF)
+    return best
 
 
 def expected_code(w, crc_ok):
@@ -58,8 +100,13 @@ def expected_code(w, crc_ok):
     clip = (w[0] >> 21) & 1
     relu = (w[0] >> 20) & 1
     nochk = (w[0] >> 18) & 1
+    res = (w[0] >> 22) & 1
     raw = of in (4, 5)
+    win = op in (2, 3, 4, 5)
+    pool = op in (4, 5)
     m, n, k = w[1] & 0xFFFF, w[1] >> 16, w[2] & 0xFFFF
+    g = window_geometry(w) if win else None
+    fit = None
 
     def addr(i):
         return w[i] | ((w[i + 1] & 0xFF) << 32)
@@ -67,35 +114,79 @@ def expected_code(w, crc_ok):
     codes = []
     if not crc_ok:
         codes.append(0x01)
-    if op != 1:
+    if op not in (1, 2, 3, 4, 5):
         codes.append(0x02)
     is_int = fa == 0
-    if of > 5 or is_int != (fb == 0) or is_int != (of in (0, 4)):
+    if of > 5 or is_int != (fb == 0) or is_int != (of in (0, 4)) or (pool and (fb != fa or of != fa)):
         codes.append(0x03)
-    if (clip and of != 0) or (relu and raw) or (dump and nochk):
+    if (clip and of != 0) or (relu and raw) or (dump and nochk) or (dump and op in (3, 4, 5)) or \
+            (pool and (relu or clip or res)):
         codes.append(0x04)
-    if m == 0 or n == 0 or k == 0:
-        codes.append(0x05)
     emax = max(esize(fa), esize(fb))
-    mt = tile_height(m, n, k, fa, fb, of, dump)
-    if cdiv(k, 32) * 32 * emax > KMAX or n > NMAX or mt is None:
-        codes.append(0x06)
-    regions = [4, 6, 8] + ([] if raw else [10]) + [12] + ([14] if dump else [])
+    if win:
+        if g["h"] == 0 or g["w"] == 0 or g["c"] == 0 or (op == 2 and g["co"] == 0):
+            codes.append(0x05)
+        kmax = 7 if op == 2 else 3
+        if not (1 <= g["kh"] <= kmax and 1 <= g["kw"] <= kmax):
+            codes.append(0x0B)
+        if not (1 <= g["sh"] <= 7 and 1 <= g["sw"] <= 7):
+            codes.append(0x0C)
+        if not (1 <= g["dh"] <= 7 and 1 <= g["dw"] <= 7):
+            codes.append(0x0D)
+        if max(g["pt"], g["pb"], g["pl"], g["pr"]) > 7 or \
+                g["h"] + g["pt"] + g["pb"] < g["dh"] * (g["kh"] - 1) + 1 or \
+                g["w"] + g["pl"] + g["pr"] < g["dw"] * (g["kw"] - 1) + 1:
+            codes.append(0x0E)
+        kconv = g["kh"] * g["kw"] * g["cg"] * 32
+        if g["h"] > 4095 or g["w"] > 4095 or g["c"] > 2048 or (op == 2 and g["co"] > NMAX) or \
+                g["ow"] > 256 or g["oh"] * g["ow"] > 65535 or (op == 2 and kconv * emax > KMAX):
+            codes.append(0x06)
+        if not codes:
+            fit = window_fit(op, g, fa, fb, of, dump, res)
+            if fit is None:
+                codes.append(0x0F)
+        m = g["oh"] * g["ow"]
+        n = g["co"] if op == 2 else g["c"]
+        k = kconv if op == 2 else g["kh"] * g["kw"]
+        mt = fit[0] * g["ow"] if fit else None
+    else:
+        if m == 0 or n == 0 or k == 0:
+            codes.append(0x05)
+        mt = tile_height(m, n, k, fa, fb, of, dump, res)
+        if cdiv(k, 32) * 32 * emax > KMAX or n > NMAX or mt is None:
+            codes.append(0x06)
+    noparam = raw or pool
+    regions = [4] + ([] if pool else [6]) + [8] + ([] if noparam else [10]) + [12] + ([14] if dump else []) + \
+        ([26] if res else [])
     if any(addr(i) % 32 for i in regions):
         codes.append(0x07)
     if mt is not None and m and n and k:
-        nb, nk = cdiv(n, 32), cdiv(k, 32)
-        ntiles = cdiv(m, mt) * cdiv(n, DCOLS - 1)
-        ext = {4: nk * m * 32 * esize(fa), 6: nb * k * 32 * esize(fb), 8: nb * m * 32 * osize(of),
-               10: nb * 384, 12: 32, 14: ntiles * DUMP}
+        nb = cdiv(n, 32)
+        if win:
+            mtiles = cdiv(g["oh"], fit[0])
+            ea = g["cg"] * g["h"] * g["w"] * 32 * esize(fa)
+            eb = nb * k * 32 * esize(fb) if op == 2 else g["cg"] * k * 32 * esize(fb)
+        else:
+            mtiles = cdiv(m, mt)
+            ea = cdiv(k, 32) * m * 32 * esize(fa)
+            eb = nb * k * 32 * esize(fb)
+        ntiles = mtiles * cdiv(n, DCOLS - 1)
+        ext = {4: ea, 6: eb, 8: nb * m * 32 * osize(of), 10: nb * 384, 12: 32, 14: ntiles * DUMP,
+               26: nb * m * 32 * osize(of)}
         wb, wl = addr(16), addr(18)
         if any(addr(i) < wb or addr(i) + ext[i] > wl for i in regions):
             codes.append(0x08)
-    rsv = (w[0] & 0xFFC08000) or (w[2] >> 16) or (w[20] >> 24)
-    rsv = rsv or any(w[i] >> 8 for i in (5, 7, 9, 11, 13, 15, 17, 19)) or any(w[22:31])
+    rsv = (w[0] & 0xFF808000) or (w[20] >> 24) or (w[27] >> 8)
+    rsv = rsv or any(w[i] >> 8 for i in (5, 7, 9, 11, 13, 15, 17, 19)) or any(w[28:31])
+    if win:
+        rsv = rsv or w[1] or w[2] or (w[24] >> 24) or (op != 2 and w[23] >> 16) or (pool and (w[6] or w[7] & 0xFF))
+    else:
+        rsv = rsv or (w[2] >> 16) or any(w[22:26])
     if rsv:
         codes.append(0x09)
-    return min(codes) if codes else 0, mt
+    order = [0x01, 0x02, 0x03, 0x04, 0x05, 0x0B, 0x0C, 0x0D, 0x0E, 0x06, 0x0F, 0x07, 0x08, 0x09]
+    code = min(codes, key=order.index) if codes else 0
+    return code, mt, (fit if win else None)
 
 
 next_free = WIN_BASE
@@ -129,6 +220,40 @@ def gemm(m, n, k, fa=0, fb=0, of=0, flags=0, cookie=None):
     return w
 
 
+def window(op, h, wd, c, co=0, kh=3, kw=3, sh=1, sw=1, dh=1, dw=1, pad=(1, 1, 1, 1), fa=0, fb=0, of=0,
+           flags=0, cookie=None):
+    """Window descriptor with its regions allocated in the window."""
+    w = [0] * 32
+    w[0] = op | (fa << 8) | (fb << 10) | (of << 12) | flags
+    w[22] = h | (wd << 16)
+    w[23] = c | (co << 16)
+    w[24] = kh | (kw << 4) | (sh << 8) | (sw << 12) | (dh << 16) | (dw << 20)
+    w[25] = pad[0] | (pad[1] << 8) | (pad[2] << 16) | (pad[3] << 24)
+    g = window_geometry(w)
+    cg = g["cg"]
+    nb = cdiv(co, 32) if op == 2 else cg
+    m = max(g["oh"], 1) * max(g["ow"], 1)
+    a = alloc(cg * h * wd * 32 * esize(fa))
+    if op == 2:
+        b = alloc(nb * kh * kw * cg * 32 * 32 * esize(fb))
+    elif op == 3:
+        b = alloc(cg * kh * kw * 32 * esize(fb))
+    else:
+        b = 0
+    c_addr = alloc(nb * m * 32 * osize(of))
+    p = alloc(nb * 384)
+    s = alloc(32)
+    d = alloc(m * cdiv(max(co, 1), DCOLS - 1) * 4096) if flags & (1 << 19) else 0
+    r = alloc(nb * m * 32 * osize(of)) if flags & (1 << 22) else 0
+    for i, v in zip((4, 6, 8, 10, 12, 14, 26), (a, b, c_addr, p, s, d, r)):
+        w[i], w[i + 1] = v & 0xFFFFFFFF, v >> 32
+    w[16], w[17] = WIN_BASE, 0
+    w[18], w[19] = WIN_LIMIT, 0
+    w[20] = 0x7F8003
+    w[21] = cookie if cookie is not None else rng.getrandbits(32)
+    return w
+
+
 def seal(w, bad_crc=False):
     body = struct.pack("<31I", *w[:31])
     w[31] = zlib.crc32(body) & 0xFFFFFFFF
@@ -143,12 +268,17 @@ jobs = []
 def add(w, bad_crc=False, inject="none", phase=0):
     seal(w, bad_crc)
     crc_ok = zlib.crc32(struct.pack("<31I", *w[:31])) & 0xFFFFFFFF == w[31]
-    code, mt = expected_code(w, crc_ok)
+    code, mt, fit = expected_code(w, crc_ok)
     if inject == "fetch":
         code = 0x0A
     code = {"rderr": 0x10, "poison": 0x20, "wrerr": 0x12, "stcount": 0x21, "fatal": 0x40,
             "watchdog": 0x30}.get(inject, code)
     jobs.append((w, code, mt, inject, phase))
+
+
+def set_word(w, i, v):
+    w[i] = v
+    return w
 
 
 # Good jobs of several shapes
@@ -194,6 +324,49 @@ add(gemm(64, 64, 32), inject="stcount")
 add(gemm(24, 200, 72, flags=1 << 16))
 # A job past its own cycle budget
 w = gemm(64, 64, 64); w[3] = 40; add(w, inject="watchdog")
+# Window descriptors: one failure per rule, each followed by a good job
+add(window(2, 8, 8, 32, co=32, kh=0))
+add(gemm(16, 16, 16))
+add(window(3, 8, 8, 32, kh=4, kw=3))
+add(window(2, 8, 8, 32, co=32, sh=0))
+add(window(4, 8, 8, 32, sw=8, of=0))
+add(gemm(16, 16, 16))
+add(window(2, 8, 8, 32, co=32, dh=0))
+add(window(5, 8, 8, 32, dw=9))
+add(gemm(16, 16, 16))
+add(window(2, 8, 8, 32, co=32, pad=(8, 0, 0, 0)))
+add(window(3, 2, 8, 32, kh=3, dh=2, pad=(0, 0, 1, 1)))
+add(gemm(16, 16, 16))
+add(window(2, 8, 8, 32, co=32, kh=7, kw=7, pad=(0, 0, 0, 0), dw=2))
+add(window(2, 0, 8, 32, co=32))
+add(window(2, 8, 8, 32, co=0))
+add(gemm(16, 16, 16))
+add(window(2, 8, 300, 32, co=32, pad=(1, 1, 1, 1)))
+add(window(3, 4096, 8, 32))
+add(window(4, 8, 8, 2049, kh=2, kw=2, sh=2, sw=2, pad=(0, 0, 0, 0)))
+add(window(2, 8, 8, 32, co=NMAX + 1))
+add(window(2, 4, 4, KMAX // 9 + 32, co=32, kh=3, kw=3))
+add(window(4, 8, 257, 32, kh=1, kw=1, pad=(0, 0, 0, 0)))
+add(gemm(16, 16, 16))
+if SPM_KIB == 512:
+    add(window(2, 50, 600, 32, co=32, kh=7, kw=7, sw=3, dh=7, pad=(3, 3, 3, 3)))
+else:
+    add(window(2, 50, 100, 32, co=32, kh=2, kw=2, dh=7, pad=(0, 0, 0, 0)))
+add(window(3, 8, 8, 32, fb=1))
+add(window(4, 8, 8, 32, kh=2, kw=2, sh=2, sw=2, pad=(0, 0, 0, 0), fa=1, fb=1, of=3))
+add(window(5, 8, 8, 32, kh=2, kw=2, sh=2, sw=2, pad=(0, 0, 0, 0), flags=1 << 20))
+add(window(3, 8, 8, 32, flags=1 << 19))
+add(gemm(16, 16, 16))
+add(set_word(window(2, 8, 8, 32, co=32, kh=2, kw=2), 1, 5))
+add(set_word(window(3, 8, 8, 32), 23, 32 | (4 << 16)))
+add(set_word(window(4, 8, 8, 32, kh=2, kw=2, sh=2, sw=2, pad=(0, 0, 0, 0)), 6, 0x1000))
+add(set_word(window(2, 8, 8, 32, co=32, kh=2, kw=2), 24, 0x01111122))
+add(gemm(16, 16, 16))
+w = window(2, 8, 8, 32, co=32, kh=2, kw=2); w[8] |= 8; add(w)
+w = window(3, 8, 8, 32, flags=1 << 22); w[26] |= 16; add(w)
+w = window(2, 8, 8, 32, co=32, kh=2, kw=2); w[18] = w[8] + 64; add(w)
+w = window(2, 8, 8, 32, co=32, kh=2, kw=2, flags=1 << 22); w[18] = w[26] + 64; add(w)
+add(gemm(16, 16, 16))
 # Jobs planned with two committed columns
 add(gemm(30, 100, 64), phase=1)
 add(gemm(70, 31, 40, fa=3, fb=3, of=5, flags=1 << 19), phase=1)

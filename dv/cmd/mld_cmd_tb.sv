@@ -107,32 +107,32 @@ module mld_cmd_tb;
   int fmap_writes = 0;
   bit pulses_on = 0;
   logic [PCOLS-1:0] fmap_last;
-  int first_kinds[64][$];
+  int first_kinds[128][$];
   int dsc_reqs = 0;
   localparam longint HALF = longint'(SPM_KIB) * 512;
   longint ring_base;
   int ring_size;
   int
-      j_stsw[64],
-      j_code[64],
-      j_m[64],
-      j_n[64],
-      j_k[64],
-      j_ob[64],
-      j_tiles[64],
-      j_inj[64],
-      j_mt[64],
-      j_flags[64];
-  longint j_c[64], j_s[64], j_d[64], j_a[64], j_b[64];
-  int j_ea[64], j_eb[64];
+      j_stsw[128],
+      j_code[128],
+      j_m[128],
+      j_n[128],
+      j_k[128],
+      j_ob[128],
+      j_tiles[128],
+      j_inj[128],
+      j_mt[128],
+      j_flags[128];
+  longint j_c[128], j_s[128], j_d[128], j_a[128], j_b[128];
+  int j_ea[128], j_eb[128];
   longint spm_a_m0[2][longint];
   longint spm_b_blk[2][longint];
-  bit [31:0] j_cookie[64];
-  int sts_seen[64];
+  bit [31:0] j_cookie[128];
+  int sts_seen[128];
   int sts_order[$];
-  int first_load_seen[64];
-  int stores_seen[64];
-  int dumps_seen[64];
+  int first_load_seen[128];
+  int stores_seen[128];
+  int dumps_seen[128];
   int byte_cover[longint];
 
   task automatic check(input bit cond, input string msg);
@@ -747,7 +747,7 @@ module mld_cmd_tb;
       repeat (200) @(posedge clk);
       reg_read(MLD_REG_RING_TAIL, d, r);
       timeout++;
-    end while (d != 32'(nphase0) && timeout < 500);
+    end while (d != 32'(nphase0) && timeout < 4000);
     if (d != 32'(nphase0))
       $display(
           "[tb] stuck: plan state %02x job state %02x, %0d tiles held, %0d transfers pending",
@@ -786,7 +786,7 @@ module mld_cmd_tb;
       repeat (200) @(posedge clk);
       reg_read(MLD_REG_RING_TAIL, d, r);
       timeout++;
-    end while (d != 32'(nphase1) && timeout < 500);
+    end while (d != 32'(nphase1) && timeout < 4000);
     check(d == 32'(nphase1), $sformatf("tail stopped at %0d", d));
     rd_expect(MLD_REG_CNT_TILES, 32'(n_rel), MLD_RESP_OKAY);
 
@@ -798,7 +798,7 @@ module mld_cmd_tb;
       repeat (200) @(posedge clk);
       reg_read(MLD_REG_STATUS, d, r);
       timeout++;
-    end while ((d[1] == 1'b0 || d[3:2] != 2'd0) && timeout < 500);
+    end while ((d[1] == 1'b0 || d[3:2] != 2'd0) && timeout < 4000);
     check(d[1] == 1'b1 && d[3:2] == 2'd0, $sformatf("engine status 0x%0x after the fatal error", d
           ));
     check(irq, "no interrupt for the fatal error");

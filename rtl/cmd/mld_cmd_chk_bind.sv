@@ -89,7 +89,7 @@ module mld_cmd_plan_chk (
     input logic [415:0] cmd_xf,
     input logic cmd_tile_valid,
     input logic rcv_tile_ready,
-    input logic [193:0] cmd_tile,
+    input logic [220:0] cmd_tile,
     input logic rcv_rel_valid,
     input logic rcv_rel_tag,
     input logic [1:0] rel_idx,

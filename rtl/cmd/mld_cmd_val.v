@@ -30,6 +30,14 @@ module mld_cmd_val (
   localparam [26:0] HALF_SIZED = HALF_BYTES[26:0];
   localparam RECIP = (1 << 20) / (DCOLS - 1) + 1;
   localparam [23:0] NARROW_RECIP = RECIP[23:0];
+  localparam [15:0] HW_MAX = MLD_WIN_HW_MAX[15:0];
+  localparam [15:0] C_MAX = MLD_WIN_C_MAX[15:0];
+  localparam [15:0] OW_MAX = MLD_WIN_OW_MAX[15:0];
+  localparam [8:0] MT_MAX = MLD_MT_MAX[8:0];
+  localparam [3:0] K_CONV = MLD_WIN_K_CONV[3:0];
+  localparam [3:0] K_LANE = MLD_WIN_K_LANE[3:0];
+  localparam [3:0] F_MAX = MLD_WIN_F_MAX[3:0];
+  localparam [41:0] HALF_WIDE = {10'd0, HALF_BYTES[31:0]};
 
 
   input clk;
@@ -49,6 +57,11 @@ module mld_cmd_val (
   wire [31:0] w1 = val_dsc[MLD_DW_DIMS*32+:32];
   wire [31:0] w2 = val_dsc[MLD_DW_K*32+:32];
   wire [31:0] w20 = val_dsc[MLD_DW_QUANT*32+:32];
+  wire [31:0] w22 = val_dsc[MLD_DW_IMAP*32+:32];
+  wire [31:0] w23 = val_dsc[MLD_DW_CHAN*32+:32];
+  wire [31:0] w24 = val_dsc[MLD_DW_KERN*32+:32];
+  wire [31:0] w25 = val_dsc[MLD_DW_PAD*32+:32];
+  wire [23:0] w27_hi = val_dsc[(MLD_DW_RES+1)*32+8+:24];
 
   function [39:0] dsc_addr;
     input [MLD_DSC_W-1:0] d;
@@ -58,15 +71,31 @@ module mld_cmd_val (
     end
   endfunction
 
+  // Decode the opcode
+  wire [7:0] d_op = w0[7:0];
+  wire d_gemm = d_op == MLD_OP_GEMM;
+  wire d_conv = d_op == MLD_OP_CONV;
+  wire d_dw = d_op == MLD_OP_DW;
+  wire d_pool = d_op == MLD_OP_MAXPOOL || d_op == MLD_OP_AVGPOOL;
+  wire d_win = d_conv || d_dw || d_pool;
+  wire [1:0] d_opk = d_conv ? MLD_OPK_CONV : (d_dw ? MLD_OPK_DW : (d_pool ? MLD_OPK_POOL : MLD_OPK_GEMM));
+
   // Find nonzero reserved fields
   reg rsv_bad;
   integer w;
   always @(*) begin
-    rsv_bad = (w0 & MLD_DF_RSV_MASK) != 32'd0 || w2[31:16] != 16'd0 || w20[31:24] != 8'd0;
+    rsv_bad = (w0 & MLD_DF_RSV_MASK) != 32'd0 || w20[31:24] != 8'd0 || w27_hi != 24'd0;
     for (w = MLD_DW_A + 1; w <= MLD_DW_WLIMIT + 1; w = w + 2)
     if (val_dsc[w*32+8+:24] != 24'd0) rsv_bad = 1'b1;
     for (w = MLD_DW_RSV_FIRST; w <= MLD_DW_RSV_LAST; w = w + 1)
     if (val_dsc[w*32+:32] != 32'd0) rsv_bad = 1'b1;
+    if (d_win) begin
+      if (w1 != 32'd0 || w2 != 32'd0 || w24[31:24] != 8'd0) rsv_bad = 1'b1;
+      if (!d_conv && w23[31:16] != 16'd0) rsv_bad = 1'b1;
+      if (d_pool && val_dsc[MLD_DW_B*32+:40] != 40'd0) rsv_bad = 1'b1;
+    end else begin
+      if (w2[31:16] != 16'd0 || w22 != 32'd0 || w23 != 32'd0 || w24 != 32'd0 || w25 != 32'd0) rsv_bad = 1'b1;
+    end
   end
 
   // Decoded fields held for the whole check
@@ -74,6 +103,7 @@ module mld_cmd_val (
   reg [15:0] n;
   reg [15:0] k;
   reg dump;
+  reg res;
   reg [1:0] esh_a;
   reg [1:0] esh_b;
   reg [1:0] osh;
@@ -85,6 +115,7 @@ module mld_cmd_val (
   reg [39:0] p_addr;
   reg [39:0] s_addr;
   reg [39:0] d_addr;
+  reg [39:0] r_addr;
   reg [39:0] wbase;
   reg [39:0] wlimit;
   reg crc_bad;
@@ -92,10 +123,56 @@ module mld_cmd_val (
   reg fmt_bad;
   reg flag_bad;
   reg zero_bad;
+  reg kern_bad;
+  reg stride_bad;
+  reg dil_bad;
+  reg pad_bad;
   reg lim_bad;
   reg align_bad;
   reg rsv_early;
   reg [MLD_JR_W-1:0] job;
+
+  // Window job fields
+  reg win;
+  reg conv;
+  reg pool;
+  reg [15:0] ih;
+  reg [15:0] iw;
+  reg [3:0] sh;
+  reg [3:0] sw;
+  reg [7:0] span_h;
+  reg [15:0] num_w;
+  reg [15:0] oh;
+  reg [15:0] ow;
+  reg [6:0] cg;
+  reg [17:0] cw;
+  reg [23:0] gbytes;
+  reg [8:0] rows_best;
+  reg [3:0] fit_bit;
+  reg [2:0] fit_wait;
+  reg [8:0] cand;
+  reg [8:0] cand_mt;
+  reg [12:0] cand_rows;
+  reg [41:0] tot_narrow;
+  reg [41:0] tot_wide;
+  reg [12:0] rows_keep;
+  reg [1:0] div_step;
+  reg div_start;
+  reg [15:0] div_num;
+  reg [8:0] div_den;
+  wire div_done;
+  wire [15:0] div_quo;
+  reg [15:0] mtiles_win;
+
+  mld_cmd_div u_div (
+      .clk(clk),
+      .rst_n(rst_n),
+      .div_start(div_start),
+      .div_num(div_num),
+      .div_den(div_den),
+      .div_done(div_done),
+      .div_quo(div_quo)
+  );
 
   // Output size in bytes as a shift
   function [1:0] out_shift;
@@ -116,6 +193,7 @@ module mld_cmd_val (
   wire [39:0] d_p = dsc_addr(val_dsc, MLD_DW_PARAM);
   wire [39:0] d_s = dsc_addr(val_dsc, MLD_DW_STATUS);
   wire [39:0] d_d = dsc_addr(val_dsc, MLD_DW_DUMP);
+  wire [39:0] d_r = dsc_addr(val_dsc, MLD_DW_RES);
   wire [39:0] d_wb = dsc_addr(val_dsc, MLD_DW_WBASE);
   wire [39:0] d_wl = dsc_addr(val_dsc, MLD_DW_WLIMIT);
 
@@ -128,21 +206,67 @@ module mld_cmd_val (
   wire d_out_int = d_of == MLD_OFMT_INT8 || d_of == MLD_OFMT_INT32;
   wire d_raw = d_of == MLD_OFMT_INT32 || d_of == MLD_OFMT_FP32;
   wire d_dump = w0[MLD_DF_DUMP];
-  wire [15:0] d_k = w2[15:0];
-  wire [12:0] d_nkblk = {1'b0, d_k[15:5]} + {12'd0, d_k[4:0] != 5'd0};
-  wire [12:0] d_nblk = {2'b0, w1[31:21]} + {12'd0, w1[20:16] != 5'd0};
+  wire d_res = w0[MLD_DF_RES];
+  wire d_noparam = d_raw || d_pool;
   wire d_wide = d_fa == MLD_FMT_BF16 || d_fb == MLD_FMT_BF16;
+
+  // Window geometry of the raw descriptor
+  wire [15:0] d_h = w22[15:0];
+  wire [15:0] d_w = w22[31:16];
+  wire [15:0] d_c_in = w23[15:0];
+  wire [15:0] d_co = w23[31:16];
+  wire [3:0] d_kh = w24[MLD_DK_KH_LSB+:4];
+  wire [3:0] d_kw = w24[MLD_DK_KW_LSB+:4];
+  wire [3:0] d_sh = w24[MLD_DK_SH_LSB+:4];
+  wire [3:0] d_sw = w24[MLD_DK_SW_LSB+:4];
+  wire [3:0] d_dh = w24[MLD_DK_DH_LSB+:4];
+  wire [3:0] d_dw_f = w24[MLD_DK_DW_LSB+:4];
+  wire [7:0] d_pt = w25[MLD_DP_PT_LSB+:8];
+  wire [7:0] d_pb = w25[MLD_DP_PB_LSB+:8];
+  wire [7:0] d_pl = w25[MLD_DP_PL_LSB+:8];
+  wire [7:0] d_pr = w25[MLD_DP_PR_LSB+:8];
+  wire [11:0] d_cg = {1'b0, d_c_in[15:5]} + {11'd0, d_c_in[4:0] != 5'd0};
+  wire [7:0] d_taps = d_kh * d_kw;
+  wire [7:0] d_span_h = {4'd0, d_dh} * ({4'd0, d_kh} - 8'd1) + 8'd1;
+  wire [7:0] d_span_w = {4'd0, d_dw_f} * ({4'd0, d_kw} - 8'd1) + 8'd1;
+  wire [16:0] d_ext_h = {1'b0, d_h} + {9'd0, d_pt} + {9'd0, d_pb};
+  wire [16:0] d_ext_w = {1'b0, d_w} + {9'd0, d_pl} + {9'd0, d_pr};
+  wire [19:0] d_kgroups = d_taps * d_cg;
+  wire [24:0] d_kconv = {d_kgroups, 5'd0};
+  wire [15:0] d_n_win = d_conv ? d_co : d_c_in;
+  wire [15:0] d_k_win = d_conv ? d_kconv[15:0] : {8'd0, d_taps};
+
+  // GEMM sizes, or the window job's GEMM view
+  wire [15:0] d_k = d_win ? d_k_win : w2[15:0];
+  wire [15:0] d_n = d_win ? d_n_win : w1[31:16];
+  wire [12:0] d_nkblk = {1'b0, d_k[15:5]} + {12'd0, d_k[4:0] != 5'd0};
+  wire [12:0] d_nblk = {2'b0, d_n[15:5]} + {12'd0, d_n[4:0] != 5'd0};
   wire [18:0] d_ke = d_wide ? {d_nkblk, 6'd0} : {1'b0, d_nkblk, 5'd0};
+  wire [25:0] d_kconv_e = d_wide ? {d_kconv, 1'b0} : {1'b0, d_kconv};
+
   // Checks that need no arithmetic
   wire d_crc_bad = !val_crc_ok;
-  wire d_op_bad = w0[7:0] != MLD_OP_GEMM;
-  wire d_fmt_bad = d_of > MLD_OFMT_FP32 || d_int != (d_fb == MLD_FMT_INT8) || d_int != d_out_int;
+  wire d_op_bad = !(d_gemm || d_win);
+  wire d_fmt_bad = d_of > MLD_OFMT_FP32 || d_int != (d_fb == MLD_FMT_INT8) || d_int != d_out_int ||
+                   (d_pool && (d_fb != d_fa || d_of != {1'b0, d_fa}));
+  // Window tiles bypass mld_chk, so depthwise and pooling jobs have no checksum dump
   wire d_flag_bad = (w0[MLD_DF_CLIP] && d_of != MLD_OFMT_INT8) || (w0[MLD_DF_RELU] && d_raw) ||
-                    (d_dump && w0[MLD_DF_NOCHK]);
-  wire d_zero_bad = w1[15:0] == 16'd0 || w1[31:16] == 16'd0 || d_k == 16'd0;
-  wire d_lim_bad = d_ke > KMAX_SIZED || w1[31:16] > NMAX_SIZED;
-  wire d_align_bad = d_a[4:0] != 5'd0 || d_b[4:0] != 5'd0 || d_c[4:0] != 5'd0 ||
-                     (!d_raw && d_p[4:0] != 5'd0) || d_s[4:0] != 5'd0 || (d_dump && d_d[4:0] != 5'd0);
+                    (d_dump && w0[MLD_DF_NOCHK]) || (d_dump && (d_dw || d_pool)) ||
+                    (d_pool && (w0[MLD_DF_RELU] || w0[MLD_DF_CLIP] || d_res));
+  wire d_zero_bad = d_win ? (d_h == 16'd0 || d_w == 16'd0 || d_c_in == 16'd0 || (d_conv && d_co == 16'd0)) :
+                    (w1[15:0] == 16'd0 || w1[31:16] == 16'd0 || w2[15:0] == 16'd0);
+  wire [3:0] d_kmax = d_conv ? K_CONV : K_LANE;
+  wire d_kern_bad = d_win && (d_kh == 4'd0 || d_kw == 4'd0 || d_kh > d_kmax || d_kw > d_kmax);
+  wire d_stride_bad = d_win && (d_sh == 4'd0 || d_sw == 4'd0 || d_sh > F_MAX || d_sw > F_MAX);
+  wire d_dil_bad = d_win && (d_dh == 4'd0 || d_dw_f == 4'd0 || d_dh > F_MAX || d_dw_f > F_MAX);
+  wire d_pad_bad = d_win && (d_pt > {4'd0, F_MAX} || d_pb > {4'd0, F_MAX} || d_pl > {4'd0, F_MAX} ||
+                             d_pr > {4'd0, F_MAX} || d_ext_h < {9'd0, d_span_h} || d_ext_w < {9'd0, d_span_w});
+  wire d_lim_gemm = d_ke > KMAX_SIZED || w1[31:16] > NMAX_SIZED;
+  wire d_lim_win = d_h > HW_MAX || d_w > HW_MAX || d_c_in > C_MAX || (d_conv && d_co > NMAX_SIZED) ||
+                   (d_conv && d_kconv_e > {7'd0, KMAX_SIZED});
+  wire d_align_bad = d_a[4:0] != 5'd0 || (!d_pool && d_b[4:0] != 5'd0) || d_c[4:0] != 5'd0 ||
+                     (!d_noparam && d_p[4:0] != 5'd0) || d_s[4:0] != 5'd0 || (d_dump && d_d[4:0] != 5'd0) ||
+                     (d_res && d_r[4:0] != 5'd0);
 
   // Try heights from 256 down to 8, three B and four staging buffers before two and two
   reg [3:0] mtlog;
@@ -153,7 +277,7 @@ module mld_cmd_val (
   reg raw;
   wire [24:0] ab = {7'd0, nkblk, 5'd0} << (mtlog + {2'd0, esh_a});
   // Widen the shift to five bits because a 256-row tile of 4-byte output needs a shift of 16
-  wire [4:0] sb_shift = {1'b0, mtlog} + 5'd6 + {3'd0, osh};
+  wire [4:0] sb_shift = {1'b0, mtlog} + 5'd6 + {3'd0, osh} + {4'd0, res};
   wire [24:0] sb = ({24'd0, 1'b1} << sb_shift) + (dump ? MLD_DUMP_BYTES : 25'd0);
   reg fit_phase;
   reg [24:0] ab_q;
@@ -163,13 +287,25 @@ module mld_cmd_val (
   wire [26:0] fit_bytes = fixed_q + {1'd0, ab_q, 1'b0} + (wide ? {sb_q, 2'b00} : {1'd0, sb_q, 1'b0});
   wire fit_ok = fit_bytes <= HALF_SIZED;
 
+  // Size a window candidate of R output rows
+  wire [8:0] cand_next = rows_best | (9'd1 << fit_bit);
+  wire [11:0] cand_step = ({3'd0, cand_next} - 12'd1) * {8'd0, sh};
+  wire [12:0] cand_span = {1'b0, cand_step} + {5'd0, span_h};
+  wire [12:0] cand_band = cand_span > ih[12:0] ? ih[12:0] : cand_span;
+  wire [17:0] cand_pix = cand_next * ow[8:0];
+  wire [4:0] win_sb_shift = 5'd6 + {3'd0, osh} + {4'd0, res};
+  wire [26:0] win_sb = ({18'd0, cand_mt} << win_sb_shift) + (dump ? {2'd0, MLD_DUMP_BYTES} : 27'd0);
+  wire [26:0] win_fixed_n = {2'd0, pbytes} + {1'd0, bb, 1'b0};
+  wire [26:0] win_fixed_w = win_fixed_n + {2'd0, bb};
+  wire cand_ok = {7'd0, cand} <= oh && cand_mt <= MT_MAX && tot_narrow <= HALF_WIDE;
+
   // Shared multiplier: two 12x16 halves, then their sum
   reg [23:0] mul_x;
   reg [15:0] mul_y;
   reg [27:0] mul_lo;
   reg [27:0] mul_hi;
   reg [39:0] mul_p;
-  reg [2:0] mul_step;
+  reg [3:0] mul_step;
   reg [2:0] mul_wait;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,7 +327,7 @@ module mld_cmd_val (
   reg [2:0] region;
   reg sts_bad;
   wire [16:0] mtiles_wide = ({1'b0, m} + (17'd1 << mtlog) - 17'd1) >> mtlog;
-  wire [15:0] mtiles = mtiles_wide[15:0] | {16{mtiles_wide[16]}};
+  wire [15:0] mtiles = win ? mtiles_win : (mtiles_wide[15:0] | {16{mtiles_wide[16]}});
   reg win_bad;
 
   // Select the region under check
@@ -208,6 +344,7 @@ module mld_cmd_val (
       3'd1: begin
         reg_addr = b_addr;
         reg_ext  = ext_b;
+        reg_on   = !pool;
       end
       3'd2: begin
         reg_addr = c_addr;
@@ -216,30 +353,40 @@ module mld_cmd_val (
       3'd3: begin
         reg_addr = p_addr;
         reg_ext  = {16'd0, pbytes};
-        reg_on   = !raw;
+        reg_on   = !raw && !pool;
       end
       3'd4: begin
         reg_addr = s_addr;
         reg_ext  = 41'd32;
       end
-      default: begin
+      3'd5: begin
         reg_addr = d_addr;
         reg_ext  = ext_d;
         reg_on   = dump;
+      end
+      default: begin
+        reg_addr = r_addr;
+        reg_ext  = ext_c;
+        reg_on   = res;
       end
     endcase
   end
   wire [40:0] reg_end = {1'b0, reg_addr} + reg_ext;
   wire reg_out = reg_on && (reg_addr < wbase || reg_end > {1'b0, wlimit});
 
-  // Pick the lowest failing code
+  // Pick the failing code of the earliest check
   reg [7:0] final_code;
   always @(*) begin
     final_code = MLD_ERR_NONE;
     if (rsv_early) final_code = MLD_ERR_RESERVED;
     if (win_bad) final_code = MLD_ERR_WINDOW;
     if (align_bad) final_code = MLD_ERR_ALIGN;
-    if (lim_bad || !fit_found) final_code = MLD_ERR_LIMIT;
+    if (win && !fit_found) final_code = MLD_ERR_FOOTPRINT;
+    if (lim_bad || (!win && !fit_found)) final_code = MLD_ERR_LIMIT;
+    if (pad_bad) final_code = MLD_ERR_PADDING;
+    if (dil_bad) final_code = MLD_ERR_DILATION;
+    if (stride_bad) final_code = MLD_ERR_STRIDE;
+    if (kern_bad) final_code = MLD_ERR_KERNEL;
     if (zero_bad) final_code = MLD_ERR_ZERO;
     if (flag_bad) final_code = MLD_ERR_FLAGS;
     if (fmt_bad) final_code = MLD_ERR_FORMAT;
@@ -257,6 +404,7 @@ module mld_cmd_val (
       n <= 16'd0;
       k <= 16'd0;
       dump <= 1'b0;
+      res <= 1'b0;
       esh_a <= 2'd0;
       esh_b <= 2'd0;
       osh <= 2'd0;
@@ -268,6 +416,7 @@ module mld_cmd_val (
       p_addr <= 40'd0;
       s_addr <= 40'd0;
       d_addr <= 40'd0;
+      r_addr <= 40'd0;
       wbase <= 40'd0;
       wlimit <= 40'd0;
       crc_bad <= 1'b0;
@@ -275,10 +424,42 @@ module mld_cmd_val (
       fmt_bad <= 1'b0;
       flag_bad <= 1'b0;
       zero_bad <= 1'b0;
+      kern_bad <= 1'b0;
+      stride_bad <= 1'b0;
+      dil_bad <= 1'b0;
+      pad_bad <= 1'b0;
       lim_bad <= 1'b0;
       align_bad <= 1'b0;
       rsv_early <= 1'b0;
       job <= {MLD_JR_W{1'b0}};
+      win <= 1'b0;
+      conv <= 1'b0;
+      pool <= 1'b0;
+      ih <= 16'd0;
+      iw <= 16'd0;
+      sh <= 4'd0;
+      sw <= 4'd0;
+      span_h <= 8'd0;
+      num_w <= 16'd0;
+      oh <= 16'd0;
+      ow <= 16'd0;
+      cg <= 7'd0;
+      cw <= 18'd0;
+      gbytes <= 24'd0;
+      rows_best <= 9'd0;
+      fit_bit <= 4'd0;
+      fit_wait <= 3'd0;
+      cand <= 9'd0;
+      cand_mt <= 9'd0;
+      cand_rows <= 13'd0;
+      tot_narrow <= 42'd0;
+      tot_wide <= 42'd0;
+      rows_keep <= 13'd0;
+      div_step <= 2'd0;
+      div_start <= 1'b0;
+      div_num <= 16'd0;
+      div_den <= 9'd0;
+      mtiles_win <= 16'd0;
       mtlog <= 4'd0;
       wide <= 1'b0;
       fit_found <= 1'b0;
@@ -291,7 +472,7 @@ module mld_cmd_val (
       raw <= 1'b0;
       mul_x <= 24'd0;
       mul_y <= 16'd0;
-      mul_step <= 3'd0;
+      mul_step <= 4'd0;
       mul_wait <= 3'd0;
       ext_a <= 41'd0;
       ext_b <= 41'd0;
@@ -302,15 +483,17 @@ module mld_cmd_val (
       win_bad <= 1'b0;
       sts_bad <= 1'b0;
     end else begin
-      val_done <= 1'b0;
+      val_done  <= 1'b0;
+      div_start <= 1'b0;
       case (state)
         MLD_VS_IDLE: begin
           if (val_start) begin
             // Latch fields and run the checks that need no arithmetic
             m <= w1[15:0];
-            n <= w1[31:16];
+            n <= d_n;
             k <= d_k;
             dump <= d_dump;
+            res <= d_res;
             esh_a <= {1'b0, d_fa == MLD_FMT_BF16};
             esh_b <= {1'b0, d_fb == MLD_FMT_BF16};
             osh <= d_osh;
@@ -322,6 +505,7 @@ module mld_cmd_val (
             p_addr <= d_p;
             s_addr <= d_s;
             d_addr <= d_d;
+            r_addr <= d_r;
             wbase <= d_wb;
             wlimit <= d_wl;
             crc_bad <= d_crc_bad;
@@ -329,9 +513,24 @@ module mld_cmd_val (
             fmt_bad <= d_fmt_bad;
             flag_bad <= d_flag_bad;
             zero_bad <= d_zero_bad;
-            lim_bad <= d_lim_bad;
+            kern_bad <= d_kern_bad;
+            stride_bad <= d_stride_bad;
+            dil_bad <= d_dil_bad;
+            pad_bad <= d_pad_bad;
+            lim_bad <= d_win ? d_lim_win : d_lim_gemm;
             align_bad <= d_align_bad;
             rsv_early <= rsv_bad;
+            win <= d_win;
+            conv <= d_conv;
+            pool <= d_pool;
+            ih <= d_h;
+            iw <= d_w;
+            sh <= d_sh;
+            sw <= d_sw;
+            span_h <= d_span_h;
+            num_w <= d_ext_w[15:0] - {8'd0, d_span_w};
+            cg <= d_cg[6:0];
+            job <= {MLD_JR_W{1'b0}};
             job[MLD_JR_A_LSB+:40] <= d_a;
             job[MLD_JR_B_LSB+:40] <= d_b;
             job[MLD_JR_C_LSB+:40] <= d_c;
@@ -341,7 +540,7 @@ module mld_cmd_val (
             job[MLD_JR_WB_LSB+:40] <= d_wb;
             job[MLD_JR_WL_LSB+:40] <= d_wl;
             job[MLD_JR_M_LSB+:16] <= w1[15:0];
-            job[MLD_JR_N_LSB+:16] <= w1[31:16];
+            job[MLD_JR_N_LSB+:16] <= d_n;
             job[MLD_JR_K_LSB+:16] <= d_k;
             job[MLD_JR_FMTA_LSB+:2] <= d_fa;
             job[MLD_JR_FMTB_LSB+:2] <= d_fb;
@@ -355,8 +554,25 @@ module mld_cmd_val (
             job[MLD_JR_ZP_LSB+:24] <= w20[23:0];
             job[MLD_JR_COOKIE_LSB+:32] <= val_dsc[MLD_DW_COOKIE*32+:32];
             job[MLD_JR_WDOG_LSB+:32] <= val_dsc[MLD_DW_WDOG*32+:32];
-            bb <= {2'd0, d_nkblk, 10'd0} << (d_fb == MLD_FMT_BF16);
-            pbytes <= d_raw ? 25'd0 : {4'd0, d_nblk, 8'd0} + {5'd0, d_nblk, 7'd0};
+            job[MLD_JR_OPK_LSB+:2] <= d_opk;
+            job[MLD_JR_AVG] <= d_op == MLD_OP_AVGPOOL;
+            job[MLD_JR_RES] <= d_res;
+            job[MLD_JR_R_LSB+:40] <= d_r;
+            job[MLD_JR_H_LSB+:MLD_JR_HW_W] <= d_h[11:0];
+            job[MLD_JR_IW_LSB+:MLD_JR_HW_W] <= d_w[11:0];
+            job[MLD_JR_KH_LSB+:MLD_JR_F_W] <= d_kh[2:0];
+            job[MLD_JR_KW_LSB+:MLD_JR_F_W] <= d_kw[2:0];
+            job[MLD_JR_SH_LSB+:MLD_JR_F_W] <= d_sh[2:0];
+            job[MLD_JR_SW_LSB+:MLD_JR_F_W] <= d_sw[2:0];
+            job[MLD_JR_DH_LSB+:MLD_JR_F_W] <= d_dh[2:0];
+            job[MLD_JR_DW_LSB+:MLD_JR_F_W] <= d_dw_f[2:0];
+            job[MLD_JR_PT_LSB+:MLD_JR_F_W] <= d_pt[2:0];
+            job[MLD_JR_PL_LSB+:MLD_JR_F_W] <= d_pl[2:0];
+            job[MLD_JR_CG_LSB+:MLD_JR_CG_W] <= d_cg[6:0];
+            job[MLD_JR_CLAST_LSB+:MLD_JR_CLAST_W] <= d_c_in[4:0] == 5'd0 ? 6'd32 : {1'b0, d_c_in[4:0]};
+            bb <= d_pool ? 25'd0 : (d_dw ? ({4'd0, d_k, 5'd0} << (d_fb == MLD_FMT_BF16)) :
+                                    ({2'd0, d_nkblk, 10'd0} << (d_fb == MLD_FMT_BF16)));
+            pbytes <= d_noparam ? 25'd0 : {4'd0, d_nblk, 8'd0} + {5'd0, d_nblk, 7'd0};
             raw <= d_raw;
             mtlog <= MLD_MTLOG_MAX[3:0];
             wide <= 1'b1;
@@ -368,9 +584,42 @@ module mld_cmd_val (
               val_code <= MLD_ERR_FETCH;
               val_job[MLD_JR_STSOK] <= 1'b0;
               val_done <= 1'b1;
+            end else if (d_win) begin
+              div_step <= 2'd0;
+              div_start <= 1'b1;
+              div_num <= d_ext_h[15:0] - {8'd0, d_span_h};
+              div_den <= {5'd0, d_sh};
+              state <= MLD_VS_DIV;
             end else begin
               state <= MLD_VS_FIT;
             end
+          end
+        end
+
+        MLD_VS_DIV: begin
+          // Output height, output width, then M-tiles of a window job
+          if (div_done) begin
+            div_step <= div_step + 2'd1;
+            case (div_step)
+              2'd0: begin
+                oh <= div_quo + 16'd1;
+                div_start <= 1'b1;
+                div_num <= num_w;
+                div_den <= {5'd0, sw};
+              end
+              2'd1: begin
+                ow <= div_quo + 16'd1;
+                mul_step <= 4'd5;
+                mul_wait <= 3'd0;
+                state <= MLD_VS_MUL;
+              end
+              default: begin
+                mtiles_win <= div_quo;
+                mul_step <= 4'd3;
+                mul_wait <= 3'd0;
+                state <= MLD_VS_MUL;
+              end
+            endcase
           end
         end
 
@@ -382,7 +631,7 @@ module mld_cmd_val (
           fixed_q <= fixed;
           if (fit_phase && (fit_ok || (mtlog == MLD_MTLOG_MIN[3:0] && !wide))) begin
             fit_found <= fit_ok;
-            mul_step <= 3'd0;
+            mul_step <= 4'd0;
             mul_wait <= 3'd0;
             state <= MLD_VS_MUL;
           end else if (fit_phase) begin
@@ -391,44 +640,124 @@ module mld_cmd_val (
           end
         end
 
+        MLD_VS_WFIT: begin
+          // Search the tallest band bit by bit; the fit only shrinks as R grows
+          fit_wait <= fit_wait + 3'd1;
+          case (fit_wait)
+            3'd0: begin
+              cand <= cand_next;
+              cand_mt <= cand_pix > {9'd0, MT_MAX} ? 9'h1FF : cand_pix[8:0];
+              cand_rows <= cand_band;
+              mul_x <= gbytes;
+              mul_y <= {3'd0, cand_band};
+            end
+            3'd3: begin
+              tot_narrow <= {15'd0, win_fixed_n} + {1'd0, mul_p, 1'b0} + {14'd0, win_sb, 1'b0};
+              tot_wide   <= {15'd0, win_fixed_w} + {1'd0, mul_p, 1'b0} + {13'd0, win_sb, 2'b00};
+            end
+            3'd4: begin
+              fit_wait <= 3'd0;
+              if (cand_ok) begin
+                rows_best <= cand;
+                rows_keep <= cand_rows;
+                wide <= tot_wide <= HALF_WIDE;
+                fit_found <= 1'b1;
+              end
+              if (fit_bit == 4'd0) begin
+                if ((cand_ok || fit_found) && conv && dump) begin
+                  div_step <= 2'd2;
+                  div_start <= 1'b1;
+                  div_num <= oh + {7'd0, cand_ok ? cand : rows_best} - 16'd1;
+                  div_den <= cand_ok ? cand : rows_best;
+                  state <= MLD_VS_DIV;
+                end else begin
+                  region <= 3'd0;
+                  state  <= MLD_VS_WIN;
+                end
+              end else begin
+                fit_bit <= fit_bit - 4'd1;
+              end
+            end
+            default: ;
+          endcase
+        end
+
         MLD_VS_MUL: begin
           // Feed one product at a time and collect it three cycles later
           mul_wait <= mul_wait + 3'd1;
           if (mul_wait == 3'd0) begin
             case (mul_step)
-              3'd0: begin
+              4'd0: begin
                 mul_x <= {11'd0, nkblk};
                 mul_y <= m;
               end
-              3'd1: begin
+              4'd1: begin
                 mul_x <= {11'd0, nblk};
                 mul_y <= k;
               end
-              3'd2: begin
+              4'd2: begin
                 mul_x <= {11'd0, nblk};
                 mul_y <= m;
               end
-              3'd3: begin
+              4'd3: begin
                 mul_x <= NARROW_RECIP;
                 mul_y <= n + DCOLS[15:0] - 16'd2;
               end
-              default: begin
+              4'd4: begin
                 mul_x <= nstripes;
                 mul_y <= mtiles;
+              end
+              4'd5: begin
+                mul_x <= {8'd0, oh};
+                mul_y <= ow;
+              end
+              4'd6: begin
+                mul_x <= {17'd0, cg};
+                mul_y <= iw;
+              end
+              4'd7: begin
+                mul_x <= conv ? {11'd0, nblk} : {17'd0, cg};
+                mul_y <= k;
+              end
+              4'd8: begin
+                mul_x <= {11'd0, nblk};
+                mul_y <= m;
+              end
+              default: begin
+                mul_x <= {6'd0, cw};
+                mul_y <= ih;
               end
             endcase
           end else if (mul_wait == 3'd3) begin
             mul_wait <= 3'd0;
-            mul_step <= mul_step + 3'd1;
+            mul_step <= mul_step + 4'd1;
             case (mul_step)
-              3'd0: ext_a <= {1'b0, mul_p} << (5 + esh_a);
-              3'd1: ext_b <= {1'b0, mul_p} << (5 + esh_b);
-              3'd2: ext_c <= {1'b0, mul_p} << (5 + osh);
-              3'd3: nstripes <= {4'd0, mul_p[39:20]};
-              default: begin
+              4'd0: ext_a <= {1'b0, mul_p} << (5 + esh_a);
+              4'd1: ext_b <= {1'b0, mul_p} << (5 + esh_b);
+              4'd2: ext_c <= {1'b0, mul_p} << (5 + osh);
+              4'd3: nstripes <= {4'd0, mul_p[39:20]};
+              4'd4: begin
                 ext_d  <= {1'b0, mul_p} << 12;
                 region <= 3'd0;
                 state  <= MLD_VS_WIN;
+              end
+              4'd5: begin
+                m <= mul_p[15:0];
+                job[MLD_JR_M_LSB+:16] <= mul_p[15:0];
+                if (ow > OW_MAX || mul_p[39:16] != 24'd0) lim_bad <= 1'b1;
+              end
+              4'd6: cw <= mul_p[17:0];
+              4'd7: ext_b <= {1'b0, mul_p} << (5 + esh_b);
+              4'd8: ext_c <= {1'b0, mul_p} << (5 + osh);
+              default: begin
+                ext_a <= {1'b0, mul_p} << (5 + esh_a);
+                gbytes <= conv ? ({6'd0, cw} << (5 + esh_a)) : ({12'd0, iw[11:0]} << (5 + esh_a));
+                rows_best <= 9'd0;
+                fit_bit <= 4'd8;
+                fit_wait <= 3'd0;
+                fit_found <= 1'b0;
+                wide <= 1'b0;
+                state <= MLD_VS_WFIT;
               end
             endcase
           end
@@ -438,7 +767,7 @@ module mld_cmd_val (
           if (reg_out) win_bad <= 1'b1;
           if (reg_out && region == 3'd4) sts_bad <= 1'b1;
           region <= region + 3'd1;
-          if (region == 3'd5) state <= MLD_VS_DONE;
+          if (region == 3'd6) state <= MLD_VS_DONE;
         end
 
         default: begin
@@ -447,6 +776,10 @@ module mld_cmd_val (
           val_job[MLD_JR_MTLOG_LSB+:MLD_JR_MTLOG_W] <= mtlog;
           val_job[MLD_JR_WIDE] <= wide;
           val_job[MLD_JR_STSOK] <= !crc_bad && !sts_bad;
+          val_job[MLD_JR_OW_LSB+:MLD_JR_OW_W] <= ow[8:0];
+          val_job[MLD_JR_OH_LSB+:MLD_JR_OH_W] <= oh;
+          val_job[MLD_JR_TR_LSB+:MLD_JR_TR_W] <= rows_best;
+          val_job[MLD_JR_BROWS_LSB+:MLD_JR_BROWS_W] <= rows_keep;
           val_done <= 1'b1;
           state <= MLD_VS_IDLE;
         end

@@ -65,11 +65,20 @@ localparam MLD_DW_WBASE      = 16;
 localparam MLD_DW_WLIMIT     = 18;
 localparam MLD_DW_QUANT      = 20;
 localparam MLD_DW_COOKIE     = 21;
-localparam MLD_DW_RSV_FIRST  = 22;
+localparam MLD_DW_IMAP       = 22;
+localparam MLD_DW_CHAN       = 23;
+localparam MLD_DW_KERN       = 24;
+localparam MLD_DW_PAD        = 25;
+localparam MLD_DW_RES        = 26;
+localparam MLD_DW_RSV_FIRST  = 28;
 localparam MLD_DW_RSV_LAST   = 30;
 localparam MLD_DW_CRC        = 31;
 
 localparam [7:0] MLD_OP_GEMM   = 8'h01;
+localparam [7:0] MLD_OP_CONV   = 8'h02;
+localparam [7:0] MLD_OP_DW     = 8'h03;
+localparam [7:0] MLD_OP_MAXPOOL = 8'h04;
+localparam [7:0] MLD_OP_AVGPOOL = 8'h05;
 localparam MLD_DF_FMTA_LSB     = 8;
 localparam MLD_DF_FMTB_LSB     = 10;
 localparam MLD_DF_OFMT_LSB     = 12;
@@ -79,7 +88,28 @@ localparam MLD_DF_NOCHK        = 18;
 localparam MLD_DF_DUMP         = 19;
 localparam MLD_DF_RELU         = 20;
 localparam MLD_DF_CLIP         = 21;
-localparam [31:0] MLD_DF_RSV_MASK = 32'hFFC0_8000;
+localparam MLD_DF_RES          = 22;
+localparam [31:0] MLD_DF_RSV_MASK = 32'hFF80_8000;
+
+// Window geometry fields of words 22 to 25
+localparam MLD_DK_KH_LSB       = 0;
+localparam MLD_DK_KW_LSB       = 4;
+localparam MLD_DK_SH_LSB       = 8;
+localparam MLD_DK_SW_LSB       = 12;
+localparam MLD_DK_DH_LSB       = 16;
+localparam MLD_DK_DW_LSB       = 20;
+localparam MLD_DP_PT_LSB       = 0;
+localparam MLD_DP_PB_LSB       = 8;
+localparam MLD_DP_PL_LSB       = 16;
+localparam MLD_DP_PR_LSB       = 24;
+
+// Window limits
+localparam MLD_WIN_HW_MAX      = 4095;
+localparam MLD_WIN_C_MAX       = 2048;
+localparam MLD_WIN_OW_MAX      = 256;
+localparam MLD_WIN_K_CONV      = 7;
+localparam MLD_WIN_K_LANE      = 3;
+localparam MLD_WIN_F_MAX       = 7;
 
 // CRC-32
 localparam [31:0] MLD_CRC_POLY = 32'hEDB88320;
@@ -110,6 +140,8 @@ localparam [2:0] MLD_VS_FIT    = 3'd1;
 localparam [2:0] MLD_VS_MUL    = 3'd2;
 localparam [2:0] MLD_VS_WIN    = 3'd3;
 localparam [2:0] MLD_VS_DONE   = 3'd4;
+localparam [2:0] MLD_VS_DIV    = 3'd5;
+localparam [2:0] MLD_VS_WFIT   = 3'd6;
 
 // Staging entry states
 localparam [1:0] MLD_EN_FREE   = 2'd0;
@@ -179,7 +211,35 @@ localparam MLD_JR_MTLOG_W    = 4;
 localparam MLD_JR_WIDE       = 441;
 localparam MLD_JR_STSOK      = 442;
 localparam MLD_JR_WDOG_LSB   = 443;
-localparam MLD_JR_W          = 475;
+localparam MLD_JR_OPK_LSB    = 475;
+localparam MLD_JR_AVG        = 477;
+localparam MLD_JR_RES        = 478;
+localparam MLD_JR_R_LSB      = 479;
+localparam MLD_JR_H_LSB      = 519;
+localparam MLD_JR_IW_LSB     = 531;
+localparam MLD_JR_HW_W       = 12;
+localparam MLD_JR_OW_LSB     = 543;
+localparam MLD_JR_OW_W       = 9;
+localparam MLD_JR_KH_LSB     = 552;
+localparam MLD_JR_KW_LSB     = 555;
+localparam MLD_JR_SH_LSB     = 558;
+localparam MLD_JR_SW_LSB     = 561;
+localparam MLD_JR_DH_LSB     = 564;
+localparam MLD_JR_DW_LSB     = 567;
+localparam MLD_JR_PT_LSB     = 570;
+localparam MLD_JR_PL_LSB     = 573;
+localparam MLD_JR_F_W        = 3;
+localparam MLD_JR_CG_LSB     = 576;
+localparam MLD_JR_CG_W       = 7;
+localparam MLD_JR_CLAST_LSB  = 583;
+localparam MLD_JR_CLAST_W    = 6;
+localparam MLD_JR_TR_LSB     = 589;
+localparam MLD_JR_TR_W       = 9;
+localparam MLD_JR_BROWS_LSB  = 598;
+localparam MLD_JR_BROWS_W    = 13;
+localparam MLD_JR_OH_LSB     = 611;
+localparam MLD_JR_OH_W       = 16;
+localparam MLD_JR_W          = 627;
 
 // Tile height choices, tallest first
 localparam MLD_MTLOG_MAX    = 8;
