@@ -9,6 +9,10 @@ rtl/cmd/mld_cmd_div.v
 rtl/cmd/mld_cmd_fetch.v
 rtl/cmd/mld_cmd_job.v
 rtl/cmd/mld_cmd_plan.v
+rtl/cmd/mld_cmd_plan_issue.v
+rtl/cmd/mld_cmd_plan_load.v
+rtl/cmd/mld_cmd_plan_region.v
+rtl/cmd/mld_cmd_plan_store.v
 rtl/cmd/mld_cmd_regs.v
 rtl/cmd/mld_cmd_val.v
 rtl/dma/mld_dma.v

@@ -64,6 +64,7 @@ module mld_cmd_tb;
   wire [4*8-1:0] cmd_a_slices;
   wire [8*8-1:0] cmd_b_slices;
   wire [2*MLD_VCFG_W-1:0] cmd_vcfg;
+  wire [2*MLD_CCFG_W-1:0] cmd_ccfg;
   logic rcv_rel_valid = 0, rcv_rel_tag = 0;
   wire cmd_rel_ready;
   logic [MLD_TC_ID_W-1:0] rcv_rel_id = 0;

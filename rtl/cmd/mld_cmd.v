@@ -57,6 +57,7 @@ module mld_cmd (
     cmd_a_slices,
     cmd_b_slices,
     cmd_vcfg,
+    cmd_ccfg,
     rcv_rel_valid,
     cmd_rel_ready,
     rcv_rel_tag,
@@ -167,6 +168,7 @@ module mld_cmd (
   output [4*8-1:0] cmd_a_slices;
   output [8*8-1:0] cmd_b_slices;
   output [2*MLD_VCFG_W-1:0] cmd_vcfg;
+  output [2*MLD_CCFG_W-1:0] cmd_ccfg;
   input rcv_rel_valid;
   output cmd_rel_ready;
   input rcv_rel_tag;
@@ -451,6 +453,7 @@ module mld_cmd (
       .cmd_a_slices(cmd_a_slices),
       .cmd_b_slices(cmd_b_slices),
       .cmd_vcfg(cmd_vcfg),
+      .cmd_ccfg(cmd_ccfg),
       .rcv_rel_valid(rcv_rel_valid),
       .cmd_rel_ready(cmd_rel_ready),
       .rcv_rel_tag(rcv_rel_tag),

@@ -163,6 +163,12 @@ module mld_cmd_val (
   wire div_done;
   wire [15:0] div_quo;
   reg [15:0] mtiles_win;
+  reg [19:0] astr;
+  reg [19:0] abytes;
+  reg [31:0] rstep;
+  reg [31:0] plane;
+  wire [17:0] rowbytes = {1'b0, iw[11:0], 5'd0} << esh_a;
+  wire [11:0] rows_step = rows_best * {8'd0, sh};
 
   mld_cmd_div u_div (
       .clk(clk),
@@ -460,6 +466,10 @@ module mld_cmd_val (
       div_num <= 16'd0;
       div_den <= 9'd0;
       mtiles_win <= 16'd0;
+      astr <= 20'd0;
+      abytes <= 20'd0;
+      rstep <= 32'd0;
+      plane <= 32'd0;
       mtlog <= 4'd0;
       wide <= 1'b0;
       fit_found <= 1'b0;
@@ -664,12 +674,10 @@ module mld_cmd_val (
                 fit_found <= 1'b1;
               end
               if (fit_bit == 4'd0) begin
-                if ((cand_ok || fit_found) && conv && dump) begin
-                  div_step <= 2'd2;
-                  div_start <= 1'b1;
-                  div_num <= oh + {7'd0, cand_ok ? cand : rows_best} - 16'd1;
-                  div_den <= cand_ok ? cand : rows_best;
-                  state <= MLD_VS_DIV;
+                if (cand_ok || fit_found) begin
+                  mul_step <= 4'd10;
+                  mul_wait <= 3'd0;
+                  state <= MLD_VS_MUL;
                 end else begin
                   region <= 3'd0;
                   state  <= MLD_VS_WIN;
@@ -723,19 +731,35 @@ module mld_cmd_val (
                 mul_x <= {11'd0, nblk};
                 mul_y <= m;
               end
-              default: begin
+              4'd9: begin
                 mul_x <= {6'd0, cw};
                 mul_y <= ih;
+              end
+              4'd10: begin
+                mul_x <= {6'd0, rowbytes};
+                mul_y <= {3'd0, rows_keep};
+              end
+              4'd11: begin
+                mul_x <= {6'd0, rowbytes};
+                mul_y <= {4'd0, rows_step};
+              end
+              4'd12: begin
+                mul_x <= {6'd0, rowbytes};
+                mul_y <= ih;
+              end
+              default: begin
+                mul_x <= {4'd0, astr};
+                mul_y <= conv ? {9'd0, cg} : 16'd1;
               end
             endcase
           end else if (mul_wait == 3'd3) begin
             mul_wait <= 3'd0;
             mul_step <= mul_step + 4'd1;
             case (mul_step)
-              4'd0: ext_a <= {1'b0, mul_p} << (5 + esh_a);
-              4'd1: ext_b <= {1'b0, mul_p} << (5 + esh_b);
-              4'd2: ext_c <= {1'b0, mul_p} << (5 + osh);
-              4'd3: nstripes <= {4'd0, mul_p[39:20]};
+              4'd0:  ext_a <= {1'b0, mul_p} << (5 + esh_a);
+              4'd1:  ext_b <= {1'b0, mul_p} << (5 + esh_b);
+              4'd2:  ext_c <= {1'b0, mul_p} << (5 + osh);
+              4'd3:  nstripes <= {4'd0, mul_p[39:20]};
               4'd4: begin
                 ext_d  <= {1'b0, mul_p} << 12;
                 region <= 3'd0;
@@ -746,9 +770,25 @@ module mld_cmd_val (
                 job[MLD_JR_M_LSB+:16] <= mul_p[15:0];
                 if (ow > OW_MAX || mul_p[39:16] != 24'd0) lim_bad <= 1'b1;
               end
-              4'd6: cw <= mul_p[17:0];
-              4'd7: ext_b <= {1'b0, mul_p} << (5 + esh_b);
-              4'd8: ext_c <= {1'b0, mul_p} << (5 + osh);
+              4'd6:  cw <= mul_p[17:0];
+              4'd7:  ext_b <= {1'b0, mul_p} << (5 + esh_b);
+              4'd8:  ext_c <= {1'b0, mul_p} << (5 + osh);
+              4'd10: astr <= mul_p[19:0];
+              4'd11: rstep <= mul_p[31:0];
+              4'd12: plane <= mul_p[31:0];
+              4'd13: begin
+                abytes <= mul_p[19:0];
+                if (conv && dump) begin
+                  div_step <= 2'd2;
+                  div_start <= 1'b1;
+                  div_num <= oh + {7'd0, rows_best} - 16'd1;
+                  div_den <= rows_best;
+                  state <= MLD_VS_DIV;
+                end else begin
+                  region <= 3'd0;
+                  state  <= MLD_VS_WIN;
+                end
+              end
               default: begin
                 ext_a <= {1'b0, mul_p} << (5 + esh_a);
                 gbytes <= conv ? ({6'd0, cw} << (5 + esh_a)) : ({12'd0, iw[11:0]} << (5 + esh_a));
@@ -780,6 +820,11 @@ module mld_cmd_val (
           val_job[MLD_JR_OH_LSB+:MLD_JR_OH_W] <= oh;
           val_job[MLD_JR_TR_LSB+:MLD_JR_TR_W] <= rows_best;
           val_job[MLD_JR_BROWS_LSB+:MLD_JR_BROWS_W] <= rows_keep;
+          val_job[MLD_JR_ROWB_LSB+:MLD_JR_ROWB_W] <= {1'b0, rowbytes};
+          val_job[MLD_JR_ASTR_LSB+:20] <= astr;
+          val_job[MLD_JR_ABYTES_LSB+:20] <= abytes;
+          val_job[MLD_JR_RSTEP_LSB+:32] <= rstep;
+          val_job[MLD_JR_PLANE_LSB+:32] <= plane;
           val_done <= 1'b1;
           state <= MLD_VS_IDLE;
         end

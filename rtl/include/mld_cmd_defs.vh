@@ -147,6 +147,7 @@ localparam [2:0] MLD_VS_WFIT   = 3'd6;
 localparam [1:0] MLD_EN_FREE   = 2'd0;
 localparam [1:0] MLD_EN_WAIT   = 2'd1;
 localparam [1:0] MLD_EN_STORE  = 2'd2;
+localparam [1:0] MLD_EN_RES    = 2'd3;
 
 // Transfer ids: {kind, buffer, sequence}
 localparam [1:0] MLD_XK_A     = 2'd0;
@@ -239,7 +240,13 @@ localparam MLD_JR_BROWS_LSB  = 598;
 localparam MLD_JR_BROWS_W    = 13;
 localparam MLD_JR_OH_LSB     = 611;
 localparam MLD_JR_OH_W       = 16;
-localparam MLD_JR_W          = 627;
+localparam MLD_JR_ROWB_LSB   = 627;
+localparam MLD_JR_ROWB_W     = 19;
+localparam MLD_JR_ASTR_LSB   = 646;
+localparam MLD_JR_ABYTES_LSB = 666;
+localparam MLD_JR_RSTEP_LSB  = 686;
+localparam MLD_JR_PLANE_LSB  = 718;
+localparam MLD_JR_W          = 750;
 
 // Tile height choices, tallest first
 localparam MLD_MTLOG_MAX    = 8;
