@@ -192,6 +192,66 @@ def expected_code(w, crc_ok):
 next_free = WIN_BASE
 
 
+def plan(w, mt, fit, width):
+    """Expected tiles, band loads, residual loads and window geometry of a good job, in planner order."""
+    op = w[0] & 0xFF
+    fa, of = (w[0] >> 8) & 3, (w[0] >> 12) & 7
+    res = (w[0] >> 22) & 1
+    ob = osize(of)
+    raddr = w[26] | (w[27] << 32)
+    tiles, bands, resid = [], [], []
+    if op == 1:
+        m, n = w[1] & 0xFFFF, w[1] >> 16
+        rows_per_tile, ow = mt, 1
+        mtiles = cdiv(m, mt)
+    else:
+        g = window_geometry(w)
+        m = g["oh"] * g["ow"]
+        n = g["co"] if op == 2 else g["c"]
+        r = fit[0]
+        rows_per_tile = r * g["ow"]
+        mtiles = cdiv(g["oh"], r)
+        bspan = (r - 1) * g["sh"] + (g["kh"] - 1) * g["dh"] + 1
+        rowb = g["w"] * 32 * esize(fa)
+        plane = g["h"] * rowb
+    for t in range(mtiles):
+        m0 = t * rows_per_tile
+        mrows = min(rows_per_tile, m - m0)
+        iy0 = iylo = 0
+        amem = 0
+        if op != 1:
+            iy0 = t * r * g["sh"] - g["pt"]
+            iylo = max(0, iy0)
+            iyhi = min(g["h"] - 1, iy0 + bspan - 1)
+            amem = w[4] + iylo * rowb
+            for grp in range(g["cg"]):
+                bands.append((amem + grp * plane, (iyhi - iylo + 1) * rowb))
+        if op in (1, 2):
+            stripes = [(n0, min(width, n - n0)) for n0 in range(0, n, width)]
+        else:
+            stripes = []
+            for grp in range(g["cg"]):
+                end = min(n, grp * 32 + 32)
+                stripes += [(n0, min(width, end - n0)) for n0 in range(grp * 32, end, width)]
+        for n0, nc in stripes:
+            tiles.append((m0, mrows, n0, nc, iy0, iylo, amem + (n0 // 32) * plane if op in (3, 4, 5) else amem,
+                          plane if op == 2 else 0))
+            if res:
+                base = raddr + ((n0 // 32) * m + m0) * 32 * ob
+                resid.append((base, mrows * 32 * ob))
+                if n0 % 32 + nc > 32:
+                    resid.append((base + m * 32 * ob, mrows * 32 * ob))
+    ccfg = 0
+    if op != 1:
+        c = g["c"]
+        fields = [(op - 1 if op < 4 else 3, 0), (int(op == 5), 2), (g["h"], 3), (g["w"], 15), (g["ow"], 27),
+                  (g["kh"], 36), (g["kw"], 39), (g["sh"], 42), (g["sw"], 45), (g["dh"], 48), (g["dw"], 51),
+                  (g["pl"], 54), (g["cg"], 57), (c - (g["cg"] - 1) * 32, 64)]
+        for v, lsb in fields:
+            ccfg |= v << lsb
+    return tiles, bands, resid, ccfg
+
+
 def alloc(size):
     global next_free
     a = next_free
@@ -211,7 +271,8 @@ def gemm(m, n, k, fa=0, fb=0, of=0, flags=0, cookie=None):
     p = alloc(nb * 384)
     s = alloc(32)
     d = alloc(cdiv(m, 8) * cdiv(n, DCOLS - 1) * 4096)
-    for i, v in zip((4, 6, 8, 10, 12, 14), (a, b, c, p, s, d)):
+    r = alloc(nb * m * 32 * osize(of)) if flags & (1 << 22) else 0
+    for i, v in zip((4, 6, 8, 10, 12, 14, 26), (a, b, c, p, s, d, r)):
         w[i], w[i + 1] = v & 0xFFFFFFFF, v >> 32
     w[16], w[17] = WIN_BASE, 0
     w[18], w[19] = WIN_LIMIT, 0
@@ -263,12 +324,14 @@ def seal(w, bad_crc=False):
 
 
 jobs = []
+fits = {}
 
 
 def add(w, bad_crc=False, inject="none", phase=0):
     seal(w, bad_crc)
     crc_ok = zlib.crc32(struct.pack("<31I", *w[:31])) & 0xFFFFFFFF == w[31]
     code, mt, fit = expected_code(w, crc_ok)
+    fits[len(jobs)] = fit
     if inject == "fetch":
         code = 0x0A
     code = {"rderr": 0x10, "poison": 0x20, "wrerr": 0x12, "stcount": 0x21, "fatal": 0x40,
@@ -324,6 +387,23 @@ add(gemm(64, 64, 32), inject="stcount")
 add(gemm(24, 200, 72, flags=1 << 16))
 # A job past its own cycle budget
 w = gemm(64, 64, 64); w[3] = 40; add(w, inject="watchdog")
+# A GEMM of several M-tiles, so that A buffers are reused while tiles of the previous M-tile may be open
+add(gemm(600, 40, 64))
+# Window jobs at both sizes; a convolution's K must stay within the build's limit
+FULL = SPM_KIB == 512
+if FULL:
+    add(window(2, 40, 30, 40, co=40, kh=3, kw=3, pad=(1, 1, 1, 1), flags=1 << 16))
+    add(window(2, 33, 29, 64, co=70, kh=3, kw=3, sh=2, sw=2, dh=2, dw=1, pad=(2, 1, 1, 1)))
+else:
+    add(window(2, 20, 15, 32, co=20, kh=2, kw=2, pad=(1, 0, 1, 0), flags=1 << 16))
+    add(window(2, 17, 23, 16, co=9, kh=2, kw=3, sh=2, sw=1, dh=2, dw=2, pad=(1, 2, 2, 1)))
+add(window(3, 24, 20, 70, kh=3, kw=3, pad=(1, 1, 1, 1)))
+add(window(4, 16, 16, 40, kh=2, kw=2, sh=2, sw=2, pad=(0, 0, 0, 0)))
+add(window(5, 15, 13, 33, kh=3, kw=3, sh=2, sw=2, pad=(1, 1, 1, 1), fa=1, fb=1, of=1))
+# Residual adds on a GEMM, a convolution and a depthwise convolution
+add(gemm(70, 45, 40, flags=1 << 22))
+add(window(2, 12, 10, 32, co=33, kh=2, kw=2, pad=(0, 1, 0, 1), flags=1 << 22))
+add(window(3, 10, 9, 40, kh=3, kw=2, fa=3, fb=3, of=3, flags=1 << 22))
 # Window descriptors: one failure per rule, each followed by a good job
 add(window(2, 8, 8, 32, co=32, kh=0))
 add(gemm(16, 16, 16))
@@ -371,6 +451,8 @@ add(gemm(16, 16, 16))
 add(gemm(30, 100, 64), phase=1)
 add(gemm(70, 31, 40, fa=3, fb=3, of=5, flags=1 << 19), phase=1)
 add(gemm(9, 250, 33, fa=2, fb=1, of=1), phase=1)
+add(window(3, 9, 11, 64, kh=2, kw=3, pad=(1, 0, 0, 1), flags=1 << 22), phase=1)
+add(window(2, 8, 8, 32, co=40, kh=2, kw=2, pad=(0, 1, 0, 1), flags=1 << 22), phase=1)
 # A fatal error stops the engine; the job behind it may or may not have been fetched
 add(gemm(64, 64, 64), inject="fatal", phase=2)
 add(gemm(16, 16, 16), phase=2)
@@ -385,17 +467,40 @@ with open(OUT + "/jobs.txt", "w") as f:
     for i, (w, code, mt, inject, phase) in enumerate(jobs):
         m, n, k = w[1] & 0xFFFF, w[1] >> 16, w[2] & 0xFFFF
         of = (w[0] >> 12) & 7
-        width = DCOLS - 1 if phase == 1 else DCOLS
+        width = DCOLS - 1 if phase >= 1 else DCOLS
         tiles = cdiv(m, mt) * cdiv(n, width) if code == 0 and mt else 0
         inj = {"none": 0, "fetch": 1, "rderr": 2, "poison": 3, "wrerr": 4, "stcount": 5, "fatal": 6, "watchdog": 7}[inject]
         sa, wl = w[12] | (w[13] << 32), w[18] | (w[19] << 32)
         stsw = int(code not in (0x01, 0x0A) and sa % 32 == 0 and WIN_BASE <= sa and sa + 32 <= wl)
         if phase == 2 and inject == "none":
             stsw, code = 2, 0x40
-        f.write("%d %x %d %d %d %d %d %x %x %d %x %x %d %d %d %x %x %d %d\n" % (
+        op = w[0] & 0xFF
+        fit = fits[i]
+        afull = bfull = cdiv(k, ROWS)
+        if op in (2, 3, 4, 5) and fit:
+            g = window_geometry(w)
+            m, n = g["oh"] * g["ow"], (g["co"] if op == 2 else g["c"])
+            k = g["kh"] * g["kw"] * (g["cg"] * 32 if op == 2 else 1)
+            afull = g["cg"] if op == 2 else 1
+            bfull = cdiv(k, ROWS) if op == 2 else (1 if op == 3 else 0)
+        planned = code == 0 or inject not in ("none", "fetch")
+        if planned and mt:
+            ptiles, bands, resid, ccfg = plan(w, mt, fit, width)
+            tiles = len(ptiles) if code == 0 else 0
+            with open(OUT + "/plan_%d.txt" % i, "w") as pf:
+                pf.write("C %x\n" % ccfg)
+                for t in ptiles:
+                    pf.write("T %d %d %d %d %d %d %x %x\n" % t)
+                for b in bands:
+                    pf.write("A %x %x\n" % b)
+                for r in resid:
+                    pf.write("R %x %x\n" % r)
+                pf.write("E\n")
+        f.write("%d %x %d %d %d %d %d %x %x %d %x %x %d %d %d %x %x %d %d %d %d %d %d\n" % (
             i, code, m, n, k, osize(of), tiles, w[8] | (w[9] << 32), w[12] | (w[13] << 32),
-            inj, w[21], w[14] | (w[15] << 32), mt or 0, (w[0] >> 16) & 0x3F, stsw,
-            w[4] | (w[5] << 32), w[6] | (w[7] << 32), esize((w[0] >> 8) & 3), esize((w[0] >> 10) & 3)))
+            inj, w[21], w[14] | (w[15] << 32), mt or 0, (w[0] >> 16) & 0x7F, stsw,
+            w[4] | (w[5] << 32), w[6] | (w[7] << 32), esize((w[0] >> 8) & 3), esize((w[0] >> 10) & 3),
+            op, afull, bfull, int(planned and mt is not None)))
 print("generated %d descriptors, KMAX %d bytes, NMAX %d" % (len(jobs), KMAX, NMAX))
 for i, (w, code, mt, inject, phase) in enumerate(jobs):
     print("  job %2d expects code 0x%02x tile height %s" % (i, code, mt))

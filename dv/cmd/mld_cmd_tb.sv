@@ -126,6 +126,31 @@ module mld_cmd_tb;
       j_flags[128];
   longint j_c[128], j_s[128], j_d[128], j_a[128], j_b[128];
   int j_ea[128], j_eb[128];
+  int j_op[128], j_afull[128], j_bfull[128], j_planned[128];
+
+  // Expected plan of each job from the case generator
+  typedef struct {
+    int m0;
+    int mrows;
+    int n0;
+    int ncols;
+    int iy0;
+    int iylo;
+    longint amem;
+    longint plane;
+  } exp_tile_t;
+  typedef struct {
+    longint mem;
+    longint bytes;
+  } exp_xf_t;
+  exp_tile_t exp_tiles[128][$];
+  exp_xf_t exp_bands[128][$];
+  exp_xf_t exp_res[128][$];
+  logic [MLD_CCFG_W-1:0] exp_ccfg[128];
+  longint band_mem[2][longint];
+  bit res_done[2][longint];
+  int tile_nonzero = 0;
+  bit tile_seen = 0;
   longint spm_a_m0[2][longint];
   longint spm_b_blk[2][longint];
   bit [31:0] j_cookie[128];
@@ -246,14 +271,22 @@ module mld_cmd_tb;
           check(d[159:128] == 32'(j_tiles[idx]), $sformatf(
                 "job %0d released %0d tiles, expected %0d", idx, d[159:128], j_tiles[idx]));
           check_cover(idx);
-          check(
-              first_kinds[idx].size() >= 2 && first_kinds[idx][0] == MLD_XK_B &&
-                first_kinds[idx][1] == MLD_XK_A &&
-                (j_ob[idx] == 4 || (first_kinds[idx].size() == 3 && first_kinds[idx][2] == MLD_XK_PARAM)),
-              $sformatf("job %0d first loads out of order", idx));
+          if (j_op[idx] >= 4)
+            check(first_kinds[idx].size() >= 1 && first_kinds[idx][0] == MLD_XK_A, $sformatf(
+                  "job %0d first load is not its band", idx));
+          else
+            check(
+                first_kinds[idx].size() >= 2 && first_kinds[idx][0] == MLD_XK_B &&
+                  first_kinds[idx][1] == MLD_XK_A &&
+                  (j_ob[idx] == 4 || (first_kinds[idx].size() == 3 && first_kinds[idx][2] == MLD_XK_PARAM)),
+                $sformatf("job %0d first loads out of order", idx));
           foreach (first_kinds[idx][q])
-          check(j_ob[idx] != 4 || first_kinds[idx][q] != MLD_XK_PARAM, $sformatf(
-                "job %0d loads parameters for raw output", idx));
+          check((j_ob[idx] != 4 && j_op[idx] < 4) || first_kinds[idx][q] != MLD_XK_PARAM, $sformatf(
+                "job %0d loads parameters for raw output or pooling", idx));
+          if (j_planned[idx])
+            check(exp_tiles[idx].size() == 0 && exp_bands[idx].size() == 0 && exp_res[idx].size() == 0,
+                  $sformatf("job %0d left %0d tiles, %0d bands and %0d residual loads unplanned", idx,
+                            exp_tiles[idx].size(), exp_bands[idx].size(), exp_res[idx].size()));
           if (j_flags[idx][3])
             check(dumps_seen[idx] == j_tiles[idx], $sformatf(
                   "job %0d stored %0d dumps", idx, dumps_seen[idx]));
@@ -310,6 +343,12 @@ module mld_cmd_tb;
     bit released;
     bit stored;
     int ready_at;
+    longint abase;
+    longint astr;
+    longint bbase;
+    int m0;
+    int n0;
+    exp_tile_t want;
   } tile_t;
   tile_t tiles[$];
   int cyc = 0;
@@ -327,14 +366,16 @@ module mld_cmd_tb;
       // Pick one tile whose slices are all in
       foreach (tiles[i]) begin
         automatic tile_t t = tiles[i];
-        automatic int ns = nslices(t.job);
+        automatic int na = j_afull[t.job];
+        automatic int nb = j_bfull[t.job];
         automatic int ac = int'(cmd_a_slices[(t.tag*2+t.abuf)*8+:8]);
         automatic int bc = int'(cmd_b_slices[(t.tag*4+t.bbuf)*8+:8]);
-        check((ac <= ns && bc <= ns) || (ac == 255 && bc == 255), $sformatf(
-              "slice count above %0d (%0d %0d)", ns, ac, bc));
-        if (!t.released && ac >= ns && bc >= ns && cyc >= t.ready_at && $urandom_range(
+        check((ac <= na && (bc <= nb || nb == 0)) || (ac == 255 && bc == 255), $sformatf(
+              "slice count above %0d %0d (%0d %0d)", na, nb, ac, bc));
+        if (!t.released && ac >= na && bc >= nb && cyc >= t.ready_at && $urandom_range(
                 0, 2
             ) == 0 && !rcv_fatal) begin
+          check_resident(t);
           rcv_rel_valid = 1;
           rcv_rel_tag = t.tag;
           rcv_rel_id = 16'(t.id);
@@ -360,6 +401,12 @@ module mld_cmd_tb;
       t.released = 0;
       t.stored = 0;
       t.ready_at = cyc + $urandom_range(10, 80);
+      t.abase = longint'(cmd_tile[MLD_TC_ABASE_LSB+:MLD_SPA_W]);
+      t.astr = longint'(cmd_tile[MLD_TC_ASTR_LSB+:MLD_SPA_W]);
+      t.bbase = longint'(cmd_tile[MLD_TC_BBASE_LSB+:MLD_SPA_W]);
+      t.m0 = int'(cmd_tile[MLD_TC_M0_LSB+:16]);
+      t.n0 = int'(cmd_tile[MLD_TC_N0_LSB+:16]);
+      check_tile_plan(t);
       check(int'(cmd_tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W]) <= j_mt[t.job],
             "tile taller than its job's height");
       check(int'(cmd_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W]) <= DCOLS, "tile wider than the array");
@@ -383,11 +430,13 @@ module mld_cmd_tb;
         automatic longint bb2 = longint'(cmd_tile[MLD_TC_BBASE2_LSB+:MLD_SPA_W]);
         automatic int n0 = int'(cmd_tile[MLD_TC_N0_LSB+:16]);
         automatic int nc = int'(cmd_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W]);
-        check(spm_a_m0[t.tag].exists(ab
-              ) && spm_a_m0[t.tag][ab] == longint'(cmd_tile[MLD_TC_M0_LSB+:16]), $sformatf(
-              "tile %0d of job %0d reads the wrong A rows", t.id, t.job));
-        check(spm_b_blk[t.tag].exists(bb) && spm_b_blk[t.tag][bb] == longint'(n0 / 32), $sformatf(
-              "tile %0d of job %0d reads the wrong B block", t.id, t.job));
+        if (j_op[t.job] == 1)
+          check(spm_a_m0[t.tag].exists(ab
+                ) && spm_a_m0[t.tag][ab] == longint'(cmd_tile[MLD_TC_M0_LSB+:16]), $sformatf(
+                "tile %0d of job %0d reads the wrong A rows", t.id, t.job));
+        if (j_op[t.job] < 4)
+          check(spm_b_blk[t.tag].exists(bb) && spm_b_blk[t.tag][bb] == longint'(n0 / 32), $sformatf(
+                "tile %0d of job %0d reads the wrong B block", t.id, t.job));
         if ((n0 % 32) + nc > 32)
           check(spm_b_blk[t.tag].exists(bb2) && spm_b_blk[t.tag][bb2] == longint'(n0 / 32 + 1),
                 $sformatf("tile %0d of job %0d reads the wrong second B block", t.id, t.job));
@@ -401,6 +450,67 @@ module mld_cmd_tb;
       tiles.push_back(t);
     end
   end
+
+  // Compare a tile with the generator's plan and check its bands and residual rows
+  task automatic check_tile_plan(inout tile_t t);
+    automatic int op = j_op[t.job];
+    automatic int opk = int'(cmd_tile[MLD_TC_OPK_LSB+:MLD_TC_OPK_W]);
+    automatic int iy0 = int'($signed(cmd_tile[MLD_TC_IY0_LSB+:MLD_TC_IY0_W]));
+    automatic int iylo = int'(cmd_tile[MLD_TC_IYLO_LSB+:MLD_TC_IYLO_W]);
+    automatic int mrows = int'(cmd_tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W]);
+    automatic int ncols = int'(cmd_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W]);
+    automatic exp_tile_t e;
+    if (!j_planned[t.job]) return;
+    check(exp_tiles[t.job].size() > 0, $sformatf("job %0d issued more tiles than planned", t.job));
+    if (exp_tiles[t.job].size() == 0) return;
+    e = exp_tiles[t.job].pop_front();
+    t.want = e;
+    check(opk == (op <= 3 ? op - 1 : 3), $sformatf("job %0d tile kind %0d", t.job, opk));
+    check(t.m0 == e.m0 && mrows == e.mrows && t.n0 == e.n0 && ncols == e.ncols, $sformatf(
+          "job %0d tile %0d covers rows %0d+%0d columns %0d+%0d, expected %0d+%0d and %0d+%0d", t.job,
+          t.id, t.m0, mrows, t.n0, ncols, e.m0, e.mrows, e.n0, e.ncols));
+    if (op != 1) begin
+      check(iy0 == e.iy0 && iylo == e.iylo, $sformatf(
+            "job %0d tile %0d input rows from %0d (band %0d), expected %0d (%0d)", t.job, t.id, iy0, iylo,
+            e.iy0, e.iylo));
+      check_bands(t, "issue");
+      if (t.id == 0)
+        check(cmd_ccfg[t.tag*MLD_CCFG_W+:MLD_CCFG_W] == exp_ccfg[t.job], $sformatf(
+              "job %0d window geometry 0x%0x, expected 0x%0x", t.job,
+              cmd_ccfg[t.tag*MLD_CCFG_W+:MLD_CCFG_W], exp_ccfg[t.job]));
+    end
+    if (j_flags[t.job][6]) begin
+      automatic longint rofs = longint'(cmd_vcfg[t.tag*MLD_VCFG_W+MLD_VC_ROFS_LSB+:MLD_SPA_W]);
+      automatic longint ra = longint'(t.sbase) + rofs;
+      check(cmd_vcfg[t.tag*MLD_VCFG_W+MLD_VC_RES] == 1'b1, $sformatf("job %0d residual flag clear", t.job));
+      check(res_done[t.tag].exists(ra) && res_done[t.tag][ra], $sformatf(
+            "job %0d tile %0d issued before its residual rows arrived", t.job, t.id));
+      res_done[t.tag][ra] = 0;
+    end
+  endtask
+
+  // The bands of a window tile hold the input rows it reads
+  task automatic check_bands(input tile_t t, input string when);
+    automatic int groups = j_op[t.job] == 2 ? j_afull[t.job] : 1;
+    for (int g = 0; g < groups; g++) begin
+      automatic longint sa = t.abase + g * t.astr;
+      automatic longint want = t.want.amem + g * t.want.plane;
+      check(band_mem[t.tag].exists(sa) && band_mem[t.tag][sa] == want, $sformatf(
+            "job %0d tile %0d at %s: band %0d at 0x%0x holds 0x%0x, expected 0x%0x", t.job, t.id, when, g, sa,
+            band_mem[t.tag].exists(sa) ? band_mem[t.tag][sa] : -1, want));
+    end
+  endtask
+
+  // A tile's operands stay in the scratchpad until it is released
+  task automatic check_resident(input tile_t t);
+    if (j_op[t.job] == 1)
+      check(spm_a_m0[t.tag].exists(t.abase) && spm_a_m0[t.tag][t.abase] == longint'(t.m0), $sformatf(
+            "A rows of tile %0d of job %0d overwritten before its release", t.id, t.job));
+    else if (j_planned[t.job]) check_bands(t, "release");
+    if (j_op[t.job] < 4)
+      check(spm_b_blk[t.tag].exists(t.bbase) && spm_b_blk[t.tag][t.bbase] == longint'(t.n0 / 32),
+            $sformatf("B block of tile %0d of job %0d overwritten before its release", t.id, t.job));
+  endtask
 
   task automatic fork_poison(input bit tag);
     fork
@@ -460,6 +570,7 @@ module mld_cmd_tb;
     int due;
     bit [7:0] err;
     longint addr;
+    longint sb;
   } xf_t;
   xf_t xfs[$];
   int exp_beats[$];
@@ -516,11 +627,13 @@ module mld_cmd_tb;
       x.due = cyc + $urandom_range(5, 60);
       x.err = 0;
       x.addr = mb;
+      x.sb = longint'(cmd_xf[MLD_XF_SBASE_LSB+:MLD_SPA_W]);
       job = job_of_tag(x.tag);
       check(
           mb >= longint'(cmd_win_base[x.tag*AW+:AW]) && mb + run <= longint'(cmd_win_limit[x.tag*AW+:AW]),
           $sformatf("transfer of job %0d outside its window", job));
-      if (!x.dir && first_kinds[job].size() < 3) first_kinds[job].push_back(int'(x.id[5:4]));
+      if (!x.dir && first_kinds[job].size() < 3 && !(x.id[5:4] == MLD_XK_PARAM && x.id[1:0] != 2'd0))
+        first_kinds[job].push_back(int'(x.id[5:4]));
       // Note which block of A or B each buffer receives
       if (!x.dir) begin
         automatic longint sb = longint'(cmd_xf[MLD_XF_SBASE_LSB+:MLD_SPA_W]);
@@ -530,8 +643,33 @@ module mld_cmd_tb;
           automatic longint off = mb - j_b[job];
           spm_b_blk[x.tag][sb-((off%blk_bytes)/slice_bytes)*slice_bytes] = off / blk_bytes;
         end
-        if (x.id[5:4] == MLD_XK_A && (mb - j_a[job]) < longint'(j_m[job]) * 32 * j_ea[job])
+        if (x.id[5:4] == MLD_XK_A && j_op[job] == 1 && (mb - j_a[job]) < longint'(j_m[job]) * 32 * j_ea[job])
           spm_a_m0[x.tag][sb] = (mb - j_a[job]) / (32 * j_ea[job]);
+        // Window bands and residual rows against the generator's list
+        if (x.id[5:4] == MLD_XK_A && j_op[job] != 1) begin
+          automatic longint bytes = longint'(run) * cnt0 * longint'(cmd_xf[MLD_XF_CNT1_LSB+:16]);
+          band_mem[x.tag][sb] = mb;
+          if (j_planned[job]) begin
+            check(exp_bands[job].size() > 0, $sformatf("job %0d loads more bands than planned", job));
+            if (exp_bands[job].size() > 0) begin
+              automatic exp_xf_t e = exp_bands[job].pop_front();
+              check(mb == e.mem && bytes == e.bytes, $sformatf(
+                    "job %0d band load of 0x%0x bytes from 0x%0x, expected 0x%0x from 0x%0x", job, bytes,
+                    mb, e.bytes, e.mem));
+            end
+          end
+        end
+        if (x.id[5:4] == MLD_XK_PARAM && x.id[1:0] != 2'd0) begin
+          check(j_flags[job][6] && exp_res[job].size() > 0, $sformatf(
+                "job %0d loads residual rows it should not", job));
+          if (exp_res[job].size() > 0) begin
+            automatic exp_xf_t e = exp_res[job].pop_front();
+            check(mb == e.mem && longint'(run) * cnt0 == e.bytes, $sformatf(
+                  "job %0d residual load of 0x%0x bytes from 0x%0x, expected 0x%0x from 0x%0x", job,
+                  run * cnt0, mb, e.bytes, e.mem));
+          end
+          if (x.id[1:0] == 2'd1) res_done[x.tag][sb] = 0;
+        end
       end
       if (x.dir && stores_seen[job] == 0 && dumps_seen[job] == 0) begin
         if (j_inj[job] == 4) x.err = MLD_ERR_WR_SLV;
@@ -609,6 +747,8 @@ module mld_cmd_tb;
           dma_xf_done_dir = xfs[i].dir;
           dma_xf_done_err = xfs[i].err;
           dma_xf_done_addr = xfs[i].addr[AW-1:0];
+          if (!xfs[i].dir && xfs[i].id[5:4] == MLD_XK_PARAM && xfs[i].id[1:0] == 2'd1)
+            res_done[xfs[i].tag][xfs[i].sb] = 1;
           xfs.delete(i);
           break;
         end
@@ -635,6 +775,37 @@ module mld_cmd_tb;
     end
   end
 
+  // Read the planned tiles, bands and residual loads of one job
+  task automatic read_plan(input string case_dir, input int idx);
+    int fd, n;
+    string kind;
+    fd = $fopen($sformatf("%s/plan_%0d.txt", case_dir, idx), "r");
+    if (fd == 0) $fatal(1, "missing plan of job %0d", idx);
+    forever begin
+      n = $fscanf(fd, "%s", kind);
+      if (n != 1 || kind == "E") break;
+      if (kind == "C") n = $fscanf(fd, "%h", exp_ccfg[idx]);
+      else if (kind == "T") begin
+        exp_tile_t t;
+        n = $fscanf(fd, "%d %d %d %d %d %d %h %h", t.m0, t.mrows, t.n0, t.ncols, t.iy0, t.iylo, t.amem,
+                    t.plane);
+        exp_tiles[idx].push_back(t);
+      end else begin
+        exp_xf_t x;
+        n = $fscanf(fd, "%h %h", x.mem, x.bytes);
+        if (kind == "A") exp_bands[idx].push_back(x);
+        else exp_res[idx].push_back(x);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // The tile record reads zero from reset until the first tile
+  always @(posedge clk) begin
+    if (rst_n && cmd_tile_valid) tile_seen <= 1;
+    if (rst_n && !tile_seen && !cmd_tile_valid && cmd_tile != '0) tile_nonzero++;
+  end
+
   // Load the cases
   initial begin
     int fd, idx, n;
@@ -652,7 +823,7 @@ module mld_cmd_tb;
     for (int i = 0; i < njobs; i++) begin
       n = $fscanf(
           fd,
-          "%d %h %d %d %d %d %d %h %h %d %h %h %d %d %d %h %h %d %d",
+          "%d %h %d %d %d %d %d %h %h %d %h %h %d %d %d %h %h %d %d %d %d %d %d",
           idx,
           j_code[i],
           j_m[i],
@@ -671,8 +842,13 @@ module mld_cmd_tb;
           j_a[i],
           j_b[i],
           j_ea[i],
-          j_eb[i]
+          j_eb[i],
+          j_op[i],
+          j_afull[i],
+          j_bfull[i],
+          j_planned[i]
       );
+      if (j_planned[i]) read_plan(case_dir, i);
     end
     $fclose(fd);
   end
@@ -816,6 +992,8 @@ module mld_cmd_tb;
     repeat (20) @(posedge clk);
     rd_expect(MLD_REG_CNT_ECC, 32'(n_ecc), MLD_RESP_OKAY);
 
+    check(tile_seen && tile_nonzero == 0, $sformatf(
+          "tile record not zero for %0d cycles before the first tile", tile_nonzero));
     $display("[tb] %0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
