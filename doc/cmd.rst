@@ -3,8 +3,8 @@ Command unit
 
 mld_cmd is the part of the engine that software talks to. It holds the
 AXI4-Lite registers, fetches descriptors from the ring, checks each one, and
-plans a valid GEMM job as a sequence of loads, tiles and stores for mld_dma
-and mld_rcv. When the last store of a job has been acknowledged it writes the
+plans a valid job (GEMM, convolution, depthwise convolution or pooling) as a
+sequence of loads, tiles and stores for mld_dma and mld_rcv. When the last store of a job has been acknowledged it writes the
 job's status record and advances ``RING_TAIL``. The register map, descriptor,
 status record and error codes are those of the interface specification. This
 page describes how the unit behaves inside those rules and gives the limits
@@ -26,10 +26,20 @@ Structure
      - descriptor request, beat capture, CRC-32 at 32 bits per cycle
    * - ``mld_cmd_val``
      - validator, tile height search, extents on a pipelined multiplier
+   * - ``mld_cmd_div``
+     - serial divider of the validator (output size, M-tiles of a window job)
    * - ``mld_cmd_job``
      - job state machine: ring order, tags, barrier, aborts, watchdog, status records
    * - ``mld_cmd_plan``
-     - planner state machine: scratchpad regions, loads, tiles, releases, stores
+     - planner: connects the four planner modules below
+   * - ``mld_cmd_plan_region``
+     - planner state machine, scratchpad regions, job constants, ``cmd_vcfg`` and ``cmd_ccfg``
+   * - ``mld_cmd_plan_load``
+     - A, band, B and parameter loads, buffer readiness, ``cmd_a_slices`` and ``cmd_b_slices``
+   * - ``mld_cmd_plan_issue``
+     - tile order and tile records
+   * - ``mld_cmd_plan_store``
+     - staging entries, residual loads, releases, stores, the transfer port and write announcements
    * - ``mld_cmd_chk_bind.sv``
      - bound SVA checkers (not synthesized)
 
@@ -101,24 +111,40 @@ The K and N limits follow from the region plan below with a tile height of
 with the dump flag must also fit with its dump records at some tile height,
 or it fails with LIMIT.
 
+Window jobs (doc/conv.rst) reuse these limits. A convolution's
+``K = KH * KW * ceil(C/32) * 32`` must meet the K rule, and ``CO`` the N
+rule. The other window limits and the order of the checks are those of
+doc/conv.rst.
+
 Other rules that the validator applies:
 
-* Only opcode 0x01 (GEMM) is accepted.
+* Opcodes 0x01 to 0x05 are accepted. Words 22 to 25 must be zero for GEMM,
+  and words 1 and 2 for a window job. ``CO`` must be zero unless the job is
+  a convolution, and the B address must be zero for pooling. These fail
+  with RESERVED.
 * INT8 operands pair only with INT8 and give INT8 or raw INT32 output. FP
   operands give FP8, BF16 or raw FP32 output. Output formats 6 and 7 are
   undefined.
 * The clip flag is allowed only with INT8 output, ReLU only with an output
-  that is not raw, and the dump flag only with check rows on.
+  that is not raw, and the dump flag only with check rows on. Depthwise
+  convolution and pooling tiles never pass through mld_chk, so these jobs
+  must not have the dump flag (FLAGS).
 * The A, B, C and status addresses, the parameter address unless the output
-  is raw, and the dump address when the dump flag is set must be 32-byte
+  is raw or the job is pooling, the dump address when the dump flag is set
+  and the residual address when the residual flag is set must be 32-byte
   aligned. The window bounds need no alignment.
-* Every region must lie in ``[window base, window limit)``. The extents are
-  ``ceil(K/32) * M * 32 * esize(A)`` for A, ``ceil(N/32) * K * 32 * esize(B)``
-  for B, ``ceil(N/32) * M * 32 * obytes`` for C, ``ceil(N/32) * 384`` for the
-  parameters (not checked for raw output), 32 bytes for the status record and
-  the dump extent given below.
+* Every region must lie in ``[window base, window limit)``. For GEMM the
+  extents are ``ceil(K/32) * M * 32 * esize(A)`` for A,
+  ``ceil(N/32) * K * 32 * esize(B)`` for B, ``ceil(N/32) * M * 32 * obytes``
+  for C and for the residual tensor, ``ceil(N/32) * 384`` for the parameters
+  (not checked for raw output), 32 bytes for the status record and the dump
+  extent given below. Window jobs use the layouts of doc/conv.rst. Pooling
+  has no B and no parameter region.
 * When the fetch returns an error response, the job ends with FETCH and the
   other checks are skipped, because the descriptor was not received.
+
+The validator computes ``OH`` and ``OW`` with a serial divider of one bit per
+cycle. A window descriptor takes about 170 cycles to check.
 
 Regions and tile height
 -----------------------
@@ -147,9 +173,60 @@ before two and two at each height. You need this rule to find the dump
 layout. The 256 x 256 x 256 INT8 job gets ``M_t = 256`` with three B and four
 staging buffers.
 
+With the residual flag every staging buffer is larger by
+``2 * M_t * 32 * obytes``. The residual image sits right after the two
+output images (``ROFS`` in ``cmd_vcfg``) and the dump record after it.
+
 The A buffer of an M-tile stays resident across all its N-stripes. B is
 loaded per 32-column block, and a stripe refers to one block, or two when it
 crosses a block boundary. B blocks are loaded again for every M-tile.
+
+Window jobs
+~~~~~~~~~~~
+
+A window job is planned in tiles of ``R`` whole output rows, so that
+``M_t = R * OW`` is at most 256. Its regions are placed in the same order as
+a GEMM job's:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Convolution
+     - Depthwise convolution
+     - Pooling
+   * - parameters
+     - ``ceil(CO/32) * 384``
+     - ``ceil(C/32) * 384``
+     - none
+   * - B buffers (3 or 2)
+     - ``K * 32 * esize(B)``, one block of all K
+     - ``KH * KW * 32 * esize(B)``, one channel group
+     - none
+   * - A band buffers (2)
+     - ``ceil(C/32) * rows * W * 32 * esize(A)``
+     - ``rows * W * 32 * esize(A)``
+     - ``rows * W * 32 * esize(A)``
+   * - staging buffers (4 or 2)
+     - as GEMM with ``M_t = R * OW``
+     - as GEMM
+     - as GEMM
+
+Here ``rows = min(H, (R-1)*SH + (KH-1)*DH + 1)`` is the band height of a
+tile. The validator picks the largest ``R`` up to ``min(OH, 256/OW)`` for
+which the regions fit the half with two B and two staging buffers, and then
+uses three and four if those also fit at that ``R``. The search sets one bit
+of ``R`` at a time from bit 8 down, which finds the largest ``R`` because
+the footprint grows with ``R``. A job for which even ``R = 1`` does not fit
+fails with FOOTPRINT.
+
+A convolution runs as a GEMM with ``M = OH * OW``, ``N = CO`` and the ``K``
+above, and its B blocks are loaded exactly as a GEMM's. Depthwise and pooling
+jobs are planned as window tiles. For each M-tile, and for each channel
+group in it, the band of that group is loaded, then (depthwise only) the
+group's ``KH * KW`` weight rows, and then one tile per stripe of up to
+``DCOLS`` channels (``DCOLS-1`` with two committed columns) inside the
+group. A stripe never crosses a channel group.
 
 Loads, tiles and stores
 -----------------------
@@ -169,8 +246,8 @@ Every transfer carries the job tag, and its ID identifies the buffer:
      - B load
      - buffer in bits 3:2, sequence in bits 1:0
    * - 2
-     - parameter load
-     - 0
+     - parameter or residual load
+     - 0 for the parameter block; for residual rows the staging buffer in bits 3:2 and the image plus one in bits 1:0
    * - 3
      - store
      - staging buffer in bits 3:2, part in bits 1:0 (0 first image, 1 second image, 2 dump, 3 with bits 3:2 set marks a status write)
@@ -181,6 +258,21 @@ that A and B loads alternate. An A load covers one 32-element k-block of the
 M-tile's rows, and a B load covers one K-slice of ``ROWS`` rows of a block.
 At most four loads per buffer are outstanding. Completions may arrive in any
 order, and the readiness counts advance only in issue order.
+
+A window job loads its A operand as bands. A band transfer holds the input
+rows ``max(0, IY0)`` to ``min(H-1, IY0 + rows - 1)`` of one channel group,
+as runs of one input row (``W * 32 * esize(A)`` bytes) with ``CNT0`` rows.
+A row of 64 KiB or more is sent as ``CNT1`` rows of ``W`` one-pixel runs.
+Group ``g`` of a convolution band lands at ``ABASE + g * ASTR``, where
+``ASTR = rows * W * 32 * esize(A)``. Pooling loads no B block and no
+parameters, so its first load is the first band.
+
+With the residual flag the planner loads each tile's residual rows into the
+tile's staging buffer at ``SBASE + ROFS`` before it issues the tile. A load
+is one run of ``MROWS * 32 * obytes`` bytes from
+``R + ((N0 div 32) * M + M0) * 32 * obytes``, and a tile that spans two
+blocks has a second load for its second image. The residual load of the next
+tile starts as soon as its staging buffer is free.
 
 ``cmd_a_slices`` and ``cmd_b_slices`` count K-slices of ``ROWS`` rows. In
 the reduced build an A load adds four slices (fewer at the end of K). When a
@@ -196,6 +288,42 @@ is the distance between 32-element k-blocks in the A buffer (``M_t * 32 *
 esize``), ``BBASE2`` is the buffer of the next block and ``BOFF`` equals
 ``N0 mod 32``. With two committed columns in ``rcv_fmap`` at the start of
 planning, stripes are ``DCOLS-1`` columns wide for the whole job.
+
+For window jobs ``cmd_a_slices`` counts the channel groups of the band that
+have arrived, and a depthwise job's B buffer reads 1 once its weight rows
+are in. The record fields of a window tile are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Convolution
+     - Depthwise convolution and pooling
+   * - ``OPK``
+     - ``MLD_OPK_CONV``
+     - ``MLD_OPK_DW`` or ``MLD_OPK_POOL``
+   * - ``MROWS``, ``M0``
+     - ``R_t * OW`` and ``oy0 * OW``, with ``R_t`` the tile's output rows
+     - same
+   * - ``IY0``, ``IYLO``
+     - ``oy0*SH - PT`` and ``max(0, IY0)``
+     - same
+   * - ``ABASE``, ``ASTR``
+     - band buffer and the distance between its channel groups
+     - band buffer of the tile's group, ``ASTR`` as for convolution
+   * - ``KLEN``
+     - ``K``
+     - ``KH * KW``
+   * - ``N0``, ``NCOLS``
+     - as GEMM over ``CO``
+     - channels of the stripe inside one group
+   * - ``BBASE``
+     - B block as GEMM
+     - weight rows of the group (depthwise), unused for pooling
+
+``cmd_ccfg`` carries the window geometry of each tag from the start of
+planning until the tag's next job. ``cmd_tile`` and ``cmd_xf`` read zero from
+reset until the first tile and the first transfer.
 
 On release the tile's store is queued. Each image is one transfer of
 ``MROWS`` runs of ``32 * obytes`` bytes, with a strobe pattern that selects

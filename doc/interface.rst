@@ -263,7 +263,7 @@ polynomial, reflected, initial value and final XOR 0xFFFFFFFF) of bytes 0 to
      - Field
    * - 0
      - 7:0
-     - opcode: 0x01 GEMM
+     - opcode: 0x01 GEMM, 0x02 convolution, 0x03 depthwise convolution, 0x04 max pooling, 0x05 average pooling
    * - 0
      - 9:8, 11:10
      - format of A and of B: 0 INT8, 1 FP8 E4M3, 2 FP8 E5M2, 3 BF16
@@ -288,12 +288,15 @@ polynomial, reflected, initial value and final XOR 0xFFFFFFFF) of bytes 0 to
    * - 0
      - 21
      - clip to ``[CLIP_LO, CLIP_HI]`` (INT8 output)
+   * - 0
+     - 22
+     - residual add from the residual address (GEMM, convolution and depthwise convolution)
    * - 1
      - 15:0, 31:16
-     - M, N
+     - M, N (GEMM only, zero otherwise)
    * - 2
      - 15:0
-     - K
+     - K (GEMM only, zero otherwise)
    * - 3
      - 31:0
      - watchdog budget in cycles, 0 for ``WDOG_DEFAULT``
@@ -327,7 +330,22 @@ polynomial, reflected, initial value and final XOR 0xFFFFFFFF) of bytes 0 to
    * - 21
      - 31:0
      - job cookie, copied into the status record
-   * - 22 to 30
+   * - 22
+     - 15:0, 31:16
+     - input height ``H``, input width ``W`` (window operations)
+   * - 23
+     - 15:0, 31:16
+     - input channels ``C``, output channels ``CO`` (``CO`` for convolution only)
+   * - 24
+     - 3:0, 7:4, 11:8, 15:12, 19:16, 23:20
+     - kernel ``KH``, ``KW``, stride ``SH``, ``SW``, dilation ``DH``, ``DW``
+   * - 25
+     - 7:0, 15:8, 23:16, 31:24
+     - padding top, bottom, left, right
+   * - 26, 27
+     - 
+     - residual address, used with the residual flag
+   * - 28 to 30
      - 
      - reserved
    * - 31
@@ -336,7 +354,9 @@ polynomial, reflected, initial value and final XOR 0xFFFFFFFF) of bytes 0 to
 
 Tensors use the native layouts, with elements of 1 byte (INT8, FP8) or 2
 bytes (BF16). A is ``[ceil(K/32)][M][32]``, B is ``[ceil(N/32)][K][32]`` and
-C is ``[ceil(N/32)][M][32]`` in the output format (4 bytes for raw). Padding
+C is ``[ceil(N/32)][M][32]`` in the output format (4 bytes for raw). The
+window operations, their layouts and their rules are given in doc/conv.rst.
+The residual tensor has the layout and format of C. Padding
 elements in memory are never read into a result. The parameter block holds,
 for each group of 32 output channels, three vectors of 32 words: bias
 (INT32, or FP32 for FP), multiplier (INT32) or scale (FP32), and shift
@@ -393,7 +413,7 @@ Error codes
      - a flag is set that the opcode or format does not allow
    * - 0x05
      - ZERO
-     - M, N or K is zero
+     - M, N or K is zero, or ``H``, ``W``, ``C`` or a convolution's ``CO`` is zero
    * - 0x06
      - LIMIT
      - a size exceeds the limits of the planner (cmd.rst, Limits)
@@ -409,6 +429,21 @@ Error codes
    * - 0x0A
      - FETCH
      - the descriptor fetch got SLVERR or DECERR
+   * - 0x0B
+     - KERNEL
+     - a kernel size is zero or above the operation's limit
+   * - 0x0C
+     - STRIDE
+     - a stride is zero or above 7
+   * - 0x0D
+     - DILATION
+     - a dilation is zero or above 7
+   * - 0x0E
+     - PADDING
+     - a padding is above 7, or the padded input is smaller than the dilated kernel
+   * - 0x0F
+     - FOOTPRINT
+     - a window job does not fit its half of the scratchpad even with tiles of one output row
    * - 0x10, 0x11
      - RD_SLVERR, RD_DECERR
      - a read of the job got SLVERR or DECERR
@@ -431,8 +466,11 @@ Error codes
      - FATAL
      - the engine raised a fatal error while the job ran
 
-When several checks fail, the lowest code is reported. The error address is
-the descriptor address for codes 0x01 to 0x0A, the address of the failing
+When several checks fail, the code of the earliest check is reported. The
+checks run in the order CRC, OPCODE, FORMAT, FLAGS, ZERO, KERNEL, STRIDE,
+DILATION, PADDING, LIMIT, FOOTPRINT, ALIGN, WINDOW and RESERVED, so for a
+GEMM descriptor this is the lowest code. The error address is the descriptor
+address for codes 0x01 to 0x0F, the address of the failing
 beat's burst for codes 0x10 to 0x14, and the scratchpad byte address for
 0x20.
 

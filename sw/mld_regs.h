@@ -112,7 +112,13 @@
 #define MLD_DW_WIN_LIMIT_HI     19
 #define MLD_DW_QUANT            20
 #define MLD_DW_COOKIE           21
-#define MLD_DW_RSV_FIRST        22
+#define MLD_DW_IMAP             22
+#define MLD_DW_CHAN             23
+#define MLD_DW_KERNEL           24
+#define MLD_DW_PAD              25
+#define MLD_DW_RES_LO           26
+#define MLD_DW_RES_HI           27
+#define MLD_DW_RSV_FIRST        28
 #define MLD_DW_RSV_LAST         30
 #define MLD_DW_CRC              31
 
@@ -131,9 +137,14 @@
 #define MLD_D0_DUMP             0x00080000u
 #define MLD_D0_RELU             0x00100000u
 #define MLD_D0_CLIP             0x00200000u
-#define MLD_D0_RSV_MASK         0xFFC08000u
+#define MLD_D0_RES              0x00400000u
+#define MLD_D0_RSV_MASK         0xFF808000u
 
 #define MLD_OP_GEMM             0x01u
+#define MLD_OP_CONV             0x02u
+#define MLD_OP_DWCONV           0x03u
+#define MLD_OP_MAXPOOL          0x04u
+#define MLD_OP_AVGPOOL          0x05u
 
 #define MLD_FMT_INT8            0u
 #define MLD_FMT_E4M3            1u
@@ -153,6 +164,36 @@
 #define MLD_D1_N_SHIFT          16
 #define MLD_D1_N_MASK           0xFFFF0000u
 #define MLD_D2_K_MASK           0x0000FFFFu
+
+/* Window geometry, words 22 to 25 */
+#define MLD_D22_H_SHIFT         0
+#define MLD_D22_H_MASK          0x0000FFFFu
+#define MLD_D22_W_SHIFT         16
+#define MLD_D22_W_MASK          0xFFFF0000u
+#define MLD_D23_C_SHIFT         0
+#define MLD_D23_C_MASK          0x0000FFFFu
+#define MLD_D23_CO_SHIFT        16
+#define MLD_D23_CO_MASK         0xFFFF0000u
+#define MLD_D24_KH_SHIFT        0
+#define MLD_D24_KH_MASK         0x0000000Fu
+#define MLD_D24_KW_SHIFT        4
+#define MLD_D24_KW_MASK         0x000000F0u
+#define MLD_D24_SH_SHIFT        8
+#define MLD_D24_SH_MASK         0x00000F00u
+#define MLD_D24_SW_SHIFT        12
+#define MLD_D24_SW_MASK         0x0000F000u
+#define MLD_D24_DH_SHIFT        16
+#define MLD_D24_DH_MASK         0x000F0000u
+#define MLD_D24_DW_SHIFT        20
+#define MLD_D24_DW_MASK         0x00F00000u
+#define MLD_D25_PT_SHIFT        0
+#define MLD_D25_PT_MASK         0x000000FFu
+#define MLD_D25_PB_SHIFT        8
+#define MLD_D25_PB_MASK         0x0000FF00u
+#define MLD_D25_PL_SHIFT        16
+#define MLD_D25_PL_MASK         0x00FF0000u
+#define MLD_D25_PR_SHIFT        24
+#define MLD_D25_PR_MASK         0xFF000000u
 
 /* Address high words hold bits 39:32 */
 #define MLD_DADDR_HI_MASK       0x000000FFu
@@ -196,6 +237,11 @@
 #define MLD_ERR_WINDOW          0x08u
 #define MLD_ERR_RESERVED        0x09u
 #define MLD_ERR_FETCH           0x0Au
+#define MLD_ERR_KERNEL          0x0Bu
+#define MLD_ERR_STRIDE          0x0Cu
+#define MLD_ERR_DILATION        0x0Du
+#define MLD_ERR_PADDING         0x0Eu
+#define MLD_ERR_FOOTPRINT       0x0Fu
 #define MLD_ERR_RD_SLVERR       0x10u
 #define MLD_ERR_RD_DECERR       0x11u
 #define MLD_ERR_WR_SLVERR       0x12u

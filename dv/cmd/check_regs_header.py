@@ -62,11 +62,53 @@ for code, name, _desc in codes:
             fail("%s is %s in the header, 0x%02x in the specification" % (key, hdefs.get(key), v))
 print("[regs] %d error codes compared" % count)
 
+print("[regs] error codes of the header and the RTL")
+vcodes = {m.group(1): int(m.group(2), 16) for m in
+          re.finditer(r"localparam \[7:0\] (MLD_ERR_\w+)\s*= 8'h([0-9A-Fa-f]+);", open("rtl/include/mld_defs.vh").read())}
+for key, v in vcodes.items():
+    hkey = key.replace("RD_SLV", "RD_SLVERR").replace("RD_DEC", "RD_DECERR").replace("WR_SLV", "WR_SLVERR")
+    hkey = hkey.replace("WR_DEC", "WR_DECERR")
+    if hdefs.get(hkey) != v:
+        fail("%s is 0x%02x in the RTL, %s in the header" % (key, v, hdefs.get(hkey)))
+print("[regs] %d RTL error codes compared" % len(vcodes))
+
+print("[regs] opcodes and descriptor words")
+ops = rst_rows(spec, "Descriptor\n----------")
+opcode_row = [r for r in ops if r[0] == "0" and r[1] == "7:0"]
+if len(opcode_row) != 1:
+    fail("no opcode row in the descriptor table")
+else:
+    named = dict((int(v, 16), n.strip()) for v, n in re.findall(r"(0x[0-9A-Fa-f]+) ([A-Za-z ]+?)(?:,|$)", opcode_row[0][2]))
+    hnames = {"GEMM": "GEMM", "convolution": "CONV", "depthwise convolution": "DWCONV", "max pooling": "MAXPOOL",
+              "average pooling": "AVGPOOL"}
+    vops = {m.group(1): int(m.group(2), 16) for m in
+            re.finditer(r"localparam \[7:0\] MLD_OP_(\w+)\s*= 8'h([0-9A-Fa-f]+);", vh)}
+    rtl_name = {"DWCONV": "DW"}
+    for v, n in named.items():
+        key = hnames.get(n)
+        if key is None or hdefs.get("MLD_OP_" + key) != v:
+            fail("opcode 0x%02x (%s) differs in the header" % (v, n))
+        elif vops.get(rtl_name.get(key, key)) != v:
+            fail("opcode 0x%02x (%s) differs in the RTL" % (v, n))
+    if len(named) != 5:
+        fail("%d opcodes in the specification, expected 5" % len(named))
+    print("[regs] %d opcodes compared" % len(named))
+vwords = {m.group(1): int(m.group(2)) for m in re.finditer(r"localparam (MLD_DW_\w+)\s*= (\d+);", vh)}
+for rkey, hkey in (("MLD_DW_IMAP", "MLD_DW_IMAP"), ("MLD_DW_CHAN", "MLD_DW_CHAN"), ("MLD_DW_KERN", "MLD_DW_KERNEL"),
+                   ("MLD_DW_PAD", "MLD_DW_PAD"), ("MLD_DW_RES", "MLD_DW_RES_LO"), ("MLD_DW_RSV_FIRST", "MLD_DW_RSV_FIRST"),
+                   ("MLD_DW_RSV_LAST", "MLD_DW_RSV_LAST")):
+    if vwords.get(rkey) != hdefs.get(hkey):
+        fail("%s is %s in the RTL, %s is %s in the header" % (rkey, vwords.get(rkey), hkey, hdefs.get(hkey)))
+vmask = re.search(r"MLD_DF_RSV_MASK = 32'h([0-9A-Fa-f_]+);", vh)
+if not vmask or int(vmask.group(1).replace("_", ""), 16) != hdefs.get("MLD_D0_RSV_MASK"):
+    fail("word 0 reserved mask differs between the RTL and the header")
+
 print("[regs] fixed values and layouts")
 for key, want in (("MLD_ID_VALUE", 0x4D4C4430), ("MLD_VERSION_VALUE", 0x00010000),
                   ("MLD_WDOG_DEFAULT_RESET", 0x00100000), ("MLD_DESC_BYTES", 128), ("MLD_STATUS_BYTES", 32),
                   ("MLD_DW_CRC", 31), ("MLD_DW_COOKIE", 21), ("MLD_DW_WIN_LIMIT_LO", 18), ("MLD_D0_BARRIER", 1 << 17),
-                  ("MLD_D0_DUMP", 1 << 19), ("MLD_D0_CLIP", 1 << 21), ("MLD_S0_DONE", 1 << 8)):
+                  ("MLD_D0_DUMP", 1 << 19), ("MLD_D0_CLIP", 1 << 21), ("MLD_D0_RES", 1 << 22), ("MLD_S0_DONE", 1 << 8),
+                  ("MLD_DW_IMAP", 22), ("MLD_DW_KERNEL", 24), ("MLD_DW_RES_HI", 27), ("MLD_DW_RSV_FIRST", 28)):
     if hdefs.get(key) != want:
         fail("%s is %s, expected 0x%x" % (key, hdefs.get(key), want))
 

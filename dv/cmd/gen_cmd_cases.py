@@ -400,6 +400,21 @@ else:
 add(window(3, 24, 20, 70, kh=3, kw=3, pad=(1, 1, 1, 1)))
 add(window(4, 16, 16, 40, kh=2, kw=2, sh=2, sw=2, pad=(0, 0, 0, 0)))
 add(window(5, 15, 13, 33, kh=3, kw=3, sh=2, sw=2, pad=(1, 1, 1, 1), fa=1, fb=1, of=1))
+# Window jobs at the limits: the K and N limits of a convolution, 2048 channels, H of 4095 and OW of 256
+if FULL:
+    add(window(2, 5, 4, 288, co=32, kh=3, kw=3, pad=(1, 1, 1, 1)))
+else:
+    add(window(2, 5, 4, 64, co=32, kh=2, kw=2, pad=(1, 0, 1, 0)))
+add(window(2, 2, 2, 32, co=NMAX, kh=1, kw=1, pad=(0, 0, 0, 0)))
+add(window(3, 2, 2, 2048, kh=1, kw=1, pad=(0, 0, 0, 0)))
+add(window(4, 4095, 1, 1, kh=1, kw=1, pad=(0, 0, 0, 0)))
+add(window(5, 2, 256, 32, kh=1, kw=1, pad=(0, 0, 0, 0)))
+add(gemm(16, 16, 16))
+# Window jobs that end with a read error and with poison, each followed by a good job
+add(window(2, 20, 12, 32, co=16, kh=2, kw=2, pad=(0, 0, 0, 0)), inject="rderr")
+add(window(3, 20, 12, 40, kh=2, kw=2, pad=(0, 0, 0, 0)))
+add(window(3, 30, 12, 40, kh=3, kw=3, pad=(1, 1, 1, 1)), inject="poison")
+add(window(4, 16, 16, 40, kh=2, kw=2, sh=2, sw=2, pad=(0, 0, 0, 0)))
 # Residual adds on a GEMM, a convolution and a depthwise convolution
 add(gemm(70, 45, 40, flags=1 << 22))
 add(window(2, 12, 10, 32, co=33, kh=2, kw=2, pad=(0, 1, 0, 1), flags=1 << 22))

@@ -291,7 +291,7 @@ module mld_cmd_tb;
             check(dumps_seen[idx] == j_tiles[idx], $sformatf(
                   "job %0d stored %0d dumps", idx, dumps_seen[idx]));
         end
-        if (j_code[idx] >= 1 && j_code[idx] <= 9)
+        if (j_code[idx] >= 1 && j_code[idx] <= 'h0F && j_code[idx] != 'h0A)
           check(d[127:64] == 64'(ring_base + idx * 128), $sformatf(
                 "job %0d error address 0x%0x", idx, d[127:64]));
         if (j_code[idx] == 8'h20)
@@ -491,7 +491,8 @@ module mld_cmd_tb;
 
   // The bands of a window tile hold the input rows it reads
   task automatic check_bands(input tile_t t, input string when);
-    automatic int groups = j_op[t.job] == 2 ? j_afull[t.job] : 1;
+    // A convolution tile may be issued once its first group has arrived
+    automatic int groups = (j_op[t.job] == 2 && when != "issue") ? j_afull[t.job] : 1;
     for (int g = 0; g < groups; g++) begin
       automatic longint sa = t.abase + g * t.astr;
       automatic longint want = t.want.amem + g * t.want.plane;

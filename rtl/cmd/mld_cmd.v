@@ -234,6 +234,7 @@ module mld_cmd (
   wire [1:0] plan_xf_hold;
   wire [1:0] plan_tile_hold;
   wire ann_full;
+  wire job_sts_claim;
   wire sts_tag;
   wire [1:0] plan_abort;
   wire [1:0] plan_clear;
@@ -397,6 +398,7 @@ module mld_cmd (
       .cmd_abort_tag(cmd_abort_tag),
       .dma_abort_done(dma_abort_done),
       .ann_full(ann_full),
+      .job_sts_claim(job_sts_claim),
       .sts_tag(sts_tag),
       .cmd_sts_req_valid(cmd_sts_req_valid),
       .dma_sts_req_ready(dma_sts_req_ready),
@@ -459,6 +461,7 @@ module mld_cmd (
       .rcv_rel_tag(rcv_rel_tag),
       .rcv_rel_id(rcv_rel_id),
       .sts_fire(cmd_sts_req_valid && dma_sts_req_ready),
+      .sts_hold(cmd_sts_req_valid || job_sts_claim),
       .sts_tag(sts_tag),
       .sts_done(dma_sts_done_valid),
       .abort_done(dma_abort_done),

@@ -45,6 +45,7 @@ module mld_cmd_job (
     cmd_abort_tag,
     dma_abort_done,
     ann_full,
+    job_sts_claim,
     sts_tag,
     cmd_sts_req_valid,
     dma_sts_req_ready,
@@ -121,6 +122,7 @@ module mld_cmd_job (
   output reg cmd_abort_tag;
   input dma_abort_done;
   input ann_full;
+  output job_sts_claim;
   output sts_tag;
   output reg cmd_sts_req_valid;
   input dma_sts_req_ready;
@@ -193,6 +195,10 @@ module mld_cmd_job (
   endgenerate
 
   assign cmd_job_state = {abort_busy, sts_wait, st[1], st[0]};
+
+  // Claim the write port for a status record; the planner holds new stores in this cycle
+  wire sts_turn = in_engine != 3'd0 && st[rtag] == MLD_JS_END && !sts_wait && !ann_full;
+  assign job_sts_claim = sts_turn && rrec[MLD_JR_STSOK];
 
   // Check ring geometry
   wire size_pow2 = reg_ring_size >= 16'd2 && reg_ring_size <= 16'd32768 &&
@@ -414,7 +420,7 @@ module mld_cmd_job (
       cnt_ecc[cnt_tag] <= cnt_ecc[cnt_tag] + {24'd0, ecc_count};
 
       // Write status records and advance the tail strictly in ring order
-      if (in_engine != 3'd0 && st[rtag] == MLD_JS_END && !sts_wait && !ann_full) begin
+      if (sts_turn) begin
         if (rrec[MLD_JR_STSOK]) begin
           st[rtag] <= MLD_JS_STATUS;
           cmd_sts_req_valid <= 1'b1;

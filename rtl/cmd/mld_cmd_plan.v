@@ -35,6 +35,7 @@ module mld_cmd_plan (
     rcv_rel_tag,
     rcv_rel_id,
     sts_fire,
+    sts_hold,
     sts_tag,
     sts_done,
     abort_done,
@@ -94,6 +95,7 @@ module mld_cmd_plan (
   input rcv_rel_tag;
   input [MLD_TC_ID_W-1:0] rcv_rel_id;
   input sts_fire;
+  input sts_hold;
   input sts_tag;
   input sts_done;
   input abort_done;
@@ -472,6 +474,7 @@ module mld_cmd_plan (
       .rel_dec_bnext(rel_dec_bnext),
       .rel_dec_span(rel_dec_span),
       .sts_fire(sts_fire),
+      .sts_hold(sts_hold),
       .sts_tag(sts_tag),
       .sts_done(sts_done),
       .abort_done(abort_done),

@@ -49,6 +49,7 @@ module mld_cmd_plan_store (
     rel_dec_bnext,
     rel_dec_span,
     sts_fire,
+    sts_hold,
     sts_tag,
     sts_done,
     abort_done,
@@ -121,6 +122,7 @@ module mld_cmd_plan_store (
   output [2:0] rel_dec_bnext;
   output rel_dec_span;
   input sts_fire;
+  input sts_hold;
   input sts_tag;
   input sts_done;
   input abort_done;
@@ -268,7 +270,7 @@ module mld_cmd_plan_store (
 
   // Share the transfer port: stores, then residual rows, then loads
   wire xf_free = !cmd_xf_valid || dma_xf_ready;
-  wire go_store = xf_free && st_hit && ann_open < 4'd7;
+  wire go_store = xf_free && st_hit && ann_open < 4'd7 && !sts_hold;
   wire go_res = xf_free && !st_hit && res_hit;
   assign ld_take = xf_free && !st_hit && !res_hit;
   wire go_load = ld_take && ld_valid;
