@@ -107,9 +107,9 @@ for BF16).
      - 1 to 65535
 
 The K and N limits follow from the region plan below with a tile height of
-8, two B buffers and two staging buffers of the widest output format. A job
-with the dump flag must also fit with its dump records at some tile height,
-or it fails with LIMIT.
+8, two B buffers and two staging buffers of the widest output format. A
+GEMM job with the dump or residual flag must also fit with its dump records
+and residual images at some tile height, or it fails with LIMIT.
 
 Window jobs (doc/conv.rst) reuse these limits. A convolution's
 ``K = KH * KW * ceil(C/32) * 32`` must meet the K rule, and ``CO`` the N
@@ -143,8 +143,9 @@ Other rules that the validator applies:
 * When the fetch returns an error response, the job ends with FETCH and the
   other checks are skipped, because the descriptor was not received.
 
-The validator computes ``OH`` and ``OW`` with a serial divider of one bit per
-cycle. A window descriptor takes about 170 cycles to check.
+The validator computes ``OH``, ``OW`` and the M-tile count of a window job
+with a serial divider of one bit per cycle, so a window descriptor takes
+longer to check than a GEMM descriptor.
 
 Regions and tile height
 -----------------------
@@ -430,15 +431,20 @@ Verification
 ------------
 
 The unit testbench (``dv/cmd``) drives the register port and models mld_dma
-and mld_rcv. A script builds a ring of 39 descriptors and the expected
-result of each from its own validator and zlib. The fake DMA completes
-transfers after a random latency and out of order, and the fake recovery
-unit releases a tile only when both its counts are full, in shuffled order,
-and drops an aborted job's tiles. The testbench checks every status record
-and its order, that every valid byte of C is written exactly once, that each
-tile points at the A rows and B blocks its buffers received, store after
-release, barriers, the first load order, the announced beat counts, the
-counters and the fatal stop. The bound checkers run in both unit tests.
+and mld_rcv. A script builds a ring of 100 descriptors and the expected
+result of each from its own validator and zlib, and for every job that is
+planned it writes the expected tiles, bands, residual loads and window
+geometry in planner order. The script's tile-row search tries every ``R``
+rather than one bit at a time. The fake DMA completes transfers after a
+random latency and out of order, and the fake recovery unit releases a tile
+only when both its counts are full, in shuffled order, and drops an aborted
+job's tiles. The testbench checks every status record and its order, that
+every valid byte of C is written exactly once, each tile record against the
+plan, that each tile points at the A rows, bands and B blocks its buffers
+received both at issue and at release, that residual rows arrive before their
+tile, store after release, barriers, the first load order, the announced beat
+counts, the counters, the zero tile record before the first tile and the
+fatal stop. The bound checkers run in both unit tests.
 
 .. list-table::
    :header-rows: 1
@@ -448,24 +454,10 @@ counters and the fatal stop. The bound checkers run in both unit tests.
      - Result
    * - ``cmd_unit``
      - full
-     - passes, 39 jobs including two at the limits, every error code except 0x11, 0x13 and 0x14, which take the path of 0x10 and 0x12
+     - passes, 100 jobs: GEMM, convolution, depthwise convolution and both poolings, residual adds, jobs at the limits, every error code except 0x11, 0x13 and 0x14, which take the path of 0x10 and 0x12
    * - ``cmd_unit_small``
      - reduced
-     - passes, the same ring
+     - passes, the same ring built for the reduced limits
    * - ``cmd_regs_header``
      - none
-     - passes, header and RTL offsets and error codes match the specification
-
-A generic Yosys synthesis of ``mld_cmd`` at the full size (``synth -flatten``,
-no cell library) gives these figures. They are a size guide, not an ASAP7
-result, and no timing was run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Measure
-     - Value
-   * - cells
-     - 37114
-   * - flip-flops
-     - 8263
+     - passes, header and RTL offsets, opcodes, descriptor words and error codes match the specification

@@ -1,6 +1,6 @@
 # Command unit
 
-CMD_SRCS := rtl/cmd/mld_cmd_regs.v rtl/cmd/mld_cmd_fetch.v rtl/cmd/mld_cmd_div.v rtl/cmd/mld_cmd_val.v rtl/cmd/mld_cmd_job.v \
+CMD_SRCS := rtl/cmd/mld_cmd_regs.v rtl/cmd/mld_cmd_fetch.v rtl/cmd/mld_cmd_div.v rtl/cmd/mld_cmd_val_dec.v rtl/cmd/mld_cmd_val.v rtl/cmd/mld_cmd_job.v \
             rtl/cmd/mld_cmd_plan_region.v rtl/cmd/mld_cmd_plan_load.v \
             rtl/cmd/mld_cmd_plan_issue.v rtl/cmd/mld_cmd_plan_store.v rtl/cmd/mld_cmd_plan.v rtl/cmd/mld_cmd.v
 CMD_TB   := rtl/cmd/mld_cmd_chk_bind.sv dv/cmd/mld_cmd_tb.sv

@@ -15,6 +15,7 @@ rtl/cmd/mld_cmd_plan_region.v
 rtl/cmd/mld_cmd_plan_store.v
 rtl/cmd/mld_cmd_regs.v
 rtl/cmd/mld_cmd_val.v
+rtl/cmd/mld_cmd_val_dec.v
 rtl/dma/mld_dma.v
 rtl/dma/mld_dma_agen.v
 rtl/dma/mld_dma_ar.v

@@ -196,10 +196,6 @@ module mld_cmd_job (
 
   assign cmd_job_state = {abort_busy, sts_wait, st[1], st[0]};
 
-  // Claim the write port for a status record; the planner holds new stores in this cycle
-  wire sts_turn = in_engine != 3'd0 && st[rtag] == MLD_JS_END && !sts_wait && !ann_full;
-  assign job_sts_claim = sts_turn && rrec[MLD_JR_STSOK];
-
   // Check ring geometry
   wire size_pow2 = reg_ring_size >= 16'd2 && reg_ring_size <= 16'd32768 &&
                    (reg_ring_size & (reg_ring_size - 16'd1)) == 16'd0;
@@ -257,6 +253,10 @@ module mld_cmd_job (
 
   // Assemble the oldest job's status record
   wire [MLD_JR_W-1:0] rrec = rec[rtag];
+
+  // Claim the write port for a status record; the planner holds new stores in this cycle
+  wire sts_turn = in_engine != 3'd0 && st[rtag] == MLD_JS_END && !sts_wait && !ann_full;
+  assign job_sts_claim = sts_turn && rrec[MLD_JR_STSOK];
   wire [255:0] sts_data = {
     cnt_ecc[rtag],
     cnt_dexc[rtag],
