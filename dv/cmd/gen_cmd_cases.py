@@ -47,8 +47,8 @@ def tile_height(m, n, k, fa, fb, of, dump, res=0):
             abuf = mt * kc * esize(fa)
             sbuf = 2 * mt * 32 * osize(of) * (2 if res else 1) + (DUMP if dump else 0)
             if p + nb * bbuf + 2 * abuf + ns * sbuf <= HALF:
-                return mt
-    return None
+                return mt, nb == 3
+    return None, False
 
 
 def window_geometry(w):
@@ -152,7 +152,8 @@ def expected_code(w, crc_ok):
     else:
         if m == 0 or n == 0 or k == 0:
             codes.append(0x05)
-        mt = tile_height(m, n, k, fa, fb, of, dump, res)
+        mt, wide = tile_height(m, n, k, fa, fb, of, dump, res)
+        fit = (None, wide)
         if cdiv(k, 32) * 32 * emax > KMAX or n > NMAX or mt is None:
             codes.append(0x06)
     noparam = raw or pool
@@ -186,7 +187,7 @@ def expected_code(w, crc_ok):
         codes.append(0x09)
     order = [0x01, 0x02, 0x03, 0x04, 0x05, 0x0B, 0x0C, 0x0D, 0x0E, 0x06, 0x0F, 0x07, 0x08, 0x09]
     code = min(codes, key=order.index) if codes else 0
-    return code, mt, (fit if win else None)
+    return code, mt, fit
 
 
 next_free = WIN_BASE
@@ -241,6 +242,12 @@ def plan(w, mt, fit, width):
                 resid.append((base, mrows * 32 * ob))
                 if n0 % 32 + nc > 32:
                     resid.append((base + m * 32 * ob, mrows * 32 * ob))
+    # B blocks stay for the whole job when each has its own buffer, except for window tiles
+    k = w[2] & 0xFFFF if op == 1 else (g["kh"] * g["kw"] * g["cg"] * 32 if op == 2 else g["kh"] * g["kw"])
+    nblk = cdiv(n, 32) if op in (1, 2) else g["cg"]
+    slices = cdiv(k, ROWS) if op in (1, 2) else 1
+    resident = op in (1, 2) and nblk <= (3 if fit[1] else 2)
+    bloads = 0 if op in (4, 5) else (1 if resident else mtiles) * nblk * slices
     ccfg = 0
     if op != 1:
         c = g["c"]
@@ -249,7 +256,7 @@ def plan(w, mt, fit, width):
                   (g["pl"], 54), (g["cg"], 57), (c - (g["cg"] - 1) * 32, 64)]
         for v, lsb in fields:
             ccfg |= v << lsb
-    return tiles, bands, resid, ccfg
+    return tiles, bands, resid, ccfg, bloads
 
 
 def alloc(size):
@@ -500,10 +507,11 @@ with open(OUT + "/jobs.txt", "w") as f:
             bfull = cdiv(k, ROWS) if op == 2 else (1 if op == 3 else 0)
         planned = code == 0 or inject not in ("none", "fetch")
         if planned and mt:
-            ptiles, bands, resid, ccfg = plan(w, mt, fit, width)
+            ptiles, bands, resid, ccfg, bloads = plan(w, mt, fit, width)
             tiles = len(ptiles) if code == 0 else 0
             with open(OUT + "/plan_%d.txt" % i, "w") as pf:
                 pf.write("C %x\n" % ccfg)
+                pf.write("B %d\n" % bloads)
                 for t in ptiles:
                     pf.write("T %d %d %d %d %d %d %x %x\n" % t)
                 for b in bands:

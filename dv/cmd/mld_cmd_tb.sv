@@ -147,6 +147,8 @@ module mld_cmd_tb;
   exp_xf_t exp_bands[128][$];
   exp_xf_t exp_res[128][$];
   logic [MLD_CCFG_W-1:0] exp_ccfg[128];
+  int exp_bloads[128];
+  int bloads_seen[128];
   longint band_mem[2][longint];
   bit res_done[2][longint];
   int tile_nonzero = 0;
@@ -283,6 +285,9 @@ module mld_cmd_tb;
           foreach (first_kinds[idx][q])
           check((j_ob[idx] != 4 && j_op[idx] < 4) || first_kinds[idx][q] != MLD_XK_PARAM, $sformatf(
                 "job %0d loads parameters for raw output or pooling", idx));
+          if (j_planned[idx])
+            check(bloads_seen[idx] == exp_bloads[idx], $sformatf(
+                  "job %0d sent %0d B loads, expected %0d", idx, bloads_seen[idx], exp_bloads[idx]));
           if (j_planned[idx])
             check(exp_tiles[idx].size() == 0 && exp_bands[idx].size() == 0 && exp_res[idx].size() == 0,
                   $sformatf("job %0d left %0d tiles, %0d bands and %0d residual loads unplanned", idx,
@@ -643,6 +648,7 @@ module mld_cmd_tb;
           automatic longint slice_bytes = longint'(ROWS) * 32 * j_eb[job];
           automatic longint off = mb - j_b[job];
           spm_b_blk[x.tag][sb-((off%blk_bytes)/slice_bytes)*slice_bytes] = off / blk_bytes;
+          bloads_seen[job]++;
         end
         if (x.id[5:4] == MLD_XK_A && j_op[job] == 1 && (mb - j_a[job]) < longint'(j_m[job]) * 32 * j_ea[job])
           spm_a_m0[x.tag][sb] = (mb - j_a[job]) / (32 * j_ea[job]);
@@ -786,6 +792,7 @@ module mld_cmd_tb;
       n = $fscanf(fd, "%s", kind);
       if (n != 1 || kind == "E") break;
       if (kind == "C") n = $fscanf(fd, "%h", exp_ccfg[idx]);
+      else if (kind == "B") n = $fscanf(fd, "%d", exp_bloads[idx]);
       else if (kind == "T") begin
         exp_tile_t t;
         n = $fscanf(fd, "%d %d %d %d %d %d %h %h", t.m0, t.mrows, t.n0, t.ncols, t.iy0, t.iylo, t.amem,

@@ -116,6 +116,7 @@ module mld_cmd_plan (
   wire rg_pool;
   wire rg_narrow;
   wire rg_wide;
+  wire rg_b_resident;
   wire rg_noparam;
   wire rg_dump;
   wire rg_chken;
@@ -228,6 +229,7 @@ module mld_cmd_plan (
       .rg_pool(rg_pool),
       .rg_narrow(rg_narrow),
       .rg_wide(rg_wide),
+      .rg_b_resident(rg_b_resident),
       .rg_noparam(rg_noparam),
       .rg_dump(rg_dump),
       .rg_chken(rg_chken),
@@ -298,6 +300,7 @@ module mld_cmd_plan (
       .rg_pool(rg_pool),
       .rg_narrow(rg_narrow),
       .rg_wide(rg_wide),
+      .rg_b_resident(rg_b_resident),
       .rg_noparam(rg_noparam),
       .rg_esh_a(rg_esh_a),
       .rg_esh_b(rg_esh_b),
@@ -379,6 +382,7 @@ module mld_cmd_plan (
       .rg_fmta(rg_fmta),
       .rg_fmtb(rg_fmtb),
       .rg_wide(rg_wide),
+      .rg_b_resident(rg_b_resident),
       .rg_m(rg_m),
       .rg_n(rg_n),
       .rg_k(rg_k),

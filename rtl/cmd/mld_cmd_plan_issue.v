@@ -13,6 +13,7 @@ module mld_cmd_plan_issue (
     rg_fmta,
     rg_fmtb,
     rg_wide,
+    rg_b_resident,
     rg_m,
     rg_n,
     rg_k,
@@ -79,6 +80,7 @@ module mld_cmd_plan_issue (
   input [1:0] rg_fmta;
   input [1:0] rg_fmtb;
   input rg_wide;
+  input rg_b_resident;
   input [15:0] rg_m;
   input [15:0] rg_n;
   // A tile holds at most 13 bits of K
@@ -242,13 +244,18 @@ module mld_cmd_plan_issue (
         it_id <= it_id + 16'd1;
         it_dmem <= it_dmem + {15'd0, MLD_DUMP_BYTES};
         if (it_last_stripe) begin
-          it_n0 <= 16'd0;
-          it_mt <= it_mt + 16'd1;
-          it_m0 <= it_m0 + it_mfull;
+          it_n0  <= 16'd0;
+          it_mt  <= it_mt + 16'd1;
+          it_m0  <= it_m0 + it_mfull;
           it_iy0 <= it_iy0 + {2'd0, rg_rsh};
-          it_gbase <= it_gbase + {3'd0, rg_nblk};
-          it_gfirst <= it_gbase + {3'd0, rg_nblk};
-          it_bfirst <= it_span ? it_bafter : it_bnext;
+          if (rg_b_resident) begin
+            it_gfirst <= 16'd0;
+            it_bfirst <= 2'd0;
+          end else begin
+            it_gbase  <= it_gbase + {3'd0, rg_nblk};
+            it_gfirst <= it_gbase + {3'd0, rg_nblk};
+            it_bfirst <= it_span ? it_bafter : it_bnext;
+          end
           it_cblk <= rg_c_mem;
           it_rblk <= rg_r_mem;
           if (it_last) it_done <= 1'b1;

@@ -12,6 +12,7 @@ module mld_cmd_plan_load (
     rg_pool,
     rg_narrow,
     rg_wide,
+    rg_b_resident,
     rg_noparam,
     rg_esh_a,
     rg_esh_b,
@@ -104,6 +105,7 @@ module mld_cmd_plan_load (
   input rg_pool;
   input rg_narrow;
   input rg_wide;
+  input rg_b_resident;
   input rg_noparam;
   input [1:0] rg_esh_a;
   input [1:0] rg_esh_b;
@@ -527,7 +529,7 @@ module mld_cmd_plan_load (
               lb_mem <= rg_b_mem;
               lb_blk_mem <= rg_b_mem;
               lb_m0 <= lb_m0 + {7'd0, rg_mt_rows};
-              if (lb_last) lb_done <= 1'b1;
+              if (lb_last || rg_b_resident) lb_done <= 1'b1;
             end else begin
               lb_blk <= lb_blk + 13'd1;
               lb_mem <= lb_blk_mem + rg_b_blk_mem;

@@ -21,6 +21,7 @@ module mld_cmd_plan_region (
     rg_pool,
     rg_narrow,
     rg_wide,
+    rg_b_resident,
     rg_noparam,
     rg_dump,
     rg_chken,
@@ -118,6 +119,7 @@ module mld_cmd_plan_region (
   output rg_pool;
   output reg rg_narrow;
   output reg rg_wide;
+  output reg rg_b_resident;
   output reg rg_noparam;
   output reg rg_dump;
   output reg rg_chken;
@@ -273,6 +275,7 @@ module mld_cmd_plan_region (
       rg_tag <= 1'b0;
       rg_narrow <= 1'b0;
       rg_wide <= 1'b0;
+      rg_b_resident <= 1'b0;
       rg_noparam <= 1'b0;
       rg_dump <= 1'b0;
       rg_chken <= 1'b0;
@@ -433,6 +436,8 @@ module mld_cmd_plan_region (
         end
 
         MLD_PS_BASE: begin
+          // Keep B for the whole job when every block has its own buffer
+          rg_b_resident <= !rg_lane && rg_nblk <= (rg_wide ? 13'd3 : 13'd2);
           b_base[0] <= b_start;
           b_base[1] <= b_start + b_size;
           b_base[2] <= b_start + (b_size << 1);
