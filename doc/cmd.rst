@@ -143,9 +143,9 @@ Other rules that the validator applies:
 * When the fetch returns an error response, the job ends with FETCH and the
   other checks are skipped, because the descriptor was not received.
 
-The validator computes ``OH``, ``OW`` and the M-tile count of a window job
-with a serial divider of one bit per cycle, so a window descriptor takes
-longer to check than a GEMM descriptor.
+The validator computes ``OH`` and ``OW``, and the M-tile count of a
+convolution with the dump flag, with a serial divider of one bit per cycle,
+so a window descriptor takes longer to check than a GEMM descriptor.
 
 Regions and tile height
 -----------------------
@@ -180,7 +180,10 @@ output images (``ROFS`` in ``cmd_vcfg``) and the dump record after it.
 
 The A buffer of an M-tile stays resident across all its N-stripes. B is
 loaded per 32-column block, and a stripe refers to one block, or two when it
-crosses a block boundary. B blocks are loaded again for every M-tile.
+crosses a block boundary. When every B block of a GEMM or convolution job
+has its own B buffer (``ceil(N/32)`` at most 3, or 2 with two B buffers), the
+blocks are loaded once and stay for the whole job. Otherwise they are loaded
+again for every M-tile.
 
 Window jobs
 ~~~~~~~~~~~

@@ -479,11 +479,11 @@ module mld_cmd_tb;
             "job %0d tile %0d input rows from %0d (band %0d), expected %0d (%0d)", t.job, t.id, iy0, iylo,
             e.iy0, e.iylo));
       check_bands(t, "issue");
-      if (t.id == 0)
-        check(cmd_ccfg[t.tag*MLD_CCFG_W+:MLD_CCFG_W] == exp_ccfg[t.job], $sformatf(
-              "job %0d window geometry 0x%0x, expected 0x%0x", t.job,
-              cmd_ccfg[t.tag*MLD_CCFG_W+:MLD_CCFG_W], exp_ccfg[t.job]));
     end
+    if (t.id == 0)
+      check(cmd_ccfg[t.tag*MLD_CCFG_W+:MLD_CCFG_W] == exp_ccfg[t.job], $sformatf(
+            "job %0d window geometry 0x%0x, expected 0x%0x", t.job, cmd_ccfg[t.tag*MLD_CCFG_W+:MLD_CCFG_W],
+            exp_ccfg[t.job]));
     if (j_flags[t.job][6]) begin
       automatic longint rofs = longint'(cmd_vcfg[t.tag*MLD_VCFG_W+MLD_VC_ROFS_LSB+:MLD_SPA_W]);
       automatic longint ra = longint'(t.sbase) + rofs;

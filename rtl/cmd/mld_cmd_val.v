@@ -708,15 +708,18 @@ module mld_cmd_val (
           val_job[MLD_JR_MTLOG_LSB+:MLD_JR_MTLOG_W] <= mtlog;
           val_job[MLD_JR_WIDE] <= wide;
           val_job[MLD_JR_STSOK] <= !crc_bad && !sts_bad;
-          val_job[MLD_JR_OW_LSB+:MLD_JR_OW_W] <= ow[8:0];
-          val_job[MLD_JR_OH_LSB+:MLD_JR_OH_W] <= oh;
-          val_job[MLD_JR_TR_LSB+:MLD_JR_TR_W] <= rows_best;
-          val_job[MLD_JR_BROWS_LSB+:MLD_JR_BROWS_W] <= rows_keep;
-          val_job[MLD_JR_ROWB_LSB+:MLD_JR_ROWB_W] <= {1'b0, rowbytes};
-          val_job[MLD_JR_ASTR_LSB+:20] <= astr;
-          val_job[MLD_JR_ABYTES_LSB+:20] <= abytes;
-          val_job[MLD_JR_RSTEP_LSB+:32] <= rstep;
-          val_job[MLD_JR_PLANE_LSB+:32] <= plane;
+          // Leave the window fields of a GEMM job at zero
+          if (win) begin
+            val_job[MLD_JR_OW_LSB+:MLD_JR_OW_W] <= ow[8:0];
+            val_job[MLD_JR_OH_LSB+:MLD_JR_OH_W] <= oh;
+            val_job[MLD_JR_TR_LSB+:MLD_JR_TR_W] <= rows_best;
+            val_job[MLD_JR_BROWS_LSB+:MLD_JR_BROWS_W] <= rows_keep;
+            val_job[MLD_JR_ROWB_LSB+:MLD_JR_ROWB_W] <= {1'b0, rowbytes};
+            val_job[MLD_JR_ASTR_LSB+:20] <= astr;
+            val_job[MLD_JR_ABYTES_LSB+:20] <= abytes;
+            val_job[MLD_JR_RSTEP_LSB+:32] <= rstep;
+            val_job[MLD_JR_PLANE_LSB+:32] <= plane;
+          end
           val_done <= 1'b1;
           state <= MLD_VS_IDLE;
         end

@@ -283,7 +283,7 @@ module mld_cmd_val_dec (
     dec_job[MLD_JR_PT_LSB+:MLD_JR_F_W] = d_pt[2:0];
     dec_job[MLD_JR_PL_LSB+:MLD_JR_F_W] = d_pl[2:0];
     dec_job[MLD_JR_CG_LSB+:MLD_JR_CG_W] = d_cg[6:0];
-    dec_job[MLD_JR_CLAST_LSB+:MLD_JR_CLAST_W] = d_c_in[4:0] == 5'd0 ? 6'd32 : {1'b0, d_c_in[4:0]};
+    dec_job[MLD_JR_CLAST_LSB+:MLD_JR_CLAST_W] = !d_win ? 6'd0 : (d_c_in[4:0] == 5'd0 ? 6'd32 : {1'b0, d_c_in[4:0]});
   end
 
   assign dec_crc_bad = d_crc_bad;
