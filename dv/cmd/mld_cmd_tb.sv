@@ -359,10 +359,6 @@ module mld_cmd_tb;
   int cyc = 0;
   always @(posedge clk) cyc <= cyc + 1;
 
-  function automatic int nslices(input int job);
-    return (j_k[job] + ROWS - 1) / ROWS;
-  endfunction
-
   initial begin
     forever begin
       @(negedge clk);

@@ -102,7 +102,14 @@ module mld_cmd_plan_chk (
     input logic la_new,
     input logic lb_new,
     input logic [7:0] a_refs,
-    input logic [7:0] b_refs
+    input logic [7:0] b_refs,
+    input logic [1:0] tile_opk,
+    input logic [12:0] tile_iy0,
+    input logic [11:0] tile_iylo,
+    input logic [4:0] tile_boff,
+    input logic [5:0] tile_ncols,
+    input logic res_send,
+    input logic res_entry_busy
 );
 
   // Staging entries released by the recovery unit and not yet reused
@@ -136,6 +143,19 @@ module mld_cmd_plan_chk (
       cmd_xf
   ))
   else $error("transfer changed before it was taken");
+
+  // A window tile reads from its band's first row and stays inside one channel group
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_tile_valid |-> tile_iylo == (tile_iy0[12] ? 12'd0 : tile_iy0[11:0]))
+  else $error("tile band start differs from its first input row");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_tile_valid && tile_opk[1] |-> {1'b0, tile_boff} + tile_ncols <= 7'd32)
+  else $error("window tile crosses a channel group");
+
+  // Residual rows go only into a staging buffer that no tile holds
+  assert property (@(posedge clk) disable iff (!rst_n) res_send |-> !res_entry_busy)
+  else $error("residual rows loaded into a staging buffer in use");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_tile_valid && !rcv_tile_ready |=> cmd_tile_valid && $stable(
@@ -195,5 +215,12 @@ bind mld_cmd_plan mld_cmd_plan_chk u_plan_chk (
     .la_new(u_load.la_new),
     .lb_new(u_load.lb_new),
     .a_refs(u_load.bf_refs[rg_tag][{2'd0, u_load.la_buf}]),
-    .b_refs(u_load.bf_refs[rg_tag][{1'b0, u_load.lb_buf}+3'd2])
+    .b_refs(u_load.bf_refs[rg_tag][{1'b0, u_load.lb_buf}+3'd2]),
+    .tile_opk(cmd_tile[MLD_TC_OPK_LSB+:MLD_TC_OPK_W]),
+    .tile_iy0(cmd_tile[MLD_TC_IY0_LSB+:MLD_TC_IY0_W]),
+    .tile_iylo(cmd_tile[MLD_TC_IYLO_LSB+:MLD_TC_IYLO_W]),
+    .tile_boff(cmd_tile[MLD_TC_BOFF_LSB+:MLD_TC_BOFF_W]),
+    .tile_ncols(cmd_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W]),
+    .res_send(u_store.go_res),
+    .res_entry_busy(u_store.r_state == MLD_EN_WAIT || u_store.r_state == MLD_EN_STORE)
 );
