@@ -25,7 +25,9 @@ Structure
    * - ``mld_cmd_fetch``
      - descriptor request, beat capture, CRC-32 at 32 bits per cycle
    * - ``mld_cmd_val``
-     - validator, tile height search, extents on a pipelined multiplier
+     - validator sequence: tile height and tile row search, extents on a pipelined multiplier, window check
+   * - ``mld_cmd_val_dec``
+     - descriptor decode and the checks that need no arithmetic
    * - ``mld_cmd_div``
      - serial divider of the validator (output size, M-tiles of a window job)
    * - ``mld_cmd_job``
