@@ -338,8 +338,9 @@ transfers. The store beat count announced to mld_saf is ``MROWS * obytes``
 per image. Announcements are made when mld_dma takes the transfer, in that
 order. Status writes are announced as one beat with ID 0x3F. At most seven
 stores are open. A status write waits until no store is open, because
-mld_dma sends it ahead of queued stores. Stores that an abort drops are no
-longer counted once ``dma_abort_done`` arrives.
+mld_dma sends it ahead of queued stores, and no store is started while a
+status write is claimed or waits to be taken. Stores that an abort drops are
+no longer counted once ``dma_abort_done`` arrives.
 
 Checksum dump
 -------------
