@@ -5,11 +5,17 @@ rtl/common/mld_rst_sync.v
 rtl/common/mld_secded_dec.v
 rtl/common/mld_secded_enc.v
 rtl/cmd/mld_cmd.v
+rtl/cmd/mld_cmd_div.v
 rtl/cmd/mld_cmd_fetch.v
 rtl/cmd/mld_cmd_job.v
 rtl/cmd/mld_cmd_plan.v
+rtl/cmd/mld_cmd_plan_issue.v
+rtl/cmd/mld_cmd_plan_load.v
+rtl/cmd/mld_cmd_plan_region.v
+rtl/cmd/mld_cmd_plan_store.v
 rtl/cmd/mld_cmd_regs.v
 rtl/cmd/mld_cmd_val.v
+rtl/cmd/mld_cmd_val_dec.v
 rtl/dma/mld_dma.v
 rtl/dma/mld_dma_agen.v
 rtl/dma/mld_dma_ar.v

@@ -57,6 +57,7 @@ module mld_cmd (
     cmd_a_slices,
     cmd_b_slices,
     cmd_vcfg,
+    cmd_ccfg,
     rcv_rel_valid,
     cmd_rel_ready,
     rcv_rel_tag,
@@ -167,6 +168,7 @@ module mld_cmd (
   output [4*8-1:0] cmd_a_slices;
   output [8*8-1:0] cmd_b_slices;
   output [2*MLD_VCFG_W-1:0] cmd_vcfg;
+  output [2*MLD_CCFG_W-1:0] cmd_ccfg;
   input rcv_rel_valid;
   output cmd_rel_ready;
   input rcv_rel_tag;
@@ -232,6 +234,7 @@ module mld_cmd (
   wire [1:0] plan_xf_hold;
   wire [1:0] plan_tile_hold;
   wire ann_full;
+  wire job_sts_claim;
   wire sts_tag;
   wire [1:0] plan_abort;
   wire [1:0] plan_clear;
@@ -395,6 +398,7 @@ module mld_cmd (
       .cmd_abort_tag(cmd_abort_tag),
       .dma_abort_done(dma_abort_done),
       .ann_full(ann_full),
+      .job_sts_claim(job_sts_claim),
       .sts_tag(sts_tag),
       .cmd_sts_req_valid(cmd_sts_req_valid),
       .dma_sts_req_ready(dma_sts_req_ready),
@@ -451,11 +455,13 @@ module mld_cmd (
       .cmd_a_slices(cmd_a_slices),
       .cmd_b_slices(cmd_b_slices),
       .cmd_vcfg(cmd_vcfg),
+      .cmd_ccfg(cmd_ccfg),
       .rcv_rel_valid(rcv_rel_valid),
       .cmd_rel_ready(cmd_rel_ready),
       .rcv_rel_tag(rcv_rel_tag),
       .rcv_rel_id(rcv_rel_id),
       .sts_fire(cmd_sts_req_valid && dma_sts_req_ready),
+      .sts_hold(cmd_sts_req_valid || job_sts_claim),
       .sts_tag(sts_tag),
       .sts_done(dma_sts_done_valid),
       .abort_done(dma_abort_done),
