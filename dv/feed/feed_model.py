@@ -18,17 +18,37 @@ TC = {
     'DUMP': (22, 1), 'LASTT': (23, 1), 'MROWS': (24, 9), 'KLEN': (33, 13), 'NCOLS': (46, 6),
     'ABASE': (52, 20), 'ASTR': (72, 20), 'BBASE': (92, 20), 'BBASE2': (112, 20),
     'BOFF': (132, 5), 'SBASE': (137, 20), 'ABUF': (157, 1), 'BBUF': (158, 2),
-    'N0': (160, 16), 'M0': (176, 16), 'ATT': (192, 2),
+    'N0': (160, 16), 'M0': (176, 16), 'ATT': (192, 2), 'OPK': (194, 2), 'IY0': (196, 13), 'IYLO': (209, 12),
+}
+SIGNED_FIELDS = {'IY0'}
+OPK_GEMM, OPK_CONV = 0, 1
+
+# Window geometry record fields (lsb, width)
+CC = {
+    'OPK': (0, 2), 'AVG': (2, 1), 'H': (3, 12), 'W': (15, 12), 'OW': (27, 9), 'KH': (36, 3), 'KW': (39, 3),
+    'SH': (42, 3), 'SW': (45, 3), 'DH': (48, 3), 'DW': (51, 3), 'PL': (54, 3), 'CG': (57, 7), 'CLAST': (64, 6),
 }
 
 
-def pack_tile(fields):
+def pack_fields(table, fields):
     word = 0
     for name, value in fields.items():
-        lsb, width = TC[name]
+        if name not in table:
+            continue
+        lsb, width = table[name]
+        if name in SIGNED_FIELDS and value < 0:
+            value += 1 << width
         assert 0 <= value < (1 << width), (name, value)
         word |= value << lsb
     return word
+
+
+def pack_tile(fields):
+    return pack_fields(TC, fields)
+
+
+def pack_ccfg(geometry):
+    return pack_fields(CC, geometry) if geometry else 0
 
 
 # ---------------------------------------------------------------------------
@@ -227,24 +247,60 @@ def fp_magnitude(magnitude_sum):
 # Streams
 
 class Tile:
-    def __init__(self, slot, fields, sel, mem, rows, dcols):
+    """One issued tile. geometry is None for GEMM, else the convolution of doc/conv.rst with keys
+    H, W, C, OW, KH, KW, SH, SW, DH, DW, PL and CG."""
+
+    def __init__(self, slot, fields, sel, mem, rows, dcols, geometry=None):
         self.slot = slot
         self.f = fields
         self.sel = sel
         self.mem = mem
         self.rows = rows
         self.dcols = dcols
+        self.geometry = geometry
 
     def element(self, fmt, address):
         if ELEM_BYTES[fmt] == 2:
             return Element(fmt, self.mem[address] | (self.mem[address + 1] << 8))
         return Element(fmt, self.mem[address])
 
-    def a_element(self, m, k):
+    def k_valid(self, k):
+        """Whether reduction index k is a real term: below K, and for a convolution a channel below C."""
+        if k >= self.f['KLEN']:
+            return False
+        g = self.geometry
+        if g is None:
+            return True
+        group = (k // 32) % g['CG']
+        return group * 32 + k % 32 < g['C']
+
+    def a_address(self, m, k):
+        """Byte address of A element (m, k), or None when it lies in the padding."""
         f = self.f
         size = ELEM_BYTES[f['FMTA']]
-        address = f['ABASE'] + (k // 32) * f['ASTR'] + m * 32 * size + (k % 32) * size
-        return self.element(f['FMTA'], address)
+        g = self.geometry
+        if g is None:
+            return f['ABASE'] + (k // 32) * f['ASTR'] + m * 32 * size + (k % 32) * size
+        slice_index = k // 32
+        group = slice_index % g['CG']
+        tap = slice_index // g['CG']
+        kh, kw = tap // g['KW'], tap % g['KW']
+        oy, ox = m // g['OW'], m % g['OW']
+        iy = f['IY0'] + oy * g['SH'] + kh * g['DH']
+        ix = ox * g['SW'] - g['PL'] + kw * g['DW']
+        if not (0 <= iy < g['H'] and 0 <= ix < g['W']):
+            return None
+        assert iy >= f['IYLO']
+        return f['ABASE'] + group * f['ASTR'] + ((iy - f['IYLO']) * g['W'] + ix) * 32 * size + (k % 32) * size
+
+    def a_element(self, m, k):
+        """A element of row m and index k, or None when it is masked."""
+        if not self.k_valid(k):
+            return None
+        address = self.a_address(m, k)
+        if address is None:
+            return None
+        return self.element(self.f['FMTA'], address)
 
     def b_element(self, k, j):
         f = self.f
@@ -264,7 +320,7 @@ def expected_streams(tiles, rows, dcols):
     for tile in tiles:
         f = tile.f
         int_mode = f['FMTA'] == INT8
-        klen, mrows, ncols = f['KLEN'], f['MROWS'], f['NCOLS']
+        mrows, ncols = f['MROWS'], f['NCOLS']
         column_terms = [[] for _ in range(dcols + 2)]
         column_abs = [[] for _ in range(dcols + 2)]
         int_sums = [0] * (dcols + 2)
@@ -280,7 +336,7 @@ def expected_streams(tiles, rows, dcols):
                 k = pass_index * rows + i
                 narrow, terms, abs_terms, isum, imag = [], [], [], 0, 0
                 for j in range(dcols):
-                    skip = j >= ncols or k >= klen
+                    skip = j >= ncols or not tile.k_valid(k)
                     element = None if skip else tile.b_element(k, j)
                     narrow.append(narrow_expect(element, skip) if element else ('skip',))
                     if skip:
@@ -296,7 +352,7 @@ def expected_streams(tiles, rows, dcols):
                         abs_terms.append((j, abs32(element.fp32())))
                         column_terms[j].append((k, element.fp32()))
                         column_abs[j].append((k, abs32(element.fp32())))
-                row_skip = k >= klen
+                row_skip = not tile.k_valid(k)
                 if int_mode:
                     r_word, m_word = 0, 0
                     if not row_skip:
@@ -319,14 +375,16 @@ def expected_streams(tiles, rows, dcols):
             lane_terms = [[] for _ in range(rows)]
             lane_abs = [[] for _ in range(rows)]
             lane_int = [0] * rows
+            valid = [False] * rows
             for m in range(mrows):
                 lanes = []
                 for i in range(rows):
                     k = pass_index * rows + i
-                    if k >= klen:
+                    element = tile.a_element(m, k)
+                    if element is None:
                         lanes.append(('skip',))
                         continue
-                    element = tile.a_element(m, k)
+                    valid[i] = True
                     lanes.append(narrow_expect(element, False))
                     nonfinite |= element.nonfinite()
                     if int_mode:
@@ -337,8 +395,8 @@ def expected_streams(tiles, rows, dcols):
                 row_list.append(dict(slot=tile.slot, kind=RK_DATA, row=m, first=first, last=last, intm=int_mode,
                                      buf=buf, magrow=False, lanes=lanes, values=None))
             # Check rows
+            # A check row lane is skipped when no data row of the pass has a term in it
             if f['CHKEN']:
-                valid = [pass_index * rows + i < klen for i in range(rows)]
                 if int_mode:
                     low = [(s & 0xFF) - 256 if s & 0x80 else s & 0xFF for s in lane_int]
                     high = [(s - lo) // 256 for s, lo in zip(lane_int, low)]

@@ -24,6 +24,7 @@ module mld_feed_tb;
   logic [PCOLS*MLD_SEL_W-1:0] rcv_iss_sel;
   logic [4*8-1:0] cmd_a_slices;
   logic [8*8-1:0] cmd_b_slices;
+  logic [2*MLD_CCFG_W-1:0] cmd_ccfg;
   logic feed_act_req_valid;
   logic spm_act_req_ready;
   logic [AW-1:0] feed_act_req_addr;
@@ -243,6 +244,16 @@ module mld_feed_tb;
     end
   end
 
+  // Fail on a stall instead of running into the wall-clock limit
+  localparam WATCHDOG = 5000;
+  always @(posedge clk) begin
+    if (rst_n && (cycle - last_activity > WATCHDOG)) begin
+      $display("[tb] cycle %0d watchdog: no row, weight load or issue for %0d cycles", cycle, WATCHDOG);
+      $display("TEST FAILED: watchdog");
+      $fatal(1, "feed stalled");
+    end
+  end
+
   // Log every accepted tile
   always @(posedge clk) begin
     if ($test$plusargs("trace") && cycle > 670 && cycle < 690)
@@ -270,6 +281,8 @@ module mld_feed_tb;
     int slot;
     logic [MLD_TC_W-1:0] tile;
     logic [PCOLS*MLD_SEL_W-1:0] sel;
+    logic [MLD_CCFG_W-1:0] geometry;
+    int tag;
     int issued = 0;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case");
     $readmemh({case_dir, "/mem.hex"}, mem);
@@ -282,13 +295,21 @@ module mld_feed_tb;
     rcv_iss_slot  = '0;
     rcv_iss_tile  = '0;
     rcv_iss_sel   = '0;
+    cmd_ccfg      = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
     while ($fscanf(
-        tf, "%d %h %h", slot, tile, sel
-    ) == 3) begin
+        tf, "%d %h %h %h", slot, tile, sel, geometry
+    ) == 4) begin
       repeat ($urandom_range(1, 20)) @(posedge clk);
+      // Change a job's geometry only once the feed has drained, as mld_cmd does between jobs
+      tag = int'(tile[MLD_TC_TAG]);
+      if (cmd_ccfg[tag*MLD_CCFG_W+:MLD_CCFG_W] != geometry) begin
+        while (feed_seq_state[1:0] != 2'd0 || feed_seq_state[4:3] != 2'd0) @(posedge clk);
+        cmd_ccfg[tag*MLD_CCFG_W+:MLD_CCFG_W] <= geometry;
+        @(posedge clk);
+      end
       rcv_iss_valid <= 1'b1;
       rcv_iss_slot  <= slot[MLD_SLOT_W-1:0];
       rcv_iss_tile  <= tile;

@@ -30,6 +30,31 @@ TILES = [
     dict(fa=fm.BF16, fb=fm.E5M2, m=38, k=9, n=8, n0=0, chk=0),
 ]
 
+# Convolution tiles: input H x W x C, kernel, stride, dilation, padding (top, bottom, left, right), the
+# tile's first output row and its output rows R
+CONV_SETS = {
+    'conv_a': [
+        dict(fa=fm.INT8, fb=fm.INT8, n=8, n0=0, chk=1, oy0=0, rows=2,
+             g=dict(H=30, W=30, C=40, KH=3, KW=3, SH=1, SW=1, DH=1, DW=1, PAD=(1, 1, 1, 1))),
+        dict(fa=fm.BF16, fb=fm.BF16, n=5, n0=30, chk=1, oy0=0, rows=1,
+             g=dict(H=38, W=38, C=70, KH=1, KW=1, SH=2, SW=2, DH=1, DW=1, PAD=(0, 0, 0, 0))),
+        dict(fa=fm.INT8, fb=fm.INT8, n=7, n0=0, chk=0, oy0=3, rows=3,
+             g=dict(H=7, W=9, C=8, KH=1, KW=1, SH=1, SW=1, DH=1, DW=1, PAD=(0, 0, 0, 0))),
+    ],
+    'conv_b': [
+        dict(fa=fm.E4M3, fb=fm.E4M3, n=8, n0=8, chk=1, oy0=15, rows=2,
+             g=dict(H=34, W=34, C=20, KH=5, KW=5, SH=2, SW=2, DH=1, DW=1, PAD=(2, 1, 1, 2))),
+        dict(fa=fm.INT8, fb=fm.INT8, n=6, n0=0, chk=1, oy0=26, rows=3,
+             g=dict(H=30, W=30, C=8, KH=3, KW=3, SH=1, SW=1, DH=2, DW=2, PAD=(2, 1, 1, 3))),
+    ],
+    'conv_c': [
+        dict(fa=fm.BF16, fb=fm.E5M2, n=8, n0=0, chk=1, oy0=0, rows=1,
+             g=dict(H=5, W=34, C=33, KH=3, KW=3, SH=1, SW=1, DH=1, DW=1, PAD=(1, 1, 1, 1))),
+        dict(fa=fm.E5M2, fb=fm.E4M3, n=4, n0=3, chk=1, oy0=5, rows=1,
+             g=dict(H=20, W=38, C=12, KH=5, KW=5, SH=1, SW=2, DH=2, DW=1, PAD=(3, 4, 0, 2)), special=True),
+    ],
+}
+
 
 def random_raw(rng, fmt, special):
     if fmt == fm.INT8:
@@ -59,6 +84,52 @@ class Image:
         self.next = (self.next + size + 63) // 64 * 64
         assert self.next <= len(self.mem), 'scratchpad image full'
         return base
+
+
+def geometry_of(spec):
+    """Output size, band and K of a convolution tile, and its geometry record."""
+    g = dict(spec['g'])
+    pt, pb, pl, pr = g.pop('PAD')
+    oh = (g['H'] + pt + pb - g['DH'] * (g['KH'] - 1) - 1) // g['SH'] + 1
+    ow = (g['W'] + pl + pr - g['DW'] * (g['KW'] - 1) - 1) // g['SW'] + 1
+    assert spec['oy0'] + spec['rows'] <= oh and spec['rows'] * ow <= 256
+    iy0 = spec['oy0'] * g['SH'] - pt
+    iylo = max(0, iy0)
+    band_end = min(g['H'] - 1, iy0 + (spec['rows'] - 1) * g['SH'] + (g['KH'] - 1) * g['DH'])
+    groups = (g['C'] + 31) // 32
+    g.update(OW=ow, PL=pl, CG=groups, CLAST=g['C'] - 32 * (groups - 1), OPK=fm.OPK_CONV)
+    return g, iy0, iylo, band_end - iylo + 1
+
+
+def build_conv_case(seed, specs):
+    rng = random.Random(seed)
+    image = Image()
+    tiles = []
+    for index, spec in enumerate(specs):
+        size_a = fm.ELEM_BYTES[spec['fa']]
+        size_b = fm.ELEM_BYTES[spec['fb']]
+        geometry, iy0, iylo, band_rows = geometry_of(spec)
+        klen = geometry['KH'] * geometry['KW'] * geometry['CG'] * 32
+        # A is the band [CG][rows][W][32], B two column blocks of [K][32]
+        astr = band_rows * geometry['W'] * 32 * size_a
+        abase = image.alloc(geometry['CG'] * astr)
+        block = klen * 32 * size_b
+        bbase = image.alloc(2 * block if spec['n0'] % 32 + spec['n'] > 32 else block)
+        special = spec.get('special', False)
+        for offset in range(0, geometry['CG'] * astr, size_a):
+            raw = random_raw(rng, spec['fa'], special)
+            image.mem[abase + offset:abase + offset + size_a] = raw.to_bytes(size_a, 'little')
+        for offset in range(0, image.next - bbase, size_b):
+            raw = random_raw(rng, spec['fb'], special)
+            image.mem[bbase + offset:bbase + offset + size_b] = raw.to_bytes(size_b, 'little')
+        fields = dict(TAG=index % 2, ID=index, FMTA=spec['fa'], FMTB=spec['fb'], CHKEN=spec['chk'],
+                      MROWS=spec['rows'] * geometry['OW'], KLEN=klen, NCOLS=spec['n'], ABASE=abase, ASTR=astr,
+                      BBASE=bbase, BBASE2=bbase + block, BOFF=spec['n0'] % 32, ABUF=index % 2,
+                      BBUF=index % 3, N0=spec['n0'], M0=0, OPK=fm.OPK_CONV, IY0=iy0, IYLO=iylo)
+        sel = rng.getrandbits(PCOLS * 2)
+        model_geometry = dict(geometry, C=spec['g']['C'])
+        tiles.append(fm.Tile(index % 4, fields, sel, image.mem, ROWS, DCOLS, model_geometry))
+    return image, tiles
 
 
 def build_case(seed):
@@ -106,10 +177,9 @@ def expected_poison(tiles, poison):
         size_b = fm.ELEM_BYTES[f['FMTB']]
         for pass_index in range(tile.passes()):
             k0 = pass_index * ROWS
-            kval = min(ROWS, f['KLEN'] - k0)
             for i in range(ROWS):
                 k = k0 + i
-                if k >= f['KLEN']:
+                if not tile.k_valid(k):
                     continue
                 lanes = {}
                 for j in range(f['NCOLS']):
@@ -123,12 +193,13 @@ def expected_poison(tiles, poison):
             for m in range(f['MROWS']):
                 lanes = set()
                 word = None
-                for i in range(kval):
-                    k = k0 + i
-                    address = f['ABASE'] + (k // 32) * f['ASTR'] + m * 32 * size_a + (k % 32) * size_a
+                for k in range(k0, k0 + ROWS):
+                    address = tile.a_address(m, k) if tile.k_valid(k) else None
+                    if address is None:
+                        continue
                     word = address // 64
                     lanes.add((address % 64) // 4)
-                if poison.get(word, 0) & sum(1 << lane for lane in lanes):
+                if word is not None and poison.get(word, 0) & sum(1 << lane for lane in lanes):
                     events.append((tile.slot, word * 64))
     return sorted(events)
 
@@ -144,7 +215,7 @@ def write_case(case_dir, image, tiles, poison):
             handle.write(f"{poison.get(word, 0):04x}\n")
     with open(os.path.join(case_dir, 'tiles.txt'), 'w') as handle:
         for tile in tiles:
-            handle.write(f"{tile.slot} {fm.pack_tile(tile.f):049x} {tile.sel:x}\n")
+            handle.write(f"{tile.slot} {fm.pack_tile(tile.f):x} {tile.sel:x} {fm.pack_ccfg(tile.geometry):x}\n")
 
 
 def build_sim():
@@ -154,6 +225,7 @@ def build_sim():
     command = ['verilator', '--binary', '--timing', '--assert', '-Wno-fatal', '-Irtl/include',
                '--x-assign', 'unique', '--x-initial', 'unique', '-j', '2', '--build-jobs', '2',
                '--Mdir', BUILD, '--top-module', 'mld_feed_tb'] + sources + ['dv/feed/mld_feed_tb.sv']
+    os.makedirs(BUILD, exist_ok=True)
     print('[feed] building testbench', flush=True)
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0:
@@ -195,28 +267,31 @@ def lane_matches(expect, word, int_mode, values):
     return got == expect
 
 
-def main():
-    seed = int(sys.argv[1]) if len(sys.argv) > 1 else 1
-    case_dir = os.path.join(BUILD, f'case{seed}')
-    image, tiles = build_case(seed)
-    poison = poison_words(image, tiles)
+def conv_poison(tiles):
+    """Poison channels 0 to 7 of pixel 5 of the first band row and one B word of the first tile."""
+    tile = tiles[0]
+    a_address = tile.f['ABASE'] + 5 * 32 * fm.ELEM_BYTES[tile.f['FMTA']]
+    lane = (a_address % 64) // 4
+    b_word = (tile.f['BBASE'] + 40 * 32) // 64
+    return {a_address // 64: 0x3 << lane, b_word: 0x0100}
+
+
+def run_set(name, seed, image, tiles, poison):
+    case_dir = os.path.join(BUILD, f'{name}{seed}')
     write_case(case_dir, image, tiles, poison)
-    print(f'[feed] case with {len(tiles)} tiles written to {case_dir}', flush=True)
+    print(f'[feed] {name}: {len(tiles)} tiles written to {case_dir}', flush=True)
     wld_expect, rows_expect, wsum_expect = fm.expected_streams(tiles, ROWS, DCOLS)
     poison_expect = expected_poison(tiles, poison)
-    print(f'[feed] model: {len(wld_expect)} weight rows, {len(rows_expect)} array rows, '
+    print(f'[feed] {name}: model has {len(wld_expect)} weight rows, {len(rows_expect)} array rows, '
           f'{len(poison_expect)} poison reports', flush=True)
-
-    build_sim()
-    print('[feed] running simulation', flush=True)
+    print(f'[feed] {name}: running simulation', flush=True)
     run = subprocess.run([os.path.join(BUILD, 'Vmld_feed_tb'), f'+case={case_dir}',
                           '+verilator+rand+reset+2', f'+verilator+seed+{seed}'],
                          cwd=ROOT, capture_output=True, text=True, timeout=300)
     print('\n'.join('    ' + line for line in run.stdout.splitlines()[-6:]))
     if run.returncode != 0 or 'Assertion failed' in run.stdout + run.stderr:
         print(run.stderr[-3000:])
-        print('TEST FAILED: simulation error')
-        return 1
+        return ['simulation error']
     rows, wlds, wsums, poisons, done = parse_log(os.path.join(case_dir, 'sim.log'))
     errors = []
 
@@ -239,7 +314,7 @@ def main():
                 problems.append(f"wide {j} {fm.wide_decode(wide[j], int_mode)} != {expect['wide'][j]}")
         if problems:
             errors.append(f"weight row {expect['where']}: " + '; '.join(problems[:3]))
-    print(f'[feed] checked {min(len(wlds), len(wld_expect))} weight rows', flush=True)
+    print(f'[feed] {name}: checked {min(len(wlds), len(wld_expect))} weight rows', flush=True)
 
     # Array rows
     if len(rows) != len(rows_expect):
@@ -264,7 +339,7 @@ def main():
         previous = (cycle, got_tag['row'])
         if problems:
             errors.append(f'array row {index} (cycle {cycle}): ' + '; '.join(problems[:3]))
-    print(f'[feed] checked {min(len(rows), len(rows_expect))} array rows', flush=True)
+    print(f'[feed] {name}: checked {min(len(rows), len(rows_expect))} array rows', flush=True)
 
     # Per-tile weight sums
     if len(wsums) != len(wsum_expect):
@@ -278,19 +353,35 @@ def main():
         if wsum != expect['wsum'] or wabs != expect['wabs']:
             errors.append(f"weight sums of slot {slot}: {[hex(x) for x in wsum]} != {[hex(x) for x in expect['wsum']]}"
                           f" or abs {[hex(x) for x in wabs]} != {[hex(x) for x in expect['wabs']]}")
-    print(f'[feed] checked {min(len(wsums), len(wsum_expect))} weight sum records', flush=True)
+    print(f'[feed] {name}: checked {min(len(wsums), len(wsum_expect))} weight sum records', flush=True)
 
     # Poison reports
     if sorted(poisons) != poison_expect:
         errors.append(f'poison reports {sorted(poisons)} != {poison_expect}')
-    print(f'[feed] checked {len(poisons)} poison reports', flush=True)
+    print(f'[feed] {name}: checked {len(poisons)} poison reports', flush=True)
     if not done:
         errors.append('simulation did not reach its end')
 
-    for error in errors[:25]:
-        print('ERROR', error)
-    if errors:
-        print(f'TEST FAILED: {len(errors)} errors')
+    return errors
+
+
+def main():
+    seed = int(sys.argv[1]) if len(sys.argv) > 1 else 1
+    build_sim()
+    failed = 0
+    image, tiles = build_case(seed)
+    sets = [('gemm', image, tiles, poison_words(image, tiles))]
+    for name, specs in CONV_SETS.items():
+        image, tiles = build_conv_case(seed, specs)
+        sets.append((name, image, tiles, conv_poison(tiles)))
+    for name, image, tiles, poison in sets:
+        errors = run_set(name, seed, image, tiles, poison)
+        for error in errors[:25]:
+            print(f'ERROR {name}:', error)
+        print(f'[feed] {name}: {"pass" if not errors else f"{len(errors)} errors"}', flush=True)
+        failed += bool(errors)
+    if failed:
+        print(f'TEST FAILED: {failed} of {len(sets)} case sets')
         return 1
     print('TEST PASSED')
     return 0

@@ -11,6 +11,7 @@ module mld_feed (
     rcv_iss_sel,
     cmd_a_slices,
     cmd_b_slices,
+    cmd_ccfg,
     feed_act_req_valid,
     spm_act_req_ready,
     feed_act_req_addr,
@@ -80,6 +81,7 @@ module mld_feed (
   input [PCOLS*MLD_SEL_W-1:0] rcv_iss_sel;
   input [4*8-1:0] cmd_a_slices;
   input [8*8-1:0] cmd_b_slices;
+  input [2*MLD_CCFG_W-1:0] cmd_ccfg;
   output feed_act_req_valid;
   input spm_act_req_ready;
   output [MLD_FEED_AW-1:0] feed_act_req_addr;
@@ -156,6 +158,7 @@ module mld_feed (
       .rcv_iss_tile(rcv_iss_tile),
       .cmd_a_slices(cmd_a_slices),
       .cmd_b_slices(cmd_b_slices),
+      .cmd_ccfg(cmd_ccfg),
       .launch_ready(launch_ready),
       .pass_done(pass_done),
       .launch_valid(launch_valid),

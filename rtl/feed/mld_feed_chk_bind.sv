@@ -18,7 +18,7 @@ module mld_feed_chk #(
     input logic vpu_credit,
     input logic spend,
     input logic data_go,
-    input logic [117:0] issue_pass,
+    input logic [212:0] issue_pass,
     input logic [31:0] cmd_a_slices,
     input logic [63:0] cmd_b_slices,
     input logic rq_push,
@@ -99,9 +99,10 @@ module mld_feed_chk #(
   wire [1:0] a_index = {tag, issue_pass[MLD_FEED_PD_ABUF]};
   wire [2:0] b_index = {tag, issue_pass[MLD_FEED_PD_BBUF_LSB+:2]};
   wire [12:0] slice = issue_pass[MLD_FEED_PD_K0_LSB+:13] >> $clog2(ROWS);
+  wire [12:0] a_need = issue_pass[MLD_FEED_PD_CONV] ? {6'd0, issue_pass[MLD_FEED_PD_GRP_LSB+:7]} : slice;
   a_slices_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    data_go |-> {5'd0, cmd_a_slices[a_index*8+:8]} > slice &&
+    data_go |-> {5'd0, cmd_a_slices[a_index*8+:8]} > a_need &&
         {5'd0, cmd_b_slices[b_index*8+:8]} > slice);
 
   // Back-to-back rows alternate accumulator banks, so odd passes are padded

@@ -38,7 +38,7 @@ module mld_feed_row (
   `include "mld_feed_defs.vh"
 
   localparam RSP_W = 512 + 16;
-  localparam INFO_W = MLD_FEED_AW + 1;
+  localparam INFO_W = MLD_FEED_AW + 2;
 
   input clk;
   input rst_n;
@@ -121,7 +121,10 @@ module mld_feed_row (
 
   // Request rows
   wire req_half;
+  wire row_step;
+  wire row_masked;
   wire rsp_pop;
+  wire info_pop;
 
   mld_feed_agen #(
       .ROWS(ROWS),
@@ -138,17 +141,16 @@ module mld_feed_row (
       .req_ready(spm_act_req_ready),
       .req_addr(feed_act_req_addr),
       .req_half(req_half),
-      .rsp_pop(rsp_pop)
+      .row_step(row_step),
+      .row_masked(row_masked),
+      .row_pop(info_pop)
   );
 
   // Queue status used only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire info_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  // Queue status used only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   wire info_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [INFO_W-1:0] info_word;
   // Queue status used only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -171,11 +173,11 @@ module mld_feed_row (
   ) u_info (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(feed_act_req_valid && spm_act_req_ready),
+      .in_valid(row_step),
       .in_ready(info_in_ready),
-      .in_data({feed_act_req_addr, req_half}),
+      .in_data({feed_act_req_addr, req_half, row_masked}),
       .out_valid(info_valid),
-      .out_ready(rsp_pop),
+      .out_ready(info_pop),
       .out_data(info_word),
       .count(info_count)
   );
@@ -218,13 +220,16 @@ module mld_feed_row (
   wire last_data = (row_q == mrows - 1'b1);
   wire last_check = (check_q == check_rows - 1'b1);
   wire have_credit = (credit_q != {MLD_FEED_CRD_W{1'b0}}) || !last_pass;
-  wire data_go = iq_valid && (phase_q == MLD_FEED_PH_DATA) && data_valid && have_credit;
+  wire read_masked = info_word[0];
+  wire row_ready = info_valid && (read_masked || data_valid);
+  wire data_go = iq_valid && (phase_q == MLD_FEED_PH_DATA) && row_ready && have_credit;
   wire check_go = iq_valid && (phase_q == MLD_FEED_PH_CHK) && cse_chk_valid;
   wire pad_go = iq_valid && (phase_q == MLD_FEED_PH_PAD);
   wire pass_end = (data_go && last_data && !chken && !pad) || (check_go && last_check && !pad) || pad_go;
 
-  assign rsp_pop = data_go;
-  assign iq_pop  = pass_end;
+  assign info_pop = data_go;
+  assign rsp_pop  = data_go && !read_masked;
+  assign iq_pop   = pass_end;
 
   // Step through data rows, check rows and the parity slot
   always @(posedge clk or negedge rst_n) begin
@@ -261,8 +266,8 @@ module mld_feed_row (
   end
 
   // Unpack the activation row
-  wire read_half = info_word[0];
-  wire [MLD_FEED_AW-1:0] read_addr = info_word[INFO_W-1:1];
+  wire read_half = info_word[1];
+  wire [MLD_FEED_AW-1:0] read_addr = info_word[INFO_W-1:2];
   wire [511:0] read_data = data_word[511:0];
   wire [15:0] read_poison = data_word[RSP_W-1:512];
   wire [ROWS*MLD_OP_W-1:0] data_lanes;
@@ -281,7 +286,7 @@ module mld_feed_row (
       ) u_unpack (
           .format(fmta),
           .raw(raw),
-          .skip(lane >= kval),
+          .skip(read_masked || (lane >= kval)),
           .operand(data_lanes[lane*MLD_OP_W+:MLD_OP_W])
       );
     end
@@ -373,7 +378,7 @@ module mld_feed_row (
       poison_slot  <= {MLD_SLOT_W{1'b0}};
       poison_addr  <= {MLD_FEED_AW{1'b0}};
     end else begin
-      poison_valid <= data_go && ((read_poison & used_lanes) != 16'd0);
+      poison_valid <= rsp_pop && ((read_poison & used_lanes) != 16'd0);
       poison_slot  <= slot;
       poison_addr  <= read_addr;
     end

@@ -26,6 +26,7 @@ localparam [2:0] MLD_FEED_ROW_WCHK = 3'd4;
 localparam MLD_FEED_ST_W = 18;
 localparam [1:0] MLD_FEED_ST_IDLE = 2'd0;
 localparam [1:0] MLD_FEED_ST_RUN = 2'd1;
+localparam [1:0] MLD_FEED_ST_SETUP = 2'd2;
 
 // Row issue phases
 localparam [1:0] MLD_FEED_PH_DATA = 2'd0;
@@ -54,7 +55,23 @@ localparam MLD_FEED_PD_ABUF = 102;
 localparam MLD_FEED_PD_BBUF_LSB = 103;
 localparam MLD_FEED_PD_K0_LSB = 105;
 localparam MLD_FEED_PD_K0_W = 13;
-localparam MLD_FEED_PD_W = 118;
+localparam MLD_FEED_PD_CONV = 118;
+localparam MLD_FEED_PD_GRP_LSB = 119;
+localparam MLD_FEED_PD_IY_LSB = 126;
+localparam MLD_FEED_PD_IX_LSB = 140;
+localparam MLD_FEED_PD_YSTEP_LSB = 154;
+localparam MLD_FEED_PD_SH_LSB = 174;
+localparam MLD_FEED_PD_SW_LSB = 177;
+localparam MLD_FEED_PD_H_LSB = 180;
+localparam MLD_FEED_PD_W_LSB = 192;
+localparam MLD_FEED_PD_OW_LSB = 204;
+localparam MLD_FEED_PD_W = 213;
+
+// Signed input pixel coordinates of a convolution row
+localparam MLD_FEED_PIX_W = 14;
+
+// Convolution tap counters
+localparam MLD_FEED_TAP_W = 3;
 
 // Storage formats as unpacked
 localparam [6:0] MLD_FEED_E4M3_NAN = 7'h7F;
