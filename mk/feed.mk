@@ -7,6 +7,11 @@ TESTS += feed_unit
 test-feed_unit:
 	@scripts/run_test.sh feed_unit python3 dv/feed/run_feed.py 1
 
+TESTS += feed_full
+.PHONY: test-feed_full
+test-feed_full:
+	@scripts/run_test.sh feed_full python3 dv/feed/run_feed.py 1 full
+
 TESTS += feed_fadd
 .PHONY: test-feed_fadd
 test-feed_fadd:

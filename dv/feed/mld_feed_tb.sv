@@ -1,14 +1,14 @@
 // Feed and checksum encoder testbench
 
 module mld_feed_tb;
-  localparam ROWS = 8;
-  localparam DCOLS = 8;
-  localparam SPM_KIB = 64;
+  parameter ROWS = 8;
+  parameter DCOLS = 8;
+  parameter SPM_KIB = 64;
   localparam L = 3;
   localparam PCOLS = DCOLS + 3;
   localparam WORDS = SPM_KIB * 1024 / 64;
   localparam AW = $clog2(SPM_KIB * 1024);
-  localparam HIST = 64;
+  localparam HIST = 4 * L * ROWS;
 
   `include "mld_defs.vh"
 

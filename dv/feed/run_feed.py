@@ -11,10 +11,19 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import feed_model as fm  # noqa: E402
 
-ROWS, DCOLS, SPM_KIB, L = 8, 8, 64, 3
-PCOLS = DCOLS + 3
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), '..', '..'))
+SIZES = {'reduced': (8, 8, 64), 'full': (32, 32, 512)}
+L = 3
+ROWS, DCOLS, SPM_KIB = SIZES['reduced']
+PCOLS = DCOLS + 3
 BUILD = os.path.join(ROOT, 'build', 'feed', 'unit')
+
+
+def configure(size):
+    global ROWS, DCOLS, SPM_KIB, PCOLS, BUILD
+    ROWS, DCOLS, SPM_KIB = SIZES[size]
+    PCOLS = DCOLS + 3
+    BUILD = os.path.join(ROOT, 'build', 'feed', 'unit' if size == 'reduced' else size)
 
 # Tiles: formats, M_t, K, NCOLS, first column, checks on, nonfinite values allowed
 TILES = [
@@ -46,6 +55,12 @@ CONV_SETS = {
              g=dict(H=34, W=34, C=20, KH=5, KW=5, SH=2, SW=2, DH=1, DW=1, PAD=(2, 1, 1, 2))),
         dict(fa=fm.INT8, fb=fm.INT8, n=6, n0=0, chk=1, oy0=26, rows=3,
              g=dict(H=30, W=30, C=8, KH=3, KW=3, SH=1, SW=1, DH=2, DW=2, PAD=(2, 1, 1, 3))),
+    ],
+    'conv_full': [
+        dict(fa=fm.INT8, fb=fm.INT8, n=32, n0=0, chk=1, oy0=13, rows=2,
+             g=dict(H=30, W=30, C=40, KH=3, KW=3, SH=2, SW=1, DH=1, DW=2, PAD=(2, 1, 0, 3))),
+        dict(fa=fm.BF16, fb=fm.E4M3, n=20, n0=12, chk=1, oy0=0, rows=3,
+             g=dict(H=9, W=34, C=64, KH=1, KW=1, SH=1, SW=1, DH=1, DW=1, PAD=(0, 0, 0, 0))),
     ],
     'conv_c': [
         dict(fa=fm.BF16, fb=fm.E5M2, n=8, n0=0, chk=1, oy0=0, rows=1,
@@ -132,11 +147,11 @@ def build_conv_case(seed, specs):
     return image, tiles
 
 
-def build_case(seed):
+def build_case(seed, specs):
     rng = random.Random(seed)
     image = Image()
     tiles = []
-    for index, spec in enumerate(TILES):
+    for index, spec in enumerate(specs):
         size_a = fm.ELEM_BYTES[spec['fa']]
         size_b = fm.ELEM_BYTES[spec['fb']]
         slices = (spec['k'] + 31) // 32
@@ -224,7 +239,8 @@ def build_sim():
         if name.endswith('.v') or name.endswith('.sv'))
     command = ['verilator', '--binary', '--timing', '--assert', '-Wno-fatal', '-Irtl/include',
                '--x-assign', 'unique', '--x-initial', 'unique', '-j', '2', '--build-jobs', '2',
-               '--Mdir', BUILD, '--top-module', 'mld_feed_tb'] + sources + ['dv/feed/mld_feed_tb.sv']
+               '--Mdir', BUILD, '--top-module', 'mld_feed_tb', f'-GROWS={ROWS}', f'-GDCOLS={DCOLS}',
+               f'-GSPM_KIB={SPM_KIB}'] + sources + ['dv/feed/mld_feed_tb.sv']
     os.makedirs(BUILD, exist_ok=True)
     print('[feed] building testbench', flush=True)
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
@@ -276,7 +292,7 @@ def conv_poison(tiles):
     return {a_address // 64: 0x3 << lane, b_word: 0x0100}
 
 
-def run_set(name, seed, image, tiles, poison):
+def run_set(name, seed, image, tiles, poison, plusargs):
     case_dir = os.path.join(BUILD, f'{name}{seed}')
     write_case(case_dir, image, tiles, poison)
     print(f'[feed] {name}: {len(tiles)} tiles written to {case_dir}', flush=True)
@@ -286,7 +302,7 @@ def run_set(name, seed, image, tiles, poison):
           f'{len(poison_expect)} poison reports', flush=True)
     print(f'[feed] {name}: running simulation', flush=True)
     run = subprocess.run([os.path.join(BUILD, 'Vmld_feed_tb'), f'+case={case_dir}',
-                          '+verilator+rand+reset+2', f'+verilator+seed+{seed}'],
+                          '+verilator+rand+reset+2', f'+verilator+seed+{seed}'] + plusargs,
                          cwd=ROOT, capture_output=True, text=True, timeout=300)
     print('\n'.join('    ' + line for line in run.stdout.splitlines()[-6:]))
     if run.returncode != 0 or 'Assertion failed' in run.stdout + run.stderr:
@@ -319,7 +335,20 @@ def run_set(name, seed, image, tiles, poison):
     # Array rows
     if len(rows) != len(rows_expect):
         errors.append(f'{len(rows)} array rows, expected {len(rows_expect)}')
+    # Check rows may be issued among the next pass's data rows, so each kind keeps its own order
+    def is_data(tag):
+        return (tag >> 2) & 7 == fm.RK_DATA
+
     previous = None
+    for cycle, tag, _ in rows:
+        row = (tag >> 5) & 0x1FF
+        # Rows of one parity bank never enter back to back
+        if previous is not None and cycle == previous[0] + 1 and (previous[1] & 1) == (row & 1):
+            errors.append(f'same accumulator bank on consecutive cycles at cycle {cycle}')
+        previous = (cycle, row)
+    rows = [row for row in rows if is_data(row[1])] + [row for row in rows if not is_data(row[1])]
+    rows_expect = ([row for row in rows_expect if row['kind'] == fm.RK_DATA]
+                   + [row for row in rows_expect if row['kind'] != fm.RK_DATA])
     for index, ((cycle, tag, lanes), expect) in enumerate(zip(rows, rows_expect)):
         got_tag = dict(slot=tag & 3, kind=(tag >> 2) & 7, row=(tag >> 5) & 0x1FF, first=bool(tag >> 14 & 1),
                        last=bool(tag >> 15 & 1), intm=bool(tag >> 16 & 1))
@@ -333,10 +362,6 @@ def run_set(name, seed, image, tiles, poison):
             if not lane_matches(expect['lanes'][lane], word, expect['intm'], expect['values']):
                 problems.append(f"lane {lane} {fm.narrow_decode(word & 0x1FFFFF, expect['intm'])} "
                                 f"!= {expect['lanes'][lane]}")
-        # Rows of one parity bank never enter back to back
-        if previous is not None and cycle == previous[0] + 1 and (previous[1] & 1) == (got_tag['row'] & 1):
-            problems.append('same accumulator bank on consecutive cycles')
-        previous = (cycle, got_tag['row'])
         if problems:
             errors.append(f'array row {index} (cycle {cycle}): ' + '; '.join(problems[:3]))
     print(f'[feed] {name}: checked {min(len(rows), len(rows_expect))} array rows', flush=True)
@@ -359,23 +384,71 @@ def run_set(name, seed, image, tiles, poison):
     if sorted(poisons) != poison_expect:
         errors.append(f'poison reports {sorted(poisons)} != {poison_expect}')
     print(f'[feed] {name}: checked {len(poisons)} poison reports', flush=True)
+
+    # Issue cycles per pass, from the first row to the last
+    if plusargs and rows:
+        passes = sum(tile.passes() for tile in tiles)
+        span = max(row[0] for row in rows) - min(row[0] for row in rows) + 1
+        print(f'[feed] {name}: {span} cycles for {passes} passes of {tiles[0].f["MROWS"]} data rows, '
+              f'{span / passes:.1f} cycles per pass', flush=True)
     if not done:
         errors.append('simulation did not reach its end')
 
     return errors
 
 
+# GEMM tiles of the full-size build
+FULL_TILES = [
+    dict(fa=fm.INT8, fb=fm.INT8, m=30, k=70, n=32, n0=0, chk=1),
+    dict(fa=fm.BF16, fb=fm.E5M2, m=34, k=40, n=31, n0=1, chk=1, special=True),
+    dict(fa=fm.E4M3, fb=fm.E4M3, m=7, k=32, n=20, n0=20, chk=0),
+]
+
+# Throughput tiles, two alike per set, with the ports and credits at full rate
+PERF = {
+    'reduced': [('int8', fm.INT8, 64, 64), ('e4m3', fm.E4M3, 64, 64)],
+    'full': [('int8', fm.INT8, 256, 256), ('e4m3', fm.E4M3, 256, 256)],
+}
+
+
+def perf_specs(fmt, m, k, chk):
+    return [dict(fa=fmt, fb=fmt, m=m, k=k, n=DCOLS, n0=0, chk=chk) for _ in range(2)]
+
+
+def first_tile_poison(tiles):
+    """Poison the word of A row 5 and one B word of the first tile."""
+    tile = tiles[0]
+    if tile.geometry:
+        return conv_poison(tiles)
+    a_address = tile.f['ABASE'] + 5 * 32 * fm.ELEM_BYTES[tile.f['FMTA']]
+    return {a_address // 64: 0x3 << ((a_address % 64) // 4), (tile.f['BBASE'] + 40 * 32) // 64: 0x0100}
+
+
 def main():
     seed = int(sys.argv[1]) if len(sys.argv) > 1 else 1
+    size = sys.argv[2] if len(sys.argv) > 2 else 'reduced'
+    configure(size)
+    print(f'[feed] {size} build: ROWS {ROWS}, DCOLS {DCOLS}, {SPM_KIB} KiB', flush=True)
     build_sim()
     failed = 0
-    image, tiles = build_case(seed)
-    sets = [('gemm', image, tiles, poison_words(image, tiles))]
-    for name, specs in CONV_SETS.items():
-        image, tiles = build_conv_case(seed, specs)
-        sets.append((name, image, tiles, conv_poison(tiles)))
-    for name, image, tiles, poison in sets:
-        errors = run_set(name, seed, image, tiles, poison)
+    sets = []
+    if size == 'reduced':
+        image, tiles = build_case(seed, TILES)
+        sets.append(('gemm', image, tiles, poison_words(image, tiles), []))
+        conv_names = ['conv_a', 'conv_b', 'conv_c']
+    else:
+        image, tiles = build_case(seed, FULL_TILES)
+        sets.append(('gemm', image, tiles, first_tile_poison(tiles), []))
+        conv_names = ['conv_full']
+    for name in conv_names:
+        image, tiles = build_conv_case(seed, CONV_SETS[name])
+        sets.append((name, image, tiles, conv_poison(tiles), []))
+    for label, fmt, m, k in PERF[size]:
+        for chk in (1, 0):
+            image, tiles = build_case(seed, perf_specs(fmt, m, k, chk))
+            sets.append((f'perf_{label}_chk{chk}', image, tiles, {}, ['+full_rate', '+fixed_latency']))
+    for name, image, tiles, poison, plusargs in sets:
+        errors = run_set(name, seed, image, tiles, poison, plusargs)
         for error in errors[:25]:
             print(f'ERROR {name}:', error)
         print(f'[feed] {name}: {"pass" if not errors else f"{len(errors)} errors"}', flush=True)

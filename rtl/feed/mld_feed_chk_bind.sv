@@ -28,7 +28,9 @@ module mld_feed_chk #(
     input logic wgt_rsp_valid,
     input logic wgt_data_room,
     input logic cse_wide_valid,
-    input logic pending_valid
+    input logic pending_valid,
+    input logic hand_over,
+    input logic check_busy
 );
   `include "mld_defs.vh"
   `include "mld_feed_defs.vh"
@@ -123,6 +125,10 @@ module mld_feed_chk #(
   a_wide_paired :
   assert property (@(posedge clk) disable iff (!rst_n) cse_wide_valid |-> pending_valid);
 
+  // A pass hands its check rows over only to an empty check stage
+  a_check_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) hand_over |-> !check_busy);
+
 endmodule
 
 bind mld_feed mld_feed_chk #(
@@ -153,5 +159,7 @@ bind mld_feed mld_feed_chk #(
     .wgt_rsp_valid(spm_wgt_rsp_valid),
     .wgt_data_room(u_wld.data_in_ready),
     .cse_wide_valid(cse_wide_valid),
-    .pending_valid(u_wld.pend_valid)
+    .pending_valid(u_wld.pend_valid),
+    .hand_over(u_row.hand_over),
+    .check_busy(u_row.check_busy_q)
 );

@@ -36,6 +36,12 @@ module mld_feed_row (
 
   `include "mld_defs.vh"
   `include "mld_feed_defs.vh"
+  `include "mld_cse_defs.vh"
+
+  // First FP row after a summed FP pass, and check rows of that pass, in cycles after its last row
+  localparam MLD_FEED_FP_GAP = MLD_CSE_CMB_FIN + 1;
+  localparam MLD_FEED_FP_LAT = MLD_CSE_CMB_FIN + MLD_CSE_ADD_LAT + 2;
+  localparam MLD_FEED_GAP_W = $clog2(MLD_FEED_FP_LAT + 1);
 
   localparam RSP_W = 512 + 16;
   localparam INFO_W = MLD_FEED_AW + 2;
@@ -209,48 +215,109 @@ module mld_feed_row (
   wire [4:0] asub = iq_word[MLD_FEED_PD_ASUB_LSB+:5];
   wire int_mode = (fmta == MLD_FMT_INT8);
   wire wide_elem = (fmta == MLD_FMT_BF16);
-  wire [2:0] check_rows = !chken ? 3'd0 : (int_mode ? MLD_FEED_NCHK_INT[2:0] : MLD_FEED_NCHK_FP[2:0]);
-  wire pad = mrows[0] ^ chken;
 
-  reg [1:0] phase_q;
   reg [MLD_TC_MROWS_W-1:0] row_q;
-  reg [2:0] check_q;
+  reg [ROWS-1:0] lane_any_q;
   reg [MLD_FEED_CRD_W-1:0] credit_q;
 
+  // Check rows of the pass whose data rows are done
+  reg check_busy_q;
+  reg [MLD_SLOT_W-1:0] check_slot_q;
+  reg check_first_q;
+  reg check_last_q;
+  reg check_buf_q;
+  reg check_int_q;
+  reg [MLD_TC_MROWS_W-1:0] check_mrows_q;
+  reg [2:0] check_q;
+  reg [ROWS-1:0] check_any_q;
+  reg [MLD_FEED_GAP_W-1:0] fp_gap_q;
+
   wire last_data = (row_q == mrows - 1'b1);
-  wire last_check = (check_q == check_rows - 1'b1);
+  wire first_data = (row_q == {MLD_TC_MROWS_W{1'b0}});
   wire have_credit = (credit_q != {MLD_FEED_CRD_W{1'b0}}) || !last_pass;
   wire read_masked = info_word[0];
   wire row_ready = info_valid && (read_masked || data_valid);
-  wire data_go = iq_valid && (phase_q == MLD_FEED_PH_DATA) && row_ready && have_credit;
-  wire check_go = iq_valid && (phase_q == MLD_FEED_PH_CHK) && cse_chk_valid;
-  wire pad_go = iq_valid && (phase_q == MLD_FEED_PH_PAD);
-  wire pass_end = (data_go && last_data && !chken && !pad) || (check_go && last_check && !pad) || pad_go;
+
+  // Keep consecutive rows in different accumulator banks
+  wire previous_bank = feed_row_tag[MLD_RT_ROW_LSB];
+  wire data_bank_free = !feed_row_valid || (previous_bank != row_q[0]);
+  wire check_bank_free = !feed_row_valid || (previous_bank != (check_mrows_q[0] ^ check_q[0]));
+
+  // Gate the next pass while check rows are pending
+  // mld_cse takes no FP term while it combines the previous pass's sums, and switches its check
+  // rows to INT8 on the first INT8 row. An FP pass can therefore start under pending FP check
+  // rows once the combine has ended, and anything else waits until the check rows have gone.
+  wire fp_gap_open = (fp_gap_q >= MLD_FEED_FP_GAP[MLD_FEED_GAP_W-1:0]);
+  wire next_fp_ok = !int_mode && (!chken || fp_gap_open);
+  wire first_open = check_busy_q ? (!check_int_q && next_fp_ok) : (int_mode || !chken || fp_gap_open);
+  wire last_open = !chken || !check_busy_q;
+  wire [2:0] check_total = check_int_q ? MLD_FEED_NCHK_INT[2:0] : MLD_FEED_NCHK_FP[2:0];
+  wire check_ready = check_int_q ? cse_chk_valid : (fp_gap_q >= MLD_FEED_FP_LAT[MLD_FEED_GAP_W-1:0]);
+  wire last_check = (check_q == check_total - 1'b1);
+
+  // Issue check rows first so that their buffer is freed early
+  wire check_go = check_busy_q && check_ready && check_bank_free;
+  wire data_go = !check_go && iq_valid && row_ready && have_credit && data_bank_free
+                 && (!first_data || first_open) && (!last_data || last_open);
+  wire hand_over = data_go && last_data && chken;
 
   assign info_pop = data_go;
   assign rsp_pop  = data_go && !read_masked;
-  assign iq_pop   = pass_end;
+  assign iq_pop   = data_go && last_data;
 
-  // Step through data rows, check rows and the parity slot
+  // Step through data rows and collect the lanes that carry a term
+  wire [ROWS-1:0] data_any;
+  wire [ROWS-1:0] pass_any = (first_data ? {ROWS{1'b0}} : lane_any_q) | data_any;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q <= MLD_FEED_PH_DATA;
       row_q <= {MLD_TC_MROWS_W{1'b0}};
-      check_q <= 3'd0;
+      lane_any_q <= {ROWS{1'b0}};
       pass_done <= 1'b0;
     end else begin
-      pass_done <= pass_end;
-      if (pass_end) begin
-        phase_q <= MLD_FEED_PH_DATA;
-        row_q   <= {MLD_TC_MROWS_W{1'b0}};
-        check_q <= 3'd0;
-      end else if (data_go) begin
-        row_q <= row_q + 1'b1;
-        if (last_data) phase_q <= chken ? MLD_FEED_PH_CHK : MLD_FEED_PH_PAD;
-      end else if (check_go) begin
-        check_q <= check_q + 1'b1;
-        if (last_check) phase_q <= MLD_FEED_PH_PAD;
+      pass_done <= (data_go && last_data && !chken) || (check_go && last_check);
+      if (data_go) begin
+        row_q <= last_data ? {MLD_TC_MROWS_W{1'b0}} : row_q + 1'b1;
+        lane_any_q <= pass_any;
       end
+    end
+  end
+
+  // Hold the finished pass until its check rows have gone
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_busy_q <= 1'b0;
+      check_slot_q <= {MLD_SLOT_W{1'b0}};
+      check_first_q <= 1'b0;
+      check_last_q <= 1'b0;
+      check_buf_q <= 1'b0;
+      check_int_q <= 1'b0;
+      check_mrows_q <= {MLD_TC_MROWS_W{1'b0}};
+      check_q <= 3'd0;
+      check_any_q <= {ROWS{1'b0}};
+    end else if (hand_over) begin
+      check_busy_q <= 1'b1;
+      check_slot_q <= slot;
+      check_first_q <= first_pass;
+      check_last_q <= last_pass;
+      check_buf_q <= bufsel;
+      check_int_q <= int_mode;
+      check_mrows_q <= mrows;
+      check_q <= 3'd0;
+      check_any_q <= pass_any;
+    end else if (check_go) begin
+      check_q <= check_q + 1'b1;
+      if (last_check) check_busy_q <= 1'b0;
+    end
+  end
+
+  // Count cycles since the last FP row that mld_cse sums
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fp_gap_q <= MLD_FEED_FP_LAT[MLD_FEED_GAP_W-1:0];
+    end else if (hand_over && !int_mode) begin
+      fp_gap_q <= {{(MLD_FEED_GAP_W - 1) {1'b0}}, 1'b1};
+    end else if (fp_gap_q != MLD_FEED_FP_LAT[MLD_FEED_GAP_W-1:0]) begin
+      fp_gap_q <= fp_gap_q + 1'b1;
     end
   end
 
@@ -289,6 +356,7 @@ module mld_feed_row (
           .skip(read_masked || (lane >= kval)),
           .operand(data_lanes[lane*MLD_OP_W+:MLD_OP_W])
       );
+      assign data_any[lane] = !data_lanes[lane*MLD_OP_W+MLD_OP_SKIP];
     end
   endgenerate
 
@@ -297,7 +365,7 @@ module mld_feed_row (
   reg [MLD_RK_W-1:0] check_kind;
   always @(*) begin
     check_index = check_q;
-    if (int_mode && (check_q == 3'd2)) check_index = MLD_FEED_ROW_WCHK;
+    if (check_int_q && (check_q == 3'd2)) check_index = MLD_FEED_ROW_WCHK;
     case (check_index)
       3'd0: check_kind = MLD_RK_DIG0;
       3'd1: check_kind = MLD_RK_DIG1;
@@ -309,26 +377,29 @@ module mld_feed_row (
   wire [ROWS*MLD_OP_W-1:0] check_lanes = cse_chk_row[check_index*ROWS*MLD_OP_W+:ROWS*MLD_OP_W];
 
   // Assemble the row entering row 0
+  // A check lane skips when no data row of its own pass had a term there. The skip bit of mld_cse
+  // is not used, because its lane flags already follow the next pass's rows.
   reg [ROWS*MLD_ACT_W-1:0] issue_lanes;
   reg issue_valid;
   reg [MLD_RT_W-1:0] issue_tag;
+  reg [MLD_OP_W-1:0] check_operand;
   integer index0;
   integer index1;
   always @(*) begin
     issue_valid = data_go || check_go;
     issue_tag = {MLD_RT_W{1'b0}};
-    issue_tag[MLD_RT_SLOT_LSB+:MLD_SLOT_W] = slot;
-    issue_tag[MLD_RT_KIND_LSB+:MLD_RK_W] = data_go ? MLD_RK_DATA : check_kind;
-    issue_tag[MLD_RT_ROW_LSB+:MLD_RT_ROW_W] = data_go ? row_q : mrows + {6'd0, check_q};
-    issue_tag[MLD_RT_FIRST] = first_pass;
-    issue_tag[MLD_RT_LAST] = last_pass;
-    issue_tag[MLD_RT_INTM] = int_mode;
+    issue_tag[MLD_RT_SLOT_LSB+:MLD_SLOT_W] = check_go ? check_slot_q : slot;
+    issue_tag[MLD_RT_KIND_LSB+:MLD_RK_W] = check_go ? check_kind : MLD_RK_DATA;
+    issue_tag[MLD_RT_ROW_LSB+:MLD_RT_ROW_W] = check_go ? check_mrows_q + {6'd0, check_q} : row_q;
+    issue_tag[MLD_RT_FIRST] = check_go ? check_first_q : first_pass;
+    issue_tag[MLD_RT_LAST] = check_go ? check_last_q : last_pass;
+    issue_tag[MLD_RT_INTM] = check_go ? check_int_q : int_mode;
     for (index0 = 0; index0 < ROWS; index0 = index0 + 1) begin
-      issue_lanes[index0*MLD_ACT_W+:MLD_ACT_W] = {
-        bufsel,
-        check_go && (check_kind == MLD_RK_MAG),
-        data_go ? data_lanes[index0*MLD_OP_W+:MLD_OP_W] : check_lanes[index0*MLD_OP_W+:MLD_OP_W]
-      };
+      check_operand = check_lanes[index0*MLD_OP_W+:MLD_OP_W];
+      check_operand[MLD_OP_SKIP] = !check_any_q[index0];
+      issue_lanes[index0*MLD_ACT_W+:MLD_ACT_W] = check_go
+          ? {check_buf_q, check_kind == MLD_RK_MAG, check_operand}
+          : {bufsel, 1'b0, data_lanes[index0*MLD_OP_W+:MLD_OP_W]};
     end
   end
 
@@ -357,7 +428,7 @@ module mld_feed_row (
   assign feed_cse_arow_valid = data_go;
   assign feed_cse_arow = data_lanes;
   assign feed_cse_arow_int = int_mode;
-  assign feed_cse_arow_first = (row_q == {MLD_TC_MROWS_W{1'b0}});
+  assign feed_cse_arow_first = first_data;
   assign feed_cse_arow_last = last_data;
   assign feed_cse_arow_chk = chken;
   assign feed_cse_arow_tend = last_data && last_pass;

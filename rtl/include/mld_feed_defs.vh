@@ -28,11 +28,6 @@ localparam [1:0] MLD_FEED_ST_IDLE = 2'd0;
 localparam [1:0] MLD_FEED_ST_RUN = 2'd1;
 localparam [1:0] MLD_FEED_ST_SETUP = 2'd2;
 
-// Row issue phases
-localparam [1:0] MLD_FEED_PH_DATA = 2'd0;
-localparam [1:0] MLD_FEED_PH_CHK = 2'd1;
-localparam [1:0] MLD_FEED_PH_PAD = 2'd2;
-
 // Pass descriptor
 localparam MLD_FEED_PD_SLOT_LSB = 0;
 localparam MLD_FEED_PD_FIRST = 2;
