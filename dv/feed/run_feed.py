@@ -49,6 +49,8 @@ CONV_SETS = {
              g=dict(H=38, W=38, C=70, KH=1, KW=1, SH=2, SW=2, DH=1, DW=1, PAD=(0, 0, 0, 0))),
         dict(fa=fm.INT8, fb=fm.INT8, n=7, n0=0, chk=0, oy0=3, rows=3,
              g=dict(H=7, W=9, C=8, KH=1, KW=1, SH=1, SW=1, DH=1, DW=1, PAD=(0, 0, 0, 0))),
+        dict(fa=fm.INT8, fb=fm.INT8, n=8, n0=16, chk=1, oy0=2, rows=2,
+             g=dict(H=6, W=38, C=16, KH=3, KW=3, SH=1, SW=1, DH=1, DW=1, PAD=(0, 2, 1, 1))),
     ],
     'conv_b': [
         dict(fa=fm.E4M3, fb=fm.E4M3, n=8, n0=8, chk=1, oy0=15, rows=2,

@@ -245,11 +245,13 @@ module mld_feed_row (
 
   // Gate the next pass while check rows are pending
   // mld_cse takes no FP term while it combines the previous pass's sums, and switches its check
-  // rows to INT8 on the first INT8 row. An FP pass can therefore start under pending FP check
-  // rows once the combine has ended, and anything else waits until the check rows have gone.
+  // rows to INT8 on the first INT8 row. An FP pass of the same tile can therefore start under
+  // pending FP check rows once the combine has ended. A tile's last check rows go before the
+  // next tile's rows, so mld_acc never forwards rows of two tiles interleaved.
   wire fp_gap_open = (fp_gap_q >= MLD_FEED_FP_GAP[MLD_FEED_GAP_W-1:0]);
   wire next_fp_ok = !int_mode && (!chken || fp_gap_open);
-  wire first_open = check_busy_q ? (!check_int_q && next_fp_ok) : (int_mode || !chken || fp_gap_open);
+  wire first_open = check_busy_q ? (!check_int_q && !check_last_q && next_fp_ok)
+                                  : (int_mode || !chken || fp_gap_open);
   wire last_open = !chken || !check_busy_q;
   wire [2:0] check_total = check_int_q ? MLD_FEED_NCHK_INT[2:0] : MLD_FEED_NCHK_FP[2:0];
   wire check_ready = check_int_q ? cse_chk_valid : (fp_gap_q >= MLD_FEED_FP_LAT[MLD_FEED_GAP_W-1:0]);
