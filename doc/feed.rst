@@ -12,14 +12,16 @@ Structure
 ---------
 
 The pass sequencer (mld_feed_seq) accepts a tile on the issue handshake,
-checks the K-slice counts and hands one pass at a time to the weight loader
+checks the slice counts and hands one pass at a time to the weight loader
 (mld_feed_wld). The weight loader reads the B rows, sends them through
 mld_cse and loads them with their checksum weights. When a pass's last weight
 row is loaded, its descriptor moves to the row unit (mld_feed_row), whose
 address generator (mld_feed_agen) reads the A rows. The row unit then issues
-the data rows, the check rows and the parity slot. mld_saf can instantiate a
-second mld_feed_seq on the same inputs and compare ``feed_seq_state``, which
-holds ``{k0[12:0], passes in flight[1:0], buffer, state[1:0]}``.
+the data rows and hands the pass to its check stage, which issues the check
+rows. mld_saf can instantiate a second mld_feed_seq on the same inputs and
+compare ``feed_seq_state``, which holds
+``{k0[12:0], passes in flight[1:0], buffer, state[1:0]}``. The sequencer
+spends one setup cycle on every tile before its first pass.
 
 Addresses
 ---------
@@ -32,6 +34,54 @@ passes at element offset ``k0 mod 32``. The B stripe starts at element
 32, the row is assembled from two reads, the second from ``BBASE2``. Note that
 ``BOFF`` is not read, because it must equal ``N0 mod 32``.
 
+Convolution rows
+----------------
+
+A convolution tile (``OPK`` is ``MLD_OPK_CONV``) is fed as the GEMM of
+doc/conv.rst, and its A rows are generated from the input band in the native
+layout (im2col). The sequencer walks the reduction index with the channel
+group innermost, then ``kw``, then ``kh``. A pass covers ``ROWS`` values of k
+inside one 32-element slice, so it reads one channel group at one tap, and in
+the reduced build it takes the elements from ``k0 mod 32`` onward of each
+pixel row, as for GEMM.
+
+Data row ``m`` of a pass is the output pixel ``(m div OW, m mod OW)`` of the
+tile, and it reads the input pixel
+
+``iy = IY0 + (m div OW)*SH + kh*DH`` and ``ix = (m mod OW)*SW - PL + kw*DW``
+
+at ``ABASE + g*ASTR + ((iy - IYLO)*W + ix) * 32 * esize(A)`` for channel
+group ``g``. A row whose ``iy`` or ``ix`` lies outside the input is masked: it
+issues no scratchpad read and enters the array with the skip bit in every
+lane. In the last channel group the lanes of channels ``C`` and above carry
+the skip bit in every row, and their weight rows are skipped like rows past
+``KLEN``, with no read. A masked element adds no term and stays out of every
+checksum, because mld_cse ignores every operand with the skip bit.
+
+No row needs a multiplier. In its setup cycle the sequencer forms the byte
+steps of the tile, ``SH`` and ``DH`` times the row pitch ``W * 32 * esize(A)``
+and the start offset of the band, each as a sum of at most three shifted
+terms. The pass start address then moves by one add per channel group or tap,
+and the address generator steps ``ox`` by ``SW * 32 * esize(A)`` bytes and
+wraps to the next output row with one add.
+
+The sequencer takes the geometry from ``cmd_ccfg`` on the issue handshake,
+using the record of the tile's ``TAG``, so you must keep that record valid
+until the tile has been issued. It uses ``H``, ``W``, ``OW``, ``KW``, ``SH``, ``SW``, ``DH``,
+``DW``, ``PL``, ``CG`` and ``CLAST``. ``KH`` is not needed, because ``KLEN``
+(``KH * KW * CG * 32``) ends the passes. The weights are read as GEMM B rows
+of this ``K``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``cmd_ccfg``
+     - ``2*MLD_CCFG_W``
+     - window geometry of each job tag (``MLD_CC_*`` record), from mld_cmd
+
 Pass timing
 -----------
 
@@ -40,21 +90,28 @@ the pass count runs on across tile boundaries. Rows at k past ``KLEN`` carry
 the skip bit in every column and in both checksum weights. The rules below
 hold at row-0 timing and are asserted by the bound checker.
 
-* A pass is launched only while fewer than two passes are in flight, so its
-  weights enter buffer ``pass mod 2`` after the last row of the pass two
-  earlier has entered row 0.
+* A pass's first weight row enters buffer ``pass mod 2`` only after the last
+  row of the pass two earlier on that buffer, check rows included, has
+  entered row 0.
 * The first data row of a pass enters only after every weight row of that
   pass has been loaded, which is at least ``ROWS`` cycles after the first.
-* A pass is launched only when ``cmd_a_slices[{TAG, ABUF}]`` and
+* A GEMM pass is launched only when ``cmd_a_slices[{TAG, ABUF}]`` and
   ``cmd_b_slices[{TAG, BBUF}]`` both exceed the pass index ``k0 / ROWS``,
-  because the counts are in K-slices of ``ROWS`` rows.
+  because the counts are in K-slices of ``ROWS`` rows. A convolution pass of
+  channel group ``g`` needs ``cmd_a_slices`` above ``g`` instead, because that
+  count is in channel groups of the band.
 * Two rows that enter on consecutive cycles always have accumulator rows of
-  different parity. A pass with an odd number of rows is followed by one idle
-  slot.
+  different parity. The row unit leaves a cycle idle when the next row would
+  break this rule, which costs one cycle for every pass with an odd number of
+  rows.
 
-The weight path through mld_cse has a fixed latency of ``3 * DCOLS/4 + 8``
-cycles, so a pass's weight load takes about ``ROWS`` plus that latency plus
-the read latency. Passes of 64 rows or more hide it completely.
+Up to three passes are in flight. The third reads its weight rows and sends
+them through mld_cse while the two earlier passes still own the buffers, and
+its rows wait in the weight loader, with their checksum weights, until the
+pass two earlier has finished. The weight path through mld_cse has a fixed
+latency of ``3 * DCOLS/4 + 8`` cycles, which the prefetch hides together with
+the read latency, so a short pass costs only the ``ROWS`` cycles in which the
+array takes the next pass's weights.
 
 Rows
 ----
@@ -72,12 +129,30 @@ check rows follow at rows ``MROWS``, ``MROWS+1`` and so on.
    * - FP
      - DIG0, DIG1, DIG2, MAG, WCHK
 
-A lane whose k is past ``KLEN`` carries the skip bit in every row. The MAG row
-sets the magnitude row bit of every lane. In FP mode the check rows wait for
-the interleaved column sums, which adds about 14 cycles after the last data
-row of each pass. In INT8 mode the check rows follow the data rows directly.
-If a column sum is a NaN or an infinity, DIG0 carries it and DIG1 and DIG2
-are zero.
+A lane with no term in any data row of the pass (k past ``KLEN``, a masked
+channel, or every row masked) carries the skip bit in every check row. The
+MAG row sets the magnitude row bit of every lane. If a column sum is a NaN or
+an infinity, DIG0 carries it and DIG1 and DIG2 are zero.
+
+When a pass has issued its last data row, it moves to the check stage, which
+holds one pass and issues its check rows as soon as mld_cse has formed them.
+Check rows go ahead of data rows, so that the pass's weight buffer is freed
+early. INT8 check rows are ready in the cycle after the last data row. FP
+check rows are ready 14 cycles after it (``MLD_CSE_CMB_FIN +
+MLD_CSE_ADD_LAT + 2``), because mld_cse first combines its four partial sums.
+
+While an FP pass waits in the check stage, the next pass may already issue
+its data rows if it is an FP pass of the same tile. Its first data row enters
+no earlier than 10 cycles (``MLD_CSE_CMB_FIN + 1``) after the last data row
+of the waiting pass, because mld_cse takes no FP term while it combines. Any
+other pass waits until the check stage is empty. An INT8 pass must wait
+because mld_cse switches its check rows to INT8 on the first INT8 data row,
+and the next tile must wait so that mld_acc never forwards the rows of two
+tiles interleaved. A pass's last data row also waits for an empty check
+stage. The check rows are therefore issued among the data rows of the next
+pass, each with the buffer select, slot and pass flags of its own pass. The
+check stage forms the skip bits of the check rows from its own pass's data
+rows, because the lane flags of mld_cse already follow the next pass by then.
 
 Credits
 -------
@@ -161,13 +236,56 @@ Results
      - What it checks
      - Result
    * - ``feed_unit``
-     - ten tiles in the reduced build (INT8, E4M3, E5M2, BF16 and mixed, edge sizes, two-block stripes, checks off, NaN and infinity, poison) against the Python model, with the bound assertions
+     - the reduced build against the Python model (``dv/feed/feed_model.py``) with the bound assertions: ten GEMM tiles (INT8, E4M3, E5M2, BF16 and mixed, edge sizes, two-block stripes, checks off, NaN and infinity, poison), eight convolution tiles, and four throughput sets
+     - pass
+   * - ``feed_full``
+     - the full-size build in the same way: three GEMM tiles, two convolution tiles and four throughput sets
      - pass
    * - ``feed_fadd``
      - 20,000 FP32 additions in both rounding modes against softfloat
      - pass
 
-With ports at full rate and a fixed read latency of four cycles, an INT8 tile
-of 64 rows and K of 64 issues its 536 rows in 543 cycles, which is one row per
-cycle plus the seven parity slots. With a read latency that varies from 3 to 6
-cycles the same tile takes 588 cycles.
+Both benches compare every weight row, every array row with its tag, buffer
+select and skew, every check row, the weight sums and the poison reports with
+the model, which derives them from the tile fields and the geometry alone.
+Data rows and check rows are each compared in order, because check rows can
+be issued among the next pass's data rows. The convolution tiles cover input
+widths of 9 to 38, output widths of 9 to 38, 1x1, 3x3 and 5x5 kernels,
+strides 1 and 2, dilation 2, asymmetric padding at the top, bottom, left and
+right edges, and channel counts of 8, 12, 16, 20, 33, 40, 64 and 70. The bench
+stops with a failure when no row, weight row or tile moves for 5,000 cycles.
+
+The throughput sets issue two equal tiles with the ports and credits at full
+rate and a read latency of four cycles. The table gives the issue cycles per
+pass, from the first row to the last, averaged over the 16 passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Tile
+     - Check rows off
+     - Check rows on
+   * - reduced
+     - INT8, 64 rows, K of 64
+     - 64.9
+     - 67.9
+   * - reduced
+     - E4M3, 64 rows, K of 64
+     - 64.9
+     - 79.4
+   * - full
+     - INT8, 256 rows, K of 256
+     - 256.9
+     - 259.9
+   * - full
+     - E4M3, 256 rows, K of 256
+     - 256.9
+     - FULL_FP
+
+An INT8 pass costs its three check rows and, for an odd row count, one idle
+slot. An FP pass also leaves nine cycles idle after its data rows, because
+mld_cse takes no FP term while it combines the pass's column sums. Before the
+check stage was added, an FP pass waited 13 cycles for its check rows and
+then issued them, which cost 18.0 cycles per pass at both sizes, and the INT8
+passes cost the same as now.

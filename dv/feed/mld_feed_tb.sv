@@ -175,11 +175,14 @@ module mld_feed_tb;
     end
   end
 
-  // Slices arrive one at a time
+  // Slices arrive one at a time, or are all present when measuring throughput
   always @(posedge clk) begin
     if (!rst_n) begin
       cmd_a_slices <= '0;
       cmd_b_slices <= '0;
+    end else if (full_rate) begin
+      cmd_a_slices <= '1;
+      cmd_b_slices <= '1;
     end else if (cycle % 37 == 0) begin
       for (int b = 0; b < 4; b++)
       if (cmd_a_slices[b*8+:8] != 8'hFF) cmd_a_slices[b*8+:8] <= cmd_a_slices[b*8+:8] + 1;

@@ -408,8 +408,8 @@ FULL_TILES = [
 
 # Throughput tiles, two alike per set, with the ports and credits at full rate
 PERF = {
-    'reduced': [('int8', fm.INT8, 64, 64), ('e4m3', fm.E4M3, 64, 64)],
-    'full': [('int8', fm.INT8, 256, 256), ('e4m3', fm.E4M3, 256, 256)],
+    'reduced': [('int8', fm.INT8, 64, 64), ('e4m3', fm.E4M3, 64, 64), ('short', fm.INT8, 8, 64)],
+    'full': [('int8', fm.INT8, 256, 256), ('e4m3', fm.E4M3, 256, 256), ('short', fm.INT8, 32, 256)],
 }
 
 

@@ -209,6 +209,7 @@ module mld_feed (
       .feed_wld_sel(feed_wld_sel),
       .pass_push_valid(pass_push_valid),
       .pass_push_word(pass_push_word),
+      .pass_done(pass_done),
       .poison_valid(wgt_poison_valid),
       .poison_slot(wgt_poison_slot),
       .poison_addr(wgt_poison_addr)

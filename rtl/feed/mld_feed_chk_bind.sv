@@ -30,7 +30,8 @@ module mld_feed_chk #(
     input logic cse_wide_valid,
     input logic pending_valid,
     input logic hand_over,
-    input logic check_busy
+    input logic check_busy,
+    input logic wide_room
 );
   `include "mld_defs.vh"
   `include "mld_feed_defs.vh"
@@ -124,6 +125,8 @@ module mld_feed_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) wgt_rsp_valid |-> wgt_data_room);
   a_wide_paired :
   assert property (@(posedge clk) disable iff (!rst_n) cse_wide_valid |-> pending_valid);
+  a_wide_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cse_wide_valid |-> wide_room);
 
   // A pass hands its check rows over only to an empty check stage
   a_check_stage :
@@ -161,5 +164,6 @@ bind mld_feed mld_feed_chk #(
     .cse_wide_valid(cse_wide_valid),
     .pending_valid(u_wld.pend_valid),
     .hand_over(u_row.hand_over),
-    .check_busy(u_row.check_busy_q)
+    .check_busy(u_row.check_busy_q),
+    .wide_room(u_wld.wide_in_ready)
 );

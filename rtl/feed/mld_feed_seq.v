@@ -143,8 +143,8 @@ module mld_feed_seq (
   wire [7:0] b_count = cmd_b_slices[{tag, bbuf}*8+:8];
   wire slices_ready = ({5'd0, a_count} > a_need) && ({5'd0, b_count} > slice);
 
-  // Bound passes in flight so a buffer is reloaded only after its readers
-  wire gate_open = (outstanding_q < 2'd2);
+  // Bound passes in flight, the third one only prefetching its weights
+  wire gate_open = (outstanding_q != 2'd3);
 
   wire [12:0] k_remaining = klen - k0_q;
   wire last_pass = (k_remaining <= ROWS[12:0]);

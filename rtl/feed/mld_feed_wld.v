@@ -31,6 +31,7 @@ module mld_feed_wld (
     feed_wld_sel,
     pass_push_valid,
     pass_push_word,
+    pass_done,
     poison_valid,
     poison_slot,
     poison_addr
@@ -79,6 +80,7 @@ module mld_feed_wld (
   output reg [SEL_W-1:0] feed_wld_sel;
   output reg pass_push_valid;
   output reg [MLD_FEED_PD_W-1:0] pass_push_word;
+  input pass_done;
   output reg poison_valid;
   output reg [MLD_SLOT_W-1:0] poison_slot;
   output reg [MLD_FEED_AW-1:0] poison_addr;
@@ -361,10 +363,7 @@ module mld_feed_wld (
   // ---------------------------------------------------------------------
   // Pair rows with the checksum weights and load them
 
-  // Queue status used only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   wire pend_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [PEND_W-1:0] pend_word;
   // Queue status used only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -384,6 +383,46 @@ module mld_feed_wld (
   wire [1:0] pb_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire pend_last = pend_word[PEND_W-MLD_FEED_KI_W-1];
+  wire [MLD_FEED_KI_W-1:0] pend_k = pend_word[PEND_W-1-:MLD_FEED_KI_W];
+  // Queue status used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire wide_in_ready;
+  wire [$clog2(ROWS+1)-1:0] wide_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire wide_valid;
+  wire [2*MLD_WOP_W-1:0] wide_word;
+  wire load;
+
+  // Hold a prefetched pass until the pass two earlier on its buffer is done
+  // A pass starts loading only while fewer than two loaded passes are unfinished. The pass that
+  // finishes in this cycle counts as done, because its last row entered row 0 one cycle earlier.
+  reg [1:0] active_q;
+  wire load_open = (pend_k != {MLD_FEED_KI_W{1'b0}}) || (active_q < 2'd2) || pass_done;
+  assign load = pend_valid && wide_valid && load_open;
+  wire load_start = load && (pend_k == {MLD_FEED_KI_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 2'd0;
+    end else begin
+      active_q <= active_q + {1'b0, load_start} - {1'b0, pass_done};
+    end
+  end
+
+  mld_fifo #(
+      .WIDTH(2 * MLD_WOP_W),
+      .DEPTH(ROWS)
+  ) u_wide (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(cse_wide_valid),
+      .in_ready(wide_in_ready),
+      .in_data(cse_wide),
+      .out_valid(wide_valid),
+      .out_ready(load),
+      .out_data(wide_word),
+      .count(wide_count)
+  );
 
   mld_fifo #(
       .WIDTH(PEND_W),
@@ -395,7 +434,7 @@ module mld_feed_wld (
       .in_ready(pend_in_ready),
       .in_data({info_k, last_row, weight_row}),
       .out_valid(pend_valid),
-      .out_ready(cse_wide_valid),
+      .out_ready(load),
       .out_data(pend_word),
       .count(pend_count)
   );
@@ -410,7 +449,7 @@ module mld_feed_wld (
       .in_ready(pb_in_ready),
       .in_data(pa_word),
       .out_valid(pb_valid),
-      .out_ready(cse_wide_valid && pend_last),
+      .out_ready(load && pend_last),
       .out_data(pb_word),
       .count(pb_count)
   );
@@ -422,18 +461,18 @@ module mld_feed_wld (
       feed_wld_valid  <= 1'b0;
       pass_push_valid <= 1'b0;
     end else begin
-      feed_wld_valid  <= cse_wide_valid;
-      pass_push_valid <= cse_wide_valid && pend_last;
+      feed_wld_valid  <= load;
+      pass_push_valid <= load && pend_last;
     end
   end
 
   always @(posedge clk) begin
-    if (cse_wide_valid) begin
-      feed_wld_k <= pend_word[PEND_W-1-:MLD_FEED_KI_W];
+    if (load) begin
+      feed_wld_k <= pend_k;
       feed_wld_buf <= pb_pass[MLD_FEED_PD_BUF];
       feed_wld_int <= (pb_pass[MLD_FEED_PD_FMTB_LSB+:MLD_FMT_W] == MLD_FMT_INT8);
       feed_wld_narrow <= pend_word[DCOLS*MLD_OP_W-1:0];
-      feed_wld_wide <= cse_wide;
+      feed_wld_wide <= wide_word;
       feed_wld_sel <= pb_word[PASS_W-1-:SEL_W];
       pass_push_word <= pb_pass;
     end
