@@ -14,11 +14,11 @@ Structure
 The pass sequencer (mld_feed_seq) accepts a tile on the issue handshake,
 checks the slice counts and hands one pass at a time to the weight loader
 (mld_feed_wld). The weight loader reads the B rows, sends them through
-mld_cse and loads them with their checksum weights. When a pass's last weight
-row is loaded, its descriptor moves to the row unit (mld_feed_row), whose
-address generator (mld_feed_agen) reads the A rows. The row unit then issues
-the data rows and hands the pass to its check stage, which issues the check
-rows. mld_saf can instantiate a second mld_feed_seq on the same inputs and
+mld_cse and loads them with their checksum weights. When a pass's first
+weight row is loaded, its descriptor moves to the row unit (mld_feed_row),
+whose address generator (mld_feed_agen) starts reading the A rows. The row
+unit issues the data rows once the last weight row is loaded and then hands
+the pass to its check stage, which issues the check rows. mld_saf can instantiate a second mld_feed_seq on the same inputs and
 compare ``feed_seq_state``, which holds
 ``{k0[12:0], passes in flight[1:0], buffer, state[1:0]}``. The sequencer
 spends one setup cycle on every tile before its first pass.

@@ -169,6 +169,7 @@ module mld_feed (
   // Load weights
   wire pass_push_valid;
   wire [MLD_FEED_PD_W-1:0] pass_push_word;
+  wire pass_loaded;
   wire wgt_poison_valid;
   wire [MLD_SLOT_W-1:0] wgt_poison_slot;
   wire [MLD_FEED_AW-1:0] wgt_poison_addr;
@@ -209,6 +210,7 @@ module mld_feed (
       .feed_wld_sel(feed_wld_sel),
       .pass_push_valid(pass_push_valid),
       .pass_push_word(pass_push_word),
+      .pass_loaded(pass_loaded),
       .pass_done(pass_done),
       .poison_valid(wgt_poison_valid),
       .poison_slot(wgt_poison_slot),
@@ -230,6 +232,7 @@ module mld_feed (
       .rst_n(rst_n),
       .pass_push_valid(pass_push_valid),
       .pass_push_word(pass_push_word),
+      .pass_loaded(pass_loaded),
       .feed_act_req_valid(feed_act_req_valid),
       .spm_act_req_ready(spm_act_req_ready),
       .feed_act_req_addr(feed_act_req_addr),

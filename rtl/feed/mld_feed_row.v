@@ -5,6 +5,7 @@ module mld_feed_row (
     rst_n,
     pass_push_valid,
     pass_push_word,
+    pass_loaded,
     feed_act_req_valid,
     spm_act_req_ready,
     feed_act_req_addr,
@@ -50,6 +51,7 @@ module mld_feed_row (
   input rst_n;
   input pass_push_valid;
   input [MLD_FEED_PD_W-1:0] pass_push_word;
+  input pass_loaded;
   output feed_act_req_valid;
   input spm_act_req_ready;
   output [MLD_FEED_AW-1:0] feed_act_req_addr;
@@ -231,6 +233,7 @@ module mld_feed_row (
   reg [2:0] check_q;
   reg [ROWS-1:0] check_any_q;
   reg [MLD_FEED_GAP_W-1:0] fp_gap_q;
+  reg [1:0] loaded_q;
 
   wire last_data = (row_q == mrows - 1'b1);
   wire first_data = (row_q == {MLD_TC_MROWS_W{1'b0}});
@@ -259,8 +262,9 @@ module mld_feed_row (
 
   // Issue check rows first so that their buffer is freed early
   wire check_go = check_busy_q && check_ready && check_bank_free;
+  wire weights_ready = (loaded_q != 2'd0);
   wire data_go = !check_go && iq_valid && row_ready && have_credit && data_bank_free
-                 && (!first_data || first_open) && (!last_data || last_open);
+                 && (!first_data || (first_open && weights_ready)) && (!last_data || last_open);
   wire hand_over = data_go && last_data && chken;
 
   assign info_pop = data_go;
@@ -309,6 +313,15 @@ module mld_feed_row (
     end else if (check_go) begin
       check_q <= check_q + 1'b1;
       if (last_check) check_busy_q <= 1'b0;
+    end
+  end
+
+  // Count passes whose weights are loaded and whose data rows have not started
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_q <= 2'd0;
+    end else begin
+      loaded_q <= loaded_q + {1'b0, pass_loaded} - {1'b0, data_go && first_data};
     end
   end
 

@@ -31,6 +31,7 @@ module mld_feed_wld (
     feed_wld_sel,
     pass_push_valid,
     pass_push_word,
+    pass_loaded,
     pass_done,
     poison_valid,
     poison_slot,
@@ -80,6 +81,7 @@ module mld_feed_wld (
   output reg [SEL_W-1:0] feed_wld_sel;
   output reg pass_push_valid;
   output reg [MLD_FEED_PD_W-1:0] pass_push_word;
+  output reg pass_loaded;
   input pass_done;
   output reg poison_valid;
   output reg [MLD_SLOT_W-1:0] poison_slot;
@@ -456,13 +458,16 @@ module mld_feed_wld (
 
   wire [MLD_FEED_PD_W-1:0] pb_pass = pb_word[MLD_FEED_PD_W-1:0];
 
+  // Hand the pass to the row unit when its load starts, so that its A reads overlap the load
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      feed_wld_valid  <= 1'b0;
+      feed_wld_valid <= 1'b0;
       pass_push_valid <= 1'b0;
+      pass_loaded <= 1'b0;
     end else begin
-      feed_wld_valid  <= load;
-      pass_push_valid <= load && pend_last;
+      feed_wld_valid <= load;
+      pass_push_valid <= load_start;
+      pass_loaded <= load && pend_last;
     end
   end
 
