@@ -1,14 +1,14 @@
 // Feed and checksum encoder testbench
 
 module mld_feed_tb;
-  localparam ROWS = 8;
-  localparam DCOLS = 8;
-  localparam SPM_KIB = 64;
+  parameter ROWS = 8;
+  parameter DCOLS = 8;
+  parameter SPM_KIB = 64;
   localparam L = 3;
   localparam PCOLS = DCOLS + 3;
   localparam WORDS = SPM_KIB * 1024 / 64;
   localparam AW = $clog2(SPM_KIB * 1024);
-  localparam HIST = 64;
+  localparam HIST = 4 * L * ROWS;
 
   `include "mld_defs.vh"
 
@@ -24,6 +24,7 @@ module mld_feed_tb;
   logic [PCOLS*MLD_SEL_W-1:0] rcv_iss_sel;
   logic [4*8-1:0] cmd_a_slices;
   logic [8*8-1:0] cmd_b_slices;
+  logic [2*MLD_CCFG_W-1:0] cmd_ccfg;
   logic feed_act_req_valid;
   logic spm_act_req_ready;
   logic [AW-1:0] feed_act_req_addr;
@@ -174,11 +175,14 @@ module mld_feed_tb;
     end
   end
 
-  // Slices arrive one at a time
+  // Slices arrive one at a time, or are all present when measuring throughput
   always @(posedge clk) begin
     if (!rst_n) begin
       cmd_a_slices <= '0;
       cmd_b_slices <= '0;
+    end else if (full_rate) begin
+      cmd_a_slices <= '1;
+      cmd_b_slices <= '1;
     end else if (cycle % 37 == 0) begin
       for (int b = 0; b < 4; b++)
       if (cmd_a_slices[b*8+:8] != 8'hFF) cmd_a_slices[b*8+:8] <= cmd_a_slices[b*8+:8] + 1;
@@ -243,6 +247,16 @@ module mld_feed_tb;
     end
   end
 
+  // Fail on a stall instead of running into the wall-clock limit
+  localparam WATCHDOG = 5000;
+  always @(posedge clk) begin
+    if (rst_n && (cycle - last_activity > WATCHDOG)) begin
+      $display("[tb] cycle %0d watchdog: no row, weight load or issue for %0d cycles", cycle, WATCHDOG);
+      $display("TEST FAILED: watchdog");
+      $fatal(1, "feed stalled");
+    end
+  end
+
   // Log every accepted tile
   always @(posedge clk) begin
     if ($test$plusargs("trace") && cycle > 670 && cycle < 690)
@@ -270,6 +284,8 @@ module mld_feed_tb;
     int slot;
     logic [MLD_TC_W-1:0] tile;
     logic [PCOLS*MLD_SEL_W-1:0] sel;
+    logic [MLD_CCFG_W-1:0] geometry;
+    int tag;
     int issued = 0;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case");
     $readmemh({case_dir, "/mem.hex"}, mem);
@@ -282,13 +298,21 @@ module mld_feed_tb;
     rcv_iss_slot  = '0;
     rcv_iss_tile  = '0;
     rcv_iss_sel   = '0;
+    cmd_ccfg      = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
     while ($fscanf(
-        tf, "%d %h %h", slot, tile, sel
-    ) == 3) begin
+        tf, "%d %h %h %h", slot, tile, sel, geometry
+    ) == 4) begin
       repeat ($urandom_range(1, 20)) @(posedge clk);
+      // Change a job's geometry only once the feed has drained, as mld_cmd does between jobs
+      tag = int'(tile[MLD_TC_TAG]);
+      if (cmd_ccfg[tag*MLD_CCFG_W+:MLD_CCFG_W] != geometry) begin
+        while (feed_seq_state[1:0] != 2'd0 || feed_seq_state[4:3] != 2'd0) @(posedge clk);
+        cmd_ccfg[tag*MLD_CCFG_W+:MLD_CCFG_W] <= geometry;
+        @(posedge clk);
+      end
       rcv_iss_valid <= 1'b1;
       rcv_iss_slot  <= slot[MLD_SLOT_W-1:0];
       rcv_iss_tile  <= tile;

@@ -18,7 +18,7 @@ module mld_feed_chk #(
     input logic vpu_credit,
     input logic spend,
     input logic data_go,
-    input logic [117:0] issue_pass,
+    input logic [212:0] issue_pass,
     input logic [31:0] cmd_a_slices,
     input logic [63:0] cmd_b_slices,
     input logic rq_push,
@@ -28,7 +28,10 @@ module mld_feed_chk #(
     input logic wgt_rsp_valid,
     input logic wgt_data_room,
     input logic cse_wide_valid,
-    input logic pending_valid
+    input logic pending_valid,
+    input logic hand_over,
+    input logic check_busy,
+    input logic wide_room
 );
   `include "mld_defs.vh"
   `include "mld_feed_defs.vh"
@@ -99,9 +102,10 @@ module mld_feed_chk #(
   wire [1:0] a_index = {tag, issue_pass[MLD_FEED_PD_ABUF]};
   wire [2:0] b_index = {tag, issue_pass[MLD_FEED_PD_BBUF_LSB+:2]};
   wire [12:0] slice = issue_pass[MLD_FEED_PD_K0_LSB+:13] >> $clog2(ROWS);
+  wire [12:0] a_need = issue_pass[MLD_FEED_PD_CONV] ? {6'd0, issue_pass[MLD_FEED_PD_GRP_LSB+:7]} : slice;
   a_slices_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    data_go |-> {5'd0, cmd_a_slices[a_index*8+:8]} > slice &&
+    data_go |-> {5'd0, cmd_a_slices[a_index*8+:8]} > a_need &&
         {5'd0, cmd_b_slices[b_index*8+:8]} > slice);
 
   // Back-to-back rows alternate accumulator banks, so odd passes are padded
@@ -121,6 +125,12 @@ module mld_feed_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) wgt_rsp_valid |-> wgt_data_room);
   a_wide_paired :
   assert property (@(posedge clk) disable iff (!rst_n) cse_wide_valid |-> pending_valid);
+  a_wide_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cse_wide_valid |-> wide_room);
+
+  // A pass hands its check rows over only to an empty check stage
+  a_check_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) hand_over |-> !check_busy);
 
 endmodule
 
@@ -152,5 +162,8 @@ bind mld_feed mld_feed_chk #(
     .wgt_rsp_valid(spm_wgt_rsp_valid),
     .wgt_data_room(u_wld.data_in_ready),
     .cse_wide_valid(cse_wide_valid),
-    .pending_valid(u_wld.pend_valid)
+    .pending_valid(u_wld.pend_valid),
+    .hand_over(u_row.hand_over),
+    .check_busy(u_row.check_busy_q),
+    .wide_room(u_wld.wide_in_ready)
 );
