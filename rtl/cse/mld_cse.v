@@ -25,7 +25,18 @@ module mld_cse (
     cse_wsum_slot,
     cse_wsum,
     cse_wabs,
-    cse_nonfinite
+    cse_nonfinite,
+    feed_cse_win_valid,
+    feed_cse_win_data,
+    feed_cse_win_tap,
+    feed_cse_win_phase,
+    feed_cse_win_fresh,
+    feed_cse_win_last,
+    feed_cse_win_int,
+    feed_cse_win_rtap,
+    feed_cse_win_rabs,
+    cse_win_ready,
+    cse_win_sum
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -63,6 +74,17 @@ module mld_cse (
   output reg [WCOLS*32-1:0] cse_wsum;
   output reg [WCOLS*32-1:0] cse_wabs;
   output reg cse_nonfinite;
+  input feed_cse_win_valid;
+  input [DCOLS*MLD_OP_W-1:0] feed_cse_win_data;
+  input [MLD_WTAP_W-1:0] feed_cse_win_tap;
+  input [1:0] feed_cse_win_phase;
+  input feed_cse_win_fresh;
+  input feed_cse_win_last;
+  input feed_cse_win_int;
+  input [MLD_WTAP_W-1:0] feed_cse_win_rtap;
+  input feed_cse_win_rabs;
+  output cse_win_ready;
+  output [DCOLS*MLD_WOP_W-1:0] cse_win_sum;
 
   genvar gc;
   genvar gj;
@@ -722,5 +744,26 @@ module mld_cse (
       cse_wsum <= wq_entry[0+:WCOLS*32];
     end
   end
+
+  // ---------------------------------------------------------------------
+  // Window sums
+
+  mld_cse_win #(
+      .DCOLS(DCOLS)
+  ) u_win (
+      .clk(clk),
+      .rst_n(rst_n),
+      .feed_cse_win_valid(feed_cse_win_valid),
+      .feed_cse_win_data(feed_cse_win_data),
+      .feed_cse_win_tap(feed_cse_win_tap),
+      .feed_cse_win_phase(feed_cse_win_phase),
+      .feed_cse_win_fresh(feed_cse_win_fresh),
+      .feed_cse_win_last(feed_cse_win_last),
+      .feed_cse_win_int(feed_cse_win_int),
+      .feed_cse_win_rtap(feed_cse_win_rtap),
+      .feed_cse_win_rabs(feed_cse_win_rabs),
+      .cse_win_ready(cse_win_ready),
+      .cse_win_sum(cse_win_sum)
+  );
 
 endmodule

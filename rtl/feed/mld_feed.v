@@ -11,6 +11,7 @@ module mld_feed (
     rcv_iss_sel,
     cmd_a_slices,
     cmd_b_slices,
+    cmd_ccfg,
     feed_act_req_valid,
     spm_act_req_ready,
     feed_act_req_addr,
@@ -55,7 +56,27 @@ module mld_feed (
     cse_wide_valid,
     cse_wide,
     cse_chk_valid,
-    cse_chk_row
+    cse_chk_row,
+    feed_win_valid,
+    vpu_win_ready,
+    feed_win_slot,
+    feed_win_kind,
+    feed_win_tap,
+    feed_win_plast,
+    feed_win_rlast,
+    feed_win_tlast,
+    feed_win_data,
+    feed_cse_win_valid,
+    feed_cse_win_data,
+    feed_cse_win_tap,
+    feed_cse_win_phase,
+    feed_cse_win_fresh,
+    feed_cse_win_last,
+    feed_cse_win_int,
+    feed_cse_win_rtap,
+    feed_cse_win_rabs,
+    cse_win_ready,
+    cse_win_sum
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -80,6 +101,7 @@ module mld_feed (
   input [PCOLS*MLD_SEL_W-1:0] rcv_iss_sel;
   input [4*8-1:0] cmd_a_slices;
   input [8*8-1:0] cmd_b_slices;
+  input [2*MLD_CCFG_W-1:0] cmd_ccfg;
   output feed_act_req_valid;
   input spm_act_req_ready;
   output [MLD_FEED_AW-1:0] feed_act_req_addr;
@@ -125,6 +147,26 @@ module mld_feed (
   input [2*MLD_WOP_W-1:0] cse_wide;
   input cse_chk_valid;
   input [MLD_FEED_NCHK*ROWS*MLD_OP_W-1:0] cse_chk_row;
+  output feed_win_valid;
+  input vpu_win_ready;
+  output [MLD_SLOT_W-1:0] feed_win_slot;
+  output [MLD_WK_W-1:0] feed_win_kind;
+  output [MLD_WTAP_W-1:0] feed_win_tap;
+  output feed_win_plast;
+  output feed_win_rlast;
+  output feed_win_tlast;
+  output [DCOLS*MLD_WOP_W-1:0] feed_win_data;
+  output feed_cse_win_valid;
+  output [DCOLS*MLD_OP_W-1:0] feed_cse_win_data;
+  output [MLD_WTAP_W-1:0] feed_cse_win_tap;
+  output [1:0] feed_cse_win_phase;
+  output feed_cse_win_fresh;
+  output feed_cse_win_last;
+  output feed_cse_win_int;
+  output [MLD_WTAP_W-1:0] feed_cse_win_rtap;
+  output feed_cse_win_rabs;
+  input cse_win_ready;
+  input [DCOLS*MLD_WOP_W-1:0] cse_win_sum;
 
   // Capture the weight remap with the tile
   reg [PCOLS*MLD_SEL_W-1:0] sel_q;
@@ -135,6 +177,119 @@ module mld_feed (
       sel_q <= rcv_iss_sel;
     end
   end
+
+  // ---------------------------------------------------------------------
+  // Window tiles
+
+  // Steer window tiles away from the pass sequencer
+  wire window_tile = (rcv_iss_tile[MLD_TC_OPK_LSB+:MLD_TC_OPK_W] == MLD_OPK_DW)
+                     || (rcv_iss_tile[MLD_TC_OPK_LSB+:MLD_TC_OPK_W] == MLD_OPK_POOL);
+  wire array_iss_valid = rcv_iss_valid && !window_tile;
+  wire array_iss_ready;
+  wire win_iss_ready;
+  assign feed_iss_ready = window_tile ? win_iss_ready : array_iss_ready;
+
+  // Share the activation port, array rows first
+  wire row_req_valid;
+  wire row_req_ready;
+  wire [MLD_FEED_AW-1:0] row_req_addr;
+  wire row_rsp_valid;
+  wire win_req_valid;
+  wire win_req_ready;
+  wire [MLD_FEED_AW-1:0] win_req_addr;
+  wire win_rsp_valid;
+  wire win_poison_valid;
+  wire [MLD_SLOT_W-1:0] win_poison_slot;
+  wire [MLD_FEED_AW-1:0] win_poison_addr;
+
+  assign feed_act_req_valid = row_req_valid || win_req_valid;
+  assign feed_act_req_addr = row_req_valid ? row_req_addr : win_req_addr;
+  assign row_req_ready = spm_act_req_ready;
+  assign win_req_ready = spm_act_req_ready && !row_req_valid;
+
+  // Return each response to the reader that asked, in request order
+  wire owner_push = feed_act_req_valid && spm_act_req_ready;
+  // Queue status used only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire owner_in_ready;
+  wire owner_valid;
+  wire [$clog2(2*MLD_FEED_RDQ+1)-1:0] owner_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire owner_window;
+
+  mld_fifo #(
+      .WIDTH(1),
+      .DEPTH(2 * MLD_FEED_RDQ)
+  ) u_owner (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(owner_push),
+      .in_ready(owner_in_ready),
+      .in_data(!row_req_valid),
+      .out_valid(owner_valid),
+      .out_ready(spm_act_rsp_valid),
+      .out_data(owner_window),
+      .count(owner_count)
+  );
+
+  assign row_rsp_valid = spm_act_rsp_valid && !owner_window;
+  assign win_rsp_valid = spm_act_rsp_valid && owner_window;
+
+  mld_feed_win #(
+      .ROWS(ROWS),
+      .DCOLS(DCOLS),
+      .SPM_KIB(SPM_KIB),
+      .L(L)
+  ) u_win (
+      .clk(clk),
+      .rst_n(rst_n),
+      .iss_valid(rcv_iss_valid && window_tile),
+      .iss_ready(win_iss_ready),
+      .iss_slot(rcv_iss_slot),
+      .iss_tile(rcv_iss_tile),
+      .cmd_ccfg(cmd_ccfg),
+      .cmd_a_slices(cmd_a_slices),
+      .req_valid(win_req_valid),
+      .req_ready(win_req_ready),
+      .req_addr(win_req_addr),
+      .rsp_valid(win_rsp_valid),
+      .rsp_data(spm_act_rsp_data),
+      .rsp_poison(spm_act_rsp_poison),
+      .feed_win_valid(feed_win_valid),
+      .vpu_win_ready(vpu_win_ready),
+      .feed_win_slot(feed_win_slot),
+      .feed_win_kind(feed_win_kind),
+      .feed_win_tap(feed_win_tap),
+      .feed_win_plast(feed_win_plast),
+      .feed_win_rlast(feed_win_rlast),
+      .feed_win_tlast(feed_win_tlast),
+      .feed_win_data(feed_win_data),
+      .feed_cse_win_valid(feed_cse_win_valid),
+      .feed_cse_win_data(feed_cse_win_data),
+      .feed_cse_win_tap(feed_cse_win_tap),
+      .feed_cse_win_phase(feed_cse_win_phase),
+      .feed_cse_win_fresh(feed_cse_win_fresh),
+      .feed_cse_win_last(feed_cse_win_last),
+      .feed_cse_win_int(feed_cse_win_int),
+      .feed_cse_win_rtap(feed_cse_win_rtap),
+      .feed_cse_win_rabs(feed_cse_win_rabs),
+      .cse_win_ready(cse_win_ready),
+      .cse_win_sum(cse_win_sum),
+      .poison_valid(win_poison_valid),
+      .poison_slot(win_poison_slot),
+      .poison_addr(win_poison_addr)
+  );
+
+  // Merge activation poison reports, array rows first
+  wire row_poison_valid;
+  wire [MLD_SLOT_W-1:0] row_poison_slot;
+  wire [MLD_FEED_AW-1:0] row_poison_addr;
+  wire act_poison_valid = row_poison_valid || win_poison_valid;
+  wire [MLD_SLOT_W-1:0] act_poison_slot = row_poison_valid ? row_poison_slot : win_poison_slot;
+  wire [MLD_FEED_AW-1:0] act_poison_addr = row_poison_valid ? row_poison_addr : win_poison_addr;
+
+  // ---------------------------------------------------------------------
+  // Array tiles
 
   // Sequence passes
   wire launch_valid;
@@ -150,8 +305,8 @@ module mld_feed (
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
-      .rcv_iss_valid(rcv_iss_valid),
-      .feed_iss_ready(feed_iss_ready),
+      .rcv_iss_valid(array_iss_valid),
+      .feed_iss_ready(array_iss_ready),
       .rcv_iss_slot(rcv_iss_slot),
       .rcv_iss_tile(rcv_iss_tile),
       .cmd_a_slices(cmd_a_slices),
@@ -212,10 +367,6 @@ module mld_feed (
   );
 
   // Issue rows
-  wire act_poison_valid;
-  wire [MLD_SLOT_W-1:0] act_poison_slot;
-  wire [MLD_FEED_AW-1:0] act_poison_addr;
-
   mld_feed_row #(
       .ROWS(ROWS),
       .DCOLS(DCOLS),
@@ -226,10 +377,10 @@ module mld_feed (
       .rst_n(rst_n),
       .pass_push_valid(pass_push_valid),
       .pass_push_word(pass_push_word),
-      .feed_act_req_valid(feed_act_req_valid),
-      .spm_act_req_ready(spm_act_req_ready),
-      .feed_act_req_addr(feed_act_req_addr),
-      .spm_act_rsp_valid(spm_act_rsp_valid),
+      .feed_act_req_valid(row_req_valid),
+      .spm_act_req_ready(row_req_ready),
+      .feed_act_req_addr(row_req_addr),
+      .spm_act_rsp_valid(row_rsp_valid),
       .spm_act_rsp_data(spm_act_rsp_data),
       .spm_act_rsp_poison(spm_act_rsp_poison),
       .vpu_credit(vpu_credit),
@@ -246,9 +397,9 @@ module mld_feed (
       .feed_cse_arow_chk(feed_cse_arow_chk),
       .feed_cse_arow_tend(feed_cse_arow_tend),
       .pass_done(pass_done),
-      .poison_valid(act_poison_valid),
-      .poison_slot(act_poison_slot),
-      .poison_addr(act_poison_addr)
+      .poison_valid(row_poison_valid),
+      .poison_slot(row_poison_slot),
+      .poison_addr(row_poison_addr)
   );
 
   // Merge poison reports, holding a weight report that collides

@@ -1,0 +1,188 @@
+// Window sums
+
+module mld_cse_win (
+    clk,
+    rst_n,
+    feed_cse_win_valid,
+    feed_cse_win_data,
+    feed_cse_win_tap,
+    feed_cse_win_phase,
+    feed_cse_win_fresh,
+    feed_cse_win_last,
+    feed_cse_win_int,
+    feed_cse_win_rtap,
+    feed_cse_win_rabs,
+    cse_win_ready,
+    cse_win_sum
+);
+  parameter DCOLS = 32;
+
+  `include "mld_defs.vh"
+  `include "mld_cse_defs.vh"
+  `include "mld_cse_win_defs.vh"
+
+  localparam IX = MLD_CSE_WIN_IX_W;
+  localparam STEP_W = MLD_WTAP_W + 1;
+
+  input clk;
+  input rst_n;
+  input feed_cse_win_valid;
+  input [DCOLS*MLD_OP_W-1:0] feed_cse_win_data;
+  input [MLD_WTAP_W-1:0] feed_cse_win_tap;
+  input [1:0] feed_cse_win_phase;
+  input feed_cse_win_fresh;
+  input feed_cse_win_last;
+  input feed_cse_win_int;
+  input [MLD_WTAP_W-1:0] feed_cse_win_rtap;
+  input feed_cse_win_rabs;
+  output reg cse_win_ready;
+  output [DCOLS*MLD_WOP_W-1:0] cse_win_sum;
+
+  // Stage 0: the beat as taken
+  reg valid_0;
+  reg [IX-1:0] index_0;
+  reg fresh_0;
+  reg last_0;
+  reg int_0;
+
+  // Stage 1: the converted terms enter the adders
+  reg valid_1;
+  reg [IX-1:0] index_1;
+  reg fresh_1;
+  reg last_1;
+
+  reg [MLD_CSE_WIN_PH_W-1:0] phase_q;
+  reg [STEP_W-1:0] step_q;
+  reg [MLD_WTAP_W-1:0] last_tap_q;
+  reg [3:0] seen_q;
+  reg int_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_0 <= 1'b0;
+      index_0 <= {IX{1'b0}};
+      fresh_0 <= 1'b0;
+      last_0  <= 1'b0;
+      int_0   <= 1'b0;
+      valid_1 <= 1'b0;
+      index_1 <= {IX{1'b0}};
+      fresh_1 <= 1'b0;
+      last_1  <= 1'b0;
+    end else begin
+      valid_0 <= feed_cse_win_valid;
+      if (feed_cse_win_valid) begin
+        index_0 <= {feed_cse_win_tap, feed_cse_win_phase};
+        fresh_0 <= feed_cse_win_fresh;
+        last_0  <= feed_cse_win_last;
+        int_0   <= feed_cse_win_int;
+      end
+      valid_1 <= valid_0;
+      index_1 <= index_0;
+      fresh_1 <= fresh_0;
+      last_1  <= valid_0 && last_0;
+    end
+  end
+
+  // Step through the combine schedule
+  wire phase_end = (phase_q == MLD_CSE_WIN_PH_PAIRS) ? (step_q == {last_tap_q, 1'b1})
+                 : (phase_q == MLD_CSE_WIN_PH_FINAL) ? (step_q == {1'b0, last_tap_q})
+                 : (step_q == MLD_CSE_ADD_LAT[STEP_W-1:0] - 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= MLD_CSE_WIN_PH_IDLE;
+      step_q <= {STEP_W{1'b0}};
+      last_tap_q <= {MLD_WTAP_W{1'b0}};
+      seen_q <= 4'd0;
+      int_q <= 1'b0;
+      cse_win_ready <= 1'b0;
+    end else begin
+      if (valid_1) seen_q[index_1[1:0]] <= 1'b1;
+      if (valid_0) int_q <= int_0;
+      if (feed_cse_win_valid) cse_win_ready <= 1'b0;
+      if (phase_q == MLD_CSE_WIN_PH_IDLE) begin
+        if (last_1) begin
+          phase_q <= MLD_CSE_WIN_PH_DRAIN;
+          step_q <= {STEP_W{1'b0}};
+          last_tap_q <= index_1[IX-1:2];
+        end
+      end else if (phase_end) begin
+        step_q <= {STEP_W{1'b0}};
+        case (phase_q)
+          MLD_CSE_WIN_PH_DRAIN: phase_q <= MLD_CSE_WIN_PH_PAIRS;
+          MLD_CSE_WIN_PH_PAIRS: phase_q <= MLD_CSE_WIN_PH_GAP;
+          MLD_CSE_WIN_PH_GAP:   phase_q <= MLD_CSE_WIN_PH_FINAL;
+          MLD_CSE_WIN_PH_FINAL: phase_q <= MLD_CSE_WIN_PH_TAIL;
+          default: begin
+            phase_q <= MLD_CSE_WIN_PH_IDLE;
+            seen_q <= 4'd0;
+            cse_win_ready <= 1'b1;
+          end
+        endcase
+      end else begin
+        step_q <= step_q + 1'b1;
+      end
+    end
+  end
+
+  // Select the adds: data terms, then pairs, then the final add of each tap
+  reg add_valid;
+  reg add_data;
+  reg [IX-1:0] add_index_a;
+  reg [IX-1:0] add_index_b;
+  reg add_zero_a;
+  reg add_zero_b;
+  wire odd = step_q[0];
+  wire [MLD_WTAP_W-1:0] pair_tap = step_q[STEP_W-1:1];
+  wire [MLD_WTAP_W-1:0] final_tap = step_q[MLD_WTAP_W-1:0];
+
+  always @(*) begin
+    add_valid = 1'b0;
+    add_data = 1'b0;
+    add_index_a = index_1;
+    add_index_b = index_1;
+    add_zero_a = fresh_1;
+    add_zero_b = 1'b0;
+    if (phase_q == MLD_CSE_WIN_PH_PAIRS) begin
+      add_valid   = 1'b1;
+      add_index_a = {pair_tap, odd, 1'b0};
+      add_index_b = {pair_tap, odd, 1'b1};
+      add_zero_a  = !seen_q[{odd, 1'b0}];
+      add_zero_b  = !seen_q[{odd, 1'b1}];
+    end else if (phase_q == MLD_CSE_WIN_PH_FINAL) begin
+      add_valid   = 1'b1;
+      add_index_a = {final_tap, 2'd0};
+      add_index_b = {final_tap, 2'd2};
+      add_zero_a  = 1'b0;
+    end else if (valid_1) begin
+      add_valid = 1'b1;
+      add_data  = 1'b1;
+    end
+  end
+
+  // Lanes
+  genvar gl;
+  generate
+    for (gl = 0; gl < DCOLS; gl = gl + 1) begin : g_lane
+      mld_cse_win_lane u_lane (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_load(feed_cse_win_valid),
+          .in_operand(feed_cse_win_data[gl*MLD_OP_W+:MLD_OP_W]),
+          .in_int(int_0),
+          .add_valid(add_valid),
+          .add_data(add_data),
+          .add_index_a(add_index_a),
+          .add_index_b(add_index_b),
+          .add_zero_a(add_zero_a),
+          .add_zero_b(add_zero_b),
+          .add_dest(add_index_a),
+          .rd_index({feed_cse_win_rtap, 2'd0}),
+          .rd_abs(feed_cse_win_rabs),
+          .rd_int(int_q),
+          .rd_wide(cse_win_sum[gl*MLD_WOP_W+:MLD_WOP_W])
+      );
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,169 @@
+// Window sums of one lane
+
+module mld_cse_win_lane (
+    clk,
+    rst_n,
+    in_load,
+    in_operand,
+    in_int,
+    add_valid,
+    add_data,
+    add_index_a,
+    add_index_b,
+    add_zero_a,
+    add_zero_b,
+    add_dest,
+    rd_index,
+    rd_abs,
+    rd_int,
+    rd_wide
+);
+  `include "mld_defs.vh"
+  `include "mld_cse_defs.vh"
+  `include "mld_cse_win_defs.vh"
+
+  localparam IX = MLD_CSE_WIN_IX_W;
+
+  input clk;
+  input rst_n;
+  input in_load;
+  input [MLD_OP_W-1:0] in_operand;
+  input in_int;
+  input add_valid;
+  input add_data;
+  input [IX-1:0] add_index_a;
+  input [IX-1:0] add_index_b;
+  input add_zero_a;
+  input add_zero_b;
+  input [IX-1:0] add_dest;
+  input [IX-1:0] rd_index;
+  input rd_abs;
+  input rd_int;
+  output reg [MLD_WOP_W-1:0] rd_wide;
+
+  // Hold the operand for one cycle
+  reg [MLD_OP_W-1:0] operand_q;
+  always @(posedge clk) begin
+    if (in_load) operand_q <= in_operand;
+  end
+
+  // Convert an FP operand to FP32
+  wire [31:0] fp_value;
+
+  mld_cse_n2f u_n2f (
+      .operand(operand_q),
+      .value  (fp_value)
+  );
+
+  // Convert an INT8 operand to FP32, exact
+  wire [7:0] int_byte = operand_q[MLD_OP_SIG_LSB+:8];
+  wire [7:0] int_mag = int_byte[7] ? (8'd0 - int_byte) : int_byte;
+  reg [2:0] lead;
+  integer bit_index;
+  always @(*) begin
+    lead = 3'd0;
+    for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
+      if (int_mag[bit_index]) lead = bit_index[2:0];
+    end
+  end
+  // The leading one is the hidden bit and drops out on packing
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [7:0] int_norm = int_mag << (3'd7 - lead);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] int_value = (int_mag == 8'd0) ? 32'd0 : {int_byte[7], 8'd127 + {5'd0, lead}, int_norm[6:0], 16'd0};
+
+  // Register the converted term
+  reg [31:0] term_q;
+  reg skip_q;
+  always @(posedge clk) begin
+    term_q <= in_int ? int_value : fp_value;
+    skip_q <= operand_q[MLD_OP_SKIP];
+  end
+
+  // Partial sums: four per tap, plain and absolute
+  reg [31:0] sum_q[0:MLD_CSE_WIN_ENTRIES-1];
+  reg [31:0] abs_q[0:MLD_CSE_WIN_ENTRIES-1];
+
+  // Select adder operands
+  wire [31:0] sum_a = add_zero_a ? MLD_CSE_FP_ZERO : sum_q[add_index_a];
+  wire [31:0] abs_a = add_zero_a ? MLD_CSE_FP_ZERO : abs_q[add_index_a];
+  wire [31:0] sum_b = add_data ? term_q : (add_zero_b ? MLD_CSE_FP_ZERO : sum_q[add_index_b]);
+  wire [31:0] abs_b = add_data ? {1'b0, term_q[30:0]} : (add_zero_b ? MLD_CSE_FP_ZERO : abs_q[add_index_b]);
+  wire bypass = add_data && skip_q;
+
+  wire sum_valid;
+  wire [IX-1:0] sum_dest;
+  wire [31:0] sum_value;
+  // Both adders run in step, so one destination is enough
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire abs_valid;
+  wire [IX-1:0] abs_dest;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] abs_value;
+
+  mld_cse_fadd #(
+      .ROUND_UP(0),
+      .TAG_W(IX)
+  ) u_sum_add (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(add_valid),
+      .in_tag(add_dest),
+      .in_bypass(bypass),
+      .in_a(sum_a),
+      .in_b(sum_b),
+      .out_valid(sum_valid),
+      .out_tag(sum_dest),
+      .out_sum(sum_value)
+  );
+
+  mld_cse_fadd #(
+      .ROUND_UP(1),
+      .TAG_W(IX)
+  ) u_abs_add (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(add_valid),
+      .in_tag(add_dest),
+      .in_bypass(bypass),
+      .in_a(abs_a),
+      .in_b(abs_b),
+      .out_valid(abs_valid),
+      .out_tag(abs_dest),
+      .out_sum(abs_value)
+  );
+
+  // Write results back
+  always @(posedge clk) begin
+    if (sum_valid) begin
+      sum_q[sum_dest] <= sum_value;
+      abs_q[sum_dest] <= abs_value;
+    end
+  end
+
+  // Convert a finished sum to the wide operand
+  wire [31:0] result = rd_abs ? abs_q[rd_index] : sum_q[rd_index];
+  wire [7:0] result_exp = result[30:23];
+  wire special = (result_exp == MLD_CSE_FP_EMAX);
+  wire [7:0] int_shift = MLD_CSE_WIN_INT_EXP - result_exp;
+  // An INT8 window sum is an exact integer below 2^16, so only the low bits are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [23:0] int_mag_out = (result_exp < MLD_CSE_WIN_ONE_EXP) ? 24'd0 : ({1'b1, result[22:0]} >> int_shift);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [15:0] int_out = result[31] ? (16'd0 - int_mag_out[15:0]) : int_mag_out[15:0];
+
+  always @(*) begin
+    rd_wide = {MLD_WOP_W{1'b0}};
+    if (rd_int) begin
+      rd_wide[MLD_WOP_SIG_LSB+:MLD_WOP_SIG_W] = {{8{int_out[15]}}, int_out};
+    end else begin
+      rd_wide[MLD_WOP_NAN] = special && (result[22:0] != 23'd0);
+      rd_wide[MLD_WOP_INF] = special && (result[22:0] == 23'd0);
+      rd_wide[MLD_WOP_SIGN] = result[31];
+      rd_wide[MLD_WOP_EXP_LSB+:MLD_EXP_W] = ((result_exp == 8'd0) ? 9'd1 : {1'b0, result_exp})
+                                            + MLD_CSE_WIDE_EXP_OFS[8:0];
+      rd_wide[MLD_WOP_SIG_LSB+:MLD_WOP_SIG_W] = special ? 24'd0 : {result_exp != 8'd0, result[22:0]};
+    end
+  end
+
+endmodule
