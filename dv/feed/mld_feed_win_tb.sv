@@ -1,0 +1,393 @@
+// Window stream testbench
+
+module mld_feed_win_tb;
+  parameter ROWS = 8;
+  parameter DCOLS = 8;
+  parameter SPM_KIB = 64;
+  parameter L = 3;
+  localparam PCOLS = DCOLS + 3;
+  localparam WORDS = SPM_KIB * 1024 / 64;
+  localparam AW = $clog2(SPM_KIB * 1024);
+  localparam MAX_TILES = 64;
+  localparam WATCHDOG = 400000;
+
+  `include "mld_defs.vh"
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic rcv_iss_valid;
+  logic feed_iss_ready;
+  logic [MLD_SLOT_W-1:0] rcv_iss_slot;
+  logic [MLD_TC_W-1:0] rcv_iss_tile;
+  logic [PCOLS*MLD_ROLE_W-1:0] rcv_iss_role;
+  logic [PCOLS*MLD_SEL_W-1:0] rcv_iss_sel;
+  logic [4*8-1:0] cmd_a_slices;
+  logic [8*8-1:0] cmd_b_slices;
+  logic [2*MLD_CCFG_W-1:0] cmd_ccfg;
+  logic feed_act_req_valid;
+  logic spm_act_req_ready;
+  logic [AW-1:0] feed_act_req_addr;
+  logic spm_act_rsp_valid;
+  logic [511:0] spm_act_rsp_data;
+  logic [15:0] spm_act_rsp_poison;
+  logic feed_wgt_req_valid;
+  logic spm_wgt_req_ready;
+  logic [AW-1:0] feed_wgt_req_addr;
+  logic spm_wgt_rsp_valid;
+  logic [511:0] spm_wgt_rsp_data;
+  logic [15:0] spm_wgt_rsp_poison;
+  logic vpu_credit;
+  logic [ROWS*MLD_ACT_W-1:0] feed_act;
+  logic feed_row_valid;
+  logic [MLD_RT_W-1:0] feed_row_tag;
+  logic feed_wld_valid;
+  logic [$clog2(ROWS)-1:0] feed_wld_k;
+  logic feed_wld_buf;
+  logic feed_wld_int;
+  logic [DCOLS*MLD_OP_W-1:0] feed_wld_narrow;
+  logic [2*MLD_WOP_W-1:0] feed_wld_wide;
+  logic [PCOLS*MLD_SEL_W-1:0] feed_wld_sel;
+  logic feed_poison_valid;
+  logic [MLD_SLOT_W-1:0] feed_poison_slot;
+  logic [AW-1:0] feed_poison_addr;
+  logic [17:0] feed_seq_state;
+  logic feed_cse_wrow_valid;
+  logic [DCOLS*MLD_OP_W-1:0] feed_cse_wrow;
+  logic feed_cse_wrow_int;
+  logic feed_cse_wrow_first;
+  logic feed_cse_wrow_last;
+  logic [MLD_SLOT_W-1:0] feed_cse_wrow_slot;
+  logic feed_cse_arow_valid;
+  logic [ROWS*MLD_OP_W-1:0] feed_cse_arow;
+  logic feed_cse_arow_int;
+  logic feed_cse_arow_first;
+  logic feed_cse_arow_last;
+  logic feed_cse_arow_chk;
+  logic feed_cse_arow_tend;
+  logic cse_wrow_ready;
+  logic cse_wide_valid;
+  logic [2*MLD_WOP_W-1:0] cse_wide;
+  logic cse_chk_valid;
+  logic [5*ROWS*MLD_OP_W-1:0] cse_chk_row;
+  logic cse_wsum_valid;
+  logic [MLD_SLOT_W-1:0] cse_wsum_slot;
+  logic [(DCOLS+2)*32-1:0] cse_wsum;
+  logic [(DCOLS+2)*32-1:0] cse_wabs;
+  logic cse_nonfinite;
+  logic feed_win_valid;
+  logic vpu_win_ready;
+  logic [MLD_SLOT_W-1:0] feed_win_slot;
+  logic [MLD_WK_W-1:0] feed_win_kind;
+  logic [MLD_WTAP_W-1:0] feed_win_tap;
+  logic feed_win_plast;
+  logic feed_win_rlast;
+  logic feed_win_tlast;
+  logic [DCOLS*MLD_WOP_W-1:0] feed_win_data;
+  logic feed_cse_win_valid;
+  logic [DCOLS*MLD_OP_W-1:0] feed_cse_win_data;
+  logic [MLD_WTAP_W-1:0] feed_cse_win_tap;
+  logic [1:0] feed_cse_win_phase;
+  logic feed_cse_win_fresh;
+  logic feed_cse_win_last;
+  logic feed_cse_win_int;
+  logic [MLD_WTAP_W-1:0] feed_cse_win_rtap;
+  logic feed_cse_win_rabs;
+  logic cse_win_ready;
+  logic [DCOLS*MLD_WOP_W-1:0] cse_win_sum;
+
+  mld_feed #(
+      .ROWS(ROWS),
+      .DCOLS(DCOLS),
+      .SPM_KIB(SPM_KIB),
+      .L(L)
+  ) u_feed (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rcv_iss_valid(rcv_iss_valid),
+      .feed_iss_ready(feed_iss_ready),
+      .rcv_iss_slot(rcv_iss_slot),
+      .rcv_iss_tile(rcv_iss_tile),
+      .rcv_iss_role(rcv_iss_role),
+      .rcv_iss_sel(rcv_iss_sel),
+      .cmd_a_slices(cmd_a_slices),
+      .cmd_b_slices(cmd_b_slices),
+      .cmd_ccfg(cmd_ccfg),
+      .feed_act_req_valid(feed_act_req_valid),
+      .spm_act_req_ready(spm_act_req_ready),
+      .feed_act_req_addr(feed_act_req_addr),
+      .spm_act_rsp_valid(spm_act_rsp_valid),
+      .spm_act_rsp_data(spm_act_rsp_data),
+      .spm_act_rsp_poison(spm_act_rsp_poison),
+      .feed_wgt_req_valid(feed_wgt_req_valid),
+      .spm_wgt_req_ready(spm_wgt_req_ready),
+      .feed_wgt_req_addr(feed_wgt_req_addr),
+      .spm_wgt_rsp_valid(spm_wgt_rsp_valid),
+      .spm_wgt_rsp_data(spm_wgt_rsp_data),
+      .spm_wgt_rsp_poison(spm_wgt_rsp_poison),
+      .vpu_credit(vpu_credit),
+      .feed_act(feed_act),
+      .feed_row_valid(feed_row_valid),
+      .feed_row_tag(feed_row_tag),
+      .feed_wld_valid(feed_wld_valid),
+      .feed_wld_k(feed_wld_k),
+      .feed_wld_buf(feed_wld_buf),
+      .feed_wld_int(feed_wld_int),
+      .feed_wld_narrow(feed_wld_narrow),
+      .feed_wld_wide(feed_wld_wide),
+      .feed_wld_sel(feed_wld_sel),
+      .feed_poison_valid(feed_poison_valid),
+      .feed_poison_slot(feed_poison_slot),
+      .feed_poison_addr(feed_poison_addr),
+      .feed_seq_state(feed_seq_state),
+      .feed_cse_wrow_valid(feed_cse_wrow_valid),
+      .feed_cse_wrow(feed_cse_wrow),
+      .feed_cse_wrow_int(feed_cse_wrow_int),
+      .feed_cse_wrow_first(feed_cse_wrow_first),
+      .feed_cse_wrow_last(feed_cse_wrow_last),
+      .feed_cse_wrow_slot(feed_cse_wrow_slot),
+      .feed_cse_arow_valid(feed_cse_arow_valid),
+      .feed_cse_arow(feed_cse_arow),
+      .feed_cse_arow_int(feed_cse_arow_int),
+      .feed_cse_arow_first(feed_cse_arow_first),
+      .feed_cse_arow_last(feed_cse_arow_last),
+      .feed_cse_arow_chk(feed_cse_arow_chk),
+      .feed_cse_arow_tend(feed_cse_arow_tend),
+      .cse_wrow_ready(cse_wrow_ready),
+      .cse_wide_valid(cse_wide_valid),
+      .cse_wide(cse_wide),
+      .cse_chk_valid(cse_chk_valid),
+      .cse_chk_row(cse_chk_row),
+      .feed_win_valid(feed_win_valid),
+      .vpu_win_ready(vpu_win_ready),
+      .feed_win_slot(feed_win_slot),
+      .feed_win_kind(feed_win_kind),
+      .feed_win_tap(feed_win_tap),
+      .feed_win_plast(feed_win_plast),
+      .feed_win_rlast(feed_win_rlast),
+      .feed_win_tlast(feed_win_tlast),
+      .feed_win_data(feed_win_data),
+      .feed_cse_win_valid(feed_cse_win_valid),
+      .feed_cse_win_data(feed_cse_win_data),
+      .feed_cse_win_tap(feed_cse_win_tap),
+      .feed_cse_win_phase(feed_cse_win_phase),
+      .feed_cse_win_fresh(feed_cse_win_fresh),
+      .feed_cse_win_last(feed_cse_win_last),
+      .feed_cse_win_int(feed_cse_win_int),
+      .feed_cse_win_rtap(feed_cse_win_rtap),
+      .feed_cse_win_rabs(feed_cse_win_rabs),
+      .cse_win_ready(cse_win_ready),
+      .cse_win_sum(cse_win_sum)
+  );
+
+  mld_cse #(
+      .ROWS (ROWS),
+      .DCOLS(DCOLS)
+  ) u_cse (
+      .clk(clk),
+      .rst_n(rst_n),
+      .feed_cse_wrow_valid(feed_cse_wrow_valid),
+      .feed_cse_wrow(feed_cse_wrow),
+      .feed_cse_wrow_int(feed_cse_wrow_int),
+      .feed_cse_wrow_first(feed_cse_wrow_first),
+      .feed_cse_wrow_last(feed_cse_wrow_last),
+      .feed_cse_wrow_slot(feed_cse_wrow_slot),
+      .feed_cse_arow_valid(feed_cse_arow_valid),
+      .feed_cse_arow(feed_cse_arow),
+      .feed_cse_arow_int(feed_cse_arow_int),
+      .feed_cse_arow_first(feed_cse_arow_first),
+      .feed_cse_arow_last(feed_cse_arow_last),
+      .feed_cse_arow_chk(feed_cse_arow_chk),
+      .feed_cse_arow_tend(feed_cse_arow_tend),
+      .cse_wrow_ready(cse_wrow_ready),
+      .cse_wide_valid(cse_wide_valid),
+      .cse_wide(cse_wide),
+      .cse_chk_valid(cse_chk_valid),
+      .cse_chk_row(cse_chk_row),
+      .cse_wsum_valid(cse_wsum_valid),
+      .cse_wsum_slot(cse_wsum_slot),
+      .cse_wsum(cse_wsum),
+      .cse_wabs(cse_wabs),
+      .cse_nonfinite(cse_nonfinite),
+      .feed_cse_win_valid(feed_cse_win_valid),
+      .feed_cse_win_data(feed_cse_win_data),
+      .feed_cse_win_tap(feed_cse_win_tap),
+      .feed_cse_win_phase(feed_cse_win_phase),
+      .feed_cse_win_fresh(feed_cse_win_fresh),
+      .feed_cse_win_last(feed_cse_win_last),
+      .feed_cse_win_int(feed_cse_win_int),
+      .feed_cse_win_rtap(feed_cse_win_rtap),
+      .feed_cse_win_rabs(feed_cse_win_rabs),
+      .cse_win_ready(cse_win_ready),
+      .cse_win_sum(cse_win_sum)
+  );
+
+  // Case files
+  logic [511:0] mem[WORDS];
+  logic [MLD_TC_W-1:0] tile_word[MAX_TILES];
+  logic [MLD_CCFG_W-1:0] tile_geom[MAX_TILES];
+  int tile_slot[MAX_TILES];
+  int tile_hold[MAX_TILES];
+  int tiles;
+  string case_dir;
+  int out_fd;
+  longint cycle;
+  int ready_percent;
+
+  // Scratchpad model: in-order responses after 2 to 6 cycles
+  logic [AW-1:0] pend_addr[$];
+  longint pend_due[$];
+  longint last_due;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      spm_act_req_ready <= 1'b0;
+      spm_act_rsp_valid <= 1'b0;
+      last_due <= 0;
+    end else begin
+      spm_act_req_ready <= ($urandom_range(99) < 75);
+      if (feed_act_req_valid && spm_act_req_ready) begin
+        longint due;
+        due = cycle + $urandom_range(6, 2);
+        if (due <= last_due) due = last_due + 1;
+        last_due <= due;
+        pend_addr.push_back(feed_act_req_addr);
+        pend_due.push_back(due);
+      end
+      spm_act_rsp_valid <= 1'b0;
+      if (pend_due.size() > 0 && pend_due[0] <= cycle) begin
+        spm_act_rsp_valid <= 1'b1;
+        spm_act_rsp_data <= mem[pend_addr[0]>>6];
+        void'(pend_addr.pop_front());
+        void'(pend_due.pop_front());
+      end
+    end
+  end
+
+  // Random backpressure on the window stream, in phases of different pressure
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vpu_win_ready <= 1'b0;
+      ready_percent <= 50;
+    end else begin
+      if ((cycle % 500) == 0) ready_percent <= $urandom_range(100, 20);
+      vpu_win_ready <= ($urandom_range(99) < ready_percent);
+    end
+  end
+
+  // Record every stream beat
+  int beats;
+  int tiles_done;
+  always @(posedge clk) begin
+    if (rst_n && feed_win_valid && vpu_win_ready) begin
+      $fwrite(out_fd, "B %0d %0d %0d %0d %0d %0d %h\n", feed_win_slot, feed_win_kind, feed_win_tap,
+              feed_win_plast, feed_win_rlast, feed_win_tlast, feed_win_data);
+      beats <= beats + 1;
+      if (feed_win_tlast) tiles_done <= tiles_done + 1;
+    end
+  end
+
+  // No band read while the tile's band has not arrived
+  logic band_held;
+  always @(posedge clk) begin
+    if (rst_n && band_held && feed_act_req_valid) begin
+      $display("TEST FAILED: cycle %0d read before the band arrived", cycle);
+      $fatal(1, "early read");
+    end
+  end
+
+  // Count cycles and stop a hung run
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("TEST FAILED: watchdog after %0d cycles, %0d beats, %0d of %0d tiles", cycle, beats, tiles_done,
+               tiles);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Drive the tiles
+  initial begin
+    int fd;
+    int slot;
+    int hold;
+    logic [MLD_TC_W-1:0] word;
+    logic [MLD_CCFG_W-1:0] geom;
+    logic [1:0] index;
+    cycle = 0;
+    beats = 0;
+    tiles_done = 0;
+    band_held = 1'b0;
+    rcv_iss_valid = 1'b0;
+    rcv_iss_slot = '0;
+    rcv_iss_tile = '0;
+    rcv_iss_role = '0;
+    rcv_iss_sel = '0;
+    cmd_a_slices = '0;
+    cmd_b_slices = '0;
+    cmd_ccfg = '0;
+    spm_act_rsp_poison = '0;
+    spm_wgt_req_ready = 1'b1;
+    spm_wgt_rsp_valid = 1'b0;
+    spm_wgt_rsp_data = '0;
+    spm_wgt_rsp_poison = '0;
+    vpu_credit = 1'b0;
+    if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case");
+    $readmemh({case_dir, "/mem.hex"}, mem);
+    fd = $fopen({case_dir, "/tiles.txt"}, "r");
+    out_fd = $fopen({case_dir, "/beats.txt"}, "w");
+    if (fd == 0 || out_fd == 0) $fatal(1, "cannot open case files in %s", case_dir);
+    tiles = 0;
+    while ($fscanf(
+        fd, "%d %h %h %d\n", slot, word, geom, hold
+    ) == 4) begin
+      tile_slot[tiles] = slot;
+      tile_word[tiles] = word;
+      tile_geom[tiles] = geom;
+      tile_hold[tiles] = hold;
+      tiles = tiles + 1;
+    end
+    $fclose(fd);
+    $display("[tb] %0d tiles read", tiles);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    for (int tile = 0; tile < tiles; tile++) begin
+      word  = tile_word[tile];
+      index = {word[MLD_TC_TAG], word[MLD_TC_ABUF]};
+      repeat ($urandom_range(3)) @(posedge clk);
+      // Wait until the previous tile has left the generator
+      @(negedge clk);
+      while (!feed_iss_ready) @(negedge clk);
+      @(posedge clk);
+      cmd_a_slices[index*8+:8] <= (tile_hold[tile] != 0) ? 8'd0 : 8'd1;
+      if (word[MLD_TC_TAG]) cmd_ccfg[MLD_CCFG_W+:MLD_CCFG_W] <= tile_geom[tile];
+      else cmd_ccfg[0+:MLD_CCFG_W] <= tile_geom[tile];
+      rcv_iss_valid <= 1'b1;
+      rcv_iss_slot  <= tile_slot[tile][MLD_SLOT_W-1:0];
+      rcv_iss_tile  <= word;
+      @(negedge clk);
+      while (!feed_iss_ready) @(negedge clk);
+      @(posedge clk);
+      rcv_iss_valid <= 1'b0;
+      band_held <= (tile_hold[tile] != 0);
+      $display("[tb] cycle %0d issued tile %0d to slot %0d", cycle, tile, tile_slot[tile]);
+      if (tile_hold[tile] != 0) begin
+        repeat (tile_hold[tile]) @(posedge clk);
+        band_held <= 1'b0;
+        cmd_a_slices[index*8+:8] <= 8'd1;
+      end
+    end
+    while (tiles_done < tiles) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (feed_win_valid || feed_act_req_valid || pend_due.size() != 0) begin
+      $display("TEST FAILED: activity after the last tile");
+      $fatal(1, "trailing activity");
+    end
+    $fwrite(out_fd, "DONE %0d\n", cycle);
+    $fclose(out_fd);
+    $display("[tb] cycle %0d done, %0d beats", cycle, beats);
+    $finish;
+  end
+
+endmodule

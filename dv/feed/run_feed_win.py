@@ -1,0 +1,268 @@
+#!/usr/bin/env python3
+"""Build and run the window stream testbench, and check every beat against the reference model."""
+import os
+import random
+import re
+import subprocess
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import win_model as wm  # noqa: E402
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), '..', '..'))
+SIZES = {'reduced': dict(ROWS=8, DCOLS=8, SPM_KIB=64), 'full': dict(ROWS=32, DCOLS=32, SPM_KIB=512)}
+
+# Geometry: H, W, C, KH, KW, SH, SW, DH, DW, PT, PB, PL, PR
+# Tile: format, kind, checks, first output row, rows, N0 offset in lanes, NCOLS, band hold cycles, special values
+CASES = [
+    dict(g=(5, 7, 30, 3, 3, 1, 1, 1, 1, 1, 1, 1, 1), fmt=wm.INT8, opk=wm.OPK_DW, chk=1, oy0=0, rows=2, grp=0,
+         lane0=24, ncols=8, hold=0),
+    dict(g=(9, 9, 34, 3, 3, 2, 2, 1, 1, 1, 1, 1, 1), fmt=wm.BF16, opk=wm.OPK_DW, chk=1, oy0=1, rows=3, grp=1,
+         lane0=0, ncols=2, hold=30),
+    dict(g=(8, 8, 38, 2, 2, 2, 2, 1, 1, 0, 0, 0, 0), fmt=wm.E4M3, opk=wm.OPK_POOL, chk=1, oy0=0, rows=4, grp=0,
+         lane0=8, ncols=8, hold=0),
+    dict(g=(7, 6, 38, 3, 3, 1, 1, 2, 2, 2, 2, 2, 2), fmt=wm.E5M2, opk=wm.OPK_DW, chk=1, oy0=2, rows=2, grp=1,
+         lane0=0, ncols=6, hold=0, special=True),
+    dict(g=(9, 10, 34, 3, 3, 2, 2, 1, 1, 1, 1, 1, 1), fmt=wm.INT8, opk=wm.OPK_POOL, chk=0, oy0=2, rows=2, grp=0,
+         lane0=0, ncols=8, hold=5),
+    dict(g=(4, 3, 30, 1, 1, 1, 1, 1, 1, 0, 0, 0, 0), fmt=wm.BF16, opk=wm.OPK_DW, chk=1, oy0=1, rows=3, grp=0,
+         lane0=16, ncols=8, hold=0),
+    dict(g=(6, 6, 30, 3, 3, 1, 1, 1, 1, 1, 1, 1, 1), fmt=wm.E4M3, opk=wm.OPK_DW, chk=0, oy0=3, rows=3, grp=0,
+         lane0=0, ncols=5, hold=0),
+    dict(g=(6, 33, 38, 2, 2, 2, 2, 1, 1, 0, 0, 0, 0), fmt=wm.INT8, opk=wm.OPK_DW, chk=1, oy0=0, rows=3, grp=1,
+         lane0=0, ncols=6, hold=0),
+    dict(g=(8, 5, 34, 3, 1, 1, 1, 2, 1, 2, 0, 0, 0), fmt=wm.BF16, opk=wm.OPK_DW, chk=1, oy0=0, rows=4, grp=0,
+         lane0=24, ncols=8, hold=0),
+    dict(g=(6, 9, 30, 3, 3, 1, 2, 1, 1, 0, 2, 2, 0), fmt=wm.E5M2, opk=wm.OPK_DW, chk=1, oy0=3, rows=3, grp=0,
+         lane0=8, ncols=7, hold=0),
+    dict(g=(6, 12, 34, 3, 3, 1, 1, 1, 1, 1, 1, 1, 1), fmt=wm.E4M3, opk=wm.OPK_DW, chk=1, oy0=0, rows=6, grp=0,
+         lane0=0, ncols=8, hold=12),
+    dict(g=(7, 7, 30, 3, 3, 2, 2, 2, 2, 3, 3, 3, 3), fmt=wm.INT8, opk=wm.OPK_DW, chk=1, oy0=0, rows=4, grp=0,
+         lane0=16, ncols=8, hold=0),
+    dict(g=(5, 6, 38, 3, 3, 1, 1, 1, 1, 1, 1, 1, 1), fmt=wm.E4M3, opk=wm.OPK_POOL, chk=0, oy0=0, rows=5, grp=1,
+         lane0=0, ncols=6, hold=0, special=True),
+    dict(g=(6, 8, 30, 2, 2, 2, 2, 1, 1, 0, 0, 0, 0), fmt=wm.BF16, opk=wm.OPK_POOL, chk=0, oy0=1, rows=2, grp=0,
+         lane0=24, ncols=6, hold=0),
+    dict(g=(6, 40, 30, 3, 3, 1, 1, 1, 1, 1, 1, 1, 1), fmt=wm.BF16, opk=wm.OPK_DW, chk=1, oy0=2, rows=2, grp=0,
+         lane0=0, ncols=8, hold=0),
+    dict(g=(4, 20, 34, 3, 3, 1, 1, 1, 1, 1, 1, 1, 1), fmt=wm.E4M3, opk=wm.OPK_DW, chk=1, oy0=1, rows=2, grp=0,
+         lane0=0, ncols=8, hold=0),
+]
+
+
+def read_defs():
+    text = open(os.path.join(ROOT, 'rtl', 'include', 'mld_defs.vh')).read()
+    values = {}
+    for name, value in re.findall(r'localparam\s+(?:\[[^\]]*\]\s*)?(MLD_\w+)\s*=\s*([^;]+);', text):
+        value = value.strip()
+        match = re.fullmatch(r"\d+'d(\d+)", value)
+        if match:
+            values[name] = int(match.group(1))
+        elif re.fullmatch(r'\d+', value):
+            values[name] = int(value)
+    return values
+
+
+DEFS = read_defs()
+TILE_FIELDS = {
+    'TAG': (DEFS['MLD_TC_TAG'], 1), 'ID': (DEFS['MLD_TC_ID_LSB'], DEFS['MLD_TC_ID_W']),
+    'FMTA': (DEFS['MLD_TC_FMTA_LSB'], 2), 'FMTB': (DEFS['MLD_TC_FMTB_LSB'], 2),
+    'CHKEN': (DEFS['MLD_TC_CHKEN'], 1), 'LASTT': (DEFS['MLD_TC_LASTT'], 1),
+    'MROWS': (DEFS['MLD_TC_MROWS_LSB'], DEFS['MLD_TC_MROWS_W']),
+    'NCOLS': (DEFS['MLD_TC_NCOLS_LSB'], DEFS['MLD_TC_NCOLS_W']),
+    'ABASE': (DEFS['MLD_TC_ABASE_LSB'], DEFS['MLD_SPA_W']), 'ASTR': (DEFS['MLD_TC_ASTR_LSB'], DEFS['MLD_SPA_W']),
+    'ABUF': (DEFS['MLD_TC_ABUF'], 1), 'N0': (DEFS['MLD_TC_N0_LSB'], DEFS['MLD_TC_N0_W']),
+    'OPK': (DEFS['MLD_TC_OPK_LSB'], DEFS['MLD_TC_OPK_W']), 'IY0': (DEFS['MLD_TC_IY0_LSB'], DEFS['MLD_TC_IY0_W']),
+    'IYLO': (DEFS['MLD_TC_IYLO_LSB'], DEFS['MLD_TC_IYLO_W']),
+}
+FW = DEFS['MLD_CC_F_W']
+GEOM_FIELDS = {
+    'OPK': (DEFS['MLD_CC_OPK_LSB'], 2), 'AVG': (DEFS['MLD_CC_AVG'], 1),
+    'H': (DEFS['MLD_CC_H_LSB'], DEFS['MLD_CC_HW_W']), 'W': (DEFS['MLD_CC_W_LSB'], DEFS['MLD_CC_HW_W']),
+    'OW': (DEFS['MLD_CC_OW_LSB'], DEFS['MLD_CC_OW_W']), 'KH': (DEFS['MLD_CC_KH_LSB'], FW),
+    'KW': (DEFS['MLD_CC_KW_LSB'], FW), 'SH': (DEFS['MLD_CC_SH_LSB'], FW), 'SW': (DEFS['MLD_CC_SW_LSB'], FW),
+    'DH': (DEFS['MLD_CC_DH_LSB'], FW), 'DW': (DEFS['MLD_CC_DW_LSB'], FW), 'PL': (DEFS['MLD_CC_PADL_LSB'], FW),
+    'CG': (DEFS['MLD_CC_CG_LSB'], DEFS['MLD_CC_CG_W']), 'CLAST': (DEFS['MLD_CC_CLAST_LSB'], DEFS['MLD_CC_CLAST_W']),
+}
+
+
+def pack(fields, layout):
+    word = 0
+    for name, value in fields.items():
+        lsb, width = layout[name]
+        value &= (1 << width) - 1
+        word |= value << lsb
+    return word
+
+
+def random_raw(rng, fmt, special):
+    if fmt == wm.INT8:
+        return rng.getrandbits(8)
+    roll = rng.random()
+    if fmt == wm.BF16:
+        sign = rng.getrandbits(1) << 15
+        if roll < 0.05:
+            return sign | rng.getrandbits(7)
+        if roll < 0.08:
+            return sign
+        if special and roll < 0.11:
+            return sign | 0x7F80 | (rng.getrandbits(1) if rng.random() < 0.5 else 0)
+        return sign | (rng.randint(100, 150) << 7) | rng.getrandbits(7)
+    while True:
+        raw = rng.getrandbits(8)
+        value = wm.decode_element(fmt, raw)
+        if value[0] == 'fin' or (special and rng.random() < 0.3):
+            return raw
+
+
+def build_case(seed, dcols, spm_kib):
+    """Place every tile's band in a scratchpad image and pack the tile records."""
+    rng = random.Random(seed)
+    mem = bytearray(spm_kib * 1024)
+    next_free = 0
+    tiles = []
+    lines = []
+    for index, spec in enumerate(CASES):
+        H, W, C, KH, KW, SH, SW, DH, DW, PT, PB, PL, PR = spec['g']
+        geom = dict(H=H, W=W, C=C, KH=KH, KW=KW, SH=SH, SW=SW, DH=DH, DW=DW, PT=PT, PB=PB, PL=PL, PR=PR)
+        # Reduced lanes stay reduced, full lanes follow the build
+        lane0 = spec['lane0'] if spec['lane0'] + dcols <= 32 else 0
+        ncols = min(spec['ncols'], dcols) if spec['ncols'] < 8 else dcols
+        n0 = spec['grp'] * 32 + lane0
+        tag = index % 2
+        tile = wm.WindowTile(slot=index % 4, tag=tag, fmt=spec['fmt'], opk=spec['opk'], chken=spec['chk'],
+                             geom=geom, oy0=spec['oy0'], rows=spec['rows'], n0=n0, ncols=ncols, abase=0,
+                             abuf=rng.getrandbits(1), mem=mem)
+        size = tile.band_bytes()
+        tile.abase = next_free
+        next_free = (next_free + size + 63) // 64 * 64
+        assert next_free <= len(mem), 'scratchpad image full'
+        for offset in range(0, size, tile.esize):
+            raw = random_raw(rng, spec['fmt'], spec.get('special', False))
+            mem[tile.abase + offset:tile.abase + offset + tile.esize] = raw.to_bytes(tile.esize, 'little')
+        record = pack(dict(TAG=tag, ID=index, FMTA=spec['fmt'], FMTB=spec['fmt'], CHKEN=spec['chk'],
+                           LASTT=int(index == len(CASES) - 1), MROWS=tile.rows * tile.ow, NCOLS=ncols,
+                           ABASE=tile.abase, ASTR=size, ABUF=tile.abuf, N0=n0, OPK=spec['opk'], IY0=tile.iy0,
+                           IYLO=tile.iylo), TILE_FIELDS)
+        record_geom = pack(dict(OPK=spec['opk'], AVG=0, H=H, W=W, OW=tile.ow, KH=KH, KW=KW, SH=SH, SW=SW, DH=DH,
+                                DW=DW, PL=PL, CG=tile.cg, CLAST=tile.clast), GEOM_FIELDS)
+        tiles.append(tile)
+        lines.append(f"{tile.slot} {record:x} {record_geom:x} {spec['hold']}")
+    return mem, tiles, lines
+
+
+def write_case(case_dir, mem, lines):
+    os.makedirs(case_dir, exist_ok=True)
+    with open(os.path.join(case_dir, 'mem.hex'), 'w') as handle:
+        for word in range(len(mem) // 64):
+            chunk = mem[word * 64:(word + 1) * 64]
+            handle.write(int.from_bytes(chunk, 'little').to_bytes(64, 'big').hex() + '\n')
+    with open(os.path.join(case_dir, 'tiles.txt'), 'w') as handle:
+        handle.write('\n'.join(lines) + '\n')
+
+
+def build_sim(build, size):
+    params = SIZES[size]
+    sources = ['rtl/common/mld_fifo.v'] + sorted(
+        os.path.join(d, name) for d in ('rtl/feed', 'rtl/cse') for name in os.listdir(os.path.join(ROOT, d))
+        if name.endswith('.v') or name.endswith('.sv'))
+    command = ['verilator', '--binary', '--timing', '--assert', '-Wno-fatal', '-Irtl/include',
+               '--x-assign', 'unique', '--x-initial', 'unique', '-j', '2', '--build-jobs', '2',
+               '--output-split', '20000', '--output-split-cfuncs', '2000',
+               '--Mdir', build, '--top-module', 'mld_feed_win_tb'] + [f'-G{k}={v}' for k, v in params.items()]
+    command += sources + ['dv/feed/mld_feed_win_tb.sv']
+    print(f'[feed_win] building the {size} testbench', flush=True)
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        print(result.stdout[-3000:], result.stderr[-3000:])
+        return False
+    return True
+
+
+def compare(tiles, dcols, path):
+    errors = []
+    got = []
+    done = False
+    with open(path) as handle:
+        for line in handle:
+            parts = line.split()
+            if parts[0] == 'B':
+                got.append(parts[1:])
+            elif parts[0] == 'DONE':
+                done = int(parts[1])
+    if not done:
+        errors.append('simulation did not finish')
+    position = 0
+    counts = {}
+    for number, tile in enumerate(tiles):
+        expect = wm.expected_beats(tile, dcols)
+        int_mode = tile.fmt == wm.INT8
+        for beat, (kind, tap, plast, rlast, tlast, lanes) in enumerate(expect):
+            counts[wm.KIND_NAMES[kind]] = counts.get(wm.KIND_NAMES[kind], 0) + 1
+            if position >= len(got):
+                errors.append(f'tile {number}: stream ended at beat {beat} of {len(expect)}')
+                break
+            fields = got[position]
+            position += 1
+            head = tuple(int(x) for x in fields[:6])
+            if head != (tile.slot, kind, tap, plast, rlast, tlast):
+                errors.append(f'tile {number} beat {beat}: slot, kind, tap, plast, rlast, tlast {head}, '
+                              f'expected {(tile.slot, kind, tap, plast, rlast, tlast)}')
+                continue
+            word = int(fields[6], 16)
+            for lane in range(dcols):
+                value = wm.decode_wide((word >> (lane * wm.WOP_W)) & ((1 << wm.WOP_W) - 1), int_mode)
+                if not wm.same_value(value, lanes[lane]):
+                    errors.append(f'tile {number} beat {beat} ({wm.KIND_NAMES[kind]} tap {tap}) lane {lane}: '
+                                  f'{value}, expected {lanes[lane]}')
+        if len(errors) > 20:
+            break
+    if position != len(got) and len(errors) <= 20:
+        errors.append(f'{len(got) - position} beats beyond the expected stream')
+    return errors, counts, len(got), done
+
+
+def run_size(size, seed):
+    params = SIZES[size]
+    build = os.path.join(ROOT, 'build', 'feed', f'win_{size}')
+    case_dir = os.path.join(build, f'case{seed}')
+    mem, tiles, lines = build_case(seed, params['DCOLS'], params['SPM_KIB'])
+    write_case(case_dir, mem, lines)
+    print(f'[feed_win] {size}: {len(tiles)} tiles written to {case_dir}', flush=True)
+    if not build_sim(build, size):
+        return ['testbench build failed']
+    print(f'[feed_win] {size}: running simulation', flush=True)
+    try:
+        run = subprocess.run([os.path.join(build, 'Vmld_feed_win_tb'), f'+case={case_dir}',
+                              '+verilator+rand+reset+2', f'+verilator+seed+{seed}'],
+                             cwd=ROOT, capture_output=True, text=True, timeout=600)
+    except subprocess.TimeoutExpired:
+        return ['simulation ran past the wall-clock limit']
+    print('\n'.join('    ' + line for line in run.stdout.splitlines()[-4:]), flush=True)
+    if run.returncode != 0 or 'Assertion failed' in run.stdout + run.stderr or 'TEST FAILED' in run.stdout:
+        print(run.stdout[-2000:], run.stderr[-2000:])
+        return ['simulation error']
+    errors, counts, beats, cycles = compare(tiles, params['DCOLS'], os.path.join(case_dir, 'beats.txt'))
+    summary = ', '.join(f'{count} {name}' for name, count in sorted(counts.items()))
+    print(f'[feed_win] {size}: {beats} beats in {cycles} cycles compared ({summary})', flush=True)
+    return errors
+
+
+def main():
+    seed = int(sys.argv[1]) if len(sys.argv) > 1 else 1
+    sizes = sys.argv[2:] or ['reduced']
+    failed = False
+    for size in sizes:
+        errors = run_size(size, seed)
+        for error in errors[:20]:
+            print(f'[feed_win] {size}: {error}')
+        failed = failed or bool(errors)
+    if failed:
+        print('TEST FAILED')
+        return 1
+    print('TEST PASSED')
+    return 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())
