@@ -124,11 +124,11 @@ module mld_feed_win_gen (
 
   // Classify the current beat
   wire data_kind = (kind_q == MLD_WK_DATA);
-  wire in_image = (line_iy_q >= 0) && (line_iy_q < $signed(
-      {2'b00, height}
-  )) && (tap_ix_q >= 0) && (tap_ix_q < $signed(
-      {2'b00, width}
-  ));
+  wire signed [CO-1:0] height_limit = {2'b00, height};
+  wire signed [CO-1:0] width_limit = {2'b00, width};
+  wire row_inside = (line_iy_q >= 0) && (line_iy_q < height_limit);
+  wire column_inside = (tap_ix_q >= 0) && (tap_ix_q < width_limit);
+  wire in_image = row_inside && column_inside;
   wire need_read = data_kind && in_image;
   wire last_tap = (kh_q == kernel_h - 1'b1) && (kw_q == kernel_w - 1'b1);
   wire last_pixel = (ox_q == out_width - 1'b1);
