@@ -28,11 +28,15 @@ rtl/feed/mld_feed_seq.v
 rtl/feed/mld_feed_skew.v
 rtl/feed/mld_feed_unpack.v
 rtl/feed/mld_feed_wld.v
+rtl/feed/mld_feed_win.v
+rtl/feed/mld_feed_win_gen.v
 rtl/cse/mld_cse.v
 rtl/cse/mld_cse_acc4.v
 rtl/cse/mld_cse_fadd.v
 rtl/cse/mld_cse_n2f.v
 rtl/cse/mld_cse_split.v
+rtl/cse/mld_cse_win.v
+rtl/cse/mld_cse_win_lane.v
 rtl/pea/mld_pe_narrow.v
 rtl/pea/mld_pe_wide.v
 rtl/pea/mld_pea.v

@@ -75,6 +75,29 @@ module mld_feed_tb;
   logic [(DCOLS+2)*32-1:0] cse_wabs;
   logic cse_nonfinite;
 
+  // Window stream, idle in this bench
+  logic [2*MLD_CCFG_W-1:0] cmd_ccfg = '0;
+  logic feed_win_valid;
+  logic vpu_win_ready = 1'b1;
+  logic [MLD_SLOT_W-1:0] feed_win_slot;
+  logic [MLD_WK_W-1:0] feed_win_kind;
+  logic [MLD_WTAP_W-1:0] feed_win_tap;
+  logic feed_win_plast;
+  logic feed_win_rlast;
+  logic feed_win_tlast;
+  logic [DCOLS*MLD_WOP_W-1:0] feed_win_data;
+  logic feed_cse_win_valid;
+  logic [DCOLS*MLD_OP_W-1:0] feed_cse_win_data;
+  logic [MLD_WTAP_W-1:0] feed_cse_win_tap;
+  logic [1:0] feed_cse_win_phase;
+  logic feed_cse_win_fresh;
+  logic feed_cse_win_last;
+  logic feed_cse_win_int;
+  logic [MLD_WTAP_W-1:0] feed_cse_win_rtap;
+  logic feed_cse_win_rabs;
+  logic cse_win_ready;
+  logic [DCOLS*MLD_WOP_W-1:0] cse_win_sum;
+
   mld_feed #(
       .ROWS(ROWS),
       .DCOLS(DCOLS),

@@ -234,6 +234,8 @@ module mld_feed_win_tb;
   int out_fd;
   longint cycle;
   int ready_percent;
+  bit full_rate;
+  longint issue_cycle;
 
   // Scratchpad model: in-order responses after 2 to 6 cycles
   logic [AW-1:0] pend_addr[$];
@@ -246,10 +248,10 @@ module mld_feed_win_tb;
       spm_act_rsp_valid <= 1'b0;
       last_due <= 0;
     end else begin
-      spm_act_req_ready <= ($urandom_range(99) < 75);
+      spm_act_req_ready <= full_rate || ($urandom_range(99) < 75);
       if (feed_act_req_valid && spm_act_req_ready) begin
         longint due;
-        due = cycle + $urandom_range(6, 2);
+        due = cycle + (full_rate ? 4 : $urandom_range(6, 2));
         if (due <= last_due) due = last_due + 1;
         last_due <= due;
         pend_addr.push_back(feed_act_req_addr);
@@ -272,7 +274,7 @@ module mld_feed_win_tb;
       ready_percent <= 50;
     end else begin
       if ((cycle % 500) == 0) ready_percent <= $urandom_range(100, 20);
-      vpu_win_ready <= ($urandom_range(99) < ready_percent);
+      vpu_win_ready <= full_rate || ($urandom_range(99) < ready_percent);
     end
   end
 
@@ -284,7 +286,10 @@ module mld_feed_win_tb;
       $fwrite(out_fd, "B %0d %0d %0d %0d %0d %0d %h\n", feed_win_slot, feed_win_kind, feed_win_tap,
               feed_win_plast, feed_win_rlast, feed_win_tlast, feed_win_data);
       beats <= beats + 1;
-      if (feed_win_tlast) tiles_done <= tiles_done + 1;
+      if (feed_win_tlast) begin
+        $display("[tb] tile %0d from cycle %0d to %0d", tiles_done, issue_cycle, cycle);
+        tiles_done <= tiles_done + 1;
+      end
     end
   end
 
@@ -334,6 +339,7 @@ module mld_feed_win_tb;
     spm_wgt_rsp_poison = '0;
     vpu_credit = 1'b0;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case");
+    full_rate = $test$plusargs("full_rate");
     $readmemh({case_dir, "/mem.hex"}, mem);
     fd = $fopen({case_dir, "/tiles.txt"}, "r");
     out_fd = $fopen({case_dir, "/beats.txt"}, "w");
@@ -360,6 +366,7 @@ module mld_feed_win_tb;
       @(negedge clk);
       while (!feed_iss_ready) @(negedge clk);
       @(posedge clk);
+      if (full_rate) tile_hold[tile] = 0;
       cmd_a_slices[index*8+:8] <= (tile_hold[tile] != 0) ? 8'd0 : 8'd1;
       if (word[MLD_TC_TAG]) cmd_ccfg[MLD_CCFG_W+:MLD_CCFG_W] <= tile_geom[tile];
       else cmd_ccfg[0+:MLD_CCFG_W] <= tile_geom[tile];
@@ -370,6 +377,7 @@ module mld_feed_win_tb;
       while (!feed_iss_ready) @(negedge clk);
       @(posedge clk);
       rcv_iss_valid <= 1'b0;
+      issue_cycle = cycle;
       band_held <= (tile_hold[tile] != 0);
       $display("[tb] cycle %0d issued tile %0d to slot %0d", cycle, tile, tile_slot[tile]);
       if (tile_hold[tile] != 0) begin

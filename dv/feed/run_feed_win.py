@@ -231,21 +231,38 @@ def run_size(size, seed):
     print(f'[feed_win] {size}: {len(tiles)} tiles written to {case_dir}', flush=True)
     if not build_sim(build, size):
         return ['testbench build failed']
-    print(f'[feed_win] {size}: running simulation', flush=True)
-    try:
-        run = subprocess.run([os.path.join(build, 'Vmld_feed_win_tb'), f'+case={case_dir}',
-                              '+verilator+rand+reset+2', f'+verilator+seed+{seed}'],
-                             cwd=ROOT, capture_output=True, text=True, timeout=600)
-    except subprocess.TimeoutExpired:
-        return ['simulation ran past the wall-clock limit']
-    print('\n'.join('    ' + line for line in run.stdout.splitlines()[-4:]), flush=True)
-    if run.returncode != 0 or 'Assertion failed' in run.stdout + run.stderr or 'TEST FAILED' in run.stdout:
-        print(run.stdout[-2000:], run.stderr[-2000:])
-        return ['simulation error']
-    errors, counts, beats, cycles = compare(tiles, params['DCOLS'], os.path.join(case_dir, 'beats.txt'))
-    summary = ', '.join(f'{count} {name}' for name, count in sorted(counts.items()))
-    print(f'[feed_win] {size}: {beats} beats in {cycles} cycles compared ({summary})', flush=True)
+    errors = []
+    for mode in ('random', 'full_rate'):
+        print(f'[feed_win] {size}: running simulation with {mode.replace("_", " ")} ports', flush=True)
+        plusargs = ['+full_rate'] if mode == 'full_rate' else []
+        try:
+            run = subprocess.run([os.path.join(build, 'Vmld_feed_win_tb'), f'+case={case_dir}',
+                                  '+verilator+rand+reset+2', f'+verilator+seed+{seed}'] + plusargs,
+                                 cwd=ROOT, capture_output=True, text=True, timeout=600)
+        except subprocess.TimeoutExpired:
+            return errors + [f'{mode}: simulation ran past the wall-clock limit']
+        print('\n'.join('    ' + line for line in run.stdout.splitlines()[-3:]), flush=True)
+        if run.returncode != 0 or 'Assertion failed' in run.stdout + run.stderr or 'TEST FAILED' in run.stdout:
+            print(run.stdout[-2000:], run.stderr[-2000:])
+            return errors + [f'{mode}: simulation error']
+        found, counts, beats, cycles = compare(tiles, params['DCOLS'], os.path.join(case_dir, 'beats.txt'))
+        errors += [f'{mode}: {error}' for error in found]
+        summary = ', '.join(f'{count} {name}' for name, count in sorted(counts.items()))
+        print(f'[feed_win] {size}: {beats} beats in {cycles} cycles compared ({summary})', flush=True)
+        if mode == 'full_rate':
+            report_rate(tiles, params['DCOLS'], run.stdout)
     return errors
+
+
+def report_rate(tiles, dcols, log):
+    """Print each tile's beats per cycle from issue to its last beat with ports at full rate."""
+    spans = [(int(a), int(b)) for a, b in re.findall(r'tile \d+ from cycle (\d+) to (\d+)', log)]
+    for number, (tile, (start, end)) in enumerate(zip(tiles, spans)):
+        beats = len(wm.expected_beats(tile, dcols))
+        kind = {wm.OPK_DW: 'dw', wm.OPK_POOL: 'pool'}[tile.opk]
+        print(f'[feed_win] rate tile {number:2d} {kind:4s} T={len(tile.taps())} OW={tile.ow:2d} '
+              f'rows={tile.rows} checks={int(tile.chken and tile.opk == wm.OPK_DW)}: '
+              f'{beats} beats in {end - start} cycles ({beats / (end - start):.3f} per cycle)', flush=True)
 
 
 def main():

@@ -147,7 +147,7 @@ bind mld_feed mld_feed_chk #(
     .cmd_b_slices(cmd_b_slices),
     .rq_push(u_row.pass_push_valid),
     .rq_room(u_row.rq_in_ready),
-    .act_rsp_valid(spm_act_rsp_valid),
+    .act_rsp_valid(row_rsp_valid),
     .act_data_room(u_row.data_in_ready),
     .wgt_rsp_valid(spm_wgt_rsp_valid),
     .wgt_data_room(u_wld.data_in_ready),
