@@ -235,7 +235,8 @@ module mld_feed_win_tb;
   longint cycle;
   int ready_percent;
   bit full_rate;
-  longint issue_cycle;
+  longint first_cycle;
+  bit tile_open;
 
   // Scratchpad model: in-order responses after 2 to 6 cycles
   logic [AW-1:0] pend_addr[$];
@@ -283,11 +284,13 @@ module mld_feed_win_tb;
   int tiles_done;
   always @(posedge clk) begin
     if (rst_n && feed_win_valid && vpu_win_ready) begin
-      $fwrite(out_fd, "B %0d %0d %0d %0d %0d %0d %h\n", feed_win_slot, feed_win_kind, feed_win_tap,
-              feed_win_plast, feed_win_rlast, feed_win_tlast, feed_win_data);
+      $fwrite(out_fd, "B %0d %0d %0d %0d %0d %0d %h %0d\n", feed_win_slot, feed_win_kind, feed_win_tap,
+              feed_win_plast, feed_win_rlast, feed_win_tlast, feed_win_data, cycle);
       beats <= beats + 1;
+      if (!tile_open) first_cycle <= cycle;
+      tile_open <= !feed_win_tlast;
       if (feed_win_tlast) begin
-        $display("[tb] tile %0d from cycle %0d to %0d", tiles_done, issue_cycle, cycle);
+        $display("[tb] tile %0d from cycle %0d to %0d", tiles_done, tile_open ? first_cycle : cycle, cycle + 1);
         tiles_done <= tiles_done + 1;
       end
     end
@@ -324,6 +327,7 @@ module mld_feed_win_tb;
     beats = 0;
     tiles_done = 0;
     band_held = 1'b0;
+    tile_open = 1'b0;
     rcv_iss_valid = 1'b0;
     rcv_iss_slot = '0;
     rcv_iss_tile = '0;
@@ -377,7 +381,6 @@ module mld_feed_win_tb;
       while (!feed_iss_ready) @(negedge clk);
       @(posedge clk);
       rcv_iss_valid <= 1'b0;
-      issue_cycle = cycle;
       band_held <= (tile_hold[tile] != 0);
       $display("[tb] cycle %0d issued tile %0d to slot %0d", cycle, tile, tile_slot[tile]);
       if (tile_hold[tile] != 0) begin

@@ -255,7 +255,7 @@ def run_size(size, seed):
 
 
 def report_rate(tiles, dcols, log):
-    """Print each tile's beats per cycle from issue to its last beat with ports at full rate."""
+    """Print each tile's beats per cycle from its first to its last beat with ports at full rate."""
     spans = [(int(a), int(b)) for a, b in re.findall(r'tile \d+ from cycle (\d+) to (\d+)', log)]
     for number, (tile, (start, end)) in enumerate(zip(tiles, spans)):
         beats = len(wm.expected_beats(tile, dcols))
