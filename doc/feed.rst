@@ -171,3 +171,154 @@ With ports at full rate and a fixed read latency of four cycles, an INT8 tile
 of 64 rows and K of 64 issues its 536 rows in 543 cycles, which is one row per
 cycle plus the seven parity slots. With a read latency that varies from 3 to 6
 cycles the same tile takes 588 cycles.
+
+Window stream
+-------------
+
+Depthwise convolution and pooling tiles (``OPK`` of ``MLD_OPK_DW`` or
+``MLD_OPK_POOL``) arrive on the same issue handshake as array tiles. mld_feed
+steers them to the window unit (mld_feed_win), so the pass sequencer never
+sees them and no weight row, array row or check row is sent for them. The
+window unit takes the next window tile as soon as its generator has produced
+the last beat of the previous one.
+
+The generator (mld_feed_win_gen) captures the tile record and the job
+geometry of its tag from ``cmd_ccfg``, forms the per-tile address steps in
+three cycles and then waits until ``cmd_a_slices[{TAG, ABUF}]`` is at least
+one. It walks the tile's output rows, pixels and taps and produces one beat
+per cycle. Every coordinate and address moves by one add per beat, from
+steps that are multiplied out once per tile. A tap inside the input is read
+through the activation port, and a padded tap is not read at all.
+
+The band of a window tile holds only the tile's own channel group, so you
+must point ``ABASE`` at that group. Pixel ``(iy, ix)`` is read from
+``ABASE + ((iy - IYLO)*W + ix) * 32 * esize(A)`` and ``ASTR`` is not used.
+An 8-bit pixel row is 32 bytes, so address bit 5 selects the half of the
+returned word.
+
+Each output row is sent in this order, every pixel as ``KH*KW`` taps in
+ascending ``t``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pixels
+     - ``feed_win_kind``
+     - Sent for
+     - Lane value
+   * - ``OW`` data pixels
+     - ``MLD_WK_DATA``
+     - every window tile
+     - the input element, widened
+   * - window-sum pixel
+     - ``MLD_WK_WSUM``
+     - depthwise with ``CHKEN``
+     - ``S(c, t)`` from mld_cse
+   * - absolute-sum pixel
+     - ``MLD_WK_WABS``
+     - depthwise with ``CHKEN``, FP formats
+     - ``A(c, t)`` from mld_cse
+   * - ones pixel
+     - ``MLD_WK_ONES``
+     - depthwise with ``CHKEN``
+     - one (FP ``sig`` of 2^23 with ``exp`` 153, INT 1)
+
+Lane ``j`` carries element ``(N0 mod 32) + j`` of the pixel row. A data lane
+is widened from the narrow operand as the wide weight format prescribes. The
+skip bit is set on a lane whose channel is outside the tile (``j >= NCOLS``,
+or ``(N0 mod 32) + j >= CLAST`` in the last channel group) and, in data
+pixels, on every lane of a padded tap.
+
+Array rows have priority on the activation port, and a window request is
+sent only in a cycle without one. A 16-entry owner queue records the reader
+of every accepted request and returns each response to it, so window and
+array tiles can overlap in the feed. The window unit keeps up to eight reads
+outstanding or queued. The stream leaves through two register stages, and a
+window-sum or absolute-sum beat waits in the first stage until mld_cse
+asserts ``cse_win_ready``.
+
+A poisoned 32-bit word that holds a used element of a window read is
+reported on ``feed_poison_valid`` like an activation read. Note that an
+array report in the same cycle takes precedence and the window report is
+lost.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``cmd_ccfg``
+     - ``2*MLD_CCFG_W``
+     - job geometry per tag, input
+   * - ``feed_win_valid``, ``vpu_win_ready``
+     - 1, 1
+     - stream handshake
+   * - ``feed_win_slot``, ``_kind``, ``_tap``
+     - 2, 2, 4
+     - tile slot, pixel kind, tap
+   * - ``feed_win_plast``, ``_rlast``, ``_tlast``
+     - 1 each
+     - last tap of the pixel, of the output row, of the tile
+   * - ``feed_win_data``
+     - ``DCOLS*MLD_WOP_W``
+     - one wide operand per lane
+   * - ``feed_cse_win_valid``, ``feed_cse_win_data``
+     - 1, ``DCOLS*MLD_OP_W``
+     - data beat of a depthwise tile with checks, narrow operands
+   * - ``feed_cse_win_tap``, ``_phase``
+     - 4, 2
+     - tap and ``ox mod 4`` of the beat
+   * - ``feed_cse_win_fresh``, ``_last``, ``_int``
+     - 1 each
+     - ``ox < 4``, last data beat of the output row, INT8 tile
+   * - ``feed_cse_win_rtap``, ``_rabs``
+     - 4, 1
+     - tap and sum (plain or absolute) that the stream reads
+   * - ``cse_win_ready``
+     - 1
+     - the sums of the current output row are complete
+   * - ``cse_win_sum``
+     - ``DCOLS*MLD_WOP_W``
+     - the selected sum per lane, as wide operands
+
+Window sums
+-----------
+
+mld_cse (mld_cse_win) takes every data beat of a depthwise tile with check
+rows as it enters the stream register. For every lane it keeps four partial
+sums per tap for ``S`` and four for ``A``, 36 entries each, indexed by
+``t`` and ``ox mod 4``. A term is the element converted to FP32, exactly in
+every input format. INT8 sums are formed the same way, because every partial
+sum of a row stays an integer below 2^24 in magnitude and is therefore
+exact. A skipped lane adds no term. The first four pixels of a row start
+their partial sums from +0.
+
+Each lane has two FP32 adders of three cycles, one rounding to nearest even
+for ``S`` and one rounding toward +infinity for ``A`` on ``|x|``. A partial
+sum is updated again at most every fourth beat, so one tap per cycle has no
+hazard, also for 1x1 kernels.
+
+After the last data beat of a row the sums are combined. Three cycles drain
+the adders, ``2*T`` adds form ``S0 + S1`` and ``S2 + S3`` of every tap (a
+partial sum that no pixel of the row reached counts as +0), three cycles
+wait for them, ``T`` adds form the final sums, and three cycles later
+``cse_win_ready`` is asserted. It stays high until the next data beat. An
+INT8 sum is returned as a 16-bit signed integer, and an FP sum is widened
+from FP32.
+
+With the ports at full rate the stream carries one tap per cycle within a
+row. Every row of a depthwise tile with check rows then waits for the combine,
+which ``feed_win`` measures at 14 cycles for a 1x1 kernel and 40 cycles for
+a 3x3 kernel. Pooling tiles and depthwise tiles without check rows do not
+wait.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Result
+   * - ``feed_win``
+     - 16 window tiles (3x3 stride 1 and 2 with padding, 2x2 stride 2, dilation 2, 1x1 and 3x1 kernels, channel counts 30, 34 and 38 at full and reduced lane counts, INT8, BF16, E4M3 and E5M2, NaN and infinity, late bands), every beat against the Python model in the reduced and full-size builds, with random and full-rate ports and the bound assertions
+     - pass
