@@ -300,9 +300,10 @@ module mld_feed_win (
   reg [DCOLS*MLD_WOP_W-1:0] s1_wide;
   reg [MLD_OP_W-1:0] narrow;
   reg [MLD_WOP_W-1:0] wide;
+  integer column;
   always @(*) begin
-    for (lane = 0; lane < DCOLS; lane = lane + 1) begin
-      narrow = s1_narrow[lane*MLD_OP_W+:MLD_OP_W];
+    for (column = 0; column < DCOLS; column = column + 1) begin
+      narrow = s1_narrow[column*MLD_OP_W+:MLD_OP_W];
       wide   = {MLD_WOP_W{1'b0}};
       case (s1_kind)
         MLD_WK_DATA: begin
@@ -327,11 +328,11 @@ module mld_feed_win (
           end
         end
         default: begin
-          wide = cse_win_sum[lane*MLD_WOP_W+:MLD_WOP_W];
+          wide = cse_win_sum[column*MLD_WOP_W+:MLD_WOP_W];
         end
       endcase
-      wide[MLD_WOP_SKIP] = (s1_kind == MLD_WK_DATA) ? narrow[MLD_OP_SKIP] : !s1_lanes[lane];
-      s1_wide[lane*MLD_WOP_W+:MLD_WOP_W] = wide;
+      wide[MLD_WOP_SKIP] = (s1_kind == MLD_WK_DATA) ? narrow[MLD_OP_SKIP] : !s1_lanes[column];
+      s1_wide[column*MLD_WOP_W+:MLD_WOP_W] = wide;
     end
   end
 
