@@ -225,6 +225,7 @@ module mld_feed_win_tb;
 
   // Case files
   logic [511:0] mem[WORDS];
+  logic [15:0] poison[WORDS];
   logic [MLD_TC_W-1:0] tile_word[MAX_TILES];
   logic [MLD_CCFG_W-1:0] tile_geom[MAX_TILES];
   int tile_slot[MAX_TILES];
@@ -248,6 +249,7 @@ module mld_feed_win_tb;
       spm_act_req_ready <= 1'b0;
       spm_act_rsp_valid <= 1'b0;
       last_due <= 0;
+      spm_act_rsp_poison <= '0;
     end else begin
       spm_act_req_ready <= full_rate || ($urandom_range(99) < 75);
       if (feed_act_req_valid && spm_act_req_ready) begin
@@ -262,6 +264,7 @@ module mld_feed_win_tb;
       if (pend_due.size() > 0 && pend_due[0] <= cycle) begin
         spm_act_rsp_valid <= 1'b1;
         spm_act_rsp_data <= mem[pend_addr[0]>>6];
+        spm_act_rsp_poison <= poison[pend_addr[0]>>6];
         void'(pend_addr.pop_front());
         void'(pend_due.pop_front());
       end
@@ -293,6 +296,13 @@ module mld_feed_win_tb;
         $display("[tb] tile %0d from cycle %0d to %0d", tiles_done, tile_open ? first_cycle : cycle, cycle + 1);
         tiles_done <= tiles_done + 1;
       end
+    end
+  end
+
+  // Record poison reports
+  always @(posedge clk) begin
+    if (rst_n && feed_poison_valid) begin
+      $fwrite(out_fd, "P %0d %h\n", feed_poison_slot, feed_poison_addr);
     end
   end
 
@@ -336,7 +346,6 @@ module mld_feed_win_tb;
     cmd_a_slices = '0;
     cmd_b_slices = '0;
     cmd_ccfg = '0;
-    spm_act_rsp_poison = '0;
     spm_wgt_req_ready = 1'b1;
     spm_wgt_rsp_valid = 1'b0;
     spm_wgt_rsp_data = '0;
@@ -345,6 +354,7 @@ module mld_feed_win_tb;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case");
     full_rate = $test$plusargs("full_rate");
     $readmemh({case_dir, "/mem.hex"}, mem);
+    $readmemh({case_dir, "/poison.hex"}, poison);
     fd = $fopen({case_dir, "/tiles.txt"}, "r");
     out_fd = $fopen({case_dir, "/beats.txt"}, "w");
     if (fd == 0 || out_fd == 0) $fatal(1, "cannot open case files in %s", case_dir);

@@ -151,8 +151,42 @@ def build_case(seed, dcols, spm_kib):
     return mem, tiles, lines
 
 
-def write_case(case_dir, mem, lines):
+def choose_poison(rng, tiles):
+    """Poison a few 32-bit words in the bands of two tiles."""
+    poison = {}
+    for tile in (tiles[3], tiles[10]):
+        words = range(tile.abase // 64, (tile.abase + tile.band_bytes() + 63) // 64)
+        for word in rng.sample(list(words), 3):
+            poison[word] = 1 << rng.randrange(16)
+    return poison
+
+
+def expected_poison(tiles, poison, dcols):
+    """Reports in read order: every read of a word whose poisoned 32-bit word holds a used element."""
+    reports = []
+    for tile in tiles:
+        for row in range(tile.rows):
+            for ox in range(tile.ow):
+                for kh, kw in tile.taps():
+                    iy, ix, inside = tile.position(tile.oy0 + row, ox, kh, kw)
+                    if not inside:
+                        continue
+                    address = tile.abase + ((iy - tile.iylo) * tile.g['W'] + ix) * 32 * tile.esize
+                    used = 0
+                    for lane in range(dcols):
+                        if tile.lane_valid(lane):
+                            byte = address % 64 + (tile.channel(lane) % 32) * tile.esize
+                            used |= 1 << (byte // 4)
+                    if poison.get(address // 64, 0) & used:
+                        reports.append((tile.slot, address // 64 * 64))
+    return reports
+
+
+def write_case(case_dir, mem, lines, poison):
     os.makedirs(case_dir, exist_ok=True)
+    with open(os.path.join(case_dir, 'poison.hex'), 'w') as handle:
+        for word in range(len(mem) // 64):
+            handle.write(f'{poison.get(word, 0):04x}\n')
     with open(os.path.join(case_dir, 'mem.hex'), 'w') as handle:
         for word in range(len(mem) // 64):
             chunk = mem[word * 64:(word + 1) * 64]
@@ -227,7 +261,9 @@ def run_size(size, seed):
     build = os.path.join(ROOT, 'build', 'feed', f'win_{size}')
     case_dir = os.path.join(build, f'case{seed}')
     mem, tiles, lines = build_case(seed, params['DCOLS'], params['SPM_KIB'])
-    write_case(case_dir, mem, lines)
+    poison = choose_poison(random.Random(seed + 1), tiles)
+    poison_expect = expected_poison(tiles, poison, params['DCOLS'])
+    write_case(case_dir, mem, lines, poison)
     print(f'[feed_win] {size}: {len(tiles)} tiles written to {case_dir}', flush=True)
     if not build_sim(build, size):
         return ['testbench build failed']
@@ -249,6 +285,11 @@ def run_size(size, seed):
         errors += [f'{mode}: {error}' for error in found]
         summary = ', '.join(f'{count} {name}' for name, count in sorted(counts.items()))
         print(f'[feed_win] {size}: {beats} beats in {cycles} cycles compared ({summary})', flush=True)
+        reports = [(int(line.split()[1]), int(line.split()[2], 16))
+                   for line in open(os.path.join(case_dir, 'beats.txt')) if line.startswith('P ')]
+        if reports != poison_expect:
+            errors.append(f'{mode}: poison reports {reports}, expected {poison_expect}')
+        print(f'[feed_win] {size}: {len(reports)} poison reports compared', flush=True)
         if mode == 'full_rate':
             report_rate(tiles, params['DCOLS'], run.stdout)
     return errors
