@@ -152,12 +152,14 @@ def build_case(seed, dcols, spm_kib):
 
 
 def choose_poison(rng, tiles):
-    """Poison a few 32-bit words in the bands of two tiles."""
+    """Poison a 32-bit word that holds a used element, in a few words of the bands of two tiles."""
     poison = {}
     for tile in (tiles[3], tiles[10]):
         words = range(tile.abase // 64, (tile.abase + tile.band_bytes() + 63) // 64)
-        for word in rng.sample(list(words), 3):
-            poison[word] = 1 << rng.randrange(16)
+        lanes = [lane for lane in range(tile.ncols) if tile.lane_valid(lane)]
+        for word in rng.sample(list(words), 4):
+            byte = rng.randrange(2) * 32 * (tile.esize == 1) + (tile.channel(rng.choice(lanes)) % 32) * tile.esize
+            poison[word] = 1 << (byte // 4)
     return poison
 
 
