@@ -235,7 +235,7 @@ of every accepted request and returns each response to it, so window and
 array tiles can overlap in the feed. The window unit keeps up to eight reads
 outstanding or queued. The stream leaves through two register stages, and a
 window-sum or absolute-sum beat waits in the first stage until mld_cse
-asserts ``cse_win_ready``.
+asserts ``cse_win_ready`` for its tap.
 
 A poisoned 32-bit word that holds a used element of a window read is
 reported on ``feed_poison_valid`` like an activation read. Note that an
@@ -277,7 +277,7 @@ lost.
      - tap and sum (plain or absolute) that the stream reads
    * - ``cse_win_ready``
      - 1
-     - the sums of the current output row are complete
+     - both sums of tap ``feed_cse_win_rtap`` of the current output row are complete
    * - ``cse_win_sum``
      - ``DCOLS*MLD_WOP_W``
      - the selected sum per lane, as wide operands
@@ -299,17 +299,19 @@ for ``S`` and one rounding toward +infinity for ``A`` on ``|x|``. A partial
 sum is updated again at most every fourth beat, so one tap per cycle has no
 hazard, also for 1x1 kernels.
 
-After the last data beat of a row the sums are combined. Three cycles drain
-the adders, ``2*T`` adds form ``S0 + S1`` and ``S2 + S3`` of every tap (a
-partial sum that no pixel of the row reached counts as +0), three cycles
-wait for them, ``T`` adds form the final sums, and three cycles later
-``cse_win_ready`` is asserted. It stays high until the next data beat. An
-INT8 sum is returned as a 16-bit signed integer, and an FP sum is widened
-from FP32.
+After the last data beat of a row the sums are combined. ``2*T`` adds form
+``S0 + S1`` and ``S2 + S3`` of every tap (a partial sum that no pixel of the
+row reached counts as +0), and then ``T`` adds form the final sums. A tap
+counts as complete three cycles after its final add, and ``cse_win_ready``
+follows the tap that the stream selects until the next data beat. For
+kernels of fewer than four taps, three idle cycles are placed before the
+pair adds and three before the final adds, because a sum would otherwise be
+read before the adder has written it. An INT8 sum is returned as a 16-bit
+signed integer, and an FP sum is widened from FP32.
 
 With the ports at full rate the stream carries one tap per cycle within a
 row. Every row of a depthwise tile with check rows then waits for the combine,
-which ``feed_win`` measures at 14 cycles for a 1x1 kernel and 40 cycles for
+which ``feed_win`` measures at 14 cycles for a 1x1 kernel and 27 cycles for
 a 3x3 kernel. Pooling tiles and depthwise tiles without check rows do not
 wait.
 

@@ -35,7 +35,7 @@ module mld_cse_win (
   input feed_cse_win_int;
   input [MLD_WTAP_W-1:0] feed_cse_win_rtap;
   input feed_cse_win_rabs;
-  output reg cse_win_ready;
+  output cse_win_ready;
   output [DCOLS*MLD_WOP_W-1:0] cse_win_sum;
 
   // Stage 0: the beat as taken
@@ -56,6 +56,9 @@ module mld_cse_win (
   reg [MLD_WTAP_W-1:0] last_tap_q;
   reg [3:0] seen_q;
   reg int_q;
+  reg [MLD_CSE_ADD_LAT-1:0] final_valid_q;
+  reg [MLD_CSE_ADD_LAT*MLD_WTAP_W-1:0] final_tap_q;
+  reg [(1<<MLD_WTAP_W)-1:0] done_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,9 +87,16 @@ module mld_cse_win (
   end
 
   // Step through the combine schedule
+  wire odd = step_q[0];
+  wire [MLD_WTAP_W-1:0] pair_tap = step_q[STEP_W-1:1];
+  wire [MLD_WTAP_W-1:0] final_tap = step_q[MLD_WTAP_W-1:0];
   wire phase_end = (phase_q == MLD_CSE_WIN_PH_PAIRS) ? (step_q == {last_tap_q, 1'b1})
                  : (phase_q == MLD_CSE_WIN_PH_FINAL) ? (step_q == {1'b0, last_tap_q})
                  : (step_q == MLD_CSE_ADD_LAT[STEP_W-1:0] - 1'b1);
+
+  // With four taps or more, every sum a step reads was written before, so the waits are skipped
+  wire long_kernel = (index_1[IX-1:2] >= MLD_CSE_WIN_LONG_TAP);
+  wire long_kernel_q = (last_tap_q >= MLD_CSE_WIN_LONG_TAP);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,14 +105,12 @@ module mld_cse_win (
       last_tap_q <= {MLD_WTAP_W{1'b0}};
       seen_q <= 4'd0;
       int_q <= 1'b0;
-      cse_win_ready <= 1'b0;
     end else begin
       if (valid_1) seen_q[index_1[1:0]] <= 1'b1;
       if (valid_0) int_q <= int_0;
-      if (feed_cse_win_valid) cse_win_ready <= 1'b0;
       if (phase_q == MLD_CSE_WIN_PH_IDLE) begin
         if (last_1) begin
-          phase_q <= MLD_CSE_WIN_PH_DRAIN;
+          phase_q <= long_kernel ? MLD_CSE_WIN_PH_PAIRS : MLD_CSE_WIN_PH_DRAIN;
           step_q <= {STEP_W{1'b0}};
           last_tap_q <= index_1[IX-1:2];
         end
@@ -110,13 +118,13 @@ module mld_cse_win (
         step_q <= {STEP_W{1'b0}};
         case (phase_q)
           MLD_CSE_WIN_PH_DRAIN: phase_q <= MLD_CSE_WIN_PH_PAIRS;
-          MLD_CSE_WIN_PH_PAIRS: phase_q <= MLD_CSE_WIN_PH_GAP;
-          MLD_CSE_WIN_PH_GAP:   phase_q <= MLD_CSE_WIN_PH_FINAL;
+          MLD_CSE_WIN_PH_PAIRS:
+          phase_q <= long_kernel_q ? MLD_CSE_WIN_PH_FINAL : MLD_CSE_WIN_PH_GAP;
+          MLD_CSE_WIN_PH_GAP: phase_q <= MLD_CSE_WIN_PH_FINAL;
           MLD_CSE_WIN_PH_FINAL: phase_q <= MLD_CSE_WIN_PH_TAIL;
           default: begin
             phase_q <= MLD_CSE_WIN_PH_IDLE;
-            seen_q <= 4'd0;
-            cse_win_ready <= 1'b1;
+            seen_q  <= 4'd0;
           end
         endcase
       end else begin
@@ -125,6 +133,25 @@ module mld_cse_win (
     end
   end
 
+  // Mark each tap complete as its final sum is written
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_valid_q <= {MLD_CSE_ADD_LAT{1'b0}};
+      final_tap_q <= {MLD_CSE_ADD_LAT * MLD_WTAP_W{1'b0}};
+      done_q <= {(1 << MLD_WTAP_W) {1'b0}};
+    end else begin
+      final_valid_q <= {final_valid_q[MLD_CSE_ADD_LAT-2:0], phase_q == MLD_CSE_WIN_PH_FINAL};
+      final_tap_q   <= {final_tap_q[(MLD_CSE_ADD_LAT-1)*MLD_WTAP_W-1:0], final_tap};
+      if (feed_cse_win_valid) begin
+        done_q <= {(1 << MLD_WTAP_W) {1'b0}};
+      end else if (final_valid_q[MLD_CSE_ADD_LAT-1]) begin
+        done_q[final_tap_q[(MLD_CSE_ADD_LAT-1)*MLD_WTAP_W+:MLD_WTAP_W]] <= 1'b1;
+      end
+    end
+  end
+
+  assign cse_win_ready = done_q[feed_cse_win_rtap];
+
   // Select the adds: data terms, then pairs, then the final add of each tap
   reg add_valid;
   reg add_data;
@@ -132,9 +159,6 @@ module mld_cse_win (
   reg [IX-1:0] add_index_b;
   reg add_zero_a;
   reg add_zero_b;
-  wire odd = step_q[0];
-  wire [MLD_WTAP_W-1:0] pair_tap = step_q[STEP_W-1:1];
-  wire [MLD_WTAP_W-1:0] final_tap = step_q[MLD_WTAP_W-1:0];
 
   always @(*) begin
     add_valid = 1'b0;

@@ -11,6 +11,9 @@ localparam MLD_CSE_WIN_IX_W = 6;
 localparam [7:0] MLD_CSE_WIN_ONE_EXP = 8'd127;
 localparam [7:0] MLD_CSE_WIN_INT_EXP = 8'd150;
 
+// Last tap of the shortest kernel whose combine needs no waits
+localparam [3:0] MLD_CSE_WIN_LONG_TAP = 4'd3;
+
 // Combine phases after the last data pixel of a row
 localparam MLD_CSE_WIN_PH_W = 3;
 localparam [2:0] MLD_CSE_WIN_PH_IDLE = 3'd0;
