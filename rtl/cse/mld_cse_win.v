@@ -201,7 +201,7 @@ module mld_cse_win (
           .add_zero_a(add_zero_a),
           .add_zero_b(add_zero_b),
           .add_dest(add_index_a),
-          .rd_index({feed_cse_win_rtap, 2'd0}),
+          .rd_tap(feed_cse_win_rtap),
           .rd_abs(feed_cse_win_rabs),
           .rd_int(int_q),
           .rd_wide(cse_win_sum[gl*MLD_WOP_W+:MLD_WOP_W])

@@ -13,7 +13,7 @@ module mld_cse_win_lane (
     add_zero_a,
     add_zero_b,
     add_dest,
-    rd_index,
+    rd_tap,
     rd_abs,
     rd_int,
     rd_wide
@@ -36,7 +36,7 @@ module mld_cse_win_lane (
   input add_zero_a;
   input add_zero_b;
   input [IX-1:0] add_dest;
-  input [IX-1:0] rd_index;
+  input [MLD_WTAP_W-1:0] rd_tap;
   input rd_abs;
   input rd_int;
   output reg [MLD_WOP_W-1:0] rd_wide;
@@ -142,6 +142,7 @@ module mld_cse_win_lane (
   end
 
   // Convert a finished sum to the wide operand
+  wire [IX-1:0] rd_index = {rd_tap, 2'd0};
   wire [31:0] result = rd_abs ? abs_q[rd_index] : sum_q[rd_index];
   wire [7:0] result_exp = result[30:23];
   wire special = (result_exp == MLD_CSE_FP_EMAX);
