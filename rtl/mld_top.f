@@ -55,6 +55,11 @@ rtl/rcv/mld_rcv_map.v
 rtl/vpu/mld_vpu.v
 rtl/vpu/mld_vpu_ibuf.v
 rtl/vpu/mld_vpu_lane.v
+rtl/vpu/mld_vpu_lane_fp.v
 rtl/vpu/mld_vpu_param.v
+rtl/vpu/mld_vpu_res.v
+rtl/vpu/mld_vpu_wchk.v
+rtl/vpu/mld_vpu_wgt.v
+rtl/vpu/mld_vpu_wmac.v
 rtl/saf/mld_saf.v
 rtl/top/mld_top.v

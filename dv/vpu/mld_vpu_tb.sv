@@ -22,6 +22,18 @@ module mld_vpu_tb;
   logic [MLD_SLOT_W-1:0] rcv_iss_slot;
   logic [MLD_TC_W-1:0] rcv_iss_tile;
   logic [2*MLD_VCFG_W-1:0] cmd_vcfg;
+  logic [2*MLD_CCFG_W-1:0] cmd_ccfg;
+  logic feed_win_valid;
+  logic vpu_win_ready;
+  logic [MLD_SLOT_W-1:0] feed_win_slot;
+  logic [MLD_WK_W-1:0] feed_win_kind;
+  logic [MLD_WTAP_W-1:0] feed_win_tap;
+  logic feed_win_plast;
+  logic feed_win_rlast;
+  logic feed_win_tlast;
+  logic [DCOLS*MLD_WOP_W-1:0] feed_win_data;
+  logic [7:0] vpu_tend_lane;
+  logic vpu_tend_dexc;
   logic acc_out_valid;
   logic [MLD_RT_W-1:0] acc_out_tag;
   logic [DCOLS*32-1:0] acc_out_data;
@@ -64,6 +76,7 @@ module mld_vpu_tb;
       .rcv_iss_slot(rcv_iss_slot),
       .rcv_iss_tile(rcv_iss_tile),
       .cmd_vcfg(cmd_vcfg),
+      .cmd_ccfg(cmd_ccfg),
       .acc_out_valid(acc_out_valid),
       .acc_out_tag(acc_out_tag),
       .acc_out_data(acc_out_data),
@@ -72,6 +85,15 @@ module mld_vpu_tb;
       .chk_dump_slot(chk_dump_slot),
       .chk_dump_index(chk_dump_index),
       .chk_dump_data(chk_dump_data),
+      .feed_win_valid(feed_win_valid),
+      .vpu_win_ready(vpu_win_ready),
+      .feed_win_slot(feed_win_slot),
+      .feed_win_kind(feed_win_kind),
+      .feed_win_tap(feed_win_tap),
+      .feed_win_plast(feed_win_plast),
+      .feed_win_rlast(feed_win_rlast),
+      .feed_win_tlast(feed_win_tlast),
+      .feed_win_data(feed_win_data),
       .vpu_rd_req_valid(vpu_rd_req_valid),
       .spm_vrd_req_ready(spm_vrd_req_ready),
       .vpu_rd_req_addr(vpu_rd_req_addr),
@@ -89,6 +111,8 @@ module mld_vpu_tb;
       .vpu_tend_wcount(vpu_tend_wcount),
       .vpu_tend_wacc(vpu_tend_wacc),
       .vpu_tend_poison(vpu_tend_poison),
+      .vpu_tend_lane(vpu_tend_lane),
+      .vpu_tend_dexc(vpu_tend_dexc),
       .vpu_row_valid(vpu_row_valid),
       .vpu_row_slot(vpu_row_slot),
       .vpu_wr_slot(vpu_wr_slot)
@@ -406,6 +430,15 @@ module mld_vpu_tb;
     acc_out_valid = 1'b0;
     chk_dump_valid = 1'b0;
     cmd_vcfg = '0;
+    cmd_ccfg = '0;
+    feed_win_valid = 1'b0;
+    feed_win_slot = '0;
+    feed_win_kind = '0;
+    feed_win_tap = '0;
+    feed_win_plast = 1'b0;
+    feed_win_rlast = 1'b0;
+    feed_win_tlast = 1'b0;
+    feed_win_data = '0;
     if (!$value$plusargs("cases=%s", path)) path = "cases.txt";
     fd = $fopen(path, "r");
     if (fd == 0) begin

@@ -1,0 +1,432 @@
+// Post-processor FP epilogue
+
+module mld_vpu_lane_fp (
+    clk,
+    rst_n,
+    fp_valid,
+    fp_kind,
+    fp_ofmt,
+    fp_relu,
+    fp_raw,
+    fp_bias,
+    fp_mul,
+    fp_int,
+    fp_res_en,
+    fp_res,
+    fp_out_valid,
+    fp_out
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared includes carry constants this module does not need
+  `include "mld_defs.vh"
+  `include "mld_vpu_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input clk;
+  input rst_n;
+  input fp_valid;
+  input [1:0] fp_kind;
+  input [2:0] fp_ofmt;
+  input fp_relu;
+  input [31:0] fp_raw;
+  input [31:0] fp_bias;
+  input [31:0] fp_mul;
+  input [7:0] fp_int;
+  input fp_res_en;
+  input [31:0] fp_res;
+  output fp_out_valid;
+  output [31:0] fp_out;
+
+  // Stage 8, FP add alignment
+  wire x_nan = (fp_mul[30:23] == 8'hFF) && (fp_mul[22:0] != 23'd0);
+  wire y_nan = (fp_bias[30:23] == 8'hFF) && (fp_bias[22:0] != 23'd0);
+  wire x_inf = (fp_mul[30:0] == 31'h7F800000);
+  wire y_inf = (fp_bias[30:0] == 31'h7F800000);
+  wire x_big = (fp_mul[30:0] >= fp_bias[30:0]);
+  wire [31:0] big_op = x_big ? fp_mul : fp_bias;
+  wire [31:0] small_op = x_big ? fp_bias : fp_mul;
+  wire [7:0] big_exp = (big_op[30:23] == 8'd0) ? 8'd1 : big_op[30:23];
+  wire [7:0] small_exp = (small_op[30:23] == 8'd0) ? 8'd1 : small_op[30:23];
+  wire [7:0] exp_gap = big_exp - small_exp;
+  wire [23:0] small_sig = {small_op[30:23] != 8'd0, small_op[22:0]};
+  wire [50:0] small_wide = {small_sig, 27'd0};
+  wire [50:0] small_aligned = (exp_gap > 8'd50) ? 51'd0 : (small_wide >> exp_gap);
+  wire [50:0] small_lost = (exp_gap > 8'd50) ? small_wide : (small_wide << (8'd51 - exp_gap));
+  wire small_sticky = (exp_gap != 8'd0) && (small_lost != 51'd0);
+
+  reg s8_valid;
+  reg [1:0] s8_kind;
+  reg [2:0] s8_ofmt;
+  reg s8_relu;
+  reg s8_res_en;
+  reg [31:0] s8_res;
+  reg [31:0] s8_raw;
+  reg [7:0] s8_int;
+  reg s8_special;
+  reg [31:0] s8_special_value;
+  reg s8_sub;
+  reg s8_sign;
+  reg s8_small_sign;
+  reg [50:0] s8_big;
+  reg [50:0] s8_small;
+  reg signed [12:0] s8_expo;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s8_valid         <= 1'b0;
+      s8_kind          <= MLD_VPU_KIND_RAW;
+      s8_ofmt          <= 3'd0;
+      s8_relu          <= 1'b0;
+      s8_res_en        <= 1'b0;
+      s8_res           <= 32'd0;
+      s8_raw           <= 32'd0;
+      s8_int           <= 8'd0;
+      s8_special       <= 1'b0;
+      s8_special_value <= 32'd0;
+      s8_sub           <= 1'b0;
+      s8_sign          <= 1'b0;
+      s8_small_sign    <= 1'b0;
+      s8_big           <= 51'd0;
+      s8_small         <= 51'd0;
+      s8_expo          <= 13'sd0;
+    end else begin
+      s8_valid <= fp_valid;
+      s8_kind <= fp_kind;
+      s8_ofmt <= fp_ofmt;
+      s8_relu <= fp_relu;
+      s8_res_en <= fp_res_en;
+      s8_res <= fp_res;
+      s8_raw <= fp_raw;
+      s8_int <= fp_int;
+      s8_special <= x_nan || y_nan || x_inf || y_inf;
+      if (x_nan || y_nan || (x_inf && y_inf && (fp_mul[31] != fp_bias[31]))) begin
+        s8_special_value <= 32'h7FC00000;
+      end else if (x_inf) begin
+        s8_special_value <= fp_mul;
+      end else begin
+        s8_special_value <= fp_bias;
+      end
+      s8_sub        <= fp_mul[31] != fp_bias[31];
+      s8_sign       <= big_op[31];
+      s8_small_sign <= small_op[31];
+      s8_big        <= {big_op[30:23] != 8'd0, big_op[22:0], 27'd0};
+      s8_small      <= {small_aligned[50:1], small_aligned[0] | small_sticky};
+      s8_expo       <= $signed({5'd0, big_exp}) - 13'sd177;
+    end
+  end
+
+  // Stage 9, add or subtract magnitudes
+  wire [51:0] sum_mag = s8_sub ? ({1'b0, s8_big} - {1'b0, s8_small}) : ({1'b0, s8_big} + {1'b0, s8_small});
+
+  reg s9_valid;
+  reg [1:0] s9_kind;
+  reg [2:0] s9_ofmt;
+  reg s9_relu;
+  reg s9_res_en;
+  reg [31:0] s9_res;
+  reg [31:0] s9_raw;
+  reg [7:0] s9_int;
+  reg s9_special;
+  reg [31:0] s9_special_value;
+  reg s9_sign;
+  reg [63:0] s9_mag;
+  reg signed [12:0] s9_expo;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s9_valid         <= 1'b0;
+      s9_kind          <= MLD_VPU_KIND_RAW;
+      s9_ofmt          <= 3'd0;
+      s9_relu          <= 1'b0;
+      s9_res_en        <= 1'b0;
+      s9_res           <= 32'd0;
+      s9_raw           <= 32'd0;
+      s9_int           <= 8'd0;
+      s9_special       <= 1'b0;
+      s9_special_value <= 32'd0;
+      s9_sign          <= 1'b0;
+      s9_mag           <= 64'd0;
+      s9_expo          <= 13'sd0;
+    end else begin
+      s9_valid <= s8_valid;
+      s9_kind <= s8_kind;
+      s9_ofmt <= s8_ofmt;
+      s9_relu <= s8_relu;
+      s9_res_en <= s8_res_en;
+      s9_res <= s8_res;
+      s9_raw <= s8_raw;
+      s9_int <= s8_int;
+      s9_special <= s8_special;
+      s9_special_value <= s8_special_value;
+      // An exact zero sum is +0 unless both addends are negative
+      if (sum_mag == 52'd0) begin
+        s9_sign <= s8_sign && s8_small_sign;
+      end else begin
+        s9_sign <= s8_sign;
+      end
+      s9_mag  <= {12'd0, sum_mag};
+      s9_expo <= s8_expo;
+    end
+  end
+
+  // Stage 10, normalize the sum
+  reg s10_valid;
+  reg [1:0] s10_kind;
+  reg [2:0] s10_ofmt;
+  reg s10_relu;
+  reg s10_res_en;
+  reg [31:0] s10_res;
+  reg [31:0] s10_raw;
+  reg [7:0] s10_int;
+  reg s10_special;
+  reg [31:0] s10_special_value;
+  reg s10_sign;
+  reg [63:0] s10_mag;
+  reg signed [12:0] s10_expo;
+  reg signed [12:0] s10_drop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s10_valid         <= 1'b0;
+      s10_kind          <= MLD_VPU_KIND_RAW;
+      s10_ofmt          <= 3'd0;
+      s10_relu          <= 1'b0;
+      s10_res_en        <= 1'b0;
+      s10_res           <= 32'd0;
+      s10_raw           <= 32'd0;
+      s10_int           <= 8'd0;
+      s10_special       <= 1'b0;
+      s10_special_value <= 32'd0;
+      s10_sign          <= 1'b0;
+      s10_mag           <= 64'd0;
+      s10_expo          <= 13'sd0;
+      s10_drop          <= 13'sd0;
+    end else begin
+      s10_valid         <= s9_valid;
+      s10_kind          <= s9_kind;
+      s10_ofmt          <= s9_ofmt;
+      s10_relu          <= s9_relu;
+      s10_res_en        <= s9_res_en;
+      s10_res           <= s9_res;
+      s10_raw           <= s9_raw;
+      s10_int           <= s9_int;
+      s10_special       <= s9_special;
+      s10_special_value <= s9_special_value;
+      s10_sign          <= s9_sign;
+      s10_mag           <= s9_mag;
+      s10_expo          <= s9_expo;
+      s10_drop          <= mld_vpu_drop(mld_vpu_lzc64(s9_mag), s9_expo, 5'd24, 8'd127);
+    end
+  end
+
+  // Stage 11, round the sum and widen the residual
+  wire [25:0] add_sig = mld_vpu_round(s10_mag, s10_drop);
+  wire [31:0] add_packed = (s10_mag == 64'd0) ? {s10_sign, 31'd0} : mld_vpu_pack(
+      s10_sign, add_sig, s10_expo, s10_drop, MLD_OFMT_FP32
+  );
+  wire [31:0] add_value = s10_special ? s10_special_value : add_packed;
+  wire res_wide = (s10_ofmt == MLD_OFMT_INT32) || (s10_ofmt == MLD_OFMT_FP32);
+
+  reg s11_valid;
+  reg [1:0] s11_kind;
+  reg [2:0] s11_ofmt;
+  reg s11_relu;
+  reg s11_res_en;
+  reg [31:0] s11_raw;
+  reg [7:0] s11_int;
+  reg [31:0] s11_t;
+  reg [31:0] s11_res;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s11_valid  <= 1'b0;
+      s11_kind   <= MLD_VPU_KIND_RAW;
+      s11_ofmt   <= 3'd0;
+      s11_relu   <= 1'b0;
+      s11_res_en <= 1'b0;
+      s11_raw    <= 32'd0;
+      s11_int    <= 8'd0;
+      s11_t      <= 32'd0;
+      s11_res    <= 32'd0;
+    end else begin
+      s11_valid  <= s10_valid;
+      s11_kind   <= s10_kind;
+      s11_ofmt   <= s10_ofmt;
+      s11_relu   <= s10_relu;
+      s11_res_en <= s10_res_en;
+      s11_raw    <= s10_raw;
+      s11_int    <= s10_int;
+      s11_t      <= add_value;
+      s11_res    <= res_wide ? s10_res : mld_vpu_widen(s10_res[15:0], s10_ofmt);
+    end
+  end
+
+  // Stages 12 and 13, residual add
+  wire [31:0] res_sum;
+
+  mld_acc_fadd u_res_add (
+      .clk(clk),
+      .fadd_int(s11_ofmt == MLD_OFMT_INT32),
+      .fadd_a(((s11_kind == MLD_VPU_KIND_FP) ? s11_t : s11_raw)),
+      .fadd_b(s11_res),
+      .fadd_sum(res_sum)
+  );
+
+  reg [1:0] rv_valid;
+  reg [1:0] rv_relu;
+  reg [1:0] rv_res_en;
+  reg [1:0] rv_kind[0:1];
+  reg [2:0] rv_ofmt[0:1];
+  reg [31:0] rv_raw[0:1];
+  reg [7:0] rv_int[0:1];
+  reg [31:0] rv_t[0:1];
+  integer r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rv_valid  <= 2'd0;
+      rv_relu   <= 2'd0;
+      rv_res_en <= 2'd0;
+      for (r = 0; r < 2; r = r + 1) begin
+        rv_kind[r] <= MLD_VPU_KIND_RAW;
+        rv_ofmt[r] <= 3'd0;
+        rv_raw[r]  <= 32'd0;
+        rv_int[r]  <= 8'd0;
+        rv_t[r]    <= 32'd0;
+      end
+    end else begin
+      rv_valid   <= {rv_valid[0], s11_valid};
+      rv_relu    <= {rv_relu[0], s11_relu};
+      rv_res_en  <= {rv_res_en[0], s11_res_en};
+      rv_kind[0] <= s11_kind;
+      rv_ofmt[0] <= s11_ofmt;
+      rv_raw[0]  <= s11_raw;
+      rv_int[0]  <= s11_int;
+      rv_t[0]    <= s11_t;
+      rv_kind[1] <= rv_kind[0];
+      rv_ofmt[1] <= rv_ofmt[0];
+      rv_raw[1]  <= rv_raw[0];
+      rv_int[1]  <= rv_int[0];
+      rv_t[1]    <= rv_t[0];
+    end
+  end
+
+  // Apply ReLU after the residual
+  wire [31:0] t_value = rv_res_en[1] ? res_sum : rv_t[1];
+  wire [31:0] raw_value = rv_res_en[1] ? res_sum : rv_raw[1];
+  wire t_nan = (t_value[30:23] == 8'hFF) && (t_value[22:0] != 23'd0);
+  wire [31:0] relu_value = (rv_relu[1] && t_value[31] && !t_nan) ? 32'd0 : t_value;
+  wire s13_valid = rv_valid[1];
+  wire [1:0] s13_kind = rv_kind[1];
+  wire [2:0] s13_ofmt = rv_ofmt[1];
+  wire [7:0] s13_int = rv_int[1];
+
+  // Stage 14, normalize for the output format
+  wire [7:0] t_exp = relu_value[30:23];
+  wire [63:0] t_mag = {40'd0, t_exp != 8'd0, relu_value[22:0]};
+  wire signed [12:0] t_expo = $signed({5'd0, (t_exp == 8'd0) ? 8'd1 : t_exp}) - 13'sd150;
+  reg [4:0] out_prec;
+  reg [7:0] out_bias;
+  always @* begin
+    case (s13_ofmt)
+      MLD_OFMT_E4M3: begin
+        out_prec = 5'd4;
+        out_bias = 8'd7;
+      end
+      MLD_OFMT_E5M2: begin
+        out_prec = 5'd3;
+        out_bias = 8'd15;
+      end
+      default: begin
+        out_prec = 5'd8;
+        out_bias = 8'd127;
+      end
+    endcase
+  end
+
+  reg s14_valid;
+  reg [1:0] s14_kind;
+  reg [2:0] s14_ofmt;
+  reg [31:0] s14_raw;
+  reg [7:0] s14_int;
+  reg [31:0] s14_fp;
+  reg [63:0] s14_mag;
+  reg signed [12:0] s14_expo;
+  reg signed [12:0] s14_drop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s14_valid <= 1'b0;
+      s14_kind  <= MLD_VPU_KIND_RAW;
+      s14_ofmt  <= 3'd0;
+      s14_raw   <= 32'd0;
+      s14_int   <= 8'd0;
+      s14_fp    <= 32'd0;
+      s14_mag   <= 64'd0;
+      s14_expo  <= 13'sd0;
+      s14_drop  <= 13'sd0;
+    end else begin
+      s14_valid <= s13_valid;
+      s14_kind  <= s13_kind;
+      s14_ofmt  <= s13_ofmt;
+      s14_raw   <= raw_value;
+      s14_int   <= s13_int;
+      s14_fp    <= relu_value;
+      s14_mag   <= t_mag;
+      s14_expo  <= t_expo;
+      s14_drop  <= mld_vpu_drop(mld_vpu_lzc64(t_mag), t_expo, out_prec, out_bias);
+    end
+  end
+
+  // Stage 15, round and pack the output format
+  wire [25:0] out_sig = mld_vpu_round(s14_mag, s14_drop);
+  wire [31:0] out_packed = mld_vpu_pack(s14_fp[31], out_sig, s14_expo, s14_drop, s14_ofmt);
+  wire out_nan = (s14_fp[30:23] == 8'hFF) && (s14_fp[22:0] != 23'd0);
+  wire out_inf = (s14_fp[30:0] == 31'h7F800000);
+  wire out_zero = (s14_fp[30:0] == 31'd0);
+  reg [31:0] fmt_out;
+  always @* begin
+    case (s14_ofmt)
+      MLD_OFMT_E4M3: begin
+        if (out_nan) fmt_out = 32'h7F;
+        else if (out_inf) fmt_out = {24'd0, s14_fp[31], 7'h7E};
+        else if (out_zero) fmt_out = {24'd0, s14_fp[31], 7'h00};
+        else fmt_out = out_packed;
+      end
+      MLD_OFMT_E5M2: begin
+        if (out_nan) fmt_out = 32'h7E;
+        else if (out_inf) fmt_out = {24'd0, s14_fp[31], 7'h7C};
+        else if (out_zero) fmt_out = {24'd0, s14_fp[31], 7'h00};
+        else fmt_out = out_packed;
+      end
+      default: begin
+        if (out_nan) fmt_out = 32'h7FC0;
+        else if (out_inf) fmt_out = {16'd0, s14_fp[31], 15'h7F80};
+        else if (out_zero) fmt_out = {16'd0, s14_fp[31], 15'h0000};
+        else fmt_out = out_packed;
+      end
+    endcase
+  end
+
+  reg s15_valid;
+  reg [31:0] s15_out;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s15_valid <= 1'b0;
+      s15_out   <= 32'd0;
+    end else begin
+      s15_valid <= s14_valid;
+      case (s14_kind)
+        MLD_VPU_KIND_INT: s15_out <= {24'd0, s14_int};
+        MLD_VPU_KIND_FP: s15_out <= fmt_out;
+        default: s15_out <= s14_raw;
+      endcase
+    end
+  end
+
+  assign fp_out_valid = s15_valid;
+  assign fp_out = s15_out;
+
+endmodule
