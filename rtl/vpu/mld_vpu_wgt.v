@@ -69,36 +69,43 @@ module mld_vpu_wgt (
     input [MLD_FMT_W-1:0] fmt;
     reg [8:0] expo;
     reg [7:0] sig;
-    reg nan;
-    reg inf;
+    reg is_nan;
+    reg is_inf;
     begin
       expo = 9'd0;
-      sig  = 8'd0;
-      nan  = 1'b0;
-      inf  = 1'b0;
+      sig = 8'd0;
+      is_nan = 1'b0;
+      is_inf = 1'b0;
       case (fmt)
         MLD_FMT_E4M3: begin
-          sig  = {raw[6:3] != 4'd0, raw[2:0], 4'd0};
+          sig = {raw[6:3] != 4'd0, raw[2:0], 4'd0};
           expo = {5'd0, (raw[6:3] == 4'd0) ? 4'd1 : raw[6:3]} + 9'd146;
-          nan  = (raw[6:0] == 7'h7F);
+          is_nan = (raw[6:0] == 7'h7F);
         end
         MLD_FMT_E5M2: begin
-          sig  = {raw[6:2] != 5'd0, raw[1:0], 5'd0};
+          sig = {raw[6:2] != 5'd0, raw[1:0], 5'd0};
           expo = {4'd0, (raw[6:2] == 5'd0) ? 5'd1 : raw[6:2]} + 9'd138;
-          nan  = (raw[6:2] == 5'd31) && (raw[1:0] != 2'd0);
-          inf  = (raw[6:2] == 5'd31) && (raw[1:0] == 2'd0);
+          is_nan = (raw[6:2] == 5'd31) && (raw[1:0] != 2'd0);
+          is_inf = (raw[6:2] == 5'd31) && (raw[1:0] == 2'd0);
         end
         MLD_FMT_BF16: begin
-          sig  = {raw[14:7] != 8'd0, raw[6:0]};
+          sig = {raw[14:7] != 8'd0, raw[6:0]};
           expo = {1'b0, (raw[14:7] == 8'd0) ? 8'd1 : raw[14:7]} + 9'd26;
-          nan  = (raw[14:7] == 8'hFF) && (raw[6:0] != 7'd0);
-          inf  = (raw[14:7] == 8'hFF) && (raw[6:0] == 7'd0);
+          is_nan = (raw[14:7] == 8'hFF) && (raw[6:0] != 7'd0);
+          is_inf = (raw[14:7] == 8'hFF) && (raw[6:0] == 7'd0);
         end
         default: begin
           sig = raw[7:0];
         end
       endcase
-      unpack_weight = {1'b0, nan, inf, (fmt == MLD_FMT_BF16) ? raw[15] : (raw[7] && (fmt != MLD_FMT_INT8)), expo, sig};
+      unpack_weight = {
+        1'b0,
+        is_nan,
+        is_inf,
+        (fmt == MLD_FMT_BF16) ? raw[15] : (raw[7] && (fmt != MLD_FMT_INT8)),
+        expo,
+        sig
+      };
     end
   endfunction
 
