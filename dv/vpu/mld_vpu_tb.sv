@@ -123,6 +123,11 @@ module mld_vpu_tb;
     int slot, tag, intm, ofmt, relu, clip, zp, clo, chi;
     int pbase, dbase, n0, ncols, mrows, sbase, dump, chken, poison_addr, mismatch, expw;
     int lo0, hi0, lo1, hi1;
+    int opk, res, rofs, fmta, fmtb, bbase, avg, kh, kw, ow, exp_lane, exp_dexc, fault, fault_lane, fault_bit;
+    int tr_kind[$];
+    int tr_tap[$];
+    int tr_flags[$];
+    logic [DCOLS*MLD_WOP_W-1:0] tr_data[$];
     logic [31:0] rows[$];
     logic [31:0] words[$];
     int exp_addr[$];
@@ -140,6 +145,8 @@ module mld_vpu_tb;
   logic tend_lane_ok[SLOTS];
   logic tend_wacc[SLOTS];
   logic tend_poison[SLOTS];
+  logic [7:0] tend_lane[SLOTS];
+  logic tend_dexc[SLOTS];
   int rows_seen[SLOTS];
   int fd;
 
@@ -181,15 +188,52 @@ module mld_vpu_tb;
         t.mismatch,
         t.expw
     ));
+    void'($fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        t.opk,
+        t.res,
+        t.rofs,
+        t.fmta,
+        t.fmtb,
+        t.bbase,
+        t.avg,
+        t.kh,
+        t.kw,
+        t.ow,
+        t.exp_lane,
+        t.exp_dexc,
+        t.fault,
+        t.fault_lane,
+        t.fault_bit
+    ));
     void'($fscanf(fd, "%d %d %d %d", t.lo0, t.hi0, t.lo1, t.hi1));
     void'($fscanf(fd, "%d", n));
     for (int i = 0; i < n; i++) begin
       void'($fscanf(fd, "%d %h", addr, word));
       pmem[addr] = word;
     end
-    for (int i = 0; i < t.mrows * DCOLS; i++) begin
-      void'($fscanf(fd, "%h", word));
-      t.rows.push_back(word);
+    if (t.opk >= 2) begin
+      void'($fscanf(fd, "%d", n));
+      for (int i = 0; i < n; i++) begin
+        int kind, tap, plast, rlast, tlast;
+        logic [DCOLS*MLD_WOP_W-1:0] lanes;
+        logic [39:0] operand;
+        void'($fscanf(fd, "%d %d %d %d %d", kind, tap, plast, rlast, tlast));
+        for (int j = 0; j < DCOLS; j++) begin
+          void'($fscanf(fd, "%h", operand));
+          lanes[j*MLD_WOP_W+:MLD_WOP_W] = operand[MLD_WOP_W-1:0];
+        end
+        t.tr_kind.push_back(kind);
+        t.tr_tap.push_back(tap);
+        t.tr_flags.push_back(plast | (rlast << 1) | (tlast << 2));
+        t.tr_data.push_back(lanes);
+      end
+    end else begin
+      for (int i = 0; i < t.mrows * DCOLS; i++) begin
+        void'($fscanf(fd, "%h", word));
+        t.rows.push_back(word);
+      end
     end
     void'($fscanf(fd, "%d", n));
     for (int i = 0; i < n; i++) begin
@@ -259,6 +303,8 @@ module mld_vpu_tb;
         tend_lane_ok[vpu_tend_slot] = vpu_tend_lane_ok;
         tend_wacc[vpu_tend_slot] = vpu_tend_wacc;
         tend_poison[vpu_tend_slot] = vpu_tend_poison;
+        tend_lane[vpu_tend_slot] = vpu_tend_lane;
+        tend_dexc[vpu_tend_slot] = vpu_tend_dexc;
       end
       if (vpu_row_valid) rows_seen[vpu_row_slot]++;
     end
@@ -272,9 +318,11 @@ module mld_vpu_tb;
 
   // Spoil the check lane once on a marked tile
   int mismatch_slot = -1;
+  int mismatch_lane[SLOTS];
   always @(negedge clk) begin
     if (mismatch_slot >= 0 && dut.out_row && (int'(dut.out_slot) == mismatch_slot) && dut.check_used) begin
       force dut.check_result = ~dut.lane_result[dut.out_check*32+:32];
+      mismatch_lane[mismatch_slot] = int'(dut.out_check);
       mismatch_slot = -1;
       @(negedge clk);
       release dut.check_result;
@@ -284,6 +332,7 @@ module mld_vpu_tb;
   task automatic issue(input tile_t t);
     logic [MLD_VCFG_W-1:0] cfg;
     logic [  MLD_TC_W-1:0] rec;
+    logic [MLD_CCFG_W-1:0] ccfg;
     cfg = '0;
     cfg[MLD_VC_OFMT_LSB+:3] = t.ofmt[2:0];
     cfg[MLD_VC_RELU] = t.relu[0];
@@ -293,10 +342,20 @@ module mld_vpu_tb;
     cfg[MLD_VC_CHI_LSB+:8] = t.chi[7:0];
     cfg[MLD_VC_PBASE_LSB+:20] = t.pbase[19:0];
     cfg[MLD_VC_DBASE_LSB+:20] = t.dbase[19:0];
+    cfg[MLD_VC_RES] = t.res[0];
+    cfg[MLD_VC_ROFS_LSB+:20] = t.rofs[19:0];
+    ccfg = '0;
+    ccfg[MLD_CC_OPK_LSB+:2] = t.opk[1:0];
+    ccfg[MLD_CC_AVG] = t.avg[0];
+    ccfg[MLD_CC_KH_LSB+:3] = t.kh[2:0];
+    ccfg[MLD_CC_KW_LSB+:3] = t.kw[2:0];
+    ccfg[MLD_CC_OW_LSB+:9] = t.ow[8:0];
     rec = '0;
     rec[MLD_TC_TAG] = t.tag[0];
-    rec[MLD_TC_FMTA_LSB+:2] = t.intm ? MLD_FMT_INT8 : MLD_FMT_BF16;
-    rec[MLD_TC_FMTB_LSB+:2] = t.intm ? MLD_FMT_INT8 : MLD_FMT_BF16;
+    rec[MLD_TC_FMTA_LSB+:2] = t.fmta[1:0];
+    rec[MLD_TC_FMTB_LSB+:2] = t.fmtb[1:0];
+    rec[MLD_TC_OPK_LSB+:2] = t.opk[1:0];
+    rec[MLD_TC_BBASE_LSB+:20] = t.bbase[19:0];
     rec[MLD_TC_CHKEN] = t.chken[0];
     rec[MLD_TC_DUMP] = t.dump[0];
     rec[MLD_TC_MROWS_LSB+:9] = t.mrows[8:0];
@@ -308,16 +367,20 @@ module mld_vpu_tb;
     // Put the wrong job first in the other tag to catch a tag mix-up
     cmd_vcfg[(1-t.tag)*MLD_VCFG_W+:MLD_VCFG_W] = ~cfg;
     cmd_vcfg[t.tag*MLD_VCFG_W+:MLD_VCFG_W] = cfg;
+    cmd_ccfg[(1-t.tag)*MLD_CCFG_W+:MLD_CCFG_W] = ~ccfg;
+    cmd_ccfg[t.tag*MLD_CCFG_W+:MLD_CCFG_W] = ccfg;
     rcv_iss_valid = 1'b1;
     rcv_iss_slot = t.slot[1:0];
     rcv_iss_tile = rec;
     @(negedge clk);
     rcv_iss_valid = 1'b0;
     cmd_vcfg = ~cmd_vcfg;
+    cmd_ccfg = ~cmd_ccfg;
   endtask
 
   task automatic send_rows();
     foreach (group[g]) begin
+      if (group[g].opk >= 2) continue;
       for (int r = 0; r < group[g].mrows; r++) begin
         while (credits == 0 || ($urandom % 5) == 0) begin
           acc_out_valid = 1'b0;
@@ -334,6 +397,80 @@ module mld_vpu_tb;
         @(negedge clk);
         acc_out_valid = 1'b0;
       end
+    end
+  endtask
+
+  // Stuck-at bits forced on one lane's window MAC inputs
+  logic [DCOLS-1:0] stuck_weight_on = '0;
+  logic [DCOLS-1:0] stuck_data_on = '0;
+  logic [MLD_OP_W-1:0] weight_mask = '0;
+  logic [MLD_WOP_W-1:0] data_mask = '0;
+
+  for (genvar k = 0; k < DCOLS; k++) begin : g_stuck
+    initial begin
+      forever begin
+        @(posedge stuck_weight_on[k] or posedge stuck_data_on[k]);
+        if (stuck_weight_on[k]) begin
+          force dut.g_lane[k].u_wmac.weight_in = dut.g_lane[k].u_wmac.wm_w | weight_mask;
+          @(negedge stuck_weight_on[k]);
+          release dut.g_lane[k].u_wmac.weight_in;
+        end else begin
+          force dut.g_lane[k].u_wmac.data_in = dut.g_lane[k].u_wmac.wm_x | data_mask;
+          @(negedge stuck_data_on[k]);
+          release dut.g_lane[k].u_wmac.data_in;
+        end
+      end
+    end
+  end
+
+  // Identity and weight check results of every lane, per slot
+  logic [DCOLS-1:0] id_fails[SLOTS];
+  logic [DCOLS-1:0] ones_fails[SLOTS];
+  int rows_checked[SLOTS];
+  always @(posedge clk) begin
+    if (rst_n && dut.chk_done) begin
+      id_fails[dut.chk_slot] |= dut.wc_id_fail & dut.chk_used;
+      ones_fails[dut.chk_slot] |= dut.wc_ones_fail & dut.chk_used;
+      rows_checked[dut.chk_slot]++;
+    end
+  end
+
+  // Stream the window tiles of the group in issue order
+  task automatic send_windows();
+    foreach (group[g]) begin
+      automatic tile_t t = group[g];
+      if (t.opk < 2) continue;
+      if (t.fault == 1) begin
+        weight_mask = '0;
+        weight_mask[t.fault_bit] = 1'b1;
+        stuck_weight_on[t.fault_lane] = 1'b1;
+      end else if (t.fault == 2) begin
+        data_mask = '0;
+        data_mask[t.fault_bit] = 1'b1;
+        stuck_data_on[t.fault_lane] = 1'b1;
+      end
+      foreach (t.tr_kind[i]) begin
+        while (($urandom % 4) == 0) begin
+          feed_win_valid = 1'b0;
+          @(negedge clk);
+        end
+        feed_win_valid = 1'b1;
+        feed_win_slot = t.slot[1:0];
+        feed_win_kind = t.tr_kind[i][1:0];
+        feed_win_tap = t.tr_tap[i][3:0];
+        feed_win_plast = t.tr_flags[i][0];
+        feed_win_rlast = t.tr_flags[i][1];
+        feed_win_tlast = t.tr_flags[i][2];
+        feed_win_data = t.tr_data[i];
+        @(posedge clk);
+        while (!vpu_win_ready) @(posedge clk);
+        @(negedge clk);
+        feed_win_valid = 1'b0;
+      end
+      // Keep a fault until the tile's last pixel has left the MACs
+      repeat (20) @(negedge clk);
+      stuck_weight_on = '0;
+      stuck_data_on = '0;
     end
   endtask
 
@@ -357,9 +494,14 @@ module mld_vpu_tb;
     end
   endtask
 
+  int stuck_weight_seen = 0;
+  int stuck_data_seen = 0;
+
   task automatic check_group(input int first);
     int all_done;
     int waited;
+    int expect_ok;
+    int expect_lane;
     waited = 0;
     do begin
       @(posedge clk);
@@ -377,18 +519,49 @@ module mld_vpu_tb;
         fail($sformatf(
              "tile %0d: write count %0d, expected %0d", first + g, tend_wcount[t.slot], t.expw));
       if (!tend_wacc[t.slot]) fail($sformatf("tile %0d: writes not all accepted", first + g));
-      if (tend_lane_ok[t.slot] != (t.mismatch == 0))
+      expect_ok = (t.mismatch == 0) && (t.exp_lane == 255);
+      expect_lane = t.mismatch ? mismatch_lane[t.slot] : t.exp_lane;
+      if (tend_lane_ok[t.slot] != expect_ok)
         fail($sformatf(
-             "tile %0d: lane check %0d with mismatch %0d",
+             "tile %0d: lane check %0d with mismatch %0d, expected lane %0d",
              first + g,
              tend_lane_ok[t.slot],
-             t.mismatch
+             t.mismatch,
+             t.exp_lane
              ));
+      if (tend_lane[t.slot] != expect_lane[7:0])
+        fail($sformatf(
+             "tile %0d: failing lane %0d, expected %0d", first + g, tend_lane[t.slot], expect_lane));
+      if (tend_dexc[t.slot] != t.exp_dexc[0])
+        fail($sformatf("tile %0d: data exception %0d", first + g, tend_dexc[t.slot]));
+      if (t.fault == 1) begin
+        if (id_fails[t.slot][t.fault_lane] || !ones_fails[t.slot][t.fault_lane])
+          fail($sformatf(
+               "tile %0d: stuck weight bit on lane %0d, identity %b, weight check %b",
+               first + g,
+               t.fault_lane,
+               id_fails[t.slot],
+               ones_fails[t.slot]
+               ));
+        else stuck_weight_seen++;
+      end
+      if (t.fault == 2) begin
+        if (!id_fails[t.slot][t.fault_lane])
+          fail($sformatf(
+               "tile %0d: stuck data bit on lane %0d not caught by the identity", first + g, t.fault_lane
+               ));
+        else stuck_data_seen++;
+      end
+      if (t.opk == 2 && t.chken && rows_checked[t.slot] != t.mrows / t.ow)
+        fail($sformatf(
+             "tile %0d: %0d rows checked, expected %0d", first + g, rows_checked[t.slot], t.mrows / t.ow));
       if (tend_poison[t.slot] != (t.poison_addr != 0))
         fail($sformatf("tile %0d: poison flag %0d", first + g, tend_poison[t.slot]));
       if (rows_seen[t.slot] != t.mrows)
         fail($sformatf("tile %0d: %0d output rows", first + g, rows_seen[t.slot]));
+      // A tile with a planted fault fails, so its bytes are never stored
       foreach (t.exp_addr[i]) begin
+        if (t.fault == 1 || t.fault == 2) break;
         if (!wmem.exists(t.exp_addr[i]) || wmem[t.exp_addr[i]] !== t.exp_byte[i]) begin
           bad++;
           if (bad < 4)
@@ -457,6 +630,9 @@ module mld_vpu_tb;
       for (int s = 0; s < SLOTS; s++) begin
         tend_seen[s] = 0;
         rows_seen[s] = 0;
+        id_fails[s] = '0;
+        ones_fails[s] = '0;
+        rows_checked[s] = 0;
       end
       for (int i = 0; i < SLOTS && first + i < ntiles; i++) begin
         read_tile(t);
@@ -467,6 +643,7 @@ module mld_vpu_tb;
       if ((first / SLOTS) % 5 == 2) hold_writes = 1'b1;
       fork
         send_rows();
+        send_windows();
         send_dumps();
         begin
           repeat (600) @(posedge clk);
@@ -480,16 +657,22 @@ module mld_vpu_tb;
     end
     $display("[vpu] lowest credit count %0d of %0d", min_credits, CREDITS);
     $display("[vpu] deepest dump line queue %0d of 16", max_dump_queue);
+    $display("[vpu] stuck weight bits caught by the weight check only: %0d, stuck data bits caught by the identity: %0d",
+             stuck_weight_seen, stuck_data_seen);
+    if (stuck_weight_seen == 0 || stuck_data_seen == 0) fail("a stuck-at case did not run");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
   end
 
-  initial begin
-    #4000000;
-    $display("ERROR: timeout");
-    $display("TEST FAILED");
-    $finish;
+  // Cycle watchdog
+  localparam int WATCHDOG_CYCLES = 2000000;
+  always @(posedge clk) begin
+    if (cycle >= WATCHDOG_CYCLES) begin
+      $display("ERROR: watchdog, %0d cycles", cycle);
+      $display("TEST FAILED");
+      $finish;
+    end
   end
 
 endmodule

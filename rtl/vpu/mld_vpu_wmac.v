@@ -283,9 +283,27 @@ module mld_vpu_wmac (
     end
   end
 
-  // FP chain of fused multiply-adds, each tap three cycles after the one before
+  // FP chain of fused multiply-adds, each tap at least three cycles after the one before
+  // Hold each tap's sum as it leaves the adder, because idle slots recirculate stale values.
+  reg a2_valid;
+  reg [FP_DONE-1:0] fma_live;
+  reg [31:0] chain_q;
   wire [31:0] chain_sum;
-  wire [31:0] chain_in = a2_first ? 32'd0 : chain_sum;
+  wire [31:0] chain_in = a2_first ? 32'd0 : (fma_live[FP_DONE-1] ? chain_sum : chain_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a2_valid <= 1'b0;
+      fma_live <= {FP_DONE{1'b0}};
+      chain_q  <= 32'd0;
+    end else begin
+      a2_valid <= p1_valid;
+      fma_live <= {fma_live[FP_DONE-2:0], a2_valid};
+      if (fma_live[FP_DONE-1]) begin
+        chain_q <= chain_sum;
+      end
+    end
+  end
 
   mld_pea_fma #(
       .L(MLD_VPU_FP_TAP_GAP)
