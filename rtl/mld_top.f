@@ -53,6 +53,7 @@ rtl/rcv/mld_rcv.v
 rtl/rcv/mld_rcv_fsm.v
 rtl/rcv/mld_rcv_map.v
 rtl/vpu/mld_vpu.v
+rtl/vpu/mld_vpu_dump.v
 rtl/vpu/mld_vpu_ibuf.v
 rtl/vpu/mld_vpu_lane.v
 rtl/vpu/mld_vpu_lane_fp.v
@@ -61,5 +62,6 @@ rtl/vpu/mld_vpu_res.v
 rtl/vpu/mld_vpu_wchk.v
 rtl/vpu/mld_vpu_wgt.v
 rtl/vpu/mld_vpu_wmac.v
+rtl/vpu/mld_vpu_wr.v
 rtl/saf/mld_saf.v
 rtl/top/mld_top.v

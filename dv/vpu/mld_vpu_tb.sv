@@ -313,7 +313,7 @@ module mld_vpu_tb;
   // Track the deepest dump line queue
   int max_dump_queue = 0;
   always @(posedge clk) begin
-    if (rst_n && int'(dut.dq_count) > max_dump_queue) max_dump_queue = int'(dut.dq_count);
+    if (rst_n && int'(dut.u_dump.dq_count) > max_dump_queue) max_dump_queue = int'(dut.u_dump.dq_count);
   end
 
   // Spoil the check lane once on a marked tile

@@ -58,6 +58,7 @@ module mld_vpu (
   // The shared includes carry constants this module does not need
   `include "mld_defs.vh"
   `include "mld_vpu_defs.vh"
+  `include "mld_vpu_lane.vh"
   `include "mld_chk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -69,9 +70,6 @@ module mld_vpu (
   localparam RES_DEPTH = MLD_VPU_WFIFO_DEPTH;
   localparam RES_W = DATA_W + MLD_SLOT_W + 9;
   localparam RES_CNT_W = $clog2(RES_DEPTH + 1);
-  localparam DUMP_W = 512 + 6 + 1 + MLD_SLOT_W;
-  localparam DUMP_DEPTH = 16;
-  localparam POS = 64;
   localparam SRC_DEPTH = 16;
   localparam RS_CNT_W = $clog2(MLD_VPU_RES_DEPTH + 1);
   localparam WIN_PEND_W = 4;
@@ -82,7 +80,6 @@ module mld_vpu (
   // Weight of one for pooling taps: FP 128 * 2^(153-160), INT 1
   localparam [MLD_OP_W-1:0] POOL_ONE_FP = {4'd0, 9'd153, 8'h80};
   localparam [MLD_OP_W-1:0] POOL_ONE_INT = {4'd0, 9'd0, 8'h01};
-  localparam [9:0] MLD_VPU_REC_CORNER = DCOLS[9:0];
 
   input clk;
   input rst_n;
@@ -137,10 +134,6 @@ module mld_vpu (
 
   integer s0;
   integer s1;
-  integer p0;
-  integer p1;
-  integer j0;
-  integer j1;
 
   // Tile table, captured on the issue handshake
   reg [MLD_SLOTS-1:0] sl_active_q;
@@ -737,375 +730,101 @@ module mld_vpu (
   assign vpu_row_valid = row_pulse_q;
   assign vpu_row_slot  = row_slot_q;
 
-  // Rotate the head row into block positions
-  wire [DATA_W-1:0] head_lanes = res_data[DATA_W-1:0];
-  wire [MLD_SLOT_W-1:0] head_slot = res_data[DATA_W+:MLD_SLOT_W];
-  wire [8:0] head_row = res_data[DATA_W+MLD_SLOT_W+:9];
-  wire [4:0] head_place = sl_place_q[head_slot];
-  wire [MLD_TC_NCOLS_W-1:0] head_ncols = sl_ncols_q[head_slot];
-  reg [POS*32-1:0] rot_data;
-  reg [POS-1:0] rot_valid;
-  reg [6:0] lane_index;
+  // Checksum dump record
+  wire dump_any;
+  wire [MLD_SLOT_W-1:0] dump_slot;
+  wire [SPAW-1:0] dump_addr;
+  wire [511:0] dump_data;
+  wire dump_lost;
+  wire [MLD_SLOT_W-1:0] dump_lost_slot;
+  wire take_dump;
+  wire [MLD_SLOTS*9-1:0] table_mrows;
+  wire [MLD_SLOTS*MLD_TC_NCOLS_W-1:0] table_ncols;
+  wire [MLD_SLOTS*SPAW-1:0] table_rbase;
 
-  always @* begin
-    rot_data  = {POS * 32{1'b0}};
-    rot_valid = {POS{1'b0}};
-    for (p0 = 0; p0 < POS; p0 = p0 + 1) begin
-      lane_index = p0[6:0] - {2'd0, head_place};
-      for (j0 = 0; j0 < DCOLS; j0 = j0 + 1) begin
-        if (lane_index == j0[6:0]) begin
-          rot_data[p0*32+:32] = head_lanes[j0*32+:32];
-          rot_valid[p0] = (j0 < head_ncols);
-        end
-      end
+  generate
+    for (g = 0; g < MLD_SLOTS; g = g + 1) begin : g_table
+      assign table_mrows[g*9+:9] = sl_mrows_q[g];
+      assign table_ncols[g*MLD_TC_NCOLS_W+:MLD_TC_NCOLS_W] = sl_ncols_q[g];
+      assign table_rbase[g*SPAW+:SPAW] = sl_rbase_q[g];
     end
-  end
+  endgenerate
 
-  // Writer stage, one row in flight
-  reg r_valid_q;
-  reg [MLD_SLOT_W-1:0] r_slot_q;
-  reg [8:0] r_row_q;
-  reg [POS*32-1:0] r_data_q;
-  reg [POS-1:0] r_mask_q;
-  reg [1:0] r_index_q;
-  wire [2:0] r_ofmt = sl_ofmt_q[r_slot_q];
-  wire r_wide = (r_ofmt == MLD_OFMT_INT32) || (r_ofmt == MLD_OFMT_FP32);
-  wire r_half_word = (r_ofmt == MLD_OFMT_INT8) || (r_ofmt == MLD_OFMT_E4M3) || (r_ofmt == MLD_OFMT_E5M2);
-  wire r_two = sl_two_q[r_slot_q];
-  wire [1:0] r_last_index = {r_two & r_wide, r_two ^ r_wide} | {1'b0, r_two & r_wide};
-  wire r_block = r_wide ? r_index_q[1] : r_index_q[0];
-  wire r_half = r_wide && r_index_q[0];
-  wire r_done = r_index_q == r_last_index;
-
-  // Form the port word of the current row write
-  reg [2:0] size_shift;
-  reg [SPAW-1:0] image_bytes;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Rows start on 32-byte boundaries
-  reg [SPAW-1:0] row_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [511:0] row_wdata;
-  reg [15:0] row_wmask;
-  reg [255:0] narrow_bytes;
-  reg [7:0] narrow_lanes;
-
-  always @* begin
-    size_shift = r_wide ? 3'd7 : (r_half_word ? 3'd5 : 3'd6);
-    image_bytes = {{(SPAW - 9) {1'b0}}, sl_mrows_q[r_slot_q]} << size_shift;
-    row_addr = sl_sbase_q[r_slot_q] + (r_block ? image_bytes : {SPAW{1'b0}}) +
-        ({{(SPAW - 9) {1'b0}}, r_row_q} << size_shift) + (r_half ? MLD_VPU_PORT_BYTES[SPAW-1:0] : {SPAW{1'b0}});
-    row_wdata = 512'd0;
-    row_wmask = 16'd0;
-    narrow_bytes = 256'd0;
-    narrow_lanes = 8'd0;
-    for (j1 = 0; j1 < 32; j1 = j1 + 1) begin
-      p1 = (r_block ? 32 : 0) + j1;
-      if (r_wide) begin
-        if ((j1 >> 4) == (r_half ? 1 : 0)) begin
-          row_wdata[(j1&15)*32+:32] = r_data_q[p1*32+:32];
-          row_wmask[j1&15] = r_mask_q[p1];
-        end
-      end else if (r_half_word) begin
-        narrow_bytes[j1*8+:8] = r_data_q[p1*32+:8];
-        narrow_lanes[j1>>2]   = narrow_lanes[j1>>2] | r_mask_q[p1];
-      end else begin
-        row_wdata[j1*16+:16] = r_data_q[p1*32+:16];
-        row_wmask[j1>>1] = row_wmask[j1>>1] | r_mask_q[p1];
-      end
-    end
-    if (r_half_word) begin
-      if (row_addr[5]) begin
-        row_wdata = {narrow_bytes, 256'd0};
-        row_wmask = {narrow_lanes, 8'd0};
-      end else begin
-        row_wdata = {256'd0, narrow_bytes};
-        row_wmask = {8'd0, narrow_lanes};
-      end
-    end
-  end
-
-  // Register the checker's dump word
-  reg di_valid_q;
-  reg [MLD_SLOT_W-1:0] di_slot_q;
-  reg [MLD_VPU_DUMP_IDX_W-1:0] di_index_q;
-  reg [31:0] di_data_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      di_valid_q <= 1'b0;
-      di_slot_q  <= {MLD_SLOT_W{1'b0}};
-      di_index_q <= {MLD_VPU_DUMP_IDX_W{1'b0}};
-    end else begin
-      di_valid_q <= chk_dump_valid;
-      di_slot_q  <= chk_dump_slot;
-      di_index_q <= chk_dump_index;
-    end
-  end
-
-  always @(posedge clk) begin
-    di_data_q <= chk_dump_data;
-  end
-
-  // Map the checker index to its record word
-  wire [9:0] di_rows = {1'b0, sl_mrows_q[di_slot_q]};
-  wire [9:0] di_two_rows = {sl_mrows_q[di_slot_q], 1'b0};
-  wire [9:0] di_cols = {{(10 - MLD_TC_NCOLS_W) {1'b0}}, sl_ncols_q[di_slot_q]};
-  wire [9:0] di_column = di_index_q - di_two_rows;
-  wire [9:0] di_magrow = di_column - di_cols - 10'd1;
-  reg [9:0] di_offset;
-  reg di_last;
-
-  always @* begin
-    di_last = 1'b0;
-    if (di_index_q < di_rows) begin
-      di_offset = di_index_q;
-    end else if (di_index_q < di_two_rows) begin
-      di_offset = MLD_VPU_REC_MAG_COL + di_index_q - di_rows;
-    end else if (di_column < di_cols) begin
-      di_offset = MLD_VPU_REC_CSUM_ROW + di_column;
-    end else if (di_column == di_cols) begin
-      di_offset = MLD_VPU_REC_CSUM_ROW + MLD_VPU_REC_CORNER;
-    end else if (di_magrow < di_cols) begin
-      di_offset = MLD_VPU_REC_MAG_ROW + di_magrow;
-    end else if (di_magrow == di_cols) begin
-      di_offset = MLD_VPU_REC_MAG_ROW + MLD_VPU_REC_CORNER;
-    end else begin
-      di_offset = MLD_VPU_REC_MAG_ROW + MLD_VPU_REC_CORNER + 10'd1;
-      di_last   = 1'b1;
-    end
-  end
-
-  reg dw_valid_q;
-  reg dw_last_q;
-  reg [MLD_SLOT_W-1:0] dw_slot_q;
-  reg [9:0] dw_offset_q;
-  reg [31:0] dw_data_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dw_valid_q  <= 1'b0;
-      dw_last_q   <= 1'b0;
-      dw_slot_q   <= {MLD_SLOT_W{1'b0}};
-      dw_offset_q <= 10'd0;
-    end else begin
-      dw_valid_q  <= di_valid_q;
-      dw_last_q   <= di_valid_q && di_last;
-      dw_slot_q   <= di_slot_q;
-      dw_offset_q <= di_offset;
-    end
-  end
-
-  always @(posedge clk) begin
-    dw_data_q <= di_data_q;
-  end
-
-  // Gather record words into lines, zero where no word lands
-  reg dl_valid_q;
-  reg dl_last_q;
-  reg dl_parity_q;
-  reg [MLD_SLOT_W-1:0] dl_slot_q;
-  reg [5:0] dl_line_q;
-  reg [511:0] dl_data_q;
-  wire [5:0] dump_line = dw_offset_q[9:4];
-  wire [3:0] dump_word = dw_offset_q[3:0];
-  wire dl_other = (dl_slot_q != dw_slot_q) || (dl_line_q != dump_line);
-  wire dl_flush = dl_valid_q && (dl_last_q || (dw_valid_q && dl_other));
-  wire dl_fresh = !dl_valid_q || dl_flush;
-  wire [511:0] dl_word_bits = {480'd0, dw_data_q} << {dump_word, 5'd0};
-  wire dl_end = dl_flush && dl_last_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dl_valid_q  <= 1'b0;
-      dl_last_q   <= 1'b0;
-      dl_parity_q <= 1'b0;
-      dl_slot_q   <= {MLD_SLOT_W{1'b0}};
-      dl_line_q   <= 6'd0;
-    end else begin
-      if (dl_end) begin
-        dl_parity_q <= !dl_parity_q;
-      end
-      if (dw_valid_q) begin
-        dl_valid_q <= 1'b1;
-        dl_last_q  <= dw_last_q;
-        dl_slot_q  <= dw_slot_q;
-        dl_line_q  <= dump_line;
-      end else if (dl_flush) begin
-        dl_valid_q <= 1'b0;
-        dl_last_q  <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (dw_valid_q) begin
-      dl_data_q <= (dl_fresh ? 512'd0 : dl_data_q) | dl_word_bits;
-    end
-  end
-
-  // Queue lines that carry words
-  wire dq_valid;
-  wire dq_pop;
-  wire dq_in_ready;
-  wire [DUMP_W-1:0] dq_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Occupancy is not needed, a full queue is caught by dl_lost
-  wire [$clog2(DUMP_DEPTH+1)-1:0] dq_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  mld_fifo #(
-      .WIDTH(DUMP_W),
-      .DEPTH(DUMP_DEPTH)
+  mld_vpu_dump #(
+      .DCOLS  (DCOLS),
+      .SPM_KIB(SPM_KIB)
   ) u_dump (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(dl_flush),
-      .in_ready(dq_in_ready),
-      .in_data({dl_slot_q, dl_parity_q, dl_line_q, dl_data_q}),
-      .out_valid(dq_valid),
-      .out_ready(dq_pop),
-      .out_data(dq_data),
-      .count(dq_count)
+      .chk_dump_valid(chk_dump_valid),
+      .chk_dump_slot(chk_dump_slot),
+      .chk_dump_index(chk_dump_index),
+      .chk_dump_data(chk_dump_data),
+      .dp_mrows(table_mrows),
+      .dp_ncols(table_ncols),
+      .dp_rbase(table_rbase),
+      .dp_take(take_dump),
+      .dp_any(dump_any),
+      .dp_slot(dump_slot),
+      .dp_addr(dump_addr),
+      .dp_data(dump_data),
+      .dp_lost(dump_lost),
+      .dp_lost_slot(dump_lost_slot)
   );
 
-  // Remember the slot of every record whose last word is in
-  wire de_valid;
-  wire de_pop;
-  wire de_in_ready;
-  wire [MLD_SLOT_W-1:0] de_slot;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // One entry per slot at most, so the count is not needed
-  wire [$clog2(MLD_SLOTS+1)-1:0] de_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Staging writer
+  wire [MLD_SLOTS*5-1:0] table_place;
+  wire [MLD_SLOTS*3-1:0] table_ofmt;
+  wire [MLD_SLOTS*SPAW-1:0] table_sbase;
+  wire wr_made;
+  wire [MLD_SLOT_W-1:0] wr_made_slot;
+  wire wr_accepted;
+  wire [MLD_SLOT_W-1:0] wr_acc_slot;
+  wire wr_acc_dump;
+  wire wr_acc_row_end;
 
-  mld_fifo #(
-      .WIDTH(MLD_SLOT_W),
-      .DEPTH(MLD_SLOTS)
-  ) u_dump_end (
+  generate
+    for (g = 0; g < MLD_SLOTS; g = g + 1) begin : g_wr_table
+      assign table_place[g*5+:5] = sl_place_q[g];
+      assign table_ofmt[g*3+:3] = sl_ofmt_q[g];
+      assign table_sbase[g*SPAW+:SPAW] = sl_sbase_q[g];
+    end
+  endgenerate
+
+  mld_vpu_wr #(
+      .DCOLS  (DCOLS),
+      .SPM_KIB(SPM_KIB)
+  ) u_wr (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(dl_end),
-      .in_ready(de_in_ready),
-      .in_data(dl_slot_q),
-      .out_valid(de_valid),
-      .out_ready(de_pop),
-      .out_data(de_slot),
-      .count(de_count)
+      .wr_head_valid(res_valid),
+      .wr_head(res_data),
+      .wr_head_pop(res_pop),
+      .wr_place(table_place),
+      .wr_ncols(table_ncols),
+      .wr_ofmt(table_ofmt),
+      .wr_two(sl_two_q),
+      .wr_mrows(table_mrows),
+      .wr_sbase(table_sbase),
+      .dump_any(dump_any),
+      .dump_slot(dump_slot),
+      .dump_addr(dump_addr),
+      .dump_data(dump_data),
+      .wr_take_dump(take_dump),
+      .vpu_wr_req_valid(vpu_wr_req_valid),
+      .spm_vwr_req_ready(spm_vwr_req_ready),
+      .vpu_wr_req_addr(vpu_wr_req_addr),
+      .vpu_wr_req_wdata(vpu_wr_req_wdata),
+      .vpu_wr_req_wmask(vpu_wr_req_wmask),
+      .vpu_wr_slot(vpu_wr_slot),
+      .wr_made(wr_made),
+      .wr_made_slot(wr_made_slot),
+      .wr_accepted(wr_accepted),
+      .wr_acc_slot(wr_acc_slot),
+      .wr_acc_dump(wr_acc_dump),
+      .wr_acc_row_end(wr_acc_row_end)
   );
 
-  // A line that finds the queue full is dropped, so its words read as zero and the run fails
-  wire dl_lost = dl_flush && !dq_in_ready;
-  wire de_lost = dl_end && !de_in_ready;
-
-  // Walk the record lines in order
-  wire [511:0] dq_wdata = dq_data[511:0];
-  wire [5:0] dq_line = dq_data[512+:6];
-  wire dq_parity = dq_data[518];
-  wire [MLD_SLOT_W-1:0] dq_slot = dq_data[519+:MLD_SLOT_W];
-  reg [5:0] dz_line_q;
-  reg dz_parity_q;
-  wire dz_match = dq_valid && (dq_parity == dz_parity_q);
-  wire dz_data = dz_match && (dq_line == dz_line_q);
-  wire dz_zero = dz_match ? (dq_line != dz_line_q) : de_valid;
-  wire dz_any = dz_data || dz_zero;
-  wire [MLD_SLOT_W-1:0] dz_slot = dz_match ? dq_slot : de_slot;
-  wire [SPAW-1:0] dz_addr = sl_rbase_q[dz_slot] + ({{(SPAW - 6) {1'b0}}, dz_line_q} << 6);
-
-  // Port write register, dump lines first
-  reg wr_valid_q;
-  reg [SPAW-1:0] wr_addr_q;
-  reg [511:0] wr_data_q;
-  reg [15:0] wr_mask_q;
-  reg [MLD_SLOT_W-1:0] wr_slot_q;
-  reg wr_row_end_q;
-  reg wr_dump_q;
-  wire wr_fire = wr_valid_q && spm_vwr_req_ready;
-  wire wr_load = !wr_valid_q || wr_fire;
-  wire take_dump = wr_load && dz_any;
-  wire take_row = wr_load && !dz_any && r_valid_q;
-  wire dz_end = take_dump && (dz_line_q == 6'd63);
-  assign dq_pop = take_dump && dz_data;
-  assign de_pop = dz_end;
-  wire r_free = !r_valid_q || (take_row && r_done);
-  assign res_pop = res_valid && r_free;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r_valid_q <= 1'b0;
-      r_slot_q  <= {MLD_SLOT_W{1'b0}};
-      r_row_q   <= 9'd0;
-      r_index_q <= 2'd0;
-    end else begin
-      if (res_pop) begin
-        r_valid_q <= 1'b1;
-        r_slot_q  <= head_slot;
-        r_row_q   <= head_row;
-        r_index_q <= 2'd0;
-      end else if (take_row) begin
-        if (r_done) begin
-          r_valid_q <= 1'b0;
-        end else begin
-          r_index_q <= r_index_q + 2'd1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (res_pop) begin
-      r_data_q <= rot_data;
-      r_mask_q <= rot_valid;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_valid_q   <= 1'b0;
-      wr_addr_q    <= {SPAW{1'b0}};
-      wr_mask_q    <= 16'd0;
-      wr_slot_q    <= {MLD_SLOT_W{1'b0}};
-      wr_row_end_q <= 1'b0;
-      wr_dump_q    <= 1'b0;
-      dz_line_q    <= 6'd0;
-      dz_parity_q  <= 1'b0;
-    end else begin
-      if (take_dump) begin
-        wr_valid_q   <= 1'b1;
-        wr_addr_q    <= dz_addr;
-        wr_mask_q    <= 16'hFFFF;
-        wr_slot_q    <= dz_slot;
-        wr_row_end_q <= 1'b0;
-        wr_dump_q    <= 1'b1;
-        dz_line_q    <= dz_line_q + 6'd1;
-        if (dz_end) begin
-          dz_parity_q <= !dz_parity_q;
-        end
-      end else if (take_row) begin
-        wr_valid_q   <= 1'b1;
-        wr_addr_q    <= {row_addr[SPAW-1:6], 6'd0};
-        wr_mask_q    <= row_wmask;
-        wr_slot_q    <= r_slot_q;
-        wr_row_end_q <= r_done;
-        wr_dump_q    <= 1'b0;
-      end else if (wr_fire) begin
-        wr_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (take_dump) begin
-      wr_data_q <= dz_data ? dq_wdata : 512'd0;
-    end else if (take_row) begin
-      wr_data_q <= row_wdata;
-    end
-  end
-
-  assign vpu_wr_req_valid = wr_valid_q;
-  assign vpu_wr_req_addr  = wr_addr_q;
-  assign vpu_wr_req_wdata = wr_data_q;
-  assign vpu_wr_req_wmask = wr_mask_q;
-  assign vpu_wr_slot      = wr_slot_q;
 
   // Pick a finished tile for its tile-end record
   reg tend_any;
@@ -1216,19 +935,19 @@ module mld_vpu (
       end
 
       // Count progress
-      if (take_dump || take_row) begin
-        sl_wr_gen_q[take_dump ? dz_slot : r_slot_q] <= sl_wr_gen_q[take_dump ? dz_slot : r_slot_q] + 16'd1;
+      if (wr_made) begin
+        sl_wr_gen_q[wr_made_slot] <= sl_wr_gen_q[wr_made_slot] + 16'd1;
       end
-      if (dl_lost || de_lost) begin
-        sl_lost_q[dl_slot_q] <= 1'b1;
+      if (dump_lost) begin
+        sl_lost_q[dump_lost_slot] <= 1'b1;
       end
-      if (wr_fire) begin
-        sl_wr_acc_q[wr_slot_q] <= sl_wr_acc_q[wr_slot_q] + 16'd1;
-        if (wr_dump_q) begin
-          sl_dump_done_q[wr_slot_q] <= sl_dump_done_q[wr_slot_q] + 16'd1;
+      if (wr_accepted) begin
+        sl_wr_acc_q[wr_acc_slot] <= sl_wr_acc_q[wr_acc_slot] + 16'd1;
+        if (wr_acc_dump) begin
+          sl_dump_done_q[wr_acc_slot] <= sl_dump_done_q[wr_acc_slot] + 16'd1;
         end
-        if (wr_row_end_q) begin
-          sl_rows_done_q[wr_slot_q] <= sl_rows_done_q[wr_slot_q] + 9'd1;
+        if (wr_acc_row_end) begin
+          sl_rows_done_q[wr_acc_slot] <= sl_rows_done_q[wr_acc_slot] + 9'd1;
         end
       end
 

@@ -32,6 +32,7 @@ module mld_vpu_res (
   // The shared includes carry constants this module does not need
   `include "mld_defs.vh"
   `include "mld_vpu_defs.vh"
+  `include "mld_vpu_lane.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SPAW = $clog2(SPM_KIB * 1024);

@@ -22,7 +22,7 @@ module mld_vpu_wchk (
   /* verilator lint_off UNUSEDPARAM */
   // The shared includes carry constants this module does not need
   `include "mld_defs.vh"
-  `include "mld_vpu_defs.vh"
+  `include "mld_vpu_lane.vh"
   `include "mld_acc_defs.vh"
   `include "mld_chk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

@@ -20,7 +20,7 @@ module mld_vpu_wmac (
   /* verilator lint_off UNUSEDPARAM */
   // The shared includes carry constants this module does not need
   `include "mld_defs.vh"
-  `include "mld_vpu_defs.vh"
+  `include "mld_vpu_lane.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input clk;
