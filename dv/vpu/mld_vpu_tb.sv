@@ -123,7 +123,22 @@ module mld_vpu_tb;
     int slot, tag, intm, ofmt, relu, clip, zp, clo, chi;
     int pbase, dbase, n0, ncols, mrows, sbase, dump, chken, poison_addr, mismatch, expw;
     int lo0, hi0, lo1, hi1;
-    int opk, res, rofs, fmta, fmtb, bbase, avg, kh, kw, ow, exp_lane, exp_dexc, fault, fault_lane, fault_bit;
+    int opk,
+        res,
+        rofs,
+        fmta,
+        fmtb,
+        bbase,
+        avg,
+        kh,
+        kw,
+        ow,
+        exp_lane,
+        exp_dexc,
+        fault,
+        fault_lane,
+        fault_bit
+    ;
     int tr_kind[$];
     int tr_tap[$];
     int tr_flags[$];
@@ -313,7 +328,8 @@ module mld_vpu_tb;
   // Track the deepest dump line queue
   int max_dump_queue = 0;
   always @(posedge clk) begin
-    if (rst_n && int'(dut.u_dump.dq_count) > max_dump_queue) max_dump_queue = int'(dut.u_dump.dq_count);
+    if (rst_n && int'(dut.u_dump.dq_count) > max_dump_queue)
+      max_dump_queue = int'(dut.u_dump.dq_count);
   end
 
   // Spoil the check lane once on a marked tile
@@ -455,13 +471,13 @@ module mld_vpu_tb;
           @(negedge clk);
         end
         feed_win_valid = 1'b1;
-        feed_win_slot = t.slot[1:0];
-        feed_win_kind = t.tr_kind[i][1:0];
-        feed_win_tap = t.tr_tap[i][3:0];
+        feed_win_slot  = t.slot[1:0];
+        feed_win_kind  = t.tr_kind[i][1:0];
+        feed_win_tap   = t.tr_tap[i][3:0];
         feed_win_plast = t.tr_flags[i][0];
         feed_win_rlast = t.tr_flags[i][1];
         feed_win_tlast = t.tr_flags[i][2];
-        feed_win_data = t.tr_data[i];
+        feed_win_data  = t.tr_data[i];
         @(posedge clk);
         while (!vpu_win_ready) @(posedge clk);
         @(negedge clk);
@@ -470,7 +486,7 @@ module mld_vpu_tb;
       // Keep a fault until the tile's last pixel has left the MACs
       repeat (20) @(negedge clk);
       stuck_weight_on = '0;
-      stuck_data_on = '0;
+      stuck_data_on   = '0;
     end
   endtask
 
@@ -519,7 +535,7 @@ module mld_vpu_tb;
         fail($sformatf(
              "tile %0d: write count %0d, expected %0d", first + g, tend_wcount[t.slot], t.expw));
       if (!tend_wacc[t.slot]) fail($sformatf("tile %0d: writes not all accepted", first + g));
-      expect_ok = (t.mismatch == 0) && (t.exp_lane == 255);
+      expect_ok   = (t.mismatch == 0) && (t.exp_lane == 255);
       expect_lane = t.mismatch ? mismatch_lane[t.slot] : t.exp_lane;
       if (tend_lane_ok[t.slot] != expect_ok)
         fail($sformatf(
@@ -531,7 +547,8 @@ module mld_vpu_tb;
              ));
       if (tend_lane[t.slot] != expect_lane[7:0])
         fail($sformatf(
-             "tile %0d: failing lane %0d, expected %0d", first + g, tend_lane[t.slot], expect_lane));
+             "tile %0d: failing lane %0d, expected %0d", first + g, tend_lane[t.slot], expect_lane
+             ));
       if (tend_dexc[t.slot] != t.exp_dexc[0])
         fail($sformatf("tile %0d: data exception %0d", first + g, tend_dexc[t.slot]));
       if (t.fault == 1) begin
@@ -548,13 +565,19 @@ module mld_vpu_tb;
       if (t.fault == 2) begin
         if (!id_fails[t.slot][t.fault_lane])
           fail($sformatf(
-               "tile %0d: stuck data bit on lane %0d not caught by the identity", first + g, t.fault_lane
+               "tile %0d: stuck data bit on lane %0d not caught by the identity",
+               first + g,
+               t.fault_lane
                ));
         else stuck_data_seen++;
       end
       if (t.opk == 2 && t.chken && rows_checked[t.slot] != t.mrows / t.ow)
         fail($sformatf(
-             "tile %0d: %0d rows checked, expected %0d", first + g, rows_checked[t.slot], t.mrows / t.ow));
+             "tile %0d: %0d rows checked, expected %0d",
+             first + g,
+             rows_checked[t.slot],
+             t.mrows / t.ow
+             ));
       if (tend_poison[t.slot] != (t.poison_addr != 0))
         fail($sformatf("tile %0d: poison flag %0d", first + g, tend_poison[t.slot]));
       if (rows_seen[t.slot] != t.mrows)
@@ -657,8 +680,9 @@ module mld_vpu_tb;
     end
     $display("[vpu] lowest credit count %0d of %0d", min_credits, CREDITS);
     $display("[vpu] deepest dump line queue %0d of 16", max_dump_queue);
-    $display("[vpu] stuck weight bits caught by the weight check only: %0d, stuck data bits caught by the identity: %0d",
-             stuck_weight_seen, stuck_data_seen);
+    $display(
+        "[vpu] stuck weight bits caught by the weight check only: %0d, stuck data bits caught by the identity: %0d",
+        stuck_weight_seen, stuck_data_seen);
     if (stuck_weight_seen == 0 || stuck_data_seen == 0) fail("a stuck-at case did not run");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);

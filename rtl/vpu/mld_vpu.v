@@ -72,7 +72,6 @@ module mld_vpu (
   localparam RES_CNT_W = $clog2(RES_DEPTH + 1);
   localparam SRC_DEPTH = 16;
   localparam RS_CNT_W = $clog2(MLD_VPU_RES_DEPTH + 1);
-  localparam WIN_PEND_W = 4;
   localparam [1:0] RD_PARAM = 2'd0;
   localparam [1:0] RD_WEIGHT = 2'd1;
   localparam [1:0] RD_RES = 2'd2;
@@ -390,109 +389,60 @@ module mld_vpu (
   assign wg_rsp_valid  = spm_vrd_rsp_valid && src_valid && (src_client == RD_WEIGHT);
   assign rs_rsp_valid  = spm_vrd_rsp_valid && src_valid && (src_client == RD_RES);
 
-  // Window stream, one tap per cycle and one FP tap every three cycles
-  reg [1:0] gap_q;
-  reg [8:0] pixel_q;
-  reg [RS_CNT_W-1:0] claim_q;
-  reg [WIN_PEND_W-1:0] win_pend_q;
+  // Window stream
+  wire win_fire;
+  wire win_claim;
+  wire win_fp;
+  wire win_pool;
+  wire [MLD_VPU_WOP_W-1:0] win_op;
+  wire [LANE_LOG-1:0] win_pick;
+  wire win_idle;
+  wire wo_valid;
+  wire [MLD_WK_W-1:0] wo_kind;
+  wire [8:0] wo_pixel;
   wire win_go;
-  wire [MLD_SLOT_W-1:0] win_slot = feed_win_slot;
-  wire win_fp = !sl_intm_q[win_slot];
-  wire win_chain = win_fp && (!sl_pool_q[win_slot] || sl_avg_q[win_slot]);
-  wire win_data = (feed_win_kind == MLD_WK_DATA);
-  wire win_pixel = win_data && feed_win_plast;
-  wire win_tile_ok = sl_active_q[win_slot] && (sl_pool_q[win_slot] || (par_ready[win_slot] && wg_ready[win_slot]));
-  wire win_claim_ok = !sl_res_q[win_slot] ||
-      ((rs_row_count > claim_q) && ((claim_q != {RS_CNT_W{1'b0}}) || (rs_row_slot == win_slot)));
-  wire win_room = res_used < RES_DEPTH[RES_CNT_W:0];
-  assign vpu_win_ready = win_tile_ok && (gap_q == 2'd0) && (!win_pixel || (win_room && win_claim_ok));
-  wire win_fire = feed_win_valid && vpu_win_ready;
-  wire win_claim = win_fire && win_pixel;
-  wire [LANE_LOG-1:0] win_pick = pixel_q[LANE_LOG-1:0];
-  wire [MLD_VPU_WOP_W-1:0] win_op = !sl_pool_q[win_slot] ? MLD_VPU_WOP_MAC :
-      (sl_avg_q[win_slot] ? MLD_VPU_WOP_AVG : MLD_VPU_WOP_MAX);
+  wire wo_row_end;
+  wire [1:0] column;
+  wire win_room;
   wire [MLD_OP_W-1:0] pool_weight = win_fp ? POOL_ONE_FP : POOL_ONE_INT;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gap_q <= 2'd0;
-      pixel_q <= 9'd0;
-      claim_q <= {RS_CNT_W{1'b0}};
-      win_pend_q <= {WIN_PEND_W{1'b0}};
-    end else begin
-      if (win_fire && win_chain) begin
-        gap_q <= MLD_VPU_FP_TAP_GAP[1:0] - 2'd1;
-      end else if (gap_q != 2'd0) begin
-        gap_q <= gap_q - 2'd1;
-      end
-      if (win_fire && feed_win_tlast) begin
-        pixel_q <= 9'd0;
-      end else if (win_claim) begin
-        pixel_q <= pixel_q + 9'd1;
-      end
-      if (win_claim && sl_res_q[win_slot] && !(win_go && sl_res_q[wo_slot])) begin
-        claim_q <= claim_q + 1'b1;
-      end else if (!(win_claim && sl_res_q[win_slot]) && win_go && sl_res_q[wo_slot]) begin
-        claim_q <= claim_q - 1'b1;
-      end
-      if (win_claim && !win_go) begin
-        win_pend_q <= win_pend_q + 1'b1;
-      end else if (win_go && !win_claim) begin
-        win_pend_q <= win_pend_q - 1'b1;
-      end
-    end
-  end
-
-  // Carry each pixel beside the window MACs
-  reg [MLD_VPU_WMAC_LAT-1:0] wd_valid;
-  reg [MLD_WK_W-1:0] wd_kind[0:MLD_VPU_WMAC_LAT-1];
-  reg [MLD_SLOT_W-1:0] wd_slot[0:MLD_VPU_WMAC_LAT-1];
-  reg [8:0] wd_pixel[0:MLD_VPU_WMAC_LAT-1];
-  reg [MLD_VPU_WMAC_LAT-1:0] wd_rlast;
-  integer w;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wd_valid <= {MLD_VPU_WMAC_LAT{1'b0}};
-      wd_rlast <= {MLD_VPU_WMAC_LAT{1'b0}};
-      for (w = 0; w < MLD_VPU_WMAC_LAT; w = w + 1) begin
-        wd_kind[w]  <= MLD_WK_DATA;
-        wd_slot[w]  <= {MLD_SLOT_W{1'b0}};
-        wd_pixel[w] <= 9'd0;
-      end
-    end else begin
-      wd_valid <= {wd_valid[MLD_VPU_WMAC_LAT-2:0], win_fire && feed_win_plast};
-      wd_rlast <= {wd_rlast[MLD_VPU_WMAC_LAT-2:0], win_fire && feed_win_rlast};
-      wd_kind[0] <= feed_win_kind;
-      wd_slot[0] <= win_slot;
-      wd_pixel[0] <= pixel_q;
-      for (w = 1; w < MLD_VPU_WMAC_LAT; w = w + 1) begin
-        wd_kind[w]  <= wd_kind[w-1];
-        wd_slot[w]  <= wd_slot[w-1];
-        wd_pixel[w] <= wd_pixel[w-1];
-      end
-    end
-  end
-
-  wire wo_valid = wd_valid[MLD_VPU_WMAC_LAT-1];
-  wire [MLD_WK_W-1:0] wo_kind = wd_kind[MLD_VPU_WMAC_LAT-1];
-  wire [8:0] wo_pixel = wd_pixel[MLD_VPU_WMAC_LAT-1];
-  wire wo_row_end = wo_valid && wd_rlast[MLD_VPU_WMAC_LAT-1] && sl_wcheck_q[wo_slot];
-  assign wo_slot = wd_slot[MLD_VPU_WMAC_LAT-1];
-  assign win_go  = wo_valid && (wo_kind == MLD_WK_DATA);
-
-  // Output position within the row, for the four partial sums
-  reg [1:0] column_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      column_q <= 2'd0;
-    end else if (wo_valid && wd_rlast[MLD_VPU_WMAC_LAT-1]) begin
-      column_q <= 2'd0;
-    end else if (win_go) begin
-      column_q <= column_q + 2'd1;
-    end
-  end
+  mld_vpu_win #(
+      .DCOLS(DCOLS)
+  ) u_win (
+      .clk(clk),
+      .rst_n(rst_n),
+      .feed_win_valid(feed_win_valid),
+      .vpu_win_ready(vpu_win_ready),
+      .feed_win_slot(feed_win_slot),
+      .feed_win_kind(feed_win_kind),
+      .feed_win_plast(feed_win_plast),
+      .feed_win_rlast(feed_win_rlast),
+      .feed_win_tlast(feed_win_tlast),
+      .wn_active(sl_active_q),
+      .wn_intm(sl_intm_q),
+      .wn_pool(sl_pool_q),
+      .wn_avg(sl_avg_q),
+      .wn_res(sl_res_q),
+      .wn_wcheck(sl_wcheck_q),
+      .wn_loaded(par_ready & wg_ready),
+      .wn_room(win_room),
+      .wn_rs_count(rs_row_count),
+      .wn_rs_slot(rs_row_slot),
+      .wn_fire(win_fire),
+      .wn_claim(win_claim),
+      .wn_fp(win_fp),
+      .wn_pool_tap(win_pool),
+      .wn_op(win_op),
+      .wn_pick(win_pick),
+      .wn_idle(win_idle),
+      .wn_out_valid(wo_valid),
+      .wn_out_kind(wo_kind),
+      .wn_out_slot(wo_slot),
+      .wn_out_pixel(wo_pixel),
+      .wn_out_data(win_go),
+      .wn_row_end(wo_row_end),
+      .wn_column(column)
+  );
 
   // Start a row when its parameters and residual are in and the result queue has room
   wire [MLD_SLOT_W-1:0] ib_slot = ib_tag[MLD_RT_SLOT_LSB+:MLD_SLOT_W];
@@ -502,8 +452,9 @@ module mld_vpu (
   wire [RES_CNT_W:0] res_used = inflight_q + {1'b0, res_count};
   wire ib_res_ok = !sl_res_q[ib_slot] || (rs_row_valid && (rs_row_slot == ib_slot));
   assign ib_ready = par_ready[ib_slot] && (res_used < RES_DEPTH[RES_CNT_W:0]) && ib_res_ok &&
-      (win_pend_q == {WIN_PEND_W{1'b0}}) && !win_claim;
+      win_idle && !win_claim;
   wire row_go = ib_valid && ib_ready;
+  assign win_room = res_used < RES_DEPTH[RES_CNT_W:0];
   wire epi_go = row_go || win_go;
   wire [MLD_SLOT_W-1:0] epi_slot = win_go ? wo_slot : ib_slot;
   wire [8:0] epi_row = win_go ? wo_pixel : ib_row;
@@ -552,7 +503,7 @@ module mld_vpu (
           .wm_op(win_op),
           .wm_abs(is_abs),
           .wm_x(feed_win_data[source*MLD_WOP_W+:MLD_WOP_W]),
-          .wm_w(sl_pool_q[win_slot] ? pool_weight : win_weights[source*MLD_OP_W+:MLD_OP_W]),
+          .wm_w(win_pool ? pool_weight : win_weights[source*MLD_OP_W+:MLD_OP_W]),
           .wm_out_valid(mac_valid[g]),
           .wm_sum(mac_sum[g*32+:32]),
           .wm_scale(mac_scale[g*32+:32]),
@@ -586,7 +537,7 @@ module mld_vpu (
             .rst_n(rst_n),
             .wc_valid(wo_valid && sl_wcheck_q[wo_slot]),
             .wc_kind(wo_kind),
-            .wc_part(column_q),
+            .wc_part(column),
             .wc_fp(!sl_intm_q[wo_slot]),
             .wc_value(mac_sum[g*32+:32]),
             .wc_nonfinite(mac_nonfinite[g]),
@@ -610,6 +561,7 @@ module mld_vpu (
 
   // Collect the identity and weight checks of a row
   reg [MLD_VPU_WCHK_LAT-1:0] wk_valid;
+  integer w;
   reg [MLD_SLOT_W-1:0] wk_slot[0:MLD_VPU_WCHK_LAT-1];
 
   always @(posedge clk or negedge rst_n) begin
@@ -850,6 +802,16 @@ module mld_vpu (
   reg [7:0] tend_lane_q;
   reg tend_dexc_q;
 
+  // Rows whose identity check starts or ends this cycle
+  reg [MLD_SLOTS-1:0] check_add;
+  reg [MLD_SLOTS-1:0] check_sub;
+  always @* begin
+    check_add = {MLD_SLOTS{1'b0}};
+    check_sub = {MLD_SLOTS{1'b0}};
+    check_add[feed_win_slot] = win_fire && feed_win_rlast && sl_wcheck_q[feed_win_slot];
+    check_sub[chk_slot] = chk_done;
+  end
+
   // Update the tile table
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -923,15 +885,15 @@ module mld_vpu (
       end
 
       // Count the rows whose checks are still on their way
-      if (win_fire && feed_win_rlast && sl_wcheck_q[win_slot] &&
-          !(chk_done && (chk_slot == win_slot))) begin
-        sl_checks_q[win_slot] <= sl_checks_q[win_slot] + 9'd1;
-      end else if (chk_done && !(win_fire && feed_win_rlast && sl_wcheck_q[win_slot] &&
-                                 (chk_slot == win_slot))) begin
-        sl_checks_q[chk_slot] <= sl_checks_q[chk_slot] - 9'd1;
+      for (s1 = 0; s1 < MLD_SLOTS; s1 = s1 + 1) begin
+        if (check_add[s1] && !check_sub[s1]) begin
+          sl_checks_q[s1] <= sl_checks_q[s1] + 9'd1;
+        end else if (check_sub[s1] && !check_add[s1]) begin
+          sl_checks_q[s1] <= sl_checks_q[s1] - 9'd1;
+        end
       end
       if (win_fire && feed_win_tlast) begin
-        sl_streamed_q[win_slot] <= 1'b1;
+        sl_streamed_q[feed_win_slot] <= 1'b1;
       end
 
       // Count progress
