@@ -3,9 +3,11 @@ Post-processor
 
 mld_vpu takes the finished data rows of each tile from mld_acc, applies the
 epilogue in ``DCOLS`` lanes and writes the results into the tile's staging
-image in the scratchpad. A rotating check lane repeats one lane's work on
-every row. The unit also writes the checksum dump and sends mld_rcv a
-tile-end record for every run.
+image in the scratchpad. It also runs pooling and depthwise convolution
+(window tiles, doc/conv.rst) on windows that mld_feed streams to it, one
+channel per lane. A rotating check lane repeats one lane's work on every
+row. The unit also adds residual tensors, writes the checksum dump and sends
+mld_rcv a tile-end record for every run.
 
 Structure
 ---------
@@ -15,14 +17,35 @@ Structure
 
    * - Module
      - Function
+   * - mld_vpu
+     - tile table, read port sharing, lane inputs, result queue, check results and tile-end records
    * - mld_vpu_ibuf
      - input buffer of ``MLD_VPU_CREDITS = 2*L*ROWS + 64`` rows
    * - mld_vpu_param
      - parameter fetch into per-slot registers
+   * - mld_vpu_wgt
+     - depthwise weight fetch, per-slot weight store and tap sums
+   * - mld_vpu_res
+     - residual row fetch and the residual queue
+   * - mld_vpu_win
+     - window stream handshake, pixel order and the pixel pipeline beside the MACs
+   * - mld_vpu_wmac
+     - window MAC of one lane (multiply-add chain, maximum, average), ``DCOLS + 1`` instances
+   * - mld_vpu_wchk
+     - depthwise identity and weight check of one lane, ``DCOLS`` instances
    * - mld_vpu_lane
-     - one lane of the epilogue, ``DCOLS + 1`` instances
-   * - mld_vpu
-     - tile table, result queue, staging writer, dump lines and tile-end records
+     - one epilogue lane, scale multiply and integer requantization, ``DCOLS + 1`` instances
+   * - mld_vpu_lane_fp
+     - FP bias add, residual add and output conversion of a lane
+   * - mld_vpu_wr
+     - staging writer
+   * - mld_vpu_dump
+     - checksum dump record
+
+The lanes reuse the accumulator's FP32 adder (mld_acc_fadd), the array's
+fused multiply-add (mld_pea_fma) and the checker's threshold comparator
+(mld_chk_cmp), so the unit test builds those files as well. The lane
+constants and FP helper functions are in ``rtl/include/mld_vpu_lane.vh``.
 
 The issue handshake captures the tile record and the job's ``cmd_vcfg``
 entry into the tile table, so you can change ``cmd_vcfg`` for the next job
@@ -42,6 +65,14 @@ use ASAP7 macro shapes, 256 words of 256-bit data slices and a 32-bit tag at
 the full size, and 64 words with a 21-bit tag at the reduced size. A row starts into the lanes only
 when its slot's parameters are loaded and the result queue has room for
 every row in the lanes.
+
+Read port
+---------
+
+The 512-bit read port is shared by three clients. Parameter reads go first,
+then depthwise weight rows, then residual rows. A 16-entry queue records the
+client of every outstanding read, and the response is routed to that
+client, because responses return in request order.
 
 Parameters
 ----------
@@ -126,17 +157,122 @@ opposite infinities give NaN.
 
 A finite value counts as beyond the largest when its rounded result would
 exceed it, so 464 and above saturate to 448 in E4M3. The lane has a fixed
-latency of 13 cycles (``MLD_VPU_LANE_LAT``), and a 32 by 32 multiplier in
+latency of 15 cycles (``MLD_VPU_LANE_LAT``), and a 32 by 32 multiplier in
 16-bit pieces is shared by the integer product and the FP significand product.
+
+Residual add
+------------
+
+With ``MLD_VC_RES`` set in the job's ``cmd_vcfg``, each output row reads its
+residual row from ``SBASE + ROFS`` as doc/conv.rst defines it. mld_vpu_res
+walks the residual tiles in issue order and reads 1, 2 or 4 port words per
+row (narrow, BF16 or 32-bit output, doubled for a tile that spans two
+blocks). It gathers each lane's element from its block position and queues
+the row. At most ``MLD_VPU_RES_DEPTH = 4`` rows are queued or on their way.
+A row enters the lanes only when the queue head belongs to its tile, and the
+head leaves the queue as the row enters.
+
+The residual element travels beside the row through the lane. The INT8 path
+adds it in place of the zero point before the saturation. The FP path widens
+it exactly to FP32 and adds it after the bias add in a second FP32 adder, so
+ReLU and the conversion see ``t + r``. A raw output adds it in the same
+adder, as a 32-bit integer for INT32 and in FP32 for FP32 (a NaN sum is
+``0x7FC00000``). A poisoned residual word of one of the tile's columns sets
+the tile's poison flag.
+
+Window tiles
+------------
+
+A window tile (``OPK`` depthwise or pooling) takes no rows from mld_acc. Its
+taps arrive on the ``feed_win_*`` stream in the order doc/units.rst gives,
+and every lane runs a window MAC over the taps of its channel. A tap is
+taken when ``feed_win_valid`` and ``vpu_win_ready`` are both high.
+``vpu_win_ready`` is low until the tile's parameters and weights are in (a
+pooling tile needs neither), and on the last tap of a data pixel it also
+waits for room in the result queue and, with a residual, for the pixel's
+residual row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Window MAC
+     - Epilogue
+   * - depthwise, INT8
+     - 24 by 8 bit products, 32-bit wrapping sum, one tap per cycle
+     - the tile's parameters, as a GEMM row
+   * - depthwise, FP
+     - fused multiply-add chain from +0 in mld_pea_fma
+     - the tile's parameters, as a GEMM row
+   * - max pooling
+     - running maximum of the valid taps, zero without one, canonical NaN if a tap is NaN
+     - bias 0 and multiplier 1 (INT8), or scale 1.0 and bias -0 (FP)
+   * - average pooling, INT8
+     - sum and count of the valid taps, quotient rounded to nearest even
+     - bias 0 and multiplier 1
+   * - average pooling, FP
+     - FP32 sum from +0 in the multiply-add chain with unit weights
+     - scale ``FP32(1/count)`` from a constant table, bias -0
+
+The fused multiply-add has a three-cycle loop, so an FP depthwise or FP
+average pooling tile takes one tap every three cycles. INT8 tiles and FP
+max pooling take one tap per cycle. The INT8 quotient uses a constant
+reciprocal table (``ceil(2^16/count)``), a floor product and a remainder
+correction instead of a divider, which is exact for window sums of up to
+nine INT8 taps.
+
+Each data pixel leaves its MAC ``MLD_VPU_WMAC_LAT = 8`` cycles after its
+last tap and enters the epilogue as output row ``m``, its pixel index in the
+tile, so the staging writer places it like a GEMM row. A pixel has priority
+over a buffer row, and a buffer row waits while any window pixel is between
+its last tap and the epilogue. This keeps the residual queue in row order.
+
+mld_vpu reads the ``KH*KW`` weight rows of a depthwise tile from ``BBASE``
+when the tile is issued and keeps them per slot. After the last row it adds
+each lane's weights in ascending tap order, one FP32 add (or integer add)
+every two cycles. This tap sum, formed from the weights as read, is the
+expected result of the ones pixel.
+
+Depthwise checks
+----------------
+
+For a depthwise tile with check rows every lane checks every output row.
+The raw pixel results are added into four partial sums by ``ox mod 4``
+(mld_acc_fadd, two cycles), which start again after every row. At the row's
+end the partial sums are combined as ``(S0 + S1) + (S2 + S3)`` and compared
+with the window-sum pixel's result in mld_chk_cmp, using the absolute-sum
+pixel's result as the magnitude and ``kappa_dw`` and ``n_dw`` of the tile.
+The ones pixel's result must equal the tap sum bit for bit. The verdict of a
+row arrives ``MLD_VPU_WCHK_LAT = 11`` cycles after its last tap leaves the
+MACs, and the tile end waits for the verdicts of all its rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome in a lane
+     - Effect on the tile
+   * - identity or weight check fails
+     - ``vpu_tend_lane_ok`` clear, lane reported on ``vpu_tend_lane``
+   * - FP check not evaluable, or the row read a NaN or an infinity
+     - ``vpu_tend_dexc`` set
+   * - check lane mismatch
+     - ``vpu_tend_lane_ok`` clear, lane reported on ``vpu_tend_lane``
+
+Only the tile's ``NCOLS`` lanes count. A stuck weight input corrupts the data
+and window-sum pixels alike and passes the identity, so only the weight
+check catches it. A stuck data input fails the identity.
 
 Check lane
 ----------
 
 The check lane is a complete lane whose input on row ``r`` is lane
 ``r mod DCOLS`` with that lane's parameters. Its result is compared with
-that lane's result when the lane is one of the tile's ``NCOLS`` columns. A
-mismatch clears ``vpu_tend_lane_ok`` for the run, which mld_rcv treats as an
-unlocated fault. ``DCOLS`` must be a power of two.
+that lane's result when the lane is one of the tile's ``NCOLS`` columns. For
+a window tile the check lane also runs its own window MAC on lane
+``m mod DCOLS``'s taps for pixel ``m``, check pixels included, and its raw
+result is compared with that lane's. A mismatch clears ``vpu_tend_lane_ok``
+for the run, which mld_rcv treats as an unlocated fault. ``DCOLS`` must be a
+power of two.
 
 Staging writes
 --------------
@@ -248,30 +384,59 @@ accepted by the scratchpad.
    * - ``vpu_tend_wacc``
      - writes accepted equal writes made, and no dump line dropped
    * - ``vpu_tend_poison``
-     - a parameter word of the tile was poisoned
+     - a parameter, weight or residual word of the tile was poisoned
+   * - ``vpu_tend_lane[7:0]``
+     - first failing lane of the run, ``0xFF`` when none failed
+   * - ``vpu_tend_dexc``
+     - a depthwise check was not evaluable (data exception)
 
 The expected count that mld_rcv and mld_saf compare with is
-``MROWS * blocks * (2 for INT32 and FP32, else 1)``, plus 64 for a tile with
-``DUMP`` and ``CHKEN`` set. ``mld_vpu_writes`` in mld_vpu_defs.vh computes it.
+``MROWS * blocks * (2 for INT32 and FP32, else 1)``, plus 64 for a GEMM or
+convolution tile with ``DUMP`` and ``CHKEN`` set. A window tile writes no
+dump record. ``mld_vpu_writes`` in mld_vpu_defs.vh computes it.
 ``vpu_row_valid`` pulses once per row leaving the lanes and ``vpu_wr_slot``
 names the slot of every write, dump lines included.
 
-Not yet built
--------------
+Ports added for window tiles
+----------------------------
 
-Residual add, pooling and depthwise convolution are not built. A residual
-term would enter each lane after the FP add and after the zero point, and
-its rows would come through the read port beside the parameters.
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``cmd_ccfg[2*MLD_CCFG_W]``
+     - in
+     - window geometry of both job tags
+   * - ``feed_win_valid``, ``feed_win_slot``, ``feed_win_kind``, ``feed_win_tap``
+     - in
+     - window tap and its slot, pixel kind and tap index
+   * - ``feed_win_plast``, ``feed_win_rlast``, ``feed_win_tlast``
+     - in
+     - last tap of the pixel, the output row and the tile
+   * - ``feed_win_data[DCOLS*MLD_WOP_W]``
+     - in
+     - one wide operand per lane
+   * - ``vpu_win_ready``
+     - out
+     - tap taken
+   * - ``vpu_tend_lane[7:0]``, ``vpu_tend_dexc``
+     - out
+     - tile-end fields above
 
 Verification
 ------------
 
-``make test-vpu_unit`` generates 200 tiles with dv/vpu/gen_vpu_cases.py,
-whose expected bytes come from dv/vpu/vpu_ref.py (NumPy FP32 arithmetic and
-ml_dtypes conversions, and the dump record built from the checker's index
-table). About a quarter of the tiles carry a dump. The testbench models both
-scratchpad ports with random backpressure and read latency and checks the
-following for every tile.
+``make test-vpu_unit`` generates 200 tiles with dv/vpu/gen_vpu_cases.py.
+Their expected bytes come from dv/vpu/vpu_ref.py, which was written from
+doc/vpu.rst and doc/conv.rst (NumPy FP32 arithmetic, ml_dtypes conversions,
+exact rational arithmetic for the fused multiply-add chains and the
+identity threshold). 152 tiles are GEMM tiles (53 of them with a residual in
+every output format) and 48 are window tiles. The testbench streams the
+window taps with random gaps, models both scratchpad ports with random
+backpressure and read latency, and stops with a failure after 2,000,000
+cycles. It checks the following for every tile.
 
 .. list-table::
    :header-rows: 1
@@ -279,9 +444,19 @@ following for every tile.
    * - Check
      - Result
    * - every staging byte against the reference
-     - pass on 200 tiles of all six output formats, with NaN, infinities, subnormals and overflow
+     - pass, all six output formats, residual add in each of them
+   * - pooling 2x2 stride 2 and 3x3 stride 1 with padding, max and average, INT8, BF16, E4M3 and E5M2
+     - pass
+   * - depthwise 3x3 in INT8, BF16, E4M3 and E5M2, with and without check rows and residual
+     - pass, every row checked, no false alarm
+   * - depthwise row that reads an infinity
+     - ``vpu_tend_dexc`` set as the reference predicts
+   * - stuck-at-1 bit forced on one lane's weight input (``u_wmac.weight_in``)
+     - tile fails with that lane, the identity passes and the weight check fails (4 tiles)
+   * - stuck-at-1 bit forced on one lane's data input (``u_wmac.data_in``)
+     - tile fails with that lane, the identity fails (4 tiles)
    * - all 4096 bytes of every dump record, zeros included
-     - pass on 50 dumped tiles, some with ``DBASE`` beyond the images
+     - pass, some with ``DBASE`` beyond the images
    * - no byte written outside the tile's images and dump record
      - pass
    * - write count against the formula, every write accepted
@@ -289,17 +464,21 @@ following for every tile.
    * - credits back to the full count after each group, buffer filled to zero credits
      - pass
    * - check lane spoiled on one row of marked tiles
-     - ``vpu_tend_lane_ok`` clear on exactly those tiles
-   * - poisoned parameter word
+     - ``vpu_tend_lane_ok`` clear and the spoiled lane reported, on exactly those tiles
+   * - poisoned parameter or residual word
      - ``vpu_tend_poison`` set on exactly those tiles
 
-A rounding fault planted in the lane (sticky bit ignored) fails this test
-with 19 errors. Two planted dump faults fail it on all 50 dumped tiles: zero
-lines that carry the queue head's data instead of zeros, and the last word
-placed one word too far. The same testbench at the full size (60 tiles from
-``--dcols 32``) passed once by hand. It is not in ``make test`` because its
-build takes about two minutes.
+The bound checker also asserts that window taps hold until taken, that FP
+taps keep their three-cycle spacing, that buffer rows and window pixels
+never enter the lanes together, that a residual row leaves the queue only
+for its own tile, and that every read response has a recorded client.
 
-No timing run has been made. Mapped to generic gates by Yosys, the deepest
-register-to-register path of a lane is the 48-bit sum of the partial
-products (83 gate levels), and every rounding stage is shallower.
+The window tests run at the reduced size only. The full-size build of
+mld_vpu was linted, not simulated with window tiles.
+
+Timing
+------
+
+Mapped to ASAP7 at the slow corner by ``make syn-unit`` with a 2.5 ns
+period, one window MAC (mld_vpu_wmac with its mld_pea_fma) has a worst slack
+of +243 ps. These figures are before placement.

@@ -25,7 +25,29 @@ module mld_vpu_chk #(
     input logic [15:0] vpu_wr_req_wmask,
     input logic vpu_tend_valid,
     input logic [3:0] sl_active,
-    input logic [1:0] vpu_tend_slot
+    input logic [1:0] vpu_tend_slot,
+    input logic feed_win_valid,
+    input logic vpu_win_ready,
+    input logic [1:0] feed_win_slot,
+    input logic [1:0] feed_win_kind,
+    input logic [3:0] feed_win_tap,
+    input logic feed_win_plast,
+    input logic win_fire,
+    input logic win_chain,
+    input logic row_go,
+    input logic win_go,
+    input logic rs_row_pop,
+    input logic rs_row_valid,
+    input logic [1:0] rs_row_slot,
+    input logic [1:0] epi_slot,
+    input logic [2:0] claim,
+    input logic [2:0] rs_row_count,
+    input logic spm_vrd_rsp_valid,
+    input logic src_valid,
+    input logic chk_done,
+    input logic check_result_valid,
+    input logic mac_valid,
+    input logic wo_valid
 );
 
   // Input buffer stays within the credits
@@ -73,6 +95,46 @@ module mld_vpu_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) vpu_tend_valid |-> sl_active[vpu_tend_slot])
   else $error("tile end for an idle slot");
 
+  // Window taps hold until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      feed_win_valid && !vpu_win_ready |=> feed_win_valid && $stable(
+      feed_win_slot
+  ) && $stable(
+      feed_win_kind
+  ) && $stable(
+      feed_win_tap
+  ) && $stable(
+      feed_win_plast
+  ))
+  else $error("window tap changed before it was taken");
+
+  // FP taps leave the fused multiply-add two idle cycles
+  assert property (@(posedge clk) disable iff (!rst_n) win_fire && win_chain |=> !win_fire ##1 !win_fire)
+  else $error("FP window tap inside the multiply-add latency");
+
+  // Buffer rows and window pixels never enter the lanes together
+  assert property (@(posedge clk) disable iff (!rst_n) !(row_go && win_go))
+  else $error("buffer row and window pixel in the same cycle");
+
+  // A residual row leaves the queue only for its own tile
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rs_row_pop |-> rs_row_valid && (rs_row_slot == epi_slot))
+  else $error("residual row popped for another tile");
+
+  assert property (@(posedge clk) disable iff (!rst_n) claim <= rs_row_count)
+  else $error("more residual rows claimed than queued");
+
+  // Every read response has a recorded client
+  assert property (@(posedge clk) disable iff (!rst_n) spm_vrd_rsp_valid |-> src_valid)
+  else $error("read response with no request outstanding");
+
+  // Lanes run in step with the pipelines beside them
+  assert property (@(posedge clk) disable iff (!rst_n) chk_done == check_result_valid)
+  else $error("identity check result out of step");
+
+  assert property (@(posedge clk) disable iff (!rst_n) mac_valid == wo_valid)
+  else $error("window MAC result out of step");
+
 endmodule
 
 bind mld_vpu mld_vpu_chk #(
@@ -100,5 +162,27 @@ bind mld_vpu mld_vpu_chk #(
     .vpu_wr_req_wmask(vpu_wr_req_wmask),
     .vpu_tend_valid(vpu_tend_valid),
     .sl_active(sl_active_q),
-    .vpu_tend_slot(vpu_tend_slot)
+    .vpu_tend_slot(vpu_tend_slot),
+    .feed_win_valid(feed_win_valid),
+    .vpu_win_ready(vpu_win_ready),
+    .feed_win_slot(feed_win_slot),
+    .feed_win_kind(feed_win_kind),
+    .feed_win_tap(feed_win_tap),
+    .feed_win_plast(feed_win_plast),
+    .win_fire(win_fire),
+    .win_chain(u_win.win_chain),
+    .row_go(row_go),
+    .win_go(win_go),
+    .rs_row_pop(rs_row_pop),
+    .rs_row_valid(rs_row_valid),
+    .rs_row_slot(rs_row_slot),
+    .epi_slot(epi_slot),
+    .claim(u_win.claim_q),
+    .rs_row_count(rs_row_count),
+    .spm_vrd_rsp_valid(spm_vrd_rsp_valid),
+    .src_valid(src_valid),
+    .chk_done(chk_done),
+    .check_result_valid(wc_valid[0]),
+    .mac_valid(mac_valid[0]),
+    .wo_valid(wo_valid)
 );

@@ -45,24 +45,37 @@ module mld_vpu_wchk (
   output wc_dexc;
 
   localparam PARTS = 4;
+  localparam UPDATE = 3;
 
   // Start a partial sum over again after every row end
   reg [PARTS-1:0] fresh_q;
   reg [31:0] part_q[0:PARTS-1];
   reg [PARTS-1:0] part_nf_q;
-  reg [1:0] upd_valid;
-  reg [1:0] upd_part[0:1];
-  reg [1:0] upd_nf;
+  reg [UPDATE-1:0] upd_valid;
+  reg [1:0] upd_part[0:UPDATE-1];
+  reg [UPDATE-1:0] upd_nf;
+  reg [31:0] add_a_q;
+  reg [31:0] add_b_q;
+  reg add_int_q;
   wire data = wc_valid && (wc_kind == MLD_WK_DATA);
   wire [31:0] part_sum;
   wire part_fresh = fresh_q[wc_part];
   integer p;
+  integer q;
+  integer k;
+
+  // Register the adder operands, because the partial-sum select does not fit before the adder
+  always @(posedge clk) begin
+    add_a_q   <= part_fresh ? 32'd0 : part_q[wc_part];
+    add_b_q   <= wc_value;
+    add_int_q <= !wc_fp;
+  end
 
   mld_acc_fadd u_part (
       .clk(clk),
-      .fadd_int(!wc_fp),
-      .fadd_a(part_fresh ? 32'd0 : part_q[wc_part]),
-      .fadd_b(wc_value),
+      .fadd_int(add_int_q),
+      .fadd_a(add_a_q),
+      .fadd_b(add_b_q),
       .fadd_sum(part_sum)
   );
 
@@ -70,21 +83,24 @@ module mld_vpu_wchk (
     if (!rst_n) begin
       fresh_q <= {PARTS{1'b1}};
       part_nf_q <= {PARTS{1'b0}};
-      upd_valid <= 2'd0;
-      upd_nf <= 2'd0;
+      upd_valid <= {UPDATE{1'b0}};
+      upd_nf <= {UPDATE{1'b0}};
       for (p = 0; p < PARTS; p = p + 1) begin
         part_q[p] <= 32'd0;
       end
-      upd_part[0] <= 2'd0;
-      upd_part[1] <= 2'd0;
+      for (p = 0; p < UPDATE; p = p + 1) begin
+        upd_part[p] <= 2'd0;
+      end
     end else begin
-      upd_valid <= {upd_valid[0], data};
+      upd_valid   <= {upd_valid[UPDATE-2:0], data};
       upd_part[0] <= wc_part;
-      upd_part[1] <= upd_part[0];
-      upd_nf <= {upd_nf[0], wc_nonfinite || (!part_fresh && part_nf_q[wc_part])};
-      if (upd_valid[1]) begin
-        part_q[upd_part[1]] <= part_sum;
-        part_nf_q[upd_part[1]] <= upd_nf[1];
+      for (p = 1; p < UPDATE; p = p + 1) begin
+        upd_part[p] <= upd_part[p-1];
+      end
+      upd_nf <= {upd_nf[UPDATE-2:0], wc_nonfinite || (!part_fresh && part_nf_q[wc_part])};
+      if (upd_valid[UPDATE-1]) begin
+        part_q[upd_part[UPDATE-1]] <= part_sum;
+        part_nf_q[upd_part[UPDATE-1]] <= upd_nf[UPDATE-1];
       end
       if (wc_row_end) begin
         fresh_q <= {PARTS{1'b1}};
@@ -152,8 +168,8 @@ module mld_vpu_wchk (
   always @(posedge clk) begin
     c0_fp <= fp_q;
     c0_nf <= |(part_nf_q & ~unused_q);
-    for (p = 0; p < PARTS; p = p + 1) begin
-      c0_part[p] <= unused_q[p] ? 32'd0 : part_q[p];
+    for (q = 0; q < PARTS; q = q + 1) begin
+      c0_part[q] <= unused_q[q] ? 32'd0 : part_q[q];
     end
     c0_right <= right_q;
     c0_mag <= mag_q;
@@ -224,11 +240,11 @@ module mld_vpu_wchk (
     cv_mag[0] <= c0_mag;
     cv_kappa[0] <= c0_kappa;
     cv_nterm[0] <= c0_nterm;
-    for (p = 1; p < COMBINE; p = p + 1) begin
-      cv_right[p] <= cv_right[p-1];
-      cv_mag[p]   <= cv_mag[p-1];
-      cv_kappa[p] <= cv_kappa[p-1];
-      cv_nterm[p] <= cv_nterm[p-1];
+    for (k = 1; k < COMBINE; k = k + 1) begin
+      cv_right[k] <= cv_right[k-1];
+      cv_mag[k]   <= cv_mag[k-1];
+      cv_kappa[k] <= cv_kappa[k-1];
+      cv_nterm[k] <= cv_nterm[k-1];
     end
   end
 
