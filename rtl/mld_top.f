@@ -54,6 +54,7 @@ rtl/rcv/mld_rcv_fsm.v
 rtl/rcv/mld_rcv_map.v
 rtl/vpu/mld_vpu.v
 rtl/vpu/mld_vpu_dump.v
+rtl/vpu/mld_vpu_fadd.v
 rtl/vpu/mld_vpu_ibuf.v
 rtl/vpu/mld_vpu_lane.v
 rtl/vpu/mld_vpu_lane_fp.v

@@ -1,7 +1,7 @@
 // Post-processor lane constants and FP helpers
 
 // Lane result pipeline depth
-localparam MLD_VPU_LANE_LAT = 15;
+localparam MLD_VPU_LANE_LAT = 16;
 
 // Lane result kinds
 localparam [1:0] MLD_VPU_KIND_RAW = 2'd0;
@@ -24,7 +24,7 @@ localparam MLD_VPU_FP_TAP_GAP = 3;
 localparam MLD_VPU_RES_DEPTH = 4;
 
 // Identity check latency, row end to verdict
-localparam MLD_VPU_WCHK_LAT = 11;
+localparam MLD_VPU_WCHK_LAT = 13;
 
 // Lane number reported when no lane failed
 localparam [7:0] MLD_VPU_NO_LANE = 8'hFF;

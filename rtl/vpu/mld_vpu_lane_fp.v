@@ -38,6 +38,8 @@ module mld_vpu_lane_fp (
   output fp_out_valid;
   output [31:0] fp_out;
 
+  localparam RES_ADD = 3;
+
   // Stage 8, FP add alignment
   wire x_nan = (fp_mul[30:23] == 8'hFF) && (fp_mul[22:0] != 23'd0);
   wire y_nan = (fp_bias[30:23] == 8'hFF) && (fp_bias[22:0] != 23'd0);
@@ -262,10 +264,10 @@ module mld_vpu_lane_fp (
     end
   end
 
-  // Stages 12 and 13, residual add
+  // Stages 12 to 14, residual add
   wire [31:0] res_sum;
 
-  mld_acc_fadd u_res_add (
+  mld_vpu_fadd u_res_add (
       .clk(clk),
       .fadd_int(s11_ofmt == MLD_OFMT_INT32),
       .fadd_a(((s11_kind == MLD_VPU_KIND_FP) ? s11_t : s11_raw)),
@@ -273,22 +275,22 @@ module mld_vpu_lane_fp (
       .fadd_sum(res_sum)
   );
 
-  reg [1:0] rv_valid;
-  reg [1:0] rv_relu;
-  reg [1:0] rv_res_en;
-  reg [1:0] rv_kind[0:1];
-  reg [2:0] rv_ofmt[0:1];
-  reg [31:0] rv_raw[0:1];
-  reg [7:0] rv_int[0:1];
-  reg [31:0] rv_t[0:1];
+  reg [RES_ADD-1:0] rv_valid;
+  reg [RES_ADD-1:0] rv_relu;
+  reg [RES_ADD-1:0] rv_res_en;
+  reg [1:0] rv_kind[0:RES_ADD-1];
+  reg [2:0] rv_ofmt[0:RES_ADD-1];
+  reg [31:0] rv_raw[0:RES_ADD-1];
+  reg [7:0] rv_int[0:RES_ADD-1];
+  reg [31:0] rv_t[0:RES_ADD-1];
   integer r;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rv_valid  <= 2'd0;
-      rv_relu   <= 2'd0;
-      rv_res_en <= 2'd0;
-      for (r = 0; r < 2; r = r + 1) begin
+      rv_valid  <= {RES_ADD{1'b0}};
+      rv_relu   <= {RES_ADD{1'b0}};
+      rv_res_en <= {RES_ADD{1'b0}};
+      for (r = 0; r < RES_ADD; r = r + 1) begin
         rv_kind[r] <= MLD_VPU_KIND_RAW;
         rv_ofmt[r] <= 3'd0;
         rv_raw[r]  <= 32'd0;
@@ -296,40 +298,42 @@ module mld_vpu_lane_fp (
         rv_t[r]    <= 32'd0;
       end
     end else begin
-      rv_valid   <= {rv_valid[0], s11_valid};
-      rv_relu    <= {rv_relu[0], s11_relu};
-      rv_res_en  <= {rv_res_en[0], s11_res_en};
+      rv_valid   <= {rv_valid[RES_ADD-2:0], s11_valid};
+      rv_relu    <= {rv_relu[RES_ADD-2:0], s11_relu};
+      rv_res_en  <= {rv_res_en[RES_ADD-2:0], s11_res_en};
       rv_kind[0] <= s11_kind;
       rv_ofmt[0] <= s11_ofmt;
       rv_raw[0]  <= s11_raw;
       rv_int[0]  <= s11_int;
       rv_t[0]    <= s11_t;
-      rv_kind[1] <= rv_kind[0];
-      rv_ofmt[1] <= rv_ofmt[0];
-      rv_raw[1]  <= rv_raw[0];
-      rv_int[1]  <= rv_int[0];
-      rv_t[1]    <= rv_t[0];
+      for (r = 1; r < RES_ADD; r = r + 1) begin
+        rv_kind[r] <= rv_kind[r-1];
+        rv_ofmt[r] <= rv_ofmt[r-1];
+        rv_raw[r]  <= rv_raw[r-1];
+        rv_int[r]  <= rv_int[r-1];
+        rv_t[r]    <= rv_t[r-1];
+      end
     end
   end
 
   // Apply ReLU after the residual
-  wire [31:0] t_value = rv_res_en[1] ? res_sum : rv_t[1];
-  wire [31:0] raw_value = rv_res_en[1] ? res_sum : rv_raw[1];
+  wire [31:0] t_value = rv_res_en[RES_ADD-1] ? res_sum : rv_t[RES_ADD-1];
+  wire [31:0] raw_value = rv_res_en[RES_ADD-1] ? res_sum : rv_raw[RES_ADD-1];
   wire t_nan = (t_value[30:23] == 8'hFF) && (t_value[22:0] != 23'd0);
-  wire [31:0] relu_value = (rv_relu[1] && t_value[31] && !t_nan) ? 32'd0 : t_value;
-  wire s13_valid = rv_valid[1];
-  wire [1:0] s13_kind = rv_kind[1];
-  wire [2:0] s13_ofmt = rv_ofmt[1];
-  wire [7:0] s13_int = rv_int[1];
+  wire [31:0] relu_value = (rv_relu[RES_ADD-1] && t_value[31] && !t_nan) ? 32'd0 : t_value;
+  wire s14_valid = rv_valid[RES_ADD-1];
+  wire [1:0] s14_kind = rv_kind[RES_ADD-1];
+  wire [2:0] s14_ofmt = rv_ofmt[RES_ADD-1];
+  wire [7:0] s14_int = rv_int[RES_ADD-1];
 
-  // Stage 14, normalize for the output format
+  // Stage 15, normalize for the output format
   wire [7:0] t_exp = relu_value[30:23];
   wire [63:0] t_mag = {40'd0, t_exp != 8'd0, relu_value[22:0]};
   wire signed [12:0] t_expo = $signed({5'd0, (t_exp == 8'd0) ? 8'd1 : t_exp}) - 13'sd150;
   reg [4:0] out_prec;
   reg [7:0] out_bias;
   always @* begin
-    case (s13_ofmt)
+    case (s14_ofmt)
       MLD_OFMT_E4M3: begin
         out_prec = 5'd4;
         out_bias = 8'd7;
@@ -345,88 +349,88 @@ module mld_vpu_lane_fp (
     endcase
   end
 
-  reg s14_valid;
-  reg [1:0] s14_kind;
-  reg [2:0] s14_ofmt;
-  reg [31:0] s14_raw;
-  reg [7:0] s14_int;
-  reg [31:0] s14_fp;
-  reg [63:0] s14_mag;
-  reg signed [12:0] s14_expo;
-  reg signed [12:0] s14_drop;
+  reg s15_valid;
+  reg [1:0] s15_kind;
+  reg [2:0] s15_ofmt;
+  reg [31:0] s15_raw;
+  reg [7:0] s15_int;
+  reg [31:0] s15_fp;
+  reg [63:0] s15_mag;
+  reg signed [12:0] s15_expo;
+  reg signed [12:0] s15_drop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s14_valid <= 1'b0;
-      s14_kind  <= MLD_VPU_KIND_RAW;
-      s14_ofmt  <= 3'd0;
-      s14_raw   <= 32'd0;
-      s14_int   <= 8'd0;
-      s14_fp    <= 32'd0;
-      s14_mag   <= 64'd0;
-      s14_expo  <= 13'sd0;
-      s14_drop  <= 13'sd0;
+      s15_valid <= 1'b0;
+      s15_kind  <= MLD_VPU_KIND_RAW;
+      s15_ofmt  <= 3'd0;
+      s15_raw   <= 32'd0;
+      s15_int   <= 8'd0;
+      s15_fp    <= 32'd0;
+      s15_mag   <= 64'd0;
+      s15_expo  <= 13'sd0;
+      s15_drop  <= 13'sd0;
     end else begin
-      s14_valid <= s13_valid;
-      s14_kind  <= s13_kind;
-      s14_ofmt  <= s13_ofmt;
-      s14_raw   <= raw_value;
-      s14_int   <= s13_int;
-      s14_fp    <= relu_value;
-      s14_mag   <= t_mag;
-      s14_expo  <= t_expo;
-      s14_drop  <= mld_vpu_drop(mld_vpu_lzc64(t_mag), t_expo, out_prec, out_bias);
+      s15_valid <= s14_valid;
+      s15_kind  <= s14_kind;
+      s15_ofmt  <= s14_ofmt;
+      s15_raw   <= raw_value;
+      s15_int   <= s14_int;
+      s15_fp    <= relu_value;
+      s15_mag   <= t_mag;
+      s15_expo  <= t_expo;
+      s15_drop  <= mld_vpu_drop(mld_vpu_lzc64(t_mag), t_expo, out_prec, out_bias);
     end
   end
 
-  // Stage 15, round and pack the output format
-  wire [25:0] out_sig = mld_vpu_round(s14_mag, s14_drop);
-  wire [31:0] out_packed = mld_vpu_pack(s14_fp[31], out_sig, s14_expo, s14_drop, s14_ofmt);
-  wire out_nan = (s14_fp[30:23] == 8'hFF) && (s14_fp[22:0] != 23'd0);
-  wire out_inf = (s14_fp[30:0] == 31'h7F800000);
-  wire out_zero = (s14_fp[30:0] == 31'd0);
+  // Stage 16, round and pack the output format
+  wire [25:0] out_sig = mld_vpu_round(s15_mag, s15_drop);
+  wire [31:0] out_packed = mld_vpu_pack(s15_fp[31], out_sig, s15_expo, s15_drop, s15_ofmt);
+  wire out_nan = (s15_fp[30:23] == 8'hFF) && (s15_fp[22:0] != 23'd0);
+  wire out_inf = (s15_fp[30:0] == 31'h7F800000);
+  wire out_zero = (s15_fp[30:0] == 31'd0);
   reg [31:0] fmt_out;
   always @* begin
-    case (s14_ofmt)
+    case (s15_ofmt)
       MLD_OFMT_E4M3: begin
         if (out_nan) fmt_out = 32'h7F;
-        else if (out_inf) fmt_out = {24'd0, s14_fp[31], 7'h7E};
-        else if (out_zero) fmt_out = {24'd0, s14_fp[31], 7'h00};
+        else if (out_inf) fmt_out = {24'd0, s15_fp[31], 7'h7E};
+        else if (out_zero) fmt_out = {24'd0, s15_fp[31], 7'h00};
         else fmt_out = out_packed;
       end
       MLD_OFMT_E5M2: begin
         if (out_nan) fmt_out = 32'h7E;
-        else if (out_inf) fmt_out = {24'd0, s14_fp[31], 7'h7C};
-        else if (out_zero) fmt_out = {24'd0, s14_fp[31], 7'h00};
+        else if (out_inf) fmt_out = {24'd0, s15_fp[31], 7'h7C};
+        else if (out_zero) fmt_out = {24'd0, s15_fp[31], 7'h00};
         else fmt_out = out_packed;
       end
       default: begin
         if (out_nan) fmt_out = 32'h7FC0;
-        else if (out_inf) fmt_out = {16'd0, s14_fp[31], 15'h7F80};
-        else if (out_zero) fmt_out = {16'd0, s14_fp[31], 15'h0000};
+        else if (out_inf) fmt_out = {16'd0, s15_fp[31], 15'h7F80};
+        else if (out_zero) fmt_out = {16'd0, s15_fp[31], 15'h0000};
         else fmt_out = out_packed;
       end
     endcase
   end
 
-  reg s15_valid;
-  reg [31:0] s15_out;
+  reg s16_valid;
+  reg [31:0] s16_out;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s15_valid <= 1'b0;
-      s15_out   <= 32'd0;
+      s16_valid <= 1'b0;
+      s16_out   <= 32'd0;
     end else begin
-      s15_valid <= s14_valid;
-      case (s14_kind)
-        MLD_VPU_KIND_INT: s15_out <= {24'd0, s14_int};
-        MLD_VPU_KIND_FP: s15_out <= fmt_out;
-        default: s15_out <= s14_raw;
+      s16_valid <= s15_valid;
+      case (s15_kind)
+        MLD_VPU_KIND_INT: s16_out <= {24'd0, s15_int};
+        MLD_VPU_KIND_FP: s16_out <= fmt_out;
+        default: s16_out <= s15_raw;
       endcase
     end
   end
 
-  assign fp_out_valid = s15_valid;
-  assign fp_out = s15_out;
+  assign fp_out_valid = s16_valid;
+  assign fp_out = s16_out;
 
 endmodule

@@ -54,9 +54,6 @@ module mld_vpu_wchk (
   reg [UPDATE-1:0] upd_valid;
   reg [1:0] upd_part[0:UPDATE-1];
   reg [UPDATE-1:0] upd_nf;
-  reg [31:0] add_a_q;
-  reg [31:0] add_b_q;
-  reg add_int_q;
   wire data = wc_valid && (wc_kind == MLD_WK_DATA);
   wire [31:0] part_sum;
   wire part_fresh = fresh_q[wc_part];
@@ -64,18 +61,11 @@ module mld_vpu_wchk (
   integer q;
   integer k;
 
-  // Register the adder operands, because the partial-sum select does not fit before the adder
-  always @(posedge clk) begin
-    add_a_q   <= part_fresh ? 32'd0 : part_q[wc_part];
-    add_b_q   <= wc_value;
-    add_int_q <= !wc_fp;
-  end
-
-  mld_acc_fadd u_part (
+  mld_vpu_fadd u_part (
       .clk(clk),
-      .fadd_int(add_int_q),
-      .fadd_a(add_a_q),
-      .fadd_b(add_b_q),
+      .fadd_int(!wc_fp),
+      .fadd_a(part_fresh ? 32'd0 : part_q[wc_part]),
+      .fadd_b(wc_value),
       .fadd_sum(part_sum)
   );
 
@@ -183,7 +173,7 @@ module mld_vpu_wchk (
   wire [31:0] pair_high;
   wire [31:0] left_sum;
 
-  mld_acc_fadd u_pair_low (
+  mld_vpu_fadd u_pair_low (
       .clk(clk),
       .fadd_int(!c0_fp),
       .fadd_a(c0_part[0]),
@@ -191,7 +181,7 @@ module mld_vpu_wchk (
       .fadd_sum(pair_low)
   );
 
-  mld_acc_fadd u_pair_high (
+  mld_vpu_fadd u_pair_high (
       .clk(clk),
       .fadd_int(!c0_fp),
       .fadd_a(c0_part[2]),
@@ -199,22 +189,22 @@ module mld_vpu_wchk (
       .fadd_sum(pair_high)
   );
 
-  reg [1:0] cp_fp;
+  reg [2:0] cp_fp;
 
   always @(posedge clk) begin
-    cp_fp <= {cp_fp[0], c0_fp};
+    cp_fp <= {cp_fp[1:0], c0_fp};
   end
 
-  mld_acc_fadd u_left (
+  mld_vpu_fadd u_left (
       .clk(clk),
-      .fadd_int(!cp_fp[1]),
+      .fadd_int(!cp_fp[2]),
       .fadd_a(pair_low),
       .fadd_b(pair_high),
       .fadd_sum(left_sum)
   );
 
   // Carry the row beside the adders
-  localparam COMBINE = 4;
+  localparam COMBINE = 6;
   reg [COMBINE-1:0] cv_valid;
   reg [COMBINE-1:0] cv_fp;
   reg [COMBINE-1:0] cv_nf;

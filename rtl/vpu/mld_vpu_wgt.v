@@ -242,15 +242,15 @@ module mld_vpu_wgt (
       .count(sum_count)
   );
 
-  // Add the taps of every lane in ascending order, one add every two cycles
+  // Add the taps of every lane in ascending order, one add every three cycles
   reg [MLD_WTAP_W-1:0] sum_tap_q;
-  reg sum_phase_q;
+  reg [1:0] sum_phase_q;
   reg sum_done_q;
   reg [MLD_SLOT_W-1:0] done_slot_q;
   wire [MLD_FMT_W-1:0] sum_fmt = fmt_q[sum_slot];
-  wire sum_issue = sum_valid && !sum_phase_q && !sum_done_q;
+  wire sum_issue = sum_valid && (sum_phase_q == 2'd0) && !sum_done_q;
   wire sum_last = (sum_tap_q + 1'b1 == taps_q[sum_slot]);
-  wire sum_store = sum_done_q && !sum_phase_q;
+  wire sum_store = sum_done_q && (sum_phase_q == 2'd0);
   assign sum_pop = sum_issue && sum_last;
 
   // Weight rows of every slot, one store per lane
@@ -283,7 +283,7 @@ module mld_vpu_wgt (
 
       assign wg_rd_weights[g*MLD_OP_W+:MLD_OP_W] = unpack_weight(raw_q[rd_row], fmt_q[wg_rd_slot]);
 
-      mld_acc_fadd u_add (
+      mld_vpu_fadd u_add (
           .clk(clk),
           .fadd_int(sum_fmt == MLD_FMT_INT8),
           .fadd_a((sum_tap_q == {MLD_WTAP_W{1'b0}}) ? 32'd0 : running),
@@ -304,17 +304,17 @@ module mld_vpu_wgt (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_tap_q   <= {MLD_WTAP_W{1'b0}};
-      sum_phase_q <= 1'b0;
+      sum_phase_q <= 2'd0;
       sum_done_q  <= 1'b0;
       done_slot_q <= {MLD_SLOT_W{1'b0}};
     end else begin
       if (sum_issue) begin
-        sum_phase_q <= 1'b1;
+        sum_phase_q <= 2'd1;
         sum_tap_q   <= sum_last ? {MLD_WTAP_W{1'b0}} : sum_tap_q + 1'b1;
         sum_done_q  <= sum_last;
         done_slot_q <= sum_slot;
-      end else if (sum_phase_q) begin
-        sum_phase_q <= 1'b0;
+      end else if (sum_phase_q != 2'd0) begin
+        sum_phase_q <= (sum_phase_q == 2'd2) ? 2'd0 : sum_phase_q + 2'd1;
       end else begin
         sum_done_q <= 1'b0;
       end
