@@ -63,8 +63,17 @@ rtl/rcv/mld_rcv.v
 rtl/rcv/mld_rcv_fsm.v
 rtl/rcv/mld_rcv_map.v
 rtl/vpu/mld_vpu.v
+rtl/vpu/mld_vpu_dump.v
+rtl/vpu/mld_vpu_fadd.v
 rtl/vpu/mld_vpu_ibuf.v
 rtl/vpu/mld_vpu_lane.v
+rtl/vpu/mld_vpu_lane_fp.v
 rtl/vpu/mld_vpu_param.v
+rtl/vpu/mld_vpu_res.v
+rtl/vpu/mld_vpu_wchk.v
+rtl/vpu/mld_vpu_wgt.v
+rtl/vpu/mld_vpu_win.v
+rtl/vpu/mld_vpu_wmac.v
+rtl/vpu/mld_vpu_wr.v
 rtl/saf/mld_saf.v
 rtl/top/mld_top.v
