@@ -342,9 +342,31 @@ module mld_top (
   wire [SPA-1:0] spm_job_err_addr;
   wire spm_scrub_alarm;
 
-  // Integration ties
-  wire [7:0] vpu_tend_lane = 8'hFF;
-  wire vpu_tend_dexc = 1'b0;
+  // Window geometry and the window stream
+  wire [2*MLD_CCFG_W-1:0] cmd_ccfg;
+  wire feed_win_valid;
+  wire vpu_win_ready;
+  wire [MLD_SLOT_W-1:0] feed_win_slot;
+  wire [MLD_WK_W-1:0] feed_win_kind;
+  wire [MLD_WTAP_W-1:0] feed_win_tap;
+  wire feed_win_plast;
+  wire feed_win_rlast;
+  wire feed_win_tlast;
+  wire [DCOLS*MLD_WOP_W-1:0] feed_win_data;
+  wire feed_cse_win_valid;
+  wire [DCOLS*MLD_OP_W-1:0] feed_cse_win_data;
+  wire [MLD_WTAP_W-1:0] feed_cse_win_tap;
+  wire [1:0] feed_cse_win_phase;
+  wire feed_cse_win_fresh;
+  wire feed_cse_win_last;
+  wire feed_cse_win_int;
+  wire [MLD_WTAP_W-1:0] feed_cse_win_rtap;
+  wire feed_cse_win_rabs;
+  wire cse_win_ready;
+  wire [DCOLS*MLD_WOP_W-1:0] cse_win_sum;
+  wire [7:0] vpu_tend_lane;
+  wire vpu_tend_dexc;
+
   /* verilator lint_off UNUSEDSIGNAL */
   wire integration_unused = &{1'b0, rcv_fatal_lane, rcv_cnt_retry_tag, rcv_cnt_transient_tag,
                               rcv_cnt_repair_tag, spm_ecc_corr_job, spm_scrub_alarm};
@@ -462,6 +484,7 @@ module mld_top (
       .cmd_tile(cmd_tile),
       .cmd_a_slices(cmd_a_slices),
       .cmd_b_slices(cmd_b_slices),
+      .cmd_ccfg(cmd_ccfg),
       .cmd_vcfg(cmd_vcfg),
       .rcv_rel_valid(rcv_rel_valid),
       .cmd_rel_ready(cmd_rel_ready),
@@ -648,6 +671,7 @@ module mld_top (
       .rcv_iss_sel(rcv_iss_sel),
       .cmd_a_slices(cmd_a_slices),
       .cmd_b_slices(cmd_b_slices),
+      .cmd_ccfg(cmd_ccfg),
       .feed_act_req_valid(feed_act_req_valid),
       .spm_act_req_ready(spm_act_req_ready),
       .feed_act_req_addr(feed_act_req_addr),
@@ -692,7 +716,27 @@ module mld_top (
       .cse_wide(cse_wide),
       .cse_chk_valid(cse_chk_valid),
       .cse_chk_row(cse_chk_row),
-      .feed_seq_state(feed_seq_state)
+      .feed_seq_state(feed_seq_state),
+      .feed_win_valid(feed_win_valid),
+      .vpu_win_ready(vpu_win_ready),
+      .feed_win_slot(feed_win_slot),
+      .feed_win_kind(feed_win_kind),
+      .feed_win_tap(feed_win_tap),
+      .feed_win_plast(feed_win_plast),
+      .feed_win_rlast(feed_win_rlast),
+      .feed_win_tlast(feed_win_tlast),
+      .feed_win_data(feed_win_data),
+      .feed_cse_win_valid(feed_cse_win_valid),
+      .feed_cse_win_data(feed_cse_win_data),
+      .feed_cse_win_tap(feed_cse_win_tap),
+      .feed_cse_win_phase(feed_cse_win_phase),
+      .feed_cse_win_fresh(feed_cse_win_fresh),
+      .feed_cse_win_last(feed_cse_win_last),
+      .feed_cse_win_int(feed_cse_win_int),
+      .feed_cse_win_rtap(feed_cse_win_rtap),
+      .feed_cse_win_rabs(feed_cse_win_rabs),
+      .cse_win_ready(cse_win_ready),
+      .cse_win_sum(cse_win_sum)
   );
 
   // Checksum encoder
@@ -724,7 +768,18 @@ module mld_top (
       .cse_wsum_slot(cse_wsum_slot),
       .cse_wsum(cse_wsum),
       .cse_wabs(cse_wabs),
-      .cse_nonfinite(cse_nonfinite)
+      .cse_nonfinite(cse_nonfinite),
+      .feed_cse_win_valid(feed_cse_win_valid),
+      .feed_cse_win_data(feed_cse_win_data),
+      .feed_cse_win_tap(feed_cse_win_tap),
+      .feed_cse_win_phase(feed_cse_win_phase),
+      .feed_cse_win_fresh(feed_cse_win_fresh),
+      .feed_cse_win_last(feed_cse_win_last),
+      .feed_cse_win_int(feed_cse_win_int),
+      .feed_cse_win_rtap(feed_cse_win_rtap),
+      .feed_cse_win_rabs(feed_cse_win_rabs),
+      .cse_win_ready(cse_win_ready),
+      .cse_win_sum(cse_win_sum)
   );
 
   // Array
@@ -896,6 +951,16 @@ module mld_top (
       .rcv_iss_slot(rcv_iss_slot),
       .rcv_iss_tile(rcv_iss_tile),
       .cmd_vcfg(cmd_vcfg),
+      .cmd_ccfg(cmd_ccfg),
+      .feed_win_valid(feed_win_valid),
+      .vpu_win_ready(vpu_win_ready),
+      .feed_win_slot(feed_win_slot),
+      .feed_win_kind(feed_win_kind),
+      .feed_win_tap(feed_win_tap),
+      .feed_win_plast(feed_win_plast),
+      .feed_win_rlast(feed_win_rlast),
+      .feed_win_tlast(feed_win_tlast),
+      .feed_win_data(feed_win_data),
       .acc_out_valid(acc_out_valid),
       .acc_out_tag(acc_out_tag),
       .acc_out_data(acc_out_data),
@@ -921,6 +986,8 @@ module mld_top (
       .vpu_tend_wcount(vpu_tend_wcount),
       .vpu_tend_wacc(vpu_tend_wacc),
       .vpu_tend_poison(vpu_tend_poison),
+      .vpu_tend_lane(vpu_tend_lane),
+      .vpu_tend_dexc(vpu_tend_dexc),
       .vpu_row_valid(vpu_row_valid),
       .vpu_row_slot(vpu_row_slot),
       .vpu_wr_slot(vpu_wr_slot)
