@@ -425,6 +425,7 @@ typedef struct {
   float *wgt;     /* K x (dcols+2) weights by logical column */
   int32_t *wgt_int;
   unsigned char *skip_a; /* total_rows x K */
+  const unsigned char *k_absent;
   uint32_t *fin;  /* total_rows x pcols */
   float wsum[MLD_MODEL_MAX_PCOLS], wabs[MLD_MODEL_MAX_PCOLS];
   int32_t wsum_int[MLD_MODEL_MAX_PCOLS];
@@ -516,7 +517,8 @@ static void encode_checks(tile_t *t, const float *a, const int32_t *a_int) {
       absval[count] = fabsf(column[count]);
       count++;
     }
-    for (i = t->m_rows; i < t->total_rows; i++) t->skip_a[(size_t)i * t->k_len + k] = 0;
+    for (i = t->m_rows; i < t->total_rows; i++)
+      t->skip_a[(size_t)i * t->k_len + k] = t->k_absent && t->k_absent[k] ? 1 : 0;
 
     if (t->int_mode) {
       int32_t s = 0, lo;
@@ -782,6 +784,12 @@ static void check_tile(tile_t *t, int rule, unsigned int *vrd) {
 /* Tile entry point */
 int mld_model_tile(const int *cfg, const unsigned short *a, const unsigned short *b, unsigned int *c,
                    unsigned int *fin, unsigned int *cse, unsigned int *verdict) {
+  return mld_model_tile_masked(cfg, a, NULL, NULL, b, c, fin, cse, verdict);
+}
+
+int mld_model_tile_masked(const int *cfg, const unsigned short *a, const unsigned char *skip,
+                          const unsigned char *k_absent, const unsigned short *b, unsigned int *c,
+                          unsigned int *fin, unsigned int *cse, unsigned int *verdict) {
   tile_t t;
   int i, k, l, p, n, width;
   unsigned long long fmap = (unsigned)cfg[MLD_CFG_FMAP_LO] | ((unsigned long long)(unsigned)cfg[MLD_CFG_FMAP_HI] << 32);
@@ -847,6 +855,19 @@ int mld_model_tile(const int *cfg, const unsigned short *a, const unsigned short
       unsigned code = b[(size_t)k * cfg[MLD_CFG_W] + l];
       t.wgt[(size_t)k * n + l] = mld_model_decode(cfg[MLD_CFG_FMTB], code);
       t.wgt_int[(size_t)k * n + l] = (int8_t)(code & 0xFF);
+    }
+
+  /* Apply the element masks; an absent k has no term in any row or sum */
+  t.k_absent = k_absent;
+  if (skip) memcpy(t.skip_a, skip, (size_t)t.m_rows * t.k_len);
+  if (k_absent)
+    for (k = 0; k < t.k_len; k++) {
+      if (!k_absent[k]) continue;
+      for (i = 0; i < t.total_rows; i++) t.skip_a[(size_t)i * t.k_len + k] = 1;
+      for (l = 0; l < n; l++) {
+        t.wgt[(size_t)k * n + l] = 0.0f;
+        t.wgt_int[(size_t)k * n + l] = 0;
+      }
     }
 
   /* Encode, compute, check */

@@ -155,6 +155,15 @@ int mld_model_map(int dcols, unsigned long long fmap, unsigned long long wit, in
 int mld_model_tile(const int *cfg, const unsigned short *a, const unsigned short *b, unsigned int *c,
                    unsigned int *fin, unsigned int *cse, unsigned int *verdict);
 
+/*
+ * Tile with element masks. skip (M_t x K, may be NULL) marks masked A
+ * elements, k_absent (K, may be NULL) marks reduction indices that carry no
+ * term in any row, check row or weight sum (padded input channels).
+ */
+int mld_model_tile_masked(const int *cfg, const unsigned short *a, const unsigned char *skip,
+                          const unsigned char *k_absent, const unsigned short *b, unsigned int *c,
+                          unsigned int *fin, unsigned int *cse, unsigned int *verdict);
+
 /* Fault injection on one physical column */
 void mld_model_set_hook(mld_model_hook_t hook, void *ctx, int pcol);
 void mld_model_set_stuck(int pcol, int bit, int value, int attempts);

@@ -16,6 +16,11 @@
 #define ERR_ALIGN 0x07
 #define ERR_WINDOW 0x08
 #define ERR_RESERVED 0x09
+#define ERR_KERNEL 0x0B
+#define ERR_STRIDE 0x0C
+#define ERR_DILATION 0x0D
+#define ERR_PADDING 0x0E
+#define ERR_FOOTPRINT 0x0F
 #define ERR_FATAL 0x40
 
 #define DUMP_RECORD_BYTES 4096ull
@@ -23,6 +28,15 @@
 #define DUMP_MAG_COL 256
 #define DUMP_CSUM_ROW 512
 #define DUMP_MAG_ROW 576
+
+#define OP_GEMM 0x01
+#define OP_CONV 0x02
+#define OP_DW 0x03
+#define OP_MAXPOOL 0x04
+#define OP_AVGPOOL 0x05
+
+#define WIN_MAX_OUT_WIDTH 256
+#define WIN_MAX_PIXELS 65535
 
 static int popcount64(unsigned long long x) {
   int n = 0;
@@ -49,15 +63,23 @@ unsigned int mld_model_crc32(const unsigned char *data, unsigned long long len) 
 /* Descriptor fields */
 typedef struct {
   uint32_t word[32];
-  int opcode, fmt_a, fmt_b, ofmt, irq, barrier, chk_off, dump, relu, clip;
+  int opcode, fmt_a, fmt_b, ofmt, irq, barrier, chk_off, dump, relu, clip, residual;
   unsigned m, n, k;
-  unsigned long long a_addr, b_addr, c_addr, p_addr, s_addr, d_addr, win_base, win_limit;
+  unsigned long long a_addr, b_addr, c_addr, p_addr, s_addr, d_addr, win_base, win_limit, r_addr;
+  unsigned h, w, c, co, kh, kw, sh, sw, dh, dw, pt, pb, pl, pr, oh, ow;
   int zero_point, clip_lo, clip_hi;
   uint32_t cookie;
 } desc_t;
 
 static unsigned long long addr_pair(const uint32_t *w, int index) {
   return (unsigned long long)w[index] | ((unsigned long long)(w[index + 1] & 0xFF) << 32);
+}
+
+/* Output size along one axis, 0 when no window fits */
+static unsigned out_size(unsigned in, unsigned pad, unsigned kernel, unsigned stride, unsigned dilation) {
+  long long span = (long long)in + pad - (long long)dilation * ((long long)kernel - 1) - 1;
+  if (span < 0 || stride == 0 || kernel == 0) return 0;
+  return (unsigned)(span / stride) + 1;
 }
 
 static void parse(const unsigned char *bytes, desc_t *d) {
@@ -90,6 +112,26 @@ static void parse(const unsigned char *bytes, desc_t *d) {
   d->clip_lo = (int8_t)((d->word[20] >> 8) & 0xFF);
   d->clip_hi = (int8_t)((d->word[20] >> 16) & 0xFF);
   d->cookie = d->word[21];
+  d->residual = (d->word[0] >> 22) & 1;
+  d->r_addr = addr_pair(d->word, 26);
+
+  /* Window geometry */
+  d->h = d->word[22] & 0xFFFF;
+  d->w = d->word[22] >> 16;
+  d->c = d->word[23] & 0xFFFF;
+  d->co = d->word[23] >> 16;
+  d->kh = d->word[24] & 15;
+  d->kw = (d->word[24] >> 4) & 15;
+  d->sh = (d->word[24] >> 8) & 15;
+  d->sw = (d->word[24] >> 12) & 15;
+  d->dh = (d->word[24] >> 16) & 15;
+  d->dw = (d->word[24] >> 20) & 15;
+  d->pt = d->word[25] & 0xFF;
+  d->pb = (d->word[25] >> 8) & 0xFF;
+  d->pl = (d->word[25] >> 16) & 0xFF;
+  d->pr = d->word[25] >> 24;
+  d->oh = out_size(d->h, d->pt + d->pb, d->kh, d->sh, d->dh);
+  d->ow = out_size(d->w, d->pl + d->pr, d->kw, d->sw, d->dw);
 }
 
 static int elem_bytes(int fmt) { return fmt == MLD_MODEL_FMT_BF16 ? 2 : 1; }
@@ -134,7 +176,8 @@ static unsigned plan_tile_height(const desc_t *d, int spm_kib) {
 
   for (i = 0; i < 6; i++) {
     unsigned long long a_buffer = (unsigned long long)heights[i] * blocks(d->k) * 32 * elem_bytes(d->fmt_a);
-    unsigned long long staging = 2ull * heights[i] * 32 * out_bytes(d->ofmt) + (d->dump ? DUMP_RECORD_BYTES : 0);
+    unsigned long long staging = 2ull * heights[i] * 32 * out_bytes(d->ofmt) * (d->residual ? 2 : 1) +
+                                 (d->dump ? DUMP_RECORD_BYTES : 0);
     if (params + 3 * b_buffer + 2 * a_buffer + 4 * staging <= half) return heights[i];
     if (params + 2 * b_buffer + 2 * a_buffer + 2 * staging <= half) return heights[i];
   }
@@ -153,12 +196,15 @@ static int validate_parsed(const desc_t *d, int spm_kib, int dcols, unsigned m_t
   } while (0)
 
   /* Reserved bits and words */
-  if (d->word[0] & 0xFFC08000u) FAIL(ERR_RESERVED);
+  if (d->word[0] & 0xFF808000u) FAIL(ERR_RESERVED);
   if (d->word[2] & 0xFFFF0000u) FAIL(ERR_RESERVED);
   for (i = 5; i <= 19; i += 2)
     if (d->word[i] & 0xFFFFFF00u) FAIL(ERR_RESERVED);
   if (d->word[20] & 0xFF000000u) FAIL(ERR_RESERVED);
-  for (i = 22; i <= 30; i++)
+  for (i = 22; i <= 25; i++)
+    if (d->word[i]) FAIL(ERR_RESERVED);
+  if (d->word[27] & 0xFFFFFF00u) FAIL(ERR_RESERVED);
+  for (i = 28; i <= 30; i++)
     if (d->word[i]) FAIL(ERR_RESERVED);
 
   if (d->opcode != 0x01) FAIL(ERR_OPCODE);
@@ -185,6 +231,7 @@ static int validate_parsed(const desc_t *d, int spm_kib, int dcols, unsigned m_t
   if ((d->a_addr | d->b_addr | d->c_addr | d->s_addr) & 31) FAIL(ERR_ALIGN);
   if (!raw_output(d->ofmt) && (d->p_addr & 31)) FAIL(ERR_ALIGN);
   if (d->dump && (d->d_addr & 31)) FAIL(ERR_ALIGN);
+  if (d->residual && (d->r_addr & 31)) FAIL(ERR_ALIGN);
 
   /* Window, with the dump sized for narrowed stripes */
   a_size = (unsigned long long)blocks(d->k) * d->m * 32 * elem_bytes(d->fmt_a);
@@ -196,11 +243,123 @@ static int validate_parsed(const desc_t *d, int spm_kib, int dcols, unsigned m_t
         !inside(d, d->s_addr, 32))
       FAIL(ERR_WINDOW);
     if (!raw_output(d->ofmt) && !inside(d, d->p_addr, p_size)) FAIL(ERR_WINDOW);
+    if (d->residual && !inside(d, d->r_addr, c_size)) FAIL(ERR_WINDOW);
     if (d->dump && m_tile && !inside(d, d->d_addr, tile_count(d, m_tile, (unsigned)dcols - 1) * DUMP_RECORD_BYTES))
       FAIL(ERR_WINDOW);
   }
 #undef FAIL
   return code == 0x100 ? ERR_NONE : code;
+}
+
+/* Window jobs */
+static int is_window(const desc_t *d) { return d->opcode >= OP_CONV && d->opcode <= OP_AVGPOOL; }
+
+static int is_pool(const desc_t *d) { return d->opcode == OP_MAXPOOL || d->opcode == OP_AVGPOOL; }
+
+static unsigned win_channels_out(const desc_t *d) { return d->opcode == OP_CONV ? d->co : d->c; }
+
+static unsigned long long win_pixels(const desc_t *d) { return (unsigned long long)d->oh * d->ow; }
+
+static unsigned win_k(const desc_t *d) { return d->kh * d->kw * blocks(d->c) * 32; }
+
+static int win_has_params(const desc_t *d) { return !is_pool(d) && !raw_output(d->ofmt); }
+
+/* Region sizes of a window job for tiles of a given number of output rows */
+static unsigned long long win_footprint(const desc_t *d, unsigned rows, int b_count, int staging_count) {
+  unsigned band = (rows - 1) * d->sh + (d->kh - 1) * d->dh + 1;
+  unsigned long long params = win_has_params(d) ? (unsigned long long)blocks(win_channels_out(d)) * 384 : 0;
+  unsigned long long b_buffer = 0, a_buffer, staging;
+
+  if (band > d->h) band = d->h;
+  if (d->opcode == OP_CONV) b_buffer = (unsigned long long)win_k(d) * 32 * elem_bytes(d->fmt_b);
+  if (d->opcode == OP_DW) b_buffer = (unsigned long long)d->kh * d->kw * 32 * elem_bytes(d->fmt_b);
+  a_buffer = (unsigned long long)band * d->w * blocks(d->c) * 32 * elem_bytes(d->fmt_a);
+  staging = 2ull * rows * d->ow * 32 * out_bytes(d->ofmt) * (d->residual ? 2 : 1) +
+            (d->dump ? DUMP_RECORD_BYTES : 0);
+  return params + (unsigned long long)b_count * b_buffer + 2 * a_buffer + (unsigned long long)staging_count * staging;
+}
+
+/* Output rows per tile: the most that fit 256 pixels and the scratchpad half */
+static unsigned win_tile_rows(const desc_t *d, int spm_kib) {
+  unsigned long long half = (unsigned long long)spm_kib * 512;
+  unsigned rows;
+  if (!d->ow || !d->oh) return 1;
+  rows = WIN_MAX_OUT_WIDTH / d->ow;
+  if (rows > d->oh) rows = d->oh;
+  if (rows < 1) rows = 1;
+  while (rows > 1 && win_footprint(d, rows, 2, 2) > half) rows--;
+  return rows;
+}
+
+static int validate_window(const desc_t *d, int spm_kib, int dcols, unsigned tile_rows) {
+  int fp_a = d->fmt_a != MLD_MODEL_FMT_INT8, fp_b = d->fmt_b != MLD_MODEL_FMT_INT8, i;
+  int esize = elem_bytes(d->fmt_a) > elem_bytes(d->fmt_b) ? elem_bytes(d->fmt_a) : elem_bytes(d->fmt_b);
+  unsigned kmax = d->opcode == OP_CONV ? 7 : 3, n = win_channels_out(d), k_bytes, n_max;
+  unsigned long long a_size, b_size = 0, c_size, m_tile;
+
+  /* Formats */
+  if (d->ofmt > MLD_MODEL_OFMT_FP32 || fp_a != fp_b) return ERR_FORMAT;
+  if (!fp_a && d->ofmt != MLD_MODEL_OFMT_INT8 && d->ofmt != MLD_MODEL_OFMT_INT32) return ERR_FORMAT;
+  if (fp_a && (d->ofmt == MLD_MODEL_OFMT_INT8 || d->ofmt == MLD_MODEL_OFMT_INT32)) return ERR_FORMAT;
+  if (is_pool(d) && (d->fmt_b != d->fmt_a || d->ofmt != d->fmt_a)) return ERR_FORMAT;
+
+  /* Flags */
+  if (d->clip && d->ofmt != MLD_MODEL_OFMT_INT8) return ERR_FLAGS;
+  if (d->relu && raw_output(d->ofmt)) return ERR_FLAGS;
+  if (d->dump && d->chk_off) return ERR_FLAGS;
+  if (is_pool(d) && (d->relu || d->clip || d->dump || d->residual)) return ERR_FLAGS;
+  if (d->opcode == OP_DW && d->dump) return ERR_FLAGS;
+
+  /* Geometry in the order of the window rules */
+  if (!d->h || !d->w || !d->c || (d->opcode == OP_CONV && !d->co)) return ERR_ZERO;
+  if (!d->kh || !d->kw || d->kh > kmax || d->kw > kmax) return ERR_KERNEL;
+  if (!d->sh || !d->sw || d->sh > 7 || d->sw > 7) return ERR_STRIDE;
+  if (!d->dh || !d->dw || d->dh > 7 || d->dw > 7) return ERR_DILATION;
+  if (d->pt > 7 || d->pb > 7 || d->pl > 7 || d->pr > 7) return ERR_PADDING;
+  if (d->h + d->pt + d->pb < d->dh * (d->kh - 1) + 1 || d->w + d->pl + d->pr < d->dw * (d->kw - 1) + 1)
+    return ERR_PADDING;
+
+  build_limits(spm_kib, &k_bytes, &n_max);
+  if (d->h > 4095 || d->w > 4095 || d->c > 2048) return ERR_LIMIT;
+  if (d->opcode == OP_CONV && (d->co > n_max || (unsigned long long)win_k(d) * esize > k_bytes)) return ERR_LIMIT;
+  if (d->ow > WIN_MAX_OUT_WIDTH || win_pixels(d) > WIN_MAX_PIXELS) return ERR_LIMIT;
+
+  if (win_footprint(d, 1, 2, 2) > (unsigned long long)spm_kib * 512) return ERR_FOOTPRINT;
+
+  /* Alignment, window and reserved fields, as for GEMM */
+  if ((d->a_addr | d->c_addr | d->s_addr) & 31) return ERR_ALIGN;
+  if (!is_pool(d) && (d->b_addr & 31)) return ERR_ALIGN;
+  if (win_has_params(d) && (d->p_addr & 31)) return ERR_ALIGN;
+  if (d->dump && (d->d_addr & 31)) return ERR_ALIGN;
+  if (d->residual && (d->r_addr & 31)) return ERR_ALIGN;
+
+  a_size = (unsigned long long)blocks(d->c) * d->h * d->w * 32 * elem_bytes(d->fmt_a);
+  if (d->opcode == OP_CONV) b_size = (unsigned long long)blocks(d->co) * win_k(d) * 32 * elem_bytes(d->fmt_b);
+  if (d->opcode == OP_DW) b_size = (unsigned long long)blocks(d->c) * d->kh * d->kw * 32 * elem_bytes(d->fmt_b);
+  c_size = (unsigned long long)blocks(n) * win_pixels(d) * 32 * out_bytes(d->ofmt);
+  m_tile = (unsigned long long)tile_rows * d->ow;
+  if (!inside(d, d->a_addr, a_size) || !inside(d, d->c_addr, c_size) || !inside(d, d->s_addr, 32)) return ERR_WINDOW;
+  if (b_size && !inside(d, d->b_addr, b_size)) return ERR_WINDOW;
+  if (win_has_params(d) && !inside(d, d->p_addr, (unsigned long long)blocks(n) * 384)) return ERR_WINDOW;
+  if (d->residual && !inside(d, d->r_addr, c_size)) return ERR_WINDOW;
+  if (d->dump && m_tile &&
+      !inside(d, d->d_addr,
+              (win_pixels(d) + m_tile - 1) / m_tile * ((n + (unsigned)dcols - 2) / ((unsigned)dcols - 1)) *
+                  DUMP_RECORD_BYTES))
+    return ERR_WINDOW;
+
+  if (d->word[0] & 0xFF808000u) return ERR_RESERVED;
+  if (d->word[1] || d->word[2]) return ERR_RESERVED;
+  for (i = 5; i <= 19; i += 2)
+    if (d->word[i] & 0xFFFFFF00u) return ERR_RESERVED;
+  if (d->word[20] & 0xFF000000u) return ERR_RESERVED;
+  if (d->opcode != OP_CONV && d->co) return ERR_RESERVED;
+  if (d->word[24] & 0xFF000000u) return ERR_RESERVED;
+  if (d->word[27] & 0xFFFFFF00u) return ERR_RESERVED;
+  for (i = 28; i <= 30; i++)
+    if (d->word[i]) return ERR_RESERVED;
+  if (is_pool(d) && d->b_addr) return ERR_RESERVED;
+  return ERR_NONE;
 }
 
 /* Tile height of a job: the planner's choice, or 8 when the job cannot be planned */
@@ -209,11 +368,17 @@ static unsigned default_m_tile(const desc_t *d, int spm_kib) {
   return height ? height : 8;
 }
 
+/* Validation of any opcode; tile_size is M_t for GEMM and output rows per tile for window jobs */
+static int validate_any(const desc_t *d, int spm_kib, int dcols, unsigned tile_size) {
+  if (is_window(d)) return validate_window(d, spm_kib, dcols, tile_size);
+  return validate_parsed(d, spm_kib, dcols, tile_size);
+}
+
 int mld_model_validate(const unsigned char *desc, int spm_kib, int dcols) {
   desc_t d;
   parse(desc, &d);
   if (mld_model_crc32(desc, 124) != d.word[31]) return ERR_CRC;
-  return validate_parsed(&d, spm_kib, dcols, default_m_tile(&d, spm_kib));
+  return validate_any(&d, spm_kib, dcols, is_window(&d) ? win_tile_rows(&d, spm_kib) : default_m_tile(&d, spm_kib));
 }
 
 /* Recovery decisions (mld_rcv) */
@@ -327,30 +492,58 @@ static int64_t round_shift(__int128 value, int shift) {
   return (int64_t)q;
 }
 
-/* Epilogue for one output element */
-static uint32_t epilogue(const desc_t *d, image_t *img, unsigned col, uint32_t acc) {
+/* Residual element of an output position, as stored in the output format */
+static uint32_t residual_code(const desc_t *d, image_t *img, unsigned long long m_total, unsigned row, unsigned col) {
+  unsigned eo = (unsigned)out_bytes(d->ofmt);
+  return load(img, d->r_addr + ((unsigned long long)(col >> 5) * m_total * 32 + (unsigned long long)row * 32 + (col & 31)) * eo,
+              eo);
+}
+
+static float canon_nan(float x) {
+  uint32_t nan = 0x7FC00000u;
+  return isnan(x) ? as_float(nan) : x;
+}
+
+/* Epilogue for one output element, with the residual code when the job has one */
+static uint32_t epilogue(const desc_t *d, image_t *img, unsigned col, uint32_t acc, int has_res, uint32_t res) {
   unsigned long long group = d->p_addr + (unsigned long long)(col >> 5) * 384 + (col & 31) * 4;
   int64_t q;
 
-  if (raw_output(d->ofmt)) return acc;
+  /* Raw output adds the residual word directly */
+  if (raw_output(d->ofmt)) {
+    uint32_t sum;
+    float value;
+    if (!has_res) return acc;
+    if (d->ofmt == MLD_MODEL_OFMT_INT32) return acc + res;
+    value = canon_nan(as_float(acc) + as_float(res));
+    memcpy(&sum, &value, 4);
+    return sum;
+  }
+
   if (d->fmt_a == MLD_MODEL_FMT_INT8) {
     int32_t bias = (int32_t)load(img, group, 4);
     int32_t mult = (int32_t)load(img, group + 128, 4);
     int shift = (int)(load(img, group + 256, 4) & 63);
-    q = round_shift((__int128)((int64_t)(int32_t)acc + bias) * mult, shift) + d->zero_point;
+    int32_t sum = (int32_t)((uint32_t)acc + (uint32_t)bias);
+    q = round_shift((__int128)sum * mult, shift);
+
+    /* The residual takes the place of the zero point in the clamp */
+    q += has_res ? (int64_t)(int8_t)(res & 0xFF) : d->zero_point;
+    if (q > 127) q = 127;
+    if (q < -128) q = -128;
     if (d->relu && q < d->zero_point) q = d->zero_point;
     if (d->clip) {
       if (q < d->clip_lo) q = d->clip_lo;
       if (q > d->clip_hi) q = d->clip_hi;
     }
-    if (q > 127) q = 127;
-    if (q < -128) q = -128;
     return (uint32_t)q & 0xFF;
   } else {
     float bias = as_float(load(img, group, 4));
     float scale = as_float(load(img, group + 128, 4));
-    float y = mld_model_fma(as_float(acc), scale, bias);
-    if (d->relu && y < 0.0f) y = 0.0f;
+    float y = canon_nan(as_float(acc) * scale);
+    y = canon_nan(y + bias);
+    if (has_res) y = canon_nan(y + mld_model_decode(d->ofmt, res));
+    if (d->relu && (y < 0.0f || (y == 0.0f && signbit(y)))) y = 0.0f;
     return mld_model_encode(d->ofmt, y);
   }
 }
@@ -368,9 +561,10 @@ static void finish(image_t *img, const desc_t *d, int code, unsigned ring, unsig
 }
 
 /* Run one tile with its retries; returns the action taken last */
-static int run_tile(const int *base_cfg, const unsigned short *a, const unsigned short *b, unsigned int *c,
-                    unsigned int *fin, unsigned int *vrd, unsigned int *state, int pcols, unsigned *retries,
-                    unsigned *transient, unsigned *repairs, int *width_used) {
+static int run_tile(const int *base_cfg, const unsigned short *a, const unsigned char *skip,
+                    const unsigned char *k_absent, const unsigned short *b, unsigned int *c, unsigned int *fin,
+                    unsigned int *vrd, unsigned int *state, int pcols, unsigned *retries, unsigned *transient,
+                    unsigned *repairs, int *width_used) {
   int cfg[MLD_CFG_WORDS], attempt, action = MLD_MODEL_ACT_FATAL;
   unsigned int next[8];
 
@@ -385,7 +579,7 @@ static int run_tile(const int *base_cfg, const unsigned short *a, const unsigned
     *width_used = popcount64(before | state[3] | ((unsigned long long)state[4] << 32)) == 2
                       ? base_cfg[MLD_CFG_DCOLS] - 1
                       : base_cfg[MLD_CFG_DCOLS];
-    if (mld_model_tile(cfg, a, b, c, fin, NULL, vrd) < 0) return MLD_MODEL_ACT_FATAL;
+    if (mld_model_tile_masked(cfg, a, skip, k_absent, b, c, fin, NULL, vrd) < 0) return MLD_MODEL_ACT_FATAL;
     action = mld_model_recover(pcols, state, attempt, vrd, next);
     *transient += next[4];
     *repairs += (unsigned)popcount64(next[2] | ((unsigned long long)next[3] << 32));
@@ -395,25 +589,238 @@ static int run_tile(const int *base_cfg, const unsigned short *a, const unsigned
   return action;
 }
 
+/* Input pixel of a window tap, or -1 when the tap is padding */
+static long long tap_pixel(const desc_t *d, unsigned oy, unsigned ox, unsigned kh, unsigned kw) {
+  long long iy = (long long)oy * d->sh - d->pt + (long long)kh * d->dh;
+  long long ix = (long long)ox * d->sw - d->pl + (long long)kw * d->dw;
+  if (iy < 0 || ix < 0 || iy >= d->h || ix >= d->w) return -1;
+  return iy * d->w + ix;
+}
+
+/* Element address of a feature map in [ceil(C/32)][H][W][32] */
+static unsigned long long fmap_addr(const desc_t *d, unsigned long long pixel, unsigned channel) {
+  return d->a_addr + (((unsigned long long)(channel >> 5) * d->h * d->w + pixel) * 32 + (channel & 31)) *
+                         (unsigned)elem_bytes(d->fmt_a);
+}
+
+/* Status words of a finished job */
+typedef struct {
+  unsigned tiles, retries, dataexc, transient, repairs, kappa, nterm;
+} counts_t;
+
+static int close_job(image_t *img, const desc_t *d, int code, unsigned ring, const counts_t *n, unsigned int *state,
+                     unsigned m_tile, unsigned int *st) {
+  st[4] = n->tiles;
+  st[5] = n->retries;
+  st[6] = n->dataexc;
+  st[7] = 0;
+  finish(img, d, code, ring, 0, st, 1);
+  st[MLD_ST_KAPPA] = n->kappa;
+  st[MLD_ST_NTERM] = n->nterm;
+  st[MLD_ST_TRANSIENT] = n->transient;
+  st[MLD_ST_REPAIRS] = n->repairs;
+  st[MLD_ST_FATAL] = code == ERR_FATAL;
+  st[MLD_ST_FMAP_LO] = state[0];
+  st[MLD_ST_FMAP_HI] = state[1];
+  st[MLD_ST_MT] = m_tile;
+  return img->bad ? -1 : code;
+}
+
+/* Depthwise identity check of one lane and output row: 0 pass, 1 fail, 2 not evaluable */
+static int dw_row_check(const float *y, const float *x, const unsigned char *valid, const float *wgt, unsigned ow,
+                        unsigned taps) {
+  float left[4] = {0}, total, right = 0.0f, mag = 0.0f, sum[4], up[4];
+  unsigned ox, t, kappa = 2 * taps + 2 * ((ow + 3) / 4) + 10, nterm = taps * (2 * ow + 2) + ow + 8;
+  int read_nonfinite = 0;
+
+  for (ox = 0; ox < ow; ox++) left[ox & 3] = canon_nan(left[ox & 3] + y[ox]);
+  total = canon_nan(canon_nan(left[0] + left[1]) + canon_nan(left[2] + left[3]));
+  for (t = 0; t < taps; t++) {
+    float s, a;
+    memset(sum, 0, sizeof sum);
+    memset(up, 0, sizeof up);
+    for (ox = 0; ox < ow; ox++) {
+      float v = x[(size_t)ox * taps + t];
+      if (!valid[(size_t)ox * taps + t]) continue;
+      if (!isfinite(v)) read_nonfinite = 1;
+      sum[ox & 3] = canon_nan(sum[ox & 3] + v);
+      up[ox & 3] = mld_model_add_up(up[ox & 3], fabsf(v));
+    }
+    s = canon_nan(canon_nan(sum[0] + sum[1]) + canon_nan(sum[2] + sum[3]));
+    a = mld_model_add_up(mld_model_add_up(up[0], up[1]), mld_model_add_up(up[2], up[3]));
+    if (!isfinite(wgt[t])) read_nonfinite = 1;
+    right = mld_model_fma(wgt[t], s, right);
+    mag = mld_model_fma(fabsf(wgt[t]), a, mag);
+  }
+  if (read_nonfinite) return 2;
+  return mld_model_fp_check(total, right, mag, kappa, nterm, 0);
+}
+
+/* Depthwise convolution and pooling in the post-processor lanes */
+static int run_lanes(image_t *img, const desc_t *d, unsigned rows_per_tile, counts_t *n) {
+  unsigned taps = d->kh * d->kw, groups = blocks(d->c), oy0, g, oy, ox, lane, t;
+  unsigned long long m_total = win_pixels(d);
+  int fp = d->fmt_a != MLD_MODEL_FMT_INT8, eo = out_bytes(d->ofmt);
+  float *x = (float *)malloc(sizeof(float) * (size_t)d->ow * taps);
+  int32_t *xi = (int32_t *)malloc(sizeof(int32_t) * (size_t)d->ow * taps);
+  uint32_t *code = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)d->ow * taps);
+  unsigned char *valid = (unsigned char *)malloc((size_t)d->ow * taps);
+  float *y = (float *)malloc(sizeof(float) * d->ow);
+  uint32_t *out = (uint32_t *)malloc(sizeof(uint32_t) * d->ow);
+  float wgt[9];
+  int32_t wgt_int[9];
+
+  /* Tiles in planner order: row bands outer, channel groups inner */
+  for (oy0 = 0; oy0 < d->oh; oy0 += rows_per_tile) {
+    unsigned oy1 = oy0 + rows_per_tile < d->oh ? oy0 + rows_per_tile : d->oh;
+    for (g = 0; g < groups; g++) {
+      unsigned lanes = d->c - 32 * g < 32 ? d->c - 32 * g : 32;
+      int unevaluable = 0, failed = 0;
+      for (oy = oy0; oy < oy1; oy++)
+        for (lane = 0; lane < lanes; lane++) {
+          unsigned ch = 32 * g + lane;
+
+          /* Gather the taps of every pixel of the row */
+          for (ox = 0; ox < d->ow; ox++)
+            for (t = 0; t < taps; t++) {
+              long long pixel = tap_pixel(d, oy, ox, t / d->kw, t % d->kw);
+              size_t at_t = (size_t)ox * taps + t;
+              valid[at_t] = pixel >= 0;
+              code[at_t] = pixel >= 0 ? load(img, fmap_addr(d, (unsigned long long)pixel, ch), (unsigned)elem_bytes(d->fmt_a)) : 0;
+              x[at_t] = mld_model_decode(d->fmt_a, code[at_t]);
+              xi[at_t] = (int8_t)(code[at_t] & 0xFF);
+            }
+          if (d->opcode == OP_DW)
+            for (t = 0; t < taps; t++) {
+              uint32_t wc = load(img, d->b_addr + ((unsigned long long)(g * taps + t) * 32 + lane) * elem_bytes(d->fmt_b),
+                                 (unsigned)elem_bytes(d->fmt_b));
+              wgt[t] = mld_model_decode(d->fmt_b, wc);
+              wgt_int[t] = (int8_t)(wc & 0xFF);
+            }
+
+          for (ox = 0; ox < d->ow; ox++) {
+            const size_t base = (size_t)ox * taps;
+            if (d->opcode == OP_DW) {
+              /* Multiply-add chain over the valid taps */
+              uint32_t acc_int = 0;
+              float acc = 0.0f;
+              for (t = 0; t < taps; t++) {
+                if (!valid[base + t]) continue;
+                if (fp)
+                  acc = mld_model_fma(x[base + t], wgt[t], acc);
+                else
+                  acc_int += (uint32_t)(xi[base + t] * wgt_int[t]);
+              }
+              y[ox] = acc;
+              if (fp)
+                memcpy(&out[ox], &acc, 4);
+              else
+                out[ox] = acc_int;
+            } else if (d->opcode == OP_MAXPOOL) {
+              /* Largest valid tap, the earlier one on ties */
+              int best = -1, nan_seen = 0;
+              for (t = 0; t < taps; t++) {
+                if (!valid[base + t]) continue;
+                if (fp && isnan(x[base + t])) nan_seen = 1;
+                if (best < 0 || (fp ? x[base + t] > x[base + best] : xi[base + t] > xi[base + best])) best = (int)t;
+              }
+              if (nan_seen)
+                out[ox] = d->fmt_a == MLD_MODEL_FMT_BF16 ? 0x7FC0 : d->fmt_a == MLD_MODEL_FMT_E4M3 ? 0x7F : 0x7E;
+              else
+                out[ox] = best < 0 ? 0 : code[base + best];
+            } else {
+              /* Average of the valid taps */
+              unsigned count = 0;
+              int32_t sum_int = 0;
+              float sum = 0.0f;
+              for (t = 0; t < taps; t++) {
+                if (!valid[base + t]) continue;
+                count++;
+                sum_int += xi[base + t];
+                sum = canon_nan(sum + x[base + t]);
+              }
+              if (!count) {
+                out[ox] = 0;
+              } else if (fp) {
+                out[ox] = mld_model_encode(d->ofmt, canon_nan(sum * (1.0f / (float)count)));
+              } else {
+                int32_t quotient = sum_int >= 0 ? sum_int / (int32_t)count : -((-sum_int + (int32_t)count - 1) / (int32_t)count);
+                int32_t twice_rem = 2 * (sum_int - quotient * (int32_t)count);
+                if (twice_rem > (int32_t)count || (twice_rem == (int32_t)count && (quotient & 1))) quotient++;
+                out[ox] = (uint32_t)quotient & 0xFF;
+              }
+            }
+          }
+
+          /* Check the row identity before the epilogue */
+          if (d->opcode == OP_DW && fp && !d->chk_off) {
+            int result = dw_row_check(y, x, valid, wgt, d->ow, taps);
+            if (result == 2) unevaluable = 1;
+            if (result == 1) failed = 1;
+          }
+
+          /* Epilogue and store */
+          for (ox = 0; ox < d->ow; ox++) {
+            unsigned row = oy * d->ow + ox;
+            uint32_t value = out[ox];
+            if (d->opcode == OP_DW)
+              value = epilogue(d, img, ch, value, d->residual,
+                               d->residual ? residual_code(d, img, m_total, row, ch) : 0);
+            store(img, d->c_addr + ((unsigned long long)g * m_total * 32 + (unsigned long long)row * 32 + lane) * eo,
+                  (unsigned)eo, value);
+          }
+        }
+      n->tiles++;
+      if (unevaluable && !failed) n->dataexc++;
+      if (failed) {
+        free(x);
+        free(xi);
+        free(code);
+        free(valid);
+        free(y);
+        free(out);
+        return ERR_FATAL;
+      }
+    }
+  }
+  free(x);
+  free(xi);
+  free(code);
+  free(valid);
+  free(y);
+  free(out);
+  return ERR_NONE;
+}
+
 /* Job entry point */
 int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsigned char *mem,
                   unsigned long long mem_base, unsigned long long mem_size, const int *opt,
                   unsigned int *st) {
   desc_t d;
   image_t img = {mem, mem_base, mem_size, 0};
-  int rows = opt[MLD_JOB_ROWS], dcols = opt[MLD_JOB_DCOLS], pcols = dcols + 3, code, action;
+  int rows = opt[MLD_JOB_ROWS], dcols = opt[MLD_JOB_DCOLS], pcols = dcols + 3, code, action, conv;
   int ea, eb, eo, width_used;
-  unsigned ring = (unsigned)opt[MLD_JOB_RING_INDEX] & 0xFFFF, m_tile, m0, n0, i, k, j;
-  unsigned tiles = 0, retries = 0, dataexc = 0, transient = 0, repairs = 0, tile_id = 0;
+  unsigned ring = (unsigned)opt[MLD_JOB_RING_INDEX] & 0xFFFF, m_tile, tile_size, m0, n0, i, k, j;
+  unsigned m_total, n_total, k_total, tile_id = 0;
   unsigned int state[8] = {0}, vrd[MLD_VRD_WORDS];
   int cfg[MLD_CFG_WORDS] = {0};
+  counts_t n = {0, 0, 0, 0, 0, 0, 0};
   unsigned short *a, *b;
+  unsigned char *skip, *k_absent = NULL;
   unsigned int *c, *fin;
-  unsigned kappa = 0, nterm = 0;
 
   memset(st, 0, sizeof(unsigned int) * MLD_ST_WORDS);
   parse(desc, &d);
-  m_tile = opt[MLD_JOB_MT] > 0 ? (unsigned)opt[MLD_JOB_MT] : default_m_tile(&d, opt[MLD_JOB_SPM_KIB]);
+  conv = d.opcode == OP_CONV;
+
+  /* The option word gives M_t for GEMM and output rows per tile for window jobs */
+  if (is_window(&d)) {
+    tile_size = opt[MLD_JOB_MT] > 0 ? (unsigned)opt[MLD_JOB_MT] : win_tile_rows(&d, opt[MLD_JOB_SPM_KIB]);
+    m_tile = tile_size * (d.ow ? d.ow : 1);
+  } else {
+    tile_size = opt[MLD_JOB_MT] > 0 ? (unsigned)opt[MLD_JOB_MT] : default_m_tile(&d, opt[MLD_JOB_SPM_KIB]);
+    m_tile = tile_size;
+  }
   state[0] = (unsigned)opt[MLD_JOB_FMAP_LO];
   state[1] = (unsigned)opt[MLD_JOB_FMAP_HI];
 
@@ -422,7 +829,7 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
     finish(&img, &d, ERR_CRC, ring, desc_addr, st, 0);
     return ERR_CRC;
   }
-  code = validate_parsed(&d, opt[MLD_JOB_SPM_KIB], dcols, m_tile);
+  code = validate_any(&d, opt[MLD_JOB_SPM_KIB], dcols, tile_size);
   if (code) {
     int writable = !(d.s_addr & 31) && inside(&d, d.s_addr, 32);
     finish(&img, &d, code, ring, desc_addr, st, writable);
@@ -430,63 +837,90 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
     return img.bad ? -1 : code;
   }
 
+  /* Lane operations leave the array alone */
+  if (is_window(&d) && !conv) {
+    code = run_lanes(&img, &d, tile_size, &n);
+    return close_job(&img, &d, code, ring, &n, state, m_tile, st);
+  }
+
+  m_total = conv ? (unsigned)win_pixels(&d) : d.m;
+  n_total = conv ? d.co : d.n;
+  k_total = conv ? win_k(&d) : d.k;
+  if (m_tile > MLD_MODEL_MAX_MT) m_tile = MLD_MODEL_MAX_MT;
   ea = elem_bytes(d.fmt_a);
   eb = elem_bytes(d.fmt_b);
   eo = out_bytes(d.ofmt);
-  a = (unsigned short *)malloc(sizeof(unsigned short) * (size_t)m_tile * d.k);
-  b = (unsigned short *)malloc(sizeof(unsigned short) * (size_t)d.k * dcols);
+  a = (unsigned short *)malloc(sizeof(unsigned short) * (size_t)m_tile * k_total);
+  skip = (unsigned char *)calloc((size_t)m_tile * k_total, 1);
+  b = (unsigned short *)malloc(sizeof(unsigned short) * (size_t)k_total * dcols);
   c = (unsigned int *)malloc(sizeof(unsigned int) * (size_t)m_tile * dcols);
   fin = (unsigned int *)malloc(sizeof(unsigned int) * (size_t)(m_tile + MLD_MODEL_MAX_CHECK_ROWS) * pcols);
+
+  /* Input channels past C are absent from every sum */
+  if (conv && d.c % 32) {
+    k_absent = (unsigned char *)calloc(k_total, 1);
+    for (k = 0; k < k_total; k++) k_absent[k] = ((k >> 5) % blocks(d.c)) * 32 + (k & 31) >= d.c;
+  }
 
   cfg[MLD_CFG_ROWS] = rows;
   cfg[MLD_CFG_DCOLS] = dcols;
   cfg[MLD_CFG_FMTA] = d.fmt_a;
   cfg[MLD_CFG_FMTB] = d.fmt_b;
-  cfg[MLD_CFG_K] = (int)d.k;
+  cfg[MLD_CFG_K] = (int)k_total;
   cfg[MLD_CFG_CHKEN] = !d.chk_off;
   cfg[MLD_CFG_NRULE] = opt[MLD_JOB_NRULE];
   code = ERR_NONE;
 
   /* Tiles in planner order: M-tiles outer, N-stripes inner */
-  for (m0 = 0; m0 < d.m && code == ERR_NONE; m0 += m_tile) {
-    unsigned mt = d.m - m0 < m_tile ? d.m - m0 : m_tile;
-    for (n0 = 0; n0 < d.n && code == ERR_NONE;) {
+  for (m0 = 0; m0 < m_total && code == ERR_NONE; m0 += m_tile) {
+    unsigned mt = m_total - m0 < m_tile ? m_total - m0 : m_tile;
+    for (n0 = 0; n0 < n_total && code == ERR_NONE;) {
       int stripe = popcount64(state[0] | ((unsigned long long)state[1] << 32)) == 2 ? dcols - 1 : dcols;
-      unsigned w = d.n - n0 < (unsigned)stripe ? d.n - n0 : (unsigned)stripe, done = 0;
+      unsigned w = n_total - n0 < (unsigned)stripe ? n_total - n0 : (unsigned)stripe, done = 0;
 
-      /* Gather the tile's operands */
+      /* Gather the tile's operands; convolution rows come from the input windows */
       for (i = 0; i < mt; i++)
-        for (k = 0; k < d.k; k++)
-          a[(size_t)i * d.k + k] = (unsigned short)load(
-              &img, d.a_addr + ((unsigned long long)(k >> 5) * d.m * 32 + (m0 + i) * 32 + (k & 31)) * ea,
-              (unsigned)ea);
-      for (k = 0; k < d.k; k++)
+        for (k = 0; k < k_total; k++) {
+          size_t at_k = (size_t)i * k_total + k;
+          if (conv) {
+            unsigned m = m0 + i, tap = (k >> 5) / blocks(d.c), ch = ((k >> 5) % blocks(d.c)) * 32 + (k & 31);
+            long long pixel = tap_pixel(&d, m / d.ow, m % d.ow, tap / d.kw, tap % d.kw);
+            skip[at_k] = pixel < 0 || ch >= d.c;
+            a[at_k] = skip[at_k] ? 0 : (unsigned short)load(&img, fmap_addr(&d, (unsigned long long)pixel, ch), (unsigned)ea);
+          } else {
+            a[at_k] = (unsigned short)load(
+                &img, d.a_addr + ((unsigned long long)(k >> 5) * d.m * 32 + (m0 + i) * 32 + (k & 31)) * ea, (unsigned)ea);
+          }
+        }
+      for (k = 0; k < k_total; k++)
         for (j = 0; j < w; j++)
           b[(size_t)k * w + j] = (unsigned short)load(
-              &img, d.b_addr + ((unsigned long long)((n0 + j) >> 5) * d.k * 32 + k * 32 + ((n0 + j) & 31)) * eb,
+              &img, d.b_addr + ((unsigned long long)((n0 + j) >> 5) * k_total * 32 + k * 32 + ((n0 + j) & 31)) * eb,
               (unsigned)eb);
 
       cfg[MLD_CFG_MT] = (int)mt;
       cfg[MLD_CFG_W] = (int)w;
-      action = run_tile(cfg, a, b, c, fin, vrd, state, pcols, &retries, &transient, &repairs, &width_used);
+      action = run_tile(cfg, a, conv ? skip : NULL, k_absent, b, c, fin, vrd, state, pcols, &n.retries, &n.transient,
+                        &n.repairs, &width_used);
       if (action == MLD_MODEL_ACT_FATAL) {
         code = ERR_FATAL;
         break;
       }
       done = (unsigned)width_used < w ? (unsigned)width_used : w;
-      tiles++;
-      if (vrd[MLD_VRD_CLASS] == MLD_MODEL_VC_DATAEXC) dataexc++;
+      n.tiles++;
+      if (vrd[MLD_VRD_CLASS] == MLD_MODEL_VC_DATAEXC) n.dataexc++;
       if (!d.chk_off && d.fmt_a != MLD_MODEL_FMT_INT8) {
-        kappa = vrd[MLD_VRD_KAPPA];
-        nterm = vrd[MLD_VRD_NTERM];
+        n.kappa = vrd[MLD_VRD_KAPPA];
+        n.nterm = vrd[MLD_VRD_NTERM];
       }
 
       /* Store the released columns */
       for (i = 0; i < mt; i++)
         for (j = 0; j < done; j++) {
           unsigned col = n0 + j;
-          store(&img, d.c_addr + ((unsigned long long)(col >> 5) * d.m * 32 + (m0 + i) * 32 + (col & 31)) * eo,
-                (unsigned)eo, epilogue(&d, &img, col, c[(size_t)i * w + j]));
+          uint32_t res = d.residual ? residual_code(&d, &img, m_total, m0 + i, col) : 0;
+          store(&img, d.c_addr + ((unsigned long long)(col >> 5) * m_total * 32 + (m0 + i) * 32 + (col & 31)) * eo,
+                (unsigned)eo, epilogue(&d, &img, col, c[(size_t)i * w + j], d.residual, res));
         }
 
       /* Checksum dump */
@@ -532,37 +966,29 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
         unsigned col = n0 + done;
         memcpy(one, cfg, sizeof one);
         one[MLD_CFG_W] = 1;
-        for (k = 0; k < d.k; k++) b[k] = b[(size_t)k * w + done];
-        action = run_tile(one, a, b, c, fin, vrd, state, pcols, &retries, &transient, &repairs, &width_used);
+        for (k = 0; k < k_total; k++) b[k] = b[(size_t)k * w + done];
+        action = run_tile(one, a, conv ? skip : NULL, k_absent, b, c, fin, vrd, state, pcols, &n.retries,
+                          &n.transient, &n.repairs, &width_used);
         if (action == MLD_MODEL_ACT_FATAL) {
           code = ERR_FATAL;
           break;
         }
-        for (i = 0; i < mt; i++)
-          store(&img, d.c_addr + ((unsigned long long)(col >> 5) * d.m * 32 + (m0 + i) * 32 + (col & 31)) * eo,
-                (unsigned)eo, epilogue(&d, &img, col, c[i]));
+        for (i = 0; i < mt; i++) {
+          uint32_t res = d.residual ? residual_code(&d, &img, m_total, m0 + i, col) : 0;
+          store(&img, d.c_addr + ((unsigned long long)(col >> 5) * m_total * 32 + (m0 + i) * 32 + (col & 31)) * eo,
+                (unsigned)eo, epilogue(&d, &img, col, c[i], d.residual, res));
+        }
         done++;
       }
       n0 += done;
     }
   }
 
-  st[4] = tiles;
-  st[5] = retries;
-  st[6] = dataexc;
-  st[7] = 0;
-  finish(&img, &d, code, ring, 0, st, 1);
-  st[MLD_ST_KAPPA] = kappa;
-  st[MLD_ST_NTERM] = nterm;
-  st[MLD_ST_TRANSIENT] = transient;
-  st[MLD_ST_REPAIRS] = repairs;
-  st[MLD_ST_FATAL] = code == ERR_FATAL;
-  st[MLD_ST_FMAP_LO] = state[0];
-  st[MLD_ST_FMAP_HI] = state[1];
-  st[MLD_ST_MT] = m_tile;
   free(a);
+  free(skip);
   free(b);
   free(c);
   free(fin);
-  return img.bad ? -1 : code;
+  free(k_absent);
+  return close_job(&img, &d, code, ring, &n, state, m_tile, st);
 }

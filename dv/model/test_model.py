@@ -11,6 +11,7 @@ import numpy as np
 import softfloatpy as sf
 
 from mld_model_py import *  # noqa: F401,F403
+from test_window import window_tests
 
 FAILURES = []
 
@@ -439,10 +440,10 @@ def test_validate(model):
     base = 0x4000
     good = {0: 0x01 | (OFMT_INT32 << 12), 1: 8 | (8 << 16), 2: 8, 4: base, 6: base + 0x400, 8: base + 0x800,
             12: base + 0xC00, 16: base, 18: base + 0x1000}
-    cases = [({}, 0x00), ({0: 0x02 | (OFMT_INT32 << 12)}, 0x02), ({0: 0x01 | (1 << 8) | (4 << 12)}, 0x03),
+    cases = [({}, 0x00), ({0: 0x06 | (OFMT_INT32 << 12)}, 0x02), ({0: 0x01 | (1 << 8) | (4 << 12)}, 0x03),
              ({0: 0x01 | (OFMT_INT32 << 12) | (1 << 21)}, 0x04), ({1: 8}, 0x05), ({2: 5000}, 0x06),
              ({4: base + 8}, 0x07), ({18: base + 0x900}, 0x08), ({25: 1}, 0x09), ({0: 0x01 | (6 << 12)}, 0x03),
-             ({0: 0x03 | (1 << 31)}, 0x02)]
+             ({0: 0x07 | (1 << 31)}, 0x02)]
     for change, expected in cases:
         fields = dict(good)
         fields.update(change)
@@ -496,6 +497,7 @@ def main():
                  test_fault_free, test_subnormal_rule, test_faults, test_jobs, test_map, test_validate):
         args = (model, rng) if test.__code__.co_argcount == 2 else (model,)
         test(*args)
+    window_tests(model, rng, check)
     if FAILURES:
         print("%d checks failed" % len(FAILURES))
         print("TEST FAILED")
