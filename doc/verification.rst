@@ -77,14 +77,15 @@ The units follow them.
    * - INT8 requantization
      - ``q = rne((acc + bias) * multiplier / 2^shift) + zero point``, then ReLU at the zero point, clip, and saturation to INT8
    * - FP output
-     - ``fmaf(acc, scale, bias)``, ReLU, then round to nearest even with saturation of finite values (E4M3 also saturates infinity)
+     - ``acc * scale`` and ``+ bias`` in FP32, each rounded to nearest even as in doc/vpu.rst, the residual add when flagged, ReLU, then round to nearest even with saturation of finite values (E4M3 also saturates infinity)
    * - witness without an evaluable check
      - counted as transient
    * - narrowed retry
      - the stripe's last column is computed afterwards by a one-column tile
 
-The INT8 and FP epilogue follow the architecture as read, because the
-post-processor page is not written yet. They will be aligned with it.
+The INT8 and FP epilogue follow doc/vpu.rst. The model formerly used one
+fused multiply-add for the FP scale and bias, which doc/vpu.rst does not
+allow.
 
 The K limit is applied as the formula of the command unit guide. For BF16
 at 512 KiB this allows K up to 1280, because ``ceil(1296/32) * 32 * 2`` is
@@ -180,5 +181,134 @@ Not covered yet
 * A forced fault can hit only bits 5 and 20 of a physical column, because a force needs a constant select.
 * The model has no accumulator ECC, element counters, post-processor lane check or store beat counts, so those verdict inputs come only from the RTL tests.
 * Bus errors, poison and the watchdog are outside the model. The testbench sets those status codes itself.
-* Depthwise convolution, pooling and the residual add are not modelled. The depthwise check rule (a pixel of ones through every lane, compared with the filter tap sum formed outside the lane) is to be tested once the unit exists.
+* The model has no fault injection in the post-processor lanes, so a forced lane fault is judged at the top level by the job's error and the bytes stored, not against a model prediction. The ones-pixel check is not modelled, because it cannot fail without a fault.
 * The stuck-at campaign (fault_campaign.rst) covers one narrow PE only. The wide PE, the load pipelines, the broadcast tree and the other units have no stuck-at figures.
+
+Window operations
+-----------------
+
+The model runs convolution, depthwise convolution, pooling and the residual
+add inside ``mld_model_job``, so the top-level scoreboard checks a window job
+exactly like a GEMM job. A convolution builds the im2col rows of each M-tile
+and runs them through ``mld_model_tile_masked``, which takes a mask of the
+padded taps and a mask of the reduction indices whose input channel is ``C``
+or above. A masked element gives no term in any data row, check row or
+weight sum, so the check rows, the verdict and the dump follow the GEMM rules
+unchanged. Depthwise convolution and pooling are computed per lane in the
+post-processor, with the depthwise identity check of doc/conv.rst on every
+lane and output row.
+
+Readings of the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+doc/conv.rst leaves these points open. The model and the tests use the
+reading given here, and a design that differs fails the test that covers
+the point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Reading
+   * - order of the validator rules
+     - CRC, OPCODE, FORMAT, FLAGS, then ZERO, KERNEL, STRIDE, DILATION, PADDING, LIMIT and FOOTPRINT as in the table of doc/conv.rst, then ALIGN, WINDOW and RESERVED. The first failing rule gives the code
+   * - fields that must be zero
+     - words 1 and 2, ``CO`` for depthwise convolution and pooling, word 24 bits 31:24, word 27 bits 31:8, words 28 to 30, and the B address of pooling give RESERVED. A GEMM accepts the residual flag and its address and must have words 22 to 25 zero
+   * - flags
+     - the dump flag with depthwise convolution gives FLAGS, as it does with pooling
+   * - convolution K limit
+     - ``K * esize`` against the byte limit of doc/cmd.rst, 2592 bytes at 512 KiB and 256 bytes at 64 KiB
+   * - FOOTPRINT
+     - the job fails when the parameters, two B buffers, two input bands and two staging buffers for tiles of one output row exceed half the scratchpad. A band holds ``(R-1)*SH + (KH-1)*DH + 1`` input rows (at most ``H``) of every channel group. B is one 32-column block of all K for a convolution, ``KH*KW*32`` elements for depthwise convolution and nothing for pooling. A staging buffer is ``2*R*OW*32*obytes``, twice that with the residual flag, plus 4096 with the dump flag
+   * - tile height of a GEMM with the residual flag
+     - the region plan of doc/cmd.rst with the staging buffers doubled for the residual image
+   * - output rows per tile ``R``
+     - not specified. The model takes the most rows with ``R * OW`` at most 256 that fit the plan above. The testbench accepts any tile count that tiles of whole output rows allow, from ``ceil(OH / floor(256/OW))`` to ``OH`` bands, and uses it in the status record check
+   * - window tiles
+     - ``DCOLS`` lanes of one channel group per tile, in the order row band, channel group, lane block
+   * - INT8 residual add
+     - the residual replaces the zero point in step 4 (``clamp(q + r, -128, 127)``), and ReLU still clamps at the zero point
+   * - depthwise check
+     - ``S`` and ``A`` are interleaved sums over the output row by ``ox mod 4``, ``G`` is the lane's multiply-add chain of ``|w| * A`` with round to nearest even. A check fails as not evaluable when a valid input or weight of the row is a NaN or an infinity. A failing check ends the job with FATAL, because no recovery is specified for window tiles
+   * - error address of codes 0x0B to 0x0F
+     - the descriptor address, as for the other validator codes
+   * - infinite weight against padding
+     - the weight check row multiplies every weight as loaded (doc/numerics.rst), so each tile of the stripe is a data exception. The outputs stay finite and must be exact
+
+Cross-checks
+~~~~~~~~~~~~
+
+``test_window.py`` runs in ``model_py`` and compares the model with direct
+loops in NumPy, using ml_dtypes for the formats. The convolution loop keeps
+the engine's order (passes of ``ROWS`` reduction indices, one FP32 rounding
+per term and per pass add), so the comparison is bit for bit. Products of
+two narrow operands are exact in FP32, so the NumPy FP32 add after the
+product rounds exactly as one fused multiply-add does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Cases
+   * - convolution, raw output
+     - INT8, BF16, E4M3 and E5M2 with 3x3, 3x3 stride 2, 3x3 dilation 2, 1x1, 5x5 with asymmetric padding and 5x5 stride 2 by 1, input channels not a multiple of 32 with NaN codes in the padding channels of the input and the weights
+   * - depthwise convolution, raw output
+     - the four formats, 3x3 with padding on 37 channels and 3x2 with strides and dilation on 5 channels
+   * - pooling
+     - max 2x2 stride 2 and average over the depthwise windows in the four formats, max with signed zeros, ties and NaN, INT8 average with ties to even
+   * - residual add
+     - depthwise convolution with raw FP32 and raw INT32 output
+   * - validator
+     - every window code, FORMAT and FLAGS for pooling, RESERVED fields, ALIGN and WINDOW of the residual, and the convolution K limit of both builds
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+The tests are in ``dv/top/mld_top_conv.svh``. Every job runs against the
+model with random READY, gaps, reordering and read latency jitter as in the
+GEMM tests. The scoreboard finds C of a window job through the dump address
+word, which the tests set to the C address while the dump flag is clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Jobs
+   * - ``top_conv_small``
+     - reduced
+     - 1x1 convolutions (INT8 to INT8, BF16 to BF16), 3x1 with dilation 2 (E4M3), 2x2 stride 2 (E5M2 to FP32) and 1x3 with stride and dilation 2 and asymmetric padding (INT8 to INT32), sizes 30, 34 and 38
+   * - ``top_conv_inf_pad``
+     - reduced
+     - BF16 3x1 convolution with dilation 4 on a 4-row input with 4 rows of padding, +inf weights on tap 0 and -inf on tap 2, which meet only padding. Every output must be finite and exact
+   * - ``top_conv_full_int8``, ``top_conv_full_bf16``, ``top_conv_full_fp8``
+     - full
+     - 3x3 stride 1 and 2, 3x3 dilation 2 and 5x5 with asymmetric padding, sizes 30, 34 and 38, each format in at least two of the geometries
+   * - ``top_dw``
+     - reduced
+     - depthwise 3x3 in the four formats, requantized, FP and raw output, stride 1 and 2
+   * - ``top_pool``
+     - reduced
+     - max and average pooling, 2x2 stride 2 and 3x3 stride 1 with padding, in the four formats
+   * - ``top_desc_window``
+     - reduced
+     - ZERO, KERNEL, STRIDE, DILATION, PADDING, LIMIT, FOOTPRINT and WINDOW (residual region), each followed by a pooling job that runs
+   * - ``top_residual``
+     - reduced
+     - four queued jobs with the residual flag and raw FP32 output (two GEMMs, two depthwise convolutions), so the loads of later jobs overlap the residual reads
+   * - ``top_residual_fault``
+     - reduced, window stream force
+     - the same jobs with bit 20 of lane 3 flipped on the last transfer of every window tile. The first depthwise job must fail, and no job may store a byte that is neither its old value nor the model's
+   * - ``top_dw_lane_fault``, ``top_pool_lane_fault``
+     - reduced, window stream force
+     - bit 20 of lane 5 held at one for a whole depthwise (BF16) or max pooling (E4M3) job. The job must fail and store no byte of a faulty tile
+
+doc/vpu.rst names no lane output that a testbench could force, so the lane
+faults are forced on the window stream ``feed_win_data`` of doc/units.rst.
+The force is built only into the testbench variant
+``build/top/small_win`` (define ``MLD_TB_WIN_FAULT``), because it names the
+stream inside ``mld_top``. A stuck input bit of one lane reaches the check
+lane as well, so for pooling, which has no check pixels, it cannot give a
+lane mismatch. No document names where the job's error reports the faulty
+lane, so the tests print the status record and ``ERR_ADDR`` and do not check
+a lane number.

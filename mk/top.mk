@@ -111,3 +111,26 @@ TESTS += top_perf_256
 .PHONY: test-top_perf_256
 test-top_perf_256:
 	@scripts/run_test.sh top_perf_256 $(call top_run,FULL,perf_256,21)
+
+# Window operations: convolution, depthwise convolution, pooling and the residual add
+TOP_SMALL_WIN := $(TOP_DIR)/small_win/Vmld_top_tb
+
+# The window stream force needs the window datapath in the design
+$(TOP_SMALL_WIN): $(TOP_TB_DEPS)
+	@mkdir -p $(TOP_DIR)
+	$(call top_build,small_win,-GROWS=8 -GDCOLS=8 -GSPM_KIB=64 -GAW=40 +define+MLD_TB_WIN_FAULT)
+
+TOP_WIN_SMALL := conv_small conv_inf_pad dw pool desc_window residual
+TOP_WIN_FULL  := conv_full_int8 conv_full_bf16 conv_full_fp8
+TOP_WIN_FORCE := residual_fault dw_lane_fault pool_lane_fault
+
+define top_win_test
+TESTS += top_$(1)
+.PHONY: test-top_$(1)
+test-top_$(1):
+	@scripts/run_test.sh top_$(1) $$(call top_run,$(2),$(1),$(3))
+endef
+
+$(foreach t,$(TOP_WIN_SMALL),$(eval $(call top_win_test,$(t),SMALL,31)))
+$(foreach t,$(TOP_WIN_FULL),$(eval $(call top_win_test,$(t),FULL,32)))
+$(foreach t,$(TOP_WIN_FORCE),$(eval $(call top_win_test,$(t),SMALL_WIN,33)))

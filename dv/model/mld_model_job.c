@@ -657,8 +657,8 @@ static int dw_row_check(const float *y, const float *x, const unsigned char *val
 }
 
 /* Depthwise convolution and pooling in the post-processor lanes */
-static int run_lanes(image_t *img, const desc_t *d, unsigned rows_per_tile, counts_t *n) {
-  unsigned taps = d->kh * d->kw, groups = blocks(d->c), oy0, g, oy, ox, lane, t;
+static int run_lanes(image_t *img, const desc_t *d, unsigned rows_per_tile, unsigned dcols, counts_t *n) {
+  unsigned taps = d->kh * d->kw, groups = blocks(d->c), oy0, g, first, oy, ox, lane, t;
   unsigned long long m_total = win_pixels(d);
   int fp = d->fmt_a != MLD_MODEL_FMT_INT8, eo = out_bytes(d->ofmt);
   float *x = (float *)malloc(sizeof(float) * (size_t)d->ow * taps);
@@ -670,14 +670,16 @@ static int run_lanes(image_t *img, const desc_t *d, unsigned rows_per_tile, coun
   float wgt[9];
   int32_t wgt_int[9];
 
-  /* Tiles in planner order: row bands outer, channel groups inner */
+  /* Tiles in planner order: row bands outer, then channel groups, DCOLS lanes per tile */
   for (oy0 = 0; oy0 < d->oh; oy0 += rows_per_tile) {
     unsigned oy1 = oy0 + rows_per_tile < d->oh ? oy0 + rows_per_tile : d->oh;
-    for (g = 0; g < groups; g++) {
+    for (g = 0; g < groups; g++)
+    for (first = 0; first < 32 && 32 * g + first < d->c; first += dcols) {
       unsigned lanes = d->c - 32 * g < 32 ? d->c - 32 * g : 32;
       int unevaluable = 0, failed = 0;
+      if (lanes > first + dcols) lanes = first + dcols;
       for (oy = oy0; oy < oy1; oy++)
-        for (lane = 0; lane < lanes; lane++) {
+        for (lane = first; lane < lanes; lane++) {
           unsigned ch = 32 * g + lane;
 
           /* Gather the taps of every pixel of the row */
@@ -839,7 +841,7 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
 
   /* Lane operations leave the array alone */
   if (is_window(&d) && !conv) {
-    code = run_lanes(&img, &d, tile_size, &n);
+    code = run_lanes(&img, &d, tile_size, (unsigned)dcols, &n);
     return close_job(&img, &d, code, ring, &n, state, m_tile, st);
   }
 

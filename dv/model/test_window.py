@@ -353,6 +353,24 @@ def test_residual(model, rng, check):
         compare(check, "depthwise with residual, %s" % NAMES[fmt], got, expected)
 
 
+def test_dw_exception(model, rng, check):
+    print("[window] depthwise identity check: a NaN input gives a data exception, not a fault")
+    geo = Geometry(8, 8, 16, 3, 3, pads=(1, 1, 1, 1))
+    image = Image()
+    codes, x = random_codes(rng, FMT_BF16, (geo.c, geo.h, geo.w))
+    codes[11, 0, 0] = 0x7FC0
+    in_addr = store_fmap(image, FMT_BF16, geo, codes)
+    w_codes, _ = random_codes(rng, FMT_BF16, (geo.c, 9))
+    w_addr = image.alloc(9 * 32 * 2)
+    for ch in range(geo.c):
+        for t in range(9):
+            image.put(w_addr + (t * 32 + ch) * 2, w_codes[ch, t], 2)
+    fields, _ = window_job(image, OP_DW, FMT_BF16, OFMT_FP32, geo, w_addr, in_addr)
+    code, st = model.job(descriptor(fields), BASE, image.data, BASE, rows=ROWS, dcols=DCOLS, spm_kib=64, m_tile=2)
+    print("    NaN in channel 11: code %#x, %d tiles, %d data exceptions" % (code, st[4], st[6]))
+    check(code == 0 and st[4] == 8 and st[6] == 1, "one data exception for the tile that reads the NaN")
+
+
 def test_window_validate(model, check):
     print("[window] validator codes of the window rules")
     base = 0x10000
@@ -412,4 +430,5 @@ def window_tests(model, rng, check):
     test_dw_pool(model, rng, check)
     test_pool_special(model, check)
     test_residual(model, rng, check)
+    test_dw_exception(model, rng, check)
     test_window_validate(model, check)

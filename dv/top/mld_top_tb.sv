@@ -264,6 +264,46 @@ module mld_top_tb;
     end
   end
 
+`ifdef MLD_TB_WIN_FAULT
+  // Force one bit of one lane of the window stream
+  //
+  // Mode 1 holds bit 20 of the lane at one, mode 2 flips it on every transfer that ends a tile. The
+  // lane width is MLD_WOP_W of mld_defs.vh.
+  localparam int WinOpWidth = 37;
+  localparam int WinFaultBit = 20;
+
+  initial mld_top_tb_pkg::win_force_built = 1;
+
+  for (genvar l = 0; l < DCOLS; l++) begin : g_win_fault
+    localparam int Index = WinOpWidth * l + WinFaultBit;
+    logic forced = 1'b0;
+    logic value;
+
+    always @(negedge clk) begin
+      if (mld_top_tb_pkg::win_fault_mode == 1 && mld_top_tb_pkg::win_fault_lane == l) begin
+        if (!forced) begin
+          force dut.feed_win_data[Index] = 1'b1;
+          forced = 1'b1;
+        end
+        if (dut.feed_win_valid === 1'b1 && dut.vpu_win_ready === 1'b1) mld_top_tb_pkg::win_fault_hits++;
+      end else if (mld_top_tb_pkg::win_fault_mode == 2 && mld_top_tb_pkg::win_fault_lane == l &&
+                   dut.feed_win_valid === 1'b1 && dut.feed_win_tlast === 1'b1) begin
+        value = ~dut.feed_win_data[Index];
+        force dut.feed_win_data[Index] = value;
+        forced = 1'b1;
+        @(posedge clk);
+        if (dut.vpu_win_ready === 1'b1) mld_top_tb_pkg::win_fault_hits++;
+        #1;
+        release dut.feed_win_data[Index];
+        forced = 1'b0;
+      end else if (forced) begin
+        release dut.feed_win_data[Index];
+        forced = 1'b0;
+      end
+    end
+  end
+`endif
+
   // Run the test named on the command line
   initial begin
     mld_top_tests env;

@@ -7,7 +7,10 @@ package mld_top_tb_pkg;
   localparam longint STATUS_BASE = 64'h1_0000;
   localparam longint HEAP_BASE = 64'h4_0000;
 
+  typedef class mld_top_conv;
+
   `include "mld_top_env.svh"
   `include "mld_top_tests.svh"
+  `include "mld_top_conv.svh"
 
 endpackage

@@ -734,6 +734,18 @@ class mld_top_tests extends mld_top_env;
       "ring": test_ring();
       "perf_256": test_perf_256();
       "repair": test_repair();
+      "conv_small": mld_top_conv::run(this, name);
+      "conv_inf_pad": mld_top_conv::run(this, name);
+      "conv_full_int8": mld_top_conv::run(this, name);
+      "conv_full_bf16": mld_top_conv::run(this, name);
+      "conv_full_fp8": mld_top_conv::run(this, name);
+      "dw": mld_top_conv::run(this, name);
+      "pool": mld_top_conv::run(this, name);
+      "desc_window": mld_top_conv::run(this, name);
+      "residual": mld_top_conv::run(this, name);
+      "residual_fault": mld_top_conv::run(this, name);
+      "dw_lane_fault": mld_top_conv::run(this, name);
+      "pool_lane_fault": mld_top_conv::run(this, name);
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $fatal(1, "unknown test");
