@@ -353,6 +353,108 @@ def test_residual(model, rng, check):
         compare(check, "depthwise with residual, %s" % NAMES[fmt], got, expected)
 
 
+def put_params(image, rng, channels, fp):
+    """Parameter block; returns bias, multiplier or scale, and shift per channel"""
+    addr = image.alloc(blocks(channels) * 384)
+    if fp:
+        bias = (rng.integers(-1000, 1000, channels) / 256.0).astype(np.float32)
+        scale = (rng.integers(24, 1024, channels) / 4096.0).astype(np.float32)
+        shift = np.zeros(channels, dtype=np.int64)
+    else:
+        bias = rng.integers(-2000, 2000, channels)
+        scale = rng.integers(1 << 29, 1 << 30, channels)
+        shift = rng.integers(30, 38, channels)
+    for ch in range(channels):
+        at = addr + (ch >> 5) * 384 + (ch & 31) * 4
+        image.put(at, int(f32_bits(bias[ch])) if fp else int(bias[ch]) & 0xFFFFFFFF, 4)
+        image.put(at + 128, int(f32_bits(scale[ch])) if fp else int(scale[ch]), 4)
+        image.put(at + 256, int(shift[ch]), 4)
+    return addr, bias, scale, shift
+
+
+def requantize(acc, bias, mult, shift, residual, relu_zero=None, clip=None):
+    """INT8 requantization with the residual in place of the zero point"""
+    s = ((int(acc) + int(bias) + (1 << 31)) & 0xFFFFFFFF) - (1 << 31)
+    q = round(Fraction(s * int(mult), 1 << int(shift)))
+    y = max(-128, min(127, q + residual))
+    if relu_zero is not None:
+        y = max(y, relu_zero)
+    if clip is not None:
+        y = max(clip[0], min(clip[1], y))
+    return y & 0xFF
+
+
+def test_epilogue(model, rng, check):
+    print("[window] epilogue with residual: INT8 depthwise requantized, E4M3 and BF16 convolution with ReLU")
+    geo = Geometry(7, 9, 12, 3, 3, pads=(1, 1, 1, 1))
+    pixels = geo.oh * geo.ow
+    image = Image()
+    codes, x = random_codes(rng, FMT_INT8, (geo.c, geo.h, geo.w))
+    in_addr = store_fmap(image, FMT_INT8, geo, codes)
+    w_codes, w = random_codes(rng, FMT_INT8, (geo.c, 9))
+    w_addr = image.alloc(9 * 32)
+    for ch in range(geo.c):
+        for t in range(9):
+            image.put(w_addr + t * 32 + ch, w_codes[ch, t], 1)
+    p_addr, bias, mult, shift = put_params(image, rng, geo.c, False)
+    res = rng.integers(-128, 128, (geo.c, pixels))
+    res_addr = image.alloc(pixels * 32)
+    for ch in range(geo.c):
+        for m in range(pixels):
+            image.put(res_addr + m * 32 + ch, int(res[ch, m]) & 0xFF, 1)
+    fields, out_addr = window_job(image, OP_DW, FMT_INT8, OFMT_INT8, geo, w_addr, in_addr, residual=res_addr)
+    fields[0] |= (1 << 20) | (1 << 21)
+    fields[10] = p_addr
+    fields[20] = (5 & 0xFF) | ((-90 & 0xFF) << 8) | (100 << 16)
+    code, _ = model.job(descriptor(fields), BASE, image.data, BASE, rows=ROWS, dcols=DCOLS, spm_kib=64)
+    raw = dw_reference(geo, FMT_INT8, x, w).astype(np.int64)
+    expected = np.zeros_like(raw, dtype=np.uint32)
+    for (ch, m), acc in np.ndenumerate(raw):
+        acc = acc - (1 << 32) if acc >= 1 << 31 else acc
+        expected[ch, m] = requantize(acc, bias[ch], mult[ch], shift[ch], int(res[ch, m]), 5, (-90, 100))
+    check(code == 0, "INT8 depthwise with residual job")
+    compare(check, "INT8 depthwise requantized with residual, ReLU and clip",
+            read_output(image, out_addr, OFMT_INT8, geo.c, pixels), expected)
+
+    for fmt in (FMT_E4M3, FMT_BF16):
+        geo = Geometry(6, 8, 20, 3, 3, 1, 2, pads=(1, 1, 0, 2), co=10)
+        pixels = geo.oh * geo.ow
+        image = Image()
+        codes, x = random_codes(rng, fmt, (geo.c, geo.h, geo.w))
+        in_addr = store_fmap(image, fmt, geo, codes)
+        w_codes, w = random_codes(rng, fmt, (geo.kh, geo.kw, geo.c, geo.co))
+        k_len = 9 * 32
+        w_addr = image.alloc(k_len * 32 * ebytes(fmt))
+        for kh in range(3):
+            for kw in range(3):
+                for ch in range(32):
+                    for co in range(32):
+                        code = w_codes[kh, kw, ch, co] if ch < geo.c and co < geo.co else NAN_CODES[fmt]
+                        image.put(w_addr + (((kh * 3 + kw) * 32 + ch) * 32 + co) * ebytes(fmt), code, ebytes(fmt))
+        p_addr, bias, scale, _ = put_params(image, rng, geo.co, True)
+        res_codes, res = random_codes(rng, fmt, (geo.co, pixels), -4, 4)
+        res_addr = image.alloc(pixels * 32 * ebytes(fmt))
+        for co in range(geo.co):
+            for m in range(pixels):
+                image.put(res_addr + (m * 32 + co) * ebytes(fmt), res_codes[co, m], ebytes(fmt))
+        fields, out_addr = window_job(image, OP_CONV, fmt, fmt, geo, w_addr, in_addr, residual=res_addr)
+        fields[0] |= 1 << 20
+        fields[10] = p_addr
+        code, _ = model.job(descriptor(fields), BASE, image.data, BASE, rows=ROWS, dcols=DCOLS, spm_kib=512)
+        acc = conv_reference(geo, fmt, x, w).view(np.float32)
+        t = (acc * scale[:, None]).astype(np.float32)
+        t = (t + bias[:, None]).astype(np.float32)
+        t = (t + res).astype(np.float32)
+        t = np.where(t <= 0, np.float32(0), t)
+        if fmt == FMT_E4M3:
+            t = np.clip(t, -448, 448)
+        view = np.uint16 if fmt == FMT_BF16 else np.uint8
+        expected = t.astype(DTYPES[fmt]).view(view).astype(np.uint32)
+        check(code == 0, "%s convolution with residual job" % NAMES[fmt])
+        compare(check, "%s convolution with scale, bias, residual and ReLU" % NAMES[fmt],
+                read_output(image, out_addr, fmt, geo.co, pixels), expected)
+
+
 def test_dw_exception(model, rng, check):
     print("[window] depthwise identity check: a NaN input gives a data exception, not a fault")
     geo = Geometry(8, 8, 16, 3, 3, pads=(1, 1, 1, 1))
@@ -430,5 +532,6 @@ def window_tests(model, rng, check):
     test_dw_pool(model, rng, check)
     test_pool_special(model, check)
     test_residual(model, rng, check)
+    test_epilogue(model, rng, check)
     test_dw_exception(model, rng, check)
     test_window_validate(model, check)
