@@ -257,7 +257,9 @@ product rounds exactly as one fused multiply-add does.
    * - pooling
      - max 2x2 stride 2 and average over the depthwise windows in the four formats, max with signed zeros, ties and NaN, INT8 average with ties to even
    * - residual add
-     - depthwise convolution with raw FP32 and raw INT32 output
+     - depthwise convolution with raw FP32 and raw INT32 output, INT8 depthwise convolution requantized with an INT8 residual, ReLU and clip, and E4M3 and BF16 convolution with scale, bias, residual and ReLU
+   * - depthwise check
+     - a NaN input gives one data exception for the one tile that reads it, and no fault
    * - validator
      - every window code, FORMAT and FLAGS for pooling, RESERVED fields, ALIGN and WINDOW of the residual, and the convolution K limit of both builds
 
