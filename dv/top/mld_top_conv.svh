@@ -356,7 +356,7 @@ class mld_top_conv;
       1: begin
         jobs.push_back(make_window(OP_CONV, FMT_BF16, OFMT_BF16, 34, 34, 34, 38, 3, 3, 2, 2, 1, 1, 1, 1, 1, 1));
         jobs.push_back(make_window(OP_CONV, FMT_BF16, OFMT_FP32, 38, 38, 30, 30, 3, 3, 1, 1, 2, 2, 2, 2, 2, 2));
-        jobs.push_back(make_window(OP_CONV, FMT_BF16, OFMT_FP32, 30, 30, 38, 34, 5, 5, 1, 1, 1, 1, 0, 2, 3, 1));
+        jobs.push_back(make_window(OP_CONV, FMT_BF16, OFMT_FP32, 30, 30, 30, 34, 5, 5, 1, 1, 1, 1, 0, 2, 3, 1));
       end
       default: begin
         jobs.push_back(make_window(OP_CONV, FMT_E4M3, OFMT_E4M3, 38, 38, 38, 38, 3, 3, 1, 1, 1, 1, 1, 1, 1, 1));
