@@ -258,6 +258,8 @@ product rounds exactly as one fused multiply-add does.
      - max 2x2 stride 2 and average over the depthwise windows in the four formats, max with signed zeros, ties and NaN, INT8 average with ties to even
    * - residual add
      - depthwise convolution with raw FP32 and raw INT32 output, INT8 depthwise convolution requantized with an INT8 residual, ReLU and clip, and E4M3 and BF16 convolution with scale, bias, residual and ReLU
+   * - infinite weights
+     - BF16 convolution with +inf and -inf on taps that meet only padding: outputs finite and bit-exact, every tile a data exception
    * - depthwise check
      - a NaN input gives one data exception for the one tile that reads it, and no fault
    * - validator

@@ -135,7 +135,9 @@ def conv_reference(geo, fmt, x, w):
         if fmt == FMT_INT8:
             total_int += np.where(valid[:, None], a[:, None].astype(np.int64) * w[kh, kw, ch][None, :].astype(np.int64), 0)
         else:
-            product = a.astype(np.float32)[:, None] * w[kh, kw, ch].astype(np.float32)[None, :]
+            # Padded taps are dropped below, so their inf times zero is never used
+            with np.errstate(invalid="ignore"):
+                product = a.astype(np.float32)[:, None] * w[kh, kw, ch].astype(np.float32)[None, :]
             partial = np.where(valid[:, None], (partial + product).astype(np.float32), partial)
     if fmt == FMT_INT8:
         return (total_int & 0xFFFFFFFF).astype(np.uint32).T
@@ -455,6 +457,30 @@ def test_epilogue(model, rng, check):
                 read_output(image, out_addr, fmt, geo.co, pixels), expected)
 
 
+def test_inf_padding(model, rng, check):
+    print("[window] infinite weights on taps that meet only padding")
+    geo = Geometry(4, 16, 30, 3, 1, dh=4, pads=(4, 4, 0, 0), co=30)
+    image = Image()
+    codes, x = random_codes(rng, FMT_BF16, (geo.c, geo.h, geo.w))
+    in_addr = store_fmap(image, FMT_BF16, geo, codes)
+    w_codes, w = random_codes(rng, FMT_BF16, (3, 1, geo.c, geo.co))
+    w_codes[0], w_codes[2] = 0x7F80, 0xFF80
+    w[0], w[2] = np.inf, -np.inf
+    w_addr = image.alloc(96 * 32 * 2)
+    for kh in range(3):
+        for ch in range(32):
+            for co in range(32):
+                code = w_codes[kh, 0, ch, co] if ch < geo.c and co < geo.co else NAN_CODES[FMT_BF16]
+                image.put(w_addr + ((kh * 32 + ch) * 32 + co) * 2, code, 2)
+    fields, out_addr = window_job(image, OP_CONV, FMT_BF16, OFMT_FP32, geo, w_addr, in_addr)
+    code, st = model.job(descriptor(fields), BASE, image.data, BASE, rows=ROWS, dcols=DCOLS, spm_kib=64)
+    got = read_output(image, out_addr, OFMT_FP32, geo.co, geo.oh * geo.ow)
+    print("    code %#x, %d tiles, %d data exceptions" % (code, st[4], st[6]))
+    check(code == 0 and np.all(np.isfinite(got.view(np.float32))), "finite outputs with infinite weights on padding")
+    check(st[6] == st[4], "every tile of the infinite weights is a data exception through the weight check row")
+    compare(check, "convolution with infinite weights on padding", got, conv_reference(geo, FMT_BF16, x, w))
+
+
 def test_dw_exception(model, rng, check):
     print("[window] depthwise identity check: a NaN input gives a data exception, not a fault")
     geo = Geometry(8, 8, 16, 3, 3, pads=(1, 1, 1, 1))
@@ -533,5 +559,6 @@ def window_tests(model, rng, check):
     test_pool_special(model, check)
     test_residual(model, rng, check)
     test_epilogue(model, rng, check)
+    test_inf_padding(model, rng, check)
     test_dw_exception(model, rng, check)
     test_window_validate(model, check)

@@ -202,7 +202,7 @@ class mld_top_tests extends mld_top_env;
       string what;
       case (c)
         0: begin what = "bad CRC"; job.d.bad_crc = 1; job.expect_code = ERR_CRC; end
-        1: begin what = "opcode 0x02"; job.d.opcode = 8'h02; job.expect_code = ERR_OPCODE; end
+        1: begin what = "opcode 0x06"; job.d.opcode = 8'h06; job.expect_code = ERR_OPCODE; end
         2: begin what = "opcode 0x00"; job.d.opcode = 8'h00; job.expect_code = ERR_OPCODE; end
         3: begin what = "INT8 with E4M3"; job.d.fmt_b = FMT_E4M3; job.expect_code = ERR_FORMAT; end
         4: begin what = "output format 6"; job.d.ofmt = 6; job.expect_code = ERR_FORMAT; end
