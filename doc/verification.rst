@@ -281,13 +281,13 @@ word, which the tests set to the C address while the dump flag is clear.
      - Jobs
    * - ``top_conv_small``
      - reduced
-     - 1x1 convolutions (INT8 to INT8, BF16 to BF16), 3x1 with dilation 2 (E4M3), 2x2 stride 2 (E5M2 to FP32) and 1x3 with stride and dilation 2 and asymmetric padding (INT8 to INT32), sizes 30, 34 and 38
+     - 1x1 convolutions in the four formats (INT8 to INT8, BF16 to BF16, E4M3 to FP32, E5M2 to E5M2), 3x1 with dilation 2 (E4M3), 2x2 stride 2 (E5M2 to FP32) and 1x3 with stride and dilation 2 and asymmetric padding (INT8 to INT32), sizes 30, 34 and 38
    * - ``top_conv_inf_pad``
      - reduced
      - BF16 3x1 convolution with dilation 4 on a 4-row input with 4 rows of padding, +inf weights on tap 0 and -inf on tap 2, which meet only padding. Every output must be finite and exact
    * - ``top_conv_full_int8``, ``top_conv_full_bf16``, ``top_conv_full_fp8``
      - full
-     - 3x3 stride 1 and 2, 3x3 dilation 2 and 5x5 with asymmetric padding, sizes 30, 34 and 38, each format in at least two of the geometries
+     - 3x3 stride 1 and 2, 3x3 dilation 2 and 5x5 with asymmetric padding, sizes 30, 34 and 38. INT8, BF16, and E4M3 with E5M2 together, each run all four geometries
    * - ``top_dw``
      - reduced
      - depthwise 3x3 in the four formats, requantized, FP and raw output, stride 1 and 2

@@ -306,6 +306,8 @@ class mld_top_conv;
     jobs.push_back(make_window(OP_CONV, FMT_E4M3, OFMT_E4M3, 30, 30, 30, 34, 3, 1, 1, 1, 2, 1, 2, 2, 0, 0));
     jobs.push_back(make_window(OP_CONV, FMT_E5M2, OFMT_FP32, 34, 34, 30, 34, 2, 2, 2, 2));
     jobs.push_back(make_window(OP_CONV, FMT_INT8, OFMT_INT32, 38, 38, 34, 38, 1, 3, 1, 2, 1, 2, 0, 0, 3, 1));
+    jobs.push_back(make_window(OP_CONV, FMT_E4M3, OFMT_FP32, 38, 38, 34, 30, 1, 1));
+    jobs.push_back(make_window(OP_CONV, FMT_E5M2, OFMT_E5M2, 30, 34, 38, 34, 1, 1));
     run_all(jobs);
   endtask
 
@@ -352,9 +354,11 @@ class mld_top_conv;
         jobs.push_back(make_window(OP_CONV, FMT_INT8, OFMT_INT8, 30, 30, 30, 34, 3, 3, 1, 1, 1, 1, 1, 1, 1, 1));
         jobs.push_back(make_window(OP_CONV, FMT_INT8, OFMT_INT32, 34, 34, 38, 30, 5, 5, 1, 1, 1, 1, 1, 3, 2, 0));
         jobs.push_back(make_window(OP_CONV, FMT_INT8, OFMT_INT32, 38, 38, 34, 38, 3, 3, 2, 2, 1, 1, 1, 1, 1, 1));
+        jobs.push_back(make_window(OP_CONV, FMT_INT8, OFMT_INT8, 34, 34, 30, 34, 3, 3, 1, 1, 2, 2, 2, 2, 2, 2));
       end
       1: begin
         jobs.push_back(make_window(OP_CONV, FMT_BF16, OFMT_BF16, 34, 34, 34, 38, 3, 3, 2, 2, 1, 1, 1, 1, 1, 1));
+        jobs.push_back(make_window(OP_CONV, FMT_BF16, OFMT_BF16, 30, 30, 38, 30, 3, 3, 1, 1, 1, 1, 1, 1, 1, 1));
         jobs.push_back(make_window(OP_CONV, FMT_BF16, OFMT_FP32, 38, 38, 30, 30, 3, 3, 1, 1, 2, 2, 2, 2, 2, 2));
         jobs.push_back(make_window(OP_CONV, FMT_BF16, OFMT_FP32, 30, 30, 30, 34, 5, 5, 1, 1, 1, 1, 0, 2, 3, 1));
       end
