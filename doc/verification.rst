@@ -316,3 +316,29 @@ lane as well, so for pooling, which has no check pixels, it cannot give a
 lane mismatch. No document names where the job's error reports the faulty
 lane, so the tests print the status record and ``ERR_ADDR`` and do not check
 a lane number.
+
+Results
+~~~~~~~
+
+These runs were made on the reduced and full-size testbenches built from
+this branch with the window RTL not yet in the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``model_py`` with the window cross-checks
+     - passes in about 10 s, the model agrees bit for bit with every direct loop
+   * - ``model_dpi``
+     - passes
+   * - ``top_conv_small``, ``top_conv_inf_pad``, ``top_conv_full_*``, ``top_dw``, ``top_pool``
+     - fail, the design answers OPCODE (0x02) for opcodes 0x02 to 0x05. The model accepts every job
+   * - ``top_desc_window``
+     - fails, the design answers OPCODE where the window codes are expected, and the jobs after them fail the same way
+   * - ``top_residual``
+     - fails, the design answers RESERVED (0x09) for a GEMM with the residual flag and OPCODE for the depthwise jobs
+   * - ``top_residual_fault``, ``top_dw_lane_fault``, ``top_pool_lane_fault``
+     - fail, the testbench variant does not build because ``mld_top`` has no ``feed_win_data``, ``feed_win_valid``, ``feed_win_tlast`` or ``vpu_win_ready``
+   * - GEMM tests on the model with the two-step FP epilogue
+     - ``top_smoke_2x2``, ``top_gemm_int8``, ``top_gemm_bf16``, ``top_gemm_fp8``, ``top_nan_a``, ``top_faultmap``, ``top_ring``, ``top_repair``, ``top_bus_errors``, ``top_reset`` and ``top_desc_errors`` pass
