@@ -79,7 +79,9 @@ The units follow them.
    * - FP output
      - ``acc * scale`` and ``+ bias`` in FP32, each rounded to nearest even as in doc/vpu.rst, the residual add when flagged, ReLU, then round to nearest even with saturation of finite values (E4M3 also saturates infinity)
    * - witness without an evaluable check
-     - counted as transient
+     - committed as permanent, as doc/rcv.rst now requires. A transient counts once per diagnosis
+   * - third excluded column
+     - a retry on the same map first. The job is fatal when that run is located again on one of the new columns, and the fault is transient when it passes
    * - narrowed retry
      - the stripe's last column is computed afterwards by a one-column tile
 
@@ -102,7 +104,7 @@ Tests
      - Covers
    * - ``model_py``
      - ``make test``
-     - decode of every code against ml_dtypes, encode with round to nearest even against ml_dtypes, 12,000 MACs against softfloat ``f32_mulAdd`` (random bits, narrow products, subnormal accumulators), upward adds against softfloat, CRC-32 against zlib, the accumulation order against a softfloat emulation, INT8 tiles against NumPy, the 2x2 example with its checksums, 54 fault-free FP tiles in six value sets, the subnormal counterexample, stuck output bits and a weight fault located, mirror failure as observer, job-level requantization, raw output, permanent and transient repair, the remap with wide-column faults, every descriptor error code up to RESERVED, the K and N limits of both builds at and one step past the edge, LIMIT for a dump that fits at no tile height, and the tile height of four jobs
+     - decode of every code against ml_dtypes, encode with round to nearest even against ml_dtypes, 12,000 MACs against softfloat ``f32_mulAdd`` (random bits, narrow products, subnormal accumulators), upward adds against softfloat, CRC-32 against zlib, the accumulation order against a softfloat emulation, INT8 tiles against NumPy, the 2x2 example with its checksums, 54 fault-free FP tiles in six value sets, the subnormal counterexample, stuck output bits and a weight fault located, mirror failure as observer, job-level requantization, raw output, permanent and transient repair, a witness with an unevaluable check committed, a permanent and a transient third column, the remap with wide-column faults, every descriptor error code up to RESERVED, the K and N limits of both builds at and one step past the edge, LIMIT for a dump that fits at no tile height, and the tile height of four jobs
    * - ``model_dpi``
      - ``make test``
      - the 2x2 job and descriptor CRC through the DPI package in Verilator
@@ -229,7 +231,7 @@ the point.
    * - INT8 residual add
      - the residual replaces the zero point in step 4 (``clamp(q + r, -128, 127)``), and ReLU still clamps at the zero point
    * - depthwise check
-     - ``S`` and ``A`` are interleaved sums over the output row by ``ox mod 4``, ``G`` is the lane's multiply-add chain of ``|w| * A`` with round to nearest even. A check fails as not evaluable when a valid input or weight of the row is a NaN or an infinity. A failing check ends the job with FATAL, because no recovery is specified for window tiles
+     - ``S`` and ``A`` are interleaved sums over the output row by ``ox mod 4``, ``G`` is the lane's multiply-add chain of ``|w| * A`` with round to nearest even. A check fails as not evaluable when a valid input or weight of the row is a NaN or an infinity. A failing check is unlocated, so the model counts one plain retry and then ends the job with FATAL, because its lanes have no transient faults
    * - error address of codes 0x0B to 0x0F
      - the descriptor address, as for the other validator codes
    * - infinite weight against padding

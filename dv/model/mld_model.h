@@ -170,8 +170,9 @@ void mld_model_set_stuck(int pcol, int bit, int value, int attempts);
 void mld_model_clear_faults(void);
 
 /*
- * Recovery. state holds the committed fault map (words 0, 1), the mirror
- * failure streak (2), and the provisional witness set (3, 4) between calls.
+ * Recovery. state (at least 7 words) holds the committed fault map (words 0,
+ * 1), the mirror failure streak (2), the provisional witness set (3, 4) and
+ * the columns of a third-column witness run (5, 6) between calls.
  * Returns the action and sets next (witness set lo, hi, commit lo, hi,
  * transient flag) for the following attempt.
  */

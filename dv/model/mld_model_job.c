@@ -386,23 +386,30 @@ int mld_model_recover(int pcols, unsigned int *state, int attempt, const unsigne
                       unsigned int *next) {
   unsigned long long fmap = state[0] | ((unsigned long long)state[1] << 32);
   unsigned long long wit = state[3] | ((unsigned long long)state[4] << 32);
+  unsigned long long third = state[5] | ((unsigned long long)state[6] << 32);
   unsigned long long role_fail =
       verdict[MLD_VRD_ROLE_FAIL_LO] | ((unsigned long long)verdict[MLD_VRD_ROLE_FAIL_HI] << 32);
   unsigned long long obs_fail = verdict[MLD_VRD_OBS_FAIL_LO] | ((unsigned long long)verdict[MLD_VRD_OBS_FAIL_HI] << 32);
-  unsigned long long commit = 0, next_wit = 0;
-  int cls = (int)verdict[MLD_VRD_CLASS], transient = 0, action, p;
+  unsigned long long obs_eval = verdict[MLD_VRD_OBS_EVAL_LO] | ((unsigned long long)verdict[MLD_VRD_OBS_EVAL_HI] << 32);
+  unsigned long long commit = 0, next_wit = 0, next_third = 0, fresh;
+  int cls = (int)verdict[MLD_VRD_CLASS], transient = 0, passed = 0, action, p;
 
-  /* Witness evidence: a repeat failure is permanent */
+  /* Witness evidence: a repeat failure or an unevaluable check is permanent */
   for (p = 0; p < pcols; p++) {
     if (!((wit >> p) & 1)) continue;
-    if ((obs_fail >> p) & 1)
+    if (((obs_fail >> p) & 1) || !((obs_eval >> p) & 1))
       commit |= 1ull << p;
     else
-      transient++;
+      passed = 1;
   }
+  transient = passed;
+  fresh = role_fail & ~fmap;
 
   if (cls == MLD_MODEL_VC_PASS || cls == MLD_MODEL_VC_DATAEXC) {
     action = MLD_MODEL_ACT_RELEASE;
+
+    /* A third-column witness run that passes was a transient */
+    if (third) transient = 1;
     if (verdict[MLD_VRD_MIR_FAIL]) {
       state[2]++;
       if (state[2] >= 2) {
@@ -415,23 +422,33 @@ int mld_model_recover(int pcols, unsigned int *state, int attempt, const unsigne
     } else {
       state[2] = 0;
     }
+  } else if (third && cls == MLD_MODEL_VC_LOCATED && (role_fail & third)) {
+    action = MLD_MODEL_ACT_FATAL;
   } else if (attempt >= 2) {
     action = MLD_MODEL_ACT_FATAL;
-  } else if (cls == MLD_MODEL_VC_LOCATED) {
+  } else if (cls == MLD_MODEL_VC_LOCATED && fresh) {
+    /* A third excluded column first gets a witness run on the same map */
     action = MLD_MODEL_ACT_RETRY;
-    next_wit = role_fail;
+    if (popcount64(fmap | commit | fresh) >= 3)
+      next_third = fresh;
+    else
+      next_wit = fresh;
   } else {
     action = attempt == 0 ? MLD_MODEL_ACT_RETRY : MLD_MODEL_ACT_FATAL;
   }
 
   fmap |= commit;
-  if (popcount64(fmap) > 2 || popcount64(fmap | next_wit) > 2) action = MLD_MODEL_ACT_FATAL;
-  if (popcount64(fmap) > 2) fmap &= ~commit;
+  if (popcount64(fmap) > 2) {
+    action = MLD_MODEL_ACT_FATAL;
+    fmap &= ~commit;
+  }
 
   state[0] = (unsigned)fmap;
   state[1] = (unsigned)(fmap >> 32);
   state[3] = (unsigned)next_wit;
   state[4] = (unsigned)(next_wit >> 32);
+  state[5] = (unsigned)next_third;
+  state[6] = (unsigned)(next_third >> 32);
   if (next) {
     next[0] = (unsigned)next_wit;
     next[1] = (unsigned)(next_wit >> 32);
@@ -772,7 +789,9 @@ static int run_lanes(image_t *img, const desc_t *d, unsigned rows_per_tile, unsi
                   (unsigned)eo, value);
           }
         }
-      n->tiles++;
+      /* A failing window tile is unlocated: one plain retry, then fatal */
+      if (failed) n->retries++;
+      if (!failed) n->tiles++;
       if (unevaluable && !failed) n->dataexc++;
       if (failed) {
         free(x);

@@ -419,6 +419,33 @@ def test_jobs(model, rng):
     check(code == 0 and st[13] == 0 and st[10] == st[4] and st[5] == st[4], "transient fault not committed")
 
 
+def test_recovery_rules(model, rng):
+    print("[job] unevaluable witness committed, third-column witness runs")
+    base = 0x8000_0000
+    image, fields, _, _ = gemm_image(rng, FMT_BF16, 24, 16, 40, OFMT_FP32, base)
+
+    # A stuck exponent bit drives the column to huge or infinite values, so its witness check cannot be evaluated
+    model.lib.mld_model_set_stuck(4, 30, 1, 0xFF)
+    code, st = model.job(descriptor(fields), base, image.copy(), base, rows=8, dcols=8)
+    model.lib.mld_model_clear_faults()
+    print("    exponent bit stuck in column 4: code %#x retries %d transients %d repairs %d map %#x"
+          % (code, st[5], st[10], st[11], st[13]))
+    check(code == 0 and st[13] == 1 << 4 and st[10] == 0 and st[11] == 1, "unevaluable witness is committed")
+
+    # A third column is fatal only when its witness run fails again
+    model.lib.mld_model_set_stuck(5, 29, 1, 0xFF)
+    code, st = model.job(descriptor(fields), base, image.copy(), base, rows=8, dcols=8, fmap=0x3)
+    model.lib.mld_model_clear_faults()
+    print("    third column stuck: code %#x retries %d map %#x" % (code, st[5], st[13]))
+    check(code == 0x40 and st[5] == 1 and st[13] == 0x3, "permanent third column is fatal after one witness run")
+    model.lib.mld_model_set_stuck(5, 29, 1, 0x01)
+    code, st = model.job(descriptor(fields), base, image.copy(), base, rows=8, dcols=8, fmap=0x3)
+    model.lib.mld_model_clear_faults()
+    print("    third column transient: code %#x tiles %d retries %d transients %d map %#x"
+          % (code, st[4], st[5], st[10], st[13]))
+    check(code == 0 and st[5] >= 1 and st[10] == st[5] and st[13] == 0x3, "transient third column is released")
+
+
 def test_map(model):
     print("[map] in-order remap with faults among the wide columns")
     role, logical, sel = ((ctypes.c_int * 64)() for _ in range(3))
@@ -494,7 +521,7 @@ def main():
     rng = np.random.default_rng(20240611)
     random.seed(1)
     for test in (test_decode, test_encode, test_fma, test_add_up, test_crc, test_order, test_two_by_two,
-                 test_fault_free, test_subnormal_rule, test_faults, test_jobs, test_map, test_validate):
+                 test_fault_free, test_subnormal_rule, test_faults, test_jobs, test_recovery_rules, test_map, test_validate):
         args = (model, rng) if test.__code__.co_argcount == 2 else (model,)
         test(*args)
     window_tests(model, rng, check)
