@@ -69,13 +69,14 @@ module mld_dma_agen (
   wire [AW-1:0] xf_mstr0 = {{(AW - MLD_XF_MSTR_W) {1'b0}}, xf[MLD_XF_MSTR0_LSB+:MLD_XF_MSTR_W]};
   wire [SPM_AW-1:0] xf_sstr0 = xf[MLD_XF_SSTR0_LSB+:SPM_AW];
   wire [AW-1:0] xf_run_wide = {{(AW - 16) {1'b0}}, xf_run};
-  wire [SPM_AW-1:0] xf_run_spm = xf_run[SPM_AW-1:0];
+  wire [31:0] xf_run_32 = {16'd0, xf_run};
+  wire [31:0] xf_sstr0_32 = {{(32 - SPM_AW) {1'b0}}, xf_sstr0};
   wire row_whole = (xf_run[4:0] == 5'd0);
   wire row_1 = row_whole && (xf_run[15:5] == 11'd1);
   wire row_2 = row_whole && (xf_run[15:5] == 11'd2);
   wire row_4 = row_whole && (xf_run[15:5] == 11'd4);
   wire merge_fits = row_1 ? (xf_cnt0[15:12] == 4'd0) : row_2 ? (xf_cnt0[15:11] == 5'd0) : (xf_cnt0[15:10] == 6'd0);
-  wire merge = (row_1 || row_2 || row_4) && merge_fits && (xf_mstr0 == xf_run_wide) && (xf_sstr0 == xf_run_spm);
+  wire merge = (row_1 || row_2 || row_4) && merge_fits && (xf_mstr0 == xf_run_wide) && (xf_sstr0_32 == xf_run_32);
   wire [1:0] merge_per = row_1 ? MLD_DMA_PER_1 : row_2 ? MLD_DMA_PER_2 : MLD_DMA_PER_4;
   wire [MLD_DMA_RUN_BEATS_W-1:0] merge_beats = row_1 ? xf_cnt0[MLD_DMA_RUN_BEATS_W-1:0] :
       row_2 ? {xf_cnt0[MLD_DMA_RUN_BEATS_W-2:0], 1'b0} : {xf_cnt0[MLD_DMA_RUN_BEATS_W-3:0], 2'b00};
