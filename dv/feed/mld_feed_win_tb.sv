@@ -231,6 +231,7 @@ module mld_feed_win_tb;
   int tile_slot[MAX_TILES];
   int tile_hold[MAX_TILES];
   int tiles;
+  int window_tiles;
   string case_dir;
   int out_fd;
   longint cycle;
@@ -262,13 +263,71 @@ module mld_feed_win_tb;
       end
       spm_act_rsp_valid <= 1'b0;
       if (pend_due.size() > 0 && pend_due[0] <= cycle) begin
-        spm_act_rsp_valid <= 1'b1;
-        spm_act_rsp_data <= mem[pend_addr[0]>>6];
+        spm_act_rsp_valid  <= 1'b1;
+        spm_act_rsp_data   <= mem[pend_addr[0]>>6];
         spm_act_rsp_poison <= poison[pend_addr[0]>>6];
         void'(pend_addr.pop_front());
         void'(pend_due.pop_front());
       end
     end
+  end
+
+  // Weight port model for the array tiles, same timing
+  logic [AW-1:0] wpend_addr[$];
+  longint wpend_due[$];
+  longint wlast_due;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      spm_wgt_req_ready <= 1'b0;
+      spm_wgt_rsp_valid <= 1'b0;
+      spm_wgt_rsp_poison <= '0;
+      wlast_due <= 0;
+    end else begin
+      spm_wgt_req_ready <= full_rate || ($urandom_range(99) < 75);
+      if (feed_wgt_req_valid && spm_wgt_req_ready) begin
+        longint due;
+        due = cycle + (full_rate ? 4 : $urandom_range(6, 2));
+        if (due <= wlast_due) due = wlast_due + 1;
+        wlast_due <= due;
+        wpend_addr.push_back(feed_wgt_req_addr);
+        wpend_due.push_back(due);
+      end
+      spm_wgt_rsp_valid <= 1'b0;
+      if (wpend_due.size() > 0 && wpend_due[0] <= cycle) begin
+        spm_wgt_rsp_valid <= 1'b1;
+        spm_wgt_rsp_data  <= mem[wpend_addr[0]>>6];
+        void'(wpend_addr.pop_front());
+        void'(wpend_due.pop_front());
+      end
+    end
+  end
+
+  // Return a post-processor credit for every last-pass data row, and count the data rows
+  longint credit_due[$];
+  int array_rows;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vpu_credit <= 1'b0;
+      array_rows <= 0;
+    end else begin
+      if (feed_row_valid && feed_row_tag[MLD_RT_KIND_LSB+:MLD_RK_W] == MLD_RK_DATA) begin
+        array_rows <= array_rows + 1;
+        if (feed_row_tag[MLD_RT_LAST]) credit_due.push_back(cycle + $urandom_range(60, 20));
+      end
+      vpu_credit <= 1'b0;
+      if (credit_due.size() > 0 && credit_due[0] <= cycle) begin
+        void'(credit_due.pop_front());
+        vpu_credit <= 1'b1;
+      end
+    end
+  end
+
+  // Count cycles in which array rows and windows both ask for the activation port
+  int contended;
+  always @(posedge clk) begin
+    if (!rst_n) contended <= 0;
+    else if (u_feed.row_req_valid && u_feed.win_req_valid) contended <= contended + 1;
   end
 
   // Random backpressure on the window stream, in phases of different pressure
@@ -287,13 +346,14 @@ module mld_feed_win_tb;
   int tiles_done;
   always @(posedge clk) begin
     if (rst_n && feed_win_valid && vpu_win_ready) begin
-      $fwrite(out_fd, "B %0d %0d %0d %0d %0d %0d %h %0d\n", feed_win_slot, feed_win_kind, feed_win_tap,
-              feed_win_plast, feed_win_rlast, feed_win_tlast, feed_win_data, cycle);
+      $fwrite(out_fd, "B %0d %0d %0d %0d %0d %0d %h %0d\n", feed_win_slot, feed_win_kind,
+              feed_win_tap, feed_win_plast, feed_win_rlast, feed_win_tlast, feed_win_data, cycle);
       beats <= beats + 1;
       if (!tile_open) first_cycle <= cycle;
       tile_open <= !feed_win_tlast;
       if (feed_win_tlast) begin
-        $display("[tb] tile %0d from cycle %0d to %0d", tiles_done, tile_open ? first_cycle : cycle, cycle + 1);
+        $display("[tb] tile %0d from cycle %0d to %0d", tiles_done,
+                 tile_open ? first_cycle : cycle, cycle + 1);
         tiles_done <= tiles_done + 1;
       end
     end
@@ -309,7 +369,7 @@ module mld_feed_win_tb;
   // No band read while the tile's band has not arrived
   logic band_held;
   always @(posedge clk) begin
-    if (rst_n && band_held && feed_act_req_valid) begin
+    if (rst_n && band_held && u_feed.win_req_valid) begin
       $display("TEST FAILED: cycle %0d read before the band arrived", cycle);
       $fatal(1, "early read");
     end
@@ -319,8 +379,9 @@ module mld_feed_win_tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) begin
-      $display("TEST FAILED: watchdog after %0d cycles, %0d beats, %0d of %0d tiles", cycle, beats, tiles_done,
-               tiles);
+      $display(
+          "TEST FAILED: watchdog after %0d cycles, %0d beats, %0d of %0d window tiles, %0d array rows",
+          cycle, beats, tiles_done, window_tiles, array_rows);
       $fatal(1, "watchdog");
     end
   end
@@ -344,13 +405,8 @@ module mld_feed_win_tb;
     rcv_iss_role = '0;
     rcv_iss_sel = '0;
     cmd_a_slices = '0;
-    cmd_b_slices = '0;
+    cmd_b_slices = '1;
     cmd_ccfg = '0;
-    spm_wgt_req_ready = 1'b1;
-    spm_wgt_rsp_valid = 1'b0;
-    spm_wgt_rsp_data = '0;
-    spm_wgt_rsp_poison = '0;
-    vpu_credit = 1'b0;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case");
     full_rate = $test$plusargs("full_rate");
     $readmemh({case_dir, "/mem.hex"}, mem);
@@ -359,6 +415,7 @@ module mld_feed_win_tb;
     out_fd = $fopen({case_dir, "/beats.txt"}, "w");
     if (fd == 0 || out_fd == 0) $fatal(1, "cannot open case files in %s", case_dir);
     tiles = 0;
+    window_tiles = 0;
     while ($fscanf(
         fd, "%d %h %h %d\n", slot, word, geom, hold
     ) == 4) begin
@@ -366,6 +423,7 @@ module mld_feed_win_tb;
       tile_word[tiles] = word;
       tile_geom[tiles] = geom;
       tile_hold[tiles] = hold;
+      if (word[MLD_TC_OPK_LSB+:MLD_TC_OPK_W] != MLD_OPK_GEMM) window_tiles = window_tiles + 1;
       tiles = tiles + 1;
     end
     $fclose(fd);
@@ -376,12 +434,13 @@ module mld_feed_win_tb;
       word  = tile_word[tile];
       index = {word[MLD_TC_TAG], word[MLD_TC_ABUF]};
       repeat ($urandom_range(3)) @(posedge clk);
-      // Wait until the previous tile has left the generator
+      // Wait until the previous window tile has left the generator
       @(negedge clk);
-      while (!feed_iss_ready) @(negedge clk);
+      while (!u_feed.win_iss_ready) @(negedge clk);
       @(posedge clk);
       if (full_rate) tile_hold[tile] = 0;
-      cmd_a_slices[index*8+:8] <= (tile_hold[tile] != 0) ? 8'd0 : 8'd1;
+      if (word[MLD_TC_OPK_LSB+:MLD_TC_OPK_W] == MLD_OPK_GEMM) cmd_a_slices[index*8+:8] <= 8'hFF;
+      else cmd_a_slices[index*8+:8] <= (tile_hold[tile] != 0) ? 8'd0 : 8'd1;
       if (word[MLD_TC_TAG]) cmd_ccfg[MLD_CCFG_W+:MLD_CCFG_W] <= tile_geom[tile];
       else cmd_ccfg[0+:MLD_CCFG_W] <= tile_geom[tile];
       rcv_iss_valid <= 1'b1;
@@ -399,12 +458,16 @@ module mld_feed_win_tb;
         cmd_a_slices[index*8+:8] <= 8'd1;
       end
     end
-    while (tiles_done < tiles) @(posedge clk);
-    repeat (20) @(posedge clk);
-    if (feed_win_valid || feed_act_req_valid || pend_due.size() != 0) begin
+    while (tiles_done < window_tiles || feed_seq_state[1:0] != 2'd0 || credit_due.size() != 0)
+    @(posedge clk);
+    repeat (100) @(posedge clk);
+    if (feed_win_valid || feed_act_req_valid || feed_wgt_req_valid || pend_due.size() != 0
+        || wpend_due.size() != 0) begin
       $display("TEST FAILED: activity after the last tile");
       $fatal(1, "trailing activity");
     end
+    $fwrite(out_fd, "ROWS %0d\n", array_rows);
+    $display("[tb] %0d cycles with array and window reads both waiting", contended);
     $fwrite(out_fd, "DONE %0d\n", cycle);
     $fclose(out_fd);
     $display("[tb] cycle %0d done, %0d beats", cycle, beats);

@@ -12,6 +12,10 @@ import win_model as wm  # noqa: E402
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), '..', '..'))
 SIZES = {'reduced': dict(ROWS=8, DCOLS=8, SPM_KIB=64), 'full': dict(ROWS=32, DCOLS=32, SPM_KIB=512)}
 
+# Array tiles that share the activation port: M, K, and the window tile they follow
+ARRAY_TILES = [dict(m=30, k=20, after=1), dict(m=12, k=40, after=5), dict(m=40, k=9, after=9), dict(m=25, k=33, after=13)]
+ARRAY_SLOT = 3
+
 # Geometry: H, W, C, KH, KW, SH, SW, DH, DW, PT, PB, PL, PR
 # Tile: format, kind, checks, first output row, rows, N0 offset in lanes, NCOLS, band hold cycles, special values
 CASES = [
@@ -70,7 +74,10 @@ TILE_FIELDS = {
     'CHKEN': (DEFS['MLD_TC_CHKEN'], 1), 'LASTT': (DEFS['MLD_TC_LASTT'], 1),
     'MROWS': (DEFS['MLD_TC_MROWS_LSB'], DEFS['MLD_TC_MROWS_W']),
     'NCOLS': (DEFS['MLD_TC_NCOLS_LSB'], DEFS['MLD_TC_NCOLS_W']),
+    'KLEN': (DEFS['MLD_TC_KLEN_LSB'], DEFS['MLD_TC_KLEN_W']),
     'ABASE': (DEFS['MLD_TC_ABASE_LSB'], DEFS['MLD_SPA_W']), 'ASTR': (DEFS['MLD_TC_ASTR_LSB'], DEFS['MLD_SPA_W']),
+    'BBASE': (DEFS['MLD_TC_BBASE_LSB'], DEFS['MLD_SPA_W']), 'BBASE2': (DEFS['MLD_TC_BBASE2_LSB'], DEFS['MLD_SPA_W']),
+    'BBUF': (DEFS['MLD_TC_BBUF_LSB'], DEFS['MLD_TC_BBUF_W']),
     'ABUF': (DEFS['MLD_TC_ABUF'], 1), 'N0': (DEFS['MLD_TC_N0_LSB'], DEFS['MLD_TC_N0_W']),
     'OPK': (DEFS['MLD_TC_OPK_LSB'], DEFS['MLD_TC_OPK_W']), 'IY0': (DEFS['MLD_TC_IY0_LSB'], DEFS['MLD_TC_IY0_W']),
     'IYLO': (DEFS['MLD_TC_IYLO_LSB'], DEFS['MLD_TC_IYLO_W']),
@@ -130,9 +137,9 @@ def build_case(seed, dcols, spm_kib):
         ncols = min(spec['ncols'], dcols) if spec['ncols'] < 8 else dcols
         n0 = spec['grp'] * 32 + lane0
         tag = index % 2
-        tile = wm.WindowTile(slot=index % 4, tag=tag, fmt=spec['fmt'], opk=spec['opk'], chken=spec['chk'],
+        tile = wm.WindowTile(slot=index % ARRAY_SLOT, tag=tag, fmt=spec['fmt'], opk=spec['opk'], chken=spec['chk'],
                              geom=geom, oy0=spec['oy0'], rows=spec['rows'], n0=n0, ncols=ncols, abase=0,
-                             abuf=rng.getrandbits(1), mem=mem)
+                             abuf=0, mem=mem)
         size = tile.band_bytes()
         tile.abase = next_free
         next_free = (next_free + size + 63) // 64 * 64
@@ -148,7 +155,31 @@ def build_case(seed, dcols, spm_kib):
                                 DW=DW, PL=PL, CG=tile.cg, CLAST=tile.clast), GEOM_FIELDS)
         tiles.append(tile)
         lines.append(f"{tile.slot} {record:x} {record_geom:x} {spec['hold']}")
+        for array in (a for a in ARRAY_TILES if a['after'] == index):
+            base, next_free = array_tile(rng, mem, next_free, array, dcols)
+            lines.append(f"{ARRAY_SLOT} {base:x} 0 0")
     return mem, tiles, lines
+
+
+def array_tile(rng, mem, next_free, array, dcols):
+    """Place a random INT8 GEMM tile (A slices, one B block) and pack its record, tag 1 and A buffer 1."""
+    slices = (array['k'] + 31) // 32
+    astr = array['m'] * 32
+    abase = next_free
+    bbase = (abase + slices * astr + 63) // 64 * 64
+    next_free = (bbase + array['k'] * 32 + 63) // 64 * 64
+    assert next_free <= len(mem), 'scratchpad image full'
+    for offset in range(abase, next_free):
+        mem[offset] = rng.getrandbits(8)
+    record = pack(dict(TAG=1, ID=0, FMTA=wm.INT8, FMTB=wm.INT8, CHKEN=1, MROWS=array['m'], KLEN=array['k'],
+                       NCOLS=dcols, ABASE=abase, ASTR=astr, BBASE=bbase, BBASE2=bbase, ABUF=1, BBUF=3, N0=0,
+                       OPK=wm.OPK_GEMM), TILE_FIELDS)
+    return record, next_free
+
+
+def array_rows(rows):
+    """Data rows the array tiles must issue: MROWS per pass of ROWS k."""
+    return sum(a['m'] * ((a['k'] + rows - 1) // rows) for a in ARRAY_TILES)
 
 
 def choose_poison(rng, tiles):
@@ -219,11 +250,14 @@ def compare(tiles, dcols, path):
     errors = []
     got = []
     done = False
+    rows_seen = None
     with open(path) as handle:
         for line in handle:
             parts = line.split()
             if parts[0] == 'B':
                 got.append(parts[1:])
+            elif parts[0] == 'ROWS':
+                rows_seen = int(parts[1])
             elif parts[0] == 'DONE':
                 done = int(parts[1])
     if not done:
@@ -255,7 +289,7 @@ def compare(tiles, dcols, path):
             break
     if position != len(got) and len(errors) <= 20:
         errors.append(f'{len(got) - position} beats beyond the expected stream')
-    return errors, counts, len(got), done
+    return errors, counts, len(got), done, rows_seen
 
 
 def run_size(size, seed):
@@ -279,14 +313,21 @@ def run_size(size, seed):
                                  cwd=ROOT, capture_output=True, text=True, timeout=600)
         except subprocess.TimeoutExpired:
             return errors + [f'{mode}: simulation ran past the wall-clock limit']
-        print('\n'.join('    ' + line for line in run.stdout.splitlines()[-3:]), flush=True)
+        shown = [line for line in run.stdout.splitlines() if 'both waiting' in line] + run.stdout.splitlines()[-3:]
+        print('\n'.join('    ' + line for line in shown), flush=True)
         if run.returncode != 0 or 'Assertion failed' in run.stdout + run.stderr or 'TEST FAILED' in run.stdout:
             print(run.stdout[-2000:], run.stderr[-2000:])
             return errors + [f'{mode}: simulation error']
-        found, counts, beats, cycles = compare(tiles, params['DCOLS'], os.path.join(case_dir, 'beats.txt'))
+        found, counts, beats, cycles, rows_seen = compare(tiles, params['DCOLS'],
+                                                          os.path.join(case_dir, 'beats.txt'))
         errors += [f'{mode}: {error}' for error in found]
         summary = ', '.join(f'{count} {name}' for name, count in sorted(counts.items()))
         print(f'[feed_win] {size}: {beats} beats in {cycles} cycles compared ({summary})', flush=True)
+        expect_rows = array_rows(params['ROWS'])
+        if rows_seen != expect_rows:
+            errors.append(f'{mode}: {rows_seen} array data rows issued, expected {expect_rows}')
+        print(f'[feed_win] {size}: {rows_seen} array data rows of {len(ARRAY_TILES)} array tiles issued beside the '
+              f'window tiles', flush=True)
         reports = [(int(line.split()[1]), int(line.split()[2], 16))
                    for line in open(os.path.join(case_dir, 'beats.txt')) if line.startswith('P ')]
         if reports != poison_expect:
