@@ -232,7 +232,9 @@ pixels, on every lane of a padded tap.
 Array rows have priority on the activation port, and a window request is
 sent only in a cycle without one. A 16-entry owner queue records the reader
 of every accepted request and returns each response to it, so window and
-array tiles can overlap in the feed. The window unit keeps up to eight reads
+array tiles can overlap in the feed. While an array tile reads its rows, the
+window stream gets only the cycles that the array leaves free. The window
+unit keeps up to eight reads
 outstanding or queued. The stream leaves through two register stages, and a
 window-sum or absolute-sum beat waits in the first stage until mld_cse
 asserts ``cse_win_ready`` for its tap.
