@@ -249,7 +249,9 @@ pixels, on every lane of a padded tap.
 Array rows have priority on the activation port, and a window request is
 sent only in a cycle without one. A 16-entry owner queue records the reader
 of every accepted request and returns each response to it, so window and
-array tiles can overlap in the feed. The window unit keeps up to eight reads
+array tiles can overlap in the feed. While an array tile reads its rows, the
+window stream gets only the cycles that the array leaves free. The window
+unit keeps up to eight reads
 outstanding or queued. The stream leaves through two register stages, and a
 window-sum or absolute-sum beat waits in the first stage until mld_cse
 asserts ``cse_win_ready`` for its tap.
@@ -339,7 +341,7 @@ wait.
      - What it checks
      - Result
    * - ``feed_win``
-     - 16 window tiles (3x3 stride 1 and 2 with padding, 2x2 stride 2, dilation 2, 1x1 and 3x1 kernels, channel counts 30, 34 and 38 at full and reduced lane counts, INT8, BF16, E4M3 and E5M2, NaN and infinity, late bands, poisoned words), every beat and poison report against the Python model in the reduced and full-size builds, with random and full-rate ports and the bound assertions
+     - 16 window tiles (3x3 stride 1 and 2 with padding, 2x2 stride 2, dilation 2, 1x1 and 3x1 kernels, channel counts 30, 34 and 38 at full and reduced lane counts, INT8, BF16, E4M3 and E5M2, NaN and infinity, late bands, poisoned words) with four INT8 GEMM tiles sharing the activation port, every beat and poison report against the Python model and the count of array data rows, in the reduced and full-size builds, with random and full-rate ports and the bound assertions
      - pass
 
 Feed and encoder ports
