@@ -37,14 +37,17 @@ Structure
      - one epilogue lane, scale multiply and integer requantization, ``DCOLS + 1`` instances
    * - mld_vpu_lane_fp
      - FP bias add, residual add and output conversion of a lane
+   * - mld_vpu_fadd
+     - FP32 or INT32 adder in three stages
    * - mld_vpu_wr
      - staging writer
    * - mld_vpu_dump
      - checksum dump record
 
-The lanes reuse the accumulator's FP32 adder (mld_acc_fadd), the array's
-fused multiply-add (mld_pea_fma) and the checker's threshold comparator
-(mld_chk_cmp), so the unit test builds those files as well. The lane
+The window MACs reuse the array's fused multiply-add (mld_pea_fma) and the
+identity check reuses the checker's threshold comparator (mld_chk_cmp), so
+the unit test builds those files as well. mld_vpu_fadd is the accumulator's
+adder with one more register stage between the alignment and the add. The lane
 constants and FP helper functions are in ``rtl/include/mld_vpu_lane.vh``.
 
 The issue handshake captures the tile record and the job's ``cmd_vcfg``
@@ -157,7 +160,7 @@ opposite infinities give NaN.
 
 A finite value counts as beyond the largest when its rounded result would
 exceed it, so 464 and above saturate to 448 in E4M3. The lane has a fixed
-latency of 15 cycles (``MLD_VPU_LANE_LAT``), and a 32 by 32 multiplier in
+latency of 16 cycles (``MLD_VPU_LANE_LAT``), and a 32 by 32 multiplier in
 16-bit pieces is shared by the integer product and the FP significand product.
 
 Residual add
@@ -174,7 +177,7 @@ head leaves the queue as the row enters.
 
 The residual element travels beside the row through the lane. The INT8 path
 adds it in place of the zero point before the saturation. The FP path widens
-it exactly to FP32 and adds it after the bias add in a second FP32 adder, so
+it exactly to FP32 and adds it after the bias add in mld_vpu_fadd, so
 ReLU and the conversion see ``t + r``. A raw output adds it in the same
 adder, as a 32-bit integer for INT32 and in FP32 for FP32 (a NaN sum is
 ``0x7FC00000``). A poisoned residual word of one of the tile's columns sets
@@ -230,7 +233,7 @@ its last tap and the epilogue. This keeps the residual queue in row order.
 mld_vpu reads the ``KH*KW`` weight rows of a depthwise tile from ``BBASE``
 when the tile is issued and keeps them per slot. After the last row it adds
 each lane's weights in ascending tap order, one FP32 add (or integer add)
-every two cycles. This tap sum, formed from the weights as read, is the
+every three cycles. This tap sum, formed from the weights as read, is the
 expected result of the ones pixel.
 
 Depthwise checks
@@ -238,12 +241,13 @@ Depthwise checks
 
 For a depthwise tile with check rows every lane checks every output row.
 The raw pixel results are added into four partial sums by ``ox mod 4``
-(mld_acc_fadd, two cycles), which start again after every row. At the row's
+(mld_vpu_fadd, three cycles, so a partial sum is updated at most every four
+cycles), which start again after every row. At the row's
 end the partial sums are combined as ``(S0 + S1) + (S2 + S3)`` and compared
 with the window-sum pixel's result in mld_chk_cmp, using the absolute-sum
 pixel's result as the magnitude and ``kappa_dw`` and ``n_dw`` of the tile.
 The ones pixel's result must equal the tap sum bit for bit. The verdict of a
-row arrives ``MLD_VPU_WCHK_LAT = 11`` cycles after its last tap leaves the
+row arrives ``MLD_VPU_WCHK_LAT = 13`` cycles after its last tap leaves the
 MACs, and the tile end waits for the verdicts of all its rows.
 
 .. list-table::
@@ -479,6 +483,27 @@ mld_vpu was linted, not simulated with window tiles.
 Timing
 ------
 
-Mapped to ASAP7 at the slow corner by ``make syn-unit`` with a 2.5 ns
-period, one window MAC (mld_vpu_wmac with its mld_pea_fma) has a worst slack
-of +243 ps. These figures are before placement.
+``make syn-unit`` maps single modules to ASAP7 at the slow corner with a
+2.5 ns clock, before placement. The slack below is flop to flop. The
+asynchronous reset is reported apart, because it is not buffered before
+placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Worst slack
+     - Path
+   * - mld_vpu_wmac
+     - 7,355
+     - +243 ps
+     - none failing
+   * - mld_vpu_wchk
+     - 16,214
+     - -62 ps
+     - threshold add inside the reused mld_chk_cmp
+   * - mld_vpu_lane
+     - LANE_CELLS
+     - LANE_SLACK
+     - LANE_PATH

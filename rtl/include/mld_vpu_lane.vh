@@ -1,7 +1,7 @@
 // Post-processor lane constants and FP helpers
 
 // Lane result pipeline depth
-localparam MLD_VPU_LANE_LAT = 16;
+localparam MLD_VPU_LANE_LAT = 17;
 
 // Lane result kinds
 localparam [1:0] MLD_VPU_KIND_RAW = 2'd0;
@@ -63,8 +63,8 @@ function automatic signed [12:0] mld_vpu_drop;
   reg signed [12:0] by_prec;
   reg signed [12:0] by_range;
   begin
-    by_prec = 13'sd63 - $signed({6'd0, zeros}) - $signed({8'd0, prec}) + 13'sd1;
-    by_range = 13'sd2 - $signed({5'd0, bias}) - $signed({8'd0, prec}) - expo;
+    by_prec   = 13'sd63 - $signed({6'd0, zeros}) - $signed({8'd0, prec}) + 13'sd1;
+    by_range  = 13'sd2 - $signed({5'd0, bias}) - $signed({8'd0, prec}) - expo;
     mld_vpu_drop = (by_prec > by_range) ? by_prec : by_range;
   end
 endfunction

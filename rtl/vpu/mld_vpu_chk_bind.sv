@@ -1,7 +1,8 @@
 // Post-processor checkers
 
 module mld_vpu_chk #(
-    parameter SPAW = 16
+    parameter SPAW = 16,
+    parameter LANE_LAT = 17
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,7 +48,11 @@ module mld_vpu_chk #(
     input logic chk_done,
     input logic check_result_valid,
     input logic mac_valid,
-    input logic wo_valid
+    input logic wo_valid,
+    input logic epi_go,
+    input logic [8:0] epi_row,
+    input logic [1:0] out_slot,
+    input logic [8:0] out_row_index
 );
 
   // Input buffer stays within the credits
@@ -135,10 +140,22 @@ module mld_vpu_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) mac_valid == wo_valid)
   else $error("window MAC result out of step");
 
+  // Every row leaves the lanes with the slot and row it entered with
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_row |-> $past(
+      epi_go, LANE_LAT
+  ) && (out_slot == $past(
+      epi_slot, LANE_LAT
+  )) && (out_row_index == $past(
+      epi_row, LANE_LAT
+  )))
+  else $error("row identity lost beside the lanes");
+
 endmodule
 
 bind mld_vpu mld_vpu_chk #(
-    .SPAW(SPAW)
+    .SPAW(SPAW),
+    .LANE_LAT(MLD_VPU_LANE_LAT)
 ) u_vpu_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -184,5 +201,9 @@ bind mld_vpu mld_vpu_chk #(
     .chk_done(chk_done),
     .check_result_valid(wc_valid[0]),
     .mac_valid(mac_valid[0]),
-    .wo_valid(wo_valid)
+    .wo_valid(wo_valid),
+    .epi_go(epi_go),
+    .epi_row(epi_row),
+    .out_slot(out_slot),
+    .out_row_index(out_row_index)
 );

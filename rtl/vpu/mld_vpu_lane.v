@@ -373,21 +373,90 @@ module mld_vpu_lane (
     end
   end
 
-  // Stage 7, integer rounding and FP product rounding
+  // Stage 7a, integer saturation and FP product rounding
   wire [63:0] int_rounded = s6_q + {63'd0, s6_up};
   wire int_big = !int_rounded[63] && (int_rounded[62:15] != 48'd0);
   wire int_small = int_rounded[63] && (int_rounded[62:15] != {48{1'b1}});
   wire [15:0] int_sat16 = int_big ? 16'h7FFF : (int_small ? 16'h8000 : int_rounded[15:0]);
   wire [25:0] mul_sig = mld_vpu_round(s6_prod, s6_drop);
-  wire [31:0] mul_packed = mld_vpu_pack(s6_sign, mul_sig, s6_expo, s6_drop, MLD_OFMT_FP32);
-  reg [31:0] mul_value;
+
+  reg rn_valid;
+  reg [1:0] rn_kind;
+  reg [2:0] rn_ofmt;
+  reg rn_relu;
+  reg rn_clip;
+  reg rn_res_en;
+  reg [31:0] rn_res;
+  reg [7:0] rn_zp;
+  reg [7:0] rn_clo;
+  reg [7:0] rn_chi;
+  reg [31:0] rn_raw;
+  reg [31:0] rn_bias;
+  reg [15:0] rn_int;
+  reg [25:0] rn_sig;
+  reg signed [12:0] rn_drop;
+  reg signed [12:0] rn_expo;
+  reg rn_sign;
+  reg rn_nan;
+  reg rn_inf;
+  reg rn_zero;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rn_valid  <= 1'b0;
+      rn_kind   <= MLD_VPU_KIND_RAW;
+      rn_ofmt   <= 3'd0;
+      rn_relu   <= 1'b0;
+      rn_clip   <= 1'b0;
+      rn_res_en <= 1'b0;
+      rn_res    <= 32'd0;
+      rn_zp     <= 8'd0;
+      rn_clo    <= 8'd0;
+      rn_chi    <= 8'd0;
+      rn_raw    <= 32'd0;
+      rn_bias   <= 32'd0;
+      rn_int    <= 16'd0;
+      rn_sig    <= 26'd0;
+      rn_drop   <= 13'sd0;
+      rn_expo   <= 13'sd0;
+      rn_sign   <= 1'b0;
+      rn_nan    <= 1'b0;
+      rn_inf    <= 1'b0;
+      rn_zero   <= 1'b0;
+    end else begin
+      rn_valid  <= s6_valid;
+      rn_kind   <= s6_kind;
+      rn_ofmt   <= s6_ofmt;
+      rn_relu   <= s6_relu;
+      rn_clip   <= s6_clip;
+      rn_res_en <= s6_res_en;
+      rn_res    <= s6_res;
+      rn_zp     <= s6_zp;
+      rn_clo    <= s6_clo;
+      rn_chi    <= s6_chi;
+      rn_raw    <= s6_raw;
+      rn_bias   <= s6_bias;
+      rn_int    <= int_sat16;
+      rn_sig    <= mul_sig;
+      rn_drop   <= s6_drop;
+      rn_expo   <= s6_expo;
+      rn_sign   <= s6_sign;
+      rn_nan    <= s6_nan;
+      rn_inf    <= s6_inf;
+      rn_zero   <= s6_zero;
+    end
+  end
+
+  // Stage 7b, pack the FP product
+  wire [31:0] mul_packed = mld_vpu_pack(rn_sign, rn_sig, rn_expo, rn_drop, MLD_OFMT_FP32);
+  reg  [31:0] mul_value;
   always @* begin
-    if (s6_nan) begin
+    if (rn_nan) begin
       mul_value = 32'h7FC00000;
-    end else if (s6_inf) begin
-      mul_value = {s6_sign, 31'h7F800000};
-    end else if (s6_zero) begin
-      mul_value = {s6_sign, 31'd0};
+    end else if (rn_inf) begin
+      mul_value = {rn_sign, 31'h7F800000};
+    end else if (rn_zero) begin
+      mul_value = {rn_sign, 31'd0};
     end else begin
       mul_value = mul_packed;
     end
@@ -425,19 +494,19 @@ module mld_vpu_lane (
       s7_int   <= 16'd0;
       s7_mul   <= 32'd0;
     end else begin
-      s7_valid <= s6_valid;
-      s7_kind  <= s6_kind;
-      s7_ofmt  <= s6_ofmt;
-      s7_relu  <= s6_relu;
-      s7_clip  <= s6_clip;
-      s7_res_en <= s6_res_en;
-      s7_res <= s6_res;
-      s7_zp    <= s6_zp;
-      s7_clo   <= s6_clo;
-      s7_chi   <= s6_chi;
-      s7_raw   <= s6_raw;
-      s7_bias  <= s6_bias;
-      s7_int   <= int_sat16;
+      s7_valid <= rn_valid;
+      s7_kind  <= rn_kind;
+      s7_ofmt  <= rn_ofmt;
+      s7_relu  <= rn_relu;
+      s7_clip  <= rn_clip;
+      s7_res_en <= rn_res_en;
+      s7_res <= rn_res;
+      s7_zp    <= rn_zp;
+      s7_clo   <= rn_clo;
+      s7_chi   <= rn_chi;
+      s7_raw   <= rn_raw;
+      s7_bias  <= rn_bias;
+      s7_int   <= rn_int;
       s7_mul   <= mul_value;
     end
   end
