@@ -160,7 +160,7 @@ opposite infinities give NaN.
 
 A finite value counts as beyond the largest when its rounded result would
 exceed it, so 464 and above saturate to 448 in E4M3. The lane has a fixed
-latency of 16 cycles (``MLD_VPU_LANE_LAT``), and a 32 by 32 multiplier in
+latency of 18 cycles (``MLD_VPU_LANE_LAT``), and a 32 by 32 multiplier in
 16-bit pieces is shared by the integer product and the FP significand product.
 
 Residual add
@@ -475,7 +475,8 @@ cycles. It checks the following for every tile.
 The bound checker also asserts that window taps hold until taken, that FP
 taps keep their three-cycle spacing, that buffer rows and window pixels
 never enter the lanes together, that a residual row leaves the queue only
-for its own tile, and that every read response has a recorded client.
+for its own tile, that every read response has a recorded client, and that
+every row leaves the lanes with the slot and row index it entered with.
 
 The window tests run at the reduced size only. The full-size build of
 mld_vpu was linted, not simulated with window tiles.

@@ -1,7 +1,7 @@
 // Post-processor lane constants and FP helpers
 
 // Lane result pipeline depth
-localparam MLD_VPU_LANE_LAT = 17;
+localparam MLD_VPU_LANE_LAT = 18;
 
 // Lane result kinds
 localparam [1:0] MLD_VPU_KIND_RAW = 2'd0;

@@ -222,13 +222,67 @@ module mld_vpu_lane_fp (
     end
   end
 
-  // Stage 11, round the sum and widen the residual
+  // Stage 11a, round the sum and widen the residual
   wire [25:0] add_sig = mld_vpu_round(s10_mag, s10_drop);
-  wire [31:0] add_packed = (s10_mag == 64'd0) ? {s10_sign, 31'd0} : mld_vpu_pack(
-      s10_sign, add_sig, s10_expo, s10_drop, MLD_OFMT_FP32
-  );
-  wire [31:0] add_value = s10_special ? s10_special_value : add_packed;
   wire res_wide = (s10_ofmt == MLD_OFMT_INT32) || (s10_ofmt == MLD_OFMT_FP32);
+
+  reg ra_valid;
+  reg [1:0] ra_kind;
+  reg [2:0] ra_ofmt;
+  reg ra_relu;
+  reg ra_res_en;
+  reg [31:0] ra_raw;
+  reg [7:0] ra_int;
+  reg [31:0] ra_res;
+  reg ra_special;
+  reg [31:0] ra_special_value;
+  reg ra_zero;
+  reg ra_sign;
+  reg [25:0] ra_sig;
+  reg signed [12:0] ra_expo;
+  reg signed [12:0] ra_drop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ra_valid         <= 1'b0;
+      ra_kind          <= MLD_VPU_KIND_RAW;
+      ra_ofmt          <= 3'd0;
+      ra_relu          <= 1'b0;
+      ra_res_en        <= 1'b0;
+      ra_raw           <= 32'd0;
+      ra_int           <= 8'd0;
+      ra_res           <= 32'd0;
+      ra_special       <= 1'b0;
+      ra_special_value <= 32'd0;
+      ra_zero          <= 1'b0;
+      ra_sign          <= 1'b0;
+      ra_sig           <= 26'd0;
+      ra_expo          <= 13'sd0;
+      ra_drop          <= 13'sd0;
+    end else begin
+      ra_valid         <= s10_valid;
+      ra_kind          <= s10_kind;
+      ra_ofmt          <= s10_ofmt;
+      ra_relu          <= s10_relu;
+      ra_res_en        <= s10_res_en;
+      ra_raw           <= s10_raw;
+      ra_int           <= s10_int;
+      ra_res           <= res_wide ? s10_res : mld_vpu_widen(s10_res[15:0], s10_ofmt);
+      ra_special       <= s10_special;
+      ra_special_value <= s10_special_value;
+      ra_zero          <= (s10_mag == 64'd0);
+      ra_sign          <= s10_sign;
+      ra_sig           <= add_sig;
+      ra_expo          <= s10_expo;
+      ra_drop          <= s10_drop;
+    end
+  end
+
+  // Stage 11b, pack the sum
+  wire [31:0] add_packed = ra_zero ? {ra_sign, 31'd0} : mld_vpu_pack(
+      ra_sign, ra_sig, ra_expo, ra_drop, MLD_OFMT_FP32
+  );
+  wire [31:0] add_value = ra_special ? ra_special_value : add_packed;
 
   reg s11_valid;
   reg [1:0] s11_kind;
@@ -252,15 +306,15 @@ module mld_vpu_lane_fp (
       s11_t      <= 32'd0;
       s11_res    <= 32'd0;
     end else begin
-      s11_valid  <= s10_valid;
-      s11_kind   <= s10_kind;
-      s11_ofmt   <= s10_ofmt;
-      s11_relu   <= s10_relu;
-      s11_res_en <= s10_res_en;
-      s11_raw    <= s10_raw;
-      s11_int    <= s10_int;
+      s11_valid  <= ra_valid;
+      s11_kind   <= ra_kind;
+      s11_ofmt   <= ra_ofmt;
+      s11_relu   <= ra_relu;
+      s11_res_en <= ra_res_en;
+      s11_raw    <= ra_raw;
+      s11_int    <= ra_int;
       s11_t      <= add_value;
-      s11_res    <= res_wide ? s10_res : mld_vpu_widen(s10_res[15:0], s10_ofmt);
+      s11_res    <= ra_res;
     end
   end
 
