@@ -231,7 +231,9 @@ over a buffer row, and a buffer row waits while any window pixel is between
 its last tap and the epilogue. This keeps the residual queue in row order.
 
 mld_vpu reads the ``KH*KW`` weight rows of a depthwise tile from ``BBASE``
-when the tile is issued and keeps them per slot. After the last row it adds
+when the tile is issued and keeps them per slot. The store is built from
+flip-flops, ``MLD_SLOTS * 9 * DCOLS`` elements of 16 bits (18,432 bits at the
+full size), because every tap reads one whole row of it. After the last row it adds
 each lane's weights in ascending tap order, one FP32 add (or integer add)
 every three cycles. This tap sum, formed from the weights as read, is the
 expected result of the ones pixel.
@@ -505,6 +507,6 @@ placement.
      - -62 ps
      - threshold add inside the reused mld_chk_cmp
    * - mld_vpu_lane
-     - LANE_CELLS
-     - LANE_SLACK
-     - LANE_PATH
+     - 18,826
+     - -20 ps
+     - rounding shift of the FP scale product (stage 7a)
