@@ -255,37 +255,54 @@ strides 1 and 2, dilation 2, asymmetric padding at the top, bottom, left and
 right edges, and channel counts of 8, 12, 16, 20, 33, 40, 64 and 70. The bench
 stops with a failure when no row, weight row or tile moves for 5,000 cycles.
 
-The throughput sets issue two equal tiles with the ports and credits at full
-rate and a read latency of four cycles. The table gives the issue cycles per
-pass, from the first row to the last, averaged over the 16 passes.
+The throughput sets issue two equal tiles with all slices present, the ports
+and credits at full rate and a read latency of four cycles. The table gives
+the issue cycles per pass, from the first row to the last, averaged over the
+16 passes. The column before gives the row unit and weight loader as they
+were before the check stage and the weight prefetch were added.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
      - Tile
-     - Check rows off
-     - Check rows on
+     - Check rows
+     - Before
+     - Now
    * - reduced
      - INT8, 64 rows, K of 64
-     - 64.9
-     - 67.9
+     - off, on
+     - 64.9, 67.9
+     - 64.9, 67.9
    * - reduced
      - E4M3, 64 rows, K of 64
-     - 64.9
-     - 79.4
+     - off, on
+     - 64.9, 82.9
+     - 64.9, 79.4
+   * - reduced
+     - INT8, 8 rows, K of 64
+     - off, on
+     - 21.7, 23.5
+     - 16.6, 16.8
    * - full
      - INT8, 256 rows, K of 256
-     - 256.9
-     - 259.9
+     - off, on
+     - 256.9, 259.9
+     - 256.9, 259.9
    * - full
      - E4M3, 256 rows, K of 256
-     - 256.9
-     - FULL_FP
+     - off, on
+     - 256.9, 274.9
+     - 256.9, 271.4
+   * - full
+     - INT8, 32 rows, K of 256
+     - off, on
+     - 53.1, 55.2
+     - 37.4, 38.6
 
 An INT8 pass costs its three check rows and, for an odd row count, one idle
 slot. An FP pass also leaves nine cycles idle after its data rows, because
-mld_cse takes no FP term while it combines the pass's column sums. Before the
-check stage was added, an FP pass waited 13 cycles for its check rows and
-then issued them, which cost 18.0 cycles per pass at both sizes, and the INT8
-passes cost the same as now.
+mld_cse takes no FP term while it combines the pass's column sums. A short
+pass is still limited by the weight loader, which holds the rows of only one
+prefetched pass, so the next pass's reads and its trip through mld_cse start
+only when that pass begins to load.

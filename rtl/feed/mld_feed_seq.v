@@ -92,7 +92,7 @@ module mld_feed_seq (
   wire pixel_shift = (fmta == MLD_FMT_BF16);
   wire [MLD_SPA_W-1:0] row_pitch = pixel_shift ? {2'b00, width_q, 6'd0} : {3'b000, width_q, 5'd0};
   wire [MLD_TC_IY0_W-1:0] iy0 = tile_q[MLD_TC_IY0_LSB+:MLD_TC_IY0_W];
-  // The band starts at most PT rows below IY0, so three bits of the lead are enough
+  // The band starts at most PT rows after IY0, so three bits of the lead are enough
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MLD_TC_IY0_W-1:0] band_lead = {1'b0, tile_q[MLD_TC_IYLO_LSB+:MLD_TC_IYLO_W]} - iy0;
   /* verilator lint_on UNUSEDSIGNAL */
