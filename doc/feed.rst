@@ -236,10 +236,10 @@ Results
      - What it checks
      - Result
    * - ``feed_unit``
-     - the reduced build against the Python model (``dv/feed/feed_model.py``) with the bound assertions: ten GEMM tiles (INT8, E4M3, E5M2, BF16 and mixed, edge sizes, two-block stripes, checks off, NaN and infinity, poison), eight convolution tiles, and four throughput sets
+     - the reduced build against the Python model (``dv/feed/feed_model.py``) with the bound assertions: ten GEMM tiles (INT8, E4M3, E5M2, BF16 and mixed, edge sizes, two-block stripes, checks off, NaN and infinity, poison), eight convolution tiles, and six throughput sets
      - pass
    * - ``feed_full``
-     - the full-size build in the same way: three GEMM tiles, two convolution tiles and four throughput sets
+     - the full-size build in the same way: three GEMM tiles, two convolution tiles and six throughput sets
      - pass
    * - ``feed_fadd``
      - 20,000 FP32 additions in both rounding modes against softfloat
