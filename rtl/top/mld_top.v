@@ -327,8 +327,49 @@ module mld_top (
   wire rcv_cnt_retry;
   wire rcv_cnt_transient;
   wire rcv_cnt_repair;
+  wire [7:0] rcv_fatal_lane;
+  wire rcv_cnt_retry_tag;
+  wire rcv_cnt_transient_tag;
+  wire rcv_cnt_repair_tag;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MLD_RCV_ST_W-1:0] rcv_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Scrubber routing and per-job corrections
+  wire [7:0] spm_ecc_corr_job;
+  wire spm_job_err_valid;
+  wire spm_job_err_tag;
+  wire [SPA-1:0] spm_job_err_addr;
+  wire spm_scrub_alarm;
+
+  // Window geometry and the window stream
+  wire [2*MLD_CCFG_W-1:0] cmd_ccfg;
+  wire feed_win_valid;
+  wire vpu_win_ready;
+  wire [MLD_SLOT_W-1:0] feed_win_slot;
+  wire [MLD_WK_W-1:0] feed_win_kind;
+  wire [MLD_WTAP_W-1:0] feed_win_tap;
+  wire feed_win_plast;
+  wire feed_win_rlast;
+  wire feed_win_tlast;
+  wire [DCOLS*MLD_WOP_W-1:0] feed_win_data;
+  wire feed_cse_win_valid;
+  wire [DCOLS*MLD_OP_W-1:0] feed_cse_win_data;
+  wire [MLD_WTAP_W-1:0] feed_cse_win_tap;
+  wire [1:0] feed_cse_win_phase;
+  wire feed_cse_win_fresh;
+  wire feed_cse_win_last;
+  wire feed_cse_win_int;
+  wire [MLD_WTAP_W-1:0] feed_cse_win_rtap;
+  wire feed_cse_win_rabs;
+  wire cse_win_ready;
+  wire [DCOLS*MLD_WOP_W-1:0] cse_win_sum;
+  wire [7:0] vpu_tend_lane;
+  wire vpu_tend_dexc;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire integration_unused = &{1'b0, rcv_fatal_lane, rcv_cnt_retry_tag, rcv_cnt_transient_tag,
+                              rcv_cnt_repair_tag, spm_ecc_corr_job, spm_scrub_alarm};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // mld_vpu outputs
@@ -443,6 +484,7 @@ module mld_top (
       .cmd_tile(cmd_tile),
       .cmd_a_slices(cmd_a_slices),
       .cmd_b_slices(cmd_b_slices),
+      .cmd_ccfg(cmd_ccfg),
       .cmd_vcfg(cmd_vcfg),
       .rcv_rel_valid(rcv_rel_valid),
       .cmd_rel_ready(cmd_rel_ready),
@@ -603,7 +645,13 @@ module mld_top (
       .vpu_wr_req_wmask(vpu_wr_req_wmask),
       .spm_ecc_corr(spm_ecc_corr),
       .spm_scrub_dbe_valid(spm_scrub_dbe_valid),
-      .spm_scrub_dbe_addr(spm_scrub_dbe_addr)
+      .spm_scrub_dbe_addr(spm_scrub_dbe_addr),
+      .spm_ecc_corr_job(spm_ecc_corr_job),
+      .cmd_job_active(cmd_job_active),
+      .spm_job_err_valid(spm_job_err_valid),
+      .spm_job_err_tag(spm_job_err_tag),
+      .spm_job_err_addr(spm_job_err_addr),
+      .spm_scrub_alarm(spm_scrub_alarm)
   );
 
   // Operand feed
@@ -623,6 +671,7 @@ module mld_top (
       .rcv_iss_sel(rcv_iss_sel),
       .cmd_a_slices(cmd_a_slices),
       .cmd_b_slices(cmd_b_slices),
+      .cmd_ccfg(cmd_ccfg),
       .feed_act_req_valid(feed_act_req_valid),
       .spm_act_req_ready(spm_act_req_ready),
       .feed_act_req_addr(feed_act_req_addr),
@@ -667,7 +716,27 @@ module mld_top (
       .cse_wide(cse_wide),
       .cse_chk_valid(cse_chk_valid),
       .cse_chk_row(cse_chk_row),
-      .feed_seq_state(feed_seq_state)
+      .feed_seq_state(feed_seq_state),
+      .feed_win_valid(feed_win_valid),
+      .vpu_win_ready(vpu_win_ready),
+      .feed_win_slot(feed_win_slot),
+      .feed_win_kind(feed_win_kind),
+      .feed_win_tap(feed_win_tap),
+      .feed_win_plast(feed_win_plast),
+      .feed_win_rlast(feed_win_rlast),
+      .feed_win_tlast(feed_win_tlast),
+      .feed_win_data(feed_win_data),
+      .feed_cse_win_valid(feed_cse_win_valid),
+      .feed_cse_win_data(feed_cse_win_data),
+      .feed_cse_win_tap(feed_cse_win_tap),
+      .feed_cse_win_phase(feed_cse_win_phase),
+      .feed_cse_win_fresh(feed_cse_win_fresh),
+      .feed_cse_win_last(feed_cse_win_last),
+      .feed_cse_win_int(feed_cse_win_int),
+      .feed_cse_win_rtap(feed_cse_win_rtap),
+      .feed_cse_win_rabs(feed_cse_win_rabs),
+      .cse_win_ready(cse_win_ready),
+      .cse_win_sum(cse_win_sum)
   );
 
   // Checksum encoder
@@ -699,7 +768,18 @@ module mld_top (
       .cse_wsum_slot(cse_wsum_slot),
       .cse_wsum(cse_wsum),
       .cse_wabs(cse_wabs),
-      .cse_nonfinite(cse_nonfinite)
+      .cse_nonfinite(cse_nonfinite),
+      .feed_cse_win_valid(feed_cse_win_valid),
+      .feed_cse_win_data(feed_cse_win_data),
+      .feed_cse_win_tap(feed_cse_win_tap),
+      .feed_cse_win_phase(feed_cse_win_phase),
+      .feed_cse_win_fresh(feed_cse_win_fresh),
+      .feed_cse_win_last(feed_cse_win_last),
+      .feed_cse_win_int(feed_cse_win_int),
+      .feed_cse_win_rtap(feed_cse_win_rtap),
+      .feed_cse_win_rabs(feed_cse_win_rabs),
+      .cse_win_ready(cse_win_ready),
+      .cse_win_sum(cse_win_sum)
   );
 
   // Array
@@ -821,6 +901,11 @@ module mld_top (
       .vpu_tend_wcount(vpu_tend_wcount),
       .vpu_tend_wacc(vpu_tend_wacc),
       .vpu_tend_poison(vpu_tend_poison),
+      .vpu_tend_lane(vpu_tend_lane),
+      .vpu_tend_dexc(vpu_tend_dexc),
+      .spm_job_err_valid(spm_job_err_valid),
+      .spm_job_err_tag(spm_job_err_tag),
+      .spm_job_err_addr(spm_job_err_addr),
       .saf_tcnt_valid(saf_tcnt_valid),
       .saf_tcnt_slot(saf_tcnt_slot),
       .saf_tcnt_ok(saf_tcnt_ok),
@@ -843,6 +928,10 @@ module mld_top (
       .rcv_cnt_retry(rcv_cnt_retry),
       .rcv_cnt_transient(rcv_cnt_transient),
       .rcv_cnt_repair(rcv_cnt_repair),
+      .rcv_fatal_lane(rcv_fatal_lane),
+      .rcv_cnt_retry_tag(rcv_cnt_retry_tag),
+      .rcv_cnt_transient_tag(rcv_cnt_transient_tag),
+      .rcv_cnt_repair_tag(rcv_cnt_repair_tag),
       .cmd_abort_valid(cmd_abort_valid),
       .cmd_abort_tag(cmd_abort_tag),
       .rcv_state(rcv_state)
@@ -862,6 +951,16 @@ module mld_top (
       .rcv_iss_slot(rcv_iss_slot),
       .rcv_iss_tile(rcv_iss_tile),
       .cmd_vcfg(cmd_vcfg),
+      .cmd_ccfg(cmd_ccfg),
+      .feed_win_valid(feed_win_valid),
+      .vpu_win_ready(vpu_win_ready),
+      .feed_win_slot(feed_win_slot),
+      .feed_win_kind(feed_win_kind),
+      .feed_win_tap(feed_win_tap),
+      .feed_win_plast(feed_win_plast),
+      .feed_win_rlast(feed_win_rlast),
+      .feed_win_tlast(feed_win_tlast),
+      .feed_win_data(feed_win_data),
       .acc_out_valid(acc_out_valid),
       .acc_out_tag(acc_out_tag),
       .acc_out_data(acc_out_data),
@@ -887,6 +986,8 @@ module mld_top (
       .vpu_tend_wcount(vpu_tend_wcount),
       .vpu_tend_wacc(vpu_tend_wacc),
       .vpu_tend_poison(vpu_tend_poison),
+      .vpu_tend_lane(vpu_tend_lane),
+      .vpu_tend_dexc(vpu_tend_dexc),
       .vpu_row_valid(vpu_row_valid),
       .vpu_row_slot(vpu_row_slot),
       .vpu_wr_slot(vpu_wr_slot)
