@@ -77,7 +77,6 @@ module mld_feed_tb;
   logic cse_nonfinite;
 
   // Window stream, idle in this bench
-  logic [2*MLD_CCFG_W-1:0] cmd_ccfg = '0;
   logic feed_win_valid;
   logic vpu_win_ready = 1'b1;
   logic [MLD_SLOT_W-1:0] feed_win_slot;
