@@ -183,7 +183,8 @@ Not covered yet
 * A forced fault can hit only bits 5 and 20 of a physical column, because a force needs a constant select.
 * The model has no accumulator ECC, element counters, post-processor lane check or store beat counts, so those verdict inputs come only from the RTL tests.
 * Bus errors, poison and the watchdog are outside the model. The testbench sets those status codes itself.
-* The model has no fault injection in the post-processor lanes, so a forced lane fault is judged at the top level by the job's error and the bytes stored, not against a model prediction. The ones-pixel check is not modelled, because it cannot fail without a fault.
+* The model injects a lane fault only as a stuck bit on the window stream, held for the whole job. The top-level lane fault tests are judged by the job's error and the bytes stored, not against a model prediction, because the design may fail on a different tile than the model.
+* A stuck bit on the input of one lane of a pooling job is not detected, because pooling has no check pixels and the check lane repeats the same input. ``top_pool_lane_fault`` requires detection and fails until the design or the specification adds a check for it.
 * The stuck-at campaign (fault_campaign.rst) covers one narrow PE only. The wide PE, the load pipelines, the broadcast tree and the other units have no stuck-at figures.
 
 Window operations
@@ -263,7 +264,9 @@ product rounds exactly as one fused multiply-add does.
    * - infinite weights
      - BF16 convolution with +inf and -inf on taps that meet only padding: outputs finite and bit-exact, every tile a data exception
    * - depthwise check
-     - a NaN input gives one data exception for the one tile that reads it, and no fault
+     - a NaN input gives one data exception for the one tile that reads it, and no fault. 90 fault-free jobs (8,640 lane rows in BF16, E4M3 and E5M2, in the ranges (-1,1) and (-100,100) and with cancelling rows) give no false alarm and no data exception
+   * - lane fault
+     - bit 20 of lane 5 of the window stream stuck at one (``mld_model_set_lane_fault``, on data, window-sum, absolute-sum and ones pixels). Depthwise BF16 and INT8 fail on the first tile, take one retry, end with FATAL and store nothing of the tile. Max pooling in E4M3 completes with 130 wrong bytes, because the check lane repeats the same wrong input
    * - validator
      - every window code, FORMAT and FLAGS for pooling, RESERVED fields, ALIGN and WINDOW of the residual, and the convolution K limit of both builds
 

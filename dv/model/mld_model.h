@@ -164,6 +164,12 @@ int mld_model_tile_masked(const int *cfg, const unsigned short *a, const unsigne
                           const unsigned char *k_absent, const unsigned short *b, unsigned int *c,
                           unsigned int *fin, unsigned int *cse, unsigned int *verdict);
 
+/*
+ * Stuck bit on one lane of the window stream (lane within the tile, bit of
+ * the wide operand), for depthwise convolution and pooling. lane -1 clears it.
+ */
+void mld_model_set_lane_fault(int lane, int bit, int value);
+
 /* Fault injection on one physical column */
 void mld_model_set_hook(mld_model_hook_t hook, void *ctx, int pcol);
 void mld_model_set_stuck(int pcol, int bit, int value, int attempts);

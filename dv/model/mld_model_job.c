@@ -643,9 +643,58 @@ static int close_job(image_t *img, const desc_t *d, int code, unsigned ring, con
   return img->bad ? -1 : code;
 }
 
+/* Stuck bit on one lane of the window stream, -1 when off */
+static int lane_fault_lane = -1, lane_fault_bit, lane_fault_value;
+
+void mld_model_set_lane_fault(int lane, int bit, int value) {
+  lane_fault_lane = lane;
+  lane_fault_bit = bit;
+  lane_fault_value = value;
+}
+
+/* Apply the stuck bit to an FP value in the wide operand layout (24-bit significand) */
+static float stuck_wide_fp(float x) {
+  uint32_t u;
+  int e;
+  unsigned sig;
+  float m;
+  if (lane_fault_lane < 0 || lane_fault_bit > 23 || !isfinite(x)) return x;
+  memcpy(&u, &x, 4);
+  if (x == 0.0f) {
+    sig = 0;
+    e = -149;
+  } else {
+    m = frexpf(fabsf(x), &e);
+    sig = (unsigned)ldexpf(m, 24);
+    e -= 24;
+  }
+  sig = lane_fault_value ? sig | (1u << lane_fault_bit) : sig & ~(1u << lane_fault_bit);
+  m = ldexpf((float)sig, e);
+  return (u >> 31) ? -m : m;
+}
+
+static int32_t stuck_wide_int(int32_t x) {
+  uint32_t wide = (uint32_t)x & 0xFFFFFF;
+  if (lane_fault_lane < 0 || lane_fault_bit > 23) return x;
+  wide = lane_fault_value ? wide | (1u << lane_fault_bit) : wide & ~(1u << lane_fault_bit);
+  return (int32_t)(wide << 8) >> 8;
+}
+
+/* Ones-pixel check: the lane's tap sum against the plain sum of the weights */
+static int ones_check(const float *wgt, unsigned taps, float one) {
+  float lane = 0.0f, plain = 0.0f;
+  unsigned t;
+  for (t = 0; t < taps; t++) {
+    lane = mld_model_fma(wgt[t], one, lane);
+    plain = canon_nan(plain + wgt[t]);
+  }
+  if (isnan(lane) && isnan(plain)) return 0;
+  return memcmp(&lane, &plain, 4) != 0;
+}
+
 /* Depthwise identity check of one lane and output row: 0 pass, 1 fail, 2 not evaluable */
 static int dw_row_check(const float *y, const float *x, const unsigned char *valid, const float *wgt, unsigned ow,
-                        unsigned taps) {
+                        unsigned taps, int stuck) {
   float left[4] = {0}, total, right = 0.0f, mag = 0.0f, sum[4], up[4];
   unsigned ox, t, kappa = 2 * taps + 2 * ((ow + 3) / 4) + 10, nterm = taps * (2 * ow + 2) + ow + 8;
   int read_nonfinite = 0;
@@ -665,6 +714,10 @@ static int dw_row_check(const float *y, const float *x, const unsigned char *val
     }
     s = canon_nan(canon_nan(sum[0] + sum[1]) + canon_nan(sum[2] + sum[3]));
     a = mld_model_add_up(mld_model_add_up(up[0], up[1]), mld_model_add_up(up[2], up[3]));
+    if (stuck) {
+      s = stuck_wide_fp(s);
+      a = stuck_wide_fp(a);
+    }
     if (!isfinite(wgt[t])) read_nonfinite = 1;
     right = mld_model_fma(wgt[t], s, right);
     mag = mld_model_fma(fabsf(wgt[t]), a, mag);
@@ -679,6 +732,11 @@ static int run_lanes(image_t *img, const desc_t *d, unsigned rows_per_tile, unsi
   unsigned long long m_total = win_pixels(d);
   int fp = d->fmt_a != MLD_MODEL_FMT_INT8, eo = out_bytes(d->ofmt);
   float *x = (float *)malloc(sizeof(float) * (size_t)d->ow * taps);
+  float *x_in = (float *)malloc(sizeof(float) * (size_t)d->ow * taps);
+  int stuck = 0;
+  size_t pending = 0, pending_max = (size_t)rows_per_tile * d->ow * dcols;
+  unsigned long long *pending_addr = (unsigned long long *)malloc(sizeof(unsigned long long) * pending_max);
+  uint32_t *pending_value = (uint32_t *)malloc(sizeof(uint32_t) * pending_max);
   int32_t *xi = (int32_t *)malloc(sizeof(int32_t) * (size_t)d->ow * taps);
   uint32_t *code = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)d->ow * taps);
   unsigned char *valid = (unsigned char *)malloc((size_t)d->ow * taps);
@@ -708,6 +766,15 @@ static int run_lanes(image_t *img, const desc_t *d, unsigned rows_per_tile, unsi
               code[at_t] = pixel >= 0 ? load(img, fmap_addr(d, (unsigned long long)pixel, ch), (unsigned)elem_bytes(d->fmt_a)) : 0;
               x[at_t] = mld_model_decode(d->fmt_a, code[at_t]);
               xi[at_t] = (int8_t)(code[at_t] & 0xFF);
+            }
+          stuck = (int)(lane - first) == lane_fault_lane;
+          for (ox = 0; stuck && ox < d->ow * taps; ox++)
+            if (valid[ox]) {
+              x_in[ox] = x[ox];
+              x[ox] = stuck_wide_fp(x[ox]);
+              xi[ox] = stuck_wide_int(xi[ox]);
+            } else {
+              x_in[ox] = x[ox];
             }
           if (d->opcode == OP_DW)
             for (t = 0; t < taps; t++) {
@@ -745,6 +812,8 @@ static int run_lanes(image_t *img, const desc_t *d, unsigned rows_per_tile, unsi
               }
               if (nan_seen)
                 out[ox] = d->fmt_a == MLD_MODEL_FMT_BF16 ? 0x7FC0 : d->fmt_a == MLD_MODEL_FMT_E4M3 ? 0x7F : 0x7E;
+              else if (best >= 0 && stuck)
+                out[ox] = fp ? mld_model_encode(d->ofmt, x[base + best]) : (uint32_t)xi[base + best] & 0xFF;
               else
                 out[ox] = best < 0 ? 0 : code[base + best];
             } else {
@@ -773,9 +842,17 @@ static int run_lanes(image_t *img, const desc_t *d, unsigned rows_per_tile, unsi
 
           /* Check the row identity before the epilogue */
           if (d->opcode == OP_DW && fp && !d->chk_off) {
-            int result = dw_row_check(y, x, valid, wgt, d->ow, taps);
+            int result = dw_row_check(y, stuck ? x_in : x, valid, wgt, d->ow, taps, stuck);
             if (result == 2) unevaluable = 1;
-            if (result == 1) failed = 1;
+            if (result == 1 || (stuck && ones_check(wgt, taps, stuck_wide_fp(1.0f)))) failed = 1;
+          }
+          if (d->opcode == OP_DW && !fp && !d->chk_off && stuck) {
+            int32_t lane_sum = 0, plain = 0, one = stuck_wide_int(1);
+            for (t = 0; t < taps; t++) {
+              lane_sum += wgt_int[t] * one;
+              plain += wgt_int[t];
+            }
+            if (lane_sum != plain) failed = 1;
           }
 
           /* Epilogue and store */
@@ -785,26 +862,37 @@ static int run_lanes(image_t *img, const desc_t *d, unsigned rows_per_tile, unsi
             if (d->opcode == OP_DW)
               value = epilogue(d, img, ch, value, d->residual,
                                d->residual ? residual_code(d, img, m_total, row, ch) : 0);
-            store(img, d->c_addr + ((unsigned long long)g * m_total * 32 + (unsigned long long)row * 32 + lane) * eo,
-                  (unsigned)eo, value);
+            pending_addr[pending] =
+                d->c_addr + ((unsigned long long)g * m_total * 32 + (unsigned long long)row * 32 + lane) * eo;
+            pending_value[pending++] = value;
           }
         }
+      /* Store a released tile only */
+      for (t = 0; !failed && t < pending; t++) store(img, pending_addr[t], (unsigned)eo, pending_value[t]);
+      pending = 0;
+
       /* A failing window tile is unlocated: one plain retry, then fatal */
       if (failed) n->retries++;
       if (!failed) n->tiles++;
       if (unevaluable && !failed) n->dataexc++;
       if (failed) {
         free(x);
+        free(x_in);
         free(xi);
         free(code);
         free(valid);
         free(y);
         free(out);
+        free(pending_addr);
+        free(pending_value);
         return ERR_FATAL;
       }
     }
   }
+  free(pending_addr);
+  free(pending_value);
   free(x);
+  free(x_in);
   free(xi);
   free(code);
   free(valid);

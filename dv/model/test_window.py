@@ -1,4 +1,5 @@
 """Window operation cross-checks"""
+import ctypes
 from fractions import Fraction
 
 import ml_dtypes
@@ -481,6 +482,83 @@ def test_inf_padding(model, rng, check):
     compare(check, "convolution with infinite weights on padding", got, conv_reference(geo, FMT_BF16, x, w))
 
 
+def put_fmap_fast(image, fmt, geo, codes):
+    """Feature map written in one step, padding channels zero"""
+    size = ebytes(fmt)
+    block = np.zeros((blocks(geo.c) * 32, geo.h, geo.w), dtype=np.uint16 if size == 2 else np.uint8)
+    block[:geo.c] = codes
+    block = block.reshape(blocks(geo.c), 32, geo.h, geo.w).transpose(0, 2, 3, 1)
+    raw = np.ascontiguousarray(block).view(np.uint8).ravel()
+    addr = image.alloc(raw.size)
+    image.data[addr - BASE:addr - BASE + raw.size] = raw
+    return addr
+
+
+def test_dw_false_alarms(model, rng, check):
+    print("[window] depthwise identity check on fault-free FP rows")
+    geo = Geometry(12, 20, 8, 3, 3, pads=(1, 1, 1, 1))
+    alarms = exceptions = rows = 0
+    for trial in range(90):
+        fmt = (FMT_BF16, FMT_E4M3, FMT_E5M2)[trial % 3]
+        spread = (1.0, 100.0, 1.0)[(trial // 3) % 3]
+        image = Image(0x40000)
+        codes, x = random_codes(rng, fmt, (geo.c, geo.h, geo.w), -spread, spread)
+        if (trial // 3) % 3 == 2:
+            # Pair every pixel with its negation so that row sums cancel
+            codes, x = to_codes(np.concatenate([x[:, :, :10], -x[:, :, :10]], axis=2), fmt)
+        in_addr = put_fmap_fast(image, fmt, geo, codes)
+        w_codes, _ = random_codes(rng, fmt, (geo.c, 9))
+        w_addr = image.alloc(9 * 32 * ebytes(fmt))
+        for ch in range(geo.c):
+            for t in range(9):
+                image.put(w_addr + (t * 32 + ch) * ebytes(fmt), w_codes[ch, t], ebytes(fmt))
+        fields, _ = window_job(image, OP_DW, fmt, OFMT_FP32, geo, w_addr, in_addr)
+        code, st = model.job(descriptor(fields), BASE, image.data, BASE, rows=ROWS, dcols=DCOLS, spm_kib=64)
+        alarms += code != 0
+        exceptions += int(st[6])
+        rows += geo.oh * geo.c
+    print("    %d lane rows in 90 jobs: %d false alarms, %d data exceptions" % (rows, alarms, exceptions))
+    check(alarms == 0 and exceptions == 0, "depthwise identity check passes fault-free rows")
+
+
+def test_lane_fault(model, rng, check):
+    print("[window] stuck bit 20 on lane 5 of the window stream")
+    model.lib.mld_model_set_lane_fault.argtypes = [ctypes.c_int] * 3
+    geo = Geometry(16, 16, 8, 3, 3, pads=(1, 1, 1, 1))
+    for op, fmt, ofmt in ((OP_DW, FMT_BF16, FMT_BF16), (OP_DW, FMT_INT8, OFMT_INT32), (OP_MAXPOOL, FMT_E4M3, FMT_E4M3)):
+        image = Image(0x40000)
+        codes, _ = random_codes(rng, fmt, (geo.c, geo.h, geo.w))
+        in_addr = put_fmap_fast(image, fmt, geo, codes)
+        w_addr = 0
+        if op == OP_DW:
+            w_codes, _ = random_codes(rng, fmt, (geo.c, 9))
+            w_addr = image.alloc(9 * 32 * ebytes(fmt))
+            for ch in range(geo.c):
+                for t in range(9):
+                    image.put(w_addr + (t * 32 + ch) * ebytes(fmt), w_codes[ch, t], ebytes(fmt))
+        fields, out_addr = window_job(image, op, fmt, ofmt, geo, w_addr, in_addr)
+        if op == OP_DW:
+            fields[10] = image.alloc(384)
+        before = image.data.copy()
+        clean = image.data.copy()
+        model.job(descriptor(fields), BASE, clean, BASE, rows=ROWS, dcols=DCOLS, spm_kib=64)
+        model.lib.mld_model_set_lane_fault(5, 20, 1)
+        code, st = model.job(descriptor(fields), BASE, image.data, BASE, rows=ROWS, dcols=DCOLS, spm_kib=64)
+        model.lib.mld_model_set_lane_fault(-1, 0, 0)
+        size = geo.oh * geo.ow * 32 * obytes(ofmt)
+        lo, hi = out_addr - BASE, out_addr - BASE + size
+        got, old, good = image.data[lo:hi], before[lo:hi], clean[lo:hi]
+        stray = int(np.count_nonzero((got != old) & (got != good)))
+        name = "%s %s" % ("depthwise" if op == OP_DW else "max pooling", NAMES[fmt])
+        print("    %s: code %#x, %d tiles released, %d retries, %d bytes neither old nor fault-free"
+              % (name, code, st[4], st[5], stray))
+        if op == OP_DW:
+            check(code == 0x40 and st[5] == 1 and stray == 0, "%s lane fault is fatal and never stored" % name)
+        else:
+            # Pooling has no check pixels, so the check lane sees the same wrong input
+            check(code == 0 and stray > 0, "%s lane fault passes unseen, as the specification implies" % name)
+
+
 def test_dw_exception(model, rng, check):
     print("[window] depthwise identity check: a NaN input gives a data exception, not a fault")
     geo = Geometry(8, 8, 16, 3, 3, pads=(1, 1, 1, 1))
@@ -561,4 +639,6 @@ def window_tests(model, rng, check):
     test_epilogue(model, rng, check)
     test_inf_padding(model, rng, check)
     test_dw_exception(model, rng, check)
+    test_dw_false_alarms(model, rng, check)
+    test_lane_fault(model, rng, check)
     test_window_validate(model, check)
