@@ -204,37 +204,24 @@ lane and output row.
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-doc/conv.rst leaves these points open. The model and the tests use the
-reading given here, and a design that differs fails the test that covers
-the point.
+The model follows doc/conv.rst and the window planning of doc/cmd.rst (the
+FOOTPRINT rule and the search for ``R``). Where the pages leave a point
+open, the model and the tests use the reading given here, and a design that
+differs fails the test that covers the point.
 
 .. list-table::
    :header-rows: 1
 
    * - Point
      - Reading
-   * - order of the validator rules
-     - CRC, OPCODE, FORMAT, FLAGS, then ZERO, KERNEL, STRIDE, DILATION, PADDING, LIMIT and FOOTPRINT as in the table of doc/conv.rst, then ALIGN, WINDOW and RESERVED. The first failing rule gives the code
-   * - fields that must be zero
-     - words 1 and 2, ``CO`` for depthwise convolution and pooling, word 24 bits 31:24, word 27 bits 31:8, words 28 to 30, and the B address of pooling give RESERVED. A GEMM accepts the residual flag and its address and must have words 22 to 25 zero
-   * - flags
-     - the dump flag with depthwise convolution gives FLAGS, as it does with pooling
-   * - convolution K limit
-     - ``K * esize`` against the byte limit of doc/cmd.rst, 2592 bytes at 512 KiB and 256 bytes at 64 KiB
-   * - FOOTPRINT
-     - the job fails when the parameters, two B buffers, two input bands and two staging buffers for tiles of one output row exceed half the scratchpad. A band holds ``(R-1)*SH + (KH-1)*DH + 1`` input rows (at most ``H``) of every channel group. B is one 32-column block of all K for a convolution, ``KH*KW*32`` elements for depthwise convolution and nothing for pooling. A staging buffer is ``2*R*OW*32*obytes``, twice that with the residual flag, plus 4096 with the dump flag
-   * - tile height of a GEMM with the residual flag
-     - the region plan of doc/cmd.rst with the staging buffers doubled for the residual image
-   * - output rows per tile ``R``
-     - not specified. The model takes the most rows with ``R * OW`` at most 256 that fit the plan above. The testbench accepts any tile count that tiles of whole output rows allow, from ``ceil(OH / floor(256/OW))`` to ``OH`` bands, and uses it in the status record check
+   * - reserved bits of the window words
+     - word 24 bits 31:24 and word 27 bits 31:8 give RESERVED
    * - window tiles
-     - ``DCOLS`` lanes of one channel group per tile, in the order row band, channel group, lane block
+     - in the order row band, channel group, stripe, as doc/cmd.rst plans them
    * - INT8 residual add
      - the residual replaces the zero point in step 4 (``clamp(q + r, -128, 127)``), and ReLU still clamps at the zero point
    * - depthwise check
      - ``S`` and ``A`` are interleaved sums over the output row by ``ox mod 4``, ``G`` is the lane's multiply-add chain of ``|w| * A`` with round to nearest even. A check fails as not evaluable when a valid input or weight of the row is a NaN or an infinity. A failing check is unlocated, so the model counts one plain retry and then ends the job with FATAL, because its lanes have no transient faults
-   * - error address of codes 0x0B to 0x0F
-     - the descriptor address, as for the other validator codes
    * - infinite weight against padding
      - the weight check row multiplies every weight as loaded (doc/numerics.rst), so each tile of the stripe is a data exception. The outputs stay finite and must be exact
 

@@ -273,7 +273,7 @@ static unsigned long long win_footprint(const desc_t *d, unsigned rows, int b_co
   if (band > d->h) band = d->h;
   if (d->opcode == OP_CONV) b_buffer = (unsigned long long)win_k(d) * 32 * elem_bytes(d->fmt_b);
   if (d->opcode == OP_DW) b_buffer = (unsigned long long)d->kh * d->kw * 32 * elem_bytes(d->fmt_b);
-  a_buffer = (unsigned long long)band * d->w * blocks(d->c) * 32 * elem_bytes(d->fmt_a);
+  a_buffer = (unsigned long long)band * d->w * (d->opcode == OP_CONV ? blocks(d->c) : 1) * 32 * elem_bytes(d->fmt_a);
   staging = 2ull * rows * d->ow * 32 * out_bytes(d->ofmt) * (d->residual ? 2 : 1) +
             (d->dump ? DUMP_RECORD_BYTES : 0);
   return params + (unsigned long long)b_count * b_buffer + 2 * a_buffer + (unsigned long long)staging_count * staging;
@@ -727,7 +727,8 @@ static int dw_row_check(const float *y, const float *x, const unsigned char *val
 }
 
 /* Depthwise convolution and pooling in the post-processor lanes */
-static int run_lanes(image_t *img, const desc_t *d, unsigned rows_per_tile, unsigned dcols, counts_t *n) {
+static int run_lanes(image_t *img, const desc_t *d, unsigned rows_per_tile, unsigned dcols, unsigned stripe,
+                     counts_t *n) {
   unsigned taps = d->kh * d->kw, groups = blocks(d->c), oy0, g, first, oy, ox, lane, t;
   unsigned long long m_total = win_pixels(d);
   int fp = d->fmt_a != MLD_MODEL_FMT_INT8, eo = out_bytes(d->ofmt);
@@ -749,10 +750,10 @@ static int run_lanes(image_t *img, const desc_t *d, unsigned rows_per_tile, unsi
   for (oy0 = 0; oy0 < d->oh; oy0 += rows_per_tile) {
     unsigned oy1 = oy0 + rows_per_tile < d->oh ? oy0 + rows_per_tile : d->oh;
     for (g = 0; g < groups; g++)
-    for (first = 0; first < 32 && 32 * g + first < d->c; first += dcols) {
+    for (first = 0; first < 32 && 32 * g + first < d->c; first += stripe) {
       unsigned lanes = d->c - 32 * g < 32 ? d->c - 32 * g : 32;
       int unevaluable = 0, failed = 0;
-      if (lanes > first + dcols) lanes = first + dcols;
+      if (lanes > first + stripe) lanes = first + stripe;
       for (oy = oy0; oy < oy1; oy++)
         for (lane = first; lane < lanes; lane++) {
           unsigned ch = 32 * g + lane;
@@ -948,7 +949,8 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
 
   /* Lane operations leave the array alone */
   if (is_window(&d) && !conv) {
-    code = run_lanes(&img, &d, tile_size, (unsigned)dcols, &n);
+    unsigned stripe = popcount64(state[0] | ((unsigned long long)state[1] << 32)) == 2 ? (unsigned)dcols - 1 : (unsigned)dcols;
+    code = run_lanes(&img, &d, tile_size, (unsigned)dcols, stripe, &n);
     return close_job(&img, &d, code, ring, &n, state, m_tile, st);
   }
 
