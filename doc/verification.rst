@@ -305,15 +305,14 @@ The force is built only into the testbench variant
 ``build/top/small_win`` (define ``MLD_TB_WIN_FAULT``), because it names the
 stream inside ``mld_top``. A stuck input bit of one lane reaches the check
 lane as well, so for pooling, which has no check pixels, it cannot give a
-lane mismatch. No document names where the job's error reports the faulty
-lane, so the tests print the status record and ``ERR_ADDR`` and do not check
-a lane number.
+lane mismatch. The failing lane reaches only ``rcv_fatal_lane`` (doc/rcv.rst),
+not a register or the status record, so the tests print the status record
+and ``ERR_ADDR`` and do not check a lane number.
 
 Results
 ~~~~~~~
 
-These runs were made on the reduced and full-size testbenches built from
-this branch with the window RTL not yet in the design.
+These runs were made on this branch after the window datapath was merged.
 
 .. list-table::
    :header-rows: 1
@@ -324,13 +323,13 @@ this branch with the window RTL not yet in the design.
      - passes in about 10 s, the model agrees bit for bit with every direct loop
    * - ``model_dpi``
      - passes
-   * - ``top_conv_small``, ``top_conv_inf_pad``, ``top_conv_full_*``, ``top_dw``, ``top_pool``
-     - fail, the design answers OPCODE (0x02) for opcodes 0x02 to 0x05. The model accepts every job
-   * - ``top_desc_window``
-     - fails, the design answers OPCODE where the window codes are expected, and the jobs after them fail the same way
-   * - ``top_residual``
-     - fails, the design answers RESERVED (0x09) for a GEMM with the residual flag and OPCODE for the depthwise jobs
-   * - ``top_residual_fault``, ``top_dw_lane_fault``, ``top_pool_lane_fault``
-     - fail, the testbench variant does not build because ``mld_top`` has no ``feed_win_data``, ``feed_win_valid``, ``feed_win_tlast`` or ``vpu_win_ready``
+   * - ``top_conv_small``, ``top_conv_inf_pad``, ``top_dw``, ``top_pool``, ``top_desc_window``, ``top_residual``
+     - pass, every output byte, status record and tile count equal to the model (about 90 s, 3 s, 160 s, 80 s, 3 s and 7 s)
+   * - ``top_dw_lane_fault``
+     - passes. The job ends with FATAL and no tile is released. The status record and ``ERR_ADDR`` hold no lane number, because only mld_rcv's ``rcv_fatal_lane`` carries it
+   * - ``top_pool_lane_fault``
+     - fails. The max pooling job completes with both tiles released, as the model predicts for a stuck input of one lane
+   * - ``top_residual_fault``
+     - fails, the run was stopped after 600 s of wall-clock time without finishing
    * - GEMM tests on the model with the two-step FP epilogue
      - ``top_smoke_2x2``, ``top_gemm_int8``, ``top_gemm_bf16``, ``top_gemm_fp8``, ``top_nan_a``, ``top_faultmap``, ``top_ring``, ``top_repair``, ``top_bus_errors``, ``top_reset`` and ``top_desc_errors`` pass

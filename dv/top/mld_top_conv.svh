@@ -12,6 +12,12 @@ localparam int ERR_DILATION = 8'h0D;
 localparam int ERR_PADDING = 8'h0E;
 localparam int ERR_FOOTPRINT = 8'h0F;
 
+import "DPI-C" function int winsb_snapshot(
+  input longint lo,
+  input longint hi
+);
+import "DPI-C" function int winsb_stray(input int handle);
+
 // Window stream fault, driven by the force block of mld_top_tb
 bit win_force_built = 0;
 int win_fault_mode = 0;
@@ -37,6 +43,7 @@ class mld_win_job;
   int pr = 0;
   bit residual = 0;
   longint r_addr = 0;
+  int snapshot = -1;
   int bad_word = -1;
   logic [31:0] bad_value;
 
@@ -231,6 +238,8 @@ class mld_top_conv;
                wj.kh, wj.kw, wj.sh, wj.sw, $sformatf(
                "dilation %0d,%0d pads %0d,%0d,%0d,%0d residual %0d, %0d model tiles, expect %s", wj.dh, wj.dw,
                wj.pt, wj.pb, wj.pl, wj.pr, wj.residual, job.st[4], err_name(job.expect_code)));
+    if (wj.op != OP_GEMM && wj.out_size() > 0)
+      wj.snapshot = winsb_snapshot(job.d.c_addr, job.d.c_addr + wj.out_size());
     env.ring_head = (env.ring_head + 1) % env.ring_entries;
     if (ring_bell) env.doorbell();
     job.doorbell_cycle = env.top.cycles;
@@ -469,6 +478,16 @@ class mld_top_conv;
     end
   endtask
 
+  // Count output bytes of a failed job that are neither old nor expected
+  function int partial_check(mld_win_job wj);
+    if (wj.op == OP_GEMM) return sb_partial_check(wj.job.handle);
+    if (wj.snapshot < 0) begin
+      env.fail($sformatf("job %0d has no output snapshot", wj.job.index));
+      return 1;
+    end
+    return winsb_stray(wj.snapshot);
+  endfunction
+
   // A job hit by the forced lane fault must fail and store no byte of a faulty tile
   task check_faulty(mld_win_job wj);
     mld_job job = wj.job;
@@ -481,7 +500,7 @@ class mld_top_conv;
     if (word0[7:0] == ERR_NONE) env.fail($sformatf("job %0d with a forced lane fault completed", job.index));
     env.reg_read(REG_ERR_ADDR_LO, err_addr);
     $display("[tb] %0d: ERR_ADDR_LO 0x%08h after the lane fault", env.top.cycles, err_addr);
-    if (sb_partial_check(job.handle) != 0) env.fail($sformatf("job %0d stored bytes of a faulty tile", job.index));
+    if (partial_check(wj) != 0) env.fail($sformatf("job %0d stored bytes of a faulty tile", job.index));
     sb_accept_outputs(job.handle, 0);
     sb_release(job.handle);
     job.handle = -1;
@@ -491,7 +510,7 @@ class mld_top_conv;
   task check_after_fatal(mld_win_job wj);
     mld_job job = wj.job;
     int word0 = tbmem_rd32(job.d.s_addr);
-    if (sb_partial_check(job.handle) != 0) env.fail($sformatf("job %0d wrote bytes that are not results", job.index));
+    if (partial_check(wj) != 0) env.fail($sformatf("job %0d wrote bytes that are not results", job.index));
     $display("[tb] %0d: job %0d behind the fault: status 0x%08h", env.top.cycles, job.index, word0);
     sb_accept_outputs(job.handle, 0);
     sb_release(job.handle);
