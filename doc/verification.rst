@@ -328,7 +328,9 @@ These runs were made on this branch after the window datapath was merged.
    * - ``top_dw_lane_fault``
      - passes. The job ends with FATAL and no tile is released. The status record and ``ERR_ADDR`` hold no lane number, because only mld_rcv's ``rcv_fatal_lane`` carries it
    * - ``top_pool_lane_fault``
-     - fails. The max pooling job completes with both tiles released, as the model predicts for a stuck input of one lane
+     - fails. The max pooling job completes with both tiles released and 124 wrong bytes stored in lane 5, as the model predicts for a stuck input of one lane
+   * - ``top_conv_full_int8``, ``top_conv_full_bf16``, ``top_conv_full_fp8``
+     - not run on the merged window datapath, because the full-size build did not finish in time. Before the merge the model accepted every job
    * - ``top_residual_fault``
      - fails, the run was stopped after 600 s of wall-clock time without finishing
    * - GEMM tests on the model with the two-step FP epilogue
