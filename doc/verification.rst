@@ -183,7 +183,8 @@ Not covered yet
 * A forced fault can hit only bits 5 and 20 of a physical column, because a force needs a constant select.
 * The model has no accumulator ECC, element counters, post-processor lane check or store beat counts, so those verdict inputs come only from the RTL tests.
 * Bus errors, poison and the watchdog are outside the model. The testbench sets those status codes itself.
-* The model has no fault injection in the post-processor lanes, so a forced lane fault is judged at the top level by the job's error and the bytes stored, not against a model prediction. The ones-pixel check is not modelled, because it cannot fail without a fault.
+* The model injects a lane fault only as a stuck bit on the window stream, held for the whole job. The top-level lane fault tests are judged by the job's error and the bytes stored, not against a model prediction, because the design may fail on a different tile than the model.
+* A stuck bit on the input of one lane of a pooling job is not detected, because pooling has no check pixels and the check lane repeats the same input. ``top_pool_lane_fault`` requires detection and fails until the design or the specification adds a check for it.
 * The stuck-at campaign (fault_campaign.rst) covers one narrow PE only. The wide PE, the load pipelines, the broadcast tree and the other units have no stuck-at figures.
 
 Window operations
@@ -203,37 +204,24 @@ lane and output row.
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-doc/conv.rst leaves these points open. The model and the tests use the
-reading given here, and a design that differs fails the test that covers
-the point.
+The model follows doc/conv.rst and the window planning of doc/cmd.rst (the
+FOOTPRINT rule and the search for ``R``). Where the pages leave a point
+open, the model and the tests use the reading given here, and a design that
+differs fails the test that covers the point.
 
 .. list-table::
    :header-rows: 1
 
    * - Point
      - Reading
-   * - order of the validator rules
-     - CRC, OPCODE, FORMAT, FLAGS, then ZERO, KERNEL, STRIDE, DILATION, PADDING, LIMIT and FOOTPRINT as in the table of doc/conv.rst, then ALIGN, WINDOW and RESERVED. The first failing rule gives the code
-   * - fields that must be zero
-     - words 1 and 2, ``CO`` for depthwise convolution and pooling, word 24 bits 31:24, word 27 bits 31:8, words 28 to 30, and the B address of pooling give RESERVED. A GEMM accepts the residual flag and its address and must have words 22 to 25 zero
-   * - flags
-     - the dump flag with depthwise convolution gives FLAGS, as it does with pooling
-   * - convolution K limit
-     - ``K * esize`` against the byte limit of doc/cmd.rst, 2592 bytes at 512 KiB and 256 bytes at 64 KiB
-   * - FOOTPRINT
-     - the job fails when the parameters, two B buffers, two input bands and two staging buffers for tiles of one output row exceed half the scratchpad. A band holds ``(R-1)*SH + (KH-1)*DH + 1`` input rows (at most ``H``) of every channel group. B is one 32-column block of all K for a convolution, ``KH*KW*32`` elements for depthwise convolution and nothing for pooling. A staging buffer is ``2*R*OW*32*obytes``, twice that with the residual flag, plus 4096 with the dump flag
-   * - tile height of a GEMM with the residual flag
-     - the region plan of doc/cmd.rst with the staging buffers doubled for the residual image
-   * - output rows per tile ``R``
-     - not specified. The model takes the most rows with ``R * OW`` at most 256 that fit the plan above. The testbench accepts any tile count that tiles of whole output rows allow, from ``ceil(OH / floor(256/OW))`` to ``OH`` bands, and uses it in the status record check
+   * - reserved bits of the window words
+     - word 24 bits 31:24 and word 27 bits 31:8 give RESERVED
    * - window tiles
-     - ``DCOLS`` lanes of one channel group per tile, in the order row band, channel group, lane block
+     - in the order row band, channel group, stripe, as doc/cmd.rst plans them
    * - INT8 residual add
      - the residual replaces the zero point in step 4 (``clamp(q + r, -128, 127)``), and ReLU still clamps at the zero point
    * - depthwise check
      - ``S`` and ``A`` are interleaved sums over the output row by ``ox mod 4``, ``G`` is the lane's multiply-add chain of ``|w| * A`` with round to nearest even. A check fails as not evaluable when a valid input or weight of the row is a NaN or an infinity. A failing check is unlocated, so the model counts one plain retry and then ends the job with FATAL, because its lanes have no transient faults
-   * - error address of codes 0x0B to 0x0F
-     - the descriptor address, as for the other validator codes
    * - infinite weight against padding
      - the weight check row multiplies every weight as loaded (doc/numerics.rst), so each tile of the stripe is a data exception. The outputs stay finite and must be exact
 
@@ -263,7 +251,9 @@ product rounds exactly as one fused multiply-add does.
    * - infinite weights
      - BF16 convolution with +inf and -inf on taps that meet only padding: outputs finite and bit-exact, every tile a data exception
    * - depthwise check
-     - a NaN input gives one data exception for the one tile that reads it, and no fault
+     - a NaN input gives one data exception for the one tile that reads it, and no fault. 90 fault-free jobs (8,640 lane rows in BF16, E4M3 and E5M2, in the ranges (-1,1) and (-100,100) and with cancelling rows) give no false alarm and no data exception
+   * - lane fault
+     - bit 20 of lane 5 of the window stream stuck at one (``mld_model_set_lane_fault``, on data, window-sum, absolute-sum and ones pixels). Depthwise BF16 and INT8 fail on the first tile, take one retry, end with FATAL and store nothing of the tile. Max pooling in E4M3 completes with 130 wrong bytes, because the check lane repeats the same wrong input
    * - validator
      - every window code, FORMAT and FLAGS for pooling, RESERVED fields, ALIGN and WINDOW of the residual, and the convolution K limit of both builds
 
@@ -315,15 +305,14 @@ The force is built only into the testbench variant
 ``build/top/small_win`` (define ``MLD_TB_WIN_FAULT``), because it names the
 stream inside ``mld_top``. A stuck input bit of one lane reaches the check
 lane as well, so for pooling, which has no check pixels, it cannot give a
-lane mismatch. No document names where the job's error reports the faulty
-lane, so the tests print the status record and ``ERR_ADDR`` and do not check
-a lane number.
+lane mismatch. The failing lane reaches only ``rcv_fatal_lane`` (doc/rcv.rst),
+not a register or the status record, so the tests print the status record
+and ``ERR_ADDR`` and do not check a lane number.
 
 Results
 ~~~~~~~
 
-These runs were made on the reduced and full-size testbenches built from
-this branch with the window RTL not yet in the design.
+These runs were made on this branch after the window datapath was merged.
 
 .. list-table::
    :header-rows: 1
@@ -334,13 +323,15 @@ this branch with the window RTL not yet in the design.
      - passes in about 10 s, the model agrees bit for bit with every direct loop
    * - ``model_dpi``
      - passes
-   * - ``top_conv_small``, ``top_conv_inf_pad``, ``top_conv_full_*``, ``top_dw``, ``top_pool``
-     - fail, the design answers OPCODE (0x02) for opcodes 0x02 to 0x05. The model accepts every job
-   * - ``top_desc_window``
-     - fails, the design answers OPCODE where the window codes are expected, and the jobs after them fail the same way
-   * - ``top_residual``
-     - fails, the design answers RESERVED (0x09) for a GEMM with the residual flag and OPCODE for the depthwise jobs
-   * - ``top_residual_fault``, ``top_dw_lane_fault``, ``top_pool_lane_fault``
-     - fail, the testbench variant does not build because ``mld_top`` has no ``feed_win_data``, ``feed_win_valid``, ``feed_win_tlast`` or ``vpu_win_ready``
+   * - ``top_conv_small``, ``top_conv_inf_pad``, ``top_dw``, ``top_pool``, ``top_desc_window``, ``top_residual``
+     - pass, every output byte, status record and tile count equal to the model (about 90 s, 3 s, 160 s, 80 s, 3 s and 7 s)
+   * - ``top_dw_lane_fault``
+     - passes. The job ends with FATAL and no tile is released. The status record and ``ERR_ADDR`` hold no lane number, because only mld_rcv's ``rcv_fatal_lane`` carries it
+   * - ``top_pool_lane_fault``
+     - fails. The max pooling job completes with both tiles released and 124 wrong bytes stored in lane 5, as the model predicts for a stuck input of one lane
+   * - ``top_conv_full_int8``, ``top_conv_full_bf16``, ``top_conv_full_fp8``
+     - not run on the merged window datapath, because the full-size build did not finish in time. Before the merge the model accepted every job
+   * - ``top_residual_fault``
+     - fails, the run was stopped after 600 s of wall-clock time without finishing
    * - GEMM tests on the model with the two-step FP epilogue
      - ``top_smoke_2x2``, ``top_gemm_int8``, ``top_gemm_bf16``, ``top_gemm_fp8``, ``top_nan_a``, ``top_faultmap``, ``top_ring``, ``top_repair``, ``top_bus_errors``, ``top_reset`` and ``top_desc_errors`` pass
