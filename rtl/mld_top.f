@@ -57,4 +57,8 @@ rtl/vpu/mld_vpu_ibuf.v
 rtl/vpu/mld_vpu_lane.v
 rtl/vpu/mld_vpu_param.v
 rtl/saf/mld_saf.v
+rtl/saf/mld_saf_alarm.v
+rtl/saf/mld_saf_shadow.v
+rtl/saf/mld_saf_stq.v
+rtl/saf/mld_saf_tcnt.v
 rtl/top/mld_top.v

@@ -17,7 +17,9 @@ module mld_acc (
     acc_out_valid,
     acc_out_tag,
     acc_out_data,
-    acc_ecc_corr
+    acc_ecc_corr,
+    acc_fin_valid_dup,
+    acc_out_valid_dup
 );
   // The row count is fixed by the row tag, so ROWS only keeps the header uniform
   /* verilator lint_off UNUSEDPARAM */
@@ -53,6 +55,8 @@ module mld_acc (
   output [MLD_RT_W-1:0] acc_out_tag;
   output [DCOLS*MLD_ACC_WORD_W-1:0] acc_out_data;
   output [CORR_W-1:0] acc_ecc_corr;
+  output acc_fin_valid_dup;
+  output acc_out_valid_dup;
   genvar lane;
   genvar bank;
 
@@ -433,5 +437,24 @@ module mld_acc (
   assign acc_out_tag   = tag_p5;
   assign acc_out_data  = out_data_q;
   assign acc_ecc_corr  = corr_count_q;
+
+  // Duplicate output valids for mld_saf
+  (* keep *)
+  reg fin_valid_dup_q;
+  (* keep *)
+  reg out_valid_dup_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fin_valid_dup_q <= 1'b0;
+      out_valid_dup_q <= 1'b0;
+    end else begin
+      fin_valid_dup_q <= valid_p4 && tag_p4[MLD_RT_LAST];
+      out_valid_dup_q <= valid_p4 && tag_p4[MLD_RT_LAST] &&
+          (tag_p4[MLD_RT_KIND_LSB+:MLD_RK_W] == MLD_RK_DATA);
+    end
+  end
+
+  assign acc_fin_valid_dup = fin_valid_dup_q;
+  assign acc_out_valid_dup = out_valid_dup_q;
 
 endmodule

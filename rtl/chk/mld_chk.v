@@ -30,7 +30,8 @@ module mld_chk (
     chk_dump_valid,
     chk_dump_slot,
     chk_dump_index,
-    chk_dump_data
+    chk_dump_data,
+    chk_vrd_valid_dup
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -85,6 +86,7 @@ module mld_chk (
   output [MLD_SLOT_W-1:0] chk_dump_slot;
   output [MLD_CHK_DUMP_IDX_W-1:0] chk_dump_index;
   output [31:0] chk_dump_data;
+  output chk_vrd_valid_dup;
   genvar lane;
 
   // Capture the tile on the issue handshake
@@ -760,5 +762,18 @@ module mld_chk (
       .chk_dump_index(chk_dump_index),
       .chk_dump_data (chk_dump_data)
   );
+
+  // Duplicate verdict valid for mld_saf
+  (* keep *)
+  reg vrd_valid_dup_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vrd_valid_dup_q <= 1'b0;
+    end else begin
+      vrd_valid_dup_q <= res_valid && res_end;
+    end
+  end
+
+  assign chk_vrd_valid_dup = vrd_valid_dup_q;
 
 endmodule

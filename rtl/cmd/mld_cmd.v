@@ -88,7 +88,8 @@ module mld_cmd (
     saf_nonfatal,
     cmd_job_active,
     cmd_job_state,
-    cmd_plan_state
+    cmd_plan_state,
+    cmd_job_tap
 );
 
   parameter ROWS = 32;
@@ -193,12 +194,13 @@ module mld_cmd (
   output cmd_st_exp_tag;
   input saf_st_mismatch_valid;
   input saf_st_mismatch_tag;
-  input [7:0] saf_cause;
+  input [31:0] saf_cause;
   input saf_fatal;
   input saf_nonfatal;
   output [1:0] cmd_job_active;
   output [7:0] cmd_job_state;
   output [7:0] cmd_plan_state;
+  output [3*AW+MLD_JR_W+MLD_VC_W+130:0] cmd_job_tap;
 
   wire reg_enable;
   wire [AW-1:0] reg_ring_base;
@@ -467,5 +469,45 @@ module mld_cmd (
       .cmd_st_exp_tag(cmd_st_exp_tag),
       .cmd_plan_state(cmd_plan_state)
   );
+
+  // Job sequencer inputs for the mld_saf shadow
+  assign cmd_job_tap = {
+    reg_enable,
+    reg_ring_base,
+    reg_ring_size,
+    reg_ring_head,
+    reg_wdog_default,
+    fet_busy,
+    val_done,
+    val_code,
+    val_job,
+    plan_busy,
+    plan_done,
+    plan_quiet,
+    plan_xf_hold,
+    plan_tile_hold,
+    dma_xf_done_valid,
+    dma_xf_done_tag,
+    dma_xf_done_err,
+    dma_xf_done_addr,
+    rcv_job_err_valid,
+    rcv_job_err_tag,
+    rcv_job_err_code,
+    rcv_job_err_addr,
+    saf_st_mismatch_valid,
+    saf_st_mismatch_tag,
+    rcv_fatal,
+    saf_fatal,
+    rel_fire,
+    rcv_rel_tag,
+    rcv_rel_class,
+    rcv_cnt_retry,
+    ecc_count,
+    dma_abort_done,
+    ann_full,
+    dma_sts_req_ready,
+    dma_sts_done_valid,
+    dma_sts_done_err
+  };
 
 endmodule

@@ -118,7 +118,7 @@ module mld_cmd_regs (
   input [31:0] chk_nterm;
   input [3:0] spm_ecc_corr;
   input [ECC_W-1:0] acc_ecc_corr;
-  input [7:0] saf_cause;
+  input [31:0] saf_cause;
   input saf_fatal;
   input saf_nonfatal;
 
@@ -355,7 +355,7 @@ module mld_cmd_regs (
       MLD_REG_CNT_DATAEXC: rd_value = cnt_dataexc;
       MLD_REG_CNT_ECC: rd_value = cnt_ecc;
       MLD_REG_WDOG_DEFAULT: rd_value = reg_wdog_default;
-      MLD_REG_SAF_CAUSE: rd_value = {24'd0, saf_cause};
+      MLD_REG_SAF_CAUSE: rd_value = saf_cause;
       default: begin
         rd_value  = 32'd0;
         rd_mapped = 1'b0;

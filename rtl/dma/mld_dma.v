@@ -78,7 +78,14 @@ module mld_dma (
     spm_dma_rsp_data,
     spm_dma_rsp_poison,
     dma_rd_state,
-    dma_wr_state
+    dma_wr_state,
+    dma_xf_done_valid_dup,
+    dma_st_beats_valid_dup,
+    dma_ar_tap,
+    dma_r_tap,
+    dma_aw_tap,
+    dma_w_tap,
+    dma_b_tap
 );
   parameter AW = 40;
   parameter SPM_KIB = 512;
@@ -178,6 +185,13 @@ module mld_dma (
 
   output [MLD_DMA_RD_STATE_W-1:0] dma_rd_state;
   output [MLD_DMA_WR_STATE_W-1:0] dma_wr_state;
+  output dma_xf_done_valid_dup;
+  output dma_st_beats_valid_dup;
+  output [2*AW+MLD_DMA_LEN_W+MLD_DMA_ID_W+3:0] dma_ar_tap;
+  output [AW+SPM_AW+2*MLD_DMA_ID_W+MLD_DMA_SLOT_W+274:0] dma_r_tap;
+  output [REC_W+MLD_DMA_SLOTS+AW+MLD_DMA_ID_W+5:0] dma_aw_tap;
+  output [WJOB_W+MLD_DMA_SLOTS*MLD_XF_STRB_W+546:0] dma_w_tap;
+  output [AW+2*MLD_DMA_ID_W+MLD_DMA_SLOT_W+4:0] dma_b_tap;
 
   assign m_axi_awsize  = MLD_DMA_SIZE;
   assign m_axi_awburst = MLD_DMA_BURST;
@@ -1024,5 +1038,89 @@ module mld_dma (
 
   // Queue occupancy and generator status are kept for the bound checker
   wire unused_status = &{1'b0, ld_burst_run_beat, ldq_count, stq_count, ld_gen_busy, st_gen_busy, stage_state};
+
+  // Duplicate completion valids for mld_saf
+  (* keep *)
+  reg done_valid_dup_q;
+  (* keep *)
+  reg beats_valid_dup_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_dup_q  <= 1'b0;
+      beats_valid_dup_q <= 1'b0;
+    end else begin
+      done_valid_dup_q  <= refuse_valid_q || (retire_now && !retire_silent);
+      beats_valid_dup_q <= !refuse_valid_q && retire_now && !retire_silent && pick_store_side;
+    end
+  end
+
+  assign dma_xf_done_valid_dup  = done_valid_dup_q;
+  assign dma_st_beats_valid_dup = beats_valid_dup_q;
+
+  // Channel inputs for the mld_saf shadows
+  assign dma_ar_tap = {
+    ld_burst_valid,
+    ld_burst_maddr,
+    ld_burst_len,
+    cmd_dsc_req_valid && !dsc_busy_q,
+    cmd_dsc_req_addr,
+    rd_free_valid,
+    rd_free_id,
+    m_axi_arready
+  };
+
+  assign dma_r_tap = {
+    rd_alloc_valid,
+    rd_alloc_id,
+    rd_alloc_desc,
+    ld_burst_maddr,
+    ld_burst_saddr,
+    ld_burst_slot,
+    ld_tag_q[ld_burst_slot],
+    ld_burst_run_end,
+    ld_burst_lanes,
+    tag_stop,
+    m_axi_rvalid,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    r_spm_ready
+  };
+
+  assign dma_aw_tap = {
+    staged_valid,
+    staged_rec,
+    st_slot_stop,
+    cmd_sts_req_valid,
+    cmd_sts_req_addr,
+    sts_done_valid,
+    wr_free_valid,
+    wr_free_id,
+    wjob_ready,
+    m_axi_awready
+  };
+
+  assign dma_w_tap = {
+    wjob_valid,
+    wjob,
+    st_strb_q,
+    cmd_sts_req_valid && dma_sts_req_ready,
+    cmd_sts_req_data,
+    cmd_sts_req_strb,
+    buf_data,
+    m_axi_wready
+  };
+
+  assign dma_b_tap = {
+    wr_alloc_valid,
+    wr_alloc_id,
+    wr_alloc_status,
+    wr_alloc_slot,
+    wr_alloc_maddr,
+    m_axi_bvalid,
+    m_axi_bid,
+    m_axi_bresp
+  };
 
 endmodule

@@ -55,7 +55,9 @@ module mld_feed (
     cse_wide_valid,
     cse_wide,
     cse_chk_valid,
-    cse_chk_row
+    cse_chk_row,
+    feed_row_valid_dup,
+    feed_seq_tap
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -125,6 +127,8 @@ module mld_feed (
   input [2*MLD_WOP_W-1:0] cse_wide;
   input cse_chk_valid;
   input [MLD_FEED_NCHK*ROWS*MLD_OP_W-1:0] cse_chk_row;
+  output feed_row_valid_dup;
+  output [MLD_TC_W+MLD_SLOT_W+98:0] feed_seq_tap;
 
   // Capture the weight remap with the tile
   reg [PCOLS*MLD_SEL_W-1:0] sel_q;
@@ -248,7 +252,8 @@ module mld_feed (
       .pass_done(pass_done),
       .poison_valid(act_poison_valid),
       .poison_slot(act_poison_slot),
-      .poison_addr(act_poison_addr)
+      .poison_addr(act_poison_addr),
+      .feed_row_valid_dup(feed_row_valid_dup)
   );
 
   // Merge poison reports, holding a weight report that collides
@@ -286,5 +291,16 @@ module mld_feed (
       end
     end
   end
+
+  // Sequencer inputs for the mld_saf shadow
+  assign feed_seq_tap = {
+    rcv_iss_valid,
+    rcv_iss_slot,
+    rcv_iss_tile,
+    cmd_a_slices,
+    cmd_b_slices,
+    launch_ready,
+    pass_done
+  };
 
 endmodule

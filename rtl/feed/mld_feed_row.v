@@ -27,7 +27,8 @@ module mld_feed_row (
     pass_done,
     poison_valid,
     poison_slot,
-    poison_addr
+    poison_addr,
+    feed_row_valid_dup
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -67,6 +68,7 @@ module mld_feed_row (
   output reg poison_valid;
   output reg [MLD_SLOT_W-1:0] poison_slot;
   output reg [MLD_FEED_AW-1:0] poison_addr;
+  output feed_row_valid_dup;
 
   // Passes waiting for reads, then for issue
   // Queue status used only by the bound checker
@@ -378,5 +380,18 @@ module mld_feed_row (
       poison_addr  <= read_addr;
     end
   end
+
+  // Duplicate row valid for mld_saf
+  (* keep *)
+  reg row_valid_dup_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid_dup_q <= 1'b0;
+    end else begin
+      row_valid_dup_q <= data_go || check_go;
+    end
+  end
+
+  assign feed_row_valid_dup = row_valid_dup_q;
 
 endmodule

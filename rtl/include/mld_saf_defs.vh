@@ -5,10 +5,68 @@ localparam MLD_SAF_CAUSE_W = 8;
 localparam [7:0] MLD_SAF_CAUSE_NONE = 8'h00;
 localparam [7:0] MLD_SAF_CAUSE_RCV = 8'h01;
 localparam [7:0] MLD_SAF_CAUSE_ROWDUP = 8'h02;
-localparam [7:0] MLD_SAF_CAUSE_SHADOW = 8'h03;
+localparam [7:0] MLD_SAF_CAUSE_DRAIN = 8'h03;
 localparam [7:0] MLD_SAF_CAUSE_STCOUNT = 8'h10;
 localparam [7:0] MLD_SAF_CAUSE_STORPHAN = 8'h11;
-localparam [7:0] MLD_SAF_CAUSE_WDOG = 8'h12;
+localparam [7:0] MLD_SAF_CAUSE_SH_CMD_JOB = 8'h20;
+localparam [7:0] MLD_SAF_CAUSE_SH_FEED_SEQ = 8'h21;
+localparam [7:0] MLD_SAF_CAUSE_SH_RCV_FSM = 8'h22;
+localparam [7:0] MLD_SAF_CAUSE_SH_DMA_AR = 8'h23;
+localparam [7:0] MLD_SAF_CAUSE_SH_DMA_R = 8'h24;
+localparam [7:0] MLD_SAF_CAUSE_SH_DMA_AW = 8'h25;
+localparam [7:0] MLD_SAF_CAUSE_SH_DMA_W = 8'h26;
+localparam [7:0] MLD_SAF_CAUSE_SH_DMA_B = 8'h27;
+localparam [7:0] MLD_SAF_CAUSE_DV_FEED_ROW = 8'h30;
+localparam [7:0] MLD_SAF_CAUSE_DV_RCV_ISS = 8'h31;
+localparam [7:0] MLD_SAF_CAUSE_DV_RCV_REL = 8'h32;
+localparam [7:0] MLD_SAF_CAUSE_DV_ACC_FIN = 8'h33;
+localparam [7:0] MLD_SAF_CAUSE_DV_ACC_OUT = 8'h34;
+localparam [7:0] MLD_SAF_CAUSE_DV_CHK_VRD = 8'h35;
+localparam [7:0] MLD_SAF_CAUSE_DV_VPU_TEND = 8'h36;
+localparam [7:0] MLD_SAF_CAUSE_DV_DMA_DONE = 8'h37;
+localparam [7:0] MLD_SAF_CAUSE_DV_DMA_BEATS = 8'h38;
+
+// Event vector, fatal events first so the lowest index wins
+localparam MLD_SAF_EV_RCV = 0;
+localparam MLD_SAF_EV_ROWDUP = 1;
+localparam MLD_SAF_EV_DRAIN = 2;
+localparam MLD_SAF_EV_SH_LSB = 3;
+localparam MLD_SAF_SHADOWS = 8;
+localparam MLD_SAF_EV_DV_LSB = 11;
+localparam MLD_SAF_DUPS = 9;
+localparam MLD_SAF_EV_STCOUNT = 20;
+localparam MLD_SAF_EV_STORPHAN = 21;
+localparam MLD_SAF_EV_FATAL = 20;
+localparam MLD_SAF_EV_W = 22;
+
+// Cause register layout, first cause in the low byte and the sticky mask above it
+localparam MLD_SAF_MASK_W = 24;
+localparam MLD_SAF_REG_W = MLD_SAF_CAUSE_W + MLD_SAF_MASK_W;
+
+// Shadow order within the shadow event group
+localparam MLD_SAF_SH_CMD_JOB = 0;
+localparam MLD_SAF_SH_FEED_SEQ = 1;
+localparam MLD_SAF_SH_RCV_FSM = 2;
+localparam MLD_SAF_SH_DMA_AR = 3;
+localparam MLD_SAF_SH_DMA_R = 4;
+localparam MLD_SAF_SH_DMA_AW = 5;
+localparam MLD_SAF_SH_DMA_W = 6;
+localparam MLD_SAF_SH_DMA_B = 7;
+
+// Duplicated valid order within the valid event group
+localparam MLD_SAF_DV_FEED_ROW = 0;
+localparam MLD_SAF_DV_RCV_ISS = 1;
+localparam MLD_SAF_DV_RCV_REL = 2;
+localparam MLD_SAF_DV_ACC_FIN = 3;
+localparam MLD_SAF_DV_ACC_OUT = 4;
+localparam MLD_SAF_DV_CHK_VRD = 5;
+localparam MLD_SAF_DV_VPU_TEND = 6;
+localparam MLD_SAF_DV_DMA_DONE = 7;
+localparam MLD_SAF_DV_DMA_BEATS = 8;
+
+// Abort drain bound in cycles from cmd_abort_valid to dma_abort_done
+localparam MLD_SAF_DRAIN_W = 13;
+localparam [12:0] MLD_SAF_DRAIN_MAX = 13'd4095;
 
 // Element counters
 localparam MLD_SAF_CNT_W = 24;

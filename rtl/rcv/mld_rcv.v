@@ -52,7 +52,10 @@ module mld_rcv (
     rcv_cnt_repair,
     cmd_abort_valid,
     cmd_abort_tag,
-    rcv_state
+    rcv_state,
+    rcv_iss_valid_dup,
+    rcv_rel_valid_dup,
+    rcv_fsm_tap
 );
   /* verilator lint_off UNUSEDPARAM */
   // Kept for a uniform unit header
@@ -136,6 +139,9 @@ module mld_rcv (
   input cmd_abort_valid;
   input cmd_abort_tag;
   output [MLD_RCV_ST_W-1:0] rcv_state;
+  output rcv_iss_valid_dup;
+  output rcv_rel_valid_dup;
+  output [5:0] rcv_fsm_tap;
 
   // Slot table
   reg [MLD_RCV_SL_W-1:0] sl_state_q[0:MLD_SLOTS-1];
@@ -739,5 +745,41 @@ module mld_rcv (
   assign rcv_job_err_tag   = err_tag_q;
   assign rcv_job_err_code  = MLD_ERR_POISON;
   assign rcv_job_err_addr  = err_addr_q;
+
+  // Duplicate issue and release valids for mld_saf
+  (* keep *)
+  reg iss_valid_dup_q;
+  (* keep *)
+  reg rel_valid_dup_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_valid_dup_q <= 1'b0;
+      rel_valid_dup_q <= 1'b0;
+    end else begin
+      if (take_retry || take_new) begin
+        iss_valid_dup_q <= 1'b1;
+      end else if (feed_iss_ready || fsm_dead) begin
+        iss_valid_dup_q <= 1'b0;
+      end
+      if (rel_load) begin
+        rel_valid_dup_q <= 1'b1;
+      end else if ((rel_valid_dup_q && cmd_rel_ready) || fsm_dead) begin
+        rel_valid_dup_q <= 1'b0;
+      end
+    end
+  end
+
+  assign rcv_iss_valid_dup = iss_valid_dup_q;
+  assign rcv_rel_valid_dup = rel_valid_dup_q;
+
+  // Recovery machine inputs for the mld_saf shadow
+  assign rcv_fsm_tap = {
+    do_diag,
+    map_narrow_now,
+    fsm_issue,
+    wit_done,
+    abort_wit,
+    do_fatal || (map_bad && map_current)
+  };
 
 endmodule

@@ -47,39 +47,77 @@ module mld_saf (
     alarm_fatal_n,
     alarm_nonfatal,
     alarm_nonfatal_n,
-    alarm_cause
+    alarm_cause,
+    feed_row_valid_dup,
+    rcv_iss_valid_dup,
+    rcv_rel_valid,
+    rcv_rel_valid_dup,
+    acc_fin_valid_dup,
+    acc_out_valid,
+    acc_out_valid_dup,
+    chk_vrd_valid_dup,
+    vpu_tend_valid_dup,
+    dma_xf_done_valid,
+    dma_xf_done_valid_dup,
+    dma_st_beats_valid_dup,
+    cmd_abort_valid,
+    dma_abort_done,
+    cmd_job_tap,
+    cmd_job_state,
+    feed_seq_tap,
+    feed_seq_state,
+    rcv_fsm_tap,
+    rcv_state,
+    dma_ar_tap,
+    dma_r_tap,
+    dma_rd_state,
+    dma_aw_tap,
+    dma_w_tap,
+    dma_b_tap,
+    dma_wr_state
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
+  parameter SPM_KIB = 512;
+  parameter AW = 40;
+  parameter L = 3;
 
   /* verilator lint_off UNUSEDPARAM */
   // The shared includes carry constants this module does not need
   `include "mld_defs.vh"
-  `include "mld_vpu_defs.vh"
+  `include "mld_cmd_defs.vh"
+  `include "mld_dma_defs.vh"
+  `include "mld_feed_defs.vh"
+  `include "mld_rcv_defs.vh"
   `include "mld_saf_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam ROWS_LOG = $clog2(ROWS);
-  localparam integer ROWS_M1_INT = ROWS - 1;
-  localparam [MLD_TC_KLEN_W-1:0] ROWS_M1 = ROWS_M1_INT[MLD_TC_KLEN_W-1:0];
+  localparam SPM_AW = $clog2(SPM_KIB * 1024);
+  localparam REC_W = SPM_AW + 1 + 1 + 8 + 1 + MLD_DMA_RUN_BEAT_W + MLD_DMA_SLOT_W + MLD_DMA_LEN_W + AW;
+  localparam WJOB_W = 1 + 1 + 1 + 8 + 1 + MLD_DMA_RUN_BEAT_W + MLD_DMA_SLOT_W + MLD_DMA_LEN_W;
+  localparam JOB_TAP_W = 3 * AW + MLD_JR_W + MLD_VC_W + 131;
+  localparam SEQ_TAP_W = MLD_TC_W + MLD_SLOT_W + 99;
+  localparam RCV_TAP_W = 6;
+  localparam AR_TAP_W = 2 * AW + MLD_DMA_LEN_W + MLD_DMA_ID_W + 4;
+  localparam R_TAP_W = AW + SPM_AW + 2 * MLD_DMA_ID_W + MLD_DMA_SLOT_W + 275;
+  localparam AWC_TAP_W = REC_W + MLD_DMA_SLOTS + AW + MLD_DMA_ID_W + 6;
+  localparam W_TAP_W = WJOB_W + MLD_DMA_SLOTS * MLD_XF_STRB_W + 547;
+  localparam B_TAP_W = AW + 2 * MLD_DMA_ID_W + MLD_DMA_SLOT_W + 5;
 
   input clk;
   input rst_n;
   input rcv_iss_valid;
   input feed_iss_ready;
   input [MLD_SLOT_W-1:0] rcv_iss_slot;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the fields that set the expected counts are read
   input [MLD_TC_W-1:0] rcv_iss_tile;
   input [2*MLD_VCFG_W-1:0] cmd_vcfg;
-  input [MLD_RT_W-1:0] feed_row_tag;
-  input [MLD_RT_W-1:0] pea_res_tag;
-  input [MLD_RT_W-1:0] acc_fin_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
   input feed_row_valid;
+  input [MLD_RT_W-1:0] feed_row_tag;
   input pea_res_valid;
   input pea_res_valid_dup;
+  input [MLD_RT_W-1:0] pea_res_tag;
   input acc_fin_valid;
+  input [MLD_RT_W-1:0] acc_fin_tag;
   input vpu_row_valid;
   input [MLD_SLOT_W-1:0] vpu_row_slot;
   input vpu_wr_req_valid;
@@ -107,336 +145,212 @@ module mld_saf (
   output saf_st_mismatch_tag;
   output saf_fatal;
   output saf_nonfatal;
-  output [MLD_SAF_CAUSE_W-1:0] saf_cause;
+  output [MLD_SAF_REG_W-1:0] saf_cause;
   output alarm_fatal;
   output alarm_fatal_n;
   output alarm_nonfatal;
   output alarm_nonfatal_n;
   output [MLD_SAF_CAUSE_W-1:0] alarm_cause;
+  input feed_row_valid_dup;
+  input rcv_iss_valid_dup;
+  input rcv_rel_valid;
+  input rcv_rel_valid_dup;
+  input acc_fin_valid_dup;
+  input acc_out_valid;
+  input acc_out_valid_dup;
+  input chk_vrd_valid_dup;
+  input vpu_tend_valid_dup;
+  input dma_xf_done_valid;
+  input dma_xf_done_valid_dup;
+  input dma_st_beats_valid_dup;
+  input cmd_abort_valid;
+  input dma_abort_done;
+  input [JOB_TAP_W-1:0] cmd_job_tap;
+  input [7:0] cmd_job_state;
+  input [SEQ_TAP_W-1:0] feed_seq_tap;
+  input [MLD_FEED_ST_W-1:0] feed_seq_state;
+  input [RCV_TAP_W-1:0] rcv_fsm_tap;
+  input [MLD_RCV_ST_W-1:0] rcv_state;
+  input [AR_TAP_W-1:0] dma_ar_tap;
+  input [R_TAP_W-1:0] dma_r_tap;
+  input [MLD_DMA_RD_STATE_W-1:0] dma_rd_state;
+  input [AWC_TAP_W-1:0] dma_aw_tap;
+  input [W_TAP_W-1:0] dma_w_tap;
+  input [B_TAP_W-1:0] dma_b_tap;
+  input [MLD_DMA_WR_STATE_W-1:0] dma_wr_state;
 
-  integer s0;
-  integer s1;
-  integer s2;
-  integer e;
+  // Tile element counts
+  mld_saf_tcnt #(
+      .ROWS (ROWS),
+      .DCOLS(DCOLS)
+  ) u_tcnt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rcv_iss_valid(rcv_iss_valid),
+      .feed_iss_ready(feed_iss_ready),
+      .rcv_iss_slot(rcv_iss_slot),
+      .rcv_iss_tile(rcv_iss_tile),
+      .cmd_vcfg(cmd_vcfg),
+      .feed_row_valid(feed_row_valid),
+      .feed_row_tag(feed_row_tag),
+      .pea_res_valid(pea_res_valid),
+      .pea_res_tag(pea_res_tag),
+      .acc_fin_valid(acc_fin_valid),
+      .acc_fin_tag(acc_fin_tag),
+      .vpu_row_valid(vpu_row_valid),
+      .vpu_row_slot(vpu_row_slot),
+      .vpu_wr_req_valid(vpu_wr_req_valid),
+      .spm_vwr_req_ready(spm_vwr_req_ready),
+      .vpu_wr_slot(vpu_wr_slot),
+      .chk_vrd_valid(chk_vrd_valid),
+      .chk_vrd_slot(chk_vrd_slot),
+      .vpu_tend_valid(vpu_tend_valid),
+      .vpu_tend_slot(vpu_tend_slot),
+      .saf_tcnt_valid(saf_tcnt_valid),
+      .saf_tcnt_slot(saf_tcnt_slot),
+      .saf_tcnt_ok(saf_tcnt_ok)
+  );
 
-  // Expected counts per slot
-  reg [MLD_TC_KLEN_W:0] exp_pass_q[0:MLD_SLOTS-1];
-  reg [9:0] exp_rows_q[0:MLD_SLOTS-1];
-  reg [8:0] exp_data_q[0:MLD_SLOTS-1];
-  reg [15:0] exp_wr_q[0:MLD_SLOTS-1];
-  reg [MLD_SAF_CNT_W-1:0] exp_all_q[0:MLD_SLOTS-1];
+  // Store beat counts
+  wire st_orphan;
+  wire st_overflow;
 
-  // Element counters per slot
-  reg [MLD_SAF_CNT_W-1:0] cnt_feed_q[0:MLD_SLOTS-1];
-  reg [MLD_SAF_CNT_W-1:0] cnt_pea_q[0:MLD_SLOTS-1];
-  reg [MLD_SAF_CNT_W-1:0] cnt_fin_q[0:MLD_SLOTS-1];
-  reg [MLD_SAF_CNT_W-1:0] cnt_row_q[0:MLD_SLOTS-1];
-  reg [MLD_SAF_CNT_W-1:0] cnt_wr_q[0:MLD_SLOTS-1];
-  reg [MLD_SLOTS-1:0] seen_vrd_q;
-  reg [MLD_SLOTS-1:0] seen_tend_q;
-  reg [MLD_SLOTS-1:0] sized_q;
+  mld_saf_stq u_stq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .dma_st_beats_valid(dma_st_beats_valid),
+      .dma_st_beats(dma_st_beats),
+      .dma_st_id(dma_st_id),
+      .dma_st_tag(dma_st_tag),
+      .cmd_st_exp_valid(cmd_st_exp_valid),
+      .cmd_st_exp_beats(cmd_st_exp_beats),
+      .cmd_st_exp_id(cmd_st_exp_id),
+      .cmd_st_exp_tag(cmd_st_exp_tag),
+      .saf_st_mismatch_valid(saf_st_mismatch_valid),
+      .saf_st_mismatch_tag(saf_st_mismatch_tag),
+      .st_orphan(st_orphan),
+      .st_overflow(st_overflow)
+  );
 
-  reg tcnt_valid_q;
-  reg [MLD_SLOT_W-1:0] tcnt_slot_q;
-  reg tcnt_ok_q;
+  // Lockstep shadows
+  wire [MLD_SAF_SHADOWS-1:0] shadow_mismatch;
 
-  wire issue = rcv_iss_valid && feed_iss_ready;
-  wire [MLD_SLOT_W-1:0] feed_slot = feed_row_tag[MLD_RT_SLOT_LSB+:MLD_SLOT_W];
-  wire [MLD_SLOT_W-1:0] pea_slot = pea_res_tag[MLD_RT_SLOT_LSB+:MLD_SLOT_W];
-  wire [MLD_SLOT_W-1:0] fin_slot = acc_fin_tag[MLD_RT_SLOT_LSB+:MLD_SLOT_W];
-  wire wr_fire = vpu_wr_req_valid && spm_vwr_req_ready;
+  (* keep_hierarchy *)
+  mld_saf_shadow #(
+      .ROWS   (ROWS),
+      .DCOLS  (DCOLS),
+      .SPM_KIB(SPM_KIB),
+      .AW     (AW),
+      .L      (L)
+  ) u_shadow (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_job_tap(cmd_job_tap),
+      .cmd_job_state(cmd_job_state),
+      .feed_seq_tap(feed_seq_tap),
+      .feed_seq_state(feed_seq_state),
+      .rcv_fsm_tap(rcv_fsm_tap),
+      .rcv_state(rcv_state),
+      .dma_ar_tap(dma_ar_tap),
+      .dma_r_tap(dma_r_tap),
+      .dma_rd_state(dma_rd_state),
+      .dma_aw_tap(dma_aw_tap),
+      .dma_w_tap(dma_w_tap),
+      .dma_b_tap(dma_b_tap),
+      .dma_wr_state(dma_wr_state),
+      .shadow_mismatch(shadow_mismatch)
+  );
 
-  // Expected counts from the issued record
-  wire [MLD_TC_KLEN_W-1:0] iss_klen = rcv_iss_tile[MLD_TC_KLEN_LSB+:MLD_TC_KLEN_W];
-  wire [8:0] iss_mrows = rcv_iss_tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W];
-  wire [MLD_TC_KLEN_W:0] iss_ksum = {1'b0, iss_klen} + {1'b0, ROWS_M1};
-  wire [MLD_TC_KLEN_W:0] iss_pass = iss_ksum >> ROWS_LOG;
-  wire iss_int = (rcv_iss_tile[MLD_TC_FMTA_LSB+:MLD_FMT_W] == MLD_FMT_INT8);
-  wire [2:0] iss_chk = !rcv_iss_tile[MLD_TC_CHKEN] ? 3'd0 : (iss_int ? 3'd3 : 3'd5);
-  wire [2:0] iss_ofmt = rcv_iss_tile[MLD_TC_TAG] ?
-      cmd_vcfg[MLD_VCFG_W+MLD_VC_OFMT_LSB+:MLD_VC_OFMT_W] : cmd_vcfg[MLD_VC_OFMT_LSB+:MLD_VC_OFMT_W];
+  // Compare the duplicated valids
+  wire [MLD_SAF_DUPS-1:0] dup_primary;
+  wire [MLD_SAF_DUPS-1:0] dup_copy;
 
-  // Capture the record, then form the array row count a cycle later
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (s0 = 0; s0 < MLD_SLOTS; s0 = s0 + 1) begin
-        exp_pass_q[s0] <= {(MLD_TC_KLEN_W + 1) {1'b0}};
-        exp_rows_q[s0] <= 10'd0;
-        exp_data_q[s0] <= 9'd0;
-        exp_wr_q[s0]   <= 16'd0;
-        exp_all_q[s0]  <= {MLD_SAF_CNT_W{1'b0}};
-      end
-      sized_q <= {MLD_SLOTS{1'b0}};
-    end else begin
-      for (s0 = 0; s0 < MLD_SLOTS; s0 = s0 + 1) begin
-        if (!sized_q[s0]) begin
-          exp_all_q[s0] <= exp_pass_q[s0] * exp_rows_q[s0];
-          sized_q[s0]   <= 1'b1;
-        end
-      end
-      if (issue) begin
-        exp_pass_q[rcv_iss_slot] <= iss_pass;
-        exp_rows_q[rcv_iss_slot] <= {1'b0, iss_mrows} + {7'd0, iss_chk};
-        exp_data_q[rcv_iss_slot] <= iss_mrows;
-        exp_wr_q[rcv_iss_slot]   <= mld_vpu_writes(rcv_iss_tile, iss_ofmt);
-        sized_q[rcv_iss_slot]    <= 1'b0;
-      end
-    end
-  end
+  assign dup_primary[MLD_SAF_DV_FEED_ROW] = feed_row_valid;
+  assign dup_primary[MLD_SAF_DV_RCV_ISS] = rcv_iss_valid;
+  assign dup_primary[MLD_SAF_DV_RCV_REL] = rcv_rel_valid;
+  assign dup_primary[MLD_SAF_DV_ACC_FIN] = acc_fin_valid;
+  assign dup_primary[MLD_SAF_DV_ACC_OUT] = acc_out_valid;
+  assign dup_primary[MLD_SAF_DV_CHK_VRD] = chk_vrd_valid;
+  assign dup_primary[MLD_SAF_DV_VPU_TEND] = vpu_tend_valid;
+  assign dup_primary[MLD_SAF_DV_DMA_DONE] = dma_xf_done_valid;
+  assign dup_primary[MLD_SAF_DV_DMA_BEATS] = dma_st_beats_valid;
+  assign dup_copy[MLD_SAF_DV_FEED_ROW] = feed_row_valid_dup;
+  assign dup_copy[MLD_SAF_DV_RCV_ISS] = rcv_iss_valid_dup;
+  assign dup_copy[MLD_SAF_DV_RCV_REL] = rcv_rel_valid_dup;
+  assign dup_copy[MLD_SAF_DV_ACC_FIN] = acc_fin_valid_dup;
+  assign dup_copy[MLD_SAF_DV_ACC_OUT] = acc_out_valid_dup;
+  assign dup_copy[MLD_SAF_DV_CHK_VRD] = chk_vrd_valid_dup;
+  assign dup_copy[MLD_SAF_DV_VPU_TEND] = vpu_tend_valid_dup;
+  assign dup_copy[MLD_SAF_DV_DMA_DONE] = dma_xf_done_valid_dup;
+  assign dup_copy[MLD_SAF_DV_DMA_BEATS] = dma_st_beats_valid_dup;
 
-  // Count elements at every tap
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (s1 = 0; s1 < MLD_SLOTS; s1 = s1 + 1) begin
-        cnt_feed_q[s1] <= {MLD_SAF_CNT_W{1'b0}};
-        cnt_pea_q[s1]  <= {MLD_SAF_CNT_W{1'b0}};
-        cnt_fin_q[s1]  <= {MLD_SAF_CNT_W{1'b0}};
-        cnt_row_q[s1]  <= {MLD_SAF_CNT_W{1'b0}};
-        cnt_wr_q[s1]   <= {MLD_SAF_CNT_W{1'b0}};
-      end
-    end else begin
-      if (feed_row_valid) begin
-        cnt_feed_q[feed_slot] <= cnt_feed_q[feed_slot] + 1'b1;
-      end
-      if (pea_res_valid) begin
-        cnt_pea_q[pea_slot] <= cnt_pea_q[pea_slot] + 1'b1;
-      end
-      if (acc_fin_valid) begin
-        cnt_fin_q[fin_slot] <= cnt_fin_q[fin_slot] + 1'b1;
-      end
-      if (vpu_row_valid) begin
-        cnt_row_q[vpu_row_slot] <= cnt_row_q[vpu_row_slot] + 1'b1;
-      end
-      if (wr_fire) begin
-        cnt_wr_q[vpu_wr_slot] <= cnt_wr_q[vpu_wr_slot] + 1'b1;
-      end
-      if (issue) begin
-        cnt_feed_q[rcv_iss_slot] <= {MLD_SAF_CNT_W{1'b0}};
-        cnt_pea_q[rcv_iss_slot]  <= {MLD_SAF_CNT_W{1'b0}};
-        cnt_fin_q[rcv_iss_slot]  <= {MLD_SAF_CNT_W{1'b0}};
-        cnt_row_q[rcv_iss_slot]  <= {MLD_SAF_CNT_W{1'b0}};
-        cnt_wr_q[rcv_iss_slot]   <= {MLD_SAF_CNT_W{1'b0}};
-      end
-    end
-  end
-
-  // Pick a slot whose verdict and tile end are both in
-  reg tcnt_any;
-  reg [MLD_SLOT_W-1:0] tcnt_pick;
-  reg tcnt_ok_d;
-  always @* begin
-    tcnt_any  = 1'b0;
-    tcnt_pick = {MLD_SLOT_W{1'b0}};
-    for (s2 = MLD_SLOTS - 1; s2 >= 0; s2 = s2 - 1) begin
-      if (seen_vrd_q[s2] && seen_tend_q[s2]) begin
-        tcnt_any  = 1'b1;
-        tcnt_pick = s2[MLD_SLOT_W-1:0];
-      end
-    end
-    tcnt_ok_d = (cnt_feed_q[tcnt_pick] == exp_all_q[tcnt_pick]) &&
-        (cnt_pea_q[tcnt_pick] == exp_all_q[tcnt_pick]) &&
-        (cnt_fin_q[tcnt_pick] == {{(MLD_SAF_CNT_W - 10) {1'b0}}, exp_rows_q[tcnt_pick]}) &&
-        (cnt_row_q[tcnt_pick] == {{(MLD_SAF_CNT_W - 9) {1'b0}}, exp_data_q[tcnt_pick]}) &&
-        (cnt_wr_q[tcnt_pick] == {{(MLD_SAF_CNT_W - 16) {1'b0}}, exp_wr_q[tcnt_pick]});
-  end
-
-  // Report one tile count result per cycle
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seen_vrd_q   <= {MLD_SLOTS{1'b0}};
-      seen_tend_q  <= {MLD_SLOTS{1'b0}};
-      tcnt_valid_q <= 1'b0;
-      tcnt_slot_q  <= {MLD_SLOT_W{1'b0}};
-      tcnt_ok_q    <= 1'b0;
-    end else begin
-      tcnt_valid_q <= tcnt_any;
-      tcnt_slot_q  <= tcnt_pick;
-      tcnt_ok_q    <= tcnt_ok_d;
-      if (tcnt_any) begin
-        seen_vrd_q[tcnt_pick]  <= 1'b0;
-        seen_tend_q[tcnt_pick] <= 1'b0;
-      end
-      if (chk_vrd_valid) begin
-        seen_vrd_q[chk_vrd_slot] <= 1'b1;
-      end
-      if (vpu_tend_valid) begin
-        seen_tend_q[vpu_tend_slot] <= 1'b1;
-      end
-      if (issue) begin
-        seen_vrd_q[rcv_iss_slot]  <= 1'b0;
-        seen_tend_q[rcv_iss_slot] <= 1'b0;
-      end
-    end
-  end
-
-  assign saf_tcnt_valid = tcnt_valid_q;
-  assign saf_tcnt_slot  = tcnt_slot_q;
-  assign saf_tcnt_ok    = tcnt_ok_q;
-
-  // Store expectations in the order of their write beats
-  reg [MLD_SAF_STQ-1:0] st_valid_q;
-  reg [5:0] st_id_q[0:MLD_SAF_STQ-1];
-  reg [MLD_SAF_STQ-1:0] st_tag_q;
-  reg [15:0] st_exp_q[0:MLD_SAF_STQ-1];
-  reg [15:0] st_cnt_q[0:MLD_SAF_STQ-1];
-  reg [MLD_SAF_STQ_W-1:0] st_tail_q;
-  reg [MLD_SAF_STQ_W-1:0] st_cptr_q;
-  reg st_mis_valid_q;
-  reg st_mis_tag_q;
-  reg st_orphan_q;
-  reg st_overflow_q;
-
-  wire beat = m_axi_wvalid && m_axi_wready;
-  wire cnt_open = st_valid_q[st_cptr_q] && (st_cnt_q[st_cptr_q] != st_exp_q[st_cptr_q]);
-  wire cnt_last = cnt_open && (st_cnt_q[st_cptr_q] + 16'd1 == st_exp_q[st_cptr_q]);
-
-  // Match a finished store with the oldest entry of the same id and tag
-  reg done_hit;
-  reg [MLD_SAF_STQ_W-1:0] done_entry;
-  reg [MLD_SAF_STQ_W-1:0] probe;
-  always @* begin
-    done_hit   = 1'b0;
-    done_entry = {MLD_SAF_STQ_W{1'b0}};
-    for (e = MLD_SAF_STQ - 1; e >= 0; e = e - 1) begin
-      probe = st_cptr_q + e[MLD_SAF_STQ_W-1:0];
-      if (st_valid_q[probe] && (st_id_q[probe] == dma_st_id) && (st_tag_q[probe] == dma_st_tag)) begin
-        done_hit   = 1'b1;
-        done_entry = probe;
-      end
-    end
-  end
-  wire done_ok = done_hit && (st_cnt_q[done_entry] == st_exp_q[done_entry]) &&
-      (dma_st_beats == st_exp_q[done_entry]);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      st_valid_q <= {MLD_SAF_STQ{1'b0}};
-      st_tag_q   <= {MLD_SAF_STQ{1'b0}};
-      for (e = 0; e < MLD_SAF_STQ; e = e + 1) begin
-        st_id_q[e]  <= 6'd0;
-        st_exp_q[e] <= 16'd0;
-        st_cnt_q[e] <= 16'd0;
-      end
-      st_tail_q      <= {MLD_SAF_STQ_W{1'b0}};
-      st_cptr_q      <= {MLD_SAF_STQ_W{1'b0}};
-      st_mis_valid_q <= 1'b0;
-      st_mis_tag_q   <= 1'b0;
-      st_orphan_q    <= 1'b0;
-      st_overflow_q  <= 1'b0;
-    end else begin
-      st_mis_valid_q <= 1'b0;
-      st_orphan_q    <= 1'b0;
-      st_overflow_q  <= 1'b0;
-
-      // Count a beat into the open store
-      if (beat && cnt_open) begin
-        st_cnt_q[st_cptr_q] <= st_cnt_q[st_cptr_q] + 16'd1;
-      end
-
-      // Retire a status write on its last beat, because mld_dma reports only stores
-      if (beat && cnt_last && (st_id_q[st_cptr_q] == MLD_SAF_STATUS_ID)) begin
-        st_valid_q[st_cptr_q] <= 1'b0;
-      end
-      if (beat && !cnt_open) begin
-        st_orphan_q <= 1'b1;
-      end
-      if ((beat && cnt_last) || (st_valid_q[st_cptr_q] && !cnt_open) ||
-          (dma_st_beats_valid && done_hit && (done_entry == st_cptr_q))) begin
-        st_cptr_q <= st_cptr_q + 1'b1;
-      end
-
-      // Compare a finished store
-      if (dma_st_beats_valid) begin
-        st_mis_valid_q <= !done_ok;
-        st_mis_tag_q   <= dma_st_tag;
-        if (done_hit) begin
-          st_valid_q[done_entry] <= 1'b0;
-        end
-      end
-
-      // Queue an expectation
-      if (cmd_st_exp_valid) begin
-        if (st_valid_q[st_tail_q]) begin
-          st_overflow_q <= 1'b1;
-        end else begin
-          st_valid_q[st_tail_q] <= 1'b1;
-          st_id_q[st_tail_q]    <= cmd_st_exp_id;
-          st_tag_q[st_tail_q]   <= cmd_st_exp_tag;
-          st_exp_q[st_tail_q]   <= cmd_st_exp_beats;
-          st_cnt_q[st_tail_q]   <= 16'd0;
-          st_tail_q             <= st_tail_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  assign saf_st_mismatch_valid = st_mis_valid_q;
-  assign saf_st_mismatch_tag   = st_mis_tag_q;
-
-  // Compare the duplicated row valid
+  (* keep *)
   reg rowdup_q;
+  (* keep *)
+  reg [MLD_SAF_DUPS-1:0] dup_mismatch_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rowdup_q <= 1'b0;
+      rowdup_q       <= 1'b0;
+      dup_mismatch_q <= {MLD_SAF_DUPS{1'b0}};
     end else begin
-      rowdup_q <= (pea_res_valid != pea_res_valid_dup);
+      rowdup_q       <= (pea_res_valid != pea_res_valid_dup);
+      dup_mismatch_q <= dup_primary ^ dup_copy;
     end
   end
 
-  // Alarm pairs from separate flops and the first cause
-  reg fatal_q;
-  reg fatal_n_q;
-  reg nonfatal_q;
-  reg nonfatal_n_q;
-  reg nonfatal_pulse_q;
-  reg [MLD_SAF_CAUSE_W-1:0] cause_q;
-
-  wire fatal_req = rcv_fatal || rowdup_q;
-  wire nonfatal_req = st_mis_valid_q || st_orphan_q || st_overflow_q;
-  reg [MLD_SAF_CAUSE_W-1:0] cause_d;
-  always @* begin
-    if (rcv_fatal) begin
-      cause_d = MLD_SAF_CAUSE_RCV;
-    end else if (rowdup_q) begin
-      cause_d = MLD_SAF_CAUSE_ROWDUP;
-    end else if (st_mis_valid_q) begin
-      cause_d = MLD_SAF_CAUSE_STCOUNT;
-    end else begin
-      cause_d = MLD_SAF_CAUSE_STORPHAN;
-    end
-  end
-
+  // Bound the abort drain
+  // Only one abort is outstanding at a time, so one counter serves both tags.
+  reg drain_busy_q;
+  reg [MLD_SAF_DRAIN_W-1:0] drain_count_q;
+  reg drain_late_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fatal_q          <= 1'b0;
-      fatal_n_q        <= 1'b1;
-      nonfatal_q       <= 1'b0;
-      nonfatal_n_q     <= 1'b1;
-      nonfatal_pulse_q <= 1'b0;
-      cause_q          <= MLD_SAF_CAUSE_NONE;
+      drain_busy_q  <= 1'b0;
+      drain_count_q <= {MLD_SAF_DRAIN_W{1'b0}};
+      drain_late_q  <= 1'b0;
     end else begin
-      nonfatal_pulse_q <= nonfatal_req;
-      if (fatal_req) begin
-        fatal_q   <= 1'b1;
-        fatal_n_q <= 1'b0;
-      end
-      if (nonfatal_req) begin
-        nonfatal_q   <= 1'b1;
-        nonfatal_n_q <= 1'b0;
-      end
-      if ((fatal_req || nonfatal_req) && (cause_q == MLD_SAF_CAUSE_NONE)) begin
-        cause_q <= cause_d;
+      drain_late_q <= 1'b0;
+      if (cmd_abort_valid) begin
+        drain_busy_q  <= 1'b1;
+        drain_count_q <= {MLD_SAF_DRAIN_W{1'b0}};
+      end else if (dma_abort_done) begin
+        drain_busy_q <= 1'b0;
+      end else if (drain_busy_q) begin
+        drain_count_q <= drain_count_q + 1'b1;
+        if (drain_count_q == MLD_SAF_DRAIN_MAX) begin
+          drain_busy_q <= 1'b0;
+          drain_late_q <= 1'b1;
+        end
       end
     end
   end
 
-  assign alarm_fatal      = fatal_q;
-  assign alarm_fatal_n    = fatal_n_q;
-  assign alarm_nonfatal   = nonfatal_q;
-  assign alarm_nonfatal_n = nonfatal_n_q;
-  assign alarm_cause      = cause_q;
-  assign saf_fatal        = fatal_q;
-  assign saf_nonfatal     = nonfatal_pulse_q;
-  assign saf_cause        = cause_q;
+  // Gather the events
+  wire [MLD_SAF_EV_W-1:0] saf_events;
+
+  assign saf_events[MLD_SAF_EV_RCV] = rcv_fatal;
+  assign saf_events[MLD_SAF_EV_ROWDUP] = rowdup_q;
+  assign saf_events[MLD_SAF_EV_DRAIN] = drain_late_q;
+  assign saf_events[MLD_SAF_EV_SH_LSB+:MLD_SAF_SHADOWS] = shadow_mismatch;
+  assign saf_events[MLD_SAF_EV_DV_LSB+:MLD_SAF_DUPS] = dup_mismatch_q;
+  assign saf_events[MLD_SAF_EV_STCOUNT] = saf_st_mismatch_valid;
+  assign saf_events[MLD_SAF_EV_STORPHAN] = st_orphan || st_overflow;
+
+  // Alarms and cause register
+  mld_saf_alarm u_alarm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .saf_events(saf_events),
+      .saf_fatal(saf_fatal),
+      .saf_nonfatal(saf_nonfatal),
+      .saf_cause(saf_cause),
+      .alarm_fatal(alarm_fatal),
+      .alarm_fatal_n(alarm_fatal_n),
+      .alarm_nonfatal(alarm_nonfatal),
+      .alarm_nonfatal_n(alarm_nonfatal_n),
+      .alarm_cause(alarm_cause)
+  );
 
 endmodule

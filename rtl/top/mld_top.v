@@ -76,12 +76,15 @@ module mld_top (
   `include "mld_feed_defs.vh"
   `include "mld_dma_defs.vh"
   `include "mld_rcv_defs.vh"
+  `include "mld_cmd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
   localparam PCOLS = DCOLS + 3;
   localparam SPA = $clog2(SPM_KIB * 1024);
   localparam ROW_W = $clog2(ROWS);
   localparam ECC_W = $clog2(PCOLS + 1);
   localparam ST_W = 8;
+  localparam DMA_REC_W = SPA + 1 + 1 + 8 + 1 + MLD_DMA_RUN_BEAT_W + MLD_DMA_SLOT_W + MLD_DMA_LEN_W + AW;
+  localparam DMA_WJOB_W = 1 + 1 + 1 + 8 + 1 + MLD_DMA_RUN_BEAT_W + MLD_DMA_SLOT_W + MLD_DMA_LEN_W;
 
   input clk;
   input rst_n;
@@ -181,10 +184,10 @@ module mld_top (
   wire [15:0] cmd_st_exp_beats;
   wire [5:0] cmd_st_exp_id;
   wire cmd_st_exp_tag;
-  // State outputs wait for the lockstep shadows in mld_saf, which are not built yet
+  wire [ST_W-1:0] cmd_job_state;
+  // The job activity and planner state have no reader yet
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] cmd_job_active;
-  wire [ST_W-1:0] cmd_job_state;
   wire [ST_W-1:0] cmd_plan_state;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -214,10 +217,8 @@ module mld_top (
   wire [SPA-1:0] dma_spm_req_addr;
   wire [255:0] dma_spm_req_wdata;
   wire [7:0] dma_spm_req_wmask;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [MLD_DMA_RD_STATE_W-1:0] dma_rd_state;
   wire [MLD_DMA_WR_STATE_W-1:0] dma_wr_state;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // mld_spm outputs
   wire spm_dma_req_ready;
@@ -263,9 +264,7 @@ module mld_top (
   wire feed_poison_valid;
   wire [MLD_SLOT_W-1:0] feed_poison_slot;
   wire [SPA-1:0] feed_poison_addr;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [MLD_FEED_ST_W-1:0] feed_seq_state;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // mld_cse outputs
   wire cse_wsum_valid;
@@ -327,9 +326,7 @@ module mld_top (
   wire rcv_cnt_retry;
   wire rcv_cnt_transient;
   wire rcv_cnt_repair;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [MLD_RCV_ST_W-1:0] rcv_state;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // mld_vpu outputs
   wire vpu_credit;
@@ -357,7 +354,26 @@ module mld_top (
   wire saf_st_mismatch_tag;
   wire saf_fatal;
   wire saf_nonfatal;
-  wire [7:0] saf_cause;
+  wire [31:0] saf_cause;
+
+  // Duplicated valids and shadow taps for mld_saf
+  wire feed_row_valid_dup;
+  wire rcv_iss_valid_dup;
+  wire rcv_rel_valid_dup;
+  wire acc_fin_valid_dup;
+  wire acc_out_valid_dup;
+  wire chk_vrd_valid_dup;
+  wire vpu_tend_valid_dup;
+  wire dma_xf_done_valid_dup;
+  wire dma_st_beats_valid_dup;
+  wire [3*AW+MLD_JR_W+MLD_VC_W+130:0] cmd_job_tap;
+  wire [MLD_TC_W+MLD_SLOT_W+98:0] feed_seq_tap;
+  wire [5:0] rcv_fsm_tap;
+  wire [2*AW+MLD_DMA_LEN_W+MLD_DMA_ID_W+3:0] dma_ar_tap;
+  wire [AW+SPA+2*MLD_DMA_ID_W+MLD_DMA_SLOT_W+274:0] dma_r_tap;
+  wire [DMA_REC_W+MLD_DMA_SLOTS+AW+MLD_DMA_ID_W+5:0] dma_aw_tap;
+  wire [DMA_WJOB_W+MLD_DMA_SLOTS*MLD_XF_STRB_W+546:0] dma_w_tap;
+  wire [AW+2*MLD_DMA_ID_W+MLD_DMA_SLOT_W+4:0] dma_b_tap;
 
   // mld_feed to mld_cse taps
   wire feed_cse_wrow_valid;
@@ -475,7 +491,8 @@ module mld_top (
       .saf_nonfatal(saf_nonfatal),
       .cmd_job_active(cmd_job_active),
       .cmd_job_state(cmd_job_state),
-      .cmd_plan_state(cmd_plan_state)
+      .cmd_plan_state(cmd_plan_state),
+      .cmd_job_tap(cmd_job_tap)
   );
 
   // DMA
@@ -560,7 +577,14 @@ module mld_top (
       .spm_dma_rsp_data(spm_dma_rsp_data),
       .spm_dma_rsp_poison(spm_dma_rsp_poison),
       .dma_rd_state(dma_rd_state),
-      .dma_wr_state(dma_wr_state)
+      .dma_wr_state(dma_wr_state),
+      .dma_xf_done_valid_dup(dma_xf_done_valid_dup),
+      .dma_st_beats_valid_dup(dma_st_beats_valid_dup),
+      .dma_ar_tap(dma_ar_tap),
+      .dma_r_tap(dma_r_tap),
+      .dma_aw_tap(dma_aw_tap),
+      .dma_w_tap(dma_w_tap),
+      .dma_b_tap(dma_b_tap)
   );
 
   // Scratchpad
@@ -667,7 +691,9 @@ module mld_top (
       .cse_wide(cse_wide),
       .cse_chk_valid(cse_chk_valid),
       .cse_chk_row(cse_chk_row),
-      .feed_seq_state(feed_seq_state)
+      .feed_seq_state(feed_seq_state),
+      .feed_row_valid_dup(feed_row_valid_dup),
+      .feed_seq_tap(feed_seq_tap)
   );
 
   // Checksum encoder
@@ -747,7 +773,9 @@ module mld_top (
       .acc_out_valid(acc_out_valid),
       .acc_out_tag(acc_out_tag),
       .acc_out_data(acc_out_data),
-      .acc_ecc_corr(acc_ecc_corr)
+      .acc_ecc_corr(acc_ecc_corr),
+      .acc_fin_valid_dup(acc_fin_valid_dup),
+      .acc_out_valid_dup(acc_out_valid_dup)
   );
 
   // Checker
@@ -784,7 +812,8 @@ module mld_top (
       .chk_dump_valid(chk_dump_valid),
       .chk_dump_slot(chk_dump_slot),
       .chk_dump_index(chk_dump_index),
-      .chk_dump_data(chk_dump_data)
+      .chk_dump_data(chk_dump_data),
+      .chk_vrd_valid_dup(chk_vrd_valid_dup)
   );
 
   // Recovery
@@ -845,7 +874,10 @@ module mld_top (
       .rcv_cnt_repair(rcv_cnt_repair),
       .cmd_abort_valid(cmd_abort_valid),
       .cmd_abort_tag(cmd_abort_tag),
-      .rcv_state(rcv_state)
+      .rcv_state(rcv_state),
+      .rcv_iss_valid_dup(rcv_iss_valid_dup),
+      .rcv_rel_valid_dup(rcv_rel_valid_dup),
+      .rcv_fsm_tap(rcv_fsm_tap)
   );
 
   // Post-processor
@@ -889,13 +921,17 @@ module mld_top (
       .vpu_tend_poison(vpu_tend_poison),
       .vpu_row_valid(vpu_row_valid),
       .vpu_row_slot(vpu_row_slot),
-      .vpu_wr_slot(vpu_wr_slot)
+      .vpu_wr_slot(vpu_wr_slot),
+      .vpu_tend_valid_dup(vpu_tend_valid_dup)
   );
 
   // Safety
   mld_saf #(
-      .ROWS (ROWS),
-      .DCOLS(DCOLS)
+      .ROWS(ROWS),
+      .DCOLS(DCOLS),
+      .SPM_KIB(SPM_KIB),
+      .AW(AW),
+      .L(L)
   ) u_saf (
       .clk(clk),
       .rst_n(rst_n_sync),
@@ -943,7 +979,34 @@ module mld_top (
       .alarm_fatal_n(alarm_fatal_n),
       .alarm_nonfatal(alarm_nonfatal),
       .alarm_nonfatal_n(alarm_nonfatal_n),
-      .alarm_cause(alarm_cause)
+      .alarm_cause(alarm_cause),
+      .feed_row_valid_dup(feed_row_valid_dup),
+      .rcv_iss_valid_dup(rcv_iss_valid_dup),
+      .rcv_rel_valid(rcv_rel_valid),
+      .rcv_rel_valid_dup(rcv_rel_valid_dup),
+      .acc_fin_valid_dup(acc_fin_valid_dup),
+      .acc_out_valid(acc_out_valid),
+      .acc_out_valid_dup(acc_out_valid_dup),
+      .chk_vrd_valid_dup(chk_vrd_valid_dup),
+      .vpu_tend_valid_dup(vpu_tend_valid_dup),
+      .dma_xf_done_valid(dma_xf_done_valid),
+      .dma_xf_done_valid_dup(dma_xf_done_valid_dup),
+      .dma_st_beats_valid_dup(dma_st_beats_valid_dup),
+      .cmd_abort_valid(cmd_abort_valid),
+      .dma_abort_done(dma_abort_done),
+      .cmd_job_tap(cmd_job_tap),
+      .cmd_job_state(cmd_job_state),
+      .feed_seq_tap(feed_seq_tap),
+      .feed_seq_state(feed_seq_state),
+      .rcv_fsm_tap(rcv_fsm_tap),
+      .rcv_state(rcv_state),
+      .dma_ar_tap(dma_ar_tap),
+      .dma_r_tap(dma_r_tap),
+      .dma_rd_state(dma_rd_state),
+      .dma_aw_tap(dma_aw_tap),
+      .dma_w_tap(dma_w_tap),
+      .dma_b_tap(dma_b_tap),
+      .dma_wr_state(dma_wr_state)
   );
 
 endmodule

@@ -35,7 +35,8 @@ module mld_vpu (
     vpu_tend_poison,
     vpu_row_valid,
     vpu_row_slot,
-    vpu_wr_slot
+    vpu_wr_slot,
+    vpu_tend_valid_dup
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -98,6 +99,7 @@ module mld_vpu (
   output vpu_row_valid;
   output [MLD_SLOT_W-1:0] vpu_row_slot;
   output [MLD_SLOT_W-1:0] vpu_wr_slot;
+  output vpu_tend_valid_dup;
 
   integer s0;
   integer s1;
@@ -827,5 +829,18 @@ module mld_vpu (
   assign vpu_tend_wcount  = tend_wcount_q;
   assign vpu_tend_wacc    = tend_wacc_q;
   assign vpu_tend_poison  = tend_poison_q;
+
+  // Duplicate tile-end valid for mld_saf
+  (* keep *)
+  reg tend_valid_dup_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tend_valid_dup_q <= 1'b0;
+    end else begin
+      tend_valid_dup_q <= tend_any;
+    end
+  end
+
+  assign vpu_tend_valid_dup = tend_valid_dup_q;
 
 endmodule
