@@ -30,6 +30,8 @@ TESTS += saf_unit
 test-saf_unit:
 	@scripts/run_test.sh saf_unit bash -c "set -e; mkdir -p $(CTL_BUILD)/saf && \
 	  echo '[saf] building' && \
-	  $(VERILATOR) $(VTBFLAGS) --Mdir $(CTL_BUILD)/saf/obj --top-module mld_saf_tb -GROWS=8 -GDCOLS=8 \
-	    rtl/saf/mld_saf.v rtl/saf/mld_saf_chk_bind.sv dv/rcv/mld_saf_tb.sv && \
+	  $(VERILATOR) $(VTBFLAGS) --Mdir $(CTL_BUILD)/saf/obj --top-module mld_saf_tb -GROWS=8 -GDCOLS=8 -GSPM_KIB=64 \
+	    rtl/saf/*.v rtl/cmd/mld_cmd_job.v rtl/feed/mld_feed_seq.v rtl/rcv/mld_rcv_fsm.v \
+	    rtl/dma/mld_dma_ar.v rtl/dma/mld_dma_r.v rtl/dma/mld_dma_aw.v rtl/dma/mld_dma_w.v rtl/dma/mld_dma_b.v \
+	    rtl/common/mld_fifo.v rtl/common/mld_ram_sp.v rtl/saf/mld_saf_chk_bind.sv dv/rcv/mld_saf_tb.sv && \
 	  $(CTL_BUILD)/saf/obj/Vmld_saf_tb +verilator+rand+reset+2 +verilator+seed+4"

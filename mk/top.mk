@@ -111,3 +111,12 @@ TESTS += top_perf_256
 .PHONY: test-top_perf_256
 test-top_perf_256:
 	@scripts/run_test.sh top_perf_256 $(call top_run,FULL,perf_256,21)
+
+# Safety monitor forced faults
+TOP_TB_SV += dv/top/mld_top_saf_force.sv
+$(TOP_SMALL) $(TOP_FULL): dv/top/mld_top_saf_force.sv
+
+TESTS += top_saf_force
+.PHONY: test-top_saf_force
+test-top_saf_force:
+	@scripts/run_test.sh top_saf_force $(call top_run,SMALL,saf_force,21)

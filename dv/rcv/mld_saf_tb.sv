@@ -3,8 +3,27 @@
 module mld_saf_tb;
   parameter ROWS = 8;
   parameter DCOLS = 8;
+  parameter SPM_KIB = 64;
+  parameter AW = 40;
+  parameter L = 3;
 
   `include "mld_defs.vh"
+  `include "mld_cmd_defs.vh"
+  `include "mld_dma_defs.vh"
+  `include "mld_feed_defs.vh"
+  `include "mld_rcv_defs.vh"
+  `include "mld_saf_defs.vh"
+
+  localparam SPM_AW = $clog2(SPM_KIB * 1024);
+  localparam REC_W = SPM_AW + 1 + 1 + 8 + 1 + MLD_DMA_RUN_BEAT_W + MLD_DMA_SLOT_W + MLD_DMA_LEN_W + AW;
+  localparam WJOB_W = 1 + 1 + 1 + 8 + 1 + MLD_DMA_RUN_BEAT_W + MLD_DMA_SLOT_W + MLD_DMA_LEN_W;
+  localparam JOB_TAP_W = 3 * AW + MLD_JR_W + MLD_VC_W + 131;
+  localparam SEQ_TAP_W = MLD_TC_W + MLD_SLOT_W + 99;
+  localparam AR_TAP_W = 2 * AW + MLD_DMA_LEN_W + MLD_DMA_ID_W + 4;
+  localparam R_TAP_W = AW + SPM_AW + 2 * MLD_DMA_ID_W + MLD_DMA_SLOT_W + 275;
+  localparam AWC_TAP_W = REC_W + MLD_DMA_SLOTS + AW + MLD_DMA_ID_W + 6;
+  localparam W_TAP_W = WJOB_W + MLD_DMA_SLOTS * MLD_XF_STRB_W + 547;
+  localparam B_TAP_W = AW + 2 * MLD_DMA_ID_W + MLD_DMA_SLOT_W + 5;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -49,19 +68,100 @@ module mld_saf_tb;
   logic saf_st_mismatch_tag;
   logic saf_fatal;
   logic saf_nonfatal;
-  logic [7:0] saf_cause;
+  logic [31:0] saf_cause;
   logic alarm_fatal;
   logic alarm_fatal_n;
   logic alarm_nonfatal;
   logic alarm_nonfatal_n;
   logic [7:0] alarm_cause;
 
+  // Duplicated valids, abort drain and shadow taps
+  logic feed_row_valid_dup;
+  logic rcv_iss_valid_dup;
+  logic rcv_rel_valid;
+  logic rcv_rel_valid_dup;
+  logic acc_fin_valid_dup;
+  logic acc_out_valid;
+  logic acc_out_valid_dup;
+  logic chk_vrd_valid_dup;
+  logic vpu_tend_valid_dup;
+  logic dma_xf_done_valid;
+  logic dma_xf_done_valid_dup;
+  logic dma_st_beats_valid_dup;
+  logic cmd_abort_valid;
+  logic dma_abort_done;
+  logic [JOB_TAP_W-1:0] cmd_job_tap;
+  logic [7:0] cmd_job_state;
+  logic [SEQ_TAP_W-1:0] feed_seq_tap;
+  logic [MLD_FEED_ST_W-1:0] feed_seq_state;
+  logic [5:0] rcv_fsm_tap;
+  logic [MLD_RCV_ST_W-1:0] rcv_state;
+  logic [AR_TAP_W-1:0] dma_ar_tap;
+  logic [R_TAP_W-1:0] dma_r_tap;
+  logic [MLD_DMA_RD_STATE_W-1:0] dma_rd_state;
+  logic [AWC_TAP_W-1:0] dma_aw_tap;
+  logic [W_TAP_W-1:0] dma_w_tap;
+  logic [B_TAP_W-1:0] dma_b_tap;
+  logic [MLD_DMA_WR_STATE_W-1:0] dma_wr_state;
+
   mld_saf #(
-      .ROWS (ROWS),
-      .DCOLS(DCOLS)
+      .ROWS(ROWS),
+      .DCOLS(DCOLS),
+      .SPM_KIB(SPM_KIB),
+      .AW(AW)
   ) dut (
       .*
   );
+
+  // Feed each shadow its own state back as the unit state, with one bit flipped on request
+  logic [MLD_SAF_SHADOWS-1:0] state_flip;
+  logic [MLD_SAF_DUPS-1:0] dup_flip;
+  logic taps_random;
+
+  assign cmd_job_state = dut.u_shadow.sh_job_state ^ {7'd0, state_flip[MLD_SAF_SH_CMD_JOB]};
+  assign feed_seq_state = dut.u_shadow.sh_seq_state ^ {{(MLD_FEED_ST_W - 1) {1'b0}}, state_flip[MLD_SAF_SH_FEED_SEQ]};
+  assign rcv_state = dut.u_shadow.sh_rcv_state ^ {7'd0, state_flip[MLD_SAF_SH_RCV_FSM]};
+  assign dma_rd_state = {
+    dut.u_shadow.sh_ar_state ^ {{(MLD_DMA_AR_STATE_W - 1) {1'b0}}, state_flip[MLD_SAF_SH_DMA_AR]},
+    dut.u_shadow.sh_r_state ^ {{(MLD_DMA_R_STATE_W - 1) {1'b0}}, state_flip[MLD_SAF_SH_DMA_R]}
+  };
+  assign dma_wr_state = {
+    dut.u_shadow.sh_aw_state ^ {{(MLD_DMA_AW_STATE_W - 1) {1'b0}}, state_flip[MLD_SAF_SH_DMA_AW]},
+    dut.u_shadow.sh_w_state ^ {{(MLD_DMA_W_STATE_W - 1) {1'b0}}, state_flip[MLD_SAF_SH_DMA_W]},
+    dut.u_shadow.sh_b_state ^ {{(MLD_DMA_B_STATE_W - 1) {1'b0}}, state_flip[MLD_SAF_SH_DMA_B]}
+  };
+
+  // Drive each duplicate from its primary, inverted on request
+  assign feed_row_valid_dup = feed_row_valid ^ dup_flip[MLD_SAF_DV_FEED_ROW];
+  assign rcv_iss_valid_dup = rcv_iss_valid ^ dup_flip[MLD_SAF_DV_RCV_ISS];
+  assign rcv_rel_valid_dup = rcv_rel_valid ^ dup_flip[MLD_SAF_DV_RCV_REL];
+  assign acc_fin_valid_dup = acc_fin_valid ^ dup_flip[MLD_SAF_DV_ACC_FIN];
+  assign acc_out_valid_dup = acc_out_valid ^ dup_flip[MLD_SAF_DV_ACC_OUT];
+  assign chk_vrd_valid_dup = chk_vrd_valid ^ dup_flip[MLD_SAF_DV_CHK_VRD];
+  assign vpu_tend_valid_dup = vpu_tend_valid ^ dup_flip[MLD_SAF_DV_VPU_TEND];
+  assign dma_xf_done_valid_dup = dma_xf_done_valid ^ dup_flip[MLD_SAF_DV_DMA_DONE];
+  assign dma_st_beats_valid_dup = dma_st_beats_valid ^ dup_flip[MLD_SAF_DV_DMA_BEATS];
+
+  // Fill a tap with random bits
+  function automatic logic [2047:0] random_bits();
+    logic [2047:0] bits;
+    for (int w = 0; w < 64; w++) bits[w*32+:32] = $urandom;
+    return bits;
+  endfunction
+
+  // Drive the shadows with random inputs while enabled
+  always @(negedge clk) begin
+    if (taps_random) begin
+      cmd_job_tap  <= JOB_TAP_W'(random_bits());
+      feed_seq_tap <= SEQ_TAP_W'(random_bits());
+      rcv_fsm_tap  <= (6'($urandom) & 6'b111110) | {5'd0, ($urandom % 64) == 0};
+      dma_ar_tap   <= AR_TAP_W'(random_bits());
+      dma_r_tap    <= R_TAP_W'(random_bits());
+      dma_aw_tap   <= AWC_TAP_W'(random_bits());
+      dma_w_tap    <= W_TAP_W'(random_bits());
+      dma_b_tap    <= B_TAP_W'(random_bits());
+    end
+  end
 
   int errors = 0;
   int tcnt_seen[4];
@@ -174,6 +274,68 @@ module mld_saf_tb;
     repeat (3) @(negedge clk);
   endtask
 
+  // Run a depthwise or pooling tile, which only the post-processor counts
+  task automatic run_window_tile(input int slot, input int mrows, input logic [1:0] opk,
+                                 input int drop_tap);
+    logic [MLD_TC_W-1:0] t = '0;
+    t[MLD_TC_FMTA_LSB+:2] = MLD_FMT_INT8;
+    t[MLD_TC_CHKEN] = 1'b1;
+    t[MLD_TC_MROWS_LSB+:9] = mrows[8:0];
+    t[MLD_TC_KLEN_LSB+:13] = 13'd9;
+    t[MLD_TC_NCOLS_LSB+:6] = 6'd8;
+    t[MLD_TC_OPK_LSB+:MLD_TC_OPK_W] = opk;
+    @(negedge clk);
+    rcv_iss_valid = 1'b1;
+    rcv_iss_slot  = slot[1:0];
+    rcv_iss_tile  = t;
+    @(negedge clk);
+    rcv_iss_valid = 1'b0;
+    for (int i = 0; i < mrows; i++) begin
+      vpu_row_valid = !(drop_tap == 3 && i == 2);
+      vpu_row_slot = slot[1:0];
+      vpu_wr_req_valid = !(drop_tap == 4 && i == 0);
+      vpu_wr_slot = slot[1:0];
+      @(negedge clk);
+    end
+    vpu_row_valid = 1'b0;
+    vpu_wr_req_valid = 1'b0;
+    repeat (2) @(negedge clk);
+    vpu_tend_valid = 1'b1;
+    vpu_tend_slot  = slot[1:0];
+    @(negedge clk);
+    vpu_tend_valid = 1'b0;
+    repeat (4) @(negedge clk);
+    if (tcnt_seen[slot] != 1) fail($sformatf("window slot %0d: %0d count results", slot, tcnt_seen[slot]));
+    if (tcnt_ok[slot] != (drop_tap < 0))
+      fail($sformatf("window slot %0d: count result %0d with drop at tap %0d", slot, tcnt_ok[slot],
+                     drop_tap));
+    tcnt_seen[slot] = 0;
+    $display("[saf] window tile (opk %0d) in slot %0d, %0d rows, drop at tap %0d: count ok %0d",
+             opk, slot, mrows, drop_tap, tcnt_ok[slot]);
+  endtask
+
+  // Reset the monitor and check that the alarms are clear
+  task automatic reset_monitor();
+    @(negedge clk);
+    rst_n = 0;
+    repeat (2) @(negedge clk);
+    rst_n = 1;
+    @(negedge clk);
+    if (alarm_fatal || !alarm_fatal_n || alarm_nonfatal || !alarm_nonfatal_n || alarm_cause != 8'h00 ||
+        saf_cause != 32'd0)
+      fail("alarms not cleared by reset");
+  endtask
+
+  // Check the alarm, the first cause and the mask bit of one fatal event
+  task automatic expect_fatal(input string what, input logic [7:0] code, input int event_index);
+    if (!alarm_fatal || alarm_fatal_n || !saf_fatal) fail($sformatf("%s: no fatal alarm", what));
+    if (alarm_cause != code || saf_cause[7:0] != code)
+      fail($sformatf("%s: cause %h (register %h), expected %h", what, alarm_cause, saf_cause[7:0], code));
+    if (!saf_cause[8+event_index])
+      fail($sformatf("%s: mask %h lacks bit %0d", what, saf_cause[31:8], event_index));
+    $display("[saf] %s: fatal %0d, cause %h, mask %h", what, alarm_fatal, alarm_cause, saf_cause[31:8]);
+  endtask
+
   initial begin
     rcv_iss_valid = 0;
     feed_iss_ready = 1;
@@ -192,6 +354,14 @@ module mld_saf_tb;
     dma_st_beats_valid = 0;
     cmd_st_exp_valid = 0;
     rcv_fatal = 0;
+    rcv_rel_valid = 0;
+    acc_out_valid = 0;
+    dma_xf_done_valid = 0;
+    cmd_abort_valid = 0;
+    dma_abort_done = 0;
+    state_flip = '0;
+    dup_flip = '0;
+    taps_random = 1;
     for (int s = 0; s < 4; s++) tcnt_seen[s] = 0;
     repeat (3) @(negedge clk);
     rst_n = 1;
@@ -224,6 +394,8 @@ module mld_saf_tb;
     if (!alarm_fatal || alarm_fatal_n || !saf_fatal)
       fail("fatal alarm missing after a row valid mismatch");
     if (alarm_cause != 8'h10) fail("first cause overwritten");
+    if (!saf_cause[8+MLD_SAF_EV_ROWDUP] || !saf_cause[8+MLD_SAF_EV_STCOUNT])
+      fail($sformatf("mask %h lacks the row valid or store count bit", saf_cause[31:8]));
     $display("[saf] duplicate row valid mismatch raised fatal %0d, cause %h", alarm_fatal,
              alarm_cause);
 
@@ -236,6 +408,91 @@ module mld_saf_tb;
     repeat (3) @(negedge clk);
     if (!alarm_fatal || alarm_cause != 8'h01) fail("recovery fatal not reported");
     $display("[saf] recovery fatal raised fatal %0d, cause %h", alarm_fatal, alarm_cause);
+    rcv_fatal = 0;
+
+    // Window tiles, clean and with a dropped row or write
+    reset_monitor();
+    run_window_tile(0, 6, MLD_OPK_DW, -1);
+    run_window_tile(1, 4, MLD_OPK_POOL, -1);
+    run_window_tile(2, 6, MLD_OPK_DW, 3);
+    run_window_tile(3, 5, MLD_OPK_POOL, 4);
+    if (alarm_fatal || alarm_nonfatal) fail("alarm raised by window tile counts");
+
+    // Let the shadows run on random inputs, then flip one state bit for one cycle
+    for (int k = 0; k < MLD_SAF_SHADOWS; k++) begin
+      reset_monitor();
+      repeat (40 + $urandom % 40) @(negedge clk);
+      if (alarm_fatal) fail($sformatf("shadow %0d: alarm before the flip", k));
+      state_flip[k] = 1'b1;
+      @(negedge clk);
+      state_flip[k] = 1'b0;
+      repeat (3) @(negedge clk);
+      expect_fatal($sformatf("shadow %0d state flipped", k), MLD_SAF_CAUSE_SH_CMD_JOB + 8'(k),
+                   MLD_SAF_EV_SH_LSB + k);
+    end
+
+    // Invert each duplicated valid for one cycle
+    for (int k = 0; k < MLD_SAF_DUPS; k++) begin
+      reset_monitor();
+      repeat (5) @(negedge clk);
+      dup_flip[k] = 1'b1;
+      @(negedge clk);
+      dup_flip[k] = 1'b0;
+      repeat (3) @(negedge clk);
+      expect_fatal($sformatf("duplicate valid %0d inverted", k), MLD_SAF_CAUSE_DV_FEED_ROW + 8'(k),
+                   MLD_SAF_EV_DV_LSB + k);
+    end
+
+    // Later causes add to the mask and leave the first cause
+    reset_monitor();
+    dup_flip[MLD_SAF_DV_VPU_TEND] = 1'b1;
+    @(negedge clk);
+    dup_flip[MLD_SAF_DV_VPU_TEND] = 1'b0;
+    repeat (5) @(negedge clk);
+    state_flip[MLD_SAF_SH_RCV_FSM] = 1'b1;
+    @(negedge clk);
+    state_flip[MLD_SAF_SH_RCV_FSM] = 1'b0;
+    m_axi_wvalid = 1'b1;
+    m_axi_wready = 1'b1;
+    @(negedge clk);
+    m_axi_wvalid = 1'b0;
+    repeat (4) @(negedge clk);
+    expect_fatal("tile-end valid, then recovery shadow and a stray beat", MLD_SAF_CAUSE_DV_VPU_TEND,
+                 MLD_SAF_EV_DV_LSB + MLD_SAF_DV_VPU_TEND);
+    if (!saf_cause[8+MLD_SAF_EV_SH_LSB+MLD_SAF_SH_RCV_FSM] || !saf_cause[8+MLD_SAF_EV_STORPHAN])
+      fail($sformatf("mask %h lacks the later causes", saf_cause[31:8]));
+    if (!alarm_nonfatal || alarm_nonfatal_n) fail("stray beat raised no non-fatal alarm");
+
+    // An abort drained on the last allowed cycle raises nothing
+    reset_monitor();
+    @(negedge clk);
+    cmd_abort_valid = 1'b1;
+    @(negedge clk);
+    cmd_abort_valid = 1'b0;
+    repeat (4095) @(negedge clk);
+    dma_abort_done = 1'b1;
+    @(negedge clk);
+    dma_abort_done = 1'b0;
+    repeat (5) @(negedge clk);
+    if (alarm_fatal) fail("abort drained within the bound raised an alarm");
+    $display("[saf] abort drained 4096 cycles after the request: fatal %0d", alarm_fatal);
+
+    // An abort that never drains is fatal on the cycle after the bound
+    @(negedge clk);
+    cmd_abort_valid = 1'b1;
+    @(negedge clk);
+    cmd_abort_valid = 1'b0;
+    begin
+      automatic int waited = 1;
+      while (!alarm_fatal && waited < 5000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (waited != 4097 + 1)
+        fail($sformatf("undrained abort raised the alarm after %0d cycles", waited));
+      expect_fatal("undrained abort", MLD_SAF_CAUSE_DRAIN, MLD_SAF_EV_DRAIN);
+      $display("[saf] undrained abort: alarm %0d cycles after the request", waited);
+    end
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);

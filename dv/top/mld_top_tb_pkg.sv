@@ -8,6 +8,7 @@ package mld_top_tb_pkg;
   localparam longint HEAP_BASE = 64'h4_0000;
 
   `include "mld_top_env.svh"
+  `include "mld_top_saf.svh"
   `include "mld_top_tests.svh"
 
 endpackage

@@ -734,6 +734,7 @@ class mld_top_tests extends mld_top_env;
       "ring": test_ring();
       "perf_256": test_perf_256();
       "repair": test_repair();
+      "saf_force": test_saf_force(this);
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $fatal(1, "unknown test");

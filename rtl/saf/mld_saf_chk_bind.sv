@@ -8,6 +8,11 @@ module mld_saf_chk (
     input logic alarm_nonfatal,
     input logic alarm_nonfatal_n,
     input logic [7:0] alarm_cause,
+    input logic [31:0] saf_cause,
+    input logic [21:0] saf_events,
+    input logic drain_busy,
+    input logic [12:0] drain_count,
+    input logic cmd_abort_valid,
     input logic cmd_st_exp_valid,
     input logic st_tail_busy
 );
@@ -31,6 +36,29 @@ module mld_saf_chk (
   ))
   else $error("alarm cause overwritten");
 
+  // The register shows the first cause and a mask that only grows
+  assert property (@(posedge clk) disable iff (!rst_n) saf_cause[7:0] == alarm_cause)
+  else $error("cause register differs from alarm_cause");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (($past(
+      saf_cause[31:8]
+  ) & ~saf_cause[31:8]) == 24'd0))
+  else $error("sticky cause mask lost a bit");
+
+  // Every event raises its alarm on the next cycle
+  assert property (@(posedge clk) disable iff (!rst_n) |saf_events[19:0] |=> alarm_fatal)
+  else $error("fatal event without fatal alarm");
+
+  assert property (@(posedge clk) disable iff (!rst_n) |saf_events[21:20] |=> alarm_nonfatal)
+  else $error("non-fatal event without non-fatal alarm");
+
+  // The drain counter stays within its bound and restarts on every abort
+  assert property (@(posedge clk) disable iff (!rst_n) drain_busy |-> drain_count <= 13'd4095)
+  else $error("abort drain counter past its bound");
+
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_abort_valid |=> drain_busy && drain_count == 13'd0)
+  else $error("abort did not start the drain counter");
+
   // Store expectations never exceed the queue
   assert property (@(posedge clk) disable iff (!rst_n) cmd_st_exp_valid |-> !st_tail_busy)
   else $error("store expectation queue overflow");
@@ -45,6 +73,11 @@ bind mld_saf mld_saf_chk u_saf_chk (
     .alarm_nonfatal(alarm_nonfatal),
     .alarm_nonfatal_n(alarm_nonfatal_n),
     .alarm_cause(alarm_cause),
+    .saf_cause(saf_cause),
+    .saf_events(saf_events),
+    .drain_busy(drain_busy_q),
+    .drain_count(drain_count_q),
+    .cmd_abort_valid(cmd_abort_valid),
     .cmd_st_exp_valid(cmd_st_exp_valid),
-    .st_tail_busy(st_valid_q[st_tail_q])
+    .st_tail_busy(u_stq.st_valid_q[u_stq.st_tail_q])
 );

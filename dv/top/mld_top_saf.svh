@@ -1,0 +1,108 @@
+// Safety monitor forced-fault test
+
+// Forced case requested of mld_top_saf_force, -1 for none
+int saf_force_request = -1;
+bit saf_force_applied = 0;
+
+typedef struct {
+  string name;
+  logic [7:0] cause;
+  int event_index;
+} saf_force_case_t;
+
+// Forced cases, in the order that mld_top_saf_force numbers them
+function automatic saf_force_case_t saf_force_case(int index);
+  saf_force_case_t cases[18] = '{
+      '{"stuck feed_row_valid", 8'h30, 11},
+      '{"stuck rcv_iss_valid", 8'h31, 12},
+      '{"stuck rcv_rel_valid", 8'h32, 13},
+      '{"stuck acc_fin_valid", 8'h33, 14},
+      '{"stuck acc_out_valid", 8'h34, 15},
+      '{"stuck chk_vrd_valid", 8'h35, 16},
+      '{"stuck vpu_tend_valid", 8'h36, 17},
+      '{"stuck dma_xf_done_valid", 8'h37, 18},
+      '{"stuck dma_st_beats_valid", 8'h38, 19},
+      '{"stuck pea_res_valid", 8'h02, 1},
+      '{"mld_cmd_job sts_wait flipped", 8'h20, 3},
+      '{"mld_feed_seq buf_q flipped", 8'h21, 4},
+      '{"mld_rcv_fsm state_q flipped", 8'h22, 5},
+      '{"mld_dma_ar free_q flipped", 8'h23, 6},
+      '{"mld_dma_r failed_q flipped", 8'h24, 7},
+      '{"mld_dma_aw sts_busy_q flipped", 8'h25, 8},
+      '{"mld_dma_w beat_q flipped", 8'h26, 9},
+      '{"mld_dma_b pending_q flipped", 8'h27, 10}
+  };
+  return cases[index];
+endfunction
+
+localparam int SAF_FORCE_CASES = 18;
+
+// Force each fault on a running job and check the alarm and its cause, with a reset between cases
+task automatic test_saf_force(mld_top_env env);
+  logic [31:0] data;
+  env.top.budget = 2_000_000;
+  env.allow_alarms = 1;
+  env.start_test();
+  env.mem.set_random(90, 5, 1);
+
+  for (int index = 0; index < SAF_FORCE_CASES; index++) begin
+    saf_force_case_t entry = saf_force_case(index);
+    mld_job job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 2 * env.dcols, 64);
+    longint beats_before = env.mem.rd_beats;
+    longint start;
+    int waited = 0;
+    int partial;
+
+    // Start a job and wait for its loads
+    env.submit(job);
+    start = env.top.cycles;
+    while (env.mem.rd_beats < beats_before + 8 && env.top.cycles - start < 20_000) env.wait_cycles(1);
+    if (env.top.alarm_fatal !== 1'b0) env.fail($sformatf("%s: fatal alarm before the force", entry.name));
+
+    // Apply the fault and wait for the alarm
+    $display("[tb] %0d: case %0d, %s", env.top.cycles, index, entry.name);
+    env.top.fatal_seen = 0;
+    saf_force_applied = 0;
+    saf_force_request = index;
+    while (!saf_force_applied) env.wait_cycles(1);
+    while (env.top.alarm_fatal !== 1'b1 && waited < 200) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (env.top.alarm_fatal !== 1'b1 || env.top.alarm_fatal_n !== 1'b0)
+      env.fail($sformatf("%s: no fatal alarm within 200 cycles", entry.name));
+    else $display("[tb] %0d: fatal alarm %0d cycles after the force", env.top.cycles, waited);
+    env.expect_eq({entry.name, ": alarm_cause"}, env.top.alarm_cause, entry.cause);
+
+    // Read the first cause and the sticky mask
+    env.reg_read(REG_SAF_CAUSE, data);
+    env.expect_eq({entry.name, ": SAF_CAUSE first cause"}, data[7:0], entry.cause);
+    if (!data[8+entry.event_index])
+      env.fail($sformatf("%s: SAF_CAUSE 0x%08h lacks mask bit %0d", entry.name, data,
+                         8 + entry.event_index));
+    env.reg_read(REG_STATUS, data);
+    if (!data[1]) env.fail($sformatf("%s: STATUS.fatal not set", entry.name));
+
+    // Drop the force and the interrupted job, then reset
+    saf_force_request = -1;
+    env.wait_cycles(2);
+    partial = sb_partial_check(job.handle);
+    if (partial != 0)
+      $display("[tb] %0d: %0d bytes of the interrupted job are not results", env.top.cycles, partial);
+    sb_accept_outputs(job.handle, 0);
+    sb_release(job.handle);
+    env.apply_reset(4);
+    env.ring_setup(8);
+    if (env.top.alarm_fatal !== 1'b0 || env.top.alarm_nonfatal !== 1'b0 || env.top.alarm_cause !== 8'h00)
+      env.fail($sformatf("%s: alarms not cleared by reset", entry.name));
+    env.reg_expect("SAF_CAUSE after reset", REG_SAF_CAUSE, 0);
+  end
+
+  // Run a clean job after the last case
+  env.top.fatal_seen = 0;
+  begin
+    mld_job job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 40, 40, 40);
+    env.run_job(job);
+  end
+  if (env.top.fatal_seen || env.top.nonfatal_seen) env.fail("alarm raised on the clean job");
+endtask

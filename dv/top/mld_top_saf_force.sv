@@ -1,0 +1,98 @@
+// Forced faults for the safety monitor test
+
+module mld_top_saf_force (
+    input logic clk
+);
+  import mld_top_tb_pkg::*;
+
+  int active = -1;
+  logic [15:0] value;
+
+  // Apply the requested fault at a falling edge
+  always @(negedge clk) begin
+    if (saf_force_request >= 0 && active < 0) begin
+      active = saf_force_request;
+      case (active)
+        0: force mld_top_tb.dut.u_feed.u_row.feed_row_valid = 1'b1;
+        1: force mld_top_tb.dut.u_rcv.iss_valid_q = 1'b1;
+        2: force mld_top_tb.dut.u_rcv.rel_valid_q = 1'b1;
+        3: force mld_top_tb.dut.u_acc.fin_valid_q = 1'b1;
+        4: force mld_top_tb.dut.u_acc.out_valid_q = 1'b1;
+        5: force mld_top_tb.dut.u_chk.vrd_valid_q = 1'b1;
+        6: force mld_top_tb.dut.u_vpu.tend_valid_q = 1'b1;
+        7: force mld_top_tb.dut.u_dma.done_valid_q = 1'b1;
+        8: force mld_top_tb.dut.u_dma.beats_valid_q = 1'b1;
+        9: force mld_top_tb.dut.u_pea.row_valid_q = '1;
+        10: begin
+          value[0] = !mld_top_tb.dut.u_cmd.u_job.sts_wait;
+          force mld_top_tb.dut.u_cmd.u_job.sts_wait = value[0];
+        end
+        11: begin
+          value[0] = !mld_top_tb.dut.u_feed.u_seq.buf_q;
+          force mld_top_tb.dut.u_feed.u_seq.buf_q = value[0];
+        end
+        12: begin
+          value[7:0] = mld_top_tb.dut.u_rcv.u_fsm.state_q ^ 8'd1;
+          force mld_top_tb.dut.u_rcv.u_fsm.state_q = value[7:0];
+        end
+        13: begin
+          value = 16'(mld_top_tb.dut.u_dma.u_ar.free_q) ^ 16'd1;
+          force mld_top_tb.dut.u_dma.u_ar.free_q = value;
+        end
+        14: begin
+          value = 16'(mld_top_tb.dut.u_dma.u_r.failed_q) ^ 16'd1;
+          force mld_top_tb.dut.u_dma.u_r.failed_q = value;
+        end
+        15: begin
+          value[0] = !mld_top_tb.dut.u_dma.u_aw.sts_busy_q;
+          force mld_top_tb.dut.u_dma.u_aw.sts_busy_q = value[0];
+        end
+        16: begin
+          value = 16'(mld_top_tb.dut.u_dma.u_w.beat_q) ^ 16'd1;
+          force mld_top_tb.dut.u_dma.u_w.beat_q = value;
+        end
+        17: begin
+          value = 16'(mld_top_tb.dut.u_dma.u_b.pending_q) ^ 16'd1;
+          force mld_top_tb.dut.u_dma.u_b.pending_q = value;
+        end
+        default: $fatal(1, "unknown forced case %0d", active);
+      endcase
+      saf_force_applied = 1;
+
+      // Hold a flipped state for one edge only, so the unit runs on from the bad state
+      if (active >= 10) begin
+        @(posedge clk);
+        #1;
+        release_all();
+      end
+    end else if (saf_force_request < 0 && active >= 0) begin
+      release_all();
+      active = -1;
+    end
+  end
+
+  // Release every forced signal
+  task automatic release_all();
+    release mld_top_tb.dut.u_feed.u_row.feed_row_valid;
+    release mld_top_tb.dut.u_rcv.iss_valid_q;
+    release mld_top_tb.dut.u_rcv.rel_valid_q;
+    release mld_top_tb.dut.u_acc.fin_valid_q;
+    release mld_top_tb.dut.u_acc.out_valid_q;
+    release mld_top_tb.dut.u_chk.vrd_valid_q;
+    release mld_top_tb.dut.u_vpu.tend_valid_q;
+    release mld_top_tb.dut.u_dma.done_valid_q;
+    release mld_top_tb.dut.u_dma.beats_valid_q;
+    release mld_top_tb.dut.u_pea.row_valid_q;
+    release mld_top_tb.dut.u_cmd.u_job.sts_wait;
+    release mld_top_tb.dut.u_feed.u_seq.buf_q;
+    release mld_top_tb.dut.u_rcv.u_fsm.state_q;
+    release mld_top_tb.dut.u_dma.u_ar.free_q;
+    release mld_top_tb.dut.u_dma.u_r.failed_q;
+    release mld_top_tb.dut.u_dma.u_aw.sts_busy_q;
+    release mld_top_tb.dut.u_dma.u_w.beat_q;
+    release mld_top_tb.dut.u_dma.u_b.pending_q;
+  endtask
+
+endmodule
+
+bind mld_top_tb mld_top_saf_force u_saf_force (.clk(clk));
