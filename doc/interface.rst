@@ -436,6 +436,62 @@ the descriptor address for codes 0x01 to 0x0A, the address of the failing
 beat's burst for codes 0x10 to 0x14, and the scratchpad byte address for
 0x20.
 
+Safety
+------
+
+The engine drives two alarms to the SoC safety controller, each as a pair
+of separate flops. The fatal alarm is raised when ``alarm_fatal`` is 1 and
+``alarm_fatal_n`` is 0, and the non-fatal alarm likewise. A pair in any
+other state than ``(0, 1)`` or ``(1, 0)`` is itself a fault. Both alarms
+hold until reset. After a fatal alarm no further descriptor is fetched and
+nothing more is issued or stored, and ``STATUS.fatal`` is set.
+
+``alarm_cause`` and ``SAF_CAUSE[7:0]`` hold the code of the first event
+since reset. When events arrive in the same cycle, the one with the lowest
+event index wins, so a fatal event wins over a non-fatal one.
+``SAF_CAUSE[8+i]`` is set once event ``i`` has occurred, whether it came
+first or later. Reset clears the register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Event index
+     - Alarm
+     - Cause
+   * - 0x00
+     - none
+     - none
+     - no event since reset
+   * - 0x01
+     - 0
+     - fatal
+     - recovery fatal error (``rcv_fatal``)
+   * - 0x02
+     - 1
+     - fatal
+     - array row valid differs from its duplicate
+   * - 0x03
+     - 2
+     - fatal
+     - an abort did not drain within 4,096 cycles
+   * - 0x20 to 0x27
+     - 3 to 10
+     - fatal
+     - shadow mismatch of the job sequencer, feed pass sequencer, recovery machine, and DMA read command, read burst, write command, write burst and write response machines, in this order
+   * - 0x30 to 0x38
+     - 11 to 19
+     - fatal
+     - duplicated valid mismatch of ``feed_row_valid``, ``rcv_iss_valid``, ``rcv_rel_valid``, ``acc_fin_valid``, ``acc_out_valid``, ``chk_vrd_valid``, ``vpu_tend_valid``, ``dma_xf_done_valid`` and ``dma_st_beats_valid``, in this order
+   * - 0x10
+     - 20
+     - non-fatal
+     - a store's beat count did not match (the job ends with STCOUNT)
+   * - 0x11
+     - 21
+     - non-fatal
+     - a write beat with no announced store, or a store announced into a full queue
+
 Scratchpad collisions
 ---------------------
 

@@ -1,9 +1,171 @@
 Safety monitor
 ==============
 
-mld_saf counts the elements of every tile at five points of the datapath,
-checks the beats of every store, compares the duplicated row valid of the
-array and drives the two alarm pairs to the SoC safety controller.
+mld_saf watches the control logic of the engine and reports to the SoC
+safety controller. It runs lockstep shadow copies of the control state
+machines, compares the duplicated valid of every handshake it watches,
+bounds the drain of an aborted job, counts the elements of every tile at
+five points of the datapath, checks the beats of every store, and drives the
+two alarm pairs with a first-cause register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``mld_saf``
+     - structural top, duplicated valid compare, abort drain counter
+   * - ``mld_saf_shadow``
+     - shadow instances and their state compare
+   * - ``mld_saf_tcnt``
+     - tile element counters
+   * - ``mld_saf_stq``
+     - store beat queue
+   * - ``mld_saf_alarm``
+     - alarm pairs, first cause and sticky cause mask
+   * - ``mld_saf_chk_bind.sv``
+     - bound SVA checker (not synthesized)
+
+Lockstep shadows
+----------------
+
+Each watched state machine is a module of its own. Its unit exports a tap
+bundle that holds every input of that module, packed in the order of the
+module's port list, and mld_saf_shadow feeds the bundle to a second instance
+of the same module. The state output of each shadow is compared with the
+unit's state output in every cycle, and a difference is registered and
+raises the fatal alarm with the code of that machine. The unit and its
+shadow share the same reset, so they start in the same state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Machine
+     - Tap
+     - State compared
+   * - 0x20
+     - ``mld_cmd_job`` (job sequencer, watchdog, aborts)
+     - ``cmd_job_tap``
+     - ``cmd_job_state``
+   * - 0x21
+     - ``mld_feed_seq`` (pass sequencer)
+     - ``feed_seq_tap``
+     - ``feed_seq_state``
+   * - 0x22
+     - ``mld_rcv_fsm`` (recovery decision)
+     - ``rcv_fsm_tap``
+     - ``rcv_state``
+   * - 0x23
+     - ``mld_dma_ar`` (read commands)
+     - ``dma_ar_tap``
+     - ``dma_rd_state[40:20]``
+   * - 0x24
+     - ``mld_dma_r`` (read bursts)
+     - ``dma_r_tap``
+     - ``dma_rd_state[19:0]``
+   * - 0x25
+     - ``mld_dma_aw`` (write commands)
+     - ``dma_aw_tap``
+     - ``dma_wr_state[28:20]``
+   * - 0x26
+     - ``mld_dma_w`` (write bursts)
+     - ``dma_w_tap``
+     - ``dma_wr_state[19:8]``
+   * - 0x27
+     - ``mld_dma_b`` (write responses)
+     - ``dma_b_tap``
+     - ``dma_wr_state[7:0]``
+
+A shadow sees the same inputs as its unit, so it finds a fault in the state
+machine's own flops and next-state logic, not a fault in the logic that
+forms its inputs. The taps are packed in the unit (for example
+``rcv_fsm_tap`` is ``{fsm_start, fsm_narrow, fsm_issue, fsm_done,
+fsm_cancel, fsm_fatal}``), and mld_saf_shadow unpacks them in the same
+order.
+
+Every shadow instance carries ``(* keep_hierarchy *)`` and the compare and
+alarm flops carry ``(* keep *)``. ``make elab`` and ``make synth`` read the
+RTL with ``read_slang``, which flattens the hierarchy while it elaborates,
+so the shadows lose their own module boundary in those flows. They still
+keep their flops, because mld_saf is synthesized as a block of its own and
+no copy of the watched machine is in the same netlist to be merged with.
+Synthesis also removes the shadow outputs that no compare reads, so the
+shadow of mld_cmd_job keeps its state and not its job records. A synthesis
+that takes mld_top as one netlist must read the RTL with ``read_slang
+--keep-hierarchy``. The shadows then stay separate modules through ``synth
+-flatten`` (checked with Yosys on two instances of mld_rcv_fsm).
+
+Duplicated valids
+-----------------
+
+The unit that drives a handshake valid also drives a duplicate from a flop
+of its own, loaded from its own copy of the next-state term. mld_saf
+registers the difference of each pair and raises the fatal alarm with the
+code of the handshake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Valid
+     - Driver
+     - Duplicate
+   * - 0x02
+     - ``pea_res_valid``
+     - mld_pea row valid pipeline
+     - ``pea_res_valid_dup``
+   * - 0x30
+     - ``feed_row_valid``
+     - mld_feed_row
+     - ``feed_row_valid_dup``
+   * - 0x31
+     - ``rcv_iss_valid``
+     - mld_rcv issue register
+     - ``rcv_iss_valid_dup``
+   * - 0x32
+     - ``rcv_rel_valid``
+     - mld_rcv release register
+     - ``rcv_rel_valid_dup``
+   * - 0x33
+     - ``acc_fin_valid``
+     - mld_acc output register
+     - ``acc_fin_valid_dup``
+   * - 0x34
+     - ``acc_out_valid``
+     - mld_acc output register
+     - ``acc_out_valid_dup``
+   * - 0x35
+     - ``chk_vrd_valid``
+     - mld_chk verdict register
+     - ``chk_vrd_valid_dup``
+   * - 0x36
+     - ``vpu_tend_valid``
+     - mld_vpu tile-end register
+     - ``vpu_tend_valid_dup``
+   * - 0x37
+     - ``dma_xf_done_valid``
+     - mld_dma completion register
+     - ``dma_xf_done_valid_dup``
+   * - 0x38
+     - ``dma_st_beats_valid``
+     - mld_dma completion register
+     - ``dma_st_beats_valid_dup``
+
+The duplicate of ``vpu_tend_valid`` is loaded from the same slot pick as the
+primary, because that pick is a search over the slot table. The duplicates
+of ``rcv_iss_valid`` and ``rcv_rel_valid`` are held and cleared by their own
+flop and share the load condition.
+
+Abort drain
+-----------
+
+mld_cmd keeps the job watchdog and sends ``cmd_abort_valid`` for a watchdog
+expiry or a job error. The counter of mld_saf starts on that pulse and stops
+on ``dma_abort_done``. If ``dma_abort_done`` has not arrived by the 4,096th
+clock edge after the edge that took ``cmd_abort_valid``, the fatal alarm is
+raised with code 0x03 on the next edge. A new abort restarts the counter,
+because only one abort is outstanding at a time.
 
 Tile element counts
 -------------------
@@ -35,6 +197,10 @@ counts are taken from the issued record and the job's output format. With
      - ``vpu_wr_req_valid & spm_vwr_req_ready`` with ``vpu_wr_slot``
      - ``mld_vpu_writes`` (see the post-processor page)
 
+A window tile (``OPK`` of DW or POOL) runs in mld_vpu alone. Its feed, array
+and checker counts are expected to be zero, and its result leaves on the
+tile-end record alone, because the checker gives it no verdict.
+
 Idle slots between passes are not rows and must not carry a valid. Once both
 ``chk_vrd_valid`` and ``vpu_tend_valid`` have been seen for a slot, one
 result leaves on ``saf_tcnt_valid``, ``saf_tcnt_slot`` and ``saf_tcnt_ok``.
@@ -52,47 +218,52 @@ beats. When ``dma_st_beats_valid`` reports a transfer, the oldest open entry
 with that ID and tag is compared. If the counted beats, the reported beats
 and the announced beats are not all equal, or no entry matches, a
 ``saf_st_mismatch_valid`` pulse carries the tag, and the non-fatal alarm is
-raised. A W beat with no open entry also raises the non-fatal alarm.
+raised with code 0x10. A W beat with no open entry, or an announcement into
+a full queue, raises it with code 0x11.
 
 Status record writes go through the same W channel, so mld_cmd must announce
 them too (one beat each) and mld_dma must report them on
 ``dma_st_beats_valid``.
 
-Alarms
-------
+Alarms and cause register
+-------------------------
 
-Each alarm is driven as a pair from two separate flops. An alarm is raised
-when the first signal is 1 and the second is 0, and it holds until reset.
-``alarm_cause`` keeps the cause of the first alarm after reset. When causes
-arrive together, the fatal one is kept.
+Every detector gives one event bit. The fatal events are ordered first, and
+when several arrive in the same cycle the lowest event index gives the first
+cause. The first cause is kept until reset, and every event since reset,
+first or later, sets its bit in a sticky mask.
 
 .. list-table::
    :header-rows: 1
 
-   * - Code
+   * - Event index
+     - Codes
      - Alarm
-     - Cause
-   * - 0x00
-     - none
-     - no alarm since reset
-   * - 0x01
+   * - 0
+     - 0x01 (``rcv_fatal``)
      - fatal
-     - ``rcv_fatal``
-   * - 0x02
+   * - 1
+     - 0x02
      - fatal
-     - ``pea_res_valid`` differs from ``pea_res_valid_dup``
-   * - 0x03
+   * - 2
+     - 0x03
      - fatal
-     - shadow state machine mismatch (reserved)
-   * - 0x10
+   * - 3 to 10
+     - 0x20 to 0x27, in order
+     - fatal
+   * - 11 to 19
+     - 0x30 to 0x38, in order
+     - fatal
+   * - 20
+     - 0x10
      - non-fatal
-     - store beat count mismatch
-   * - 0x11
+   * - 21
+     - 0x11
      - non-fatal
-     - W beat with no announced store, or an announcement with a full queue
-   * - 0x12
-     - non-fatal
-     - job watchdog (reserved)
+
+Each alarm is driven as a pair from two separate flops and holds until
+reset. ``SAF_CAUSE[7:0]`` holds the first cause (equal to ``alarm_cause``),
+and ``SAF_CAUSE[8+i]`` is the mask bit of event ``i``.
 
 .. list-table::
    :header-rows: 1
@@ -102,23 +273,26 @@ arrive together, the fatal one is kept.
    * - ``saf_fatal``
      - level, equal to ``alarm_fatal``
    * - ``saf_nonfatal``
-     - one pulse per non-fatal event
-   * - ``saf_cause``
-     - equal to ``alarm_cause``
+     - one pulse per cycle with a non-fatal event
+   * - ``saf_cause[31:0]``
+     - the ``SAF_CAUSE`` register value
 
 Not yet built
 -------------
 
-The lockstep shadows of the control state machines and the job watchdog are
-not built. mld_rcv_fsm and the sequencer modules of the other units are
-separate modules with a state output, so a shadow is one more instance fed
-from the same inputs. Codes 0x03 and 0x12 are reserved for them.
+The planner's tile issue, the checker's slot sequencing and the
+post-processor's tile end are not yet separate state machine modules, so
+they have no shadow. The valids that mld_cmd_plan drives
+(``cmd_tile_valid``, ``cmd_xf_valid``, ``cmd_st_exp_valid``) and the
+scratchpad request valids have no duplicate.
 
 Verification
 ------------
 
 ``make test-saf_unit`` runs dv/rcv/mld_saf_tb.sv with the bound checker
-mld_saf_chk.
+mld_saf_chk. The testbench drives every tap with random bits and feeds each
+shadow's own state back as the unit state, so a shadow diverges only when
+the testbench flips a bit of that state.
 
 .. list-table::
    :header-rows: 1
@@ -129,12 +303,41 @@ mld_saf_chk.
      - count ok
    * - one element dropped at each of the five taps
      - count not ok
+   * - two clean depthwise and pooling tiles, then a dropped row and a dropped write
+     - count ok, then not ok
    * - two clean stores, then one short by a beat
      - one mismatch, non-fatal alarm, cause 0x10
    * - row valid and its duplicate disagree once
-     - fatal alarm, first cause kept
+     - fatal alarm, first cause 0x10 kept, both mask bits set
    * - ``rcv_fatal`` after reset
      - fatal alarm, cause 0x01
+   * - one state bit of each shadowed machine flipped for one cycle
+     - fatal alarm, cause 0x20 to 0x27, its mask bit
+   * - each duplicated valid inverted for one cycle
+     - fatal alarm, cause 0x30 to 0x38, its mask bit
+   * - tile-end duplicate, then a recovery shadow flip and a stray W beat
+     - cause 0x36 kept, mask bits of the later events set, non-fatal alarm
+   * - abort drained on the 4,096th edge
+     - no alarm
+   * - abort never drained
+     - fatal alarm 4,097 edges after the abort, cause 0x03
 
-The checker asserts that both pairs stay complementary, that alarms and the
-first cause hold, and that the store queue never overflows.
+The checker asserts that both pairs stay complementary, that alarms, the
+first cause and the mask bits hold, that every event raises its alarm on
+the next edge, that the drain counter stays within its bound, and that the
+store queue never overflows.
+
+``make test-top_saf_force`` runs the reduced engine. For each case it starts
+a 64 x 16 x 64 INT8 job, waits for its loads, forces one fault, checks
+``alarm_fatal``, ``alarm_cause``, ``SAF_CAUSE`` and ``STATUS.fatal``, and
+resets the engine before the next case. A stuck valid is forced to 1 on the
+primary flop (``feed_row_valid`` in mld_feed_row, ``iss_valid_q`` and
+``rel_valid_q`` in mld_rcv, ``fin_valid_q`` and ``out_valid_q`` in mld_acc,
+``vrd_valid_q`` in mld_chk, ``tend_valid_q`` in mld_vpu, ``done_valid_q``
+and ``beats_valid_q`` in mld_dma, ``row_valid_q`` in mld_pea) until the alarm
+rises. A divergence flips, for one edge, a register of the watched machine
+that is part of its state output (``sts_wait`` in mld_cmd_job, ``buf_q`` in
+mld_feed_seq, ``state_q`` in mld_rcv_fsm, ``free_q`` in mld_dma_ar,
+``failed_q`` in mld_dma_r, ``sts_busy_q`` in mld_dma_aw, ``beat_q`` in
+mld_dma_w and ``pending_q`` in mld_dma_b). A clean job runs after the last
+case.
