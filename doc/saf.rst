@@ -77,6 +77,10 @@ shadow share the same reset, so they start in the same state.
      - ``dma_b_tap``
      - ``dma_wr_state[7:0]``
 
+The drop bit of the write data channel (``dma_wr_state[8]``) is compared
+only while the head of its job FIFO is valid (``dma_wr_state[9]``), because
+it is read from FIFO storage that is not reset.
+
 A shadow sees the same inputs as its unit, so it finds a fault in the state
 machine's own flops and next-state logic, not a fault in the logic that
 forms its inputs. The taps are packed in the unit (for example

@@ -113,22 +113,22 @@ module mld_saf_tb;
       .*
   );
 
-  // Feed each shadow its own state back as the unit state, with one bit flipped on request
+  // Feed each shadow its own state back as the unit state, with its top bit flipped on request
   logic [MLD_SAF_SHADOWS-1:0] state_flip;
   logic [MLD_SAF_DUPS-1:0] dup_flip;
   logic taps_random;
 
-  assign cmd_job_state = dut.u_shadow.sh_job_state ^ {7'd0, state_flip[MLD_SAF_SH_CMD_JOB]};
-  assign feed_seq_state = dut.u_shadow.sh_seq_state ^ {{(MLD_FEED_ST_W - 1) {1'b0}}, state_flip[MLD_SAF_SH_FEED_SEQ]};
-  assign rcv_state = dut.u_shadow.sh_rcv_state ^ {7'd0, state_flip[MLD_SAF_SH_RCV_FSM]};
+  assign cmd_job_state = dut.u_shadow.sh_job_state ^ {state_flip[MLD_SAF_SH_CMD_JOB], 7'd0};
+  assign feed_seq_state = dut.u_shadow.sh_seq_state ^ {state_flip[MLD_SAF_SH_FEED_SEQ], {(MLD_FEED_ST_W - 1) {1'b0}}};
+  assign rcv_state = dut.u_shadow.sh_rcv_state ^ {state_flip[MLD_SAF_SH_RCV_FSM], 7'd0};
   assign dma_rd_state = {
-    dut.u_shadow.sh_ar_state ^ {{(MLD_DMA_AR_STATE_W - 1) {1'b0}}, state_flip[MLD_SAF_SH_DMA_AR]},
-    dut.u_shadow.sh_r_state ^ {{(MLD_DMA_R_STATE_W - 1) {1'b0}}, state_flip[MLD_SAF_SH_DMA_R]}
+    dut.u_shadow.sh_ar_state ^ {state_flip[MLD_SAF_SH_DMA_AR], {(MLD_DMA_AR_STATE_W - 1) {1'b0}}},
+    dut.u_shadow.sh_r_state ^ {state_flip[MLD_SAF_SH_DMA_R], {(MLD_DMA_R_STATE_W - 1) {1'b0}}}
   };
   assign dma_wr_state = {
-    dut.u_shadow.sh_aw_state ^ {{(MLD_DMA_AW_STATE_W - 1) {1'b0}}, state_flip[MLD_SAF_SH_DMA_AW]},
-    dut.u_shadow.sh_w_state ^ {{(MLD_DMA_W_STATE_W - 1) {1'b0}}, state_flip[MLD_SAF_SH_DMA_W]},
-    dut.u_shadow.sh_b_state ^ {{(MLD_DMA_B_STATE_W - 1) {1'b0}}, state_flip[MLD_SAF_SH_DMA_B]}
+    dut.u_shadow.sh_aw_state ^ {state_flip[MLD_SAF_SH_DMA_AW], {(MLD_DMA_AW_STATE_W - 1) {1'b0}}},
+    dut.u_shadow.sh_w_state ^ {state_flip[MLD_SAF_SH_DMA_W], {(MLD_DMA_W_STATE_W - 1) {1'b0}}},
+    dut.u_shadow.sh_b_state ^ {state_flip[MLD_SAF_SH_DMA_B], {(MLD_DMA_B_STATE_W - 1) {1'b0}}}
   };
 
   // Drive each duplicate from its primary, inverted on request

@@ -100,6 +100,7 @@ task automatic test_saf_force(mld_top_env env);
 
   // Run a clean job after the last case
   env.top.fatal_seen = 0;
+  env.top.nonfatal_seen = 0;
   begin
     mld_job job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 40, 40, 40);
     env.run_job(job);

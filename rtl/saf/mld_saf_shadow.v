@@ -662,6 +662,14 @@ module mld_saf_shadow (
   wire [MLD_DMA_W_STATE_W-1:0] w_state = dma_wr_state[MLD_DMA_B_STATE_W+:MLD_DMA_W_STATE_W];
   wire [MLD_DMA_B_STATE_W-1:0] b_state = dma_wr_state[0+:MLD_DMA_B_STATE_W];
 
+  // Mask the drop bit of the write data channel with its valid
+  // The drop bit is read from the head of a job FIFO whose storage is not reset, so it is
+  // compared only while the head is valid.
+  wire [MLD_DMA_W_STATE_W-1:0] w_state_seen = {w_state[MLD_DMA_W_STATE_W-1:1], w_state[0] && w_state[1]};
+  wire [MLD_DMA_W_STATE_W-1:0] sh_w_state_seen = {
+    sh_w_state[MLD_DMA_W_STATE_W-1:1], sh_w_state[0] && sh_w_state[1]
+  };
+
   // Compare every state each cycle
   reg [MLD_SAF_SHADOWS-1:0] differ;
   always @* begin
@@ -672,7 +680,7 @@ module mld_saf_shadow (
     differ[MLD_SAF_SH_DMA_AR] = (sh_ar_state != ar_state);
     differ[MLD_SAF_SH_DMA_R] = (sh_r_state != r_state);
     differ[MLD_SAF_SH_DMA_AW] = (sh_aw_state != aw_state);
-    differ[MLD_SAF_SH_DMA_W] = (sh_w_state != w_state);
+    differ[MLD_SAF_SH_DMA_W] = (sh_w_state_seen != w_state_seen);
     differ[MLD_SAF_SH_DMA_B] = (sh_b_state != b_state);
   end
 
