@@ -171,6 +171,12 @@ clock edge after the edge that took ``cmd_abort_valid``, the fatal alarm is
 raised with code 0x03 on the next edge. A new abort restarts the counter,
 because only one abort is outstanding at a time.
 
+The bound covers the drain of mld_dma. The tiles of the aborted tag that are
+still in the datapath drain afterwards, while mld_cmd holds the tag, and
+that time is not bounded by mld_saf. mld_cmd sends ``cmd_abort_valid`` only
+once its planner holds no transfer or tile of the tag, so a planner that
+never gets there is not caught by this counter.
+
 Tile element counts
 -------------------
 
