@@ -89,7 +89,9 @@ module mld_saf_tb;
   logic dma_xf_done_valid_dup;
   logic dma_st_beats_valid_dup;
   logic cmd_abort_valid;
+  logic cmd_abort_valid_dup;
   logic dma_abort_done;
+  logic dma_abort_done_dup;
   logic [JOB_TAP_W-1:0] cmd_job_tap;
   logic [7:0] cmd_job_state;
   logic [SEQ_TAP_W-1:0] feed_seq_tap;
@@ -141,6 +143,8 @@ module mld_saf_tb;
   assign vpu_tend_valid_dup = vpu_tend_valid ^ dup_flip[MLD_SAF_DV_VPU_TEND];
   assign dma_xf_done_valid_dup = dma_xf_done_valid ^ dup_flip[MLD_SAF_DV_DMA_DONE];
   assign dma_st_beats_valid_dup = dma_st_beats_valid ^ dup_flip[MLD_SAF_DV_DMA_BEATS];
+  assign cmd_abort_valid_dup = cmd_abort_valid ^ dup_flip[MLD_SAF_DV_CMD_ABORT];
+  assign dma_abort_done_dup = dma_abort_done ^ dup_flip[MLD_SAF_DV_DMA_ABORT];
 
   // Fill a tap with random bits
   function automatic logic [2047:0] random_bits();

@@ -12,7 +12,7 @@ typedef struct {
 
 // Forced cases, in the order that mld_top_saf_force numbers them
 function automatic saf_force_case_t saf_force_case(int index);
-  saf_force_case_t cases[18] = '{
+  saf_force_case_t cases[20] = '{
       '{"stuck feed_row_valid", 8'h30, 11},
       '{"stuck rcv_iss_valid", 8'h31, 12},
       '{"stuck rcv_rel_valid", 8'h32, 13},
@@ -23,6 +23,8 @@ function automatic saf_force_case_t saf_force_case(int index);
       '{"stuck dma_xf_done_valid", 8'h37, 18},
       '{"stuck dma_st_beats_valid", 8'h38, 19},
       '{"stuck pea_res_valid", 8'h02, 1},
+      '{"stuck cmd_abort_valid", 8'h39, 20},
+      '{"stuck dma_abort_done", 8'h3A, 21},
       '{"mld_cmd_job sts_wait flipped", 8'h20, 3},
       '{"mld_feed_seq buf_q flipped", 8'h21, 4},
       '{"mld_rcv_fsm state_q flipped", 8'h22, 5},
@@ -35,7 +37,7 @@ function automatic saf_force_case_t saf_force_case(int index);
   return cases[index];
 endfunction
 
-localparam int SAF_FORCE_CASES = 18;
+localparam int SAF_FORCE_CASES = 20;
 
 // Force each fault on a running job and check the alarm and its cause, with a reset between cases
 task automatic test_saf_force(mld_top_env env);

@@ -23,35 +23,37 @@ module mld_top_saf_force (
         7: force mld_top_tb.dut.u_dma.done_valid_q = 1'b1;
         8: force mld_top_tb.dut.u_dma.beats_valid_q = 1'b1;
         9: force mld_top_tb.dut.u_pea.row_valid_q = '1;
-        10: begin
+        10: force mld_top_tb.dut.u_cmd.u_job.cmd_abort_valid = 1'b1;
+        11: force mld_top_tb.dut.u_dma.abort_done_q = 1'b1;
+        12: begin
           value[0] = !mld_top_tb.dut.u_cmd.u_job.sts_wait;
           force mld_top_tb.dut.u_cmd.u_job.sts_wait = value[0];
         end
-        11: begin
+        13: begin
           value[0] = !mld_top_tb.dut.u_feed.u_seq.buf_q;
           force mld_top_tb.dut.u_feed.u_seq.buf_q = value[0];
         end
-        12: begin
+        14: begin
           value[7:0] = mld_top_tb.dut.u_rcv.u_fsm.state_q ^ 8'd1;
           force mld_top_tb.dut.u_rcv.u_fsm.state_q = value[7:0];
         end
-        13: begin
+        15: begin
           value = 16'(mld_top_tb.dut.u_dma.u_ar.free_q) ^ 16'd1;
           force mld_top_tb.dut.u_dma.u_ar.free_q = value;
         end
-        14: begin
+        16: begin
           value = 16'(mld_top_tb.dut.u_dma.u_r.failed_q) ^ 16'd1;
           force mld_top_tb.dut.u_dma.u_r.failed_q = value;
         end
-        15: begin
+        17: begin
           value[0] = !mld_top_tb.dut.u_dma.u_aw.sts_busy_q;
           force mld_top_tb.dut.u_dma.u_aw.sts_busy_q = value[0];
         end
-        16: begin
+        18: begin
           value = 16'(mld_top_tb.dut.u_dma.u_w.beat_q) ^ 16'd1;
           force mld_top_tb.dut.u_dma.u_w.beat_q = value;
         end
-        17: begin
+        19: begin
           value = 16'(mld_top_tb.dut.u_dma.u_b.pending_q) ^ 16'd1;
           force mld_top_tb.dut.u_dma.u_b.pending_q = value;
         end
@@ -60,7 +62,7 @@ module mld_top_saf_force (
       saf_force_applied = 1;
 
       // Hold a flipped state for one edge only, so the unit runs on from the bad state
-      if (active >= 10) begin
+      if (active >= 12) begin
         @(posedge clk);
         #1;
         release_all();
@@ -83,6 +85,8 @@ module mld_top_saf_force (
     release mld_top_tb.dut.u_dma.done_valid_q;
     release mld_top_tb.dut.u_dma.beats_valid_q;
     release mld_top_tb.dut.u_pea.row_valid_q;
+    release mld_top_tb.dut.u_cmd.u_job.cmd_abort_valid;
+    release mld_top_tb.dut.u_dma.abort_done_q;
     release mld_top_tb.dut.u_cmd.u_job.sts_wait;
     release mld_top_tb.dut.u_feed.u_seq.buf_q;
     release mld_top_tb.dut.u_rcv.u_fsm.state_q;

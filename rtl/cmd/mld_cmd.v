@@ -89,7 +89,8 @@ module mld_cmd (
     cmd_job_active,
     cmd_job_state,
     cmd_plan_state,
-    cmd_job_tap
+    cmd_job_tap,
+    cmd_abort_valid_dup
 );
 
   parameter ROWS = 32;
@@ -201,6 +202,7 @@ module mld_cmd (
   output [7:0] cmd_job_state;
   output [7:0] cmd_plan_state;
   output [3*AW+MLD_JR_W+MLD_VC_W+130:0] cmd_job_tap;
+  output cmd_abort_valid_dup;
 
   wire reg_enable;
   wire [AW-1:0] reg_ring_base;
@@ -417,7 +419,8 @@ module mld_cmd (
       .job_end_index(job_end_index),
       .job_end_irq(job_end_irq),
       .cmd_job_active(cmd_job_active),
-      .cmd_job_state(cmd_job_state)
+      .cmd_job_state(cmd_job_state),
+      .cmd_abort_valid_dup(cmd_abort_valid_dup)
   );
 
   mld_cmd_plan #(

@@ -65,7 +65,8 @@ module mld_cmd_job (
     job_end_index,
     job_end_irq,
     cmd_job_active,
-    cmd_job_state
+    cmd_job_state,
+    cmd_abort_valid_dup
 );
 
   parameter ROWS = 32;
@@ -142,6 +143,7 @@ module mld_cmd_job (
   output reg job_end_irq;
   output [1:0] cmd_job_active;
   output [7:0] cmd_job_state;
+  output cmd_abort_valid_dup;
 
   // Per-slot job state, indexed by tag
   reg [MLD_JS_W-1:0] st[0:1];
@@ -444,5 +446,23 @@ module mld_cmd_job (
       end
     end
   end
+
+  // Duplicate abort valid for mld_saf
+  wire abort_send0 = (st[0] == MLD_JS_ABORT) && !abort_sent[0] && !plan_xf_hold[0] &&
+      (fatal || !plan_tile_hold[0]);
+  wire abort_send1 = (st[1] == MLD_JS_ABORT) && !abort_sent[1] && !plan_xf_hold[1] &&
+      (fatal || !plan_tile_hold[1]);
+
+  (* keep *)
+  reg abort_valid_dup_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_valid_dup_q <= 1'b0;
+    end else begin
+      abort_valid_dup_q <= !abort_busy && (abort_send0 || abort_send1);
+    end
+  end
+
+  assign cmd_abort_valid_dup = abort_valid_dup_q;
 
 endmodule

@@ -85,7 +85,8 @@ module mld_dma (
     dma_r_tap,
     dma_aw_tap,
     dma_w_tap,
-    dma_b_tap
+    dma_b_tap,
+    dma_abort_done_dup
 );
   parameter AW = 40;
   parameter SPM_KIB = 512;
@@ -192,6 +193,7 @@ module mld_dma (
   output [REC_W+MLD_DMA_SLOTS+AW+MLD_DMA_ID_W+5:0] dma_aw_tap;
   output [WJOB_W+MLD_DMA_SLOTS*MLD_XF_STRB_W+546:0] dma_w_tap;
   output [AW+2*MLD_DMA_ID_W+MLD_DMA_SLOT_W+4:0] dma_b_tap;
+  output dma_abort_done_dup;
 
   assign m_axi_awsize  = MLD_DMA_SIZE;
   assign m_axi_awburst = MLD_DMA_BURST;
@@ -1122,5 +1124,18 @@ module mld_dma (
     m_axi_bid,
     m_axi_bresp
   };
+
+  // Duplicate abort answer for mld_saf
+  (* keep *)
+  reg abort_done_dup_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_done_dup_q <= 1'b0;
+    end else begin
+      abort_done_dup_q <= abort_ready[0] || abort_ready[1];
+    end
+  end
+
+  assign dma_abort_done_dup = abort_done_dup_q;
 
 endmodule

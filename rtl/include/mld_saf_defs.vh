@@ -25,6 +25,8 @@ localparam [7:0] MLD_SAF_CAUSE_DV_CHK_VRD = 8'h35;
 localparam [7:0] MLD_SAF_CAUSE_DV_VPU_TEND = 8'h36;
 localparam [7:0] MLD_SAF_CAUSE_DV_DMA_DONE = 8'h37;
 localparam [7:0] MLD_SAF_CAUSE_DV_DMA_BEATS = 8'h38;
+localparam [7:0] MLD_SAF_CAUSE_DV_CMD_ABORT = 8'h39;
+localparam [7:0] MLD_SAF_CAUSE_DV_DMA_ABORT = 8'h3A;
 
 // Event vector, fatal events first so the lowest index wins
 localparam MLD_SAF_EV_RCV = 0;
@@ -33,14 +35,14 @@ localparam MLD_SAF_EV_DRAIN = 2;
 localparam MLD_SAF_EV_SH_LSB = 3;
 localparam MLD_SAF_SHADOWS = 8;
 localparam MLD_SAF_EV_DV_LSB = 11;
-localparam MLD_SAF_DUPS = 9;
-localparam MLD_SAF_EV_STCOUNT = 20;
-localparam MLD_SAF_EV_STORPHAN = 21;
-localparam MLD_SAF_EV_FATAL = 20;
-localparam MLD_SAF_EV_W = 22;
+localparam MLD_SAF_DUPS = 11;
+localparam MLD_SAF_EV_STCOUNT = 22;
+localparam MLD_SAF_EV_STORPHAN = 23;
+localparam MLD_SAF_EV_FATAL = 22;
+localparam MLD_SAF_EV_W = 24;
 
 // Cause register layout, first cause in the low byte and the sticky mask above it
-localparam MLD_SAF_MASK_W = 24;
+localparam MLD_SAF_MASK_W = MLD_SAF_EV_W;
 localparam MLD_SAF_REG_W = MLD_SAF_CAUSE_W + MLD_SAF_MASK_W;
 
 // Shadow order within the shadow event group
@@ -63,6 +65,8 @@ localparam MLD_SAF_DV_CHK_VRD = 5;
 localparam MLD_SAF_DV_VPU_TEND = 6;
 localparam MLD_SAF_DV_DMA_DONE = 7;
 localparam MLD_SAF_DV_DMA_BEATS = 8;
+localparam MLD_SAF_DV_CMD_ABORT = 9;
+localparam MLD_SAF_DV_DMA_ABORT = 10;
 
 // Abort drain bound in cycles from cmd_abort_valid to dma_abort_done
 localparam MLD_SAF_DRAIN_W = 13;

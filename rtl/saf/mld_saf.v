@@ -61,7 +61,9 @@ module mld_saf (
     dma_xf_done_valid_dup,
     dma_st_beats_valid_dup,
     cmd_abort_valid,
+    cmd_abort_valid_dup,
     dma_abort_done,
+    dma_abort_done_dup,
     cmd_job_tap,
     cmd_job_state,
     feed_seq_tap,
@@ -164,7 +166,9 @@ module mld_saf (
   input dma_xf_done_valid_dup;
   input dma_st_beats_valid_dup;
   input cmd_abort_valid;
+  input cmd_abort_valid_dup;
   input dma_abort_done;
+  input dma_abort_done_dup;
   input [JOB_TAP_W-1:0] cmd_job_tap;
   input [7:0] cmd_job_state;
   input [SEQ_TAP_W-1:0] feed_seq_tap;
@@ -276,6 +280,8 @@ module mld_saf (
   assign dup_primary[MLD_SAF_DV_VPU_TEND] = vpu_tend_valid;
   assign dup_primary[MLD_SAF_DV_DMA_DONE] = dma_xf_done_valid;
   assign dup_primary[MLD_SAF_DV_DMA_BEATS] = dma_st_beats_valid;
+  assign dup_primary[MLD_SAF_DV_CMD_ABORT] = cmd_abort_valid;
+  assign dup_primary[MLD_SAF_DV_DMA_ABORT] = dma_abort_done;
   assign dup_copy[MLD_SAF_DV_FEED_ROW] = feed_row_valid_dup;
   assign dup_copy[MLD_SAF_DV_RCV_ISS] = rcv_iss_valid_dup;
   assign dup_copy[MLD_SAF_DV_RCV_REL] = rcv_rel_valid_dup;
@@ -285,6 +291,8 @@ module mld_saf (
   assign dup_copy[MLD_SAF_DV_VPU_TEND] = vpu_tend_valid_dup;
   assign dup_copy[MLD_SAF_DV_DMA_DONE] = dma_xf_done_valid_dup;
   assign dup_copy[MLD_SAF_DV_DMA_BEATS] = dma_st_beats_valid_dup;
+  assign dup_copy[MLD_SAF_DV_CMD_ABORT] = cmd_abort_valid_dup;
+  assign dup_copy[MLD_SAF_DV_DMA_ABORT] = dma_abort_done_dup;
 
   (* keep *)
   reg rowdup_q;

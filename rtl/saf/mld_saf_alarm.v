@@ -106,7 +106,7 @@ module mld_saf_alarm (
       if ((fatal_req || nonfatal_req) && (cause_q == MLD_SAF_CAUSE_NONE)) begin
         cause_q <= first_code;
       end
-      mask_q <= mask_q | {{(MLD_SAF_MASK_W - MLD_SAF_EV_W) {1'b0}}, saf_events};
+      mask_q <= mask_q | saf_events;
     end
   end
 

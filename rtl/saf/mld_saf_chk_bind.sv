@@ -9,7 +9,7 @@ module mld_saf_chk (
     input logic alarm_nonfatal_n,
     input logic [7:0] alarm_cause,
     input logic [31:0] saf_cause,
-    input logic [21:0] saf_events,
+    input logic [23:0] saf_events,
     input logic drain_busy,
     input logic [12:0] drain_count,
     input logic cmd_abort_valid,
@@ -46,10 +46,10 @@ module mld_saf_chk (
   else $error("sticky cause mask lost a bit");
 
   // Every event raises its alarm on the next cycle
-  assert property (@(posedge clk) disable iff (!rst_n) |saf_events[19:0] |=> alarm_fatal)
+  assert property (@(posedge clk) disable iff (!rst_n) |saf_events[21:0] |=> alarm_fatal)
   else $error("fatal event without fatal alarm");
 
-  assert property (@(posedge clk) disable iff (!rst_n) |saf_events[21:20] |=> alarm_nonfatal)
+  assert property (@(posedge clk) disable iff (!rst_n) |saf_events[23:22] |=> alarm_nonfatal)
   else $error("non-fatal event without non-fatal alarm");
 
   // The drain counter stays within its bound and restarts on every abort

@@ -171,6 +171,7 @@ module mld_saf_shadow (
   wire sh_job_end_irq;
   wire [1:0] sh_job_active;
   wire [7:0] sh_job_state;
+  wire sh_job_abort_valid_dup;
 
   (* keep_hierarchy *)
   mld_cmd_job #(
@@ -241,7 +242,8 @@ module mld_saf_shadow (
       .job_end_index(sh_job_end_index),
       .job_end_irq(sh_job_end_irq),
       .cmd_job_active(sh_job_active),
-      .cmd_job_state(sh_job_state)
+      .cmd_job_state(sh_job_state),
+      .cmd_abort_valid_dup(sh_job_abort_valid_dup)
   );
 
   // Feed pass sequencer

@@ -366,6 +366,8 @@ module mld_top (
   wire vpu_tend_valid_dup;
   wire dma_xf_done_valid_dup;
   wire dma_st_beats_valid_dup;
+  wire cmd_abort_valid_dup;
+  wire dma_abort_done_dup;
   wire [3*AW+MLD_JR_W+MLD_VC_W+130:0] cmd_job_tap;
   wire [MLD_TC_W+MLD_SLOT_W+98:0] feed_seq_tap;
   wire [5:0] rcv_fsm_tap;
@@ -492,7 +494,8 @@ module mld_top (
       .cmd_job_active(cmd_job_active),
       .cmd_job_state(cmd_job_state),
       .cmd_plan_state(cmd_plan_state),
-      .cmd_job_tap(cmd_job_tap)
+      .cmd_job_tap(cmd_job_tap),
+      .cmd_abort_valid_dup(cmd_abort_valid_dup)
   );
 
   // DMA
@@ -584,7 +587,8 @@ module mld_top (
       .dma_r_tap(dma_r_tap),
       .dma_aw_tap(dma_aw_tap),
       .dma_w_tap(dma_w_tap),
-      .dma_b_tap(dma_b_tap)
+      .dma_b_tap(dma_b_tap),
+      .dma_abort_done_dup(dma_abort_done_dup)
   );
 
   // Scratchpad
@@ -1006,7 +1010,9 @@ module mld_top (
       .dma_aw_tap(dma_aw_tap),
       .dma_w_tap(dma_w_tap),
       .dma_b_tap(dma_b_tap),
-      .dma_wr_state(dma_wr_state)
+      .dma_wr_state(dma_wr_state),
+      .cmd_abort_valid_dup(cmd_abort_valid_dup),
+      .dma_abort_done_dup(dma_abort_done_dup)
   );
 
 endmodule
