@@ -479,16 +479,16 @@ first or later. Reset clears the register.
      - 3 to 10
      - fatal
      - shadow mismatch of the job sequencer, feed pass sequencer, recovery machine, and DMA read command, read burst, write command, write burst and write response machines, in this order
-   * - 0x30 to 0x38
-     - 11 to 19
+   * - 0x30 to 0x3A
+     - 11 to 21
      - fatal
-     - duplicated valid mismatch of ``feed_row_valid``, ``rcv_iss_valid``, ``rcv_rel_valid``, ``acc_fin_valid``, ``acc_out_valid``, ``chk_vrd_valid``, ``vpu_tend_valid``, ``dma_xf_done_valid`` and ``dma_st_beats_valid``, in this order
+     - duplicated valid mismatch of ``feed_row_valid``, ``rcv_iss_valid``, ``rcv_rel_valid``, ``acc_fin_valid``, ``acc_out_valid``, ``chk_vrd_valid``, ``vpu_tend_valid``, ``dma_xf_done_valid``, ``dma_st_beats_valid``, ``cmd_abort_valid`` and ``dma_abort_done``, in this order
    * - 0x10
-     - 20
+     - 22
      - non-fatal
      - a store's beat count did not match (the job ends with STCOUNT)
    * - 0x11
-     - 21
+     - 23
      - non-fatal
      - a write beat with no announced store, or a store announced into a full queue
 

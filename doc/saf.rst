@@ -155,6 +155,14 @@ code of the handshake.
      - ``dma_st_beats_valid``
      - mld_dma completion register
      - ``dma_st_beats_valid_dup``
+   * - 0x39
+     - ``cmd_abort_valid``
+     - mld_cmd_job
+     - ``cmd_abort_valid_dup``
+   * - 0x3A
+     - ``dma_abort_done``
+     - mld_dma abort answer register
+     - ``dma_abort_done_dup``
 
 The duplicate of ``vpu_tend_valid`` is loaded from the same slot pick as the
 primary, because that pick is a search over the slot table. The duplicates
@@ -261,13 +269,13 @@ first or later, sets its bit in a sticky mask.
    * - 3 to 10
      - 0x20 to 0x27, in order
      - fatal
-   * - 11 to 19
-     - 0x30 to 0x38, in order
+   * - 11 to 21
+     - 0x30 to 0x3A, in order
      - fatal
-   * - 20
+   * - 22
      - 0x10
      - non-fatal
-   * - 21
+   * - 23
      - 0x11
      - non-fatal
 
@@ -324,7 +332,7 @@ the testbench flips a bit of that state.
    * - one state bit of each shadowed machine flipped for one cycle
      - fatal alarm, cause 0x20 to 0x27, its mask bit
    * - each duplicated valid inverted for one cycle
-     - fatal alarm, cause 0x30 to 0x38, its mask bit
+     - fatal alarm, cause 0x30 to 0x3A, its mask bit
    * - tile-end duplicate, then a recovery shadow flip and a stray W beat
      - cause 0x36 kept, mask bits of the later events set, non-fatal alarm
    * - abort drained on the 4,096th edge
@@ -343,9 +351,9 @@ a 64 x 16 x 64 INT8 job, waits for its loads, forces one fault, checks
 resets the engine before the next case. A stuck valid is forced to 1 on the
 primary flop (``feed_row_valid`` in mld_feed_row, ``iss_valid_q`` and
 ``rel_valid_q`` in mld_rcv, ``fin_valid_q`` and ``out_valid_q`` in mld_acc,
-``vrd_valid_q`` in mld_chk, ``tend_valid_q`` in mld_vpu, ``done_valid_q``
-and ``beats_valid_q`` in mld_dma, ``row_valid_q`` in mld_pea) until the alarm
-rises. A divergence flips, for one edge, a register of the watched machine
+``vrd_valid_q`` in mld_chk, ``tend_valid_q`` in mld_vpu, ``done_valid_q``,
+``beats_valid_q`` and ``abort_done_q`` in mld_dma, ``row_valid_q`` in
+mld_pea, ``cmd_abort_valid`` in mld_cmd_job) until the alarm rises. A divergence flips, for one edge, a register of the watched machine
 that is part of its state output (``sts_wait`` in mld_cmd_job, ``buf_q`` in
 mld_feed_seq, ``state_q`` in mld_rcv_fsm, ``free_q`` in mld_dma_ar,
 ``failed_q`` in mld_dma_r, ``sts_busy_q`` in mld_dma_aw, ``beat_q`` in
