@@ -309,10 +309,12 @@ module mld_saf_tb;
     @(negedge clk);
     vpu_tend_valid = 1'b0;
     repeat (4) @(negedge clk);
-    if (tcnt_seen[slot] != 1) fail($sformatf("window slot %0d: %0d count results", slot, tcnt_seen[slot]));
+    if (tcnt_seen[slot] != 1)
+      fail($sformatf("window slot %0d: %0d count results", slot, tcnt_seen[slot]));
     if (tcnt_ok[slot] != (drop_tap < 0))
-      fail($sformatf("window slot %0d: count result %0d with drop at tap %0d", slot, tcnt_ok[slot],
-                     drop_tap));
+      fail($sformatf(
+           "window slot %0d: count result %0d with drop at tap %0d", slot, tcnt_ok[slot], drop_tap
+           ));
     tcnt_seen[slot] = 0;
     $display("[saf] window tile (opk %0d) in slot %0d, %0d rows, drop at tap %0d: count ok %0d",
              opk, slot, mrows, drop_tap, tcnt_ok[slot]);
@@ -334,10 +336,12 @@ module mld_saf_tb;
   task automatic expect_fatal(input string what, input logic [7:0] code, input int event_index);
     if (!alarm_fatal || alarm_fatal_n || !saf_fatal) fail($sformatf("%s: no fatal alarm", what));
     if (alarm_cause != code || saf_cause[7:0] != code)
-      fail($sformatf("%s: cause %h (register %h), expected %h", what, alarm_cause, saf_cause[7:0], code));
+      fail($sformatf(
+           "%s: cause %h (register %h), expected %h", what, alarm_cause, saf_cause[7:0], code));
     if (!saf_cause[8+event_index])
       fail($sformatf("%s: mask %h lacks bit %0d", what, saf_cause[31:8], event_index));
-    $display("[saf] %s: fatal %0d, cause %h, mask %h", what, alarm_fatal, alarm_cause, saf_cause[31:8]);
+    $display("[saf] %s: fatal %0d, cause %h, mask %h", what, alarm_fatal, alarm_cause,
+             saf_cause[31:8]);
   endtask
 
   initial begin

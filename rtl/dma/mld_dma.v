@@ -1056,7 +1056,7 @@ module mld_dma (
     end
   end
 
-  assign dma_xf_done_valid_dup  = done_valid_dup_q;
+  assign dma_xf_done_valid_dup = done_valid_dup_q;
   assign dma_st_beats_valid_dup = beats_valid_dup_q;
 
   // Channel inputs for the mld_saf shadows

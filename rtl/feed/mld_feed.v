@@ -294,13 +294,7 @@ module mld_feed (
 
   // Sequencer inputs for the mld_saf shadow
   assign feed_seq_tap = {
-    rcv_iss_valid,
-    rcv_iss_slot,
-    rcv_iss_tile,
-    cmd_a_slices,
-    cmd_b_slices,
-    launch_ready,
-    pass_done
+    rcv_iss_valid, rcv_iss_slot, rcv_iss_tile, cmd_a_slices, cmd_b_slices, launch_ready, pass_done
   };
 
 endmodule

@@ -774,12 +774,7 @@ module mld_rcv (
 
   // Recovery machine inputs for the mld_saf shadow
   assign rcv_fsm_tap = {
-    do_diag,
-    map_narrow_now,
-    fsm_issue,
-    wit_done,
-    abort_wit,
-    do_fatal || (map_bad && map_current)
+    do_diag, map_narrow_now, fsm_issue, wit_done, abort_wit, do_fatal || (map_bad && map_current)
   };
 
 endmodule

@@ -667,7 +667,9 @@ module mld_saf_shadow (
   // Mask the drop bit of the write data channel with its valid
   // The drop bit is read from the head of a job FIFO whose storage is not reset, so it is
   // compared only while the head is valid.
-  wire [MLD_DMA_W_STATE_W-1:0] w_state_seen = {w_state[MLD_DMA_W_STATE_W-1:1], w_state[0] && w_state[1]};
+  wire [MLD_DMA_W_STATE_W-1:0] w_state_seen = {
+    w_state[MLD_DMA_W_STATE_W-1:1], w_state[0] && w_state[1]
+  };
   wire [MLD_DMA_W_STATE_W-1:0] sh_w_state_seen = {
     sh_w_state[MLD_DMA_W_STATE_W-1:1], sh_w_state[0] && sh_w_state[1]
   };
