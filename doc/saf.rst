@@ -86,7 +86,9 @@ machine's own flops and next-state logic, not a fault in the logic that
 forms its inputs. The taps are packed in the unit (for example
 ``rcv_fsm_tap`` is ``{fsm_start, fsm_narrow, fsm_issue, fsm_done,
 fsm_cancel, fsm_fatal}``), and mld_saf_shadow unpacks them in the same
-order.
+order. If you change the ports of a watched module, you must change its tap
+in the unit and in mld_saf_shadow together, or every top-level test will
+end with a false fatal alarm.
 
 Every shadow instance carries ``(* keep_hierarchy *)`` and the compare and
 alarm flops carry ``(* keep *)``. ``make elab`` and ``make synth`` read the
@@ -280,7 +282,8 @@ first or later, sets its bit in a sticky mask.
      - non-fatal
 
 Each alarm is driven as a pair from two separate flops and holds until
-reset. ``SAF_CAUSE[7:0]`` holds the first cause (equal to ``alarm_cause``),
+reset. You can read the first cause and every later event from
+``SAF_CAUSE``. ``SAF_CAUSE[7:0]`` holds the first cause (equal to ``alarm_cause``),
 and ``SAF_CAUSE[8+i]`` is the mask bit of event ``i``.
 
 .. list-table::
