@@ -439,22 +439,23 @@ module mld_acc (
   assign acc_ecc_corr  = corr_count_q;
 
   // Duplicate output valids for mld_saf
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
   (* keep *)
-  reg fin_valid_dup_q;
+  reg fin_valid_dup_n_q;
   (* keep *)
-  reg out_valid_dup_q;
+  reg out_valid_dup_n_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fin_valid_dup_q <= 1'b0;
-      out_valid_dup_q <= 1'b0;
+      fin_valid_dup_n_q <= 1'b1;
+      out_valid_dup_n_q <= 1'b1;
     end else begin
-      fin_valid_dup_q <= valid_p4 && tag_p4[MLD_RT_LAST];
-      out_valid_dup_q <= valid_p4 && tag_p4[MLD_RT_LAST] &&
-          (tag_p4[MLD_RT_KIND_LSB+:MLD_RK_W] == MLD_RK_DATA);
+      fin_valid_dup_n_q <= !(valid_p4 && tag_p4[MLD_RT_LAST]);
+      out_valid_dup_n_q <= !(valid_p4 && tag_p4[MLD_RT_LAST] &&
+          (tag_p4[MLD_RT_KIND_LSB+:MLD_RK_W] == MLD_RK_DATA));
     end
   end
 
-  assign acc_fin_valid_dup = fin_valid_dup_q;
-  assign acc_out_valid_dup = out_valid_dup_q;
+  assign acc_fin_valid_dup = !fin_valid_dup_n_q;
+  assign acc_out_valid_dup = !out_valid_dup_n_q;
 
 endmodule

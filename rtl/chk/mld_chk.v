@@ -764,16 +764,17 @@ module mld_chk (
   );
 
   // Duplicate verdict valid for mld_saf
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
   (* keep *)
-  reg vrd_valid_dup_q;
+  reg vrd_valid_dup_n_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vrd_valid_dup_q <= 1'b0;
+      vrd_valid_dup_n_q <= 1'b1;
     end else begin
-      vrd_valid_dup_q <= res_valid && res_end;
+      vrd_valid_dup_n_q <= !(res_valid && res_end);
     end
   end
 
-  assign chk_vrd_valid_dup = vrd_valid_dup_q;
+  assign chk_vrd_valid_dup = !vrd_valid_dup_n_q;
 
 endmodule

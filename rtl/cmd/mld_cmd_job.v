@@ -448,21 +448,22 @@ module mld_cmd_job (
   end
 
   // Duplicate abort valid for mld_saf
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
   wire abort_send0 = (st[0] == MLD_JS_ABORT) && !abort_sent[0] && !plan_xf_hold[0] &&
       (fatal || !plan_tile_hold[0]);
   wire abort_send1 = (st[1] == MLD_JS_ABORT) && !abort_sent[1] && !plan_xf_hold[1] &&
       (fatal || !plan_tile_hold[1]);
 
   (* keep *)
-  reg abort_valid_dup_q;
+  reg abort_valid_dup_n_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      abort_valid_dup_q <= 1'b0;
+      abort_valid_dup_n_q <= 1'b1;
     end else begin
-      abort_valid_dup_q <= !abort_busy && (abort_send0 || abort_send1);
+      abort_valid_dup_n_q <= !(!abort_busy && (abort_send0 || abort_send1));
     end
   end
 
-  assign cmd_abort_valid_dup = abort_valid_dup_q;
+  assign cmd_abort_valid_dup = !abort_valid_dup_n_q;
 
 endmodule

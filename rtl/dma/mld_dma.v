@@ -1042,22 +1042,23 @@ module mld_dma (
   wire unused_status = &{1'b0, ld_burst_run_beat, ldq_count, stq_count, ld_gen_busy, st_gen_busy, stage_state};
 
   // Duplicate completion valids for mld_saf
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
   (* keep *)
-  reg done_valid_dup_q;
+  reg done_valid_dup_n_q;
   (* keep *)
-  reg beats_valid_dup_q;
+  reg beats_valid_dup_n_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_valid_dup_q  <= 1'b0;
-      beats_valid_dup_q <= 1'b0;
+      done_valid_dup_n_q  <= 1'b1;
+      beats_valid_dup_n_q <= 1'b1;
     end else begin
-      done_valid_dup_q  <= refuse_valid_q || (retire_now && !retire_silent);
-      beats_valid_dup_q <= !refuse_valid_q && retire_now && !retire_silent && pick_store_side;
+      done_valid_dup_n_q  <= !(refuse_valid_q || (retire_now && !retire_silent));
+      beats_valid_dup_n_q <= !(!refuse_valid_q && retire_now && !retire_silent && pick_store_side);
     end
   end
 
-  assign dma_xf_done_valid_dup = done_valid_dup_q;
-  assign dma_st_beats_valid_dup = beats_valid_dup_q;
+  assign dma_xf_done_valid_dup = !done_valid_dup_n_q;
+  assign dma_st_beats_valid_dup = !beats_valid_dup_n_q;
 
   // Channel inputs for the mld_saf shadows
   assign dma_ar_tap = {
@@ -1126,16 +1127,17 @@ module mld_dma (
   };
 
   // Duplicate abort answer for mld_saf
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
   (* keep *)
-  reg abort_done_dup_q;
+  reg abort_done_dup_n_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      abort_done_dup_q <= 1'b0;
+      abort_done_dup_n_q <= 1'b1;
     end else begin
-      abort_done_dup_q <= abort_ready[0] || abort_ready[1];
+      abort_done_dup_n_q <= !(abort_ready[0] || abort_ready[1]);
     end
   end
 
-  assign dma_abort_done_dup = abort_done_dup_q;
+  assign dma_abort_done_dup = !abort_done_dup_n_q;
 
 endmodule

@@ -382,16 +382,17 @@ module mld_feed_row (
   end
 
   // Duplicate row valid for mld_saf
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
   (* keep *)
-  reg row_valid_dup_q;
+  reg row_valid_dup_n_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_valid_dup_q <= 1'b0;
+      row_valid_dup_n_q <= 1'b1;
     end else begin
-      row_valid_dup_q <= data_go || check_go;
+      row_valid_dup_n_q <= !(data_go || check_go);
     end
   end
 
-  assign feed_row_valid_dup = row_valid_dup_q;
+  assign feed_row_valid_dup = !row_valid_dup_n_q;
 
 endmodule

@@ -747,30 +747,31 @@ module mld_rcv (
   assign rcv_job_err_addr  = err_addr_q;
 
   // Duplicate issue and release valids for mld_saf
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
   (* keep *)
-  reg iss_valid_dup_q;
+  reg iss_valid_dup_n_q;
   (* keep *)
-  reg rel_valid_dup_q;
+  reg rel_valid_dup_n_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      iss_valid_dup_q <= 1'b0;
-      rel_valid_dup_q <= 1'b0;
+      iss_valid_dup_n_q <= 1'b1;
+      rel_valid_dup_n_q <= 1'b1;
     end else begin
       if (take_retry || take_new) begin
-        iss_valid_dup_q <= 1'b1;
+        iss_valid_dup_n_q <= 1'b0;
       end else if (feed_iss_ready || fsm_dead) begin
-        iss_valid_dup_q <= 1'b0;
+        iss_valid_dup_n_q <= 1'b1;
       end
       if (rel_load) begin
-        rel_valid_dup_q <= 1'b1;
-      end else if ((rel_valid_dup_q && cmd_rel_ready) || fsm_dead) begin
-        rel_valid_dup_q <= 1'b0;
+        rel_valid_dup_n_q <= 1'b0;
+      end else if ((!rel_valid_dup_n_q && cmd_rel_ready) || fsm_dead) begin
+        rel_valid_dup_n_q <= 1'b1;
       end
     end
   end
 
-  assign rcv_iss_valid_dup = iss_valid_dup_q;
-  assign rcv_rel_valid_dup = rel_valid_dup_q;
+  assign rcv_iss_valid_dup = !iss_valid_dup_n_q;
+  assign rcv_rel_valid_dup = !rel_valid_dup_n_q;
 
   // Recovery machine inputs for the mld_saf shadow
   assign rcv_fsm_tap = {

@@ -831,16 +831,17 @@ module mld_vpu (
   assign vpu_tend_poison  = tend_poison_q;
 
   // Duplicate tile-end valid for mld_saf
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
   (* keep *)
-  reg tend_valid_dup_q;
+  reg tend_valid_dup_n_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tend_valid_dup_q <= 1'b0;
+      tend_valid_dup_n_q <= 1'b1;
     end else begin
-      tend_valid_dup_q <= tend_any;
+      tend_valid_dup_n_q <= !(tend_any);
     end
   end
 
-  assign vpu_tend_valid_dup = tend_valid_dup_q;
+  assign vpu_tend_valid_dup = !tend_valid_dup_n_q;
 
 endmodule
