@@ -86,6 +86,9 @@ module mld_cmd_tb;
   logic saf_fatal = 0, saf_nonfatal = 0;
   wire [1:0] cmd_job_active;
   wire [7:0] cmd_job_state, cmd_plan_state;
+  // Safety monitor taps, not checked here
+  wire [3*AW+MLD_JR_W+MLD_VC_W+130:0] cmd_job_tap;
+  wire cmd_abort_valid_dup;
 
   mld_cmd #(
       .ROWS(ROWS),

@@ -51,6 +51,9 @@ module mld_feed_tb;
   logic [MLD_SLOT_W-1:0] feed_poison_slot;
   logic [AW-1:0] feed_poison_addr;
   logic [17:0] feed_seq_state;
+  // Safety monitor taps, not checked here
+  logic feed_row_valid_dup;
+  logic [MLD_TC_W+MLD_SLOT_W+98:0] feed_seq_tap;
   logic feed_cse_wrow_valid;
   logic [DCOLS*MLD_OP_W-1:0] feed_cse_wrow;
   logic feed_cse_wrow_int;
