@@ -166,6 +166,13 @@ code of the handshake.
      - mld_dma abort answer register
      - ``dma_abort_done_dup``
 
+Each new duplicate flop holds the inverted valid, resets to 1 and is
+inverted again at the port. Yosys merges two flops that have the same input
+and reset value even when they carry ``(* keep *)`` (checked on a two-flop
+example), and the inverted copy is not merged (checked on mld_rcv). The
+row valid duplicate of mld_pea is still a plain copy of its pipeline, so
+synthesis can merge it with the primary.
+
 The duplicate of ``vpu_tend_valid`` is loaded from the same slot pick as the
 primary, because that pick is a search over the slot table. The duplicates
 of ``rcv_iss_valid`` and ``rcv_rel_valid`` are held and cleared by their own
