@@ -311,8 +311,11 @@ Not yet built
 The planner's tile issue, the checker's slot sequencing and the
 post-processor's tile end are not yet separate state machine modules, so
 they have no shadow. The valids that mld_cmd_plan drives
-(``cmd_tile_valid``, ``cmd_xf_valid``, ``cmd_st_exp_valid``) and the
-scratchpad request valids have no duplicate.
+(``cmd_tile_valid``, ``cmd_xf_valid``, ``cmd_st_exp_valid``), the window
+stream valids (``feed_win_valid``, ``feed_cse_win_valid``), the weight load,
+weight sum, poison, error, status and descriptor valids, and the scratchpad
+request valids have no duplicate. All 24 event bits of ``SAF_CAUSE`` are in
+use, so another shadow or duplicate needs a new register layout.
 
 Verification
 ------------

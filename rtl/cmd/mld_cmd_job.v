@@ -45,6 +45,7 @@ module mld_cmd_job (
     cmd_abort_tag,
     dma_abort_done,
     ann_full,
+    job_sts_claim,
     sts_tag,
     cmd_sts_req_valid,
     dma_sts_req_ready,
@@ -122,6 +123,7 @@ module mld_cmd_job (
   output reg cmd_abort_tag;
   input dma_abort_done;
   input ann_full;
+  output job_sts_claim;
   output sts_tag;
   output reg cmd_sts_req_valid;
   input dma_sts_req_ready;
@@ -253,6 +255,10 @@ module mld_cmd_job (
 
   // Assemble the oldest job's status record
   wire [MLD_JR_W-1:0] rrec = rec[rtag];
+
+  // Claim the write port for a status record; the planner holds new stores in this cycle
+  wire sts_turn = in_engine != 3'd0 && st[rtag] == MLD_JS_END && !sts_wait && !ann_full;
+  assign job_sts_claim = sts_turn && rrec[MLD_JR_STSOK];
   wire [255:0] sts_data = {
     cnt_ecc[rtag],
     cnt_dexc[rtag],
@@ -416,7 +422,7 @@ module mld_cmd_job (
       cnt_ecc[cnt_tag] <= cnt_ecc[cnt_tag] + {24'd0, ecc_count};
 
       // Write status records and advance the tail strictly in ring order
-      if (in_engine != 3'd0 && st[rtag] == MLD_JS_END && !sts_wait && !ann_full) begin
+      if (sts_turn) begin
         if (rrec[MLD_JR_STSOK]) begin
           st[rtag] <= MLD_JS_STATUS;
           cmd_sts_req_valid <= 1'b1;

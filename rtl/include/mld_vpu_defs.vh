@@ -17,17 +17,16 @@ localparam [6:0] MLD_VPU_REC_LINES = 7'd64;
 localparam MLD_VPU_PGROUP_BYTES = 384;
 localparam MLD_VPU_PVEC_BYTES = 128;
 
-// Lane result pipeline depth
-localparam MLD_VPU_LANE_LAT = 13;
-
 // Write FIFO depth in port words
 localparam MLD_VPU_WFIFO_DEPTH = 16;
 
 // Dump lines of one tile, the whole record or nothing
 function automatic [15:0] mld_vpu_dump_lines;
   input [MLD_TC_W-1:0] tile;
+  reg window;
   begin
-    if (tile[MLD_TC_DUMP] && tile[MLD_TC_CHKEN]) begin
+    window = tile[MLD_TC_OPK_LSB+1];
+    if (tile[MLD_TC_DUMP] && tile[MLD_TC_CHKEN] && !window) begin
       mld_vpu_dump_lines = {9'd0, MLD_VPU_REC_LINES};
     end else begin
       mld_vpu_dump_lines = 16'd0;

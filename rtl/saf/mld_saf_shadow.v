@@ -40,7 +40,7 @@ module mld_saf_shadow (
 
   // Tap widths
   localparam JOB_TAP_W = 3 * AW + MLD_JR_W + MLD_VC_W + 131;
-  localparam SEQ_TAP_W = MLD_TC_W + MLD_SLOT_W + 99;
+  localparam SEQ_TAP_W = MLD_TC_W + MLD_SLOT_W + 2 * MLD_CCFG_W + 99;
   localparam RCV_TAP_W = 6;
   localparam AR_TAP_W = 2 * AW + MLD_DMA_LEN_W + MLD_DMA_ID_W + 4;
   localparam R_TAP_W = AW + SPM_AW + 2 * MLD_DMA_ID_W + MLD_DMA_SLOT_W + 275;
@@ -172,6 +172,7 @@ module mld_saf_shadow (
   wire [1:0] sh_job_active;
   wire [7:0] sh_job_state;
   wire sh_job_abort_valid_dup;
+  wire sh_job_sts_claim;
 
   (* keep_hierarchy *)
   mld_cmd_job #(
@@ -241,6 +242,7 @@ module mld_saf_shadow (
       .job_end_addr(sh_job_end_addr),
       .job_end_index(sh_job_end_index),
       .job_end_irq(sh_job_end_irq),
+      .job_sts_claim(sh_job_sts_claim),
       .cmd_job_active(sh_job_active),
       .cmd_job_state(sh_job_state),
       .cmd_abort_valid_dup(sh_job_abort_valid_dup)
@@ -254,6 +256,7 @@ module mld_saf_shadow (
   wire [8*8-1:0] seq_b_slices;
   wire seq_launch_ready;
   wire seq_pass_done;
+  wire [2*MLD_CCFG_W-1:0] seq_ccfg;
   wire sh_seq_iss_ready;
   wire sh_seq_launch_valid;
   wire [MLD_FEED_PD_W-1:0] sh_seq_launch_pass;
@@ -265,7 +268,8 @@ module mld_saf_shadow (
           seq_a_slices,
           seq_b_slices,
           seq_launch_ready,
-          seq_pass_done} = feed_seq_tap;
+          seq_pass_done,
+          seq_ccfg} = feed_seq_tap;
 
   (* keep_hierarchy *)
   mld_feed_seq #(
@@ -284,6 +288,7 @@ module mld_saf_shadow (
       .cmd_b_slices(seq_b_slices),
       .launch_ready(seq_launch_ready),
       .pass_done(seq_pass_done),
+      .cmd_ccfg(seq_ccfg),
       .launch_valid(sh_seq_launch_valid),
       .launch_pass(sh_seq_launch_pass),
       .seq_state(sh_seq_state)

@@ -339,9 +339,31 @@ module mld_top (
   wire [SPA-1:0] spm_job_err_addr;
   wire spm_scrub_alarm;
 
-  // Integration ties
-  wire [7:0] vpu_tend_lane = 8'hFF;
-  wire vpu_tend_dexc = 1'b0;
+  // Window geometry and the window stream
+  wire [2*MLD_CCFG_W-1:0] cmd_ccfg;
+  wire feed_win_valid;
+  wire vpu_win_ready;
+  wire [MLD_SLOT_W-1:0] feed_win_slot;
+  wire [MLD_WK_W-1:0] feed_win_kind;
+  wire [MLD_WTAP_W-1:0] feed_win_tap;
+  wire feed_win_plast;
+  wire feed_win_rlast;
+  wire feed_win_tlast;
+  wire [DCOLS*MLD_WOP_W-1:0] feed_win_data;
+  wire feed_cse_win_valid;
+  wire [DCOLS*MLD_OP_W-1:0] feed_cse_win_data;
+  wire [MLD_WTAP_W-1:0] feed_cse_win_tap;
+  wire [1:0] feed_cse_win_phase;
+  wire feed_cse_win_fresh;
+  wire feed_cse_win_last;
+  wire feed_cse_win_int;
+  wire [MLD_WTAP_W-1:0] feed_cse_win_rtap;
+  wire feed_cse_win_rabs;
+  wire cse_win_ready;
+  wire [DCOLS*MLD_WOP_W-1:0] cse_win_sum;
+  wire [7:0] vpu_tend_lane;
+  wire vpu_tend_dexc;
+
   /* verilator lint_off UNUSEDSIGNAL */
   wire integration_unused = &{1'b0, rcv_fatal_lane, rcv_cnt_retry_tag, rcv_cnt_transient_tag,
                               rcv_cnt_repair_tag, spm_ecc_corr_job, spm_scrub_alarm};
@@ -388,7 +410,7 @@ module mld_top (
   wire cmd_abort_valid_dup;
   wire dma_abort_done_dup;
   wire [3*AW+MLD_JR_W+MLD_VC_W+130:0] cmd_job_tap;
-  wire [MLD_TC_W+MLD_SLOT_W+98:0] feed_seq_tap;
+  wire [MLD_TC_W+MLD_SLOT_W+2*MLD_CCFG_W+98:0] feed_seq_tap;
   wire [5:0] rcv_fsm_tap;
   wire [2*AW+MLD_DMA_LEN_W+MLD_DMA_ID_W+3:0] dma_ar_tap;
   wire [AW+SPA+2*MLD_DMA_ID_W+MLD_DMA_SLOT_W+274:0] dma_r_tap;
@@ -480,6 +502,7 @@ module mld_top (
       .cmd_tile(cmd_tile),
       .cmd_a_slices(cmd_a_slices),
       .cmd_b_slices(cmd_b_slices),
+      .cmd_ccfg(cmd_ccfg),
       .cmd_vcfg(cmd_vcfg),
       .rcv_rel_valid(rcv_rel_valid),
       .cmd_rel_ready(cmd_rel_ready),
@@ -676,6 +699,7 @@ module mld_top (
       .rcv_iss_sel(rcv_iss_sel),
       .cmd_a_slices(cmd_a_slices),
       .cmd_b_slices(cmd_b_slices),
+      .cmd_ccfg(cmd_ccfg),
       .feed_act_req_valid(feed_act_req_valid),
       .spm_act_req_ready(spm_act_req_ready),
       .feed_act_req_addr(feed_act_req_addr),
@@ -721,6 +745,26 @@ module mld_top (
       .cse_chk_valid(cse_chk_valid),
       .cse_chk_row(cse_chk_row),
       .feed_seq_state(feed_seq_state),
+      .feed_win_valid(feed_win_valid),
+      .vpu_win_ready(vpu_win_ready),
+      .feed_win_slot(feed_win_slot),
+      .feed_win_kind(feed_win_kind),
+      .feed_win_tap(feed_win_tap),
+      .feed_win_plast(feed_win_plast),
+      .feed_win_rlast(feed_win_rlast),
+      .feed_win_tlast(feed_win_tlast),
+      .feed_win_data(feed_win_data),
+      .feed_cse_win_valid(feed_cse_win_valid),
+      .feed_cse_win_data(feed_cse_win_data),
+      .feed_cse_win_tap(feed_cse_win_tap),
+      .feed_cse_win_phase(feed_cse_win_phase),
+      .feed_cse_win_fresh(feed_cse_win_fresh),
+      .feed_cse_win_last(feed_cse_win_last),
+      .feed_cse_win_int(feed_cse_win_int),
+      .feed_cse_win_rtap(feed_cse_win_rtap),
+      .feed_cse_win_rabs(feed_cse_win_rabs),
+      .cse_win_ready(cse_win_ready),
+      .cse_win_sum(cse_win_sum),
       .feed_row_valid_dup(feed_row_valid_dup),
       .feed_seq_tap(feed_seq_tap)
   );
@@ -754,7 +798,18 @@ module mld_top (
       .cse_wsum_slot(cse_wsum_slot),
       .cse_wsum(cse_wsum),
       .cse_wabs(cse_wabs),
-      .cse_nonfinite(cse_nonfinite)
+      .cse_nonfinite(cse_nonfinite),
+      .feed_cse_win_valid(feed_cse_win_valid),
+      .feed_cse_win_data(feed_cse_win_data),
+      .feed_cse_win_tap(feed_cse_win_tap),
+      .feed_cse_win_phase(feed_cse_win_phase),
+      .feed_cse_win_fresh(feed_cse_win_fresh),
+      .feed_cse_win_last(feed_cse_win_last),
+      .feed_cse_win_int(feed_cse_win_int),
+      .feed_cse_win_rtap(feed_cse_win_rtap),
+      .feed_cse_win_rabs(feed_cse_win_rabs),
+      .cse_win_ready(cse_win_ready),
+      .cse_win_sum(cse_win_sum)
   );
 
   // Array
@@ -932,6 +987,16 @@ module mld_top (
       .rcv_iss_slot(rcv_iss_slot),
       .rcv_iss_tile(rcv_iss_tile),
       .cmd_vcfg(cmd_vcfg),
+      .cmd_ccfg(cmd_ccfg),
+      .feed_win_valid(feed_win_valid),
+      .vpu_win_ready(vpu_win_ready),
+      .feed_win_slot(feed_win_slot),
+      .feed_win_kind(feed_win_kind),
+      .feed_win_tap(feed_win_tap),
+      .feed_win_plast(feed_win_plast),
+      .feed_win_rlast(feed_win_rlast),
+      .feed_win_tlast(feed_win_tlast),
+      .feed_win_data(feed_win_data),
       .acc_out_valid(acc_out_valid),
       .acc_out_tag(acc_out_tag),
       .acc_out_data(acc_out_data),
@@ -957,6 +1022,8 @@ module mld_top (
       .vpu_tend_wcount(vpu_tend_wcount),
       .vpu_tend_wacc(vpu_tend_wacc),
       .vpu_tend_poison(vpu_tend_poison),
+      .vpu_tend_lane(vpu_tend_lane),
+      .vpu_tend_dexc(vpu_tend_dexc),
       .vpu_row_valid(vpu_row_valid),
       .vpu_row_slot(vpu_row_slot),
       .vpu_wr_slot(vpu_wr_slot),
