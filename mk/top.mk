@@ -134,3 +134,12 @@ endef
 $(foreach t,$(TOP_WIN_SMALL),$(eval $(call top_win_test,$(t),SMALL,31)))
 $(foreach t,$(TOP_WIN_FULL),$(eval $(call top_win_test,$(t),FULL,32)))
 $(foreach t,$(TOP_WIN_FORCE),$(eval $(call top_win_test,$(t),SMALL_WIN,33)))
+
+# Safety monitor forced faults
+TOP_TB_SV += dv/top/mld_top_saf_force.sv
+$(TOP_SMALL) $(TOP_FULL): dv/top/mld_top_saf_force.sv
+
+TESTS += top_saf_force
+.PHONY: test-top_saf_force
+test-top_saf_force:
+	@scripts/run_test.sh top_saf_force $(call top_run,SMALL,saf_force,21)

@@ -76,4 +76,8 @@ rtl/vpu/mld_vpu_win.v
 rtl/vpu/mld_vpu_wmac.v
 rtl/vpu/mld_vpu_wr.v
 rtl/saf/mld_saf.v
+rtl/saf/mld_saf_alarm.v
+rtl/saf/mld_saf_shadow.v
+rtl/saf/mld_saf_stq.v
+rtl/saf/mld_saf_tcnt.v
 rtl/top/mld_top.v

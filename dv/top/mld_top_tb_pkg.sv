@@ -10,6 +10,7 @@ package mld_top_tb_pkg;
   typedef class mld_top_conv;
 
   `include "mld_top_env.svh"
+  `include "mld_top_saf.svh"
   `include "mld_top_tests.svh"
   `include "mld_top_conv.svh"
 

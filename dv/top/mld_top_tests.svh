@@ -746,6 +746,7 @@ class mld_top_tests extends mld_top_env;
       "residual_fault": mld_top_conv::run(this, name);
       "dw_lane_fault": mld_top_conv::run(this, name);
       "pool_lane_fault": mld_top_conv::run(this, name);
+      "saf_force": test_saf_force(this);
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $fatal(1, "unknown test");

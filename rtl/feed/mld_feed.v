@@ -76,7 +76,9 @@ module mld_feed (
     feed_cse_win_rtap,
     feed_cse_win_rabs,
     cse_win_ready,
-    cse_win_sum
+    cse_win_sum,
+    feed_row_valid_dup,
+    feed_seq_tap
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -167,6 +169,8 @@ module mld_feed (
   output feed_cse_win_rabs;
   input cse_win_ready;
   input [DCOLS*MLD_WOP_W-1:0] cse_win_sum;
+  output feed_row_valid_dup;
+  output [MLD_TC_W+MLD_SLOT_W+2*MLD_CCFG_W+98:0] feed_seq_tap;
 
   // Capture the weight remap with the tile
   reg [PCOLS*MLD_SEL_W-1:0] sel_q;
@@ -404,7 +408,8 @@ module mld_feed (
       .pass_done(pass_done),
       .poison_valid(row_poison_valid),
       .poison_slot(row_poison_slot),
-      .poison_addr(row_poison_addr)
+      .poison_addr(row_poison_addr),
+      .feed_row_valid_dup(feed_row_valid_dup)
   );
 
   // Merge poison reports, holding a weight report that collides
@@ -442,5 +447,17 @@ module mld_feed (
       end
     end
   end
+
+  // Sequencer inputs for the mld_saf shadow
+  assign feed_seq_tap = {
+    array_iss_valid,
+    rcv_iss_slot,
+    rcv_iss_tile,
+    cmd_a_slices,
+    cmd_b_slices,
+    launch_ready,
+    pass_done,
+    cmd_ccfg
+  };
 
 endmodule

@@ -47,7 +47,8 @@ module mld_vpu (
     vpu_tend_dexc,
     vpu_row_valid,
     vpu_row_slot,
-    vpu_wr_slot
+    vpu_wr_slot,
+    vpu_tend_valid_dup
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -130,6 +131,7 @@ module mld_vpu (
   output vpu_row_valid;
   output [MLD_SLOT_W-1:0] vpu_row_slot;
   output [MLD_SLOT_W-1:0] vpu_wr_slot;
+  output vpu_tend_valid_dup;
 
   integer s0;
   integer s1;
@@ -972,5 +974,19 @@ module mld_vpu (
   assign vpu_tend_poison  = tend_poison_q;
   assign vpu_tend_lane    = tend_lane_q;
   assign vpu_tend_dexc    = tend_dexc_q;
+
+  // Duplicate tile-end valid for mld_saf
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
+  (* keep *)
+  reg tend_valid_dup_n_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tend_valid_dup_n_q <= 1'b1;
+    end else begin
+      tend_valid_dup_n_q <= !(tend_any);
+    end
+  end
+
+  assign vpu_tend_valid_dup = !tend_valid_dup_n_q;
 
 endmodule
