@@ -3,6 +3,7 @@
 module mld_dma_tb;
 
   `include "mld_defs.vh"
+  `include "mld_dma_defs.vh"
 
   localparam int AW = 40;
   localparam int SPM_KIB = 64;
@@ -83,6 +84,8 @@ module mld_dma_tb;
   logic [255:0] spm_rsp_data;
   logic [7:0] spm_rsp_poison;
   logic [MLD_XF_W-1:0] unused_state;
+  logic [MLD_DMA_RD_STATE_W-1:0] rd_state;
+  logic [MLD_DMA_WR_STATE_W-1:0] wr_state;
 
   assign win_base  = {40'(WIN_BASE[1]), 40'(WIN_BASE[0])};
   assign win_limit = {40'(WIN_BASE[1] + WIN_SIZE), 40'(WIN_BASE[0] + WIN_SIZE)};
@@ -167,8 +170,8 @@ module mld_dma_tb;
       .spm_dma_rsp_valid (spm_rsp_valid),
       .spm_dma_rsp_data  (spm_rsp_data),
       .spm_dma_rsp_poison(spm_rsp_poison),
-      .dma_rd_state      (),
-      .dma_wr_state      ()
+      .dma_rd_state      (rd_state),
+      .dma_wr_state      (wr_state)
   );
 
   mld_dma_axi_mem u_mem (
@@ -480,6 +483,53 @@ module mld_dma_tb;
                bad);
     end
   endtask
+
+  // Check the channel state in the first cycle after every reset
+  // The W channel holds no free pool, so its registers must read zero. Its lowest bit is the drop flag
+  // of the job queue head, which is payload and not reset, so it is left out of both checks. A reset in
+  // mid-traffic must leave the same state as the first reset.
+  localparam int W_STATE_LSB = MLD_DMA_B_STATE_W;
+  localparam logic [MLD_DMA_WR_STATE_W-1:0] WR_STATE_MASK = ~(MLD_DMA_WR_STATE_W'(1) << W_STATE_LSB);
+  logic rst_n_q = 1'b0;
+  int resets = 0;
+  logic [MLD_DMA_RD_STATE_W-1:0] rd_state_reset;
+  logic [MLD_DMA_WR_STATE_W-1:0] wr_state_reset;
+  always @(posedge clk) begin
+    rst_n_q <= rst_n;
+    if (rst_n && !rst_n_q) begin
+      resets++;
+      if (resets == 1) begin
+        rd_state_reset = rd_state;
+        wr_state_reset = wr_state & WR_STATE_MASK;
+      end
+      if (wr_state[W_STATE_LSB+1+:MLD_DMA_W_STATE_W-1] !== '0 || wlast !== 1'b0) begin
+        errors++;
+        $display("ERROR W channel registers %h and WLAST %b after reset",
+                 wr_state[W_STATE_LSB+1+:MLD_DMA_W_STATE_W-1], wlast);
+      end
+      if (rd_state !== rd_state_reset || (wr_state & WR_STATE_MASK) !== wr_state_reset) begin
+        errors++;
+        $display("ERROR channel state after reset %0d: read %h, write %h, expected %h and %h", resets,
+                 rd_state, wr_state & WR_STATE_MASK, rd_state_reset, wr_state_reset);
+      end
+    end
+  end
+
+  // Fail a stalled or runaway run on cycles instead of wall-clock time
+  localparam longint CYCLE_LIMIT = 400000;
+  localparam int STALL_LIMIT = 50000;
+  int quiet = 0;
+  always @(posedge clk) begin
+    if ((arvalid && arready) || (rvalid && rready) || (awvalid && awready) || (wvalid && wready) ||
+        (bvalid && bready) || (cmd_xf_valid && dma_xf_ready) || done_valid || !rst_n)
+      quiet <= 0;
+    else quiet <= quiet + 1;
+    if (quiet >= STALL_LIMIT || cycle >= CYCLE_LIMIT) begin
+      $display("ERROR watchdog: %0d cycles, %0d cycles without a handshake", cycle, quiet);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
 
   // Check every completion against its transfer
   always @(posedge clk) begin
@@ -902,8 +952,9 @@ module mld_dma_tb;
              u_mem.writes_open_max);
 
     errors += u_mem.errors;
-    $display("[dma] %0d completions, %0d checks, %0d errors", completions, checks, errors);
-    if (errors == 0 && checks > 100) $display("TEST PASSED");
+    $display("[dma] %0d completions, %0d checks, %0d errors in %0d cycles", completions, checks, errors,
+             cycle);
+    if (errors == 0 && checks > 100 && resets == 2) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end
