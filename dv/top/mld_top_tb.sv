@@ -1,4 +1,5 @@
 // mld_top testbench
+`include "mld_top_acct.svh"
 module mld_top_tb;
   import mld_tb_pkg::*;
   import mld_top_tb_pkg::*;

@@ -561,7 +561,8 @@ class mld_top_tests extends mld_top_env;
     bit completed[2];
     real peak_pct;
     real check_pct;
-    top.budget = 200_000;
+    longint bf16_spent;
+    top.budget = 400_000;
     start_test();
     mem.rd_latency = 200;
     reg_write(REG_IRQ_ENABLE, 32'h1);
@@ -589,6 +590,23 @@ class mld_top_tests extends mld_top_env;
                pass == 1 ? "off" : "on", spent[pass]);
     end
 
+    // Run the BF16 job with BF16 output for a reported figure only
+    begin
+      mld_job job = make_gemm(FMT_BF16, FMT_BF16, OFMT_BF16, 256, 256, 256);
+      longint start;
+      job.d.irq = 1;
+      submit(job, 0);
+      start = top.cycles;
+      doorbell();
+      while (!(top.irq === 1'b1 || top.cycles - start > 200_000)) @(posedge top.clk);
+      bf16_spent = top.cycles - start;
+      if (top.irq !== 1'b1) fail("no completion interrupt for the BF16 job within 200000 cycles");
+      wait_idle(20_000);
+      check_job(job);
+      reg_write(REG_IRQ_STATUS, 32'h3);
+      $display("[tb] %0d: 256x256x256 BF16 to BF16 with check rows on: %0d cycles", top.cycles, bf16_spent);
+    end
+
     if (!completed[0] || !completed[1]) begin
       $display("FIGURE perf_256: not measured, %s", completed[0] ?
                "the job without check rows did not complete" : "the job did not complete");
@@ -600,6 +618,8 @@ class mld_top_tests extends mld_top_env;
              spent[1]);
     $display("FIGURE perf_256 peak: %.1f%% of 16384 ideal cycles (target 85%%)", peak_pct);
     $display("FIGURE perf_256 checking: %.2f%% (target 3%%)", check_pct);
+    $display("FIGURE perf_256 bf16: %0d cycles, %.1f%% of 16384 ideal cycles", bf16_spent,
+             100.0 * 16384.0 / bf16_spent);
     if (peak_pct < 85.0) fail($sformatf("throughput %.1f%% of peak is below 85%%", peak_pct));
     if (check_pct > 3.0) fail($sformatf("checking costs %.2f%%, above 3%%", check_pct));
   endtask
