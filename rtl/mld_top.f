@@ -24,6 +24,8 @@ rtl/dma/mld_dma_b.v
 rtl/dma/mld_dma_r.v
 rtl/dma/mld_dma_stage.v
 rtl/dma/mld_dma_w.v
+rtl/dma/mld_dma_slots.v
+rtl/dma/mld_dma_xchk.v
 rtl/spm/mld_spm.v
 rtl/spm/mld_spm_bank.v
 rtl/spm/mld_spm_scrub.v

@@ -92,7 +92,6 @@ module mld_dma (
   localparam SPM_AW = $clog2(SPM_KIB * 1024);
   localparam REC_W = SPM_AW + 1 + 1 + 8 + 1 + MLD_DMA_RUN_BEAT_W + MLD_DMA_SLOT_W + MLD_DMA_LEN_W + AW;
   localparam WJOB_W = 1 + 1 + 1 + 8 + 1 + MLD_DMA_RUN_BEAT_W + MLD_DMA_SLOT_W + MLD_DMA_LEN_W;
-  localparam OUT_W = 6;
 
   input clk;
   input rst_n;
@@ -188,212 +187,59 @@ module mld_dma (
   assign m_axi_arcache = MLD_DMA_CACHE;
   assign m_axi_arprot  = MLD_DMA_PROT;
 
-  // Transfer check
-
-  reg [2:0] chk_step_q;
-  reg [MLD_XF_W-1:0] chk_xf_q;
-  reg [31:0] prod_lo_q[0:2];
-  reg [31:0] prod_hi_q[0:2];
-  reg [47:0] extent_q[0:2];
-  reg [48:0] sum01_q;
-  reg [48:0] sum2r_q;
-  reg [49:0] span_q;
-  reg [50:0] end_q;
-
-  wire [15:0] chk_run = chk_xf_q[MLD_XF_RUN_LSB+:16];
-  wire [15:0] chk_cnt[0:2];
-  wire [31:0] chk_mstr[0:2];
-  wire [AW-1:0] chk_mbase = chk_xf_q[MLD_XF_MBASE_LSB+:AW];
-  wire chk_tag = chk_xf_q[MLD_XF_TAG];
-  wire chk_dir = chk_xf_q[MLD_XF_DIR];
-
-  wire [15:0] chk_span[0:2];
-  assign chk_span[0] = chk_cnt[0] - 16'd1;
-  assign chk_span[1] = chk_cnt[1] - 16'd1;
-  assign chk_span[2] = chk_cnt[2] - 16'd1;
-  assign chk_cnt[0]  = chk_xf_q[MLD_XF_CNT0_LSB+:MLD_XF_CNT_W];
-  assign chk_cnt[1]  = chk_xf_q[MLD_XF_CNT1_LSB+:MLD_XF_CNT_W];
-  assign chk_cnt[2]  = chk_xf_q[MLD_XF_CNT2_LSB+:MLD_XF_CNT_W];
-  assign chk_mstr[0] = chk_xf_q[MLD_XF_MSTR0_LSB+:MLD_XF_MSTR_W];
-  assign chk_mstr[1] = chk_xf_q[MLD_XF_MSTR1_LSB+:MLD_XF_MSTR_W];
-  assign chk_mstr[2] = chk_xf_q[MLD_XF_MSTR2_LSB+:MLD_XF_MSTR_W];
-
-  wire chk_empty = (chk_run[15:2] == 14'd0) || (chk_cnt[0] == 16'd0) || (chk_cnt[1] == 16'd0) || (chk_cnt[2] == 16'd0);
-  wire chk_misaligned = (chk_mbase[4:0] != 5'd0) || (chk_mstr[0][4:0] != 5'd0) || (chk_mstr[1][4:0] != 5'd0)
-                      || (chk_mstr[2][4:0] != 5'd0) || (chk_xf_q[MLD_XF_SBASE_LSB+:5] != 5'd0)
-                      || (chk_xf_q[MLD_XF_SSTR0_LSB+:5] != 5'd0) || (chk_xf_q[MLD_XF_SSTR1_LSB+:5] != 5'd0)
-                      || (chk_xf_q[MLD_XF_SSTR2_LSB+:5] != 5'd0) || (chk_run[1:0] != 2'd0);
-  wire [AW-1:0] win_base = cmd_win_base[chk_tag*AW+:AW];
-  wire [AW-1:0] win_limit = cmd_win_limit[chk_tag*AW+:AW];
-  wire chk_outside = (chk_mbase < win_base) || (end_q > {11'd0, win_limit});
-
-  wire chk_last = (chk_step_q == 3'd6);
-  wire chk_refuse = !chk_empty && (chk_misaligned || chk_outside);
-  wire [MLD_ERR_W-1:0] chk_code = chk_misaligned ? MLD_ERR_ALIGN : MLD_ERR_XF_WINDOW;
-  wire ldq_in_ready;
-  wire stq_in_ready;
-  wire queue_ready = chk_dir ? stq_in_ready : ldq_in_ready;
-  reg refuse_valid_q;
-  wire chk_finish = chk_last && (chk_refuse ? !refuse_valid_q : queue_ready);
-
-  assign dma_xf_ready = (chk_step_q == 3'd0);
-
-  // Extents take five registered steps: products, halves, pairs, span, end
-  integer dim;
-  always @(posedge clk) begin
-    if (cmd_xf_valid && dma_xf_ready) begin
-      chk_xf_q <= cmd_xf;
-    end
-    for (dim = 0; dim < 3; dim = dim + 1) begin
-      prod_lo_q[dim] <= chk_span[dim] * chk_mstr[dim][15:0];
-      prod_hi_q[dim] <= chk_span[dim] * chk_mstr[dim][31:16];
-      extent_q[dim]  <= {prod_hi_q[dim], 16'd0} + {16'd0, prod_lo_q[dim]};
-    end
-    sum01_q <= {1'b0, extent_q[0]} + {1'b0, extent_q[1]};
-    sum2r_q <= {1'b0, extent_q[2]} + {33'd0, chk_run};
-    span_q  <= {1'b0, sum01_q} + {1'b0, sum2r_q};
-    end_q   <= {11'd0, chk_mbase} + {1'b0, span_q};
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chk_step_q <= 3'd0;
-    end else if (cmd_xf_valid && dma_xf_ready) begin
-      chk_step_q <= 3'd1;
-    end else if (chk_step_q != 3'd0 && !chk_last) begin
-      chk_step_q <= chk_step_q + 3'd1;
-    end else if (chk_finish) begin
-      chk_step_q <= 3'd0;
-    end
-  end
-
-  // Hold a refusal until it is reported
-  reg [MLD_XF_ID_W-1:0] refuse_id_q;
-  reg refuse_tag_q;
-  reg refuse_dir_q;
-  reg [MLD_ERR_W-1:0] refuse_code_q;
-  reg [AW-1:0] refuse_addr_q;
-  wire refuse_taken;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refuse_valid_q <= 1'b0;
-      refuse_id_q    <= {MLD_XF_ID_W{1'b0}};
-      refuse_tag_q   <= 1'b0;
-      refuse_dir_q   <= 1'b0;
-      refuse_code_q  <= MLD_ERR_NONE;
-      refuse_addr_q  <= {AW{1'b0}};
-    end else if (chk_finish && chk_refuse) begin
-      refuse_valid_q <= 1'b1;
-      refuse_id_q    <= chk_xf_q[MLD_XF_ID_LSB+:MLD_XF_ID_W];
-      refuse_tag_q   <= chk_tag;
-      refuse_dir_q   <= chk_dir;
-      refuse_code_q  <= chk_code;
-      refuse_addr_q  <= chk_mbase;
-    end else if (refuse_taken) begin
-      refuse_valid_q <= 1'b0;
-    end
-  end
-
-  // Transfer queues
-
+  // Transfer check and queues
+  wire refuse_valid;
+  wire [MLD_XF_ID_W-1:0] refuse_id;
+  wire refuse_tag;
+  wire refuse_dir;
+  wire [MLD_ERR_W-1:0] refuse_code;
+  wire [AW-1:0] refuse_addr;
   wire ldq_valid;
-  wire stq_valid;
-  wire [MLD_XF_W-1:0] ldq_xf;
-  wire [MLD_XF_W-1:0] stq_xf;
   wire ldq_pop;
-  wire stq_pop;
+  wire [MLD_XF_W-1:0] ldq_xf;
   wire [1:0] ldq_count;
+  wire stq_valid;
+  wire stq_pop;
+  wire [MLD_XF_W-1:0] stq_xf;
   wire [1:0] stq_count;
 
-  mld_fifo #(
-      .WIDTH(MLD_XF_W),
-      .DEPTH(2)
-  ) u_ldq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (chk_finish && !chk_refuse && !chk_dir),
-      .in_ready (ldq_in_ready),
-      .in_data  (chk_xf_q),
-      .out_valid(ldq_valid),
-      .out_ready(ldq_pop),
-      .out_data (ldq_xf),
-      .count    (ldq_count)
+  mld_dma_xchk #(
+      .AW(AW)
+  ) u_xchk (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cmd_xf_valid (cmd_xf_valid),
+      .dma_xf_ready (dma_xf_ready),
+      .cmd_xf       (cmd_xf),
+      .cmd_win_base (cmd_win_base),
+      .cmd_win_limit(cmd_win_limit),
+      .refuse_valid (refuse_valid),
+      .refuse_id    (refuse_id),
+      .refuse_tag   (refuse_tag),
+      .refuse_dir   (refuse_dir),
+      .refuse_code  (refuse_code),
+      .refuse_addr  (refuse_addr),
+      .ldq_valid    (ldq_valid),
+      .ldq_pop      (ldq_pop),
+      .ldq_xf       (ldq_xf),
+      .ldq_count    (ldq_count),
+      .stq_valid    (stq_valid),
+      .stq_pop      (stq_pop),
+      .stq_xf       (stq_xf),
+      .stq_count    (stq_count)
   );
 
-  mld_fifo #(
-      .WIDTH(MLD_XF_W),
-      .DEPTH(2)
-  ) u_stq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (chk_finish && !chk_refuse && chk_dir),
-      .in_ready (stq_in_ready),
-      .in_data  (chk_xf_q),
-      .out_valid(stq_valid),
-      .out_ready(stq_pop),
-      .out_data (stq_xf),
-      .count    (stq_count)
-  );
-
-  // Tags: halted after an error, aborting on request
-
-  reg [1:0] halted_q;
-  reg [1:0] aborting_q;
-  reg [7:0] live_q[0:1];
-  wire [1:0] tag_stop = halted_q | aborting_q;
-
-  // Transfer slots, one table per direction
-
-  reg [MLD_DMA_SLOTS-1:0] ld_used_q;
-  reg [MLD_DMA_SLOTS-1:0] ld_issued_q;
-  reg [MLD_DMA_SLOTS-1:0] ld_tag_q;
-  reg [MLD_XF_ID_W-1:0] ld_id_q[0:MLD_DMA_SLOTS-1];
-  reg [OUT_W-1:0] ld_out_q[0:MLD_DMA_SLOTS-1];
-  reg [MLD_ERR_W-1:0] ld_err_q[0:MLD_DMA_SLOTS-1];
-  reg [AW-1:0] ld_addr_q[0:MLD_DMA_SLOTS-1];
-
-  reg [MLD_DMA_SLOTS-1:0] st_used_q;
-  reg [MLD_DMA_SLOTS-1:0] st_issued_q;
-  reg [MLD_DMA_SLOTS-1:0] st_tag_q;
-  reg [MLD_XF_ID_W-1:0] st_id_q[0:MLD_DMA_SLOTS-1];
-  reg [OUT_W-1:0] st_out_q[0:MLD_DMA_SLOTS-1];
-  reg [MLD_ERR_W-1:0] st_err_q[0:MLD_DMA_SLOTS-1];
-  reg [AW-1:0] st_addr_q[0:MLD_DMA_SLOTS-1];
-  reg [15:0] st_beats_q[0:MLD_DMA_SLOTS-1];
-  reg [MLD_DMA_SLOTS*MLD_XF_STRB_W-1:0] st_strb_q;
-
-  reg [MLD_DMA_SLOT_W-1:0] ld_free_slot;
-  reg [MLD_DMA_SLOT_W-1:0] st_free_slot;
-  integer slot0;
-  integer slot1;
-  integer slot2;
-  integer slot3;
-  always @* begin
-    ld_free_slot = {MLD_DMA_SLOT_W{1'b0}};
-    st_free_slot = {MLD_DMA_SLOT_W{1'b0}};
-    for (slot0 = MLD_DMA_SLOTS - 1; slot0 >= 0; slot0 = slot0 - 1) begin
-      if (!ld_used_q[slot0]) begin
-        ld_free_slot = slot0[MLD_DMA_SLOT_W-1:0];
-      end
-      if (!st_used_q[slot0]) begin
-        st_free_slot = slot0[MLD_DMA_SLOT_W-1:0];
-      end
-    end
-  end
-
-  // Start transfers, dropping those of a stopped tag
+  // Transfer slots and completions
   wire ld_gen_ready;
   wire st_gen_ready;
-  wire ldq_tag = ldq_xf[MLD_XF_TAG];
-  wire stq_tag = stq_xf[MLD_XF_TAG];
-  wire ldq_drop = ldq_valid && tag_stop[ldq_tag];
-  wire stq_drop = stq_valid && tag_stop[stq_tag];
-  wire ld_start = ldq_valid && !ldq_drop && ld_gen_ready && !(&ld_used_q);
-  wire st_start = stq_valid && !stq_drop && st_gen_ready && !(&st_used_q);
-
-  assign ldq_pop = ldq_drop || ld_start;
-  assign stq_pop = stq_drop || st_start;
+  wire ld_start;
+  wire st_start;
+  wire [MLD_DMA_SLOT_W-1:0] ld_free_slot;
+  wire [MLD_DMA_SLOT_W-1:0] st_free_slot;
+  wire [1:0] tag_stop;
+  wire [MLD_DMA_SLOTS-1:0] ld_tag;
+  wire [MLD_DMA_SLOTS-1:0] st_slot_stop;
+  wire [MLD_DMA_SLOTS*MLD_XF_STRB_W-1:0] st_strb;
 
   // Load generator and read channels
   wire ld_burst_valid;
@@ -497,7 +343,7 @@ module mld_dma (
       .alloc_maddr     (ld_burst_maddr),
       .alloc_saddr     (ld_burst_saddr),
       .alloc_slot      (ld_burst_slot),
-      .alloc_tag       (ld_tag_q[ld_burst_slot]),
+      .alloc_tag       (ld_tag[ld_burst_slot]),
       .alloc_run_end   (ld_burst_run_end),
       .alloc_lanes     (ld_burst_lanes),
       .tag_stop        (tag_stop),
@@ -636,14 +482,6 @@ module mld_dma (
   wire [MLD_DMA_SLOT_W-1:0] drop_slot;
   wire [MLD_DMA_AW_STATE_W-1:0] aw_state;
   wire sts_done_valid;
-  wire [MLD_DMA_SLOTS-1:0] st_slot_stop;
-
-  genvar gslot;
-  generate
-    for (gslot = 0; gslot < MLD_DMA_SLOTS; gslot = gslot + 1) begin : g_slot_stop
-      assign st_slot_stop[gslot] = tag_stop[st_tag_q[gslot]];
-    end
-  endgenerate
 
   mld_dma_aw #(
       .AW     (AW),
@@ -692,7 +530,7 @@ module mld_dma (
       .wjob_valid  (wjob_valid),
       .wjob_ready  (wjob_ready),
       .wjob        (wjob),
-      .slot_strb   (st_strb_q),
+      .slot_strb   (st_strb),
       .sts_take    (cmd_sts_req_valid && dma_sts_req_ready),
       .sts_data    (cmd_sts_req_data),
       .sts_strb    (cmd_sts_req_strb),
@@ -768,255 +606,77 @@ module mld_dma (
   end
 
   // Slot bookkeeping and completion
-
-  wire ld_burst_take = ld_burst_valid && ld_burst_ready;
-  wire st_burst_take = st_burst_valid && st_burst_ready;
-
-  reg [MLD_DMA_SLOTS-1:0] ld_retire;
-  reg [MLD_DMA_SLOTS-1:0] st_retire;
-  always @* begin
-    for (slot1 = 0; slot1 < MLD_DMA_SLOTS; slot1 = slot1 + 1) begin
-      ld_retire[slot1] = ld_used_q[slot1] && ld_issued_q[slot1] && (ld_out_q[slot1] == {OUT_W{1'b0}});
-      st_retire[slot1] = st_used_q[slot1] && st_issued_q[slot1] && (st_out_q[slot1] == {OUT_W{1'b0}});
-    end
-  end
-
-  // Pick one finished transfer per cycle: refusal, then loads, then stores
-  reg pick_valid;
-  reg pick_store_side;
-  reg [MLD_DMA_SLOT_W-1:0] pick_slot;
-  always @* begin
-    pick_valid = 1'b0;
-    pick_store_side = 1'b0;
-    pick_slot = {MLD_DMA_SLOT_W{1'b0}};
-    for (slot2 = MLD_DMA_SLOTS - 1; slot2 >= 0; slot2 = slot2 - 1) begin
-      if (st_retire[slot2]) begin
-        pick_valid = 1'b1;
-        pick_store_side = 1'b1;
-        pick_slot = slot2[MLD_DMA_SLOT_W-1:0];
-      end
-    end
-    for (slot2 = MLD_DMA_SLOTS - 1; slot2 >= 0; slot2 = slot2 - 1) begin
-      if (ld_retire[slot2]) begin
-        pick_valid = 1'b1;
-        pick_store_side = 1'b0;
-        pick_slot = slot2[MLD_DMA_SLOT_W-1:0];
-      end
-    end
-  end
-
-  assign refuse_taken = refuse_valid_q;
-  wire retire_now = pick_valid && !refuse_valid_q;
-  wire retire_tag = pick_store_side ? st_tag_q[pick_slot] : ld_tag_q[pick_slot];
-  wire [MLD_ERR_W-1:0] retire_err = pick_store_side ? st_err_q[pick_slot] : ld_err_q[pick_slot];
-  wire retire_silent = tag_stop[retire_tag] && (retire_err == MLD_ERR_NONE);
-
-  // Record the first error of a tag, ignoring later ones until the tag drains
-  wire ld_err_event = rd_err_valid && !tag_stop[ld_tag_q[rd_err_slot]];
-  wire st_werr_event = wr_err_valid && !tag_stop[st_tag_q[wr_err_slot]];
-  wire st_perr_event = poison_valid && !tag_stop[st_tag_q[poison_slot]]
-                     && !(st_werr_event && (st_tag_q[wr_err_slot] == st_tag_q[poison_slot]));
-  wire ld_err_tag = ld_tag_q[rd_err_slot];
-  wire st_werr_tag = st_tag_q[wr_err_slot];
-  wire st_perr_tag = st_tag_q[poison_slot];
-  wire st_werr_kept = st_werr_event && !(ld_err_event && (ld_err_tag == st_werr_tag));
-  wire st_perr_kept = st_perr_event && !(ld_err_event && (ld_err_tag == st_perr_tag));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ld_used_q   <= {MLD_DMA_SLOTS{1'b0}};
-      ld_issued_q <= {MLD_DMA_SLOTS{1'b0}};
-      ld_tag_q    <= {MLD_DMA_SLOTS{1'b0}};
-      st_used_q   <= {MLD_DMA_SLOTS{1'b0}};
-      st_issued_q <= {MLD_DMA_SLOTS{1'b0}};
-      st_tag_q    <= {MLD_DMA_SLOTS{1'b0}};
-      for (slot3 = 0; slot3 < MLD_DMA_SLOTS; slot3 = slot3 + 1) begin
-        ld_out_q[slot3]   <= {OUT_W{1'b0}};
-        ld_err_q[slot3]   <= MLD_ERR_NONE;
-        st_out_q[slot3]   <= {OUT_W{1'b0}};
-        st_err_q[slot3]   <= MLD_ERR_NONE;
-        st_beats_q[slot3] <= 16'd0;
-      end
-    end else begin
-      for (slot3 = 0; slot3 < MLD_DMA_SLOTS; slot3 = slot3 + 1) begin
-        ld_out_q[slot3] <= ld_out_q[slot3]
-                        + {{(OUT_W - 1) {1'b0}}, ld_burst_take && (ld_burst_slot == slot3[MLD_DMA_SLOT_W-1:0])}
-                        - {{(OUT_W - 1) {1'b0}}, ld_burst_done && (ld_burst_done_slot == slot3[MLD_DMA_SLOT_W-1:0])};
-        st_out_q[slot3] <= st_out_q[slot3]
-                        + {{(OUT_W - 1) {1'b0}}, st_burst_take && (st_burst_slot == slot3[MLD_DMA_SLOT_W-1:0])}
-                        - {{(OUT_W - 1) {1'b0}}, st_burst_done && (st_burst_done_slot == slot3[MLD_DMA_SLOT_W-1:0])}
-                        - {{(OUT_W - 1) {1'b0}}, drop_valid && (drop_slot == slot3[MLD_DMA_SLOT_W-1:0])};
-        if (w_beat_valid && (w_beat_slot == slot3[MLD_DMA_SLOT_W-1:0])) begin
-          st_beats_q[slot3] <= st_beats_q[slot3] + 16'd1;
-        end
-      end
-
-      if (ld_gen_done) begin
-        ld_issued_q[ld_gen_done_slot] <= 1'b1;
-      end
-      if (st_gen_done) begin
-        st_issued_q[st_gen_done_slot] <= 1'b1;
-      end
-
-      if (ld_err_event) begin
-        ld_err_q[rd_err_slot] <= rd_err_code;
-      end
-      if (st_werr_kept) begin
-        st_err_q[wr_err_slot] <= wr_err_code;
-      end else if (st_perr_kept) begin
-        st_err_q[poison_slot] <= MLD_ERR_POISON;
-      end
-
-      if (retire_now && !pick_store_side) begin
-        ld_used_q[pick_slot] <= 1'b0;
-      end
-      if (retire_now && pick_store_side) begin
-        st_used_q[pick_slot] <= 1'b0;
-      end
-
-      if (ld_start) begin
-        ld_used_q[ld_free_slot]   <= 1'b1;
-        ld_issued_q[ld_free_slot] <= 1'b0;
-        ld_tag_q[ld_free_slot]    <= ldq_tag;
-        ld_err_q[ld_free_slot]    <= MLD_ERR_NONE;
-      end
-      if (st_start) begin
-        st_used_q[st_free_slot]   <= 1'b1;
-        st_issued_q[st_free_slot] <= 1'b0;
-        st_tag_q[st_free_slot]    <= stq_tag;
-        st_err_q[st_free_slot]    <= MLD_ERR_NONE;
-        st_beats_q[st_free_slot]  <= 16'd0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ld_err_event) begin
-      ld_addr_q[rd_err_slot] <= rd_err_addr;
-    end
-    if (st_werr_kept) begin
-      st_addr_q[wr_err_slot] <= wr_err_addr;
-    end else if (st_perr_kept) begin
-      st_addr_q[poison_slot] <= {{(AW - SPM_AW) {1'b0}}, poison_addr};
-    end
-    if (ld_start) begin
-      ld_id_q[ld_free_slot] <= ldq_xf[MLD_XF_ID_LSB+:MLD_XF_ID_W];
-    end
-    if (st_start) begin
-      st_id_q[st_free_slot] <= stq_xf[MLD_XF_ID_LSB+:MLD_XF_ID_W];
-      st_strb_q[st_free_slot*MLD_XF_STRB_W+:MLD_XF_STRB_W] <= stq_xf[MLD_XF_STRB_LSB+:MLD_XF_STRB_W];
-    end
-  end
-
-  // Report completions
-  reg done_valid_q;
-  reg [MLD_XF_ID_W-1:0] done_id_q;
-  reg done_tag_q;
-  reg done_dir_q;
-  reg [MLD_ERR_W-1:0] done_err_q;
-  reg [AW-1:0] done_addr_q;
-  reg beats_valid_q;
-  reg [15:0] beats_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_valid_q  <= 1'b0;
-      done_id_q     <= {MLD_XF_ID_W{1'b0}};
-      done_tag_q    <= 1'b0;
-      done_dir_q    <= 1'b0;
-      done_err_q    <= MLD_ERR_NONE;
-      done_addr_q   <= {AW{1'b0}};
-      beats_valid_q <= 1'b0;
-      beats_q       <= 16'd0;
-    end else begin
-      done_valid_q  <= refuse_valid_q || (retire_now && !retire_silent);
-      beats_valid_q <= !refuse_valid_q && retire_now && !retire_silent && pick_store_side;
-      beats_q       <= st_beats_q[pick_slot];
-      if (refuse_valid_q) begin
-        done_id_q   <= refuse_id_q;
-        done_tag_q  <= refuse_tag_q;
-        done_dir_q  <= refuse_dir_q;
-        done_err_q  <= refuse_code_q;
-        done_addr_q <= refuse_addr_q;
-      end else begin
-        done_id_q <= pick_store_side ? st_id_q[pick_slot] : ld_id_q[pick_slot];
-        done_tag_q <= retire_tag;
-        done_dir_q <= pick_store_side;
-        done_err_q <= retire_err;
-        done_addr_q <= (retire_err == MLD_ERR_NONE) ? {AW{1'b0}}
-                     : (pick_store_side ? st_addr_q[pick_slot] : ld_addr_q[pick_slot]);
-      end
-    end
-  end
-
-  assign dma_xf_done_valid = done_valid_q;
-  assign dma_xf_done_id = done_id_q;
-  assign dma_xf_done_tag = done_tag_q;
-  assign dma_xf_done_dir = done_dir_q;
-  assign dma_xf_done_err = done_err_q;
-  assign dma_xf_done_addr = done_addr_q;
-  assign dma_st_beats_valid = beats_valid_q;
-  assign dma_st_beats = beats_q;
-  assign dma_st_id = done_id_q;
-  assign dma_st_tag = done_tag_q;
-
-  // Tag life: count transfers from acceptance to retirement
-
-  wire accept_xf = cmd_xf_valid && dma_xf_ready;
-  wire accept_tag = cmd_xf[MLD_XF_TAG];
-  reg abort_done_q;
-  wire [1:0] abort_ready;
-  wire [1:0] abort_fire;
-
-  // Finish one abort per cycle, tag 0 first
-  assign abort_fire = {abort_ready[1] && !abort_ready[0], abort_ready[0]};
-
-  genvar gtag;
-  generate
-    for (gtag = 0; gtag < 2; gtag = gtag + 1) begin : g_tag
-      localparam [0:0] TAG = gtag;
-
-      wire error_here = (ld_err_event && (ld_err_tag == TAG)) || (st_werr_kept && (st_werr_tag == TAG))
-                      || (st_perr_kept && (st_perr_tag == TAG));
-
-      assign abort_ready[gtag] = aborting_q[gtag] && (live_q[gtag] == 8'd0);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          halted_q[gtag]   <= 1'b0;
-          aborting_q[gtag] <= 1'b0;
-          live_q[gtag]     <= 8'd0;
-        end else begin
-          live_q[gtag] <= live_q[gtag]
-                        + {7'd0, accept_xf && (accept_tag == TAG)}
-                        - {7'd0, refuse_valid_q && (refuse_tag_q == TAG)}
-                        - {7'd0, retire_now && (retire_tag == TAG)}
-                        - {7'd0, ldq_drop && (ldq_tag == TAG)}
-                        - {7'd0, stq_drop && (stq_tag == TAG)};
-          if (error_here) begin
-            halted_q[gtag] <= 1'b1;
-          end else if (live_q[gtag] == 8'd0) begin
-            halted_q[gtag] <= 1'b0;
-          end
-          if (cmd_abort_valid && (cmd_abort_tag == TAG)) begin
-            aborting_q[gtag] <= 1'b1;
-          end else if (abort_fire[gtag]) begin
-            aborting_q[gtag] <= 1'b0;
-          end
-        end
-      end
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      abort_done_q <= 1'b0;
-    end else begin
-      abort_done_q <= |abort_fire;
-    end
-  end
-
-  assign dma_abort_done = abort_done_q;
+  mld_dma_slots #(
+      .AW     (AW),
+      .SPM_KIB(SPM_KIB)
+  ) u_slots (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ldq_valid         (ldq_valid),
+      .ldq_pop           (ldq_pop),
+      .ldq_xf            (ldq_xf),
+      .stq_valid         (stq_valid),
+      .stq_pop           (stq_pop),
+      .stq_xf            (stq_xf),
+      .ld_gen_ready      (ld_gen_ready),
+      .st_gen_ready      (st_gen_ready),
+      .ld_start          (ld_start),
+      .st_start          (st_start),
+      .ld_free_slot      (ld_free_slot),
+      .st_free_slot      (st_free_slot),
+      .ld_gen_done       (ld_gen_done),
+      .ld_gen_done_slot  (ld_gen_done_slot),
+      .st_gen_done       (st_gen_done),
+      .st_gen_done_slot  (st_gen_done_slot),
+      .ld_burst_take     (ld_burst_valid && ld_burst_ready),
+      .ld_burst_slot     (ld_burst_slot),
+      .ld_burst_done     (ld_burst_done),
+      .ld_burst_done_slot(ld_burst_done_slot),
+      .st_burst_take     (st_burst_valid && st_burst_ready),
+      .st_burst_slot     (st_burst_slot),
+      .st_burst_done     (st_burst_done),
+      .st_burst_done_slot(st_burst_done_slot),
+      .drop_valid        (drop_valid),
+      .drop_slot         (drop_slot),
+      .w_beat_valid      (w_beat_valid),
+      .w_beat_slot       (w_beat_slot),
+      .rd_err_valid      (rd_err_valid),
+      .rd_err_slot       (rd_err_slot),
+      .rd_err_code       (rd_err_code),
+      .rd_err_addr       (rd_err_addr),
+      .wr_err_valid      (wr_err_valid),
+      .wr_err_slot       (wr_err_slot),
+      .wr_err_code       (wr_err_code),
+      .wr_err_addr       (wr_err_addr),
+      .poison_valid      (poison_valid),
+      .poison_slot       (poison_slot),
+      .poison_addr       (poison_addr),
+      .refuse_valid      (refuse_valid),
+      .refuse_id         (refuse_id),
+      .refuse_tag        (refuse_tag),
+      .refuse_dir        (refuse_dir),
+      .refuse_code       (refuse_code),
+      .refuse_addr       (refuse_addr),
+      .accept_valid      (cmd_xf_valid && dma_xf_ready),
+      .accept_tag        (cmd_xf[MLD_XF_TAG]),
+      .cmd_abort_valid   (cmd_abort_valid),
+      .cmd_abort_tag     (cmd_abort_tag),
+      .tag_stop          (tag_stop),
+      .ld_tag            (ld_tag),
+      .st_slot_stop      (st_slot_stop),
+      .st_strb           (st_strb),
+      .dma_xf_done_valid (dma_xf_done_valid),
+      .dma_xf_done_id    (dma_xf_done_id),
+      .dma_xf_done_tag   (dma_xf_done_tag),
+      .dma_xf_done_dir   (dma_xf_done_dir),
+      .dma_xf_done_err   (dma_xf_done_err),
+      .dma_xf_done_addr  (dma_xf_done_addr),
+      .dma_st_beats_valid(dma_st_beats_valid),
+      .dma_st_beats      (dma_st_beats),
+      .dma_st_id         (dma_st_id),
+      .dma_st_tag        (dma_st_tag),
+      .dma_abort_done    (dma_abort_done)
+  );
 
   // Shadow-comparable channel state
   assign dma_rd_state   = {ar_state, r_state};
