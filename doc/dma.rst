@@ -12,7 +12,11 @@ The channel logic is split into one module per AXI channel
 (``mld_dma_ar``, ``mld_dma_r``, ``mld_dma_aw``, ``mld_dma_w``,
 ``mld_dma_b``), so that mld_saf can instantiate shadow copies. Two instances
 of ``mld_dma_agen`` turn transfers into bursts, and ``mld_dma_stage`` reads
-the staging data of stores from the scratchpad.
+the staging data of stores from the scratchpad. ``mld_dma_xchk`` checks each
+transfer against its window and alignment rules and queues it by direction.
+``mld_dma_slots`` holds the slot tables of both directions, records errors,
+reports completions and follows the life of each tag. ``mld_dma`` itself
+contains the instances and the scratchpad port arbiter.
 
 Transfers
 ---------
@@ -157,6 +161,11 @@ is ``{aw_state[8:0], w_state[11:0], b_state[7:0]}``. Each part is the
 register state of one channel module, so a shadow copy of that module fed
 from the same inputs must match it in every cycle.
 
+Every register of ``w_state`` resets to zero, and ``m_axi_wlast`` is low
+after reset. The lowest bit of ``w_state`` is the drop flag of the job queue
+head. It is payload and is not reset, so a shadow comparison must ignore it
+while the queue is empty.
+
 Results
 -------
 
@@ -169,7 +178,11 @@ SLVERR and DECERR on the first, last and a middle beat, poisoned staging
 data, window and alignment refusals, abort, descriptor fetches and status
 writes, a reset in mid-traffic and a transfer in the first cycle after
 reset. Every completion is checked against byte-level reference copies of
-memory and scratchpad.
+memory and scratchpad. In the first cycle after each reset the testbench
+checks that the W channel registers read zero with WLAST low, and that the
+channel state equals the state after the first reset. A watchdog fails the
+test after 50,000 cycles without a handshake or after 400,000 cycles in
+all, so a hang ends as a failure rather than at the wall-clock limit.
 
 .. list-table::
    :header-rows: 1
