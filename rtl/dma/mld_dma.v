@@ -679,8 +679,8 @@ module mld_dma (
   );
 
   // Shadow-comparable channel state
-  assign dma_rd_state   = {ar_state, r_state};
-  assign dma_wr_state   = {aw_state, w_state, b_state};
+  assign dma_rd_state = {ar_state, r_state};
+  assign dma_wr_state = {aw_state, w_state, b_state};
 
   // Queue occupancy and generator status are kept for the bound checker
   wire unused_status = &{1'b0, ld_burst_run_beat, ldq_count, stq_count, ld_gen_busy, st_gen_busy, stage_state};

@@ -467,7 +467,7 @@ module mld_dma_slots (
 
   assign dma_abort_done = abort_done_q;
 
-  assign ld_tag  = ld_tag_q;
+  assign ld_tag = ld_tag_q;
   assign st_strb = st_strb_q;
 
 endmodule
