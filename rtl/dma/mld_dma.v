@@ -626,72 +626,75 @@ module mld_dma (
       .AW     (AW),
       .SPM_KIB(SPM_KIB)
   ) u_slots (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .ldq_valid         (ldq_valid),
-      .ldq_pop           (ldq_pop),
-      .ldq_xf            (ldq_xf),
-      .stq_valid         (stq_valid),
-      .stq_pop           (stq_pop),
-      .stq_xf            (stq_xf),
-      .ld_gen_ready      (ld_gen_ready),
-      .st_gen_ready      (st_gen_ready),
-      .ld_start          (ld_start),
-      .st_start          (st_start),
-      .ld_free_slot      (ld_free_slot),
-      .st_free_slot      (st_free_slot),
-      .ld_gen_done       (ld_gen_done),
-      .ld_gen_done_slot  (ld_gen_done_slot),
-      .st_gen_done       (st_gen_done),
-      .st_gen_done_slot  (st_gen_done_slot),
-      .ld_burst_take     (ld_burst_valid && ld_burst_ready),
-      .ld_burst_slot     (ld_burst_slot),
-      .ld_burst_done     (ld_burst_done),
-      .ld_burst_done_slot(ld_burst_done_slot),
-      .st_burst_take     (st_burst_valid && st_burst_ready),
-      .st_burst_slot     (st_burst_slot),
-      .st_burst_done     (st_burst_done),
-      .st_burst_done_slot(st_burst_done_slot),
-      .drop_valid        (drop_valid),
-      .drop_slot         (drop_slot),
-      .w_beat_valid      (w_beat_valid),
-      .w_beat_slot       (w_beat_slot),
-      .rd_err_valid      (rd_err_valid),
-      .rd_err_slot       (rd_err_slot),
-      .rd_err_code       (rd_err_code),
-      .rd_err_addr       (rd_err_addr),
-      .wr_err_valid      (wr_err_valid),
-      .wr_err_slot       (wr_err_slot),
-      .wr_err_code       (wr_err_code),
-      .wr_err_addr       (wr_err_addr),
-      .poison_valid      (poison_valid),
-      .poison_slot       (poison_slot),
-      .poison_addr       (poison_addr),
-      .refuse_valid      (refuse_valid),
-      .refuse_id         (refuse_id),
-      .refuse_tag        (refuse_tag),
-      .refuse_dir        (refuse_dir),
-      .refuse_code       (refuse_code),
-      .refuse_addr       (refuse_addr),
-      .accept_valid      (cmd_xf_valid && dma_xf_ready),
-      .accept_tag        (cmd_xf[MLD_XF_TAG]),
-      .cmd_abort_valid   (cmd_abort_valid),
-      .cmd_abort_tag     (cmd_abort_tag),
-      .tag_stop          (tag_stop),
-      .ld_tag            (ld_tag),
-      .st_slot_stop      (st_slot_stop),
-      .st_strb           (st_strb),
-      .dma_xf_done_valid (dma_xf_done_valid),
-      .dma_xf_done_id    (dma_xf_done_id),
-      .dma_xf_done_tag   (dma_xf_done_tag),
-      .dma_xf_done_dir   (dma_xf_done_dir),
-      .dma_xf_done_err   (dma_xf_done_err),
-      .dma_xf_done_addr  (dma_xf_done_addr),
-      .dma_st_beats_valid(dma_st_beats_valid),
-      .dma_st_beats      (dma_st_beats),
-      .dma_st_id         (dma_st_id),
-      .dma_st_tag        (dma_st_tag),
-      .dma_abort_done    (dma_abort_done)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ldq_valid             (ldq_valid),
+      .ldq_pop               (ldq_pop),
+      .ldq_xf                (ldq_xf),
+      .stq_valid             (stq_valid),
+      .stq_pop               (stq_pop),
+      .stq_xf                (stq_xf),
+      .ld_gen_ready          (ld_gen_ready),
+      .st_gen_ready          (st_gen_ready),
+      .ld_start              (ld_start),
+      .st_start              (st_start),
+      .ld_free_slot          (ld_free_slot),
+      .st_free_slot          (st_free_slot),
+      .ld_gen_done           (ld_gen_done),
+      .ld_gen_done_slot      (ld_gen_done_slot),
+      .st_gen_done           (st_gen_done),
+      .st_gen_done_slot      (st_gen_done_slot),
+      .ld_burst_take         (ld_burst_valid && ld_burst_ready),
+      .ld_burst_slot         (ld_burst_slot),
+      .ld_burst_done         (ld_burst_done),
+      .ld_burst_done_slot    (ld_burst_done_slot),
+      .st_burst_take         (st_burst_valid && st_burst_ready),
+      .st_burst_slot         (st_burst_slot),
+      .st_burst_done         (st_burst_done),
+      .st_burst_done_slot    (st_burst_done_slot),
+      .drop_valid            (drop_valid),
+      .drop_slot             (drop_slot),
+      .w_beat_valid          (w_beat_valid),
+      .w_beat_slot           (w_beat_slot),
+      .rd_err_valid          (rd_err_valid),
+      .rd_err_slot           (rd_err_slot),
+      .rd_err_code           (rd_err_code),
+      .rd_err_addr           (rd_err_addr),
+      .wr_err_valid          (wr_err_valid),
+      .wr_err_slot           (wr_err_slot),
+      .wr_err_code           (wr_err_code),
+      .wr_err_addr           (wr_err_addr),
+      .poison_valid          (poison_valid),
+      .poison_slot           (poison_slot),
+      .poison_addr           (poison_addr),
+      .refuse_valid          (refuse_valid),
+      .refuse_id             (refuse_id),
+      .refuse_tag            (refuse_tag),
+      .refuse_dir            (refuse_dir),
+      .refuse_code           (refuse_code),
+      .refuse_addr           (refuse_addr),
+      .accept_valid          (cmd_xf_valid && dma_xf_ready),
+      .accept_tag            (cmd_xf[MLD_XF_TAG]),
+      .cmd_abort_valid       (cmd_abort_valid),
+      .cmd_abort_tag         (cmd_abort_tag),
+      .tag_stop              (tag_stop),
+      .ld_tag                (ld_tag),
+      .st_slot_stop          (st_slot_stop),
+      .st_strb               (st_strb),
+      .dma_xf_done_valid     (dma_xf_done_valid),
+      .dma_xf_done_id        (dma_xf_done_id),
+      .dma_xf_done_tag       (dma_xf_done_tag),
+      .dma_xf_done_dir       (dma_xf_done_dir),
+      .dma_xf_done_err       (dma_xf_done_err),
+      .dma_xf_done_addr      (dma_xf_done_addr),
+      .dma_st_beats_valid    (dma_st_beats_valid),
+      .dma_st_beats          (dma_st_beats),
+      .dma_st_id             (dma_st_id),
+      .dma_st_tag            (dma_st_tag),
+      .dma_abort_done        (dma_abort_done),
+      .dma_xf_done_valid_dup (dma_xf_done_valid_dup),
+      .dma_st_beats_valid_dup(dma_st_beats_valid_dup),
+      .dma_abort_done_dup    (dma_abort_done_dup)
   );
 
   // Shadow-comparable channel state
@@ -700,25 +703,6 @@ module mld_dma (
 
   // Queue occupancy and generator status are kept for the bound checker
   wire unused_status = &{1'b0, ld_burst_run_beat, ldq_count, stq_count, ld_gen_busy, st_gen_busy, stage_state};
-
-  // Duplicate completion valids for mld_saf
-  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
-  (* keep *)
-  reg done_valid_dup_n_q;
-  (* keep *)
-  reg beats_valid_dup_n_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_valid_dup_n_q  <= 1'b1;
-      beats_valid_dup_n_q <= 1'b1;
-    end else begin
-      done_valid_dup_n_q  <= !(refuse_valid_q || (retire_now && !retire_silent));
-      beats_valid_dup_n_q <= !(!refuse_valid_q && retire_now && !retire_silent && pick_store_side);
-    end
-  end
-
-  assign dma_xf_done_valid_dup = !done_valid_dup_n_q;
-  assign dma_st_beats_valid_dup = !beats_valid_dup_n_q;
 
   // Channel inputs for the mld_saf shadows
   assign dma_ar_tap = {
@@ -739,7 +723,7 @@ module mld_dma (
     ld_burst_maddr,
     ld_burst_saddr,
     ld_burst_slot,
-    ld_tag_q[ld_burst_slot],
+    ld_tag[ld_burst_slot],
     ld_burst_run_end,
     ld_burst_lanes,
     tag_stop,
@@ -767,7 +751,7 @@ module mld_dma (
   assign dma_w_tap = {
     wjob_valid,
     wjob,
-    st_strb_q,
+    st_strb,
     cmd_sts_req_valid && dma_sts_req_ready,
     cmd_sts_req_data,
     cmd_sts_req_strb,
@@ -785,19 +769,5 @@ module mld_dma (
     m_axi_bid,
     m_axi_bresp
   };
-
-  // Duplicate abort answer for mld_saf
-  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
-  (* keep *)
-  reg abort_done_dup_n_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      abort_done_dup_n_q <= 1'b1;
-    end else begin
-      abort_done_dup_n_q <= !(abort_ready[0] || abort_ready[1]);
-    end
-  end
-
-  assign dma_abort_done_dup = !abort_done_dup_n_q;
 
 endmodule

@@ -66,7 +66,10 @@ module mld_dma_slots (
     dma_st_beats,
     dma_st_id,
     dma_st_tag,
-    dma_abort_done
+    dma_abort_done,
+    dma_xf_done_valid_dup,
+    dma_st_beats_valid_dup,
+    dma_abort_done_dup
 );
   parameter AW = 40;
   parameter SPM_KIB = 512;
@@ -153,6 +156,9 @@ module mld_dma_slots (
   output [MLD_XF_ID_W-1:0] dma_st_id;
   output dma_st_tag;
   output dma_abort_done;
+  output dma_xf_done_valid_dup;
+  output dma_st_beats_valid_dup;
+  output dma_abort_done_dup;
 
   // Tags: halted after an error, aborting on request
 
@@ -469,5 +475,37 @@ module mld_dma_slots (
 
   assign ld_tag = ld_tag_q;
   assign st_strb = st_strb_q;
+
+  // Duplicate completion valids for mld_saf
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
+  (* keep *)
+  reg done_valid_dup_n_q;
+  (* keep *)
+  reg beats_valid_dup_n_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_dup_n_q  <= 1'b1;
+      beats_valid_dup_n_q <= 1'b1;
+    end else begin
+      done_valid_dup_n_q  <= !(refuse_valid || (retire_now && !retire_silent));
+      beats_valid_dup_n_q <= !(!refuse_valid && retire_now && !retire_silent && pick_store_side);
+    end
+  end
+
+  assign dma_xf_done_valid_dup  = !done_valid_dup_n_q;
+  assign dma_st_beats_valid_dup = !beats_valid_dup_n_q;
+
+  // Duplicate abort answer for mld_saf
+  (* keep *)
+  reg abort_done_dup_n_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_done_dup_n_q <= 1'b1;
+    end else begin
+      abort_done_dup_n_q <= !(abort_ready[0] || abort_ready[1]);
+    end
+  end
+
+  assign dma_abort_done_dup = !abort_done_dup_n_q;
 
 endmodule
