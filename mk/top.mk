@@ -111,3 +111,9 @@ TESTS += top_perf_256
 .PHONY: test-top_perf_256
 test-top_perf_256:
 	@scripts/run_test.sh top_perf_256 $(call top_run,FULL,perf_256,21)
+
+TESTS += model_recover
+.PHONY: test-model_recover
+test-model_recover:
+	@scripts/run_test.sh model_recover bash -c "$(MAKE) --no-print-directory $(BUILD)/model/libmld_model.so && \
+	  cd dv/model && python3 test_recover.py ../../$(BUILD)/model/libmld_model.so"

@@ -224,13 +224,17 @@ int mld_model_recover(int pcols, unsigned int *state, int attempt, const unsigne
   unsigned long long role_fail =
       verdict[MLD_VRD_ROLE_FAIL_LO] | ((unsigned long long)verdict[MLD_VRD_ROLE_FAIL_HI] << 32);
   unsigned long long obs_fail = verdict[MLD_VRD_OBS_FAIL_LO] | ((unsigned long long)verdict[MLD_VRD_OBS_FAIL_HI] << 32);
+  unsigned long long obs_eval = verdict[MLD_VRD_OBS_EVAL_LO] | ((unsigned long long)verdict[MLD_VRD_OBS_EVAL_HI] << 32);
   unsigned long long commit = 0, next_wit = 0;
   int cls = (int)verdict[MLD_VRD_CLASS], transient = 0, action, p;
+  int third_pending = state[5] != 0;
 
-  /* Witness evidence: a repeat failure is permanent */
+  state[5] = 0;
+
+  /* Commit witnesses that failed again or could not be checked */
   for (p = 0; p < pcols; p++) {
     if (!((wit >> p) & 1)) continue;
-    if ((obs_fail >> p) & 1)
+    if (((obs_fail >> p) & 1) || !((obs_eval >> p) & 1))
       commit |= 1ull << p;
     else
       transient++;
@@ -238,6 +242,7 @@ int mld_model_recover(int pcols, unsigned int *state, int attempt, const unsigne
 
   if (cls == MLD_MODEL_VC_PASS || cls == MLD_MODEL_VC_DATAEXC) {
     action = MLD_MODEL_ACT_RELEASE;
+    if (third_pending) transient++;
     if (verdict[MLD_VRD_MIR_FAIL]) {
       state[2]++;
       if (state[2] >= 2) {
@@ -250,7 +255,7 @@ int mld_model_recover(int pcols, unsigned int *state, int attempt, const unsigne
     } else {
       state[2] = 0;
     }
-  } else if (attempt >= 2) {
+  } else if (third_pending || attempt >= 2) {
     action = MLD_MODEL_ACT_FATAL;
   } else if (cls == MLD_MODEL_VC_LOCATED) {
     action = MLD_MODEL_ACT_RETRY;
@@ -260,8 +265,14 @@ int mld_model_recover(int pcols, unsigned int *state, int attempt, const unsigne
   }
 
   fmap |= commit;
-  if (popcount64(fmap) > 2 || popcount64(fmap | next_wit) > 2) action = MLD_MODEL_ACT_FATAL;
-  if (popcount64(fmap) > 2) fmap &= ~commit;
+  if (popcount64(fmap) > 2) {
+    action = MLD_MODEL_ACT_FATAL;
+    fmap &= ~commit;
+  } else if (action == MLD_MODEL_ACT_RETRY && popcount64(fmap | next_wit) > 2) {
+    /* A third excluded column has no map, so the witness reruns on the current map */
+    next_wit = 0;
+    state[5] = 1;
+  }
 
   state[0] = (unsigned)fmap;
   state[1] = (unsigned)(fmap >> 32);
