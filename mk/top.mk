@@ -112,6 +112,35 @@ TESTS += top_perf_256
 test-top_perf_256:
 	@scripts/run_test.sh top_perf_256 $(call top_run,FULL,perf_256,21)
 
+# Reduced-size tests added for the review findings
+define top_test
+TESTS += top_$(1)
+.PHONY: test-top_$(1)
+test-top_$(1):
+	@scripts/run_test.sh top_$(1) $$(call top_run,$(2),$(3),$(4))
+endef
+
+$(eval $(call top_test,repair_columns,SMALL,repair_columns,23))
+$(eval $(call top_test,ugly,SMALL,ugly,24))
+$(eval $(call top_test,poison,SMALL,poison,25))
+$(eval $(call top_test,stcount,SMALL,stcount,26))
+$(eval $(call top_test,lane_mismatch,SMALL,lane_mismatch,27))
+$(eval $(call top_test,small_tiles,SMALL,small_tiles,28))
+
+# Full-size runs, all from the one full build
+$(eval $(call top_test,gemm_int8_full,FULL,gemm_int8,12))
+$(eval $(call top_test,gemm_bf16_full,FULL,gemm_bf16,13))
+$(eval $(call top_test,gemm_fp8_full,FULL,gemm_fp8,14))
+$(eval $(call top_test,nan_a_full,FULL,nan_a,15))
+$(eval $(call top_test,faultmap_full,FULL,faultmap,16))
+$(eval $(call top_test,repair_full,FULL,repair,22))
+$(eval $(call top_test,repair_cost_full,FULL,repair_cost,29))
+$(eval $(call top_test,repair_columns_full,FULL,repair_columns,23))
+$(eval $(call top_test,ugly_full,FULL,ugly,24))
+$(eval $(call top_test,poison_full,FULL,poison,25))
+$(eval $(call top_test,lane_mismatch_full,FULL,lane_mismatch,27))
+$(eval $(call top_test,small_tiles_full,FULL,small_tiles,28))
+
 TESTS += model_recover
 .PHONY: test-model_recover
 test-model_recover:

@@ -50,6 +50,11 @@ module mld_axi_mem #(
     input bit [255:0] data,
     input bit [31:0] strb
   );
+  import "DPI-C" function void tbmem_check_beat(
+    input longint addr,
+    input bit [255:0] data,
+    input bit [31:0] strb
+  );
   import "DPI-C" function int tbmem_in_range(
     input longint addr,
     input int bytes
@@ -181,6 +186,7 @@ module mld_axi_mem #(
       if (beat.last != (burst.beat == burst.len))
         proto_fail($sformatf("WLAST %0d on beat %0d of burst 0x%0h len %0d", beat.last,
                              burst.beat, burst.addr, burst.len));
+      tbmem_check_beat(burst.addr + burst.beat * 32, beat.data, beat.strb);
       burst.data.push_back(beat.data);
       burst.strb.push_back(beat.strb);
       ctl.wr_beats++;
@@ -316,6 +322,14 @@ module mld_axi_mem #(
           $display("[axi_mem] %0d: AW id %0d addr 0x%0h len %0d", ctl.cycle, awid, awaddr, awlen);
         aw_q.push_back(burst);
         ctl.wr_bursts++;
+      end
+      if (ctl.w_null_beats > 0) begin
+        wbeat_t beat;
+        beat.data = '0;
+        beat.strb = '0;
+        beat.last = ctl.w_null_last;
+        w_q.push_back(beat);
+        ctl.w_null_beats--;
       end
       if (wvalid && wready) begin
         wbeat_t beat;

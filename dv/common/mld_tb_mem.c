@@ -13,8 +13,12 @@ extern "C" {
 
 #define MAX_REGIONS 512
 
+#define MAX_WRITE_REPORT 8
+
 static uint8_t *mem_bytes;
 static uint8_t *golden_bytes;
+static uint8_t *write_count;
+static uint8_t *unchecked_bytes;
 static uint64_t mem_size;
 
 static uint64_t region_lo[MAX_REGIONS];
@@ -23,15 +27,21 @@ static int region_count;
 static int region_check;
 static uint64_t stray_bytes;
 static uint64_t stray_first;
+static uint64_t bad_writes;
+static uint64_t bad_write_first;
 
 // Allocate and clear the image
 void tbmem_init(long long size) {
   free(mem_bytes);
   free(golden_bytes);
+  free(write_count);
+  free(unchecked_bytes);
   mem_size = (uint64_t)size;
   mem_bytes = (uint8_t *)calloc(mem_size, 1);
   golden_bytes = (uint8_t *)calloc(mem_size, 1);
-  if (!mem_bytes || !golden_bytes) {
+  write_count = (uint8_t *)calloc(mem_size, 1);
+  unchecked_bytes = (uint8_t *)calloc(mem_size, 1);
+  if (!mem_bytes || !golden_bytes || !write_count || !unchecked_bytes) {
     fprintf(stderr, "tbmem: cannot allocate %llu bytes\n", (unsigned long long)mem_size);
     exit(1);
   }
@@ -39,6 +49,8 @@ void tbmem_init(long long size) {
   region_check = 0;
   stray_bytes = 0;
   stray_first = 0;
+  bad_writes = 0;
+  bad_write_first = 0;
 }
 
 uint8_t *tbmem_image(void) { return mem_bytes; }
@@ -99,14 +111,46 @@ static int region_allows(uint64_t addr) {
   return 0;
 }
 
+static void bad_write(uint64_t byte_addr, const char *what, int expected, int seen) {
+  if (bad_writes == 0) bad_write_first = byte_addr;
+  if (bad_writes < MAX_WRITE_REPORT) {
+    if (expected < 0)
+      printf("[mem] WRITE ERROR byte 0x%llx: %s\n", (unsigned long long)byte_addr, what);
+    else
+      printf("[mem] WRITE ERROR byte 0x%llx: %s, expected 0x%02x, seen 0x%02x\n", (unsigned long long)byte_addr,
+             what, expected, seen);
+  }
+  bad_writes++;
+}
+
+// Check one W beat against the expected image as it is sent
+//
+// The expected image already holds the final result of every submitted job, so every strobed byte
+// must equal it, and no byte of a region may be written twice before the region is registered again.
+void tbmem_check_beat(long long addr, const svBitVecVal *data, const svBitVecVal *strb) {
+  if (!region_check) return;
+  for (int b = 0; b < 32; b++) {
+    if (!((strb[0] >> b) & 1)) continue;
+    uint64_t byte_addr = (uint64_t)addr + b;
+    int seen = (data[b / 4] >> (8 * (b % 4))) & 0xFF;
+    if (!region_allows(byte_addr)) {
+      if (stray_bytes == 0) stray_first = byte_addr;
+      stray_bytes++;
+      bad_write(byte_addr, "outside every registered region", -1, 0);
+      continue;
+    }
+    if (byte_addr >= mem_size) continue;
+    if (write_count[byte_addr] != 0) bad_write(byte_addr, "written a second time", golden_bytes[byte_addr], seen);
+    else if (!unchecked_bytes[byte_addr] && seen != golden_bytes[byte_addr])
+      bad_write(byte_addr, "differs from the final result", golden_bytes[byte_addr], seen);
+    if (write_count[byte_addr] < 255) write_count[byte_addr]++;
+  }
+}
+
 void tbmem_write_beat(long long addr, const svBitVecVal *data, const svBitVecVal *strb) {
   for (int b = 0; b < 32; b++) {
     if (!((strb[0] >> b) & 1)) continue;
     uint64_t byte_addr = (uint64_t)addr + b;
-    if (region_check && !region_allows(byte_addr)) {
-      if (stray_bytes == 0) stray_first = byte_addr;
-      stray_bytes++;
-    }
     if (byte_addr < mem_size) mem_bytes[byte_addr] = (data[b / 4] >> (8 * (b % 4))) & 0xFF;
   }
 }
@@ -122,6 +166,34 @@ void tbmem_region_add(long long lo, long long hi) {
   region_lo[region_count] = (uint64_t)lo;
   region_hi[region_count] = (uint64_t)hi;
   region_count++;
+
+  // Start a fresh write count for the new owner of these bytes
+  if (lo < 0) lo = 0;
+  if ((uint64_t)hi > mem_size) hi = (long long)mem_size;
+  if (hi > lo) {
+    memset(write_count + lo, 0, (size_t)(hi - lo));
+    memset(unchecked_bytes + lo, 0, (size_t)(hi - lo));
+  }
+}
+
+// Leave bytes whose value the model cannot give out of the value check, but not out of the count
+void tbmem_region_unchecked(long long lo, long long hi) {
+  if (lo < 0) lo = 0;
+  if ((uint64_t)hi > mem_size) hi = (long long)mem_size;
+  if (hi > lo) memset(unchecked_bytes + lo, 1, (size_t)(hi - lo));
+}
+
+long long tbmem_bad_writes(void) { return (long long)bad_writes; }
+
+long long tbmem_bad_write_first(void) { return (long long)bad_write_first; }
+
+// Count how many region bytes in [lo, hi) the engine wrote
+long long tbmem_written_bytes(long long lo, long long hi) {
+  long long count = 0;
+  if (lo < 0) lo = 0;
+  if ((uint64_t)hi > mem_size) hi = (long long)mem_size;
+  for (long long a = lo; a < hi; a++) count += write_count[a] != 0;
+  return count;
 }
 
 void tbmem_region_check(int enable) { region_check = enable; }

@@ -113,6 +113,10 @@ package mld_tb_pkg;
     inject_t injects[$];
     longint  last_inject_addr = -1;
 
+    // W beats that the testbench hid from the port, taken as beats without strobes
+    int      w_null_beats = 0;
+    bit      w_null_last = 0;
+
     // A run with +axi_calm keeps the memory ideal, to tell timing faults from data faults
     function void set_random(int ready_pct, int gap_pct, bit mix);
       if ($test$plusargs("axi_calm")) return;
@@ -187,6 +191,16 @@ package mld_tb_pkg;
   import "DPI-C" function longint tbmem_stray_bytes();
   import "DPI-C" function longint tbmem_stray_first();
   import "DPI-C" function void tbmem_stray_clear();
+  import "DPI-C" function void tbmem_region_unchecked(
+    input longint lo,
+    input longint hi
+  );
+  import "DPI-C" function longint tbmem_bad_writes();
+  import "DPI-C" function longint tbmem_bad_write_first();
+  import "DPI-C" function longint tbmem_written_bytes(
+    input longint lo,
+    input longint hi
+  );
 
   // Scoreboard and generators in C
   import "DPI-C" function int sb_submit(
@@ -233,6 +247,12 @@ package mld_tb_pkg;
     input int pcol,
     input int bit_index,
     input int rows
+  );
+  import "DPI-C" function void sb_fault_stuck_from(
+    input int pcol,
+    input int bit_index,
+    input int value,
+    input int first_tile
   );
   import "DPI-C" function void sb_fault_clear();
   import "DPI-C" function int sb_validate(
@@ -321,6 +341,7 @@ package mld_tb_pkg;
     bit     err_addr_known = 0;
     longint expect_err_addr;
     bit     outputs_free = 0;
+    int     unchecked_words = 0;
     longint doorbell_cycle;
     longint done_cycle;
     int     st[16];

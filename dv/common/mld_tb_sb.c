@@ -341,6 +341,31 @@ static void flip_hook(void *ctx, int pcol, int pass, int attempt, int nrows, int
 
 void sb_fault_stuck(int pcol, int bit, int value) { mld_model_set_stuck(pcol, bit, value, 0xFF); }
 
+// Stuck bit from one tile of the job on, for jobs whose tiles all use every data column
+static int from_bit, from_value, from_tile, from_tiles_seen;
+
+static void stuck_from_hook(void *ctx, int pcol, int pass, int attempt, int nrows, int lanes,
+                            const unsigned int *act, const unsigned long long *wgt, const int *kind,
+                            unsigned int *out) {
+  (void)ctx;
+  (void)pcol;
+  (void)lanes;
+  (void)act;
+  (void)wgt;
+  (void)kind;
+  if (pass == 0 && attempt == 0) from_tiles_seen++;
+  if (from_tiles_seen - 1 < from_tile) return;
+  for (int r = 0; r < nrows; r++) out[r] = from_value ? out[r] | (1u << from_bit) : out[r] & ~(1u << from_bit);
+}
+
+void sb_fault_stuck_from(int pcol, int bit, int value, int first_tile) {
+  from_bit = bit;
+  from_value = value;
+  from_tile = first_tile;
+  from_tiles_seen = 0;
+  mld_model_set_hook(stuck_from_hook, NULL, pcol);
+}
+
 // Flip a bit in the first rows of the first pass of the job's first tile only
 void sb_fault_flip(int pcol, int bit, int rows) {
   flip_col = pcol;

@@ -193,6 +193,14 @@ class mld_top_env;
       fail($sformatf("model gives code %s for a job that must give %s", err_name(job.model_code),
                      err_name(job.expect_code)));
     if (job.d.dump) tbmem_region_add(job.d.d_addr, job.d.d_addr + dump_bytes(job.d));
+
+    // Give the status words that only the design knows to the write check before the doorbell
+    if (job.expect_code > ERR_FETCH) begin
+      sb_expect_status(job.handle, 0, job.expect_code | 32'h100 | (ring_head << 16));
+      job.unchecked_words |= 8'hFC;
+    end
+    for (int w = 0; w < 8; w++)
+      if (job.unchecked_words[w]) tbmem_region_unchecked(job.d.s_addr + 4 * w, job.d.s_addr + 4 * w + 4);
     if (job.expect_code == ERR_NONE) begin
       fmap_lo = job.st[13];
       fmap_hi = job.st[14];
@@ -305,6 +313,10 @@ class mld_top_env;
     if (stray != 0)
       fail($sformatf("%0d bytes written outside the jobs' regions, first at 0x%0h", stray,
                      tbmem_stray_first()));
+    if (tbmem_bad_writes() != 0)
+      fail($sformatf("write check: %0d bad bytes written, the first at 0x%0h", tbmem_bad_writes(),
+                     tbmem_bad_write_first()));
+    else $display("[tb] write check: every written byte was final and written once");
     bad = sb_compare(0, MEM_BYTES, 0);
     if (bad) fail($sformatf("%0d bytes of memory differ from the expected image", bad));
     if (!allow_alarms && (top.fatal_seen || top.nonfatal_seen)) fail("alarm raised in a test that expects none");

@@ -24,4 +24,54 @@ interface mld_top_if (
   int         fault_bit = 0;
   bit         fault_value = 0;
   int         fault_rows_left = 0;
+
+  // Start the fault above when tile fault_from_tile reaches the array outputs
+  int         fault_from_tile = -1;
+
+  // Further stuck bits by physical column, bit 0 for result bit 5 and bit 1 for bit 20
+  logic [1:0] stuck_on[64] = '{default: 2'b00};
+  logic [1:0] stuck_value[64] = '{default: 2'b00};
+
+  // Forced inter-unit signals: poison client (1 A, 2 B, 3 post-processor read, 4 DMA read)
+  int         poison_client = 0;
+  int         poison_skip = 0;
+  int         poison_hits = 0;
+  int         lane_bad_left = 0;
+  int         lane_bad_hits = 0;
+  int         w_drop_skip = -1;
+  int         w_drops = 0;
+
+  // Tile monitor by tile ID and attempt
+  localparam int TileMax = 2048;
+  int         slot_tile[4] = '{default: -1};
+  int         slot_att[4] = '{default: 0};
+  bit         slot_started[4] = '{default: 1'b0};
+  longint     first_row[TileMax][3];
+  longint     verdict_at[TileMax][3];
+  int         verdict_class[TileMax][3];
+  int         tiles_seen = 0;
+  int         reruns_seen = 0;
+
+  function automatic void tiles_clear();
+    for (int i = 0; i < TileMax; i++) begin
+      for (int a = 0; a < 3; a++) begin
+        first_row[i][a] = -1;
+        verdict_at[i][a] = -1;
+        verdict_class[i][a] = -1;
+      end
+    end
+    tiles_seen = 0;
+    reruns_seen = 0;
+  endfunction
+
+  // Cycles from the first row of a run to its verdict, -1 when either is missing
+  function automatic longint tile_time(int id, int attempt);
+    if (first_row[id][attempt] < 0 || verdict_at[id][attempt] < 0) return -1;
+    return verdict_at[id][attempt] - first_row[id][attempt];
+  endfunction
+
+  function automatic int last_attempt(int id);
+    for (int a = 2; a >= 0; a--) if (verdict_at[id][a] >= 0) return a;
+    return -1;
+  endfunction
 endinterface

@@ -3,6 +3,8 @@ module mld_top_tb;
   import mld_tb_pkg::*;
   import mld_top_tb_pkg::*;
 
+  `include "mld_defs.vh"
+
   parameter int ROWS = 8;
   parameter int DCOLS = 8;
   parameter int SPM_KIB = 64;
@@ -238,16 +240,30 @@ module mld_top_tb;
       localparam int Index = 32 * c + FAULT_BITS[b];
       logic forced = 1'b0;
       logic value;
+      bit   selected;
+      int   slot;
 
       always @(negedge clk) begin
-        if (top.fault_col == c && top.fault_bit == FAULT_BITS[b] && top.fault_mode == 1) begin
+        selected = top.fault_col == c && top.fault_bit == FAULT_BITS[b];
+
+        // Start a delayed stuck fault on the first result row of the chosen tile
+        slot = int'(dut.u_pea.pea_res_tag[MLD_RT_SLOT_LSB+:MLD_SLOT_W]);
+        if (selected && top.fault_from_tile >= 0 && dut.u_pea.pea_res_valid === 1'b1 &&
+            top.slot_tile[slot] == top.fault_from_tile && top.slot_att[slot] == 0) begin
+          $display("[tb] %0d: stuck bit %0d of column %0d starts on tile %0d", top.cycles,
+                   FAULT_BITS[b], c, top.fault_from_tile);
+          top.fault_from_tile = -1;
+          top.fault_mode = 1;
+        end
+
+        if ((selected && top.fault_mode == 1 && top.fault_from_tile < 0) || top.stuck_on[c][b]) begin
           if (!forced) begin
-            value = top.fault_value;
+            value = top.stuck_on[c][b] ? top.stuck_value[c][b] : top.fault_value;
             force dut.u_pea.pea_res_data[Index] = value;
             forced = 1'b1;
           end
-        end else if (top.fault_col == c && top.fault_bit == FAULT_BITS[b] && top.fault_mode == 2 &&
-                     top.fault_rows_left > 0 && dut.u_pea.pea_res_valid === 1'b1) begin
+        end else if (selected && top.fault_mode == 2 && top.fault_rows_left > 0 &&
+                     dut.u_pea.pea_res_valid === 1'b1) begin
           value = ~dut.u_pea.pea_res_data[Index];
           force dut.u_pea.pea_res_data[Index] = value;
           forced = 1'b1;
@@ -260,6 +276,106 @@ module mld_top_tb;
           release dut.u_pea.pea_res_data[Index];
           forced = 1'b0;
         end
+      end
+    end
+  end
+
+  // Record the first row and the verdict of every run (signals of doc/units.rst)
+  always @(negedge clk) begin
+    int slot;
+    int id;
+    int attempt;
+    if (rst_n === 1'b1) begin
+      if (dut.rcv_iss_valid === 1'b1 && dut.feed_iss_ready === 1'b1) begin
+        slot = int'(dut.rcv_iss_slot);
+        top.slot_tile[slot] = int'(dut.rcv_iss_tile[MLD_TC_ID_LSB+:MLD_TC_ID_W]);
+        top.slot_att[slot] = int'(dut.rcv_iss_tile[MLD_TC_ATT_LSB+:MLD_TC_ATT_W]);
+        top.slot_started[slot] = 1'b0;
+        if (top.slot_att[slot] == 0) top.tiles_seen++;
+        else top.reruns_seen++;
+      end
+      if (dut.feed_row_valid === 1'b1) begin
+        slot = int'(dut.feed_row_tag[MLD_RT_SLOT_LSB+:MLD_SLOT_W]);
+        id = top.slot_tile[slot];
+        attempt = top.slot_att[slot];
+        if (!top.slot_started[slot] && id >= 0 && id < top.TileMax && attempt < 3)
+          top.first_row[id][attempt] = top.cycles;
+        top.slot_started[slot] = 1'b1;
+      end
+      if (dut.chk_vrd_valid === 1'b1) begin
+        slot = int'(dut.chk_vrd_slot);
+        id = top.slot_tile[slot];
+        attempt = top.slot_att[slot];
+        if (id >= 0 && id < top.TileMax && attempt < 3) begin
+          top.verdict_at[id][attempt] = top.cycles;
+          top.verdict_class[id][attempt] = int'(dut.chk_vrd_class);
+        end
+      end
+    end
+  end
+
+  // Poison one lane of a scratchpad read response (client signals of doc/units.rst)
+  always @(negedge clk) begin
+    bit hit;
+    hit = 1'b0;
+    case (top.poison_client)
+      1: hit = dut.spm_act_rsp_valid === 1'b1;
+      2: hit = dut.spm_wgt_rsp_valid === 1'b1;
+      3: hit = dut.spm_vrd_rsp_valid === 1'b1;
+      4: hit = dut.spm_dma_rsp_valid === 1'b1;
+      default: ;
+    endcase
+    if (hit && top.poison_skip > 0) begin
+      top.poison_skip--;
+    end else if (hit) begin
+      $display("[tb] %0d: poisoning lane 0 of a read response of client %0d", top.cycles,
+               top.poison_client);
+      case (top.poison_client)
+        1: force dut.spm_act_rsp_poison[0] = 1'b1;
+        2: force dut.spm_wgt_rsp_poison[0] = 1'b1;
+        3: force dut.spm_vrd_rsp_poison[0] = 1'b1;
+        default: force dut.spm_dma_rsp_poison[0] = 1'b1;
+      endcase
+      top.poison_hits++;
+      @(posedge clk);
+      #1;
+      release dut.spm_act_rsp_poison[0];
+      release dut.spm_wgt_rsp_poison[0];
+      release dut.spm_vrd_rsp_poison[0];
+      release dut.spm_dma_rsp_poison[0];
+      top.poison_client = 0;
+    end
+  end
+
+  // Report a lane mismatch in post-processor tile-end records (doc/units.rst)
+  always @(negedge clk) begin
+    if (top.lane_bad_left != 0 && dut.vpu_tend_valid === 1'b1) begin
+      $display("[tb] %0d: lane mismatch forced on the tile end of slot %0d", top.cycles,
+               dut.vpu_tend_slot);
+      force dut.vpu_tend_lane_ok = 1'b0;
+      if (top.lane_bad_left > 0) top.lane_bad_left--;
+      top.lane_bad_hits++;
+      @(posedge clk);
+      #1;
+      release dut.vpu_tend_lane_ok;
+    end
+  end
+
+  // Hide one W beat from the port and from mld_saf, and let the memory take it without strobes
+  always @(negedge clk) begin
+    if (top.w_drop_skip >= 0 && m_axi_wvalid === 1'b1 && m_axi_wready === 1'b1) begin
+      if (top.w_drop_skip > 0) begin
+        top.w_drop_skip--;
+      end else begin
+        $display("[tb] %0d: dropping a W beat (last %b)", top.cycles, m_axi_wlast);
+        mem.ctl.w_null_last = m_axi_wlast;
+        mem.ctl.w_null_beats++;
+        force dut.m_axi_wvalid = 1'b0;
+        top.w_drop_skip = -1;
+        top.w_drops++;
+        @(posedge clk);
+        #1;
+        release dut.m_axi_wvalid;
       end
     end
   end

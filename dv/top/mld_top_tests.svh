@@ -624,6 +624,7 @@ class mld_top_tests extends mld_top_env;
 
   // Submit a job whose array results are hit by the armed fault, and predict it with the same fault
   task run_faulty(mld_job job, int retries_max = 0);
+    if (retries_max > 0) job.unchecked_words |= 1 << 5;
     submit(job);
     sb_fault_clear();
     wait_idle();
@@ -720,6 +721,467 @@ class mld_top_tests extends mld_top_env;
     clear_repairs();
   endtask
 
+  // Same operands and parameters as job, with fresh C and status record
+  function mld_job clone_job(mld_job job);
+    mld_job copy = new();
+    copy.d = job.d;
+    copy.d.c_addr = alloc(c_bytes(job.d));
+    copy.d.s_addr = alloc_status();
+    copy.d.cookie = $urandom;
+    tbmem_fill_random(copy.d.c_addr, c_bytes(copy.d), $urandom);
+    tbmem_fill(copy.d.s_addr, 32, 8'hEE);
+    return copy;
+  endfunction
+
+  task expect_recovery(string when, int retries, int transient, int repairs, longint map);
+    reg_expect({"CNT_RETRIES ", when}, REG_CNT_RETRIES, retries);
+    reg_expect({"CNT_TRANSIENT ", when}, REG_CNT_TRANSIENT, transient);
+    reg_expect({"CNT_REPAIRS ", when}, REG_CNT_REPAIRS, repairs);
+    reg_expect({"FAULT_MAP_LO ", when}, REG_FAULT_MAP_LO, map[31:0]);
+    reg_expect({"FAULT_MAP_HI ", when}, REG_FAULT_MAP_HI, 32'(map[63:32]));
+  endtask
+
+  function void stuck(int column, int bit_index, bit value);
+    int index = bit_index == 5 ? 0 : 1;
+    top.stuck_on[column][index] = 1'b1;
+    top.stuck_value[column][index] = value;
+  endfunction
+
+  function void stuck_clear();
+    for (int c = 0; c < 64; c++) top.stuck_on[c] = 2'b00;
+  endfunction
+
+  // Reset after a fatal error and start a fresh ring with an empty fault map
+  task restart();
+    top.fault_mode = 0;
+    top.lane_bad_left = 0;
+    stuck_clear();
+    sb_fault_clear();
+    wait_cycles(2);
+    apply_reset(4);
+    ring_setup(8);
+    clear_repairs();
+  endtask
+
+  // Run a job that must end with the fatal alarm and check that none of it was corrupted
+  task run_fatal(mld_job job, string what);
+    logic [31:0] data;
+    allow_alarms = 1;
+    job.expect_code = ERR_FATAL;
+    job.outputs_free = 1;
+    submit(job);
+    sb_fault_clear();
+    wait_idle(200_000);
+    check_job(job, 0);
+    wait_cycles(4);
+    if (top.alarm_fatal !== 1'b1) fail($sformatf("%s: no fatal alarm", what));
+    reg_read(REG_SAF_CAUSE, data);
+    $display("[tb] %0d: %s: fatal alarm %b, cause 0x%02h, %0d of %0d C bytes written", top.cycles,
+             what, top.alarm_fatal, data[7:0], tbmem_written_bytes(job.d.c_addr, job.d.c_addr +
+             c_bytes(job.d)), c_bytes(job.d));
+  endtask
+
+  // Repair cost of a stuck column first hit on the first, a middle and the last tile
+  task test_repair_cost();
+    int data_col = 2;
+    int stripes = 6;
+    int tiles;
+    int targets[3];
+    longint clean_time[];
+    longint clean_span[];
+    longint clean_job;
+    mld_job base;
+    top.budget = 6_000_000;
+    start_test();
+    base = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 128, stripes * dcols, 128);
+    tiles = (128 + tile_height(base.d) - 1) / tile_height(base.d) * stripes;
+    targets = '{0, tiles / 2, tiles - 1};
+    clean_time = new[tiles];
+    clean_span = new[tiles];
+
+    // Measure the job without the fault
+    clear_repairs();
+    top.tiles_clear();
+    begin
+      mld_job job = clone_job(base);
+      run_job(job);
+      clean_job = job.done_cycle - job.doorbell_cycle;
+    end
+    if (top.tiles_seen != tiles || top.reruns_seen != 0)
+      fail($sformatf("fault-free job: %0d tiles and %0d reruns seen, expected %0d and 0", top.tiles_seen,
+                     top.reruns_seen, tiles));
+    for (int id = 0; id < tiles; id++) begin
+      clean_time[id] = top.tile_time(id, 0);
+      clean_span[id] = clean_time[id];
+      $display("FIGURE repair_cost clean tile %0d: %0d cycles from first row to verdict", id, clean_time[id]);
+      if (clean_time[id] <= 0) fail($sformatf("tile %0d of the fault-free job was not seen", id));
+    end
+
+    foreach (targets[t]) begin
+      mld_job job = clone_job(base);
+      int reruns = 0;
+      int later = 0;
+      longint commit_cycle = -1;
+      $display("[tb] %0d: bit 5 of column %0d stuck from tile %0d", top.cycles, data_col, targets[t]);
+      clear_repairs();
+      top.tiles_clear();
+      top.fault_col = data_col;
+      top.fault_bit = 5;
+      top.fault_value = 1'b1;
+      top.fault_mode = 0;
+      top.fault_from_tile = targets[t];
+      sb_fault_stuck_from(data_col, 5, 1, targets[t]);
+      run_faulty(job, 4);
+      top.fault_mode = 0;
+      top.fault_from_tile = -1;
+      wait_cycles(2);
+      expect_recovery($sformatf("after tile %0d", targets[t]), tbmem_rd32(job.d.s_addr + 20), 0, 1,
+                      64'd1 << data_col);
+      $display("FIGURE repair_cost job with the fault from tile %0d: %0d cycles, %0d without (polled)",
+               targets[t], job.done_cycle - job.doorbell_cycle, clean_job);
+
+      // Check each tile that ran again against one tile time plus 100 cycles
+      for (int id = 0; id < tiles; id++) begin
+        int last = top.last_attempt(id);
+        longint span;
+        if (last < 0 || top.first_row[id][0] < 0) begin
+          fail($sformatf("tile %0d: no run seen", id));
+          continue;
+        end
+        span = top.verdict_at[id][last] - top.first_row[id][0];
+        if (last > 0) begin
+          reruns++;
+          if (commit_cycle < top.verdict_at[id][last]) commit_cycle = top.verdict_at[id][last];
+          $display("FIGURE repair_cost fault from tile %0d, tile %0d: %0d runs, %0d cycles, %0d extra (limit %0d)",
+                   targets[t], id, last + 1, span, span - clean_span[id], clean_time[id] + 100);
+          if (span - clean_span[id] > clean_time[id] + 100)
+            fail($sformatf("tile %0d cost %0d extra cycles, above one tile time plus 100 (%0d)", id,
+                           span - clean_span[id], clean_time[id] + 100));
+          if (id < targets[t]) fail($sformatf("tile %0d ran again before the fault started", id));
+        end
+      end
+      if (reruns == 0) fail("no tile ran again, so the fault was never seen");
+      if (reruns > 4) fail($sformatf("%0d tiles ran again, more than the four slots", reruns));
+
+      // Check that tiles issued after the commit run once at the fault-free rate
+      for (int id = 0; id < tiles; id++) begin
+        if (top.last_attempt(id) != 0 || top.first_row[id][0] < commit_cycle) continue;
+        later++;
+        if (top.tile_time(id, 0) > clean_time[id] + 8)
+          fail($sformatf("tile %0d after the repair took %0d cycles, %0d without the fault", id,
+                         top.tile_time(id, 0), clean_time[id]));
+      end
+      $display("[tb] %0d: fault from tile %0d: %0d tiles ran again, %0d later tiles ran once", top.cycles,
+               targets[t], reruns, later);
+    end
+    clear_repairs();
+  endtask
+
+  // Second, third and wide-column faults, an unlocatable fault and the spare after a remap
+  task test_repair_columns();
+    int col_a = 2;
+    int col_b = 5;
+    int col_c = dcols - 2;
+    int retries;
+    top.budget = 8_000_000;
+    start_test();
+    mem.set_random(90, 5, 1);
+    clear_repairs();
+
+    // Commit a first data column
+    $display("[tb] %0d: first permanent column %0d", top.cycles, col_a);
+    stuck(col_a, 5, 1);
+    sb_fault_stuck_from(col_a, 5, 1, 0);
+    begin
+      mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 96, 3 * dcols + 2, 48);
+      run_faulty(job, 4);
+      expect_recovery("after the first column", tbmem_rd32(job.d.s_addr + 20), 0, 1, 64'd1 << col_a);
+    end
+
+    // A second permanent column narrows the stripes to DCOLS-1
+    $display("[tb] %0d: second permanent column %0d", top.cycles, col_b);
+    stuck(col_b, 20, 1);
+    sb_fault_stuck_from(col_a, 5, 1, 0);
+    sb_fault_stuck(col_b, 20, 1);
+    begin
+      mld_job job = make_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 64, 3 * dcols + 5, 40, GEN_RANDOM, 100);
+      reg_value(REG_CNT_RETRIES, retries);
+      run_faulty(job, 4);
+      if (job.st[13] != ((1 << col_a) | (1 << col_b))) fail($sformatf("the model commits 0x%0h", job.st[13]));
+    end
+    reg_expect("CNT_REPAIRS after the second column", REG_CNT_REPAIRS, 2);
+    reg_expect("FAULT_MAP_LO after the second column", REG_FAULT_MAP_LO, (1 << col_a) | (1 << col_b));
+    if (stripe_width() != dcols - 1) fail("the testbench does not see a narrowed map");
+
+    // Keep running on the narrowed map
+    sb_fault_stuck(col_b, 20, 1);
+    begin
+      mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 40, 2 * dcols + 7, 64);
+      reg_value(REG_CNT_RETRIES, retries);
+      run_faulty(job);
+      reg_expect("CNT_RETRIES on the narrowed map", REG_CNT_RETRIES, retries);
+    end
+
+    // A third column gets its witness run on the same map, then goes fatal
+    $display("[tb] %0d: third permanent column %0d", top.cycles, col_c);
+    stuck(col_c, 5, 1);
+    sb_fault_clear();
+    sb_fault_stuck(col_c, 5, 1);
+    begin
+      mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 40, dcols - 1, 40);
+      reg_value(REG_CNT_RETRIES, retries);
+      run_fatal(job, "third column");
+      if (tbmem_rd32(job.d.s_addr + 20) < 1)
+        fail("the third column went fatal without its witness run (status word 5 is 0)");
+      reg_expect("FAULT_MAP_LO after the third column", REG_FAULT_MAP_LO, (1 << col_a) | (1 << col_b));
+    end
+    restart();
+
+    // A lane mismatch on every tile end cannot be located
+    $display("[tb] %0d: lane mismatch on every tile end", top.cycles);
+    top.lane_bad_left = -1;
+    begin
+      mld_job job = make_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 30, dcols, 30);
+      run_fatal(job, "unlocatable fault");
+      if (tbmem_written_bytes(job.d.c_addr, job.d.c_addr + c_bytes(job.d)) != 0)
+        fail("a tile that never passed was written");
+      if (top.lane_bad_hits < 2) fail($sformatf("only %0d tile ends forced", top.lane_bad_hits));
+    end
+    restart();
+
+    // Two faults among the wide columns
+    $display("[tb] %0d: wide columns %0d and %0d", top.cycles, dcols, dcols + 2);
+    stuck(dcols, 5, 1);
+    sb_fault_stuck_from(dcols, 5, 1, 0);
+    begin
+      mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 2 * dcols + 3, 40);
+      run_faulty(job, 4);
+      if (job.st[13] != 1 << dcols) fail($sformatf("the model commits 0x%0h", job.st[13]));
+    end
+    reg_expect("FAULT_MAP_LO after the checksum column", REG_FAULT_MAP_LO, 32'(64'd1 << dcols));
+    stuck(dcols + 2, 20, 1);
+    sb_fault_stuck(dcols + 2, 20, 1);
+    begin
+      mld_job job = make_gemm(FMT_E4M3, FMT_E5M2, OFMT_FP32, 48, 3 * dcols, 64, GEN_RANDOM, 100);
+      run_faulty(job, 4);
+    end
+    reg_expect("FAULT_MAP_LO after the spare", REG_FAULT_MAP_LO, 32'((64'd1 << dcols) | (64'd1 << (dcols + 2))));
+    reg_expect("CNT_REPAIRS after two wide columns", REG_CNT_REPAIRS, 2);
+    stuck_clear();
+    sb_fault_clear();
+    wait_cycles(2);
+    clear_repairs();
+
+    // A fault in the spare after a remap
+    $display("[tb] %0d: data column %0d, then the spare", top.cycles, col_b);
+    stuck(col_b, 5, 1);
+    sb_fault_stuck_from(col_b, 5, 1, 0);
+    begin
+      mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 48, 2 * dcols, 64);
+      run_faulty(job, 4);
+    end
+    stuck(dcols + 2, 5, 1);
+    sb_fault_stuck(dcols + 2, 5, 1);
+    begin
+      mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 48, 2 * dcols + 1, 48);
+      run_faulty(job, 4);
+      if (job.st[13] != ((1 << col_b) | (1 << (dcols + 2)))) fail($sformatf("the model commits 0x%0h", job.st[13]));
+    end
+    reg_expect("FAULT_MAP_LO after the spare", REG_FAULT_MAP_LO, 32'((64'd1 << col_b) | (64'd1 << (dcols + 2))));
+    stuck_clear();
+    sb_fault_clear();
+    wait_cycles(2);
+    clear_repairs();
+  endtask
+
+  // Infinities, accumulator overflow and cancelling sums never cause a retry or a repair
+  task test_ugly();
+    int formats[3] = '{FMT_BF16, FMT_E4M3, FMT_E5M2};
+    int sixty_four[4] = '{0, 32'h68, 32'h54, 32'h4280};
+    int exceptions = 0;
+    top.budget = 8_000_000;
+    start_test();
+    mem.set_random(90, 5, 1);
+    clear_repairs();
+
+    foreach (formats[f]) begin
+      int fmt = formats[f];
+      // E4M3 has no infinity, so its infinities come from a BF16 partner
+      int inf_fmt = fmt == FMT_E4M3 ? FMT_BF16 : fmt;
+      int inf_code = inf_fmt == FMT_BF16 ? 32'h7F80 : 32'h7C;
+      for (int c = 0; c < 6; c++) begin
+        mld_job job;
+        string what;
+        int m = 64;
+        int n = dcols + 8;
+        int k = 96;
+        case (c)
+          0: begin
+            what = "infinity in A";
+            job = make_gemm(inf_fmt, fmt, OFMT_FP32, m, n, k, GEN_RANDOM, 100, GEN_RANDOM, 1);
+            tbgen_element(job.d.a_addr, inf_fmt, m, 7, 11, inf_code);
+            tbgen_element(job.d.a_addr, inf_fmt, m, 40, 70, inf_code | (inf_fmt == FMT_BF16 ? 32'h8000 : 32'h80));
+          end
+          1: begin
+            what = "infinity in B";
+            job = make_gemm(fmt, inf_fmt, OFMT_FP32, m, n, k, GEN_RANDOM, 1, GEN_RANDOM, 100);
+            tbgen_element(job.d.b_addr, inf_fmt, k, 5, 3, inf_code);
+            tbgen_element(job.d.b_addr, inf_fmt, k, 90, dcols + 2, inf_code);
+          end
+          2, 3: begin
+            // Meet a B column of 2^120 with an A row of 64, so every product is finite and the sum is not
+            what = c == 2 ? "FP32 accumulator overflow" : "accumulator overflow with BF16 output";
+            job = make_gemm(fmt, FMT_BF16, c == 2 ? OFMT_FP32 : OFMT_BF16, m, n, k, GEN_RANDOM, 100,
+                            GEN_RANDOM, 1);
+            for (int kk = 0; kk < k; kk++) begin
+              tbgen_element(job.d.b_addr, FMT_BF16, k, kk, 6, 32'h7B80);
+              tbgen_element(job.d.a_addr, fmt, m, 3, kk, sixty_four[fmt]);
+            end
+          end
+          4: begin
+            what = "cancelling column sums in (-1,1)";
+            job = make_gemm(fmt, fmt, OFMT_FP32, m, n, k, GEN_CANCEL, 1, GEN_RANDOM, 1);
+          end
+          default: begin
+            what = "cancelling column sums in (-100,100)";
+            job = make_gemm(fmt, fmt, OFMT_FP32, m, n, k, GEN_CANCEL, 100, GEN_CANCEL, 100);
+          end
+        endcase
+        $display("[tb] %0d: format %0d, %s", top.cycles, fmt, what);
+        run_job(job);
+        exceptions += tbmem_rd32(job.d.s_addr + 24);
+        $display("[tb] %0d: %s: %0d data exceptions, %0d retries", top.cycles, what,
+                 tbmem_rd32(job.d.s_addr + 24), tbmem_rd32(job.d.s_addr + 20));
+        if (tbmem_rd32(job.d.s_addr + 20) != 0) fail($sformatf("%s: status reports a retry", what));
+        expect_recovery(what, 0, 0, 0, 0);
+      end
+    end
+    reg_expect("CNT_DATAEXC", REG_CNT_DATAEXC, exceptions);
+  endtask
+
+  // A double-bit error in an A, B, parameter or staging read ends the job before any store
+  task test_poison();
+    string clients[4] = '{"A", "B", "parameter", "staging"};
+    top.budget = 3_000_000;
+    start_test();
+    mem.set_random(90, 5, 1);
+
+    foreach (clients[i]) begin
+      mld_job job;
+      longint written;
+      if (i == 2) job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 24, dcols, 40);
+      else job = make_gemm(FMT_BF16, FMT_BF16, i == 3 ? OFMT_BF16 : OFMT_FP32, 24, dcols, 40);
+      $display("[tb] %0d: poisoned %s read", top.cycles, clients[i]);
+
+      // A staging burst with poison is never sent, so its announced beats cannot all be counted
+      if (i == 3) allow_alarms = 1;
+      top.poison_hits = 0;
+      top.poison_skip = 0;
+      top.poison_client = i + 1;
+      job.expect_code = ERR_POISON;
+      job.outputs_free = 1;
+      run_job(job);
+      if (top.poison_hits != 1) fail($sformatf("%s read: the poison was never forced", clients[i]));
+      top.poison_client = 0;
+      written = tbmem_written_bytes(job.d.c_addr, job.d.c_addr + c_bytes(job.d));
+      if (written != 0) fail($sformatf("%s read: %0d bytes of the poisoned tile were written", clients[i], written));
+      reg_expect("CNT_RETRIES after poison", REG_CNT_RETRIES, 0);
+      if (top.fatal_seen || (i < 3 && top.nonfatal_seen))
+        fail($sformatf("%s read: alarm raised (fatal %b, non-fatal %b)", clients[i], top.fatal_seen,
+                       top.nonfatal_seen));
+
+      // Check that the next job runs normally
+      run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 20, 12, 24, GEN_RANDOM, 1, GEN_RANDOM, 1);
+    end
+  endtask
+
+  // A store beat that never reached memory ends the job with STCOUNT and no retry
+  task test_stcount();
+    logic [31:0] data;
+    mld_job job;
+    top.budget = 2_000_000;
+    start_test();
+    allow_alarms = 1;
+    clear_repairs();
+
+    job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 40, dcols, 32);
+    job.expect_code = ERR_STCOUNT;
+    job.outputs_free = 1;
+    top.w_drop_skip = 3;
+    run_job(job);
+    if (top.w_drops != 1) fail("no W beat was dropped");
+    $display("[tb] %0d: %0d of %0d C bytes written", top.cycles, tbmem_written_bytes(job.d.c_addr,
+             job.d.c_addr + c_bytes(job.d)), c_bytes(job.d));
+    if (tbmem_rd32(job.d.s_addr + 20) != 0) fail("status reports a retry after the dropped beat");
+    reg_expect("CNT_RETRIES after the dropped beat", REG_CNT_RETRIES, 0);
+    wait_cycles(4);
+    if (top.alarm_nonfatal !== 1'b1) fail("no non-fatal alarm for the dropped beat");
+    if (top.alarm_fatal !== 1'b0) fail("fatal alarm for a dropped beat");
+    reg_read(REG_SAF_CAUSE, data);
+    expect_eq("SAF_CAUSE", data[7:0], 8'h10);
+    expect_eq("alarm_cause", top.alarm_cause, 8'h10);
+
+    // Check that the next job runs normally
+    run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 24, dcols + 3, 40, GEN_RANDOM, 1, GEN_RANDOM, 1);
+  endtask
+
+  // A post-processor lane mismatch under raw FP32 output gives one plain retry
+  task test_lane_mismatch();
+    mld_job job;
+    top.budget = 3_000_000;
+    start_test();
+    mem.set_random(80, 10, 1);
+    clear_repairs();
+
+    job = make_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 128, 3 * dcols, 64, GEN_RANDOM, 100);
+    top.lane_bad_hits = 0;
+    top.lane_bad_left = 1;
+    top.tiles_clear();
+    run_job_retried(job, 1);
+    if (top.lane_bad_hits != 1) fail("no tile end was forced");
+    if (top.reruns_seen != 1) fail($sformatf("%0d reruns issued, expected 1", top.reruns_seen));
+    expect_recovery("after the lane mismatch", 1, 0, 0, 0);
+  endtask
+
+  // Run a job on which the testbench forces a number of plain retries the model does not know
+  task run_job_retried(mld_job job, int extra);
+    int seen;
+    job.unchecked_words |= 1 << 5;
+    submit(job);
+    wait_idle();
+    seen = tbmem_rd32(job.d.s_addr + 20);
+    expect_eq("status word 5 (retries)", seen, job.st[5] + extra);
+    sb_expect_status(job.handle, 5, seen);
+    check_job(job);
+  endtask
+
+  // Short passes: 30x96x30 and back-to-back 60x60 BF16 tiles
+  task test_small_tiles();
+    mld_job first;
+    mld_job second;
+    top.budget = 3_000_000;
+    start_test();
+    mem.set_random(90, 5, 1);
+
+    $display("[tb] %0d: M 30, K 96, N 30", top.cycles);
+    run_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 30, 30, 96, GEN_RANDOM, 1, GEN_RANDOM, 1);
+    run_gemm(FMT_BF16, FMT_BF16, OFMT_BF16, 30, 30, 96, GEN_RANDOM, 100, GEN_RANDOM, 1);
+
+    $display("[tb] %0d: back-to-back 60x60 jobs", top.cycles);
+    for (int round = 0; round < 2; round++) begin
+      first = make_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 60, 60, 60, GEN_RANDOM, 1, GEN_RANDOM, 100);
+      second = make_gemm(FMT_BF16, FMT_BF16, round == 0 ? OFMT_FP32 : OFMT_BF16, 60, 60, 60, GEN_RANDOM, 100,
+                         GEN_CANCEL, 1);
+      submit(first, 0);
+      submit(second, 1);
+      wait_idle();
+      check_job(first);
+      check_job(second);
+    end
+    reg_expect("CNT_RETRIES", REG_CNT_RETRIES, 0);
+    reg_expect("CNT_DATAEXC", REG_CNT_DATAEXC, 0);
+  endtask
+
   virtual task run_test(string name);
     case (name)
       "smoke_2x2": test_smoke_2x2();
@@ -734,6 +1196,13 @@ class mld_top_tests extends mld_top_env;
       "ring": test_ring();
       "perf_256": test_perf_256();
       "repair": test_repair();
+      "repair_cost": test_repair_cost();
+      "repair_columns": test_repair_columns();
+      "ugly": test_ugly();
+      "poison": test_poison();
+      "stcount": test_stcount();
+      "lane_mismatch": test_lane_mismatch();
+      "small_tiles": test_small_tiles();
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $fatal(1, "unknown test");
