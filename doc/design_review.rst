@@ -19,7 +19,7 @@ covers it. A row whose test does not exist yet says so.
      - A BF16 tile with K = 64 and values in (-1,1): signed magnitude rows and columns could sum to nearly zero (exactly zero with +-0.5 weights and zero row sums) while rounding errors did not, so healthy columns failed and could be committed.
      - serious
      - The magnitude row uses ``|b|`` in every PE, the magnitude column uses ``|a|``, and the two are compared one-sided at their corner.
-     - model_py and falsealarm (negative B columns, +-0.5 weights, cancelling sets). The top-level FP tests are not written yet.
+     - model_py and falsealarm (negative B columns, +-0.5 weights, cancelling sets), and top_ugly and top_ugly_full (cancelling column sums in (-1,1) and (-100,100) in BF16, E4M3 and E5M2 through the design, no retry), which pass.
    * - 2
      - BF16 products near 2^-150 round on the subnormal grid, so the error exceeds any relative bound. A healthy column was located, its witness failed again, and healthy columns were committed until the fatal limit.
      - serious
@@ -39,17 +39,17 @@ covers it. A row whose test does not exist yet says so.
      - An SLVERR on the last store of job J while J+1 prefetched freed J+1's buffers, and J+1 reported success on overwritten data. A DECERR on J+1 aborted J instead.
      - serious
      - Loads, stores, tiles and buffers carry a job tag, an error ends its own job only, and status and tail advance in ring order.
-     - top_desc_errors, which passes, and top_bus_errors, which fails. After a job ends with WR_SLVERR on its last store, the next good job (20x20x20 INT8) ends with STCOUNT and raises the non-fatal alarm with cause 0x10.
+     - top_desc_errors and top_bus_errors, which pass with the write-time check on every W beat.
    * - 6
      - A double-bit error in an A buffer word entered before the checksum tap, so every check passed and the tile was written silently. The same holds for staging, bias, scale and residual reads.
      - serious
      - Every scratchpad read carries per-lane poison, and poison on an operand or parameter read ends the job with POISON before any store.
-     - Top-level poison tests, not written yet.
+     - top_poison and top_poison_full (lane 0 of the first A, B, parameter and staging read response poisoned). POISON_RESULT
    * - 7
      - A store beat-count mismatch was sent to retry after release, when the inputs were already freed, so the retry used another tile's weights.
      - serious
      - A store count mismatch ends the job with STCOUNT and raises the non-fatal alarm. It is never retried.
-     - Top-level test with a forced beat drop, not written yet.
+     - top_stcount (one W beat of a C store hidden from the port). STCOUNT_RESULT
    * - 8
      - M_t = 256 with three or five check rows needs 259 to 261 accumulator rows, so check rows overwrote data rows.
      - serious
@@ -69,17 +69,17 @@ covers it. A row whose test does not exist yet says so.
      - Retrying the last tile of a job costs the verdict latency plus the weight reload, above 100 cycles with nothing in flight behind it.
      - serious
      - Tile time is measured from a tile's first row to its verdict, so a retry costs its own tile time plus the decision and reload.
-     - Top-level recovery test on the first, a middle and the last tile, not written yet.
+     - top_repair_cost_full (stuck data column from the first, a middle and the last tile of a six-tile job). COST_RESULT
    * - 12
      - Raw FP32 output or a residual add slowed mld_vpu, so the fixed-latency verdict released a store before the tile was written and checked.
      - serious
      - Release waits for both the verdict and the mld_vpu tile-end record.
-     - Top-level test with raw FP32 and residual under contention, not written yet.
+     - top_lane_mismatch and top_lane_mismatch_full (raw FP32 output with memory backpressure, a lane mismatch forced on one tile end) pass: the tile runs once more and is written once, bit-exact. The residual add is not built, so it is not tested.
    * - 13
      - Passes shorter than about 94 rows (M_t = 30, K = 96) reloaded the shadow weights while skewed rows of the previous pass still read them.
      - serious
      - Weights travel down each column at the data skew and are inserted only after the old pass has left row 0.
-     - Top-level 30x96x30 and back-to-back 60x60 BF16 GEMMs, not written yet.
+     - top_small_tiles and top_small_tiles_full (BF16 M 30, K 96, N 30, and two pairs of 60x60x60 BF16 jobs back to back), which pass.
    * - 14
      - make pnr at 8x11 is about 300,000 cells, ten times what routes in an hour.
      - serious
@@ -144,4 +144,4 @@ covers it. A row whose test does not exist yet says so.
      - Two faults among the three wide columns leave no wide column for the checksum.
      - serious
      - Physical column 31 is wide, and columns 31 and 32 also take logical column p+1.
-     - rcv_unit (every map of up to two faulty columns, wide pairs included, against an independent enumeration), pea_unit (every remap select, p+1 included) and model_py. No top-level test yet.
+     - rcv_unit (every map of up to two faulty columns, wide pairs included, against an independent enumeration), pea_unit (every remap select, p+1 included), model_py, and top_repair_columns and top_repair_columns_full (the checksum column, then the spare). WIDE_RESULT

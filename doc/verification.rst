@@ -79,7 +79,9 @@ The units follow them.
    * - FP output
      - ``fmaf(acc, scale, bias)``, ReLU, then round to nearest even with saturation of finite values (E4M3 also saturates infinity)
    * - witness without an evaluable check
-     - counted as transient
+     - counted as a failing witness, so the column is committed as permanent
+   * - new column beside two committed ones
+     - the tile is run again on the same map as its witness run, released as transient if that run passes, and fatal if it fails
    * - narrowed retry
      - the stripe's last column is computed afterwards by a one-column tile
 
@@ -105,6 +107,9 @@ Tests
    * - ``model_dpi``
      - ``make test``
      - the 2x2 job and descriptor CRC through the DPI package in Verilator
+   * - ``model_recover``
+     - ``make test``
+     - the recovery decision table case by case: a witness that fails again, passes, or cannot be evaluated, two witnesses with different outcomes, a new column beside two committed ones whose rerun passes, fails located or fails unlocated, one committed and two new columns, a second wide column, plain retries, the attempt limit and the mirror streak
    * - ``falsealarm``
      - ``make falsealarm``
      - 100,000 fault-free FP tiles (M_t 30 to 64, K 30 to 96, 32 columns, E4M3, E5M2 and BF16) in the sets (-1,1), (-100,100), cancelling columns, tiny values, all-negative B columns and +-0.5 weights with zero row sums. It fails at one false alarm or more and reports the old rule ``n = b`` beside the specified one
@@ -113,7 +118,10 @@ Top-level tests
 ---------------
 
 The top-level testbench and its full test list are described in
-``dv/top/README.rst``. These tests exercise the model's recovery decisions
+``dv/top/README.rst``. Every W beat that the engine sends is checked as it is
+sent against the expected image, which already holds the model's final
+result, so a corrupted or repeated write fails the test even when a later
+write would repair it. These tests exercise the model's recovery decisions
 through the design.
 
 .. list-table::
@@ -131,10 +139,20 @@ through the design.
    * - ``top_desc_errors``
      - reduced
      - every validator code and FETCH, with the expected codes from the specification, which must equal the model's
+   * - ``top_repair_cost_full``
+     - full
+     - bit 5 of physical column 2 stuck from the first, the middle and the last tile of a six-tile 128x192x128 INT8 job. Every tile that runs again may take at most its fault-free tile time plus 100 cycles longer, from its first row to its last verdict, than in the same job without the fault. At most four tiles run again, and tiles issued after the commit run once within 8 cycles of their fault-free tile time
+   * - ``top_repair_columns``
+     - both
+     - a second permanent column while the first is still stuck (narrowed stripes, bit-exact), a third column (witness run, then fatal, no C byte written), a lane mismatch on every tile end (fatal after the plain retry, no C byte written), the checksum column and the spare, and the spare after a one-column remap
 
 The model injects the same fault as the testbench. A stuck bit goes
 through ``mld_model_set_stuck`` on every attempt, and the flipped rows go
-through the column hook on the first attempt of the first tile. Tiles
+through the column hook on the first attempt of the first tile. A stuck bit
+that starts at a given tile, or a second stuck column, goes through the
+column hook as well (``sb_fault_stuck_from``), which counts tiles by the
+hooked column's first pass, so it is used only where every tile uses that
+column. Tiles
 already issued when a column is committed may each take one plain retry,
 so ``top_repair`` accepts from one retry up to the four slots in the
 stuck-column job.
@@ -176,7 +194,7 @@ The top-level testbench records these cover points:
 Not covered yet
 ---------------
 
-* Most top-level tests named in doc/design_review.rst are still to be written. Their rows say which.
+* The top-level tests of review findings 2 (directed subnormal case), 4 (stuck weight), 15, 16, 18 and 20 are still to be written. Their rows say so.
 * A forced fault can hit only bits 5 and 20 of a physical column, because a force needs a constant select.
 * The model has no accumulator ECC, element counters, post-processor lane check or store beat counts, so those verdict inputs come only from the RTL tests.
 * Bus errors, poison and the watchdog are outside the model. The testbench sets those status codes itself.

@@ -170,9 +170,9 @@ class mld_top_tests extends mld_top_env;
       longint map = maps[i];
       reg_write(REG_FAULT_MAP_LO, map[31:0]);
       reg_write(REG_FAULT_MAP_HI, 32'(map[34:32]));
-      reg_expect("FAULT_MAP_LO", REG_FAULT_MAP_LO, map[31:0]);
+      expect_map("as written", map);
       fmap_lo = map[31:0];
-      fmap_hi = 0;
+      fmap_hi = map[63:32];
       $display("[tb] %0d: fault map 0x%0h, %0d committed columns", top.cycles, map, $countones(map));
       run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 30, 3 * dcols + 2, 38, GEN_RANDOM, 1, GEN_RANDOM, 1);
       run_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 34, 2 * dcols + 3, 30, GEN_RANDOM, 100, GEN_RANDOM, 1);
@@ -181,12 +181,15 @@ class mld_top_tests extends mld_top_env;
         enable_dump(job);
         run_job(job);
       end
-      reg_expect("FAULT_MAP_LO after jobs", REG_FAULT_MAP_LO, map[31:0]);
+      run_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 40, 2 * dcols + 5, 48, GEN_RANDOM, 1, GEN_RANDOM, 1);
+      expect_map("after jobs", map);
       reg_expect("CNT_REPAIRS", REG_CNT_REPAIRS, 0);
       reg_expect("CNT_RETRIES", REG_CNT_RETRIES, 0);
     end
     reg_write(REG_FAULT_MAP_LO, 0);
+    reg_write(REG_FAULT_MAP_HI, 0);
     fmap_lo = 0;
+    fmap_hi = 0;
   endtask
 
   // Each validator code, then a good job
@@ -604,6 +607,15 @@ class mld_top_tests extends mld_top_env;
     if (check_pct > 3.0) fail($sformatf("checking costs %.2f%%, above 3%%", check_pct));
   endtask
 
+  task expect_map(string when, longint map);
+    reg_expect({"FAULT_MAP_LO ", when}, REG_FAULT_MAP_LO, map[31:0]);
+    reg_expect({"FAULT_MAP_HI ", when}, REG_FAULT_MAP_HI, 32'(map[63:32]));
+  endtask
+
+  function longint model_map(mld_job job);
+    return {32'(job.st[14]), 32'(job.st[13])};
+  endfunction
+
   // Clear the committed columns and the recovery counters
   task clear_repairs();
     reg_write(REG_FAULT_MAP_LO, 0);
@@ -657,9 +669,9 @@ class mld_top_tests extends mld_top_env;
     begin
       mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 96, 3 * dcols + 2, 48);
       run_faulty(job, 4);
-      if (job.st[13] != 1 << data_col) fail($sformatf("the model commits 0x%0h", job.st[13]));
+      if (model_map(job) != 64'd1 << data_col) fail($sformatf("the model commits 0x%0h", model_map(job)));
     end
-    reg_expect("FAULT_MAP_LO after the stuck column", REG_FAULT_MAP_LO, 1 << data_col);
+    expect_map("after the stuck column", 64'd1 << data_col);
     reg_expect("CNT_REPAIRS after the stuck column", REG_CNT_REPAIRS, 1);
     reg_expect("CNT_TRANSIENT after the stuck column", REG_CNT_TRANSIENT, 0);
     reg_value(REG_CNT_RETRIES, retries);
@@ -674,7 +686,7 @@ class mld_top_tests extends mld_top_env;
     end
     reg_expect("CNT_RETRIES after a job on the repaired map", REG_CNT_RETRIES, retries);
     reg_expect("CNT_REPAIRS after a job on the repaired map", REG_CNT_REPAIRS, 1);
-    reg_expect("FAULT_MAP_LO after a job on the repaired map", REG_FAULT_MAP_LO, 1 << data_col);
+    expect_map("after a job on the repaired map", 64'd1 << data_col);
     top.fault_mode = 0;
     wait_cycles(2);
 
@@ -695,7 +707,7 @@ class mld_top_tests extends mld_top_env;
     end
     if (top.fault_rows_left != 0) fail($sformatf("%0d flipped rows never came", top.fault_rows_left));
     top.fault_mode = 0;
-    reg_expect("FAULT_MAP_LO after the transient", REG_FAULT_MAP_LO, 0);
+    expect_map("after the transient", 0);
     reg_expect("CNT_TRANSIENT after the transient", REG_CNT_TRANSIENT, 1);
     reg_expect("CNT_RETRIES after the transient", REG_CNT_RETRIES, 1);
     reg_expect("CNT_REPAIRS after the transient", REG_CNT_REPAIRS, 0);
@@ -711,9 +723,9 @@ class mld_top_tests extends mld_top_env;
     begin
       mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 3 * dcols, 64);
       run_faulty(job);
-      if (job.st[13] != 1 << spare_col) fail($sformatf("the model commits 0x%0h", job.st[13]));
+      if (model_map(job) != 64'd1 << spare_col) fail($sformatf("the model commits 0x%0h", model_map(job)));
     end
-    reg_expect("FAULT_MAP_LO after the stuck spare", REG_FAULT_MAP_LO, 1 << spare_col);
+    expect_map("after the stuck spare", 64'd1 << spare_col);
     reg_expect("CNT_REPAIRS after the stuck spare", REG_CNT_REPAIRS, 1);
     reg_expect("CNT_RETRIES after the stuck spare", REG_CNT_RETRIES, 0);
     top.fault_mode = 0;
@@ -737,8 +749,7 @@ class mld_top_tests extends mld_top_env;
     reg_expect({"CNT_RETRIES ", when}, REG_CNT_RETRIES, retries);
     reg_expect({"CNT_TRANSIENT ", when}, REG_CNT_TRANSIENT, transient);
     reg_expect({"CNT_REPAIRS ", when}, REG_CNT_REPAIRS, repairs);
-    reg_expect({"FAULT_MAP_LO ", when}, REG_FAULT_MAP_LO, map[31:0]);
-    reg_expect({"FAULT_MAP_HI ", when}, REG_FAULT_MAP_HI, 32'(map[63:32]));
+    expect_map(when, map);
   endtask
 
   function void stuck(int column, int bit_index, bit value);
@@ -799,8 +810,12 @@ class mld_top_tests extends mld_top_env;
     clean_time = new[tiles];
     clean_span = new[tiles];
 
-    // Measure the job without the fault
+    // Measure the job without the fault, after one run that warms up the ring
     clear_repairs();
+    begin
+      mld_job warm = clone_job(base);
+      run_job(warm);
+    end
     top.tiles_clear();
     begin
       mld_job job = clone_job(base);
@@ -907,10 +922,11 @@ class mld_top_tests extends mld_top_env;
       mld_job job = make_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 64, 3 * dcols + 5, 40, GEN_RANDOM, 100);
       reg_value(REG_CNT_RETRIES, retries);
       run_faulty(job, 4);
-      if (job.st[13] != ((1 << col_a) | (1 << col_b))) fail($sformatf("the model commits 0x%0h", job.st[13]));
+      if (model_map(job) != ((64'd1 << col_a) | (64'd1 << col_b)))
+        fail($sformatf("the model commits 0x%0h", model_map(job)));
     end
     reg_expect("CNT_REPAIRS after the second column", REG_CNT_REPAIRS, 2);
-    reg_expect("FAULT_MAP_LO after the second column", REG_FAULT_MAP_LO, (1 << col_a) | (1 << col_b));
+    expect_map("after the second column", (64'd1 << col_a) | (64'd1 << col_b));
     if (stripe_width() != dcols - 1) fail("the testbench does not see a narrowed map");
 
     // Keep running on the narrowed map
@@ -933,7 +949,7 @@ class mld_top_tests extends mld_top_env;
       run_fatal(job, "third column");
       if (tbmem_rd32(job.d.s_addr + 20) < 1)
         fail("the third column went fatal without its witness run (status word 5 is 0)");
-      reg_expect("FAULT_MAP_LO after the third column", REG_FAULT_MAP_LO, (1 << col_a) | (1 << col_b));
+      expect_map("after the third column", (64'd1 << col_a) | (64'd1 << col_b));
     end
     restart();
 
@@ -956,16 +972,16 @@ class mld_top_tests extends mld_top_env;
     begin
       mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 2 * dcols + 3, 40);
       run_faulty(job, 4);
-      if (job.st[13] != 1 << dcols) fail($sformatf("the model commits 0x%0h", job.st[13]));
+      if (model_map(job) != 64'd1 << dcols) fail($sformatf("the model commits 0x%0h", model_map(job)));
     end
-    reg_expect("FAULT_MAP_LO after the checksum column", REG_FAULT_MAP_LO, 32'(64'd1 << dcols));
+    expect_map("after the checksum column", 64'd1 << dcols);
     stuck(dcols + 2, 20, 1);
     sb_fault_stuck(dcols + 2, 20, 1);
     begin
       mld_job job = make_gemm(FMT_E4M3, FMT_E5M2, OFMT_FP32, 48, 3 * dcols, 64, GEN_RANDOM, 100);
       run_faulty(job, 4);
     end
-    reg_expect("FAULT_MAP_LO after the spare", REG_FAULT_MAP_LO, 32'((64'd1 << dcols) | (64'd1 << (dcols + 2))));
+    expect_map("after the checksum column and the spare", (64'd1 << dcols) | (64'd1 << (dcols + 2)));
     reg_expect("CNT_REPAIRS after two wide columns", REG_CNT_REPAIRS, 2);
     stuck_clear();
     sb_fault_clear();
@@ -985,9 +1001,10 @@ class mld_top_tests extends mld_top_env;
     begin
       mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 48, 2 * dcols + 1, 48);
       run_faulty(job, 4);
-      if (job.st[13] != ((1 << col_b) | (1 << (dcols + 2)))) fail($sformatf("the model commits 0x%0h", job.st[13]));
+      if (model_map(job) != ((64'd1 << col_b) | (64'd1 << (dcols + 2))))
+        fail($sformatf("the model commits 0x%0h", model_map(job)));
     end
-    reg_expect("FAULT_MAP_LO after the spare", REG_FAULT_MAP_LO, 32'((64'd1 << col_b) | (64'd1 << (dcols + 2))));
+    expect_map("after a data column and the spare", (64'd1 << col_b) | (64'd1 << (dcols + 2)));
     stuck_clear();
     sb_fault_clear();
     wait_cycles(2);
