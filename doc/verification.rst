@@ -81,7 +81,7 @@ The units follow them.
    * - witness without an evaluable check
      - counted as a failing witness, so the column is committed as permanent
    * - new column beside two committed ones
-     - the tile is run again on the same map as its witness run, released as transient if that run passes, and fatal if it fails
+     - the tile is run again on the same map as its witness run. It is released as transient if that run passes and fatal if that run is located on one of its columns again. Any other failure follows the decision table
    * - narrowed retry
      - the stripe's last column is computed afterwards by a one-column tile
 
@@ -109,7 +109,7 @@ Tests
      - the 2x2 job and descriptor CRC through the DPI package in Verilator
    * - ``model_recover``
      - ``make test``
-     - the recovery decision table case by case: a witness that fails again, passes, or cannot be evaluated, two witnesses with different outcomes, a new column beside two committed ones whose rerun passes, fails located or fails unlocated, one committed and two new columns, a second wide column, plain retries, the attempt limit and the mirror streak
+     - the recovery decision table case by case: a witness that fails again, passes, or cannot be evaluated, two witnesses with different outcomes, a new column beside two committed ones whose rerun passes, is located again, fails unlocated or is located on another column, one committed and two new columns, a second wide column, plain retries, the attempt limit and the mirror streak
    * - ``falsealarm``
      - ``make falsealarm``
      - 100,000 fault-free FP tiles (M_t 30 to 64, K 30 to 96, 32 columns, E4M3, E5M2 and BF16) in the sets (-1,1), (-100,100), cancelling columns, tiny values, all-negative B columns and +-0.5 weights with zero row sums. It fails at one false alarm or more and reports the old rule ``n = b`` beside the specified one

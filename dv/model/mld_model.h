@@ -162,9 +162,9 @@ void mld_model_clear_faults(void);
 
 /*
  * Recovery. state holds the committed fault map (words 0, 1), the mirror
- * failure streak (2), the provisional witness set (3, 4) and the flag of a
- * rerun for a would-be third column (5) between calls. A witness whose
- * observer check was not evaluated counts as failing.
+ * failure streak (2), the provisional witness set (3, 4) and the columns
+ * of a rerun for a would-be third column (5, 6) between calls. A witness
+ * whose observer check was not evaluated counts as failing.
  * Returns the action and sets next (witness set lo, hi, commit lo, hi,
  * transient flag) for the following attempt.
  */

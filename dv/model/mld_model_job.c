@@ -226,10 +226,11 @@ int mld_model_recover(int pcols, unsigned int *state, int attempt, const unsigne
   unsigned long long obs_fail = verdict[MLD_VRD_OBS_FAIL_LO] | ((unsigned long long)verdict[MLD_VRD_OBS_FAIL_HI] << 32);
   unsigned long long obs_eval = verdict[MLD_VRD_OBS_EVAL_LO] | ((unsigned long long)verdict[MLD_VRD_OBS_EVAL_HI] << 32);
   unsigned long long commit = 0, next_wit = 0;
+  unsigned long long third = state[5] | ((unsigned long long)state[6] << 32);
   int cls = (int)verdict[MLD_VRD_CLASS], transient = 0, action, p;
-  int third_pending = state[5] != 0;
 
   state[5] = 0;
+  state[6] = 0;
 
   /* Commit witnesses that failed again or could not be checked */
   for (p = 0; p < pcols; p++) {
@@ -242,7 +243,7 @@ int mld_model_recover(int pcols, unsigned int *state, int attempt, const unsigne
 
   if (cls == MLD_MODEL_VC_PASS || cls == MLD_MODEL_VC_DATAEXC) {
     action = MLD_MODEL_ACT_RELEASE;
-    if (third_pending) transient++;
+    if (third) transient++;
     if (verdict[MLD_VRD_MIR_FAIL]) {
       state[2]++;
       if (state[2] >= 2) {
@@ -255,7 +256,7 @@ int mld_model_recover(int pcols, unsigned int *state, int attempt, const unsigne
     } else {
       state[2] = 0;
     }
-  } else if (third_pending || attempt >= 2) {
+  } else if (attempt >= 2 || (cls == MLD_MODEL_VC_LOCATED && (role_fail & third))) {
     action = MLD_MODEL_ACT_FATAL;
   } else if (cls == MLD_MODEL_VC_LOCATED) {
     action = MLD_MODEL_ACT_RETRY;
@@ -270,8 +271,9 @@ int mld_model_recover(int pcols, unsigned int *state, int attempt, const unsigne
     fmap &= ~commit;
   } else if (action == MLD_MODEL_ACT_RETRY && popcount64(fmap | next_wit) > 2) {
     /* A third excluded column has no map, so the witness reruns on the current map */
+    state[5] = (unsigned)(next_wit & ~fmap);
+    state[6] = (unsigned)((next_wit & ~fmap) >> 32);
     next_wit = 0;
-    state[5] = 1;
   }
 
   state[0] = (unsigned)fmap;

@@ -112,6 +112,14 @@ def main():
     action, _, _, _ = rec.decide(1, VC_UNLOC)
     check("its rerun fails unlocated: fatal", ACT_NAMES[action], "fatal")
 
+    rec.reset(committed)
+    rec.decide(0, VC_LOCATED, role_fail=bit(8))
+    action, witness, _, _ = rec.decide(1, VC_LOCATED, role_fail=bit(9))
+    check("its rerun located on another column: another rerun", (ACT_NAMES[action], witness, rec.fmap()),
+          ("retry", 0, committed))
+    action, _, _, _ = rec.decide(2, VC_PASS)
+    check("that rerun passes: release", ACT_NAMES[action], "release")
+
     rec.reset(bit(5))
     action, witness, _, _ = rec.decide(0, VC_LOCATED, role_fail=bit(13) | bit(14))
     check("one committed and two new columns: retry on the same map", (ACT_NAMES[action], witness),
