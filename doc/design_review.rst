@@ -44,12 +44,12 @@ covers it. A row whose test does not exist yet says so.
      - A double-bit error in an A buffer word entered before the checksum tap, so every check passed and the tile was written silently. The same holds for staging, bias, scale and residual reads.
      - serious
      - Every scratchpad read carries per-lane poison, and poison on an operand or parameter read ends the job with POISON before any store.
-     - top_poison and top_poison_full (lane 0 of the first A, B, parameter and staging read response poisoned). POISON_RESULT
+     - top_poison and top_poison_full (lane 0 of the first A, B, parameter and staging read response poisoned). Both pass: each job ends with POISON, no byte of C is written, no retry is counted and the next job runs normally. A poisoned staging read also raises the non-fatal alarm with cause 0x10, because the announced beats of the held store are never sent.
    * - 7
      - A store beat-count mismatch was sent to retry after release, when the inputs were already freed, so the retry used another tile's weights.
      - serious
      - A store count mismatch ends the job with STCOUNT and raises the non-fatal alarm. It is never retried.
-     - top_stcount (one W beat of a C store hidden from the port). STCOUNT_RESULT
+     - top_stcount (one W beat of a C store hidden from the port). The job ends with STCOUNT without a retry and raises the non-fatal alarm with cause 0x10, but the test fails because the next good job also ends with STCOUNT and leaves part of its C unwritten.
    * - 8
      - M_t = 256 with three or five check rows needs 259 to 261 accumulator rows, so check rows overwrote data rows.
      - serious
@@ -69,7 +69,7 @@ covers it. A row whose test does not exist yet says so.
      - Retrying the last tile of a job costs the verdict latency plus the weight reload, above 100 cycles with nothing in flight behind it.
      - serious
      - Tile time is measured from a tile's first row to its verdict, so a retry costs its own tile time plus the decision and reload.
-     - top_repair_cost_full (stuck data column from the first, a middle and the last tile of a six-tile job). COST_RESULT
+     - top_repair_cost_full (stuck data column from the first, a middle and the last tile of a six-tile job). The test fails. Each tile that ran again took 1,001 to 1,108 cycles longer than in the same job without the fault, against its fault-free tile time plus 100 (759 cycles, 857 for the first tile). Tiles issued after the commit ran once at the fault-free rate.
    * - 12
      - Raw FP32 output or a residual add slowed mld_vpu, so the fixed-latency verdict released a store before the tile was written and checked.
      - serious
@@ -144,4 +144,4 @@ covers it. A row whose test does not exist yet says so.
      - Two faults among the three wide columns leave no wide column for the checksum.
      - serious
      - Physical column 31 is wide, and columns 31 and 32 also take logical column p+1.
-     - rcv_unit (every map of up to two faulty columns, wide pairs included, against an independent enumeration), pea_unit (every remap select, p+1 included), model_py, and top_repair_columns and top_repair_columns_full (the checksum column, then the spare). WIDE_RESULT
+     - rcv_unit (every map of up to two faulty columns, wide pairs included, against an independent enumeration), pea_unit (every remap select, p+1 included), model_py, and top_repair_columns and top_repair_columns_full (the checksum column, then the spare). Both columns are committed and C is bit-exact, but the test fails on status word 4 (tiles released), which is lower than the model's after a column is committed during a job.

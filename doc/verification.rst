@@ -131,8 +131,8 @@ through the design.
      - Build
      - Checks
    * - ``top_repair``
-     - reduced
-     - bit 5 of physical column 2 stuck at 1 on ``u_pea.pea_res_data`` for two jobs: C bit-exact, ``FAULT_MAP`` holds column 2, ``CNT_REPAIRS`` 1, ``CNT_RETRIES`` at least 1, and the second job adds no retry. Bit 20 of column 5 flipped in four rows of the first tile: C bit-exact, ``FAULT_MAP`` 0, ``CNT_TRANSIENT`` 1, ``CNT_RETRIES`` 1. Bit 5 of the spare stuck at 1: spare committed, ``CNT_REPAIRS`` 1, no retry, C bit-exact
+     - both
+     - bit 5 of physical column 2 stuck at 1 on ``u_pea.pea_res_data`` for two jobs: C bit-exact, ``FAULT_MAP`` holds column 2, ``CNT_REPAIRS`` 1, ``CNT_RETRIES`` at least 1, and the second job adds no retry. Bit 20 of column 5 flipped in four rows of the first tile: C bit-exact, ``FAULT_MAP`` 0, ``CNT_TRANSIENT`` 1, ``CNT_RETRIES`` 1. Bit 20 of the spare stuck at 1: spare committed, ``CNT_REPAIRS`` 1, no retry, C bit-exact
    * - ``top_perf_256``
      - full
      - 256x256x256 INT8 with requantized INT8 output in the native layouts, from a memory with 200 cycles of read latency, at least 85% of peak (16,384 ideal cycles) and at most 3% cost of checking
@@ -173,6 +173,24 @@ Results
      - passes, the model agrees with every expected code
    * - ``top_perf_256``
      - fails both targets with bit-exact results: 20,151 cycles from doorbell to completion (81.3% of peak) and 18,429 without check rows, so checking costs 9.34%. The run takes about 46 s
+   * - ``model_recover``
+     - passes
+   * - ``top_repair_full``
+     - REPAIR_FULL_RESULT
+   * - ``top_repair_cost_full``
+     - fails. Every tile that ran again took 1,001 to 1,108 cycles longer than without the fault, against limits of 759 (tile time 659 cycles) and 857 (the first tile, 757 cycles). The first run's verdict and the rerun's first row are about 340 cycles apart. Tiles issued after the commit ran once at the fault-free tile time
+   * - ``top_repair_columns``, ``top_repair_columns_full``
+     - fail. The second column, the third column (its witness run and then fatal), the unlocatable fault and the two wide columns behave as specified with no corrupted byte. Status word 4 (tiles released) is one or two lower than the model's whenever a column is committed during a job, because the planner keeps its stripes. A data column and the spare committed during an INT8 job with INT8 output leave zeros in three columns of each narrowed stripe (C columns 4 to 6 and 12 to 14 reduced, 28 to 30 full), which the write-time check reports as they are written
+   * - ``top_ugly``, ``top_ugly_full``
+     - pass. Infinities give 4 to 8 data exceptions per job and overflows 2 to 4, and no job retries
+   * - ``top_poison``, ``top_poison_full``
+     - pass. Each poisoned job ends about 9,400 cycles after the poisoned response, against about 1,000 cycles for a whole job of that size, and the poisoned staging read also raises the non-fatal alarm with cause 0x10
+   * - ``top_stcount``
+     - fails. The job with the dropped beat ends with STCOUNT, no retry and the non-fatal alarm with cause 0x10, but the next job (24x11x40 INT8) also ends with STCOUNT and leaves part of its C unwritten
+   * - ``top_lane_mismatch``, ``top_lane_mismatch_full``, ``top_small_tiles``, ``top_small_tiles_full``
+     - pass
+   * - ``top_gemm_int8_full``, ``top_gemm_bf16_full``, ``top_gemm_fp8_full``, ``top_nan_a_full``, ``top_faultmap_full``
+     - pass
    * - ``model_dpi``
      - passes, about 15 s of which is the C++ build
    * - ``falsealarm``

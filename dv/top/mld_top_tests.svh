@@ -713,13 +713,16 @@ class mld_top_tests extends mld_top_env;
     reg_expect("CNT_REPAIRS after the transient", REG_CNT_REPAIRS, 0);
 
     // Commit the spare after its mirror check fails on two tiles in a row
-    $display("[tb] %0d: bit 5 of the spare column %0d stuck at 1", top.cycles, spare_col);
+    //
+    // In INT mode the mirror is compared only on its weight check row, whose sum stays below 2^20,
+    // so bit 20 stuck at 1 fails every tile. Bit 5 may already be set there at the full size.
+    $display("[tb] %0d: bit 20 of the spare column %0d stuck at 1", top.cycles, spare_col);
     clear_repairs();
     top.fault_col = spare_col;
-    top.fault_bit = 5;
+    top.fault_bit = 20;
     top.fault_value = 1'b1;
     top.fault_mode = 1;
-    sb_fault_stuck(spare_col, 5, 1);
+    sb_fault_stuck(spare_col, 20, 1);
     begin
       mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 3 * dcols, 64);
       run_faulty(job);
