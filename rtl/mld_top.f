@@ -5,11 +5,17 @@ rtl/common/mld_rst_sync.v
 rtl/common/mld_secded_dec.v
 rtl/common/mld_secded_enc.v
 rtl/cmd/mld_cmd.v
+rtl/cmd/mld_cmd_div.v
 rtl/cmd/mld_cmd_fetch.v
 rtl/cmd/mld_cmd_job.v
 rtl/cmd/mld_cmd_plan.v
+rtl/cmd/mld_cmd_plan_issue.v
+rtl/cmd/mld_cmd_plan_load.v
+rtl/cmd/mld_cmd_plan_region.v
+rtl/cmd/mld_cmd_plan_store.v
 rtl/cmd/mld_cmd_regs.v
 rtl/cmd/mld_cmd_val.v
+rtl/cmd/mld_cmd_val_dec.v
 rtl/dma/mld_dma.v
 rtl/dma/mld_dma_agen.v
 rtl/dma/mld_dma_ar.v
@@ -28,11 +34,15 @@ rtl/feed/mld_feed_seq.v
 rtl/feed/mld_feed_skew.v
 rtl/feed/mld_feed_unpack.v
 rtl/feed/mld_feed_wld.v
+rtl/feed/mld_feed_win.v
+rtl/feed/mld_feed_win_gen.v
 rtl/cse/mld_cse.v
 rtl/cse/mld_cse_acc4.v
 rtl/cse/mld_cse_fadd.v
 rtl/cse/mld_cse_n2f.v
 rtl/cse/mld_cse_split.v
+rtl/cse/mld_cse_win.v
+rtl/cse/mld_cse_win_lane.v
 rtl/pea/mld_pe_narrow.v
 rtl/pea/mld_pe_wide.v
 rtl/pea/mld_pea.v
@@ -53,8 +63,17 @@ rtl/rcv/mld_rcv.v
 rtl/rcv/mld_rcv_fsm.v
 rtl/rcv/mld_rcv_map.v
 rtl/vpu/mld_vpu.v
+rtl/vpu/mld_vpu_dump.v
+rtl/vpu/mld_vpu_fadd.v
 rtl/vpu/mld_vpu_ibuf.v
 rtl/vpu/mld_vpu_lane.v
+rtl/vpu/mld_vpu_lane_fp.v
 rtl/vpu/mld_vpu_param.v
+rtl/vpu/mld_vpu_res.v
+rtl/vpu/mld_vpu_wchk.v
+rtl/vpu/mld_vpu_wgt.v
+rtl/vpu/mld_vpu_win.v
+rtl/vpu/mld_vpu_wmac.v
+rtl/vpu/mld_vpu_wr.v
 rtl/saf/mld_saf.v
 rtl/top/mld_top.v

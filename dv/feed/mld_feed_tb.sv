@@ -1,14 +1,14 @@
 // Feed and checksum encoder testbench
 
 module mld_feed_tb;
-  localparam ROWS = 8;
-  localparam DCOLS = 8;
-  localparam SPM_KIB = 64;
+  parameter ROWS = 8;
+  parameter DCOLS = 8;
+  parameter SPM_KIB = 64;
   localparam L = 3;
   localparam PCOLS = DCOLS + 3;
   localparam WORDS = SPM_KIB * 1024 / 64;
   localparam AW = $clog2(SPM_KIB * 1024);
-  localparam HIST = 64;
+  localparam HIST = 4 * L * ROWS;
 
   `include "mld_defs.vh"
 
@@ -24,6 +24,7 @@ module mld_feed_tb;
   logic [PCOLS*MLD_SEL_W-1:0] rcv_iss_sel;
   logic [4*8-1:0] cmd_a_slices;
   logic [8*8-1:0] cmd_b_slices;
+  logic [2*MLD_CCFG_W-1:0] cmd_ccfg;
   logic feed_act_req_valid;
   logic spm_act_req_ready;
   logic [AW-1:0] feed_act_req_addr;
@@ -74,6 +75,29 @@ module mld_feed_tb;
   logic [(DCOLS+2)*32-1:0] cse_wsum;
   logic [(DCOLS+2)*32-1:0] cse_wabs;
   logic cse_nonfinite;
+
+  // Window stream, idle in this bench
+  logic [2*MLD_CCFG_W-1:0] cmd_ccfg = '0;
+  logic feed_win_valid;
+  logic vpu_win_ready = 1'b1;
+  logic [MLD_SLOT_W-1:0] feed_win_slot;
+  logic [MLD_WK_W-1:0] feed_win_kind;
+  logic [MLD_WTAP_W-1:0] feed_win_tap;
+  logic feed_win_plast;
+  logic feed_win_rlast;
+  logic feed_win_tlast;
+  logic [DCOLS*MLD_WOP_W-1:0] feed_win_data;
+  logic feed_cse_win_valid;
+  logic [DCOLS*MLD_OP_W-1:0] feed_cse_win_data;
+  logic [MLD_WTAP_W-1:0] feed_cse_win_tap;
+  logic [1:0] feed_cse_win_phase;
+  logic feed_cse_win_fresh;
+  logic feed_cse_win_last;
+  logic feed_cse_win_int;
+  logic [MLD_WTAP_W-1:0] feed_cse_win_rtap;
+  logic feed_cse_win_rabs;
+  logic cse_win_ready;
+  logic [DCOLS*MLD_WOP_W-1:0] cse_win_sum;
 
   mld_feed #(
       .ROWS(ROWS),
@@ -174,11 +198,14 @@ module mld_feed_tb;
     end
   end
 
-  // Slices arrive one at a time
+  // Slices arrive one at a time, or are all present when measuring throughput
   always @(posedge clk) begin
     if (!rst_n) begin
       cmd_a_slices <= '0;
       cmd_b_slices <= '0;
+    end else if (full_rate) begin
+      cmd_a_slices <= '1;
+      cmd_b_slices <= '1;
     end else if (cycle % 37 == 0) begin
       for (int b = 0; b < 4; b++)
       if (cmd_a_slices[b*8+:8] != 8'hFF) cmd_a_slices[b*8+:8] <= cmd_a_slices[b*8+:8] + 1;
@@ -243,6 +270,16 @@ module mld_feed_tb;
     end
   end
 
+  // Fail on a stall instead of running into the wall-clock limit
+  localparam WATCHDOG = 5000;
+  always @(posedge clk) begin
+    if (rst_n && (cycle - last_activity > WATCHDOG)) begin
+      $display("[tb] cycle %0d watchdog: no row, weight load or issue for %0d cycles", cycle, WATCHDOG);
+      $display("TEST FAILED: watchdog");
+      $fatal(1, "feed stalled");
+    end
+  end
+
   // Log every accepted tile
   always @(posedge clk) begin
     if ($test$plusargs("trace") && cycle > 670 && cycle < 690)
@@ -270,6 +307,8 @@ module mld_feed_tb;
     int slot;
     logic [MLD_TC_W-1:0] tile;
     logic [PCOLS*MLD_SEL_W-1:0] sel;
+    logic [MLD_CCFG_W-1:0] geometry;
+    int tag;
     int issued = 0;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case");
     $readmemh({case_dir, "/mem.hex"}, mem);
@@ -282,13 +321,21 @@ module mld_feed_tb;
     rcv_iss_slot  = '0;
     rcv_iss_tile  = '0;
     rcv_iss_sel   = '0;
+    cmd_ccfg      = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
     while ($fscanf(
-        tf, "%d %h %h", slot, tile, sel
-    ) == 3) begin
+        tf, "%d %h %h %h", slot, tile, sel, geometry
+    ) == 4) begin
       repeat ($urandom_range(1, 20)) @(posedge clk);
+      // Change a job's geometry only once the feed has drained, as mld_cmd does between jobs
+      tag = int'(tile[MLD_TC_TAG]);
+      if (cmd_ccfg[tag*MLD_CCFG_W+:MLD_CCFG_W] != geometry) begin
+        while (feed_seq_state[1:0] != 2'd0 || feed_seq_state[4:3] != 2'd0) @(posedge clk);
+        cmd_ccfg[tag*MLD_CCFG_W+:MLD_CCFG_W] <= geometry;
+        @(posedge clk);
+      end
       rcv_iss_valid <= 1'b1;
       rcv_iss_slot  <= slot[MLD_SLOT_W-1:0];
       rcv_iss_tile  <= tile;
