@@ -49,7 +49,7 @@ covers it. A row whose test does not exist yet says so.
      - A store beat-count mismatch was sent to retry after release, when the inputs were already freed, so the retry used another tile's weights.
      - serious
      - A store count mismatch ends the job with STCOUNT and raises the non-fatal alarm. It is never retried.
-     - top_stcount (one W beat of a C store hidden from the port). The job ends with STCOUNT without a retry and raises the non-fatal alarm with cause 0x10, but the test fails because the next good job also ends with STCOUNT and leaves part of its C unwritten.
+     - top_stcount (one W beat of a C store hidden from the port). It passes: the job ends with STCOUNT without a retry and raises the non-fatal alarm with cause 0x10, and the next job runs normally.
    * - 8
      - M_t = 256 with three or five check rows needs 259 to 261 accumulator rows, so check rows overwrote data rows.
      - serious

@@ -177,7 +177,7 @@ Results
    * - ``model_recover``
      - passes
    * - ``top_repair_full``
-     - REPAIR_FULL_RESULT
+     - not passed yet. With bit 5 of the spare stuck, neither the model nor the design committed the spare at the full size, because the mirror's weight check row can already hold that bit. The test now sticks bit 20 and has not been rerun at the full size
    * - ``top_repair_cost_full``
      - fails. Every tile that ran again took 1,001 to 1,108 cycles longer than without the fault, against limits of 759 (tile time 659 cycles) and 857 (the first tile, 757 cycles). The first run's verdict and the rerun's first row are about 340 cycles apart. Tiles issued after the commit ran once at the fault-free tile time
    * - ``top_repair_columns``, ``top_repair_columns_full``
@@ -187,7 +187,7 @@ Results
    * - ``top_poison``, ``top_poison_full``
      - pass. Each poisoned job ends about 9,400 cycles after the poisoned response, against about 1,000 cycles for a whole job of that size, and the poisoned staging read also raises the non-fatal alarm with cause 0x10
    * - ``top_stcount``
-     - fails. The job with the dropped beat ends with STCOUNT, no retry and the non-fatal alarm with cause 0x10, but the next job (24x11x40 INT8) also ends with STCOUNT and leaves part of its C unwritten
+     - passes. The job with the dropped beat ends with STCOUNT, no retry and the non-fatal alarm with cause 0x10, and the next job runs normally
    * - ``top_lane_mismatch``, ``top_lane_mismatch_full``, ``top_small_tiles``, ``top_small_tiles_full``
      - pass
    * - ``top_gemm_int8_full``, ``top_gemm_bf16_full``, ``top_gemm_fp8_full``, ``top_nan_a_full``, ``top_faultmap_full``
