@@ -69,7 +69,7 @@ covers it. A row whose test does not exist yet says so.
      - Retrying the last tile of a job costs the verdict latency plus the weight reload, above 100 cycles with nothing in flight behind it.
      - serious
      - Tile time is measured from a tile's first row to its verdict, so a retry costs its own tile time plus the decision and reload.
-     - top_repair_cost_full (stuck data column from the first, a middle and the last tile of a six-tile job). The test fails. Each tile that ran again took 1,001 to 1,108 cycles longer than in the same job without the fault, against its fault-free tile time plus 100 (759 cycles, 857 for the first tile). Tiles issued after the commit ran once at the fault-free rate.
+     - top_repair_cost_full (stuck data column from the first, a middle and the last tile of a six-tile job). The test fails. Each tile that ran again took 998 to 1,104 cycles longer than in the same job without the fault, against its fault-free tile time plus 100 (759 cycles, 857 for the first tile). Tiles issued after the commit ran once at the fault-free rate.
    * - 12
      - Raw FP32 output or a residual add slowed mld_vpu, so the fixed-latency verdict released a store before the tile was written and checked.
      - serious
