@@ -79,9 +79,9 @@ The units follow them.
    * - FP output
      - ``acc * scale`` and ``+ bias`` in FP32, each rounded to nearest even as in doc/vpu.rst, the residual add when flagged, ReLU, then round to nearest even with saturation of finite values (E4M3 also saturates infinity)
    * - witness without an evaluable check
-     - committed as permanent, as doc/rcv.rst now requires. A transient counts once per diagnosis
-   * - third excluded column
-     - a retry on the same map first. The job is fatal when that run is located again on one of the new columns, and the fault is transient when it passes
+     - counted as a failing witness, so the column is committed as permanent
+   * - new column beside two committed ones
+     - the tile is run again on the same map as its witness run. It is released as transient if that run passes and fatal if that run is located on one of its columns again. Any other failure follows the decision table
    * - narrowed retry
      - the stripe's last column is computed afterwards by a one-column tile
 
@@ -108,6 +108,9 @@ Tests
    * - ``model_dpi``
      - ``make test``
      - the 2x2 job and descriptor CRC through the DPI package in Verilator
+   * - ``model_recover``
+     - ``make test``
+     - the recovery decision table case by case: a witness that fails again, passes, or cannot be evaluated, two witnesses with different outcomes, a new column beside two committed ones whose rerun passes, is located again, fails unlocated or is located on another column, one committed and two new columns, a second wide column, plain retries, the attempt limit and the mirror streak
    * - ``falsealarm``
      - ``make falsealarm``
      - 100,000 fault-free FP tiles (M_t 30 to 64, K 30 to 96, 32 columns, E4M3, E5M2 and BF16) in the sets (-1,1), (-100,100), cancelling columns, tiny values, all-negative B columns and +-0.5 weights with zero row sums. It fails at one false alarm or more and reports the old rule ``n = b`` beside the specified one
@@ -116,7 +119,10 @@ Top-level tests
 ---------------
 
 The top-level testbench and its full test list are described in
-``dv/top/README.rst``. These tests exercise the model's recovery decisions
+``dv/top/README.rst``. Every W beat that the engine sends is checked as it is
+sent against the expected image, which already holds the model's final
+result, so a corrupted or repeated write fails the test even when a later
+write would repair it. These tests exercise the model's recovery decisions
 through the design.
 
 .. list-table::
@@ -126,18 +132,28 @@ through the design.
      - Build
      - Checks
    * - ``top_repair``
-     - reduced
-     - bit 5 of physical column 2 stuck at 1 on ``u_pea.pea_res_data`` for two jobs: C bit-exact, ``FAULT_MAP`` holds column 2, ``CNT_REPAIRS`` 1, ``CNT_RETRIES`` at least 1, and the second job adds no retry. Bit 20 of column 5 flipped in four rows of the first tile: C bit-exact, ``FAULT_MAP`` 0, ``CNT_TRANSIENT`` 1, ``CNT_RETRIES`` 1. Bit 5 of the spare stuck at 1: spare committed, ``CNT_REPAIRS`` 1, no retry, C bit-exact
+     - both
+     - bit 5 of physical column 2 stuck at 1 on ``u_pea.pea_res_data`` for two jobs: C bit-exact, ``FAULT_MAP`` holds column 2, ``CNT_REPAIRS`` 1, ``CNT_RETRIES`` at least 1, and the second job adds no retry. Bit 20 of column 5 flipped in four rows of the first tile: C bit-exact, ``FAULT_MAP`` 0, ``CNT_TRANSIENT`` 1, ``CNT_RETRIES`` 1. Bit 20 of the spare stuck at 1: spare committed, ``CNT_REPAIRS`` 1, no retry, C bit-exact
    * - ``top_perf_256``
      - full
      - 256x256x256 INT8 with requantized INT8 output in the native layouts, from a memory with 200 cycles of read latency, at least 85% of peak (16,384 ideal cycles) and at most 3% cost of checking
    * - ``top_desc_errors``
      - reduced
      - every validator code and FETCH, with the expected codes from the specification, which must equal the model's
+   * - ``top_repair_cost_full``
+     - full
+     - bit 5 of physical column 2 stuck from the first, the middle and the last tile of a six-tile 128x192x128 INT8 job. Every tile that runs again may take at most its fault-free tile time plus 100 cycles longer, from its first row to its last verdict, than in the same job without the fault. At most four tiles run again, and tiles issued after the commit run once within 8 cycles of their fault-free tile time
+   * - ``top_repair_columns``
+     - both
+     - a second permanent column while the first is still stuck (narrowed stripes, bit-exact), a third column (witness run, then fatal, no C byte written), a lane mismatch on every tile end (fatal after the plain retry, no C byte written), the checksum column and the spare, and the spare after a one-column remap
 
 The model injects the same fault as the testbench. A stuck bit goes
 through ``mld_model_set_stuck`` on every attempt, and the flipped rows go
-through the column hook on the first attempt of the first tile. Tiles
+through the column hook on the first attempt of the first tile. A stuck bit
+that starts at a given tile, or a second stuck column, goes through the
+column hook as well (``sb_fault_stuck_from``), which counts tiles by the
+hooked column's first pass, so it is used only where every tile uses that
+column. Tiles
 already issued when a column is committed may each take one plain retry,
 so ``top_repair`` accepts from one retry up to the four slots in the
 stuck-column job.
@@ -158,6 +174,24 @@ Results
      - passes, the model agrees with every expected code
    * - ``top_perf_256``
      - fails both targets with bit-exact results: 20,151 cycles from doorbell to completion (81.3% of peak) and 18,429 without check rows, so checking costs 9.34%. The run takes about 46 s
+   * - ``model_recover``
+     - passes
+   * - ``top_repair_full``
+     - passes. With bit 5 of the spare stuck, neither the model nor the design committed the spare at the full size, because the mirror's weight check row can already hold that bit, so the test sticks bit 20
+   * - ``top_repair_cost_full``
+     - fails. Every tile that ran again took 998 to 1,104 cycles longer than without the fault, against limits of 759 (tile time 659 cycles) and 857 (the first tile, 757 cycles). The first run's verdict and the rerun's first row are about 340 cycles apart. Tiles issued after the commit ran once at the fault-free tile time
+   * - ``top_repair_columns``, ``top_repair_columns_full``
+     - fail. The second column, the third column (its witness run and then fatal), the unlocatable fault and the two wide columns behave as specified with no corrupted byte. Status word 4 (tiles released) is one or two lower than the model's whenever a column is committed during a job, because the planner keeps its stripes. A data column and the spare committed during an INT8 job with INT8 output leave zeros in three columns of each narrowed stripe (C columns 4 to 6 and 12 to 14 reduced, 28 to 30 full), which the write-time check reports as they are written
+   * - ``top_ugly``, ``top_ugly_full``
+     - pass. Infinities give 4 to 8 data exceptions per job and overflows 2 to 4, and no job retries
+   * - ``top_poison``, ``top_poison_full``
+     - pass. Each poisoned job ends about 9,400 cycles after the poisoned response, against about 1,000 cycles for a whole job of that size, and the poisoned staging read also raises the non-fatal alarm with cause 0x10
+   * - ``top_stcount``
+     - passes. The job with the dropped beat ends with STCOUNT, no retry and the non-fatal alarm with cause 0x10, and the next job runs normally
+   * - ``top_lane_mismatch``, ``top_lane_mismatch_full``, ``top_small_tiles``, ``top_small_tiles_full``
+     - pass
+   * - ``top_gemm_int8_full``, ``top_gemm_bf16_full``, ``top_gemm_fp8_full``, ``top_nan_a_full``, ``top_faultmap_full``
+     - pass
    * - ``model_dpi``
      - passes, about 15 s of which is the C++ build
    * - ``falsealarm``
@@ -179,7 +213,7 @@ The top-level testbench records these cover points:
 Not covered yet
 ---------------
 
-* Most top-level tests named in doc/design_review.rst are still to be written. Their rows say which.
+* The top-level tests of review findings 2 (directed subnormal case), 4 (stuck weight), 15, 16, 18 and 20 are still to be written. Their rows say so.
 * A forced fault can hit only bits 5 and 20 of a physical column, because a force needs a constant select.
 * The model has no accumulator ECC, element counters, post-processor lane check or store beat counts, so those verdict inputs come only from the RTL tests.
 * Bus errors, poison and the watchdog are outside the model. The testbench sets those status codes itself.
