@@ -8,7 +8,7 @@ PNR_UNITS    ?= $(shell awk '!/^\#/ && NF {print $$1}' syn/pnr/units.txt)
 
 # Synthesize every block from one commit, then tabulate and fail on any missing block
 synth:
-	@rm -rf $(BUILD)/synth/src
+	@rm -rf $(BUILD)/synth/src-*
 	@failed=""; \
 	for b in $(SYNTH_BLOCKS); do syn/synth/synth_block.sh $$b || failed="$$failed $$b"; done; \
 	python3 syn/synth/summarize.py; \

@@ -27,12 +27,14 @@ period=2500
 mkdir -p "${out}"
 
 # Take the RTL from a commit so that edits in the work tree cannot reach a running job
-rtl_copy=build/synth/src
+commit=$(git rev-parse "${MLD_REV:-HEAD}")
+rtl_copy="build/synth/src-${commit:0:12}"
 if [ ! -f "${rtl_copy}/COMMIT" ]; then
-  rm -rf "${rtl_copy}"
-  mkdir -p "${rtl_copy}"
-  git archive "${MLD_REV:-HEAD}" rtl | tar -x -C "${rtl_copy}"
-  git rev-parse "${MLD_REV:-HEAD}" > "${rtl_copy}/COMMIT"
+  rm -rf "${rtl_copy}.tmp"
+  mkdir -p "${rtl_copy}.tmp"
+  git archive "${commit}" rtl | tar -x -C "${rtl_copy}.tmp"
+  echo "${commit}" > "${rtl_copy}.tmp/COMMIT"
+  mv "${rtl_copy}.tmp" "${rtl_copy}" 2> /dev/null || rm -rf "${rtl_copy}.tmp"
 fi
 
 # Unpack the slow corner libraries once
