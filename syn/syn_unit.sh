@@ -65,6 +65,9 @@ echo "[syn] ${top}: synthesizing (period ${period} ps)"
 cat > "${out}/syn.ys" <<YS
 read_slang -I rtl/include --top ${top} ${gflags} ${files}
 hierarchy -check -top ${top}
+proc
+# Keep every flop whose own net is marked keep, so replicated selects are not merged
+setattr -set keep 1 a:keep %ci1:+[Q] t:\$*dff* %i
 synth -flatten -top ${top}
 dfflibmap ${libargs} ${dont_use}
 abc -D ${period} ${libargs} ${dont_use}

@@ -112,10 +112,7 @@ module mld_acc (
   // Decode row tags
   wire [MLD_RT_ROW_W-1:0] row_p0 = tag_p0[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
   wire [MLD_RT_ROW_W-1:0] row_p1 = tag_p1[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
-  // Read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [MLD_RT_ROW_W-1:0] row_p2 = tag_p2[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [MLD_RT_ROW_W-1:0] row_p4 = tag_p4[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
   wire read_p0 = valid_p0 && !tag_p0[MLD_RT_FIRST];
   wire read_p1 = valid_p1 && !tag_p1[MLD_RT_FIRST];
@@ -125,15 +122,7 @@ module mld_acc (
   // Result of stage 4
   wire [DATA_W-1:0] sum_p4;
   reg [PCOLS-1:0] dbe_p4;
-  reg [DATA_W-1:0] result_p4;
-
-  always @(*) begin
-    if (tag_p4[MLD_RT_FIRST]) begin
-      result_p4 = new_p4;
-    end else begin
-      result_p4 = sum_p4;
-    end
-  end
+  wire [DATA_W-1:0] result_p4;
 
   // Write queues, one per bank
   wire [MLD_ACC_BANKS-1:0] queue_push;
@@ -155,6 +144,23 @@ module mld_acc (
   wire write_p5 = valid_p5 && !tag_p5[MLD_RT_LAST];
   wire [ENTRY_W-1:0] entry_p5 = {dbe_p5, result_p5, row_p5};
 
+  // Decode the bank of a read from the incoming tag, so the tag register does not drive the
+  // bank ports and both write queues
+  wire read_in = pea_res_valid && !pea_res_tag[MLD_RT_FIRST];
+  wire read_in_bank = pea_res_tag[MLD_RT_ROW_LSB];
+  reg read_bank0_p0;
+  reg read_bank1_p0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_bank0_p0 <= 1'b0;
+      read_bank1_p0 <= 1'b0;
+    end else begin
+      read_bank0_p0 <= read_in && !read_in_bank;
+      read_bank1_p0 <= read_in && read_in_bank;
+    end
+  end
+
   // Bank port use: a read wins, then the queue head, then a direct write
   wire [MLD_ACC_BANKS-1:0] bank_read;
   wire [MLD_ACC_BANKS-1:0] bank_write;
@@ -173,7 +179,7 @@ module mld_acc (
       wire [ENTRY_W-1:0] write_entry = queue_busy ? queue_head[bank] : entry_p5;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign bank_read[bank] = read_p0 && (row_p0[0] == bank[0]);
+      assign bank_read[bank] = (bank == 0) ? read_bank0_p0 : read_bank1_p0;
       assign write_p5_bank[bank] = write_p5 && (row_p5[0] == bank[0]);
       assign queue_pop[bank] = !bank_read[bank] && queue_busy;
       assign write_direct[bank] = !bank_read[bank] && !queue_busy && write_p5_bank[bank];
@@ -205,7 +211,6 @@ module mld_acc (
   wire [DATA_W-1:0] ram_data_p1;
   wire [PCOLS-1:0] ram_corrected_p1;
   wire [PCOLS-1:0] ram_uncorrectable_p1;
-  reg bank_p1;
 
   // Keep every lane of a bank in one wide RAM, because a row is always written whole
   wire [PCOLS*MLD_ACC_CODE_W-1:0] bank_rcode[0:MLD_ACC_BANKS-1];
@@ -241,6 +246,17 @@ module mld_acc (
     end
 
     for (lane = 0; lane < PCOLS; lane = lane + 1) begin : g_lane
+      // Give every lane its own bank select
+      (* keep = "true" *) reg bank_p1;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bank_p1 <= 1'b0;
+        end else begin
+          bank_p1 <= row_p0[0];
+        end
+      end
+
       mld_secded_dec u_dec (
           .code         (bank_rcode[bank_p1][lane*MLD_ACC_CODE_W+:MLD_ACC_CODE_W]),
           .data         (ram_data_p1[lane*MLD_ACC_WORD_W+:MLD_ACC_WORD_W]),
@@ -250,7 +266,8 @@ module mld_acc (
     end
   endgenerate
 
-  // Find a pending write of the row being read
+  // Find a pending write of the row being read. Both banks are searched with the whole row,
+  // because a queue holds rows of its own bank only and a bank select would fan out widely.
   reg fwd_hit_p0;
   reg [DATA_W-1:0] fwd_data_p0;
   reg [PCOLS-1:0] fwd_dbe_p0;
@@ -258,15 +275,18 @@ module mld_acc (
 
   always @(*) begin : forward_search
     integer entry_index;
+    integer bank_index;
     fwd_hit_p0  = 1'b0;
     fwd_data_p0 = {DATA_W{1'b0}};
     fwd_dbe_p0  = {PCOLS{1'b0}};
     for (entry_index = 0; entry_index < MLD_ACC_WQ_DEPTH; entry_index = entry_index + 1) begin
-      probe = queue_entries[row_p0[0]][entry_index*ENTRY_W+:ENTRY_W];
-      if (queue_valid[row_p0[0]][entry_index] && (probe[MLD_RT_ROW_W-1:0] == row_p0)) begin
-        fwd_hit_p0  = 1'b1;
-        fwd_data_p0 = probe[MLD_RT_ROW_W+:DATA_W];
-        fwd_dbe_p0  = probe[MLD_RT_ROW_W+DATA_W+:PCOLS];
+      for (bank_index = 0; bank_index < MLD_ACC_BANKS; bank_index = bank_index + 1) begin
+        probe = queue_entries[bank_index][entry_index*ENTRY_W+:ENTRY_W];
+        if (queue_valid[bank_index][entry_index] && (probe[MLD_RT_ROW_W-1:0] == row_p0)) begin
+          fwd_hit_p0  = 1'b1;
+          fwd_data_p0 = probe[MLD_RT_ROW_W+:DATA_W];
+          fwd_dbe_p0  = probe[MLD_RT_ROW_W+DATA_W+:PCOLS];
+        end
       end
     end
     if (write_p5 && (row_p5 == row_p0)) begin
@@ -288,10 +308,8 @@ module mld_acc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fwd_hit_p1 <= 1'b0;
-      bank_p1 <= 1'b0;
     end else begin
       fwd_hit_p1 <= fwd_hit_p0;
-      bank_p1 <= row_p0[0];
     end
   end
 
@@ -300,11 +318,40 @@ module mld_acc (
     fwd_dbe_p1  <= fwd_dbe_p0;
   end
 
+  // Find a row written back by stage 4 one cycle ahead
+  wire write_p2 = valid_p2 && !tag_p2[MLD_RT_LAST];
+  wire [MLD_RT_ROW_W-1:0] row_p3 = tag_p3[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
+  wire write_p3 = valid_p3 && !tag_p3[MLD_RT_LAST];
+  wire hit_early = write_p3 && (row_p3 == row_p0);
+  reg hit_p1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_p1 <= 1'b0;
+    end else begin
+      hit_p1 <= hit_early;
+    end
+  end
+
+  // Decide the late forward a cycle early, so the adder loop sees only registered selects
+  wire hit_next = write_p3 && (row_p3 == row_p1);
+  wire take_new_next = hit_next && tag_p3[MLD_RT_FIRST];
+  reg take_sum_p2, take_new_p2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_sum_p2 <= 1'b0;
+      take_new_p2 <= 1'b0;
+    end else begin
+      take_sum_p2 <= hit_next && !tag_p3[MLD_RT_FIRST];
+      take_new_p2 <= take_new_next;
+    end
+  end
+
   // Pick the newest value of the row in stage 1
-  wire hit_p1 = write_p4 && (row_p4 == row_p1);
   wire use_ram_p1 = read_p1 && !fwd_hit_p1 && !hit_p1;
-  wire [DATA_W-1:0] old_p1 = hit_p1 ? result_p4 : (fwd_hit_p1 ? fwd_data_p1 : ram_data_p1);
   wire [PCOLS-1:0] old_dbe_p1 = hit_p1 ? dbe_p4 : (fwd_hit_p1 ? fwd_dbe_p1 : ram_uncorrectable_p1);
+  wire [DATA_W-1:0] operand_p2;
 
   // Count corrected lane words
   reg [CORR_W-1:0] corr_count_p1;
@@ -316,33 +363,20 @@ module mld_acc (
     end
   end
 
-  reg [DATA_W-1:0] old_p2;
-  reg [ PCOLS-1:0] old_dbe_p2;
+  // Take the unsummed row of a first pass into the stage 2 register, so only the sum is
+  // forwarded into the adder. A forward in stage 2 always carries the dbe bits of stage 3.
+  reg [PCOLS-1:0] operand_dbe_q;
+
   always @(posedge clk) begin
-    old_p2 <= old_p1;
-    old_dbe_p2 <= read_p1 ? old_dbe_p1 : {PCOLS{1'b0}};
-  end
-
-  // Decide the late forward a cycle early, so the adder loop sees only registered selects
-  wire [MLD_RT_ROW_W-1:0] row_p3 = tag_p3[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
-  wire write_p3 = valid_p3 && !tag_p3[MLD_RT_LAST];
-  wire hit_next = write_p3 && (row_p3 == row_p1);
-  reg take_sum_p2, take_new_p2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      take_sum_p2 <= 1'b0;
-      take_new_p2 <= 1'b0;
+    if (hit_next) begin
+      operand_dbe_q <= dbe_p3;
     end else begin
-      take_sum_p2 <= hit_next && !tag_p3[MLD_RT_FIRST];
-      take_new_p2 <= hit_next && tag_p3[MLD_RT_FIRST];
+      operand_dbe_q <= read_p1 ? old_dbe_p1 : {PCOLS{1'b0}};
     end
   end
 
-  // Late forward into the adder, for a row updated two cycles earlier
+  wire [PCOLS-1:0] operand_dbe_p2 = operand_dbe_q;
   wire hit_p2 = take_sum_p2 || take_new_p2;
-  wire [DATA_W-1:0] operand_p2 = take_sum_p2 ? sum_p4 : (take_new_p2 ? new_p4 : old_p2);
-  wire [PCOLS-1:0] operand_dbe_p2 = hit_p2 ? dbe_p4 : old_dbe_p2;
 
   // Count corrections only of words that were used, because a row overtaken by a later
   // forward may still hold a word that was never written
@@ -362,18 +396,62 @@ module mld_acc (
     end
   end
 
-  // Add per lane
+  // Select and add per lane, each lane with its own copies of the selects. The copies are
+  // kept apart because one select of about 1,100 loads costs a buffer tree in the adder loop.
   reg [PCOLS-1:0] dbe_p3;
 
   generate
     for (lane = 0; lane < PCOLS; lane = lane + 1) begin : g_add
+      localparam AT = lane * MLD_ACC_WORD_W;
+      (* keep = "true" *) reg hit_lane_p1;
+      (* keep = "true" *) reg fwd_lane_p1;
+      (* keep = "true" *) reg take_new_lane_p1;
+      (* keep = "true" *) reg take_sum_lane_p2;
+      (* keep = "true" *) reg first_lane_p4;
+      reg [MLD_ACC_WORD_W-1:0] old_lane_p2;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hit_lane_p1 <= 1'b0;
+          fwd_lane_p1 <= 1'b0;
+          take_new_lane_p1 <= 1'b0;
+          take_sum_lane_p2 <= 1'b0;
+          first_lane_p4 <= 1'b0;
+        end else begin
+          hit_lane_p1 <= hit_early;
+          fwd_lane_p1 <= fwd_hit_p0;
+          take_new_lane_p1 <= write_p2 && (row_p2 == row_p0) && tag_p2[MLD_RT_FIRST];
+          take_sum_lane_p2 <= hit_next && !tag_p3[MLD_RT_FIRST];
+          first_lane_p4 <= tag_p3[MLD_RT_FIRST];
+        end
+      end
+
+      // Newest value of the row, or the first-pass row forwarded from stage 3
+      always @(posedge clk) begin
+        if (take_new_lane_p1) begin
+          old_lane_p2 <= new_p3[AT+:MLD_ACC_WORD_W];
+        end else if (hit_lane_p1) begin
+          old_lane_p2 <= result_p4[AT+:MLD_ACC_WORD_W];
+        end else if (fwd_lane_p1) begin
+          old_lane_p2 <= fwd_data_p1[AT+:MLD_ACC_WORD_W];
+        end else begin
+          old_lane_p2 <= ram_data_p1[AT+:MLD_ACC_WORD_W];
+        end
+      end
+
+      assign operand_p2[AT+:MLD_ACC_WORD_W] = take_sum_lane_p2 ? sum_p4[AT+:MLD_ACC_WORD_W] :
+          old_lane_p2;
+
       mld_acc_fadd u_fadd (
           .clk     (clk),
           .fadd_int(tag_p2[MLD_RT_INTM]),
-          .fadd_a  (operand_p2[lane*MLD_ACC_WORD_W+:MLD_ACC_WORD_W]),
-          .fadd_b  (new_p2[lane*MLD_ACC_WORD_W+:MLD_ACC_WORD_W]),
-          .fadd_sum(sum_p4[lane*MLD_ACC_WORD_W+:MLD_ACC_WORD_W])
+          .fadd_a  (operand_p2[AT+:MLD_ACC_WORD_W]),
+          .fadd_b  (new_p2[AT+:MLD_ACC_WORD_W]),
+          .fadd_sum(sum_p4[AT+:MLD_ACC_WORD_W])
       );
+
+      assign result_p4[AT+:MLD_ACC_WORD_W] = first_lane_p4 ? new_p4[AT+:MLD_ACC_WORD_W] :
+          sum_p4[AT+:MLD_ACC_WORD_W];
     end
   endgenerate
 

@@ -557,7 +557,6 @@ module mld_chk (
           .lane_int      (!fp_r0),
           .lane_kind     (kind_r0),
           .lane_row      (row_r0),
-          .lane_next_row (acc_fin_tag[MLD_RT_ROW_LSB+:MLD_RT_ROW_W]),
           .lane_end      (end_r0),
           .lane_end_next (end_next),
           .lane_value    (data_r0[lane*32+:32]),

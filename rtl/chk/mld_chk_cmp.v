@@ -135,20 +135,25 @@ module mld_chk_cmp (
   wire [9:0] main_gap = main_gap_s1;
   wire [MLD_CHK_THR_W-1:0] main_wide = {{(MLD_CHK_THR_W - MAIN_W) {1'b0}}, main_s1};
   wire [MLD_CHK_THR_W-1:0] nterm_wide = {{(MLD_CHK_THR_W - MLD_CHK_NTERM_W) {1'b0}}, nterm_s1};
-  reg [MLD_CHK_THR_W-1:0] thr_s1;
+  reg [MLD_CHK_THR_W-1:0] thr_main_s1;
+  reg [MLD_CHK_THR_W-1:0] thr_nterm_s1;
   reg [9:0] thr_exp_s1;
 
+  // Align the two threshold terms here and add them in the next stage
   // Exponents carry a bias of 174 from here on, so 10'd25 stands for 2^-149
   always @(*) begin
     if (!main_above) begin
-      thr_s1 = main_wide + (nterm_wide << main_gap);
-      thr_exp_s1 = m_exp_s1;
+      thr_main_s1  = main_wide;
+      thr_nterm_s1 = nterm_wide << main_gap;
+      thr_exp_s1   = m_exp_s1;
     end else if (main_gap <= MLD_CHK_THR_EXACT) begin
-      thr_s1 = (main_wide << main_gap) + nterm_wide;
-      thr_exp_s1 = 10'd25;
+      thr_main_s1  = main_wide << main_gap;
+      thr_nterm_s1 = nterm_wide;
+      thr_exp_s1   = 10'd25;
     end else begin
-      thr_s1 = main_wide;
-      thr_exp_s1 = m_exp_s1;
+      thr_main_s1  = main_wide;
+      thr_nterm_s1 = {MLD_CHK_THR_W{1'b0}};
+      thr_exp_s1   = m_exp_s1;
     end
   end
 
@@ -158,7 +163,8 @@ module mld_chk_cmp (
   reg onesided_s2;
   reg x_not_above_s2;
   reg [MLD_CHK_DIFF_W-1:0] diff_s2;
-  reg [MLD_CHK_THR_W-1:0] thr_s2;
+  reg [MLD_CHK_THR_W-1:0] thr_main_s2;
+  reg [MLD_CHK_THR_W-1:0] thr_nterm_s2;
   reg [10:0] shift_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -174,30 +180,19 @@ module mld_chk_cmp (
     onesided_s2 <= onesided_s1;
     x_not_above_s2 <= x_not_above_s1;
     diff_s2 <= diff_s1;
-    thr_s2 <= thr_s1;
+    thr_main_s2 <= thr_main_s1;
+    thr_nterm_s2 <= thr_nterm_s1;
     shift_s2 <= {1'b0, diff_exp_s1} - {1'b0, thr_exp_s1};
   end
 
-  // Shift one side by the exponent difference
-  wire shift_neg = shift_s2[10];
-  wire [10:0] shift_mag = shift_neg ? (11'd0 - shift_s2) : shift_s2;
-  wire [MLD_CHK_CMP_W-1:0] diff_cmp = shift_neg ? {{(MLD_CHK_CMP_W - MLD_CHK_DIFF_W) {1'b0}}, diff_s2} :
-      ({{(MLD_CHK_CMP_W - MLD_CHK_DIFF_W) {1'b0}}, diff_s2} << shift_mag);
-  wire [MLD_CHK_CMP_W-1:0] thr_cmp = shift_neg ?
-      ({{(MLD_CHK_CMP_W - MLD_CHK_THR_W) {1'b0}}, thr_s2} << shift_mag) :
-      {{(MLD_CHK_CMP_W - MLD_CHK_THR_W) {1'b0}}, thr_s2};
-
-  // Stage 3 registers
+  // Add the threshold terms
   reg valid_s3;
   reg finite_s3;
   reg onesided_s3;
   reg x_not_above_s3;
-  reg diff_zero_s3;
-  reg shift_far_s3;
-  reg shift_neg_s3;
-  reg thr_zero_s3;
-  reg [MLD_CHK_CMP_W-1:0] diff_cmp_s3;
-  reg [MLD_CHK_CMP_W-1:0] thr_cmp_s3;
+  reg [MLD_CHK_DIFF_W-1:0] diff_s3;
+  reg [MLD_CHK_THR_W-1:0] thr_s3;
+  reg [10:0] shift_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,45 +206,83 @@ module mld_chk_cmp (
     finite_s3 <= finite_s2;
     onesided_s3 <= onesided_s2;
     x_not_above_s3 <= x_not_above_s2;
-    diff_zero_s3 <= (diff_s2 == {MLD_CHK_DIFF_W{1'b0}});
-    shift_far_s3 <= (shift_mag > 11'd66);
-    shift_neg_s3 <= shift_neg;
-    thr_zero_s3 <= (thr_s2 == {MLD_CHK_THR_W{1'b0}});
-    diff_cmp_s3 <= diff_cmp;
-    thr_cmp_s3 <= thr_cmp;
+    diff_s3 <= diff_s2;
+    thr_s3 <= thr_main_s2 + thr_nterm_s2;
+    shift_s3 <= shift_s2;
+  end
+
+  // Shift one side by the exponent difference
+  wire shift_neg = shift_s3[10];
+  wire [10:0] shift_mag = shift_neg ? (11'd0 - shift_s3) : shift_s3;
+  wire [MLD_CHK_CMP_W-1:0] diff_cmp = shift_neg ? {{(MLD_CHK_CMP_W - MLD_CHK_DIFF_W) {1'b0}}, diff_s3} :
+      ({{(MLD_CHK_CMP_W - MLD_CHK_DIFF_W) {1'b0}}, diff_s3} << shift_mag);
+  wire [MLD_CHK_CMP_W-1:0] thr_cmp = shift_neg ?
+      ({{(MLD_CHK_CMP_W - MLD_CHK_THR_W) {1'b0}}, thr_s3} << shift_mag) :
+      {{(MLD_CHK_CMP_W - MLD_CHK_THR_W) {1'b0}}, thr_s3};
+
+  // Stage 4 registers
+  reg valid_s4;
+  reg finite_s4;
+  reg onesided_s4;
+  reg x_not_above_s4;
+  reg diff_zero_s4;
+  reg shift_far_s4;
+  reg shift_neg_s4;
+  reg thr_zero_s4;
+  reg [MLD_CHK_CMP_W-1:0] diff_cmp_s4;
+  reg [MLD_CHK_CMP_W-1:0] thr_cmp_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4 <= 1'b0;
+    end else begin
+      valid_s4 <= valid_s3;
+    end
+  end
+
+  always @(posedge clk) begin
+    finite_s4 <= finite_s3;
+    onesided_s4 <= onesided_s3;
+    x_not_above_s4 <= x_not_above_s3;
+    diff_zero_s4 <= (diff_s3 == {MLD_CHK_DIFF_W{1'b0}});
+    shift_far_s4 <= (shift_mag > 11'd66);
+    shift_neg_s4 <= shift_neg;
+    thr_zero_s4 <= (thr_s3 == {MLD_CHK_THR_W{1'b0}});
+    diff_cmp_s4 <= diff_cmp;
+    thr_cmp_s4 <= thr_cmp;
   end
 
   // Compare
   reg bounded;
   always @(*) begin
-    if (diff_zero_s3) begin
+    if (diff_zero_s4) begin
       bounded = 1'b1;
-    end else if (shift_far_s3) begin
-      bounded = shift_neg_s3 && !thr_zero_s3;
+    end else if (shift_far_s4) begin
+      bounded = shift_neg_s4 && !thr_zero_s4;
     end else begin
-      bounded = (diff_cmp_s3 <= thr_cmp_s3);
+      bounded = (diff_cmp_s4 <= thr_cmp_s4);
     end
   end
 
-  // Stage 4 registers
-  reg valid_s4;
-  reg eval_s4;
-  reg pass_s4;
+  // Stage 5 registers
+  reg valid_s5;
+  reg eval_s5;
+  reg pass_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s4 <= 1'b0;
-      eval_s4  <= 1'b0;
-      pass_s4  <= 1'b0;
+      valid_s5 <= 1'b0;
+      eval_s5  <= 1'b0;
+      pass_s5  <= 1'b0;
     end else begin
-      valid_s4 <= valid_s3;
-      eval_s4  <= finite_s3;
-      pass_s4  <= finite_s3 && ((onesided_s3 && x_not_above_s3) || bounded);
+      valid_s5 <= valid_s4;
+      eval_s5  <= finite_s4;
+      pass_s5  <= finite_s4 && ((onesided_s4 && x_not_above_s4) || bounded);
     end
   end
 
-  assign cmp_res_valid = valid_s4;
-  assign cmp_eval = eval_s4;
-  assign cmp_pass = pass_s4;
+  assign cmp_res_valid = valid_s5;
+  assign cmp_eval = eval_s5;
+  assign cmp_pass = pass_s5;
 
 endmodule

@@ -7,7 +7,6 @@ module mld_chk_lane (
     lane_int,
     lane_kind,
     lane_row,
-    lane_next_row,
     lane_end,
     lane_end_next,
     lane_value,
@@ -42,7 +41,6 @@ module mld_chk_lane (
   input lane_int;
   input [MLD_RK_W-1:0] lane_kind;
   input [MLD_RT_ROW_W-1:0] lane_row;
-  input [MLD_RT_ROW_W-1:0] lane_next_row;
   input lane_end;
   input lane_end_next;
   input [31:0] lane_value;
@@ -71,41 +69,47 @@ module mld_chk_lane (
   reg [31:0] partial_q[0:3];
   wire [1:0] part = lane_row[1:0];
 
-  // Select the partial sum a cycle ahead from the row about to arrive, so the adder starts
-  // from a register. The update of row i - 4 has always landed by then.
-  wire next_fresh = (lane_next_row[MLD_RT_ROW_W-1:2] == {(MLD_RT_ROW_W - 2) {1'b0}});
+  // Register the row value and the partial sum it adds to, so the adder starts from flops.
+  // The update of row i - 4 lands in the cycle row i arrives.
+  wire fresh = (lane_row[MLD_RT_ROW_W-1:2] == {(MLD_RT_ROW_W - 2) {1'b0}});
   reg [31:0] operand_q;
+  reg [31:0] addend_q;
+  reg addend_int_q;
   wire [31:0] running_sum;
-  reg [1:0] pending_valid_q;
-  reg [1:0] pending_part_q[0:1];
+  reg [2:0] pending_valid_q;
+  reg [1:0] pending_part_q[0:2];
 
   mld_chk_add u_running (
       .clk    (clk),
-      .add_int(lane_int),
+      .add_int(addend_int_q),
       .add_a  (operand_q),
-      .add_b  (lane_value),
+      .add_b  (addend_q),
       .add_sum(running_sum)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_valid_q   <= 2'b00;
+      pending_valid_q   <= 3'b000;
       pending_part_q[0] <= 2'd0;
       pending_part_q[1] <= 2'd0;
+      pending_part_q[2] <= 2'd0;
     end else begin
-      pending_valid_q   <= (lane_valid && lane_end) ? 2'b00 : {pending_valid_q[0], is_data};
+      pending_valid_q   <= (lane_valid && lane_end) ? 3'b000 : {pending_valid_q[1:0], is_data};
       pending_part_q[0] <= part;
       pending_part_q[1] <= pending_part_q[0];
+      pending_part_q[2] <= pending_part_q[1];
     end
   end
 
   always @(posedge clk) begin
-    operand_q <= next_fresh ? 32'd0 : partial_q[lane_next_row[1:0]];
+    operand_q <= fresh ? 32'd0 : partial_q[part];
+    addend_q <= lane_value;
+    addend_int_q <= lane_int;
   end
 
   always @(posedge clk) begin
-    if (pending_valid_q[1]) begin
-      partial_q[pending_part_q[1]] <= running_sum;
+    if (pending_valid_q[2]) begin
+      partial_q[pending_part_q[2]] <= running_sum;
     end
   end
 
@@ -116,8 +120,8 @@ module mld_chk_lane (
       partial_used_q <= 4'd0;
     end else if (lane_valid && lane_end) begin
       partial_used_q <= 4'd0;
-    end else if (pending_valid_q[1]) begin
-      partial_used_q[pending_part_q[1]] <= 1'b1;
+    end else if (pending_valid_q[2]) begin
+      partial_used_q[pending_part_q[2]] <= 1'b1;
     end
   end
 
@@ -172,28 +176,49 @@ module mld_chk_lane (
   reg [MLD_CHK_KAPPA_W-1:0] snap_kappa_q;
   reg [MLD_CHK_NTERM_W-1:0] snap_nterm_q;
 
-  // Register the snapshot enable a cycle ahead in four kept copies, because together they drive
-  // about 600 snapshot flops and one net of that fanout costs a buffer tree in the cycle
-  (* keep = "true" *) reg [3:0] take_q;
+  // Register the snapshot enable a cycle ahead in four copies, because together they drive
+  // about 600 snapshot flops. Each copy is a separate kept register, since the synthesis
+  // script keeps only flops whose own net is marked keep.
+  wire [3:0] take_q;
+  genvar copy;
+
+  generate
+    for (copy = 0; copy < 4; copy = copy + 1) begin : g_take
+      (* keep = "true" *) reg take_copy_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          take_copy_q <= 1'b0;
+        end else begin
+          take_copy_q <= lane_end_next;
+        end
+      end
+
+      assign take_q[copy] = take_copy_q;
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      take_q <= 4'd0;
       snap_valid_q <= 1'b0;
     end else begin
-      take_q <= {4{lane_end_next}};
       snap_valid_q <= take_q[0];
     end
   end
 
-  // Snapshot the partial sums and the tile's settings
+  // Snapshot the partial sums and the tile's settings. The last data row's update is still
+  // at the adder output when the tile's last check row arrives, so it is taken from there.
   always @(posedge clk) begin : snapshot_sums
     integer index;
     if (take_q[0]) begin
       snap_int_q   <= lane_int;
       snap_ckind_q <= lane_ckind;
       for (index = 0; index < 4; index = index + 1) begin
-        snap_partial_q[index] <= partial_used_q[index] ? partial_q[index] : 32'd0;
+        if (pending_valid_q[2] && (pending_part_q[2] == index[1:0])) begin
+          snap_partial_q[index] <= running_sum;
+        end else begin
+          snap_partial_q[index] <= partial_used_q[index] ? partial_q[index] : 32'd0;
+        end
       end
     end
   end

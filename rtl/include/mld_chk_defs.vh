@@ -18,7 +18,7 @@ localparam MLD_CHK_DIFF_EXACT = 40;
 localparam MLD_CHK_THR_EXACT = 24;
 
 // Comparator stages
-localparam MLD_CHK_CMP_LAT = 4;
+localparam MLD_CHK_CMP_LAT = 5;
 
 // Wide INT column sums
 localparam MLD_CHK_WIDE_W = 40;

@@ -94,6 +94,9 @@ cat > "${out}/synth.ys" <<YS
 read_liberty -lib ${macro_libs[*]}
 read_slang ${slang_args} ${files}
 hierarchy -check -top ${top}
+proc
+# Keep every flop whose own net is marked keep, so replicated selects are not merged
+setattr -set keep 1 a:keep %ci1:+[Q] t:\$*dff* %i
 synth -flatten -top ${top}
 splitnets
 rename -wire -suffix _reg t:*DFF*
