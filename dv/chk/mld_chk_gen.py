@@ -15,6 +15,9 @@ RK_DATA, RK_DIG0, RK_DIG1, RK_DIG2, RK_MAG, RK_WCHK = range(6)
 VC_PASS, VC_DATAEXC, VC_LOCATED, VC_UNLOC = range(4)
 CLASS_NAMES = ['pass', 'dataexc', 'located', 'unlocated']
 NO_ROW = 0x1FF
+# Tile record kind field (mld_defs.vh)
+OPK_LSB = 194
+OPK_DW, OPK_POOL = 2, 3
 MASK32 = 0xFFFFFFFF
 
 
@@ -320,6 +323,19 @@ def pack_lanes(values, width=32):
     return packed
 
 
+class WindowTile:
+    """Depthwise or pooling tile, issued to the checker but never run on the array"""
+
+    def __init__(self, opk, dcols):
+        self.opk = opk
+        self.roles = full_roles(dcols)
+
+    def pack(self, ident):
+        # CHKEN and DUMP are set so that a captured window tile would show up
+        value = (ident << 1) | (3 << 17) | (3 << 19) | (1 << 21) | (1 << 22) | (8 << 24)
+        return value | (32 << 33) | (8 << 46) | (self.opk << OPK_LSB)
+
+
 class Writer:
     def __init__(self, dcols):
         self.dcols = dcols
@@ -335,11 +351,18 @@ class Writer:
             slot = self.count % 4
             slots.append(slot)
             roles = pack_lanes(tile.roles, 3)
+            if isinstance(tile, WindowTile):
+                self.stim.append('I %x %x %x' % (slot, tile.pack(self.count), roles))
+                self.count += 1
+                continue
             self.stim.append('I %x %x %x' % (slot, pack_tile(tile, self.count & 1, self.count), roles))
             self.stim.append('W %x %x %x %x' % (slot, int(tile.cse_nonfinite),
                                                  pack_lanes(tile.wsum), pack_lanes(tile.wabs)))
             self.count += 1
         for tile, slot, name in zip(tiles, slots, names):
+            if isinstance(tile, WindowTile):
+                print('[gen] %-28s slot %d -> no rows, no verdict' % (name, slot))
+                continue
             for number, (kind, index, values, dbe) in enumerate(tile.rows):
                 tag = slot | kind << 2 | index << 5 | 1 << 15 | (0 if tile.fp else 1 << 16)
                 last = int(number == len(tile.rows) - 1)
@@ -498,6 +521,16 @@ def main():
     tiny = Tile(True, tiny_a, tiny_b, full, dcols, rows)
     out.group([inside, outside, tiny], ['fp edge inside', 'fp edge outside', 'fp subnormal range'])
 
+    # The same edges on the magnitude column, whose bound uses the magnitude weight sum
+    mag_lane = full.index(ROLE_MAG)
+    mag_inside = Tile(True, a, b, full, dcols, rows)
+    margin_in = edge_wsum(mag_inside, mag_lane, True)
+    mag_outside = Tile(True, a, b, full, dcols, rows)
+    margin_out = edge_wsum(mag_outside, mag_lane, False)
+    print('[gen] magnitude edge difference inside %.6g, outside %.6g' % (
+        float(margin_in), float(margin_out)))
+    out.group([mag_inside, mag_outside], ['fp magnitude edge inside', 'fp magnitude edge outside'])
+
     # Products that round away in the subnormal range, where n = b alone is too small
     a = [[from_fraction(Fraction(1, 1 << 21))] * 32 for _ in range(32)]
     b = [[from_fraction(Fraction(13, 1 << 133))] * dcols for _ in range(32)]
@@ -526,6 +559,19 @@ def main():
     a, b = random_fp(rng, 6, rows, dcols)
     fp_dump = Tile(True, a, b, full, dcols, rows, dump=True)
     out.group([fp_dump], ['fp dump'], gap=100)
+
+    # A narrowed map moves the data lanes, and the dump follows the logical columns
+    narrowed_dump = Tile(True, a7, b7, two_off, dcols, rows, dump=True)
+    out.group([narrowed_dump], ['fp narrowed dump'], gap=100)
+
+    # Window tiles take a slot each but send no rows
+    a, b = random_fp(rng, 5, rows, dcols)
+    before = Tile(True, a, b, full, dcols, rows)
+    a, b = random_int(rng, 5, rows, dcols)
+    after = Tile(False, a, b, full, dcols, rows)
+    after.row(RK_DATA, 3)[2][2] ^= 0x10
+    out.group([before, WindowTile(OPK_DW, dcols), WindowTile(OPK_POOL, dcols), after],
+              ['fp before window tiles', 'depthwise tile', 'pooling tile', 'int after window tiles'])
     out.save(args.out)
     print('[gen] wrote %d stimulus lines, %d expected lines' % (len(out.stim), len(out.expect)))
 

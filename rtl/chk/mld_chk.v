@@ -87,8 +87,11 @@ module mld_chk (
   output [31:0] chk_dump_data;
   genvar lane;
 
-  // Capture the tile on the issue handshake
-  wire issue = rcv_iss_valid && feed_iss_ready;
+  // Capture the tile on the issue handshake. Depthwise and pooling tiles never reach the
+  // array, so they send no rows, take no plan and get no verdict.
+  wire [MLD_TC_OPK_W-1:0] issue_opk = rcv_iss_tile[MLD_TC_OPK_LSB+:MLD_TC_OPK_W];
+  wire issue_window = (issue_opk == MLD_OPK_DW) || (issue_opk == MLD_OPK_POOL);
+  wire issue = rcv_iss_valid && feed_iss_ready && !issue_window;
   reg tile_fp_q[0:MLD_SLOTS-1];
   reg tile_chken_q[0:MLD_SLOTS-1];
   reg tile_dump_q[0:MLD_SLOTS-1];

@@ -8,6 +8,8 @@ module mld_chk_sva #(
     input logic clk,
     input logic rst_n,
     input logic issue,
+    input logic handshake,
+    input logic issue_window,
     input logic [1:0] issue_slot,
     input logic fin_valid,
     input logic [1:0] fin_slot,
@@ -35,6 +37,22 @@ module mld_chk_sva #(
       issue_slot
   ) == fin_slot)))
   else $error("finished row of slot %0d arrived before its plan", fin_slot);
+
+  // Track the slots that hold a window tile
+  logic [3:0] window_slot;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_slot <= '0;
+    end else if (handshake) begin
+      window_slot[issue_slot] <= issue_window;
+    end
+  end
+
+  // Check a window tile never sends a finished row
+  window_no_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fin_valid |-> !window_slot[fin_slot] && !(handshake && issue_window && (issue_slot == fin_slot)))
+  else $error("finished row for the window tile in slot %0d", fin_slot);
 
   // Check every tile end gives exactly one verdict a fixed time later
   verdict_follows_end :
@@ -75,6 +93,8 @@ bind mld_chk mld_chk_sva #(
     .clk              (clk),
     .rst_n            (rst_n),
     .issue            (issue),
+    .handshake        (rcv_iss_valid && feed_iss_ready),
+    .issue_window     (issue_window),
     .issue_slot       (rcv_iss_slot),
     .fin_valid        (acc_fin_valid),
     .fin_slot         (acc_fin_tag[MLD_RT_SLOT_LSB+:MLD_SLOT_W]),
