@@ -363,6 +363,8 @@ module mld_acc (
     end
   end
 
+  reg [PCOLS-1:0] dbe_p3;
+
   // Take the unsummed row of a first pass into the stage 2 register, so only the sum is
   // forwarded into the adder. A forward in stage 2 always carries the dbe bits of stage 3.
   reg [PCOLS-1:0] operand_dbe_q;
@@ -398,7 +400,6 @@ module mld_acc (
 
   // Select and add per lane, each lane with its own copies of the selects. The copies are
   // kept apart because one select of about 1,100 loads costs a buffer tree in the adder loop.
-  reg [PCOLS-1:0] dbe_p3;
 
   generate
     for (lane = 0; lane < PCOLS; lane = lane + 1) begin : g_add

@@ -139,7 +139,7 @@ module mld_chk_cmp (
   reg [MLD_CHK_THR_W-1:0] thr_nterm_s1;
   reg [9:0] thr_exp_s1;
 
-  // Align the two threshold terms here and add them in the next stage
+  // Align the two threshold terms here and add them over this stage and the next
   // Exponents carry a bias of 174 from here on, so 10'd25 stands for 2^-149
   always @(*) begin
     if (!main_above) begin
@@ -157,14 +157,20 @@ module mld_chk_cmp (
     end
   end
 
+  // Add the low half of the threshold terms
+  localparam LOW_W = MLD_CHK_THR_W / 2;
+  localparam HIGH_W = MLD_CHK_THR_W - LOW_W;
+  wire [LOW_W:0] thr_low_s1 = {1'b0, thr_main_s1[LOW_W-1:0]} + {1'b0, thr_nterm_s1[LOW_W-1:0]};
+
   // Stage 2 registers
   reg valid_s2;
   reg finite_s2;
   reg onesided_s2;
   reg x_not_above_s2;
   reg [MLD_CHK_DIFF_W-1:0] diff_s2;
-  reg [MLD_CHK_THR_W-1:0] thr_main_s2;
-  reg [MLD_CHK_THR_W-1:0] thr_nterm_s2;
+  reg [LOW_W:0] thr_low_s2;
+  reg [HIGH_W-1:0] thr_main_s2;
+  reg [HIGH_W-1:0] thr_nterm_s2;
   reg [10:0] shift_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -180,12 +186,13 @@ module mld_chk_cmp (
     onesided_s2 <= onesided_s1;
     x_not_above_s2 <= x_not_above_s1;
     diff_s2 <= diff_s1;
-    thr_main_s2 <= thr_main_s1;
-    thr_nterm_s2 <= thr_nterm_s1;
+    thr_low_s2 <= thr_low_s1;
+    thr_main_s2 <= thr_main_s1[MLD_CHK_THR_W-1:LOW_W];
+    thr_nterm_s2 <= thr_nterm_s1[MLD_CHK_THR_W-1:LOW_W];
     shift_s2 <= {1'b0, diff_exp_s1} - {1'b0, thr_exp_s1};
   end
 
-  // Add the threshold terms
+  // Add the high half of the threshold terms
   reg valid_s3;
   reg finite_s3;
   reg onesided_s3;
@@ -207,7 +214,9 @@ module mld_chk_cmp (
     onesided_s3 <= onesided_s2;
     x_not_above_s3 <= x_not_above_s2;
     diff_s3 <= diff_s2;
-    thr_s3 <= thr_main_s2 + thr_nterm_s2;
+    thr_s3 <= {
+      thr_main_s2 + thr_nterm_s2 + {{(HIGH_W - 1) {1'b0}}, thr_low_s2[LOW_W]}, thr_low_s2[LOW_W-1:0]
+    };
     shift_s3 <= shift_s2;
   end
 

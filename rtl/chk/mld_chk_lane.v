@@ -125,12 +125,26 @@ module mld_chk_lane (
     end
   end
 
-  // Exact wide sum for location in INT mode
-  reg  [MLD_CHK_WIDE_W-1:0] wide_q;
-  wire [MLD_CHK_WIDE_W-1:0] value_wide = {{(MLD_CHK_WIDE_W - 32) {lane_value[31]}}, lane_value};
+  // Exact wide sum for location in INT mode, added from the registered row value. The last
+  // data row lands at least two cycles before the tile's last check row.
+  reg wide_add_q;
+  reg wide_first_q;
+  reg [MLD_CHK_WIDE_W-1:0] wide_q;
+  wire [MLD_CHK_WIDE_W-1:0] value_wide = {{(MLD_CHK_WIDE_W - 32) {addend_q[31]}}, addend_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wide_add_q   <= 1'b0;
+      wide_first_q <= 1'b0;
+    end else begin
+      wide_add_q   <= is_data;
+      wide_first_q <= (lane_row == {MLD_RT_ROW_W{1'b0}});
+    end
+  end
+
   always @(posedge clk) begin
-    if (is_data) begin
-      wide_q <= ((lane_row == {MLD_RT_ROW_W{1'b0}}) ? {MLD_CHK_WIDE_W{1'b0}} : wide_q) + value_wide;
+    if (wide_add_q) begin
+      wide_q <= (wide_first_q ? {MLD_CHK_WIDE_W{1'b0}} : wide_q) + value_wide;
     end
   end
 

@@ -15,8 +15,19 @@ def read_blocks():
         if not line.strip() or line.startswith("#"):
             continue
         name, top, params, blackboxes, unit, count = line.split()
-        blocks.append((name, top, unit, int(count)))
+        boxes = [] if blackboxes == "-" else blackboxes.split(",")
+        blocks.append((name, top, boxes, unit, int(count)))
     return blocks
+
+
+def check_cover(blocks):
+    """Every black box of one block must be synthesized as a block of its own"""
+    tops = {top for _, top, _, _, _ in blocks}
+    holes = sorted({box for _, _, boxes, _, _ in blocks for box in boxes} - tops)
+    if holes:
+        raise SystemExit(f"[synth] black boxes without a block: {' '.join(holes)}")
+    if "mld_top" not in tops:
+        raise SystemExit("[synth] no block holds the top level")
 
 
 def read_summary(name):
@@ -28,6 +39,8 @@ def read_summary(name):
 
 def read_endpoints(name):
     text = (out / name / "sta.rpt").read_text()
+    if "section: worst_endpoints" not in text or "section: critical_path" not in text:
+        raise SystemExit(f"[synth] {name}: endpoint section missing in sta.rpt")
     section = text.split("section: worst_endpoints", 1)[1].split("section: critical_path", 1)[0]
     rows = []
     for line in section.splitlines():
@@ -41,36 +54,46 @@ def read_endpoints(name):
 
 def main():
     blocks = read_blocks()
+    check_cover(blocks)
+    print(f"[synth] {len(blocks)} blocks, {sum(b[4] for b in blocks)} block instances in the design")
     lines = ["Full-size synthesis at 2500 ps, slow corner (SS, RVT), data pins only", ""]
-    lines.append(f"{'block':16} {'unit':5} {'count':>5} {'cells':>9} {'area_um2':>10} {'wns_ps':>8} {'tns_ps':>10}")
+    lines.append(f"{'block':16} {'unit':5} {'count':>5} {'commit':12} {'cells':>9} {'area_um2':>10} "
+                 f"{'wns_ps':>8} {'tns_ps':>10} {'runtime_s':>9}")
     units = {}
-    endpoints = []
+    endpoints = {}
     missing = []
-    for name, top, unit, count in blocks:
+    commits = set()
+    for name, top, boxes, unit, count in blocks:
         summary = read_summary(name)
         if summary is None:
             missing.append(name)
-            lines.append(f"{name:16} {unit:5} {count:>5} {'not run':>9}")
+            lines.append(f"{name:16} {unit:5} {count:>5} {'-':12} {'not run':>9}")
             continue
         cells = int(summary["cells"])
         area = float(summary["area_um2"])
         wns = float(summary["wns_ps"])
-        lines.append(f"{name:16} {unit:5} {count:>5} {cells:>9} {area:>10.1f} {wns:>8.1f} {float(summary['tns_ps']):>10.1f}")
+        commits.add(summary["commit"])
+        lines.append(f"{name:16} {unit:5} {count:>5} {summary['commit']:12} {cells:>9} {area:>10.1f} "
+                     f"{wns:>8.1f} {float(summary['tns_ps']):>10.1f} {summary['runtime_s']:>9}")
         total = units.setdefault(unit, [0, 0.0, None])
         total[0] += cells * count
         total[1] += area * count
         total[2] = wns if total[2] is None else min(total[2], wns)
-        endpoints += read_endpoints(name)
+        endpoints.setdefault(unit, []).extend(read_endpoints(name))
 
     lines += ["", "Per unit (blocks multiplied by their instance count)", ""]
     lines.append(f"{'unit':5} {'cells':>10} {'area_um2':>11} {'wns_ps':>8}")
     for unit, (cells, area, wns) in units.items():
         lines.append(f"{unit:5} {cells:>10} {area:>11.1f} {wns:>8.1f}")
-    lines.append(f"{'total':5} {sum(u[0] for u in units.values()):>10} {sum(u[1] for u in units.values()):>11.1f}")
+    lines.append(f"{'total':5} {sum(u[0] for u in units.values()):>10} "
+                 f"{sum(u[1] for u in units.values()):>11.1f}")
 
-    lines += ["", "Ten worst endpoints", ""]
-    for slack, name, endpoint in sorted(endpoints)[:10]:
-        lines.append(f"{slack:>8.1f}  {name:16} {endpoint}")
+    for unit, rows in endpoints.items():
+        lines += ["", f"Ten worst endpoints of {unit}", ""]
+        for slack, name, endpoint in sorted(rows)[:10]:
+            lines.append(f"{slack:>8.1f}  {name:16} {endpoint}")
+    if len(commits) > 1:
+        lines += ["", "Blocks come from more than one commit: " + " ".join(sorted(commits))]
     if missing:
         lines += ["", "Blocks without results: " + " ".join(missing)]
 
