@@ -97,7 +97,8 @@ hierarchy -check -top ${top}
 proc
 # Keep every flop whose own net is marked keep, so replicated selects are not merged
 setattr -set keep 1 a:keep %ci1:+[Q] t:\$*dff* %i
-synth -flatten -top ${top}
+# Skip resource sharing, which puts muxes in front of shared operators and did not finish on mld_cse
+synth -flatten -noshare -top ${top}
 splitnets
 rename -wire -suffix _reg t:*DFF*
 dfflibmap ${libargs} ${dont_use}
