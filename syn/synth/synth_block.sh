@@ -30,11 +30,12 @@ mkdir -p "${out}"
 commit=$(git rev-parse "${MLD_REV:-HEAD}")
 rtl_copy="build/synth/src-${commit:0:12}"
 if [ ! -f "${rtl_copy}/COMMIT" ]; then
-  rm -rf "${rtl_copy}.tmp"
-  mkdir -p "${rtl_copy}.tmp"
-  git archive "${commit}" rtl | tar -x -C "${rtl_copy}.tmp"
-  echo "${commit}" > "${rtl_copy}.tmp/COMMIT"
-  mv "${rtl_copy}.tmp" "${rtl_copy}" 2> /dev/null || rm -rf "${rtl_copy}.tmp"
+  staging="${rtl_copy}.tmp.$$"
+  mkdir -p "${staging}"
+  git archive "${commit}" rtl | tar -x -C "${staging}"
+  echo "${commit}" > "${staging}/COMMIT"
+  # Another block may have unpacked the same commit in the meantime
+  mv -T "${staging}" "${rtl_copy}" 2> /dev/null || rm -rf "${staging}"
 fi
 
 # Unpack the slow corner libraries once
