@@ -13,11 +13,11 @@ Storage
 
 Every lane word is 32 bits with its own Hsiao SECDED code (39 bits, through
 ``mld_secded_enc`` and ``mld_secded_dec``). The rows are split by parity into
-two banks, and each bank of each lane is one ``mld_ram_sp`` of 256 words by
-39 bits, so the accumulator holds 512 rows. A tile uses rows 0 to
-``MROWS + 4`` at most (261 rows with five check rows). Note that the RAM
-wrapper has no ASAP7 macro of 256 x 39 yet, so a ``fakeram7_256x39`` must be
-added before the macro build.
+two banks. A row is always written whole, so every bank is one
+``mld_ram_sp`` of 256 words by ``PCOLS * 39`` bits (1,365 bits at full size),
+which the wrapper builds from ASAP7 fakeram macros. The accumulator holds 512
+rows. A tile uses rows 0 to ``MROWS + 4`` at most (261 rows with five check
+rows).
 
 Pass handling
 -------------
@@ -58,7 +58,17 @@ A read must see the newest value of its row, even when that value is still in
 the pipeline. The value is taken, newest first, from the adder output (a row
 updated two, three or four cycles earlier), stage 5, the write queue, and
 finally the RAM. A row can therefore come back as soon as two cycles later,
-which happens with one-row passes.
+which happens with one-row passes. The write queues are searched for the
+whole row number in both banks, because a queue only holds rows of its own
+bank.
+
+Every select that reaches all lanes is decided one cycle early and kept once
+per lane: the bank of the RAM read, the stage 4 and queue forwards, the
+first-pass forward into stage 2, the late forward of the adder output and the
+first-pass result select. A first-pass row forwarded from stage 3 is taken
+into the stage 2 register, so the adder loop passes a single 2:1 select per
+lane. The bank ports and the write queues take the bank of a read from a
+register loaded from ``pea_res_tag``, not from the stage 0 tag.
 
 .. list-table::
    :header-rows: 1
@@ -152,13 +162,7 @@ the test fails if no write went through a write queue.
 Timing
 ------
 
-You can time the accumulator with ``make syn-unit SYN_TOP=mld_acc
-SYN_FILES=<list> SYN_PARAMS="ROWS=8 DCOLS=8"``, where the list replaces
-``mld_ram_sp`` by a one-flop stand-in so that the RAM arrays are not
-synthesized as flops. At 2.5 ns in the slow corner, before placement and
-without buffering, the adder loop (``sum_p4`` back into the adder) had a
-worst slack of -3803 ps at the reduced size. Most of it is the unbuffered
-late-forward select, which drives every lane bit (565 loads). That select is
-now registered a cycle early (``take_sum_p2`` and ``take_new_p2``), which
-keeps the latencies above, but the loop has not been timed again, and the
-row-parity bank select (above 1,000 loads) still needs a buffer tree.
+Run ``make synth-acc`` to synthesize the accumulator at full size with the
+fakeram macros. The per-lane selects are registers marked keep, which the
+synthesis script preserves. The measured figures are in
+``doc/implementation.rst``.

@@ -11,7 +11,7 @@ on ``cse_wsum_valid``. It never stalls.
 Tile plan
 ---------
 
-When a tile is issued, the checker stores its format, ``CHKEN``, ``DUMP``,
+When a GEMM or convolution tile is issued, the checker stores its format, ``CHKEN``, ``DUMP``,
 ``MROWS``, ``KLEN``, ``NCOLS`` and role map, and derives a plan for every
 physical column in the next cycle:
 
@@ -23,6 +23,12 @@ physical column in the next cycle:
   ``W = min(DCOLS, active - 2)``: data column ``r`` when ``r < W``, the
   checksum column when ``r = W``, and the magnitude column above.
 * An off column is masked from every check.
+
+Depthwise and pooling tiles (``OPK`` of ``MLD_OPK_DW`` or ``MLD_OPK_POOL``)
+run in the mld_vpu lanes only. The checker stores nothing for them, takes no
+rows and sends no verdict, so their slots never hold back another tile. The
+bound assertion ``window_no_rows`` fails if a finished row arrives for a slot
+that holds a window tile.
 
 The checksum and magnitude roles must sit in the wide physical columns
 ``DCOLS - 1`` to ``DCOLS + 2``. The tile ends with row ``MROWS + 4`` (FP) or
@@ -104,7 +110,9 @@ term is more than 2^24 times coarser. Because ``n`` never exceeds 64 times
 one of them by the exponent difference (up to 132 bits). Both shortcuts move
 the result only toward failure and only when the difference is within a
 relative 2^-30 of the bound, so a pass is always a true pass. The
-comparator has four pipeline stages.
+comparator has five pipeline stages. The two terms of the bound are aligned
+in the second stage and added over the second and third, with the carry of
+the low 33 bits registered between them.
 
 A check whose inputs contain a NaN or an infinity is not evaluable. The bound
 itself cannot overflow, because ``kappa * 2^-24`` is below one. A
@@ -141,15 +149,15 @@ and the column and weight checks of role columns. It saturates at 0xFFFF.
 When ``CHKEN`` is 0, the verdict is pass with no checks made. All masks and
 counts are zero and the first row is 0x1FF.
 
-The verdict leaves ``2 * ceil(DCOLS / 4) + 11`` cycles after the tile's last
-row on ``acc_fin_valid``, which is 27 cycles at full size and 15 at the
+The verdict leaves ``2 * ceil(DCOLS / 4) + 12`` cycles after the tile's last
+row on ``acc_fin_valid``, which is 28 cycles at full size and 16 at the
 reduced size.
 
 Checksum dump
 -------------
 
 For a tile with ``DUMP`` and ``CHKEN`` set, the checker sends words on
-``chk_dump_*`` starting 12 cycles after the tile's last row, one per cycle,
+``chk_dump_*`` starting 13 cycles after the tile's last row, one per cycle,
 with ``M = MROWS`` and ``N = NCOLS``:
 
 .. list-table::
@@ -250,36 +258,27 @@ the verdict latency, kappa and n, and every dump word.
      - pass, and the generator asserts that ``n = b`` would give unlocated
    * - ``CHKEN`` 0 with a wrong value
      - pass
-   * - INT 2x2 and FP tiles with ``DUMP``
+   * - FP weight sum of the magnitude column just inside and just outside its bound
+     - pass, located
+   * - INT 2x2 and FP tiles with ``DUMP``, FP narrowed map with ``DUMP``
      - pass, dump words compared
+   * - FP and INT tiles around a depthwise and a pooling tile
+     - pass and located, no verdict for the window tiles
 
 Timing
 ------
 
-``make syn-chk_lane`` synthesizes one column check lane (``mld_chk_lane``,
-about 28,600 cells) for ASAP7 and times it at 2.5 ns in the slow corner,
-before placement and without buffering. The summary line of that target
-includes the reset, so the figures below exclude ``rst_n`` and come from a
-separate timing run on the same netlist.
+``make synth-chk_lane`` and ``make synth-chk_shell`` synthesize one column
+check lane and the checker shell (lanes left as black boxes) at full size.
+``make syn-chk_lane`` runs the lane through the unit flow with zero port
+delays. The measured figures are in ``doc/implementation.rst``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Paths
-     - Worst slack
-   * - input to flop
-     - +61 ps
-   * - snapshot enable (one flop, about 600 loads)
-     - -2422 ps
-   * - other flop to flop
-     - -90 ps, threshold add of the weight comparator
-   * - FP adder first stage
-     - -70 ps
-
-The snapshot enable now comes from a flop, loaded one cycle ahead from
-``lane_end_next``. Duplicating it does not help in this flow, because Yosys
-merges identical flops even when they are marked keep, so the net must be
-buffered during placement. The adder orders its operands by exponent and
-aligns both before the add, and the comparator registers the exponent gap of
-the bound one stage earlier. Neither change moves the verdict latency. The
-lane still misses 400 MHz by about 90 ps.
+The lane adds each row from registers. The row value and the partial sum it
+adds to are registered on the way in, and the 40-bit INT sum also adds the
+registered value. The update of row ``i - 4`` lands in the cycle that row
+``i`` arrives. The last data row of a tile is still at the adder output when
+the tile's last check row arrives, so the snapshot takes that partial sum from
+the adder output. The snapshot enable is loaded one cycle ahead from
+``lane_end_next`` into four registers marked keep, each driving about 150
+flops. The synthesis script keeps a flop whose net carries the keep
+attribute, because Yosys would otherwise merge the copies.

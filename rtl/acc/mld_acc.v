@@ -114,7 +114,6 @@ module mld_acc (
   wire [MLD_RT_ROW_W-1:0] row_p1 = tag_p1[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
   wire [MLD_RT_ROW_W-1:0] row_p2 = tag_p2[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
   wire [MLD_RT_ROW_W-1:0] row_p4 = tag_p4[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
-  wire read_p0 = valid_p0 && !tag_p0[MLD_RT_FIRST];
   wire read_p1 = valid_p1 && !tag_p1[MLD_RT_FIRST];
   wire read_p2 = valid_p2 && !tag_p2[MLD_RT_FIRST];
   wire write_p4 = valid_p4 && !tag_p4[MLD_RT_LAST];
