@@ -101,6 +101,11 @@ is field ``l`` of the lane bus captured for the tile's slot on the issue
 handshake (``rcv_iss_valid & feed_iss_ready``). The values 0, 1 and 2 are
 defined. Value 3 selects ``l``.
 
+Depthwise and pooling tiles send no rows through the array, so the
+accumulator sees only their issue. It has no tile count or slot state that
+waits for rows. The lane map of such a slot is stored and never read, because
+the accumulator does not receive the tile record and cannot tell the tile kind.
+
 Ports
 -----
 

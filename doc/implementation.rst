@@ -290,12 +290,9 @@ Not run
 
 The following was not run or did not finish:
 
-* Whole-design synthesis was not attempted. The blocks add up to about six
-  million cells, which would not fit in the memory of the shared machine.
-* mld_acc does not elaborate with ``MLD_ASAP7_MACROS``, because its
-  256 x 39 bank has no ASAP7 macro and the wrapper stops with an error. It is
-  missing from both flows until a macro shape is chosen.
-* The synthesis of mld_cse and of the mld_vpu shell had not finished, so
-  neither is in the table. The mld_vpu shell alone is about 216,000 cells.
+* Whole-design synthesis in one run was not attempted. The blocks add up to
+  about six million cells, which would not fit in the memory of the shared
+  machine.
+@NOTRUN@
 * The layout of mld_rcv, mld_pea_col and every larger unit was not run. On
   the shared machine a 5,000-cell unit takes 25 to 90 minutes.

@@ -89,7 +89,7 @@ eqy -f -j 2 m30.eqy > eqy.log 2>&1 || status=$?
 if [ "${mode}" = "control" ]; then
   if [ "${status}" -ne 0 ] && grep -q "Failed to prove equivalence of partition" eqy.log; then
     grep "Failed to prove" eqy.log | sed 's/^/[m30] /'
-    echo "[m30] control: eqy tells the changed reset apart"
+    echo "[m30] control: eqy finds the changed copy different"
     exit 0
   fi
   echo "[m30] control: eqy did not find the difference, see ${out}/eqy.log"
