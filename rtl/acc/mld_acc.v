@@ -399,6 +399,13 @@ module mld_acc (
 
   // Select and add per lane, each lane with its own copies of the selects. The copies are
   // kept apart because one select of about 1,100 loads costs a buffer tree in the adder loop.
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PCOLS-1:0] copy_take_sum;
+  wire [PCOLS-1:0] copy_hit;
+  wire [PCOLS-1:0] copy_fwd;
+  wire [PCOLS-1:0] copy_first;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   generate
     for (lane = 0; lane < PCOLS; lane = lane + 1) begin : g_add
@@ -439,6 +446,10 @@ module mld_acc (
         end
       end
 
+      assign copy_take_sum[lane] = take_sum_lane_p2;
+      assign copy_hit[lane] = hit_lane_p1;
+      assign copy_fwd[lane] = fwd_lane_p1;
+      assign copy_first[lane] = first_lane_p4;
       assign operand_p2[AT+:MLD_ACC_WORD_W] = take_sum_lane_p2 ? sum_p4[AT+:MLD_ACC_WORD_W] :
           old_lane_p2;
 

@@ -2,8 +2,8 @@
 
 module mld_acc_sva #(
     parameter int PCOLS = 35,
-    parameter int RT_W = 17,
-    parameter int LAT = 6
+    parameter int RT_W  = 17,
+    parameter int LAT   = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,7 +25,15 @@ module mld_acc_sva #(
     input logic [PCOLS*32-1:0] operand_p2,
     input logic [PCOLS-1:0] operand_dbe_p2,
     input logic [PCOLS*32-1:0] result_p4,
-    input logic [PCOLS-1:0] dbe_p4
+    input logic [PCOLS-1:0] dbe_p4,
+    input logic take_sum_p2,
+    input logic hit_p1,
+    input logic fwd_hit_p1,
+    input logic first_p4,
+    input logic [PCOLS-1:0] copy_take_sum,
+    input logic [PCOLS-1:0] copy_hit,
+    input logic [PCOLS-1:0] copy_fwd,
+    input logic [PCOLS-1:0] copy_first
 );
   localparam int LAST_BIT = 15;
 
@@ -37,6 +45,13 @@ module mld_acc_sva #(
     else $error("write queue of bank %0d overflowed", bank);
   end
 
+  // Check the per-lane select copies never disagree
+  select_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (copy_take_sum == {PCOLS{take_sum_p2}}) && (copy_hit == {PCOLS{hit_p1}}) &&
+      (copy_fwd == {PCOLS{fwd_hit_p1}}) && (copy_first == {PCOLS{first_p4}}))
+  else $error("per-lane select copies disagree");
+
   // Check rows of one bank never come back to back
   bank_alternate :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -47,12 +62,14 @@ module mld_acc_sva #(
   row_leaves :
   assert property (@(posedge clk) disable iff (!rst_n)
       (pea_res_valid && pea_res_tag[LAST_BIT]) |-> ##LAT (acc_fin_valid && acc_fin_tag == $past(
-      pea_res_tag, LAT)))
+      pea_res_tag, LAT
+  )))
   else $error("last-pass row lost");
 
   row_not_duplicated :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      acc_fin_valid |-> $past(pea_res_valid && pea_res_tag[LAST_BIT], LAT))
+  assert property (@(posedge clk) disable iff (!rst_n) acc_fin_valid |-> $past(
+      pea_res_valid && pea_res_tag[LAST_BIT], LAT
+  ))
   else $error("finished row without a last-pass input row");
 
   // Shadow the newest value of every row to check forwarding
@@ -105,5 +122,13 @@ bind mld_acc mld_acc_sva #(
     .operand_p2    (operand_p2),
     .operand_dbe_p2(operand_dbe_p2),
     .result_p4     (result_p4),
-    .dbe_p4        (dbe_p4)
+    .dbe_p4        (dbe_p4),
+    .take_sum_p2   (take_sum_p2),
+    .hit_p1        (hit_p1),
+    .fwd_hit_p1    (fwd_hit_p1),
+    .first_p4      (tag_p4[MLD_RT_FIRST]),
+    .copy_take_sum (copy_take_sum),
+    .copy_hit      (copy_hit),
+    .copy_fwd      (copy_fwd),
+    .copy_first    (copy_first)
 );

@@ -111,3 +111,24 @@ bind mld_chk mld_chk_sva #(
     .dump_active      (u_dump.active_q),
     .dump_reading     (u_dump.active_q && (u_dump.in_csum || u_dump.in_mag))
 );
+
+// Checker lane assertions
+
+module mld_chk_lane_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic [3:0] take
+);
+
+  // Check the snapshot enable copies never disagree
+  take_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) (take == 4'b0000) || (take == 4'b1111))
+  else $error("snapshot enable copies disagree: %b", take);
+
+endmodule
+
+bind mld_chk_lane mld_chk_lane_sva u_lane_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .take (take_q)
+);
