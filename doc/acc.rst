@@ -152,6 +152,8 @@ Assertions
      - every last-pass row leaves exactly once, in order, six cycles later
    * - ``forward_value``
      - the value added to a row equals the newest value written for it
+   * - ``select_copies``
+     - every per-lane copy of a select equals its single-flop original
 
 Verification
 ------------

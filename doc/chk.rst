@@ -280,5 +280,5 @@ registered value. The update of row ``i - 4`` lands in the cycle that row
 the tile's last check row arrives, so the snapshot takes that partial sum from
 the adder output. The snapshot enable is loaded one cycle ahead from
 ``lane_end_next`` into four registers marked keep, each driving about 150
-flops. The synthesis script keeps a flop whose net carries the keep
+flops. The bound assertion ``take_copies`` checks that the four agree. The synthesis script keeps a flop whose net carries the keep
 attribute, because Yosys would otherwise merge the copies.
