@@ -43,9 +43,15 @@ Full-size synthesis
 
 Run ``make synth``. Each block is synthesized flat by ``syn/synth/synth_block.sh``
 and timed against the SS RVT libraries. The mapper is given the port drive
-and the flop load, so high-fanout nets are buffered before timing. A block
-that fails to synthesize or whose report lacks a section fails the run, after
-the remaining blocks have been run. The results are written to ``build/synth/``:
+and the flop load, so high-fanout nets are buffered before timing. Resource
+sharing is skipped, because it puts muxes in front of shared operators and
+did not finish on mld_cse. A flop whose own net carries the ``keep``
+attribute is kept, so the replicated selects of mld_acc and mld_chk_lane are
+not merged back into one flop. The run fails, after the remaining blocks have
+been run, when a block fails to synthesize, when its report lacks a section,
+when a block has no results, or when a black box of one block is not
+synthesized as a block of its own. The results are written to
+``build/synth/``:
 
 .. list-table::
    :header-rows: 1
@@ -57,147 +63,175 @@ the remaining blocks have been run. The results are written to ``build/synth/``:
    * - ``<block>/sta.rpt``
      - worst slack, TNS, ten worst endpoints and the critical path
    * - ``<block>/summary.txt``
-     - one line per block
+     - one line per block, with the commit it was synthesized from
    * - ``summary.txt``
-     - all blocks, the per-unit totals and the ten worst endpoints of the design
+     - all blocks, the per-unit totals and the ten worst endpoints of every unit
 
 The whole design is too large to synthesize flat on the shared machine, so
-it is split at repeated modules. ``syn/synth/blocks.txt`` lists every block,
-its parameters, the modules it leaves as black boxes and how many times it
-occurs in the design. A unit shell is the unit with its repeated module left
-as a black box. Paths into and out of a black box are not timed in the shell,
-so they appear only in the leaf block. You can rerun one block with
-``make synth-<block>``.
+it is split at repeated modules. ``syn/synth/blocks.txt`` lists the 16
+blocks, their parameters, the modules they leave as black boxes and how many
+times each occurs in the design (35 checker lanes, 33 post-processor lanes,
+31 narrow and 4 wide array columns). The top-level shell holds ``mld_top``
+with every unit left as a black box, so the blocks cover the whole design. A
+unit shell is the unit with its repeated module left as a black box. Paths
+into and out of a black box are not timed in the shell, so they appear only
+in the leaf block.
 
-The table below was measured with ``make synth`` on commit ``1ea2fc4b36f3``
-(slow corner, 2500 ps). Cells and area are per block. Slack is the worst
-setup slack of one block.
+You can rerun one block with ``make synth-<block>``. Each block copies the
+RTL of its commit into ``build/synth/src-<commit>``, so two blocks of
+different commits can run at once.
+
+The table below was measured block by block with ``make synth-<block>``
+(slow corner, 2500 ps) on the commits given. Between those commits the
+checker and accumulator RTL changed only by an unused wire, and
+``e2aa82f45b65`` merges newer mld_rcv, mld_spm, mld_dma and mld_top sources.
+The mld_chk_lane run still used resource sharing, the other runs did not.
+Cells and area are per block, and area
+includes the fakeram macros. Slack is the worst setup slack of one block.
+The runtime is the wall time of synthesis and timing on the loaded machine.
 
 .. list-table::
    :header-rows: 1
 
    * - Block
      - Count in design
+     - Commit
      - Cells
      - Area (um2)
      - WNS (ps)
      - TNS (ps)
+     - Runtime (s)
    * - mld_saf
      - 1
-     - 8,227
-     - 1,155
-     - 944
+     - ``e2aa82f45b65``
+     - 8,405
+     - 1,161
+     - 924
      - 0
+     - 20
    * - mld_rcv
      - 1
-     - 12,443
-     - 1,837
-     - -535
-     - -4,575
+     - ``e2aa82f45b65``
+     - 14,478
+     - 2,175
+     - 850
+     - 0
+     - 44
    * - mld_cmd
      - 1
-     - 45,242
-     - 6,725
-     - 69
+     - ``e2aa82f45b65``
+     - 45,312
+     - 6,754
+     - 122
      - 0
+     - 218
    * - mld_dma
      - 1
-     - 86,329
-     - 12,964
-     - 521
+     - ``e2aa82f45b65``
+     - 86,659
+     - 13,036
+     - 449
      - 0
-   * - mld_spm (64 fakeram7_2048x39)
+     - 142
+   * - mld_spm
      - 1
-     - 57,832
-     - 222,768
-     - -250
-     - -251,759
-   * - mld_feed
-     - 1
-     - 245,053
-     - 40,976
-     - 663
+     - ``e2aa82f45b65``
+     - 58,350
+     - 222,870
+     - 718
      - 0
+     - 156
+   * - mld_acc
+     - 1
+     - ``807f61360c4a``
+     - 153,576
+     - 54,427
+     - 156
+     - 0
+     - 894
    * - mld_chk shell
      - 1
-     - 169,765
-     - 25,634
-     - -680
-     - -425,211
+     - ``807f61360c4a``
+     - 184,996
+     - 27,715
+     - 41
+     - 0
+     - 833
    * - mld_chk_lane
      - 35
-     - 27,937
-     - 3,519
-     - -416
-     - -4,432
+     - ``6ec5a951d8b6``
+     - 31,863
+     - 4,195
+     - 110
+     - 0
+     - 112
    * - mld_vpu_lane
      - 33
+     - ``e2aa82f45b65``
      - 15,840
      - 2,163
      - 538
      - 0
+     - 571
    * - mld_pea shell
      - 1
-     - 5,151
-     - 1,301
-     - 1,808
+     - ``e2aa82f45b65``
+     - 8,095
+     - 2,374
+     - 1808
      - 0
-   * - mld_pea_col, narrow
-     - 31
-     - 105,335
-     - 14,213
-     - 211
+     - 22
+   * - mld_top shell
+     - 1
+     - ``e2aa82f45b65``
+     - 17
+     - 1
+     - 2321
      - 0
-   * - mld_pea_col, wide
-     - 4
-     - 138,221
-     - 18,435
-     - 58
-     - 0
+     - 14
 
-The array alone comes to about 3.82 million cells (0.51 mm2 of cell area) and
-the checker to about 1.15 million.
+Checker and accumulator timing
+------------------------------
 
-The ten worst endpoints are all in the mld_chk shell:
+The checker shell, the checker lane and the accumulator now meet 400 MHz
+before placement. The table lists the runs of this work, in order. The three
+lane runs used resource sharing.
 
 .. list-table::
    :header-rows: 1
 
-   * - Slack (ps)
-     - Endpoint
-   * - -680
-     - ``plan_ckind_q[121]``
-   * - -680
-     - ``plan_ckind_q[191]``
-   * - -680
-     - ``plan_ckind_q[261]``
-   * - -680
-     - ``plan_ckind_q[51]``
-   * - -673
-     - ``plan_ckind_q[169]``
-   * - -673
-     - ``plan_ckind_q[239]``
-   * - -673
-     - ``plan_ckind_q[29]``
-   * - -673
-     - ``plan_ckind_q[99]``
-   * - -670
-     - ``plan_ckind_q[167]``
-   * - -670
-     - ``plan_ckind_q[237]``
+   * - Block
+     - Commit
+     - WNS (ps)
+     - Worst path
+   * - mld_chk_lane
+     - ``35f276d29724``
+     - -266
+     - input ``lane_value`` through the first stage of the running adder
+   * - mld_chk_lane
+     - ``206c45ab4481``
+     - -128
+     - input ``lane_row`` through the 40-bit INT sum, and the threshold add (-18)
+   * - mld_chk_lane
+     - ``6ec5a951d8b6``
+     - 110
+     - first stage of the pair adder
+   * - mld_chk shell
+     - ``807f61360c4a``
+     - 41
+     - ``derive_role_q`` through the column rank chain into ``plan_total_q``
+   * - mld_acc
+     - ``807f61360c4a``
+     - 156
+     - ``take_sum_lane_p2`` of one lane through its adder's first stage
 
-They start at ``derive_slot_q`` and end in the check-kind plan registers. The
-next worst are in mld_rcv (-535 ps into ``u_fsm.state_q`` and
-``repair_pend_q``) and in mld_chk_lane (-416 ps into
-``u_running.u_fadd.sum_s2``).
-
-In mld_rcv the failing paths start at ``prov_q`` and run through the
-column exclusion and the repair decision into the recovery state machine.
-In mld_chk_lane the input ``lane_row`` enters the first stage of the running
-adder (mld_acc_fadd through mld_chk_add) without a register. The worst mld_spm
-path is combinational from ``dma_spm_req_addr`` to ``spm_vrd_req_ready``, so
-its slack depends on the budget that the neighbours leave. Both port delays
-are 500 ps here.
+The lane registers the row value before its running adder and its 40-bit
+sum, and the threshold comparator adds the two terms of its bound over two
+stages. That stage moves the verdict by one cycle (doc/chk.rst). In mld_acc
+every select that reaches all lanes is kept once per lane, a first-pass row
+is forwarded into the stage 2 register so that the adder loop passes a single
+2:1 select, and the bank of a read comes from a register loaded from the
+incoming tag. The accumulator latencies are unchanged.
 
 Unit layout
 -----------
@@ -293,6 +327,12 @@ The following was not run or did not finish:
 * Whole-design synthesis in one run was not attempted. The blocks add up to
   about six million cells, which would not fit in the memory of the shared
   machine.
-@NOTRUN@
+* Five blocks were not synthesized on the commits above, because of the wall
+  time of the shared machine. mld_feed and the wide mld_pea_col were in their
+  final mapping after more than 20 minutes when the work stopped, and the
+  narrow mld_pea_col, mld_cse and the mld_vpu shell were not started. On
+  commit ``1ea2fc4b36f3``, with resource sharing, mld_feed had 245,053 cells
+  at +663 ps, the narrow column 105,335 cells at +211 ps and the wide column
+  138,221 cells at +58 ps. mld_cse and the mld_vpu shell have never finished.
 * The layout of mld_rcv, mld_pea_col and every larger unit was not run. On
   the shared machine a 5,000-cell unit takes 25 to 90 minutes.
