@@ -181,6 +181,14 @@ The runtime is the wall time of synthesis and timing on the loaded machine.
      - 1808
      - 0
      - 22
+   * - mld_pea_col, wide
+     - 4
+     - ``e2aa82f45b65``
+     - 138,059
+     - 18,424
+     - 60
+     - 0
+     - 1,484
    * - mld_top shell
      - 1
      - ``e2aa82f45b65``
@@ -327,12 +335,12 @@ The following was not run or did not finish:
 * Whole-design synthesis in one run was not attempted. The blocks add up to
   about six million cells, which would not fit in the memory of the shared
   machine.
-* Five blocks were not synthesized on the commits above, because of the wall
-  time of the shared machine. mld_feed and the wide mld_pea_col were in their
-  final mapping after more than 20 minutes when the work stopped, and the
-  narrow mld_pea_col, mld_cse and the mld_vpu shell were not started. On
-  commit ``1ea2fc4b36f3``, with resource sharing, mld_feed had 245,053 cells
-  at +663 ps, the narrow column 105,335 cells at +211 ps and the wide column
-  138,221 cells at +58 ps. mld_cse and the mld_vpu shell have never finished.
+* Four blocks were not synthesized on the commits above, because of the wall
+  time of the shared machine. mld_feed was in its final mapping after more
+  than 25 minutes when the work stopped, and the narrow mld_pea_col, mld_cse
+  and the mld_vpu shell were not finished or not started. On commit
+  ``1ea2fc4b36f3``, with resource sharing, mld_feed had 245,053 cells at
+  +663 ps and the narrow column 105,335 cells at +211 ps. mld_cse and the
+  mld_vpu shell have never finished.
 * The layout of mld_rcv, mld_pea_col and every larger unit was not run. On
   the shared machine a 5,000-cell unit takes 25 to 90 minutes.
