@@ -141,6 +141,14 @@ The runtime is the wall time of synthesis and timing on the loaded machine.
      - 718
      - 0
      - 156
+   * - mld_feed
+     - 1
+     - ``e2aa82f45b65``
+     - 244,926
+     - 40,991
+     - 706
+     - 0
+     - 1,869
    * - mld_acc
      - 1
      - ``807f61360c4a``
@@ -335,12 +343,11 @@ The following was not run or did not finish:
 * Whole-design synthesis in one run was not attempted. The blocks add up to
   about six million cells, which would not fit in the memory of the shared
   machine.
-* Four blocks were not synthesized on the commits above, because of the wall
-  time of the shared machine. mld_feed was in its final mapping after more
-  than 25 minutes when the work stopped, and the narrow mld_pea_col, mld_cse
-  and the mld_vpu shell were not finished or not started. On commit
-  ``1ea2fc4b36f3``, with resource sharing, mld_feed had 245,053 cells at
-  +663 ps and the narrow column 105,335 cells at +211 ps. mld_cse and the
-  mld_vpu shell have never finished.
+* Three blocks were not synthesized on the commits above, because of the
+  wall time of the shared machine. The narrow mld_pea_col had run for about
+  six minutes when the work stopped, and mld_cse and the mld_vpu shell were
+  not started. On commit ``1ea2fc4b36f3``, with resource sharing, the narrow
+  column had 105,335 cells at +211 ps. mld_cse and the mld_vpu shell have
+  never finished.
 * The layout of mld_rcv, mld_pea_col and every larger unit was not run. On
   the shared machine a 5,000-cell unit takes 25 to 90 minutes.
