@@ -189,6 +189,14 @@ The runtime is the wall time of synthesis and timing on the loaded machine.
      - 1808
      - 0
      - 22
+   * - mld_pea_col, narrow
+     - 31
+     - ``e2aa82f45b65``
+     - 105,406
+     - 14,218
+     - 242
+     - 0
+     - 377
    * - mld_pea_col, wide
      - 4
      - ``e2aa82f45b65``
@@ -343,11 +351,9 @@ The following was not run or did not finish:
 * Whole-design synthesis in one run was not attempted. The blocks add up to
   about six million cells, which would not fit in the memory of the shared
   machine.
-* Three blocks were not synthesized on the commits above, because of the
-  wall time of the shared machine. The narrow mld_pea_col had run for about
-  six minutes when the work stopped, and mld_cse and the mld_vpu shell were
-  not started. On commit ``1ea2fc4b36f3``, with resource sharing, the narrow
-  column had 105,335 cells at +211 ps. mld_cse and the mld_vpu shell have
-  never finished.
+* mld_cse and the mld_vpu shell were not synthesized. The mld_cse run was
+  stopped after about three minutes when the work ended, and the mld_vpu shell
+  was not started. Neither block has ever finished, so the cse and vpu totals
+  of ``make synth`` are incomplete.
 * The layout of mld_rcv, mld_pea_col and every larger unit was not run. On
   the shared machine a 5,000-cell unit takes 25 to 90 minutes.
