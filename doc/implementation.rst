@@ -217,7 +217,7 @@ The runtime is the wall time of synthesis and timing on the loaded machine.
 With every block multiplied by its count, the 14 blocks that finished come to
 about 6.26 million cells and 1.10 mm2 (0.86 mm2 without the fakeram macros of
 mld_spm and mld_acc). The array alone is about 3.83 million cells and the
-checker about 1.30 million. Every block meets 400 MHz before placement. The
+checker about 1.30 million. Every block that finished meets 400 MHz before placement. The
 worst slack of the design is +41 ps, in the mld_chk shell.
 
 Checker and accumulator timing
