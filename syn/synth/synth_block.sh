@@ -27,12 +27,15 @@ period=2500
 mkdir -p "${out}"
 
 # Take the RTL from a commit so that edits in the work tree cannot reach a running job
-rtl_copy=build/synth/src
+commit=$(git rev-parse "${MLD_REV:-HEAD}")
+rtl_copy="build/synth/src-${commit:0:12}"
 if [ ! -f "${rtl_copy}/COMMIT" ]; then
-  rm -rf "${rtl_copy}"
-  mkdir -p "${rtl_copy}"
-  git archive "${MLD_REV:-HEAD}" rtl | tar -x -C "${rtl_copy}"
-  git rev-parse "${MLD_REV:-HEAD}" > "${rtl_copy}/COMMIT"
+  staging="${rtl_copy}.tmp.$$"
+  mkdir -p "${staging}"
+  git archive "${commit}" rtl | tar -x -C "${staging}"
+  echo "${commit}" > "${staging}/COMMIT"
+  # Another block may have unpacked the same commit in the meantime
+  mv -T "${staging}" "${rtl_copy}" 2> /dev/null || rm -rf "${staging}"
 fi
 
 # Unpack the slow corner libraries once
@@ -92,7 +95,11 @@ cat > "${out}/synth.ys" <<YS
 read_liberty -lib ${macro_libs[*]}
 read_slang ${slang_args} ${files}
 hierarchy -check -top ${top}
-synth -flatten -top ${top}
+proc
+# Keep every flop whose own net is marked keep, so replicated selects are not merged
+setattr -set keep 1 a:keep %ci1:+[Q] t:\$*dff* %i
+# Skip resource sharing, which puts muxes in front of shared operators and did not finish on mld_cse
+synth -flatten -noshare -top ${top}
 splitnets
 rename -wire -suffix _reg t:*DFF*
 dfflibmap ${libargs} ${dont_use}
