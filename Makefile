@@ -15,7 +15,7 @@ VTBFLAGS   := --binary --timing --assert -Wno-fatal -Irtl/include -Idv/common \
 TESTS      :=
 LINT_TOPS  :=
 
-.PHONY: all lint test elab synth pnr coverage formal mutants model falsealarm clean help
+.PHONY: all lint test test-full elab synth pnr coverage formal mutants model falsealarm clean help
 all: lint test elab
 
 include $(sort $(wildcard mk/*.mk))
@@ -30,9 +30,17 @@ test:
 	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix test-,$(TESTS)) || true
 	@python3 scripts/check_results.py $(RESULTS) README.md $(TESTS)
 
+# Run the full-size top-level tests, which take too long for the regression
+test-full:
+	@mkdir -p $(RESULTS)
+	@$(MAKE) --no-print-directory $(TOP_FULL) JOBS=$(TOP_JOBS) || echo "[test] full-size testbench build failed"
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix test-,$(TESTS_FULL)) || true
+	@python3 scripts/check_results.py $(RESULTS) README.md $(TESTS_FULL)
+
 clean:
 	rm -rf $(BUILD)
 
 help:
 	@echo "targets: lint test elab synth pnr coverage formal mutants model falsealarm"
 	@echo "tests:   $(TESTS)"
+	@echo "full:    $(TESTS_FULL)"

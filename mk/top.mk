@@ -114,7 +114,7 @@ test-top_perf_256:
 
 # Reduced-size tests added for the review findings
 define top_test
-TESTS += top_$(1)
+$(if $(filter FULL,$(2)),TESTS_FULL,TESTS) += top_$(1)
 .PHONY: test-top_$(1)
 test-top_$(1):
 	@scripts/run_test.sh top_$(1) $$(call top_run,$(2),$(3),$(4))
@@ -127,7 +127,7 @@ $(eval $(call top_test,stcount,SMALL,stcount,26))
 $(eval $(call top_test,lane_mismatch,SMALL,lane_mismatch,27))
 $(eval $(call top_test,small_tiles,SMALL,small_tiles,28))
 
-# Full-size runs, all from the one full build
+# Full-size runs, all from the one full build, in make test-full outside the regression
 $(eval $(call top_test,gemm_int8_full,FULL,gemm_int8,12))
 $(eval $(call top_test,gemm_bf16_full,FULL,gemm_bf16,13))
 $(eval $(call top_test,gemm_fp8_full,FULL,gemm_fp8,14))
@@ -160,7 +160,7 @@ TOP_WIN_FULL  := conv_full_int8 conv_full_bf16 conv_full_fp8
 TOP_WIN_FORCE := residual_fault dw_lane_fault pool_lane_fault
 
 define top_win_test
-TESTS += top_$(1)
+$(if $(filter FULL,$(2)),TESTS_FULL,TESTS) += top_$(1)
 .PHONY: test-top_$(1)
 test-top_$(1):
 	@scripts/run_test.sh top_$(1) $$(call top_run,$(2),$(1),$(3))
