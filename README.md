@@ -25,20 +25,20 @@ for one 400 MHz clock in ASAP7.
 
 | Unit | Function |
 | --- | --- |
-| mld_cmd | descriptor ring, CRC-32 and field validation, job sequencing, GEMM planner, AXI4-Lite registers, interrupt |
-| mld_dma | AXI4 manager, 256-bit, 2-D and 3-D patterns, 16 outstanding reads, 8 outstanding writes, per-job window |
-| mld_spm | 16 banks of SECDED SRAM, per-bank arbitration, scrubber |
-| mld_feed | GEMM operand reads, format unpacking, edge masks, check rows, skew, weight loading |
-| mld_cse | checksum and magnitude weights, check rows, per-tile weight sums |
+| mld_cmd | descriptor ring, CRC-32 and field validation, job sequencing, planner for GEMM, convolution, depthwise convolution and pooling, AXI4-Lite registers, interrupt |
+| mld_dma | AXI4 manager, 256-bit, 2-D and 3-D patterns, back-to-back rows merged into 16-beat bursts, 16 outstanding reads, 8 outstanding writes, per-job window |
+| mld_spm | 16 banks of SECDED SRAM, per-bank arbitration, scrubber with double-bit reports routed to the owning job |
+| mld_feed | GEMM operand reads, im2col rows for strided and dilated convolution with padding, window stream for depthwise convolution and pooling, format unpacking, edge masks, check rows, skew, weight prefetch |
+| mld_cse | checksum and magnitude weights, check rows, per-tile weight sums, window sums for the depthwise check |
 | mld_pea | 32 x 35 weight-stationary array, double-buffered weights, remap multiplexers |
-| mld_acc | pass accumulation with SECDED, two parity banks |
+| mld_acc | pass accumulation with SECDED, two parity banks of ASAP7 macros |
 | mld_chk | row, column, weight and magnitude checks, verdicts |
-| mld_rcv | tile table, tile maps, release, retry, fault map |
-| mld_vpu | requantization epilogue, rotating check lane, staging writes |
-| mld_saf | element counters, duplicated valids, alarms |
+| mld_rcv | tile table, tile maps, release, retry, witness runs, fault map, per-job counter events |
+| mld_vpu | requantization epilogue, residual add, max and average pooling, depthwise convolution with the window-sum identity and per-lane weight checks, rotating check lane, staging writes |
+| mld_saf | lockstep shadows of the job sequencer, pass sequencer, recovery machine and DMA channels, duplicated handshake valids, element counters, abort-drain bound, alarm pairs with first cause |
 
 The specification is in `doc/` (start with `doc/overview.rst` and
-`doc/interface.rst`). The register header is `sw/mld_regs.h`.
+`doc/interface.rst`; the window operations are in `doc/conv.rst`). The register header is `sw/mld_regs.h`.
 
 ## Build and test
 
@@ -48,8 +48,10 @@ Test command: `make lint test elab mutants`
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size and reduced builds |
 | `make test` | unit and top-level tests, compared with the known-issues list below |
+| `make test-full` | the full-size top-level tests (about an hour), compared with the same list |
 | `make elab` | Yosys elaboration, rejecting latches, loops, undriven and multiply driven nets |
 | `make syn-units` | Yosys and OpenSTA timing of one narrow PE, one wide PE and one checker lane |
+| `make synth` | full-size synthesis and slow-corner timing, block by block (doc/implementation.rst) |
 | `make falsealarm` | 100,000 fault-free FP tiles on the reference model |
 | `make mutants` | the planted test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 
@@ -64,55 +66,52 @@ beside it. Targets are the customer's figures.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| 256x256x256 INT8 GEMM, INT8 output, 200-cycle memory | at least 85% of peak (19,275 cycles) | 81.3% (20,151 cycles) | `make test-top_perf_256` |
-| Cost of check rows on the same job | at most 3% | 9.34% (18,429 cycles without check rows) | `make test-top_perf_256` |
+| 256x256x256 INT8 GEMM, INT8 output, 200-cycle memory | at least 85% of peak (19,275 cycles) | 82.7% (19,811 cycles), measured before the feed's check-stage rework | `make test-top_perf_256` |
+| Cost of check rows on the same job | at most 3% | 9.53% (18,087 cycles without check rows); 1,550 of the 1,724 extra cycles fall before the first array row | `make test-top_perf_256` |
+| 256x256x256 BF16 GEMM, BF16 output | reported only | 71.2% of peak (23,002 cycles) | `make test-top_perf_256` |
 | Stuck-at faults detected, one narrow PE, INT8 | at least 99% of dangerous faults | 100% (10,583 of 10,583) | `make faults` |
 | Stuck-at faults detected, one narrow PE, BF16 | at least 97% of dangerous faults | 99.83% with below-threshold faults counted as safe, as the reference documents count them; 60.36% of all dangerous faults | `make faults` |
 | False alarms in fault-free FP tiles (reference model) | fewer than 1 in 100,000 | 0 in 100,000 | `make falsealarm` |
-| One patched faulty column: bit-exact, committed, later tiles without retry | as stated | passes (reduced build) | `make test-top_repair` |
+| One patched faulty column: bit-exact, committed, later tiles without retry | as stated | passes at both sizes | `make test-top_repair`, `make test-top_repair_full` |
+| Cost of a retried tile at full size | at most one tile time plus 100 cycles | 998 to 1,104 extra cycles against 759 to 857 | `make test-top_repair_cost_full` |
 | DMA load rate, 200-cycle read latency | 1 beat per cycle | 1.000 | `make test-dma_unit` |
-| DMA store rate, 20-cycle write response | 1 beat per cycle | 1.000 (0.616 with a 200-cycle write response) | `make test-dma_unit` |
-| Scratchpad feed rate with DMA and post-processor traffic | 1 row per cycle | 0.997 rows per cycle per feed port | `make test-spm_unit` |
+| DMA store rate, 20-cycle write response | 1 beat per cycle | 1.000 (0.616 with a 200-cycle write response); a 256-row tile image leaves in 17 bursts | `make test-dma_unit` |
+| Scratchpad feed rate with DMA and post-processor traffic | 1 row per cycle | 0.996 rows per cycle per feed port | `make test-spm_unit` |
 | Narrow PE, slow corner, 2.5 ns, before placement | no negative slack | +511 ps | `make syn-units` |
 | Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +386 ps | `make syn-units` |
-| Checker lane, slow corner, 2.5 ns, before placement | no negative slack | -90 ps flop to flop | `make syn-chk_lane` |
-| Full-size blocks, slow corner (doc/implementation.rst) | no negative slack | worst -680 ps (checker shell), -535 ps (mld_rcv), -416 ps (checker lane), -250 ps (mld_spm) | `make synth` |
-| Layout of mld_saf, mld_pe_narrow, mld_pe_wide at both corners | routed, no DRC, no negative slack | all three pass | `make pnr-<unit>` |
+| Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 14 of 16 blocks synthesized, all with positive slack (worst +41 ps, checker shell; checker lane +110 ps, mld_acc +156 ps, mld_rcv +850 ps, mld_spm +717 ps) | `make synth-<block>` |
+| Layout of mld_saf, mld_pe_narrow, mld_pe_wide at both corners | routed, no DRC, no negative slack | all three pass (mld_saf before its shadows were added) | `make pnr-<unit>` |
 
 ## Known issues
 
 Each line gives the item and its reason. Tests and planted test bugs listed
-here are expected to fail; `make test` and `make mutants` report them and
-fail on any other failure.
+here are expected to fail; `make test`, `make test-full` and `make mutants`
+report them and fail on any other failure.
 
-Targets missed:
-- `test:top_perf_256`: the 256x256x256 INT8 GEMM reaches 81.3% of peak against 85%, and check rows cost 9.34% against 3%, with results bit-exact. mld_feed reads one A row per 64-byte scratchpad read for 8-bit formats, FP passes idle about 14 cycles before their check rows, short passes leave weight-load bubbles, and the DMA accepts one transfer every 7 cycles through a single scratchpad port shared by loads and stores.
-- Timing at 400 MHz is not met everywhere before placement: the checker shell (-680 ps, slot table read into the row-kind plan register), mld_rcv (-535 ps, recovery decision into its state machine), the checker lane (-90 ps flop to flop in the threshold add and the adder's first stage, and an unbuffered snapshot enable with about 600 loads), mld_spm (-250 ps through the combinational ready path) and the mld_acc adder loop (-3.8 ns in one run before placement, dominated by unbuffered high-fanout selects, not re-timed after its fix).
+Data corruption and targets missed:
+- `test:top_repair_columns`: when a data column and then the spare are committed during an INT8 job with INT8 output, the narrowed stripes are written with zeros in three columns each (columns 4 to 6 and 12 to 14), which the write-time check catches as the bytes leave. Status word 4 (tiles released) is also below the model's whenever a column is committed during a job, because the planner keeps the stripes it chose at job start. Preloaded two-column maps give correct results.
+- `test:top_repair_columns_full`: the same at the full size (columns 28 to 30).
+- `test:top_repair_cost_full`: each tile retried after a stuck data column costs 998 to 1,104 cycles over the fault-free job, against its tile time plus 100 cycles (759 or 857). The rerun starts about 340 cycles after the failed verdict. Later tiles run once at the fault-free rate.
+- `test:top_perf_256`: the 256x256x256 INT8 GEMM reaches 82.7% of peak against 85%, and check rows cost 9.53% against 3%, with results bit-exact. This is the second attempt at the figure. The job's cycle account shows that 1,550 of the 1,724 cycles that checking adds fall before the first array row, 192 are the check rows themselves, and the array is idle for fewer than 260 cycles between its first and last rows. The cause of the late first row with check rows on has not been found. The figures were measured before the feed's check stage and weight prefetch were merged, and the test's log gives the current ones.
+- `test:top_pool_lane_fault`: a stuck bit on one lane of the window stream into mld_vpu is not detected in a pooling job, because pooling has no check pixels and the check lane repeats the same corrupted input. The job completes and stores wrong bytes.
+- `test:top_residual_fault`: with one lane of the window stream flipped on the last transfer of each tile of four queued residual jobs, the run ends on the testbench's cycle budget. Not analysed.
+- Timing before placement: mld_vpu_wchk misses 2.5 ns by 62 ps (the reused checker threshold add) and mld_vpu_lane by 20 ps (FP product rounding), both in `make syn-unit`. mld_cse_win_lane fails by 5 ps on its combinational window-sum read under the 500 ps port budget. Synthesis of mld_cse and the mld_vpu shell has not finished, so `make synth` is incomplete.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 
-Planted test bugs that the tests do not catch (table in `dv/mutants/mutants.tsv`; the cause of each survival has not been analysed, and none has a new test or an equivalence proof yet):
-- `mutant:M05`: mld_cmd_plan.v line 258, `==` changed to `!=` in the buffer-free condition, passes cmd_unit.
-- `mutant:M06`: mld_dma_w.v line 135, reset value of `wlast_q` changed, passes dma_unit.
-- `mutant:M07`: mld_dma_stage.v line 95, `&&` changed to `||` in `burst_ready`, makes dma_unit run past the wall-clock limit instead of failing on a cycle watchdog.
-- `mutant:M08`: mld_cmd_plan.v line 648, reset value of `cmd_tile` changed, passes cmd_unit.
-- `mutant:M10`: mld_rcv.v line 293, `&&` changed to `||` in the release condition, passes rcv_unit.
-- `mutant:M17`: mld_spm.v line 453, `+` changed to `-` in the correction count sum, passes spm_unit.
-- `mutant:M18`: mld_feed_wld.v line 260, `==` changed to `!=`, makes feed_unit run past the wall-clock limit instead of failing on a cycle watchdog.
-- `mutant:M21`: mld_chk.v line 481, the magnitude weight-sum select changed, passes chk_unit.
-- `mutant:M22`: mld_chk_dump.v line 108, `+` changed to `-` in the magnitude-row dump offset, passes chk_unit.
-- `mutant:M24`: mld_vpu.v line 274, loop bound `<` changed to `<=`, passes vpu_unit.
-- `mutant:M26`: mld_spm_scrub.v line 93, lane scan bound `>=` changed to `>`, passes spm_unit.
-- `mutant:M30`: mld_chk.v line 265, reset value of `nterm_slot_q` changed, passes chk_unit.
+Planted test bugs that the tests do not catch (table in `dv/mutants/mutants.tsv`):
+- `mutant:M24`: mld_vpu.v line 620, loop bound `<` changed to `<=` in the row identity pipeline, passes vpu_unit. The extra iteration writes entry `MLD_VPU_LANE_LAT` of an array of that many entries, which Verilog ignores, so no test can see it. This is one of the two allowed waivers; no equivalence proof was run.
+- `mutant:M30`: mld_chk.v line 319, reset value of `nterm_slot_q` changed, passes chk_unit. The register is always loaded before it is read, and `make proof-m30` proves the changed checker shell equivalent with eqy (DCOLS=8, the lanes, row check and dump as black boxes).
 
 Features not built or simplified:
-- Convolution is not built: mld_feed has no im2col generator, mld_cse no window sums, and mld_vpu no residual add, pooling or depthwise convolution. The descriptor validator accepts only the GEMM opcode.
-- mld_saf has no lockstep shadows of the control state machines and compares only the array's duplicated row valid, not the other handshake valids between units. An abort that does not drain within a bound is not made fatal. The job watchdog is in mld_cmd.
-- Scrubber double-bit reports (`spm_scrub_dbe_*`) are not routed to the job that owns the word.
-- mld_rcv makes a new fault that would exclude a third column fatal at once, without a witness run, runs one diagnosis at a time, and counts a witness whose check is not evaluable as transient.
-- The planner decides narrowed stripes once at job start, reloads B blocks for every M-tile, and counts retries and ECC corrections for the oldest running job. mld_cmd_plan.v is about 1,000 lines and not split.
+- Depthwise convolution and pooling windows are limited to 3x3 (the specification's limit). FP depthwise convolution and FP average pooling take one tap every three cycles, and a depthwise row with check rows waits 14 cycles (1x1) to 27 cycles (3x3) while mld_cse combines the window sums. The depthwise weight store is 18,432 flops at full size, and the window sums 73,728 flops, not behind mld_ram_sp.
+- The failing lane of a window tile is only on `rcv_fatal_lane`; it reaches no register or status record.
+- A window-stream poison report that lands in the same cycle as an array activation poison report is lost.
+- mld_saf has no shadow of the planner's tile issue, the checker's slot sequencing or the post-processor's tile end, and the valids of the planner, the window stream, weight load, weight sum, poison, status, descriptor and scratchpad requests have no duplicate. All 24 event bits of `SAF_CAUSE` are in use. The abort-drain bound covers mld_dma only. `pea_res_valid_dup` is a plain copy of the row valid pipeline, so synthesis can merge it with the primary.
+- `make gate-level` fails: its bench predates the taps, state inputs and duplicated valids of mld_saf. `make pnr-saf` was not rerun after the shadows were added.
+- mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is about 820 lines and not split.
+- The planner decides narrowed stripes once at job start, loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile), and counts ECC corrections of the accumulator without a job tag.
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
-- The DMA has one 256-bit scratchpad port for loads and stores, and a store's STRB pattern covers only the first four beats of a run.
-- mld_acc's 256 x 39 banks and the 64 KiB scratchpad's 256 x 39 lanes have no ASAP7 macro, so mld_acc and the reduced mld_spm are missing from `make synth` and `make pnr`. Only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run, synthesis of mld_cse and the mld_vpu shell did not finish, and whole-design synthesis was not attempted.
+- The DMA has one 256-bit scratchpad port for loads and stores. A run longer than four beats that is not merged from rows gets strobes only on its first four beats.
+- The reduced mld_spm is missing from `make pnr`, and only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run.
 - The SymbiYosys proofs and the coverage target are not built.
-- Some design review findings have unit-level tests only: double-bit errors in A, B, parameter and staging words ending the job with no byte written (spm_unit, dma_unit and vpu_unit cover poison per client), a dropped store beat ending the job without a retry (saf_unit), and a forced post-processor lane mismatch under raw FP32 output (vpu_unit). The top-level tests for them, for 30x96x30 and back-to-back 60x60 BF16 tiles, and for two faults among the wide columns are not written yet (doc/design_review.rst says which).
-- The full-size array testbench (`make test-pea_full`) and the full-size post-processor and recovery runs are outside `make test` because of their build time. The full-size checker runs in `make test` as `chk_full`.
+- The full-size top-level tests run in `make test-full`, outside `make test`, because they take about an hour. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
