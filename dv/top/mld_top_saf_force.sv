@@ -20,11 +20,11 @@ module mld_top_saf_force (
         4: force mld_top_tb.dut.u_acc.out_valid_q = 1'b1;
         5: force mld_top_tb.dut.u_chk.vrd_valid_q = 1'b1;
         6: force mld_top_tb.dut.u_vpu.tend_valid_q = 1'b1;
-        7: force mld_top_tb.dut.u_dma.done_valid_q = 1'b1;
-        8: force mld_top_tb.dut.u_dma.beats_valid_q = 1'b1;
+        7: force mld_top_tb.dut.u_dma.u_slots.done_valid_q = 1'b1;
+        8: force mld_top_tb.dut.u_dma.u_slots.beats_valid_q = 1'b1;
         9: force mld_top_tb.dut.u_pea.row_valid_q = '1;
         10: force mld_top_tb.dut.u_cmd.u_job.cmd_abort_valid = 1'b1;
-        11: force mld_top_tb.dut.u_dma.abort_done_q = 1'b1;
+        11: force mld_top_tb.dut.u_dma.u_slots.abort_done_q = 1'b1;
         12: begin
           value[0] = !mld_top_tb.dut.u_cmd.u_job.sts_wait;
           force mld_top_tb.dut.u_cmd.u_job.sts_wait = value[0];
@@ -82,11 +82,11 @@ module mld_top_saf_force (
     release mld_top_tb.dut.u_acc.out_valid_q;
     release mld_top_tb.dut.u_chk.vrd_valid_q;
     release mld_top_tb.dut.u_vpu.tend_valid_q;
-    release mld_top_tb.dut.u_dma.done_valid_q;
-    release mld_top_tb.dut.u_dma.beats_valid_q;
+    release mld_top_tb.dut.u_dma.u_slots.done_valid_q;
+    release mld_top_tb.dut.u_dma.u_slots.beats_valid_q;
     release mld_top_tb.dut.u_pea.row_valid_q;
     release mld_top_tb.dut.u_cmd.u_job.cmd_abort_valid;
-    release mld_top_tb.dut.u_dma.abort_done_q;
+    release mld_top_tb.dut.u_dma.u_slots.abort_done_q;
     release mld_top_tb.dut.u_cmd.u_job.sts_wait;
     release mld_top_tb.dut.u_feed.u_seq.buf_q;
     release mld_top_tb.dut.u_rcv.u_fsm.state_q;
