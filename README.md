@@ -94,6 +94,7 @@ Data corruption and targets missed:
 - `test:top_repair_cost_full`: each tile retried after a stuck data column costs 998 to 1,104 cycles over the fault-free job, against its tile time plus 100 cycles (759 or 857). The rerun starts about 340 cycles after the failed verdict. Later tiles run once at the fault-free rate.
 - `test:top_perf_256`: the 256x256x256 INT8 GEMM reaches 82.7% of peak against 85%, and check rows cost 9.53% against 3%, with results bit-exact. This is the second attempt at the figure. The job's cycle account shows that 1,550 of the 1,724 cycles that checking adds fall before the first array row, 192 are the check rows themselves, and the array is idle for fewer than 260 cycles between its first and last rows. The cause of the late first row with check rows on has not been found. The figures were measured before the feed's check stage and weight prefetch were merged, and the test's log gives the current ones.
 - `test:top_pool_lane_fault`: a stuck bit on one lane of the window stream into mld_vpu is not detected in a pooling job, because pooling has no check pixels and the check lane repeats the same corrupted input. The job completes and stores wrong bytes.
+- `test:top_dw_lane_fault`: the depthwise job with a forced lane fault ends fatal and stores no byte of its tiles, but the write-time check compares the job's status record with the model's fault-free status (error code 0x00 against the 0x40 written), because the test registers its expected fatal status only after the job. The test has to register it before the doorbell.
 - `test:top_residual_fault`: with one lane of the window stream flipped on the last transfer of each tile of four queued residual jobs, the run ends on the testbench's cycle budget. Not analysed.
 - Timing before placement: mld_vpu_wchk misses 2.5 ns by 62 ps (the reused checker threshold add) and mld_vpu_lane by 20 ps (FP product rounding), both in `make syn-unit`. mld_cse_win_lane fails by 5 ps on its combinational window-sum read under the 500 ps port budget. Synthesis of mld_cse and the mld_vpu shell has not finished, so `make synth` is incomplete.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
