@@ -440,7 +440,8 @@ class mld_top_conv;
   // Queued residual jobs with raw FP32 output, loads of later jobs overlapping residual reads
   task test_residual(bit with_fault);
     mld_win_job jobs[$];
-    env.top.budget = 20_000_000;
+    // The four jobs finish in well under a million cycles, so a faulty run that stalls ends sooner
+    env.top.budget = with_fault ? 4_000_000 : 20_000_000;
     env.start_test(16);
     env.mem.set_random(85, 10, 1);
     env.mem.rd_jitter = 60;
