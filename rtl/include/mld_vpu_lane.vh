@@ -24,7 +24,7 @@ localparam MLD_VPU_FP_TAP_GAP = 3;
 localparam MLD_VPU_RES_DEPTH = 4;
 
 // Identity check latency, row end to verdict
-localparam MLD_VPU_WCHK_LAT = 13;
+localparam MLD_VPU_WCHK_LAT = 14;
 
 // Lane number reported when no lane failed
 localparam [7:0] MLD_VPU_NO_LANE = 8'hFF;
