@@ -249,7 +249,7 @@ end the partial sums are combined as ``(S0 + S1) + (S2 + S3)`` and compared
 with the window-sum pixel's result in mld_chk_cmp, using the absolute-sum
 pixel's result as the magnitude and ``kappa_dw`` and ``n_dw`` of the tile.
 The ones pixel's result must equal the tap sum bit for bit. The verdict of a
-row arrives ``MLD_VPU_WCHK_LAT = 13`` cycles after its last tap leaves the
+row arrives ``MLD_VPU_WCHK_LAT = 14`` cycles after its last tap leaves the
 MACs, and the tile end waits for the verdicts of all its rows.
 
 .. list-table::
