@@ -66,9 +66,9 @@ beside it. Targets are the customer's figures.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| 256x256x256 INT8 GEMM, INT8 output, 200-cycle memory | at least 85% of peak (19,275 cycles) | 82.7% (19,811 cycles), measured before the feed's check-stage rework | `make test-top_perf_256` |
-| Cost of check rows on the same job | at most 3% | 9.53% (18,087 cycles without check rows); 1,550 of the 1,724 extra cycles fall before the first array row | `make test-top_perf_256` |
-| 256x256x256 BF16 GEMM, BF16 output | reported only | 71.2% of peak (23,002 cycles) | `make test-top_perf_256` |
+| 256x256x256 INT8 GEMM, INT8 output, 200-cycle memory | at least 85% of peak (19,275 cycles) | 82.6% (19,837 cycles) | `make test-top_perf_256` |
+| Cost of check rows on the same job | at most 3% | 9.51% (18,115 cycles without check rows); 1,550 of the 1,722 extra cycles fall before the first array row | `make test-top_perf_256` |
+| 256x256x256 BF16 GEMM, BF16 output | reported only | 71.2% of peak (23,010 cycles) | `make test-top_perf_256` |
 | Stuck-at faults detected, one narrow PE, INT8 | at least 99% of dangerous faults | 100% (10,583 of 10,583) | `make faults` |
 | Stuck-at faults detected, one narrow PE, BF16 | at least 97% of dangerous faults | 99.83% with below-threshold faults counted as safe, as the reference documents count them; 60.36% of all dangerous faults | `make faults` |
 | False alarms in fault-free FP tiles (reference model) | fewer than 1 in 100,000 | 0 in 100,000 | `make falsealarm` |
@@ -92,7 +92,7 @@ Data corruption and targets missed:
 - `test:top_repair_columns`: when a data column and then the spare are committed during an INT8 job with INT8 output, the narrowed stripes are written with zeros in three columns each (columns 4 to 6 and 12 to 14), which the write-time check catches as the bytes leave. Status word 4 (tiles released) is also below the model's whenever a column is committed during a job, because the planner keeps the stripes it chose at job start. Preloaded two-column maps give correct results.
 - `test:top_repair_columns_full`: the same at the full size (columns 28 to 30).
 - `test:top_repair_cost_full`: each tile retried after a stuck data column costs 998 to 1,104 cycles over the fault-free job, against its tile time plus 100 cycles (759 or 857). The rerun starts about 340 cycles after the failed verdict. Later tiles run once at the fault-free rate.
-- `test:top_perf_256`: the 256x256x256 INT8 GEMM reaches 82.7% of peak against 85%, and check rows cost 9.53% against 3%, with results bit-exact. This is the second attempt at the figure. The job's cycle account shows that 1,550 of the 1,724 cycles that checking adds fall before the first array row, 192 are the check rows themselves, and the array is idle for fewer than 260 cycles between its first and last rows. The cause of the late first row with check rows on has not been found. The figures were measured before the feed's check stage and weight prefetch were merged, and the test's log gives the current ones.
+- `test:top_perf_256`: the 256x256x256 INT8 GEMM reaches 82.6% of peak against 85%, and check rows cost 9.51% against 3%, with results bit-exact. This is the second attempt at the figure. The job's cycle account shows 2,499 cycles from the doorbell to the first array row with check rows and 949 without, 192 cycles of check rows, fewer than 260 idle cycles between the first and last rows, and a 501-cycle tail. The job without check rows runs second, so its descriptor fetch and first loads may overlap the first job's tail, and most of the 9.51% may be that overlap rather than checking. The test has to measure both jobs from the same start to tell.
 - `test:top_pool_lane_fault`: a stuck bit on one lane of the window stream into mld_vpu is not detected in a pooling job, because pooling has no check pixels and the check lane repeats the same corrupted input. The job completes and stores wrong bytes.
 - `test:top_dw_lane_fault`: the depthwise job with a forced lane fault ends fatal and stores no byte of its tiles, but the write-time check compares the job's status record with the model's fault-free status (error code 0x00 against the 0x40 written), because the test registers its expected fatal status only after the job. The test has to register it before the doorbell.
 - `test:top_residual_fault`: with one lane of the window stream flipped on the last transfer of each tile of four queued residual jobs, the run ends on the testbench's cycle budget. Not analysed.
