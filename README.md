@@ -115,4 +115,4 @@ Features not built or simplified:
 - The DMA has one 256-bit scratchpad port for loads and stores. A run longer than four beats that is not merged from rows gets strobes only on its first four beats.
 - The reduced mld_spm is missing from `make pnr`, and only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run.
 - The SymbiYosys proofs and the coverage target are not built.
-- The full-size top-level tests run in `make test-full`, outside `make test`, because they take about an hour. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
+- The full-size top-level tests run in `make test-full`, outside `make test`, because they take about an hour. `make test-full` has not been run as a whole on this commit: top_conv_full_int8 passed on the integrated design, top_conv_full_bf16 and top_conv_full_fp8 have not finished a run on it, and the other full-size tests were run on their branches before the last merges. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
