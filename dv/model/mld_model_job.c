@@ -909,7 +909,7 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
   desc_t d;
   image_t img = {mem, mem_base, mem_size, 0};
   int rows = opt[MLD_JOB_ROWS], dcols = opt[MLD_JOB_DCOLS], pcols = dcols + 3, code, action, conv;
-  int ea, eb, eo, width_used;
+  int ea, eb, eo, width_used, job_stripe;
   unsigned ring = (unsigned)opt[MLD_JOB_RING_INDEX] & 0xFFFF, m_tile, tile_size, m0, n0, i, k, j;
   unsigned m_total, n_total, k_total, tile_id = 0;
   unsigned int state[8] = {0}, vrd[MLD_VRD_WORDS];
@@ -982,12 +982,12 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
   cfg[MLD_CFG_NRULE] = opt[MLD_JOB_NRULE];
   code = ERR_NONE;
 
-  /* Tiles in planner order: M-tiles outer, N-stripes inner */
+  /* Tiles in planner order: M-tiles outer, N-stripes inner, at the stripe width of the job's start */
+  job_stripe = popcount64(state[0] | ((unsigned long long)state[1] << 32)) == 2 ? dcols - 1 : dcols;
   for (m0 = 0; m0 < m_total && code == ERR_NONE; m0 += m_tile) {
     unsigned mt = m_total - m0 < m_tile ? m_total - m0 : m_tile;
     for (n0 = 0; n0 < n_total && code == ERR_NONE;) {
-      int stripe = popcount64(state[0] | ((unsigned long long)state[1] << 32)) == 2 ? dcols - 1 : dcols;
-      unsigned w = n_total - n0 < (unsigned)stripe ? n_total - n0 : (unsigned)stripe, done = 0;
+      unsigned w = n_total - n0 < (unsigned)job_stripe ? n_total - n0 : (unsigned)job_stripe, done = 0;
 
       /* Gather the tile's operands; convolution rows come from the input windows */
       for (i = 0; i < mt; i++)
@@ -1071,13 +1071,15 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
       }
       tile_id++;
 
-      /* A retry that ran narrowed leaves the stripe's last column to a one-column run */
+      /* A tile that ran narrowed leaves its last column to a tail run, which starts on the column's
+         32-bit staging word because the scratchpad masks whole words */
       if (done < w) {
         int one[MLD_CFG_WORDS];
-        unsigned col = n0 + done;
+        unsigned col = n0 + done, back = eo == 4 ? 0 : col % (4u / (unsigned)eo), g = back + 1;
         memcpy(one, cfg, sizeof one);
-        one[MLD_CFG_W] = 1;
-        for (k = 0; k < k_total; k++) b[k] = b[(size_t)k * w + done];
+        one[MLD_CFG_W] = (int)g;
+        for (k = 0; k < k_total; k++)
+          for (j = 0; j < g; j++) b[(size_t)k * g + j] = b[(size_t)k * w + done - back + j];
         action = run_tile(one, a, conv ? skip : NULL, k_absent, b, c, fin, vrd, state, pcols, &n.retries,
                           &n.transient, &n.repairs, &width_used);
         if (action == MLD_MODEL_ACT_FATAL) {
@@ -1087,7 +1089,7 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
         for (i = 0; i < mt; i++) {
           uint32_t res = d.residual ? residual_code(&d, &img, m_total, m0 + i, col) : 0;
           store(&img, d.c_addr + ((unsigned long long)(col >> 5) * m_total * 32 + (m0 + i) * 32 + (col & 31)) * eo,
-                (unsigned)eo, epilogue(&d, &img, col, c[i], d.residual, res));
+                (unsigned)eo, epilogue(&d, &img, col, c[(size_t)i * g + back], d.residual, res));
         }
         done++;
       }

@@ -289,6 +289,10 @@ module mld_rcv_tb;
       automatic int narrow, bad;
       automatic logic [PCOLS-1:0] wit = '0;
       automatic int ncols = rcv_iss_tile[MLD_TC_NCOLS_LSB+:6];
+      automatic int id = int'(rcv_iss_tile[MLD_TC_ID_LSB+:16]);
+      automatic int n0 = int'(rcv_iss_tile[MLD_TC_N0_LSB+:16]);
+      // A tail run is the only record that leaves the planned first column
+      automatic logic tail = !is_window(rcv_iss_tile) && n0 != 32 * (id % 4);
       for (int p = 0; p < PCOLS; p++)
       if (rcv_iss_role[p*MLD_ROLE_W+:MLD_ROLE_W] == MLD_ROLE_WIT) wit[p] = 1'b1;
       expected_map(load_excl, role, sel, lane, narrow, bad);
@@ -318,16 +322,24 @@ module mld_rcv_tb;
              ));
       if (narrow && ncols > DCOLS - 1 && !is_window(rcv_iss_tile))
         fail("narrowed tile keeps all columns");
-      if (narrow && dut.prov_q != 0 && rcv_iss_tile[MLD_TC_ATT_LSB+:2] == 0 && ncols != 1)
+      if (narrow && dut.prov_q != 0 && rcv_iss_tile[MLD_TC_ATT_LSB+:2] == 0 && !tail)
         fail("new tile issued while a narrowing diagnosis runs");
-      if (ncols == 1) colruns++;
+
+      // Check that a tail run covers the 32-bit staging word of the dropped INT8 column
+      if (tail) begin
+        colruns++;
+        if (ncols != 4 || n0 != 32 * (id % 4) + DCOLS - 4 ||
+            rcv_iss_tile[MLD_TC_BOFF_LSB+:MLD_TC_BOFF_W] != n0 % 32)
+          fail($sformatf("tail run of tile %0d at column %0d with %0d columns and BOFF %0d", id, n0, ncols,
+                         rcv_iss_tile[MLD_TC_BOFF_LSB+:MLD_TC_BOFF_W]));
+      end
       if (is_window(rcv_iss_tile)) begin
         window_runs++;
         if (ncols != planned_cols(int'(rcv_iss_tile[MLD_TC_ID_LSB+:16])))
           fail($sformatf(
                "window tile %0d issued with %0d columns", rcv_iss_tile[MLD_TC_ID_LSB+:16], ncols));
       end
-      if (rcv_iss_tile[MLD_TC_ATT_LSB+:2] != 0 && ncols != 1)
+      if (rcv_iss_tile[MLD_TC_ATT_LSB+:2] != 0 && !tail)
         reissue_tags[rcv_iss_tile[MLD_TC_TAG]]++;
       if (wit != 0) last_wit_tag = rcv_iss_tile[MLD_TC_TAG];
       check_maps++;
@@ -564,7 +576,7 @@ module mld_rcv_tb;
       fail($sformatf("%s: %0d repairs, expected %0d", c.name, repairs, c.exp_repairs));
     if ((c.exp_colruns == 0) != (colruns == 0) || colruns < c.exp_colruns)
       fail($sformatf(
-           "%s: %0d one-column runs, expected at least %0d", c.name, colruns, c.exp_colruns));
+           "%s: %0d tail runs, expected at least %0d", c.name, colruns, c.exp_colruns));
     if ((c.poison_id >= 0 || k.scrub_tag >= 0) && job_errs != 1)
       fail($sformatf("%s: %0d poison reports", c.name, job_errs));
     if (c.poison_id < 0 && k.scrub_tag < 0 && job_errs != 0)
@@ -695,7 +707,7 @@ module mld_rcv_tb;
 
     // name, preload, permanent faults, transient (tile, column), unlocated (tile, times),
     // mirror failures (two tiles), lane failure, poison, abort, expected fmap, fatal, retries,
-    // transients, repairs, one-column runs
+    // transients, repairs, tail runs
     cases.push_back('{"clean", none, none, -1, 0, -1, 0, -1, -1, -1, -1, -1, none, 0, 0, 0, 0, 0});
     cases.push_back('{"transient", none, none, 3, 2, -1, 0, -1, -1, -1, -1, -1, none, 0, 1, 1, 0, 0
                     });

@@ -296,32 +296,44 @@ module mld_rcv (
     end
   endfunction
 
-  // Record of the one-column run that recomputes the dropped column
+  // Record of the tail run that recomputes the dropped column
   function automatic [MLD_TC_W-1:0] column_run;
     input [MLD_TC_W-1:0] tile;
     input [2:0] ofmt;
     reg [ 5:0] bpos;
+    reg [ 5:0] back;
     reg [19:0] image;
     reg [ 2:0] shift;
     begin
-      column_run = tile;
+      if ((ofmt == MLD_OFMT_INT32) || (ofmt == MLD_OFMT_FP32)) begin
+        shift = 3'd7;
+      end else if (ofmt == MLD_OFMT_BF16) begin
+        shift = 3'd6;
+      end else begin
+        shift = 3'd5;
+      end
+
+      // Start the run on the 32-bit staging word of the dropped column.
+      // The scratchpad masks whole words, so a narrower run would write zeros over its neighbours.
       bpos = {1'b0, tile[MLD_TC_BOFF_LSB+:MLD_TC_BOFF_W]} + NARROW_COLS;
-      column_run[MLD_TC_N0_LSB+:MLD_TC_N0_W] = tile[MLD_TC_N0_LSB+:MLD_TC_N0_W] + {10'd0, NARROW_COLS};
-      column_run[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W] = 6'd1;
-      // Keep the dump of the full run rather than overwrite it with one column
+      if (shift == 3'd6) begin
+        back = {5'd0, bpos[0]};
+      end else if (shift == 3'd5) begin
+        back = {4'd0, bpos[1:0]};
+      end else begin
+        back = 6'd0;
+      end
+
+      column_run = tile;
+      column_run[MLD_TC_N0_LSB+:MLD_TC_N0_W] = tile[MLD_TC_N0_LSB+:MLD_TC_N0_W] + {10'd0, NARROW_COLS - back};
+      column_run[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W] = back + 6'd1;
+      // Keep the dump of the full run rather than overwrite it with the tail
       column_run[MLD_TC_DUMP] = 1'b0;
-      column_run[MLD_TC_BOFF_LSB+:MLD_TC_BOFF_W] = bpos[4:0];
+      column_run[MLD_TC_BOFF_LSB+:MLD_TC_BOFF_W] = bpos[4:0] - back[4:0];
       if (bpos[5]) begin
         column_run[MLD_TC_BBASE_LSB+:MLD_SPA_W] = tile[MLD_TC_BBASE2_LSB+:MLD_SPA_W];
       end
       if (({1'b0, tile[MLD_TC_N0_LSB+:5]} + NARROW_COLS) > 6'd31) begin
-        if ((ofmt == MLD_OFMT_INT32) || (ofmt == MLD_OFMT_FP32)) begin
-          shift = 3'd7;
-        end else if (ofmt == MLD_OFMT_BF16) begin
-          shift = 3'd6;
-        end else begin
-          shift = 3'd5;
-        end
         image = {11'd0, tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W]} << shift;
         column_run[MLD_TC_SBASE_LSB+:MLD_SPA_W] = tile[MLD_TC_SBASE_LSB+:MLD_SPA_W] + image;
       end
