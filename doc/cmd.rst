@@ -295,6 +295,14 @@ esize``), ``BBASE2`` is the buffer of the next block and ``BOFF`` equals
 ``N0 mod 32``. With two committed columns in ``rcv_fmap`` at the start of
 planning, stripes are ``DCOLS-1`` columns wide for the whole job.
 
+A column committed while a job runs does not change the job's stripes. When
+the second column is committed, mld_rcv issues each later tile of ``DCOLS``
+columns narrowed and follows it with a tail run (doc/rcv.rst). Every column
+is then written once, and the job's tiles released (status word 4) are the
+tiles planned at its start, whatever the timing of the commit. The job's
+later full-width tiles take two array runs each, and the next job is planned
+with narrowed stripes.
+
 For window jobs ``cmd_a_slices`` counts the channel groups of the band that
 have arrived, and a depthwise job's B buffer reads 1 once its weight rows
 are in. The record fields of a window tile are:

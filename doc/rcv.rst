@@ -30,7 +30,7 @@ narrowed map, ``NCOLS`` reduced to ``DCOLS-1``.
    * - run
      - issued, waiting for the verdict, the tile-end record and the count result
    * - retry
-     - waiting to be issued again (a retry or a one-column run)
+     - waiting to be issued again (a retry or a tail run)
    * - release
      - waiting for the release register
    * - show
@@ -96,24 +96,34 @@ on ``DCOLS+1`` with select 0.
 
 Window tiles (``OPK`` is ``MLD_OPK_DW`` or ``MLD_OPK_POOL``) run in the
 mld_vpu lanes and never use the array, so they are issued with their full
-``NCOLS`` on any map and never owe a one-column run.
+``NCOLS`` on any map and never owe a tail run.
 
 When a tile with ``NCOLS = DCOLS`` is issued on a narrowed map, its record
 carries ``NCOLS = DCOLS-1`` and the slot remembers the missing column. After
-that run passes, the slot is issued once more as a one-column run for logical
-column ``DCOLS-1``, and the tile is released only after both runs pass.
+that run passes, the slot is issued once more as a tail run that ends at
+logical column ``DCOLS-1``, and the tile is released only after both runs
+pass. The tile counts once in the job's status record.
+
+The scratchpad masks writes in 32-bit words, so the tail run starts on the
+staging word that holds the missing column and recomputes the columns before
+it in that word. A tail run of one column would write zeros over them. The
+tail run is ``b + 1`` columns wide, where ``b`` is
+``(BOFF + DCOLS - 1) mod g`` and ``g`` is the number of output elements in a
+32-bit word (4 for INT8, E4M3 and E5M2, 2 for BF16, 1 for INT32 and FP32).
+Because ``b`` is at most 3, the recomputed columns always belong to the same
+tile.
 
 .. list-table::
    :header-rows: 1
 
-   * - Field of the one-column run
+   * - Field of the tail run
      - Value
    * - ``N0``
-     - ``N0 + DCOLS - 1``
+     - ``N0 + DCOLS - 1 - b``
    * - ``NCOLS``
-     - 1
+     - ``b + 1``
    * - ``BOFF``, ``BBASE``
-     - ``(BOFF + DCOLS - 1) mod 32``, and ``BBASE2`` when that position wraps
+     - ``(BOFF + DCOLS - 1 - b) mod 32``, and ``BBASE2`` when that position wraps
    * - ``SBASE``
      - moved to the second staging image when ``(N0 mod 32) + DCOLS - 1`` is 32 or more
    * - ``ATT``
@@ -162,7 +172,7 @@ columns.
      - Action
    * - any
      - passes
-     - release, or the one-column run if one is owed
+     - release, or the tail run if one is owed
    * - third run (``ATT`` 2)
      - fails
      - fatal
@@ -326,7 +336,7 @@ it builds by listing the healthy columns.
    * - clean, transient, permanent data and checksum column
      - fault map, retries, transients and repairs as expected, all tiles released once
    * - second permanent column
-     - narrowed map, one-column runs issued, all tiles released
+     - narrowed map, four-column tail runs of the INT8 output issued, all tiles released
    * - third permanent column, unlocated twice
      - fatal, the third column after its third-column witness run
    * - transients on two tiles, the second located while the first diagnosis runs
@@ -336,7 +346,7 @@ it builds by listing the healthy columns.
    * - transient fault on a third column
      - one third-column witness run, one transient, all tiles released
    * - window tiles, also on a narrowed map
-     - released on the tile end alone, issued with full ``NCOLS``, no one-column run
+     - released on the tile end alone, issued with full ``NCOLS``, no tail run
    * - window lane mismatch once, twice
      - one plain retry and all tiles released, or fatal with the lane on ``rcv_fatal_lane``
    * - window depthwise check not evaluable
@@ -360,7 +370,7 @@ The bound checker asserts that every enabled logical column is placed on
 exactly one healthy column, that no issued map excludes more than two
 columns, that a tile is accepted only into a free slot, that a release has a
 passing verdict, tile-end record and count, that a window tile never owes a
-one-column run, that a repair is counted only with a committed column, and
+tail run, that a repair is counted only with a committed column, and
 that issue and release hold until taken. The same test at the full size passed
 once by hand. It is not in ``make test`` because its build takes several
 minutes.

@@ -82,8 +82,8 @@ The units follow them.
      - counted as a failing witness, so the column is committed as permanent
    * - new column beside two committed ones
      - the tile is run again on the same map as its witness run. It is released as transient if that run passes and fatal if that run is located on one of its columns again. Any other failure follows the decision table
-   * - narrowed retry
-     - the stripe's last column is computed afterwards by a one-column tile
+   * - narrowed tile
+     - stripes keep the width of the job's start, and the last column of a tile that ran narrowed is computed afterwards by a tail run from the start of its 32-bit staging word
 
 The INT8 and FP epilogue follow doc/vpu.rst. The model formerly used one
 fused multiply-add for the FP scale and bias, which doc/vpu.rst does not
