@@ -325,10 +325,11 @@ module mld_rcv_tb;
       if (narrow && dut.prov_q != 0 && rcv_iss_tile[MLD_TC_ATT_LSB+:2] == 0 && !tail)
         fail("new tile issued while a narrowing diagnosis runs");
 
-      // Check that a tail run covers the 32-bit staging word of the dropped INT8 column
+      // Check that a tail run covers the 32-bit staging word of the dropped column (INT8 on tag 0, BF16 on tag 1)
       if (tail) begin
+        automatic int word = rcv_iss_tile[MLD_TC_TAG] ? 2 : 4;
         colruns++;
-        if (ncols != 4 || n0 != 32 * (id % 4) + DCOLS - 4 ||
+        if (ncols != word || n0 != 32 * (id % 4) + DCOLS - word ||
             rcv_iss_tile[MLD_TC_BOFF_LSB+:MLD_TC_BOFF_W] != n0 % 32)
           fail($sformatf("tail run of tile %0d at column %0d with %0d columns and BOFF %0d", id, n0, ncols,
                          rcv_iss_tile[MLD_TC_BOFF_LSB+:MLD_TC_BOFF_W]));
@@ -693,6 +694,8 @@ module mld_rcv_tb;
     cmd_abort_valid = 1'b0;
     cmd_abort_tag = 1'b0;
     cmd_vcfg = '0;
+    // Give tag 1 BF16 output, so its tail runs are two columns wide
+    cmd_vcfg[MLD_VCFG_W+MLD_VC_OFMT_LSB+:MLD_VC_OFMT_W] = MLD_OFMT_BF16;
     windows = 0;
     noeval_id = -1;
     trans2_id = -1;
