@@ -141,6 +141,14 @@ $(eval $(call top_test,poison_full,FULL,poison,25))
 $(eval $(call top_test,lane_mismatch_full,FULL,lane_mismatch,27))
 $(eval $(call top_test,small_tiles_full,FULL,small_tiles,28))
 
+# Review findings without an earlier top-level test
+$(eval $(call top_test,tiny_products,SMALL,tiny_products,34))
+$(eval $(call top_test,tiny_products_full,FULL,tiny_products,34))
+$(eval $(call top_test,transient_cost_full,FULL,transient_cost,35))
+$(eval $(call top_test,raw_perf_full,FULL,raw_perf,36))
+$(eval $(call top_test,fmap_n256,SMALL,fmap_n256,37))
+$(eval $(call top_test,fmap_n256_full,FULL,fmap_n256,37))
+
 TESTS += model_recover
 .PHONY: test-model_recover
 test-model_recover:

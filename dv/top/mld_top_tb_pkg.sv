@@ -8,10 +8,12 @@ package mld_top_tb_pkg;
   localparam longint HEAP_BASE = 64'h4_0000;
 
   typedef class mld_top_conv;
+  typedef class mld_top_review;
 
   `include "mld_top_env.svh"
   `include "mld_top_saf.svh"
   `include "mld_top_tests.svh"
   `include "mld_top_conv.svh"
+  `include "mld_top_review.svh"
 
 endpackage

@@ -1256,6 +1256,10 @@ class mld_top_tests extends mld_top_env;
       "dw_lane_fault": mld_top_conv::run(this, name);
       "pool_lane_fault": mld_top_conv::run(this, name);
       "saf_force": test_saf_force(this);
+      "tiny_products": mld_top_review::run(this, name);
+      "transient_cost": mld_top_review::run(this, name);
+      "raw_perf": mld_top_review::run(this, name);
+      "fmap_n256": mld_top_review::run(this, name);
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $fatal(1, "unknown test");
