@@ -24,7 +24,7 @@ covers it. A row whose test does not exist yet says so.
      - BF16 products near 2^-150 round on the subnormal grid, so the error exceeds any relative bound. A healthy column was located, its witness failed again, and healthy columns were committed until the fatal limit.
      - serious
      - The threshold has the absolute term ``n * 2^-149``. The count of ``n`` was corrected in doc/numerics.rst to cover every subnormal MAC.
-     - model_py (subnormal counterexample) and falsealarm (tiny values). The directed top-level test is not written yet.
+     - model_py (subnormal counterexample), falsealarm (tiny values), and top_tiny_products (BF16 A between 2^-32 and 2^-16 against B columns with exponent fields of at most 2, so products lie near 2^-150, in one column, a second-stripe column, the last column and every column, with FP32 and BF16 output), which passes bit-exact with no retry, transient or repair. top_tiny_products_full has not been run.
    * - 3
      - A permanent data-column fault: the witness failed as intended, but its failure counted against the retry, so every permanent repair ended fatal, and a committed column kept failing later tiles.
      - serious
@@ -34,7 +34,7 @@ covers it. A row whose test does not exist yet says so.
      - A stuck weight register corrupts data and check rows alike, so the column check passes and only row checks fail. The fault was unlocated and fatal instead of repaired.
      - serious
      - Each pass carries a weight check row, compared per column with the mld_cse weight sum.
-     - model_py (weight fault through the column hook). The top-level stuck-weight test is not written yet.
+     - model_py (weight fault through the column hook). There is no top-level test, because the testbench has no force on a PE weight register.
    * - 5
      - An SLVERR on the last store of job J while J+1 prefetched freed J+1's buffers, and J+1 reported success on overwritten data. A DECERR on J+1 aborted J instead.
      - serious
@@ -89,12 +89,12 @@ covers it. A row whose test does not exist yet says so.
      - A transient in tile T held T's B stripe, and with two B slots the next stripe waited about 560 cycles.
      - minor
      - B holds three stripes where they fit.
-     - Top-level transient cost measurement, not written yet.
+     - top_transient_cost_full (bit 20 of one column flipped in four rows of the first tile of a 256x256x256 INT8 GEMM, compared with the same job without the fault) is written but has not been run.
    * - 16
      - A permanent double-bit defect in one accumulator lane was unlocated and fatal.
      - minor
      - An accumulator double-bit error fails its lane's physical column as a located fault.
-     - Top-level accumulator defect test, not written yet. The model does not model ECC.
+     - There is no top-level test, because the testbench has no force on an accumulator lane. The model does not model ECC.
    * - 17
      - The wide PE's FP32 add with a 32-bit product significand does not fit two cycles at 400 MHz.
      - minor
@@ -104,7 +104,7 @@ covers it. A row whose test does not exist yet says so.
      - A single 512-bit VPU port halves the last pass for raw 32-bit output or a residual add.
      - minor
      - mld_vpu has separate 512-bit read and write ports, and the raw output rate is specified.
-     - INT32 output performance figure, not measured yet.
+     - top_raw_perf_full (256x256x256 INT8 with INT8 and with raw INT32 output, the raw job at most one cycle per output row slower) is written but has not been run.
    * - 19
      - 100,000 FP tiles on a softfloat model take 9 to 22 minutes, too long for CI.
      - minor
@@ -114,12 +114,12 @@ covers it. A row whose test does not exist yet says so.
      - With two committed columns, 31-wide stripes straddle the 32-element blocks and store bases are unaligned.
      - minor
      - mld_feed assembles weight rows from two blocks, mld_vpu rotates lanes into block position, and stores use byte strobes.
-     - Top-level GEMM with two committed columns and N = 256, not written yet.
+     - top_fmap_n256 (two committed data columns, then a data and a wide column, N = 256 with INT8, raw INT32, BF16 and E4M3 output, every C byte checked as it is written and written once), which passes at the reduced size. top_fmap_n256_full has not been run.
    * - 21
      - The 2x2 acceptance needs the checksum column and row, which no port or register showed.
      - minor
      - A descriptor flag stores each tile's checksum column, recombined checksum row and magnitudes beside the result.
-     - model_py and model_dpi (41, 93, 62, 72, 134 through the dump area), and top_smoke_2x2, which fails. With the dump flag the design writes the checksum column into C and leaves word ``512 + DCOLS + 1`` of the record at zero.
+     - model_py and model_dpi (41, 93, 62, 72, 134 through the dump area), and top_smoke_2x2, which passes. C holds 19, 22, 43, 50 with and without the dump flag, and the dump record holds 41, 93, 62, 72 and the corner 134.
    * - 22
      - A fault that turns a finite result into infinity or NaN would be released as a data exception.
      - serious
@@ -133,8 +133,8 @@ covers it. A row whose test does not exist yet says so.
    * - 24
      - The depthwise check uses the same faulty filter weight as the data, so a weight fault passes it.
      - serious
-     - Depthwise convolution is not built yet. The rule is specified: a pixel of ones is sent through every lane and compared with the filter tap sum formed outside the lane.
-     - Listed in doc/verification.rst as not covered.
+     - A pixel of ones is sent through every lane and compared with the filter tap sum formed outside the lane.
+     - vpu_unit (ones-pixel check with a faulty lane weight) and top_dw (depthwise jobs bit-exact with the check on). top_dw_lane_fault forces a lane fault on the window stream and expects the job to end fatal with no byte of its tiles written.
    * - 25
      - An even number of stuck sign bits in one INT8 column cancels modulo 2^32 and is unlocatable.
      - serious
