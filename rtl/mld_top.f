@@ -64,6 +64,10 @@ rtl/chk/mld_chk_row.v
 rtl/rcv/mld_rcv.v
 rtl/rcv/mld_rcv_fsm.v
 rtl/rcv/mld_rcv_map.v
+rtl/rcv/mld_rcv_dec.v
+rtl/rcv/mld_rcv_colrun.v
+rtl/rcv/mld_rcv_cnt.v
+rtl/rcv/mld_rcv_err.v
 rtl/vpu/mld_vpu.v
 rtl/vpu/mld_vpu_dump.v
 rtl/vpu/mld_vpu_fadd.v

@@ -190,15 +190,6 @@ module mld_rcv (
   reg [PCOLS-1:0] prov_q;
   reg [MLD_SLOT_W-1:0] wit_slot_q;
   reg [1:0] mirror_streak_q;
-  reg [PCOLS-1:0] commit_q;
-  reg commit_tag_q;
-  reg [PCOLS-1:0] repair_pend_q[0:1];
-  reg cnt_retry_q;
-  reg cnt_retry_tag_q;
-  reg cnt_transient_q;
-  reg cnt_transient_tag_q;
-  reg cnt_repair_q;
-  reg cnt_repair_tag_q;
   reg [7:0] fatal_lane_q;
 
   // Issue register
@@ -220,20 +211,6 @@ module mld_rcv (
   reg [MLD_TC_ID_W-1:0] rel_id_q;
   reg [MLD_VC_W-1:0] rel_class_q;
 
-  // Job error queue
-  reg err_feed_q;
-  reg err_feed_tag_q;
-  reg [AW-1:0] err_feed_addr_q;
-  reg err_vpu_q;
-  reg err_vpu_tag_q;
-  reg [AW-1:0] err_vpu_addr_q;
-  reg err_spm_q;
-  reg err_spm_tag_q;
-  reg [AW-1:0] err_spm_addr_q;
-  reg err_valid_q;
-  reg err_tag_q;
-  reg [AW-1:0] err_addr_q;
-
   wire [PCOLS-1:0] excl = fmap_q | prov_q;
   wire [ROLE_BUS-1:0] map_role;
   wire [SEL_BUS-1:0] map_sel;
@@ -254,31 +231,6 @@ module mld_rcv (
   integer s2;
   integer s3;
 
-  // Count set bits in a pairwise tree, saturating at three
-  function automatic [1:0] count_sat3;
-    input [PCOLS-1:0] bits;
-    reg [127:0] level;
-    reg [2:0] sum;
-    integer width;
-    integer i;
-    begin
-      level = 128'd0;
-      for (i = 0; i < PCOLS; i = i + 1) begin
-        level[2*i+:2] = {1'b0, bits[i]};
-      end
-      for (width = 64; width > 1; width = width >> 1) begin
-        for (i = 0; i < (width >> 1); i = i + 1) begin
-          sum = {1'b0, level[4*i+:2]} + {1'b0, level[4*i+2+:2]};
-          level[2*i+:2] = sum[2] ? 2'd3 : sum[1:0];
-        end
-        for (i = (width >> 1); i < width; i = i + 1) begin
-          level[2*i+:2] = 2'd0;
-        end
-      end
-      count_sat3 = level[1:0];
-    end
-  endfunction
-
   // Window tiles run in the post-processor lanes only
   function automatic window_kind;
     input [MLD_TC_OPK_W-1:0] opk;
@@ -296,38 +248,6 @@ module mld_rcv (
     end
   endfunction
 
-  // Record of the one-column run that recomputes the dropped column
-  function automatic [MLD_TC_W-1:0] column_run;
-    input [MLD_TC_W-1:0] tile;
-    input [2:0] ofmt;
-    reg [ 5:0] bpos;
-    reg [19:0] image;
-    reg [ 2:0] shift;
-    begin
-      column_run = tile;
-      bpos = {1'b0, tile[MLD_TC_BOFF_LSB+:MLD_TC_BOFF_W]} + NARROW_COLS;
-      column_run[MLD_TC_N0_LSB+:MLD_TC_N0_W] = tile[MLD_TC_N0_LSB+:MLD_TC_N0_W] + {10'd0, NARROW_COLS};
-      column_run[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W] = 6'd1;
-      // Keep the dump of the full run rather than overwrite it with one column
-      column_run[MLD_TC_DUMP] = 1'b0;
-      column_run[MLD_TC_BOFF_LSB+:MLD_TC_BOFF_W] = bpos[4:0];
-      if (bpos[5]) begin
-        column_run[MLD_TC_BBASE_LSB+:MLD_SPA_W] = tile[MLD_TC_BBASE2_LSB+:MLD_SPA_W];
-      end
-      if (({1'b0, tile[MLD_TC_N0_LSB+:5]} + NARROW_COLS) > 6'd31) begin
-        if ((ofmt == MLD_OFMT_INT32) || (ofmt == MLD_OFMT_FP32)) begin
-          shift = 3'd7;
-        end else if (ofmt == MLD_OFMT_BF16) begin
-          shift = 3'd6;
-        end else begin
-          shift = 3'd5;
-        end
-        image = {11'd0, tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W]} << shift;
-        column_run[MLD_TC_SBASE_LSB+:MLD_SPA_W] = tile[MLD_TC_SBASE_LSB+:MLD_SPA_W] + image;
-      end
-    end
-  endfunction
-
   mld_rcv_map #(
       .DCOLS(DCOLS)
   ) u_map (
@@ -342,128 +262,104 @@ module mld_rcv (
       .map_excl(map_excl)
   );
 
-  // Pick the tile to decide, one per cycle
-  reg dec_valid;
-  reg [MLD_SLOT_W-1:0] dec_slot;
-  reg [MLD_SLOTS-1:0] done_vec;
-  reg [MLD_SLOTS-1:0] needs_fsm;
-  reg [MLD_TC_W-1:0] dec_tile;
-  reg [1:0] dec_att;
-  reg dec_dead;
-  reg dec_good;
-  reg dec_located;
-  reg [PCOLS-1:0] dec_new;
-  reg dec_tag;
-  reg [PCOLS-1:0] slot_new;
-  reg slot_good;
+  // Flatten the slot table for the decision
+  reg [MLD_SLOTS*MLD_RCV_SL_W-1:0] slot_state_bus;
+  reg [MLD_SLOTS*MLD_TC_W-1:0] slot_tile_bus;
+  reg [MLD_SLOTS*MLD_ROLE_W-1:0] slot_spare_role_bus;
+  reg [MLD_SLOTS*MLD_VC_W-1:0] slot_class_bus;
+  reg [MLD_SLOTS*PCOLS-1:0] slot_rfail_bus;
+  reg [MLD_SLOTS*PCOLS-1:0] slot_ofail_bus;
+  reg [MLD_SLOTS*PCOLS-1:0] slot_oeval_bus;
+  reg [MLD_SLOTS*PCOLS-1:0] slot_suspect_bus;
 
   always @* begin
     for (s0 = 0; s0 < MLD_SLOTS; s0 = s0 + 1) begin
-      done_vec[s0] = (sl_state_q[s0] == MLD_RCV_SL_RUN) && sl_vrd_q[s0] && sl_tend_q[s0] && sl_tcnt_q[s0];
-      slot_new = sl_rfail_q[s0] & ~excl;
-      slot_good = ((sl_class_q[s0] == MLD_VC_PASS) || (sl_class_q[s0] == MLD_VC_DATAEXC)) &&
-          sl_tend_ok_q[s0] && sl_tcnt_ok_q[s0];
-      needs_fsm[s0] = !sl_abort_q[s0] && !sl_poison_q[s0] && !slot_good &&
-          (sl_tile_q[s0][MLD_TC_ATT_LSB+:MLD_TC_ATT_W] != MLD_RCV_LAST_ATT) &&
-          (sl_class_q[s0] == MLD_VC_LOCATED) && (slot_new != {PCOLS{1'b0}});
-    end
-    dec_valid = 1'b0;
-    dec_slot  = {MLD_SLOT_W{1'b0}};
-    for (s0 = MLD_SLOTS - 1; s0 >= 0; s0 = s0 - 1) begin
-      if (done_vec[s0] && !(needs_fsm[s0] && fsm_busy && !sl_wit_q[s0])) begin
-        dec_valid = 1'b1;
-        dec_slot  = s0[MLD_SLOT_W-1:0];
-      end
-    end
-    dec_tile = sl_tile_q[dec_slot];
-    dec_att = dec_tile[MLD_TC_ATT_LSB+:MLD_TC_ATT_W];
-    dec_dead = sl_abort_q[dec_slot] || sl_poison_q[dec_slot] || fsm_dead;
-    dec_good = ((sl_class_q[dec_slot] == MLD_VC_PASS) || (sl_class_q[dec_slot] == MLD_VC_DATAEXC)) &&
-        sl_tend_ok_q[dec_slot] && sl_tcnt_ok_q[dec_slot];
-    dec_located = (sl_class_q[dec_slot] == MLD_VC_LOCATED);
-    dec_new = sl_rfail_q[dec_slot] & ~excl;
-    dec_tag = dec_tile[MLD_TC_TAG];
-  end
-
-  // Decision terms
-  reg do_free;
-  reg do_rel;
-  reg do_colrun;
-  reg do_retry;
-  reg do_diag;
-  reg do_third;
-  reg do_fatal;
-  reg third_done;
-  reg third_again;
-  reg third_new;
-  reg wit_done;
-  reg [PCOLS-1:0] perm_cols;
-  reg wit_transient;
-  reg mirror_seen;
-  reg mirror_fail;
-  reg [PCOLS-1:0] commit_cols;
-  reg [PCOLS-1:0] fmap_next;
-
-  // Weigh witness and mirror evidence
-  always @* begin
-    wit_done = dec_valid && sl_wit_q[dec_slot];
-    third_done = dec_valid && sl_third_q[dec_slot];
-
-    // Treat a witness whose check could not be evaluated as failing
-    perm_cols = prov_q & (sl_ofail_q[dec_slot] | ~sl_oeval_q[dec_slot]);
-    wit_transient = (wit_done && ((prov_q & ~perm_cols) != {PCOLS{1'b0}})) ||
-        (third_done && dec_good && !dec_dead);
-
-    // Condemn the spare after mirror failures on consecutive tiles
-    mirror_seen = dec_valid &&
-        (sl_role_q[dec_slot][SPARE*MLD_ROLE_W+:MLD_ROLE_W] == MLD_ROLE_MIR) &&
-        sl_oeval_q[dec_slot][SPARE];
-    mirror_fail = mirror_seen && sl_ofail_q[dec_slot][SPARE];
-
-    commit_cols = {PCOLS{1'b0}};
-    if (wit_done) begin
-      commit_cols = perm_cols;
-    end
-    if (mirror_fail && (mirror_streak_q == MLD_RCV_MIRROR_LIMIT - 2'd1)) begin
-      commit_cols[SPARE] = 1'b1;
-    end
-    fmap_next   = fmap_q | commit_cols;
-
-    // Check whether new columns would leave too few for the map
-    third_again = (sl_rfail_q[dec_slot] & sl_suspect_q[dec_slot]) != {PCOLS{1'b0}};
-    third_new   = (count_sat3(fmap_next | dec_new) == 2'd3);
-  end
-
-  // Decide release, retry, diagnosis or fatal
-  always @* begin
-    do_free = 1'b0;
-    do_rel = 1'b0;
-    do_colrun = 1'b0;
-    do_retry = 1'b0;
-    do_diag = 1'b0;
-    do_third = 1'b0;
-    do_fatal = 1'b0;
-    if (dec_valid) begin
-      if (dec_dead) begin
-        do_free = 1'b1;
-      end else if (dec_good) begin
-        do_colrun = sl_colrun_q[dec_slot];
-        do_rel = !sl_colrun_q[dec_slot];
-      end else if (dec_att == MLD_RCV_LAST_ATT) begin
-        do_fatal = 1'b1;
-      end else if (third_done && third_again) begin
-        do_fatal = 1'b1;
-      end else if (dec_located && (dec_new != {PCOLS{1'b0}}) && third_new) begin
-        do_third = 1'b1;
-      end else if (dec_located && (dec_new != {PCOLS{1'b0}})) begin
-        do_diag = 1'b1;
-      end else if (dec_att == 2'd0) begin
-        do_retry = 1'b1;
-      end else begin
-        do_fatal = 1'b1;
-      end
+      slot_state_bus[s0*MLD_RCV_SL_W+:MLD_RCV_SL_W] = sl_state_q[s0];
+      slot_tile_bus[s0*MLD_TC_W+:MLD_TC_W] = sl_tile_q[s0];
+      slot_spare_role_bus[s0*MLD_ROLE_W+:MLD_ROLE_W] = sl_role_q[s0][SPARE*MLD_ROLE_W+:MLD_ROLE_W];
+      slot_class_bus[s0*MLD_VC_W+:MLD_VC_W] = sl_class_q[s0];
+      slot_rfail_bus[s0*PCOLS+:PCOLS] = sl_rfail_q[s0];
+      slot_ofail_bus[s0*PCOLS+:PCOLS] = sl_ofail_q[s0];
+      slot_oeval_bus[s0*PCOLS+:PCOLS] = sl_oeval_q[s0];
+      slot_suspect_bus[s0*PCOLS+:PCOLS] = sl_suspect_q[s0];
     end
   end
+
+  // Decide one finished run per cycle
+  wire dec_valid;
+  wire [MLD_SLOT_W-1:0] dec_slot;
+  wire [MLD_TC_W-1:0] dec_tile;
+  wire [PCOLS-1:0] dec_new;
+  wire do_free;
+  wire do_rel;
+  wire do_colrun;
+  wire do_retry;
+  wire do_diag;
+  wire do_third;
+  wire do_fatal;
+  wire wit_done;
+  wire wit_transient;
+  wire mirror_seen;
+  wire mirror_fail;
+  wire [PCOLS-1:0] commit_cols;
+  wire [PCOLS-1:0] fmap_next;
+
+  mld_rcv_dec #(
+      .DCOLS(DCOLS)
+  ) u_dec (
+      .slot_state(slot_state_bus),
+      .slot_tile(slot_tile_bus),
+      .slot_spare_role(slot_spare_role_bus),
+      .slot_class(slot_class_bus),
+      .slot_rfail(slot_rfail_bus),
+      .slot_ofail(slot_ofail_bus),
+      .slot_oeval(slot_oeval_bus),
+      .slot_suspect(slot_suspect_bus),
+      .slot_vrd(sl_vrd_q),
+      .slot_tend(sl_tend_q),
+      .slot_tend_ok(sl_tend_ok_q),
+      .slot_tcnt(sl_tcnt_q),
+      .slot_tcnt_ok(sl_tcnt_ok_q),
+      .slot_abort(sl_abort_q),
+      .slot_poison(sl_poison_q),
+      .slot_wit(sl_wit_q),
+      .slot_third(sl_third_q),
+      .slot_colrun(sl_colrun_q),
+      .fmap(fmap_q),
+      .prov(prov_q),
+      .mirror_streak(mirror_streak_q),
+      .fsm_busy(fsm_busy),
+      .fsm_dead(fsm_dead),
+      .dec_valid(dec_valid),
+      .dec_slot(dec_slot),
+      .dec_tile(dec_tile),
+      .dec_new(dec_new),
+      .do_free(do_free),
+      .do_rel(do_rel),
+      .do_colrun(do_colrun),
+      .do_retry(do_retry),
+      .do_diag(do_diag),
+      .do_third(do_third),
+      .do_fatal(do_fatal),
+      .wit_done(wit_done),
+      .wit_transient(wit_transient),
+      .mirror_seen(mirror_seen),
+      .mirror_fail(mirror_fail),
+      .commit_cols(commit_cols),
+      .fmap_next(fmap_next)
+  );
+
+  wire [1:0] dec_att = dec_tile[MLD_TC_ATT_LSB+:MLD_TC_ATT_W];
+  wire dec_tag = dec_tile[MLD_TC_TAG];
+  wire [MLD_TC_W-1:0] dec_colrun_tile;
+
+  mld_rcv_colrun #(
+      .DCOLS(DCOLS)
+  ) u_colrun (
+      .colrun_tile_in(dec_tile),
+      .colrun_ofmt(job_ofmt(dec_tag)),
+      .colrun_tile(dec_colrun_tile)
+  );
 
   // Choose the next issue
   reg [MLD_SLOTS-1:0] retry_vec;
@@ -656,7 +552,7 @@ module mld_rcv (
         end else if (do_colrun) begin
           sl_state_q[dec_slot]  <= MLD_RCV_SL_RETRY;
           sl_colrun_q[dec_slot] <= 1'b0;
-          sl_tile_q[dec_slot]   <= column_run(dec_tile, job_ofmt(dec_tile[MLD_TC_TAG]));
+          sl_tile_q[dec_slot]   <= dec_colrun_tile;
         end else begin
           sl_state_q[dec_slot] <= MLD_RCV_SL_RETRY;
           sl_tile_q[dec_slot][MLD_TC_ATT_LSB+:MLD_TC_ATT_W] <= dec_att + 2'd1;
@@ -763,7 +659,7 @@ module mld_rcv (
   assign rcv_rel_id    = rel_id_q;
   assign rcv_rel_class = rel_class_q;
 
-  // Fault map, provisional exclusions and counters
+  // Fault map and provisional exclusions
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fmap_q          <= {PCOLS{1'b0}};
@@ -798,122 +694,60 @@ module mld_rcv (
     end
   end
 
-  // Pulse each counter event with the job tag of its tile
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cnt_retry_q         <= 1'b0;
-      cnt_retry_tag_q     <= 1'b0;
-      cnt_transient_q     <= 1'b0;
-      cnt_transient_tag_q <= 1'b0;
-    end else begin
-      cnt_retry_q         <= do_retry || do_diag || do_third;
-      cnt_retry_tag_q     <= dec_tag;
-      cnt_transient_q     <= wit_transient;
-      cnt_transient_tag_q <= dec_tag;
-    end
-  end
-
-  // Pulse once per committed column, tag 0 first and lowest column first
-  // The commit is registered first, so the exclusion logic does not reach the pending sets.
-  wire repair_any0 = (repair_pend_q[0] != {PCOLS{1'b0}});
-  wire repair_any1 = (repair_pend_q[1] != {PCOLS{1'b0}});
-  wire [PCOLS-1:0] repair_left0 = repair_pend_q[0] & (repair_pend_q[0] - 1'b1);
-  wire [PCOLS-1:0] repair_left1 = repair_pend_q[1] & (repair_pend_q[1] - 1'b1);
-  wire [PCOLS-1:0] repair_add0 = commit_tag_q ? {PCOLS{1'b0}} : commit_q;
-  wire [PCOLS-1:0] repair_add1 = commit_tag_q ? commit_q : {PCOLS{1'b0}};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      commit_q         <= {PCOLS{1'b0}};
-      commit_tag_q     <= 1'b0;
-      repair_pend_q[0] <= {PCOLS{1'b0}};
-      repair_pend_q[1] <= {PCOLS{1'b0}};
-      cnt_repair_q     <= 1'b0;
-      cnt_repair_tag_q <= 1'b0;
-    end else begin
-      commit_q <= commit_cols & ~fmap_q;
-      commit_tag_q <= dec_tag;
-      repair_pend_q[0] <= (repair_any0 ? repair_left0 : repair_pend_q[0]) | repair_add0;
-      repair_pend_q[1] <= ((repair_any1 && !repair_any0) ? repair_left1 : repair_pend_q[1]) |
-          repair_add1;
-      cnt_repair_q <= repair_any0 || repair_any1;
-      cnt_repair_tag_q <= !repair_any0;
-    end
-  end
-
   assign rcv_fmap = fmap_q;
   assign rcv_fatal = fsm_dead;
   assign rcv_fatal_lane = fatal_lane_q;
   assign rcv_state = fsm_state;
-  assign rcv_cnt_retry = cnt_retry_q;
-  assign rcv_cnt_retry_tag = cnt_retry_tag_q;
-  assign rcv_cnt_transient = cnt_transient_q;
-  assign rcv_cnt_transient_tag = cnt_transient_tag_q;
-  assign rcv_cnt_repair = cnt_repair_q;
-  assign rcv_cnt_repair_tag = cnt_repair_tag_q;
 
-  // Queue poison reports, one per cycle
+  // Counter events
+  mld_rcv_cnt #(
+      .DCOLS(DCOLS)
+  ) u_cnt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cnt_retry_event(do_retry || do_diag || do_third),
+      .cnt_transient_event(wit_transient),
+      .cnt_event_tag(dec_tag),
+      .cnt_commit_cols(commit_cols),
+      .cnt_fmap(fmap_q),
+      .cnt_retry(rcv_cnt_retry),
+      .cnt_retry_tag(rcv_cnt_retry_tag),
+      .cnt_transient(rcv_cnt_transient),
+      .cnt_transient_tag(rcv_cnt_transient_tag),
+      .cnt_repair(rcv_cnt_repair),
+      .cnt_repair_tag(rcv_cnt_repair_tag)
+  );
+
+  // Poison reports, one per cycle
   wire [MLD_SPA_W-1:0] pbase0 = cmd_vcfg[MLD_VC_PBASE_LSB+:MLD_SPA_W];
   wire [MLD_SPA_W-1:0] pbase1 = cmd_vcfg[MLD_VCFG_W+MLD_VC_PBASE_LSB+:MLD_SPA_W];
   wire feed_tag = sl_tile_q[feed_poison_slot][MLD_TC_TAG];
   wire vpu_tag = sl_tile_q[vpu_tend_slot][MLD_TC_TAG];
   wire feed_report = feed_poison_valid && !sl_abort_q[feed_poison_slot];
   wire vpu_report = vpu_tend_valid && vpu_tend_poison && !sl_abort_q[vpu_tend_slot];
+  wire [AW-1:0] vpu_addr = {{(AW - MLD_SPA_W) {1'b0}}, vpu_tag ? pbase1 : pbase0};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_feed_q      <= 1'b0;
-      err_feed_tag_q  <= 1'b0;
-      err_feed_addr_q <= {AW{1'b0}};
-      err_vpu_q       <= 1'b0;
-      err_vpu_tag_q   <= 1'b0;
-      err_vpu_addr_q  <= {AW{1'b0}};
-      err_spm_q       <= 1'b0;
-      err_spm_tag_q   <= 1'b0;
-      err_spm_addr_q  <= {AW{1'b0}};
-      err_valid_q     <= 1'b0;
-      err_tag_q       <= 1'b0;
-      err_addr_q      <= {AW{1'b0}};
-    end else begin
-      err_valid_q <= 1'b0;
-      if (err_feed_q) begin
-        err_valid_q <= 1'b1;
-        err_tag_q   <= err_feed_tag_q;
-        err_addr_q  <= err_feed_addr_q;
-        err_feed_q  <= 1'b0;
-      end else if (err_vpu_q) begin
-        err_valid_q <= 1'b1;
-        err_tag_q   <= err_vpu_tag_q;
-        err_addr_q  <= err_vpu_addr_q;
-        err_vpu_q   <= 1'b0;
-      end else if (err_spm_q) begin
-        err_valid_q <= 1'b1;
-        err_tag_q   <= err_spm_tag_q;
-        err_addr_q  <= err_spm_addr_q;
-        err_spm_q   <= 1'b0;
-      end
-      if (feed_report && !err_feed_q) begin
-        err_feed_q      <= 1'b1;
-        err_feed_tag_q  <= feed_tag;
-        err_feed_addr_q <= {{(AW - SPAW) {1'b0}}, feed_poison_addr};
-      end
-      if (vpu_report && !err_vpu_q) begin
-        err_vpu_q      <= 1'b1;
-        err_vpu_tag_q  <= vpu_tag;
-        err_vpu_addr_q <= {{(AW - MLD_SPA_W) {1'b0}}, vpu_tag ? pbase1 : pbase0};
-      end
-      if (spm_job_err_valid && !err_spm_q) begin
-        err_spm_q      <= 1'b1;
-        err_spm_tag_q  <= spm_job_err_tag;
-        err_spm_addr_q <= {{(AW - SPAW) {1'b0}}, spm_job_err_addr};
-      end
-    end
-  end
+  mld_rcv_err #(
+      .SPM_KIB(SPM_KIB),
+      .AW(AW)
+  ) u_err (
+      .clk(clk),
+      .rst_n(rst_n),
+      .err_feed_report(feed_report),
+      .err_feed_tag(feed_tag),
+      .feed_poison_addr(feed_poison_addr),
+      .err_vpu_report(vpu_report),
+      .err_vpu_tag(vpu_tag),
+      .err_vpu_addr(vpu_addr),
+      .spm_job_err_valid(spm_job_err_valid),
+      .spm_job_err_tag(spm_job_err_tag),
+      .spm_job_err_addr(spm_job_err_addr),
+      .err_valid(rcv_job_err_valid),
+      .err_tag(rcv_job_err_tag),
+      .err_addr(rcv_job_err_addr)
+  );
 
-  assign rcv_job_err_valid = err_valid_q;
-  assign rcv_job_err_tag   = err_tag_q;
-  assign rcv_job_err_code  = MLD_ERR_POISON;
-  assign rcv_job_err_addr  = err_addr_q;
+  assign rcv_job_err_code = MLD_ERR_POISON;
 
   // Duplicate issue and release valids for mld_saf
   // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.

@@ -1,0 +1,241 @@
+// Recovery decision
+
+module mld_rcv_dec (
+    slot_state,
+    slot_tile,
+    slot_spare_role,
+    slot_class,
+    slot_rfail,
+    slot_ofail,
+    slot_oeval,
+    slot_suspect,
+    slot_vrd,
+    slot_tend,
+    slot_tend_ok,
+    slot_tcnt,
+    slot_tcnt_ok,
+    slot_abort,
+    slot_poison,
+    slot_wit,
+    slot_third,
+    slot_colrun,
+    fmap,
+    prov,
+    mirror_streak,
+    fsm_busy,
+    fsm_dead,
+    dec_valid,
+    dec_slot,
+    dec_tile,
+    dec_new,
+    do_free,
+    do_rel,
+    do_colrun,
+    do_retry,
+    do_diag,
+    do_third,
+    do_fatal,
+    wit_done,
+    wit_transient,
+    mirror_seen,
+    mirror_fail,
+    commit_cols,
+    fmap_next
+);
+  parameter DCOLS = 32;
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared includes carry constants this module does not need
+  `include "mld_defs.vh"
+  `include "mld_rcv_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam PCOLS = DCOLS + 3;
+  localparam SPARE = PCOLS - 1;
+  localparam STATE_BUS = MLD_SLOTS * MLD_RCV_SL_W;
+  localparam TILE_BUS = MLD_SLOTS * MLD_TC_W;
+  localparam COL_BUS = MLD_SLOTS * PCOLS;
+
+  input [STATE_BUS-1:0] slot_state;
+  input [TILE_BUS-1:0] slot_tile;
+  input [MLD_SLOTS*MLD_ROLE_W-1:0] slot_spare_role;
+  input [MLD_SLOTS*MLD_VC_W-1:0] slot_class;
+  input [COL_BUS-1:0] slot_rfail;
+  input [COL_BUS-1:0] slot_ofail;
+  input [COL_BUS-1:0] slot_oeval;
+  input [COL_BUS-1:0] slot_suspect;
+  input [MLD_SLOTS-1:0] slot_vrd;
+  input [MLD_SLOTS-1:0] slot_tend;
+  input [MLD_SLOTS-1:0] slot_tend_ok;
+  input [MLD_SLOTS-1:0] slot_tcnt;
+  input [MLD_SLOTS-1:0] slot_tcnt_ok;
+  input [MLD_SLOTS-1:0] slot_abort;
+  input [MLD_SLOTS-1:0] slot_poison;
+  input [MLD_SLOTS-1:0] slot_wit;
+  input [MLD_SLOTS-1:0] slot_third;
+  input [MLD_SLOTS-1:0] slot_colrun;
+  input [PCOLS-1:0] fmap;
+  input [PCOLS-1:0] prov;
+  input [1:0] mirror_streak;
+  input fsm_busy;
+  input fsm_dead;
+  output reg dec_valid;
+  output reg [MLD_SLOT_W-1:0] dec_slot;
+  output reg [MLD_TC_W-1:0] dec_tile;
+  output reg [PCOLS-1:0] dec_new;
+  output reg do_free;
+  output reg do_rel;
+  output reg do_colrun;
+  output reg do_retry;
+  output reg do_diag;
+  output reg do_third;
+  output reg do_fatal;
+  output reg wit_done;
+  output reg wit_transient;
+  output reg mirror_seen;
+  output reg mirror_fail;
+  output reg [PCOLS-1:0] commit_cols;
+  output reg [PCOLS-1:0] fmap_next;
+
+  wire [PCOLS-1:0] excl = fmap | prov;
+
+  integer s;
+
+  // Count set bits in a pairwise tree, saturating at three
+  function automatic [1:0] count_sat3;
+    input [PCOLS-1:0] bits;
+    reg [127:0] level;
+    reg [2:0] sum;
+    integer width;
+    integer i;
+    begin
+      level = 128'd0;
+      for (i = 0; i < PCOLS; i = i + 1) begin
+        level[2*i+:2] = {1'b0, bits[i]};
+      end
+      for (width = 64; width > 1; width = width >> 1) begin
+        for (i = 0; i < (width >> 1); i = i + 1) begin
+          sum = {1'b0, level[4*i+:2]} + {1'b0, level[4*i+2+:2]};
+          level[2*i+:2] = sum[2] ? 2'd3 : sum[1:0];
+        end
+        for (i = (width >> 1); i < width; i = i + 1) begin
+          level[2*i+:2] = 2'd0;
+        end
+      end
+      count_sat3 = level[1:0];
+    end
+  endfunction
+
+  // Pick the tile to decide, one per cycle
+  reg [MLD_SLOTS-1:0] done_vec;
+  reg [MLD_SLOTS-1:0] needs_fsm;
+  reg [1:0] dec_att;
+  reg dec_dead;
+  reg dec_good;
+  reg dec_located;
+  reg [MLD_VC_W-1:0] dec_class;
+  reg [MLD_VC_W-1:0] class_s;
+  reg [PCOLS-1:0] slot_new;
+  reg slot_good;
+
+  always @* begin
+    for (s = 0; s < MLD_SLOTS; s = s + 1) begin
+      class_s = slot_class[s*MLD_VC_W+:MLD_VC_W];
+      done_vec[s] = (slot_state[s*MLD_RCV_SL_W+:MLD_RCV_SL_W] == MLD_RCV_SL_RUN) && slot_vrd[s] &&
+          slot_tend[s] && slot_tcnt[s];
+      slot_new = slot_rfail[s*PCOLS+:PCOLS] & ~excl;
+      slot_good = ((class_s == MLD_VC_PASS) || (class_s == MLD_VC_DATAEXC)) &&
+          slot_tend_ok[s] && slot_tcnt_ok[s];
+      needs_fsm[s] = !slot_abort[s] && !slot_poison[s] && !slot_good &&
+          (slot_tile[s*MLD_TC_W+MLD_TC_ATT_LSB+:MLD_TC_ATT_W] != MLD_RCV_LAST_ATT) &&
+          (class_s == MLD_VC_LOCATED) && (slot_new != {PCOLS{1'b0}});
+    end
+    dec_valid = 1'b0;
+    dec_slot  = {MLD_SLOT_W{1'b0}};
+    for (s = MLD_SLOTS - 1; s >= 0; s = s - 1) begin
+      if (done_vec[s] && !(needs_fsm[s] && fsm_busy && !slot_wit[s])) begin
+        dec_valid = 1'b1;
+        dec_slot  = s[MLD_SLOT_W-1:0];
+      end
+    end
+    dec_tile = slot_tile[dec_slot*MLD_TC_W+:MLD_TC_W];
+    dec_att = dec_tile[MLD_TC_ATT_LSB+:MLD_TC_ATT_W];
+    dec_class = slot_class[dec_slot*MLD_VC_W+:MLD_VC_W];
+    dec_dead = slot_abort[dec_slot] || slot_poison[dec_slot] || fsm_dead;
+    dec_good = ((dec_class == MLD_VC_PASS) || (dec_class == MLD_VC_DATAEXC)) &&
+        slot_tend_ok[dec_slot] && slot_tcnt_ok[dec_slot];
+    dec_located = (dec_class == MLD_VC_LOCATED);
+    dec_new = slot_rfail[dec_slot*PCOLS+:PCOLS] & ~excl;
+  end
+
+  // Weigh witness and mirror evidence
+  reg third_done;
+  reg third_again;
+  reg third_new;
+  reg [PCOLS-1:0] perm_cols;
+  reg [PCOLS-1:0] dec_ofail;
+  reg [PCOLS-1:0] dec_oeval;
+
+  always @* begin
+    dec_ofail = slot_ofail[dec_slot*PCOLS+:PCOLS];
+    dec_oeval = slot_oeval[dec_slot*PCOLS+:PCOLS];
+    wit_done = dec_valid && slot_wit[dec_slot];
+    third_done = dec_valid && slot_third[dec_slot];
+
+    // Treat a witness whose check could not be evaluated as failing
+    perm_cols = prov & (dec_ofail | ~dec_oeval);
+    wit_transient = (wit_done && ((prov & ~perm_cols) != {PCOLS{1'b0}})) ||
+        (third_done && dec_good && !dec_dead);
+
+    // Condemn the spare after mirror failures on consecutive tiles
+    mirror_seen = dec_valid && (slot_spare_role[dec_slot*MLD_ROLE_W+:MLD_ROLE_W] == MLD_ROLE_MIR) &&
+        dec_oeval[SPARE];
+    mirror_fail = mirror_seen && dec_ofail[SPARE];
+
+    commit_cols = {PCOLS{1'b0}};
+    if (wit_done) begin
+      commit_cols = perm_cols;
+    end
+    if (mirror_fail && (mirror_streak == MLD_RCV_MIRROR_LIMIT - 2'd1)) begin
+      commit_cols[SPARE] = 1'b1;
+    end
+    fmap_next = fmap | commit_cols;
+
+    // Check whether new columns would leave too few for the map
+    third_again = (slot_rfail[dec_slot*PCOLS+:PCOLS] & slot_suspect[dec_slot*PCOLS+:PCOLS]) !=
+        {PCOLS{1'b0}};
+    third_new = (count_sat3(fmap_next | dec_new) == 2'd3);
+  end
+
+  // Decide release, retry, diagnosis or fatal
+  always @* begin
+    do_free = 1'b0;
+    do_rel = 1'b0;
+    do_colrun = 1'b0;
+    do_retry = 1'b0;
+    do_diag = 1'b0;
+    do_third = 1'b0;
+    do_fatal = 1'b0;
+    if (dec_valid) begin
+      if (dec_dead) begin
+        do_free = 1'b1;
+      end else if (dec_good) begin
+        do_colrun = slot_colrun[dec_slot];
+        do_rel = !slot_colrun[dec_slot];
+      end else if (dec_att == MLD_RCV_LAST_ATT) begin
+        do_fatal = 1'b1;
+      end else if (third_done && third_again) begin
+        do_fatal = 1'b1;
+      end else if (dec_located && (dec_new != {PCOLS{1'b0}}) && third_new) begin
+        do_third = 1'b1;
+      end else if (dec_located && (dec_new != {PCOLS{1'b0}})) begin
+        do_diag = 1'b1;
+      end else if (dec_att == 2'd0) begin
+        do_retry = 1'b1;
+      end else begin
+        do_fatal = 1'b1;
+      end
+    end
+  end
+
+endmodule
