@@ -555,7 +555,7 @@ module mld_cmd_tb;
       n_retry += int'(rcv_cnt_retry);
       n_trans += int'(rcv_cnt_transient);
       n_repair += int'(rcv_cnt_repair);
-      n_ecc += $countones(spm_ecc_corr) + int'(acc_ecc_corr);
+      n_ecc += int'(spm_ecc_corr) + int'(acc_ecc_corr);
     end
   end
 

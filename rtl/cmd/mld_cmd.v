@@ -250,12 +250,8 @@ module mld_cmd (
   wire rel_fire = rcv_rel_valid && cmd_rel_ready;
 
   // Count corrected words in this cycle
-  reg [7:0] ecc_count;
-  integer i;
-  always @(*) begin
-    ecc_count = {{(8 - ECC_W) {1'b0}}, acc_ecc_corr};
-    for (i = 0; i < 4; i = i + 1) ecc_count = ecc_count + {7'd0, spm_ecc_corr[i]};
-  end
+  // spm_ecc_corr is already a count of corrected lanes, not one flag per lane.
+  wire [7:0] ecc_count = {{(8 - ECC_W) {1'b0}}, acc_ecc_corr} + {4'd0, spm_ecc_corr};
 
   // Send job windows to the DMA checks
   assign cmd_win_base  = {job_rec1[MLD_JR_WB_LSB+:AW], job_rec0[MLD_JR_WB_LSB+:AW]};

@@ -283,12 +283,7 @@ module mld_cmd_regs (
   end
 
   // Count corrected words of this cycle
-  reg [ECC_W:0] ecc_add;
-  integer i;
-  always @(*) begin
-    ecc_add = {1'b0, acc_ecc_corr};
-    for (i = 0; i < 4; i = i + 1) ecc_add = ecc_add + {{ECC_W{1'b0}}, spm_ecc_corr[i]};
-  end
+  wire [ECC_W:0] ecc_add = {1'b0, acc_ecc_corr} + {{(ECC_W - 3) {1'b0}}, spm_ecc_corr};
 
   // Count events
   always @(posedge clk or negedge rst_n) begin
