@@ -35,6 +35,8 @@ narrowed map, ``NCOLS`` reduced to ``DCOLS-1``.
      - waiting for the release register
    * - show
      - presented on ``rcv_rel_valid``
+   * - drain
+     - a failed run whose retry has moved to another slot, waiting for its tile-end record and count result
 
 Tile map
 --------
@@ -148,7 +150,20 @@ Recovery decisions
 ------------------
 
 One finished run is decided per cycle. A run that fails release counts as
-unlocated unless the checker class is located. A failing window tile is
+unlocated unless the checker class is located.
+
+A run whose verdict is located or unlocated is decided as soon as the
+verdict is in, when the table below gives a retry, a witness retry or a
+third-column witness run and a slot is free. Its tile-end record and count
+result can follow hundreds of cycles later, because mld_vpu is still writing
+the tile to staging. The retry therefore moves to the free slot with the
+tile record, its run number, the witness selects and the owed one-column
+run, and the failed run's slot waits in the drain state until its tile-end
+record and count result are in. mld_vpu and mld_saf keep the state of a run
+per slot until its tile end, so the retry cannot be issued on the failed
+run's own slot. A poisoned tile-end record of a drained run marks its retry
+poisoned. A run that is decided fatal, and every run when no slot is free,
+waits for all three results as before. A failing window tile is
 therefore always unlocated. In the table, new columns are the failing role
 columns that are not already excluded, and a third column means that the new
 columns together with the committed ones would exclude three or more
@@ -351,6 +366,8 @@ it builds by listing the healthy columns.
      - one job error, that tile never released
    * - abort of one job while its tiles run
      - its unreleased tiles are never released (one presented release excepted), the other job's tiles all are
+   * - every other tile-end record and count sent up to 80 cycles after the verdict, in all cases above
+     - the same results, with at least one retry decided before its tile end
 
 In every case the retry pulses of each tag must equal the runs issued
 again for that tag, transients must carry the tag of the faulty tile and

@@ -267,6 +267,26 @@ module mld_rcv_tb;
   } run_t;
   run_t runs[$];
 
+  // Tile ends and counts, which mld_vpu can send long after the verdict
+  typedef struct {
+    int due;
+    int slot;
+    logic lane_ok;
+    logic [7:0] lane;
+    logic dexc;
+    logic [15:0] wcount;
+    logic window;
+  } tend_t;
+  tend_t ends[$];
+  int end_due;
+  int late_ends;
+  int early_retries;
+
+  // Count retries decided before the tile end of the failed run
+  always @(posedge clk) begin
+    if (rst_n && dut.dec_early) early_retries++;
+  end
+
   // Source of planned tiles
   always @(posedge clk) begin
     if (rst_n && cmd_tile_valid && rcv_tile_ready) sent <= sent + 1;
@@ -379,22 +399,40 @@ module mld_rcv_tb;
       else if (count_ones(rfail) > 2) chk_vrd_class = MLD_VC_UNLOC;
       else if (rfail != 0) chk_vrd_class = MLD_VC_LOCATED;
       else chk_vrd_class = MLD_VC_PASS;
-      vpu_tend_valid = 1'b1;
-      vpu_tend_slot = r.slot[1:0];
-      vpu_tend_lane_ok = !(id == lane_bad_id && att < lane_times);
-      vpu_tend_lane = vpu_tend_lane_ok ? 8'h00 : 8'(3 + id % 4);
-      vpu_tend_dexc = is_window(r.tile) && (id == dexc_id);
-      vpu_tend_wcount = 16'(writes_of(r.tile));
-      vpu_tend_wacc = 1'b1;
-      vpu_tend_poison = 1'b0;
-      saf_tcnt_valid = !is_window(r.tile);
-      saf_tcnt_slot = r.slot[1:0];
-      saf_tcnt_ok = 1'b1;
+      begin
+        // Delay every other tile end by up to 80 cycles, in order
+        automatic tend_t e;
+        e.slot = r.slot;
+        e.lane_ok = !(id == lane_bad_id && att < lane_times);
+        e.lane = e.lane_ok ? 8'h00 : 8'(3 + id % 4);
+        e.dexc = is_window(r.tile) && (id == dexc_id);
+        e.wcount = 16'(writes_of(r.tile));
+        e.window = is_window(r.tile);
+        e.due = cycle + ((($urandom % 2) == 0) ? 0 : int'($urandom % 80));
+        if (e.due <= end_due) e.due = end_due + 1;
+        end_due = e.due;
+        if (e.due > cycle) late_ends++;
+        ends.push_back(e);
+      end
       if (id == poison_id) begin
         feed_poison_valid = 1'b1;
         feed_poison_slot  = r.slot[1:0];
         feed_poison_addr  = SPAW'(16'h1240);
       end
+    end
+    if (ends.size() > 0 && ends[0].due <= cycle) begin
+      automatic tend_t e = ends.pop_front();
+      vpu_tend_valid = 1'b1;
+      vpu_tend_slot = e.slot[1:0];
+      vpu_tend_lane_ok = e.lane_ok;
+      vpu_tend_lane = e.lane;
+      vpu_tend_dexc = e.dexc;
+      vpu_tend_wcount = e.wcount;
+      vpu_tend_wacc = 1'b1;
+      vpu_tend_poison = 1'b0;
+      saf_tcnt_valid = !e.window;
+      saf_tcnt_slot = e.slot[1:0];
+      saf_tcnt_ok = 1'b1;
     end
   end
 
@@ -470,6 +508,8 @@ module mld_rcv_tb;
     int scrub_sent;
     rst_n = 1'b0;
     runs.delete();
+    ends.delete();
+    end_due = 0;
     released.delete();
     mirror_bad_tiles.delete();
     perm_faults = c.perm;
@@ -518,7 +558,7 @@ module mld_rcv_tb;
     ntiles = 12;
     waited = 0;
     doomed.delete();
-    while (waited < 4000 && !(sent == ntiles && runs.size() == 0 &&
+    while (waited < 4000 && !(sent == ntiles && runs.size() == 0 && ends.size() == 0 &&
                               released.size() + doomed.size() + (c.poison_id >= 0) >= ntiles)) begin
       @(negedge clk);
       waited++;
@@ -633,6 +673,8 @@ module mld_rcv_tb;
       automatic int issued_before = check_maps;
       rst_n = 1'b0;
       runs.delete();
+      ends.delete();
+      end_due = 0;
       released.delete();
       perm_faults = '0;
       ntiles = 0;
@@ -802,6 +844,9 @@ module mld_rcv_tb;
              k);
 
     $display("[rcv] %0d maps checked on issue", check_maps);
+    $display("[rcv] %0d late tile ends, %0d retries decided before their tile end", late_ends,
+             early_retries);
+    if (early_retries == 0) fail("no retry was decided before its tile end");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;

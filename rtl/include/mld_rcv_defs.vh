@@ -16,6 +16,7 @@ localparam [2:0] MLD_RCV_SL_RUN = 3'd1;
 localparam [2:0] MLD_RCV_SL_RETRY = 3'd2;
 localparam [2:0] MLD_RCV_SL_REL = 3'd3;
 localparam [2:0] MLD_RCV_SL_SHOW = 3'd4;
+localparam [2:0] MLD_RCV_SL_DRAIN = 3'd5;
 
 // Attempt limit, the third run is the last
 localparam [1:0] MLD_RCV_LAST_ATT = 2'd2;

@@ -184,6 +184,7 @@ module mld_rcv (
   reg [MLD_SLOTS-1:0] sl_third_q;
   reg [PCOLS-1:0] sl_suspect_q[0:MLD_SLOTS-1];
   reg [7:0] sl_lane_q[0:MLD_SLOTS-1];
+  reg [MLD_SLOT_W-1:0] sl_link_q[0:MLD_SLOTS-1];
 
   // Fault map and diagnosis
   reg [PCOLS-1:0] fmap_q;
@@ -287,6 +288,7 @@ module mld_rcv (
 
   // Decide one finished run per cycle
   wire dec_valid;
+  wire dec_early;
   wire [MLD_SLOT_W-1:0] dec_slot;
   wire [MLD_TC_W-1:0] dec_tile;
   wire [PCOLS-1:0] dec_new;
@@ -332,6 +334,7 @@ module mld_rcv (
       .fsm_dead(fsm_dead),
       .dec_valid(dec_valid),
       .dec_slot(dec_slot),
+      .dec_early(dec_early),
       .dec_tile(dec_tile),
       .dec_new(dec_new),
       .do_free(do_free),
@@ -352,6 +355,13 @@ module mld_rcv (
   wire [1:0] dec_att = dec_tile[MLD_TC_ATT_LSB+:MLD_TC_ATT_W];
   wire dec_tag = dec_tile[MLD_TC_TAG];
   wire [MLD_TC_W-1:0] dec_colrun_tile;
+  reg [MLD_TC_W-1:0] dec_retry_tile;
+
+  // Count the run in the record of the retry
+  always @* begin
+    dec_retry_tile = dec_tile;
+    dec_retry_tile[MLD_TC_ATT_LSB+:MLD_TC_ATT_W] = dec_att + 2'd1;
+  end
 
   mld_rcv_colrun #(
       .DCOLS(DCOLS)
@@ -399,7 +409,7 @@ module mld_rcv (
     end
     load_ok = (!iss_valid_q || feed_iss_ready) && map_current && !map_bad && !fsm_dead;
     take_retry = load_ok && retry_any;
-    take_new = load_ok && !retry_any && free_any && !fsm_hold && cmd_tile_valid;
+    take_new = load_ok && !retry_any && free_any && !fsm_hold && cmd_tile_valid && !dec_early;
     witness_run = fsm_in_retry && (retry_slot == wit_slot_q);
     next_slot = take_retry ? retry_slot : free_slot;
 
@@ -431,7 +441,7 @@ module mld_rcv (
     end
   end
 
-  assign rcv_tile_ready = load_ok && !retry_any && free_any && !fsm_hold;
+  assign rcv_tile_ready = load_ok && !retry_any && free_any && !fsm_hold && !dec_early;
 
   wire fsm_issue = take_retry && witness_run;
   wire abort_wit = cmd_abort_valid && fsm_in_retry &&
@@ -470,6 +480,14 @@ module mld_rcv (
   wire rel_fire = rel_valid_q && cmd_rel_ready;
   wire rel_load = rel_any && (!rel_valid_q || rel_fire) && !fsm_dead;
 
+  // Find the retry of a drained run, which holds the same tile
+  wire [MLD_SLOT_W-1:0] drain_link = sl_link_q[vpu_tend_slot];
+  wire drain_linked = (sl_state_q[vpu_tend_slot] == MLD_RCV_SL_DRAIN) &&
+      (sl_state_q[drain_link] != MLD_RCV_SL_FREE) &&
+      (sl_tile_q[drain_link][MLD_TC_TAG] == sl_tile_q[vpu_tend_slot][MLD_TC_TAG]) &&
+      (sl_tile_q[drain_link][MLD_TC_ID_LSB+:MLD_TC_ID_W] ==
+       sl_tile_q[vpu_tend_slot][MLD_TC_ID_LSB+:MLD_TC_ID_W]);
+
   // Update the slot table
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -485,6 +503,7 @@ module mld_rcv (
         sl_oeval_q[s3] <= {PCOLS{1'b0}};
         sl_suspect_q[s3] <= {PCOLS{1'b0}};
         sl_lane_q[s3] <= MLD_RCV_NO_LANE;
+        sl_link_q[s3] <= {MLD_SLOT_W{1'b0}};
       end
       sl_vrd_q     <= {MLD_SLOTS{1'b0}};
       sl_tend_q    <= {MLD_SLOTS{1'b0}};
@@ -517,6 +536,11 @@ module mld_rcv (
         if (vpu_tend_poison) begin
           sl_poison_q[vpu_tend_slot] <= 1'b1;
         end
+
+        // Hand the poison of a drained run on to its retry
+        if (vpu_tend_poison && drain_linked) begin
+          sl_poison_q[drain_link] <= 1'b1;
+        end
       end
       if (saf_tcnt_valid && !sl_win_q[saf_tcnt_slot]) begin
         sl_tcnt_q[saf_tcnt_slot] <= 1'b1;
@@ -538,6 +562,13 @@ module mld_rcv (
         end
       end
 
+      // Free a drained run once its tile end and count are in
+      for (s3 = 0; s3 < MLD_SLOTS; s3 = s3 + 1) begin
+        if ((sl_state_q[s3] == MLD_RCV_SL_DRAIN) && sl_tend_q[s3] && sl_tcnt_q[s3]) begin
+          sl_state_q[s3] <= MLD_RCV_SL_FREE;
+        end
+      end
+
       // Apply the decision
       if (dec_valid) begin
         sl_wit_q[dec_slot]   <= 1'b0;
@@ -553,6 +584,22 @@ module mld_rcv (
           sl_state_q[dec_slot]  <= MLD_RCV_SL_RETRY;
           sl_colrun_q[dec_slot] <= 1'b0;
           sl_tile_q[dec_slot]   <= dec_colrun_tile;
+        end else if (dec_early) begin
+          sl_state_q[dec_slot] <= MLD_RCV_SL_DRAIN;
+          sl_third_q[dec_slot] <= 1'b0;
+          sl_link_q[dec_slot] <= free_slot;
+
+          // Move the retry to a free slot
+          sl_state_q[free_slot] <= MLD_RCV_SL_RETRY;
+          sl_tile_q[free_slot] <= dec_retry_tile;
+          sl_sel_q[free_slot] <= sl_sel_q[dec_slot];
+          sl_suspect_q[free_slot] <= dec_new;
+          sl_third_q[free_slot] <= do_third;
+          sl_colrun_q[free_slot] <= sl_colrun_q[dec_slot];
+          sl_abort_q[free_slot] <= cmd_abort_valid && (cmd_abort_tag == dec_tag);
+          sl_poison_q[free_slot] <= 1'b0;
+          sl_wit_q[free_slot] <= 1'b0;
+          sl_win_q[free_slot] <= 1'b0;
         end else begin
           sl_state_q[dec_slot] <= MLD_RCV_SL_RETRY;
           sl_tile_q[dec_slot][MLD_TC_ATT_LSB+:MLD_TC_ATT_W] <= dec_att + 2'd1;
@@ -674,7 +721,7 @@ module mld_rcv (
       end
       if (do_diag) begin
         prov_q     <= dec_new;
-        wit_slot_q <= dec_slot;
+        wit_slot_q <= dec_early ? free_slot : dec_slot;
       end
       if (mirror_seen) begin
         if (!mirror_fail || commit_cols[SPARE]) begin

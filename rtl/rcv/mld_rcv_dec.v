@@ -26,6 +26,7 @@ module mld_rcv_dec (
     fsm_dead,
     dec_valid,
     dec_slot,
+    dec_early,
     dec_tile,
     dec_new,
     do_free,
@@ -81,6 +82,7 @@ module mld_rcv_dec (
   input fsm_dead;
   output reg dec_valid;
   output reg [MLD_SLOT_W-1:0] dec_slot;
+  output reg dec_early;
   output reg [MLD_TC_W-1:0] dec_tile;
   output reg [PCOLS-1:0] dec_new;
   output reg do_free;
@@ -129,6 +131,9 @@ module mld_rcv_dec (
   // Pick the tile to decide, one per cycle
   reg [MLD_SLOTS-1:0] done_vec;
   reg [MLD_SLOTS-1:0] needs_fsm;
+  reg [MLD_SLOTS-1:0] early_vec;
+  reg [1:0] att_s;
+  reg early_room;
   reg [1:0] dec_att;
   reg dec_dead;
   reg dec_good;
@@ -139,11 +144,27 @@ module mld_rcv_dec (
   reg slot_good;
 
   always @* begin
+    early_room = 1'b0;
+    for (s = 0; s < MLD_SLOTS; s = s + 1) begin
+      if (slot_state[s*MLD_RCV_SL_W+:MLD_RCV_SL_W] == MLD_RCV_SL_FREE) begin
+        early_room = 1'b1;
+      end
+    end
     for (s = 0; s < MLD_SLOTS; s = s + 1) begin
       class_s = slot_class[s*MLD_VC_W+:MLD_VC_W];
-      done_vec[s] = (slot_state[s*MLD_RCV_SL_W+:MLD_RCV_SL_W] == MLD_RCV_SL_RUN) && slot_vrd[s] &&
-          slot_tend[s] && slot_tcnt[s];
+      att_s = slot_tile[s*MLD_TC_W+MLD_TC_ATT_LSB+:MLD_TC_ATT_W];
       slot_new = slot_rfail[s*PCOLS+:PCOLS] & ~excl;
+
+      // Decide a failed run that will run again without its tile end and count
+      // Its retry takes a free slot, because mld_vpu and mld_saf still hold the old run's state.
+      early_vec[s] = early_room && !(slot_tend[s] && slot_tcnt[s]) && !slot_abort[s] &&
+          !slot_poison[s] && !fsm_dead && (att_s != MLD_RCV_LAST_ATT) &&
+          ((class_s == MLD_VC_LOCATED) || (class_s == MLD_VC_UNLOC)) &&
+          !(slot_third[s] && ((slot_rfail[s*PCOLS+:PCOLS] & slot_suspect[s*PCOLS+:PCOLS]) !=
+          {PCOLS{1'b0}})) &&
+          (((class_s == MLD_VC_LOCATED) && (slot_new != {PCOLS{1'b0}})) || (att_s == 2'd0));
+      done_vec[s] = (slot_state[s*MLD_RCV_SL_W+:MLD_RCV_SL_W] == MLD_RCV_SL_RUN) && slot_vrd[s] &&
+          ((slot_tend[s] && slot_tcnt[s]) || early_vec[s]);
       slot_good = ((class_s == MLD_VC_PASS) || (class_s == MLD_VC_DATAEXC)) &&
           slot_tend_ok[s] && slot_tcnt_ok[s];
       needs_fsm[s] = !slot_abort[s] && !slot_poison[s] && !slot_good &&
@@ -158,6 +179,7 @@ module mld_rcv_dec (
         dec_slot  = s[MLD_SLOT_W-1:0];
       end
     end
+    dec_early = dec_valid && !(slot_tend[dec_slot] && slot_tcnt[dec_slot]);
     dec_tile = slot_tile[dec_slot*MLD_TC_W+:MLD_TC_W];
     dec_att = dec_tile[MLD_TC_ATT_LSB+:MLD_TC_ATT_W];
     dec_class = slot_class[dec_slot*MLD_VC_W+:MLD_VC_W];
