@@ -167,7 +167,7 @@ verdict is in, when the table below gives a retry, a witness retry or a
 third-column witness run and a slot is free. Its tile-end record and count
 result can follow hundreds of cycles later, because mld_vpu is still writing
 the tile to staging. The retry therefore moves to the free slot with the
-tile record, its run number, the witness selects and the owed one-column
+tile record, its run number, the witness selects and the owed tail
 run, and the failed run's slot waits in the drain state until its tile-end
 record and count result are in. mld_vpu and mld_saf keep the state of a run
 per slot until its tile end, so the retry cannot be issued on the failed

@@ -96,7 +96,7 @@ module mld_rcv_chk #(
   ) <= 2)
   else $error("tile issued with three excluded columns");
 
-  // A window tile never owes a one-column run
+  // A window tile never owes a tail run
   assert property (@(posedge clk) disable iff (!rst_n) (slot_window & slot_colrun) == 4'd0)
   else $error("window tile narrowed");
 
