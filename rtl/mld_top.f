@@ -76,6 +76,7 @@ rtl/vpu/mld_vpu_wchk.v
 rtl/vpu/mld_vpu_wgt.v
 rtl/vpu/mld_vpu_win.v
 rtl/vpu/mld_vpu_wmac.v
+rtl/vpu/mld_vpu_wpar.v
 rtl/vpu/mld_vpu_wr.v
 rtl/saf/mld_saf.v
 rtl/saf/mld_saf_alarm.v

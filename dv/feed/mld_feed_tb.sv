@@ -89,6 +89,7 @@ module mld_feed_tb;
   logic feed_win_rlast;
   logic feed_win_tlast;
   logic [DCOLS*MLD_WOP_W-1:0] feed_win_data;
+  logic [DCOLS-1:0] feed_win_par;
   logic feed_cse_win_valid;
   logic [DCOLS*MLD_OP_W-1:0] feed_cse_win_data;
   logic [MLD_WTAP_W-1:0] feed_cse_win_tap;

@@ -218,6 +218,7 @@ def element_bits(raw, fmt):
 
 WINDOW_PLAN = [
     # kind, A format, kernel, stride, pad, average, check rows, residual, fault
+    # (1 stuck weight bit, 2 stuck data bit, 3 infinite input, 4 one stream bit flipped)
     ("dw", ref.FMT_INT8, 3, 1, 1, False, True, False, 0),
     ("dw", ref.FMT_BF16, 3, 1, 1, False, True, False, 0),
     ("dw", ref.FMT_E4M3, 3, 1, 1, False, True, False, 0),
@@ -242,6 +243,8 @@ WINDOW_PLAN = [
     ("dw", ref.FMT_E5M2, 3, 1, 1, False, True, False, 3),
     ("pool", ref.FMT_E5M2, 3, 1, 1, True, False, False, 0),
     ("pool", ref.FMT_E4M3, 2, 2, 0, False, False, False, 0),
+    ("pool", ref.FMT_INT8, 3, 1, 1, False, False, False, 4),
+    ("pool", ref.FMT_BF16, 2, 2, 0, True, False, False, 4),
 ]
 
 
@@ -289,6 +292,8 @@ def make_window_tile(rng, dcols, index, slot, tag, base, plan):
         tile["fault_bit"] = 6 if intm else 2
     elif fault == 2:
         tile["fault_bit"] = 10 if intm else 20
+    elif fault == 4:
+        tile["fault_bit"] = 20
 
     # Input band, weights and parameters
     image = [[[draw_element(rng, fmt) for _ in range(width)] for _ in range(height)] for _ in range(ncols)]
@@ -414,7 +419,7 @@ def make_window_tile(rng, dcols, index, slot, tag, base, plan):
             transfers[-1][3] = 1
     transfers[-1][4] = 1
     if fault:
-        lane_fail = tile["fault_lane"] if fault in (1, 2) else lane_fail
+        lane_fail = tile["fault_lane"] if fault in (1, 2, 4) else lane_fail
     tile["exp_lane"] = 0xFF if lane_fail is None else lane_fail
     tile["exp_dexc"] = int(dexc)
 

@@ -32,6 +32,7 @@ module mld_vpu_tb;
   logic feed_win_rlast;
   logic feed_win_tlast;
   logic [DCOLS*MLD_WOP_W-1:0] feed_win_data;
+  logic [DCOLS-1:0] feed_win_par;
   logic [7:0] vpu_tend_lane;
   logic vpu_tend_dexc;
   logic acc_out_valid;
@@ -94,6 +95,7 @@ module mld_vpu_tb;
       .feed_win_rlast(feed_win_rlast),
       .feed_win_tlast(feed_win_tlast),
       .feed_win_data(feed_win_data),
+      .feed_win_par(feed_win_par),
       .vpu_rd_req_valid(vpu_rd_req_valid),
       .spm_vrd_req_ready(spm_vrd_req_ready),
       .vpu_rd_req_addr(vpu_rd_req_addr),
@@ -478,6 +480,10 @@ module mld_vpu_tb;
         feed_win_rlast = t.tr_flags[i][1];
         feed_win_tlast = t.tr_flags[i][2];
         feed_win_data  = t.tr_data[i];
+        for (int j = 0; j < DCOLS; j++) feed_win_par[j] = ^t.tr_data[i][j*MLD_WOP_W+:MLD_WOP_W];
+        // Flip one bit after the parity is formed, as a fault on the stream would
+        if (t.fault == 4 && i == t.tr_kind.size() / 2)
+          feed_win_data[t.fault_lane*MLD_WOP_W+t.fault_bit] = !feed_win_data[t.fault_lane*MLD_WOP_W+t.fault_bit];
         @(posedge clk);
         while (!vpu_win_ready) @(posedge clk);
         @(negedge clk);
@@ -512,6 +518,7 @@ module mld_vpu_tb;
 
   int stuck_weight_seen = 0;
   int stuck_data_seen = 0;
+  int stream_flip_seen = 0;
 
   task automatic check_group(input int first);
     int all_done;
@@ -571,6 +578,7 @@ module mld_vpu_tb;
                ));
         else stuck_data_seen++;
       end
+      if (t.fault == 4 && !tend_lane_ok[t.slot] && tend_lane[t.slot] == t.fault_lane[7:0]) stream_flip_seen++;
       if (t.opk == 2 && t.chken && rows_checked[t.slot] != t.mrows / t.ow)
         fail($sformatf(
              "tile %0d: %0d rows checked, expected %0d",
@@ -584,7 +592,7 @@ module mld_vpu_tb;
         fail($sformatf("tile %0d: %0d output rows", first + g, rows_seen[t.slot]));
       // A tile with a planted fault fails, so its bytes are never stored
       foreach (t.exp_addr[i]) begin
-        if (t.fault == 1 || t.fault == 2) break;
+        if (t.fault == 1 || t.fault == 2 || t.fault == 4) break;
         if (!wmem.exists(t.exp_addr[i]) || wmem[t.exp_addr[i]] !== t.exp_byte[i]) begin
           bad++;
           if (bad < 4)
@@ -635,6 +643,7 @@ module mld_vpu_tb;
     feed_win_rlast = 1'b0;
     feed_win_tlast = 1'b0;
     feed_win_data = '0;
+    feed_win_par = '0;
     if (!$value$plusargs("cases=%s", path)) path = "cases.txt";
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -683,7 +692,9 @@ module mld_vpu_tb;
     $display(
         "[vpu] stuck weight bits caught by the weight check only: %0d, stuck data bits caught by the identity: %0d",
         stuck_weight_seen, stuck_data_seen);
+    $display("[vpu] stream bits flipped and caught by the stream parity: %0d", stream_flip_seen);
     if (stuck_weight_seen == 0 || stuck_data_seen == 0) fail("a stuck-at case did not run");
+    if (stream_flip_seen == 0) fail("no stream parity case ran");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;

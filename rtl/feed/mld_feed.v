@@ -66,6 +66,7 @@ module mld_feed (
     feed_win_rlast,
     feed_win_tlast,
     feed_win_data,
+    feed_win_par,
     feed_cse_win_valid,
     feed_cse_win_data,
     feed_cse_win_tap,
@@ -158,6 +159,7 @@ module mld_feed (
   output feed_win_rlast;
   output feed_win_tlast;
   output [DCOLS*MLD_WOP_W-1:0] feed_win_data;
+  output [DCOLS-1:0] feed_win_par;
   output feed_cse_win_valid;
   output [DCOLS*MLD_OP_W-1:0] feed_cse_win_data;
   output [MLD_WTAP_W-1:0] feed_cse_win_tap;
@@ -268,6 +270,7 @@ module mld_feed (
       .feed_win_rlast(feed_win_rlast),
       .feed_win_tlast(feed_win_tlast),
       .feed_win_data(feed_win_data),
+      .feed_win_par(feed_win_par),
       .feed_cse_win_valid(feed_cse_win_valid),
       .feed_cse_win_data(feed_cse_win_data),
       .feed_cse_win_tap(feed_cse_win_tap),
@@ -284,13 +287,10 @@ module mld_feed (
       .poison_addr(win_poison_addr)
   );
 
-  // Merge activation poison reports, array rows first
+  // Poison reports of the array rows
   wire row_poison_valid;
   wire [MLD_SLOT_W-1:0] row_poison_slot;
   wire [MLD_FEED_AW-1:0] row_poison_addr;
-  wire act_poison_valid = row_poison_valid || win_poison_valid;
-  wire [MLD_SLOT_W-1:0] act_poison_slot = row_poison_valid ? row_poison_slot : win_poison_slot;
-  wire [MLD_FEED_AW-1:0] act_poison_addr = row_poison_valid ? row_poison_addr : win_poison_addr;
 
   // ---------------------------------------------------------------------
   // Array tiles
@@ -412,38 +412,75 @@ module mld_feed (
       .feed_row_valid_dup(feed_row_valid_dup)
   );
 
-  // Merge poison reports, holding a weight report that collides
-  reg wgt_held_q;
-  reg [MLD_SLOT_W-1:0] wgt_held_slot_q;
-  reg [MLD_FEED_AW-1:0] wgt_held_addr_q;
-  wire wgt_pending = wgt_held_q || wgt_poison_valid;
+  // Merge poison reports by slot
+  //
+  // Reports of one slot that wait together leave as one report with the first address, because the
+  // slot is poisoned either way. The rotating pick bounds the wait to MLD_SLOTS - 1 cycles.
+  reg [MLD_SLOTS-1:0] poison_wait_q;
+  reg [MLD_FEED_AW-1:0] poison_wait_addr_q[0:MLD_SLOTS-1];
+  reg [MLD_SLOT_W-1:0] poison_next_q;
+  reg [MLD_SLOTS-1:0] poison_open;
+  reg [MLD_FEED_AW-1:0] poison_addr[0:MLD_SLOTS-1];
+  integer ps;
+
+  // Collect this cycle's reports, array rows first
+  always @(*) begin
+    for (ps = 0; ps < MLD_SLOTS; ps = ps + 1) begin
+      poison_open[ps] = poison_wait_q[ps];
+      poison_addr[ps] = poison_wait_addr_q[ps];
+      if (!poison_wait_q[ps]) begin
+        if (row_poison_valid && (row_poison_slot == ps[MLD_SLOT_W-1:0])) begin
+          poison_open[ps] = 1'b1;
+          poison_addr[ps] = row_poison_addr;
+        end else if (win_poison_valid && (win_poison_slot == ps[MLD_SLOT_W-1:0])) begin
+          poison_open[ps] = 1'b1;
+          poison_addr[ps] = win_poison_addr;
+        end else if (wgt_poison_valid && (wgt_poison_slot == ps[MLD_SLOT_W-1:0])) begin
+          poison_open[ps] = 1'b1;
+          poison_addr[ps] = wgt_poison_addr;
+        end
+      end
+    end
+  end
+
+  // Pick one slot, starting after the last one sent
+  reg poison_pick_any;
+  reg [MLD_SLOT_W-1:0] poison_pick;
+  reg [MLD_SLOT_W-1:0] poison_candidate;
+  integer poison_offset;
+  always @(*) begin
+    poison_pick_any = 1'b0;
+    poison_pick = {MLD_SLOT_W{1'b0}};
+    for (poison_offset = MLD_SLOTS - 1; poison_offset >= 0; poison_offset = poison_offset - 1) begin
+      poison_candidate = poison_next_q + poison_offset[MLD_SLOT_W-1:0];
+      if (poison_open[poison_candidate]) begin
+        poison_pick_any = 1'b1;
+        poison_pick = poison_candidate;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       feed_poison_valid <= 1'b0;
       feed_poison_slot <= {MLD_SLOT_W{1'b0}};
       feed_poison_addr <= {MLD_FEED_AW{1'b0}};
-      wgt_held_q <= 1'b0;
-      wgt_held_slot_q <= {MLD_SLOT_W{1'b0}};
-      wgt_held_addr_q <= {MLD_FEED_AW{1'b0}};
-    end else begin
-      feed_poison_valid <= act_poison_valid || wgt_pending;
-      if (act_poison_valid) begin
-        feed_poison_slot <= act_poison_slot;
-        feed_poison_addr <= act_poison_addr;
-      end else if (wgt_held_q) begin
-        feed_poison_slot <= wgt_held_slot_q;
-        feed_poison_addr <= wgt_held_addr_q;
-      end else begin
-        feed_poison_slot <= wgt_poison_slot;
-        feed_poison_addr <= wgt_poison_addr;
+      poison_wait_q <= {MLD_SLOTS{1'b0}};
+      poison_next_q <= {MLD_SLOT_W{1'b0}};
+      for (ps = 0; ps < MLD_SLOTS; ps = ps + 1) begin
+        poison_wait_addr_q[ps] <= {MLD_FEED_AW{1'b0}};
       end
-      if (wgt_poison_valid && (act_poison_valid || wgt_held_q)) begin
-        wgt_held_q <= 1'b1;
-        wgt_held_slot_q <= wgt_poison_slot;
-        wgt_held_addr_q <= wgt_poison_addr;
-      end else if (!act_poison_valid) begin
-        wgt_held_q <= 1'b0;
+    end else begin
+      feed_poison_valid <= poison_pick_any;
+      if (poison_pick_any) begin
+        feed_poison_slot <= poison_pick;
+        feed_poison_addr <= poison_addr[poison_pick];
+        poison_next_q <= poison_pick + 1'b1;
+      end
+      for (ps = 0; ps < MLD_SLOTS; ps = ps + 1) begin
+        poison_wait_q[ps] <= poison_open[ps] &&
+            !(poison_pick_any && (poison_pick == ps[MLD_SLOT_W-1:0]));
+        poison_wait_addr_q[ps] <= poison_addr[ps];
       end
     end
   end

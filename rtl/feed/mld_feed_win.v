@@ -24,6 +24,7 @@ module mld_feed_win (
     feed_win_rlast,
     feed_win_tlast,
     feed_win_data,
+    feed_win_par,
     feed_cse_win_valid,
     feed_cse_win_data,
     feed_cse_win_tap,
@@ -74,6 +75,7 @@ module mld_feed_win (
   output reg feed_win_rlast;
   output reg feed_win_tlast;
   output reg [DCOLS*MLD_WOP_W-1:0] feed_win_data;
+  output reg [DCOLS-1:0] feed_win_par;
   output feed_cse_win_valid;
   output [DCOLS*MLD_OP_W-1:0] feed_cse_win_data;
   output [MLD_WTAP_W-1:0] feed_cse_win_tap;
@@ -336,6 +338,15 @@ module mld_feed_win (
     end
   end
 
+  // Form the parity of every lane operand
+  reg [DCOLS-1:0] s1_par;
+  integer parity_lane;
+  always @(*) begin
+    for (parity_lane = 0; parity_lane < DCOLS; parity_lane = parity_lane + 1) begin
+      s1_par[parity_lane] = ^s1_wide[parity_lane*MLD_WOP_W+:MLD_WOP_W];
+    end
+  end
+
   // Tap the data pixels for the window sums
   assign feed_cse_win_valid = s1_advance && (s1_kind == MLD_WK_DATA) && s1_word_q[MLD_FWIN_BD_CSE];
   assign feed_cse_win_data  = s1_narrow;
@@ -373,6 +384,7 @@ module mld_feed_win (
   always @(posedge clk) begin
     if (s1_advance) begin
       feed_win_data <= s1_wide;
+      feed_win_par  <= s1_par;
     end
   end
 

@@ -350,6 +350,7 @@ module mld_top (
   wire feed_win_rlast;
   wire feed_win_tlast;
   wire [DCOLS*MLD_WOP_W-1:0] feed_win_data;
+  wire [DCOLS-1:0] feed_win_par;
   wire feed_cse_win_valid;
   wire [DCOLS*MLD_OP_W-1:0] feed_cse_win_data;
   wire [MLD_WTAP_W-1:0] feed_cse_win_tap;
@@ -754,6 +755,7 @@ module mld_top (
       .feed_win_rlast(feed_win_rlast),
       .feed_win_tlast(feed_win_tlast),
       .feed_win_data(feed_win_data),
+      .feed_win_par(feed_win_par),
       .feed_cse_win_valid(feed_cse_win_valid),
       .feed_cse_win_data(feed_cse_win_data),
       .feed_cse_win_tap(feed_cse_win_tap),
@@ -997,6 +999,7 @@ module mld_top (
       .feed_win_rlast(feed_win_rlast),
       .feed_win_tlast(feed_win_tlast),
       .feed_win_data(feed_win_data),
+      .feed_win_par(feed_win_par),
       .acc_out_valid(acc_out_valid),
       .acc_out_tag(acc_out_tag),
       .acc_out_data(acc_out_data),

@@ -26,6 +26,7 @@ module mld_vpu (
     feed_win_rlast,
     feed_win_tlast,
     feed_win_data,
+    feed_win_par,
     vpu_rd_req_valid,
     spm_vrd_req_ready,
     vpu_rd_req_addr,
@@ -109,6 +110,7 @@ module mld_vpu (
   input feed_win_rlast;
   input feed_win_tlast;
   input [DCOLS*MLD_WOP_W-1:0] feed_win_data;
+  input [DCOLS-1:0] feed_win_par;
   output vpu_rd_req_valid;
   input spm_vrd_req_ready;
   output [SPAW-1:0] vpu_rd_req_addr;
@@ -556,6 +558,29 @@ module mld_vpu (
     end
   endgenerate
 
+  // Check the parity of every lane of the window stream
+  wire [MLD_SLOT_W-1:0] par_slot;
+  wire par_tlast;
+  wire par_fail;
+  wire [7:0] par_lane;
+
+  mld_vpu_wpar #(
+      .DCOLS(DCOLS)
+  ) u_wpar (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wp_valid(win_fire),
+      .wp_slot(feed_win_slot),
+      .wp_tlast(feed_win_tlast),
+      .wp_ncols(sl_ncols_q[feed_win_slot]),
+      .wp_data(feed_win_data),
+      .wp_par(feed_win_par),
+      .wp_out_slot(par_slot),
+      .wp_out_tlast(par_tlast),
+      .wp_fail(par_fail),
+      .wp_lane(par_lane)
+  );
+
   // Compare the check lane's window result with its lane's
   wire [LANE_LOG-1:0] wo_pick = wo_pixel[LANE_LOG-1:0];
   wire wo_used = ({{(MLD_TC_NCOLS_W - LANE_LOG) {1'b0}}, wo_pick} < sl_ncols_q[wo_slot]);
@@ -882,6 +907,13 @@ module mld_vpu (
           sl_fail_lane_q[chk_slot] <= chk_lane;
         end
       end
+      if (par_fail) begin
+        sl_lane_ok_q[par_slot] <= 1'b0;
+        if ((sl_fail_lane_q[par_slot] == MLD_VPU_NO_LANE) && !(check_fail && (out_slot == par_slot)) &&
+            !(mac_fail && (wo_slot == par_slot)) && !(chk_done && chk_any_fail && (chk_slot == par_slot))) begin
+          sl_fail_lane_q[par_slot] <= par_lane;
+        end
+      end
       if (chk_done && chk_any_dexc) begin
         sl_dexc_q[chk_slot] <= 1'b1;
       end
@@ -894,8 +926,8 @@ module mld_vpu (
           sl_checks_q[s1] <= sl_checks_q[s1] - 9'd1;
         end
       end
-      if (win_fire && feed_win_tlast) begin
-        sl_streamed_q[feed_win_slot] <= 1'b1;
+      if (par_tlast) begin
+        sl_streamed_q[par_slot] <= 1'b1;
       end
 
       // Count progress
