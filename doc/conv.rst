@@ -21,15 +21,15 @@ channel, with mld_feed streaming each window to them.
    * - 0x03
      - depthwise convolution
      - mld_vpu lanes
-     - window-sum identity, per-lane weight check, check lane
+     - window-sum identity, per-lane weight check, stream parity, check lane
    * - 0x04
      - max pooling
      - mld_vpu lanes
-     - check lane
+     - stream parity, check lane
    * - 0x05
      - average pooling
      - mld_vpu lanes
-     - check lane
+     - stream parity, check lane
 
 Descriptor fields
 -----------------
@@ -208,6 +208,27 @@ ties to even, FP gives the FP32 sum in ascending ``t`` from +0 multiplied by
 the FP32 value of ``1/count`` (both rounded to nearest even) and converted to
 the output format with round to nearest even and saturation. A window with no
 valid tap gives zero. Pooling outputs are in the input format.
+
+Window stream parity
+--------------------
+
+Pooling has no check pixels, and the check lane takes its operands from the
+same window stream as the lane it repeats, so a fault on the stream would
+reach both alike. Every transfer of the stream therefore carries one parity
+bit per lane (``feed_win_par``), the even parity of the lane's
+``MLD_WOP_W``-bit operand. mld_feed_win forms it before the stream register,
+and mld_vpu forms it again from the operand it takes. The check covers every
+transfer of a depthwise or pooling tile, check pixels included, in the
+tile's ``NCOLS`` lanes.
+
+A mismatch fails the tile as a located lane fault. ``vpu_tend_lane_ok`` is
+cleared, and ``vpu_tend_lane`` gives the lowest mismatching lane of the
+first failing transfer unless another check of the run reported a lane
+first. The tile-end record waits for the verdict of the tile's last
+transfer, so no byte of a failing tile is stored. mld_rcv retries the tile
+once, and a second failure ends the engine FATAL with the lane on
+``rcv_fatal_lane`` (doc/rcv.rst). An odd number of flipped bits in one
+lane operand is detected. An even number in the same operand is not.
 
 Residual add
 ------------

@@ -184,10 +184,13 @@ Poison
 
 A read response with a poison bit set on a 32-bit lane that holds a valid
 element is reported on ``feed_poison_valid`` with the tile's slot and the
-aligned request address. Feeding continues. A weight report that collides with
-an activation report is held for one cycle. If a third report arrives in that
-cycle, the held weight report is lost, but the first report of a burst always
-appears.
+aligned request address. Feeding continues. The array row reader, the window
+unit and the weight reader can each report in the same cycle, and one report
+leaves per cycle, so the reports wait in one entry per slot. The entries are
+sent in rotating slot order, starting after the slot sent last, which bounds
+the wait to ``MLD_SLOTS - 1`` cycles. A report for a slot that already waits
+is merged into the waiting entry, which keeps the first address, because the
+slot is poisoned either way. No poisoned slot goes unreported.
 
 Window stream
 -------------
@@ -257,9 +260,12 @@ window-sum or absolute-sum beat waits in the first stage until mld_cse
 asserts ``cse_win_ready`` for its tap.
 
 A poisoned 32-bit word that holds a used element of a window read is
-reported on ``feed_poison_valid`` like an activation read. Note that an
-array report in the same cycle takes precedence and the window report is
-lost.
+reported on ``feed_poison_valid`` like an activation read.
+
+The stream register also carries ``feed_win_par[DCOLS]``, the even parity of
+each lane's ``MLD_WOP_W``-bit operand, formed from the operand before it
+enters the register. mld_vpu forms it again from the operand it takes
+(doc/conv.rst).
 
 .. list-table::
    :header-rows: 1

@@ -33,6 +33,8 @@ Structure
      - window MAC of one lane (multiply-add chain, maximum, average), ``DCOLS + 1`` instances
    * - mld_vpu_wchk
      - depthwise identity and weight check of one lane, ``DCOLS`` instances
+   * - mld_vpu_wpar
+     - parity check of the window stream, one bit per lane
    * - mld_vpu_lane
      - one epilogue lane, scale multiply and integer requantization, ``DCOLS + 1`` instances
    * - mld_vpu_lane_fp
@@ -268,6 +270,18 @@ Only the tile's ``NCOLS`` lanes count. A stuck weight input corrupts the data
 and window-sum pixels alike and passes the identity, so only the weight
 check catches it. A stuck data input fails the identity.
 
+Stream parity
+-------------
+
+mld_vpu_wpar forms the parity of every lane operand it takes from the window
+stream and compares it with ``feed_win_par``, for every transfer of every
+window tile. Its verdict, with the lowest mismatching lane of the tile's
+``NCOLS`` lanes, is registered two cycles after the transfer. A mismatch
+clears ``vpu_tend_lane_ok`` and reports the lane on ``vpu_tend_lane`` when
+no other check of the run has reported one. The tile is marked streamed only
+when the verdict of its last transfer is in, so the tile-end record always
+includes it. The rule is in doc/conv.rst.
+
 Check lane
 ----------
 
@@ -424,6 +438,9 @@ Ports added for window tiles
    * - ``feed_win_data[DCOLS*MLD_WOP_W]``
      - in
      - one wide operand per lane
+   * - ``feed_win_par[DCOLS]``
+     - in
+     - even parity of each lane operand, formed in mld_feed_win
    * - ``vpu_win_ready``
      - out
      - tap taken
@@ -469,6 +486,8 @@ cycles. It checks the following for every tile.
      - pass
    * - credits back to the full count after each group, buffer filled to zero credits
      - pass
+   * - one bit of one lane flipped on one transfer of a pooling tile, after its parity was formed
+     - tile fails with that lane (4 tiles)
    * - check lane spoiled on one row of marked tiles
      - ``vpu_tend_lane_ok`` clear and the spoiled lane reported, on exactly those tiles
    * - poisoned parameter or residual word

@@ -366,6 +366,26 @@ module mld_feed_win_tb;
     end
   end
 
+  // Put an array poison report beside every window report, for the next slot
+  //
+  // The address has its low bits set, which no aligned read address has, so the reports can be told
+  // apart in beats.txt.
+  bit collide;
+  int collisions;
+  always @(negedge clk) begin
+    if (collide && rst_n && u_feed.win_poison_valid === 1'b1) begin
+      force u_feed.row_poison_valid = 1'b1;
+      force u_feed.row_poison_slot = u_feed.win_poison_slot + 2'd1;
+      force u_feed.row_poison_addr = {AW{1'b1}};
+      collisions++;
+      @(posedge clk);
+      #1;
+      release u_feed.row_poison_valid;
+      release u_feed.row_poison_slot;
+      release u_feed.row_poison_addr;
+    end
+  end
+
   // No band read while the tile's band has not arrived
   logic band_held;
   always @(posedge clk) begin
@@ -409,6 +429,7 @@ module mld_feed_win_tb;
     cmd_ccfg = '0;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case");
     full_rate = $test$plusargs("full_rate");
+    collide = $test$plusargs("collide");
     $readmemh({case_dir, "/mem.hex"}, mem);
     $readmemh({case_dir, "/poison.hex"}, poison);
     fd = $fopen({case_dir, "/tiles.txt"}, "r");
@@ -468,6 +489,7 @@ module mld_feed_win_tb;
     end
     $fwrite(out_fd, "ROWS %0d\n", array_rows);
     $display("[tb] %0d cycles with array and window reads both waiting", contended);
+    $fwrite(out_fd, "COLLISIONS %0d\n", collisions);
     $fwrite(out_fd, "DONE %0d\n", cycle);
     $fclose(out_fd);
     $display("[tb] cycle %0d done, %0d beats", cycle, beats);

@@ -304,9 +304,9 @@ def run_size(size, seed):
     if not build_sim(build, size):
         return ['testbench build failed']
     errors = []
-    for mode in ('random', 'full_rate'):
+    for mode in ('random', 'full_rate', 'collide'):
         print(f'[feed_win] {size}: running simulation with {mode.replace("_", " ")} ports', flush=True)
-        plusargs = ['+full_rate'] if mode == 'full_rate' else []
+        plusargs = {'random': [], 'full_rate': ['+full_rate'], 'collide': ['+collide']}[mode]
         try:
             run = subprocess.run([os.path.join(build, 'Vmld_feed_win_tb'), f'+case={case_dir}',
                                   '+verilator+rand+reset+2', f'+verilator+seed+{seed}'] + plusargs,
@@ -328,8 +328,22 @@ def run_size(size, seed):
             errors.append(f'{mode}: {rows_seen} array data rows issued, expected {expect_rows}')
         print(f'[feed_win] {size}: {rows_seen} array data rows of {len(ARRAY_TILES)} array tiles issued beside the '
               f'window tiles', flush=True)
-        reports = [(int(line.split()[1]), int(line.split()[2], 16))
-                   for line in open(os.path.join(case_dir, 'beats.txt')) if line.startswith('P ')]
+        lines = open(os.path.join(case_dir, 'beats.txt')).read().splitlines()
+        reports = [(int(line.split()[1]), int(line.split()[2], 16)) for line in lines if line.startswith('P ')]
+        marker = params['SPM_KIB'] * 1024 - 1
+        injected = [report for report in reports if report[1] == marker]
+        reports = [report for report in reports if report[1] != marker]
+        collisions = sum(int(line.split()[1]) for line in lines if line.startswith('COLLISIONS '))
+        if mode == 'collide':
+            # Every injected array report collides with a window report and must appear beside it
+            if collisions == 0:
+                errors.append(f'{mode}: no window poison report to collide with')
+            if len(injected) != collisions:
+                errors.append(f'{mode}: {len(injected)} injected array reports seen, {collisions} injected')
+            print(f'[feed_win] {size}: {collisions} array reports injected beside window reports, '
+                  f'{len(injected)} seen', flush=True)
+        elif injected:
+            errors.append(f'{mode}: {len(injected)} reports with the marker address')
         if reports != poison_expect:
             errors.append(f'{mode}: poison reports {reports}, expected {poison_expect}')
         print(f'[feed_win] {size}: {len(reports)} poison reports compared', flush=True)

@@ -466,17 +466,59 @@ class mld_top_conv;
       win_fault_mode = 2;
     end
     foreach (jobs[i]) submit(jobs[i], 0);
+
+    // Which status records the fault run writes depends on where the fatal error lands, so check them below
+    if (with_fault) foreach (jobs[i]) tbmem_region_unchecked(jobs[i].job.d.s_addr, jobs[i].job.d.s_addr + 32);
     env.doorbell();
-    env.wait_idle(8_000_000);
+    if (with_fault) wait_fatal_end(2_000_000);
+    else env.wait_idle(8_000_000);
     win_fault_mode = 0;
 
     // Jobs around the fault either complete exactly or end without a wrong byte
     foreach (jobs[i]) begin
       if (!with_fault) finish_job(jobs[i]);
+      else if (i >= env.ring_tail) check_not_fetched(jobs[i]);
       else if (i == 1) check_faulty(jobs[i]);
       else if (tbmem_rd32(jobs[i].job.d.s_addr) & 8'hFF) check_after_fatal(jobs[i]);
       else finish_job(jobs[i]);
     end
+  endtask
+
+  // Wait until every job retired, or until the engine went fatal and holds no job
+  //
+  // After a fatal error no descriptor is fetched, so the ring tail stops short of the head.
+  task wait_fatal_end(longint limit);
+    logic [31:0] tail;
+    logic [31:0] status;
+    longint start = env.top.cycles;
+    do begin
+      env.reg_read(REG_RING_TAIL, tail);
+      env.reg_read(REG_STATUS, status);
+      if (tail[15:0] == env.ring_head) break;
+      if (status[1] && status[3:2] == 2'd0 && !status[0]) break;
+      if (env.top.cycles - start > limit) begin
+        env.fail($sformatf("ring tail stuck at %0d with status 0x%08h, waiting for %0d or a fatal stop", tail,
+                           status, env.ring_head));
+        env.finish_test();
+      end
+      env.wait_cycles(16);
+    end while (1);
+    env.ring_tail = tail[15:0];
+    $display("[tb] %0d: ring tail %0d of %0d jobs, status 0x%08h", env.top.cycles, tail[15:0], env.ring_head,
+             status);
+  endtask
+
+  // A job not fetched before the fatal stop writes no byte, status record included
+  task check_not_fetched(mld_win_job wj);
+    mld_job job = wj.job;
+    longint written = tbmem_written_bytes(job.d.s_addr, job.d.s_addr + 32);
+    $display("[tb] %0d: job %0d not fetched after the fatal stop, %0d status bytes written", env.top.cycles,
+             job.index, written);
+    if (written != 0) env.fail($sformatf("job %0d wrote a status record without being fetched", job.index));
+    if (partial_check(wj) != 0) env.fail($sformatf("job %0d wrote bytes without being fetched", job.index));
+    sb_accept_outputs(job.handle, 0);
+    sb_release(job.handle);
+    job.handle = -1;
   endtask
 
   // Count output bytes of a failed job that are neither old nor expected
@@ -537,9 +579,17 @@ class mld_top_conv;
     win_fault_lane = 5;
     win_fault_hits = 0;
     win_fault_mode = 1;
-    submit(wj);
+    submit(wj, 0);
+
+    // The lane fails on the run and on its retry, so the job must end FATAL
+    sb_expect_status(wj.job.handle, 0, ERR_FATAL | 32'h100 | (wj.job.index << 16));
+    tbmem_region_unchecked(wj.job.d.s_addr + 4, wj.job.d.s_addr + 32);
+    env.doorbell();
     env.wait_idle(4_000_000);
     win_fault_mode = 0;
+    if ((tbmem_rd32(wj.job.d.s_addr) & 8'hFF) != ERR_FATAL)
+      env.fail($sformatf("job %0d ended with status 0x%08h, expected FATAL", wj.job.index,
+                         tbmem_rd32(wj.job.d.s_addr)));
     check_faulty(wj);
   endtask
 
