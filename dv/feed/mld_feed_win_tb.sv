@@ -378,8 +378,7 @@ module mld_feed_win_tb;
       force u_feed.row_poison_slot = u_feed.win_poison_slot + 2'd1;
       force u_feed.row_poison_addr = {AW{1'b1}};
       collisions++;
-      @(posedge clk);
-      #1;
+    end else begin
       release u_feed.row_poison_valid;
       release u_feed.row_poison_slot;
       release u_feed.row_poison_addr;

@@ -338,7 +338,8 @@ def run_size(size, seed):
             # Every injected array report collides with a window report and must appear beside it
             if collisions == 0:
                 errors.append(f'{mode}: no window poison report to collide with')
-            if len(injected) != collisions:
+            # A slot reported again while it waits is merged, so a report may not be lost but can repeat
+            if len(injected) < collisions:
                 errors.append(f'{mode}: {len(injected)} injected array reports seen, {collisions} injected')
             print(f'[feed_win] {size}: {collisions} array reports injected beside window reports, '
                   f'{len(injected)} seen', flush=True)

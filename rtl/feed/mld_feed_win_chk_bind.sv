@@ -15,6 +15,7 @@ module mld_feed_win_chk #(
     input logic feed_win_rlast,
     input logic feed_win_tlast,
     input logic [DCOLS*37-1:0] feed_win_data,
+    input logic [DCOLS-1:0] feed_win_par,
     input logic beat_valid,
     input logic beat_room,
     input logic rsp_valid,
@@ -27,7 +28,8 @@ module mld_feed_win_chk #(
   a_stream_hold :
   assert property (@(posedge clk) disable iff (!rst_n) feed_win_valid && !vpu_win_ready |=> feed_win_valid
       && $stable(
-      {feed_win_slot, feed_win_kind, feed_win_tap, feed_win_plast, feed_win_rlast, feed_win_tlast, feed_win_data}
+      {feed_win_slot, feed_win_kind, feed_win_tap, feed_win_plast, feed_win_rlast, feed_win_tlast, feed_win_data,
+       feed_win_par}
   ));
 
   // Flags nest: the tile ends a row, a row ends a pixel
@@ -88,6 +90,7 @@ bind mld_feed_win mld_feed_win_chk #(
     .feed_win_rlast(feed_win_rlast),
     .feed_win_tlast(feed_win_tlast),
     .feed_win_data(feed_win_data),
+    .feed_win_par(feed_win_par),
     .beat_valid(beat_valid),
     .beat_room(beat_room),
     .rsp_valid(rsp_valid),
