@@ -347,8 +347,8 @@ wait.
      - What it checks
      - Result
    * - ``feed_win``
-     - 16 window tiles (3x3 stride 1 and 2 with padding, 2x2 stride 2, dilation 2, 1x1 and 3x1 kernels, channel counts 30, 34 and 38 at full and reduced lane counts, INT8, BF16, E4M3 and E5M2, NaN and infinity, late bands, poisoned words) with four INT8 GEMM tiles sharing the activation port, every beat and poison report against the Python model and the count of array data rows, in the reduced and full-size builds, with random and full-rate ports and the bound assertions
-     - pass
+     - 16 window tiles (3x3 stride 1 and 2 with padding, 2x2 stride 2, dilation 2, 1x1 and 3x1 kernels, channel counts 30, 34 and 38 at full and reduced lane counts, INT8, BF16, E4M3 and E5M2, NaN and infinity, late bands, poisoned words) with four INT8 GEMM tiles sharing the activation port, every beat and poison report against the Python model and the count of array data rows, in the reduced and full-size builds, with random and full-rate ports and the bound assertions, and a third run that forces an array poison report for another slot beside every window poison report
+     - pass (the third run on the reduced build: every window report as the model gives it, no array report lost, 44 array reports seen for 43 injected)
 
 Feed and encoder ports
 ----------------------

@@ -398,7 +398,7 @@ accepted by the scratchpad.
    * - Field
      - Value
    * - ``vpu_tend_lane_ok``
-     - no check lane mismatch
+     - no check lane mismatch, depthwise check failure or stream parity mismatch
    * - ``vpu_tend_wcount``
      - port writes accepted for the run, rows and dump lines
    * - ``vpu_tend_wacc``
@@ -455,8 +455,8 @@ Verification
 Their expected bytes come from dv/vpu/vpu_ref.py, which was written from
 doc/vpu.rst and doc/conv.rst (NumPy FP32 arithmetic, ml_dtypes conversions,
 exact rational arithmetic for the fused multiply-add chains and the
-identity threshold). 152 tiles are GEMM tiles (53 of them with a residual in
-every output format) and 48 are window tiles. The testbench streams the
+identity threshold). 148 tiles are GEMM tiles (50 of them with a residual in
+every output format) and 52 are window tiles. The testbench streams the
 window taps with random gaps, models both scratchpad ports with random
 backpressure and read latency, and stops with a failure after 2,000,000
 cycles. It checks the following for every tile.
