@@ -184,10 +184,13 @@ Poison
 
 A read response with a poison bit set on a 32-bit lane that holds a valid
 element is reported on ``feed_poison_valid`` with the tile's slot and the
-aligned request address. Feeding continues. A weight report that collides with
-an activation report is held for one cycle. If a third report arrives in that
-cycle, the held weight report is lost, but the first report of a burst always
-appears.
+aligned request address. Feeding continues. The array row reader, the window
+unit and the weight reader can each report in the same cycle, and one report
+leaves per cycle, so the reports wait in one entry per slot. The entries are
+sent in rotating slot order, starting after the slot sent last, which bounds
+the wait to ``MLD_SLOTS - 1`` cycles. A report for a slot that already waits
+is merged into the waiting entry, which keeps the first address, because the
+slot is poisoned either way. No poisoned slot goes unreported.
 
 Window stream
 -------------
@@ -257,9 +260,12 @@ window-sum or absolute-sum beat waits in the first stage until mld_cse
 asserts ``cse_win_ready`` for its tap.
 
 A poisoned 32-bit word that holds a used element of a window read is
-reported on ``feed_poison_valid`` like an activation read. Note that an
-array report in the same cycle takes precedence and the window report is
-lost.
+reported on ``feed_poison_valid`` like an activation read.
+
+The stream register also carries ``feed_win_par[DCOLS]``, the even parity of
+each lane's ``MLD_WOP_W``-bit operand, formed from the operand before it
+enters the register. mld_vpu forms it again from the operand it takes
+(doc/conv.rst).
 
 .. list-table::
    :header-rows: 1
@@ -341,8 +347,8 @@ wait.
      - What it checks
      - Result
    * - ``feed_win``
-     - 16 window tiles (3x3 stride 1 and 2 with padding, 2x2 stride 2, dilation 2, 1x1 and 3x1 kernels, channel counts 30, 34 and 38 at full and reduced lane counts, INT8, BF16, E4M3 and E5M2, NaN and infinity, late bands, poisoned words) with four INT8 GEMM tiles sharing the activation port, every beat and poison report against the Python model and the count of array data rows, in the reduced and full-size builds, with random and full-rate ports and the bound assertions
-     - pass
+     - 16 window tiles (3x3 stride 1 and 2 with padding, 2x2 stride 2, dilation 2, 1x1 and 3x1 kernels, channel counts 30, 34 and 38 at full and reduced lane counts, INT8, BF16, E4M3 and E5M2, NaN and infinity, late bands, poisoned words) with four INT8 GEMM tiles sharing the activation port, every beat and poison report against the Python model and the count of array data rows, in the reduced and full-size builds, with random and full-rate ports and the bound assertions, and a third run that forces an array poison report for another slot beside every window poison report
+     - pass (the third run on the reduced build: every window report as the model gives it, no array report lost, 44 array reports seen for 43 injected)
 
 Feed and encoder ports
 ----------------------
