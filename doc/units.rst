@@ -368,6 +368,8 @@ mld_feed streams a window tile to mld_vpu on a valid/ready handshake:
      - last transfer of the tile
    * - ``feed_win_data[DCOLS*MLD_WOP_W]``
      - one wide operand per lane; a masked tap or channel has the skip bit set
+   * - ``feed_win_par[DCOLS]``
+     - even parity of each lane's operand, formed before the stream register
 
 An output row is sent as its ``OW`` data pixels, each as ``KH*KW`` taps in
 ascending ``t``, then, for depthwise convolution with check rows enabled,
