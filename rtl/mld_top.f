@@ -80,6 +80,9 @@ rtl/vpu/mld_vpu_wr.v
 rtl/saf/mld_saf.v
 rtl/saf/mld_saf_alarm.v
 rtl/saf/mld_saf_shadow.v
+rtl/saf/mld_saf_sh_issue.v
+rtl/saf/mld_saf_sh_slot.v
+rtl/saf/mld_saf_sh_tend.v
 rtl/saf/mld_saf_stq.v
 rtl/saf/mld_saf_tcnt.v
 rtl/top/mld_top.v

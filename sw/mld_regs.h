@@ -36,6 +36,7 @@
 #define MLD_REG_CNT_ECC        0x094u
 #define MLD_REG_WDOG_DEFAULT   0x0A0u
 #define MLD_REG_SAF_CAUSE      0x0B0u
+#define MLD_REG_SAF_CAUSE_HI   0x0B4u
 
 /* Reset and fixed values */
 #define MLD_ID_VALUE           0x4D4C4430u

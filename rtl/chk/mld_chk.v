@@ -31,7 +31,9 @@ module mld_chk (
     chk_dump_slot,
     chk_dump_index,
     chk_dump_data,
-    chk_vrd_valid_dup
+    chk_vrd_valid_dup,
+    chk_slot_tap,
+    chk_slot_state
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -87,6 +89,8 @@ module mld_chk (
   output [MLD_CHK_DUMP_IDX_W-1:0] chk_dump_index;
   output [31:0] chk_dump_data;
   output chk_vrd_valid_dup;
+  output [2*MLD_SLOT_W+1:0] chk_slot_tap;
+  output [4*MLD_SLOT_W+3:0] chk_slot_state;
   genvar lane;
 
   // Capture the tile on the issue handshake. Depthwise and pooling tiles never reach the
@@ -833,5 +837,18 @@ module mld_chk (
   end
 
   assign chk_vrd_valid_dup = !vrd_valid_dup_n_q;
+
+  // Slot sequencing inputs and state for the mld_saf shadow
+  assign chk_slot_tap = {issue, rcv_iss_slot, verdict, res_slot};
+  assign chk_slot_state = {
+    derive_valid_q,
+    derive_slot_q,
+    plan_valid_q,
+    plan_slot_q,
+    nterm_valid_q,
+    nterm_slot_q,
+    vrd_valid_q,
+    vrd_slot_q
+  };
 
 endmodule

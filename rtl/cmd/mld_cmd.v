@@ -85,13 +85,19 @@ module mld_cmd (
     saf_st_mismatch_valid,
     saf_st_mismatch_tag,
     saf_cause,
+    saf_cause_hi,
     saf_fatal,
     saf_nonfatal,
     cmd_job_active,
     cmd_job_state,
     cmd_plan_state,
     cmd_job_tap,
-    cmd_abort_valid_dup
+    cmd_abort_valid_dup,
+    cmd_sts_req_valid_dup,
+    cmd_dsc_req_valid_dup,
+    cmd_tile_valid_dup,
+    cmd_issue_tap,
+    cmd_issue_state
 );
 
   parameter ROWS = 32;
@@ -198,6 +204,7 @@ module mld_cmd (
   input saf_st_mismatch_valid;
   input saf_st_mismatch_tag;
   input [31:0] saf_cause;
+  input [31:0] saf_cause_hi;
   input saf_fatal;
   input saf_nonfatal;
   output [1:0] cmd_job_active;
@@ -205,6 +212,11 @@ module mld_cmd (
   output [7:0] cmd_plan_state;
   output [3*AW+MLD_JR_W+MLD_VC_W+130:0] cmd_job_tap;
   output cmd_abort_valid_dup;
+  output cmd_sts_req_valid_dup;
+  output cmd_dsc_req_valid_dup;
+  output cmd_tile_valid_dup;
+  output [MLD_PS_W+73:0] cmd_issue_tap;
+  output [99:0] cmd_issue_state;
 
   wire reg_enable;
   wire [AW-1:0] reg_ring_base;
@@ -314,6 +326,7 @@ module mld_cmd (
       .spm_ecc_corr(spm_ecc_corr),
       .acc_ecc_corr(acc_ecc_corr),
       .saf_cause(saf_cause),
+      .saf_cause_hi(saf_cause_hi),
       .saf_fatal(saf_fatal),
       .saf_nonfatal(saf_nonfatal)
   );
@@ -336,7 +349,8 @@ module mld_cmd (
       .fet_done(fet_done),
       .fet_dsc(fet_dsc),
       .fet_crc_ok(fet_crc_ok),
-      .fet_err(fet_err)
+      .fet_err(fet_err),
+      .cmd_dsc_req_valid_dup(cmd_dsc_req_valid_dup)
   );
 
   mld_cmd_val #(
@@ -424,7 +438,8 @@ module mld_cmd (
       .job_end_irq(job_end_irq),
       .cmd_job_active(cmd_job_active),
       .cmd_job_state(cmd_job_state),
-      .cmd_abort_valid_dup(cmd_abort_valid_dup)
+      .cmd_abort_valid_dup(cmd_abort_valid_dup),
+      .cmd_sts_req_valid_dup(cmd_sts_req_valid_dup)
   );
 
   mld_cmd_plan #(
@@ -476,7 +491,10 @@ module mld_cmd (
       .cmd_st_exp_beats(cmd_st_exp_beats),
       .cmd_st_exp_id(cmd_st_exp_id),
       .cmd_st_exp_tag(cmd_st_exp_tag),
-      .cmd_plan_state(cmd_plan_state)
+      .cmd_plan_state(cmd_plan_state),
+      .cmd_tile_valid_dup(cmd_tile_valid_dup),
+      .cmd_issue_tap(cmd_issue_tap),
+      .cmd_issue_state(cmd_issue_state)
   );
 
   // Job sequencer inputs for the mld_saf shadow

@@ -16,7 +16,8 @@ module mld_cmd_fetch (
     fet_done,
     fet_dsc,
     fet_crc_ok,
-    fet_err
+    fet_err,
+    cmd_dsc_req_valid_dup
 );
 
   parameter AW = 40;
@@ -43,6 +44,7 @@ module mld_cmd_fetch (
   output reg [MLD_DSC_W-1:0] fet_dsc;
   output reg fet_crc_ok;
   output reg fet_err;
+  output cmd_dsc_req_valid_dup;
 
   reg active;
   reg [2:0] beats;
@@ -123,5 +125,21 @@ module mld_cmd_fetch (
       end
     end
   end
+
+  // Duplicate descriptor request valid for mld_saf
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
+  (* keep *)
+  reg dsc_valid_dup_n_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dsc_valid_dup_n_q <= 1'b1;
+    end else if (fet_start && !active) begin
+      dsc_valid_dup_n_q <= 1'b0;
+    end else if (!dsc_valid_dup_n_q && dma_dsc_req_ready) begin
+      dsc_valid_dup_n_q <= 1'b1;
+    end
+  end
+
+  assign cmd_dsc_req_valid_dup = !dsc_valid_dup_n_q;
 
 endmodule

@@ -67,7 +67,8 @@ module mld_cmd_job (
     job_end_irq,
     cmd_job_active,
     cmd_job_state,
-    cmd_abort_valid_dup
+    cmd_abort_valid_dup,
+    cmd_sts_req_valid_dup
 );
 
   parameter ROWS = 32;
@@ -146,6 +147,7 @@ module mld_cmd_job (
   output [1:0] cmd_job_active;
   output [7:0] cmd_job_state;
   output cmd_abort_valid_dup;
+  output cmd_sts_req_valid_dup;
 
   // Per-slot job state, indexed by tag
   reg [MLD_JS_W-1:0] st[0:1];
@@ -471,5 +473,19 @@ module mld_cmd_job (
   end
 
   assign cmd_abort_valid_dup = !abort_valid_dup_n_q;
+
+  // Duplicate status request valid for mld_saf
+  (* keep *)
+  reg sts_valid_dup_n_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_valid_dup_n_q <= 1'b1;
+    end else begin
+      if (job_sts_claim) sts_valid_dup_n_q <= 1'b0;
+      if (!sts_valid_dup_n_q && dma_sts_req_ready) sts_valid_dup_n_q <= 1'b1;
+    end
+  end
+
+  assign cmd_sts_req_valid_dup = !sts_valid_dup_n_q;
 
 endmodule

@@ -45,7 +45,10 @@ module mld_cmd_plan (
     cmd_st_exp_beats,
     cmd_st_exp_id,
     cmd_st_exp_tag,
-    cmd_plan_state
+    cmd_plan_state,
+    cmd_tile_valid_dup,
+    cmd_issue_tap,
+    cmd_issue_state
 );
 
   parameter ROWS = 32;
@@ -106,6 +109,9 @@ module mld_cmd_plan (
   output [5:0] cmd_st_exp_id;
   output cmd_st_exp_tag;
   output [7:0] cmd_plan_state;
+  output cmd_tile_valid_dup;
+  output [MLD_PS_W+73:0] cmd_issue_tap;
+  output [99:0] cmd_issue_state;
 
   wire [MLD_PS_W-1:0] rg_state;
   wire rg_tag;
@@ -426,7 +432,10 @@ module mld_cmd_plan (
       .it_cmem(it_cmem),
       .it_rmem(it_rmem),
       .it_dmem(it_dmem),
-      .it_sbase(it_sbase)
+      .it_sbase(it_sbase),
+      .cmd_tile_valid_dup(cmd_tile_valid_dup),
+      .issue_tap(cmd_issue_tap),
+      .issue_state(cmd_issue_state)
   );
 
   mld_cmd_plan_store u_store (

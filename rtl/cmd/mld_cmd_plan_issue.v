@@ -57,7 +57,10 @@ module mld_cmd_plan_issue (
     it_cmem,
     it_rmem,
     it_dmem,
-    it_sbase
+    it_sbase,
+    cmd_tile_valid_dup,
+    issue_tap,
+    issue_state
 );
 
   // The includes hold constants for every unit
@@ -67,6 +70,8 @@ module mld_cmd_plan_issue (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SPA = MLD_SPA_W;
+  localparam TAP_W = MLD_PS_W + 74;
+  localparam STATE_W = 100;
 
   input clk;
   input rst_n;
@@ -128,6 +133,9 @@ module mld_cmd_plan_issue (
   output [39:0] it_rmem;
   output reg [39:0] it_dmem;
   output [SPA-1:0] it_sbase;
+  output cmd_tile_valid_dup;
+  output [TAP_W-1:0] issue_tap;
+  output [STATE_W-1:0] issue_state;
 
   // Tile iterators
   reg [15:0] it_mt;
@@ -271,5 +279,47 @@ module mld_cmd_plan_issue (
       end
     end
   end
+
+  // Duplicate tile command valid for mld_saf
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
+  (* keep *)
+  reg tile_valid_dup_n_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_valid_dup_n_q <= 1'b1;
+    end else if (go_tile) begin
+      tile_valid_dup_n_q <= 1'b0;
+    end else if (!tile_valid_dup_n_q && rcv_tile_ready) begin
+      tile_valid_dup_n_q <= 1'b1;
+    end
+  end
+
+  assign cmd_tile_valid_dup = !tile_valid_dup_n_q;
+
+  // Tile issue inputs and state for the mld_saf shadow
+  assign issue_tap = {
+    rg_state,
+    rg_tag,
+    rg_init,
+    rg_lane,
+    rg_wide,
+    rg_b_resident,
+    rg_m,
+    rg_n,
+    rg_nblk,
+    rg_mt_rows,
+    rg_width,
+    plan_abort,
+    plan_fatal,
+    ld_a_ok,
+    ld_b_ok,
+    ld_b2_ok,
+    ld_p_ready,
+    en_ok,
+    rcv_tile_ready
+  };
+  assign issue_state = {
+    cmd_tile_valid, it_done, it_id, it_mt, it_m0, it_n0, it_gfirst, it_gbase, it_bfirst
+  };
 
 endmodule

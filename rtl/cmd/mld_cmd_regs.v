@@ -48,6 +48,7 @@ module mld_cmd_regs (
     spm_ecc_corr,
     acc_ecc_corr,
     saf_cause,
+    saf_cause_hi,
     saf_fatal,
     saf_nonfatal
 );
@@ -119,6 +120,7 @@ module mld_cmd_regs (
   input [3:0] spm_ecc_corr;
   input [ECC_W-1:0] acc_ecc_corr;
   input [31:0] saf_cause;
+  input [31:0] saf_cause_hi;
   input saf_fatal;
   input saf_nonfatal;
 
@@ -178,7 +180,8 @@ module mld_cmd_regs (
       MLD_REG_ERR_CODE, MLD_REG_ERR_ADDR_LO, MLD_REG_ERR_ADDR_HI, MLD_REG_ERR_INDEX,
       MLD_REG_FAULT_MAP_LO, MLD_REG_FAULT_MAP_HI, MLD_REG_KAPPA, MLD_REG_NTERM,
       MLD_REG_CNT_TILES, MLD_REG_CNT_RETRIES, MLD_REG_CNT_TRANSIENT, MLD_REG_CNT_REPAIRS,
-      MLD_REG_CNT_DATAEXC, MLD_REG_CNT_ECC, MLD_REG_WDOG_DEFAULT, MLD_REG_SAF_CAUSE:
+      MLD_REG_CNT_DATAEXC, MLD_REG_CNT_ECC, MLD_REG_WDOG_DEFAULT, MLD_REG_SAF_CAUSE,
+      MLD_REG_SAF_CAUSE_HI:
       w_mapped = 1'b1;
       default: w_mapped = 1'b0;
     endcase
@@ -356,6 +359,7 @@ module mld_cmd_regs (
       MLD_REG_CNT_ECC: rd_value = cnt_ecc;
       MLD_REG_WDOG_DEFAULT: rd_value = reg_wdog_default;
       MLD_REG_SAF_CAUSE: rd_value = saf_cause;
+      MLD_REG_SAF_CAUSE_HI: rd_value = saf_cause_hi;
       default: begin
         rd_value  = 32'd0;
         rd_mapped = 1'b0;

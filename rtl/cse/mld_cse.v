@@ -36,7 +36,8 @@ module mld_cse (
     feed_cse_win_rtap,
     feed_cse_win_rabs,
     cse_win_ready,
-    cse_win_sum
+    cse_win_sum,
+    cse_wsum_valid_dup
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -70,6 +71,7 @@ module mld_cse (
   output reg cse_chk_valid;
   output reg [MLD_CSE_NROW*ROWS*MLD_OP_W-1:0] cse_chk_row;
   output reg cse_wsum_valid;
+  output cse_wsum_valid_dup;
   output reg [MLD_SLOT_W-1:0] cse_wsum_slot;
   output reg [WCOLS*32-1:0] cse_wsum;
   output reg [WCOLS*32-1:0] cse_wabs;
@@ -765,5 +767,19 @@ module mld_cse (
       .cse_win_ready(cse_win_ready),
       .cse_win_sum(cse_win_sum)
   );
+
+  // Duplicate weight sum valid for mld_saf
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
+  (* keep *)
+  reg wsum_valid_dup_n_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wsum_valid_dup_n_q <= 1'b1;
+    end else begin
+      wsum_valid_dup_n_q <= !send;
+    end
+  end
+
+  assign cse_wsum_valid_dup = !wsum_valid_dup_n_q;
 
 endmodule

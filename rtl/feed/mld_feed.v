@@ -78,7 +78,10 @@ module mld_feed (
     cse_win_ready,
     cse_win_sum,
     feed_row_valid_dup,
-    feed_seq_tap
+    feed_seq_tap,
+    feed_win_valid_dup,
+    feed_wld_valid_dup,
+    feed_poison_valid_dup
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -171,6 +174,9 @@ module mld_feed (
   input [DCOLS*MLD_WOP_W-1:0] cse_win_sum;
   output feed_row_valid_dup;
   output [MLD_TC_W+MLD_SLOT_W+2*MLD_CCFG_W+98:0] feed_seq_tap;
+  output feed_win_valid_dup;
+  output feed_wld_valid_dup;
+  output feed_poison_valid_dup;
 
   // Capture the weight remap with the tile
   reg [PCOLS*MLD_SEL_W-1:0] sel_q;
@@ -281,7 +287,8 @@ module mld_feed (
       .cse_win_sum(cse_win_sum),
       .poison_valid(win_poison_valid),
       .poison_slot(win_poison_slot),
-      .poison_addr(win_poison_addr)
+      .poison_addr(win_poison_addr),
+      .feed_win_valid_dup(feed_win_valid_dup)
   );
 
   // Merge activation poison reports, array rows first
@@ -371,7 +378,8 @@ module mld_feed (
       .pass_done(pass_done),
       .poison_valid(wgt_poison_valid),
       .poison_slot(wgt_poison_slot),
-      .poison_addr(wgt_poison_addr)
+      .poison_addr(wgt_poison_addr),
+      .feed_wld_valid_dup(feed_wld_valid_dup)
   );
 
   // Issue rows
@@ -459,5 +467,19 @@ module mld_feed (
     pass_done,
     cmd_ccfg
   };
+
+  // Duplicate poison valid for mld_saf
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
+  (* keep *)
+  reg poison_valid_dup_n_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_valid_dup_n_q <= 1'b1;
+    end else begin
+      poison_valid_dup_n_q <= !(act_poison_valid || wgt_pending);
+    end
+  end
+
+  assign feed_poison_valid_dup = !poison_valid_dup_n_q;
 
 endmodule

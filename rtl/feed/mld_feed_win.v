@@ -37,7 +37,8 @@ module mld_feed_win (
     cse_win_sum,
     poison_valid,
     poison_slot,
-    poison_addr
+    poison_addr,
+    feed_win_valid_dup
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -66,6 +67,7 @@ module mld_feed_win (
   input [511:0] rsp_data;
   input [15:0] rsp_poison;
   output reg feed_win_valid;
+  output feed_win_valid_dup;
   input vpu_win_ready;
   output reg [MLD_SLOT_W-1:0] feed_win_slot;
   output reg [MLD_WK_W-1:0] feed_win_kind;
@@ -375,5 +377,21 @@ module mld_feed_win (
       feed_win_data <= s1_wide;
     end
   end
+
+  // Duplicate window stream valid for mld_saf
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
+  (* keep *)
+  reg win_valid_dup_n_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_valid_dup_n_q <= 1'b1;
+    end else if (s1_advance) begin
+      win_valid_dup_n_q <= 1'b0;
+    end else if (vpu_win_ready) begin
+      win_valid_dup_n_q <= 1'b1;
+    end
+  end
+
+  assign feed_win_valid_dup = !win_valid_dup_n_q;
 
 endmodule

@@ -35,7 +35,8 @@ module mld_feed_wld (
     pass_done,
     poison_valid,
     poison_slot,
-    poison_addr
+    poison_addr,
+    feed_wld_valid_dup
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -73,6 +74,7 @@ module mld_feed_wld (
   input cse_wide_valid;
   input [2*MLD_WOP_W-1:0] cse_wide;
   output reg feed_wld_valid;
+  output feed_wld_valid_dup;
   output reg [MLD_FEED_KI_W-1:0] feed_wld_k;
   output reg feed_wld_buf;
   output reg feed_wld_int;
@@ -482,5 +484,19 @@ module mld_feed_wld (
       pass_push_word <= pb_pass;
     end
   end
+
+  // Duplicate weight load valid for mld_saf
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
+  (* keep *)
+  reg wld_valid_dup_n_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wld_valid_dup_n_q <= 1'b1;
+    end else begin
+      wld_valid_dup_n_q <= !load;
+    end
+  end
+
+  assign feed_wld_valid_dup = !wld_valid_dup_n_q;
 
 endmodule

@@ -31,6 +31,7 @@ localparam [11:0] MLD_REG_CNT_DATAEXC   = 12'h090;
 localparam [11:0] MLD_REG_CNT_ECC       = 12'h094;
 localparam [11:0] MLD_REG_WDOG_DEFAULT  = 12'h0A0;
 localparam [11:0] MLD_REG_SAF_CAUSE     = 12'h0B0;
+localparam [11:0] MLD_REG_SAF_CAUSE_HI  = 12'h0B4;
 
 // Register values
 localparam [31:0] MLD_ID_VALUE       = 32'h4D4C4430;

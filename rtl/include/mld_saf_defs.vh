@@ -16,6 +16,9 @@ localparam [7:0] MLD_SAF_CAUSE_SH_DMA_R = 8'h24;
 localparam [7:0] MLD_SAF_CAUSE_SH_DMA_AW = 8'h25;
 localparam [7:0] MLD_SAF_CAUSE_SH_DMA_W = 8'h26;
 localparam [7:0] MLD_SAF_CAUSE_SH_DMA_B = 8'h27;
+localparam [7:0] MLD_SAF_CAUSE_SH_PLAN_ISSUE = 8'h28;
+localparam [7:0] MLD_SAF_CAUSE_SH_CHK_SLOT = 8'h29;
+localparam [7:0] MLD_SAF_CAUSE_SH_VPU_TEND = 8'h2A;
 localparam [7:0] MLD_SAF_CAUSE_DV_FEED_ROW = 8'h30;
 localparam [7:0] MLD_SAF_CAUSE_DV_RCV_ISS = 8'h31;
 localparam [7:0] MLD_SAF_CAUSE_DV_RCV_REL = 8'h32;
@@ -27,25 +30,37 @@ localparam [7:0] MLD_SAF_CAUSE_DV_DMA_DONE = 8'h37;
 localparam [7:0] MLD_SAF_CAUSE_DV_DMA_BEATS = 8'h38;
 localparam [7:0] MLD_SAF_CAUSE_DV_CMD_ABORT = 8'h39;
 localparam [7:0] MLD_SAF_CAUSE_DV_DMA_ABORT = 8'h3A;
+localparam [7:0] MLD_SAF_CAUSE_DV_CMD_TILE = 8'h3B;
+localparam [7:0] MLD_SAF_CAUSE_DV_FEED_WIN = 8'h3C;
+localparam [7:0] MLD_SAF_CAUSE_DV_FEED_WLD = 8'h3D;
+localparam [7:0] MLD_SAF_CAUSE_DV_CSE_WSUM = 8'h3E;
+localparam [7:0] MLD_SAF_CAUSE_DV_FEED_POISON = 8'h3F;
+localparam [7:0] MLD_SAF_CAUSE_DV_CMD_STS = 8'h40;
+localparam [7:0] MLD_SAF_CAUSE_DV_CMD_DSC = 8'h41;
+localparam [7:0] MLD_SAF_CAUSE_DV_VPU_WR = 8'h42;
 
 // Event vector, fatal events first so the lowest index wins
 localparam MLD_SAF_EV_RCV = 0;
 localparam MLD_SAF_EV_ROWDUP = 1;
 localparam MLD_SAF_EV_DRAIN = 2;
 localparam MLD_SAF_EV_SH_LSB = 3;
-localparam MLD_SAF_SHADOWS = 8;
-localparam MLD_SAF_EV_DV_LSB = 11;
-localparam MLD_SAF_DUPS = 11;
-localparam MLD_SAF_EV_STCOUNT = 22;
-localparam MLD_SAF_EV_STORPHAN = 23;
-localparam MLD_SAF_EV_FATAL = 22;
-localparam MLD_SAF_EV_W = 24;
+localparam MLD_SAF_SHADOWS = 11;
+localparam MLD_SAF_EV_DV_LSB = 14;
+localparam MLD_SAF_DUPS = 19;
+localparam MLD_SAF_EV_STCOUNT = 33;
+localparam MLD_SAF_EV_STORPHAN = 34;
+localparam MLD_SAF_EV_FATAL = 33;
+localparam MLD_SAF_EV_W = 35;
 
-// Cause register layout, first cause in the low byte and the sticky mask above it
+// Cause registers, first cause in the low byte of SAF_CAUSE and the sticky mask above it,
+// continued from bit 0 of SAF_CAUSE_HI
 localparam MLD_SAF_MASK_W = MLD_SAF_EV_W;
-localparam MLD_SAF_REG_W = MLD_SAF_CAUSE_W + MLD_SAF_MASK_W;
+localparam MLD_SAF_REG_W = 32;
+localparam MLD_SAF_MASK_LO_W = MLD_SAF_REG_W - MLD_SAF_CAUSE_W;
+localparam MLD_SAF_MASK_HI_W = MLD_SAF_MASK_W - MLD_SAF_MASK_LO_W;
 
-// Shadow order within the shadow event group
+// Shadow order within the shadow event group, module copies in mld_saf_shadow first
+localparam MLD_SAF_SH_COPIES = 8;
 localparam MLD_SAF_SH_CMD_JOB = 0;
 localparam MLD_SAF_SH_FEED_SEQ = 1;
 localparam MLD_SAF_SH_RCV_FSM = 2;
@@ -54,6 +69,9 @@ localparam MLD_SAF_SH_DMA_R = 4;
 localparam MLD_SAF_SH_DMA_AW = 5;
 localparam MLD_SAF_SH_DMA_W = 6;
 localparam MLD_SAF_SH_DMA_B = 7;
+localparam MLD_SAF_SH_PLAN_ISSUE = 8;
+localparam MLD_SAF_SH_CHK_SLOT = 9;
+localparam MLD_SAF_SH_VPU_TEND = 10;
 
 // Duplicated valid order within the valid event group
 localparam MLD_SAF_DV_FEED_ROW = 0;
@@ -67,6 +85,14 @@ localparam MLD_SAF_DV_DMA_DONE = 7;
 localparam MLD_SAF_DV_DMA_BEATS = 8;
 localparam MLD_SAF_DV_CMD_ABORT = 9;
 localparam MLD_SAF_DV_DMA_ABORT = 10;
+localparam MLD_SAF_DV_CMD_TILE = 11;
+localparam MLD_SAF_DV_FEED_WIN = 12;
+localparam MLD_SAF_DV_FEED_WLD = 13;
+localparam MLD_SAF_DV_CSE_WSUM = 14;
+localparam MLD_SAF_DV_FEED_POISON = 15;
+localparam MLD_SAF_DV_CMD_STS = 16;
+localparam MLD_SAF_DV_CMD_DSC = 17;
+localparam MLD_SAF_DV_VPU_WR = 18;
 
 // Abort drain bound in cycles from cmd_abort_valid to dma_abort_done
 localparam MLD_SAF_DRAIN_W = 13;

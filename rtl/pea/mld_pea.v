@@ -158,20 +158,20 @@ module mld_pea (
   reg [LAT-1:0] row_valid_q;
   reg [MLD_RT_W-1:0] row_tag_q[0:LAT-1];
 
-  // The duplicate is watched by the safety unit and must stay separate.
-  (* keep *) reg [LAT-1:0] row_valid_dup_q;
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
+  (* keep *) reg [LAT-1:0] row_valid_dup_n_q;
 
   integer i;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_valid_q <= {LAT{1'b0}};
-      row_valid_dup_q <= {LAT{1'b0}};
+      row_valid_dup_n_q <= {LAT{1'b1}};
       for (i = 0; i < LAT; i = i + 1) begin
         row_tag_q[i] <= {MLD_RT_W{1'b0}};
       end
     end else begin
       row_valid_q <= {row_valid_q[LAT-2:0], feed_row_valid};
-      row_valid_dup_q <= {row_valid_dup_q[LAT-2:0], feed_row_valid};
+      row_valid_dup_n_q <= {row_valid_dup_n_q[LAT-2:0], !feed_row_valid};
       row_tag_q[0] <= feed_row_tag;
       for (i = 1; i < LAT; i = i + 1) begin
         row_tag_q[i] <= row_tag_q[i-1];
@@ -180,7 +180,7 @@ module mld_pea (
   end
 
   assign pea_res_valid = row_valid_q[LAT-1];
-  assign pea_res_valid_dup = row_valid_dup_q[LAT-1];
+  assign pea_res_valid_dup = !row_valid_dup_n_q[LAT-1];
   assign pea_res_tag = row_tag_q[LAT-1];
 
 endmodule

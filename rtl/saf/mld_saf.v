@@ -76,7 +76,29 @@ module mld_saf (
     dma_aw_tap,
     dma_w_tap,
     dma_b_tap,
-    dma_wr_state
+    dma_wr_state,
+    saf_cause_hi,
+    cmd_tile_valid,
+    cmd_tile_valid_dup,
+    feed_win_valid,
+    feed_win_valid_dup,
+    feed_wld_valid,
+    feed_wld_valid_dup,
+    cse_wsum_valid,
+    cse_wsum_valid_dup,
+    feed_poison_valid,
+    feed_poison_valid_dup,
+    cmd_sts_req_valid,
+    cmd_sts_req_valid_dup,
+    cmd_dsc_req_valid,
+    cmd_dsc_req_valid_dup,
+    vpu_wr_req_valid_dup,
+    cmd_issue_tap,
+    cmd_issue_state,
+    chk_slot_tap,
+    chk_slot_state,
+    vpu_tend_tap,
+    vpu_tend_state
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -105,6 +127,12 @@ module mld_saf (
   localparam AWC_TAP_W = REC_W + MLD_DMA_SLOTS + AW + MLD_DMA_ID_W + 6;
   localparam W_TAP_W = WJOB_W + MLD_DMA_SLOTS * MLD_XF_STRB_W + 547;
   localparam B_TAP_W = AW + 2 * MLD_DMA_ID_W + MLD_DMA_SLOT_W + 5;
+  localparam ISSUE_TAP_W = MLD_PS_W + 74;
+  localparam ISSUE_STATE_W = 100;
+  localparam SLOT_TAP_W = 2 * MLD_SLOT_W + 2;
+  localparam SLOT_STATE_W = 4 * MLD_SLOT_W + 4;
+  localparam TEND_TAP_W = 1 + MLD_SLOT_W + MLD_SLOTS;
+  localparam TEND_STATE_W = 2 * MLD_SLOTS + 1 + MLD_SLOT_W;
 
   input clk;
   input rst_n;
@@ -182,6 +210,28 @@ module mld_saf (
   input [W_TAP_W-1:0] dma_w_tap;
   input [B_TAP_W-1:0] dma_b_tap;
   input [MLD_DMA_WR_STATE_W-1:0] dma_wr_state;
+  output [MLD_SAF_REG_W-1:0] saf_cause_hi;
+  input cmd_tile_valid;
+  input cmd_tile_valid_dup;
+  input feed_win_valid;
+  input feed_win_valid_dup;
+  input feed_wld_valid;
+  input feed_wld_valid_dup;
+  input cse_wsum_valid;
+  input cse_wsum_valid_dup;
+  input feed_poison_valid;
+  input feed_poison_valid_dup;
+  input cmd_sts_req_valid;
+  input cmd_sts_req_valid_dup;
+  input cmd_dsc_req_valid;
+  input cmd_dsc_req_valid_dup;
+  input vpu_wr_req_valid_dup;
+  input [ISSUE_TAP_W-1:0] cmd_issue_tap;
+  input [ISSUE_STATE_W-1:0] cmd_issue_state;
+  input [SLOT_TAP_W-1:0] chk_slot_tap;
+  input [SLOT_STATE_W-1:0] chk_slot_state;
+  input [TEND_TAP_W-1:0] vpu_tend_tap;
+  input [TEND_STATE_W-1:0] vpu_tend_state;
 
   // Tile element counts
   mld_saf_tcnt #(
@@ -240,6 +290,7 @@ module mld_saf (
 
   // Lockstep shadows
   wire [MLD_SAF_SHADOWS-1:0] shadow_mismatch;
+  wire [MLD_SAF_SH_COPIES-1:0] copy_mismatch;
 
   (* keep_hierarchy *)
   mld_saf_shadow #(
@@ -264,8 +315,38 @@ module mld_saf (
       .dma_w_tap(dma_w_tap),
       .dma_b_tap(dma_b_tap),
       .dma_wr_state(dma_wr_state),
-      .shadow_mismatch(shadow_mismatch)
+      .shadow_mismatch(copy_mismatch)
   );
+
+  // Shadows that re-compute the next state from the unit taps
+  (* keep_hierarchy *)
+  mld_saf_sh_issue u_sh_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_issue_tap(cmd_issue_tap),
+      .cmd_issue_state(cmd_issue_state),
+      .mismatch(shadow_mismatch[MLD_SAF_SH_PLAN_ISSUE])
+  );
+
+  (* keep_hierarchy *)
+  mld_saf_sh_slot u_sh_slot (
+      .clk(clk),
+      .rst_n(rst_n),
+      .chk_slot_tap(chk_slot_tap),
+      .chk_slot_state(chk_slot_state),
+      .mismatch(shadow_mismatch[MLD_SAF_SH_CHK_SLOT])
+  );
+
+  (* keep_hierarchy *)
+  mld_saf_sh_tend u_sh_tend (
+      .clk(clk),
+      .rst_n(rst_n),
+      .vpu_tend_tap(vpu_tend_tap),
+      .vpu_tend_state(vpu_tend_state),
+      .mismatch(shadow_mismatch[MLD_SAF_SH_VPU_TEND])
+  );
+
+  assign shadow_mismatch[MLD_SAF_SH_COPIES-1:0] = copy_mismatch;
 
   // Compare the duplicated valids
   wire [MLD_SAF_DUPS-1:0] dup_primary;
@@ -282,6 +363,14 @@ module mld_saf (
   assign dup_primary[MLD_SAF_DV_DMA_BEATS] = dma_st_beats_valid;
   assign dup_primary[MLD_SAF_DV_CMD_ABORT] = cmd_abort_valid;
   assign dup_primary[MLD_SAF_DV_DMA_ABORT] = dma_abort_done;
+  assign dup_primary[MLD_SAF_DV_CMD_TILE] = cmd_tile_valid;
+  assign dup_primary[MLD_SAF_DV_FEED_WIN] = feed_win_valid;
+  assign dup_primary[MLD_SAF_DV_FEED_WLD] = feed_wld_valid;
+  assign dup_primary[MLD_SAF_DV_CSE_WSUM] = cse_wsum_valid;
+  assign dup_primary[MLD_SAF_DV_FEED_POISON] = feed_poison_valid;
+  assign dup_primary[MLD_SAF_DV_CMD_STS] = cmd_sts_req_valid;
+  assign dup_primary[MLD_SAF_DV_CMD_DSC] = cmd_dsc_req_valid;
+  assign dup_primary[MLD_SAF_DV_VPU_WR] = vpu_wr_req_valid;
   assign dup_copy[MLD_SAF_DV_FEED_ROW] = feed_row_valid_dup;
   assign dup_copy[MLD_SAF_DV_RCV_ISS] = rcv_iss_valid_dup;
   assign dup_copy[MLD_SAF_DV_RCV_REL] = rcv_rel_valid_dup;
@@ -293,6 +382,14 @@ module mld_saf (
   assign dup_copy[MLD_SAF_DV_DMA_BEATS] = dma_st_beats_valid_dup;
   assign dup_copy[MLD_SAF_DV_CMD_ABORT] = cmd_abort_valid_dup;
   assign dup_copy[MLD_SAF_DV_DMA_ABORT] = dma_abort_done_dup;
+  assign dup_copy[MLD_SAF_DV_CMD_TILE] = cmd_tile_valid_dup;
+  assign dup_copy[MLD_SAF_DV_FEED_WIN] = feed_win_valid_dup;
+  assign dup_copy[MLD_SAF_DV_FEED_WLD] = feed_wld_valid_dup;
+  assign dup_copy[MLD_SAF_DV_CSE_WSUM] = cse_wsum_valid_dup;
+  assign dup_copy[MLD_SAF_DV_FEED_POISON] = feed_poison_valid_dup;
+  assign dup_copy[MLD_SAF_DV_CMD_STS] = cmd_sts_req_valid_dup;
+  assign dup_copy[MLD_SAF_DV_CMD_DSC] = cmd_dsc_req_valid_dup;
+  assign dup_copy[MLD_SAF_DV_VPU_WR] = vpu_wr_req_valid_dup;
 
   (* keep *)
   reg rowdup_q;
@@ -354,6 +451,7 @@ module mld_saf (
       .saf_fatal(saf_fatal),
       .saf_nonfatal(saf_nonfatal),
       .saf_cause(saf_cause),
+      .saf_cause_hi(saf_cause_hi),
       .alarm_fatal(alarm_fatal),
       .alarm_fatal_n(alarm_fatal_n),
       .alarm_nonfatal(alarm_nonfatal),

@@ -7,6 +7,7 @@ module mld_saf_alarm (
     saf_fatal,
     saf_nonfatal,
     saf_cause,
+    saf_cause_hi,
     alarm_fatal,
     alarm_fatal_n,
     alarm_nonfatal,
@@ -25,6 +26,7 @@ module mld_saf_alarm (
   output saf_fatal;
   output saf_nonfatal;
   output [MLD_SAF_REG_W-1:0] saf_cause;
+  output [MLD_SAF_REG_W-1:0] saf_cause_hi;
   output alarm_fatal;
   output alarm_fatal_n;
   output alarm_nonfatal;
@@ -117,6 +119,9 @@ module mld_saf_alarm (
   assign alarm_cause      = cause_q;
   assign saf_fatal        = fatal_q;
   assign saf_nonfatal     = nonfatal_pulse_q;
-  assign saf_cause        = {mask_q, cause_q};
+  assign saf_cause        = {mask_q[MLD_SAF_MASK_LO_W-1:0], cause_q};
+  assign saf_cause_hi     = {
+    {(MLD_SAF_REG_W - MLD_SAF_MASK_HI_W) {1'b0}}, mask_q[MLD_SAF_MASK_W-1:MLD_SAF_MASK_LO_W]
+  };
 
 endmodule

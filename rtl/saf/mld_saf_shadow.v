@@ -63,7 +63,7 @@ module mld_saf_shadow (
   input [W_TAP_W-1:0] dma_w_tap;
   input [B_TAP_W-1:0] dma_b_tap;
   input [MLD_DMA_WR_STATE_W-1:0] dma_wr_state;
-  output [MLD_SAF_SHADOWS-1:0] shadow_mismatch;
+  output [MLD_SAF_SH_COPIES-1:0] shadow_mismatch;
 
   // Shadow outputs other than the state are left open
   /* verilator lint_off UNUSEDSIGNAL */
@@ -172,6 +172,7 @@ module mld_saf_shadow (
   wire [1:0] sh_job_active;
   wire [7:0] sh_job_state;
   wire sh_job_abort_valid_dup;
+  wire sh_job_sts_req_valid_dup;
   wire sh_job_sts_claim;
 
   (* keep_hierarchy *)
@@ -245,7 +246,8 @@ module mld_saf_shadow (
       .job_sts_claim(sh_job_sts_claim),
       .cmd_job_active(sh_job_active),
       .cmd_job_state(sh_job_state),
-      .cmd_abort_valid_dup(sh_job_abort_valid_dup)
+      .cmd_abort_valid_dup(sh_job_abort_valid_dup),
+      .cmd_sts_req_valid_dup(sh_job_sts_req_valid_dup)
   );
 
   // Feed pass sequencer
@@ -680,9 +682,9 @@ module mld_saf_shadow (
   };
 
   // Compare every state each cycle
-  reg [MLD_SAF_SHADOWS-1:0] differ;
+  reg [MLD_SAF_SH_COPIES-1:0] differ;
   always @* begin
-    differ = {MLD_SAF_SHADOWS{1'b0}};
+    differ = {MLD_SAF_SH_COPIES{1'b0}};
     differ[MLD_SAF_SH_CMD_JOB] = (sh_job_state != cmd_job_state);
     differ[MLD_SAF_SH_FEED_SEQ] = (sh_seq_state != feed_seq_state);
     differ[MLD_SAF_SH_RCV_FSM] = (sh_rcv_state != rcv_state);
@@ -694,10 +696,10 @@ module mld_saf_shadow (
   end
 
   (* keep *)
-  reg [MLD_SAF_SHADOWS-1:0] mismatch_q;
+  reg [MLD_SAF_SH_COPIES-1:0] mismatch_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mismatch_q <= {MLD_SAF_SHADOWS{1'b0}};
+      mismatch_q <= {MLD_SAF_SH_COPIES{1'b0}};
     end else begin
       mismatch_q <= differ;
     end

@@ -396,6 +396,7 @@ module mld_top (
   wire saf_fatal;
   wire saf_nonfatal;
   wire [31:0] saf_cause;
+  wire [31:0] saf_cause_hi;
 
   // Duplicated valids and shadow taps for mld_saf
   wire feed_row_valid_dup;
@@ -417,6 +418,20 @@ module mld_top (
   wire [DMA_REC_W+MLD_DMA_SLOTS+AW+MLD_DMA_ID_W+5:0] dma_aw_tap;
   wire [DMA_WJOB_W+MLD_DMA_SLOTS*MLD_XF_STRB_W+546:0] dma_w_tap;
   wire [AW+2*MLD_DMA_ID_W+MLD_DMA_SLOT_W+4:0] dma_b_tap;
+  wire cmd_tile_valid_dup;
+  wire cmd_sts_req_valid_dup;
+  wire cmd_dsc_req_valid_dup;
+  wire feed_win_valid_dup;
+  wire feed_wld_valid_dup;
+  wire feed_poison_valid_dup;
+  wire cse_wsum_valid_dup;
+  wire vpu_wr_req_valid_dup;
+  wire [MLD_PS_W+73:0] cmd_issue_tap;
+  wire [99:0] cmd_issue_state;
+  wire [2*MLD_SLOT_W+1:0] chk_slot_tap;
+  wire [4*MLD_SLOT_W+3:0] chk_slot_state;
+  wire [MLD_SLOT_W+MLD_SLOTS:0] vpu_tend_tap;
+  wire [2*MLD_SLOTS+MLD_SLOT_W:0] vpu_tend_state;
 
   // mld_feed to mld_cse taps
   wire feed_cse_wrow_valid;
@@ -531,13 +546,19 @@ module mld_top (
       .saf_st_mismatch_valid(saf_st_mismatch_valid),
       .saf_st_mismatch_tag(saf_st_mismatch_tag),
       .saf_cause(saf_cause),
+      .saf_cause_hi(saf_cause_hi),
       .saf_fatal(saf_fatal),
       .saf_nonfatal(saf_nonfatal),
       .cmd_job_active(cmd_job_active),
       .cmd_job_state(cmd_job_state),
       .cmd_plan_state(cmd_plan_state),
       .cmd_job_tap(cmd_job_tap),
-      .cmd_abort_valid_dup(cmd_abort_valid_dup)
+      .cmd_abort_valid_dup(cmd_abort_valid_dup),
+      .cmd_sts_req_valid_dup(cmd_sts_req_valid_dup),
+      .cmd_dsc_req_valid_dup(cmd_dsc_req_valid_dup),
+      .cmd_tile_valid_dup(cmd_tile_valid_dup),
+      .cmd_issue_tap(cmd_issue_tap),
+      .cmd_issue_state(cmd_issue_state)
   );
 
   // DMA
@@ -766,7 +787,10 @@ module mld_top (
       .cse_win_ready(cse_win_ready),
       .cse_win_sum(cse_win_sum),
       .feed_row_valid_dup(feed_row_valid_dup),
-      .feed_seq_tap(feed_seq_tap)
+      .feed_seq_tap(feed_seq_tap),
+      .feed_win_valid_dup(feed_win_valid_dup),
+      .feed_wld_valid_dup(feed_wld_valid_dup),
+      .feed_poison_valid_dup(feed_poison_valid_dup)
   );
 
   // Checksum encoder
@@ -809,7 +833,8 @@ module mld_top (
       .feed_cse_win_rtap(feed_cse_win_rtap),
       .feed_cse_win_rabs(feed_cse_win_rabs),
       .cse_win_ready(cse_win_ready),
-      .cse_win_sum(cse_win_sum)
+      .cse_win_sum(cse_win_sum),
+      .cse_wsum_valid_dup(cse_wsum_valid_dup)
   );
 
   // Array
@@ -897,7 +922,9 @@ module mld_top (
       .chk_dump_slot(chk_dump_slot),
       .chk_dump_index(chk_dump_index),
       .chk_dump_data(chk_dump_data),
-      .chk_vrd_valid_dup(chk_vrd_valid_dup)
+      .chk_vrd_valid_dup(chk_vrd_valid_dup),
+      .chk_slot_tap(chk_slot_tap),
+      .chk_slot_state(chk_slot_state)
   );
 
   // Recovery
@@ -1027,7 +1054,10 @@ module mld_top (
       .vpu_row_valid(vpu_row_valid),
       .vpu_row_slot(vpu_row_slot),
       .vpu_wr_slot(vpu_wr_slot),
-      .vpu_tend_valid_dup(vpu_tend_valid_dup)
+      .vpu_tend_valid_dup(vpu_tend_valid_dup),
+      .vpu_wr_req_valid_dup(vpu_wr_req_valid_dup),
+      .vpu_tend_tap(vpu_tend_tap),
+      .vpu_tend_state(vpu_tend_state)
   );
 
   // Safety
@@ -1080,6 +1110,7 @@ module mld_top (
       .saf_fatal(saf_fatal),
       .saf_nonfatal(saf_nonfatal),
       .saf_cause(saf_cause),
+      .saf_cause_hi(saf_cause_hi),
       .alarm_fatal(alarm_fatal),
       .alarm_fatal_n(alarm_fatal_n),
       .alarm_nonfatal(alarm_nonfatal),
@@ -1113,7 +1144,28 @@ module mld_top (
       .dma_b_tap(dma_b_tap),
       .dma_wr_state(dma_wr_state),
       .cmd_abort_valid_dup(cmd_abort_valid_dup),
-      .dma_abort_done_dup(dma_abort_done_dup)
+      .dma_abort_done_dup(dma_abort_done_dup),
+      .cmd_tile_valid(cmd_tile_valid),
+      .cmd_tile_valid_dup(cmd_tile_valid_dup),
+      .feed_win_valid(feed_win_valid),
+      .feed_win_valid_dup(feed_win_valid_dup),
+      .feed_wld_valid(feed_wld_valid),
+      .feed_wld_valid_dup(feed_wld_valid_dup),
+      .cse_wsum_valid(cse_wsum_valid),
+      .cse_wsum_valid_dup(cse_wsum_valid_dup),
+      .feed_poison_valid(feed_poison_valid),
+      .feed_poison_valid_dup(feed_poison_valid_dup),
+      .cmd_sts_req_valid(cmd_sts_req_valid),
+      .cmd_sts_req_valid_dup(cmd_sts_req_valid_dup),
+      .cmd_dsc_req_valid(cmd_dsc_req_valid),
+      .cmd_dsc_req_valid_dup(cmd_dsc_req_valid_dup),
+      .vpu_wr_req_valid_dup(vpu_wr_req_valid_dup),
+      .cmd_issue_tap(cmd_issue_tap),
+      .cmd_issue_state(cmd_issue_state),
+      .chk_slot_tap(chk_slot_tap),
+      .chk_slot_state(chk_slot_state),
+      .vpu_tend_tap(vpu_tend_tap),
+      .vpu_tend_state(vpu_tend_state)
   );
 
 endmodule

@@ -48,7 +48,10 @@ module mld_vpu (
     vpu_row_valid,
     vpu_row_slot,
     vpu_wr_slot,
-    vpu_tend_valid_dup
+    vpu_tend_valid_dup,
+    vpu_wr_req_valid_dup,
+    vpu_tend_tap,
+    vpu_tend_state
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -132,6 +135,9 @@ module mld_vpu (
   output [MLD_SLOT_W-1:0] vpu_row_slot;
   output [MLD_SLOT_W-1:0] vpu_wr_slot;
   output vpu_tend_valid_dup;
+  output vpu_wr_req_valid_dup;
+  output [1+MLD_SLOT_W+MLD_SLOTS-1:0] vpu_tend_tap;
+  output [2*MLD_SLOTS+1+MLD_SLOT_W-1:0] vpu_tend_state;
 
   integer s0;
   integer s1;
@@ -776,7 +782,8 @@ module mld_vpu (
       .wr_accepted(wr_accepted),
       .wr_acc_slot(wr_acc_slot),
       .wr_acc_dump(wr_acc_dump),
-      .wr_acc_row_end(wr_acc_row_end)
+      .wr_acc_row_end(wr_acc_row_end),
+      .vpu_wr_req_valid_dup(vpu_wr_req_valid_dup)
   );
 
 
@@ -988,5 +995,19 @@ module mld_vpu (
   end
 
   assign vpu_tend_valid_dup = !tend_valid_dup_n_q;
+
+  // Tile-end inputs and state for the mld_saf shadow
+  reg [MLD_SLOTS-1:0] tend_ready;
+  always @* begin : tend_ready_scan
+    integer slot_index;
+    for (slot_index = 0; slot_index < MLD_SLOTS; slot_index = slot_index + 1) begin
+      tend_ready[slot_index] = (sl_rows_done_q[slot_index] == sl_mrows_q[slot_index]) &&
+          (sl_dump_done_q[slot_index] == sl_dump_q[slot_index]) && sl_streamed_q[slot_index] &&
+          (sl_checks_q[slot_index] == 9'd0);
+    end
+  end
+
+  assign vpu_tend_tap = {issue, rcv_iss_slot, tend_ready};
+  assign vpu_tend_state = {sl_active_q, sl_sent_q, tend_valid_q, tend_slot_q};
 
 endmodule

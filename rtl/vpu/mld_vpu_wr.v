@@ -28,7 +28,8 @@ module mld_vpu_wr (
     wr_accepted,
     wr_acc_slot,
     wr_acc_dump,
-    wr_acc_row_end
+    wr_acc_row_end,
+    vpu_wr_req_valid_dup
 );
   parameter DCOLS = 32;
   parameter SPM_KIB = 512;
@@ -61,6 +62,7 @@ module mld_vpu_wr (
   input [511:0] dump_data;
   output wr_take_dump;
   output vpu_wr_req_valid;
+  output vpu_wr_req_valid_dup;
   input spm_vwr_req_ready;
   output [SPAW-1:0] vpu_wr_req_addr;
   output [511:0] vpu_wr_req_wdata;
@@ -257,5 +259,21 @@ module mld_vpu_wr (
   assign wr_acc_slot      = wr_slot_q;
   assign wr_acc_dump      = wr_dump_q;
   assign wr_acc_row_end   = wr_row_end_q;
+
+  // Duplicate staging write valid for mld_saf
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
+  (* keep *)
+  reg wr_valid_dup_n_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid_dup_n_q <= 1'b1;
+    end else if (wr_take_dump || take_row) begin
+      wr_valid_dup_n_q <= 1'b0;
+    end else if (!wr_valid_dup_n_q && spm_vwr_req_ready) begin
+      wr_valid_dup_n_q <= 1'b1;
+    end
+  end
+
+  assign vpu_wr_req_valid_dup = !wr_valid_dup_n_q;
 
 endmodule

@@ -1,0 +1,171 @@
+// Planner tile issue shadow
+
+module mld_saf_sh_issue (
+    clk,
+    rst_n,
+    cmd_issue_tap,
+    cmd_issue_state,
+    mismatch
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared includes carry constants this module does not need
+  `include "mld_defs.vh"
+  `include "mld_cmd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam TAP_W = MLD_PS_W + 74;
+  localparam STATE_W = 100;
+
+  input clk;
+  input rst_n;
+  input [TAP_W-1:0] cmd_issue_tap;
+  input [STATE_W-1:0] cmd_issue_state;
+  output mismatch;
+
+  // Unpack the planner inputs
+  wire [MLD_PS_W-1:0] rg_state;
+  wire rg_tag;
+  wire rg_init;
+  wire rg_lane;
+  wire rg_wide;
+  wire rg_b_resident;
+  wire [15:0] rg_m;
+  wire [15:0] rg_n;
+  wire [12:0] rg_nblk;
+  wire [8:0] rg_mt_rows;
+  wire [5:0] rg_width;
+  wire [1:0] plan_abort;
+  wire plan_fatal;
+  wire ld_a_ok;
+  wire ld_b_ok;
+  wire ld_b2_ok;
+  wire ld_p_ready;
+  wire en_ok;
+  wire rcv_tile_ready;
+
+  assign {rg_state,
+          rg_tag,
+          rg_init,
+          rg_lane,
+          rg_wide,
+          rg_b_resident,
+          rg_m,
+          rg_n,
+          rg_nblk,
+          rg_mt_rows,
+          rg_width,
+          plan_abort,
+          plan_fatal,
+          ld_a_ok,
+          ld_b_ok,
+          ld_b2_ok,
+          ld_p_ready,
+          en_ok,
+          rcv_tile_ready} = cmd_issue_tap;
+
+  // Shadow iterators
+  reg tile_valid_q;
+  reg done_q;
+  reg [15:0] id_q;
+  reg [15:0] mt_q;
+  reg [15:0] m0_q;
+  reg [15:0] n0_q;
+  reg [15:0] gfirst_q;
+  reg [15:0] gbase_q;
+  reg [1:0] bfirst_q;
+
+  // Size the next tile as the planner does
+  wire ps_run = rg_state == MLD_PS_RUN;
+  wire [1:0] nbufs_b = rg_wide ? 2'd3 : 2'd2;
+  wire [15:0] group_end = {n0_q[15:5] + 11'd1, 5'd0};
+  wire [15:0] stripe_end = (rg_lane && group_end < rg_n) ? group_end : rg_n;
+  wire [15:0] cols_left = stripe_end - n0_q;
+  wire [5:0] ncols = cols_left < {10'd0, rg_width} ? cols_left[5:0] : rg_width;
+  wire [15:0] n0_next = n0_q + {10'd0, ncols};
+  wire [15:0] mfull = {7'd0, rg_mt_rows};
+  wire [1:0] bnext = (bfirst_q + 2'd1 == nbufs_b) ? 2'd0 : bfirst_q + 2'd1;
+  wire [1:0] bafter = (bnext + 2'd1 == nbufs_b) ? 2'd0 : bnext + 2'd1;
+  wire last_stripe = n0_next >= rg_n;
+  wire last_tile = last_stripe && m0_q + mfull >= rg_m;
+  wire span = !rg_lane && {2'd0, n0_q[4:0]} + {1'b0, ncols} > 7'd32;
+
+  // Decide the issue
+  wire active = ps_run && !done_q && !plan_abort[rg_tag] && !plan_fatal;
+  wire tile_free = !tile_valid_q || rcv_tile_ready;
+  wire go = tile_free && active && ld_a_ok && ld_b_ok && ld_b2_ok && en_ok && ld_p_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_valid_q <= 1'b0;
+      done_q <= 1'b1;
+      id_q <= 16'd0;
+      mt_q <= 16'd0;
+      m0_q <= 16'd0;
+      n0_q <= 16'd0;
+      gfirst_q <= 16'd0;
+      gbase_q <= 16'd0;
+      bfirst_q <= 2'd0;
+    end else begin
+      if (tile_valid_q && rcv_tile_ready) tile_valid_q <= 1'b0;
+
+      // Restart at a new job
+      if (rg_init) begin
+        mt_q <= 16'd0;
+        m0_q <= 16'd0;
+        n0_q <= 16'd0;
+        gfirst_q <= 16'd0;
+        gbase_q <= 16'd0;
+        bfirst_q <= 2'd0;
+        id_q <= 16'd0;
+        done_q <= 1'b0;
+      end
+
+      if (ps_run && (plan_abort[rg_tag] || plan_fatal)) done_q <= 1'b1;
+
+      // Step the iterators on an issue
+      if (go) begin
+        tile_valid_q <= 1'b1;
+        id_q <= id_q + 16'd1;
+        if (last_stripe) begin
+          n0_q <= 16'd0;
+          mt_q <= mt_q + 16'd1;
+          m0_q <= m0_q + mfull;
+          if (rg_b_resident) begin
+            gfirst_q <= 16'd0;
+            bfirst_q <= 2'd0;
+          end else begin
+            gbase_q  <= gbase_q + {3'd0, rg_nblk};
+            gfirst_q <= gbase_q + {3'd0, rg_nblk};
+            bfirst_q <= span ? bafter : bnext;
+          end
+          if (last_tile) done_q <= 1'b1;
+        end else begin
+          n0_q <= n0_next;
+          if (n0_q[15:5] != n0_next[15:5]) begin
+            gfirst_q <= gfirst_q + 16'd1;
+            bfirst_q <= bnext;
+          end
+        end
+      end
+    end
+  end
+
+  // Compare with the planner every cycle
+  wire [STATE_W-1:0] shadow_state = {
+    tile_valid_q, done_q, id_q, mt_q, m0_q, n0_q, gfirst_q, gbase_q, bfirst_q
+  };
+
+  (* keep *)
+  reg mismatch_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mismatch_q <= 1'b0;
+    end else begin
+      mismatch_q <= (shadow_state != cmd_issue_state);
+    end
+  end
+
+  assign mismatch = mismatch_q;
+
+endmodule
