@@ -24,6 +24,12 @@ module mld_saf_tb;
   localparam AWC_TAP_W = REC_W + MLD_DMA_SLOTS + AW + MLD_DMA_ID_W + 6;
   localparam W_TAP_W = WJOB_W + MLD_DMA_SLOTS * MLD_XF_STRB_W + 547;
   localparam B_TAP_W = AW + 2 * MLD_DMA_ID_W + MLD_DMA_SLOT_W + 5;
+  localparam ISSUE_TAP_W = MLD_PS_W + 74;
+  localparam ISSUE_STATE_W = 100;
+  localparam SLOT_TAP_W = 2 * MLD_SLOT_W + 2;
+  localparam SLOT_STATE_W = 4 * MLD_SLOT_W + 4;
+  localparam TEND_TAP_W = 1 + MLD_SLOT_W + MLD_SLOTS;
+  localparam TEND_STATE_W = 2 * MLD_SLOTS + 1 + MLD_SLOT_W;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -69,6 +75,7 @@ module mld_saf_tb;
   logic saf_fatal;
   logic saf_nonfatal;
   logic [31:0] saf_cause;
+  logic [31:0] saf_cause_hi;
   logic alarm_fatal;
   logic alarm_fatal_n;
   logic alarm_nonfatal;
@@ -105,6 +112,30 @@ module mld_saf_tb;
   logic [W_TAP_W-1:0] dma_w_tap;
   logic [B_TAP_W-1:0] dma_b_tap;
   logic [MLD_DMA_WR_STATE_W-1:0] dma_wr_state;
+  logic cmd_tile_valid;
+  logic cmd_tile_valid_dup;
+  logic feed_win_valid;
+  logic feed_win_valid_dup;
+  logic feed_wld_valid;
+  logic feed_wld_valid_dup;
+  logic cse_wsum_valid;
+  logic cse_wsum_valid_dup;
+  logic feed_poison_valid;
+  logic feed_poison_valid_dup;
+  logic cmd_sts_req_valid;
+  logic cmd_sts_req_valid_dup;
+  logic cmd_dsc_req_valid;
+  logic cmd_dsc_req_valid_dup;
+  logic vpu_wr_req_valid_dup;
+  logic [ISSUE_TAP_W-1:0] cmd_issue_tap;
+  logic [ISSUE_STATE_W-1:0] cmd_issue_state;
+  logic [SLOT_TAP_W-1:0] chk_slot_tap;
+  logic [SLOT_STATE_W-1:0] chk_slot_state;
+  logic [TEND_TAP_W-1:0] vpu_tend_tap;
+  logic [TEND_STATE_W-1:0] vpu_tend_state;
+
+  // Sticky mask of every event across both cause registers
+  wire [MLD_SAF_MASK_W-1:0] mask_all = {saf_cause_hi[MLD_SAF_MASK_HI_W-1:0], saf_cause[31:8]};
 
   mld_saf #(
       .ROWS(ROWS),
@@ -127,6 +158,12 @@ module mld_saf_tb;
     dut.u_shadow.sh_ar_state ^ {state_flip[MLD_SAF_SH_DMA_AR], {(MLD_DMA_AR_STATE_W - 1) {1'b0}}},
     dut.u_shadow.sh_r_state ^ {state_flip[MLD_SAF_SH_DMA_R], {(MLD_DMA_R_STATE_W - 1) {1'b0}}}
   };
+  assign cmd_issue_state = dut.u_sh_issue.shadow_state ^
+      {state_flip[MLD_SAF_SH_PLAN_ISSUE], {(ISSUE_STATE_W - 1) {1'b0}}};
+  assign chk_slot_state = dut.u_sh_slot.shadow_state ^
+      {state_flip[MLD_SAF_SH_CHK_SLOT], {(SLOT_STATE_W - 1) {1'b0}}};
+  assign vpu_tend_state = dut.u_sh_tend.shadow_state ^
+      {state_flip[MLD_SAF_SH_VPU_TEND], {(TEND_STATE_W - 1) {1'b0}}};
   assign dma_wr_state = {
     dut.u_shadow.sh_aw_state ^ {state_flip[MLD_SAF_SH_DMA_AW], {(MLD_DMA_AW_STATE_W - 1) {1'b0}}},
     dut.u_shadow.sh_w_state ^ {state_flip[MLD_SAF_SH_DMA_W], {(MLD_DMA_W_STATE_W - 1) {1'b0}}},
@@ -145,6 +182,14 @@ module mld_saf_tb;
   assign dma_st_beats_valid_dup = dma_st_beats_valid ^ dup_flip[MLD_SAF_DV_DMA_BEATS];
   assign cmd_abort_valid_dup = cmd_abort_valid ^ dup_flip[MLD_SAF_DV_CMD_ABORT];
   assign dma_abort_done_dup = dma_abort_done ^ dup_flip[MLD_SAF_DV_DMA_ABORT];
+  assign cmd_tile_valid_dup = cmd_tile_valid ^ dup_flip[MLD_SAF_DV_CMD_TILE];
+  assign feed_win_valid_dup = feed_win_valid ^ dup_flip[MLD_SAF_DV_FEED_WIN];
+  assign feed_wld_valid_dup = feed_wld_valid ^ dup_flip[MLD_SAF_DV_FEED_WLD];
+  assign cse_wsum_valid_dup = cse_wsum_valid ^ dup_flip[MLD_SAF_DV_CSE_WSUM];
+  assign feed_poison_valid_dup = feed_poison_valid ^ dup_flip[MLD_SAF_DV_FEED_POISON];
+  assign cmd_sts_req_valid_dup = cmd_sts_req_valid ^ dup_flip[MLD_SAF_DV_CMD_STS];
+  assign cmd_dsc_req_valid_dup = cmd_dsc_req_valid ^ dup_flip[MLD_SAF_DV_CMD_DSC];
+  assign vpu_wr_req_valid_dup = vpu_wr_req_valid ^ dup_flip[MLD_SAF_DV_VPU_WR];
 
   // Fill a tap with random bits
   function automatic logic [2047:0] random_bits();
@@ -164,6 +209,16 @@ module mld_saf_tb;
       dma_aw_tap   <= AWC_TAP_W'(random_bits());
       dma_w_tap    <= W_TAP_W'(random_bits());
       dma_b_tap    <= B_TAP_W'(random_bits());
+      cmd_issue_tap <= ISSUE_TAP_W'(random_bits());
+      chk_slot_tap <= SLOT_TAP_W'(random_bits());
+      vpu_tend_tap <= TEND_TAP_W'(random_bits());
+      cmd_tile_valid <= 1'($urandom);
+      feed_win_valid <= 1'($urandom);
+      feed_wld_valid <= 1'($urandom);
+      cse_wsum_valid <= 1'($urandom);
+      feed_poison_valid <= 1'($urandom);
+      cmd_sts_req_valid <= 1'($urandom);
+      cmd_dsc_req_valid <= 1'($urandom);
     end
   end
 
@@ -328,20 +383,22 @@ module mld_saf_tb;
     rst_n = 1;
     @(negedge clk);
     if (alarm_fatal || !alarm_fatal_n || alarm_nonfatal || !alarm_nonfatal_n || alarm_cause != 8'h00 ||
-        saf_cause != 32'd0)
+        saf_cause != 32'd0 || saf_cause_hi != 32'd0)
       fail("alarms not cleared by reset");
   endtask
 
   // Check the alarm, the first cause and the mask bit of one fatal event
-  task automatic expect_fatal(input string what, input logic [7:0] code, input int event_index);
+  task automatic expect_fatal(input string what, input logic [7:0] code, input int event_index,
+                              input bit later = 0);
     if (!alarm_fatal || alarm_fatal_n || !saf_fatal) fail($sformatf("%s: no fatal alarm", what));
     if (alarm_cause != code || saf_cause[7:0] != code)
       fail($sformatf(
            "%s: cause %h (register %h), expected %h", what, alarm_cause, saf_cause[7:0], code));
-    if (!saf_cause[8+event_index])
-      fail($sformatf("%s: mask %h lacks bit %0d", what, saf_cause[31:8], event_index));
-    $display("[saf] %s: fatal %0d, cause %h, mask %h", what, alarm_fatal, alarm_cause,
-             saf_cause[31:8]);
+    if (!mask_all[event_index])
+      fail($sformatf("%s: mask %h lacks bit %0d", what, mask_all, event_index));
+    if (mask_all != (MLD_SAF_MASK_W'(1) << event_index) && !later)
+      fail($sformatf("%s: mask %h has other bits than %0d", what, mask_all, event_index));
+    $display("[saf] %s: fatal %0d, cause %h, mask %h", what, alarm_fatal, alarm_cause, mask_all);
   endtask
 
   initial begin
@@ -402,8 +459,8 @@ module mld_saf_tb;
     if (!alarm_fatal || alarm_fatal_n || !saf_fatal)
       fail("fatal alarm missing after a row valid mismatch");
     if (alarm_cause != 8'h10) fail("first cause overwritten");
-    if (!saf_cause[8+MLD_SAF_EV_ROWDUP] || !saf_cause[8+MLD_SAF_EV_STCOUNT])
-      fail($sformatf("mask %h lacks the row valid or store count bit", saf_cause[31:8]));
+    if (!mask_all[MLD_SAF_EV_ROWDUP] || !mask_all[MLD_SAF_EV_STCOUNT])
+      fail($sformatf("mask %h lacks the row valid or store count bit", mask_all));
     $display("[saf] duplicate row valid mismatch raised fatal %0d, cause %h", alarm_fatal,
              alarm_cause);
 
@@ -466,9 +523,9 @@ module mld_saf_tb;
     m_axi_wvalid = 1'b0;
     repeat (4) @(negedge clk);
     expect_fatal("tile-end valid, then recovery shadow and a stray beat", MLD_SAF_CAUSE_DV_VPU_TEND,
-                 MLD_SAF_EV_DV_LSB + MLD_SAF_DV_VPU_TEND);
-    if (!saf_cause[8+MLD_SAF_EV_SH_LSB+MLD_SAF_SH_RCV_FSM] || !saf_cause[8+MLD_SAF_EV_STORPHAN])
-      fail($sformatf("mask %h lacks the later causes", saf_cause[31:8]));
+                 MLD_SAF_EV_DV_LSB + MLD_SAF_DV_VPU_TEND, 1);
+    if (!mask_all[MLD_SAF_EV_SH_LSB+MLD_SAF_SH_RCV_FSM] || !mask_all[MLD_SAF_EV_STORPHAN])
+      fail($sformatf("mask %h lacks the later causes", mask_all));
     if (!alarm_nonfatal || alarm_nonfatal_n) fail("stray beat raised no non-fatal alarm");
 
     // An abort drained on the last allowed cycle raises nothing

@@ -9,7 +9,8 @@ module mld_saf_chk (
     input logic alarm_nonfatal_n,
     input logic [7:0] alarm_cause,
     input logic [31:0] saf_cause,
-    input logic [23:0] saf_events,
+    input logic [31:0] saf_cause_hi,
+    input logic [34:0] saf_events,
     input logic drain_busy,
     input logic [12:0] drain_count,
     input logic cmd_abort_valid,
@@ -40,16 +41,21 @@ module mld_saf_chk (
   assert property (@(posedge clk) disable iff (!rst_n) saf_cause[7:0] == alarm_cause)
   else $error("cause register differs from alarm_cause");
 
+  wire [55:0] mask_all = {saf_cause_hi, saf_cause[31:8]};
+
   assert property (@(posedge clk) disable iff (!rst_n) ##1 (($past(
-      saf_cause[31:8]
-  ) & ~saf_cause[31:8]) == 24'd0))
+      mask_all
+  ) & ~mask_all) == 56'd0))
   else $error("sticky cause mask lost a bit");
 
+  assert property (@(posedge clk) disable iff (!rst_n) saf_cause_hi[31:11] == 21'd0)
+  else $error("unused cause register bit set");
+
   // Every event raises its alarm on the next cycle
-  assert property (@(posedge clk) disable iff (!rst_n) |saf_events[21:0] |=> alarm_fatal)
+  assert property (@(posedge clk) disable iff (!rst_n) |saf_events[32:0] |=> alarm_fatal)
   else $error("fatal event without fatal alarm");
 
-  assert property (@(posedge clk) disable iff (!rst_n) |saf_events[23:22] |=> alarm_nonfatal)
+  assert property (@(posedge clk) disable iff (!rst_n) |saf_events[34:33] |=> alarm_nonfatal)
   else $error("non-fatal event without non-fatal alarm");
 
   // The drain counter stays within its bound and restarts on every abort
@@ -74,6 +80,7 @@ bind mld_saf mld_saf_chk u_saf_chk (
     .alarm_nonfatal_n(alarm_nonfatal_n),
     .alarm_cause(alarm_cause),
     .saf_cause(saf_cause),
+    .saf_cause_hi(saf_cause_hi),
     .saf_events(saf_events),
     .drain_busy(drain_busy_q),
     .drain_count(drain_count_q),
