@@ -234,7 +234,12 @@ write first, so the read returns the new value.
      - ``SAF_CAUSE``
      - RO
      - 0
-     - same as ``alarm_cause``
+     - first cause in bits 7:0 (same as ``alarm_cause``), mask of events 0 to 23 in bits 31:8
+   * - 0x0B4
+     - ``SAF_CAUSE_HI``
+     - RO
+     - 0
+     - mask of events 24 to 34 in bits 10:0
 
 The C header ``sw/mld_regs.h`` gives the same offsets and fields.
 
@@ -487,8 +492,10 @@ nothing more is issued or stored, and ``STATUS.fatal`` is set.
 ``alarm_cause`` and ``SAF_CAUSE[7:0]`` hold the code of the first event
 since reset. When events arrive in the same cycle, the one with the lowest
 event index wins, so a fatal event wins over a non-fatal one.
-``SAF_CAUSE[8+i]`` is set once event ``i`` has occurred, whether it came
-first or later. Reset clears the register.
+Every event also has a sticky mask bit, which is set once the event has
+occurred, whether it came first or later. Event ``i`` is ``SAF_CAUSE[8+i]``
+for ``i`` up to 23 and ``SAF_CAUSE_HI[i-24]`` above. Reset clears both
+registers.
 
 .. list-table::
    :header-rows: 1
@@ -513,20 +520,20 @@ first or later. Reset clears the register.
      - 2
      - fatal
      - an abort did not drain within 4,096 cycles
-   * - 0x20 to 0x27
-     - 3 to 10
+   * - 0x20 to 0x2A
+     - 3 to 13
      - fatal
-     - shadow mismatch of the job sequencer, feed pass sequencer, recovery machine, and DMA read command, read burst, write command, write burst and write response machines, in this order
-   * - 0x30 to 0x3A
-     - 11 to 21
+     - shadow mismatch of the job sequencer, feed pass sequencer, recovery machine, DMA read command, read burst, write command, write burst and write response machines, planner tile issue, checker slot sequencing and post-processor tile end, in this order
+   * - 0x30 to 0x42
+     - 14 to 32
      - fatal
-     - duplicated valid mismatch of ``feed_row_valid``, ``rcv_iss_valid``, ``rcv_rel_valid``, ``acc_fin_valid``, ``acc_out_valid``, ``chk_vrd_valid``, ``vpu_tend_valid``, ``dma_xf_done_valid``, ``dma_st_beats_valid``, ``cmd_abort_valid`` and ``dma_abort_done``, in this order
+     - duplicated valid mismatch of ``feed_row_valid``, ``rcv_iss_valid``, ``rcv_rel_valid``, ``acc_fin_valid``, ``acc_out_valid``, ``chk_vrd_valid``, ``vpu_tend_valid``, ``dma_xf_done_valid``, ``dma_st_beats_valid``, ``cmd_abort_valid``, ``dma_abort_done``, ``cmd_tile_valid``, ``feed_win_valid``, ``feed_wld_valid``, ``cse_wsum_valid``, ``feed_poison_valid``, ``cmd_sts_req_valid``, ``cmd_dsc_req_valid`` and ``vpu_wr_req_valid``, in this order
    * - 0x10
-     - 22
+     - 33
      - non-fatal
      - a store's beat count did not match (the job ends with STCOUNT)
    * - 0x11
-     - 23
+     - 34
      - non-fatal
      - a write beat with no announced store, or a store announced into a full queue
 

@@ -84,12 +84,18 @@ module mld_cmd_tb;
   wire [ 5:0] cmd_st_exp_id;
   logic saf_st_mismatch_valid = 0, saf_st_mismatch_tag = 0;
   logic [7:0] saf_cause = 8'h5A;
+  logic [31:0] saf_cause_hi = 32'h0000_05A5;
   logic saf_fatal = 0, saf_nonfatal = 0;
   wire [1:0] cmd_job_active;
   wire [7:0] cmd_job_state, cmd_plan_state;
   // Safety monitor taps, not checked here
   wire [3*AW+MLD_JR_W+MLD_VC_W+130:0] cmd_job_tap;
   wire cmd_abort_valid_dup;
+  wire cmd_sts_req_valid_dup;
+  wire cmd_dsc_req_valid_dup;
+  wire cmd_tile_valid_dup;
+  wire [MLD_PS_W+73:0] cmd_issue_tap;
+  wire [99:0] cmd_issue_state;
 
   mld_cmd #(
       .ROWS(ROWS),
@@ -879,6 +885,7 @@ module mld_cmd_tb;
     rd_expect(MLD_REG_WDOG_DEFAULT, 32'h0010_0000, MLD_RESP_OKAY);
     rd_expect(12'h018, 32'd0, MLD_RESP_SLVERR);
     rd_expect(MLD_REG_SAF_CAUSE, 32'h5A, MLD_RESP_OKAY);
+    rd_expect(MLD_REG_SAF_CAUSE_HI, 32'h0000_05A5, MLD_RESP_OKAY);
     rd_expect(MLD_REG_KAPPA, 32'h1234, MLD_RESP_OKAY);
     reg_write(12'h01C, 32'h1, 4'hF, r);
     check(r == MLD_RESP_SLVERR, "unmapped write not answered with SLVERR");

@@ -12,19 +12,19 @@ typedef struct {
 
 // Forced cases, in the order that mld_top_saf_force numbers them
 function automatic saf_force_case_t saf_force_case(int index);
-  saf_force_case_t cases[20] = '{
-      '{"stuck feed_row_valid", 8'h30, 11},
-      '{"stuck rcv_iss_valid", 8'h31, 12},
-      '{"stuck rcv_rel_valid", 8'h32, 13},
-      '{"stuck acc_fin_valid", 8'h33, 14},
-      '{"stuck acc_out_valid", 8'h34, 15},
-      '{"stuck chk_vrd_valid", 8'h35, 16},
-      '{"stuck vpu_tend_valid", 8'h36, 17},
-      '{"stuck dma_xf_done_valid", 8'h37, 18},
-      '{"stuck dma_st_beats_valid", 8'h38, 19},
+  saf_force_case_t cases[31] = '{
+      '{"stuck feed_row_valid", 8'h30, 14},
+      '{"stuck rcv_iss_valid", 8'h31, 15},
+      '{"stuck rcv_rel_valid", 8'h32, 16},
+      '{"stuck acc_fin_valid", 8'h33, 17},
+      '{"stuck acc_out_valid", 8'h34, 18},
+      '{"stuck chk_vrd_valid", 8'h35, 19},
+      '{"stuck vpu_tend_valid", 8'h36, 20},
+      '{"stuck dma_xf_done_valid", 8'h37, 21},
+      '{"stuck dma_st_beats_valid", 8'h38, 22},
       '{"stuck pea_res_valid", 8'h02, 1},
-      '{"stuck cmd_abort_valid", 8'h39, 20},
-      '{"stuck dma_abort_done", 8'h3A, 21},
+      '{"stuck cmd_abort_valid", 8'h39, 23},
+      '{"stuck dma_abort_done", 8'h3A, 24},
       '{"mld_cmd_job sts_wait flipped", 8'h20, 3},
       '{"mld_feed_seq buf_q flipped", 8'h21, 4},
       '{"mld_rcv_fsm state_q flipped", 8'h22, 5},
@@ -32,17 +32,35 @@ function automatic saf_force_case_t saf_force_case(int index);
       '{"mld_dma_r failed_q flipped", 8'h24, 7},
       '{"mld_dma_aw sts_busy_q flipped", 8'h25, 8},
       '{"mld_dma_w beat_q flipped", 8'h26, 9},
-      '{"mld_dma_b pending_q flipped", 8'h27, 10}
+      '{"mld_dma_b pending_q flipped", 8'h27, 10},
+      '{"stuck cmd_tile_valid", 8'h3B, 25},
+      '{"stuck feed_win_valid", 8'h3C, 26},
+      '{"stuck feed_wld_valid", 8'h3D, 27},
+      '{"stuck cse_wsum_valid", 8'h3E, 28},
+      '{"stuck feed_poison_valid", 8'h3F, 29},
+      '{"stuck cmd_sts_req_valid", 8'h40, 30},
+      '{"stuck cmd_dsc_req_valid", 8'h41, 31},
+      '{"stuck vpu_wr_req_valid", 8'h42, 32},
+      '{"mld_cmd_plan_issue it_id flipped", 8'h28, 11},
+      '{"mld_chk vrd_slot_q flipped", 8'h29, 12},
+      '{"mld_vpu sl_sent_q flipped", 8'h2A, 13}
   };
   return cases[index];
 endfunction
 
-localparam int SAF_FORCE_CASES = 20;
+localparam int SAF_FORCE_CASES = 31;
+
+// Cases that flip a state register for one edge rather than hold a valid at 1
+function automatic bit saf_force_flip(int index);
+  return (index >= 12 && index < 20) || index >= 28;
+endfunction
 
 // Force each fault on a running job and check the alarm and its cause, with a reset between cases
 task automatic test_saf_force(mld_top_env env);
   logic [31:0] data;
-  env.top.budget = 2_000_000;
+  logic [31:0] data_hi;
+  logic [55:0] mask;
+  env.top.budget = 3_000_000;
   env.allow_alarms = 1;
   env.start_test();
   env.mem.set_random(90, 5, 1);
@@ -79,9 +97,12 @@ task automatic test_saf_force(mld_top_env env);
     // Read the first cause and the sticky mask
     env.reg_read(REG_SAF_CAUSE, data);
     env.expect_eq({entry.name, ": SAF_CAUSE first cause"}, data[7:0], entry.cause);
-    if (!data[8+entry.event_index])
-      env.fail($sformatf("%s: SAF_CAUSE 0x%08h lacks mask bit %0d", entry.name, data,
-                         8 + entry.event_index));
+    env.reg_read(REG_SAF_CAUSE_HI, data_hi);
+    mask = {data_hi, data[31:8]};
+    if (!mask[entry.event_index])
+      env.fail($sformatf("%s: mask 0x%014h (SAF_CAUSE_HI, SAF_CAUSE[31:8]) lacks event bit %0d",
+                         entry.name, mask, entry.event_index));
+    else $display("[tb] %0d: SAF_CAUSE 0x%08h, SAF_CAUSE_HI 0x%08h", env.top.cycles, data, data_hi);
     env.reg_read(REG_STATUS, data);
     if (!data[1]) env.fail($sformatf("%s: STATUS.fatal not set", entry.name));
 
@@ -98,6 +119,7 @@ task automatic test_saf_force(mld_top_env env);
     if (env.top.alarm_fatal !== 1'b0 || env.top.alarm_nonfatal !== 1'b0 || env.top.alarm_cause !== 8'h00)
       env.fail($sformatf("%s: alarms not cleared by reset", entry.name));
     env.reg_expect("SAF_CAUSE after reset", REG_SAF_CAUSE, 0);
+    env.reg_expect("SAF_CAUSE_HI after reset", REG_SAF_CAUSE_HI, 0);
   end
 
   // Run a clean job after the last case

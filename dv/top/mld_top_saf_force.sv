@@ -57,12 +57,32 @@ module mld_top_saf_force (
           value = 16'(mld_top_tb.dut.u_dma.u_b.pending_q) ^ 16'd1;
           force mld_top_tb.dut.u_dma.u_b.pending_q = value;
         end
+        20: force mld_top_tb.dut.u_cmd.u_plan.u_issue.cmd_tile_valid = 1'b1;
+        21: force mld_top_tb.dut.u_feed.u_win.feed_win_valid = 1'b1;
+        22: force mld_top_tb.dut.u_feed.u_wld.feed_wld_valid = 1'b1;
+        23: force mld_top_tb.dut.u_cse.cse_wsum_valid = 1'b1;
+        24: force mld_top_tb.dut.u_feed.feed_poison_valid = 1'b1;
+        25: force mld_top_tb.dut.u_cmd.u_job.cmd_sts_req_valid = 1'b1;
+        26: force mld_top_tb.dut.u_cmd.u_fetch.cmd_dsc_req_valid = 1'b1;
+        27: force mld_top_tb.dut.u_vpu.u_wr.wr_valid_q = 1'b1;
+        28: begin
+          value = mld_top_tb.dut.u_cmd.u_plan.u_issue.it_id ^ 16'd1;
+          force mld_top_tb.dut.u_cmd.u_plan.u_issue.it_id = value;
+        end
+        29: begin
+          value = 16'(mld_top_tb.dut.u_chk.vrd_slot_q) ^ 16'd1;
+          force mld_top_tb.dut.u_chk.vrd_slot_q = value;
+        end
+        30: begin
+          value = 16'(mld_top_tb.dut.u_vpu.sl_sent_q) ^ 16'd1;
+          force mld_top_tb.dut.u_vpu.sl_sent_q = value;
+        end
         default: $fatal(1, "unknown forced case %0d", active);
       endcase
       saf_force_applied = 1;
 
       // Hold a flipped state for one edge only, so the unit runs on from the bad state
-      if (active >= 12) begin
+      if (saf_force_flip(active)) begin
         @(posedge clk);
         #1;
         release_all();
@@ -95,6 +115,17 @@ module mld_top_saf_force (
     release mld_top_tb.dut.u_dma.u_aw.sts_busy_q;
     release mld_top_tb.dut.u_dma.u_w.beat_q;
     release mld_top_tb.dut.u_dma.u_b.pending_q;
+    release mld_top_tb.dut.u_cmd.u_plan.u_issue.cmd_tile_valid;
+    release mld_top_tb.dut.u_feed.u_win.feed_win_valid;
+    release mld_top_tb.dut.u_feed.u_wld.feed_wld_valid;
+    release mld_top_tb.dut.u_cse.cse_wsum_valid;
+    release mld_top_tb.dut.u_feed.feed_poison_valid;
+    release mld_top_tb.dut.u_cmd.u_job.cmd_sts_req_valid;
+    release mld_top_tb.dut.u_cmd.u_fetch.cmd_dsc_req_valid;
+    release mld_top_tb.dut.u_vpu.u_wr.wr_valid_q;
+    release mld_top_tb.dut.u_cmd.u_plan.u_issue.it_id;
+    release mld_top_tb.dut.u_chk.vrd_slot_q;
+    release mld_top_tb.dut.u_vpu.sl_sent_q;
   endtask
 
 endmodule
