@@ -16,12 +16,19 @@ module mld_saf_sh_issue (
 
   localparam TAP_W = MLD_PS_W + 74;
   localparam STATE_W = 100;
+  localparam [STATE_W-1:0] RESET_STATE = {2'b01, {(STATE_W - 2) {1'b0}}};
 
   input clk;
   input rst_n;
   input [TAP_W-1:0] cmd_issue_tap;
   input [STATE_W-1:0] cmd_issue_state;
   output mismatch;
+
+  // Register the taps and run one cycle behind the planner
+  // The next-state logic does not fit in a cycle behind the port budget of the taps, so the
+  // shadow takes its inputs from flops and is compared with the planner state of the cycle before.
+  reg [TAP_W-1:0] tap_q;
+  reg [STATE_W-1:0] unit_state_q;
 
   // Unpack the planner inputs
   wire [MLD_PS_W-1:0] rg_state;
@@ -62,7 +69,7 @@ module mld_saf_sh_issue (
           ld_b2_ok,
           ld_p_ready,
           en_ok,
-          rcv_tile_ready} = cmd_issue_tap;
+          rcv_tile_ready} = tap_q;
 
   // Shadow iterators
   reg tile_valid_q;
@@ -97,6 +104,83 @@ module mld_saf_sh_issue (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      tap_q <= {TAP_W{1'b0}};
+      unit_state_q <= RESET_STATE;
+    end else begin
+      tap_q <= cmd_issue_tap;
+      unit_state_q <= cmd_issue_state;
+    end
+  end
+
+  // Next state of the iterators
+  reg tile_valid_d;
+  reg done_d;
+  reg [15:0] id_d;
+  reg [15:0] mt_d;
+  reg [15:0] m0_d;
+  reg [15:0] n0_d;
+  reg [15:0] gfirst_d;
+  reg [15:0] gbase_d;
+  reg [1:0] bfirst_d;
+
+  always @* begin
+    tile_valid_d = tile_valid_q && !rcv_tile_ready;
+    done_d = done_q;
+    id_d = id_q;
+    mt_d = mt_q;
+    m0_d = m0_q;
+    n0_d = n0_q;
+    gfirst_d = gfirst_q;
+    gbase_d = gbase_q;
+    bfirst_d = bfirst_q;
+
+    // Restart at a new job
+    if (rg_init) begin
+      mt_d = 16'd0;
+      m0_d = 16'd0;
+      n0_d = 16'd0;
+      gfirst_d = 16'd0;
+      gbase_d = 16'd0;
+      bfirst_d = 2'd0;
+      id_d = 16'd0;
+      done_d = 1'b0;
+    end
+
+    if (ps_run && (plan_abort[rg_tag] || plan_fatal)) done_d = 1'b1;
+
+    // Step the iterators on an issue
+    if (go) begin
+      tile_valid_d = 1'b1;
+      id_d = id_q + 16'd1;
+      if (last_stripe) begin
+        n0_d = 16'd0;
+        mt_d = mt_q + 16'd1;
+        m0_d = m0_q + mfull;
+        if (rg_b_resident) begin
+          gfirst_d = 16'd0;
+          bfirst_d = 2'd0;
+        end else begin
+          gbase_d  = gbase_q + {3'd0, rg_nblk};
+          gfirst_d = gbase_q + {3'd0, rg_nblk};
+          bfirst_d = span ? bafter : bnext;
+        end
+        if (last_tile) done_d = 1'b1;
+      end else begin
+        n0_d = n0_next;
+        if (n0_q[15:5] != n0_next[15:5]) begin
+          gfirst_d = gfirst_q + 16'd1;
+          bfirst_d = bnext;
+        end
+      end
+    end
+  end
+
+  wire [STATE_W-1:0] next_state = {
+    tile_valid_d, done_d, id_d, mt_d, m0_d, n0_d, gfirst_d, gbase_d, bfirst_d
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       tile_valid_q <= 1'b0;
       done_q <= 1'b1;
       id_q <= 16'd0;
@@ -107,47 +191,7 @@ module mld_saf_sh_issue (
       gbase_q <= 16'd0;
       bfirst_q <= 2'd0;
     end else begin
-      if (tile_valid_q && rcv_tile_ready) tile_valid_q <= 1'b0;
-
-      // Restart at a new job
-      if (rg_init) begin
-        mt_q <= 16'd0;
-        m0_q <= 16'd0;
-        n0_q <= 16'd0;
-        gfirst_q <= 16'd0;
-        gbase_q <= 16'd0;
-        bfirst_q <= 2'd0;
-        id_q <= 16'd0;
-        done_q <= 1'b0;
-      end
-
-      if (ps_run && (plan_abort[rg_tag] || plan_fatal)) done_q <= 1'b1;
-
-      // Step the iterators on an issue
-      if (go) begin
-        tile_valid_q <= 1'b1;
-        id_q <= id_q + 16'd1;
-        if (last_stripe) begin
-          n0_q <= 16'd0;
-          mt_q <= mt_q + 16'd1;
-          m0_q <= m0_q + mfull;
-          if (rg_b_resident) begin
-            gfirst_q <= 16'd0;
-            bfirst_q <= 2'd0;
-          end else begin
-            gbase_q  <= gbase_q + {3'd0, rg_nblk};
-            gfirst_q <= gbase_q + {3'd0, rg_nblk};
-            bfirst_q <= span ? bafter : bnext;
-          end
-          if (last_tile) done_q <= 1'b1;
-        end else begin
-          n0_q <= n0_next;
-          if (n0_q[15:5] != n0_next[15:5]) begin
-            gfirst_q <= gfirst_q + 16'd1;
-            bfirst_q <= bnext;
-          end
-        end
-      end
+      {tile_valid_q, done_q, id_q, mt_q, m0_q, n0_q, gfirst_q, gbase_q, bfirst_q} <= next_state;
     end
   end
 
@@ -162,7 +206,7 @@ module mld_saf_sh_issue (
     if (!rst_n) begin
       mismatch_q <= 1'b0;
     end else begin
-      mismatch_q <= (shadow_state != cmd_issue_state);
+      mismatch_q <= (shadow_state != unit_state_q);
     end
   end
 

@@ -23,10 +23,16 @@ if [ -z "${models}" ]; then
   exit 1
 fi
 
+# Take the unit states from the RTL of the watched machines
+rtl_ref="rtl/saf/mld_saf_shadow.v rtl/saf/mld_saf_sh_issue.v rtl/saf/mld_saf_sh_slot.v
+  rtl/saf/mld_saf_sh_tend.v rtl/cmd/mld_cmd_job.v rtl/feed/mld_feed_seq.v rtl/rcv/mld_rcv_fsm.v
+  rtl/dma/mld_dma_ar.v rtl/dma/mld_dma_r.v rtl/dma/mld_dma_aw.v rtl/dma/mld_dma_w.v
+  rtl/dma/mld_dma_b.v rtl/common/mld_fifo.v rtl/common/mld_ram_sp.v"
+
 # Compile the netlist with the cell models
 echo "[gl] compiling ${netlist}"
-iverilog -g2012 -o "${out}/saf_gl.vvp" -s mld_saf_gl_tb syn/synth/mld_saf_gl_tb.v \
-  "${netlist}" ${models} > "${out}/compile.log" 2>&1 || {
+iverilog -g2012 -Irtl/include -o "${out}/saf_gl.vvp" -s mld_saf_gl_tb syn/synth/mld_saf_gl_tb.v \
+  ${rtl_ref} "${netlist}" ${models} > "${out}/compile.log" 2>&1 || {
   echo "[gl] iverilog failed, see ${out}/compile.log"
   tail -20 "${out}/compile.log"
   exit 1
