@@ -239,7 +239,7 @@ write first, so the read returns the new value.
      - ``SAF_CAUSE_HI``
      - RO
      - 0
-     - mask of events 24 to 34 in bits 10:0
+     - mask of events 24 to 36 in bits 12:0
 
 The C header ``sw/mld_regs.h`` gives the same offsets and fields.
 
@@ -524,16 +524,16 @@ registers.
      - 3 to 13
      - fatal
      - shadow mismatch of the job sequencer, feed pass sequencer, recovery machine, DMA read command, read burst, write command, write burst and write response machines, planner tile issue, checker slot sequencing and post-processor tile end, in this order
-   * - 0x30 to 0x42
-     - 14 to 32
+   * - 0x30 to 0x44
+     - 14 to 34
      - fatal
-     - duplicated valid mismatch of ``feed_row_valid``, ``rcv_iss_valid``, ``rcv_rel_valid``, ``acc_fin_valid``, ``acc_out_valid``, ``chk_vrd_valid``, ``vpu_tend_valid``, ``dma_xf_done_valid``, ``dma_st_beats_valid``, ``cmd_abort_valid``, ``dma_abort_done``, ``cmd_tile_valid``, ``feed_win_valid``, ``feed_wld_valid``, ``cse_wsum_valid``, ``feed_poison_valid``, ``cmd_sts_req_valid``, ``cmd_dsc_req_valid`` and ``vpu_wr_req_valid``, in this order
+     - duplicated valid mismatch of ``feed_row_valid``, ``rcv_iss_valid``, ``rcv_rel_valid``, ``acc_fin_valid``, ``acc_out_valid``, ``chk_vrd_valid``, ``vpu_tend_valid``, ``dma_xf_done_valid``, ``dma_st_beats_valid``, ``cmd_abort_valid``, ``dma_abort_done``, ``cmd_tile_valid``, ``feed_win_valid``, ``feed_wld_valid``, ``cse_wsum_valid``, ``feed_poison_valid``, ``cmd_sts_req_valid``, ``cmd_dsc_req_valid``, ``vpu_wr_req_valid``, ``dma_sts_done_valid`` and ``dma_dsc_rsp_valid``, in this order
    * - 0x10
-     - 33
+     - 35
      - non-fatal
      - a store's beat count did not match (the job ends with STCOUNT)
    * - 0x11
-     - 34
+     - 36
      - non-fatal
      - a write beat with no announced store, or a store announced into a full queue
 

@@ -17,6 +17,8 @@ two alarm pairs with a first-cause register.
      - structural top, duplicated valid compare, abort drain counter
    * - ``mld_saf_shadow``
      - shadow instances and their state compare
+   * - ``mld_saf_sh_issue``, ``mld_saf_sh_slot``, ``mld_saf_sh_tend``
+     - re-computing shadows of the planner tile issue, checker slot sequencing and post-processor tile end
    * - ``mld_saf_tcnt``
      - tile element counters
    * - ``mld_saf_stq``
@@ -89,6 +91,40 @@ fsm_cancel, fsm_fatal}``), and mld_saf_shadow unpacks them in the same
 order. If you change the ports of a watched module, you must change its tap
 in the unit and in mld_saf_shadow together, or every top-level test will
 end with a false fatal alarm.
+
+Three machines are not modules of their own: the planner's tile issue in
+mld_cmd_plan_issue, the checker's slot sequencing in mld_chk and the
+post-processor's tile end in mld_vpu. For these, mld_saf holds a second
+description of the next-state logic, written from the unit's RTL, and the
+unit exports the inputs of that logic and its state registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Machine
+     - Tap
+     - State compared
+   * - 0x28
+     - planner tile issue (``mld_saf_sh_issue``)
+     - ``cmd_issue_tap``: plan state, tag, init, lane, wide and resident flags, M, N, B blocks, M-tile rows, width, abort and fatal, the load and enable grants, ``rcv_tile_ready``
+     - ``cmd_issue_state``: ``cmd_tile_valid``, ``it_done``, tile ID, M-tile, M and N origin, first and base group, first B buffer
+   * - 0x29
+     - checker slot sequencing (``mld_saf_sh_slot``)
+     - ``chk_slot_tap``: issue, issued slot, verdict, result slot
+     - ``chk_slot_state``: valid and slot of the derive, plan and term-count stages and of the verdict register
+   * - 0x2A
+     - post-processor tile end (``mld_saf_sh_tend``)
+     - ``vpu_tend_tap``: issue, issued slot, per-slot finished flags
+     - ``vpu_tend_state``: per-slot active and sent flags, ``tend_valid_q``, ``tend_slot_q``
+
+The address and data registers of these units (tile addresses, buffer
+bases, counts behind the finished flags) are not shadowed. The planner
+shadow registers its tap and the planner state and compares one cycle
+later, because its next-state logic does not fit in the cycle behind the
+500 ps input budget of the tap ports. A fault is then flagged three edges
+after the diverging edge instead of two. If you change the next-state logic
+of one of these units, you must change its shadow in mld_saf too.
 
 Every shadow instance carries ``(* keep_hierarchy *)`` and the compare and
 alarm flops carry ``(* keep *)``. ``make elab`` and ``make synth`` read the
@@ -165,13 +201,54 @@ code of the handshake.
      - ``dma_abort_done``
      - mld_dma abort answer register
      - ``dma_abort_done_dup``
+   * - 0x3B
+     - ``cmd_tile_valid``
+     - mld_cmd_plan_issue
+     - ``cmd_tile_valid_dup``
+   * - 0x3C
+     - ``feed_win_valid``
+     - mld_feed_win stream register
+     - ``feed_win_valid_dup``
+   * - 0x3D
+     - ``feed_wld_valid``
+     - mld_feed_wld
+     - ``feed_wld_valid_dup``
+   * - 0x3E
+     - ``cse_wsum_valid``
+     - mld_cse weight sum register
+     - ``cse_wsum_valid_dup``
+   * - 0x3F
+     - ``feed_poison_valid``
+     - mld_feed poison merge
+     - ``feed_poison_valid_dup``
+   * - 0x40
+     - ``cmd_sts_req_valid``
+     - mld_cmd_job
+     - ``cmd_sts_req_valid_dup``
+   * - 0x41
+     - ``cmd_dsc_req_valid``
+     - mld_cmd_fetch
+     - ``cmd_dsc_req_valid_dup``
+   * - 0x42
+     - ``vpu_wr_req_valid``
+     - mld_vpu_wr staging write register
+     - ``vpu_wr_req_valid_dup``
+   * - 0x43
+     - ``dma_sts_done_valid``
+     - mld_dma_b status register
+     - ``dma_sts_done_valid_dup``
+   * - 0x44
+     - ``dma_dsc_rsp_valid``
+     - mld_dma_r descriptor beat register
+     - ``dma_dsc_rsp_valid_dup``
 
 Each new duplicate flop holds the inverted valid, resets to 1 and is
 inverted again at the port. Yosys merges two flops that have the same input
 and reset value even when they carry ``(* keep *)`` (checked on a two-flop
-example), and the inverted copy is not merged (checked on mld_rcv). The
-row valid duplicate of mld_pea is still a plain copy of its pipeline, so
-synthesis can merge it with the primary.
+example), and the inverted copy is not merged (checked on mld_rcv). The row valid
+pipeline of mld_pea is duplicated the same way, with every stage of the copy
+inverted. A duplicate that is held until its handshake clears its own flop
+on the ready of the handshake, not on the primary valid.
 
 The duplicate of ``vpu_tend_valid`` is loaded from the same slot pick as the
 primary, because that pick is a search over the slot table. The duplicates
@@ -275,23 +352,25 @@ first or later, sets its bit in a sticky mask.
    * - 2
      - 0x03
      - fatal
-   * - 3 to 10
-     - 0x20 to 0x27, in order
+   * - 3 to 13
+     - 0x20 to 0x2A, in order
      - fatal
-   * - 11 to 21
-     - 0x30 to 0x3A, in order
+   * - 14 to 34
+     - 0x30 to 0x44, in order
      - fatal
-   * - 22
+   * - 35
      - 0x10
      - non-fatal
-   * - 23
+   * - 36
      - 0x11
      - non-fatal
 
 Each alarm is driven as a pair from two separate flops and holds until
 reset. You can read the first cause and every later event from
-``SAF_CAUSE``. ``SAF_CAUSE[7:0]`` holds the first cause (equal to ``alarm_cause``),
-and ``SAF_CAUSE[8+i]`` is the mask bit of event ``i``.
+``SAF_CAUSE`` and ``SAF_CAUSE_HI``. ``SAF_CAUSE[7:0]`` holds the first
+cause (equal to ``alarm_cause``). The mask bit of event ``i`` is
+``SAF_CAUSE[8+i]`` for events 0 to 23 and ``SAF_CAUSE_HI[i-24]`` for events
+24 to 36. The upper 19 bits of ``SAF_CAUSE_HI`` read as 0.
 
 .. list-table::
    :header-rows: 1
@@ -304,26 +383,29 @@ and ``SAF_CAUSE[8+i]`` is the mask bit of event ``i``.
      - one pulse per cycle with a non-fatal event
    * - ``saf_cause[31:0]``
      - the ``SAF_CAUSE`` register value
+   * - ``saf_cause_hi[31:0]``
+     - the ``SAF_CAUSE_HI`` register value
 
 Not yet built
 -------------
 
-The planner's tile issue, the checker's slot sequencing and the
-post-processor's tile end are not yet separate state machine modules, so
-they have no shadow. The valids that mld_cmd_plan drives
-(``cmd_tile_valid``, ``cmd_xf_valid``, ``cmd_st_exp_valid``), the window
-stream valids (``feed_win_valid``, ``feed_cse_win_valid``), the weight load,
-weight sum, poison, error, status and descriptor valids, and the scratchpad
-request valids have no duplicate. All 24 event bits of ``SAF_CAUSE`` are in
-use, so another shadow or duplicate needs a new register layout.
+The valids that are formed combinationally from several requesters have no
+duplicate: the scratchpad requests (``dma_spm_req_valid``,
+``feed_act_req_valid``, ``feed_wgt_req_valid``, ``vpu_rd_req_valid``), the
+window sum stream ``feed_cse_win_valid``. The planner's transfer valids ``cmd_xf_valid`` and ``cmd_st_exp_valid`` and the
+error valids have none either. The abort-drain bound covers mld_dma only.
 
 Verification
 ------------
 
 ``make test-saf_unit`` runs dv/rcv/mld_saf_tb.sv with the bound checker
 mld_saf_chk. The testbench drives every tap with random bits and feeds each
-shadow's own state back as the unit state, so a shadow diverges only when
-the testbench flips a bit of that state.
+shadow's own state back as the unit state (the next state for the planner
+shadow, which runs a cycle behind), so a shadow diverges only when the
+testbench flips a bit of that state. This checks the compare and the alarm
+path, not the shadow's copy of the next-state logic. That copy is checked by
+the top-level tests, where any difference from the unit ends the job with a
+false fatal alarm.
 
 .. list-table::
    :header-rows: 1
@@ -343,9 +425,9 @@ the testbench flips a bit of that state.
    * - ``rcv_fatal`` after reset
      - fatal alarm, cause 0x01
    * - one state bit of each shadowed machine flipped for one cycle
-     - fatal alarm, cause 0x20 to 0x27, its mask bit
+     - fatal alarm, cause 0x20 to 0x2A, its mask bit and no other
    * - each duplicated valid inverted for one cycle
-     - fatal alarm, cause 0x30 to 0x3A, its mask bit
+     - fatal alarm, cause 0x30 to 0x44, its mask bit and no other
    * - tile-end duplicate, then a recovery shadow flip and a stray W beat
      - cause 0x36 kept, mask bits of the later events set, non-fatal alarm
    * - abort drained on the 4,096th edge
@@ -360,15 +442,44 @@ store queue never overflows.
 
 ``make test-top_saf_force`` runs the reduced engine. For each case it starts
 a 64 x 16 x 64 INT8 job, waits for its loads, forces one fault, checks
-``alarm_fatal``, ``alarm_cause``, ``SAF_CAUSE`` and ``STATUS.fatal``, and
-resets the engine before the next case. A stuck valid is forced to 1 on the
-primary flop (``feed_row_valid`` in mld_feed_row, ``iss_valid_q`` and
-``rel_valid_q`` in mld_rcv, ``fin_valid_q`` and ``out_valid_q`` in mld_acc,
-``vrd_valid_q`` in mld_chk, ``tend_valid_q`` in mld_vpu, ``done_valid_q``,
-``beats_valid_q`` and ``abort_done_q`` in mld_dma, ``row_valid_q`` in
-mld_pea, ``cmd_abort_valid`` in mld_cmd_job) until the alarm rises. A divergence flips, for one edge, a register of the watched machine
-that is part of its state output (``sts_wait`` in mld_cmd_job, ``buf_q`` in
-mld_feed_seq, ``state_q`` in mld_rcv_fsm, ``free_q`` in mld_dma_ar,
-``failed_q`` in mld_dma_r, ``sts_busy_q`` in mld_dma_aw, ``beat_q`` in
-mld_dma_w and ``pending_q`` in mld_dma_b). A clean job runs after the last
-case.
+``alarm_fatal``, ``alarm_cause``, the mask bit in ``SAF_CAUSE`` or
+``SAF_CAUSE_HI`` and ``STATUS.fatal``, and resets the engine before the next
+case. A stuck valid is forced to 1 on the primary flop until the alarm
+rises:
+
+* ``feed_row_valid`` in mld_feed_row, ``feed_win_valid`` in mld_feed_win,
+  ``feed_wld_valid`` in mld_feed_wld and ``feed_poison_valid`` in mld_feed
+* ``iss_valid_q`` and ``rel_valid_q`` in mld_rcv
+* ``fin_valid_q`` and ``out_valid_q`` in mld_acc, ``row_valid_q`` in mld_pea
+  and ``cse_wsum_valid`` in mld_cse
+* ``vrd_valid_q`` in mld_chk, ``tend_valid_q`` in mld_vpu and ``wr_valid_q``
+  in mld_vpu_wr
+* ``done_valid_q``, ``beats_valid_q`` and ``abort_done_q`` in mld_dma,
+  ``sts_valid_q`` in mld_dma_b and ``dsc_valid_q`` in mld_dma_r
+* ``cmd_abort_valid`` in mld_cmd_job, ``cmd_dsc_req_valid`` in
+  mld_cmd_fetch and ``cmd_tile_valid`` in mld_cmd_plan_issue
+
+The duplicate of ``cmd_sts_req_valid`` is held at valid instead, because a
+stuck primary makes mld_dma write a status beat to address 0 in the three
+cycles before the alarm rises, which the testbench would count as a stray
+write. The verdict and tile-end valids are also state of the checker and
+post-processor shadows. Those shadows flag the stuck flop in the same cycle
+and win the first cause by their lower event index, so the two cases expect
+codes 0x29 and 0x2A and check the mask bit of the duplicate.
+
+A divergence flips, for one edge, a register that is part of the compared
+state: ``sts_wait`` in mld_cmd_job, ``buf_q`` in mld_feed_seq, ``state_q``
+in mld_rcv_fsm, ``free_q`` in mld_dma_ar, ``failed_q`` in mld_dma_r,
+``sts_busy_q`` in mld_dma_aw, ``beat_q`` in mld_dma_w, ``pending_q`` in
+mld_dma_b, ``it_id`` in mld_cmd_plan_issue, ``vrd_slot_q`` in mld_chk and
+``sl_sent_q`` in mld_vpu. A clean job runs after the last case. The forces
+name internal paths of the design, so a change of instance or register
+names must be followed in dv/top/mld_top_saf_force.sv.
+
+``make gate-level`` synthesizes mld_saf at full size if its netlist is
+missing, and runs the netlist in Icarus with the ASAP7 cell models. The
+state inputs of the netlist are driven by RTL copies of the watched
+machines and shadows on the same taps. Every input is held at X for four
+cycles in reset and then at 0, every control output must be known from then
+on, no alarm may rise at idle, and an inverted ``cmd_tile_valid_dup`` must
+raise the fatal alarm with code 0x3B and its ``SAF_CAUSE_HI`` bit.

@@ -127,6 +127,10 @@ module mld_saf_tb;
   logic cmd_dsc_req_valid;
   logic cmd_dsc_req_valid_dup;
   logic vpu_wr_req_valid_dup;
+  logic dma_sts_done_valid;
+  logic dma_sts_done_valid_dup;
+  logic dma_dsc_rsp_valid;
+  logic dma_dsc_rsp_valid_dup;
   logic [ISSUE_TAP_W-1:0] cmd_issue_tap;
   logic [ISSUE_STATE_W-1:0] cmd_issue_state;
   logic [SLOT_TAP_W-1:0] chk_slot_tap;
@@ -191,6 +195,8 @@ module mld_saf_tb;
   assign cmd_sts_req_valid_dup = cmd_sts_req_valid ^ dup_flip[MLD_SAF_DV_CMD_STS];
   assign cmd_dsc_req_valid_dup = cmd_dsc_req_valid ^ dup_flip[MLD_SAF_DV_CMD_DSC];
   assign vpu_wr_req_valid_dup = vpu_wr_req_valid ^ dup_flip[MLD_SAF_DV_VPU_WR];
+  assign dma_sts_done_valid_dup = dma_sts_done_valid ^ dup_flip[MLD_SAF_DV_DMA_STS];
+  assign dma_dsc_rsp_valid_dup = dma_dsc_rsp_valid ^ dup_flip[MLD_SAF_DV_DMA_DSC];
 
   // Fill a tap with random bits
   function automatic logic [2047:0] random_bits();
@@ -220,6 +226,8 @@ module mld_saf_tb;
       feed_poison_valid <= 1'($urandom);
       cmd_sts_req_valid <= 1'($urandom);
       cmd_dsc_req_valid <= 1'($urandom);
+      dma_sts_done_valid <= 1'($urandom);
+      dma_dsc_rsp_valid <= 1'($urandom);
     end
   end
 

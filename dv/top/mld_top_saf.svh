@@ -11,15 +11,20 @@ typedef struct {
 } saf_force_case_t;
 
 // Forced cases, in the order that mld_top_saf_force numbers them
+// The verdict and tile-end valids are also state of the checker and post-processor shadows,
+// which flag the stuck flop in the same cycle and win the first cause by their lower event
+// index, so those two cases expect the shadow code and check the mask bit of the duplicate.
+// The status request case holds the duplicate at valid, because a stuck primary makes
+// mld_dma write a status beat to address 0 before the alarm rises.
 function automatic saf_force_case_t saf_force_case(int index);
-  saf_force_case_t cases[31] = '{
+  saf_force_case_t cases[33] = '{
       '{"stuck feed_row_valid", 8'h30, 14},
       '{"stuck rcv_iss_valid", 8'h31, 15},
       '{"stuck rcv_rel_valid", 8'h32, 16},
       '{"stuck acc_fin_valid", 8'h33, 17},
       '{"stuck acc_out_valid", 8'h34, 18},
-      '{"stuck chk_vrd_valid", 8'h35, 19},
-      '{"stuck vpu_tend_valid", 8'h36, 20},
+      '{"stuck chk_vrd_valid", 8'h29, 19},
+      '{"stuck vpu_tend_valid", 8'h2A, 20},
       '{"stuck dma_xf_done_valid", 8'h37, 21},
       '{"stuck dma_st_beats_valid", 8'h38, 22},
       '{"stuck pea_res_valid", 8'h02, 1},
@@ -38,21 +43,23 @@ function automatic saf_force_case_t saf_force_case(int index);
       '{"stuck feed_wld_valid", 8'h3D, 27},
       '{"stuck cse_wsum_valid", 8'h3E, 28},
       '{"stuck feed_poison_valid", 8'h3F, 29},
-      '{"stuck cmd_sts_req_valid", 8'h40, 30},
+      '{"stuck cmd_sts_req_valid duplicate", 8'h40, 30},
       '{"stuck cmd_dsc_req_valid", 8'h41, 31},
       '{"stuck vpu_wr_req_valid", 8'h42, 32},
       '{"mld_cmd_plan_issue it_id flipped", 8'h28, 11},
       '{"mld_chk vrd_slot_q flipped", 8'h29, 12},
-      '{"mld_vpu sl_sent_q flipped", 8'h2A, 13}
+      '{"mld_vpu sl_sent_q flipped", 8'h2A, 13},
+      '{"stuck dma_sts_done_valid", 8'h43, 33},
+      '{"stuck dma_dsc_rsp_valid", 8'h44, 34}
   };
   return cases[index];
 endfunction
 
-localparam int SAF_FORCE_CASES = 31;
+localparam int SAF_FORCE_CASES = 33;
 
 // Cases that flip a state register for one edge rather than hold a valid at 1
 function automatic bit saf_force_flip(int index);
-  return (index >= 12 && index < 20) || index >= 28;
+  return (index >= 12 && index < 20) || (index >= 28 && index < 31);
 endfunction
 
 // Force each fault on a running job and check the alarm and its cause, with a reset between cases

@@ -62,7 +62,7 @@ module mld_top_saf_force (
         22: force mld_top_tb.dut.u_feed.u_wld.feed_wld_valid = 1'b1;
         23: force mld_top_tb.dut.u_cse.cse_wsum_valid = 1'b1;
         24: force mld_top_tb.dut.u_feed.feed_poison_valid = 1'b1;
-        25: force mld_top_tb.dut.u_cmd.u_job.cmd_sts_req_valid = 1'b1;
+        25: force mld_top_tb.dut.u_cmd.u_job.sts_valid_dup_n_q = 1'b0;
         26: force mld_top_tb.dut.u_cmd.u_fetch.cmd_dsc_req_valid = 1'b1;
         27: force mld_top_tb.dut.u_vpu.u_wr.wr_valid_q = 1'b1;
         28: begin
@@ -77,6 +77,8 @@ module mld_top_saf_force (
           value = 16'(mld_top_tb.dut.u_vpu.sl_sent_q) ^ 16'd1;
           force mld_top_tb.dut.u_vpu.sl_sent_q = value;
         end
+        31: force mld_top_tb.dut.u_dma.u_b.sts_valid_q = 1'b1;
+        32: force mld_top_tb.dut.u_dma.u_r.dsc_valid_q = 1'b1;
         default: $fatal(1, "unknown forced case %0d", active);
       endcase
       saf_force_applied = 1;
@@ -120,7 +122,9 @@ module mld_top_saf_force (
     release mld_top_tb.dut.u_feed.u_wld.feed_wld_valid;
     release mld_top_tb.dut.u_cse.cse_wsum_valid;
     release mld_top_tb.dut.u_feed.feed_poison_valid;
-    release mld_top_tb.dut.u_cmd.u_job.cmd_sts_req_valid;
+    release mld_top_tb.dut.u_cmd.u_job.sts_valid_dup_n_q;
+    release mld_top_tb.dut.u_dma.u_b.sts_valid_q;
+    release mld_top_tb.dut.u_dma.u_r.dsc_valid_q;
     release mld_top_tb.dut.u_cmd.u_fetch.cmd_dsc_req_valid;
     release mld_top_tb.dut.u_vpu.u_wr.wr_valid_q;
     release mld_top_tb.dut.u_cmd.u_plan.u_issue.it_id;

@@ -81,6 +81,8 @@ module mld_dma (
     dma_wr_state,
     dma_xf_done_valid_dup,
     dma_st_beats_valid_dup,
+    dma_sts_done_valid_dup,
+    dma_dsc_rsp_valid_dup,
     dma_ar_tap,
     dma_r_tap,
     dma_aw_tap,
@@ -187,6 +189,8 @@ module mld_dma (
   output [MLD_DMA_WR_STATE_W-1:0] dma_wr_state;
   output dma_xf_done_valid_dup;
   output dma_st_beats_valid_dup;
+  output dma_sts_done_valid_dup;
+  output dma_dsc_rsp_valid_dup;
   output [2*AW+MLD_DMA_LEN_W+MLD_DMA_ID_W+3:0] dma_ar_tap;
   output [AW+SPM_AW+2*MLD_DMA_ID_W+MLD_DMA_SLOT_W+274:0] dma_r_tap;
   output [REC_W+MLD_DMA_SLOTS+AW+MLD_DMA_ID_W+5:0] dma_aw_tap;
@@ -386,7 +390,8 @@ module mld_dma (
       .spm_req_wmask   (r_spm_wmask),
       .burst_done_valid(ld_burst_done),
       .burst_done_slot (ld_burst_done_slot),
-      .r_state         (r_state)
+      .r_state         (r_state),
+      .dsc_rsp_valid_dup(dma_dsc_rsp_valid_dup)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -595,7 +600,8 @@ module mld_dma (
       .err_slot        (wr_err_slot),
       .err_code        (wr_err_code),
       .err_addr        (wr_err_addr),
-      .b_state         (b_state)
+      .b_state         (b_state),
+      .sts_done_valid_dup(dma_sts_done_valid_dup)
   );
 
   assign dma_sts_done_valid = sts_done_valid;

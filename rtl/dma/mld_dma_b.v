@@ -22,7 +22,8 @@ module mld_dma_b (
     err_slot,
     err_code,
     err_addr,
-    b_state
+    b_state,
+    sts_done_valid_dup
 );
   parameter AW = 40;
 
@@ -54,6 +55,7 @@ module mld_dma_b (
   output [MLD_ERR_W-1:0] err_code;
   output [AW-1:0] err_addr;
   output [MLD_DMA_B_STATE_W-1:0] b_state;
+  output sts_done_valid_dup;
 
   reg [MLD_DMA_WR_IDS-1:0] status_q;
   reg [MLD_DMA_WR_IDS-1:0] pending_q;
@@ -136,5 +138,20 @@ module mld_dma_b (
 
   // Write identifiers stay below 8
   wire unused_id_bit = &{1'b0, alloc_id[3]};
+
+
+  // Duplicate status done valid for mld_saf
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
+  (* keep *)
+  reg sts_valid_dup_n_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_valid_dup_n_q <= 1'b1;
+    end else begin
+      sts_valid_dup_n_q <= !(response && status_q[bid]);
+    end
+  end
+
+  assign sts_done_valid_dup = !sts_valid_dup_n_q;
 
 endmodule

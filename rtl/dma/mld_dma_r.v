@@ -36,7 +36,8 @@ module mld_dma_r (
     spm_req_wmask,
     burst_done_valid,
     burst_done_slot,
-    r_state
+    r_state,
+    dsc_rsp_valid_dup
 );
   parameter AW = 40;
   parameter SPM_KIB = 512;
@@ -85,6 +86,7 @@ module mld_dma_r (
   output burst_done_valid;
   output [MLD_DMA_SLOT_W-1:0] burst_done_slot;
   output [MLD_DMA_R_STATE_W-1:0] r_state;
+  output dsc_rsp_valid_dup;
 
   // Per-identifier destination state
   reg [MLD_DMA_RD_IDS-1:0] desc_q;
@@ -238,5 +240,20 @@ module mld_dma_r (
   assign burst_done_slot = fifo_out[FIFO_W-1-:MLD_DMA_SLOT_W];
 
   assign r_state = {failed_q, fifo_count, fifo_out_valid};
+
+
+  // Duplicate descriptor beat valid for mld_saf
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
+  (* keep *)
+  reg dsc_valid_dup_n_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dsc_valid_dup_n_q <= 1'b1;
+    end else begin
+      dsc_valid_dup_n_q <= !(beat && beat_desc);
+    end
+  end
+
+  assign dsc_rsp_valid_dup = !dsc_valid_dup_n_q;
 
 endmodule

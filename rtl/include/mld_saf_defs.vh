@@ -38,6 +38,8 @@ localparam [7:0] MLD_SAF_CAUSE_DV_FEED_POISON = 8'h3F;
 localparam [7:0] MLD_SAF_CAUSE_DV_CMD_STS = 8'h40;
 localparam [7:0] MLD_SAF_CAUSE_DV_CMD_DSC = 8'h41;
 localparam [7:0] MLD_SAF_CAUSE_DV_VPU_WR = 8'h42;
+localparam [7:0] MLD_SAF_CAUSE_DV_DMA_STS = 8'h43;
+localparam [7:0] MLD_SAF_CAUSE_DV_DMA_DSC = 8'h44;
 
 // Event vector, fatal events first so the lowest index wins
 localparam MLD_SAF_EV_RCV = 0;
@@ -46,11 +48,11 @@ localparam MLD_SAF_EV_DRAIN = 2;
 localparam MLD_SAF_EV_SH_LSB = 3;
 localparam MLD_SAF_SHADOWS = 11;
 localparam MLD_SAF_EV_DV_LSB = 14;
-localparam MLD_SAF_DUPS = 19;
-localparam MLD_SAF_EV_STCOUNT = 33;
-localparam MLD_SAF_EV_STORPHAN = 34;
-localparam MLD_SAF_EV_FATAL = 33;
-localparam MLD_SAF_EV_W = 35;
+localparam MLD_SAF_DUPS = 21;
+localparam MLD_SAF_EV_STCOUNT = 35;
+localparam MLD_SAF_EV_STORPHAN = 36;
+localparam MLD_SAF_EV_FATAL = 35;
+localparam MLD_SAF_EV_W = 37;
 
 // Cause registers, first cause in the low byte of SAF_CAUSE and the sticky mask above it,
 // continued from bit 0 of SAF_CAUSE_HI
@@ -93,6 +95,8 @@ localparam MLD_SAF_DV_FEED_POISON = 15;
 localparam MLD_SAF_DV_CMD_STS = 16;
 localparam MLD_SAF_DV_CMD_DSC = 17;
 localparam MLD_SAF_DV_VPU_WR = 18;
+localparam MLD_SAF_DV_DMA_STS = 19;
+localparam MLD_SAF_DV_DMA_DSC = 20;
 
 // Abort drain bound in cycles from cmd_abort_valid to dma_abort_done
 localparam MLD_SAF_DRAIN_W = 13;

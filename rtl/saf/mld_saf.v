@@ -98,7 +98,11 @@ module mld_saf (
     chk_slot_tap,
     chk_slot_state,
     vpu_tend_tap,
-    vpu_tend_state
+    vpu_tend_state,
+    dma_sts_done_valid,
+    dma_sts_done_valid_dup,
+    dma_dsc_rsp_valid,
+    dma_dsc_rsp_valid_dup
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -232,6 +236,10 @@ module mld_saf (
   input [SLOT_STATE_W-1:0] chk_slot_state;
   input [TEND_TAP_W-1:0] vpu_tend_tap;
   input [TEND_STATE_W-1:0] vpu_tend_state;
+  input dma_sts_done_valid;
+  input dma_sts_done_valid_dup;
+  input dma_dsc_rsp_valid;
+  input dma_dsc_rsp_valid_dup;
 
   // Tile element counts
   mld_saf_tcnt #(
@@ -371,6 +379,8 @@ module mld_saf (
   assign dup_primary[MLD_SAF_DV_CMD_STS] = cmd_sts_req_valid;
   assign dup_primary[MLD_SAF_DV_CMD_DSC] = cmd_dsc_req_valid;
   assign dup_primary[MLD_SAF_DV_VPU_WR] = vpu_wr_req_valid;
+  assign dup_primary[MLD_SAF_DV_DMA_STS] = dma_sts_done_valid;
+  assign dup_primary[MLD_SAF_DV_DMA_DSC] = dma_dsc_rsp_valid;
   assign dup_copy[MLD_SAF_DV_FEED_ROW] = feed_row_valid_dup;
   assign dup_copy[MLD_SAF_DV_RCV_ISS] = rcv_iss_valid_dup;
   assign dup_copy[MLD_SAF_DV_RCV_REL] = rcv_rel_valid_dup;
@@ -390,6 +400,8 @@ module mld_saf (
   assign dup_copy[MLD_SAF_DV_CMD_STS] = cmd_sts_req_valid_dup;
   assign dup_copy[MLD_SAF_DV_CMD_DSC] = cmd_dsc_req_valid_dup;
   assign dup_copy[MLD_SAF_DV_VPU_WR] = vpu_wr_req_valid_dup;
+  assign dup_copy[MLD_SAF_DV_DMA_STS] = dma_sts_done_valid_dup;
+  assign dup_copy[MLD_SAF_DV_DMA_DSC] = dma_dsc_rsp_valid_dup;
 
   (* keep *)
   reg rowdup_q;

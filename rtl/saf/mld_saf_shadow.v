@@ -408,6 +408,7 @@ module mld_saf_shadow (
   wire sh_r_burst_done_valid;
   wire [MLD_DMA_SLOT_W-1:0] sh_r_burst_done_slot;
   wire [MLD_DMA_R_STATE_W-1:0] sh_r_state;
+  wire sh_r_dsc_rsp_valid_dup;
 
   assign {r_alloc_valid,
           r_alloc_id,
@@ -466,7 +467,8 @@ module mld_saf_shadow (
       .spm_req_wmask(sh_r_spm_wmask),
       .burst_done_valid(sh_r_burst_done_valid),
       .burst_done_slot(sh_r_burst_done_slot),
-      .r_state(sh_r_state)
+      .r_state(sh_r_state),
+      .dsc_rsp_valid_dup(sh_r_dsc_rsp_valid_dup)
   );
 
   // DMA write address channel
@@ -623,6 +625,7 @@ module mld_saf_shadow (
   wire [MLD_ERR_W-1:0] sh_b_err_code;
   wire [AW-1:0] sh_b_err_addr;
   wire [MLD_DMA_B_STATE_W-1:0] sh_b_state;
+  wire sh_b_sts_done_valid_dup;
 
   assign {b_alloc_valid,
           b_alloc_id,
@@ -658,7 +661,8 @@ module mld_saf_shadow (
       .err_slot(sh_b_err_slot),
       .err_code(sh_b_err_code),
       .err_addr(sh_b_err_addr),
-      .b_state(sh_b_state)
+      .b_state(sh_b_state),
+      .sts_done_valid_dup(sh_b_sts_done_valid_dup)
   );
 
   /* verilator lint_on UNUSEDSIGNAL */

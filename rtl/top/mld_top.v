@@ -426,6 +426,8 @@ module mld_top (
   wire feed_poison_valid_dup;
   wire cse_wsum_valid_dup;
   wire vpu_wr_req_valid_dup;
+  wire dma_sts_done_valid_dup;
+  wire dma_dsc_rsp_valid_dup;
   wire [MLD_PS_W+73:0] cmd_issue_tap;
   wire [99:0] cmd_issue_state;
   wire [2*MLD_SLOT_W+1:0] chk_slot_tap;
@@ -651,7 +653,9 @@ module mld_top (
       .dma_aw_tap(dma_aw_tap),
       .dma_w_tap(dma_w_tap),
       .dma_b_tap(dma_b_tap),
-      .dma_abort_done_dup(dma_abort_done_dup)
+      .dma_abort_done_dup(dma_abort_done_dup),
+      .dma_sts_done_valid_dup(dma_sts_done_valid_dup),
+      .dma_dsc_rsp_valid_dup(dma_dsc_rsp_valid_dup)
   );
 
   // Scratchpad
@@ -1165,7 +1169,11 @@ module mld_top (
       .chk_slot_tap(chk_slot_tap),
       .chk_slot_state(chk_slot_state),
       .vpu_tend_tap(vpu_tend_tap),
-      .vpu_tend_state(vpu_tend_state)
+      .vpu_tend_state(vpu_tend_state),
+      .dma_sts_done_valid(dma_sts_done_valid),
+      .dma_sts_done_valid_dup(dma_sts_done_valid_dup),
+      .dma_dsc_rsp_valid(dma_dsc_rsp_valid),
+      .dma_dsc_rsp_valid_dup(dma_dsc_rsp_valid_dup)
   );
 
 endmodule

@@ -214,7 +214,11 @@ module mld_saf_gl_tb;
       .chk_slot_tap(chk_slot_tap),
       .chk_slot_state(chk_slot_state),
       .vpu_tend_tap(vpu_tend_tap),
-      .vpu_tend_state(vpu_tend_state)
+      .vpu_tend_state(vpu_tend_state),
+      .dma_sts_done_valid(dup_primary[MLD_SAF_DV_DMA_STS]),
+      .dma_sts_done_valid_dup(dup_copy[MLD_SAF_DV_DMA_STS]),
+      .dma_dsc_rsp_valid(dup_primary[MLD_SAF_DV_DMA_DSC]),
+      .dma_dsc_rsp_valid_dup(dup_copy[MLD_SAF_DV_DMA_DSC])
   );
 
   // RTL copies of the watched machines on the same taps
