@@ -143,7 +143,7 @@ module mld_dma_b (
   // Duplicate status done valid for mld_saf
   // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
   (* keep *)
-  reg sts_valid_dup_n_q;
+  reg  sts_valid_dup_n_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sts_valid_dup_n_q <= 1'b1;

@@ -112,15 +112,15 @@ module mld_saf_alarm (
     end
   end
 
-  assign alarm_fatal      = fatal_q;
-  assign alarm_fatal_n    = fatal_n_q;
-  assign alarm_nonfatal   = nonfatal_q;
+  assign alarm_fatal = fatal_q;
+  assign alarm_fatal_n = fatal_n_q;
+  assign alarm_nonfatal = nonfatal_q;
   assign alarm_nonfatal_n = nonfatal_n_q;
-  assign alarm_cause      = cause_q;
-  assign saf_fatal        = fatal_q;
-  assign saf_nonfatal     = nonfatal_pulse_q;
-  assign saf_cause        = {mask_q[MLD_SAF_MASK_LO_W-1:0], cause_q};
-  assign saf_cause_hi     = {
+  assign alarm_cause = cause_q;
+  assign saf_fatal = fatal_q;
+  assign saf_nonfatal = nonfatal_pulse_q;
+  assign saf_cause = {mask_q[MLD_SAF_MASK_LO_W-1:0], cause_q};
+  assign saf_cause_hi = {
     {(MLD_SAF_REG_W - MLD_SAF_MASK_HI_W) {1'b0}}, mask_q[MLD_SAF_MASK_W-1:MLD_SAF_MASK_LO_W]
   };
 
