@@ -123,7 +123,10 @@ bases, counts behind the finished flags) are not shadowed. The planner
 shadow registers its tap and the planner state and compares one cycle
 later, because its next-state logic does not fit in the cycle behind the
 500 ps input budget of the tap ports. A fault is then flagged three edges
-after the diverging edge instead of two. If you change the next-state logic
+after the diverging edge instead of two. In the mld_saf netlist the plan and
+term-count stages of the checker shadow share their flops, because they
+load the same values, and a difference in either unit register is still
+seen. If you change the next-state logic
 of one of these units, you must change its shadow in mld_saf too.
 
 Every shadow instance carries ``(* keep_hierarchy *)`` and the compare and
