@@ -54,6 +54,10 @@ module mld_feed_tb;
   logic [17:0] feed_seq_state;
   // Safety monitor taps, not checked here
   logic feed_row_valid_dup;
+  logic feed_win_valid_dup;
+  logic feed_wld_valid_dup;
+  logic feed_poison_valid_dup;
+  logic cse_wsum_valid_dup;
   logic [MLD_TC_W+MLD_SLOT_W+2*MLD_CCFG_W+98:0] feed_seq_tap;
   logic feed_cse_wrow_valid;
   logic [DCOLS*MLD_OP_W-1:0] feed_cse_wrow;
