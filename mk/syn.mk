@@ -10,6 +10,7 @@ syn-units:
 	@cat $(BUILD)/syn/mld_pe_narrow/summary.txt $(BUILD)/syn/mld_pe_wide/summary.txt
 
 # Time any other unit: make syn-unit SYN_TOP=<module> SYN_FILES=<file list> [SYN_PARAMS="ROWS=8 DCOLS=8"]
+# Add SYN_SDC=syn/pnr/constraint.sdc to give the ports the block budgets
 syn-unit:
 	@test -n "$(SYN_TOP)" -a -n "$(SYN_FILES)" || { echo "[syn] set SYN_TOP and SYN_FILES"; exit 1; }
-	@syn/syn_unit.sh $(SYN_TOP) $(SYN_FILES) $(SYN_PERIOD) $(SYN_PARAMS)
+	@SYN_SDC=$(SYN_SDC) syn/syn_unit.sh $(SYN_TOP) $(SYN_FILES) $(SYN_PERIOD) $(SYN_PARAMS)

@@ -3,6 +3,7 @@
 #
 # Usage: syn/syn_unit.sh TOP FILELIST [PERIOD_PS] [PARAM=VALUE ...]
 # The file list holds one source per line, relative to the repository root.
+# Set SYN_SDC=syn/pnr/constraint.sdc to time the ports with the block budgets.
 set -euo pipefail
 
 top="$1"
@@ -61,6 +62,9 @@ for l in "${libs[@]}"; do
 done
 dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
 
+# Give abc the port drive and flop load, or it leaves high-fanout nets unbuffered
+printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898\n' > "${out}/abc.constr"
+
 echo "[syn] ${top}: synthesizing (period ${period} ps)"
 cat > "${out}/syn.ys" <<YS
 read_slang -I rtl/include --top ${top} ${gflags} ${files}
@@ -70,7 +74,7 @@ proc
 setattr -set keep 1 a:keep %ci1:+[Q] t:\$*dff* %i
 synth -flatten -top ${top}
 dfflibmap ${libargs} ${dont_use}
-abc -D ${period} ${libargs} ${dont_use}
+abc -D ${period} -constr ${out}/abc.constr ${libargs} ${dont_use}
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 opt_clean
 tee -o ${out}/cells.rpt stat ${libargs}
@@ -83,15 +87,28 @@ if ! yosys -q -l "${out}/yosys.log" -s "${out}/syn.ys" > /dev/null; then
 fi
 
 echo "[syn] ${top}: timing"
+sdc="${SYN_SDC:-}"
+if [ -n "${sdc}" ]; then
+  constraints="source ${sdc}"
+else
+  constraints="create_clock -name clk -period ${period} [get_ports clk]
+set_input_delay 0 -clock clk [delete_from_list [all_inputs] [get_ports clk]]
+set_output_delay 0 -clock clk [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [delete_from_list [all_inputs] [get_ports clk]]
+set_load 3.898 [all_outputs]"
+fi
+
+# Report the unbuffered reset apart, then time the data pins alone
 cat > "${out}/sta.tcl" <<TCL
 foreach lib {${libs[*]}} { read_liberty \$lib }
 read_verilog ${out}/${top}.v
 link_design ${top}
-create_clock -name clk -period ${period} [get_ports clk]
-set_input_delay 0 -clock clk [delete_from_list [all_inputs] [get_ports clk]]
-set_output_delay 0 -clock clk [all_outputs]
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [delete_from_list [all_inputs] [get_ports clk]]
-set_load 3.898 [all_outputs]
+${constraints}
+puts "section: reset"
+if { [llength [get_ports -quiet rst_n]] } {
+  report_checks -from [get_ports rst_n] -path_delay max -format end -digits 1
+  set_false_path -from [get_ports rst_n]
+}
 puts "section: worst_slack"
 report_worst_slack -max -digits 1
 puts "section: tns"
@@ -107,7 +124,7 @@ if ! sta -no_init -exit "${out}/sta.tcl" > "${out}/sta.rpt" 2>&1; then
 fi
 
 # Refuse a report with a missing section
-for section in "section: worst_slack" "section: critical_path" "Startpoint" "slack"; do
+for section in "section: reset" "section: worst_slack" "section: critical_path" "Startpoint" "slack"; do
   if ! grep -q "${section}" "${out}/sta.rpt"; then
     echo "[syn] ${top}: report section '${section}' missing in ${out}/sta.rpt"
     exit 1

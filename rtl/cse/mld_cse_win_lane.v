@@ -133,6 +133,21 @@ module mld_cse_win_lane (
       .out_sum(abs_value)
   );
 
+  // Convert an exact FP32 integer sum to INT16
+  // An INT8 window sum is an exact integer below 2^16, so only the low bits are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [15:0] int_of_sum;
+    input [31:0] value;
+    reg [7:0] shift;
+    reg [23:0] magnitude;
+    begin
+      shift = MLD_CSE_WIN_INT_EXP - value[30:23];
+      magnitude = (value[30:23] < MLD_CSE_WIN_ONE_EXP) ? 24'd0 : ({1'b1, value[22:0]} >> shift);
+      int_of_sum = value[31] ? (16'd0 - magnitude[15:0]) : magnitude[15:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Write results back
   always @(posedge clk) begin
     if (sum_valid) begin
@@ -141,17 +156,25 @@ module mld_cse_win_lane (
     end
   end
 
-  // Convert a finished sum to the wide operand
+  // Keep the finished sums of every tap as INT16 as well
+  // The conversion is done on the adder output so that the read port only selects.
+  reg [15:0] sum_int_q[0:MLD_WTAPS_MAX-1];
+  reg [15:0] abs_int_q[0:MLD_WTAPS_MAX-1];
+  wire [MLD_WTAP_W-1:0] sum_tap = sum_dest[IX-1:2];
+
+  always @(posedge clk) begin
+    if (sum_valid && (sum_dest[1:0] == 2'd0)) begin
+      sum_int_q[sum_tap] <= int_of_sum(sum_value);
+      abs_int_q[sum_tap] <= int_of_sum(abs_value);
+    end
+  end
+
+  // Read a finished sum
   wire [IX-1:0] rd_index = {rd_tap, 2'd0};
   wire [31:0] result = rd_abs ? abs_q[rd_index] : sum_q[rd_index];
+  wire [15:0] int_out = rd_abs ? abs_int_q[rd_tap] : sum_int_q[rd_tap];
   wire [7:0] result_exp = result[30:23];
   wire special = (result_exp == MLD_CSE_FP_EMAX);
-  wire [7:0] int_shift = MLD_CSE_WIN_INT_EXP - result_exp;
-  // An INT8 window sum is an exact integer below 2^16, so only the low bits are kept
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [23:0] int_mag_out = (result_exp < MLD_CSE_WIN_ONE_EXP) ? 24'd0 : ({1'b1, result[22:0]} >> int_shift);
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [15:0] int_out = result[31] ? (16'd0 - int_mag_out[15:0]) : int_mag_out[15:0];
 
   always @(*) begin
     rd_wide = {MLD_WOP_W{1'b0}};
