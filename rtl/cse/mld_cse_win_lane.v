@@ -138,7 +138,7 @@ module mld_cse_win_lane (
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic [15:0] int_of_sum;
     input [31:0] value;
-    reg [7:0] shift;
+    reg [ 7:0] shift;
     reg [23:0] magnitude;
     begin
       shift = MLD_CSE_WIN_INT_EXP - value[30:23];
