@@ -141,9 +141,10 @@ if [ -z "${wns}" ]; then
   echo "[syn] ${top}: worst slack missing in ${out}/sta.rpt"
   exit 1
 fi
+reset=$(awk '/section: reset/ {on = 1} /section: worst_slack/ {on = 0} on && /\((MET|VIOLATED)\)/ {print $(NF-1); exit}' "${out}/sta.rpt")
 start=$(awk '/^Startpoint:/ {print $2; exit}' "${out}/sta.rpt")
 end=$(awk '/^Endpoint:/ {print $2; exit}' "${out}/sta.rpt")
 echo "[syn] ${top}: ${cells} cells, area ${area:-?} um2, worst slack ${wns} ps at ${period} ps"
-echo "[syn] ${top}: critical path ${start} -> ${end}"
-printf '%s cells=%s area=%s wns_ps=%s period_ps=%s start=%s end=%s\n' \
-  "${top}" "${cells}" "${area:-?}" "${wns}" "${period}" "${start}" "${end}" > "${out}/summary.txt"
+echo "[syn] ${top}: critical path ${start} -> ${end}, unbuffered reset slack ${reset:--} ps"
+printf '%s cells=%s area=%s wns_ps=%s period_ps=%s start=%s end=%s reset_ps=%s\n' \
+  "${top}" "${cells}" "${area:-?}" "${wns}" "${period}" "${start}" "${end}" "${reset:--}" > "${out}/summary.txt"
