@@ -68,14 +68,24 @@ synthesized as a block of its own. The results are written to
      - all blocks, the per-unit totals and the ten worst endpoints of every unit
 
 The whole design is too large to synthesize flat on the shared machine, so
-it is split at repeated modules. ``syn/synth/blocks.txt`` lists the 16
+it is split at repeated modules. ``syn/synth/blocks.txt`` lists the 19
 blocks, their parameters, the modules they leave as black boxes and how many
 times each occurs in the design (35 checker lanes, 33 post-processor lanes,
-31 narrow and 4 wide array columns). The top-level shell holds ``mld_top``
+33 window MACs, 32 window checks, 32 window sum lanes, 31 narrow and 4 wide
+array columns). The top-level shell holds ``mld_top``
 with every unit left as a black box, so the blocks cover the whole design. A
 unit shell is the unit with its repeated module left as a black box. Paths
 into and out of a black box are not timed in the shell, so they appear only
 in the leaf block.
+
+mld_cse and the mld_vpu shell are split at their window modules, because
+flat they did not finish. The 32 window sum lanes of mld_cse come to about
+720,000 cells (22,487 cells each in ``make syn-unit``), and the window MACs
+and window checks add about 830,000 cells to the mld_vpu shell (7,822 and
+17,842 cells each). A flat mld_cse run was still in the Yosys optimization
+before technology mapping after 18 minutes. The read port of a window sum
+lane runs straight from the mld_cse inputs to its outputs, so the leaf block
+times it with the full port budgets.
 
 You can rerun one block with ``make synth-<block>``. Each block copies the
 RTL of its commit into ``build/synth/src-<commit>``, so two blocks of

@@ -487,9 +487,12 @@ Timing
 ------
 
 ``make syn-unit`` maps single modules to ASAP7 at the slow corner with a
-2.5 ns clock, before placement. The slack below is flop to flop. The
-asynchronous reset is reported apart, because it is not buffered before
-placement.
+2.5 ns clock, before placement. The mapper is given the port drive and the
+flop load, as in ``make synth``, so high-fanout nets are buffered. The slack
+below is flop to flop. The asynchronous reset is reported apart, because it
+is not buffered before placement. You can time a module with the file lists
+in ``syn/``, for example
+``make syn-unit SYN_TOP=mld_vpu_lane SYN_FILES=syn/vpu_lane.f``.
 
 .. list-table::
    :header-rows: 1
@@ -497,16 +500,24 @@ placement.
    * - Module
      - Cells
      - Worst slack
-     - Path
+     - Worst path
    * - mld_vpu_wmac
-     - 7,355
-     - +243 ps
-     - none failing
+     - 7,822
+     - +379 ps
+     - alignment shift of the FP product in mld_pea_fma
    * - mld_vpu_wchk
-     - 16,214
-     - -62 ps
-     - threshold add inside the reused mld_chk_cmp
+     - 17,842
+     - +490 ps
+     - exponent gap into the difference of the reused mld_chk_cmp
    * - mld_vpu_lane
-     - 18,826
-     - -20 ps
-     - rounding shift of the FP scale product (stage 7a)
+     - 19,822
+     - +661 ps
+     - FP packing into the output register
+
+Earlier runs of mld_vpu_wchk (-62 ps) and mld_vpu_lane (-20 ps) mapped
+without the port drive and flop load. The lane's failing path started at the
+rounding amount of stage 6, a single flop that drives every shifter of stage
+7a, and spent 1.3 ns in its unbuffered fanout. The checker's failing path was
+the threshold add inside mld_chk_cmp, which has since been split over two
+stages, and mld_vpu_wchk meets timing with +205 ps even without the port
+drive and flop load. The latencies of both modules are unchanged.
