@@ -273,6 +273,38 @@ is forwarded into the stage 2 register so that the adder loop passes a single
 2:1 select, and the bank of a read comes from a register loaded from the
 incoming tag. The accumulator latencies are unchanged.
 
+Window sum timing
+-----------------
+
+The read port of mld_cse_win_lane selects a finished sum by tap and returns
+it as a wide operand within the cycle, between the port budgets of 500 ps on
+each side. An INT8 sum used to be converted to INT16 after the select, which
+missed 2.5 ns by 5 ps. The lane now converts the final sum of every tap to
+INT16 as the adder writes it and keeps it in 18 registers of 16 bits beside
+the FP32 entries, so an INT8 read only selects. The latency is unchanged.
+``make syn-unit SYN_TOP=mld_cse_win_lane SYN_FILES=syn/cse_win_lane.f
+SYN_SDC=syn/pnr/constraint.sdc`` gives the results below (slow corner,
+before placement).
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Worst slack
+     - Read port slack
+   * - INT16 conversion after the select
+     - 20,729
+     - +56.5 ps
+     - +56.5 ps
+   * - INT16 copy written with the sum
+     - 22,487
+     - +507.2 ps
+     - +844.9 ps
+
+Both runs give the mapper the port drive and flop load. The worst path of
+the new lane runs from ``add_index_b`` through an adder's alignment.
+
 Unit layout
 -----------
 
