@@ -279,7 +279,8 @@ Window sum timing
 The read port of mld_cse_win_lane selects a finished sum by tap and returns
 it as a wide operand within the cycle, between the port budgets of 500 ps on
 each side. An INT8 sum used to be converted to INT16 after the select, which
-missed 2.5 ns by 5 ps. The lane now converts the final sum of every tap to
+left 56.5 ps with buffered nets and missed by 5 ps in an earlier run
+without the port drive and flop load. The lane now converts the final sum of every tap to
 INT16 as the adder writes it and keeps it in 18 registers of 16 bits beside
 the FP32 entries, so an INT8 read only selects. The latency is unchanged.
 ``make syn-unit SYN_TOP=mld_cse_win_lane SYN_FILES=syn/cse_win_lane.f
