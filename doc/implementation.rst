@@ -191,6 +191,30 @@ The runtime is the wall time of synthesis and timing on the loaded machine.
      - 538
      - 0
      - 571
+   * - mld_cse_win_lane
+     - 32
+     - ``32fa8c48c0ef``
+     - 22,487
+     - 2,897
+     - 425
+     - 0
+     - 108
+   * - mld_vpu_wmac
+     - 33
+     - ``32fa8c48c0ef``
+     - 8,063
+     - 1,093
+     - 337
+     - 0
+     - 39
+   * - mld_vpu_wchk
+     - 32
+     - ``32fa8c48c0ef``
+     - 18,533
+     - 2,624
+     - 339
+     - 0
+     - 94
    * - mld_pea shell
      - 1
      - ``e2aa82f45b65``
