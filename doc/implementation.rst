@@ -424,9 +424,13 @@ The following was not run or did not finish:
 * Whole-design synthesis in one run was not attempted. The blocks add up to
   about six million cells, which would not fit in the memory of the shared
   machine.
-* mld_cse and the mld_vpu shell were not synthesized. The mld_cse run was
-  stopped after about three minutes when the work ended, and the mld_vpu shell
-  was not started. Neither block has ever finished, so the cse and vpu totals
-  of ``make synth`` are incomplete.
+* The mld_cse and mld_vpu shells, with their window modules left as black
+  boxes, did not finish. On the loaded machine the mld_cse shell had not reached
+  the mapping to ASAP7 cells after about 70 minutes and the mld_vpu shell was
+  still in generic technology mapping after about 15 minutes, when the work
+  ended.
+  Their leaf blocks (mld_cse_win_lane, mld_vpu_wmac, mld_vpu_wchk,
+  mld_vpu_lane) have finished, so only the two shells are missing from the
+  cse and vpu totals of ``make synth``.
 * The layout of mld_rcv, mld_pea_col and every larger unit was not run. On
   the shared machine a 5,000-cell unit takes 25 to 90 minutes.
