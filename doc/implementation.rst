@@ -68,14 +68,24 @@ synthesized as a block of its own. The results are written to
      - all blocks, the per-unit totals and the ten worst endpoints of every unit
 
 The whole design is too large to synthesize flat on the shared machine, so
-it is split at repeated modules. ``syn/synth/blocks.txt`` lists the 16
+it is split at repeated modules. ``syn/synth/blocks.txt`` lists the 19
 blocks, their parameters, the modules they leave as black boxes and how many
 times each occurs in the design (35 checker lanes, 33 post-processor lanes,
-31 narrow and 4 wide array columns). The top-level shell holds ``mld_top``
+33 window MACs, 32 window checks, 32 window sum lanes, 31 narrow and 4 wide
+array columns). The top-level shell holds ``mld_top``
 with every unit left as a black box, so the blocks cover the whole design. A
 unit shell is the unit with its repeated module left as a black box. Paths
 into and out of a black box are not timed in the shell, so they appear only
 in the leaf block.
+
+mld_cse and the mld_vpu shell are split at their window modules, because
+flat they did not finish. The 32 window sum lanes of mld_cse come to about
+720,000 cells (22,487 cells each in ``make syn-unit``), and the window MACs
+and window checks add about 830,000 cells to the mld_vpu shell (7,822 and
+17,842 cells each). A flat mld_cse run was still in the Yosys optimization
+before technology mapping after 18 minutes. The read port of a window sum
+lane runs straight from the mld_cse inputs to its outputs, so the leaf block
+times it with the full port budgets.
 
 You can rerun one block with ``make synth-<block>``. Each block copies the
 RTL of its commit into ``build/synth/src-<commit>``, so two blocks of
@@ -181,6 +191,30 @@ The runtime is the wall time of synthesis and timing on the loaded machine.
      - 538
      - 0
      - 571
+   * - mld_cse_win_lane
+     - 32
+     - ``32fa8c48c0ef``
+     - 22,487
+     - 2,897
+     - 425
+     - 0
+     - 108
+   * - mld_vpu_wmac
+     - 33
+     - ``32fa8c48c0ef``
+     - 8,063
+     - 1,093
+     - 337
+     - 0
+     - 39
+   * - mld_vpu_wchk
+     - 32
+     - ``32fa8c48c0ef``
+     - 18,533
+     - 2,624
+     - 339
+     - 0
+     - 94
    * - mld_pea shell
      - 1
      - ``e2aa82f45b65``
@@ -262,6 +296,39 @@ every select that reaches all lanes is kept once per lane, a first-pass row
 is forwarded into the stage 2 register so that the adder loop passes a single
 2:1 select, and the bank of a read comes from a register loaded from the
 incoming tag. The accumulator latencies are unchanged.
+
+Window sum timing
+-----------------
+
+The read port of mld_cse_win_lane selects a finished sum by tap and returns
+it as a wide operand within the cycle, between the port budgets of 500 ps on
+each side. An INT8 sum used to be converted to INT16 after the select, which
+left 56.5 ps with buffered nets and missed by 5 ps in an earlier run
+without the port drive and flop load. The lane now converts the final sum of every tap to
+INT16 as the adder writes it and keeps it in 18 registers of 16 bits beside
+the FP32 entries, so an INT8 read only selects. The latency is unchanged.
+``make syn-unit SYN_TOP=mld_cse_win_lane SYN_FILES=syn/cse_win_lane.f
+SYN_SDC=syn/pnr/constraint.sdc`` gives the results below (slow corner,
+before placement).
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Worst slack
+     - Read port slack
+   * - INT16 conversion after the select
+     - 20,729
+     - +56.5 ps
+     - +56.5 ps
+   * - INT16 copy written with the sum
+     - 22,487
+     - +507.2 ps
+     - +844.9 ps
+
+Both runs give the mapper the port drive and flop load. The worst path of
+the new lane runs from ``add_index_b`` through an adder's alignment.
 
 Unit layout
 -----------
@@ -357,9 +424,13 @@ The following was not run or did not finish:
 * Whole-design synthesis in one run was not attempted. The blocks add up to
   about six million cells, which would not fit in the memory of the shared
   machine.
-* mld_cse and the mld_vpu shell were not synthesized. The mld_cse run was
-  stopped after about three minutes when the work ended, and the mld_vpu shell
-  was not started. Neither block has ever finished, so the cse and vpu totals
-  of ``make synth`` are incomplete.
+* The mld_cse and mld_vpu shells, with their window modules left as black
+  boxes, did not finish. On the loaded machine the mld_cse shell had not reached
+  the mapping to ASAP7 cells after about 70 minutes and the mld_vpu shell was
+  still in generic technology mapping after about 15 minutes, when the work
+  ended.
+  Their leaf blocks (mld_cse_win_lane, mld_vpu_wmac, mld_vpu_wchk,
+  mld_vpu_lane) have finished, so only the two shells are missing from the
+  cse and vpu totals of ``make synth``.
 * The layout of mld_rcv, mld_pea_col and every larger unit was not run. On
   the shared machine a 5,000-cell unit takes 25 to 90 minutes.
