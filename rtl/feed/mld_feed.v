@@ -513,7 +513,7 @@ module mld_feed (
     if (!rst_n) begin
       poison_valid_dup_n_q <= 1'b1;
     end else begin
-      poison_valid_dup_n_q <= !(act_poison_valid || wgt_pending);
+      poison_valid_dup_n_q <= !poison_pick_any;
     end
   end
 

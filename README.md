@@ -34,8 +34,8 @@ for one 400 MHz clock in ASAP7.
 | mld_acc | pass accumulation with SECDED, two parity banks of ASAP7 macros |
 | mld_chk | row, column, weight and magnitude checks, verdicts |
 | mld_rcv | tile table, tile maps, release, retry, witness runs, fault map, per-job counter events |
-| mld_vpu | requantization epilogue, residual add, max and average pooling, depthwise convolution with the window-sum identity and per-lane weight checks, rotating check lane, staging writes |
-| mld_saf | lockstep shadows of the job sequencer, pass sequencer, recovery machine and DMA channels, duplicated handshake valids, element counters, abort-drain bound, alarm pairs with first cause |
+| mld_vpu | requantization epilogue, residual add, max and average pooling, depthwise convolution with the window-sum identity and per-lane weight checks, window stream parity, rotating check lane, staging writes |
+| mld_saf | lockstep shadows of the job sequencer, planner tile issue, pass sequencer, checker slot sequencing, recovery machine, post-processor tile end and DMA channels, 21 duplicated handshake valids, element counters, abort-drain bound, alarm pairs with first cause and a sticky mask of 37 events |
 
 The specification is in `doc/` (start with `doc/overview.rst` and
 `doc/interface.rst`; the window operations are in `doc/conv.rst`). The register header is `sw/mld_regs.h`.
@@ -73,13 +73,13 @@ beside it. Targets are the customer's figures.
 | Stuck-at faults detected, one narrow PE, BF16 | at least 97% of dangerous faults | 99.83% with below-threshold faults counted as safe, as the reference documents count them; 60.36% of all dangerous faults | `make faults` |
 | False alarms in fault-free FP tiles (reference model) | fewer than 1 in 100,000 | 0 in 100,000 | `make falsealarm` |
 | One patched faulty column: bit-exact, committed, later tiles without retry | as stated | passes at both sizes | `make test-top_repair`, `make test-top_repair_full` |
-| Cost of a retried tile at full size | at most one tile time plus 100 cycles | 998 to 1,104 extra cycles against 759 to 857 | `make test-top_repair_cost_full` |
+| Cost of a retried tile at full size | at most one tile time plus 100 cycles | 998 to 1,104 extra cycles against 759 to 857, before the early retry decision (not rerun since) | `make test-top_repair_cost_full` |
 | DMA load rate, 200-cycle read latency | 1 beat per cycle | 1.000 | `make test-dma_unit` |
 | DMA store rate, 20-cycle write response | 1 beat per cycle | 1.000 (0.616 with a 200-cycle write response); a 256-row tile image leaves in 17 bursts | `make test-dma_unit` |
 | Scratchpad feed rate with DMA and post-processor traffic | 1 row per cycle | 0.996 rows per cycle per feed port | `make test-spm_unit` |
 | Narrow PE, slow corner, 2.5 ns, before placement | no negative slack | +511 ps | `make syn-units` |
 | Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +386 ps | `make syn-units` |
-| Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 14 of 16 blocks synthesized, all with positive slack (worst +41 ps, checker shell; checker lane +110 ps, mld_acc +156 ps, mld_rcv +850 ps, mld_spm +717 ps) | `make synth-<block>` |
+| Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 17 of 19 blocks synthesized (the mld_cse and mld_vpu shells did not finish), all with positive slack (worst +41 ps, checker shell; checker lane +110 ps, mld_acc +156 ps, mld_rcv +850 ps, mld_spm +717 ps, window sum lane +425 ps, window check +339 ps, window MAC +337 ps) | `make synth-<block>` |
 | Layout of mld_saf, mld_pe_narrow, mld_pe_wide at both corners | routed, no DRC, no negative slack | all three pass (mld_saf before its shadows were added) | `make pnr-<unit>` |
 
 ## Known issues
@@ -89,14 +89,10 @@ here are expected to fail; `make test`, `make test-full` and `make mutants`
 report them and fail on any other failure.
 
 Data corruption and targets missed:
-- `test:top_repair_columns`: when a data column and then the spare are committed during an INT8 job with INT8 output, the narrowed stripes are written with zeros in three columns each (columns 4 to 6 and 12 to 14), which the write-time check catches as the bytes leave. Status word 4 (tiles released) is also below the model's whenever a column is committed during a job, because the planner keeps the stripes it chose at job start. Preloaded two-column maps give correct results.
-- `test:top_repair_columns_full`: the same at the full size (columns 28 to 30).
-- `test:top_repair_cost_full`: each tile retried after a stuck data column costs 998 to 1,104 cycles over the fault-free job, against its tile time plus 100 cycles (759 or 857). The rerun starts about 340 cycles after the failed verdict. Later tiles run once at the fault-free rate.
+- `test:top_repair_columns_full`: not run since the tail run of a narrowed tile was widened to its 32-bit staging word. That change fixed the zeroed INT8 columns and the tiles-released count of top_repair_columns at the reduced size. Before it, the full size wrote zeros in columns 28 to 30.
 - `test:top_perf_256`: the 256x256x256 INT8 GEMM reaches 82.6% of peak against 85%, and check rows cost 9.51% against 3%, with results bit-exact. This is the second attempt at the figure. The job's cycle account shows 2,499 cycles from the doorbell to the first array row with check rows and 949 without, 192 cycles of check rows, fewer than 260 idle cycles between the first and last rows, and a 501-cycle tail. The job without check rows runs second, so its descriptor fetch and first loads may overlap the first job's tail, and most of the 9.51% may be that overlap rather than checking. The test has to measure both jobs from the same start to tell.
-- `test:top_pool_lane_fault`: a stuck bit on one lane of the window stream into mld_vpu is not detected in a pooling job, because pooling has no check pixels and the check lane repeats the same corrupted input. The job completes and stores wrong bytes.
-- `test:top_dw_lane_fault`: the depthwise job with a forced lane fault ends fatal and stores no byte of its tiles, but the write-time check compares the job's status record with the model's fault-free status (error code 0x00 against the 0x40 written), because the test registers its expected fatal status only after the job. The test has to register it before the doorbell.
-- `test:top_residual_fault`: with one lane of the window stream flipped on the last transfer of each tile of four queued residual jobs, the run ends on the testbench's cycle budget. Not analysed.
-- Timing before placement: mld_vpu_wchk misses 2.5 ns by 62 ps (the reused checker threshold add) and mld_vpu_lane by 20 ps (FP product rounding), both in `make syn-unit`. mld_cse_win_lane fails by 5 ps on its combinational window-sum read under the 500 ps port budget. Synthesis of mld_cse and the mld_vpu shell has not finished, so `make synth` is incomplete.
+- `test:top_repair_cost_full`: each tile retried after a stuck data column cost 998 to 1,104 cycles over the fault-free job, against its tile time plus 100 cycles (759 or 857), measured before mld_rcv decided a failed run at its verdict, and not rerun since. This is the second attempt at the figure. At the reduced size the retry of a job's last tile now starts about 40 cycles after its verdict (662 extra cycles against 724), but a tile with another tile already in mld_feed waits about 330 cycles for that tile's passes (1,152 against 724). The accumulator holds one tile's rows, so the per-tile figure would need a second accumulator region or preemption of work in flight.
+- Full-size synthesis of the mld_cse and mld_vpu shells, with their window modules as black boxes, has not finished, so `make synth` has no figure for either shell. The window sum lanes, window MACs, window checks and post-processor lanes finish with positive slack. The window stream parity (mld_vpu_wpar and the parity in mld_feed_win) has not been synthesized.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 
 Planted test bugs that the tests do not catch (table in `dv/mutants/mutants.tsv`):
@@ -105,14 +101,17 @@ Planted test bugs that the tests do not catch (table in `dv/mutants/mutants.tsv`
 
 Features not built or simplified:
 - Depthwise convolution and pooling windows are limited to 3x3 (the specification's limit). FP depthwise convolution and FP average pooling take one tap every three cycles, and a depthwise row with check rows waits 14 cycles (1x1) to 27 cycles (3x3) while mld_cse combines the window sums. The depthwise weight store is 18,432 flops at full size, and the window sums 73,728 flops, not behind mld_ram_sp.
-- The failing lane of a window tile is only on `rcv_fatal_lane`; it reaches no register or status record.
-- A window-stream poison report that lands in the same cycle as an array activation poison report is lost.
-- mld_saf has no shadow of the planner's tile issue, the checker's slot sequencing or the post-processor's tile end, and the valids of the planner, the window stream, weight load, weight sum, poison, status, descriptor and scratchpad requests have no duplicate. All 24 event bits of `SAF_CAUSE` are in use. The abort-drain bound covers mld_dma only. `pea_res_valid_dup` is a plain copy of the row valid pipeline, so synthesis can merge it with the primary.
-- `make gate-level` fails: its bench predates the taps, state inputs and duplicated valids of mld_saf. `make pnr-saf` was not rerun after the shadows were added.
-- mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is about 820 lines and not split.
-- The planner decides narrowed stripes once at job start, loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile), and counts ECC corrections of the accumulator without a job tag.
+- The failing lane of a window tile is only on `rcv_fatal_lane`. It reaches no register or status record.
+- The window stream parity misses an even number of flipped bits in one lane operand. In the poison collision run of `feed_win`, one injected array report appears twice (44 seen for 43 injected). None is lost, and the cause has not been found.
+- mld_saf has no duplicate of the valids formed combinationally from several requesters (`dma_spm_req_valid`, `feed_act_req_valid`, `feed_wgt_req_valid`, `vpu_rd_req_valid`, `feed_cse_win_valid`), nor of `cmd_xf_valid`, `cmd_st_exp_valid` and the error valids. The abort-drain bound covers mld_dma only. The shadows of the planner tile issue, checker slot sequencing and post-processor tile end cover control state only, not tile addresses or counts, and the planner shadow compares one cycle late. No depthwise or pooling job has run at the top level with a forced divergence of these shadows. That `pea_res_valid_dup` now survives synthesis as a separate pipeline was not checked in a synthesis run.
+- A stuck `cmd_sts_req_valid` makes mld_dma write a status beat to address 0 before the fatal alarm rises. The duplicated valid detects the fault but does not prevent the write.
+- `make pnr-saf` was not rerun after the shadows were added.
+- mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is 831 lines after its split, about 235 of them ports and declarations. The early decision of a failed run at its verdict is exercised only twice in `test-rcv_unit`.
+- The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile), and counts ECC corrections of the accumulator without a job tag.
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores. A run longer than four beats that is not merged from rows gets strobes only on its first four beats.
 - The reduced mld_spm is missing from `make pnr`, and only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run.
 - The SymbiYosys proofs and the coverage target are not built.
+- The testbench has no force on a PE weight register or an accumulator lane, so the stuck-weight repair and the accumulator lane defect (doc/design_review.rst) have no top-level test.
+- top_fmap_n256 takes about two minutes of simulation at the reduced size.
 - The full-size top-level tests run in `make test-full`, outside `make test`, because they take about an hour. `make test-full` has not been run as a whole on this commit: top_conv_full_int8 passed on the integrated design, top_conv_full_bf16 and top_conv_full_fp8 have not finished a run on it, and the other full-size tests were run on their branches before the last merges. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
