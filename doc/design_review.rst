@@ -54,7 +54,7 @@ covers it. A row whose test does not exist yet says so.
      - M_t = 256 with three or five check rows needs 259 to 261 accumulator rows, so check rows overwrote data rows.
      - serious
      - The accumulator holds at least 261 rows.
-     - top_perf_256 (256x256x256 INT8 at M_t = 256) gives bit-exact results, although the test fails its performance targets. top_gemm_bf16 (M = 256) passes. The model runs M_t = 256 tiles in falsealarm.
+     - top_perf_256 (256x256x256 INT8 at M_t = 256, bit-exact) and top_gemm_bf16 (M = 256) pass. The model runs M_t = 256 tiles in falsealarm.
    * - 9
      - FP32 running sums in mld_cse and mld_chk need about 4.6 ns per add against a 2.5 ns cycle.
      - serious
@@ -64,7 +64,7 @@ covers it. A row whose test does not exist yet says so.
      - The 256x256x256 INT8 GEMM waited for the whole A block before its first pass and reached 82% of peak against 85%.
      - serious
      - Readiness is counted per K-slice and the first loads are B slice 0 then A slice 0.
-     - top_perf_256, which fails. The job is bit-exact but takes 20,151 cycles (81.3% of peak) with check rows and 18,429 without, so checking costs 9.34%.
+     - top_perf_256, which passes. Each job starts from an idle engine and takes 18,287 cycles (89.6% of peak) with check rows and 18,115 to 18,125 without, so checking costs 0.92%.
    * - 11
      - Retrying the last tile of a job costs the verdict latency plus the weight reload, above 100 cycles with nothing in flight behind it.
      - serious

@@ -163,6 +163,9 @@ $(TOP_SMALL_WIN): $(TOP_TB_DEPS)
 	@mkdir -p $(TOP_DIR)
 	$(call top_build,small_win,-GROWS=8 -GDCOLS=8 -GSPM_KIB=64 -GAW=40 +define+MLD_TB_WIN_FAULT)
 
+# Build it with the others, so that the tests that share it never build it at once
+top-build: $(TOP_SMALL_WIN)
+
 TOP_WIN_SMALL := conv_small conv_inf_pad dw pool desc_window residual
 TOP_WIN_FULL  := conv_full_int8 conv_full_bf16 conv_full_fp8
 TOP_WIN_FORCE := residual_fault dw_lane_fault pool_lane_fault

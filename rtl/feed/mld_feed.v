@@ -430,6 +430,7 @@ module mld_feed (
   reg [MLD_SLOTS-1:0] poison_open;
   reg [MLD_FEED_AW-1:0] poison_addr[0:MLD_SLOTS-1];
   integer ps;
+  integer pr;
 
   // Collect this cycle's reports, array rows first
   always @(*) begin
@@ -475,8 +476,8 @@ module mld_feed (
       feed_poison_addr <= {MLD_FEED_AW{1'b0}};
       poison_wait_q <= {MLD_SLOTS{1'b0}};
       poison_next_q <= {MLD_SLOT_W{1'b0}};
-      for (ps = 0; ps < MLD_SLOTS; ps = ps + 1) begin
-        poison_wait_addr_q[ps] <= {MLD_FEED_AW{1'b0}};
+      for (pr = 0; pr < MLD_SLOTS; pr = pr + 1) begin
+        poison_wait_addr_q[pr] <= {MLD_FEED_AW{1'b0}};
       end
     end else begin
       feed_poison_valid <= poison_pick_any;
@@ -485,10 +486,10 @@ module mld_feed (
         feed_poison_addr <= poison_addr[poison_pick];
         poison_next_q <= poison_pick + 1'b1;
       end
-      for (ps = 0; ps < MLD_SLOTS; ps = ps + 1) begin
-        poison_wait_q[ps] <= poison_open[ps] &&
-            !(poison_pick_any && (poison_pick == ps[MLD_SLOT_W-1:0]));
-        poison_wait_addr_q[ps] <= poison_addr[ps];
+      for (pr = 0; pr < MLD_SLOTS; pr = pr + 1) begin
+        poison_wait_q[pr] <= poison_open[pr] &&
+            !(poison_pick_any && (poison_pick == pr[MLD_SLOT_W-1:0]));
+        poison_wait_addr_q[pr] <= poison_addr[pr];
       end
     end
   end
