@@ -17,8 +17,14 @@ import "DPI-C" function int winsb_snapshot(
   input longint hi
 );
 import "DPI-C" function int winsb_stray(input int handle);
+import "DPI-C" function void mld_model_set_lane_fault(
+  input int lane,
+  input int bit_index,
+  input int value
+);
 
 // Window stream fault, driven by the force block of mld_top_tb
+localparam int WIN_FAULT_BIT = 20;
 bit win_force_built = 0;
 int win_fault_mode = 0;
 int win_fault_lane = 0;
@@ -536,11 +542,70 @@ class mld_top_conv;
     // Hold bit 20 of lane 5 of the window stream at one for the whole job
     win_fault_lane = 5;
     win_fault_hits = 0;
+    if (op == OP_DW) begin
+      run_dw_lane_fault(wj);
+      return;
+    end
     win_fault_mode = 1;
     submit(wj);
     env.wait_idle(4_000_000);
     win_fault_mode = 0;
     check_faulty(wj);
+  endtask
+
+  // Depthwise job with the same stuck bit in the model, so that its status is known before the doorbell
+  task run_dw_lane_fault(mld_win_job wj);
+    mld_job job = wj.job;
+    longint c_lo = job.d.c_addr;
+    longint c_hi = job.d.c_addr + wj.out_size();
+    longint written;
+    int word0;
+    int design_words[5] = '{2, 3, 5, 6, 7};
+
+    // Predict the job with the stuck bit, then clear it for any later job
+    //
+    // The retry count is left to the design, because every tile in flight may take its own plain retry
+    // before one of them fails again, while the model runs the tiles one at a time.
+    mld_model_set_lane_fault(win_fault_lane, WIN_FAULT_BIT, 1);
+    submit(wj, 0);
+    mld_model_set_lane_fault(-1, 0, 0);
+    if (job.model_code != ERR_FATAL)
+      env.fail($sformatf("model gives code %s for the depthwise lane fault, expected FATAL",
+                       err_name(job.model_code)));
+
+    // Watch every output byte, and leave the words that only the design knows out of the write check
+    tbmem_region_add(c_lo, c_hi);
+    foreach (design_words[i]) begin
+      job.unchecked_words |= 1 << design_words[i];
+      tbmem_region_unchecked(job.d.s_addr + 4 * design_words[i], job.d.s_addr + 4 * design_words[i] + 4);
+    end
+    $display("[tb] %0d: job %0d: model status 0x%08h, %0d tiles released, %0d retries", env.top.cycles,
+             job.index, job.st[0], job.st[4], job.st[5]);
+
+    // Run the job with the lane forced
+    win_fault_mode = 1;
+    env.doorbell();
+    env.wait_idle(4_000_000);
+    win_fault_mode = 0;
+
+    // Check the status, the released tile count and that nothing was stored
+    word0 = tbmem_rd32(job.d.s_addr);
+    written = tbmem_written_bytes(c_lo, c_hi);
+    $display("[tb] %0d: job %0d: %0d forced transfers, status 0x%08h, %0d tiles released, %0d retries",
+             env.top.cycles, job.index, win_fault_hits, word0, tbmem_rd32(job.d.s_addr + 16),
+             tbmem_rd32(job.d.s_addr + 20));
+    $display("[tb] %0d: job %0d: %0d of %0d output bytes written", env.top.cycles, job.index, written,
+             c_hi - c_lo);
+    if (win_fault_hits == 0) env.fail("the forced lane fault never hit a transfer");
+    if (written != 0) env.fail($sformatf("job %0d stored %0d output bytes after a lane fault", job.index, written));
+    env.expect_eq("tiles released", tbmem_rd32(job.d.s_addr + 16), job.st[4]);
+    if (tbmem_rd32(job.d.s_addr + 20) < 1) env.fail("the job went fatal without a plain retry");
+    if (partial_check(wj) != 0) env.fail($sformatf("job %0d stored bytes of a faulty tile", job.index));
+
+    // Compare the rest of the record with the model's
+    foreach (design_words[i])
+      sb_expect_status(job.handle, design_words[i], tbmem_rd32(job.d.s_addr + 4 * design_words[i]));
+    env.check_job(job);
   endtask
 
   task run_named(string name);
