@@ -102,8 +102,8 @@ module mld_top_acct (
   // Print the account of one job
   function automatic void report(longint total);
     longint sum = 0;
-    $display("[acct] job %0d: %0d cycles from doorbell to interrupt, %0d tiles, %0d passes, %0d credits", jobs,
-             total, tiles, passes, credits);
+    $display("[acct] job %0d, check rows %s: %0d cycles from doorbell to interrupt, %0d tiles, %0d passes, %0d credits",
+             jobs, count[CHECK] != 0 ? "on" : "off", total, tiles, passes, credits);
     line("doorbell to first array row", count[LEAD], total);
     line("data rows", count[DATA], total);
     line("check rows", count[CHECK], total);

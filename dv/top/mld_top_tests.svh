@@ -558,71 +558,93 @@ class mld_top_tests extends mld_top_env;
     end
   endtask
 
+  localparam int PERF_RUNS = 4;
+  localparam int PERF_SETTLE = 3000;
+
+  // Run one job from an idle engine and time it from the doorbell to its completion interrupt
+  task run_timed(mld_job job, string label, longint limit, output longint spent, output bit completed);
+    longint start;
+    job.d.irq = 1;
+    submit(job, 0);
+    start = top.cycles;
+    doorbell();
+
+    // Wait at most the limit so that a slow or failed job ends the test early
+    while (!(top.irq === 1'b1 || top.cycles - start > limit)) @(posedge top.clk);
+    spent = top.cycles - start;
+    completed = top.irq === 1'b1;
+    if (!completed) fail($sformatf("no completion interrupt for the %s job within %0d cycles", label, limit));
+    wait_idle(20_000);
+    check_job(job);
+    reg_write(REG_IRQ_STATUS, 32'h3);
+    $display("[tb] %0d: %s: %0d cycles", top.cycles, label, spent);
+
+    // Let the engine settle so that the next job starts from the same state
+    wait_cycles(PERF_SETTLE);
+  endtask
+
   // Full-size throughput and the cost of checking
+  //
+  // Every job starts from an idle engine after the same settling time. The scratchpad clears itself for
+  // 2,048 cycles after reset and holds every request meanwhile, so the first job waits for that too. The
+  // INT8 jobs run with check rows on, off, off and on, so that neither setting gains from its place.
   task test_perf_256();
-    longint spent[2];
-    bit completed[2];
+    bit check_off[PERF_RUNS] = '{0, 1, 1, 0};
+    longint spent[PERF_RUNS];
+    bit completed[PERF_RUNS];
+    real cycles_on = 0.0;
+    real cycles_off = 0.0;
+    longint slowest_on = 0;
     real peak_pct;
     real check_pct;
     longint bf16_spent;
-    top.budget = 400_000;
+    bit bf16_completed;
+    top.budget = 600_000;
     start_test();
     mem.rd_latency = 200;
     reg_write(REG_IRQ_ENABLE, 32'h1);
+    wait_cycles(PERF_SETTLE);
 
     // Run the INT8 job with requantized INT8 output, with and without check rows
-    for (int pass = 0; pass < 2; pass++) begin
+    for (int run = 0; run < PERF_RUNS; run++) begin
       mld_job job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 256, 256, 256);
-      longint start;
-      job.d.irq = 1;
-      job.d.check_off = pass == 1;
-      submit(job, 0);
+      job.d.check_off = check_off[run];
+      run_timed(job, $sformatf("run %0d, 256x256x256 INT8 to INT8 with check rows %s", run,
+                               check_off[run] ? "off" : "on"), 60_000, spent[run], completed[run]);
       if (job.st[15] != 256) fail($sformatf("the model plans M_t %0d, expected 256", job.st[15]));
-      start = top.cycles;
-      doorbell();
-
-      // Wait at most three times the target so that a slow or failed job ends the test early
-      while (!(top.irq === 1'b1 || top.cycles - start > 60_000)) @(posedge top.clk);
-      spent[pass] = top.cycles - start;
-      completed[pass] = top.irq === 1'b1;
-      if (!completed[pass]) fail("no completion interrupt within 60000 cycles");
-      wait_idle(20_000);
-      check_job(job);
-      reg_write(REG_IRQ_STATUS, 32'h3);
-      $display("[tb] %0d: 256x256x256 INT8 to INT8 with check rows %s: %0d cycles", top.cycles,
-               pass == 1 ? "off" : "on", spent[pass]);
     end
 
     // Run the BF16 job with BF16 output for a reported figure only
     begin
       mld_job job = make_gemm(FMT_BF16, FMT_BF16, OFMT_BF16, 256, 256, 256);
-      longint start;
-      job.d.irq = 1;
-      submit(job, 0);
-      start = top.cycles;
-      doorbell();
-      while (!(top.irq === 1'b1 || top.cycles - start > 200_000)) @(posedge top.clk);
-      bf16_spent = top.cycles - start;
-      if (top.irq !== 1'b1) fail("no completion interrupt for the BF16 job within 200000 cycles");
-      wait_idle(20_000);
-      check_job(job);
-      reg_write(REG_IRQ_STATUS, 32'h3);
-      $display("[tb] %0d: 256x256x256 BF16 to BF16 with check rows on: %0d cycles", top.cycles, bf16_spent);
+      run_timed(job, "256x256x256 BF16 to BF16 with check rows on", 200_000, bf16_spent, bf16_completed);
     end
 
-    if (!completed[0] || !completed[1]) begin
-      $display("FIGURE perf_256: not measured, %s", completed[0] ?
-               "the job without check rows did not complete" : "the job did not complete");
-      return;
+    // Average each setting over its two runs
+    foreach (completed[run])
+      if (!completed[run]) begin
+        $display("FIGURE perf_256: not measured, run %0d did not complete", run);
+        return;
+      end
+    foreach (spent[run]) begin
+      if (check_off[run]) begin
+        cycles_off += spent[run] / 2.0;
+      end else begin
+        cycles_on += spent[run] / 2.0;
+        if (spent[run] > slowest_on) slowest_on = spent[run];
+      end
     end
-    peak_pct  = 100.0 * 16384.0 / spent[0];
-    check_pct = 100.0 * (spent[0] - spent[1]) / spent[1];
-    $display("FIGURE perf_256 cycles: %0d from doorbell to completion (%0d without check rows)", spent[0],
-             spent[1]);
-    $display("FIGURE perf_256 peak: %.1f%% of 16384 ideal cycles (target 85%%)", peak_pct);
-    $display("FIGURE perf_256 checking: %.2f%% (target 3%%)", check_pct);
-    $display("FIGURE perf_256 bf16: %0d cycles, %.1f%% of 16384 ideal cycles", bf16_spent,
-             100.0 * 16384.0 / bf16_spent);
+    peak_pct  = 100.0 * 16384.0 / slowest_on;
+    check_pct = 100.0 * (cycles_on - cycles_off) / cycles_off;
+    $display("FIGURE perf_256 cycles: %0d and %0d with check rows (runs 0 and 3), %0d and %0d without (runs 1 and 2)",
+             spent[0], spent[3], spent[1], spent[2]);
+    $display("FIGURE perf_256 peak: %.1f%% of 16384 ideal cycles in the slower run with check rows (target 85%%)",
+             peak_pct);
+    $display("FIGURE perf_256 checking: %.2f%% on the averages, %.2f%% and %.2f%% by order (target 3%%)", check_pct,
+             100.0 * (spent[0] - spent[1]) / spent[1], 100.0 * (spent[3] - spent[2]) / spent[2]);
+    if (bf16_completed)
+      $display("FIGURE perf_256 bf16: %0d cycles, %.1f%% of 16384 ideal cycles", bf16_spent,
+               100.0 * 16384.0 / bf16_spent);
     if (peak_pct < 85.0) fail($sformatf("throughput %.1f%% of peak is below 85%%", peak_pct));
     if (check_pct > 3.0) fail($sformatf("checking costs %.2f%%, above 3%%", check_pct));
   endtask
