@@ -21,9 +21,3 @@ LINT_TOPS += mld_acc mld_chk
 .PHONY: syn-chk_lane
 syn-chk_lane:
 	@syn/syn_unit.sh mld_chk_lane rtl/chk/chk_lane.f 2500
-
-# Prove that planted test bug M30 cannot be seen, then check that the proof can fail
-.PHONY: proof-m30
-proof-m30:
-	@dv/mutants/m30_eqy.sh
-	@dv/mutants/m30_eqy.sh control

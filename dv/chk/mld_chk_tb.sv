@@ -41,6 +41,9 @@ module mld_chk_tb;
   logic [MLD_SLOT_W-1:0] chk_dump_slot;
   logic [9:0] chk_dump_index;
   logic [31:0] chk_dump_data;
+  logic chk_vrd_valid_dup;
+  logic [2*MLD_SLOT_W+1:0] chk_slot_tap;
+  logic [4*MLD_SLOT_W+3:0] chk_slot_state;
 
   mld_chk #(
       .ROWS (ROWS),
@@ -75,8 +78,28 @@ module mld_chk_tb;
       .chk_dump_valid   (chk_dump_valid),
       .chk_dump_slot    (chk_dump_slot),
       .chk_dump_index   (chk_dump_index),
-      .chk_dump_data    (chk_dump_data)
+      .chk_dump_data    (chk_dump_data),
+      .chk_vrd_valid_dup(chk_vrd_valid_dup),
+      .chk_slot_tap     (chk_slot_tap),
+      .chk_slot_state   (chk_slot_state)
   );
+
+  // Follow the slot sequencing with the mld_saf shadow, as the engine does
+  logic slot_mismatch;
+  int slot_mismatches = 0;
+
+  mld_saf_sh_slot u_slot_shadow (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .chk_slot_tap  (chk_slot_tap),
+      .chk_slot_state(chk_slot_state),
+      .mismatch      (slot_mismatch)
+  );
+
+  always @(negedge clk) begin
+    if (rst_n && slot_mismatch) slot_mismatches++;
+    if (rst_n && (chk_vrd_valid_dup != chk_vrd_valid)) slot_mismatches++;
+  end
 
   always #5 clk = !clk;
 
@@ -328,6 +351,10 @@ module mld_chk_tb;
     repeat (200) @(negedge clk);
     wait (cmp_done);
 
+    if (slot_mismatches != 0) begin
+      $display("ERROR slot sequencing or verdict valid differs from its shadow in %0d cycles", slot_mismatches);
+      errors++;
+    end
     if (verdicts.size() != 0 || dumps.size() != 0) begin
       $display("ERROR %0d verdicts and %0d dump words never arrived", verdicts.size(), dumps.size());
       errors++;

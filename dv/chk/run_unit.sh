@@ -26,7 +26,7 @@ echo "[chk] building"
   -j 2 --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" --Mdir "${out}/obj" \
   --top-module mld_chk_tb -GDCOLS="${dcols}" -GROWS="${dcols}" \
   dv/chk/mld_chk_tb.sv $(cat rtl/chk/chk.f) rtl/acc/mld_acc_fadd.v rtl/chk/mld_chk_bind.sv \
-  rtl/common/mld_ram_sp.v > "${out}/build.log" 2>&1 || { tail -30 "${out}/build.log"; exit 1; }
+  rtl/common/mld_ram_sp.v rtl/saf/mld_saf_sh_slot.v > "${out}/build.log" 2>&1 || { tail -30 "${out}/build.log"; exit 1; }
 
 echo "[chk] running"
 "${out}/obj/Vmld_chk_tb" +verilator+rand+reset+2 +verilator+seed+"${seed}" \

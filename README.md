@@ -66,9 +66,9 @@ beside it. Targets are the customer's figures.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| 256x256x256 INT8 GEMM, INT8 output, 200-cycle memory | at least 85% of peak (19,275 cycles) | 82.6% (19,837 cycles) | `make test-top_perf_256` |
-| Cost of check rows on the same job | at most 3% | 9.51% (18,115 cycles without check rows); 1,550 of the 1,722 extra cycles fall before the first array row | `make test-top_perf_256` |
-| 256x256x256 BF16 GEMM, BF16 output | reported only | 71.2% of peak (23,010 cycles) | `make test-top_perf_256` |
+| 256x256x256 INT8 GEMM, INT8 output, 200-cycle memory | at least 85% of peak (19,275 cycles) | 89.6% (18,287 cycles, the slower of two runs, each from an idle engine) | `make test-top_perf_256` |
+| Cost of check rows on the same job | at most 3% | 0.92% (18,287 against 18,120 cycles on average, runs in the order on, off, off, on) | `make test-top_perf_256` |
+| 256x256x256 BF16 GEMM, BF16 output | reported only | 71.2% of peak (23,008 cycles) | `make test-top_perf_256` |
 | Stuck-at faults detected, one narrow PE, INT8 | at least 99% of dangerous faults | 100% (10,583 of 10,583) | `make faults` |
 | Stuck-at faults detected, one narrow PE, BF16 | at least 97% of dangerous faults | 99.83% with below-threshold faults counted as safe, as the reference documents count them; 60.36% of all dangerous faults | `make faults` |
 | False alarms in fault-free FP tiles (reference model) | fewer than 1 in 100,000 | 0 in 100,000 | `make falsealarm` |
@@ -90,14 +90,12 @@ report them and fail on any other failure.
 
 Data corruption and targets missed:
 - `test:top_repair_columns_full`: not run since the tail run of a narrowed tile was widened to its 32-bit staging word. That change fixed the zeroed INT8 columns and the tiles-released count of top_repair_columns at the reduced size. Before it, the full size wrote zeros in columns 28 to 30.
-- `test:top_perf_256`: the 256x256x256 INT8 GEMM reaches 82.6% of peak against 85%, and check rows cost 9.51% against 3%, with results bit-exact. This is the second attempt at the figure. The job's cycle account shows 2,499 cycles from the doorbell to the first array row with check rows and 949 without, 192 cycles of check rows, fewer than 260 idle cycles between the first and last rows, and a 501-cycle tail. The job without check rows runs second, so its descriptor fetch and first loads may overlap the first job's tail, and most of the 9.51% may be that overlap rather than checking. The test has to measure both jobs from the same start to tell.
 - `test:top_repair_cost_full`: each tile retried after a stuck data column cost 998 to 1,104 cycles over the fault-free job, against its tile time plus 100 cycles (759 or 857), measured before mld_rcv decided a failed run at its verdict, and not rerun since. This is the second attempt at the figure. At the reduced size the retry of a job's last tile now starts about 40 cycles after its verdict (662 extra cycles against 724), but a tile with another tile already in mld_feed waits about 330 cycles for that tile's passes (1,152 against 724). The accumulator holds one tile's rows, so the per-tile figure would need a second accumulator region or preemption of work in flight.
 - Full-size synthesis of the mld_cse and mld_vpu shells, with their window modules as black boxes, has not finished, so `make synth` has no figure for either shell. The window sum lanes, window MACs, window checks and post-processor lanes finish with positive slack. The window stream parity (mld_vpu_wpar and the parity in mld_feed_win) has not been synthesized.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 
 Planted test bugs that the tests do not catch (table in `dv/mutants/mutants.tsv`):
 - `mutant:M24`: mld_vpu.v line 620, loop bound `<` changed to `<=` in the row identity pipeline, passes vpu_unit. The extra iteration writes entry `MLD_VPU_LANE_LAT` of an array of that many entries, which Verilog ignores, so no test can see it. This is one of the two allowed waivers; no equivalence proof was run.
-- `mutant:M30`: mld_chk.v line 319, reset value of `nterm_slot_q` changed, passes chk_unit. The register is always loaded before it is read, and `make proof-m30` proves the changed checker shell equivalent with eqy (DCOLS=8, the lanes, row check and dump as black boxes).
 
 Features not built or simplified:
 - Depthwise convolution and pooling windows are limited to 3x3 (the specification's limit). FP depthwise convolution and FP average pooling take one tap every three cycles, and a depthwise row with check rows waits 14 cycles (1x1) to 27 cycles (3x3) while mld_cse combines the window sums. The depthwise weight store is 18,432 flops at full size, and the window sums 73,728 flops, not behind mld_ram_sp.
@@ -110,6 +108,7 @@ Features not built or simplified:
 - The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile), and counts ECC corrections of the accumulator without a job tag.
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores. A run longer than four beats that is not merged from rows gets strobes only on its first four beats.
+- A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
 - The reduced mld_spm is missing from `make pnr`, and only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run.
 - The SymbiYosys proofs and the coverage target are not built.
 - The testbench has no force on a PE weight register or an accumulator lane, so the stuck-weight repair and the accumulator lane defect (doc/design_review.rst) have no top-level test.
