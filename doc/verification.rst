@@ -180,8 +180,10 @@ Results
      - passes. With bit 5 of the spare stuck, neither the model nor the design committed the spare at the full size, because the mirror's weight check row can already hold that bit, so the test sticks bit 20
    * - ``top_repair_cost_full``
      - fails. Every tile that ran again took 998 to 1,104 cycles longer than without the fault, against limits of 759 (tile time 659 cycles) and 857 (the first tile, 757 cycles). The first run's verdict and the rerun's first row are about 340 cycles apart. Tiles issued after the commit ran once at the fault-free tile time
-   * - ``top_repair_columns``, ``top_repair_columns_full``
-     - fail. The second column, the third column (its witness run and then fatal), the unlocatable fault and the two wide columns behave as specified with no corrupted byte. Status word 4 (tiles released) is one or two lower than the model's whenever a column is committed during a job, because the planner keeps its stripes. A data column and the spare committed during an INT8 job with INT8 output leave zeros in three columns of each narrowed stripe (C columns 4 to 6 and 12 to 14 reduced, 28 to 30 full), which the write-time check reports as they are written
+   * - ``top_repair_columns``
+     - passes. The second column, the third column (its witness run and then fatal), the unlocatable fault and the two wide columns behave as specified with no corrupted byte. A data column and the spare committed during an INT8 job are followed by four-column tail runs, and status word 4 equals the model's
+   * - ``top_repair_columns_full``
+     - not run since the tail run was widened to its staging word. Before that it wrote zeros in C columns 28 to 30 of each narrowed stripe
    * - ``top_ugly``, ``top_ugly_full``
      - pass. Infinities give 4 to 8 data exceptions per job and overflows 2 to 4, and no job retries
    * - ``top_poison``, ``top_poison_full``

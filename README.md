@@ -95,7 +95,7 @@ Data corruption and targets missed:
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 
 Planted test bugs that the tests do not catch (table in `dv/mutants/mutants.tsv`):
-- `mutant:M24`: mld_vpu.v line 620, loop bound `<` changed to `<=` in the row identity pipeline, passes vpu_unit. The extra iteration writes entry `MLD_VPU_LANE_LAT` of an array of that many entries, which Verilog ignores, so no test can see it. This is one of the two allowed waivers; no equivalence proof was run.
+- `mutant:M24`: mld_vpu.v line 653, loop bound `<` changed to `<=` in the row identity pipeline, passes vpu_unit. The extra iteration writes entry `MLD_VPU_LANE_LAT` of an array of that many entries, which Verilog ignores, so no test can see it. This is one of the two allowed waivers; no equivalence proof was run.
 
 Features not built or simplified:
 - Depthwise convolution and pooling windows are limited to 3x3 (the specification's limit). FP depthwise convolution and FP average pooling take one tap every three cycles, and a depthwise row with check rows waits 14 cycles (1x1) to 27 cycles (3x3) while mld_cse combines the window sums. The depthwise weight store is 18,432 flops at full size, and the window sums 73,728 flops, not behind mld_ram_sp.
@@ -111,6 +111,11 @@ Features not built or simplified:
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
 - The reduced mld_spm is missing from `make pnr`, and only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run.
 - The SymbiYosys proofs and the coverage target are not built.
+- No top-level test locates two new faulty columns in one tile, resets the engine during a corrective run, puts a NaN in B, or produces a write DECERR (corner cases of the requirements without a test).
 - The testbench has no force on a PE weight register or an accumulator lane, so the stuck-weight repair and the accumulator lane defect (doc/design_review.rst) have no top-level test.
 - top_fmap_n256 takes about two minutes of simulation at the reduced size.
-- The full-size top-level tests run in `make test-full`, outside `make test`, because they take about an hour. `make test-full` has not been run as a whole on this commit: top_conv_full_int8 passed on the integrated design, top_conv_full_bf16 and top_conv_full_fp8 have not finished a run on it, and the other full-size tests were run on their branches before the last merges. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
+- The full-size top-level tests run in `make test-full`, outside `make test`, because they take more than an hour. `make test-full` has not been run as a whole on this commit. top_conv_full_int8 passed on an earlier integrated design, top_conv_full_bf16 and top_conv_full_fp8 have not finished a run, and the other full-size tests were run on their branches before the last merges. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
+- `test:top_tiny_products_full`: written, but not run yet, because the full-size testbench did not finish building in time.
+- `test:top_transient_cost_full`: written, but not run yet for the same reason, so the transient cost of review finding 15 is not measured.
+- `test:top_raw_perf_full`: written, but not run yet for the same reason, so the raw INT32 output figure of review finding 18 is not measured.
+- `test:top_fmap_n256_full`: written, but not run yet for the same reason.
