@@ -149,6 +149,10 @@ $(eval $(call top_test,raw_perf_full,FULL,raw_perf,36))
 $(eval $(call top_test,fmap_n256,SMALL,fmap_n256,37))
 $(eval $(call top_test,fmap_n256_full,FULL,fmap_n256,37))
 
+# Recovery corner cases
+$(eval $(call top_test,two_columns,SMALL,two_columns,38))
+$(eval $(call top_test,reset_recover,SMALL,reset_recover,39))
+
 TESTS += model_recover
 .PHONY: test-model_recover
 test-model_recover:

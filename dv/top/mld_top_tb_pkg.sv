@@ -9,11 +9,13 @@ package mld_top_tb_pkg;
 
   typedef class mld_top_conv;
   typedef class mld_top_review;
+  typedef class mld_top_corner;
 
   `include "mld_top_env.svh"
   `include "mld_top_saf.svh"
   `include "mld_top_tests.svh"
   `include "mld_top_conv.svh"
   `include "mld_top_review.svh"
+  `include "mld_top_corner.svh"
 
 endpackage

@@ -1282,6 +1282,8 @@ class mld_top_tests extends mld_top_env;
       "transient_cost": mld_top_review::run(this, name);
       "raw_perf": mld_top_review::run(this, name);
       "fmap_n256": mld_top_review::run(this, name);
+      "two_columns": mld_top_corner::run(this, name);
+      "reset_recover": mld_top_corner::run(this, name);
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $fatal(1, "unknown test");
