@@ -5,12 +5,10 @@ class mld_top_corner;
   localparam int ClassLocated = 2;
   localparam int ClassUnlocated = 3;
 
-  // A tile issued within this many cycles of the failed verdict may still use the old map
-  localparam longint DecideSlack = 8;
-
   mld_top_tests env;
   bit watching;
   longint witness_verdict;
+  longint witness_issue;
   longint issue_cycle[$];
 
   function new(mld_top_tests env);
@@ -25,13 +23,36 @@ class mld_top_corner;
   // Record the issue cycle of every first run and the first witness verdict of tile 0
   task watch_tiles();
     int seen = env.top.tiles_seen;
+    int reruns = env.top.reruns_seen;
+    int slot_tile[4] = '{default: -1};
+    int slot_att[4] = '{default: 0};
     witness_verdict = -1;
+    witness_issue = -1;
     issue_cycle.delete();
     watching = 1;
     fork
       begin
         while (watching) begin
           @(posedge env.top.clk);
+
+          // Report each issue by its slot
+          if (seen != env.top.tiles_seen || reruns != env.top.reruns_seen) begin
+            bit shown = 0;
+            foreach (slot_tile[slot])
+              if (slot_tile[slot] != env.top.slot_tile[slot] || slot_att[slot] != env.top.slot_att[slot]) begin
+                $display("[tb] %0d: slot %0d issues tile %0d, attempt %0d", env.top.cycles, slot,
+                         env.top.slot_tile[slot], env.top.slot_att[slot]);
+                if (witness_issue < 0 && env.top.slot_tile[slot] == 0 && env.top.slot_att[slot] == 1)
+                  witness_issue = env.top.cycles;
+                shown = 1;
+              end
+            if (!shown) $display("[tb] %0d: a slot issues the same tile and attempt again", env.top.cycles);
+          end
+          foreach (slot_tile[slot]) begin
+            slot_tile[slot] = env.top.slot_tile[slot];
+            slot_att[slot]  = env.top.slot_att[slot];
+          end
+          reruns = env.top.reruns_seen;
           while (seen < env.top.tiles_seen) begin
             issue_cycle.push_back(env.top.cycles);
             seen++;
@@ -41,6 +62,36 @@ class mld_top_corner;
         end
       end
     join_none
+  endtask
+
+  // Check that every element of C, padding excluded, was written
+  task check_written(mld_job job);
+    longint element = longint'(out_bytes(job.d.ofmt));
+    longint expected = 0;
+    longint written = 0;
+    for (longint block = 0; block < blocks(job.d.n); block++) begin
+      longint width = longint'(job.d.n) - 32 * block;
+      if (width > 32) width = 32;
+      for (int row = 0; row < job.d.m; row++) begin
+        longint base = job.d.c_addr + ((block * job.d.m + longint'(row)) * 32) * element;
+        written += tbmem_written_bytes(base, base + width * element);
+        expected += width * element;
+      end
+    end
+    $display("[tb] %0d: job %0d: %0d of %0d C element bytes written", env.top.cycles, job.index, written,
+             expected);
+    if (written != expected) env.fail($sformatf("job %0d: %0d of %0d C element bytes written", job.index,
+                                                written, expected));
+  endtask
+
+  // Show the runs of every tile
+  task show_runs(int tiles);
+    for (int id = 0; id < tiles; id++)
+      for (int attempt = 0; attempt < 3; attempt++)
+        if (env.top.verdict_at[id][attempt] >= 0)
+          $display("[tb] tile %0d attempt %0d: first row %0d, verdict %0d, class %0d", id, attempt,
+                   env.top.first_row[id][attempt], env.top.verdict_at[id][attempt],
+                   env.top.verdict_class[id][attempt]);
   endtask
 
   // Check every register against its reset value in doc/interface.rst
@@ -106,8 +157,12 @@ class mld_top_corner;
     watching = 0;
     tiles = (job.d.m + env.tile_height(job.d) - 1) / env.tile_height(job.d) *
             ((job.d.n + env.dcols - 1) / env.dcols);
-    $display("[tb] %0d: %0d tiles, %0d first runs and %0d reruns issued, model: %0d retries, %0d repairs, map 0x%0h", env.top.cycles,
-             tiles, env.top.tiles_seen, env.top.reruns_seen, job.st[5], job.st[11], env.model_map(job));
+    $display("[tb] %0d: %0d tiles, %0d first runs and %0d reruns issued", env.top.cycles, tiles,
+             env.top.tiles_seen, env.top.reruns_seen);
+    $display("[tb] %0d: model: %0d retries, %0d repairs, map 0x%0h", env.top.cycles, job.st[5], job.st[11],
+             env.model_map(job));
+
+    show_runs(tiles);
 
     // Check the model against the specification first
     if (env.model_map(job) != map)
@@ -145,11 +200,27 @@ class mld_top_corner;
     end
 
     // Check that no new tile was issued on the narrowed map while the diagnosis ran
-    foreach (issue_cycle[i])
-      if (issue_cycle[i] > env.top.verdict_at[0][0] + DecideSlack && witness_verdict >= 0 &&
-          issue_cycle[i] < witness_verdict)
-        env.fail($sformatf("a new tile was issued at %0d, during the diagnosis (%0d to %0d)", issue_cycle[i],
-                           env.top.verdict_at[0][0], witness_verdict));
+    //
+    // The monitor sees the handshake with mld_feed, not the load of the issue register. A tile loaded
+    // before the failed verdict can therefore be taken after it, but only one, and before the retry.
+    begin
+      int held = 0;
+      if (witness_issue < 0) env.fail("no witness retry of tile 0 seen");
+      foreach (issue_cycle[i]) begin
+        if (issue_cycle[i] <= env.top.verdict_at[0][0] || witness_verdict < 0 ||
+            issue_cycle[i] >= witness_verdict)
+          continue;
+        if (witness_issue >= 0 && issue_cycle[i] < witness_issue && held == 0) begin
+          held++;
+          $display("[tb] %0d: a new tile taken at %0d, held in the issue register since before the verdict",
+                   env.top.cycles, issue_cycle[i]);
+          continue;
+        end
+        env.fail($sformatf("a new tile was issued at %0d, during the diagnosis (verdict %0d, retry %0d, %s %0d)",
+                           issue_cycle[i], env.top.verdict_at[0][0], witness_issue, "witness verdict",
+                           witness_verdict));
+      end
+    end
 
     // Check the counters and the map
     retries = tbmem_rd32(job.d.s_addr + 20);
@@ -158,8 +229,7 @@ class mld_top_corner;
                          retries, failed_first));
     env.expect_recovery("after two columns in one tile", 1 + failed_first, 0, 2, map);
     env.reg_expect("STATUS after two columns in one tile", REG_STATUS, 0);
-    if (tbmem_written_bytes(job.d.c_addr, job.d.c_addr + c_bytes(job.d)) != c_bytes(job.d))
-      env.fail("not every C byte was written");
+    check_written(job);
 
     env.stuck_clear();
     sb_fault_clear();
@@ -170,6 +240,7 @@ class mld_top_corner;
   // Reset as soon as the first rerun of a failed tile is issued
   task test_reset_recover();
     int col = 2;
+    int first_tile = 3;
     longint start;
     longint reset_at;
     longint written;
@@ -180,11 +251,15 @@ class mld_top_corner;
     env.clear_repairs();
     env.top.tiles_clear();
 
-    // Stick one column and wait for the rerun
-    $display("[tb] %0d: bit 5 of column %0d stuck at 1", env.top.cycles, col);
-    env.stuck(col, 5, 1);
-    sb_fault_stuck(col, 5, 1);
-    job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 96, 3 * env.dcols + 2, 48);
+    // Stick one column from a later tile, so that earlier tiles are stored, and wait for the rerun
+    $display("[tb] %0d: bit 5 of column %0d stuck at 1 from tile %0d", env.top.cycles, col, first_tile);
+    env.top.fault_col = col;
+    env.top.fault_bit = 5;
+    env.top.fault_value = 1'b1;
+    env.top.fault_mode = 0;
+    env.top.fault_from_tile = first_tile;
+    sb_fault_stuck_from(col, 5, 1, first_tile);
+    job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 96, 4 * env.dcols, 48);
     env.submit(job);
     start = env.top.cycles;
     while (!(env.top.reruns_seen > 0 || env.top.cycles - start > 200_000)) @(posedge env.top.clk);
@@ -195,18 +270,26 @@ class mld_top_corner;
 
     // Reset the engine in the middle of the corrective run
     reset_at = env.top.cycles;
-    $display("[tb] %0d: rerun issued (tile 0 failed at %0d), resetting", reset_at, env.top.verdict_at[0][0]);
+    $display("[tb] %0d: rerun issued (tile %0d failed at %0d), resetting", reset_at, first_tile,
+             env.top.verdict_at[first_tile][0]);
+    if (env.top.verdict_class[first_tile][0] != ClassLocated)
+      env.fail($sformatf("tile %0d: class %0d, expected located", first_tile,
+                         env.top.verdict_class[first_tile][0]));
     env.apply_reset(4);
     expect_reset_values("after the reset");
 
     // Check every C byte holds its old value or the model's
     written = tbmem_written_bytes(job.d.c_addr, job.d.c_addr + c_bytes(job.d));
     $display("[tb] %0d: %0d of %0d C bytes written before the reset", env.top.cycles, written, c_bytes(job.d));
+    if (written == 0) env.fail("no C byte was stored before the reset, so the check below sees nothing");
     if (sb_partial_check(job.handle) != 0) env.fail("the interrupted job wrote bytes that are not results");
     sb_accept_outputs(job.handle, 0);
     sb_release(job.handle);
 
-    // Run a fresh job with the column still stuck
+    // Run a fresh job with the column stuck from its first tile
+    env.top.fault_mode = 0;
+    env.top.fault_from_tile = -1;
+    env.stuck(col, 5, 1);
     env.ring_setup(8);
     sb_fault_stuck(col, 5, 1);
     begin
