@@ -226,7 +226,7 @@ Not covered yet
 ---------------
 
 * Review findings 4 (stuck weight) and 16 (accumulator lane defect) have no top-level test, because the testbench has no force on a PE weight register or an accumulator lane. The full-size tests of findings 15 and 18 are written but have not been run.
-* No top-level test locates two new faulty columns in one tile, resets the engine during a corrective run, puts a NaN in B, or produces a write DECERR.
+* No top-level test puts a NaN in B or produces a write DECERR.
 * A forced fault can hit only bits 5 and 20 of a physical column, because a force needs a constant select.
 * The model has no accumulator ECC, element counters, post-processor lane check or store beat counts, so those verdict inputs come only from the RTL tests.
 * Bus errors, poison and the watchdog are outside the model. The testbench sets those status codes itself.
