@@ -24,7 +24,7 @@ covers it. A row whose test does not exist yet says so.
      - BF16 products near 2^-150 round on the subnormal grid, so the error exceeds any relative bound. A healthy column was located, its witness failed again, and healthy columns were committed until the fatal limit.
      - serious
      - The threshold has the absolute term ``n * 2^-149``. The count of ``n`` was corrected in doc/numerics.rst to cover every subnormal MAC.
-     - model_py (subnormal counterexample), falsealarm (tiny values), and top_tiny_products (BF16 A between 2^-32 and 2^-16 against B columns with exponent fields of at most 2, so products lie near 2^-150, in one column, a second-stripe column, the last column and every column, with FP32 and BF16 output), which passes bit-exact with no retry, transient or repair. top_tiny_products_full has not been run.
+     - model_py (subnormal counterexample), falsealarm (tiny values), and top_tiny_products (BF16 A between 2^-32 and 2^-16 against B columns with exponent fields of at most 2, so products lie near 2^-150, in one column, a second-stripe column, the last column and every column, with FP32 and BF16 output), which passes bit-exact with no retry, transient or repair at both sizes (top_tiny_products_full).
    * - 3
      - A permanent data-column fault: the witness failed as intended, but its failure counted against the retry, so every permanent repair ended fatal, and a committed column kept failing later tiles.
      - serious
@@ -69,7 +69,7 @@ covers it. A row whose test does not exist yet says so.
      - Retrying the last tile of a job costs the verdict latency plus the weight reload, above 100 cycles with nothing in flight behind it.
      - serious
      - Tile time is measured from a tile's first row to its verdict, so a retry costs its own tile time plus the decision and reload.
-     - top_repair_cost_full (stuck data column from the first, a middle and the last tile of a six-tile job). The test fails. Each tile that ran again took 998 to 1,104 cycles longer than in the same job without the fault, against its fault-free tile time plus 100 (759 cycles, 857 for the first tile). Tiles issued after the commit ran once at the fault-free rate.
+     - top_repair_cost_full (stuck data column from the first, a middle and the last tile of a six-tile job). The test fails. A middle or last tile costs 740 cycles against 760. With the fault from the first tile, tiles 0 and 1 both run again and each costs 1,056 against 858 and 760. Tiles issued after the commit run once at the fault-free rate.
    * - 12
      - Raw FP32 output or a residual add slowed mld_vpu, so the fixed-latency verdict released a store before the tile was written and checked.
      - serious
@@ -89,7 +89,7 @@ covers it. A row whose test does not exist yet says so.
      - A transient in tile T held T's B stripe, and with two B slots the next stripe waited about 560 cycles.
      - minor
      - B holds three stripes where they fit.
-     - top_transient_cost_full (bit 20 of one column flipped in four rows of the first tile of a 256x256x256 INT8 GEMM, compared with the same job without the fault) is written but has not been run.
+     - top_transient_cost_full (bit 20 of one column flipped in four rows of the first tile of a 256x256x256 INT8 GEMM, compared with the same job without the fault), which fails. The job takes 2,080 cycles longer (one tile time plus 100 is 2,507), but the tile's span from first row to last verdict grows by 4,160, and the model and the design count no transient where the test expects one.
    * - 16
      - A permanent double-bit defect in one accumulator lane was unlocated and fatal.
      - minor
@@ -104,7 +104,7 @@ covers it. A row whose test does not exist yet says so.
      - A single 512-bit VPU port halves the last pass for raw 32-bit output or a residual add.
      - minor
      - mld_vpu has separate 512-bit read and write ports, and the raw output rate is specified.
-     - top_raw_perf_full (256x256x256 INT8 with INT8 and with raw INT32 output, the raw job at most one cycle per output row slower) is written but has not been run.
+     - top_raw_perf_full (256x256x256 INT8 with INT8 and with raw INT32 output, the raw job at most one cycle per output row slower), which passes: 19,519 cycles with raw output against 19,837 with INT8 output.
    * - 19
      - 100,000 FP tiles on a softfloat model take 9 to 22 minutes, too long for CI.
      - minor
@@ -114,7 +114,7 @@ covers it. A row whose test does not exist yet says so.
      - With two committed columns, 31-wide stripes straddle the 32-element blocks and store bases are unaligned.
      - minor
      - mld_feed assembles weight rows from two blocks, mld_vpu rotates lanes into block position, and stores use byte strobes.
-     - top_fmap_n256 (two committed data columns, then a data and a wide column, N = 256 with INT8, raw INT32, BF16 and E4M3 output, every C byte checked as it is written and written once), which passes at the reduced size. top_fmap_n256_full has not been run.
+     - top_fmap_n256 (two committed data columns, then a data and a wide column, N = 256 with INT8, raw INT32, BF16 and E4M3 output, every C byte checked as it is written and written once), which passes at both sizes (top_fmap_n256_full).
    * - 21
      - The 2x2 acceptance needs the checksum column and row, which no port or register showed.
      - minor
@@ -144,4 +144,4 @@ covers it. A row whose test does not exist yet says so.
      - Two faults among the three wide columns leave no wide column for the checksum.
      - serious
      - Physical column 31 is wide, and columns 31 and 32 also take logical column p+1.
-     - rcv_unit (every map of up to two faulty columns, wide pairs included, against an independent enumeration), pea_unit (every remap select, p+1 included), model_py, and top_repair_columns and top_repair_columns_full (the checksum column, then the spare). Both columns are committed and C is bit-exact, but the test fails on status word 4 (tiles released), which is lower than the model's after a column is committed during a job.
+     - rcv_unit (every map of up to two faulty columns, wide pairs included, against an independent enumeration), pea_unit (every remap select, p+1 included), model_py, and top_repair_columns and top_repair_columns_full (the checksum column, then the spare), which pass. Both columns are committed, C is bit-exact, and status word 4 (tiles released) equals the model's.

@@ -189,7 +189,13 @@ Results
    * - ``top_repair_columns``
      - passes. The second column, the third column (its witness run and then fatal), the unlocatable fault and the two wide columns behave as specified with no corrupted byte. A data column and the spare committed during an INT8 job are followed by four-column tail runs, and status word 4 equals the model's
    * - ``top_repair_columns_full``
-     - not run since the tail run was widened to its staging word. Before that it wrote zeros in C columns 28 to 30 of each narrowed stripe
+     - passes (54 s). Before the tail run was widened to its staging word it wrote zeros in C columns 28 to 30 of each narrowed stripe
+   * - ``top_tiny_products_full``, ``top_fmap_n256_full``, ``top_raw_perf_full``
+     - pass (24 s, 86 s and 77 s)
+   * - ``top_repair_cost_full``
+     - fails. A fault from a middle or the last tile costs 740 cycles against 760, a fault from the first tile costs 1,056 on tiles 0 and 1 against 858 and 760
+   * - ``top_transient_cost_full``
+     - fails. The job takes 2,080 cycles longer (limit 2,507), tile 0's span grows by 4,160, and the model and design count no transient
    * - ``top_ugly``, ``top_ugly_full``
      - pass. Infinities give 4 to 8 data exceptions per job and overflows 2 to 4, and no job retries
    * - ``top_poison``, ``top_poison_full``
@@ -225,7 +231,7 @@ The top-level testbench records these cover points:
 Not covered yet
 ---------------
 
-* Review findings 4 (stuck weight) and 16 (accumulator lane defect) have no top-level test, because the testbench has no force on a PE weight register or an accumulator lane. The full-size tests of findings 15 and 18 are written but have not been run.
+* Review findings 4 (stuck weight) and 16 (accumulator lane defect) have no top-level test, because the testbench has no force on a PE weight register or an accumulator lane.
 * No top-level test puts a NaN in B or produces a write DECERR.
 * A forced fault can hit only bits 5 and 20 of a physical column, because a force needs a constant select.
 * The model has no accumulator ECC, element counters, post-processor lane check or store beat counts, so those verdict inputs come only from the RTL tests.
