@@ -114,5 +114,5 @@ Features not built or simplified:
 - No top-level test puts a NaN in B or produces a write DECERR.
 - The testbench has no force on a PE weight register or an accumulator lane, so the stuck-weight repair and the accumulator lane defect (doc/design_review.rst) have no top-level test.
 - top_fmap_n256 takes about two minutes of simulation at the reduced size.
-- The full-size top-level tests run in `make test-full`, outside `make test`, because they take more than an hour. `make test-full` has not been run as a whole on this commit. On its RTL, top_repair_columns_full, top_tiny_products_full, top_fmap_n256_full and top_raw_perf_full pass, and top_repair_cost_full and top_transient_cost_full fail as listed. top_conv_full_int8 passed on an earlier integrated design, top_conv_full_bf16 and top_conv_full_fp8 have not finished a run, and the other full-size tests were run on their branches before the last merges. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
+- The full-size top-level tests run in `make test-full`, outside `make test`, because they take more than an hour. `make test-full` has not been run as a whole on this commit. On its RTL, top_repair_columns_full, top_tiny_products_full, top_fmap_n256_full, top_raw_perf_full and top_conv_full_fp8 pass, and top_repair_cost_full and top_transient_cost_full fail as listed. top_conv_full_int8 passed on an earlier integrated design, top_conv_full_bf16 has not finished a run, and the other full-size tests were run on their branches before the last merges. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
 - `test:top_transient_cost_full`: bit 20 of one column flipped in four rows of the first tile of the 256x256x256 INT8 GEMM costs the job 2,080 cycles (one tile time plus 100 is 2,507), but the test measures the tile from its first row to its last verdict, 4,160 cycles more than without the fault, and fails. Both the model and the design count the event as a retry without a transient, where the test expects one transient. Neither has been analysed.
