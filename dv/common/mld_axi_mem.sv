@@ -75,6 +75,7 @@ module mld_axi_mem #(
     logic [1:0]  err_resp;
     bit          err_all;
     longint      serial;
+    bit          held;
     logic [255:0] data[$];
     logic [31:0] strb[$];
   } burst_t;
@@ -94,6 +95,12 @@ module mld_axi_mem #(
   longint serial = 0;
   longint last_r_serial = -1;
   longint last_r_done_serial = -1;
+
+  // Read hold, set by a testbench: bursts that overlap [rd_hold_lo, rd_hold_hi) wait while it is on
+  bit     rd_hold_on = 0;
+  longint rd_hold_lo = 0;
+  longint rd_hold_hi = 0;
+  int     rd_held = 0;
 
   function automatic bit chance(int pct);
     if (pct >= 100) return 1;
@@ -148,6 +155,18 @@ module mld_axi_mem #(
     if (prot != 3'b000) proto_fail($sformatf("%s prot %0h", channel, prot));
   endfunction
 
+  // Hold a burst that has not started and overlaps the hold range
+  function automatic bit read_held(int index);
+    longint last_byte = rd_q[index].addr + (rd_q[index].len + 1) * 32;
+    if (!rd_hold_on || rd_q[index].beat > 0) return 0;
+    if (rd_q[index].addr >= rd_hold_hi || last_byte <= rd_hold_lo) return 0;
+    if (!rd_q[index].held) begin
+      rd_q[index].held = 1;
+      rd_held++;
+    end
+    return 1;
+  endfunction
+
   // Choose the next read burst to send a beat of, or -1
   function automatic int pick_read();
     int candidates[$];
@@ -158,7 +177,7 @@ module mld_axi_mem #(
     foreach (rd_q[i]) begin
       if (seen[rd_q[i].id]) continue;
       seen[rd_q[i].id] = 1;
-      if (rd_q[i].ready_at <= ctl.cycle) candidates.push_back(i);
+      if (rd_q[i].ready_at <= ctl.cycle && !read_held(i)) candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
     if (!ctl.reorder) return candidates[0];
@@ -297,6 +316,7 @@ module mld_axi_mem #(
         burst.beat = 0;
         burst.ready_at = ctl.cycle + ctl.rd_latency + (ctl.rd_jitter > 0 ? $urandom % ctl.rd_jitter : 0);
         burst.serial = serial++;
+        burst.held = 0;
         match_inject(0, burst);
         if (trace)
           $display("[axi_mem] %0d: AR id %0d addr 0x%0h len %0d", ctl.cycle, arid, araddr, arlen);

@@ -74,4 +74,27 @@ interface mld_top_if (
     for (int a = 2; a >= 0; a--) if (verdict_at[id][a] >= 0) return a;
     return -1;
   endfunction
+
+  // Read hold in the memory model, for bursts that overlap [rd_hold_lo, rd_hold_hi)
+  bit         rd_hold_on = 0;
+  longint     rd_hold_lo = 0;
+  longint     rd_hold_hi = 0;
+  int         rd_held = 0;
+
+  // Write requests and aborts seen from aw_watch_from on
+  longint     aw_watch_lo = 0;
+  longint     aw_watch_hi = 0;
+  longint     aw_watch_from = -1;
+  longint     aw_watch_cycles[$];
+  longint     load_first = -1;
+  longint     abort_first = -1;
+
+  // Stuck weight bit of one PE, and a double-bit defect in one accumulator lane as read
+  bit         pe_weight_stuck = 0;
+  bit         acc_lane_dbe = 0;
+  int         acc_dbe_cycles = 0;
+
+  // Array rows and double-bit error lanes at the accumulator output
+  longint     array_rows = 0;
+  longint     acc_dbe_rows = 0;
 endinterface
