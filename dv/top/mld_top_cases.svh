@@ -259,6 +259,34 @@ package mld_top_cases_pkg;
       expect_recovery("after the fault is gone", 0, 0, 0, 0);
     endtask
 
+    // The same stuck weight bit with K of one pass, where the weight check error cannot cancel
+    task test_weight_stuck_one_pass();
+      mld_job job;
+      int retries;
+      top.budget = 2_000_000;
+      start_test();
+      mem.set_random(90, 5, 1);
+      clear_repairs();
+
+      // Give the first stripe's weight a clear bit 4, so that its first tile fails
+      $display("[tb] %0d: weight bit of the PE in column %0d, row 3 stuck at 1, K %0d", top.cycles,
+               WeightColumn, rows);
+      top.pe_weight_stuck = 1;
+      job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 96, 3 * dcols + 2, rows);
+      tbgen_element(job.d.b_addr, FMT_INT8, rows, 3, WeightColumn, 8'hF5);
+      show_weight_error(job);
+      run_repaired("stuck weight, one pass", job, WeightColumn);
+      reg_value(REG_CNT_RETRIES, retries);
+
+      // Run on the repaired map with the bit still stuck
+      job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 2 * dcols + 3, rows);
+      run_job(job);
+      expect_recovery("on the repaired map", retries, 0, 1, 64'd1 << WeightColumn);
+      top.pe_weight_stuck = 0;
+      wait_cycles(2);
+      clear_repairs();
+    endtask
+
     // A double-bit defect in one accumulator lane is located and repaired
     task test_acc_dbe();
       mld_job job;
@@ -283,6 +311,11 @@ package mld_top_cases_pkg;
       job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 2 * dcols + 3, 6 * rows);
       run_job(job);
       expect_recovery("on the repaired map", retries, 0, 1, 64'd1 << AccLane);
+
+      // Repair it again from an empty map with six passes, so rows are read back more than once
+      clear_repairs();
+      job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 2 * dcols + 3, 6 * rows);
+      run_repaired("accumulator lane, six passes", job, AccLane);
       top.acc_lane_dbe = 0;
       wait_cycles(2);
       clear_repairs();
@@ -429,6 +462,7 @@ package mld_top_cases_pkg;
         "nan_b": test_nan_b();
         "wr_decerr": test_wr_decerr();
         "weight_stuck": test_weight_stuck();
+        "weight_stuck_one_pass": test_weight_stuck_one_pass();
         "acc_dbe": test_acc_dbe();
         "column_window": test_column_window();
         "shadow_window": test_shadow_window();
