@@ -44,7 +44,8 @@ package mld_top_cases_pkg;
       timing = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 128, 2 * dcols, 32);
       run_job(timing);
       budget = timing.done_cycle - timing.doorbell_cycle;
-      $display("[tb] %0d: the job takes %0d cycles from the doorbell without a hold", top.cycles, budget);
+      $display("[tb] %0d: the job takes %0d cycles from the doorbell without a hold", top.cycles,
+               budget);
 
       // Hold the loads of A rows 64 to 127 and give the job that many cycles
       job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 128, 2 * dcols, 32);
@@ -90,8 +91,9 @@ package mld_top_cases_pkg;
         if (top.abort_first >= 0 && cycle > top.abort_first)
           fail($sformatf("C write request at %0d after the abort at %0d", cycle, top.abort_first));
       end
-      $display("[tb] %0d: C write requests: %0d before the expiry window, %0d in it, %0d later, abort at %0d",
-               top.cycles, early, in_window, late, top.abort_first);
+      $display(
+          "[tb] %0d: C write requests: %0d before the expiry window, %0d in it, %0d later, abort at %0d",
+          top.cycles, early, in_window, late, top.abort_first);
       if (late != 0) fail($sformatf("%0d C write requests after the watchdog expired", late));
       if (top.abort_first < 0) fail("no abort was sent for the watchdog");
       else if (top.abort_first < expiry_lo)
@@ -120,9 +122,11 @@ package mld_top_cases_pkg;
         tbgen_element(job.d.b_addr, fmt, k, 17, 5, tbgen_nan_code(fmt));
         tbgen_element(job.d.b_addr, fmt, k, 30 + i, dcols + 1, tbgen_nan_code(fmt));
         run_job(job);
-        $display("[tb] %0d: format %0d: %0d data exceptions, the model %0d, %0d retries", top.cycles, fmt,
-                 tbmem_rd32(job.d.s_addr + 24), job.st[6], tbmem_rd32(job.d.s_addr + 20));
-        if (tbmem_rd32(job.d.s_addr + 20) != 0) fail($sformatf("format %0d: status reports a retry", fmt));
+        $display("[tb] %0d: format %0d: %0d data exceptions, the model %0d, %0d retries",
+                 top.cycles, fmt, tbmem_rd32(job.d.s_addr + 24), job.st[6], tbmem_rd32(
+                 job.d.s_addr + 20));
+        if (tbmem_rd32(job.d.s_addr + 20) != 0)
+          fail($sformatf("format %0d: status reports a retry", fmt));
         exceptions += job.st[6];
         expect_recovery($sformatf("after a NaN in B, format %0d", fmt), 0, 0, 0, 0);
       end
@@ -140,17 +144,19 @@ package mld_top_cases_pkg;
       // INT8 output keeps the rows of a tile contiguous, so stores are bursts of several beats
       job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 64, dcols, 32);
       mem.inject(1, job.d.c_addr + 5 * 32, job.d.c_addr + 6 * 32, 1, RESP_DECERR);
-      job.expect_code = ERR_WR_DEC;
+      job.expect_code  = ERR_WR_DEC;
       job.outputs_free = 1;
       run_bus_error_job(job);
       first_beat = tbmem_written_bytes(mem.last_inject_addr, mem.last_inject_addr + 32);
-      $display("[tb] %0d: error burst at 0x%0h, %0d bytes of its first beat and %0d of %0d C bytes written",
-               top.cycles, mem.last_inject_addr, first_beat,
-               tbmem_written_bytes(job.d.c_addr, job.d.c_addr + c_bytes(job.d)), c_bytes(job.d));
+      $display(
+          "[tb] %0d: error burst at 0x%0h, %0d bytes of its first beat and %0d of %0d C bytes written",
+          top.cycles, mem.last_inject_addr, first_beat, tbmem_written_bytes(
+          job.d.c_addr, job.d.c_addr + c_bytes(job.d)), c_bytes(job.d));
       if (first_beat == 0) fail("the error hit the first beat of its burst");
       wait_cycles(4);
       if (top.fatal_seen || top.nonfatal_seen)
-        fail($sformatf("alarm raised for a job that ended with WR_DECERR, cause 0x%02h", top.alarm_cause));
+        fail($sformatf(
+             "alarm raised for a job that ended with WR_DECERR, cause 0x%02h", top.alarm_cause));
       reg_expect("CNT_RETRIES", REG_CNT_RETRIES, 0);
 
       run_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 64, dcols, 32, GEN_RANDOM, 1, GEN_RANDOM, 1);
@@ -170,9 +176,11 @@ package mld_top_cases_pkg;
       submit(job);
       wait_idle();
       retries = tbmem_rd32(job.d.s_addr + 20);
-      $display("[tb] %0d: %s: %0d retries, %0d reruns issued", top.cycles, what, retries, top.reruns_seen);
+      $display("[tb] %0d: %s: %0d retries, %0d reruns issued", top.cycles, what, retries,
+               top.reruns_seen);
       show_runs(job.st[4]);
-      if (retries < 1 || retries > 4) fail($sformatf("%s: %0d retries, expected 1 to 4", what, retries));
+      if (retries < 1 || retries > 4)
+        fail($sformatf("%s: %0d retries, expected 1 to 4", what, retries));
       sb_expect_status(job.handle, 5, retries);
       check_job(job);
 
@@ -181,7 +189,8 @@ package mld_top_cases_pkg;
         if (top.verdict_class[id][0] == ClassLocated) located++;
         if (top.verdict_class[id][0] == ClassUnlocated) unlocated++;
       end
-      $display("[tb] %0d: %s: %0d first runs located, %0d unlocated", top.cycles, what, located, unlocated);
+      $display("[tb] %0d: %s: %0d first runs located, %0d unlocated", top.cycles, what, located,
+               unlocated);
       if (located == 0) fail($sformatf("%s: no tile was located", what));
       if (unlocated != 0) fail($sformatf("%s: %0d tiles were not located", what, unlocated));
       expect_recovery(what, retries, 0, 1, 64'd1 << column);
@@ -200,8 +209,14 @@ package mld_top_cases_pkg;
       for (int id = 0; id < tiles && id < top.TileMax; id++)
         for (int attempt = 0; attempt < 3; attempt++)
           if (top.verdict_at[id][attempt] >= 0)
-            $display("[tb] tile %0d attempt %0d: first row %0d, verdict %0d, class %0d", id, attempt,
-                     top.first_row[id][attempt], top.verdict_at[id][attempt], top.verdict_class[id][attempt]);
+            $display(
+                "[tb] tile %0d attempt %0d: first row %0d, verdict %0d, class %0d",
+                id,
+                attempt,
+                top.first_row[id][attempt],
+                top.verdict_at[id][attempt],
+                top.verdict_class[id][attempt]
+            );
     endtask
 
     // Show the error that the stuck bit adds to each stripe's weight check sum
@@ -224,8 +239,9 @@ package mld_top_cases_pkg;
               changed++;
             end
           end
-          $display("[tb] stripe %0d, B column %0d, magnitude bit %0d: weight changed in %0d passes, weight sum off by %0d",
-                   stripe, col, bits[b], changed, sum);
+          $display(
+              "[tb] stripe %0d, B column %0d, magnitude bit %0d: weight changed in %0d passes, weight sum off by %0d",
+              stripe, col, bits[b], changed, sum);
         end
       end
     endtask
@@ -239,7 +255,8 @@ package mld_top_cases_pkg;
       mem.set_random(90, 5, 1);
       clear_repairs();
 
-      $display("[tb] %0d: weight bit of the PE in column %0d, row 3 stuck at 1", top.cycles, WeightColumn);
+      $display("[tb] %0d: weight bit of the PE in column %0d, row 3 stuck at 1", top.cycles,
+               WeightColumn);
       top.pe_weight_stuck = 1;
       job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 96, 3 * dcols + 2, 48);
       show_weight_error(job);
@@ -298,12 +315,14 @@ package mld_top_cases_pkg;
       clear_repairs();
 
       // K of two passes, so every result row is read once from the accumulator
-      $display("[tb] %0d: two data bits of accumulator lane %0d inverted on every read", top.cycles, AccLane);
+      $display("[tb] %0d: two data bits of accumulator lane %0d inverted on every read",
+               top.cycles, AccLane);
       top.acc_lane_dbe = 1;
       top.acc_dbe_rows = 0;
       job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 96, 3 * dcols + 2, 2 * rows);
       run_repaired("accumulator lane", job, AccLane);
-      $display("[tb] %0d: %0d finished rows carried a double-bit error", top.cycles, top.acc_dbe_rows);
+      $display("[tb] %0d: %0d finished rows carried a double-bit error", top.cycles,
+               top.acc_dbe_rows);
       if (top.acc_dbe_rows == 0) fail("no finished row carried a double-bit error");
       reg_value(REG_CNT_RETRIES, retries);
 
@@ -336,11 +355,12 @@ package mld_top_cases_pkg;
       clear_repairs();
 
       // Convolution: located, retried and committed, as the model predicts
-      $display("[tb] %0d: bit 5 of physical column %0d stuck at 1 during a convolution", top.cycles, col);
-      top.fault_col = col;
-      top.fault_bit = 5;
+      $display("[tb] %0d: bit 5 of physical column %0d stuck at 1 during a convolution",
+               top.cycles, col);
+      top.fault_col   = col;
+      top.fault_bit   = 5;
       top.fault_value = 1'b1;
-      top.fault_mode = 1;
+      top.fault_mode  = 1;
       sb_fault_stuck(col, 5, 1);
       wj = conv.make_window(OP_CONV, FMT_INT8, OFMT_INT32, 12, 12, 40, 3 * dcols, 1, 1);
       conv.submit(wj, 0);
@@ -354,7 +374,8 @@ package mld_top_cases_pkg;
       $display("[tb] %0d: convolution: %0d retries, the model %0d", top.cycles, seen, wj.job.st[5]);
       if (seen >= wj.job.st[5] && seen <= 4) sb_expect_status(wj.job.handle, 5, seen);
       conv.finish_job(wj);
-      if (model_map(wj.job) != 64'd1 << col) fail($sformatf("the model commits 0x%0h", model_map(wj.job)));
+      if (model_map(wj.job) != 64'd1 << col)
+        fail($sformatf("the model commits 0x%0h", model_map(wj.job)));
       expect_map("after the convolution", 64'd1 << col);
       reg_expect("CNT_REPAIRS after the convolution", REG_CNT_REPAIRS, 1);
       reg_expect("CNT_TRANSIENT after the convolution", REG_CNT_TRANSIENT, 0);
@@ -363,14 +384,15 @@ package mld_top_cases_pkg;
       $display("[tb] %0d: the same bit stuck during a depthwise job with check rows", top.cycles);
       clear_repairs();
       sb_fault_stuck(col, 5, 1);
-      wj = conv.make_window(OP_DW, FMT_BF16, OFMT_BF16, 16, 16, 3 * dcols, 0, 3, 3, 1, 1, 1, 1, 1, 1, 1, 1);
+      wj = conv.make_window(OP_DW, FMT_BF16, OFMT_BF16, 16, 16, 3 * dcols, 0, 3, 3, 1, 1, 1, 1, 1,
+                            1, 1, 1);
       rows_before = top.array_rows;
       conv.submit(wj);
       sb_fault_clear();
       wait_idle(4_000_000);
       conv.finish_job(wj);
-      $display("[tb] %0d: depthwise: %0d array rows, %0d retries", top.cycles, top.array_rows - rows_before,
-               tbmem_rd32(wj.job.d.s_addr + 20));
+      $display("[tb] %0d: depthwise: %0d array rows, %0d retries", top.cycles,
+               top.array_rows - rows_before, tbmem_rd32(wj.job.d.s_addr + 20));
       if (top.array_rows != rows_before)
         fail($sformatf("%0d array rows during the depthwise job", top.array_rows - rows_before));
       expect_recovery("after the depthwise job", 0, 0, 0, 0);
@@ -385,7 +407,7 @@ package mld_top_cases_pkg;
       logic [31:0] data;
       logic [31:0] data_hi;
       logic [55:0] mask;
-      top.budget = 6_000_000;
+      top.budget   = 6_000_000;
       allow_alarms = 1;
       start_test();
       mem.set_random(90, 5, 1);
@@ -393,15 +415,21 @@ package mld_top_cases_pkg;
       foreach (ops[o]) begin
         for (int c = 0; c < 11; c++) begin
           saf_force_case_t entry = saf_force_case(ShadowCases[c]);
-          string what = $sformatf("%s, %s", ops[o] == OP_DW ? "depthwise" : "max pooling", entry.name);
+          string what = $sformatf(
+              "%s, %s", ops[o] == OP_DW ? "depthwise" : "max pooling", entry.name
+          );
           mld_win_job wj;
           longint beats_before = mem.rd_beats;
           longint start;
           int waited = 0;
           if (ops[o] == OP_DW)
-            wj = conv.make_window(OP_DW, FMT_BF16, OFMT_BF16, 16, 16, 16, 0, 3, 3, 1, 1, 1, 1, 1, 1, 1, 1);
+            wj = conv.make_window(
+                OP_DW, FMT_BF16, OFMT_BF16, 16, 16, 16, 0, 3, 3, 1, 1, 1, 1, 1, 1, 1, 1
+            );
           else
-            wj = conv.make_window(OP_MAXPOOL, FMT_E4M3, FMT_E4M3, 16, 16, 16, 0, 3, 3, 1, 1, 1, 1, 1, 1, 1, 1);
+            wj = conv.make_window(
+                OP_MAXPOOL, FMT_E4M3, FMT_E4M3, 16, 16, 16, 0, 3, 3, 1, 1, 1, 1, 1, 1, 1, 1
+            );
 
           // Start the job and wait for its loads
           conv.submit(wj);
@@ -450,9 +478,10 @@ package mld_top_cases_pkg;
       // Run a clean depthwise and pooling job after the last case
       top.fatal_seen = 0;
       top.nonfatal_seen = 0;
-      conv.run_window(conv.make_window(OP_DW, FMT_BF16, OFMT_BF16, 16, 16, 16, 0, 3, 3, 1, 1, 1, 1, 1, 1, 1, 1));
-      conv.run_window(conv.make_window(OP_MAXPOOL, FMT_E4M3, FMT_E4M3, 16, 16, 16, 0, 3, 3, 1, 1, 1, 1, 1, 1, 1,
-                                       1));
+      conv.run_window(conv.make_window(
+                      OP_DW, FMT_BF16, OFMT_BF16, 16, 16, 16, 0, 3, 3, 1, 1, 1, 1, 1, 1, 1, 1));
+      conv.run_window(conv.make_window(
+                      OP_MAXPOOL, FMT_E4M3, FMT_E4M3, 16, 16, 16, 0, 3, 3, 1, 1, 1, 1, 1, 1, 1, 1));
       if (top.fatal_seen || top.nonfatal_seen) fail("alarm raised on the clean jobs");
     endtask
 
