@@ -61,7 +61,7 @@ module mld_top_cases_force (
     end
   end
 
-  // Invert two data bits of the lane word on every read of both accumulator banks
+  // Invert two data bits of the lane word in the read data of both accumulator banks, every cycle
   for (genvar bank = 0; bank < 2; bank++) begin : g_acc_bank
     for (genvar b = 0; b < 2; b++) begin : g_acc_bit
       localparam int Index = AccLane * AccCodeWidth + AccBits[b];
@@ -71,7 +71,6 @@ module mld_top_cases_force (
         if (mld_top_tb.top.acc_lane_dbe) begin
           value = ~mld_top_tb.dut.u_acc.g_bank[bank].u_ram.rdata[Index];
           force mld_top_tb.dut.u_acc.g_bank[bank].u_ram.rdata[Index] = value;
-          if (bank == 0 && b == 0) mld_top_tb.top.acc_dbe_cycles++;
           @(posedge clk);
           #1;
           release mld_top_tb.dut.u_acc.g_bank[bank].u_ram.rdata[Index];

@@ -92,7 +92,6 @@ interface mld_top_if (
   // Stuck weight bit of one PE, and a double-bit defect in one accumulator lane as read
   bit         pe_weight_stuck = 0;
   bit         acc_lane_dbe = 0;
-  int         acc_dbe_cycles = 0;
 
   // Array rows and double-bit error lanes at the accumulator output
   longint     array_rows = 0;
