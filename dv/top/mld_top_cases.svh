@@ -28,14 +28,7 @@ package mld_top_cases_pkg;
     // A job whose reads are held past its cycle budget ends with WATCHDOG and stores nothing after
     task test_watchdog();
       mld_job timing;
-      mld_job job;
       longint budget;
-      longint expiry_lo;
-      longint expiry_hi;
-      longint in_flight = 256;
-      int early = 0;
-      int in_window = 0;
-      int late = 0;
       top.budget = 2_000_000;
       start_test();
       mem.set_random(90, 5, 1);
@@ -47,9 +40,31 @@ package mld_top_cases_pkg;
       $display("[tb] %0d: the job takes %0d cycles from the doorbell without a hold", top.cycles,
                budget);
 
-      // Hold the loads of A rows 64 to 127 and give the job that many cycles
+      // Budget from the descriptor, then a normal job
+      run_watchdog_job(budget, 0);
+      run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 128, 2 * dcols, 32, GEN_RANDOM, 1, GEN_RANDOM, 1);
+
+      // Budget from WDOG_DEFAULT with descriptor word 3 at zero, then normal jobs on the reset value
+      reg_write(REG_WDOG_DEFAULT, 32'(budget));
+      run_watchdog_job(budget, 1);
+      reg_write(REG_WDOG_DEFAULT, 32'h0010_0000);
+      run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 128, 2 * dcols, 32, GEN_RANDOM, 1, GEN_RANDOM, 1);
+      run_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 40, dcols + 3, 48, GEN_RANDOM, 1, GEN_RANDOM, 1);
+      reg_expect("CNT_RETRIES", REG_CNT_RETRIES, 0);
+    endtask
+
+    // Run one 128x16x32 INT8 job with the loads of A rows 64 to 127 held until its budget is spent
+    task run_watchdog_job(longint budget, bit from_register);
+      mld_job job;
+      longint expiry_lo;
+      longint expiry_hi;
+      longint in_flight = 256;
+      int early = 0;
+      int in_window = 0;
+      int late = 0;
+      int held_before = top.rd_held;
       job = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 128, 2 * dcols, 32);
-      job.d.watchdog = 32'(budget);
+      job.d.watchdog = from_register ? 0 : 32'(budget);
       job.expect_code = ERR_WATCHDOG;
       job.outputs_free = 1;
       job.err_addr_known = 1;
@@ -63,6 +78,9 @@ package mld_top_cases_pkg;
       top.load_first = -1;
       top.abort_first = -1;
       top.aw_watch_from = top.cycles;
+      if (from_register)
+        $display("[tb] %0d: budget of %0d cycles from WDOG_DEFAULT", top.cycles, budget);
+      else $display("[tb] %0d: budget of %0d cycles from the descriptor", top.cycles, budget);
       submit(job);
 
       // Planning starts after the doorbell and no later than the first load
@@ -73,8 +91,8 @@ package mld_top_cases_pkg;
       $display("[tb] %0d: the watchdog expires between cycles %0d and %0d", top.cycles, expiry_lo,
                expiry_hi);
       wait_until(expiry_hi + 64);
-      $display("[tb] %0d: releasing %0d held read bursts", top.cycles, top.rd_held);
-      if (top.rd_held == 0) fail("no read burst was held");
+      $display("[tb] %0d: releasing %0d held read bursts", top.cycles, top.rd_held - held_before);
+      if (top.rd_held == held_before) fail("no read burst was held");
       top.rd_hold_on = 0;
       wait_idle();
       top.aw_watch_from = -1;
@@ -99,11 +117,6 @@ package mld_top_cases_pkg;
       else if (top.abort_first < expiry_lo)
         fail($sformatf("abort at %0d, before the budget could run out", top.abort_first));
       check_job(job);
-      reg_expect("CNT_RETRIES", REG_CNT_RETRIES, 0);
-
-      // Check that the next jobs run normally
-      run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 128, 2 * dcols, 32, GEN_RANDOM, 1, GEN_RANDOM, 1);
-      run_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 40, dcols + 3, 48, GEN_RANDOM, 1, GEN_RANDOM, 1);
     endtask
 
     // A NaN in B gives what the model gives, and never a retry or a repair
