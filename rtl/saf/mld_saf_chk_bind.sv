@@ -18,6 +18,8 @@ module mld_saf_chk (
     input logic st_tail_busy
 );
 
+  // Yosys reads only the one-expression twins below
+`ifndef FORMAL
   // Alarm pairs stay complementary
   assert property (@(posedge clk) disable iff (!rst_n) alarm_fatal != alarm_fatal_n)
   else $error("fatal alarm pair not complementary");
@@ -68,6 +70,39 @@ module mld_saf_chk (
   // Store expectations never exceed the queue
   assert property (@(posedge clk) disable iff (!rst_n) cmd_st_exp_valid |-> !st_tail_busy)
   else $error("store expectation queue overflow");
+`endif
+
+  // Formal twins of the alarm properties
+  logic fatal_seen_q;
+  logic nonfatal_seen_q;
+  logic [7:0] cause_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fatal_seen_q <= 1'b0;
+      nonfatal_seen_q <= 1'b0;
+      cause_seen_q <= 8'h00;
+    end else begin
+      fatal_seen_q <= alarm_fatal;
+      nonfatal_seen_q <= alarm_nonfatal;
+      cause_seen_q <= alarm_cause;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (alarm_fatal != alarm_fatal_n)
+      else $error("fatal alarm pair not complementary");
+      assert (alarm_nonfatal != alarm_nonfatal_n)
+      else $error("non-fatal alarm pair not complementary");
+      assert (!fatal_seen_q || alarm_fatal)
+      else $error("fatal alarm dropped");
+      assert (!nonfatal_seen_q || alarm_nonfatal)
+      else $error("non-fatal alarm dropped");
+      assert (cause_seen_q == 8'h00 || alarm_cause == cause_seen_q)
+      else $error("alarm cause overwritten");
+    end
+  end
 
 endmodule
 

@@ -1,0 +1,18 @@
+# Formal proofs
+
+FORMAL_BUILD := $(abspath $(BUILD)/formal)
+PROOFS       := secded crc saf_alarm remap3 remap8
+
+.PHONY: proofs $(addprefix proof-,$(PROOFS))
+
+# Run every proof, then fail unless each one passed
+proofs formal:
+	@mkdir -p $(FORMAL_BUILD)
+	@$(MAKE) --no-print-directory -k $(addprefix proof-,$(PROOFS)) || true
+	@python3 scripts/formal_summary.py $(FORMAL_BUILD) $(PROOFS)
+
+$(addprefix proof-,$(PROOFS)): proof-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@echo "[formal] $*: start"
+	@cd formal && TMPDIR=/tmp sby -f -d $(FORMAL_BUILD)/$* $*.sby > $(FORMAL_BUILD)/$*.log 2>&1 || true
+	@python3 scripts/formal_summary.py $(FORMAL_BUILD) $*

@@ -1,0 +1,35 @@
+#!/usr/bin/env python3
+"""Summarize SymbiYosys results and fail on any proof that did not pass."""
+import pathlib
+import sys
+
+
+def main():
+    build, names = pathlib.Path(sys.argv[1]), sys.argv[2:]
+    if not names:
+        print("[formal] no proofs registered")
+        sys.exit(1)
+    bad = []
+    for name in names:
+        status = build / name / "status"
+        if not status.exists():
+            print(f"[formal] {name}: no status file, the proof did not run")
+            bad.append(name)
+            continue
+        fields = status.read_text().split()
+        verdict = fields[0] if fields else "EMPTY"
+        seconds = fields[2] if len(fields) > 2 else "?"
+        if verdict == "PASS":
+            print(f"[formal] {name}: pass ({seconds} s)")
+        else:
+            # UNKNOWN, FAIL, ERROR and TIMEOUT are never a pass
+            print(f"[formal] {name}: {verdict} ({seconds} s), see {build / name}/logfile.txt")
+            bad.append(name)
+    if bad:
+        print(f"[formal] {len(bad)} of {len(names)} proofs did not pass: {' '.join(bad)}")
+        sys.exit(1)
+    print(f"[formal] {len(names)} proofs, all passed")
+
+
+if __name__ == "__main__":
+    main()
