@@ -67,6 +67,8 @@ module mld_rcv_chk #(
     end
   end
 
+  // Yosys reads only the one-expression twins below
+`ifndef FORMAL
   // A planned tile is taken only into a free slot
   assert property (@(posedge clk) disable iff (!rst_n) cmd_tile_valid && rcv_tile_ready |-> free_any)
   else $error("tile accepted with a full table");
@@ -107,6 +109,17 @@ module mld_rcv_chk #(
   // Fatal is held until reset
   assert property (@(posedge clk) disable iff (!rst_n) rcv_fatal |=> rcv_fatal)
   else $error("fatal dropped");
+`endif
+
+  // Formal twins of the release rule
+  always_ff @(posedge clk) begin
+    if (rst_n && rel_load) begin
+      assert (slot_vrd[rel_pick] && slot_tend_ok[rel_pick] && slot_tcnt_ok[rel_pick])
+      else $error("release without a verdict, a clean tile end and a clean count");
+      assert (slot_class[rel_pick] == 2'd0 || slot_class[rel_pick] == 2'd1)
+      else $error("release of a failed tile");
+    end
+  end
 
 endmodule
 
