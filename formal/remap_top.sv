@@ -106,7 +106,7 @@ module remap_top #(
     assume (wide[0+:MLD_WOP_W] != wide[MLD_WOP_W+:MLD_WOP_W]);
   end
 
-  // Logical column of each physical column from the select table of the specification
+  // Logical column named by each select code
   int faults;
   logic ready;
   int logical[PCOLS];
