@@ -387,3 +387,121 @@ These runs were made on this branch after the window datapath was merged.
      - passes. The first depthwise job ends fatal, no descriptor is fetched after the fatal stop, and no byte stored by any job differs from its old value or the model's
    * - GEMM tests on the model with the two-step FP epilogue
      - ``top_smoke_2x2``, ``top_gemm_int8``, ``top_gemm_bf16``, ``top_gemm_fp8``, ``top_nan_a``, ``top_faultmap``, ``top_ring``, ``top_repair``, ``top_bus_errors``, ``top_reset`` and ``top_desc_errors`` pass
+
+Formal proofs
+-------------
+
+The proofs run with SymbiYosys on small wrappers in ``formal/`` that
+instantiate the RTL at reduced size. ``make proofs`` (or ``make formal``)
+runs all of them, and ``make proof-NAME`` runs one. Each result is written
+to ``build/formal/NAME``, and ``scripts/formal_summary.py`` reads every
+status file. A failed, undecided, errored or timed-out proof, or a missing
+status file, fails the target. Every proof stops after 600 s. The target is
+not part of ``make test``.
+
+Yosys reads immediate assertions and clocked assertions of one expression
+only. The alarm rules of mld_saf and the release rule of mld_rcv, which the
+bound checkers state as concurrent assertions, therefore have a twin of that
+form beside them, and Verilator runs both in the unit tests. Yosys is given
+``FORMAL``, which hides the concurrent assertions it cannot read. The other
+properties are written in the wrappers and checkers of ``formal/``. The environment of a proof (a reset in the first cycle, the
+rules a unit's neighbours keep) is written as assumptions in ``formal/``,
+never in the RTL or the bound checkers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Unit and size
+     - Property
+     - Engine, depth
+     - Time
+     - Result
+   * - ``make proof-secded``
+     - mld_secded_enc, mld_secded_dec
+     - for every data word, no error decodes clean, every single flip of the 39 code bits is corrected, every pair of distinct flips is flagged uncorrectable and not corrected
+     - smtbmc bitwuzla, combinational
+     - 9 s
+     - proved
+   * - ``make proof-crc``
+     - mld_cmd_fetch
+     - the CRC step equals a bytewise zlib CRC-32 (reflected 0xEDB88320) for every state and word, the running CRC equals the reference from 0xFFFFFFFF over the folded words, and ``fet_crc_ok`` compares its complement with word 31
+     - smtbmc bitwuzla, k-induction 4
+     - 19 s
+     - proved
+   * - ``make proof-saf_alarm``
+     - mld_saf, ROWS 8, DCOLS 8, 64 KiB, every input free
+     - both alarm pairs complementary outside reset, both alarms and the first cause held until reset
+     - smtbmc bitwuzla, k-induction 5
+     - 4 s
+     - proved
+   * - ``make proof-remap3``, ``make proof-remap8``
+     - mld_rcv_map and mld_pea, DCOLS 3 (the smallest mld_pea allows) and DCOLS 8, ROWS 1
+     - for every exclusion mask of up to two columns, the spare included: excluded columns are off, every enabled logical column sits on exactly one healthy column in ascending order with the right role, column ``DCOLS-1`` is dropped on a narrowed map, the mirror appears only on a clean map, every array column loads the weight of the logical column its select names, and every output lane select points to the column that computed its lane. Three or more excluded columns give ``map_bad``
+     - smtbmc bitwuzla, k-induction 6
+     - 7 s, 18 s
+     - proved
+   * - ``make proof-rcv_release``
+     - mld_rcv, DCOLS 8, 64 KiB
+     - a release handshake names the tile of the slot's last issued run, after a verdict of pass or data exception (a window tile needs none) and a tile end with a clean lane, accumulator and poison flag and the expected write count. The twin of the bound release rule holds as well
+     - smtbmc bitwuzla, bounded 13 cycles
+     - 81 s
+     - no failure within 13 cycles, not a proof
+   * - ``make proof-checksum``
+     - mld_pea, ROWS 1, DCOLS 3, two data rows
+     - in INT mode every data and checksum column result of the data, digit and weight check rows equals the exact INT32 sum of products of the INT8 inputs, with the checksum weights and digit rows formed as doc/numerics.rst describes
+     - smtbmc bitwuzla, bounded 20 cycles, which covers the one cycle that compares the results
+     - 304 s
+     - proved for the tile schedule of the wrapper
+   * - ``make proof-spm_clients``
+     - mld_spm, 64 KiB, RAM read data free
+     - every client waits at most its bound of doc/spm.rst when it holds its request until it is taken
+     - abc pdr
+     - 140 s to the counterexample
+     - fails for feed weights
+   * - ``make proof-spm_scrub``
+     - mld_spm, 64 KiB, RAM read data free
+     - a scrubber with work is granted within 16 cycles of its last access, two scrubber accesses are never more than 17 cycles apart, and no client is granted a bank the scrubber takes
+     - abc pdr
+     - 6 s
+     - proved
+
+The times are wall-clock times of one ``make proofs`` run on a shared machine.
+
+The checksum wrapper runs one tile on a fixed schedule, so the bounded run
+covers every INT8 input and the only cycle in which results are compared. Its
+reference multiplies magnitudes and applies the sign, so that the solver
+meets multipliers of the same shape as the PEs. Earlier runs that compared
+the row and column sums directly, or the results against a plain 32-bit
+signed product, did not finish (the first reached the 600 s limit, the second
+was stopped after five minutes). The identity itself (the row
+sum of the data lanes equal to the checksum lane, and the column sum of the
+data rows equal to ``256 * r1 + r0``) follows from the exact products by the
+distributive law modulo 2^32. mld_feed, mld_cse, mld_acc and mld_chk are not
+part of this proof, and ROWS 1 leaves out the partial sum passed between PEs.
+
+The scratchpad proof found that feed weights can wait longer than the nine
+cycles of doc/spm.rst. In the counterexample every client asks for the same
+bank group and holds its request until it is taken. While feed weights wait,
+the other four clients are granted and the scrubber takes its forced slot.
+mld_dma, vpu write and vpu read, each granted early in that time, ask again,
+become urgent after four cycles and pass feed weights a second time, because
+they come before it in the urgent order. Runs of the same proof with the
+feed weights bound changed in ``SPM_BOUNDS`` fail at 10 and 11 cycles and
+prove 12, so its worst-case wait is 12 cycles. With feed weights left out of
+``SPM_CHECK_CLIENTS``, the bounds of the four other clients (5, 6, 7 and 8
+cycles) are proved.
+
+The scrubber can be 17 cycles between accesses, one more than its interval.
+This happens when a client writes every corrected lane of a pending
+write-back in the 16th cycle, so the write-back is dropped and the next read
+follows in the next cycle.
+
+The ``rcv_release`` run showed that ``map_excl`` of mld_rcv_map resets to
+all ones while ``map_bad`` resets to 0. A fault map of all ones written in
+the first two cycles after reset therefore matches the map before the
+pipeline has run, and a tile would be issued with every column off. The
+command unit cannot offer a tile that early, so the proof assumes that no
+fault map is written in the first three cycles after reset. It also assumes
+that the fault map is written only with no tile in the engine, and that each
+verdict, tile end and tile count belongs to a run in flight.

@@ -1,7 +1,7 @@
 # Formal proofs
 
 FORMAL_BUILD := $(abspath $(BUILD)/formal)
-PROOFS       := secded crc saf_alarm remap3 remap8
+PROOFS       := secded crc saf_alarm remap3 remap8 rcv_release checksum spm_clients spm_scrub
 
 .PHONY: proofs $(addprefix proof-,$(PROOFS))
 

@@ -1,7 +1,21 @@
 #!/usr/bin/env python3
 """Summarize SymbiYosys results and fail on any proof that did not pass."""
 import pathlib
+import re
 import sys
+
+
+def bounded(workdir):
+    """Name the depth of a bounded run, which is no proof."""
+    config = workdir / "config.sby"
+    if not config.exists():
+        return ""
+    text = config.read_text()
+    mode = re.search(r"^mode\s+(\w+)", text, re.M)
+    depth = re.search(r"^depth\s+(\d+)", text, re.M)
+    if mode and mode.group(1) == "bmc":
+        return f", bounded to {depth.group(1) if depth else 'the default'} cycles"
+    return ""
 
 
 def main():
@@ -20,7 +34,7 @@ def main():
         verdict = fields[0] if fields else "EMPTY"
         seconds = fields[2] if len(fields) > 2 else "?"
         if verdict == "PASS":
-            print(f"[formal] {name}: pass ({seconds} s)")
+            print(f"[formal] {name}: pass{bounded(build / name)} ({seconds} s)")
         else:
             # UNKNOWN, FAIL, ERROR and TIMEOUT are never a pass
             print(f"[formal] {name}: {verdict} ({seconds} s), see {build / name}/logfile.txt")

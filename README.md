@@ -53,6 +53,7 @@ Test command: `make lint test elab mutants`
 | `make syn-units` | Yosys and OpenSTA timing of one narrow PE, one wide PE and one checker lane |
 | `make synth` | full-size synthesis and slow-corner timing, block by block (doc/implementation.rst) |
 | `make falsealarm` | 100,000 fault-free FP tiles on the reference model |
+| `make proofs` | the SymbiYosys proofs of doc/verification.rst, failing on any proof that does not pass |
 | `make mutants` | the planted test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 
 Verilator 5.052, Yosys with slang, Python 3 with NumPy, ml-dtypes and
@@ -110,7 +111,10 @@ Features not built or simplified:
 - The DMA has one 256-bit scratchpad port for loads and stores. A run longer than four beats that is not merged from rows gets strobes only on its first four beats.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
 - The reduced mld_spm is missing from `make pnr`, and only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run.
-- The SymbiYosys proofs and the coverage target are not built.
+- The coverage target is not built.
+- `make proofs` fails. In `proof-spm_clients` feed weights wait more than the nine cycles of doc/spm.rst (stimulus: every client requests the same bank group and holds its request; expected: feed weights granted within 9 waiting cycles; seen: up to 12 waiting cycles, found with the proof's `SPM_BOUNDS` changed to 10, 11 and 12), while the bounds of the other four clients are proved. `proof-rcv_release` is a bounded run of 13 cycles, not a proof, and `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3), not the checksum rows of mld_feed and mld_cse or the checks of mld_chk.
+- The scrubber can be 17 cycles between two accesses, one more than its interval in doc/spm.rst, when a client write drops a pending write-back in its 16th cycle (`make proof-spm_scrub`).
+- mld_rcv_map resets `map_excl` to all ones and `map_bad` to 0, so a fault map of all ones written in the first two cycles after reset would issue a tile with every column off. The command unit cannot offer a tile that early, and `proof-rcv_release` assumes no fault map write in those cycles.
 - No top-level test puts a NaN in B or produces a write DECERR.
 - The testbench has no force on a PE weight register or an accumulator lane, so the stuck-weight repair and the accumulator lane defect (doc/design_review.rst) have no top-level test.
 - top_fmap_n256 takes about two minutes of simulation at the reduced size.
