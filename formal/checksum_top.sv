@@ -53,23 +53,25 @@ module checksum_top #(
   endfunction
 
   // Multiply magnitudes and apply the sign, so that the solver meets the same multipliers
-  function automatic logic [31:0] narrow_product(input logic signed [7:0] a, input logic signed [7:0] b);
-    logic [7:0] a_mag;
-    logic [7:0] b_mag;
+  function automatic logic [31:0] narrow_product(input logic signed [7:0] a,
+                                                 input logic signed [7:0] b);
+    logic [ 7:0] a_mag;
+    logic [ 7:0] b_mag;
     logic [15:0] mag;
     a_mag = a[7] ? 8'(-a) : 8'(a);
     b_mag = b[7] ? 8'(-b) : 8'(b);
-    mag = a_mag * b_mag;
+    mag   = a_mag * b_mag;
     return (a[7] ^ b[7]) ? -32'(mag) : 32'(mag);
   endfunction
 
-  function automatic logic [31:0] wide_product(input logic signed [7:0] a, input logic signed [23:0] b);
-    logic [7:0] a_mag;
+  function automatic logic [31:0] wide_product(input logic signed [7:0] a,
+                                               input logic signed [23:0] b);
+    logic [ 7:0] a_mag;
     logic [23:0] b_mag;
     logic [31:0] mag;
     a_mag = a[7] ? 8'(-a) : 8'(a);
     b_mag = b[23] ? 24'(-b) : 24'(b);
-    mag = a_mag * b_mag;
+    mag   = a_mag * b_mag;
     return (a[7] ^ b[23]) ? -mag : mag;
   endfunction
 
@@ -94,7 +96,7 @@ module checksum_top #(
         mag_weight[k] += (b_elem(k, j) < 0) ? -16'(b_elem(k, j)) : 16'(b_elem(k, j));
       end
       for (int i = 0; i < MROWS; i++) row_act[i][k] = a_elem(i, k);
-      row_act[MROWS][k] = digit0[k];
+      row_act[MROWS][k]   = digit0[k];
       row_act[MROWS+1][k] = digit1[k];
       row_act[MROWS+2][k] = 8'sd1;
     end
@@ -136,7 +138,7 @@ module checksum_top #(
   logic [PCOLS*32-1:0] pea_res_data;
 
   mld_pea #(
-      .ROWS (ROWS),
+      .ROWS(ROWS),
       .DCOLS(DCOLS),
       .L(L)
   ) u_pea (
@@ -159,8 +161,8 @@ module checksum_top #(
   );
 
   // Collect the result rows in order
-  logic [31:0] result[NROWS][DCOLS+1];
-  logic [3:0] results;
+  logic [31:0] result  [NROWS][DCOLS+1];
+  logic [ 3:0] results;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

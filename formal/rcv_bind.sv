@@ -1,7 +1,7 @@
 // Formal environment of the recovery unit
 
 bind mld_rcv formal_reset u_formal_reset (
-    .clk(clk),
+    .clk  (clk),
     .rst_n(rst_n)
 );
 

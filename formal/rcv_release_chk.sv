@@ -67,9 +67,11 @@ module rcv_release_chk #(
 
   // Results come only for a run in flight, once each
   always_comb begin
-    if (rst_n && chk_vrd_valid) assume (run_out[chk_vrd_slot] && !vrd_seen[chk_vrd_slot] && !window[chk_vrd_slot]);
+    if (rst_n && chk_vrd_valid)
+      assume (run_out[chk_vrd_slot] && !vrd_seen[chk_vrd_slot] && !window[chk_vrd_slot]);
     if (rst_n && vpu_tend_valid) assume (run_out[vpu_tend_slot] && !tend_seen[vpu_tend_slot]);
-    if (rst_n && saf_tcnt_valid) assume (run_out[saf_tcnt_slot] && !tcnt_seen[saf_tcnt_slot] && !window[saf_tcnt_slot]);
+    if (rst_n && saf_tcnt_valid)
+      assume (run_out[saf_tcnt_slot] && !tcnt_seen[saf_tcnt_slot] && !window[saf_tcnt_slot]);
     if (rst_n && rcv_iss_valid) assume (!run_out[rcv_iss_slot]);
   end
 
@@ -83,8 +85,8 @@ module rcv_release_chk #(
       tcnt_seen <= '0;
       window <= '0;
       for (int s = 0; s < 4; s++) begin
-        run_id[s] <= '0;
-        run_tag[s] <= 1'b0;
+        run_id[s]   <= '0;
+        run_tag[s]  <= 1'b0;
         run_expw[s] <= '0;
       end
     end else begin

@@ -82,9 +82,9 @@ module remap_top #(
   logic [2*MLD_WOP_W-1:0] wide_q;
 
   always_ff @(posedge clk) begin
-    excl_q <= excl;
+    excl_q   <= excl;
     narrow_q <= narrow;
-    wide_q <= wide;
+    wide_q   <= wide;
   end
 
   always_comb begin
@@ -156,8 +156,9 @@ module remap_top #(
         int owners;
         owners = 0;
         for (int p = 0; p < PCOLS; p++) owners += (used[p] && logical[p] == c);
-        if (faults == 2 && c == DCOLS - 1) assert (owners == 0);
-        else assert (owners == 1);
+        if (faults == 2 && c == DCOLS - 1)
+          assert (owners == 0);
+          else assert (owners == 1);
       end
     end
   end

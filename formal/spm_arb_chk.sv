@@ -48,7 +48,7 @@ module spm_arb_chk #(
 
   always_ff @(posedge clk) begin
     held_valid <= req_valid & ~grant;
-    held_addr <= req_addr;
+    held_addr  <= req_addr;
     held_write <= dma_write;
   end
 

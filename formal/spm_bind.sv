@@ -1,7 +1,7 @@
 // Formal environment of the scratchpad
 
 bind mld_spm formal_reset u_formal_reset (
-    .clk(clk),
+    .clk  (clk),
     .rst_n(rst_n)
 );
 
@@ -29,6 +29,8 @@ bind mld_spm spm_arb_chk #(
     .scrub_busy(scrub_want || u_scrub.in_read),
     .scrub_banks(scrub_banks),
     .client_banks(taken),
-    .req_addr({vpu_rd_req_addr, vpu_wr_req_addr, dma_spm_req_addr, feed_wgt_req_addr, feed_act_req_addr}),
+    .req_addr({
+      vpu_rd_req_addr, vpu_wr_req_addr, dma_spm_req_addr, feed_wgt_req_addr, feed_act_req_addr
+    }),
     .dma_write(dma_spm_req_write)
 );
