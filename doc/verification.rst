@@ -481,8 +481,9 @@ distributive law modulo 2^32. mld_feed, mld_cse, mld_acc and mld_chk are not
 part of this proof, and ROWS 1 leaves out the partial sum passed between PEs.
 
 The scratchpad proof found that feed weights can wait longer than the nine
-cycles of doc/spm.rst. In the counterexample every client asks for the same
-bank group and holds its request until it is taken. While feed weights wait,
+cycles of doc/spm.rst. In the counterexample the other clients keep asking
+for the bank group of feed weights, and every client holds its request until
+it is taken. While feed weights wait,
 the other four clients are granted and the scrubber takes its forced slot.
 mld_dma, vpu write and vpu read, each granted early in that time, ask again,
 become urgent after four cycles and pass feed weights a second time, because
