@@ -153,13 +153,15 @@ module mld_rcv_map (
   end
 
   // Register the map with the mask it belongs to
+  // Reset to an all-excluded map that is also marked bad, so that a fault map
+  // written in the first cycles after reset never issues with every column off.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       map_role   <= {PCOLS * MLD_ROLE_W{1'b0}};
       map_sel    <= {PCOLS * MLD_SEL_W{1'b0}};
       map_lane   <= {DCOLS * MLD_SEL_W{1'b0}};
       map_narrow <= 1'b0;
-      map_bad    <= 1'b0;
+      map_bad    <= 1'b1;
       map_excl   <= {PCOLS{1'b1}};
     end else begin
       map_role   <= role_d;
