@@ -92,6 +92,10 @@ double-bit error is added as read, and the lane is marked in the row's
 0 and 1 inverted, so the next read reports the error again and it reaches
 mld_chk on the last pass.
 
+``acc_ecc_corr_tag`` gives the job tag of the row whose words were counted.
+The accumulator takes the tag from ``rcv_iss_job`` on the issue handshake and
+keeps it per slot, next to the lane map.
+
 Output remap
 ------------
 
@@ -118,9 +122,9 @@ Ports
    * - ``rcv_iss_valid``, ``feed_iss_ready``
      - 1
      - issue handshake
-   * - ``rcv_iss_slot``, ``rcv_iss_lane``
-     - 2, ``DCOLS*2``
-     - slot and output lane map of the issued tile
+   * - ``rcv_iss_slot``, ``rcv_iss_lane``, ``rcv_iss_job``
+     - 2, ``DCOLS*2``, 1
+     - slot, output lane map and job tag of the issued tile
    * - ``pea_res_valid``, ``pea_res_tag``, ``pea_res_data``
      - 1, 17, ``PCOLS*32``
      - array result row
@@ -130,9 +134,9 @@ Ports
    * - ``acc_out_valid``, ``acc_out_tag``, ``acc_out_data``
      - 1, 17, ``DCOLS*32``
      - data rows of a last pass in logical order
-   * - ``acc_ecc_corr``
-     - ``clog2(PCOLS+1)``
-     - corrected lane words in the cycle
+   * - ``acc_ecc_corr``, ``acc_ecc_corr_tag``
+     - ``clog2(PCOLS+1)``, 1
+     - corrected lane words in the cycle, and the job tag of their row
 
 Assertions
 ----------

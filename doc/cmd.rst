@@ -19,7 +19,7 @@ Structure
    * - Module
      - Contents
    * - ``mld_cmd``
-     - structural top, window outputs, ECC count per cycle
+     - structural top, window outputs, per-job counters of the status record
    * - ``mld_cmd_regs``
      - AXI4-Lite port, registers, counters, interrupt
    * - ``mld_cmd_fetch``
@@ -438,8 +438,42 @@ is in the engine. ``RING_HEAD`` and ``RING_TAIL`` are indices below
 ``RING_SIZE``. Ring base, size and head must not change while jobs are in
 the engine. ``BUILD2[15:8]`` reads 4, the AXI4 ID width.
 
-Retry pulses and ECC corrections carry no tag, so the status record counts
-them for the oldest running job.
+Job counters
+------------
+
+mld_cmd keeps the counts of words 3, 5 and 7 of the status record for each
+tag, and mld_cmd_job keeps the tiles released and data exceptions. Each
+event is counted for the tag it carries, and only while the job of that tag
+is running, aborting or draining.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Tag
+   * - ``rcv_cnt_retry``
+     - ``rcv_cnt_retry_tag``
+   * - ``rcv_cnt_transient``
+     - ``rcv_cnt_transient_tag``
+   * - ``rcv_cnt_repair``
+     - ``rcv_cnt_repair_tag``
+   * - ``spm_ecc_corr_job[3:0]``, ``spm_ecc_corr_job[7:4]``
+     - 0 and 1 (scratchpad half)
+   * - ``acc_ecc_corr``
+     - ``acc_ecc_corr_tag``
+   * - ``rcv_fatal_lane`` (a new lane other than 0xFF)
+     - the oldest active job
+
+The counts of a tag are cleared when its job starts and when it retires, so a
+job that the validator rejects reports zero. They are taken into the record in
+the cycle the job sequencer claims the status write. The transient and column
+counts saturate at 255, and the retry and correction counts wrap at 2^32.
+``FAIL_LANE`` keeps the last lane other than 0xFF seen on ``rcv_fatal_lane``
+until reset. The ``CNT_*`` registers count every event, whatever its tag.
+
+The ports ``rcv_cnt_retry`` and ``ecc_count`` of mld_cmd_job are no longer
+read. They stay on the module, because the mld_saf shadow of the job
+sequencer is wired to them.
 
 Verification
 ------------
@@ -458,7 +492,11 @@ plan, that each tile points at the A rows, bands and B blocks its buffers
 received both at issue and at release, that residual rows arrive before their
 tile, store after release, barriers, the first load order, the announced beat
 counts, the counters, the zero tile record before the first tile and the
-fatal stop. The bound checkers run in both unit tests.
+fatal stop. The counter pulses carry random tags, and every record must hold
+the retries, transients, committed columns and corrections of its own tag
+while its job was active. The fatal stop drives a random lane on
+``rcv_fatal_lane``, which must appear in ``FAIL_LANE`` and in exactly one
+record. The bound checkers run in both unit tests.
 
 .. list-table::
    :header-rows: 1

@@ -227,7 +227,8 @@ first failing transfer unless another check of the run reported a lane
 first. The tile-end record waits for the verdict of the tile's last
 transfer, so no byte of a failing tile is stored. mld_rcv retries the tile
 once, and a second failure ends the engine FATAL with the lane on
-``rcv_fatal_lane`` (doc/rcv.rst). An odd number of flipped bits in one
+``rcv_fatal_lane`` (doc/rcv.rst). The lane is shown in ``FAIL_LANE`` and in
+word 3 of the job's status record. An odd number of flipped bits in one
 lane operand is detected. An even number in the same operand is not.
 
 Residual add

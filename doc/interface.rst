@@ -225,6 +225,11 @@ write first, so the read returns the new value.
      - RW
      - 0
      - corrected single-bit errors in the scratchpad and accumulator
+   * - 0x098
+     - ``FAIL_LANE``
+     - RO
+     - 0
+     - ``[5:0]`` post-processor lane of the last failed window tile, ``[31]`` valid
    * - 0x0A0
      - ``WDOG_DEFAULT``
      - RW
@@ -381,8 +386,12 @@ The engine writes 32 bytes at the status address when a job ends.
      - ``[7:0]`` error code, ``[8]`` done (always 1), ``[31:16]`` ring index
    * - 1
      - job cookie
-   * - 2, 3
-     - error address (bits 31:0, then 39:32)
+   * - 2
+     - error address bits 31:0
+   * - 3
+     - ``[7:0]`` error address bits 39:32, ``[15:8]`` transients, ``[23:16]``
+       columns committed, ``[29:24]`` failing window lane, ``[30]`` reserved
+       (0), ``[31]`` failing lane valid
    * - 4
      - tiles released
    * - 5
@@ -391,6 +400,18 @@ The engine writes 32 bytes at the status address when a job ends.
      - data-exception verdicts
    * - 7
      - corrected ECC errors
+
+Words 3 to 7 count the events of this job only, even while the next job
+runs beside it. Each event carries the tag of the job whose tile or buffer it
+concerns: retries, transients and committed columns the tag of the tile that
+mld_rcv decided on, scratchpad corrections the half of the scratchpad that
+was read (the lower half belongs to tag 0, the upper half to tag 1), and
+accumulator corrections the tag of the row's tile. An event counts while its
+job is running, aborting or draining. The transient and column counts
+saturate at 255. The failing lane is set when a window tile fails its lane
+check twice and stops the engine. The lane carries no tag, so it is written
+into the record of the oldest job still running at that moment. The counter
+registers (``CNT_*``) count the events of every job.
 
 Error codes
 -----------

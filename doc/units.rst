@@ -192,8 +192,8 @@ mld_acc forwards the finished rows of a tile's last pass to mld_chk as
 ``acc_fin_valid``, ``acc_fin_tag``, ``acc_fin_data[PCOLS*32]`` and
 ``acc_fin_dbe[PCOLS]`` (double-bit error per lane), and the data rows
 through the output remap to mld_vpu as ``acc_out_valid``, ``acc_out_tag``
-and ``acc_out_data[DCOLS*32]``. ``acc_ecc_corr`` pulses for each corrected
-lane word.
+and ``acc_out_data[DCOLS*32]``. ``acc_ecc_corr`` counts the corrected
+lane words of a cycle, and ``acc_ecc_corr_tag`` gives their job tag.
 
 mld_cse sends mld_chk the per-tile weight sums on ``cse_wsum_valid``,
 ``cse_wsum_slot``, ``cse_wsum[(DCOLS+2)*32]``, ``cse_wabs[(DCOLS+2)*32]``

@@ -34,6 +34,7 @@
 #define MLD_REG_CNT_REPAIRS    0x08Cu
 #define MLD_REG_CNT_DATAEXC    0x090u
 #define MLD_REG_CNT_ECC        0x094u
+#define MLD_REG_FAIL_LANE      0x098u
 #define MLD_REG_WDOG_DEFAULT   0x0A0u
 #define MLD_REG_SAF_CAUSE      0x0B0u
 #define MLD_REG_SAF_CAUSE_HI   0x0B4u
@@ -85,6 +86,11 @@
 
 /* FAULT_MAP_HI holds physical columns 34:32 */
 #define MLD_FAULT_MAP_HI_MASK   0x00000007u
+
+/* FAIL_LANE */
+#define MLD_FAIL_LANE_SHIFT     0
+#define MLD_FAIL_LANE_MASK      0x0000003Fu
+#define MLD_FAIL_LANE_VALID     0x80000000u
 
 /* Descriptor: 32 little-endian words */
 #define MLD_DESC_BYTES          128u
@@ -221,6 +227,15 @@
 #define MLD_S0_DONE             0x00000100u
 #define MLD_S0_INDEX_SHIFT      16
 #define MLD_S0_INDEX_MASK       0xFFFF0000u
+#define MLD_S3_ERR_ADDR_SHIFT   0
+#define MLD_S3_ERR_ADDR_MASK    0x000000FFu
+#define MLD_S3_TRANSIENT_SHIFT  8
+#define MLD_S3_TRANSIENT_MASK   0x0000FF00u
+#define MLD_S3_REPAIRS_SHIFT    16
+#define MLD_S3_REPAIRS_MASK     0x00FF0000u
+#define MLD_S3_LANE_SHIFT       24
+#define MLD_S3_LANE_MASK        0x3F000000u
+#define MLD_S3_LANE_VALID       0x80000000u
 
 /* Parameter block: per group of 32 output channels */
 #define MLD_PARAM_GROUP_BYTES   384u

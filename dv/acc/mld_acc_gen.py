@@ -32,6 +32,9 @@ class Writer:
         self.fin = []
         self.out = []
         self.corrections = 0
+        self.job_corrections = [0, 0]
+        self.issues = 0
+        self.job_map = {}
         self.lane_map = {}
         self.rows_sent = 0
 
@@ -44,7 +47,11 @@ class Writer:
     def issue(self, slot, rng):
         lanes = [rng.randint(0, 2) for _ in range(self.dcols)]
         self.lane_map[slot] = lanes
-        self.stim.append('L %x %x' % (slot, self.pack(lanes, 2)))
+
+        # Give the slot's tile a job tag that changes every third issue, so each slot sees both tags
+        self.job_map[slot] = (self.issues // 3) % 2
+        self.issues += 1
+        self.stim.append('L %x %x %x' % (slot, self.pack(lanes, 2), self.job_map[slot]))
 
     def gap(self, cycles):
         if cycles:
@@ -65,6 +72,7 @@ class Writer:
                 self.stim.append('X %x %x %x %x' % (row & 1, row >> 1, inject['lane'], inject['mask']))
                 if bin(inject['mask']).count('1') == 1:
                     self.corrections += 1
+                    self.job_corrections[self.job_map[slot]] += 1
                 else:
                     dbe[row][inject['lane']] = 1
                 self.gap(2)
@@ -97,7 +105,8 @@ class Writer:
         with open(stem + '.stim', 'w') as handle:
             handle.write('\n'.join(self.stim) + '\nE 0\n')
         with open(stem + '.exp', 'w') as handle:
-            handle.write('\n'.join(self.fin + self.out) + '\nC %x\nE 0\n' % self.corrections)
+            handle.write('\n'.join(self.fin + self.out) + '\nC %x\nJ %x %x\nE 0\n' %
+                         (self.corrections, self.job_corrections[0], self.job_corrections[1]))
 
 
 def main():

@@ -26,6 +26,8 @@ module mld_acc_tb;
   logic [MLD_RT_W-1:0] acc_out_tag;
   logic [DCOLS*32-1:0] acc_out_data;
   logic [CORR_W-1:0] acc_ecc_corr;
+  logic acc_ecc_corr_tag;
+  logic rcv_iss_job = 1'b0;
 
   mld_acc #(
       .ROWS (ROWS),
@@ -37,6 +39,7 @@ module mld_acc_tb;
       .feed_iss_ready(feed_iss_ready),
       .rcv_iss_slot  (rcv_iss_slot),
       .rcv_iss_lane  (rcv_iss_lane),
+      .rcv_iss_job   (rcv_iss_job),
       .pea_res_valid (pea_res_valid),
       .pea_res_tag   (pea_res_tag),
       .pea_res_data  (pea_res_data),
@@ -47,7 +50,8 @@ module mld_acc_tb;
       .acc_out_valid (acc_out_valid),
       .acc_out_tag   (acc_out_tag),
       .acc_out_data  (acc_out_data),
-      .acc_ecc_corr  (acc_ecc_corr)
+      .acc_ecc_corr  (acc_ecc_corr),
+      .acc_ecc_corr_tag(acc_ecc_corr_tag)
   );
 
   always #5 clk = !clk;
@@ -103,6 +107,8 @@ module mld_acc_tb;
   row_t out_rows[$];
   int corrections_expected = 0;
   int corrections_seen = 0;
+  int job_corrections_expected[2] = '{0, 0};
+  int job_corrections_seen[2] = '{0, 0};
   int fin_seen = 0;
   int out_seen = 0;
   int errors = 0;
@@ -172,6 +178,7 @@ module mld_acc_tb;
       end
     end
     if (rst_n) corrections_seen += int'(acc_ecc_corr);
+    if (rst_n) job_corrections_seen[acc_ecc_corr_tag] += int'(acc_ecc_corr);
     if (rst_n) queued_writes += $countones(dut.queue_push);
   end
 
@@ -192,6 +199,8 @@ module mld_acc_tb;
         out_rows.push_back(row);
       end else if (command == "C") begin
         void'($fscanf(fd, "%h", corrections_expected));
+      end else if (command == "J") begin
+        void'($fscanf(fd, "%h %h", job_corrections_expected[0], job_corrections_expected[1]));
       end else begin
         break;
       end
@@ -203,6 +212,7 @@ module mld_acc_tb;
     string stim_path, exp_path, command;
     int fd, gap, rows_sent;
     logic [1:0] slot;
+    logic job;
     logic [DCOLS*MLD_SEL_W-1:0] lanes;
     logic [MLD_RT_W-1:0] tag;
     logic [PCOLS*32-1:0] data;
@@ -225,10 +235,11 @@ module mld_acc_tb;
       rcv_iss_valid = 1'b0;
       pea_res_valid = 1'b0;
       if (command == "L") begin
-        void'($fscanf(fd, "%h %h", slot, lanes));
+        void'($fscanf(fd, "%h %h %h", slot, lanes, job));
         rcv_iss_valid = 1'b1;
         rcv_iss_slot = slot;
         rcv_iss_lane = lanes;
+        rcv_iss_job = job;
         @(negedge clk);
       end else if (command == "R") begin
         void'($fscanf(fd, "%h %h", tag, data));
@@ -261,6 +272,15 @@ module mld_acc_tb;
     end
     if (corrections_seen != corrections_expected) begin
       $display("ERROR %0d corrections counted, expected %0d", corrections_seen, corrections_expected);
+      errors++;
+    end
+    for (int job_tag = 0; job_tag < 2; job_tag++) begin
+      $display("[tb] job tag %0d: %0d corrections counted, %0d expected", job_tag, job_corrections_seen[job_tag],
+               job_corrections_expected[job_tag]);
+      if (job_corrections_seen[job_tag] != job_corrections_expected[job_tag]) errors++;
+    end
+    if (job_corrections_expected[0] == 0 || job_corrections_expected[1] == 0) begin
+      $display("ERROR the corrections do not cover both job tags");
       errors++;
     end
     $display("[tb] %0d writes went through the write queues", queued_writes);

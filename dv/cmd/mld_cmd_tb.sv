@@ -76,6 +76,10 @@ module mld_cmd_tb;
   wire [PCOLS-1:0] cmd_fmap_wdata;
   logic [PCOLS-1:0] rcv_fmap = 0;
   logic rcv_cnt_retry = 0, rcv_cnt_transient = 0, rcv_cnt_repair = 0;
+  logic rcv_cnt_retry_tag = 0, rcv_cnt_transient_tag = 0, rcv_cnt_repair_tag = 0;
+  logic [7:0] rcv_fatal_lane = 8'hFF;
+  logic [7:0] spm_ecc_corr_job = 0;
+  logic acc_ecc_corr_tag = 0;
   logic [31:0] chk_kappa = 32'h1234, chk_nterm = 32'h99;
   logic [3:0] spm_ecc_corr = 0;
   logic [ECC_W-1:0] acc_ecc_corr = 0;
@@ -114,6 +118,12 @@ module mld_cmd_tb;
   bit [31:0] mem[bit [37:0]];
   int njobs, nphase0, nphase1;
   int n_rel = 0, n_dexc = 0, n_retry = 0, n_trans = 0, n_repair = 0, n_ecc = 0;
+
+  // Counts of each job tag while its job is active, and the failing lane of the fatal error
+  longint tag_retry[2] = '{0, 0}, tag_ecc[2] = '{0, 0};
+  int tag_trans[2] = '{0, 0}, tag_repair[2] = '{0, 0};
+  int fatal_lane = -1;
+  int lane_records = 0;
   int fmap_writes = 0;
   bit pulses_on = 0;
   logic [PCOLS-1:0] fmap_last;
@@ -278,6 +288,28 @@ module mld_cmd_tb;
         check(d[7:0] == 8'(j_code[idx]), $sformatf(
               "job %0d ended with code 0x%02x, expected 0x%02x", idx, d[7:0], j_code[idx]));
         check(d[63:32] == j_cookie[idx], $sformatf("job %0d cookie 0x%08x", idx, d[63:32]));
+        begin
+          automatic int t = int'(dut.sts_tag);
+          automatic int trans = tag_trans[t] > 255 ? 255 : tag_trans[t];
+          automatic int repair = tag_repair[t] > 255 ? 255 : tag_repair[t];
+          check(d[191:160] == 32'(tag_retry[t]), $sformatf("job %0d: %0d retries, expected %0d", idx,
+                d[191:160], tag_retry[t]));
+          check(d[255:224] == 32'(tag_ecc[t]), $sformatf("job %0d: %0d corrections, expected %0d", idx,
+                d[255:224], tag_ecc[t]));
+          check(d[111:104] == 8'(trans) && d[119:112] == 8'(repair), $sformatf(
+                "job %0d: %0d transients and %0d repairs, expected %0d and %0d", idx, d[111:104],
+                d[119:112], trans, repair));
+          check(d[126] == 1'b0, $sformatf("job %0d: reserved bit 30 of word 3 set", idx));
+          if (d[127]) begin
+            lane_records++;
+            check(fatal_lane >= 0 && d[125:120] == 6'(fatal_lane), $sformatf(
+                  "job %0d: failing lane %0d, injected %0d", idx, d[125:120], fatal_lane));
+          end
+          tag_retry[t] = 0;
+          tag_trans[t] = 0;
+          tag_repair[t] = 0;
+          tag_ecc[t] = 0;
+        end
         if (j_code[idx] == 0) begin
           check(d[159:128] == 32'(j_tiles[idx]), $sformatf(
                 "job %0d released %0d tiles, expected %0d", idx, d[159:128], j_tiles[idx]));
@@ -306,12 +338,12 @@ module mld_cmd_tb;
                   "job %0d stored %0d dumps", idx, dumps_seen[idx]));
         end
         if (j_code[idx] >= 1 && j_code[idx] <= 'h0F && j_code[idx] != 'h0A)
-          check(d[127:64] == 64'(ring_base + idx * 128), $sformatf(
-                "job %0d error address 0x%0x", idx, d[127:64]));
+          check(d[103:64] == 40'(ring_base + idx * 128), $sformatf(
+                "job %0d error address 0x%0x", idx, d[103:64]));
         if (j_code[idx] == 8'h20)
-          check(d[127:64] == 64'h1234, $sformatf("job %0d poison address 0x%0x", idx, d[127:64]));
+          check(d[103:64] == 40'h1234, $sformatf("job %0d poison address 0x%0x", idx, d[103:64]));
         if (j_code[idx] == 8'h10)
-          check(d[127:64] >= 64'(j_c[idx]) - 64'h100000, $sformatf("job %0d read error address", idx
+          check(d[103:64] >= 40'(j_c[idx]) - 40'h100000, $sformatf("job %0d read error address", idx
                 ));
         check(sts_order.size() == 0 || sts_order[$] < idx || idx == 0, $sformatf(
               "job %0d status out of ring order", idx));
@@ -455,7 +487,11 @@ module mld_cmd_tb;
       end
       if (tiles.size() == 0 || tiles[$].job != t.job) begin
         if (j_inj[t.job] == 3) fork_poison(t.tag);
-        if (j_inj[t.job] == 6) rcv_fatal <= 1'b1;
+        if (j_inj[t.job] == 6) begin
+          fatal_lane = $urandom_range(0, DCOLS - 1);
+          rcv_fatal_lane <= 8'(fatal_lane);
+          rcv_fatal <= 1'b1;
+        end
       end
       tiles.push_back(t);
     end
@@ -556,12 +592,34 @@ module mld_cmd_tb;
       rcv_cnt_retry = pulses_on && $urandom_range(0, 300) == 0;
       rcv_cnt_transient = pulses_on && $urandom_range(0, 300) == 0;
       rcv_cnt_repair = pulses_on && $urandom_range(0, 300) == 0;
-      spm_ecc_corr = (pulses_on && $urandom_range(0, 100) == 0) ? 4'($urandom) : 4'd0;
+      rcv_cnt_retry_tag = 1'($urandom);
+      rcv_cnt_transient_tag = 1'($urandom);
+      rcv_cnt_repair_tag = 1'($urandom);
+      spm_ecc_corr_job = (pulses_on && $urandom_range(0, 100) == 0) ? {4'($urandom_range(0, 7)), 4'($urandom_range(0, 8))} : 8'd0;
+      spm_ecc_corr = spm_ecc_corr_job[3:0] + spm_ecc_corr_job[7:4];
       acc_ecc_corr = (pulses_on && $urandom_range(0, 100) == 0) ? ECC_W'($urandom_range(1, 3)) : '0;
+      acc_ecc_corr_tag = 1'($urandom);
       n_retry += int'(rcv_cnt_retry);
       n_trans += int'(rcv_cnt_transient);
       n_repair += int'(rcv_cnt_repair);
       n_ecc += int'(spm_ecc_corr) + int'(acc_ecc_corr);
+    end
+  end
+
+  // Count the pulses of each tag while its job runs, and start over when a job of the tag starts
+  always @(posedge clk) begin
+    for (int t = 0; t < 2; t++) begin
+      if (dut.plan_start && dut.plan_tag == 1'(t)) begin
+        tag_retry[t] = 0;
+        tag_trans[t] = 0;
+        tag_repair[t] = 0;
+        tag_ecc[t] = 0;
+      end else if (cmd_job_active[t]) begin
+        tag_retry[t] += int'(rcv_cnt_retry && rcv_cnt_retry_tag == 1'(t));
+        tag_trans[t] += int'(rcv_cnt_transient && rcv_cnt_transient_tag == 1'(t));
+        tag_repair[t] += int'(rcv_cnt_repair && rcv_cnt_repair_tag == 1'(t));
+        tag_ecc[t] += int'(spm_ecc_corr_job[4*t+:4]) + (acc_ecc_corr_tag == 1'(t) ? int'(acc_ecc_corr) : 0);
+      end
     end
   end
 
@@ -1005,6 +1063,8 @@ module mld_cmd_tb;
     pulses_on = 0;
     repeat (20) @(posedge clk);
     rd_expect(MLD_REG_CNT_ECC, 32'(n_ecc), MLD_RESP_OKAY);
+    rd_expect(MLD_REG_FAIL_LANE, 32'h8000_0000 | 32'(fatal_lane), MLD_RESP_OKAY);
+    check(lane_records == 1, $sformatf("%0d status records carry the failing lane", lane_records));
 
     check(tile_seen && tile_nonzero == 0, $sformatf(
           "tile record not zero for %0d cycles before the first tile", tile_nonzero));

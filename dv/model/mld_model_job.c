@@ -623,7 +623,16 @@ static unsigned long long fmap_addr(const desc_t *d, unsigned long long pixel, u
 /* Status words of a finished job */
 typedef struct {
   unsigned tiles, retries, dataexc, transient, repairs, kappa, nterm;
+  int lane;
 } counts_t;
+
+/* Word 3 above the address byte: transients, columns committed, failing window lane */
+static unsigned word3_counts(const counts_t *n) {
+  unsigned transient = n->transient > 255 ? 255 : n->transient;
+  unsigned repairs = n->repairs > 255 ? 255 : n->repairs;
+  unsigned lane = n->lane >= 0 ? (1u << 31) | ((unsigned)n->lane & 0x3F) << 24 : 0;
+  return transient << 8 | repairs << 16 | lane;
+}
 
 static int close_job(image_t *img, const desc_t *d, int code, unsigned ring, const counts_t *n, unsigned int *state,
                      unsigned m_tile, unsigned int *st) {
@@ -631,7 +640,9 @@ static int close_job(image_t *img, const desc_t *d, int code, unsigned ring, con
   st[5] = n->retries;
   st[6] = n->dataexc;
   st[7] = 0;
-  finish(img, d, code, ring, 0, st, 1);
+  finish(img, d, code, ring, 0, st, 0);
+  st[3] |= word3_counts(n);
+  for (int i = 0; i < 8; i++) store(img, d->s_addr + 4u * (unsigned)i, 4, st[i]);
   st[MLD_ST_KAPPA] = n->kappa;
   st[MLD_ST_NTERM] = n->nterm;
   st[MLD_ST_TRANSIENT] = n->transient;
@@ -847,6 +858,7 @@ static int run_lanes(image_t *img, const desc_t *d, unsigned rows_per_tile, unsi
             if (result == 2) unevaluable = 1;
             if (result == 1 || (stuck && ones_check(wgt, taps, stuck_wide_fp(1.0f)))) failed = 1;
           }
+          if (failed && n->lane < 0) n->lane = (int)(lane - first);
           if (d->opcode == OP_DW && !fp && !d->chk_off && stuck) {
             int32_t lane_sum = 0, plain = 0, one = stuck_wide_int(1);
             for (t = 0; t < taps; t++) {
@@ -854,6 +866,7 @@ static int run_lanes(image_t *img, const desc_t *d, unsigned rows_per_tile, unsi
               plain += wgt_int[t];
             }
             if (lane_sum != plain) failed = 1;
+            if (failed && n->lane < 0) n->lane = (int)(lane - first);
           }
 
           /* Epilogue and store */
@@ -914,7 +927,7 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
   unsigned m_total, n_total, k_total, tile_id = 0;
   unsigned int state[8] = {0}, vrd[MLD_VRD_WORDS];
   int cfg[MLD_CFG_WORDS] = {0};
-  counts_t n = {0, 0, 0, 0, 0, 0, 0};
+  counts_t n = {0, 0, 0, 0, 0, 0, 0, -1};
   unsigned short *a, *b;
   unsigned char *skip, *k_absent = NULL;
   unsigned int *c, *fin;

@@ -263,7 +263,9 @@ class mld_top_env;
         sb_expect_status(job.handle, 3, job.expect_err_addr[39:32]);
       end else begin
         sb_expect_status(job.handle, 2, tbmem_rd32(job.d.s_addr + 8));
-        sb_expect_status(job.handle, 3, tbmem_rd32(job.d.s_addr + 12));
+        // Keep the model's counts of word 3 unless the word is left to the design
+        if (job.unchecked_words[3]) sb_expect_status(job.handle, 3, tbmem_rd32(job.d.s_addr + 12));
+        else sb_expect_status(job.handle, 3, (tbmem_rd32(job.d.s_addr + 12) & 8'hFF) | (job.st[3] & 32'hFFFFFF00));
       end
     end
     bad = sb_job_compare(job.handle);

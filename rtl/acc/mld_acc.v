@@ -7,6 +7,7 @@ module mld_acc (
     feed_iss_ready,
     rcv_iss_slot,
     rcv_iss_lane,
+    rcv_iss_job,
     pea_res_valid,
     pea_res_tag,
     pea_res_data,
@@ -18,6 +19,7 @@ module mld_acc (
     acc_out_tag,
     acc_out_data,
     acc_ecc_corr,
+    acc_ecc_corr_tag,
     acc_fin_valid_dup,
     acc_out_valid_dup
 );
@@ -44,6 +46,7 @@ module mld_acc (
   input feed_iss_ready;
   input [MLD_SLOT_W-1:0] rcv_iss_slot;
   input [DCOLS*MLD_SEL_W-1:0] rcv_iss_lane;
+  input rcv_iss_job;
   input pea_res_valid;
   input [MLD_RT_W-1:0] pea_res_tag;
   input [DATA_W-1:0] pea_res_data;
@@ -55,13 +58,15 @@ module mld_acc (
   output [MLD_RT_W-1:0] acc_out_tag;
   output [DCOLS*MLD_ACC_WORD_W-1:0] acc_out_data;
   output [CORR_W-1:0] acc_ecc_corr;
+  output acc_ecc_corr_tag;
   output acc_fin_valid_dup;
   output acc_out_valid_dup;
   genvar lane;
   genvar bank;
 
-  // Output lane map per slot
+  // Output lane map and job tag per slot
   reg [DCOLS*MLD_SEL_W-1:0] lane_map_q[0:MLD_SLOTS-1];
+  reg [MLD_SLOTS-1:0] slot_job_q;
 
   always @(posedge clk or negedge rst_n) begin : lane_map
     integer slot_index;
@@ -69,8 +74,10 @@ module mld_acc (
       for (slot_index = 0; slot_index < MLD_SLOTS; slot_index = slot_index + 1) begin
         lane_map_q[slot_index] <= {(DCOLS * MLD_SEL_W) {1'b0}};
       end
+      slot_job_q <= {MLD_SLOTS{1'b0}};
     end else if (rcv_iss_valid && feed_iss_ready) begin
       lane_map_q[rcv_iss_slot] <= rcv_iss_lane;
+      slot_job_q[rcv_iss_slot] <= rcv_iss_job;
     end
   end
 
@@ -388,16 +395,19 @@ module mld_acc (
   reg use_ram_p2;
   reg [CORR_W-1:0] corr_count_p2;
   reg [CORR_W-1:0] corr_count_q;
+  reg corr_job_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       use_ram_p2 <= 1'b0;
       corr_count_p2 <= {CORR_W{1'b0}};
       corr_count_q <= {CORR_W{1'b0}};
+      corr_job_q <= 1'b0;
     end else begin
       use_ram_p2 <= use_ram_p1;
       corr_count_p2 <= corr_count_p1;
       corr_count_q <= (use_ram_p2 && !hit_p2) ? corr_count_p2 : {CORR_W{1'b0}};
+      corr_job_q <= slot_job_q[tag_p2[MLD_RT_SLOT_LSB+:MLD_SLOT_W]];
     end
   end
 
@@ -525,13 +535,14 @@ module mld_acc (
   end
 
   assign acc_fin_valid = fin_valid_q;
-  assign acc_fin_tag   = tag_p5;
-  assign acc_fin_data  = result_p5;
-  assign acc_fin_dbe   = dbe_p5;
+  assign acc_fin_tag = tag_p5;
+  assign acc_fin_data = result_p5;
+  assign acc_fin_dbe = dbe_p5;
   assign acc_out_valid = out_valid_q;
-  assign acc_out_tag   = tag_p5;
-  assign acc_out_data  = out_data_q;
-  assign acc_ecc_corr  = corr_count_q;
+  assign acc_out_tag = tag_p5;
+  assign acc_out_data = out_data_q;
+  assign acc_ecc_corr = corr_count_q;
+  assign acc_ecc_corr_tag = corr_job_q;
 
   // Duplicate output valids for mld_saf
   // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.

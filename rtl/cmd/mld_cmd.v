@@ -74,10 +74,16 @@ module mld_cmd (
     rcv_cnt_retry,
     rcv_cnt_transient,
     rcv_cnt_repair,
+    rcv_cnt_retry_tag,
+    rcv_cnt_transient_tag,
+    rcv_cnt_repair_tag,
+    rcv_fatal_lane,
     chk_kappa,
     chk_nterm,
     spm_ecc_corr,
+    spm_ecc_corr_job,
     acc_ecc_corr,
+    acc_ecc_corr_tag,
     cmd_st_exp_valid,
     cmd_st_exp_beats,
     cmd_st_exp_id,
@@ -193,10 +199,16 @@ module mld_cmd (
   input rcv_cnt_retry;
   input rcv_cnt_transient;
   input rcv_cnt_repair;
+  input rcv_cnt_retry_tag;
+  input rcv_cnt_transient_tag;
+  input rcv_cnt_repair_tag;
+  input [7:0] rcv_fatal_lane;
   input [31:0] chk_kappa;
   input [31:0] chk_nterm;
   input [3:0] spm_ecc_corr;
+  input [7:0] spm_ecc_corr_job;
   input [ECC_W-1:0] acc_ecc_corr;
+  input acc_ecc_corr_tag;
   output cmd_st_exp_valid;
   output [15:0] cmd_st_exp_beats;
   output [5:0] cmd_st_exp_id;
@@ -257,6 +269,7 @@ module mld_cmd (
   wire plan_fatal;
   wire [MLD_JR_W-1:0] job_rec0;
   wire [MLD_JR_W-1:0] job_rec1;
+  wire [255:0] job_sts_data;
 
   // Count released tiles on the handshake
   wire rel_fire = rcv_rel_valid && cmd_rel_ready;
@@ -268,6 +281,99 @@ module mld_cmd (
   // Send job windows to the DMA checks
   assign cmd_win_base  = {job_rec1[MLD_JR_WB_LSB+:AW], job_rec0[MLD_JR_WB_LSB+:AW]};
   assign cmd_win_limit = {job_rec1[MLD_JR_WL_LSB+:AW], job_rec0[MLD_JR_WL_LSB+:AW]};
+
+  // Count events of each job by their own tags
+  reg [31:0] job_retries[0:1];
+  reg [7:0] job_transients[0:1];
+  reg [7:0] job_repairs[0:1];
+  reg [31:0] job_ecc[0:1];
+  reg [MLD_LANE_W-1:0] job_lane[0:1];
+  reg job_lane_valid[0:1];
+  reg [7:0] lane_seen;
+  wire [7:0] acc_ecc_wide = {{(8 - ECC_W) {1'b0}}, acc_ecc_corr};
+  wire lane_new = rcv_fatal_lane != MLD_NO_LANE && rcv_fatal_lane != lane_seen;
+
+  // Give a failed window tile's lane to the oldest active job, because the lane carries no tag
+  wire lane_tag = cmd_job_active[sts_tag] ? sts_tag : !sts_tag;
+
+  integer slot;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (slot = 0; slot < 2; slot = slot + 1) begin
+        job_retries[slot] <= 32'd0;
+        job_transients[slot] <= 8'd0;
+        job_repairs[slot] <= 8'd0;
+        job_ecc[slot] <= 32'd0;
+        job_lane[slot] <= {MLD_LANE_W{1'b0}};
+        job_lane_valid[slot] <= 1'b0;
+      end
+      lane_seen <= MLD_NO_LANE;
+    end else begin
+      lane_seen <= rcv_fatal_lane;
+      for (slot = 0; slot < 2; slot = slot + 1) begin
+        if ((plan_start && plan_tag == slot[0]) || plan_clear[slot]) begin
+          job_retries[slot] <= 32'd0;
+          job_transients[slot] <= 8'd0;
+          job_repairs[slot] <= 8'd0;
+          job_ecc[slot] <= 32'd0;
+          job_lane[slot] <= {MLD_LANE_W{1'b0}};
+          job_lane_valid[slot] <= 1'b0;
+        end else if (cmd_job_active[slot]) begin
+          if (rcv_cnt_retry && rcv_cnt_retry_tag == slot[0])
+            job_retries[slot] <= job_retries[slot] + 32'd1;
+
+          // Saturate the two byte fields of word 3
+          if (rcv_cnt_transient && rcv_cnt_transient_tag == slot[0] && job_transients[slot] != 8'hFF)
+            job_transients[slot] <= job_transients[slot] + 8'd1;
+          if (rcv_cnt_repair && rcv_cnt_repair_tag == slot[0] && job_repairs[slot] != 8'hFF)
+            job_repairs[slot] <= job_repairs[slot] + 8'd1;
+
+          job_ecc[slot] <= job_ecc[slot] + {28'd0, spm_ecc_corr_job[slot*4+:4]} +
+              ((acc_ecc_corr_tag == slot[0]) ? {24'd0, acc_ecc_wide} : 32'd0);
+          if (lane_new && lane_tag == slot[0]) begin
+            job_lane[slot] <= rcv_fatal_lane[MLD_LANE_W-1:0];
+            job_lane_valid[slot] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Take the counts into the status record in the cycle the job sequencer takes the rest
+  reg [31:0] sts_retries;
+  reg [31:0] sts_ecc;
+  reg [23:0] sts_word3;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_retries <= 32'd0;
+      sts_ecc <= 32'd0;
+      sts_word3 <= 24'd0;
+    end else if (job_sts_claim) begin
+      sts_retries <= job_retries[sts_tag];
+      sts_ecc <= job_ecc[sts_tag];
+      sts_word3 <= {
+        job_lane_valid[sts_tag],
+        1'b0,
+        job_lane[sts_tag],
+        job_repairs[sts_tag],
+        job_transients[sts_tag]
+      };
+    end
+  end
+
+  // Merge the counts with the sequencer's words
+  // The sequencer leaves words 5 and 7 and bits 31:8 of word 3 at zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [255:0] job_sts_words = job_sts_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign cmd_sts_req_data = {
+    sts_ecc,
+    job_sts_words[223:192],
+    sts_retries,
+    job_sts_words[159:128],
+    sts_word3,
+    job_sts_words[103:0]
+  };
 
   mld_cmd_regs #(
       .ROWS(ROWS),
@@ -317,6 +423,7 @@ module mld_cmd (
       .rcv_cnt_retry(rcv_cnt_retry),
       .rcv_cnt_transient(rcv_cnt_transient),
       .rcv_cnt_repair(rcv_cnt_repair),
+      .rcv_fatal_lane(rcv_fatal_lane),
       .chk_kappa(chk_kappa),
       .chk_nterm(chk_nterm),
       .spm_ecc_corr(spm_ecc_corr),
@@ -417,7 +524,7 @@ module mld_cmd (
       .cmd_sts_req_valid(cmd_sts_req_valid),
       .dma_sts_req_ready(dma_sts_req_ready),
       .cmd_sts_req_addr(cmd_sts_req_addr),
-      .cmd_sts_req_data(cmd_sts_req_data),
+      .cmd_sts_req_data(job_sts_data),
       .cmd_sts_req_strb(cmd_sts_req_strb),
       .dma_sts_done_valid(dma_sts_done_valid),
       .dma_sts_done_err(dma_sts_done_err),

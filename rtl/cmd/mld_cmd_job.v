@@ -118,8 +118,12 @@ module mld_cmd_job (
   input rel_valid;
   input rel_tag;
   input [MLD_VC_W-1:0] rel_class;
+  // Retries and corrections are counted per job in mld_cmd, which has their tags. The ports stay,
+  // because the mld_saf shadow of this module is wired to them.
+  /* verilator lint_off UNUSEDSIGNAL */
   input rcv_cnt_retry;
   input [7:0] ecc_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   output reg cmd_abort_valid;
   output reg cmd_abort_tag;
   input dma_abort_done;
@@ -157,9 +161,7 @@ module mld_cmd_job (
   reg [7:0] code[0:1];
   reg [AW-1:0] eaddr[0:1];
   reg [31:0] cnt_tiles[0:1];
-  reg [31:0] cnt_retry[0:1];
   reg [31:0] cnt_dexc[0:1];
-  reg [31:0] cnt_ecc[0:1];
   reg abort_sent[0:1];
   reg [31:0] wdog[0:1];
   reg [31:0] drain[0:1];
@@ -252,19 +254,17 @@ module mld_cmd_job (
     end
   end
 
-  // Charge retries and ECC corrections to the oldest running job
-  wire cnt_tag = (st[rtag] == MLD_JS_RUN) ? rtag : !rtag;
-
   // Assemble the oldest job's status record
   wire [MLD_JR_W-1:0] rrec = rec[rtag];
 
   // Claim the write port for a status record; the planner holds new stores in this cycle
   wire sts_turn = in_engine != 3'd0 && st[rtag] == MLD_JS_END && !sts_wait && !ann_full;
   assign job_sts_claim = sts_turn && rrec[MLD_JR_STSOK];
+  // Leave words 5 and 7 to mld_cmd
   wire [255:0] sts_data = {
-    cnt_ecc[rtag],
+    32'd0,
     cnt_dexc[rtag],
-    cnt_retry[rtag],
+    32'd0,
     cnt_tiles[rtag],
     {(64 - AW) {1'b0}},
     eaddr[rtag],
@@ -285,9 +285,7 @@ module mld_cmd_job (
         code[t2] <= 8'd0;
         eaddr[t2] <= {AW{1'b0}};
         cnt_tiles[t2] <= 32'd0;
-        cnt_retry[t2] <= 32'd0;
         cnt_dexc[t2] <= 32'd0;
-        cnt_ecc[t2] <= 32'd0;
         abort_sent[t2] <= 1'b0;
         wdog[t2] <= 32'd0;
         drain[t2] <= 32'd0;
@@ -333,9 +331,7 @@ module mld_cmd_job (
         code[ftag] <= 8'd0;
         eaddr[ftag] <= {AW{1'b0}};
         cnt_tiles[ftag] <= 32'd0;
-        cnt_retry[ftag] <= 32'd0;
         cnt_dexc[ftag] <= 32'd0;
-        cnt_ecc[ftag] <= 32'd0;
         abort_sent[ftag] <= 1'b0;
         fptr <= (fptr + 16'd1) & ring_mask;
         fseq <= fseq + 3'd1;
@@ -420,8 +416,6 @@ module mld_cmd_job (
         cnt_tiles[rel_tag] <= cnt_tiles[rel_tag] + 32'd1;
         if (rel_class == MLD_VC_DATAEXC) cnt_dexc[rel_tag] <= cnt_dexc[rel_tag] + 32'd1;
       end
-      if (rcv_cnt_retry) cnt_retry[cnt_tag] <= cnt_retry[cnt_tag] + 32'd1;
-      cnt_ecc[cnt_tag] <= cnt_ecc[cnt_tag] + {24'd0, ecc_count};
 
       // Write status records and advance the tail strictly in ring order
       if (sts_turn) begin

@@ -288,6 +288,7 @@ module mld_top (
   wire [MLD_RT_W-1:0] acc_out_tag;
   wire [DCOLS*32-1:0] acc_out_data;
   wire [ECC_W-1:0] acc_ecc_corr;
+  wire acc_ecc_corr_tag;
 
   // mld_chk outputs
   wire chk_vrd_valid;
@@ -366,8 +367,7 @@ module mld_top (
   wire vpu_tend_dexc;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire integration_unused = &{1'b0, rcv_fatal_lane, rcv_cnt_retry_tag, rcv_cnt_transient_tag,
-                              rcv_cnt_repair_tag, spm_ecc_corr_job, spm_scrub_alarm};
+  wire integration_unused = &{1'b0, spm_scrub_alarm};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // mld_vpu outputs
@@ -538,10 +538,16 @@ module mld_top (
       .rcv_cnt_retry(rcv_cnt_retry),
       .rcv_cnt_transient(rcv_cnt_transient),
       .rcv_cnt_repair(rcv_cnt_repair),
+      .rcv_cnt_retry_tag(rcv_cnt_retry_tag),
+      .rcv_cnt_transient_tag(rcv_cnt_transient_tag),
+      .rcv_cnt_repair_tag(rcv_cnt_repair_tag),
+      .rcv_fatal_lane(rcv_fatal_lane),
       .chk_kappa(chk_kappa),
       .chk_nterm(chk_nterm),
       .spm_ecc_corr(spm_ecc_corr),
+      .spm_ecc_corr_job(spm_ecc_corr_job),
       .acc_ecc_corr(acc_ecc_corr),
+      .acc_ecc_corr_tag(acc_ecc_corr_tag),
       .cmd_st_exp_valid(cmd_st_exp_valid),
       .cmd_st_exp_beats(cmd_st_exp_beats),
       .cmd_st_exp_id(cmd_st_exp_id),
@@ -878,6 +884,7 @@ module mld_top (
       .feed_iss_ready(feed_iss_ready),
       .rcv_iss_slot(rcv_iss_slot),
       .rcv_iss_lane(rcv_iss_lane),
+      .rcv_iss_job(rcv_iss_tile[MLD_TC_TAG]),
       .pea_res_valid(pea_res_valid),
       .pea_res_tag(pea_res_tag),
       .pea_res_data(pea_res_data),
@@ -889,6 +896,7 @@ module mld_top (
       .acc_out_tag(acc_out_tag),
       .acc_out_data(acc_out_data),
       .acc_ecc_corr(acc_ecc_corr),
+      .acc_ecc_corr_tag(acc_ecc_corr_tag),
       .acc_fin_valid_dup(acc_fin_valid_dup),
       .acc_out_valid_dup(acc_out_valid_dup)
   );
