@@ -236,7 +236,7 @@ Not covered yet
 * A forced fault can hit only bits 5 and 20 of a physical column, because a force needs a constant select.
 * The model has no accumulator ECC, element counters, post-processor lane check or store beat counts, so those verdict inputs come only from the RTL tests.
 * Bus errors, poison and the watchdog are outside the model. The testbench sets those status codes itself.
-* The model injects a lane fault only as a stuck bit on the window stream, held for the whole job. ``top_dw_lane_fault`` compares status words 0, 1 and 4 with the model under the same fault and requires at least one retry, because every tile in flight can take its own plain retry while the model runs tiles one at a time. The pooling and residual fault tests are judged by the job's error and the bytes stored.
+* The model injects a lane fault only as a stuck bit on the window stream, held for the whole job. ``top_dw_lane_fault`` compares status words 0, 1, 3 and 4 with the model under the same fault and requires at least one retry, because every tile in flight can take its own plain retry while the model runs tiles one at a time. The pooling and residual fault tests are judged by the job's error and the bytes stored.
 * The stuck-at campaign (fault_campaign.rst) covers one narrow PE only. The wide PE, the load pipelines, the broadcast tree and the other units have no stuck-at figures.
 
 Window operations
@@ -349,7 +349,7 @@ word, which the tests set to the C address while the dump flag is clear.
      - the same jobs with bit 20 of lane 3 flipped on the last transfer of every window tile. The run ends when every fetched job has retired or the engine has stopped fatal. No job may store a byte that is neither its old value nor the model's, and a job that was never fetched stores nothing
    * - ``top_dw_lane_fault``, ``top_pool_lane_fault``
      - reduced, window stream force
-     - bit 20 of lane 5 held at one for a whole depthwise (BF16) or max pooling (E4M3) job. The job must fail and store no byte of a faulty tile
+     - bit 20 of lane 5 held at one for a whole depthwise (BF16) or max pooling (E4M3) job. The job must fail and store no byte of a faulty tile, and ``FAIL_LANE`` and bits 31:24 of status word 3 must give lane 5
 
 doc/vpu.rst names no lane output that a testbench could force, so the lane
 faults are forced on the window stream ``feed_win_data`` of doc/units.rst.
@@ -357,9 +357,10 @@ The force is built only into the testbench variant
 ``build/top/small_win`` (define ``MLD_TB_WIN_FAULT``), because it names the
 stream inside ``mld_top``. A stuck input bit of one lane reaches the check
 lane as well, so for pooling, which has no check pixels, only the window
-stream parity of doc/conv.rst finds it. The failing lane reaches only ``rcv_fatal_lane`` (doc/rcv.rst),
-not a register or the status record, so the tests print the status record
-and ``ERR_ADDR`` and do not check a lane number.
+stream parity of doc/conv.rst finds it. The failing lane reaches
+``FAIL_LANE`` and word 3 of the status record, and both tests check it
+against the forced lane. ``top_dw_lane_fault`` also compares the whole of
+word 3 with the model.
 
 Results
 ~~~~~~~
@@ -378,9 +379,9 @@ These runs were made on this branch after the window datapath was merged.
    * - ``top_conv_small``, ``top_conv_inf_pad``, ``top_dw``, ``top_pool``, ``top_desc_window``, ``top_residual``
      - pass, every output byte, status record and tile count equal to the model (about 90 s, 3 s, 160 s, 80 s, 3 s and 7 s)
    * - ``top_dw_lane_fault``
-     - passes. The job ends with FATAL (0x140), no tile is released, none of its 16,384 output bytes is written, and the design took 2 plain retries. The status record and ``ERR_ADDR`` hold no lane number, because only mld_rcv's ``rcv_fatal_lane`` carries it
+     - passes. The job ends with FATAL (0x140), no tile is released, none of its 16,384 output bytes is written, and the design took 2 plain retries. ``FAIL_LANE`` reads 0x80000005 and status word 3 is 0x85000000, as the model gives it
    * - ``top_pool_lane_fault``
-     - passes. The window stream parity fails the tile on its run and its retry, and the job ends with FATAL (0x140) with nothing stored
+     - passes. The window stream parity fails the tile on its run and its retry, and the job ends with FATAL (0x140) with nothing stored. ``FAIL_LANE`` reads 0x80000005 and status word 3 is 0x85000000
    * - ``top_conv_full_int8``, ``top_conv_full_bf16``, ``top_conv_full_fp8``
      - not run on the merged window datapath, because the full-size build did not finish in time. Before the merge the model accepted every job
    * - ``top_residual_fault``

@@ -324,7 +324,7 @@ int sb_validate(long long addr, int spm_kib, int dcols) {
 }
 
 // Fault injection in the model, mirroring the testbench's forces on the array results
-static int flip_col = -1, flip_bit, flip_rows, flip_tiles;
+static int flip_col = -1, flip_bit, flip_rows, flip_tiles, flip_tile;
 
 static void flip_hook(void *ctx, int pcol, int pass, int attempt, int nrows, int lanes, const unsigned int *act,
                       const unsigned long long *wgt, const int *kind, unsigned int *out) {
@@ -335,7 +335,7 @@ static void flip_hook(void *ctx, int pcol, int pass, int attempt, int nrows, int
   (void)kind;
   if (pcol != flip_col || attempt != 0 || pass != 0) return;
   flip_tiles++;
-  if (flip_tiles != 1) return;
+  if (flip_tiles != flip_tile + 1) return;
   for (int r = 0; r < nrows && r < flip_rows; r++) out[r] ^= 1u << flip_bit;
 }
 
@@ -372,7 +372,14 @@ void sb_fault_flip(int pcol, int bit, int rows) {
   flip_bit = bit;
   flip_rows = rows;
   flip_tiles = 0;
+  flip_tile = 0;
   mld_model_set_hook(flip_hook, NULL, pcol);
+}
+
+// Same flip in the first pass of tile index tile of the job
+void sb_fault_flip_tile(int pcol, int bit, int rows, int tile) {
+  sb_fault_flip(pcol, bit, rows);
+  flip_tile = tile;
 }
 
 void sb_fault_clear(void) {

@@ -600,7 +600,17 @@ class mld_top_conv;
     if ((tbmem_rd32(wj.job.d.s_addr) & 8'hFF) != ERR_FATAL)
       env.fail($sformatf("job %0d ended with status 0x%08h, expected FATAL", wj.job.index,
                          tbmem_rd32(wj.job.d.s_addr)));
+    check_lane(wj.job);
     check_faulty(wj);
+  endtask
+
+  // Failing lane in FAIL_LANE and in bits 31:24 of status word 3
+  task check_lane(mld_job job);
+    int word3 = tbmem_rd32(job.d.s_addr + 12);
+    logic [31:0] expected = 32'h8000_0000 | win_fault_lane;
+    $display("[tb] %0d: job %0d: status word 3 0x%08h", env.top.cycles, job.index, word3);
+    env.reg_expect("FAIL_LANE", 12'h098, expected);
+    env.expect_eq("status word 3 failing lane", word3 >>> 24 & 8'hFF, 8'h80 | win_fault_lane);
   endtask
 
   // Depthwise job with the same stuck bit in the model, so that its status is known before the doorbell
@@ -610,7 +620,7 @@ class mld_top_conv;
     longint c_hi = job.d.c_addr + wj.out_size();
     longint written;
     int word0;
-    int design_words[5] = '{2, 3, 5, 6, 7};
+    int design_words[4] = '{2, 5, 6, 7};
 
     // Predict the job with the stuck bit, then clear it for any later job
     //
@@ -652,7 +662,10 @@ class mld_top_conv;
     if (tbmem_rd32(job.d.s_addr + 20) < 1) env.fail("the job went fatal without a plain retry");
     if (partial_check(wj) != 0) env.fail($sformatf("job %0d stored bytes of a faulty tile", job.index));
 
-    // Compare the rest of the record with the model's
+    // Compare the rest of the record with the model's, word 3 with its failing lane included
+    check_lane(job);
+    env.expect_eq("status word 3", tbmem_rd32(job.d.s_addr + 12), job.st[3]);
+    sb_expect_status(job.handle, 3, job.st[3]);
     foreach (design_words[i])
       sb_expect_status(job.handle, design_words[i], tbmem_rd32(job.d.s_addr + 4 * design_words[i]));
     env.check_job(job);

@@ -25,8 +25,37 @@ interface mld_top_if (
   bit         fault_value = 0;
   int         fault_rows_left = 0;
 
-  // Start the fault above when tile fault_from_tile reaches the array outputs
+  // Start the fault above when tile fault_from_tile reaches the array outputs, in mode
+  // fault_from_mode, for a tile of job tag fault_from_tag or of any tag when it is negative
   int         fault_from_tile = -1;
+  int         fault_from_mode = 1;
+  int         fault_from_tag = -1;
+
+  // Hold stuck_from_bit of stuck_from_col at one on every row of a tile of job tag stuck_from_tag
+  int         stuck_from_tag = -1;
+  int         stuck_from_col = 0;
+  int         stuck_from_bit = 5;
+  int         stuck_hits = 0;
+
+  // Scratchpad word fault: flip spm_flip_bits bits of the lane word at spm_flip_addr, once
+  longint     spm_flip_addr = -1;
+  int         spm_flip_bits = 0;
+  int         spm_flips = 0;
+  longint     spm_flip_last = -1;
+
+  // Arm a flip of the first lane word that the DMA writes into scratchpad half flip_write_half (with
+  // flip_ahead set, the first one at most that many words in front of the scrubber), or of the word
+  // scrub_ahead words in front of the scrubber while the job of tag flip_scrub_half runs
+  int         flip_write_half = -1;
+  int         flip_ahead = 0;
+  int         spm_job_errs = 0;
+  int         flip_scrub_half = -1;
+  int         scrub_ahead = 8;
+  longint     flip_write_addr = -1;
+  longint     scrub_word = 0;
+
+  // Print every issue and counter pulse with its job tag
+  bit         show_counts = 0;
 
   // Further stuck bits by physical column, bit 0 for result bit 5 and bit 1 for bit 20
   logic [1:0] stuck_on[64] = '{default: 2'b00};
@@ -45,6 +74,7 @@ interface mld_top_if (
   localparam int TileMax = 2048;
   int         slot_tile[4] = '{default: -1};
   int         slot_att[4] = '{default: 0};
+  int         slot_tag[4] = '{default: 0};
   bit         slot_started[4] = '{default: 1'b0};
   longint     first_row[TileMax][3];
   longint     verdict_at[TileMax][3];

@@ -242,6 +242,7 @@ module mld_top_tb;
       logic forced = 1'b0;
       logic value;
       bit   selected;
+      bit   job_stuck;
       int   slot;
 
       always @(negedge clk) begin
@@ -250,16 +251,22 @@ module mld_top_tb;
         // Start a delayed stuck fault on the first result row of the chosen tile
         slot = int'(dut.u_pea.pea_res_tag[MLD_RT_SLOT_LSB+:MLD_SLOT_W]);
         if (selected && top.fault_from_tile >= 0 && dut.u_pea.pea_res_valid === 1'b1 &&
-            top.slot_tile[slot] == top.fault_from_tile && top.slot_att[slot] == 0) begin
-          $display("[tb] %0d: stuck bit %0d of column %0d starts on tile %0d", top.cycles,
-                   FAULT_BITS[b], c, top.fault_from_tile);
+            top.slot_tile[slot] == top.fault_from_tile && top.slot_att[slot] == 0 &&
+            (top.fault_from_tag < 0 || top.slot_tag[slot] == top.fault_from_tag)) begin
+          $display("[tb] %0d: fault mode %0d on bit %0d of column %0d starts on tile %0d", top.cycles,
+                   top.fault_from_mode, FAULT_BITS[b], c, top.fault_from_tile);
           top.fault_from_tile = -1;
-          top.fault_mode = 1;
+          top.fault_mode = top.fault_from_mode;
         end
 
-        if ((selected && top.fault_mode == 1 && top.fault_from_tile < 0) || top.stuck_on[c][b]) begin
+        // Hold a bit stuck on the rows of one job tag only
+        job_stuck = top.stuck_from_tag >= 0 && top.stuck_from_col == c && top.stuck_from_bit == FAULT_BITS[b] &&
+            dut.u_pea.pea_res_valid === 1'b1 && top.slot_tag[slot] == top.stuck_from_tag;
+        if (job_stuck) top.stuck_hits++;
+
+        if ((selected && top.fault_mode == 1 && top.fault_from_tile < 0) || top.stuck_on[c][b] || job_stuck) begin
           if (!forced) begin
-            value = top.stuck_on[c][b] ? top.stuck_value[c][b] : top.fault_value;
+            value = job_stuck ? 1'b1 : top.stuck_on[c][b] ? top.stuck_value[c][b] : top.fault_value;
             force dut.u_pea.pea_res_data[Index] = value;
             forced = 1'b1;
           end
@@ -291,6 +298,7 @@ module mld_top_tb;
         slot = int'(dut.rcv_iss_slot);
         top.slot_tile[slot] = int'(dut.rcv_iss_tile[MLD_TC_ID_LSB+:MLD_TC_ID_W]);
         top.slot_att[slot] = int'(dut.rcv_iss_tile[MLD_TC_ATT_LSB+:MLD_TC_ATT_W]);
+        top.slot_tag[slot] = int'(dut.rcv_iss_tile[MLD_TC_TAG]);
         top.slot_started[slot] = 1'b0;
         if (top.slot_att[slot] == 0) top.tiles_seen++;
         else top.reruns_seen++;
@@ -419,6 +427,92 @@ module mld_top_tb;
     end
   end
 `endif
+
+  // Flip bits of one scratchpad lane word in its RAM, so that ECC sees them on the next read
+  localparam int SpmRowLsb = 8;
+  for (genvar bank = 0; bank < 16; bank++) begin : g_spm_flip_bank
+    for (genvar lane = 0; lane < 4; lane++) begin : g_spm_flip_lane
+      always @(negedge clk) begin
+        longint row;
+        logic [38:0] code;
+        if (top.spm_flip_addr >= 0 && top.spm_flip_addr[7:4] == bank && top.spm_flip_addr[3:2] == lane) begin
+          row = top.spm_flip_addr >> SpmRowLsb;
+          code = dut.u_spm.g_bank[bank].u_bank.g_lane[lane].u_ram.mem[row];
+          for (int i = 0; i < top.spm_flip_bits; i++) code[3 + 7 * i] = ~code[3 + 7 * i];
+          dut.u_spm.g_bank[bank].u_bank.g_lane[lane].u_ram.mem[row] = code;
+          $display("[tb] %0d: %0d bits flipped in the scratchpad word at 0x%05h", top.cycles,
+                   top.spm_flip_bits, top.spm_flip_addr);
+          top.spm_flip_last = top.spm_flip_addr;
+          top.spm_flip_addr = -1;
+          top.spm_flips++;
+        end
+      end
+    end
+  end
+
+  // Report issues and counter pulses by job tag
+  always @(posedge clk) begin
+    if (top.show_counts && rst_n === 1'b1) begin
+      if (dut.rcv_iss_valid === 1'b1 && dut.feed_iss_ready === 1'b1)
+        $display("[tb] %0d: issue slot %0d tile %0d attempt %0d tag %0d", top.cycles, dut.rcv_iss_slot,
+                 dut.rcv_iss_tile[MLD_TC_ID_LSB+:MLD_TC_ID_W], dut.rcv_iss_tile[MLD_TC_ATT_LSB+:MLD_TC_ATT_W],
+                 dut.rcv_iss_tile[MLD_TC_TAG]);
+      if (dut.chk_vrd_valid === 1'b1)
+        $display("[tb] %0d: verdict slot %0d class %0d, failing columns 0x%0h, observed 0x%0h", top.cycles,
+                 dut.chk_vrd_slot, dut.chk_vrd_class, dut.chk_vrd_role_fail, dut.chk_vrd_obs_fail);
+      if (dut.rcv_cnt_retry === 1'b1) $display("[tb] %0d: retry, tag %0d", top.cycles, dut.rcv_cnt_retry_tag);
+      if (dut.rcv_cnt_transient === 1'b1)
+        $display("[tb] %0d: transient, tag %0d", top.cycles, dut.rcv_cnt_transient_tag);
+      if (dut.rcv_cnt_repair === 1'b1) $display("[tb] %0d: repair, tag %0d", top.cycles, dut.rcv_cnt_repair_tag);
+    end
+    if (rst_n === 1'b1 && dut.spm_job_err_valid === 1'b1) begin
+      $display("[tb] %0d: scrubber reports 0x%05h to job tag %0d", top.cycles, dut.spm_job_err_addr,
+               dut.spm_job_err_tag);
+      top.spm_job_errs++;
+    end
+  end
+
+  // Pick the scratchpad word to flip for the armed trigger
+  localparam int SpmAddrW = $clog2(SPM_KIB * 1024);
+  localparam int SpmWords = SPM_KIB * 64;
+  always @(negedge clk) begin
+    int delay;
+    int index;
+    longint word;
+    top.scrub_word = longint'(dut.u_spm.u_scrub.word_q);
+
+    // Wait for the RAM write of the beat to land before the flip
+    if (top.flip_write_addr >= 0) begin
+      delay++;
+      if (delay == 8) begin
+        top.spm_flip_addr = top.flip_write_addr;
+        top.flip_write_addr = -1;
+      end
+    end
+    if (top.flip_write_half >= 0 && rst_n === 1'b1 && dut.dma_spm_req_valid === 1'b1 &&
+        dut.spm_dma_req_ready === 1'b1 && dut.dma_spm_req_write === 1'b1 &&
+        int'(dut.dma_spm_req_addr[SpmAddrW-1]) == top.flip_write_half && dut.dma_spm_req_wmask != 8'd0) begin
+      index = 0;
+      while (!dut.dma_spm_req_wmask[index]) index++;
+      word = (longint'(dut.dma_spm_req_addr) + 4 * index) >> 4;
+
+      // With flip_ahead set, take only a word the scrubber reaches within that many words
+      if (top.flip_ahead == 0 || (word > top.scrub_word && word <= top.scrub_word + top.flip_ahead)) begin
+        top.flip_write_addr = longint'(dut.dma_spm_req_addr) + 4 * index;
+        top.flip_write_half = -1;
+        delay = 0;
+      end
+    end
+
+    // Place the flip in front of the scrubber, inside the running job's half
+    if (top.flip_scrub_half >= 0 && rst_n === 1'b1 && dut.cmd_job_active[top.flip_scrub_half] === 1'b1) begin
+      word = top.scrub_word + top.scrub_ahead;
+      if (word < SpmWords && (word >= SpmWords / 2) == (top.flip_scrub_half == 1)) begin
+        top.spm_flip_addr = word << 4;
+        top.flip_scrub_half = -1;
+      end
+    end
+  end
 
   // Run the test named on the command line
   initial begin

@@ -17,5 +17,6 @@ package mld_top_tb_pkg;
   `include "mld_top_conv.svh"
   `include "mld_top_review.svh"
   `include "mld_top_corner.svh"
+  `include "mld_top_count.svh"
 
 endpackage

@@ -1284,6 +1284,8 @@ class mld_top_tests extends mld_top_env;
       "fmap_n256": mld_top_review::run(this, name);
       "two_columns": mld_top_corner::run(this, name);
       "reset_recover": mld_top_corner::run(this, name);
+      "count_jobs": mld_top_count::run(this, name);
+      "scrub_poison": mld_top_count::run(this, name);
       default: begin
         $display("TEST FAILED: unknown test %s", name);
         $fatal(1, "unknown test");
