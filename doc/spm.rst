@@ -226,3 +226,10 @@ always granted and that no client waits past its bound. ``common_secded``
 checks the codec on 400 words for every single-bit and double-bit error,
 and ``common_fifo`` checks ``mld_fifo`` at depths 1, 3, 4 and 16 against a
 queue.
+
+At the top level, ``top_scrub_poison`` breaks two bits of an operand word
+of a running job, once where the feed reads the word first and once just in
+front of the scrubber, and requires POISON with that word as the error
+address and a bit-exact job after it. ``top_count_jobs`` corrects one
+operand word of the second of two running jobs and requires its corrections
+in that job's status record only.
