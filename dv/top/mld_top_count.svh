@@ -133,6 +133,34 @@ class mld_top_count;
       env.fail($sformatf("CNT_ECC grew by %0d, below the %0d of the record", seen - ecc_before, ecc));
     env.reg_expect("FAIL_LANE", RegFailLane, 0);
 
+    // Correct one accumulator word of the second of two more jobs, which must count it alone
+    begin
+      mld_job third = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 40, 2 * env.dcols, 64);
+      mld_job fourth = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 40, 2 * env.dcols, 64);
+      env.reg_value(REG_CNT_ECC, ecc_before);
+      env.submit(third, 0);
+      fourth.unchecked_words |= 1 << 7;
+      env.submit(fourth, 0);
+      env.top.acc_flip_tag = fourth.index % 2;
+      env.top.acc_flip_skip = 5;
+      env.top.acc_flips = 0;
+      env.top.show_counts = 1;
+      env.doorbell();
+      env.wait_idle();
+      env.top.show_counts = 0;
+      env.top.acc_flip_tag = -1;
+      show_record(third);
+      show_record(fourth);
+      if (env.top.acc_flips != 1) env.fail("the accumulator word was never flipped");
+      ecc = tbmem_rd32(fourth.d.s_addr + 28);
+      env.expect_eq("corrections of the job with the accumulator flip", ecc, 1);
+      sb_expect_status(fourth.handle, 7, ecc);
+      env.check_job(third);
+      env.check_job(fourth);
+      env.reg_value(REG_CNT_ECC, seen);
+      env.expect_eq("CNT_ECC growth over the two jobs", seen - ecc_before, 1);
+    end
+
     // Run a clean job on the repaired map
     env.stuck_clear();
     env.wait_cycles(2);

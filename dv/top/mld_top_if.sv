@@ -54,6 +54,12 @@ interface mld_top_if (
   longint     flip_write_addr = -1;
   longint     scrub_word = 0;
 
+  // Flip one bit of an accumulator word after write acc_flip_skip of a row of job tag acc_flip_tag
+  int         acc_flip_tag = -1;
+  int         acc_flip_skip = 0;
+  int         acc_flips = 0;
+  int         res_slot = 0;
+
   // Print every issue and counter pulse with its job tag
   bit         show_counts = 0;
 

@@ -472,6 +472,30 @@ module mld_top_tb;
     end
   end
 
+  // Flip a bit of an accumulator word one cycle after its write, so that the next pass corrects it
+  for (genvar bank = 0; bank < 2; bank++) begin : g_acc_flip
+    always @(negedge clk) begin
+      int row;
+      logic [38:0] code;
+      if (dut.u_pea.pea_res_valid === 1'b1) top.res_slot = int'(dut.u_pea.pea_res_tag[MLD_RT_SLOT_LSB+:MLD_SLOT_W]);
+      if (top.acc_flip_tag >= 0 && rst_n === 1'b1 && dut.u_acc.bank_write[bank] === 1'b1 &&
+          top.slot_tag[top.res_slot] == top.acc_flip_tag) begin
+        if (top.acc_flip_skip > 0) begin
+          top.acc_flip_skip--;
+        end else begin
+          row = int'(dut.u_acc.bank_addr[bank]);
+          top.acc_flip_tag = -1;
+          @(negedge clk);
+          code = dut.u_acc.g_bank[bank].u_ram.mem[row][38:0];
+          code[3] = ~code[3];
+          dut.u_acc.g_bank[bank].u_ram.mem[row][38:0] = code;
+          top.acc_flips++;
+          $display("[tb] %0d: one bit flipped in lane 0 of accumulator bank %0d word %0d", top.cycles, bank, row);
+        end
+      end
+    end
+  end
+
   // Pick the scratchpad word to flip for the armed trigger
   localparam int SpmAddrW = $clog2(SPM_KIB * 1024);
   localparam int SpmWords = SPM_KIB * 64;
