@@ -168,7 +168,12 @@ rows: one-row passes that need forwarding at a distance of two cycles, 40
 random INT and FP tiles with gaps inside and between passes, single-bit and
 double-bit errors injected into the RAM model, and one tile of 258 rows over
 24 passes. Every finished and output row is compared with a Python model, and
-the test fails if no write went through a write queue.
+the test fails if no write went through a write queue. Each issue carries a
+job tag that changes every third issue, and the corrections counted for each
+tag must equal the generator's count for that tag. At the top level,
+``top_count_jobs`` flips one bit of an accumulator word of a job while the
+job ahead of it may still run, and requires exactly one correction in that
+job's status record.
 
 Timing
 ------
