@@ -102,13 +102,14 @@ Planted test bugs that the tests do not catch (table in `dv/mutants/mutants.tsv`
 
 Features not built or simplified:
 - Depthwise convolution and pooling windows are limited to 3x3 (the specification's limit). FP depthwise convolution and FP average pooling take one tap every three cycles, and a depthwise row with check rows waits 14 cycles (1x1) to 27 cycles (3x3) while mld_cse combines the window sums. The depthwise weight store is 18,432 flops at full size, and the window sums 73,728 flops, not behind mld_ram_sp.
-- The failing lane of a window tile is only on `rcv_fatal_lane`. It reaches no register or status record.
+- The failing lane of a window tile carries no job tag. mld_cmd writes it into the status record of the oldest job still active, so a failed tile of the younger of two running jobs puts its lane into the older job's record.
+- Scratchpad ECC corrections, scrubber reads included, are counted for the job whose tag owns the scratchpad half, so a correction of a word outside a running job's buffers still counts in that job's record. The model does not predict corrections, so top_count_jobs checks the scratchpad case only as at least one in the job with the flipped word and none in the other.
 - The window stream parity misses an even number of flipped bits in one lane operand. In the poison collision run of `feed_win`, one injected array report appears twice (44 seen for 43 injected). None is lost, and the cause has not been found.
 - mld_saf has no duplicate of the valids formed combinationally from several requesters (`dma_spm_req_valid`, `feed_act_req_valid`, `feed_wgt_req_valid`, `vpu_rd_req_valid`, `feed_cse_win_valid`), nor of `cmd_xf_valid`, `cmd_st_exp_valid` and the error valids. The abort-drain bound covers mld_dma only. The shadows of the planner tile issue, checker slot sequencing and post-processor tile end cover control state only, not tile addresses or counts, and the planner shadow compares one cycle late. No depthwise or pooling job has run at the top level with a forced divergence of these shadows. That `pea_res_valid_dup` now survives synthesis as a separate pipeline was not checked in a synthesis run.
 - A stuck `cmd_sts_req_valid` makes mld_dma write a status beat to address 0 before the fatal alarm rises. The duplicated valid detects the fault but does not prevent the write.
 - `make pnr-saf` fails on the current mld_saf after two attempts. The first stopped in pin placement, because the state taps need about 4,100 pins, so the block's utilisation in `syn/pnr/units.txt` was lowered to 20% to size the die by its pins. The second stops in clock tree synthesis: 2,330 endpoints have hold violations, and hold repair reaches the maximum buffer count after 4,020 buffers. The cause has not been analysed. The layout figures in the table are from mld_saf before its shadows were added.
 - mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is 831 lines after its split, about 235 of them ports and declarations. The early decision of a failed run at its verdict is exercised only twice in `test-rcv_unit`.
-- The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile), and counts ECC corrections of the accumulator without a job tag.
+- The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile).
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores. A run longer than four beats that is not merged from rows gets strobes only on its first four beats.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
