@@ -105,7 +105,7 @@ Features not built or simplified:
 - The failing lane of a window tile carries no job tag. mld_cmd writes it into the status record of the oldest job still active, so a failed tile of the younger of two running jobs puts its lane into the older job's record.
 - Scratchpad ECC corrections, scrubber reads included, are counted for the job whose tag owns the scratchpad half, so a correction of a word outside a running job's buffers still counts in that job's record. The model does not predict corrections, so top_count_jobs checks the scratchpad case only as at least one in the job with the flipped word and none in the other.
 - The window stream parity misses an even number of flipped bits in one lane operand. In the poison collision run of `feed_win`, one injected array report appears twice (44 seen for 43 injected). None is lost, and the cause has not been found.
-- mld_saf has no duplicate of the valids formed combinationally from several requesters (`dma_spm_req_valid`, `feed_act_req_valid`, `feed_wgt_req_valid`, `vpu_rd_req_valid`, `feed_cse_win_valid`), nor of `cmd_xf_valid`, `cmd_st_exp_valid` and the error valids. The abort-drain bound covers mld_dma only. The shadows of the planner tile issue, checker slot sequencing and post-processor tile end cover control state only, not tile addresses or counts, and the planner shadow compares one cycle late. No depthwise or pooling job has run at the top level with a forced divergence of these shadows. That `pea_res_valid_dup` now survives synthesis as a separate pipeline was not checked in a synthesis run.
+- mld_saf has no duplicate of the valids formed combinationally from several requesters (`dma_spm_req_valid`, `feed_act_req_valid`, `feed_wgt_req_valid`, `vpu_rd_req_valid`, `feed_cse_win_valid`), nor of `cmd_xf_valid`, `cmd_st_exp_valid` and the error valids. The abort-drain bound covers mld_dma only. The shadows of the planner tile issue, checker slot sequencing and post-processor tile end cover control state only, not tile addresses or counts, and the planner shadow compares one cycle late. That `pea_res_valid_dup` now survives synthesis as a separate pipeline was not checked in a synthesis run.
 - A stuck `cmd_sts_req_valid` makes mld_dma write a status beat to address 0 before the fatal alarm rises. The duplicated valid detects the fault but does not prevent the write.
 - `make pnr-saf` fails on the current mld_saf after two attempts. The first stopped in pin placement, because the state taps need about 4,100 pins, so the block's utilisation in `syn/pnr/units.txt` was lowered to 20% to size the die by its pins. The second stops in clock tree synthesis: 2,330 endpoints have hold violations, and hold repair reaches the maximum buffer count after 4,020 buffers. The cause has not been analysed. The layout figures in the table are from mld_saf before its shadows were added.
 - mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is 831 lines after its split, about 235 of them ports and declarations. The early decision of a failed run at its verdict is exercised only twice in `test-rcv_unit`.
@@ -118,8 +118,6 @@ Features not built or simplified:
 - `make proofs` fails. In `proof-spm_clients` feed weights wait more than the nine cycles of doc/spm.rst (stimulus: the other clients keep requesting the bank group of feed weights and every client holds its request until it is taken; expected: feed weights granted within 9 waiting cycles; seen: up to 12 waiting cycles, found with the proof's `SPM_BOUNDS` changed to 10, 11 and 12), while the bounds of the other four clients are proved. `proof-rcv_release` is a bounded run of 13 cycles, not a proof, and `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3), not the checksum rows of mld_feed and mld_cse or the checks of mld_chk. The store-side release rule has no proof on mld_dma.
 - The scrubber can be 17 cycles between two accesses, one more than its interval in doc/spm.rst, when a client write drops a pending write-back in its 16th cycle (`make proof-spm_scrub`).
 - `proof-rcv_release` assumes that the fault map is not written in the first three cycles after reset. mld_rcv_map now resets `map_bad` to 1 with `map_excl` all ones, so a map of all ones written then no longer issues a tile with every column off, but with the assumption removed the proof still fails at step 3, and that trace has not been analysed. The command unit cannot offer a tile that early.
-- No top-level test puts a NaN in B or produces a write DECERR.
-- The testbench has no force on a PE weight register or an accumulator lane, so the stuck-weight repair and the accumulator lane defect (doc/design_review.rst) have no top-level test.
 - top_fmap_n256 takes about two minutes of simulation at the reduced size.
 - The full-size top-level tests run in `make test-full`, outside `make test`, because they take more than an hour. `make test-full` has not been run as a whole on this commit. On its RTL, top_repair_columns_full, top_tiny_products_full, top_fmap_n256_full, top_raw_perf_full and top_conv_full_fp8 pass, and top_repair_cost_full and top_transient_cost_full fail as listed. top_conv_full_int8 passed on an earlier integrated design, top_conv_full_bf16 has not finished a run, and the other full-size tests were run on their branches before the last merges. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
 - `test:top_transient_cost_full`: bit 20 of one column flipped in four rows of the first tile of the 256x256x256 INT8 GEMM costs the job 2,080 cycles (one tile time plus 100 is 2,507), but the test measures the tile from its first row to its last verdict, 4,160 cycles more than without the fault, and fails. Both the model and the design count the event as a retry without a transient, where the test expects one transient. Neither has been analysed.
