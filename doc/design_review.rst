@@ -34,7 +34,7 @@ covers it. A row whose test does not exist yet says so.
      - A stuck weight register corrupts data and check rows alike, so the column check passes and only row checks fail. The fault was unlocated and fatal instead of repaired.
      - serious
      - Each pass carries a weight check row, compared per column with the mld_cse weight sum.
-     - model_py (weight fault through the column hook). There is no top-level test, because the testbench has no force on a PE weight register.
+     - model_py (weight fault through the column hook), top_weight_stuck_one_pass (passes), and top_weight_stuck, which fails: with several passes the per-pass weight errors of a sign-and-magnitude weight can cancel in the tile's weight check row (README known issues).
    * - 5
      - An SLVERR on the last store of job J while J+1 prefetched freed J+1's buffers, and J+1 reported success on overwritten data. A DECERR on J+1 aborted J instead.
      - serious
@@ -94,7 +94,7 @@ covers it. A row whose test does not exist yet says so.
      - A permanent double-bit defect in one accumulator lane was unlocated and fatal.
      - minor
      - An accumulator double-bit error fails its lane's physical column as a located fault.
-     - There is no top-level test, because the testbench has no force on an accumulator lane. The model does not model ECC.
+     - top_acc_dbe (two data bits of one accumulator lane inverted on every read: located, committed, bit-exact, then jobs on the repaired map without a retry).
    * - 17
      - The wide PE's FP32 add with a 32-bit product significand does not fit two cycles at 400 MHz.
      - minor
