@@ -239,7 +239,7 @@ write first, so the read returns the new value.
      - ``SAF_CAUSE_HI``
      - RO
      - 0
-     - mask of events 24 to 36 in bits 12:0
+     - mask of events 24 to 55 in bits 31:0 (events 54 and 55 are not assigned and read as 0)
 
 The C header ``sw/mld_regs.h`` gives the same offsets and fields.
 
@@ -528,14 +528,26 @@ registers.
      - 14 to 34
      - fatal
      - duplicated valid mismatch of ``feed_row_valid``, ``rcv_iss_valid``, ``rcv_rel_valid``, ``acc_fin_valid``, ``acc_out_valid``, ``chk_vrd_valid``, ``vpu_tend_valid``, ``dma_xf_done_valid``, ``dma_st_beats_valid``, ``cmd_abort_valid``, ``dma_abort_done``, ``cmd_tile_valid``, ``feed_win_valid``, ``feed_wld_valid``, ``cse_wsum_valid``, ``feed_poison_valid``, ``cmd_sts_req_valid``, ``cmd_dsc_req_valid``, ``vpu_wr_req_valid``, ``dma_sts_done_valid`` and ``dma_dsc_rsp_valid``, in this order
+   * - 0x45 to 0x4E
+     - 35 to 44
+     - fatal
+     - duplicated valid mismatch of ``dma_spm_req_valid``, ``feed_act_req_valid``, ``feed_wgt_req_valid``, ``vpu_rd_req_valid``, ``feed_cse_win_valid``, ``cmd_xf_valid``, ``cmd_st_exp_valid``, the mld_dma error report, ``spm_job_err_valid`` and ``rcv_job_err_valid``, in this order (0x4F and 0x50, events 45 and 46, are not assigned)
+   * - 0x04 to 0x07
+     - 47 to 50
+     - fatal
+     - an abort did not drain mld_feed, mld_vpu, mld_rcv or the planner, in this order
    * - 0x10
-     - 35
+     - 51
      - non-fatal
      - a store's beat count did not match (the job ends with STCOUNT)
    * - 0x11
-     - 36
+     - 52
      - non-fatal
      - a write beat with no announced store, or a store announced into a full queue
+   * - 0x12
+     - 53
+     - non-fatal
+     - the scrubber found a double-bit error in a scratchpad word that no job owns
 
 Scratchpad collisions
 ---------------------

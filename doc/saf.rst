@@ -244,6 +244,46 @@ code of the handshake.
      - ``dma_dsc_rsp_valid``
      - mld_dma_r descriptor beat register
      - ``dma_dsc_rsp_valid_dup``
+   * - 0x45
+     - ``dma_spm_req_valid``
+     - mld_dma_r load writes and mld_dma_stage staging reads
+     - ``dma_spm_req_valid_dup``
+   * - 0x46
+     - ``feed_act_req_valid``
+     - mld_feed_agen array rows and mld_feed_win_gen window reads
+     - ``feed_act_req_valid_dup``
+   * - 0x47
+     - ``feed_wgt_req_valid``
+     - mld_feed_wld
+     - ``feed_wgt_req_valid_dup``
+   * - 0x48
+     - ``vpu_rd_req_valid``
+     - mld_vpu_param, mld_vpu_wgt and mld_vpu_res
+     - ``vpu_rd_req_valid_dup``
+   * - 0x49
+     - ``feed_cse_win_valid``
+     - mld_feed_win window sum tap
+     - ``feed_cse_win_valid_dup``
+   * - 0x4A
+     - ``cmd_xf_valid``
+     - mld_cmd_plan_store transfer register
+     - ``cmd_xf_valid_dup``
+   * - 0x4B
+     - ``cmd_st_exp_valid``
+     - mld_cmd_plan_store announcement register
+     - ``cmd_st_exp_valid_dup``
+   * - 0x4C
+     - ``dma_err_valid`` (bus error reports of mld_dma_r and mld_dma_b)
+     - mld_dma_r and mld_dma_b error registers
+     - ``dma_err_valid_dup``
+   * - 0x4D
+     - ``spm_job_err_valid``
+     - mld_spm scrubber report register
+     - ``spm_job_err_valid_dup``
+   * - 0x4E
+     - ``rcv_job_err_valid``
+     - mld_rcv_err report register
+     - ``rcv_job_err_valid_dup``
 
 Each new duplicate flop holds the inverted valid, resets to 1 and is
 inverted again at the port. Yosys merges two flops that have the same input
@@ -257,6 +297,21 @@ The duplicate of ``vpu_tend_valid`` is loaded from the same slot pick as the
 primary, because that pick is a search over the slot table. The duplicates
 of ``rcv_iss_valid`` and ``rcv_rel_valid`` are held and cleared by their own
 flop and share the load condition.
+
+A valid that is formed from several requesters gets its duplicate from a
+separate OR of the requesters' duplicates, so a fault in any requester or in
+the shared OR is seen. The scratchpad request valids and
+``feed_cse_win_valid`` are combinational in their requesters. Each such
+requester drives its duplicate from a second copy of its valid term, written
+inverted and kept with ``(* keep *)``. This copy shares the flops and the
+input terms of the primary, so it finds a fault on the valid net and in its
+driving gate, not in the shared terms. Synthesis can still merge the two
+copies while it restructures the logic. No netlist check of these copies has
+been run.
+
+``dma_err_valid`` is the OR of the read and write error reports inside
+mld_dma, which become the error code of ``dma_xf_done_valid``, and mld_dma
+exports it for the compare only.
 
 Abort drain
 -----------
@@ -361,11 +416,23 @@ first or later, sets its bit in a sticky mask.
    * - 14 to 34
      - 0x30 to 0x44, in order
      - fatal
-   * - 35
+   * - 35 to 44
+     - 0x45 to 0x4E, in order
+     - fatal
+   * - 45, 46
+     - 0x4F, 0x50, not assigned
+     - fatal
+   * - 47 to 50
+     - 0x04 to 0x07
+     - fatal
+   * - 51
      - 0x10
      - non-fatal
-   * - 36
+   * - 52
      - 0x11
+     - non-fatal
+   * - 53
+     - 0x12
      - non-fatal
 
 Each alarm is driven as a pair from two separate flops and holds until
@@ -373,7 +440,13 @@ reset. You can read the first cause and every later event from
 ``SAF_CAUSE`` and ``SAF_CAUSE_HI``. ``SAF_CAUSE[7:0]`` holds the first
 cause (equal to ``alarm_cause``). The mask bit of event ``i`` is
 ``SAF_CAUSE[8+i]`` for events 0 to 23 and ``SAF_CAUSE_HI[i-24]`` for events
-24 to 36. The upper 19 bits of ``SAF_CAUSE_HI`` read as 0.
+24 to 55. Events 45, 46, 54 and 55 are not assigned, so their bits read as 0.
+
+Event 53 comes from the scrubber of mld_spm. When it finds a double-bit
+error in a word of the half of the scratchpad whose job is not active
+(``spm_scrub_alarm``), no job can take the error, and the non-fatal alarm is
+raised with code 0x12. An error in the half of an active job goes to that
+job as a POISON error instead.
 
 .. list-table::
    :header-rows: 1
@@ -392,11 +465,9 @@ cause (equal to ``alarm_cause``). The mask bit of event ``i`` is
 Not yet built
 -------------
 
-The valids that are formed combinationally from several requesters have no
-duplicate: the scratchpad requests (``dma_spm_req_valid``,
-``feed_act_req_valid``, ``feed_wgt_req_valid``, ``vpu_rd_req_valid``), the
-window sum stream ``feed_cse_win_valid``. The planner's transfer valids ``cmd_xf_valid`` and ``cmd_st_exp_valid`` and the
-error valids have none either. The abort-drain bound covers mld_dma only.
+The abort-drain bound covers mld_dma only. Events 47 to 50 (codes 0x04 to
+0x07) are reserved for the drain of mld_feed, mld_vpu, mld_rcv and the
+planner and are never raised.
 
 Verification
 ------------
@@ -430,9 +501,11 @@ false fatal alarm.
    * - one state bit of each shadowed machine flipped for one cycle
      - fatal alarm, cause 0x20 to 0x2A, its mask bit and no other
    * - each duplicated valid inverted for one cycle
-     - fatal alarm, cause 0x30 to 0x44, its mask bit and no other
+     - fatal alarm, cause 0x30 to 0x4E, its mask bit and no other
    * - tile-end duplicate, then a recovery shadow flip and a stray W beat
      - cause 0x36 kept, mask bits of the later events set, non-fatal alarm
+   * - ``spm_scrub_alarm`` for one cycle
+     - non-fatal alarm, cause 0x12, its mask bit and no other
    * - abort drained on the 4,096th edge
      - no alarm
    * - abort never drained
@@ -461,6 +534,18 @@ rises:
   ``sts_valid_q`` in mld_dma_b and ``dsc_valid_q`` in mld_dma_r
 * ``cmd_abort_valid`` in mld_cmd_job, ``cmd_dsc_req_valid`` in
   mld_cmd_fetch and ``cmd_tile_valid`` in mld_cmd_plan_issue
+* the requester valids ``spm_req_valid`` of mld_dma_r and ``req_valid`` of
+  mld_feed_agen, ``feed_wgt_req_valid`` in mld_feed_wld, ``vpu_rd_req_valid``
+  in mld_vpu_param and ``feed_cse_win_valid`` in mld_feed_win
+* ``cmd_xf_valid`` and ``cmd_st_exp_valid`` in mld_cmd_plan_store
+* ``err_valid_q`` in mld_dma_r, ``job_err_valid_q`` in mld_spm and
+  ``err_valid_q`` in mld_rcv_err
+
+For the stuck valids from case 33 on, the test waits 200 more cycles and
+then checks that no byte of the job's output was written and that no byte
+went outside the jobs' regions or differed from its final value. The status
+record of the job is left out of the value check, because the job can end
+with code FATAL.
 
 The duplicate of ``cmd_sts_req_valid`` is held at valid instead, because a
 stuck primary makes mld_dma write a status beat to address 0 in the three
@@ -475,7 +560,14 @@ state: ``sts_wait`` in mld_cmd_job, ``buf_q`` in mld_feed_seq, ``state_q``
 in mld_rcv_fsm, ``free_q`` in mld_dma_ar, ``failed_q`` in mld_dma_r,
 ``sts_busy_q`` in mld_dma_aw, ``beat_q`` in mld_dma_w, ``pending_q`` in
 mld_dma_b, ``it_id`` in mld_cmd_plan_issue, ``vrd_slot_q`` in mld_chk and
-``sl_sent_q`` in mld_vpu. A clean job runs after the last case. The forces
+``sl_sent_q`` in mld_vpu. A clean job runs after the last case.
+
+``make test-top_saf_scrub`` runs a clean job, flips two bits of one code
+word in the upper half of the reduced scratchpad (bank 5, row 200, lane 2)
+while no job is active, and waits for the scrubber. The non-fatal alarm must
+rise with code 0x12, ``SAF_CAUSE_HI`` must hold bit 29 alone, and the fatal
+alarm must stay low. The word is then repaired and a second job must run
+without a fatal alarm. The forces
 name internal paths of the design, so a change of instance or register
 names must be followed in dv/top/mld_top_saf_force.sv.
 

@@ -83,6 +83,31 @@
 #define MLD_ERR_ADDR_HI_MASK    0x000000FFu
 #define MLD_ERR_INDEX_MASK      0x0000FFFFu
 
+/* SAF_CAUSE and SAF_CAUSE_HI: event i is SAF_CAUSE bit 8+i below 24, SAF_CAUSE_HI bit i-24 above */
+#define MLD_SAF_CAUSE_CODE_SHIFT 0
+#define MLD_SAF_CAUSE_CODE_MASK  0x000000FFu
+#define MLD_SAF_CAUSE_EV_SHIFT   8
+#define MLD_SAF_CAUSE_EV_MASK    0xFFFFFF00u
+#define MLD_SAF_CAUSE_HI_EV_MASK 0x3FFFFFFFu
+#define MLD_SAF_EVENTS           54u
+#define MLD_SAF_EVENTS_LO        24u
+#define MLD_SAF_EV_FATAL_LAST    50u
+
+/* Alarm cause codes, first code of each group */
+#define MLD_SAF_CODE_NONE        0x00u
+#define MLD_SAF_CODE_RCV_FATAL   0x01u
+#define MLD_SAF_CODE_ROW_DUP     0x02u
+#define MLD_SAF_CODE_DRAIN_DMA   0x03u
+#define MLD_SAF_CODE_DRAIN_FEED  0x04u
+#define MLD_SAF_CODE_DRAIN_VPU   0x05u
+#define MLD_SAF_CODE_DRAIN_RCV   0x06u
+#define MLD_SAF_CODE_DRAIN_PLAN  0x07u
+#define MLD_SAF_CODE_STCOUNT     0x10u
+#define MLD_SAF_CODE_STORPHAN    0x11u
+#define MLD_SAF_CODE_SCRUB       0x12u
+#define MLD_SAF_CODE_SHADOW      0x20u
+#define MLD_SAF_CODE_DUP_VALID   0x30u
+
 /* FAULT_MAP_HI holds physical columns 34:32 */
 #define MLD_FAULT_MAP_HI_MASK   0x00000007u
 

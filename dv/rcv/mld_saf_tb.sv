@@ -131,6 +131,26 @@ module mld_saf_tb;
   logic dma_sts_done_valid_dup;
   logic dma_dsc_rsp_valid;
   logic dma_dsc_rsp_valid_dup;
+  logic dma_spm_req_valid;
+  logic dma_spm_req_valid_dup;
+  logic feed_act_req_valid;
+  logic feed_act_req_valid_dup;
+  logic feed_wgt_req_valid;
+  logic feed_wgt_req_valid_dup;
+  logic vpu_rd_req_valid;
+  logic vpu_rd_req_valid_dup;
+  logic feed_cse_win_valid;
+  logic feed_cse_win_valid_dup;
+  logic cmd_xf_valid;
+  logic cmd_xf_valid_dup;
+  logic dma_err_valid;
+  logic dma_err_valid_dup;
+  logic spm_job_err_valid;
+  logic spm_job_err_valid_dup;
+  logic rcv_job_err_valid;
+  logic rcv_job_err_valid_dup;
+  logic cmd_st_exp_valid_dup;
+  logic spm_scrub_alarm;
   logic [ISSUE_TAP_W-1:0] cmd_issue_tap;
   logic [ISSUE_STATE_W-1:0] cmd_issue_state;
   logic [SLOT_TAP_W-1:0] chk_slot_tap;
@@ -197,6 +217,16 @@ module mld_saf_tb;
   assign vpu_wr_req_valid_dup = vpu_wr_req_valid ^ dup_flip[MLD_SAF_DV_VPU_WR];
   assign dma_sts_done_valid_dup = dma_sts_done_valid ^ dup_flip[MLD_SAF_DV_DMA_STS];
   assign dma_dsc_rsp_valid_dup = dma_dsc_rsp_valid ^ dup_flip[MLD_SAF_DV_DMA_DSC];
+  assign dma_spm_req_valid_dup = dma_spm_req_valid ^ dup_flip[MLD_SAF_DV_DMA_SPM];
+  assign feed_act_req_valid_dup = feed_act_req_valid ^ dup_flip[MLD_SAF_DV_FEED_ACT];
+  assign feed_wgt_req_valid_dup = feed_wgt_req_valid ^ dup_flip[MLD_SAF_DV_FEED_WGT];
+  assign vpu_rd_req_valid_dup = vpu_rd_req_valid ^ dup_flip[MLD_SAF_DV_VPU_RD];
+  assign feed_cse_win_valid_dup = feed_cse_win_valid ^ dup_flip[MLD_SAF_DV_CSE_WIN];
+  assign cmd_xf_valid_dup = cmd_xf_valid ^ dup_flip[MLD_SAF_DV_CMD_XF];
+  assign dma_err_valid_dup = dma_err_valid ^ dup_flip[MLD_SAF_DV_DMA_ERR];
+  assign spm_job_err_valid_dup = spm_job_err_valid ^ dup_flip[MLD_SAF_DV_SPM_ERR];
+  assign rcv_job_err_valid_dup = rcv_job_err_valid ^ dup_flip[MLD_SAF_DV_RCV_ERR];
+  assign cmd_st_exp_valid_dup = cmd_st_exp_valid ^ dup_flip[MLD_SAF_DV_CMD_STEXP];
 
   // Fill a tap with random bits
   function automatic logic [2047:0] random_bits();
@@ -228,6 +258,15 @@ module mld_saf_tb;
       cmd_dsc_req_valid <= 1'($urandom);
       dma_sts_done_valid <= 1'($urandom);
       dma_dsc_rsp_valid <= 1'($urandom);
+      dma_spm_req_valid <= 1'($urandom);
+      feed_act_req_valid <= 1'($urandom);
+      feed_wgt_req_valid <= 1'($urandom);
+      vpu_rd_req_valid <= 1'($urandom);
+      feed_cse_win_valid <= 1'($urandom);
+      cmd_xf_valid <= 1'($urandom);
+      dma_err_valid <= 1'($urandom);
+      spm_job_err_valid <= 1'($urandom);
+      rcv_job_err_valid <= 1'($urandom);
     end
   end
 
@@ -433,6 +472,7 @@ module mld_saf_tb;
     dma_xf_done_valid = 0;
     cmd_abort_valid = 0;
     dma_abort_done = 0;
+    spm_scrub_alarm = 0;
     state_flip = '0;
     dup_flip = '0;
     taps_random = 1;
@@ -536,6 +576,20 @@ module mld_saf_tb;
     if (!mask_all[MLD_SAF_EV_SH_LSB+MLD_SAF_SH_RCV_FSM] || !mask_all[MLD_SAF_EV_STORPHAN])
       fail($sformatf("mask %h lacks the later causes", mask_all));
     if (!alarm_nonfatal || alarm_nonfatal_n) fail("stray beat raised no non-fatal alarm");
+
+    // A scrubber alarm is non-fatal with its own cause
+    reset_monitor();
+    spm_scrub_alarm = 1'b1;
+    @(negedge clk);
+    spm_scrub_alarm = 1'b0;
+    repeat (3) @(negedge clk);
+    if (alarm_fatal || !alarm_nonfatal || alarm_nonfatal_n || alarm_cause != MLD_SAF_CAUSE_SCRUB)
+      fail($sformatf("scrubber alarm: fatal %0d, non-fatal %0d, cause %h", alarm_fatal, alarm_nonfatal,
+                     alarm_cause));
+    if (mask_all != (MLD_SAF_MASK_W'(1) << MLD_SAF_EV_SCRUB))
+      fail($sformatf("scrubber alarm: mask %h", mask_all));
+    $display("[saf] scrubber alarm: non-fatal %0d, cause %h, mask %h", alarm_nonfatal, alarm_cause,
+             mask_all);
 
     // An abort drained on the last allowed cycle raises nothing
     reset_monitor();

@@ -4,6 +4,15 @@
 int saf_force_request = -1;
 bit saf_force_applied = 0;
 
+localparam int SAF_FORCE_CASES = 43;
+
+// The first forced case that must leave no byte of its job written
+localparam int SAF_FORCE_CLEAN_FIRST = 33;
+
+// Request that places a double-bit error in the scratchpad, and the row it uses
+localparam int SAF_SCRUB_FLIP = 100;
+localparam int SAF_SCRUB_ROW = 200;
+
 typedef struct {
   string name;
   logic [7:0] cause;
@@ -17,7 +26,7 @@ typedef struct {
 // The status request case holds the duplicate at valid, because a stuck primary makes
 // mld_dma write a status beat to address 0 before the alarm rises.
 function automatic saf_force_case_t saf_force_case(int index);
-  saf_force_case_t cases[33] = '{
+  saf_force_case_t cases[SAF_FORCE_CASES] = '{
       '{"stuck feed_row_valid", 8'h30, 14},
       '{"stuck rcv_iss_valid", 8'h31, 15},
       '{"stuck rcv_rel_valid", 8'h32, 16},
@@ -50,12 +59,21 @@ function automatic saf_force_case_t saf_force_case(int index);
       '{"mld_chk vrd_slot_q flipped", 8'h29, 12},
       '{"mld_vpu sl_sent_q flipped", 8'h2A, 13},
       '{"stuck dma_sts_done_valid", 8'h43, 33},
-      '{"stuck dma_dsc_rsp_valid", 8'h44, 34}
+      '{"stuck dma_dsc_rsp_valid", 8'h44, 34},
+      '{"stuck mld_dma_r scratchpad write valid", 8'h45, 35},
+      '{"stuck mld_feed_agen activation read valid", 8'h46, 36},
+      '{"stuck feed_wgt_req_valid", 8'h47, 37},
+      '{"stuck mld_vpu_param read valid", 8'h48, 38},
+      '{"stuck feed_cse_win_valid", 8'h49, 39},
+      '{"stuck cmd_xf_valid", 8'h4A, 40},
+      '{"stuck cmd_st_exp_valid", 8'h4B, 41},
+      '{"stuck mld_dma_r error report valid", 8'h4C, 42},
+      '{"stuck spm_job_err_valid", 8'h4D, 43},
+      '{"stuck rcv_job_err_valid", 8'h4E, 44}
   };
   return cases[index];
 endfunction
 
-localparam int SAF_FORCE_CASES = 33;
 
 // Cases that flip a state register for one edge rather than hold a valid at 1
 function automatic bit saf_force_flip(int index);
@@ -76,6 +94,9 @@ task automatic test_saf_force(mld_top_env env);
     saf_force_case_t entry = saf_force_case(index);
     mld_job job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 2 * env.dcols, 64);
     longint beats_before = env.mem.rd_beats;
+    longint stray_before = tbmem_stray_bytes();
+    longint bad_before = tbmem_bad_writes();
+    longint written;
     longint start;
     int waited = 0;
     int partial;
@@ -85,6 +106,9 @@ task automatic test_saf_force(mld_top_env env);
     start = env.top.cycles;
     while (env.mem.rd_beats < beats_before + 8 && env.top.cycles - start < 20_000) env.wait_cycles(1);
     if (env.top.alarm_fatal !== 1'b0) env.fail($sformatf("%s: fatal alarm before the force", entry.name));
+
+    // The job may still end with a status record of code FATAL, which the model does not predict
+    if (index >= SAF_FORCE_CLEAN_FIRST) tbmem_region_unchecked(job.d.s_addr, job.d.s_addr + 32);
 
     // Apply the fault and wait for the alarm
     $display("[tb] %0d: case %0d, %s", env.top.cycles, index, entry.name);
@@ -116,6 +140,19 @@ task automatic test_saf_force(mld_top_env env);
     // Drop the force and the interrupted job, then reset
     saf_force_request = -1;
     env.wait_cycles(2);
+
+    // Give a stuck valid time to reach memory, then check that nothing of the job did
+    if (index >= SAF_FORCE_CLEAN_FIRST) begin
+      env.wait_cycles(200);
+      written = tbmem_written_bytes(job.d.c_addr, job.d.c_addr + c_bytes(job.d));
+      $display("[tb] %0d: %0d bytes of the job written", env.top.cycles, written);
+      if (written != 0) env.fail($sformatf("%s: %0d bytes of the job written", entry.name, written));
+      if (tbmem_stray_bytes() != stray_before)
+        env.fail($sformatf("%s: %0d bytes written outside the jobs' regions", entry.name,
+                           tbmem_stray_bytes() - stray_before));
+      if (tbmem_bad_writes() != bad_before)
+        env.fail($sformatf("%s: %0d bad bytes written", entry.name, tbmem_bad_writes() - bad_before));
+    end
     partial = sb_partial_check(job.handle);
     if (partial != 0)
       $display("[tb] %0d: %0d bytes of the interrupted job are not results", env.top.cycles, partial);
@@ -137,4 +174,58 @@ task automatic test_saf_force(mld_top_env env);
     env.run_job(job);
   end
   if (env.top.fatal_seen || env.top.nonfatal_seen) env.fail("alarm raised on the clean job");
+endtask
+
+// Place a double-bit error in a scratchpad word that no job owns and check the non-fatal alarm
+task automatic test_saf_scrub(mld_top_env env);
+  logic [31:0] data;
+  logic [31:0] data_hi;
+  int waited = 0;
+  env.top.budget = 2_000_000;
+  env.allow_alarms = 1;
+  env.start_test();
+  env.mem.set_random(90, 5, 1);
+
+  // Run a clean job first, so the scrubber has seen the word unchanged
+  begin
+    mld_job job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 40, 40, 40);
+    env.run_job(job);
+  end
+  if (env.top.fatal_seen || env.top.nonfatal_seen) env.fail("alarm raised before the error was placed");
+
+  // Flip two bits of one word while the engine is idle
+  $display("[tb] %0d: double-bit error placed in bank 5, row %0d, lane 2", env.top.cycles, SAF_SCRUB_ROW);
+  saf_force_applied = 0;
+  saf_force_request = SAF_SCRUB_FLIP;
+  while (!saf_force_applied) env.wait_cycles(1);
+  saf_force_request = -1;
+
+  // Wait for the scrubber to reach it
+  while (env.top.alarm_nonfatal !== 1'b1 && waited < 200_000) begin
+    env.wait_cycles(1);
+    waited++;
+  end
+  if (env.top.alarm_nonfatal !== 1'b1 || env.top.alarm_nonfatal_n !== 1'b0)
+    env.fail("no non-fatal alarm within 200,000 cycles");
+  else $display("[tb] %0d: non-fatal alarm %0d cycles after the error", env.top.cycles, waited);
+  if (env.top.alarm_fatal !== 1'b0) env.fail("fatal alarm raised by an unowned double-bit error");
+  env.expect_eq("alarm_cause", env.top.alarm_cause, 8'h12);
+  env.reg_read(REG_SAF_CAUSE, data);
+  env.reg_read(REG_SAF_CAUSE_HI, data_hi);
+  $display("[tb] %0d: SAF_CAUSE 0x%08h, SAF_CAUSE_HI 0x%08h", env.top.cycles, data, data_hi);
+  env.expect_eq("SAF_CAUSE first cause", data[7:0], 8'h12);
+  env.expect_eq("SAF_CAUSE_HI", data_hi, 32'h1 << (53 - 24));
+  env.expect_eq("SAF_CAUSE mask", data[31:8], 0);
+
+  // Repair the word and run on, because a non-fatal alarm stops nothing
+  saf_force_applied = 0;
+  saf_force_request = SAF_SCRUB_FLIP;
+  while (!saf_force_applied) env.wait_cycles(1);
+  saf_force_request = -1;
+  env.top.fatal_seen = 0;
+  begin
+    mld_job job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 40, 40, 40);
+    env.run_job(job);
+  end
+  if (env.top.fatal_seen) env.fail("fatal alarm on the job after the scrubber alarm");
 endtask

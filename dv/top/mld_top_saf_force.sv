@@ -79,6 +79,22 @@ module mld_top_saf_force (
         end
         31: force mld_top_tb.dut.u_dma.u_b.sts_valid_q = 1'b1;
         32: force mld_top_tb.dut.u_dma.u_r.dsc_valid_q = 1'b1;
+        33: force mld_top_tb.dut.u_dma.u_r.spm_req_valid = 1'b1;
+        34: force mld_top_tb.dut.u_feed.u_row.u_agen.req_valid = 1'b1;
+        35: force mld_top_tb.dut.u_feed.u_wld.feed_wgt_req_valid = 1'b1;
+        36: force mld_top_tb.dut.u_vpu.u_param.vpu_rd_req_valid = 1'b1;
+        37: force mld_top_tb.dut.u_feed.u_win.feed_cse_win_valid = 1'b1;
+        38: force mld_top_tb.dut.u_cmd.u_plan.u_store.cmd_xf_valid = 1'b1;
+        39: force mld_top_tb.dut.u_cmd.u_plan.u_store.cmd_st_exp_valid = 1'b1;
+        40: force mld_top_tb.dut.u_dma.u_r.err_valid_q = 1'b1;
+        41: force mld_top_tb.dut.u_spm.job_err_valid_q = 1'b1;
+        42: force mld_top_tb.dut.u_rcv.u_err.err_valid_q = 1'b1;
+
+        // Flip two bits of one code word in the upper half of the scratchpad
+        SAF_SCRUB_FLIP: begin
+          mld_top_tb.dut.u_spm.g_bank[5].u_bank.g_lane[2].u_ram.mem[SAF_SCRUB_ROW] =
+              mld_top_tb.dut.u_spm.g_bank[5].u_bank.g_lane[2].u_ram.mem[SAF_SCRUB_ROW] ^ 39'h11;
+        end
         default: $fatal(1, "unknown forced case %0d", active);
       endcase
       saf_force_applied = 1;
@@ -130,6 +146,16 @@ module mld_top_saf_force (
     release mld_top_tb.dut.u_cmd.u_plan.u_issue.it_id;
     release mld_top_tb.dut.u_chk.vrd_slot_q;
     release mld_top_tb.dut.u_vpu.sl_sent_q;
+    release mld_top_tb.dut.u_dma.u_r.spm_req_valid;
+    release mld_top_tb.dut.u_feed.u_row.u_agen.req_valid;
+    release mld_top_tb.dut.u_feed.u_wld.feed_wgt_req_valid;
+    release mld_top_tb.dut.u_vpu.u_param.vpu_rd_req_valid;
+    release mld_top_tb.dut.u_feed.u_win.feed_cse_win_valid;
+    release mld_top_tb.dut.u_cmd.u_plan.u_store.cmd_xf_valid;
+    release mld_top_tb.dut.u_cmd.u_plan.u_store.cmd_st_exp_valid;
+    release mld_top_tb.dut.u_dma.u_r.err_valid_q;
+    release mld_top_tb.dut.u_spm.job_err_valid_q;
+    release mld_top_tb.dut.u_rcv.u_err.err_valid_q;
   endtask
 
 endmodule

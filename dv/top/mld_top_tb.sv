@@ -420,9 +420,24 @@ module mld_top_tb;
   end
 `endif
 
+  // Send the safety monitor tests to their own tasks
+  class mld_top_saf_tests extends mld_top_tests;
+    function new(virtual mld_axil_if axil, virtual mld_top_if top, int rows, int dcols, int spm_kib,
+                 int aw);
+      super.new(axil, top, rows, dcols, spm_kib, aw);
+    endfunction
+
+    virtual task run_test(string name);
+      case (name)
+        "saf_scrub": test_saf_scrub(this);
+        default: super.run_test(name);
+      endcase
+    endtask
+  endclass
+
   // Run the test named on the command line
   initial begin
-    mld_top_tests env;
+    mld_top_saf_tests env;
 
     // Assert reset with an edge at time 0 so that asynchronous resets act at once
     top.rst_n = 1'b1;

@@ -96,6 +96,8 @@ module mld_cmd (
     cmd_sts_req_valid_dup,
     cmd_dsc_req_valid_dup,
     cmd_tile_valid_dup,
+    cmd_xf_valid_dup,
+    cmd_st_exp_valid_dup,
     cmd_issue_tap,
     cmd_issue_state
 );
@@ -215,6 +217,8 @@ module mld_cmd (
   output cmd_sts_req_valid_dup;
   output cmd_dsc_req_valid_dup;
   output cmd_tile_valid_dup;
+  output cmd_xf_valid_dup;
+  output cmd_st_exp_valid_dup;
   output [MLD_PS_W+73:0] cmd_issue_tap;
   output [99:0] cmd_issue_state;
 
@@ -489,6 +493,8 @@ module mld_cmd (
       .cmd_st_exp_tag(cmd_st_exp_tag),
       .cmd_plan_state(cmd_plan_state),
       .cmd_tile_valid_dup(cmd_tile_valid_dup),
+      .cmd_xf_valid_dup(cmd_xf_valid_dup),
+      .cmd_st_exp_valid_dup(cmd_st_exp_valid_dup),
       .cmd_issue_tap(cmd_issue_tap),
       .cmd_issue_state(cmd_issue_state)
   );

@@ -47,6 +47,8 @@ module mld_cmd_plan (
     cmd_st_exp_tag,
     cmd_plan_state,
     cmd_tile_valid_dup,
+    cmd_xf_valid_dup,
+    cmd_st_exp_valid_dup,
     cmd_issue_tap,
     cmd_issue_state
 );
@@ -110,6 +112,8 @@ module mld_cmd_plan (
   output cmd_st_exp_tag;
   output [7:0] cmd_plan_state;
   output cmd_tile_valid_dup;
+  output cmd_xf_valid_dup;
+  output cmd_st_exp_valid_dup;
   output [MLD_PS_W+73:0] cmd_issue_tap;
   output [99:0] cmd_issue_state;
 
@@ -498,7 +502,9 @@ module mld_cmd_plan (
       .cmd_st_exp_id(cmd_st_exp_id),
       .cmd_st_exp_tag(cmd_st_exp_tag),
       .st_any_entry(st_any_entry),
-      .st_any_wait(st_any_wait)
+      .st_any_wait(st_any_wait),
+      .cmd_xf_valid_dup(cmd_xf_valid_dup),
+      .cmd_st_exp_valid_dup(cmd_st_exp_valid_dup)
   );
 
   // Report done and quiet per tag

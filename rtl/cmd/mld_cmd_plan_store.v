@@ -60,7 +60,9 @@ module mld_cmd_plan_store (
     cmd_st_exp_id,
     cmd_st_exp_tag,
     st_any_entry,
-    st_any_wait
+    st_any_wait,
+    cmd_xf_valid_dup,
+    cmd_st_exp_valid_dup
 );
 
   // The includes hold constants for every unit
@@ -134,6 +136,8 @@ module mld_cmd_plan_store (
   output reg cmd_st_exp_tag;
   output [1:0] st_any_entry;
   output [1:0] st_any_wait;
+  output cmd_xf_valid_dup;
+  output cmd_st_exp_valid_dup;
 
   integer t0;
   integer t1;
@@ -461,5 +465,25 @@ module mld_cmd_plan_store (
            (plan_clear[1] || (abort_done && abort_tag) ? ann_tag_open[1] : 4'd0));
     end
   end
+
+  // Duplicate transfer and store announcement valids for mld_saf
+  // Keep the duplicates inverted, because synthesis merges two flops with the same input and reset.
+  (* keep *)
+  reg xf_valid_dup_n_q;
+  (* keep *)
+  reg st_exp_valid_dup_n_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xf_valid_dup_n_q     <= 1'b1;
+      st_exp_valid_dup_n_q <= 1'b1;
+    end else begin
+      if (!xf_valid_dup_n_q && dma_xf_ready) xf_valid_dup_n_q <= 1'b1;
+      if (go_store || go_res || go_load) xf_valid_dup_n_q <= 1'b0;
+      st_exp_valid_dup_n_q <= !(st_fire || sts_ann);
+    end
+  end
+
+  assign cmd_xf_valid_dup = !xf_valid_dup_n_q;
+  assign cmd_st_exp_valid_dup = !st_exp_valid_dup_n_q;
 
 endmodule

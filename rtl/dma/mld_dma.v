@@ -88,7 +88,10 @@ module mld_dma (
     dma_aw_tap,
     dma_w_tap,
     dma_b_tap,
-    dma_abort_done_dup
+    dma_abort_done_dup,
+    dma_spm_req_valid_dup,
+    dma_err_valid,
+    dma_err_valid_dup
 );
   parameter AW = 40;
   parameter SPM_KIB = 512;
@@ -197,6 +200,9 @@ module mld_dma (
   output [WJOB_W+MLD_DMA_SLOTS*MLD_XF_STRB_W+546:0] dma_w_tap;
   output [AW+2*MLD_DMA_ID_W+MLD_DMA_SLOT_W+4:0] dma_b_tap;
   output dma_abort_done_dup;
+  output dma_spm_req_valid_dup;
+  output dma_err_valid;
+  output dma_err_valid_dup;
 
   assign m_axi_awsize  = MLD_DMA_SIZE;
   assign m_axi_awburst = MLD_DMA_BURST;
@@ -343,6 +349,8 @@ module mld_dma (
   wire [MLD_ERR_W-1:0] rd_err_code;
   wire [AW-1:0] rd_err_addr;
   wire r_spm_valid;
+  wire r_spm_valid_dup;
+  wire rd_err_valid_dup;
   wire r_spm_ready;
   wire [SPM_AW-1:0] r_spm_addr;
   wire [255:0] r_spm_wdata;
@@ -391,7 +399,9 @@ module mld_dma (
       .burst_done_valid (ld_burst_done),
       .burst_done_slot  (ld_burst_done_slot),
       .r_state          (r_state),
-      .dsc_rsp_valid_dup(dma_dsc_rsp_valid_dup)
+      .dsc_rsp_valid_dup(dma_dsc_rsp_valid_dup),
+      .spm_req_valid_dup(r_spm_valid_dup),
+      .err_valid_dup    (rd_err_valid_dup)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -446,6 +456,7 @@ module mld_dma (
   );
 
   wire s_spm_valid;
+  wire s_spm_valid_dup;
   wire s_spm_ready;
   wire [SPM_AW-1:0] s_spm_addr;
   wire staged_valid;
@@ -483,7 +494,8 @@ module mld_dma (
       .buf_pop       (buf_pop),
       .buf_sel       (buf_sel),
       .buf_data      (buf_data),
-      .stage_state   (stage_state)
+      .stage_state   (stage_state),
+      .spm_req_dup   (s_spm_valid_dup)
   );
 
   wire wr_free_valid;
@@ -574,6 +586,7 @@ module mld_dma (
   wire [MLD_DMA_SLOT_W-1:0] wr_err_slot;
   wire [MLD_ERR_W-1:0] wr_err_code;
   wire [AW-1:0] wr_err_addr;
+  wire wr_err_valid_dup;
   wire [MLD_DMA_B_STATE_W-1:0] b_state;
 
   mld_dma_b #(
@@ -601,7 +614,8 @@ module mld_dma (
       .err_code          (wr_err_code),
       .err_addr          (wr_err_addr),
       .b_state           (b_state),
-      .sts_done_valid_dup(dma_sts_done_valid_dup)
+      .sts_done_valid_dup(dma_sts_done_valid_dup),
+      .err_valid_dup     (wr_err_valid_dup)
   );
 
   assign dma_sts_done_valid = sts_done_valid;
@@ -612,6 +626,15 @@ module mld_dma (
   wire pick_store = s_spm_valid && (!r_spm_valid || spm_turn_q);
 
   assign dma_spm_req_valid = r_spm_valid || s_spm_valid;
+
+  // Duplicates for mld_saf, a separate OR of the requester copies
+  (* keep *)
+  wire spm_req_valid_dup_n = !(r_spm_valid_dup || s_spm_valid_dup);
+  assign dma_spm_req_valid_dup = !spm_req_valid_dup_n;
+  assign dma_err_valid = rd_err_valid || wr_err_valid;
+  (* keep *)
+  wire err_valid_dup_n = !(rd_err_valid_dup || wr_err_valid_dup);
+  assign dma_err_valid_dup = !err_valid_dup_n;
   assign dma_spm_req_write = !pick_store;
   assign dma_spm_req_addr = pick_store ? s_spm_addr : r_spm_addr;
   assign dma_spm_req_wdata = r_spm_wdata;

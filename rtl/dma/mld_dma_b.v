@@ -23,7 +23,8 @@ module mld_dma_b (
     err_code,
     err_addr,
     b_state,
-    sts_done_valid_dup
+    sts_done_valid_dup,
+    err_valid_dup
 );
   parameter AW = 40;
 
@@ -56,6 +57,7 @@ module mld_dma_b (
   output [AW-1:0] err_addr;
   output [MLD_DMA_B_STATE_W-1:0] b_state;
   output sts_done_valid_dup;
+  output err_valid_dup;
 
   reg [MLD_DMA_WR_IDS-1:0] status_q;
   reg [MLD_DMA_WR_IDS-1:0] pending_q;
@@ -153,5 +155,18 @@ module mld_dma_b (
   end
 
   assign sts_done_valid_dup = !sts_valid_dup_n_q;
+
+  // Duplicate error report valid for mld_saf
+  (* keep *)
+  reg err_valid_dup_n_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_dup_n_q <= 1'b1;
+    end else begin
+      err_valid_dup_n_q <= !(response && !status_q[bid] && resp_error);
+    end
+  end
+
+  assign err_valid_dup = !err_valid_dup_n_q;
 
 endmodule

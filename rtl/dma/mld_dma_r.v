@@ -37,7 +37,9 @@ module mld_dma_r (
     burst_done_valid,
     burst_done_slot,
     r_state,
-    dsc_rsp_valid_dup
+    dsc_rsp_valid_dup,
+    spm_req_valid_dup,
+    err_valid_dup
 );
   parameter AW = 40;
   parameter SPM_KIB = 512;
@@ -87,6 +89,8 @@ module mld_dma_r (
   output [MLD_DMA_SLOT_W-1:0] burst_done_slot;
   output [MLD_DMA_R_STATE_W-1:0] r_state;
   output dsc_rsp_valid_dup;
+  output spm_req_valid_dup;
+  output err_valid_dup;
 
   // Per-identifier destination state
   reg [MLD_DMA_RD_IDS-1:0] desc_q;
@@ -255,5 +259,23 @@ module mld_dma_r (
   end
 
   assign dsc_rsp_valid_dup = !dsc_valid_dup_n_q;
+
+  // Duplicate scratchpad write valid for mld_saf
+  (* keep *)
+  wire spm_req_valid_dup_n = !fifo_out_valid || out_discard;
+  assign spm_req_valid_dup = !spm_req_valid_dup_n;
+
+  // Duplicate error report valid for mld_saf
+  (* keep *)
+  reg err_valid_dup_n_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_dup_n_q <= 1'b1;
+    end else begin
+      err_valid_dup_n_q <= !(beat && !beat_desc && beat_error && !failed_q[m_axi_rid]);
+    end
+  end
+
+  assign err_valid_dup = !err_valid_dup_n_q;
 
 endmodule

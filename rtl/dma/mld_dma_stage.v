@@ -24,7 +24,8 @@ module mld_dma_stage (
     buf_pop,
     buf_sel,
     buf_data,
-    stage_state
+    stage_state,
+    spm_req_dup
 );
   parameter AW = 40;
   parameter SPM_KIB = 512;
@@ -63,6 +64,7 @@ module mld_dma_stage (
   input buf_sel;
   output [255:0] buf_data;
   output [7:0] stage_state;
+  output spm_req_dup;
 
   // Current burst being read
   reg cur_valid_q;
@@ -270,6 +272,11 @@ module mld_dma_stage (
   assign buf_data = buf_sel ? buf_data1 : buf_data0;
 
   assign stage_state = {cur_valid_q, buf_q, pend_count, staged_count, tag_count[1:0]};
+
+  // Duplicate scratchpad read valid for mld_saf
+  (* keep *)
+  wire spm_req_valid_dup_n = !cur_valid_q || !room || !tags_in_ready || (cur_last && !record_room);
+  assign spm_req_dup = !spm_req_valid_dup_n;
 
   // Space was reserved before each read, so these never block
   wire unused_ready = &{1'b0, tag_out_valid, pend_out_valid, staged_in_ready, buf_in_ready0, buf_in_ready1, buf_out_valid0, buf_out_valid1, tag_count[3:2]};

@@ -82,7 +82,10 @@ module mld_feed (
     feed_seq_tap,
     feed_win_valid_dup,
     feed_wld_valid_dup,
-    feed_poison_valid_dup
+    feed_poison_valid_dup,
+    feed_act_req_valid_dup,
+    feed_wgt_req_valid_dup,
+    feed_cse_win_valid_dup
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -179,6 +182,9 @@ module mld_feed (
   output feed_win_valid_dup;
   output feed_wld_valid_dup;
   output feed_poison_valid_dup;
+  output feed_act_req_valid_dup;
+  output feed_wgt_req_valid_dup;
+  output feed_cse_win_valid_dup;
 
   // Capture the weight remap with the tile
   reg [PCOLS*MLD_SEL_W-1:0] sel_q;
@@ -218,6 +224,13 @@ module mld_feed (
   assign feed_act_req_addr = row_req_valid ? row_req_addr : win_req_addr;
   assign row_req_ready = spm_act_req_ready;
   assign win_req_ready = spm_act_req_ready && !row_req_valid;
+
+  // Duplicate for mld_saf, a separate OR of the requester copies
+  wire row_req_valid_dup;
+  wire win_req_valid_dup;
+  (* keep *)
+  wire act_req_valid_dup_n = !(row_req_valid_dup || win_req_valid_dup);
+  assign feed_act_req_valid_dup = !act_req_valid_dup_n;
 
   // Return each response to the reader that asked, in request order
   wire owner_push = feed_act_req_valid && spm_act_req_ready;
@@ -291,7 +304,9 @@ module mld_feed (
       .poison_valid(win_poison_valid),
       .poison_slot(win_poison_slot),
       .poison_addr(win_poison_addr),
-      .feed_win_valid_dup(feed_win_valid_dup)
+      .feed_win_valid_dup(feed_win_valid_dup),
+      .req_valid_dup(win_req_valid_dup),
+      .feed_cse_win_valid_dup(feed_cse_win_valid_dup)
   );
 
   // Poison reports of the array rows
@@ -379,7 +394,8 @@ module mld_feed (
       .poison_valid(wgt_poison_valid),
       .poison_slot(wgt_poison_slot),
       .poison_addr(wgt_poison_addr),
-      .feed_wld_valid_dup(feed_wld_valid_dup)
+      .feed_wld_valid_dup(feed_wld_valid_dup),
+      .feed_wgt_req_valid_dup(feed_wgt_req_valid_dup)
   );
 
   // Issue rows
@@ -417,7 +433,8 @@ module mld_feed (
       .poison_valid(row_poison_valid),
       .poison_slot(row_poison_slot),
       .poison_addr(row_poison_addr),
-      .feed_row_valid_dup(feed_row_valid_dup)
+      .feed_row_valid_dup(feed_row_valid_dup),
+      .feed_act_req_valid_dup(row_req_valid_dup)
   );
 
   // Merge poison reports by slot

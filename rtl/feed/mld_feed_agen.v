@@ -12,7 +12,8 @@ module mld_feed_agen (
     req_half,
     row_step,
     row_masked,
-    row_pop
+    row_pop,
+    req_valid_dup
 );
   parameter ROWS = 32;
   // Every feed module takes the same parameter set, so some go unused
@@ -37,6 +38,7 @@ module mld_feed_agen (
   input req_ready;
   output [MLD_FEED_AW-1:0] req_addr;
   output req_half;
+  output req_valid_dup;
   output row_step;
   output row_masked;
   input row_pop;
@@ -79,6 +81,11 @@ module mld_feed_agen (
   wire start = pass_valid && pass_ready;
   assign req_valid = busy_q && room && !row_masked;
   assign row_step  = busy_q && room && (row_masked || req_ready);
+
+  // Duplicate request valid for mld_saf
+  (* keep *)
+  wire req_valid_dup_n = !busy_q || !room || row_masked;
+  assign req_valid_dup = !req_valid_dup_n;
 
   // GEMM rows are contiguous in a K-slice
   wire [MLD_SPA_W-1:0] row_bytes = wide_q ? 20'd64 : 20'd32;

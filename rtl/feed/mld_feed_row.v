@@ -29,7 +29,8 @@ module mld_feed_row (
     poison_valid,
     poison_slot,
     poison_addr,
-    feed_row_valid_dup
+    feed_row_valid_dup,
+    feed_act_req_valid_dup
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -77,6 +78,7 @@ module mld_feed_row (
   output reg [MLD_SLOT_W-1:0] poison_slot;
   output reg [MLD_FEED_AW-1:0] poison_addr;
   output feed_row_valid_dup;
+  output feed_act_req_valid_dup;
 
   // Passes waiting for reads, then for issue
   // Queue status used only by the bound checker
@@ -153,7 +155,8 @@ module mld_feed_row (
       .req_half(req_half),
       .row_step(row_step),
       .row_masked(row_masked),
-      .row_pop(info_pop)
+      .row_pop(info_pop),
+      .req_valid_dup(feed_act_req_valid_dup)
   );
 
   // Queue status used only by the bound checker

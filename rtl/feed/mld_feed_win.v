@@ -39,7 +39,9 @@ module mld_feed_win (
     poison_valid,
     poison_slot,
     poison_addr,
-    feed_win_valid_dup
+    feed_win_valid_dup,
+    req_valid_dup,
+    feed_cse_win_valid_dup
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -69,6 +71,8 @@ module mld_feed_win (
   input [15:0] rsp_poison;
   output reg feed_win_valid;
   output feed_win_valid_dup;
+  output req_valid_dup;
+  output feed_cse_win_valid_dup;
   input vpu_win_ready;
   output reg [MLD_SLOT_W-1:0] feed_win_slot;
   output reg [MLD_WK_W-1:0] feed_win_kind;
@@ -119,7 +123,8 @@ module mld_feed_win (
       .rsp_room(rsp_room),
       .beat_valid(beat_valid),
       .beat_room(beat_room),
-      .beat_word(beat_word)
+      .beat_word(beat_word),
+      .req_valid_dup(req_valid_dup)
   );
 
   // Queue beats and read responses
@@ -359,6 +364,11 @@ module mld_feed_win (
   assign feed_cse_win_int   = s1_int;
   assign feed_cse_win_rtap  = s1_word_q[MLD_FWIN_BD_TAP_LSB+:MLD_WTAP_W];
   assign feed_cse_win_rabs  = (s1_kind == MLD_WK_WABS);
+
+  // Duplicate window sum valid for mld_saf
+  (* keep *)
+  wire cse_win_valid_dup_n = !s1_advance || (s1_kind != MLD_WK_DATA) || !s1_word_q[MLD_FWIN_BD_CSE];
+  assign feed_cse_win_valid_dup = !cse_win_valid_dup_n;
 
   // Stage 2: the stream register
   always @(posedge clk or negedge rst_n) begin

@@ -15,7 +15,8 @@ module mld_feed_win_gen (
     rsp_room,
     beat_valid,
     beat_room,
-    beat_word
+    beat_word,
+    req_valid_dup
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -49,6 +50,7 @@ module mld_feed_win_gen (
   output beat_valid;
   input beat_room;
   output [MLD_FWIN_BD_W-1:0] beat_word;
+  output req_valid_dup;
 
   reg [MLD_FWIN_ST_W-1:0] state_q;
   reg [MLD_FWIN_SU_W-1:0] setup_q;
@@ -137,6 +139,11 @@ module mld_feed_win_gen (
 
   // Issue a beat, with its read when the tap is in_image the input
   assign req_valid = running && need_read && beat_room && rsp_room;
+
+  // Duplicate request valid for mld_saf
+  (* keep *)
+  wire req_valid_dup_n = !running || !need_read || !beat_room || !rsp_room;
+  assign req_valid_dup = !req_valid_dup_n;
   wire advance = running && beat_room && (!need_read || (rsp_room && req_ready));
   assign beat_valid = advance;
   assign req_addr   = {tap_addr_q[MLD_FEED_AW-1:6], 6'd0};

@@ -36,7 +36,8 @@ module mld_feed_wld (
     poison_valid,
     poison_slot,
     poison_addr,
-    feed_wld_valid_dup
+    feed_wld_valid_dup,
+    feed_wgt_req_valid_dup
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -75,6 +76,7 @@ module mld_feed_wld (
   input [2*MLD_WOP_W-1:0] cse_wide;
   output reg feed_wld_valid;
   output feed_wld_valid_dup;
+  output feed_wgt_req_valid_dup;
   output reg [MLD_FEED_KI_W-1:0] feed_wld_k;
   output reg feed_wld_buf;
   output reg feed_wld_int;
@@ -139,6 +141,11 @@ module mld_feed_wld (
   wire row_reads = (k_ext < kval_q);
   wire room = (inflight_q < MLD_FEED_RDQ[MLD_FEED_RDQ_W-1:0]) && info_in_ready;
   assign feed_wgt_req_valid = busy_q && row_reads && room;
+
+  // Duplicate request valid for mld_saf
+  (* keep *)
+  wire wgt_req_valid_dup_n = !busy_q || !row_reads || !room;
+  assign feed_wgt_req_valid_dup = !wgt_req_valid_dup_n;
   wire fire = feed_wgt_req_valid && spm_wgt_req_ready;
   wire row_step = busy_q && room && (!row_reads || (fire && (part_q || !split_q)));
   wire [MLD_SPA_W-1:0] row_bytes = wide_q ? 20'd64 : 20'd32;

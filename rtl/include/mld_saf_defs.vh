@@ -6,8 +6,13 @@ localparam [7:0] MLD_SAF_CAUSE_NONE = 8'h00;
 localparam [7:0] MLD_SAF_CAUSE_RCV = 8'h01;
 localparam [7:0] MLD_SAF_CAUSE_ROWDUP = 8'h02;
 localparam [7:0] MLD_SAF_CAUSE_DRAIN = 8'h03;
+localparam [7:0] MLD_SAF_CAUSE_DRAIN_FEED = 8'h04;
+localparam [7:0] MLD_SAF_CAUSE_DRAIN_VPU = 8'h05;
+localparam [7:0] MLD_SAF_CAUSE_DRAIN_RCV = 8'h06;
+localparam [7:0] MLD_SAF_CAUSE_DRAIN_PLAN = 8'h07;
 localparam [7:0] MLD_SAF_CAUSE_STCOUNT = 8'h10;
 localparam [7:0] MLD_SAF_CAUSE_STORPHAN = 8'h11;
+localparam [7:0] MLD_SAF_CAUSE_SCRUB = 8'h12;
 localparam [7:0] MLD_SAF_CAUSE_SH_CMD_JOB = 8'h20;
 localparam [7:0] MLD_SAF_CAUSE_SH_FEED_SEQ = 8'h21;
 localparam [7:0] MLD_SAF_CAUSE_SH_RCV_FSM = 8'h22;
@@ -40,6 +45,16 @@ localparam [7:0] MLD_SAF_CAUSE_DV_CMD_DSC = 8'h41;
 localparam [7:0] MLD_SAF_CAUSE_DV_VPU_WR = 8'h42;
 localparam [7:0] MLD_SAF_CAUSE_DV_DMA_STS = 8'h43;
 localparam [7:0] MLD_SAF_CAUSE_DV_DMA_DSC = 8'h44;
+localparam [7:0] MLD_SAF_CAUSE_DV_DMA_SPM = 8'h45;
+localparam [7:0] MLD_SAF_CAUSE_DV_FEED_ACT = 8'h46;
+localparam [7:0] MLD_SAF_CAUSE_DV_FEED_WGT = 8'h47;
+localparam [7:0] MLD_SAF_CAUSE_DV_VPU_RD = 8'h48;
+localparam [7:0] MLD_SAF_CAUSE_DV_CSE_WIN = 8'h49;
+localparam [7:0] MLD_SAF_CAUSE_DV_CMD_XF = 8'h4A;
+localparam [7:0] MLD_SAF_CAUSE_DV_CMD_STEXP = 8'h4B;
+localparam [7:0] MLD_SAF_CAUSE_DV_DMA_ERR = 8'h4C;
+localparam [7:0] MLD_SAF_CAUSE_DV_SPM_ERR = 8'h4D;
+localparam [7:0] MLD_SAF_CAUSE_DV_RCV_ERR = 8'h4E;
 
 // Event vector, fatal events first so the lowest index wins
 localparam MLD_SAF_EV_RCV = 0;
@@ -48,11 +63,15 @@ localparam MLD_SAF_EV_DRAIN = 2;
 localparam MLD_SAF_EV_SH_LSB = 3;
 localparam MLD_SAF_SHADOWS = 11;
 localparam MLD_SAF_EV_DV_LSB = 14;
-localparam MLD_SAF_DUPS = 21;
-localparam MLD_SAF_EV_STCOUNT = 35;
-localparam MLD_SAF_EV_STORPHAN = 36;
-localparam MLD_SAF_EV_FATAL = 35;
-localparam MLD_SAF_EV_W = 37;
+localparam MLD_SAF_DUPS = 31;
+localparam MLD_SAF_DV_SLOTS = 33;
+localparam MLD_SAF_EV_DRAIN_LSB = 47;
+localparam MLD_SAF_DRAINS = 4;
+localparam MLD_SAF_EV_STCOUNT = 51;
+localparam MLD_SAF_EV_STORPHAN = 52;
+localparam MLD_SAF_EV_SCRUB = 53;
+localparam MLD_SAF_EV_FATAL = 51;
+localparam MLD_SAF_EV_W = 54;
 
 // Cause registers, first cause in the low byte of SAF_CAUSE and the sticky mask above it,
 // continued from bit 0 of SAF_CAUSE_HI
@@ -97,6 +116,22 @@ localparam MLD_SAF_DV_CMD_DSC = 17;
 localparam MLD_SAF_DV_VPU_WR = 18;
 localparam MLD_SAF_DV_DMA_STS = 19;
 localparam MLD_SAF_DV_DMA_DSC = 20;
+localparam MLD_SAF_DV_DMA_SPM = 21;
+localparam MLD_SAF_DV_FEED_ACT = 22;
+localparam MLD_SAF_DV_FEED_WGT = 23;
+localparam MLD_SAF_DV_VPU_RD = 24;
+localparam MLD_SAF_DV_CSE_WIN = 25;
+localparam MLD_SAF_DV_CMD_XF = 26;
+localparam MLD_SAF_DV_CMD_STEXP = 27;
+localparam MLD_SAF_DV_DMA_ERR = 28;
+localparam MLD_SAF_DV_SPM_ERR = 29;
+localparam MLD_SAF_DV_RCV_ERR = 30;
+
+// Drain order within the drain event group
+localparam MLD_SAF_DR_FEED = 0;
+localparam MLD_SAF_DR_VPU = 1;
+localparam MLD_SAF_DR_RCV = 2;
+localparam MLD_SAF_DR_PLAN = 3;
 
 // Abort drain bound in cycles from cmd_abort_valid to dma_abort_done
 localparam MLD_SAF_DRAIN_W = 13;

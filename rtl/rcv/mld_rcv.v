@@ -64,7 +64,8 @@ module mld_rcv (
     rcv_state,
     rcv_iss_valid_dup,
     rcv_rel_valid_dup,
-    rcv_fsm_tap
+    rcv_fsm_tap,
+    rcv_job_err_valid_dup
 );
   /* verilator lint_off UNUSEDPARAM */
   // Kept for a uniform unit header
@@ -160,6 +161,7 @@ module mld_rcv (
   output rcv_iss_valid_dup;
   output rcv_rel_valid_dup;
   output [5:0] rcv_fsm_tap;
+  output rcv_job_err_valid_dup;
 
   // Slot table
   reg [MLD_RCV_SL_W-1:0] sl_state_q[0:MLD_SLOTS-1];
@@ -791,7 +793,8 @@ module mld_rcv (
       .spm_job_err_addr(spm_job_err_addr),
       .err_valid(rcv_job_err_valid),
       .err_tag(rcv_job_err_tag),
-      .err_addr(rcv_job_err_addr)
+      .err_addr(rcv_job_err_addr),
+      .err_valid_dup(rcv_job_err_valid_dup)
   );
 
   assign rcv_job_err_code = MLD_ERR_POISON;

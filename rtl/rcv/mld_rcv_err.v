@@ -14,7 +14,8 @@ module mld_rcv_err (
     spm_job_err_addr,
     err_valid,
     err_tag,
-    err_addr
+    err_addr,
+    err_valid_dup
 );
   parameter SPM_KIB = 512;
   parameter AW = 40;
@@ -35,6 +36,7 @@ module mld_rcv_err (
   output err_valid;
   output err_tag;
   output [AW-1:0] err_addr;
+  output err_valid_dup;
 
   reg err_feed_q;
   reg err_feed_tag_q;
@@ -103,5 +105,19 @@ module mld_rcv_err (
   assign err_valid = err_valid_q;
   assign err_tag   = err_tag_q;
   assign err_addr  = err_addr_q;
+
+  // Duplicate report valid for mld_saf
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
+  (* keep *)
+  reg err_valid_dup_n_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_dup_n_q <= 1'b1;
+    end else begin
+      err_valid_dup_n_q <= !(err_feed_q || err_vpu_q || err_spm_q);
+    end
+  end
+
+  assign err_valid_dup = !err_valid_dup_n_q;
 
 endmodule

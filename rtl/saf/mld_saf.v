@@ -102,7 +102,27 @@ module mld_saf (
     dma_sts_done_valid,
     dma_sts_done_valid_dup,
     dma_dsc_rsp_valid,
-    dma_dsc_rsp_valid_dup
+    dma_dsc_rsp_valid_dup,
+    dma_spm_req_valid,
+    dma_spm_req_valid_dup,
+    feed_act_req_valid,
+    feed_act_req_valid_dup,
+    feed_wgt_req_valid,
+    feed_wgt_req_valid_dup,
+    vpu_rd_req_valid,
+    vpu_rd_req_valid_dup,
+    feed_cse_win_valid,
+    feed_cse_win_valid_dup,
+    cmd_xf_valid,
+    cmd_xf_valid_dup,
+    cmd_st_exp_valid_dup,
+    dma_err_valid,
+    dma_err_valid_dup,
+    spm_job_err_valid,
+    spm_job_err_valid_dup,
+    rcv_job_err_valid,
+    rcv_job_err_valid_dup,
+    spm_scrub_alarm
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -240,6 +260,26 @@ module mld_saf (
   input dma_sts_done_valid_dup;
   input dma_dsc_rsp_valid;
   input dma_dsc_rsp_valid_dup;
+  input dma_spm_req_valid;
+  input dma_spm_req_valid_dup;
+  input feed_act_req_valid;
+  input feed_act_req_valid_dup;
+  input feed_wgt_req_valid;
+  input feed_wgt_req_valid_dup;
+  input vpu_rd_req_valid;
+  input vpu_rd_req_valid_dup;
+  input feed_cse_win_valid;
+  input feed_cse_win_valid_dup;
+  input cmd_xf_valid;
+  input cmd_xf_valid_dup;
+  input cmd_st_exp_valid_dup;
+  input dma_err_valid;
+  input dma_err_valid_dup;
+  input spm_job_err_valid;
+  input spm_job_err_valid_dup;
+  input rcv_job_err_valid;
+  input rcv_job_err_valid_dup;
+  input spm_scrub_alarm;
 
   // Tile element counts
   mld_saf_tcnt #(
@@ -381,6 +421,16 @@ module mld_saf (
   assign dup_primary[MLD_SAF_DV_VPU_WR] = vpu_wr_req_valid;
   assign dup_primary[MLD_SAF_DV_DMA_STS] = dma_sts_done_valid;
   assign dup_primary[MLD_SAF_DV_DMA_DSC] = dma_dsc_rsp_valid;
+  assign dup_primary[MLD_SAF_DV_DMA_SPM] = dma_spm_req_valid;
+  assign dup_primary[MLD_SAF_DV_FEED_ACT] = feed_act_req_valid;
+  assign dup_primary[MLD_SAF_DV_FEED_WGT] = feed_wgt_req_valid;
+  assign dup_primary[MLD_SAF_DV_VPU_RD] = vpu_rd_req_valid;
+  assign dup_primary[MLD_SAF_DV_CSE_WIN] = feed_cse_win_valid;
+  assign dup_primary[MLD_SAF_DV_CMD_XF] = cmd_xf_valid;
+  assign dup_primary[MLD_SAF_DV_CMD_STEXP] = cmd_st_exp_valid;
+  assign dup_primary[MLD_SAF_DV_DMA_ERR] = dma_err_valid;
+  assign dup_primary[MLD_SAF_DV_SPM_ERR] = spm_job_err_valid;
+  assign dup_primary[MLD_SAF_DV_RCV_ERR] = rcv_job_err_valid;
   assign dup_copy[MLD_SAF_DV_FEED_ROW] = feed_row_valid_dup;
   assign dup_copy[MLD_SAF_DV_RCV_ISS] = rcv_iss_valid_dup;
   assign dup_copy[MLD_SAF_DV_RCV_REL] = rcv_rel_valid_dup;
@@ -402,6 +452,16 @@ module mld_saf (
   assign dup_copy[MLD_SAF_DV_VPU_WR] = vpu_wr_req_valid_dup;
   assign dup_copy[MLD_SAF_DV_DMA_STS] = dma_sts_done_valid_dup;
   assign dup_copy[MLD_SAF_DV_DMA_DSC] = dma_dsc_rsp_valid_dup;
+  assign dup_copy[MLD_SAF_DV_DMA_SPM] = dma_spm_req_valid_dup;
+  assign dup_copy[MLD_SAF_DV_FEED_ACT] = feed_act_req_valid_dup;
+  assign dup_copy[MLD_SAF_DV_FEED_WGT] = feed_wgt_req_valid_dup;
+  assign dup_copy[MLD_SAF_DV_VPU_RD] = vpu_rd_req_valid_dup;
+  assign dup_copy[MLD_SAF_DV_CSE_WIN] = feed_cse_win_valid_dup;
+  assign dup_copy[MLD_SAF_DV_CMD_XF] = cmd_xf_valid_dup;
+  assign dup_copy[MLD_SAF_DV_CMD_STEXP] = cmd_st_exp_valid_dup;
+  assign dup_copy[MLD_SAF_DV_DMA_ERR] = dma_err_valid_dup;
+  assign dup_copy[MLD_SAF_DV_SPM_ERR] = spm_job_err_valid_dup;
+  assign dup_copy[MLD_SAF_DV_RCV_ERR] = rcv_job_err_valid_dup;
 
   (* keep *)
   reg rowdup_q;
@@ -452,8 +512,12 @@ module mld_saf (
   assign saf_events[MLD_SAF_EV_DRAIN] = drain_late_q;
   assign saf_events[MLD_SAF_EV_SH_LSB+:MLD_SAF_SHADOWS] = shadow_mismatch;
   assign saf_events[MLD_SAF_EV_DV_LSB+:MLD_SAF_DUPS] = dup_mismatch_q;
+  assign saf_events[MLD_SAF_EV_DV_LSB+MLD_SAF_DUPS+:MLD_SAF_DV_SLOTS-MLD_SAF_DUPS] =
+      {(MLD_SAF_DV_SLOTS - MLD_SAF_DUPS) {1'b0}};
+  assign saf_events[MLD_SAF_EV_DRAIN_LSB+:MLD_SAF_DRAINS] = {MLD_SAF_DRAINS{1'b0}};
   assign saf_events[MLD_SAF_EV_STCOUNT] = saf_st_mismatch_valid;
   assign saf_events[MLD_SAF_EV_STORPHAN] = st_orphan || st_overflow;
+  assign saf_events[MLD_SAF_EV_SCRUB] = spm_scrub_alarm;
 
   // Alarms and cause register
   mld_saf_alarm u_alarm (

@@ -47,12 +47,16 @@ module mld_saf_alarm (
         event_code = MLD_SAF_CAUSE_DRAIN;
       end else if (index < MLD_SAF_EV_DV_LSB) begin
         event_code = MLD_SAF_CAUSE_SH_CMD_JOB + index[7:0] - MLD_SAF_EV_SH_LSB[7:0];
-      end else if (index < MLD_SAF_EV_FATAL) begin
+      end else if (index < MLD_SAF_EV_DRAIN_LSB) begin
         event_code = MLD_SAF_CAUSE_DV_FEED_ROW + index[7:0] - MLD_SAF_EV_DV_LSB[7:0];
+      end else if (index < MLD_SAF_EV_FATAL) begin
+        event_code = MLD_SAF_CAUSE_DRAIN_FEED + index[7:0] - MLD_SAF_EV_DRAIN_LSB[7:0];
       end else if (index == MLD_SAF_EV_STCOUNT) begin
         event_code = MLD_SAF_CAUSE_STCOUNT;
-      end else begin
+      end else if (index == MLD_SAF_EV_STORPHAN) begin
         event_code = MLD_SAF_CAUSE_STORPHAN;
+      end else begin
+        event_code = MLD_SAF_CAUSE_SCRUB;
       end
     end
   endfunction

@@ -10,7 +10,7 @@ module mld_saf_chk (
     input logic [7:0] alarm_cause,
     input logic [31:0] saf_cause,
     input logic [31:0] saf_cause_hi,
-    input logic [36:0] saf_events,
+    input logic [53:0] saf_events,
     input logic drain_busy,
     input logic [12:0] drain_count,
     input logic cmd_abort_valid,
@@ -48,14 +48,14 @@ module mld_saf_chk (
   ) & ~mask_all) == 56'd0))
   else $error("sticky cause mask lost a bit");
 
-  assert property (@(posedge clk) disable iff (!rst_n) saf_cause_hi[31:13] == 19'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) saf_cause_hi[31:30] == 2'd0)
   else $error("unused cause register bit set");
 
   // Every event raises its alarm on the next cycle
-  assert property (@(posedge clk) disable iff (!rst_n) |saf_events[34:0] |=> alarm_fatal)
+  assert property (@(posedge clk) disable iff (!rst_n) |saf_events[50:0] |=> alarm_fatal)
   else $error("fatal event without fatal alarm");
 
-  assert property (@(posedge clk) disable iff (!rst_n) |saf_events[36:35] |=> alarm_nonfatal)
+  assert property (@(posedge clk) disable iff (!rst_n) |saf_events[53:51] |=> alarm_nonfatal)
   else $error("non-fatal event without non-fatal alarm");
 
   // The drain counter stays within its bound and restarts on every abort

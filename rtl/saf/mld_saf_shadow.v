@@ -409,6 +409,8 @@ module mld_saf_shadow (
   wire [MLD_DMA_SLOT_W-1:0] sh_r_burst_done_slot;
   wire [MLD_DMA_R_STATE_W-1:0] sh_r_state;
   wire sh_r_dsc_rsp_valid_dup;
+  wire sh_r_spm_valid_dup;
+  wire sh_r_err_valid_dup;
 
   assign {r_alloc_valid,
           r_alloc_id,
@@ -468,7 +470,9 @@ module mld_saf_shadow (
       .burst_done_valid(sh_r_burst_done_valid),
       .burst_done_slot(sh_r_burst_done_slot),
       .r_state(sh_r_state),
-      .dsc_rsp_valid_dup(sh_r_dsc_rsp_valid_dup)
+      .dsc_rsp_valid_dup(sh_r_dsc_rsp_valid_dup),
+      .spm_req_valid_dup(sh_r_spm_valid_dup),
+      .err_valid_dup(sh_r_err_valid_dup)
   );
 
   // DMA write address channel
@@ -626,6 +630,7 @@ module mld_saf_shadow (
   wire [AW-1:0] sh_b_err_addr;
   wire [MLD_DMA_B_STATE_W-1:0] sh_b_state;
   wire sh_b_sts_done_valid_dup;
+  wire sh_b_err_valid_dup;
 
   assign {b_alloc_valid,
           b_alloc_id,
@@ -662,7 +667,8 @@ module mld_saf_shadow (
       .err_code(sh_b_err_code),
       .err_addr(sh_b_err_addr),
       .b_state(sh_b_state),
-      .sts_done_valid_dup(sh_b_sts_done_valid_dup)
+      .sts_done_valid_dup(sh_b_sts_done_valid_dup),
+      .err_valid_dup(sh_b_err_valid_dup)
   );
 
   /* verilator lint_on UNUSEDSIGNAL */

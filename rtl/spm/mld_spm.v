@@ -43,7 +43,8 @@ module mld_spm (
     spm_job_err_valid,
     spm_job_err_tag,
     spm_job_err_addr,
-    spm_scrub_alarm
+    spm_scrub_alarm,
+    spm_job_err_valid_dup
 );
   parameter SPM_KIB = 512;
 
@@ -108,6 +109,7 @@ module mld_spm (
   output spm_job_err_tag;
   output [SPM_AW-1:0] spm_job_err_addr;
   output spm_scrub_alarm;
+  output spm_job_err_valid_dup;
 
   // Client request view
   wire [MLD_SPM_CLIENTS-1:0] req_valid;
@@ -614,5 +616,19 @@ module mld_spm (
   assign spm_job_err_tag     = job_err_tag_q;
   assign spm_job_err_addr    = dbe_addr_q;
   assign spm_scrub_alarm     = scrub_alarm_q;
+
+  // Duplicate job error valid for mld_saf
+  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
+  (* keep *)
+  reg job_err_valid_dup_n_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_err_valid_dup_n_q <= 1'b1;
+    end else begin
+      job_err_valid_dup_n_q <= !(scrub_dbe_valid && dbe_owned);
+    end
+  end
+
+  assign spm_job_err_valid_dup = !job_err_valid_dup_n_q;
 
 endmodule

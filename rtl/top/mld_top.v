@@ -367,7 +367,7 @@ module mld_top (
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire integration_unused = &{1'b0, rcv_fatal_lane, rcv_cnt_retry_tag, rcv_cnt_transient_tag,
-                              rcv_cnt_repair_tag, spm_ecc_corr_job, spm_scrub_alarm};
+                              rcv_cnt_repair_tag, spm_ecc_corr_job};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // mld_vpu outputs
@@ -435,6 +435,17 @@ module mld_top (
   wire [4*MLD_SLOT_W+3:0] chk_slot_state;
   wire [MLD_SLOT_W+MLD_SLOTS:0] vpu_tend_tap;
   wire [2*MLD_SLOTS+MLD_SLOT_W:0] vpu_tend_state;
+  wire dma_spm_req_valid_dup;
+  wire feed_act_req_valid_dup;
+  wire feed_wgt_req_valid_dup;
+  wire vpu_rd_req_valid_dup;
+  wire feed_cse_win_valid_dup;
+  wire cmd_xf_valid_dup;
+  wire cmd_st_exp_valid_dup;
+  wire dma_err_valid;
+  wire dma_err_valid_dup;
+  wire spm_job_err_valid_dup;
+  wire rcv_job_err_valid_dup;
 
   // mld_feed to mld_cse taps
   wire feed_cse_wrow_valid;
@@ -560,6 +571,8 @@ module mld_top (
       .cmd_sts_req_valid_dup(cmd_sts_req_valid_dup),
       .cmd_dsc_req_valid_dup(cmd_dsc_req_valid_dup),
       .cmd_tile_valid_dup(cmd_tile_valid_dup),
+      .cmd_xf_valid_dup(cmd_xf_valid_dup),
+      .cmd_st_exp_valid_dup(cmd_st_exp_valid_dup),
       .cmd_issue_tap(cmd_issue_tap),
       .cmd_issue_state(cmd_issue_state)
   );
@@ -656,7 +669,10 @@ module mld_top (
       .dma_b_tap(dma_b_tap),
       .dma_abort_done_dup(dma_abort_done_dup),
       .dma_sts_done_valid_dup(dma_sts_done_valid_dup),
-      .dma_dsc_rsp_valid_dup(dma_dsc_rsp_valid_dup)
+      .dma_dsc_rsp_valid_dup(dma_dsc_rsp_valid_dup),
+      .dma_spm_req_valid_dup(dma_spm_req_valid_dup),
+      .dma_err_valid(dma_err_valid),
+      .dma_err_valid_dup(dma_err_valid_dup)
   );
 
   // Scratchpad
@@ -705,7 +721,8 @@ module mld_top (
       .spm_job_err_valid(spm_job_err_valid),
       .spm_job_err_tag(spm_job_err_tag),
       .spm_job_err_addr(spm_job_err_addr),
-      .spm_scrub_alarm(spm_scrub_alarm)
+      .spm_scrub_alarm(spm_scrub_alarm),
+      .spm_job_err_valid_dup(spm_job_err_valid_dup)
   );
 
   // Operand feed
@@ -796,7 +813,10 @@ module mld_top (
       .feed_seq_tap(feed_seq_tap),
       .feed_win_valid_dup(feed_win_valid_dup),
       .feed_wld_valid_dup(feed_wld_valid_dup),
-      .feed_poison_valid_dup(feed_poison_valid_dup)
+      .feed_poison_valid_dup(feed_poison_valid_dup),
+      .feed_act_req_valid_dup(feed_act_req_valid_dup),
+      .feed_wgt_req_valid_dup(feed_wgt_req_valid_dup),
+      .feed_cse_win_valid_dup(feed_cse_win_valid_dup)
   );
 
   // Checksum encoder
@@ -1003,7 +1023,8 @@ module mld_top (
       .rcv_state(rcv_state),
       .rcv_iss_valid_dup(rcv_iss_valid_dup),
       .rcv_rel_valid_dup(rcv_rel_valid_dup),
-      .rcv_fsm_tap(rcv_fsm_tap)
+      .rcv_fsm_tap(rcv_fsm_tap),
+      .rcv_job_err_valid_dup(rcv_job_err_valid_dup)
   );
 
   // Post-processor
@@ -1064,7 +1085,8 @@ module mld_top (
       .vpu_tend_valid_dup(vpu_tend_valid_dup),
       .vpu_wr_req_valid_dup(vpu_wr_req_valid_dup),
       .vpu_tend_tap(vpu_tend_tap),
-      .vpu_tend_state(vpu_tend_state)
+      .vpu_tend_state(vpu_tend_state),
+      .vpu_rd_req_valid_dup(vpu_rd_req_valid_dup)
   );
 
   // Safety
@@ -1176,7 +1198,27 @@ module mld_top (
       .dma_sts_done_valid(dma_sts_done_valid),
       .dma_sts_done_valid_dup(dma_sts_done_valid_dup),
       .dma_dsc_rsp_valid(dma_dsc_rsp_valid),
-      .dma_dsc_rsp_valid_dup(dma_dsc_rsp_valid_dup)
+      .dma_dsc_rsp_valid_dup(dma_dsc_rsp_valid_dup),
+      .dma_spm_req_valid(dma_spm_req_valid),
+      .dma_spm_req_valid_dup(dma_spm_req_valid_dup),
+      .feed_act_req_valid(feed_act_req_valid),
+      .feed_act_req_valid_dup(feed_act_req_valid_dup),
+      .feed_wgt_req_valid(feed_wgt_req_valid),
+      .feed_wgt_req_valid_dup(feed_wgt_req_valid_dup),
+      .vpu_rd_req_valid(vpu_rd_req_valid),
+      .vpu_rd_req_valid_dup(vpu_rd_req_valid_dup),
+      .feed_cse_win_valid(feed_cse_win_valid),
+      .feed_cse_win_valid_dup(feed_cse_win_valid_dup),
+      .cmd_xf_valid(cmd_xf_valid),
+      .cmd_xf_valid_dup(cmd_xf_valid_dup),
+      .cmd_st_exp_valid_dup(cmd_st_exp_valid_dup),
+      .dma_err_valid(dma_err_valid),
+      .dma_err_valid_dup(dma_err_valid_dup),
+      .spm_job_err_valid(spm_job_err_valid),
+      .spm_job_err_valid_dup(spm_job_err_valid_dup),
+      .rcv_job_err_valid(rcv_job_err_valid),
+      .rcv_job_err_valid_dup(rcv_job_err_valid_dup),
+      .spm_scrub_alarm(spm_scrub_alarm)
   );
 
 endmodule

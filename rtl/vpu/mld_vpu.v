@@ -52,7 +52,8 @@ module mld_vpu (
     vpu_tend_valid_dup,
     vpu_wr_req_valid_dup,
     vpu_tend_tap,
-    vpu_tend_state
+    vpu_tend_state,
+    vpu_rd_req_valid_dup
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -140,6 +141,7 @@ module mld_vpu (
   output vpu_wr_req_valid_dup;
   output [1+MLD_SLOT_W+MLD_SLOTS-1:0] vpu_tend_tap;
   output [2*MLD_SLOTS+1+MLD_SLOT_W-1:0] vpu_tend_state;
+  output vpu_rd_req_valid_dup;
 
   integer s0;
   integer s1;
@@ -252,6 +254,11 @@ module mld_vpu (
   wire [MLD_SLOTS*DATA_W-1:0] par_bias;
   wire [MLD_SLOTS*DATA_W-1:0] par_scale;
   wire [MLD_SLOTS*DCOLS*6-1:0] par_shift;
+  // Requester duplicates of the read valid for mld_saf
+  wire par_req_valid_dup;
+  wire wg_req_valid_dup;
+  wire rs_req_valid_dup;
+
   wire par_req_valid;
   wire par_req_ready;
   wire [SPAW-1:0] par_req_addr;
@@ -280,7 +287,8 @@ module mld_vpu (
       .par_poison(par_poison),
       .par_bias(par_bias),
       .par_scale(par_scale),
-      .par_shift(par_shift)
+      .par_shift(par_shift),
+      .vpu_rd_req_valid_dup(par_req_valid_dup)
   );
 
   // Depthwise weights
@@ -320,7 +328,8 @@ module mld_vpu (
       .wg_rd_tap(feed_win_tap),
       .wg_rd_weights(win_weights),
       .wg_ts_slot(wo_slot),
-      .wg_tapsum(wo_tapsum)
+      .wg_tapsum(wo_tapsum),
+      .wg_req_valid_dup(wg_req_valid_dup)
   );
 
   // Residual rows, in issue order
@@ -361,7 +370,8 @@ module mld_vpu (
       .rs_row_data(rs_row_data),
       .rs_row_pop(rs_row_pop),
       .rs_row_count(rs_row_count),
-      .rs_poison(rs_poison)
+      .rs_poison(rs_poison),
+      .rs_req_valid_dup(rs_req_valid_dup)
   );
 
   // Share the read port, parameters first, and route responses in request order
@@ -375,6 +385,11 @@ module mld_vpu (
   wire [1:0] rd_pick = par_req_valid ? RD_PARAM : (wg_req_valid ? RD_WEIGHT : RD_RES);
   wire rd_fire = vpu_rd_req_valid && spm_vrd_req_ready;
   assign vpu_rd_req_valid = src_room && (par_req_valid || wg_req_valid || rs_req_valid);
+
+  // Duplicate read valid for mld_saf, a separate OR of the requester copies
+  (* keep *)
+  wire rd_req_valid_dup_n = !src_room || !(par_req_valid_dup || wg_req_valid_dup || rs_req_valid_dup);
+  assign vpu_rd_req_valid_dup = !rd_req_valid_dup_n;
   assign vpu_rd_req_addr = par_req_valid ? par_req_addr : (wg_req_valid ? wg_req_addr : rs_req_addr);
   assign par_req_ready = spm_vrd_req_ready && src_room;
   assign wg_req_ready = spm_vrd_req_ready && src_room && !par_req_valid;

@@ -20,7 +20,8 @@ module mld_vpu_param (
     par_poison,
     par_bias,
     par_scale,
-    par_shift
+    par_shift,
+    vpu_rd_req_valid_dup
 );
   parameter DCOLS = 32;
   parameter SPM_KIB = 512;
@@ -58,6 +59,7 @@ module mld_vpu_param (
   output [PAR_BUS-1:0] par_bias;
   output [PAR_BUS-1:0] par_scale;
   output [SHIFT_BUS-1:0] par_shift;
+  output vpu_rd_req_valid_dup;
 
   // Queue fetch jobs in issue order
   wire job_valid;
@@ -115,6 +117,11 @@ module mld_vpu_param (
 
   assign vpu_rd_req_valid = job_valid && rsp_room;
   assign vpu_rd_req_addr  = job_base + grp_off + vec_off + half_off;
+
+  // Duplicate request valid for mld_saf
+  (* keep *)
+  wire rd_req_valid_dup_n = !job_valid || !rsp_room;
+  assign vpu_rd_req_valid_dup = !rd_req_valid_dup_n;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

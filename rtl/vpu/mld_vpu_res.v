@@ -23,7 +23,8 @@ module mld_vpu_res (
     rs_row_data,
     rs_row_pop,
     rs_row_count,
-    rs_poison
+    rs_poison,
+    rs_req_valid_dup
 );
   parameter DCOLS = 32;
   parameter SPM_KIB = 512;
@@ -67,6 +68,7 @@ module mld_vpu_res (
   input rs_row_pop;
   output [CNT_W-1:0] rs_row_count;
   output [MLD_SLOTS-1:0] rs_poison;
+  output rs_req_valid_dup;
 
   // Queue residual tiles in issue order
   wire job_valid;
@@ -120,6 +122,11 @@ module mld_vpu_res (
   wire req_fire = req_ok && rs_req_ready;
   assign job_ready = req_fire && last_read && last_row;
   assign rs_req_valid = req_ok;
+
+  // Duplicate request valid for mld_saf
+  (* keep *)
+  wire req_valid_dup_n = !job_valid || !info_room || (row_first && !row_room);
+  assign rs_req_valid_dup = !req_valid_dup_n;
 
   wire [SPAW-1:0] image_bytes = {{(SPAW - 9) {1'b0}}, job_mrows} << (job_size + 3'd5);
   wire [SPAW-1:0] row_bytes = {{(SPAW - 9) {1'b0}}, row_q} << (job_size + 3'd5);

@@ -23,7 +23,8 @@ module mld_vpu_wgt (
     wg_rd_tap,
     wg_rd_weights,
     wg_ts_slot,
-    wg_tapsum
+    wg_tapsum,
+    wg_req_valid_dup
 );
   parameter DCOLS = 32;
   parameter SPM_KIB = 512;
@@ -63,6 +64,7 @@ module mld_vpu_wgt (
   output [DCOLS*MLD_OP_W-1:0] wg_rd_weights;
   input [MLD_SLOT_W-1:0] wg_ts_slot;
   output [DCOLS*32-1:0] wg_tapsum;
+  output wg_req_valid_dup;
 
   // Unpack a stored weight into the narrow operand
   function automatic [MLD_OP_W-1:0] unpack_weight;
@@ -167,6 +169,11 @@ module mld_vpu_wgt (
   /* verilator lint_on UNUSEDSIGNAL */
   assign job_ready = req_fire && last_tap;
   assign wg_req_valid = job_valid && rsp_room;
+
+  // Duplicate request valid for mld_saf
+  (* keep *)
+  wire req_valid_dup_n = !job_valid || !rsp_room;
+  assign wg_req_valid_dup = !req_valid_dup_n;
   assign wg_req_addr = {tap_addr[SPAW-1:6], 6'd0};
 
   always @(posedge clk or negedge rst_n) begin

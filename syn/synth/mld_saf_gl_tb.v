@@ -73,6 +73,7 @@ module mld_saf_gl_tb;
   reg [5:0] cmd_st_exp_id;
   reg cmd_st_exp_tag;
   reg rcv_fatal;
+  reg spm_scrub_alarm;
 
   // Valid pairs
   reg [MLD_SAF_DUPS-1:0] dup_primary;
@@ -218,7 +219,27 @@ module mld_saf_gl_tb;
       .dma_sts_done_valid(dup_primary[MLD_SAF_DV_DMA_STS]),
       .dma_sts_done_valid_dup(dup_copy[MLD_SAF_DV_DMA_STS]),
       .dma_dsc_rsp_valid(dup_primary[MLD_SAF_DV_DMA_DSC]),
-      .dma_dsc_rsp_valid_dup(dup_copy[MLD_SAF_DV_DMA_DSC])
+      .dma_dsc_rsp_valid_dup(dup_copy[MLD_SAF_DV_DMA_DSC]),
+      .dma_spm_req_valid(dup_primary[MLD_SAF_DV_DMA_SPM]),
+      .dma_spm_req_valid_dup(dup_copy[MLD_SAF_DV_DMA_SPM]),
+      .feed_act_req_valid(dup_primary[MLD_SAF_DV_FEED_ACT]),
+      .feed_act_req_valid_dup(dup_copy[MLD_SAF_DV_FEED_ACT]),
+      .feed_wgt_req_valid(dup_primary[MLD_SAF_DV_FEED_WGT]),
+      .feed_wgt_req_valid_dup(dup_copy[MLD_SAF_DV_FEED_WGT]),
+      .vpu_rd_req_valid(dup_primary[MLD_SAF_DV_VPU_RD]),
+      .vpu_rd_req_valid_dup(dup_copy[MLD_SAF_DV_VPU_RD]),
+      .feed_cse_win_valid(dup_primary[MLD_SAF_DV_CSE_WIN]),
+      .feed_cse_win_valid_dup(dup_copy[MLD_SAF_DV_CSE_WIN]),
+      .cmd_xf_valid(dup_primary[MLD_SAF_DV_CMD_XF]),
+      .cmd_xf_valid_dup(dup_copy[MLD_SAF_DV_CMD_XF]),
+      .dma_err_valid(dup_primary[MLD_SAF_DV_DMA_ERR]),
+      .dma_err_valid_dup(dup_copy[MLD_SAF_DV_DMA_ERR]),
+      .spm_job_err_valid(dup_primary[MLD_SAF_DV_SPM_ERR]),
+      .spm_job_err_valid_dup(dup_copy[MLD_SAF_DV_SPM_ERR]),
+      .rcv_job_err_valid(dup_primary[MLD_SAF_DV_RCV_ERR]),
+      .rcv_job_err_valid_dup(dup_copy[MLD_SAF_DV_RCV_ERR]),
+      .cmd_st_exp_valid_dup(dup_copy[MLD_SAF_DV_CMD_STEXP]),
+      .spm_scrub_alarm(spm_scrub_alarm)
   );
 
   // RTL copies of the watched machines on the same taps
@@ -320,6 +341,7 @@ module mld_saf_gl_tb;
       {vpu_tend_valid, vpu_tend_slot, m_axi_wvalid, m_axi_wready} = {(3 + MLD_SLOT_W) {value}};
       {dma_st_beats_valid, dma_st_beats, dma_st_id, dma_st_tag} = {24{value}};
       {cmd_st_exp_valid, cmd_st_exp_beats, cmd_st_exp_id, cmd_st_exp_tag, rcv_fatal} = {25{value}};
+      spm_scrub_alarm = value;
       dup_primary = {MLD_SAF_DUPS{value}};
       dup_copy = {MLD_SAF_DUPS{value}};
       cmd_job_tap = {JOB_TAP_W{value}};
