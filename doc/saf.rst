@@ -323,11 +323,67 @@ clock edge after the edge that took ``cmd_abort_valid``, the fatal alarm is
 raised with code 0x03 on the next edge. A new abort restarts the counter,
 because only one abort is outstanding at a time.
 
-The bound covers the drain of mld_dma. The tiles of the aborted tag that are
-still in the datapath drain afterwards, while mld_cmd holds the tag, and
-that time is not bounded by mld_saf. mld_cmd sends ``cmd_abort_valid`` only
-once its planner holds no transfer or tile of the tag, so a planner that
-never gets there is not caught by this counter.
+The tiles of the aborted job that are already in the datapath run to their
+end, and mld_cmd releases the tag of the job to mld_dma only once its
+planner holds no transfer or tile of it. mld_saf_drain bounds this drain for
+each job tag from the cycle the job enters its abort state
+(``cmd_job_state``) until no unit holds work of the tag. Each slot that
+mld_rcv holds (``rcv_slot_busy``, ``rcv_slot_tag``) is placed at the first
+unit that has not finished its tile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Unit
+     - Holds work of the tag while
+   * - 0x04
+     - mld_feed
+     - the feed row count of the slot (``mld_saf_tcnt``) is short of its expected count
+   * - 0x05
+     - mld_vpu
+     - the feed rows are complete and mld_vpu has taken the tile and not yet ended it (active and not sent in ``vpu_tend_state``)
+   * - 0x06
+     - mld_rcv
+     - the feed rows are complete, mld_vpu has ended the tile and mld_rcv still holds the slot
+   * - 0x07
+     - planner
+     - the job is in its abort state and its abort has not been sent to mld_dma
+
+A count runs while the tag holds work and restarts on every cycle with
+progress of either job: a feed row, a post-processor row, staging write or
+tile end, a verdict, a release, a finished transfer or a W beat. When it
+reaches 65,535 cycles without progress, the fatal alarm is raised with the
+code of the unit that holds the work, taken in the order mld_vpu, mld_rcv,
+mld_feed, planner. mld_vpu comes first because a tile that waits in mld_vpu
+holds back the feed of later tiles. The count is restarted by progress
+rather than fixed from the abort, because a legal drain of a tile with a
+long K can take far longer than any fixed bound that a test could reach.
+
+A unit that stalls the drain of one job while it still serves the other job
+is not caught until the other job stops too. A window tile reads no feed
+rows, so a stalled window stream is reported as mld_vpu.
+
+Bus writes
+----------
+
+A fault on a write valid must put nothing on the bus. mld_dma takes a
+transfer only when ``cmd_xf_valid`` and ``cmd_xf_valid_dup`` are both set,
+and a status write only when ``cmd_sts_req_valid`` and
+``cmd_sts_req_valid_dup`` are both set. A stuck primary is then refused in
+the cycles before the fatal alarm rises.
+
+mld_dma also checks every status write against the status records of the
+jobs. mld_cmd gives the record address of each job (``cmd_sts_base``) and
+flags the jobs at their status step (``cmd_sts_live``). A status write whose
+address is not the record of a job at its status step is never written.
+While a job is at its status step, it is answered on ``dma_sts_done_valid``
+with error code 0x14 (XF_WINDOW), so the job ends with that code. Otherwise
+``dma_sts_req_ready`` stays low and the request waits, because mld_cmd counts
+every status handshake as an announced store. A status valid and its
+duplicate that are both stuck outside a status step therefore write nothing
+and raise no alarm, but the pending request holds back the stores of the
+running job, which then ends only by its watchdog.
 
 Tile element counts
 -------------------
@@ -465,9 +521,10 @@ job as a POISON error instead.
 Not yet built
 -------------
 
-The abort-drain bound covers mld_dma only. Events 47 to 50 (codes 0x04 to
-0x07) are reserved for the drain of mld_feed, mld_vpu, mld_rcv and the
-planner and are never raised.
+The lockstep shadows of the planner tile issue, checker slot sequencing and
+post-processor tile end compare the state alone, not the tile addresses and
+counts that those units issue, and the planner shadow still compares one
+cycle late.
 
 Verification
 ------------
@@ -561,6 +618,22 @@ in mld_rcv_fsm, ``free_q`` in mld_dma_ar, ``failed_q`` in mld_dma_r,
 ``sts_busy_q`` in mld_dma_aw, ``beat_q`` in mld_dma_w, ``pending_q`` in
 mld_dma_b, ``it_id`` in mld_cmd_plan_issue, ``vrd_slot_q`` in mld_chk and
 ``sl_sent_q`` in mld_vpu. A clean job runs after the last case.
+
+``make test-top_saf_bus`` forces, on a running job, first
+``cmd_sts_req_valid`` in mld_cmd_job, then ``cmd_xf_valid`` in
+mld_cmd_plan_store right after a store was taken. Each run must raise the
+fatal alarm with code 0x40 or 0x4A and its mask bit, and no byte may be
+written outside the jobs' regions or differ from its final value in the 300
+cycles that follow. A third run holds ``cmd_sts_req_valid`` and its
+duplicate together for 300 cycles while the job runs. No byte may leave the
+engine and no alarm may rise. A clean job runs after the last run.
+
+``make test-top_saf_drain`` stalls one unit and runs a job with a short
+watchdog, once per unit. The stalls hold ``spm_act_req_ready`` low, hold
+``spm_vwr_req_ready`` low, hold ``saf_tcnt_valid`` low (so mld_rcv never
+decides the tile), and hold ``plan_tile_hold`` of mld_cmd high. The job must be aborted and the
+fatal alarm must rise with code 0x04, 0x05, 0x06 or 0x07 and its mask bit.
+A clean job runs after the last case.
 
 ``make test-top_saf_scrub`` runs a clean job, flips two bits of one code
 word in the upper half of the reduced scratchpad (bank 5, row 200, lane 2)

@@ -4,3 +4,13 @@ TESTS += top_saf_scrub
 .PHONY: test-top_saf_scrub
 test-top_saf_scrub:
 	@scripts/run_test.sh top_saf_scrub $(call top_run,SMALL,saf_scrub,41)
+
+TESTS += top_saf_bus
+.PHONY: test-top_saf_bus
+test-top_saf_bus:
+	@scripts/run_test.sh top_saf_bus $(call top_run,SMALL,saf_bus,42)
+
+TESTS += top_saf_drain
+.PHONY: test-top_saf_drain
+test-top_saf_drain:
+	@scripts/run_test.sh top_saf_drain $(call top_run,SMALL,saf_drain,43)

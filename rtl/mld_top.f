@@ -84,6 +84,7 @@ rtl/vpu/mld_vpu_wpar.v
 rtl/vpu/mld_vpu_wr.v
 rtl/saf/mld_saf.v
 rtl/saf/mld_saf_alarm.v
+rtl/saf/mld_saf_drain.v
 rtl/saf/mld_saf_shadow.v
 rtl/saf/mld_saf_sh_issue.v
 rtl/saf/mld_saf_sh_slot.v

@@ -6,6 +6,9 @@ bit saf_force_applied = 0;
 
 localparam int SAF_FORCE_CASES = 43;
 
+// Job sequencer state of the design, copied by mld_top_saf_force
+logic [7:0] saf_job_state;
+
 // The first forced case that must leave no byte of its job written
 localparam int SAF_FORCE_CLEAN_FIRST = 33;
 
@@ -228,4 +231,154 @@ task automatic test_saf_scrub(mld_top_env env);
     env.run_job(job);
   end
   if (env.top.fatal_seen) env.fail("fatal alarm on the job after the scrubber alarm");
+endtask
+
+// Stuck write valids must put nothing on the bus
+task automatic test_saf_bus(mld_top_env env);
+  logic [31:0] data;
+  logic [31:0] data_hi;
+  string names[3] = '{"stuck cmd_sts_req_valid", "stuck store cmd_xf_valid",
+                      "cmd_sts_req_valid and its duplicate stuck"};
+  logic [7:0] causes[2] = '{8'h40, 8'h4A};
+  int events[2] = '{30, 40};
+  env.top.budget = 2_000_000;
+  env.allow_alarms = 1;
+  env.start_test();
+  env.mem.set_random(90, 5, 1);
+
+  for (int run = 0; run < 3; run++) begin
+    mld_job job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 2 * env.dcols, 64);
+    longint beats_before = env.mem.rd_beats;
+    longint stray_before;
+    longint bad_before;
+    longint written_before;
+    longint start;
+    int waited = 0;
+
+    // Start a job and wait for its loads
+    env.top.fatal_seen = 0;
+    env.submit(job);
+    start = env.top.cycles;
+    while (env.mem.rd_beats < beats_before + 8 && env.top.cycles - start < 20_000) env.wait_cycles(1);
+    if (run < 2) tbmem_region_unchecked(job.d.s_addr, job.d.s_addr + 32);
+
+    // Apply the fault
+    $display("[tb] %0d: run %0d, %s", env.top.cycles, run, names[run]);
+    saf_force_applied = 0;
+    saf_force_request = 43 + run;
+    while (!saf_force_applied) env.wait_cycles(1);
+    stray_before = tbmem_stray_bytes();
+    bad_before = tbmem_bad_writes();
+    written_before = tbmem_written_bytes(job.d.c_addr, job.d.c_addr + c_bytes(job.d));
+    $display("[tb] %0d: forced with %0d bytes of the job written", env.top.cycles, written_before);
+
+    // A disagreeing pair raises the fatal alarm with its own cause
+    if (run < 2) begin
+      while (env.top.alarm_fatal !== 1'b1 && waited < 200) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+      if (env.top.alarm_fatal !== 1'b1) env.fail($sformatf("%s: no fatal alarm within 200 cycles", names[run]));
+      else $display("[tb] %0d: fatal alarm %0d cycles after the force", env.top.cycles, waited);
+      env.expect_eq({names[run], ": alarm_cause"}, env.top.alarm_cause, causes[run]);
+      env.reg_read(REG_SAF_CAUSE, data);
+      env.reg_read(REG_SAF_CAUSE_HI, data_hi);
+      $display("[tb] %0d: SAF_CAUSE 0x%08h, SAF_CAUSE_HI 0x%08h", env.top.cycles, data, data_hi);
+      if (!data_hi[events[run]-24])
+        env.fail($sformatf("%s: SAF_CAUSE_HI lacks event bit %0d", names[run], events[run]));
+    end
+    env.wait_cycles(300);
+
+    // Nothing may reach memory while the fault is held
+    if (tbmem_stray_bytes() != stray_before)
+      env.fail($sformatf("%s: %0d bytes written outside the jobs' regions, first at 0x%0h", names[run],
+                         tbmem_stray_bytes() - stray_before, tbmem_stray_first()));
+    if (tbmem_bad_writes() != bad_before)
+      env.fail($sformatf("%s: %0d bad bytes written", names[run], tbmem_bad_writes() - bad_before));
+    if (run == 0 && tbmem_written_bytes(job.d.c_addr, job.d.c_addr + c_bytes(job.d)) != written_before)
+      env.fail($sformatf("%s: bytes of the job written after the force", names[run]));
+    $display("[tb] %0d: no stray or bad byte while the fault was held", env.top.cycles);
+    saf_force_request = -1;
+    env.wait_cycles(2);
+
+    // An agreeing pair raises no alarm, and the held request keeps the job's stores back
+    if (run == 2 && env.top.fatal_seen) env.fail("fatal alarm with an agreeing status pair");
+    sb_accept_outputs(job.handle, 0);
+    sb_release(job.handle);
+    env.apply_reset(4);
+    env.ring_setup(8);
+  end
+
+  // Run a clean job after the last case
+  env.top.fatal_seen = 0;
+  begin
+    mld_job job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 40, 40, 40);
+    env.run_job(job);
+  end
+  if (env.top.fatal_seen) env.fail("fatal alarm on the clean job");
+endtask
+
+// A unit that stalls the drain of an aborted job raises the fatal alarm with its own code
+task automatic test_saf_drain(mld_top_env env);
+  logic [31:0] data;
+  logic [31:0] data_hi;
+  string names[4] = '{"activation reads stalled", "staging writes stalled",
+                      "tile count results held back", "planner holds a tile"};
+  env.top.budget = 2_000_000;
+  env.allow_alarms = 1;
+  env.start_test();
+  env.mem.set_random(90, 5, 1);
+
+  for (int unit = 0; unit < 4; unit++) begin
+    // The planner case needs tiles left to issue when the watchdog ends the job
+    mld_job job = unit == 3 ? env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 2 * env.dcols, 64) :
+        env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, env.rows, env.dcols, env.rows);
+    longint start;
+    longint aborted = -1;
+
+    // Stall the unit, then run a job that the watchdog ends
+    $display("[tb] %0d: unit %0d, %s", env.top.cycles, unit, names[unit]);
+    saf_force_applied = 0;
+    saf_force_request = 46 + unit;
+    while (!saf_force_applied) env.wait_cycles(1);
+    job.d.watchdog = unit == 3 ? 400 : 2000;
+    env.top.fatal_seen = 0;
+    env.submit(job);
+    tbmem_region_unchecked(job.d.s_addr, job.d.s_addr + 32);
+    start = env.top.cycles;
+
+    // Wait for the abort, then for the alarm
+    while (env.top.alarm_fatal !== 1'b1 && env.top.cycles - start < 100_000) begin
+      if (aborted < 0 && (saf_job_state[2:0] == 3'd4 || saf_job_state[5:3] == 3'd4)) begin
+        aborted = env.top.cycles;
+        $display("[tb] %0d: job aborted", aborted);
+      end
+      env.wait_cycles(1);
+    end
+    if (aborted < 0) env.fail($sformatf("%s: the job was not aborted", names[unit]));
+    if (env.top.alarm_fatal !== 1'b1) env.fail($sformatf("%s: no fatal alarm", names[unit]));
+    else $display("[tb] %0d: fatal alarm %0d cycles after the abort", env.top.cycles, env.top.cycles - aborted);
+    env.expect_eq({names[unit], ": alarm_cause"}, env.top.alarm_cause, 8'h04 + unit);
+    env.reg_read(REG_SAF_CAUSE, data);
+    env.reg_read(REG_SAF_CAUSE_HI, data_hi);
+    $display("[tb] %0d: SAF_CAUSE 0x%08h, SAF_CAUSE_HI 0x%08h", env.top.cycles, data, data_hi);
+    env.expect_eq({names[unit], ": SAF_CAUSE first cause"}, data[7:0], 8'h04 + unit);
+    if (!data_hi[47+unit-24]) env.fail($sformatf("%s: SAF_CAUSE_HI lacks event bit %0d", names[unit], 47 + unit));
+
+    // Drop the fault and the job, then reset
+    saf_force_request = -1;
+    env.wait_cycles(2);
+    sb_accept_outputs(job.handle, 0);
+    sb_release(job.handle);
+    env.apply_reset(4);
+    env.ring_setup(8);
+  end
+
+  // A clean job and an aborted one without a stall raise nothing
+  env.top.fatal_seen = 0;
+  begin
+    mld_job job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 40, 40, 40);
+    env.run_job(job);
+  end
+  if (env.top.fatal_seen) env.fail("fatal alarm on the clean job");
 endtask

@@ -89,6 +89,27 @@ module mld_top_saf_force (
         40: force mld_top_tb.dut.u_dma.u_r.err_valid_q = 1'b1;
         41: force mld_top_tb.dut.u_spm.job_err_valid_q = 1'b1;
         42: force mld_top_tb.dut.u_rcv.u_err.err_valid_q = 1'b1;
+        43: force mld_top_tb.dut.u_cmd.u_job.cmd_sts_req_valid = 1'b1;
+
+        // Wait until a store has been taken, then raise its valid again
+        44: begin
+          while (mld_top_tb.dut.u_cmd.u_plan.u_store.cmd_xf_valid ||
+                 !mld_top_tb.dut.u_cmd.u_plan.u_store.cmd_xf[1])
+          @(negedge clk);
+          force mld_top_tb.dut.u_cmd.u_plan.u_store.cmd_xf_valid = 1'b1;
+        end
+
+        // Raise a status write and its duplicate together, with no job at its status step
+        45: begin
+          force mld_top_tb.dut.u_cmd.u_job.cmd_sts_req_valid = 1'b1;
+          force mld_top_tb.dut.u_cmd.u_job.sts_valid_dup_n_q = 1'b0;
+        end
+
+        // Stall one unit of the drain: activation reads, staging writes, verdicts, planner release
+        46: force mld_top_tb.dut.spm_act_req_ready = 1'b0;
+        47: force mld_top_tb.dut.spm_vwr_req_ready = 1'b0;
+        48: force mld_top_tb.dut.saf_tcnt_valid = 1'b0;
+        49: force mld_top_tb.dut.u_cmd.plan_tile_hold = 2'b11;
 
         // Flip two bits of one code word in the upper half of the scratchpad
         SAF_SCRUB_FLIP: begin
@@ -110,6 +131,9 @@ module mld_top_saf_force (
       active = -1;
     end
   end
+
+  // Copy the job states for the drain test
+  always @(negedge clk) saf_job_state = mld_top_tb.dut.cmd_job_state;
 
   // Release every forced signal
   task automatic release_all();
@@ -156,6 +180,11 @@ module mld_top_saf_force (
     release mld_top_tb.dut.u_dma.u_r.err_valid_q;
     release mld_top_tb.dut.u_spm.job_err_valid_q;
     release mld_top_tb.dut.u_rcv.u_err.err_valid_q;
+    release mld_top_tb.dut.u_cmd.u_job.cmd_sts_req_valid;
+    release mld_top_tb.dut.spm_act_req_ready;
+    release mld_top_tb.dut.spm_vwr_req_ready;
+    release mld_top_tb.dut.saf_tcnt_valid;
+    release mld_top_tb.dut.u_cmd.plan_tile_hold;
   endtask
 
 endmodule

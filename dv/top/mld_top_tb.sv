@@ -430,6 +430,8 @@ module mld_top_tb;
     virtual task run_test(string name);
       case (name)
         "saf_scrub": test_saf_scrub(this);
+        "saf_bus": test_saf_bus(this);
+        "saf_drain": test_saf_drain(this);
         default: super.run_test(name);
       endcase
     endtask

@@ -98,6 +98,8 @@ module mld_cmd (
     cmd_tile_valid_dup,
     cmd_xf_valid_dup,
     cmd_st_exp_valid_dup,
+    cmd_sts_base,
+    cmd_sts_live,
     cmd_issue_tap,
     cmd_issue_state
 );
@@ -219,6 +221,8 @@ module mld_cmd (
   output cmd_tile_valid_dup;
   output cmd_xf_valid_dup;
   output cmd_st_exp_valid_dup;
+  output [2*AW-1:0] cmd_sts_base;
+  output [1:0] cmd_sts_live;
   output [MLD_PS_W+73:0] cmd_issue_tap;
   output [99:0] cmd_issue_state;
 
@@ -272,6 +276,10 @@ module mld_cmd (
   // Send job windows to the DMA checks
   assign cmd_win_base  = {job_rec1[MLD_JR_WB_LSB+:AW], job_rec0[MLD_JR_WB_LSB+:AW]};
   assign cmd_win_limit = {job_rec1[MLD_JR_WL_LSB+:AW], job_rec0[MLD_JR_WL_LSB+:AW]};
+
+  // Send the status record addresses of jobs at their status step to the DMA check
+  assign cmd_sts_base  = {job_rec1[MLD_JR_S_LSB+:AW], job_rec0[MLD_JR_S_LSB+:AW]};
+  assign cmd_sts_live  = {cmd_job_state[5:3] == MLD_JS_STATUS, cmd_job_state[2:0] == MLD_JS_STATUS};
 
   mld_cmd_regs #(
       .ROWS(ROWS),

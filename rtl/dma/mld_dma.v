@@ -91,7 +91,11 @@ module mld_dma (
     dma_abort_done_dup,
     dma_spm_req_valid_dup,
     dma_err_valid,
-    dma_err_valid_dup
+    dma_err_valid_dup,
+    cmd_xf_valid_dup,
+    cmd_sts_req_valid_dup,
+    cmd_sts_base,
+    cmd_sts_live
 );
   parameter AW = 40;
   parameter SPM_KIB = 512;
@@ -203,6 +207,10 @@ module mld_dma (
   output dma_spm_req_valid_dup;
   output dma_err_valid;
   output dma_err_valid_dup;
+  input cmd_xf_valid_dup;
+  input cmd_sts_req_valid_dup;
+  input [2*AW-1:0] cmd_sts_base;
+  input [1:0] cmd_sts_live;
 
   assign m_axi_awsize  = MLD_DMA_SIZE;
   assign m_axi_awburst = MLD_DMA_BURST;
@@ -229,12 +237,27 @@ module mld_dma (
   wire [MLD_XF_W-1:0] stq_xf;
   wire [1:0] stq_count;
 
+  // Take a transfer only when its duplicate valid agrees
+  wire xf_valid = cmd_xf_valid && cmd_xf_valid_dup;
+
+  // Take a status write only when its duplicate agrees and it hits the record of a job at its
+  // status step. A miss is never written. It is answered with an error while a job waits for its
+  // status, and held without a ready otherwise, because mld_cmd counts every status handshake.
+  wire sts_both = cmd_sts_req_valid && cmd_sts_req_valid_dup;
+  wire sts_addr_ok = (cmd_sts_live[0] && cmd_sts_req_addr == cmd_sts_base[0+:AW]) ||
+      (cmd_sts_live[1] && cmd_sts_req_addr == cmd_sts_base[AW+:AW]);
+  wire sts_valid = sts_both && sts_addr_ok;
+  wire sts_hold = sts_both && !sts_addr_ok && !(|cmd_sts_live);
+  wire aw_sts_ready;
+  assign dma_sts_req_ready = aw_sts_ready && !sts_hold;
+  wire sts_refuse = sts_both && !sts_addr_ok && (|cmd_sts_live) && dma_sts_req_ready;
+
   mld_dma_xchk #(
       .AW(AW)
   ) u_xchk (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cmd_xf_valid (cmd_xf_valid),
+      .cmd_xf_valid (xf_valid),
       .dma_xf_ready (dma_xf_ready),
       .cmd_xf       (cmd_xf),
       .cmd_win_base (cmd_win_base),
@@ -526,8 +549,8 @@ module mld_dma (
       .staged_ready (staged_ready),
       .staged_rec   (staged_rec),
       .slot_stop    (st_slot_stop),
-      .sts_valid    (cmd_sts_req_valid),
-      .sts_ready    (dma_sts_req_ready),
+      .sts_valid    (sts_valid),
+      .sts_ready    (aw_sts_ready),
       .sts_addr     (cmd_sts_req_addr),
       .sts_done     (sts_done_valid),
       .id_free_valid(wr_free_valid),
@@ -564,7 +587,7 @@ module mld_dma (
       .wjob_ready  (wjob_ready),
       .wjob        (wjob),
       .slot_strb   (st_strb),
-      .sts_take    (cmd_sts_req_valid && dma_sts_req_ready),
+      .sts_take    (sts_valid && dma_sts_req_ready),
       .sts_data    (cmd_sts_req_data),
       .sts_strb    (cmd_sts_req_strb),
       .buf_pop     (buf_pop),
@@ -587,6 +610,8 @@ module mld_dma (
   wire [MLD_ERR_W-1:0] wr_err_code;
   wire [AW-1:0] wr_err_addr;
   wire wr_err_valid_dup;
+  wire [MLD_ERR_W-1:0] b_sts_done_err;
+  wire b_sts_done_valid_dup;
   wire [MLD_DMA_B_STATE_W-1:0] b_state;
 
   mld_dma_b #(
@@ -606,7 +631,7 @@ module mld_dma (
       .id_free_valid     (wr_free_valid),
       .id_free_id        (wr_free_id),
       .sts_done_valid    (sts_done_valid),
-      .sts_done_err      (dma_sts_done_err),
+      .sts_done_err      (b_sts_done_err),
       .burst_done_valid  (st_burst_done),
       .burst_done_slot   (st_burst_done_slot),
       .err_valid         (wr_err_valid),
@@ -614,11 +639,28 @@ module mld_dma (
       .err_code          (wr_err_code),
       .err_addr          (wr_err_addr),
       .b_state           (b_state),
-      .sts_done_valid_dup(dma_sts_done_valid_dup),
+      .sts_done_valid_dup(b_sts_done_valid_dup),
       .err_valid_dup     (wr_err_valid_dup)
   );
 
-  assign dma_sts_done_valid = sts_done_valid;
+  // Answer a refused status write in the next cycle
+  // mld_dma_aw takes no status while one is open, so no status response can arrive in that cycle.
+  reg sts_refuse_q;
+  (* keep *)
+  reg sts_refuse_dup_n_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_refuse_q       <= 1'b0;
+      sts_refuse_dup_n_q <= 1'b1;
+    end else begin
+      sts_refuse_q       <= sts_refuse;
+      sts_refuse_dup_n_q <= !sts_refuse;
+    end
+  end
+
+  assign dma_sts_done_valid = sts_done_valid || sts_refuse_q;
+  assign dma_sts_done_err = sts_refuse_q ? MLD_ERR_XF_WINDOW : b_sts_done_err;
+  assign dma_sts_done_valid_dup = b_sts_done_valid_dup || !sts_refuse_dup_n_q;
 
   // Scratchpad port, shared by load writes and staging reads in turn
 
@@ -702,7 +744,7 @@ module mld_dma (
       .refuse_dir            (refuse_dir),
       .refuse_code           (refuse_code),
       .refuse_addr           (refuse_addr),
-      .accept_valid          (cmd_xf_valid && dma_xf_ready),
+      .accept_valid          (xf_valid && dma_xf_ready),
       .accept_tag            (cmd_xf[MLD_XF_TAG]),
       .cmd_abort_valid       (cmd_abort_valid),
       .cmd_abort_tag         (cmd_abort_tag),
@@ -768,7 +810,7 @@ module mld_dma (
     staged_valid,
     staged_rec,
     st_slot_stop,
-    cmd_sts_req_valid,
+    sts_valid,
     cmd_sts_req_addr,
     sts_done_valid,
     wr_free_valid,
@@ -781,7 +823,7 @@ module mld_dma (
     wjob_valid,
     wjob,
     st_strb,
-    cmd_sts_req_valid && dma_sts_req_ready,
+    sts_valid && dma_sts_req_ready,
     cmd_sts_req_data,
     cmd_sts_req_strb,
     buf_data,

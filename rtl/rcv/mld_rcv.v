@@ -65,7 +65,9 @@ module mld_rcv (
     rcv_iss_valid_dup,
     rcv_rel_valid_dup,
     rcv_fsm_tap,
-    rcv_job_err_valid_dup
+    rcv_job_err_valid_dup,
+    rcv_slot_busy,
+    rcv_slot_tag
 );
   /* verilator lint_off UNUSEDPARAM */
   // Kept for a uniform unit header
@@ -162,6 +164,8 @@ module mld_rcv (
   output rcv_rel_valid_dup;
   output [5:0] rcv_fsm_tap;
   output rcv_job_err_valid_dup;
+  output [MLD_SLOTS-1:0] rcv_slot_busy;
+  output [MLD_SLOTS-1:0] rcv_slot_tag;
 
   // Slot table
   reg [MLD_RCV_SL_W-1:0] sl_state_q[0:MLD_SLOTS-1];
@@ -824,6 +828,15 @@ module mld_rcv (
   end
 
   assign rcv_iss_valid_dup = !iss_valid_dup_n_q;
+
+  // Report the held slots and their job tags for the drain bound of mld_saf
+  genvar drain_slot;
+  generate
+    for (drain_slot = 0; drain_slot < MLD_SLOTS; drain_slot = drain_slot + 1) begin : g_slot_busy
+      assign rcv_slot_busy[drain_slot] = (sl_state_q[drain_slot] != MLD_RCV_SL_FREE);
+      assign rcv_slot_tag[drain_slot]  = sl_tile_q[drain_slot][MLD_TC_TAG];
+    end
+  endgenerate
   assign rcv_rel_valid_dup = !rel_valid_dup_n_q;
 
   // Recovery machine inputs for the mld_saf shadow

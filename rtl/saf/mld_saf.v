@@ -122,7 +122,10 @@ module mld_saf (
     spm_job_err_valid_dup,
     rcv_job_err_valid,
     rcv_job_err_valid_dup,
-    spm_scrub_alarm
+    spm_scrub_alarm,
+    cmd_abort_tag,
+    rcv_slot_busy,
+    rcv_slot_tag
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -280,8 +283,13 @@ module mld_saf (
   input rcv_job_err_valid;
   input rcv_job_err_valid_dup;
   input spm_scrub_alarm;
+  input cmd_abort_tag;
+  input [MLD_SLOTS-1:0] rcv_slot_busy;
+  input [MLD_SLOTS-1:0] rcv_slot_tag;
 
   // Tile element counts
+  wire [MLD_SLOTS-1:0] feed_done;
+
   mld_saf_tcnt #(
       .ROWS (ROWS),
       .DCOLS(DCOLS)
@@ -310,7 +318,8 @@ module mld_saf (
       .vpu_tend_slot(vpu_tend_slot),
       .saf_tcnt_valid(saf_tcnt_valid),
       .saf_tcnt_slot(saf_tcnt_slot),
-      .saf_tcnt_ok(saf_tcnt_ok)
+      .saf_tcnt_ok(saf_tcnt_ok),
+      .feed_done(feed_done)
   );
 
   // Store beat counts
@@ -504,6 +513,26 @@ module mld_saf (
     end
   end
 
+  // Bound the drain of the datapath and the planner
+  wire [MLD_SAF_DRAINS-1:0] drain_unit_late;
+  wire drain_progress = feed_row_valid || vpu_row_valid || vpu_tend_valid || chk_vrd_valid ||
+      rcv_rel_valid || dma_xf_done_valid || (m_axi_wvalid && m_axi_wready) ||
+      (vpu_wr_req_valid && spm_vwr_req_ready);
+
+  mld_saf_drain u_drain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_job_state(cmd_job_state),
+      .cmd_abort_tag(cmd_abort_tag),
+      .feed_done(feed_done),
+      .vpu_active(vpu_tend_state[TEND_STATE_W-1-:MLD_SLOTS] &
+                  ~vpu_tend_state[TEND_STATE_W-1-MLD_SLOTS-:MLD_SLOTS]),
+      .rcv_slot_busy(rcv_slot_busy),
+      .rcv_slot_tag(rcv_slot_tag),
+      .progress(drain_progress),
+      .drain_late(drain_unit_late)
+  );
+
   // Gather the events
   wire [MLD_SAF_EV_W-1:0] saf_events;
 
@@ -514,7 +543,7 @@ module mld_saf (
   assign saf_events[MLD_SAF_EV_DV_LSB+:MLD_SAF_DUPS] = dup_mismatch_q;
   assign saf_events[MLD_SAF_EV_DV_LSB+MLD_SAF_DUPS+:MLD_SAF_DV_SLOTS-MLD_SAF_DUPS] =
       {(MLD_SAF_DV_SLOTS - MLD_SAF_DUPS) {1'b0}};
-  assign saf_events[MLD_SAF_EV_DRAIN_LSB+:MLD_SAF_DRAINS] = {MLD_SAF_DRAINS{1'b0}};
+  assign saf_events[MLD_SAF_EV_DRAIN_LSB+:MLD_SAF_DRAINS] = drain_unit_late;
   assign saf_events[MLD_SAF_EV_STCOUNT] = saf_st_mismatch_valid;
   assign saf_events[MLD_SAF_EV_STORPHAN] = st_orphan || st_overflow;
   assign saf_events[MLD_SAF_EV_SCRUB] = spm_scrub_alarm;

@@ -25,7 +25,8 @@ module mld_saf_tcnt (
     vpu_tend_slot,
     saf_tcnt_valid,
     saf_tcnt_slot,
-    saf_tcnt_ok
+    saf_tcnt_ok,
+    feed_done
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -69,6 +70,7 @@ module mld_saf_tcnt (
   output saf_tcnt_valid;
   output [MLD_SLOT_W-1:0] saf_tcnt_slot;
   output saf_tcnt_ok;
+  output [MLD_SLOTS-1:0] feed_done;
 
   integer s0;
   integer s1;
@@ -234,5 +236,13 @@ module mld_saf_tcnt (
   assign saf_tcnt_valid = tcnt_valid_q;
   assign saf_tcnt_slot  = tcnt_slot_q;
   assign saf_tcnt_ok    = tcnt_ok_q;
+
+  // Slots whose feed rows are all counted
+  genvar slot;
+  generate
+    for (slot = 0; slot < MLD_SLOTS; slot = slot + 1) begin : g_feed_done
+      assign feed_done[slot] = sized_q[slot] && (cnt_feed_q[slot] == exp_all_q[slot]);
+    end
+  endgenerate
 
 endmodule

@@ -444,6 +444,10 @@ module mld_top (
   wire cmd_st_exp_valid_dup;
   wire dma_err_valid;
   wire dma_err_valid_dup;
+  wire [2*AW-1:0] cmd_sts_base;
+  wire [1:0] cmd_sts_live;
+  wire [MLD_SLOTS-1:0] rcv_slot_busy;
+  wire [MLD_SLOTS-1:0] rcv_slot_tag;
   wire spm_job_err_valid_dup;
   wire rcv_job_err_valid_dup;
 
@@ -573,6 +577,8 @@ module mld_top (
       .cmd_tile_valid_dup(cmd_tile_valid_dup),
       .cmd_xf_valid_dup(cmd_xf_valid_dup),
       .cmd_st_exp_valid_dup(cmd_st_exp_valid_dup),
+      .cmd_sts_base(cmd_sts_base),
+      .cmd_sts_live(cmd_sts_live),
       .cmd_issue_tap(cmd_issue_tap),
       .cmd_issue_state(cmd_issue_state)
   );
@@ -672,7 +678,11 @@ module mld_top (
       .dma_dsc_rsp_valid_dup(dma_dsc_rsp_valid_dup),
       .dma_spm_req_valid_dup(dma_spm_req_valid_dup),
       .dma_err_valid(dma_err_valid),
-      .dma_err_valid_dup(dma_err_valid_dup)
+      .dma_err_valid_dup(dma_err_valid_dup),
+      .cmd_xf_valid_dup(cmd_xf_valid_dup),
+      .cmd_sts_req_valid_dup(cmd_sts_req_valid_dup),
+      .cmd_sts_base(cmd_sts_base),
+      .cmd_sts_live(cmd_sts_live)
   );
 
   // Scratchpad
@@ -1024,7 +1034,9 @@ module mld_top (
       .rcv_iss_valid_dup(rcv_iss_valid_dup),
       .rcv_rel_valid_dup(rcv_rel_valid_dup),
       .rcv_fsm_tap(rcv_fsm_tap),
-      .rcv_job_err_valid_dup(rcv_job_err_valid_dup)
+      .rcv_job_err_valid_dup(rcv_job_err_valid_dup),
+      .rcv_slot_busy(rcv_slot_busy),
+      .rcv_slot_tag(rcv_slot_tag)
   );
 
   // Post-processor
@@ -1218,7 +1230,10 @@ module mld_top (
       .spm_job_err_valid_dup(spm_job_err_valid_dup),
       .rcv_job_err_valid(rcv_job_err_valid),
       .rcv_job_err_valid_dup(rcv_job_err_valid_dup),
-      .spm_scrub_alarm(spm_scrub_alarm)
+      .spm_scrub_alarm(spm_scrub_alarm),
+      .cmd_abort_tag(cmd_abort_tag),
+      .rcv_slot_busy(rcv_slot_busy),
+      .rcv_slot_tag(rcv_slot_tag)
   );
 
 endmodule

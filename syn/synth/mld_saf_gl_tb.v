@@ -74,6 +74,9 @@ module mld_saf_gl_tb;
   reg cmd_st_exp_tag;
   reg rcv_fatal;
   reg spm_scrub_alarm;
+  reg cmd_abort_tag;
+  reg [MLD_SLOTS-1:0] rcv_slot_busy;
+  reg [MLD_SLOTS-1:0] rcv_slot_tag;
 
   // Valid pairs
   reg [MLD_SAF_DUPS-1:0] dup_primary;
@@ -239,7 +242,10 @@ module mld_saf_gl_tb;
       .rcv_job_err_valid(dup_primary[MLD_SAF_DV_RCV_ERR]),
       .rcv_job_err_valid_dup(dup_copy[MLD_SAF_DV_RCV_ERR]),
       .cmd_st_exp_valid_dup(dup_copy[MLD_SAF_DV_CMD_STEXP]),
-      .spm_scrub_alarm(spm_scrub_alarm)
+      .spm_scrub_alarm(spm_scrub_alarm),
+      .cmd_abort_tag(cmd_abort_tag),
+      .rcv_slot_busy(rcv_slot_busy),
+      .rcv_slot_tag(rcv_slot_tag)
   );
 
   // RTL copies of the watched machines on the same taps
@@ -342,6 +348,9 @@ module mld_saf_gl_tb;
       {dma_st_beats_valid, dma_st_beats, dma_st_id, dma_st_tag} = {24{value}};
       {cmd_st_exp_valid, cmd_st_exp_beats, cmd_st_exp_id, cmd_st_exp_tag, rcv_fatal} = {25{value}};
       spm_scrub_alarm = value;
+      cmd_abort_tag = value;
+      rcv_slot_busy = {MLD_SLOTS{value}};
+      rcv_slot_tag = {MLD_SLOTS{value}};
       dup_primary = {MLD_SAF_DUPS{value}};
       dup_copy = {MLD_SAF_DUPS{value}};
       cmd_job_tap = {JOB_TAP_W{value}};
