@@ -19,6 +19,8 @@ two alarm pairs with a first-cause register.
      - shadow instances and their state compare
    * - ``mld_saf_sh_issue``, ``mld_saf_sh_slot``, ``mld_saf_sh_tend``
      - re-computing shadows of the planner tile issue, checker slot sequencing and post-processor tile end
+   * - ``mld_saf_drain``
+     - drain bound of mld_feed, mld_vpu, mld_rcv and the planner after an abort
    * - ``mld_saf_tcnt``
      - tile element counters
    * - ``mld_saf_stq``
@@ -604,10 +606,9 @@ went outside the jobs' regions or differed from its final value. The status
 record of the job is left out of the value check, because the job can end
 with code FATAL.
 
-The duplicate of ``cmd_sts_req_valid`` is held at valid instead, because a
-stuck primary makes mld_dma write a status beat to address 0 in the three
-cycles before the alarm rises, which the testbench would count as a stray
-write. The verdict and tile-end valids are also state of the checker and
+The duplicate of ``cmd_sts_req_valid`` is held at valid instead. The stuck
+primary is forced by ``make test-top_saf_bus``, which also checks that it
+writes nothing. The verdict and tile-end valids are also state of the checker and
 post-processor shadows. Those shadows flag the stuck flop in the same cycle
 and win the first cause by their lower event index, so the two cases expect
 codes 0x29 and 0x2A and check the mask bit of the duplicate.
