@@ -185,8 +185,7 @@ module mld_saf_tb;
     dut.u_shadow.sh_ar_state ^ {state_flip[MLD_SAF_SH_DMA_AR], {(MLD_DMA_AR_STATE_W - 1) {1'b0}}},
     dut.u_shadow.sh_r_state ^ {state_flip[MLD_SAF_SH_DMA_R], {(MLD_DMA_R_STATE_W - 1) {1'b0}}}
   };
-  // The planner shadow runs a cycle behind its taps, so it is given its own next state
-  assign cmd_issue_state = dut.u_sh_issue.next_state ^
+  assign cmd_issue_state = dut.u_sh_issue.shadow_state ^
       {state_flip[MLD_SAF_SH_PLAN_ISSUE], {(ISSUE_STATE_W - 1) {1'b0}}};
   assign chk_slot_state = dut.u_sh_slot.shadow_state ^
       {state_flip[MLD_SAF_SH_CHK_SLOT], {(SLOT_STATE_W - 1) {1'b0}}};

@@ -16,19 +16,12 @@ module mld_saf_sh_issue (
 
   localparam TAP_W = MLD_PS_W + 74;
   localparam STATE_W = 100;
-  localparam [STATE_W-1:0] RESET_STATE = {2'b01, {(STATE_W - 2) {1'b0}}};
 
   input clk;
   input rst_n;
   input [TAP_W-1:0] cmd_issue_tap;
   input [STATE_W-1:0] cmd_issue_state;
   output mismatch;
-
-  // Register the taps and run one cycle behind the planner
-  // The next-state logic does not fit in a cycle behind the port budget of the taps, so the
-  // shadow takes its inputs from flops and is compared with the planner state of the cycle before.
-  reg [TAP_W-1:0] tap_q;
-  reg [STATE_W-1:0] unit_state_q;
 
   // Unpack the planner inputs
   wire [MLD_PS_W-1:0] rg_state;
@@ -69,7 +62,7 @@ module mld_saf_sh_issue (
           ld_b2_ok,
           ld_p_ready,
           en_ok,
-          rcv_tile_ready} = tap_q;
+          rcv_tile_ready} = cmd_issue_tap;
 
   // Shadow iterators
   reg tile_valid_q;
@@ -101,16 +94,6 @@ module mld_saf_sh_issue (
   wire active = ps_run && !done_q && !plan_abort[rg_tag] && !plan_fatal;
   wire tile_free = !tile_valid_q || rcv_tile_ready;
   wire go = tile_free && active && ld_a_ok && ld_b_ok && ld_b2_ok && en_ok && ld_p_ready;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tap_q <= {TAP_W{1'b0}};
-      unit_state_q <= RESET_STATE;
-    end else begin
-      tap_q <= cmd_issue_tap;
-      unit_state_q <= cmd_issue_state;
-    end
-  end
 
   // Next state of the iterators
   reg tile_valid_d;
@@ -206,7 +189,7 @@ module mld_saf_sh_issue (
     if (!rst_n) begin
       mismatch_q <= 1'b0;
     end else begin
-      mismatch_q <= (shadow_state != unit_state_q);
+      mismatch_q <= (shadow_state != cmd_issue_state);
     end
   end
 
