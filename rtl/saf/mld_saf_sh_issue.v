@@ -86,7 +86,11 @@ module mld_saf_sh_issue (
   wire [15:0] mfull = {7'd0, rg_mt_rows};
   wire [1:0] bnext = (bfirst_q + 2'd1 == nbufs_b) ? 2'd0 : bfirst_q + 2'd1;
   wire [1:0] bafter = (bnext + 2'd1 == nbufs_b) ? 2'd0 : bnext + 2'd1;
-  wire last_stripe = n0_next >= rg_n;
+  // Decide the last stripe from the stripe end and the full width in parallel, which equals
+  // n0_next >= rg_n while n0_q stays within its stripe, to meet the input budget of the taps.
+  wire [16:0] n0_wide_end = {1'b0, n0_q} + {11'd0, rg_width};
+  wire stripe_is_last = !(rg_lane && group_end < rg_n);
+  wire last_stripe = stripe_is_last && (n0_wide_end >= {1'b0, rg_n});
   wire last_tile = last_stripe && m0_q + mfull >= rg_m;
   wire span = !rg_lane && {2'd0, n0_q[4:0]} + {1'b0, ncols} > 7'd32;
 
