@@ -122,10 +122,14 @@ unit exports the inputs of that logic and its state registers.
 
 The address and data registers of these units (tile addresses, buffer
 bases, counts behind the finished flags) are not shadowed. The planner
-shadow registers its tap and the planner state and compares one cycle
-later, because its next-state logic does not fit in the cycle behind the
-500 ps input budget of the tap ports. A fault is then flagged three edges
-after the diverging edge instead of two. In the mld_saf netlist the plan and
+shadow compares in the same cycle as the other shadows, so a fault is
+flagged two edges after the diverging edge. To fit its next-state logic
+behind the 500 ps input budget of the tap ports, the shadow decides the last
+stripe of a row of tiles from the stripe end and the full tile width in
+parallel. This equals the planner's ``n0 + ncols >= N`` while the column
+origin stays within its stripe, which holds in every reachable state
+(``make synth-saf`` gives +404.7 ps worst slack at 2.5 ns with this form and
+-4.0 ps with the planner's form). In the mld_saf netlist the plan and
 term-count stages of the checker shadow share their flops, because they
 load the same values, and a difference in either unit register is still
 seen. If you change the next-state logic
@@ -525,16 +529,14 @@ Not yet built
 
 The lockstep shadows of the planner tile issue, checker slot sequencing and
 post-processor tile end compare the state alone, not the tile addresses and
-counts that those units issue, and the planner shadow still compares one
-cycle late.
+counts that those units issue.
 
 Verification
 ------------
 
 ``make test-saf_unit`` runs dv/rcv/mld_saf_tb.sv with the bound checker
 mld_saf_chk. The testbench drives every tap with random bits and feeds each
-shadow's own state back as the unit state (the next state for the planner
-shadow, which runs a cycle behind), so a shadow diverges only when the
+shadow's own state back as the unit state, so a shadow diverges only when the
 testbench flips a bit of that state. This checks the compare and the alarm
 path, not the shadow's copy of the next-state logic. That copy is checked by
 the top-level tests, where any difference from the unit ends the job with a
@@ -608,10 +610,11 @@ with code FATAL.
 
 The duplicate of ``cmd_sts_req_valid`` is held at valid instead. The stuck
 primary is forced by ``make test-top_saf_bus``, which also checks that it
-writes nothing. The verdict and tile-end valids are also state of the checker and
-post-processor shadows. Those shadows flag the stuck flop in the same cycle
-and win the first cause by their lower event index, so the two cases expect
-codes 0x29 and 0x2A and check the mask bit of the duplicate.
+writes nothing. The tile, verdict and tile-end valids are also state of the
+planner, checker and post-processor shadows. Those shadows flag the stuck
+flop in the same cycle and win the first cause by their lower event index,
+so the three cases expect codes 0x28, 0x29 and 0x2A and check the mask bit
+of the duplicate.
 
 A divergence flips, for one edge, a register that is part of the compared
 state: ``sts_wait`` in mld_cmd_job, ``buf_q`` in mld_feed_seq, ``state_q``

@@ -23,9 +23,10 @@ typedef struct {
 } saf_force_case_t;
 
 // Forced cases, in the order that mld_top_saf_force numbers them
-// The verdict and tile-end valids are also state of the checker and post-processor shadows,
-// which flag the stuck flop in the same cycle and win the first cause by their lower event
-// index, so those two cases expect the shadow code and check the mask bit of the duplicate.
+// The tile, verdict and tile-end valids are also state of the planner, checker and
+// post-processor shadows, which flag the stuck flop in the same cycle and win the first cause by
+// their lower event index, so those three cases expect the shadow code and check the mask bit of
+// the duplicate.
 // The status request case holds the duplicate at valid, because a stuck primary makes
 // mld_dma write a status beat to address 0 before the alarm rises.
 function automatic saf_force_case_t saf_force_case(int index);
@@ -50,7 +51,7 @@ function automatic saf_force_case_t saf_force_case(int index);
       '{"mld_dma_aw sts_busy_q flipped", 8'h25, 8},
       '{"mld_dma_w beat_q flipped", 8'h26, 9},
       '{"mld_dma_b pending_q flipped", 8'h27, 10},
-      '{"stuck cmd_tile_valid", 8'h3B, 25},
+      '{"stuck cmd_tile_valid", 8'h28, 25},
       '{"stuck feed_win_valid", 8'h3C, 26},
       '{"stuck feed_wld_valid", 8'h3D, 27},
       '{"stuck cse_wsum_valid", 8'h3E, 28},
