@@ -19,6 +19,8 @@ two alarm pairs with a first-cause register.
      - shadow instances and their state compare
    * - ``mld_saf_sh_issue``, ``mld_saf_sh_slot``, ``mld_saf_sh_tend``
      - re-computing shadows of the planner tile issue, checker slot sequencing and post-processor tile end
+   * - ``mld_saf_drain``
+     - drain bound of mld_feed, mld_vpu, mld_rcv and the planner after an abort
    * - ``mld_saf_tcnt``
      - tile element counters
    * - ``mld_saf_stq``
@@ -120,10 +122,14 @@ unit exports the inputs of that logic and its state registers.
 
 The address and data registers of these units (tile addresses, buffer
 bases, counts behind the finished flags) are not shadowed. The planner
-shadow registers its tap and the planner state and compares one cycle
-later, because its next-state logic does not fit in the cycle behind the
-500 ps input budget of the tap ports. A fault is then flagged three edges
-after the diverging edge instead of two. In the mld_saf netlist the plan and
+shadow compares in the same cycle as the other shadows, so a fault is
+flagged two edges after the diverging edge. To fit its next-state logic
+behind the 500 ps input budget of the tap ports, the shadow decides the last
+stripe of a row of tiles from the stripe end and the full tile width in
+parallel. This equals the planner's ``n0 + ncols >= N`` while the column
+origin stays within its stripe, which holds in every reachable state
+(``make synth-saf`` gives +404.7 ps worst slack at 2.5 ns with this form and
+-4.0 ps with the planner's form). In the mld_saf netlist the plan and
 term-count stages of the checker shadow share their flops, because they
 load the same values, and a difference in either unit register is still
 seen. If you change the next-state logic
@@ -244,6 +250,46 @@ code of the handshake.
      - ``dma_dsc_rsp_valid``
      - mld_dma_r descriptor beat register
      - ``dma_dsc_rsp_valid_dup``
+   * - 0x45
+     - ``dma_spm_req_valid``
+     - mld_dma_r load writes and mld_dma_stage staging reads
+     - ``dma_spm_req_valid_dup``
+   * - 0x46
+     - ``feed_act_req_valid``
+     - mld_feed_agen array rows and mld_feed_win_gen window reads
+     - ``feed_act_req_valid_dup``
+   * - 0x47
+     - ``feed_wgt_req_valid``
+     - mld_feed_wld
+     - ``feed_wgt_req_valid_dup``
+   * - 0x48
+     - ``vpu_rd_req_valid``
+     - mld_vpu_param, mld_vpu_wgt and mld_vpu_res
+     - ``vpu_rd_req_valid_dup``
+   * - 0x49
+     - ``feed_cse_win_valid``
+     - mld_feed_win window sum tap
+     - ``feed_cse_win_valid_dup``
+   * - 0x4A
+     - ``cmd_xf_valid``
+     - mld_cmd_plan_store transfer register
+     - ``cmd_xf_valid_dup``
+   * - 0x4B
+     - ``cmd_st_exp_valid``
+     - mld_cmd_plan_store announcement register
+     - ``cmd_st_exp_valid_dup``
+   * - 0x4C
+     - ``dma_err_valid`` (bus error reports of mld_dma_r and mld_dma_b)
+     - mld_dma_r and mld_dma_b error registers
+     - ``dma_err_valid_dup``
+   * - 0x4D
+     - ``spm_job_err_valid``
+     - mld_spm scrubber report register
+     - ``spm_job_err_valid_dup``
+   * - 0x4E
+     - ``rcv_job_err_valid``
+     - mld_rcv_err report register
+     - ``rcv_job_err_valid_dup``
 
 Each new duplicate flop holds the inverted valid, resets to 1 and is
 inverted again at the port. Yosys merges two flops that have the same input
@@ -258,6 +304,21 @@ primary, because that pick is a search over the slot table. The duplicates
 of ``rcv_iss_valid`` and ``rcv_rel_valid`` are held and cleared by their own
 flop and share the load condition.
 
+A valid that is formed from several requesters gets its duplicate from a
+separate OR of the requesters' duplicates, so a fault in any requester or in
+the shared OR is seen. The scratchpad request valids and
+``feed_cse_win_valid`` are combinational in their requesters. Each such
+requester drives its duplicate from a second copy of its valid term, written
+inverted and kept with ``(* keep *)``. This copy shares the flops and the
+input terms of the primary, so it finds a fault on the valid net and in its
+driving gate, not in the shared terms. Synthesis can still merge the two
+copies while it restructures the logic. No netlist check of these copies has
+been run.
+
+``dma_err_valid`` is the OR of the read and write error reports inside
+mld_dma, which become the error code of ``dma_xf_done_valid``, and mld_dma
+exports it for the compare only.
+
 Abort drain
 -----------
 
@@ -268,11 +329,67 @@ clock edge after the edge that took ``cmd_abort_valid``, the fatal alarm is
 raised with code 0x03 on the next edge. A new abort restarts the counter,
 because only one abort is outstanding at a time.
 
-The bound covers the drain of mld_dma. The tiles of the aborted tag that are
-still in the datapath drain afterwards, while mld_cmd holds the tag, and
-that time is not bounded by mld_saf. mld_cmd sends ``cmd_abort_valid`` only
-once its planner holds no transfer or tile of the tag, so a planner that
-never gets there is not caught by this counter.
+The tiles of the aborted job that are already in the datapath run to their
+end, and mld_cmd releases the tag of the job to mld_dma only once its
+planner holds no transfer or tile of it. mld_saf_drain bounds this drain for
+each job tag from the cycle the job enters its abort state
+(``cmd_job_state``) until no unit holds work of the tag. Each slot that
+mld_rcv holds (``rcv_slot_busy``, ``rcv_slot_tag``) is placed at the first
+unit that has not finished its tile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Unit
+     - Holds work of the tag while
+   * - 0x04
+     - mld_feed
+     - the feed row count of the slot (``mld_saf_tcnt``) is short of its expected count
+   * - 0x05
+     - mld_vpu
+     - the feed rows are complete and mld_vpu has taken the tile and not yet ended it (active and not sent in ``vpu_tend_state``)
+   * - 0x06
+     - mld_rcv
+     - the feed rows are complete, mld_vpu has ended the tile and mld_rcv still holds the slot
+   * - 0x07
+     - planner
+     - the job is in its abort state and its abort has not been sent to mld_dma
+
+A count runs while the tag holds work and restarts on every cycle with
+progress of either job: a feed row, a post-processor row, staging write or
+tile end, a verdict, a release, a finished transfer or a W beat. When it
+reaches 65,535 cycles without progress, the fatal alarm is raised with the
+code of the unit that holds the work, taken in the order mld_vpu, mld_rcv,
+mld_feed, planner. mld_vpu comes first because a tile that waits in mld_vpu
+holds back the feed of later tiles. The count is restarted by progress
+rather than fixed from the abort, because a legal drain of a tile with a
+long K can take far longer than any fixed bound that a test could reach.
+
+A unit that stalls the drain of one job while it still serves the other job
+is not caught until the other job stops too. A window tile reads no feed
+rows, so a stalled window stream is reported as mld_vpu.
+
+Bus writes
+----------
+
+A fault on a write valid must put nothing on the bus. mld_dma takes a
+transfer only when ``cmd_xf_valid`` and ``cmd_xf_valid_dup`` are both set,
+and a status write only when ``cmd_sts_req_valid`` and
+``cmd_sts_req_valid_dup`` are both set. A stuck primary is then refused in
+the cycles before the fatal alarm rises.
+
+mld_dma also checks every status write against the status records of the
+jobs. mld_cmd gives the record address of each job (``cmd_sts_base``) and
+flags the jobs at their status step (``cmd_sts_live``). A status write whose
+address is not the record of a job at its status step is never written.
+While a job is at its status step, it is answered on ``dma_sts_done_valid``
+with error code 0x14 (XF_WINDOW), so the job ends with that code. Otherwise
+``dma_sts_req_ready`` stays low and the request waits, because mld_cmd counts
+every status handshake as an announced store. A status valid and its
+duplicate that are both stuck outside a status step therefore write nothing
+and raise no alarm, but the pending request holds back the stores of the
+running job, which then ends only by its watchdog.
 
 Tile element counts
 -------------------
@@ -361,11 +478,23 @@ first or later, sets its bit in a sticky mask.
    * - 14 to 34
      - 0x30 to 0x44, in order
      - fatal
-   * - 35
+   * - 35 to 44
+     - 0x45 to 0x4E, in order
+     - fatal
+   * - 45, 46
+     - 0x4F, 0x50, not assigned
+     - fatal
+   * - 47 to 50
+     - 0x04 to 0x07
+     - fatal
+   * - 51
      - 0x10
      - non-fatal
-   * - 36
+   * - 52
      - 0x11
+     - non-fatal
+   * - 53
+     - 0x12
      - non-fatal
 
 Each alarm is driven as a pair from two separate flops and holds until
@@ -373,7 +502,13 @@ reset. You can read the first cause and every later event from
 ``SAF_CAUSE`` and ``SAF_CAUSE_HI``. ``SAF_CAUSE[7:0]`` holds the first
 cause (equal to ``alarm_cause``). The mask bit of event ``i`` is
 ``SAF_CAUSE[8+i]`` for events 0 to 23 and ``SAF_CAUSE_HI[i-24]`` for events
-24 to 36. The upper 19 bits of ``SAF_CAUSE_HI`` read as 0.
+24 to 55. Events 45, 46, 54 and 55 are not assigned, so their bits read as 0.
+
+Event 53 comes from the scrubber of mld_spm. When it finds a double-bit
+error in a word of the half of the scratchpad whose job is not active
+(``spm_scrub_alarm``), no job can take the error, and the non-fatal alarm is
+raised with code 0x12. An error in the half of an active job goes to that
+job as a POISON error instead.
 
 .. list-table::
    :header-rows: 1
@@ -392,19 +527,16 @@ cause (equal to ``alarm_cause``). The mask bit of event ``i`` is
 Not yet built
 -------------
 
-The valids that are formed combinationally from several requesters have no
-duplicate: the scratchpad requests (``dma_spm_req_valid``,
-``feed_act_req_valid``, ``feed_wgt_req_valid``, ``vpu_rd_req_valid``), the
-window sum stream ``feed_cse_win_valid``. The planner's transfer valids ``cmd_xf_valid`` and ``cmd_st_exp_valid`` and the
-error valids have none either. The abort-drain bound covers mld_dma only.
+The lockstep shadows of the planner tile issue, checker slot sequencing and
+post-processor tile end compare the state alone, not the tile addresses and
+counts that those units issue.
 
 Verification
 ------------
 
 ``make test-saf_unit`` runs dv/rcv/mld_saf_tb.sv with the bound checker
 mld_saf_chk. The testbench drives every tap with random bits and feeds each
-shadow's own state back as the unit state (the next state for the planner
-shadow, which runs a cycle behind), so a shadow diverges only when the
+shadow's own state back as the unit state, so a shadow diverges only when the
 testbench flips a bit of that state. This checks the compare and the alarm
 path, not the shadow's copy of the next-state logic. That copy is checked by
 the top-level tests, where any difference from the unit ends the job with a
@@ -430,9 +562,11 @@ false fatal alarm.
    * - one state bit of each shadowed machine flipped for one cycle
      - fatal alarm, cause 0x20 to 0x2A, its mask bit and no other
    * - each duplicated valid inverted for one cycle
-     - fatal alarm, cause 0x30 to 0x44, its mask bit and no other
+     - fatal alarm, cause 0x30 to 0x4E, its mask bit and no other
    * - tile-end duplicate, then a recovery shadow flip and a stray W beat
      - cause 0x36 kept, mask bits of the later events set, non-fatal alarm
+   * - ``spm_scrub_alarm`` for one cycle
+     - non-fatal alarm, cause 0x12, its mask bit and no other
    * - abort drained on the 4,096th edge
      - no alarm
    * - abort never drained
@@ -461,21 +595,56 @@ rises:
   ``sts_valid_q`` in mld_dma_b and ``dsc_valid_q`` in mld_dma_r
 * ``cmd_abort_valid`` in mld_cmd_job, ``cmd_dsc_req_valid`` in
   mld_cmd_fetch and ``cmd_tile_valid`` in mld_cmd_plan_issue
+* the requester valids ``spm_req_valid`` of mld_dma_r and ``req_valid`` of
+  mld_feed_agen, ``feed_wgt_req_valid`` in mld_feed_wld, ``vpu_rd_req_valid``
+  in mld_vpu_param and ``feed_cse_win_valid`` in mld_feed_win
+* ``cmd_xf_valid`` and ``cmd_st_exp_valid`` in mld_cmd_plan_store
+* ``err_valid_q`` in mld_dma_r, ``job_err_valid_q`` in mld_spm and
+  ``err_valid_q`` in mld_rcv_err
 
-The duplicate of ``cmd_sts_req_valid`` is held at valid instead, because a
-stuck primary makes mld_dma write a status beat to address 0 in the three
-cycles before the alarm rises, which the testbench would count as a stray
-write. The verdict and tile-end valids are also state of the checker and
-post-processor shadows. Those shadows flag the stuck flop in the same cycle
-and win the first cause by their lower event index, so the two cases expect
-codes 0x29 and 0x2A and check the mask bit of the duplicate.
+For the stuck valids from case 33 on, the test waits 200 more cycles and
+then checks that no byte of the job's output was written and that no byte
+went outside the jobs' regions or differed from its final value. The status
+record of the job is left out of the value check, because the job can end
+with code FATAL.
+
+The duplicate of ``cmd_sts_req_valid`` is held at valid instead. The stuck
+primary is forced by ``make test-top_saf_bus``, which also checks that it
+writes nothing. The tile, verdict and tile-end valids are also state of the
+planner, checker and post-processor shadows. Those shadows flag the stuck
+flop in the same cycle and win the first cause by their lower event index,
+so the three cases expect codes 0x28, 0x29 and 0x2A and check the mask bit
+of the duplicate.
 
 A divergence flips, for one edge, a register that is part of the compared
 state: ``sts_wait`` in mld_cmd_job, ``buf_q`` in mld_feed_seq, ``state_q``
 in mld_rcv_fsm, ``free_q`` in mld_dma_ar, ``failed_q`` in mld_dma_r,
 ``sts_busy_q`` in mld_dma_aw, ``beat_q`` in mld_dma_w, ``pending_q`` in
 mld_dma_b, ``it_id`` in mld_cmd_plan_issue, ``vrd_slot_q`` in mld_chk and
-``sl_sent_q`` in mld_vpu. A clean job runs after the last case. The forces
+``sl_sent_q`` in mld_vpu. A clean job runs after the last case.
+
+``make test-top_saf_bus`` forces, on a running job, first
+``cmd_sts_req_valid`` in mld_cmd_job, then ``cmd_xf_valid`` in
+mld_cmd_plan_store right after a store was taken. Each run must raise the
+fatal alarm with code 0x40 or 0x4A and its mask bit, and no byte may be
+written outside the jobs' regions or differ from its final value in the 300
+cycles that follow. A third run holds ``cmd_sts_req_valid`` and its
+duplicate together for 300 cycles while the job runs. No byte may leave the
+engine and no alarm may rise. A clean job runs after the last run.
+
+``make test-top_saf_drain`` stalls one unit and runs a job with a short
+watchdog, once per unit. The stalls hold ``spm_act_req_ready`` low, hold
+``spm_vwr_req_ready`` low, hold ``saf_tcnt_valid`` low (so mld_rcv never
+decides the tile), and hold ``plan_tile_hold`` of mld_cmd high. The job must be aborted and the
+fatal alarm must rise with code 0x04, 0x05, 0x06 or 0x07 and its mask bit.
+A clean job runs after the last case.
+
+``make test-top_saf_scrub`` runs a clean job, flips two bits of one code
+word in the upper half of the reduced scratchpad (bank 5, row 200, lane 2)
+while no job is active, and waits for the scrubber. The non-fatal alarm must
+rise with code 0x12, ``SAF_CAUSE_HI`` must hold bit 29 alone, and the fatal
+alarm must stay low. The word is then repaired and a second job must run
+without a fatal alarm. The forces
 name internal paths of the design, so a change of instance or register
 names must be followed in dv/top/mld_top_saf_force.sv.
 

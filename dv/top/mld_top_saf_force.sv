@@ -79,6 +79,43 @@ module mld_top_saf_force (
         end
         31: force mld_top_tb.dut.u_dma.u_b.sts_valid_q = 1'b1;
         32: force mld_top_tb.dut.u_dma.u_r.dsc_valid_q = 1'b1;
+        33: force mld_top_tb.dut.u_dma.u_r.spm_req_valid = 1'b1;
+        34: force mld_top_tb.dut.u_feed.u_row.u_agen.req_valid = 1'b1;
+        35: force mld_top_tb.dut.u_feed.u_wld.feed_wgt_req_valid = 1'b1;
+        36: force mld_top_tb.dut.u_vpu.u_param.vpu_rd_req_valid = 1'b1;
+        37: force mld_top_tb.dut.u_feed.u_win.feed_cse_win_valid = 1'b1;
+        38: force mld_top_tb.dut.u_cmd.u_plan.u_store.cmd_xf_valid = 1'b1;
+        39: force mld_top_tb.dut.u_cmd.u_plan.u_store.cmd_st_exp_valid = 1'b1;
+        40: force mld_top_tb.dut.u_dma.u_r.err_valid_q = 1'b1;
+        41: force mld_top_tb.dut.u_spm.job_err_valid_q = 1'b1;
+        42: force mld_top_tb.dut.u_rcv.u_err.err_valid_q = 1'b1;
+        43: force mld_top_tb.dut.u_cmd.u_job.cmd_sts_req_valid = 1'b1;
+
+        // Wait until a store has been taken, then raise its valid again
+        44: begin
+          while (mld_top_tb.dut.u_cmd.u_plan.u_store.cmd_xf_valid ||
+                 !mld_top_tb.dut.u_cmd.u_plan.u_store.cmd_xf[1])
+          @(negedge clk);
+          force mld_top_tb.dut.u_cmd.u_plan.u_store.cmd_xf_valid = 1'b1;
+        end
+
+        // Raise a status write and its duplicate together, with no job at its status step
+        45: begin
+          force mld_top_tb.dut.u_cmd.u_job.cmd_sts_req_valid = 1'b1;
+          force mld_top_tb.dut.u_cmd.u_job.sts_valid_dup_n_q = 1'b0;
+        end
+
+        // Stall one unit of the drain: activation reads, staging writes, verdicts, planner release
+        46: force mld_top_tb.dut.spm_act_req_ready = 1'b0;
+        47: force mld_top_tb.dut.spm_vwr_req_ready = 1'b0;
+        48: force mld_top_tb.dut.saf_tcnt_valid = 1'b0;
+        49: force mld_top_tb.dut.u_cmd.plan_tile_hold = 2'b11;
+
+        // Flip two bits of one code word in the upper half of the scratchpad
+        SAF_SCRUB_FLIP: begin
+          mld_top_tb.dut.u_spm.g_bank[5].u_bank.g_lane[2].u_ram.mem[SAF_SCRUB_ROW] =
+              mld_top_tb.dut.u_spm.g_bank[5].u_bank.g_lane[2].u_ram.mem[SAF_SCRUB_ROW] ^ 39'h11;
+        end
         default: $fatal(1, "unknown forced case %0d", active);
       endcase
       saf_force_applied = 1;
@@ -94,6 +131,9 @@ module mld_top_saf_force (
       active = -1;
     end
   end
+
+  // Copy the job states for the drain test
+  always @(negedge clk) saf_job_state = mld_top_tb.dut.cmd_job_state;
 
   // Release every forced signal
   task automatic release_all();
@@ -130,6 +170,21 @@ module mld_top_saf_force (
     release mld_top_tb.dut.u_cmd.u_plan.u_issue.it_id;
     release mld_top_tb.dut.u_chk.vrd_slot_q;
     release mld_top_tb.dut.u_vpu.sl_sent_q;
+    release mld_top_tb.dut.u_dma.u_r.spm_req_valid;
+    release mld_top_tb.dut.u_feed.u_row.u_agen.req_valid;
+    release mld_top_tb.dut.u_feed.u_wld.feed_wgt_req_valid;
+    release mld_top_tb.dut.u_vpu.u_param.vpu_rd_req_valid;
+    release mld_top_tb.dut.u_feed.u_win.feed_cse_win_valid;
+    release mld_top_tb.dut.u_cmd.u_plan.u_store.cmd_xf_valid;
+    release mld_top_tb.dut.u_cmd.u_plan.u_store.cmd_st_exp_valid;
+    release mld_top_tb.dut.u_dma.u_r.err_valid_q;
+    release mld_top_tb.dut.u_spm.job_err_valid_q;
+    release mld_top_tb.dut.u_rcv.u_err.err_valid_q;
+    release mld_top_tb.dut.u_cmd.u_job.cmd_sts_req_valid;
+    release mld_top_tb.dut.spm_act_req_ready;
+    release mld_top_tb.dut.spm_vwr_req_ready;
+    release mld_top_tb.dut.saf_tcnt_valid;
+    release mld_top_tb.dut.u_cmd.plan_tile_hold;
   endtask
 
 endmodule

@@ -102,6 +102,10 @@ module mld_cmd (
     cmd_sts_req_valid_dup,
     cmd_dsc_req_valid_dup,
     cmd_tile_valid_dup,
+    cmd_xf_valid_dup,
+    cmd_st_exp_valid_dup,
+    cmd_sts_base,
+    cmd_sts_live,
     cmd_issue_tap,
     cmd_issue_state
 );
@@ -227,6 +231,10 @@ module mld_cmd (
   output cmd_sts_req_valid_dup;
   output cmd_dsc_req_valid_dup;
   output cmd_tile_valid_dup;
+  output cmd_xf_valid_dup;
+  output cmd_st_exp_valid_dup;
+  output [2*AW-1:0] cmd_sts_base;
+  output [1:0] cmd_sts_live;
   output [MLD_PS_W+73:0] cmd_issue_tap;
   output [99:0] cmd_issue_state;
 
@@ -374,6 +382,10 @@ module mld_cmd (
     sts_word3,
     job_sts_words[103:0]
   };
+
+  // Send the status record addresses of jobs at their status step to the DMA check
+  assign cmd_sts_base  = {job_rec1[MLD_JR_S_LSB+:AW], job_rec0[MLD_JR_S_LSB+:AW]};
+  assign cmd_sts_live  = {cmd_job_state[5:3] == MLD_JS_STATUS, cmd_job_state[2:0] == MLD_JS_STATUS};
 
   mld_cmd_regs #(
       .ROWS(ROWS),
@@ -596,6 +608,8 @@ module mld_cmd (
       .cmd_st_exp_tag(cmd_st_exp_tag),
       .cmd_plan_state(cmd_plan_state),
       .cmd_tile_valid_dup(cmd_tile_valid_dup),
+      .cmd_xf_valid_dup(cmd_xf_valid_dup),
+      .cmd_st_exp_valid_dup(cmd_st_exp_valid_dup),
       .cmd_issue_tap(cmd_issue_tap),
       .cmd_issue_state(cmd_issue_state)
   );

@@ -102,7 +102,30 @@ module mld_saf (
     dma_sts_done_valid,
     dma_sts_done_valid_dup,
     dma_dsc_rsp_valid,
-    dma_dsc_rsp_valid_dup
+    dma_dsc_rsp_valid_dup,
+    dma_spm_req_valid,
+    dma_spm_req_valid_dup,
+    feed_act_req_valid,
+    feed_act_req_valid_dup,
+    feed_wgt_req_valid,
+    feed_wgt_req_valid_dup,
+    vpu_rd_req_valid,
+    vpu_rd_req_valid_dup,
+    feed_cse_win_valid,
+    feed_cse_win_valid_dup,
+    cmd_xf_valid,
+    cmd_xf_valid_dup,
+    cmd_st_exp_valid_dup,
+    dma_err_valid,
+    dma_err_valid_dup,
+    spm_job_err_valid,
+    spm_job_err_valid_dup,
+    rcv_job_err_valid,
+    rcv_job_err_valid_dup,
+    spm_scrub_alarm,
+    cmd_abort_tag,
+    rcv_slot_busy,
+    rcv_slot_tag
 );
   parameter ROWS = 32;
   parameter DCOLS = 32;
@@ -240,8 +263,33 @@ module mld_saf (
   input dma_sts_done_valid_dup;
   input dma_dsc_rsp_valid;
   input dma_dsc_rsp_valid_dup;
+  input dma_spm_req_valid;
+  input dma_spm_req_valid_dup;
+  input feed_act_req_valid;
+  input feed_act_req_valid_dup;
+  input feed_wgt_req_valid;
+  input feed_wgt_req_valid_dup;
+  input vpu_rd_req_valid;
+  input vpu_rd_req_valid_dup;
+  input feed_cse_win_valid;
+  input feed_cse_win_valid_dup;
+  input cmd_xf_valid;
+  input cmd_xf_valid_dup;
+  input cmd_st_exp_valid_dup;
+  input dma_err_valid;
+  input dma_err_valid_dup;
+  input spm_job_err_valid;
+  input spm_job_err_valid_dup;
+  input rcv_job_err_valid;
+  input rcv_job_err_valid_dup;
+  input spm_scrub_alarm;
+  input cmd_abort_tag;
+  input [MLD_SLOTS-1:0] rcv_slot_busy;
+  input [MLD_SLOTS-1:0] rcv_slot_tag;
 
   // Tile element counts
+  wire [MLD_SLOTS-1:0] feed_done;
+
   mld_saf_tcnt #(
       .ROWS (ROWS),
       .DCOLS(DCOLS)
@@ -270,7 +318,8 @@ module mld_saf (
       .vpu_tend_slot(vpu_tend_slot),
       .saf_tcnt_valid(saf_tcnt_valid),
       .saf_tcnt_slot(saf_tcnt_slot),
-      .saf_tcnt_ok(saf_tcnt_ok)
+      .saf_tcnt_ok(saf_tcnt_ok),
+      .feed_done(feed_done)
   );
 
   // Store beat counts
@@ -381,6 +430,16 @@ module mld_saf (
   assign dup_primary[MLD_SAF_DV_VPU_WR] = vpu_wr_req_valid;
   assign dup_primary[MLD_SAF_DV_DMA_STS] = dma_sts_done_valid;
   assign dup_primary[MLD_SAF_DV_DMA_DSC] = dma_dsc_rsp_valid;
+  assign dup_primary[MLD_SAF_DV_DMA_SPM] = dma_spm_req_valid;
+  assign dup_primary[MLD_SAF_DV_FEED_ACT] = feed_act_req_valid;
+  assign dup_primary[MLD_SAF_DV_FEED_WGT] = feed_wgt_req_valid;
+  assign dup_primary[MLD_SAF_DV_VPU_RD] = vpu_rd_req_valid;
+  assign dup_primary[MLD_SAF_DV_CSE_WIN] = feed_cse_win_valid;
+  assign dup_primary[MLD_SAF_DV_CMD_XF] = cmd_xf_valid;
+  assign dup_primary[MLD_SAF_DV_CMD_STEXP] = cmd_st_exp_valid;
+  assign dup_primary[MLD_SAF_DV_DMA_ERR] = dma_err_valid;
+  assign dup_primary[MLD_SAF_DV_SPM_ERR] = spm_job_err_valid;
+  assign dup_primary[MLD_SAF_DV_RCV_ERR] = rcv_job_err_valid;
   assign dup_copy[MLD_SAF_DV_FEED_ROW] = feed_row_valid_dup;
   assign dup_copy[MLD_SAF_DV_RCV_ISS] = rcv_iss_valid_dup;
   assign dup_copy[MLD_SAF_DV_RCV_REL] = rcv_rel_valid_dup;
@@ -402,6 +461,16 @@ module mld_saf (
   assign dup_copy[MLD_SAF_DV_VPU_WR] = vpu_wr_req_valid_dup;
   assign dup_copy[MLD_SAF_DV_DMA_STS] = dma_sts_done_valid_dup;
   assign dup_copy[MLD_SAF_DV_DMA_DSC] = dma_dsc_rsp_valid_dup;
+  assign dup_copy[MLD_SAF_DV_DMA_SPM] = dma_spm_req_valid_dup;
+  assign dup_copy[MLD_SAF_DV_FEED_ACT] = feed_act_req_valid_dup;
+  assign dup_copy[MLD_SAF_DV_FEED_WGT] = feed_wgt_req_valid_dup;
+  assign dup_copy[MLD_SAF_DV_VPU_RD] = vpu_rd_req_valid_dup;
+  assign dup_copy[MLD_SAF_DV_CSE_WIN] = feed_cse_win_valid_dup;
+  assign dup_copy[MLD_SAF_DV_CMD_XF] = cmd_xf_valid_dup;
+  assign dup_copy[MLD_SAF_DV_CMD_STEXP] = cmd_st_exp_valid_dup;
+  assign dup_copy[MLD_SAF_DV_DMA_ERR] = dma_err_valid_dup;
+  assign dup_copy[MLD_SAF_DV_SPM_ERR] = spm_job_err_valid_dup;
+  assign dup_copy[MLD_SAF_DV_RCV_ERR] = rcv_job_err_valid_dup;
 
   (* keep *)
   reg rowdup_q;
@@ -444,6 +513,26 @@ module mld_saf (
     end
   end
 
+  // Bound the drain of the datapath and the planner
+  wire [MLD_SAF_DRAINS-1:0] drain_unit_late;
+  wire drain_progress = feed_row_valid || vpu_row_valid || vpu_tend_valid || chk_vrd_valid ||
+      rcv_rel_valid || dma_xf_done_valid || (m_axi_wvalid && m_axi_wready) ||
+      (vpu_wr_req_valid && spm_vwr_req_ready);
+
+  mld_saf_drain u_drain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_job_state(cmd_job_state),
+      .cmd_abort_tag(cmd_abort_tag),
+      .feed_done(feed_done),
+      .vpu_active(vpu_tend_state[TEND_STATE_W-1-:MLD_SLOTS] &
+                  ~vpu_tend_state[TEND_STATE_W-1-MLD_SLOTS-:MLD_SLOTS]),
+      .rcv_slot_busy(rcv_slot_busy),
+      .rcv_slot_tag(rcv_slot_tag),
+      .progress(drain_progress),
+      .drain_late(drain_unit_late)
+  );
+
   // Gather the events
   wire [MLD_SAF_EV_W-1:0] saf_events;
 
@@ -452,8 +541,12 @@ module mld_saf (
   assign saf_events[MLD_SAF_EV_DRAIN] = drain_late_q;
   assign saf_events[MLD_SAF_EV_SH_LSB+:MLD_SAF_SHADOWS] = shadow_mismatch;
   assign saf_events[MLD_SAF_EV_DV_LSB+:MLD_SAF_DUPS] = dup_mismatch_q;
+  assign saf_events[MLD_SAF_EV_DV_LSB+MLD_SAF_DUPS+:MLD_SAF_DV_SLOTS-MLD_SAF_DUPS] =
+      {(MLD_SAF_DV_SLOTS - MLD_SAF_DUPS) {1'b0}};
+  assign saf_events[MLD_SAF_EV_DRAIN_LSB+:MLD_SAF_DRAINS] = drain_unit_late;
   assign saf_events[MLD_SAF_EV_STCOUNT] = saf_st_mismatch_valid;
   assign saf_events[MLD_SAF_EV_STORPHAN] = st_orphan || st_overflow;
+  assign saf_events[MLD_SAF_EV_SCRUB] = spm_scrub_alarm;
 
   // Alarms and cause register
   mld_saf_alarm u_alarm (

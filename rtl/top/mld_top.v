@@ -366,9 +366,6 @@ module mld_top (
   wire [7:0] vpu_tend_lane;
   wire vpu_tend_dexc;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire integration_unused = &{1'b0, spm_scrub_alarm};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // mld_vpu outputs
   wire vpu_credit;
@@ -435,6 +432,21 @@ module mld_top (
   wire [4*MLD_SLOT_W+3:0] chk_slot_state;
   wire [MLD_SLOT_W+MLD_SLOTS:0] vpu_tend_tap;
   wire [2*MLD_SLOTS+MLD_SLOT_W:0] vpu_tend_state;
+  wire dma_spm_req_valid_dup;
+  wire feed_act_req_valid_dup;
+  wire feed_wgt_req_valid_dup;
+  wire vpu_rd_req_valid_dup;
+  wire feed_cse_win_valid_dup;
+  wire cmd_xf_valid_dup;
+  wire cmd_st_exp_valid_dup;
+  wire dma_err_valid;
+  wire dma_err_valid_dup;
+  wire [2*AW-1:0] cmd_sts_base;
+  wire [1:0] cmd_sts_live;
+  wire [MLD_SLOTS-1:0] rcv_slot_busy;
+  wire [MLD_SLOTS-1:0] rcv_slot_tag;
+  wire spm_job_err_valid_dup;
+  wire rcv_job_err_valid_dup;
 
   // mld_feed to mld_cse taps
   wire feed_cse_wrow_valid;
@@ -566,6 +578,10 @@ module mld_top (
       .cmd_sts_req_valid_dup(cmd_sts_req_valid_dup),
       .cmd_dsc_req_valid_dup(cmd_dsc_req_valid_dup),
       .cmd_tile_valid_dup(cmd_tile_valid_dup),
+      .cmd_xf_valid_dup(cmd_xf_valid_dup),
+      .cmd_st_exp_valid_dup(cmd_st_exp_valid_dup),
+      .cmd_sts_base(cmd_sts_base),
+      .cmd_sts_live(cmd_sts_live),
       .cmd_issue_tap(cmd_issue_tap),
       .cmd_issue_state(cmd_issue_state)
   );
@@ -662,7 +678,14 @@ module mld_top (
       .dma_b_tap(dma_b_tap),
       .dma_abort_done_dup(dma_abort_done_dup),
       .dma_sts_done_valid_dup(dma_sts_done_valid_dup),
-      .dma_dsc_rsp_valid_dup(dma_dsc_rsp_valid_dup)
+      .dma_dsc_rsp_valid_dup(dma_dsc_rsp_valid_dup),
+      .dma_spm_req_valid_dup(dma_spm_req_valid_dup),
+      .dma_err_valid(dma_err_valid),
+      .dma_err_valid_dup(dma_err_valid_dup),
+      .cmd_xf_valid_dup(cmd_xf_valid_dup),
+      .cmd_sts_req_valid_dup(cmd_sts_req_valid_dup),
+      .cmd_sts_base(cmd_sts_base),
+      .cmd_sts_live(cmd_sts_live)
   );
 
   // Scratchpad
@@ -711,7 +734,8 @@ module mld_top (
       .spm_job_err_valid(spm_job_err_valid),
       .spm_job_err_tag(spm_job_err_tag),
       .spm_job_err_addr(spm_job_err_addr),
-      .spm_scrub_alarm(spm_scrub_alarm)
+      .spm_scrub_alarm(spm_scrub_alarm),
+      .spm_job_err_valid_dup(spm_job_err_valid_dup)
   );
 
   // Operand feed
@@ -802,7 +826,10 @@ module mld_top (
       .feed_seq_tap(feed_seq_tap),
       .feed_win_valid_dup(feed_win_valid_dup),
       .feed_wld_valid_dup(feed_wld_valid_dup),
-      .feed_poison_valid_dup(feed_poison_valid_dup)
+      .feed_poison_valid_dup(feed_poison_valid_dup),
+      .feed_act_req_valid_dup(feed_act_req_valid_dup),
+      .feed_wgt_req_valid_dup(feed_wgt_req_valid_dup),
+      .feed_cse_win_valid_dup(feed_cse_win_valid_dup)
   );
 
   // Checksum encoder
@@ -1011,7 +1038,10 @@ module mld_top (
       .rcv_state(rcv_state),
       .rcv_iss_valid_dup(rcv_iss_valid_dup),
       .rcv_rel_valid_dup(rcv_rel_valid_dup),
-      .rcv_fsm_tap(rcv_fsm_tap)
+      .rcv_fsm_tap(rcv_fsm_tap),
+      .rcv_job_err_valid_dup(rcv_job_err_valid_dup),
+      .rcv_slot_busy(rcv_slot_busy),
+      .rcv_slot_tag(rcv_slot_tag)
   );
 
   // Post-processor
@@ -1072,7 +1102,8 @@ module mld_top (
       .vpu_tend_valid_dup(vpu_tend_valid_dup),
       .vpu_wr_req_valid_dup(vpu_wr_req_valid_dup),
       .vpu_tend_tap(vpu_tend_tap),
-      .vpu_tend_state(vpu_tend_state)
+      .vpu_tend_state(vpu_tend_state),
+      .vpu_rd_req_valid_dup(vpu_rd_req_valid_dup)
   );
 
   // Safety
@@ -1184,7 +1215,30 @@ module mld_top (
       .dma_sts_done_valid(dma_sts_done_valid),
       .dma_sts_done_valid_dup(dma_sts_done_valid_dup),
       .dma_dsc_rsp_valid(dma_dsc_rsp_valid),
-      .dma_dsc_rsp_valid_dup(dma_dsc_rsp_valid_dup)
+      .dma_dsc_rsp_valid_dup(dma_dsc_rsp_valid_dup),
+      .dma_spm_req_valid(dma_spm_req_valid),
+      .dma_spm_req_valid_dup(dma_spm_req_valid_dup),
+      .feed_act_req_valid(feed_act_req_valid),
+      .feed_act_req_valid_dup(feed_act_req_valid_dup),
+      .feed_wgt_req_valid(feed_wgt_req_valid),
+      .feed_wgt_req_valid_dup(feed_wgt_req_valid_dup),
+      .vpu_rd_req_valid(vpu_rd_req_valid),
+      .vpu_rd_req_valid_dup(vpu_rd_req_valid_dup),
+      .feed_cse_win_valid(feed_cse_win_valid),
+      .feed_cse_win_valid_dup(feed_cse_win_valid_dup),
+      .cmd_xf_valid(cmd_xf_valid),
+      .cmd_xf_valid_dup(cmd_xf_valid_dup),
+      .cmd_st_exp_valid_dup(cmd_st_exp_valid_dup),
+      .dma_err_valid(dma_err_valid),
+      .dma_err_valid_dup(dma_err_valid_dup),
+      .spm_job_err_valid(spm_job_err_valid),
+      .spm_job_err_valid_dup(spm_job_err_valid_dup),
+      .rcv_job_err_valid(rcv_job_err_valid),
+      .rcv_job_err_valid_dup(rcv_job_err_valid_dup),
+      .spm_scrub_alarm(spm_scrub_alarm),
+      .cmd_abort_tag(cmd_abort_tag),
+      .rcv_slot_busy(rcv_slot_busy),
+      .rcv_slot_tag(rcv_slot_tag)
   );
 
 endmodule
