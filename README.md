@@ -35,7 +35,7 @@ for one 400 MHz clock in ASAP7.
 | mld_chk | row, column, weight and magnitude checks, verdicts |
 | mld_rcv | tile table, tile maps, release, retry, witness runs, fault map, per-job counter events |
 | mld_vpu | requantization epilogue, residual add, max and average pooling, depthwise convolution with the window-sum identity and per-lane weight checks, window stream parity, rotating check lane, staging writes |
-| mld_saf | lockstep shadows of the job sequencer, planner tile issue, pass sequencer, checker slot sequencing, recovery machine, post-processor tile end and DMA channels, 21 duplicated handshake valids, element counters, abort-drain bound, alarm pairs with first cause and a sticky mask of 37 events |
+| mld_saf | lockstep shadows of the job sequencer, planner tile issue, pass sequencer, checker slot sequencing, recovery machine, post-processor tile end and DMA channels, 31 duplicated handshake valids, element counters, abort-drain bounds of mld_dma and of mld_feed, mld_vpu, mld_rcv and the planner, alarm pairs with first cause and a sticky mask of 54 events |
 
 The specification is in `doc/` (start with `doc/overview.rst` and
 `doc/interface.rst`; the window operations are in `doc/conv.rst`). The register header is `sw/mld_regs.h`.
@@ -105,8 +105,10 @@ Features not built or simplified:
 - The failing lane of a window tile carries no job tag. mld_cmd writes it into the status record of the oldest job still active, so a failed tile of the younger of two running jobs puts its lane into the older job's record.
 - Scratchpad ECC corrections, scrubber reads included, are counted for the job whose tag owns the scratchpad half, so a correction of a word outside a running job's buffers still counts in that job's record. The model does not predict corrections, so top_count_jobs checks the scratchpad case only as at least one in the job with the flipped word and none in the other.
 - The window stream parity misses an even number of flipped bits in one lane operand. In the poison collision run of `feed_win`, one injected array report appears twice (44 seen for 43 injected). None is lost, and the cause has not been found.
-- mld_saf has no duplicate of the valids formed combinationally from several requesters (`dma_spm_req_valid`, `feed_act_req_valid`, `feed_wgt_req_valid`, `vpu_rd_req_valid`, `feed_cse_win_valid`), nor of `cmd_xf_valid`, `cmd_st_exp_valid` and the error valids. The abort-drain bound covers mld_dma only. The shadows of the planner tile issue, checker slot sequencing and post-processor tile end cover control state only, not tile addresses or counts, and the planner shadow compares one cycle late. That `pea_res_valid_dup` now survives synthesis as a separate pipeline was not checked in a synthesis run.
-- A stuck `cmd_sts_req_valid` makes mld_dma write a status beat to address 0 before the fatal alarm rises. The duplicated valid detects the fault but does not prevent the write.
+- The shadows of the planner tile issue, checker slot sequencing and post-processor tile end cover control state only, not the tile addresses or counts they issue. That `pea_res_valid_dup` survives synthesis as a separate pipeline was not checked in a synthesis run.
+- The duplicates of the combinational scratchpad request valids and of `feed_cse_win_valid` are second copies of their requesters' valid terms; no netlist check shows that synthesis keeps them apart from the primaries.
+- The drain bound of mld_feed, mld_vpu, mld_rcv and the planner (codes 0x04 to 0x07) counts 65,535 cycles without progress of either job, not a fixed time from the abort, so a unit that stalls one job's drain while serving the other job is caught only once the other job stops.
+- A status valid and its duplicate stuck together outside a status step write nothing and raise no alarm, but hold back the running job's stores, so that job ends only by its watchdog.
 - `make pnr-saf` fails on the current mld_saf after two attempts. The first stopped in pin placement, because the state taps need about 4,100 pins, so the block's utilisation in `syn/pnr/units.txt` was lowered to 20% to size the die by its pins. The second stops in clock tree synthesis: 2,330 endpoints have hold violations, and hold repair reaches the maximum buffer count after 4,020 buffers. The cause has not been analysed. The layout figures in the table are from mld_saf before its shadows were added.
 - mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is 831 lines after its split, about 235 of them ports and declarations. The early decision of a failed run at its verdict is exercised only twice in `test-rcv_unit`.
 - The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile).
