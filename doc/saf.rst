@@ -445,6 +445,12 @@ and the announced beats are not all equal, or no entry matches, a
 raised with code 0x10. A W beat with no open entry, or an announcement into
 a full queue, raises it with code 0x11.
 
+A store whose transfer ends with SLVERR or DECERR is not compared, because its
+job already ends with that error and the bursts after the error are never
+sent. Its entry leaves at the report. The entries of an aborted job whose
+transfers never started leave when mld_dma reports the drain of that job on
+``dma_abort_done``, and the beat counter then moves past them.
+
 Status record writes go through the same W channel, so mld_cmd must announce
 them too (one beat each) and mld_dma must report them on
 ``dma_st_beats_valid``.

@@ -30,6 +30,7 @@ module mld_saf (
     dma_st_beats,
     dma_st_id,
     dma_st_tag,
+    dma_st_err,
     cmd_st_exp_valid,
     cmd_st_exp_beats,
     cmd_st_exp_id,
@@ -190,6 +191,7 @@ module mld_saf (
   input [15:0] dma_st_beats;
   input [5:0] dma_st_id;
   input dma_st_tag;
+  input dma_st_err;
   input cmd_st_exp_valid;
   input [15:0] cmd_st_exp_beats;
   input [5:0] cmd_st_exp_id;
@@ -335,6 +337,10 @@ module mld_saf (
       .dma_st_beats(dma_st_beats),
       .dma_st_id(dma_st_id),
       .dma_st_tag(dma_st_tag),
+      .dma_st_err(dma_st_err),
+      .cmd_abort_valid(cmd_abort_valid),
+      .cmd_abort_tag(cmd_abort_tag),
+      .dma_abort_done(dma_abort_done),
       .cmd_st_exp_valid(cmd_st_exp_valid),
       .cmd_st_exp_beats(cmd_st_exp_beats),
       .cmd_st_exp_id(cmd_st_exp_id),

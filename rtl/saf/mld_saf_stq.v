@@ -9,6 +9,10 @@ module mld_saf_stq (
     dma_st_beats,
     dma_st_id,
     dma_st_tag,
+    dma_st_err,
+    cmd_abort_valid,
+    cmd_abort_tag,
+    dma_abort_done,
     cmd_st_exp_valid,
     cmd_st_exp_beats,
     cmd_st_exp_id,
@@ -32,6 +36,10 @@ module mld_saf_stq (
   input [15:0] dma_st_beats;
   input [5:0] dma_st_id;
   input dma_st_tag;
+  input dma_st_err;
+  input cmd_abort_valid;
+  input cmd_abort_tag;
+  input dma_abort_done;
   input cmd_st_exp_valid;
   input [15:0] cmd_st_exp_beats;
   input [5:0] cmd_st_exp_id;
@@ -55,9 +63,11 @@ module mld_saf_stq (
   reg st_mis_tag_q;
   reg st_orphan_q;
   reg st_overflow_q;
+  reg abort_tag_q;
 
   wire beat = m_axi_wvalid && m_axi_wready;
   wire cnt_open = st_valid_q[st_cptr_q] && (st_cnt_q[st_cptr_q] != st_exp_q[st_cptr_q]);
+  wire cnt_gap = !st_valid_q[st_cptr_q] && (st_cptr_q != st_tail_q);
   wire cnt_last = cnt_open && (st_cnt_q[st_cptr_q] + 16'd1 == st_exp_q[st_cptr_q]);
 
   // Match a finished store with the oldest entry of the same id and tag
@@ -77,6 +87,15 @@ module mld_saf_stq (
   end
   wire done_ok = done_hit && (st_cnt_q[done_entry] == st_exp_q[done_entry]) &&
       (dma_st_beats == st_exp_q[done_entry]);
+
+  // Take the tag of an abort, whose entries leave once mld_dma has drained it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_tag_q <= 1'b0;
+    end else if (cmd_abort_valid) begin
+      abort_tag_q <= cmd_abort_tag;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,17 +129,28 @@ module mld_saf_stq (
       if (beat && !cnt_open) begin
         st_orphan_q <= 1'b1;
       end
-      if ((beat && cnt_last) || (st_valid_q[st_cptr_q] && !cnt_open) ||
+      if ((beat && cnt_last) || (st_valid_q[st_cptr_q] && !cnt_open) || cnt_gap ||
           (dma_st_beats_valid && done_hit && (done_entry == st_cptr_q))) begin
         st_cptr_q <= st_cptr_q + 1'b1;
       end
 
       // Compare a finished store
+      // A store that ended with a bus error is not compared, because its job already ends
+      // with the error code and the bursts after the error are never sent.
       if (dma_st_beats_valid) begin
-        st_mis_valid_q <= !done_ok;
+        st_mis_valid_q <= !done_ok && !(done_hit && dma_st_err);
         st_mis_tag_q   <= dma_st_tag;
         if (done_hit) begin
           st_valid_q[done_entry] <= 1'b0;
+        end
+      end
+
+      // Drop the entries of a drained abort, whose transfers left without a report
+      if (dma_abort_done) begin
+        for (e = 0; e < MLD_SAF_STQ; e = e + 1) begin
+          if (st_tag_q[e] == abort_tag_q) begin
+            st_valid_q[e] <= 1'b0;
+          end
         end
       end
 

@@ -212,6 +212,7 @@ module mld_top (
   wire [15:0] dma_st_beats;
   wire [5:0] dma_st_id;
   wire dma_st_tag;
+  wire dma_st_err = dma_xf_done_err != MLD_ERR_NONE;
   wire dma_spm_req_valid;
   wire dma_spm_req_write;
   wire [SPA-1:0] dma_spm_req_addr;
@@ -1143,6 +1144,7 @@ module mld_top (
       .dma_st_beats(dma_st_beats),
       .dma_st_id(dma_st_id),
       .dma_st_tag(dma_st_tag),
+      .dma_st_err(dma_st_err),
       .cmd_st_exp_valid(cmd_st_exp_valid),
       .cmd_st_exp_beats(cmd_st_exp_beats),
       .cmd_st_exp_id(cmd_st_exp_id),

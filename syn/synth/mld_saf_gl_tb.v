@@ -68,6 +68,7 @@ module mld_saf_gl_tb;
   reg [15:0] dma_st_beats;
   reg [5:0] dma_st_id;
   reg dma_st_tag;
+  reg dma_st_err;
   reg cmd_st_exp_valid;
   reg [15:0] cmd_st_exp_beats;
   reg [5:0] cmd_st_exp_id;
@@ -150,6 +151,7 @@ module mld_saf_gl_tb;
       .dma_st_beats(dma_st_beats),
       .dma_st_id(dma_st_id),
       .dma_st_tag(dma_st_tag),
+      .dma_st_err(dma_st_err),
       .cmd_st_exp_valid(cmd_st_exp_valid),
       .cmd_st_exp_beats(cmd_st_exp_beats),
       .cmd_st_exp_id(cmd_st_exp_id),
@@ -345,7 +347,7 @@ module mld_saf_gl_tb;
         (3 + 2 * MLD_SLOT_W) {value}
       };
       {vpu_tend_valid, vpu_tend_slot, m_axi_wvalid, m_axi_wready} = {(3 + MLD_SLOT_W) {value}};
-      {dma_st_beats_valid, dma_st_beats, dma_st_id, dma_st_tag} = {24{value}};
+      {dma_st_beats_valid, dma_st_beats, dma_st_id, dma_st_tag, dma_st_err} = {25{value}};
       {cmd_st_exp_valid, cmd_st_exp_beats, cmd_st_exp_id, cmd_st_exp_tag, rcv_fatal} = {25{value}};
       spm_scrub_alarm = value;
       cmd_abort_tag = value;
