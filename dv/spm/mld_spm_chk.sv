@@ -72,24 +72,48 @@ module mld_spm_chk (
   ));
 
   // Reference arbiter: the ordered list of the specification, granted one client at a time
+  // An urgent client that passed a waiting urgent client of its group is placed after that client.
   localparam int URGENT_ORDER[5] = '{2, 3, 4, 0, 1};
   localparam int NORMAL_ORDER[5] = '{0, 1, 2, 3, 4};
   int pending[5];
+  logic [4:0] behind[5];
   logic [4:0] ref_grant;
   logic ref_scrub;
+  logic ref_stuck;
+  logic [15:0] banks[5];
+  assign banks = '{banks_act, banks_wgt, banks_dma, banks_vwr, banks_vrd};
+
   always_comb begin
     logic [15:0] taken;
-    logic [15:0] banks [5];
-    banks = '{banks_act, banks_wgt, banks_dma, banks_vwr, banks_vrd};
+    logic [ 4:0] placed;
+    logic [ 4:0] urgent;
     taken = scrub_forced ? scrub_banks : '0;
     ref_grant = '0;
-    foreach (URGENT_ORDER[index]) begin
-      automatic int client = URGENT_ORDER[index];
-      if (req_valid[client] && pending[client] >= URGENT_WAIT && (banks[client] & taken) == '0) begin
-        ref_grant[client] = 1'b1;
-        taken |= banks[client];
+    ref_stuck = 1'b0;
+    placed = '0;
+    for (int client = 0; client < 5; client++)
+    urgent[client] = req_valid[client] && pending[client] >= URGENT_WAIT;
+
+    // Place urgent clients one at a time
+    for (int round = 0; round < 5; round++) begin
+      automatic int next = -1;
+      foreach (URGENT_ORDER[index]) begin
+        automatic int   client = URGENT_ORDER[index];
+        automatic logic owes = 1'b0;
+        for (int waiter = 0; waiter < 5; waiter++) begin
+          if (urgent[waiter] && !placed[waiter] && behind[waiter][client]) owes = 1'b1;
+        end
+        if (next < 0 && urgent[client] && !placed[client] && !owes) next = client;
+      end
+      if (next >= 0) begin
+        placed[next] = 1'b1;
+        if ((banks[next] & taken) == '0) begin
+          ref_grant[next] = 1'b1;
+          taken |= banks[next];
+        end
       end
     end
+    if (placed != urgent) ref_stuck = 1'b1;
     foreach (NORMAL_ORDER[index]) begin
       automatic int client = NORMAL_ORDER[index];
       if (req_valid[client] && pending[client] < URGENT_WAIT && (banks[client] & taken) == '0) begin
@@ -112,6 +136,27 @@ module mld_spm_chk (
       pending[index] <= (req_valid[index] && !grant[index]) ? pending[index] + 1 : 0;
     end
   end
+
+  // Note every grant past a waiting urgent client that shares a bank
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < 5; index++) behind[index] <= '0;
+    end else begin
+      for (int waiter = 0; waiter < 5; waiter++) begin
+        if (!req_valid[waiter] || grant[waiter]) begin
+          behind[waiter] <= '0;
+        end else if (pending[waiter] >= URGENT_WAIT) begin
+          for (int client = 0; client < 5; client++) begin
+            if (grant[client] && (banks[client] & banks[waiter]) != '0)
+              behind[waiter][client] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_order_defined :
+  assert property (@(posedge clk) disable iff (!rst_n || init_active) !ref_stuck);
 
   a_grant_reference :
   assert property (@(posedge clk) disable iff (!rst_n) grant == ref_grant && scrub_grant == ref_scrub)

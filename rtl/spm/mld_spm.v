@@ -235,6 +235,32 @@ module mld_spm (
   assign req_group[MLD_SPM_C_VWR] = vpu_wr_req_addr[7:6];
   assign req_group[MLD_SPM_C_VRD] = vpu_rd_req_addr[7:6];
 
+  // Record clients granted past an urgent client of their group
+  // A client that passed an urgent one once stays behind it until that one is granted, so no client can pass a waiting client twice.
+  reg [MLD_SPM_CLIENTS-1:0] passed_q[0:MLD_SPM_CLIENTS-1];
+
+  genvar waiter;
+  genvar passer;
+  generate
+    for (waiter = 0; waiter < MLD_SPM_CLIENTS; waiter = waiter + 1) begin : g_passed
+      wire [MLD_SPM_CLIENTS-1:0] same_group;
+
+      for (passer = 0; passer < MLD_SPM_CLIENTS; passer = passer + 1) begin : g_group
+        assign same_group[passer] = (req_group[passer] == req_group[waiter]);
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          passed_q[waiter] <= {MLD_SPM_CLIENTS{1'b0}};
+        end else if (!req_valid[waiter] || grant[waiter]) begin
+          passed_q[waiter] <= {MLD_SPM_CLIENTS{1'b0}};
+        end else if (urgent[waiter]) begin
+          passed_q[waiter] <= passed_q[waiter] | (grant & same_group);
+        end
+      end
+    end
+  endgenerate
+
   // Rank clients from the registered wait counters
   // The rank arrives from flops, so only the group compare and one wide AND follow the addresses.
   reg [MLD_SPM_CLIENTS-1:0] ahead[0:MLD_SPM_CLIENTS-1];
@@ -253,6 +279,10 @@ module mld_spm (
       for (second = 0; second < MLD_SPM_CLIENTS; second = second + 1) begin
         if (first == second) begin
           ahead[second][first] = 1'b0;
+        end else if (passed_q[second][first]) begin
+          ahead[second][first] = 1'b0;
+        end else if (passed_q[first][second]) begin
+          ahead[second][first] = 1'b1;
         end else if (urgent[first] != urgent[second]) begin
           ahead[second][first] = urgent[first];
         end else if (urgent[first]) begin
