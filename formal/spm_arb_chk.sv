@@ -11,7 +11,6 @@ module spm_arb_chk #(
     input logic [4:0] grant,
     input logic init_active,
     input logic scrub_grant,
-    input logic scrub_busy,
     input logic [15:0] scrub_banks,
     input logic [15:0] client_banks,
     input logic [5*16-1:0] req_addr,
@@ -62,15 +61,13 @@ module spm_arb_chk #(
   end
 
   // Check every client bound and the scrubber interval
-  // A client write can cancel a pending write-back in its 16th cycle, and the next read then follows one cycle later.
   always_ff @(posedge clk) begin
     if (rst_n && !init_active) begin
       for (int c = 0; c < 5; c++) begin
         if (CHECK_CLIENTS[c] && req_valid[c] && !grant[c]) assert (waited[c] < BOUNDS[c*4+:4]);
       end
       if (CHECK_SCRUB) begin
-        if (scrub_busy) assert (since_scrub < SCRUB_INTERVAL || scrub_grant);
-        assert (since_scrub <= SCRUB_INTERVAL || scrub_grant);
+        assert (since_scrub < SCRUB_INTERVAL || scrub_grant);
         if (scrub_grant) assert ((scrub_banks & client_banks) == 16'h0000);
       end
     end

@@ -26,7 +26,6 @@ bind mld_spm spm_arb_chk #(
     .grant(grant),
     .init_active(init_active_q),
     .scrub_grant(scrub_grant),
-    .scrub_busy(scrub_want || u_scrub.in_read),
     .scrub_banks(scrub_banks),
     .client_banks(taken),
     .req_addr({

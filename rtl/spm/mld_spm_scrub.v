@@ -71,7 +71,9 @@ module mld_spm_scrub (
   wire in_write = (state_q == MLD_SPM_SCRUB_WRITE);
   wire [MLD_SPM_LANES-1:0] write_lanes = fix_lanes_q & ~snoop_q;
   wire write_empty = in_write && (write_lanes == {MLD_SPM_LANES{1'b0}});
-  wire word_end = (in_write && (scrub_grant || write_empty));
+  // End the word in the cycle a client write covers its last pending lane, so the next read can still take the forced slot one cycle later.
+  wire write_covered = in_write && ((write_lanes & ~scrub_snoop_lanes) == {MLD_SPM_LANES{1'b0}});
+  wire word_end = (in_write && (scrub_grant || write_covered));
   wire [WORD_W-1:0] last_word = {WORD_W{1'b1}};
 
   assign scrub_want = scrub_enable && (in_read || (in_write && !write_empty)) && (gap_q >= GAP_SOFT);
