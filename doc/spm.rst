@@ -94,13 +94,22 @@ Every client request covers exactly one group of four banks
 the order above reduces to one rule per group. A client is granted when it
 is valid, its banks are not taken by a due scrubber slot, and no client
 ahead of it in the order is eligible in the same group. The order of the
-clients comes from the registered wait counters, so only the group compare
-and one level of masking lie between a client's address and every ready.
+clients comes from the registered wait counters and from a register of the
+clients that passed a waiting one, so only the group compare and one level
+of masking lie between a client's address and every ready.
+
+A client that is granted while another client of its group has waited four
+cycles or more falls behind that client until that client is granted. Without
+this rule, mld_dma, vpu write and vpu read could each pass a waiting feed
+weights request twice (once before and once after it has waited four cycles),
+and feed weights could wait 12 cycles instead of nine.
 
 A client that has waited four cycles cannot be passed by a client that has
 not. Every blocked cycle after that is spent on a grant to the scrubber or to
 a waiting client ahead of it, and each of those can be served only once in
-that time, which gives the bounds below. They hold for any traffic.
+that time, which gives the bounds below. They hold for any traffic in which
+every client holds its request until it is accepted, and ``make
+proof-spm_clients`` proves them for that traffic.
 
 .. list-table::
    :header-rows: 1
@@ -172,7 +181,10 @@ with ``spm_scrub_dbe_valid``, one cycle after the scrubber's own report.
 
 The scrubber may use an idle bank once eight cycles have passed since its
 last access, and it takes its bank ahead of every client once 16 cycles have
-passed. A full sweep therefore takes at most 16 cycles per bank word, plus 16
+passed. A write-back that client writes have made empty ends in the cycle of
+the last such write, so the read of the next word can still take the forced
+slot. Two scrubber accesses are therefore never more than 16 cycles apart
+(``make proof-spm_scrub``). A full sweep therefore takes at most 16 cycles per bank word, plus 16
 cycles for every word that needs a write-back.
 
 .. list-table::

@@ -457,13 +457,13 @@ never in the RTL or the bound checkers.
      - mld_spm, 64 KiB, RAM read data free
      - every client waits at most its bound of doc/spm.rst when it holds its request until it is taken
      - abc pdr
-     - 140 s to the counterexample
-     - fails for feed weights
+     - 117 s
+     - proved
    * - ``make proof-spm_scrub``
      - mld_spm, 64 KiB, RAM read data free
-     - a scrubber with work is granted within 16 cycles of its last access, two scrubber accesses are never more than 17 cycles apart, and no client is granted a bank the scrubber takes
+     - two scrubber accesses are never more than 16 cycles apart, and no client is granted a bank the scrubber takes
      - abc pdr
-     - 6 s
+     - 177 s
      - proved
 
 The times are wall-clock times of one ``make proofs`` run on a shared machine.

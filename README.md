@@ -112,8 +112,7 @@ Features not built or simplified:
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
 - The reduced mld_spm is missing from `make pnr`, and only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run.
 - The coverage target is not built.
-- `make proofs` fails. In `proof-spm_clients` feed weights wait more than the nine cycles of doc/spm.rst (stimulus: the other clients keep requesting the bank group of feed weights and every client holds its request until it is taken; expected: feed weights granted within 9 waiting cycles; seen: up to 12 waiting cycles, found with the proof's `SPM_BOUNDS` changed to 10, 11 and 12), while the bounds of the other four clients are proved. `proof-rcv_release` is a bounded run of 13 cycles, not a proof, and `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3), not the checksum rows of mld_feed and mld_cse or the checks of mld_chk. The store-side release rule has no proof on mld_dma.
-- The scrubber can be 17 cycles between two accesses, one more than its interval in doc/spm.rst, when a client write drops a pending write-back in its 16th cycle (`make proof-spm_scrub`).
+- `proof-rcv_release` is a bounded run of 13 cycles, not a proof, and `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3), not the checksum rows of mld_feed and mld_cse or the checks of mld_chk. The store-side release rule has no proof on mld_dma.
 - mld_rcv_map resets `map_excl` to all ones and `map_bad` to 0, so a fault map of all ones written in the first two cycles after reset would issue a tile with every column off. The command unit cannot offer a tile that early, and `proof-rcv_release` assumes no fault map write in those cycles.
 - No top-level test puts a NaN in B or produces a write DECERR.
 - The testbench has no force on a PE weight register or an accumulator lane, so the stuck-weight repair and the accumulator lane defect (doc/design_review.rst) have no top-level test.
