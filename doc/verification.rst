@@ -466,7 +466,9 @@ never in the RTL or the bound checkers.
      - 177 s
      - proved
 
-The times are wall-clock times of one ``make proofs`` run on a shared machine.
+The times are wall-clock times on a shared machine, of one ``make proofs`` run
+for every proof but the two scratchpad ones, which were run on their own
+targets.
 
 The checksum wrapper runs one tile on a fixed schedule, so the bounded run
 covers every INT8 input and the only cycle in which results are compared. Its
