@@ -117,8 +117,7 @@ Features not built or simplified:
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
 - The reduced mld_spm is missing from `make pnr`, and only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run.
 - The coverage target is not built.
-- `make proofs` fails. In `proof-spm_clients` feed weights wait more than the nine cycles of doc/spm.rst (stimulus: the other clients keep requesting the bank group of feed weights and every client holds its request until it is taken; expected: feed weights granted within 9 waiting cycles; seen: up to 12 waiting cycles, found with the proof's `SPM_BOUNDS` changed to 10, 11 and 12), while the bounds of the other four clients are proved. `proof-rcv_release` is a bounded run of 13 cycles, not a proof, and `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3), not the checksum rows of mld_feed and mld_cse or the checks of mld_chk. The store-side release rule has no proof on mld_dma.
-- The scrubber can be 17 cycles between two accesses, one more than its interval in doc/spm.rst, when a client write drops a pending write-back in its 16th cycle (`make proof-spm_scrub`).
+- `proof-rcv_release` is a bounded run of 13 cycles, not a proof, and `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3), not the checksum rows of mld_feed and mld_cse or the checks of mld_chk. The store-side release rule has no proof on mld_dma.
 - `proof-rcv_release` assumes that the fault map is not written in the first three cycles after reset. mld_rcv_map now resets `map_bad` to 1 with `map_excl` all ones, so a map of all ones written then no longer issues a tile with every column off, but with the assumption removed the proof still fails at step 3, and that trace has not been analysed. The command unit cannot offer a tile that early.
 - top_fmap_n256 takes about two minutes of simulation at the reduced size.
 - The full-size top-level tests run in `make test-full`, outside `make test`, because they take more than an hour. `make test-full` has not been run as a whole on this commit. On its RTL, top_repair_columns_full, top_tiny_products_full, top_fmap_n256_full, top_raw_perf_full and top_conv_full_fp8 pass, and top_repair_cost_full and top_transient_cost_full fail as listed. top_conv_full_int8 passed on an earlier integrated design, top_conv_full_bf16 has not finished a run, and the other full-size tests were run on their branches before the last merges. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
