@@ -82,15 +82,16 @@ A store burst is first read from the scratchpad into one of two 16-beat
 staging buffers. Only when every beat of the burst is there and none is
 poisoned is the burst's AW issued. Its W beats follow in AW order, and they
 can reach the port before the AW handshake completes, which AXI4 allows.
-WSTRB comes from the transfer's ``STRB`` pattern: beat ``j`` of a run uses
-``STRB[32*j+31:32*j]`` for ``j`` below 4 and all ones after that. In a merged
-run the pattern restarts at every original run, so every row of a tile image
-gets its strobes, and the
-partial last beat of a run is trimmed as described above. Up to eight writes
-are open, each with its own ID from 0 to 7. A store completes when the last
-B response has arrived. With the completion, ``dma_st_beats_valid`` reports
-the number of W beats that were sent on ``dma_st_beats``, with the store's
-``dma_st_id`` and ``dma_st_tag``.
+WSTRB comes from the transfer's ``STRB`` pattern, which covers four beats
+and repeats along the run: beat ``j`` of a run uses ``STRB[32*(j mod
+4)+31:32*(j mod 4)]``. In a merged run the pattern restarts at every
+original run, so every row of a tile image gets its strobes. Note that a
+pattern that clears the leading bytes of beat 0 also clears them in beats 4,
+8 and so on. The partial last beat of a run is trimmed as described above.
+Up to eight writes are open, each with its own ID from 0 to 7. A store
+completes when the last B response has arrived. With the completion,
+``dma_st_beats_valid`` reports the number of W beats that were sent on
+``dma_st_beats``, with the store's ``dma_st_id`` and ``dma_st_tag``.
 
 Load writes and staging reads share the single 256-bit scratchpad port and
 take turns when both are waiting. Each direction alone sustains one beat per
@@ -173,16 +174,17 @@ Results
 memory model (``dv/dma/mld_dma_axi_mem.sv``) and a scratchpad model. The
 memory has a configurable latency, random READY and VALID, and returns the
 beats of different IDs interleaved in random order. The test covers random
-2-D and 3-D transfers with partial runs and strobes, bursts split at 4 KiB,
-SLVERR and DECERR on the first, last and a middle beat, poisoned staging
-data, window and alignment refusals, abort, descriptor fetches and status
-writes, a reset in mid-traffic and a transfer in the first cycle after
-reset. Every completion is checked against byte-level reference copies of
-memory and scratchpad. In the first cycle after each reset the testbench
-checks that the W channel registers read zero with WLAST low, and that the
-channel state equals the state after the first reset. A watchdog fails the
-test after 50,000 cycles without a handshake or after 400,000 cycles in
-all, so a hang ends as a failure rather than at the wall-clock limit.
+2-D and 3-D transfers with partial runs and strobes, store runs of up to 38
+beats that start and end inside a beat, bursts split at 4 KiB, SLVERR and
+DECERR on the first, last and a middle beat, poisoned staging data, window
+and alignment refusals, abort, descriptor fetches and status writes, a reset
+in mid-traffic and a transfer in the first cycle after reset. Every
+completion is checked against byte-level reference copies of memory and
+scratchpad. In the first cycle after each reset the testbench checks that
+the W channel registers read zero with WLAST low, and that the channel state
+equals the state after the first reset. A watchdog fails the test after
+50,000 cycles without a handshake or after 400,000 cycles in all, so a hang
+ends as a failure rather than at the wall-clock limit.
 
 .. list-table::
    :header-rows: 1

@@ -287,8 +287,9 @@ Status records use ``cmd_sts_req_valid``, ``dma_sts_req_ready``,
 ``dma_st_beats_valid`` and ``dma_st_beats[16]`` for mld_saf.
 
 A store's run covers whole staging rows. ``STRB`` is a byte strobe pattern
-for one run, applied from the run's first byte and again from the first
-byte of every row that mld_dma merges into a longer run, so a tile that
+of 128 bytes, applied from the run's first byte, again every 128 bytes of a
+longer run, and again from the first byte of every row that mld_dma merges
+into a longer run, so a tile that
 covers only some columns of a 32-element block row writes just those bytes. Loads ignore
 it.
 

@@ -471,7 +471,7 @@ module mld_dma_tb;
         longint maddr;
         logic [7:0] want;
         maddr = run_maddr(item, i0, i1, i2) + b;
-        if (b < item.run && (b >= 128 || item.strb[b])) want = spm[run_saddr(item, i0, i1, i2)+b];
+        if (b < item.run && item.strb[b%128]) want = spm[run_saddr(item, i0, i1, i2)+b];
         else want = u_mem.initial_byte(maddr);
         if (u_mem.peek(maddr) !== want) bad++;
       end
@@ -948,6 +948,35 @@ module mld_dma_tb;
         $display("ERROR tile image store throughput too low");
       end
     end
+    // Store long runs that start and end inside a beat, so the pattern repeats over many beats
+    $display("[dma] long partial store runs");
+    begin
+      burst_t list[$];
+      int masked;
+      int aw_before;
+      item = random_xf(1, 1, 256);
+      item.run = 37 * 32 + 12;
+      item.cnt = '{3, 1, 1};
+      item.mstr = '{4032, 16384, 16384};
+      item.sstr = '{1216, 4096, 4096};
+      item.sbase = 0;
+      item.mbase = WIN_BASE[1] + 64'h7000_0000 + 4096 - 5 * 32;
+      item.strb = {32'hFF00_FFFF, 32'h0FF0_FFFF, 32'hFFFF_FFFF, 32'hFFFF_F000};
+      bursts_of(item, list);
+      masked = 0;
+      for (int b = 128; b < item.run; b++) if (!item.strb[b%128]) masked++;
+      $display("[dma]   %0d bytes per run, %0d bursts, %0d masked bytes past the fourth beat", item.run,
+               list.size(), masked);
+      aw_before = aw_count;
+      submit(item);
+      wait_all(40000);
+      if (aw_count - aw_before != list.size() || list.size() != 10 || masked == 0) begin
+        errors++;
+        $display("ERROR long partial store took %0d bursts, expected %0d (10)", aw_count - aw_before,
+                 list.size());
+      end
+    end
+    $display("[dma]   %0d completions, %0d checks, %0d errors", completions, checks, errors);
     $display("[dma]   most reads open %0d, most writes open %0d", u_mem.reads_open_max,
              u_mem.writes_open_max);
 

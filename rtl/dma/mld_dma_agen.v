@@ -141,14 +141,13 @@ module mld_dma_agen (
   wire [AW-1:0] step_bytes = {{(AW - MLD_DMA_RUN_BEATS_W - 5) {1'b0}}, len_beats, 5'd0};
   wire [1:0] run_per = run_beat_q[MLD_DMA_RUN_POS_W+:2];
   wire [MLD_DMA_RUN_POS_W-1:0] run_pos = run_beat_q[MLD_DMA_RUN_POS_W-1:0];
-  wire [MLD_DMA_RUN_BEATS_W:0] run_beat_sum = {{(MLD_DMA_RUN_BEATS_W - MLD_DMA_RUN_POS_W + 1) {1'b0}}, run_pos} + {1'b0, len_beats};
+  wire [MLD_DMA_RUN_POS_W-1:0] run_beat_sum = run_pos + len_beats[MLD_DMA_RUN_POS_W-1:0];
   reg [MLD_DMA_RUN_POS_W-1:0] pos_next;
   always @* begin
     case (run_per)
-      MLD_DMA_PER_1: pos_next = 3'd0;
-      MLD_DMA_PER_2: pos_next = {2'd0, run_beat_sum[0]};
-      MLD_DMA_PER_4: pos_next = {1'b0, run_beat_sum[1:0]};
-      default:       pos_next = (run_beat_sum >= 13'd4) ? 3'd4 : run_beat_sum[2:0];
+      MLD_DMA_PER_1: pos_next = 2'd0;
+      MLD_DMA_PER_2: pos_next = {1'b0, run_beat_sum[0]};
+      default:       pos_next = run_beat_sum;
     endcase
   end
 
@@ -222,7 +221,7 @@ module mld_dma_agen (
       sgrp_q      <= xf[MLD_XF_SBASE_LSB+:SPM_AW];
       run_beats_q <= merge ? merge_beats : plain_beats;
       left_q      <= merge ? merge_beats : plain_beats;
-      run_beat_q  <= {(merge ? merge_per : MLD_DMA_PER_NONE), {MLD_DMA_RUN_POS_W{1'b0}}};
+      run_beat_q  <= {(merge ? merge_per : MLD_DMA_PER_4), {MLD_DMA_RUN_POS_W{1'b0}}};
       run_lanes_q <= (xf_run[4:2] == 3'd0) ? 8'hff : ~(8'hff << xf_run[4:2]);
     end else if (emit) begin
       out_slot_q     <= slot_q;

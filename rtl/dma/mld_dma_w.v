@@ -112,14 +112,13 @@ module mld_dma_w (
   integer lane;
   always @* begin
     case (run_per)
-      MLD_DMA_PER_1: pos_next = 3'd0;
-      MLD_DMA_PER_2: pos_next = {2'd0, ~run_pos[0]};
-      MLD_DMA_PER_4: pos_next = {1'b0, run_pos[1:0] + 2'd1};
-      default:       pos_next = (run_pos == 3'd4) ? 3'd4 : run_pos + 1'b1;
+      MLD_DMA_PER_1: pos_next = 2'd0;
+      MLD_DMA_PER_2: pos_next = {1'b0, ~run_pos[0]};
+      default:       pos_next = run_pos + 2'd1;
     endcase
   end
   always @* begin
-    run_strb  = (run_pos < 3'd4) ? pattern[run_pos[1:0]*32+:32] : 32'hffff_ffff;
+    run_strb  = pattern[run_pos*32+:32];
     lane_strb = 32'hffff_ffff;
     if (job_last && job_run_end) begin
       for (lane = 0; lane < 8; lane = lane + 1) begin

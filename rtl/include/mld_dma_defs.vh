@@ -34,12 +34,11 @@ localparam MLD_DMA_B_STATE_W   = 8;
 localparam MLD_DMA_RD_STATE_W  = MLD_DMA_AR_STATE_W + MLD_DMA_R_STATE_W;
 localparam MLD_DMA_WR_STATE_W  = MLD_DMA_AW_STATE_W + MLD_DMA_W_STATE_W + MLD_DMA_B_STATE_W;
 
-// Beat position in a run: {period, position}. The strobe pattern covers four beats, so the
-// position saturates at 4 in a plain run. A run merged from rows of 1, 2 or 4 beats repeats the
-// pattern every row, and its period code gives the row length.
-localparam MLD_DMA_RUN_BEAT_W  = 5;
-localparam MLD_DMA_RUN_POS_W   = 3;
-localparam [1:0] MLD_DMA_PER_NONE = 2'd0;
+// Beat position in a run: {period, position}. The strobe pattern covers four beats and repeats
+// every four beats of a plain run. A run merged from rows of 1 or 2 beats repeats it every row,
+// and its period code gives the row length.
+localparam MLD_DMA_RUN_BEAT_W  = 4;
+localparam MLD_DMA_RUN_POS_W   = 2;
 localparam [1:0] MLD_DMA_PER_1    = 2'd1;
 localparam [1:0] MLD_DMA_PER_2    = 2'd2;
 localparam [1:0] MLD_DMA_PER_4    = 2'd3;
