@@ -190,7 +190,9 @@ leaves per cycle, so the reports wait in one entry per slot. The entries are
 sent in rotating slot order, starting after the slot sent last, which bounds
 the wait to ``MLD_SLOTS - 1`` cycles. A report for a slot that already waits
 is merged into the waiting entry, which keeps the first address, because the
-slot is poisoned either way. No poisoned slot goes unreported.
+slot is poisoned either way. Reports of one slot in the same cycle are taken
+in the order array row reader, window unit, weight reader. No poisoned slot
+goes unreported.
 
 Window stream
 -------------
@@ -347,8 +349,8 @@ wait.
      - What it checks
      - Result
    * - ``feed_win``
-     - 16 window tiles (3x3 stride 1 and 2 with padding, 2x2 stride 2, dilation 2, 1x1 and 3x1 kernels, channel counts 30, 34 and 38 at full and reduced lane counts, INT8, BF16, E4M3 and E5M2, NaN and infinity, late bands, poisoned words) with four INT8 GEMM tiles sharing the activation port, every beat and poison report against the Python model and the count of array data rows, in the reduced and full-size builds, with random and full-rate ports and the bound assertions, and a third run that forces an array poison report for another slot beside every window poison report
-     - pass (the third run on the reduced build: every window report as the model gives it, no array report lost, 44 array reports seen for 43 injected)
+     - 16 window tiles (3x3 stride 1 and 2 with padding, 2x2 stride 2, dilation 2, 1x1 and 3x1 kernels, channel counts 30, 34 and 38 at full and reduced lane counts, INT8, BF16, E4M3 and E5M2, NaN and infinity, late bands, poisoned words) with four INT8 GEMM tiles sharing the activation port, every beat and window poison report against the Python model and the count of array data rows, in the reduced and full-size builds, with random and full-rate ports and the bound assertions, and a third run that forces an array poison report for another slot beside every window poison report, in which every report that leaves mld_feed must match a model of the merge rules above in slot, address and cycle
+     - pass (third run: 43 array reports injected, 43 sent on the reduced build and 42 on the full-size build, where one array report and one window report arrive while their slot's entry waits and are merged, as the model gives)
 
 Feed and encoder ports
 ----------------------

@@ -359,10 +359,19 @@ module mld_feed_win_tb;
     end
   end
 
-  // Record poison reports
+  // Record poison reports, and the reports of the three readers that mld_feed merges
   always @(posedge clk) begin
     if (rst_n && feed_poison_valid) begin
-      $fwrite(out_fd, "P %0d %h\n", feed_poison_slot, feed_poison_addr);
+      $fwrite(out_fd, "P %0d %h %0d\n", feed_poison_slot, feed_poison_addr, cycle);
+    end
+    if (rst_n && u_feed.row_poison_valid === 1'b1) begin
+      $fwrite(out_fd, "R row %0d %h %0d\n", u_feed.row_poison_slot, u_feed.row_poison_addr, cycle);
+    end
+    if (rst_n && u_feed.win_poison_valid === 1'b1) begin
+      $fwrite(out_fd, "R win %0d %h %0d\n", u_feed.win_poison_slot, u_feed.win_poison_addr, cycle);
+    end
+    if (rst_n && u_feed.wgt_poison_valid === 1'b1) begin
+      $fwrite(out_fd, "R wgt %0d %h %0d\n", u_feed.wgt_poison_slot, u_feed.wgt_poison_addr, cycle);
     end
   end
 
@@ -378,11 +387,18 @@ module mld_feed_win_tb;
       force u_feed.row_poison_slot = u_feed.win_poison_slot + 2'd1;
       force u_feed.row_poison_addr = {AW{1'b1}};
       collisions++;
-    end else begin
-      release u_feed.row_poison_valid;
-      release u_feed.row_poison_slot;
-      release u_feed.row_poison_addr;
     end
+  end
+
+  // Release on the sampling edge, before the row register's own update
+  //
+  // The simulator forces the mld_feed_row output register behind these nets, and a released
+  // register keeps the forced value until its next assignment. A release on the falling edge held the report
+  // for a second cycle, which mld_feed took as a second report whenever it had just sent the first.
+  always @(posedge clk) begin
+    release u_feed.row_poison_valid;
+    release u_feed.row_poison_slot;
+    release u_feed.row_poison_addr;
   end
 
   // No band read while the tile's band has not arrived

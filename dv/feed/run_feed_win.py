@@ -215,6 +215,37 @@ def expected_poison(tiles, poison, dcols):
     return reports
 
 
+def merged_reports(inputs, slots):
+    """Reports that leave mld_feed for the reader reports of each cycle, by the merge rules of doc/feed.rst.
+
+    One entry waits per slot. A new report opens the entry of its slot unless that entry waits, and in one
+    cycle the array row reader comes first, then the window unit, then the weight reader. One open entry
+    leaves per cycle, the first in slot order from the slot after the one sent last, and it appears on
+    feed_poison_valid in the next cycle.
+    """
+    by_cycle = {}
+    for cycle, source, slot, address in inputs:
+        by_cycle.setdefault(cycle, []).append((('row', 'win', 'wgt').index(source), slot, address))
+    waiting = {}
+    next_slot = 0
+    reports = []
+    cycle = min(by_cycle, default=0)
+    last = max(by_cycle, default=-1)
+    while cycle <= last or waiting:
+        entries = dict(waiting)
+        for _, slot, address in sorted(by_cycle.get(cycle, [])):
+            entries.setdefault(slot, address)
+        for offset in range(slots):
+            candidate = (next_slot + offset) % slots
+            if candidate in entries:
+                reports.append((candidate, entries.pop(candidate), cycle + 1))
+                next_slot = (candidate + 1) % slots
+                break
+        waiting = entries
+        cycle += 1
+    return reports
+
+
 def write_case(case_dir, mem, lines, poison):
     os.makedirs(case_dir, exist_ok=True)
     with open(os.path.join(case_dir, 'poison.hex'), 'w') as handle:
@@ -329,23 +360,39 @@ def run_size(size, seed):
         print(f'[feed_win] {size}: {rows_seen} array data rows of {len(ARRAY_TILES)} array tiles issued beside the '
               f'window tiles', flush=True)
         lines = open(os.path.join(case_dir, 'beats.txt')).read().splitlines()
-        reports = [(int(line.split()[1]), int(line.split()[2], 16)) for line in lines if line.startswith('P ')]
+        sent = [(int(line.split()[1]), int(line.split()[2], 16), int(line.split()[3]))
+                for line in lines if line.startswith('P ')]
+        inputs = [(int(line.split()[4]), line.split()[1], int(line.split()[2]), int(line.split()[3], 16))
+                  for line in lines if line.startswith('R ')]
         marker = params['SPM_KIB'] * 1024 - 1
-        injected = [report for report in reports if report[1] == marker]
-        reports = [report for report in reports if report[1] != marker]
+        window = [(slot, address) for _, source, slot, address in inputs if source == 'win']
+        others = [report for report in inputs if report[1] != 'win' and report[3] != marker]
+        injected = [report for report in inputs if report[3] == marker]
         collisions = sum(int(line.split()[1]) for line in lines if line.startswith('COLLISIONS '))
-        if mode == 'collide':
-            # Every injected array report collides with a window report and must appear beside it
-            if collisions == 0:
-                errors.append(f'{mode}: no window poison report to collide with')
-            # A slot reported again while it waits is merged, so a report may not be lost but can repeat
-            if len(injected) < collisions:
-                errors.append(f'{mode}: {len(injected)} injected array reports seen, {collisions} injected')
-            print(f'[feed_win] {size}: {collisions} array reports injected beside window reports, '
-                  f'{len(injected)} seen', flush=True)
-        elif injected:
+        # The window unit reports every poisoned read, and only window reads carry poison in this case
+        if window != poison_expect:
+            errors.append(f'{mode}: window poison reports {window}, expected {poison_expect}')
+        if others:
+            errors.append(f'{mode}: unexpected reader reports {others[:5]}')
+        if len(injected) != collisions or any(source != 'row' for _, source, _, _ in injected):
+            errors.append(f'{mode}: {len(injected)} injected reports at the merge, {collisions} injected')
+        if mode == 'collide' and collisions == 0:
+            errors.append(f'{mode}: no window poison report to collide with')
+        if mode != 'collide' and injected:
             errors.append(f'{mode}: {len(injected)} reports with the marker address')
-        if reports != poison_expect:
+        # Every report that leaves must be the one the merge rules give, in the same cycle
+        expect_sent = merged_reports(inputs, DEFS['MLD_SLOTS'])
+        if sent != expect_sent:
+            wrong = next(index for index in range(min(len(sent), len(expect_sent)) + 1)
+                         if index >= min(len(sent), len(expect_sent)) or sent[index] != expect_sent[index])
+            errors.append(f'{mode}: {len(sent)} reports sent, {len(expect_sent)} expected, first difference at '
+                          f'report {wrong}: {sent[wrong:wrong + 3]} against {expect_sent[wrong:wrong + 3]}')
+        reports = [(slot, address) for slot, address, _ in sent if address != marker]
+        if mode == 'collide':
+            print(f'[feed_win] {size}: {collisions} array reports injected beside window reports, '
+                  f'{len(sent) - len(reports)} sent and {sum(1 for report in expect_sent if report[1] == marker)} '
+                  f'expected after merging, {len(reports)} window reports sent', flush=True)
+        elif reports != poison_expect:
             errors.append(f'{mode}: poison reports {reports}, expected {poison_expect}')
         print(f'[feed_win] {size}: {len(reports)} poison reports compared', flush=True)
         if mode == 'full_rate':
