@@ -77,7 +77,7 @@ def main():
     only = set(sys.argv[1:])
     rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
     rows = [row for row in rows if not only or row[0] in only]
-    workers = max(1, (os.cpu_count() or 2) // 2)
+    workers = int(os.environ.get("MUTANT_WORKERS", max(1, (os.cpu_count() or 2) // 2)))
     print(f"[mutants] {len(rows)} planted test bugs, {workers} at a time")
     known = known_survivors()
     unexpected = []

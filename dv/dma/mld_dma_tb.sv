@@ -174,6 +174,17 @@ module mld_dma_tb;
       .dma_wr_state      (wr_state)
   );
 
+  // Compare every duplicated valid with its original
+  int dup_mismatches = 0;
+  always @(posedge clk) begin
+    if (rst_n && ({dut.dma_xf_done_valid_dup, dut.dma_st_beats_valid_dup, dut.dma_sts_done_valid_dup,
+                   dut.dma_dsc_rsp_valid_dup, dut.dma_abort_done_dup} !==
+                  {done_valid, st_beats_valid, sts_done_valid, dsc_rsp_valid, abort_done})) begin
+      if (dup_mismatches == 0) $display("ERROR duplicated valid differs at time %0t", $time);
+      dup_mismatches++;
+    end
+  end
+
   mld_dma_axi_mem u_mem (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -981,6 +992,8 @@ module mld_dma_tb;
              u_mem.writes_open_max);
 
     errors += u_mem.errors;
+    errors += dup_mismatches;
+    $display("[dma] duplicated valids differ in %0d cycles", dup_mismatches);
     $display("[dma] %0d completions, %0d checks, %0d errors in %0d cycles", completions, checks, errors,
              cycle);
     if (errors == 0 && checks > 100 && resets == 2) $display("TEST PASSED");

@@ -120,6 +120,25 @@ module mld_vpu_tb;
       .vpu_wr_slot(vpu_wr_slot)
   );
 
+  // Follow the tile ends with the mld_saf shadow and compare the duplicated valids, as the engine does
+  logic tend_mismatch;
+  int shadow_mismatches = 0;
+
+  mld_saf_sh_tend u_tend_shadow (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .vpu_tend_tap  (dut.vpu_tend_tap),
+      .vpu_tend_state(dut.vpu_tend_state),
+      .mismatch      (tend_mismatch)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n && (tend_mismatch || dut.vpu_tend_valid_dup !== vpu_tend_valid ||
+                  dut.vpu_wr_req_valid_dup !== vpu_wr_req_valid)) begin
+      shadow_mismatches++;
+    end
+  end
+
   // Test tiles read from the case file
   typedef struct {
     int slot, tag, intm, ofmt, relu, clip, zp, clo, chi;
@@ -695,6 +714,8 @@ module mld_vpu_tb;
     $display("[vpu] stream bits flipped and caught by the stream parity: %0d", stream_flip_seen);
     if (stuck_weight_seen == 0 || stuck_data_seen == 0) fail("a stuck-at case did not run");
     if (stream_flip_seen == 0) fail("no stream parity case ran");
+    $display("[vpu] tile-end shadow or duplicated valids differ in %0d cycles", shadow_mismatches);
+    if (shadow_mismatches != 0) fail("the tile-end shadow or a duplicated valid differs");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
