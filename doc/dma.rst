@@ -182,7 +182,8 @@ in mid-traffic and a transfer in the first cycle after reset. Every
 completion is checked against byte-level reference copies of memory and
 scratchpad. In the first cycle after each reset the testbench checks that
 the W channel registers read zero with WLAST low, and that the channel state
-equals the state after the first reset. A watchdog fails the test after
+equals the state after the first reset. The five duplicated valids are
+compared with their valids in every cycle. A watchdog fails the test after
 50,000 cycles without a handshake or after 400,000 cycles in all, so a hang
 ends as a failure rather than at the wall-clock limit.
 

@@ -10,8 +10,15 @@ import subprocess
 import sys
 
 TABLE = pathlib.Path("dv/mutants/mutants.tsv")
+EQUIVALENT = pathlib.Path("dv/mutants/equivalent.tsv")
 README = pathlib.Path("README.md")
 WALL_LIMIT = 300
+
+
+def equivalent_rows():
+    if not EQUIVALENT.exists():
+        return set()
+    return {line.split("\t")[0] for line in EQUIVALENT.read_text().splitlines()[1:] if line.strip()}
 
 
 def known_survivors():
@@ -70,6 +77,12 @@ def run_one(row):
         return ident, "killed", f"{path}:{index + 1} by {test}"
     if not built:
         return ident, "no-build", f"{path}:{index + 1} did not build"
+    if ident in equivalent_rows():
+        # A survivor listed as equivalent counts only while its proof still passes
+        proof = subprocess.run([sys.executable, "scripts/mutants_eqy.py", ident], capture_output=True, text=True)
+        if proof.returncode == 0:
+            return ident, "equivalent", f"{path}:{index + 1} passes {test}, proven equivalent by eqy"
+        return ident, "survived", f"{path}:{index + 1} passes {test}, and its equivalence proof failed"
     return ident, "survived", f"{path}:{index + 1} passes {test}"
 
 
@@ -84,7 +97,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         for ident, state, detail in pool.map(run_one, rows):
             note = ""
-            if state != "killed":
+            if state not in ("killed", "equivalent"):
                 if ident in known:
                     note = " (known issue)"
                 else:
@@ -95,7 +108,7 @@ def main():
     if unexpected:
         print(f"[mutants] unexpected: {' '.join(unexpected)}")
         sys.exit(1)
-    print("[mutants] every planted test bug killed or listed")
+    print("[mutants] every planted test bug killed, proven equivalent or listed")
 
 
 if __name__ == "__main__":
