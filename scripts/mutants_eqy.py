@@ -6,6 +6,7 @@ import subprocess
 import sys
 
 TABLE = pathlib.Path("dv/mutants/mutants.tsv")
+EQUIVALENT = pathlib.Path("dv/mutants/equivalent.tsv")
 WORK = pathlib.Path("build/mutants_eqy")
 SOURCES = pathlib.Path("rtl/mld_top.f")
 
@@ -22,6 +23,17 @@ def locate(lines, number, old):
             if 0 <= candidate < len(lines) and lines[candidate].strip() == old:
                 return candidate
     return None
+
+
+def unmatched(ident):
+    # Names that the change leaves different but that reach no output, such as a loop variable
+    if not EQUIVALENT.exists():
+        return []
+    for line in EQUIVALENT.read_text().splitlines()[1:]:
+        fields = line.split("\t")
+        if fields[0] == ident and fields[1] != "-":
+            return fields[1].split(",")
+    return []
 
 
 def prove(row):
@@ -46,6 +58,8 @@ def prove(row):
     gold = " ".join(str(root / name) for name in sources())
     gate = " ".join(str(changed.resolve()) if name == path else str(root / name) for name in sources())
     include = root / "rtl/include"
+    names = unmatched(ident)
+    matches = "[match *]\n" + "".join(f"gold-nomatch {name}\ngate-nomatch {name}\n" for name in names) + "\n" if names else ""
     config = work / f"{ident}.eqy"
     config.write_text(f"""[gold]
 read_slang -I {include} --top {module} {gold}
@@ -55,9 +69,13 @@ prep -top {module}
 read_slang -I {include} --top {module} {gate}
 prep -top {module}
 
-[strategy sat]
-use sat
-depth 10
+{matches}[collect *]
+group *
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc bitwuzla
 """)
     result = subprocess.run(["eqy", "-f", config.name], cwd=work, capture_output=True, text=True)
     (work / "eqy.log").write_text(result.stdout + result.stderr)
