@@ -99,12 +99,13 @@ Data corruption and targets missed:
 
 Planted test bugs that the tests do not catch (table in `dv/mutants/mutants.tsv`):
 - `mutant:M24`: mld_vpu.v line 653, loop bound `<` changed to `<=` in the row identity pipeline, passes vpu_unit. The extra iteration writes entry `MLD_VPU_LANE_LAT` of an array of that many entries, which Verilog ignores, so no test can see it. This is one of the two allowed waivers; no equivalence proof was run.
+- `mutant:M34`: mld_vpu_wchk.v line 77, reset value of `upd_nf` changed from zeros to ones, passes vpu_unit. The reset bits are shifted out before `upd_valid`, which resets to zero, lets any bit be read, so no test can see the change, and eqy cannot prove it because it compares the register itself. This is the second of the two allowed waivers.
 
 Features not built or simplified:
 - Depthwise convolution and pooling windows are limited to 3x3 (the specification's limit). FP depthwise convolution and FP average pooling take one tap every three cycles, and a depthwise row with check rows waits 14 cycles (1x1) to 27 cycles (3x3) while mld_cse combines the window sums. The depthwise weight store is 18,432 flops at full size, and the window sums 73,728 flops, not behind mld_ram_sp.
 - The failing lane of a window tile carries no job tag. mld_cmd writes it into the status record of the oldest job still active, so a failed tile of the younger of two running jobs puts its lane into the older job's record.
 - Scratchpad ECC corrections, scrubber reads included, are counted for the job whose tag owns the scratchpad half, so a correction of a word outside a running job's buffers still counts in that job's record. The model does not predict corrections, so top_count_jobs checks the scratchpad case only as at least one in the job with the flipped word and none in the other.
-- The window stream parity misses an even number of flipped bits in one lane operand. In the poison collision run of `feed_win`, one injected array report appears twice (44 seen for 43 injected). None is lost, and the cause has not been found.
+- The window stream parity misses an even number of flipped bits in one lane operand.
 - The shadows of the planner tile issue, checker slot sequencing and post-processor tile end cover control state only, not the tile addresses or counts they issue. That `pea_res_valid_dup` survives synthesis as a separate pipeline was not checked in a synthesis run.
 - The duplicates of the combinational scratchpad request valids and of `feed_cse_win_valid` are second copies of their requesters' valid terms; no netlist check shows that synthesis keeps them apart from the primaries.
 - The drain bound of mld_feed, mld_vpu, mld_rcv and the planner (codes 0x04 to 0x07) counts 65,535 cycles without progress of either job, not a fixed time from the abort, so a unit that stalls one job's drain while serving the other job is caught only once the other job stops.
@@ -113,7 +114,7 @@ Features not built or simplified:
 - mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is 831 lines after its split, about 235 of them ports and declarations. The early decision of a failed run at its verdict is exercised only twice in `test-rcv_unit`.
 - The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile).
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
-- The DMA has one 256-bit scratchpad port for loads and stores. A run longer than four beats that is not merged from rows gets strobes only on its first four beats.
+- The DMA has one 256-bit scratchpad port for loads and stores.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
 - The reduced mld_spm is missing from `make pnr`, and only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run.
 - The coverage target is not built.
