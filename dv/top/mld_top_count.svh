@@ -214,6 +214,11 @@ class mld_top_count;
       env.fail($sformatf("%s: alarm raised for a word of a running job (fatal %b, non-fatal %b)", how,
                          env.top.fatal_seen, env.top.nonfatal_seen));
 
+    // Flip the bits back, because the scrubber raises the non-fatal alarm for a broken word that
+    // no job owns, and the alarm holds until reset
+    env.top.spm_flip_addr = env.top.spm_flip_last;
+    env.wait_cycles(2);
+
     // Run the next job bit-exact
     env.run_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 20, 12, 24, GEN_RANDOM, 1, GEN_RANDOM, 1);
   endtask
