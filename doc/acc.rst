@@ -16,7 +16,7 @@ Every lane word is 32 bits with its own Hsiao SECDED code (39 bits, through
 two banks. A row is always written whole, so every bank is one
 ``mld_ram_sp`` of 256 words by ``PCOLS * 39`` bits (1,365 bits at full size),
 which the wrapper builds from ASAP7 fakeram macros. The accumulator holds 512
-rows. A tile uses rows 0 to ``MROWS + 4`` at most (261 rows with five check
+rows. A tile uses rows 0 to ``MROWS + 5`` at most (262 rows with six check
 rows).
 
 Pass handling

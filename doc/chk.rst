@@ -31,8 +31,8 @@ bound assertion ``window_no_rows`` fails if a finished row arrives for a slot
 that holds a window tile.
 
 The checksum and magnitude roles must sit in the wide physical columns
-``DCOLS - 1`` to ``DCOLS + 2``. The tile ends with row ``MROWS + 4`` (FP) or
-``MROWS + 2`` (INT), or with row ``MROWS - 1`` when ``CHKEN`` is 0, whatever
+``DCOLS - 1`` to ``DCOLS + 2``. The tile ends with row ``MROWS + 5`` (FP) or
+``MROWS + 3`` (INT), or with row ``MROWS - 1`` when ``CHKEN`` is 0, whatever
 the order of the check rows.
 
 Checks
@@ -41,7 +41,8 @@ Checks
 Row checks compare, on every data, digit and weight check row, the sum of the
 data lanes with the checksum lane. FP row sums add logical column ``j`` into
 partial sum ``j mod 4`` and finish with ``(S0 + S1) + (S2 + S3)``. The
-magnitude row gets no row check.
+magnitude row and the magnitude weight check row get no row check, because
+the checksum lane does not hold the sum of their data lanes.
 
 Column checks run on every column that is not off:
 
@@ -51,16 +52,20 @@ Column checks run on every column that is not off:
    * - Column
      - Checks
    * - data, checksum, witness of either
-     - sum of the data rows against the recombined digit rows, and the weight check row against the weight sum
+     - sum of the data rows against the recombined digit rows, and both weight checks
    * - magnitude, mirror, witness of the magnitude column
-     - corner check (FP only), and the weight check row against the weight sum
+     - corner check (FP only), and both weight checks
+
+The weight checks compare the weight check row with ``cse_wsum`` and the
+magnitude weight check row with ``cse_wabs`` of the column's logical column.
+A column fails if either check fails.
 
 Column sums add data row ``i`` into partial sum ``i mod 4``. The digits
 recombine as ``256 * r1 + r0`` modulo 2^32 for INT and as ``(r0 + r1) + r2``
 with round to nearest even for FP. The magnitude used by an FP check is the
 row's magnitude lane for a row check, the column's magnitude row value for a
-column check, and ``cse_wabs`` of the column's logical column for a weight
-check.
+column check, and ``cse_wabs`` of the column's logical column for both
+weight checks.
 
 The corner check compares the sum ``S`` of the magnitude column's data rows
 with its magnitude row value ``V``. It is one-sided: it passes when
@@ -249,6 +254,8 @@ the verdict latency, kappa and n, and every dump word.
    * - FP NaN in A, infinity in B, overflowed magnitude
      - data exception
    * - FP infinity from a fault, inflated magnitude column, one wrong value
+     - located
+   * - INT and FP with a wrong magnitude weight check row value in one column
      - located
    * - FP weight sum just inside and just outside the bound
      - pass, located

@@ -33,8 +33,8 @@ covers it. A row whose test does not exist yet says so.
    * - 4
      - A stuck weight register corrupts data and check rows alike, so the column check passes and only row checks fail. The fault was unlocated and fatal instead of repaired.
      - serious
-     - Each pass carries a weight check row, compared per column with the mld_cse weight sum.
-     - model_py (weight fault through the column hook). There is no top-level test, because the testbench has no force on a PE weight register.
+     - Each pass carries a weight check row, compared per column with the mld_cse weight sum, and a magnitude weight check row on the weights' absolute values, compared with the mld_cse weight magnitude sum, so that a stuck magnitude bit cannot cancel over the passes of a tile.
+     - model_py (weight fault through the column hook, and a stuck weight bit whose errors cancel on the weight check row) and top_weight_stuck (K of six passes) and top_weight_stuck_one_pass, which pass with the column repaired.
    * - 5
      - An SLVERR on the last store of job J while J+1 prefetched freed J+1's buffers, and J+1 reported success on overwritten data. A DECERR on J+1 aborted J instead.
      - serious

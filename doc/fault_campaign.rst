@@ -112,7 +112,7 @@ kinds. The PE is driven with the operands as the array would present them:
 * Activations of data rows and all weights are coded with
   ``mld_model_unpack``. INT8 weights are given as sign and magnitude.
 * Check row activations are taken from the hook.
-* ``magrow`` is set on the magnitude row, ``bufsel`` selects the buffer of
+* ``magrow`` is set on the magnitude row and the magnitude weight check row, ``bufsel`` selects the buffer of
   the pass and ``pe_wld_absa`` is 0.
 * The partial sum entering lane 16 is the fault-free sum of lanes 0 to 15.
 

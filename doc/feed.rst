@@ -125,13 +125,14 @@ check rows follow at rows ``MROWS``, ``MROWS+1`` and so on.
    * - Mode
      - Check rows in order
    * - INT8
-     - DIG0, DIG1, WCHK
+     - DIG0, DIG1, WCHK, WABS
    * - FP
-     - DIG0, DIG1, DIG2, MAG, WCHK
+     - DIG0, DIG1, DIG2, MAG, WCHK, WABS
 
 A lane with no term in any data row of the pass (k past ``KLEN``, a masked
 channel, or every row masked) carries the skip bit in every check row. The
-MAG row sets the magnitude row bit of every lane. If a column sum is a NaN or
+WABS row repeats the WCHK lanes. The MAG and WABS rows set the magnitude row
+bit of every lane, so the PEs multiply by the weight's absolute value. If a column sum is a NaN or
 an infinity, DIG0 carries it and DIG1 and DIG2 are zero.
 
 When a pass has issued its last data row, it moves to the check stage, which
@@ -434,12 +435,12 @@ were before the check stage and the weight prefetch were added.
      - INT8, 64 rows, K of 64
      - off, on
      - 64.9, 67.9
-     - 64.9, 67.9
+     - 64.9, 68.0
    * - reduced
      - E4M3, 64 rows, K of 64
      - off, on
      - 64.9, 82.9
-     - 64.9, 79.4
+     - 64.9, 79.5
    * - reduced
      - INT8, 8 rows, K of 64
      - off, on
@@ -461,9 +462,10 @@ were before the check stage and the weight prefetch were added.
      - 53.1, 55.2
      - 37.4, 38.6
 
-An INT8 pass costs its three check rows and, for an odd row count, one idle
-slot. An FP pass also leaves nine cycles idle after its data rows, because
-mld_cse takes no FP term while it combines the pass's column sums. A short
+An INT8 pass costs its four check rows, which for an even row count include
+the slot that the accumulator bank rule would leave idle. An FP pass also
+leaves nine cycles idle after its data rows, because mld_cse takes no FP term
+while it combines the pass's column sums. A short
 pass is still limited by the weight loader, which holds the rows of only one
 prefetched pass, so the next pass's reads and its trip through mld_cse start
 only when that pass begins to load.

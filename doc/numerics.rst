@@ -49,10 +49,29 @@ even. The magnitude row is the magnitude column sum rounded up (toward
 The checksum weight ``r_k`` is the interleaved sum of the valid weights of
 row k, and the magnitude weight is the interleaved magnitude sum of their
 absolute values. In INT mode both are exact. The weight check row has every
-activation equal to one and every weight as loaded.
+activation equal to one and every weight as loaded. The magnitude weight
+check row has the same activations and sets the magnitude row bit, so every
+PE multiplies by the absolute value of its weight.
 
 Check rows follow the data rows of every pass in this order: digit 0,
-digit 1, digit 2 (FP only), magnitude (FP only) and weight check.
+digit 1, digit 2 (FP only), magnitude (FP only), weight check and magnitude
+weight check.
+
+mld_acc adds both weight check rows over the passes of a tile like every
+other row, and mld_chk compares them once per tile. The magnitude weight
+check row is needed because a stuck magnitude or exponent bit of one weight
+register changes the weight by a signed amount whose sign follows the sign of
+the weight loaded in each pass. On the weight check row the errors of two
+passes can therefore cancel. On the magnitude weight check row every error of
+such a bit has the sign of the stuck value, and a stuck sign bit leaves the
+magnitude row unchanged but gives errors of one sign on the weight check row.
+No single stuck bit of a weight can therefore cancel across passes. The
+magnitude row reuses the per-tile weight sums of mld_cse and the per-tile
+comparison of mld_chk, whereas a comparison per pass would need a weight sum
+for every pass from mld_cse and a queue of them in mld_chk. With an
+even ``M_t`` the row takes the cycle that the accumulator bank rule leaves
+idle after the last check row, and with an odd ``M_t`` it can add up to two
+cycles to a pass.
 
 Checks
 ------
@@ -76,6 +95,9 @@ mld_chk makes these checks on every tile with check rows:
      - the magnitude row value
    * - weight check (every enabled column)
      - the weight check row value with the mld_cse weight sum of its logical column
+     - the mld_cse weight magnitude sum
+   * - magnitude weight check (every enabled column)
+     - the magnitude weight check row value with the mld_cse weight magnitude sum of its logical column
      - the mld_cse weight magnitude sum
 
 The corner check is one-sided. It fails only when the column sum exceeds
@@ -145,8 +167,10 @@ element and ``ceil(M_t/4) + 2`` in the column sum. Its checksum side has
 digit rows and their recombination. The sum is
 ``4 * (K + P) + 2 * ceil(M_t/4) + 6``, which ``b`` bounds. The row check
 needs ``2 * (K + P) + 2 * ceil(W/4) + 4``, the weight check
-``K + P + ceil(K/4) + 2`` and the corner check, with its upward sums counted
-twice, ``2 * (K + P) + 2 * ceil(M_t/4) + 4``. All are below ``b``.
+``K + P + ceil(K/4) + 2``, the magnitude weight check, with the upward
+mld_cse sum counted twice, ``K + P + 2 * ceil(K/4) + 4``, and the corner
+check, with its upward sums counted twice,
+``2 * (K + P) + 2 * ceil(M_t/4) + 4``. All are below ``b``.
 
 The margin of one sixteenth in kappa covers the second-order terms (every
 count times ``u`` is far below 2^-4) and the rounding of the magnitude value
@@ -170,8 +194,8 @@ can add ``2^-150``.
 The column check has ``M_t * K`` such MACs on its data side and ``3 * K`` on
 the digit rows, and the row check ``W * K`` and ``K``. In units of 2^-149
 that is at most ``K * (D + 3) / 2``, and ``b`` is added on top for the
-combining adds. The weight check has none, because its activations are one
-and each of its MACs is an exact add.
+combining adds. The weight checks have none, because their activations are
+one and each of their MACs is an exact add.
 
 Note that ``n = b`` alone is not safe. With BF16 operands ``a = 2^-21`` and
 ``b = 13 * 2^-133`` in every element of a tile with M_t = 32 and K = 32, each

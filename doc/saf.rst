@@ -279,7 +279,7 @@ Tile element counts
 
 The counters of a slot are cleared on the issue handshake, and the expected
 counts are taken from the issued record and the job's output format. With
-``P = ceil(KLEN/ROWS)`` and ``C`` check rows per pass (3 for INT8, 5 for FP,
+``P = ceil(KLEN/ROWS)`` and ``C`` check rows per pass (4 for INT8, 6 for FP,
 0 without ``CHKEN``):
 
 .. list-table::

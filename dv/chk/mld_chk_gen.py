@@ -11,7 +11,7 @@ from mld_chk_ref import (QNAN, exact, fadd, fma, fp_check, interleaved_sum,
                          from_fraction, to_s32)
 
 ROLE_OFF, ROLE_DATA, ROLE_CSUM, ROLE_MAG, ROLE_MIR, ROLE_WIT = range(6)
-RK_DATA, RK_DIG0, RK_DIG1, RK_DIG2, RK_MAG, RK_WCHK = range(6)
+RK_DATA, RK_DIG0, RK_DIG1, RK_DIG2, RK_MAG, RK_WCHK, RK_WABS = range(7)
 VC_PASS, VC_DATAEXC, VC_LOCATED, VC_UNLOC = range(4)
 CLASS_NAMES = ['pass', 'dataexc', 'located', 'unlocated']
 NO_ROW = 0x1FF
@@ -96,14 +96,16 @@ class Tile:
             magrow = [keep_bits(s, 8, round_up=True) for s in abssum]
             one = 0x3F800000
             self.check_rows = [(RK_DIG0, digit0), (RK_DIG1, digit1), (RK_DIG2, digit2),
-                               (RK_MAG, magrow), (RK_WCHK, [one] * self.klen)]
+                               (RK_MAG, magrow), (RK_WCHK, [one] * self.klen),
+                               (RK_WABS, [one] * self.klen)]
         else:
             self.rsum = [sum(valid(k)) for k in k_all]
             self.mweight = [sum(abs(w) for w in valid(k)) for k in k_all]
             colsum = [sum(self.a[i][k] for i in range(self.mrows)) for k in k_all]
             low = [((s & 0xFF) ^ 0x80) - 0x80 for s in colsum]
             high = [(s - lo) // 256 for s, lo in zip(colsum, low)]
-            self.check_rows = [(RK_DIG0, low), (RK_DIG1, high), (RK_WCHK, [1] * self.klen)]
+            self.check_rows = [(RK_DIG0, low), (RK_DIG1, high), (RK_WCHK, [1] * self.klen),
+                               (RK_WABS, [1] * self.klen)]
         self.cse_nonfinite = fp and any(is_nonfinite(v) for row in self.a for v in row) or \
             fp and any(is_nonfinite(v) for row in self.b for v in row[:self.ncols])
 
@@ -113,7 +115,7 @@ class Tile:
             self.rows.append([RK_DATA, i, self.lane_values(self.a[i], False), [0] * len(self.roles)])
         if self.chken:
             for offset, (kind, acts) in enumerate(self.check_rows):
-                self.rows.append([kind, self.mrows + offset, self.lane_values(acts, kind == RK_MAG),
+                self.rows.append([kind, self.mrows + offset, self.lane_values(acts, kind in (RK_MAG, RK_WABS)),
                                   [0] * len(self.roles)])
 
         # Weight sums of mld_cse per logical column
@@ -197,7 +199,7 @@ def model_verdict(tile):
     row_fail = False
     exc = 0
     for kind, index, values, _ in rows:
-        if kind == RK_MAG:
+        if kind in (RK_MAG, RK_WABS):
             continue
         logical = [values[p] for p in plan.data] + [0] * (tile.dcols - len(plan.data))
         if fp:
@@ -227,6 +229,7 @@ def model_verdict(tile):
         r0 = by_kind[RK_DIG0][2][p]
         r1 = by_kind[RK_DIG1][2][p]
         wchk = by_kind[RK_WCHK][2][p]
+        wabs_row = by_kind[RK_WABS][2][p]
         dbe = any(r[3][p] for r in rows)
         failed = dbe
         if fp:
@@ -241,8 +244,10 @@ def model_verdict(tile):
                 col_eval[p], ok = fp_check(colsum, magrow, magrow, tile.kappa, tile.nterm, True)
                 failed |= col_eval[p] and not ok
             log = plan.logical[p]
-            w_eval[p], ok = fp_check(wchk, tile.wsum[log], tile.wabs[log], tile.kappa, tile.nterm)
-            failed |= w_eval[p] and not ok
+            signed_eval, signed_ok = fp_check(wchk, tile.wsum[log], tile.wabs[log], tile.kappa, tile.nterm)
+            abs_eval, abs_ok = fp_check(wabs_row, tile.wabs[log], tile.wabs[log], tile.kappa, tile.nterm)
+            w_eval[p] = signed_eval and abs_eval
+            failed |= (signed_eval and not signed_ok) or (abs_eval and not abs_ok)
             nonfinite[p] = any(is_nonfinite(r[2][p]) for r in rows)
             if tile.roles[p] == ROLE_MAG and ((magrow >> 23) & 0xFF) < 254:
                 mag_small = True
@@ -252,6 +257,7 @@ def model_verdict(tile):
             if kind == 'digit':
                 failed |= colsum != recomb
             failed |= wchk != tile.wsum[plan.logical[p]]
+            failed |= wabs_row != tile.wabs[plan.logical[p]]
             wide = sum(to_s32(v) for v in column)
             wide_fail[p] = kind == 'digit' and wide != 256 * to_s32(r1) + to_s32(r0)
         fail32[p] = failed
@@ -408,13 +414,19 @@ def edge_wsum(tile, lane, inside):
     x = tile.row(RK_WCHK)[2][lane]
     limit = exact(x) + Fraction(tile.kappa, 1 << 24) * abs(exact(tile.wabs[log])) + \
         Fraction(tile.nterm, 1 << 149)
-    candidate = keep_bits(from_fraction_near(limit), 24)
-    while exact(candidate) > limit:
-        candidate -= 1
-    while exact(candidate + 1) <= limit:
-        candidate += 1
-    tile.wsum[log] = candidate if inside else candidate + 1
+    # Step in value order, which runs against the bit order for negative values
+    order = from_fraction_near(limit)
+    order = -(order & 0x7FFFFFFF) if order >> 31 else order
+    while exact(from_order(order)) > limit:
+        order -= 1
+    while exact(from_order(order + 1)) <= limit:
+        order += 1
+    tile.wsum[log] = from_order(order if inside else order + 1)
     return exact(tile.wsum[log]) - exact(x)
+
+
+def from_order(order):
+    return 0x80000000 | -order if order < 0 else order
 
 
 def from_fraction_near(value):
@@ -508,6 +520,15 @@ def main():
     wrong.row(RK_DATA, 6)[2][6] = fadd(wrong.row(RK_DATA, 6)[2][6], 0x3E800000)
     out.group([inf_fault, corner, wrong], ['fp infinity from fault', 'fp corner check',
                                            'fp wrong value'])
+
+    # Weight errors that cancel over the passes on the weight check row but not on its magnitude row
+    a, b = random_int(rng, 6, 2 * rows, dcols)
+    cancel_int = Tile(False, a, b, full, dcols, rows)
+    cancel_int.row(RK_WABS)[2][2] = (cancel_int.row(RK_WABS)[2][2] + 32) & MASK32
+    a, b = random_fp(rng, 6, 2 * rows, dcols)
+    cancel_fp = Tile(True, a, b, full, dcols, rows)
+    cancel_fp.row(RK_WABS)[2][2] = fadd(cancel_fp.row(RK_WABS)[2][2], 0x3F800000)
+    out.group([cancel_int, cancel_fp], ['int magnitude weight error', 'fp magnitude weight error'])
 
     # FP threshold edges on a weight check
     a, b = random_fp(rng, 4, rows, dcols)

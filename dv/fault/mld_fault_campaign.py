@@ -22,6 +22,7 @@ SIGN = 1 << 17
 MAGROW = 1 << 21
 BUFSEL = 1 << 22
 RK_MAG = 4
+RK_WABS = 6
 ROLE_DATA = 1
 ROLE_MAG = 3
 
@@ -139,7 +140,7 @@ class Pass:
                 self.skip[row, lane] = bool(op & SKIP) or bool(weight[lane] & SKIP)
                 if self.skip[row, lane]:
                     continue
-                wv = abs(w) if kind[row] == RK_MAG else w
+                wv = abs(w) if kind[row] in (RK_MAG, RK_WABS) else w
                 with np.errstate(invalid="ignore"):
                     self.products[row, lane] = op_value(op, int_mode) * wv
 
@@ -282,7 +283,7 @@ def build_stimulus(passes, lane, netlist):
         for row in rows:
             start = starts[index] + row
             act = int(item.act[row, lane]) | (BUFSEL if buffer else 0)
-            if item.kind[row] == RK_MAG:
+            if item.kind[row] in (RK_MAG, RK_WABS):
                 act |= MAGROW
             values["pe_act"][start] = act
             values["pe_psum_in"][start + PSUM_DELAY] = int(item.psum_in[row])

@@ -7,7 +7,7 @@ import numpy as np
 import softfloatpy as sf
 
 INT8, E4M3, E5M2, BF16 = 0, 1, 2, 3
-RK_DATA, RK_DIG0, RK_DIG1, RK_DIG2, RK_MAG, RK_WCHK = range(6)
+RK_DATA, RK_DIG0, RK_DIG1, RK_DIG2, RK_MAG, RK_WCHK, RK_WABS = range(7)
 ELEM_BYTES = {INT8: 1, E4M3: 1, E5M2: 1, BF16: 2}
 DTYPES = {E4M3: ml_dtypes.float8_e4m3fn, E5M2: ml_dtypes.float8_e5m2, BF16: ml_dtypes.bfloat16}
 MIN_EXP = {E4M3: -6, E5M2: -14, BF16: -126}
@@ -402,11 +402,11 @@ def expected_streams(tiles, rows, dcols):
                     high = [(s - lo) // 256 for s, lo in zip(lane_int, low)]
                     assert all(-128 <= h < 128 for h in high)
                     kinds = [(RK_DIG0, [('int', lo & 0xFF) for lo in low]), (RK_DIG1, [('int', h & 0xFF) for h in high]),
-                             (RK_WCHK, [('int', 1)] * rows)]
+                             (RK_WCHK, [('int', 1)] * rows), (RK_WABS, [('int', 1)] * rows)]
                     for index, (kind, lanes) in enumerate(kinds):
                         lanes = [lane if valid[i] else ('skip',) for i, lane in enumerate(lanes)]
                         row_list.append(dict(slot=tile.slot, kind=kind, row=mrows + index, first=first, last=last,
-                                             intm=True, buf=buf, magrow=False, lanes=lanes, values=None))
+                                             intm=True, buf=buf, magrow=kind == RK_WABS, lanes=lanes, values=None))
                 else:
                     sums = [interleaved(lane_terms[i]) for i in range(rows)]
                     mags = [interleaved(lane_abs[i], up=True) for i in range(rows)]
@@ -421,10 +421,11 @@ def expected_streams(tiles, rows, dcols):
                     rows_out.append((RK_MAG, [('val', magnitudes[i]) if magnitudes[i] is not None else ('special',)
                                               for i in range(rows)]))
                     rows_out.append((RK_WCHK, [('val', Fraction(1))] * rows))
+                    rows_out.append((RK_WABS, [('val', Fraction(1))] * rows))
                     for index, (kind, lanes) in enumerate(rows_out):
                         lanes = [lane if valid[i] else ('skip',) for i, lane in enumerate(lanes)]
                         row_list.append(dict(slot=tile.slot, kind=kind, row=mrows + index, first=first, last=last,
-                                             intm=False, buf=buf, magrow=kind == RK_MAG, lanes=lanes, values=True))
+                                             intm=False, buf=buf, magrow=kind in (RK_MAG, RK_WABS), lanes=lanes, values=True))
         # Per-tile weight sums
         if int_mode:
             wsum = [s & 0xFFFFFFFF for s in int_sums]

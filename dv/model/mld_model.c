@@ -428,7 +428,7 @@ typedef struct {
   const unsigned char *k_absent;
   uint32_t *fin;  /* total_rows x pcols */
   float wsum[MLD_MODEL_MAX_PCOLS], wabs[MLD_MODEL_MAX_PCOLS];
-  int32_t wsum_int[MLD_MODEL_MAX_PCOLS];
+  int32_t wsum_int[MLD_MODEL_MAX_PCOLS], wabs_int[MLD_MODEL_MAX_PCOLS];
   int nonfinite;
 } tile_t;
 
@@ -476,12 +476,17 @@ static void encode_checks(tile_t *t, const float *a, const int32_t *a_int) {
       t->wsum[l] = 0.0f;
       t->wabs[l] = 0.0f;
       t->wsum_int[l] = 0;
+      t->wabs_int[l] = 0;
       continue;
     }
     if (t->int_mode) {
-      int32_t sum = 0;
-      for (k = 0; k < t->k_len; k++) sum += t->wgt_int[(size_t)k * n + l];
-      t->wsum_int[l] = sum;
+      uint32_t sum = 0, mag = 0;
+      for (k = 0; k < t->k_len; k++) {
+        sum += (uint32_t)t->wgt_int[(size_t)k * n + l];
+        mag += (uint32_t)abs(t->wgt_int[(size_t)k * n + l]);
+      }
+      t->wsum_int[l] = (int32_t)sum;
+      t->wabs_int[l] = (int32_t)mag;
       t->wsum[l] = (float)sum;
       t->wabs[l] = 0.0f;
     } else {
@@ -527,6 +532,7 @@ static void encode_checks(tile_t *t, const float *a, const int32_t *a_int) {
       t->act_int[(size_t)row_of_kind(t, MLD_MODEL_RK_DIG0) * t->k_len + k] = lo;
       t->act_int[(size_t)row_of_kind(t, MLD_MODEL_RK_DIG1) * t->k_len + k] = (s - lo) / 256;
       t->act_int[(size_t)row_of_kind(t, MLD_MODEL_RK_WCHK) * t->k_len + k] = 1;
+      t->act_int[(size_t)row_of_kind(t, MLD_MODEL_RK_WABS) * t->k_len + k] = 1;
     } else {
       float d[3];
       float s = sum4(column, count, 1, 0);
@@ -537,6 +543,7 @@ static void encode_checks(tile_t *t, const float *a, const int32_t *a_int) {
       t->act[(size_t)row_of_kind(t, MLD_MODEL_RK_MAG) * t->k_len + k] =
           mld_model_round_up8(sum4(absval, count, 1, 1));
       t->act[(size_t)row_of_kind(t, MLD_MODEL_RK_WCHK) * t->k_len + k] = 1.0f;
+      t->act[(size_t)row_of_kind(t, MLD_MODEL_RK_WABS) * t->k_len + k] = 1.0f;
     }
   }
   free(column);
@@ -576,14 +583,15 @@ static void run_array(tile_t *t) {
     for (s = 0; s < passes; s++) {
       int k0 = s * t->rows, k1 = k0 + t->rows > t->k_len ? t->k_len : k0 + t->rows;
       for (r = 0; r < nrows; r++) {
-        int mag_row = t->kind[r] == MLD_MODEL_RK_MAG;
+        int mag_row = t->kind[r] == MLD_MODEL_RK_MAG || t->kind[r] == MLD_MODEL_RK_WABS;
         if (t->int_mode) {
           uint32_t acc = 0;
           for (k = k0; k < k1; k++) {
-            int32_t av = t->act_int[(size_t)r * t->k_len + k];
+            int32_t av = t->act_int[(size_t)r * t->k_len + k], wv = t->wgt_int[(size_t)k * n + l];
             if (t->skip_a[(size_t)r * t->k_len + k] || !weight_valid(t, l)) continue;
             if (mag_col) av = abs(av);
-            acc += (uint32_t)(av * t->wgt_int[(size_t)k * n + l]);
+            if (mag_row) wv = abs(wv);
+            acc += (uint32_t)(av * wv);
           }
           pass_out[r] = acc;
         } else {
@@ -651,7 +659,7 @@ static void check_tile(tile_t *t, int rule, unsigned int *vrd) {
   int fail[MLD_MODEL_MAX_PCOLS] = {0}, unevaluable[MLD_MODEL_MAX_PCOLS] = {0};
   int dig0 = row_of_kind(t, MLD_MODEL_RK_DIG0), dig1 = row_of_kind(t, MLD_MODEL_RK_DIG1);
   int dig2 = row_of_kind(t, MLD_MODEL_RK_DIG2), magrow = row_of_kind(t, MLD_MODEL_RK_MAG);
-  int wchk = row_of_kind(t, MLD_MODEL_RK_WCHK);
+  int wchk = row_of_kind(t, MLD_MODEL_RK_WCHK), wabs_row = row_of_kind(t, MLD_MODEL_RK_WABS);
   int row_fail = 0, first_row = 0x1FF, exc_count = 0, nrole_fail = 0, cls;
   unsigned long long role_fail = 0, obs_fail = 0, obs_eval = 0;
   unsigned kappa = 0, nterm = 0;
@@ -673,7 +681,7 @@ static void check_tile(tile_t *t, int rule, unsigned int *vrd) {
   /* Row checks on data, digit and weight check rows */
   for (r = 0; r < t->total_rows; r++) {
     int result, count = 0;
-    if (t->kind[r] == MLD_MODEL_RK_MAG) continue;
+    if (t->kind[r] == MLD_MODEL_RK_MAG || t->kind[r] == MLD_MODEL_RK_WABS) continue;
     if (t->int_mode) {
       uint32_t sum = 0;
       for (p = 0; p < pcols; p++)
@@ -707,6 +715,7 @@ static void check_tile(tile_t *t, int rule, unsigned int *vrd) {
         if (sum != ref) fail[p] = 1;
       }
       if (v[(size_t)wchk * pcols + p] != (uint32_t)t->wsum_int[l]) fail[p] = 1;
+      if (v[(size_t)wabs_row * pcols + p] != (uint32_t)t->wabs_int[l]) fail[p] = 1;
       continue;
     }
 
@@ -724,6 +733,9 @@ static void check_tile(tile_t *t, int rule, unsigned int *vrd) {
     if (result == 2) unevaluable[p] = 1;
 
     result = mld_model_fp_check(u2f(v[(size_t)wchk * pcols + p]), t->wsum[l], t->wabs[l], kappa, nterm, 0);
+    if (result == 1) fail[p] = 1;
+    if (result == 2) unevaluable[p] = 1;
+    result = mld_model_fp_check(u2f(v[(size_t)wabs_row * pcols + p]), t->wabs[l], t->wabs[l], kappa, nterm, 0);
     if (result == 1) fail[p] = 1;
     if (result == 2) unevaluable[p] = 1;
 
@@ -820,7 +832,7 @@ int mld_model_tile_masked(const int *cfg, const unsigned short *a, const unsigne
     if (t.role[p] == MLD_MODEL_ROLE_DATA && t.logical[p] >= t.width) t.role[p] = MLD_MODEL_ROLE_OFF;
 
   /* Row kinds */
-  t.nchk = t.check_rows ? (t.int_mode ? 3 : 5) : 0;
+  t.nchk = t.check_rows ? (t.int_mode ? 4 : 6) : 0;
   t.total_rows = t.m_rows + t.nchk;
   for (i = 0; i < t.m_rows; i++) t.kind[i] = MLD_MODEL_RK_DATA;
   if (t.check_rows) {
@@ -832,6 +844,7 @@ int mld_model_tile_masked(const int *cfg, const unsigned short *a, const unsigne
       t.kind[i++] = MLD_MODEL_RK_MAG;
     }
     t.kind[i++] = MLD_MODEL_RK_WCHK;
+    t.kind[i++] = MLD_MODEL_RK_WABS;
   }
 
   /* Decode operands */
@@ -898,7 +911,7 @@ int mld_model_tile_masked(const int *cfg, const unsigned short *a, const unsigne
   if (cse) {
     for (l = 0; l < n; l++) {
       cse[l] = t.int_mode ? (uint32_t)t.wsum_int[l] : f2u(t.wsum[l]);
-      cse[n + l] = t.int_mode ? 0u : f2u(t.wabs[l]);
+      cse[n + l] = t.int_mode ? (uint32_t)t.wabs_int[l] : f2u(t.wabs[l]);
     }
     cse[2 * n] = (unsigned)t.nonfinite;
   }

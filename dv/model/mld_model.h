@@ -40,6 +40,7 @@ extern "C" {
 #define MLD_MODEL_RK_DIG2 3
 #define MLD_MODEL_RK_MAG 4
 #define MLD_MODEL_RK_WCHK 5
+#define MLD_MODEL_RK_WABS 6
 
 /* Recovery actions */
 #define MLD_MODEL_ACT_RELEASE 0
@@ -53,7 +54,7 @@ extern "C" {
 /* Size limits */
 #define MLD_MODEL_MAX_PCOLS 64
 #define MLD_MODEL_MAX_MT 256
-#define MLD_MODEL_MAX_CHECK_ROWS 5
+#define MLD_MODEL_MAX_CHECK_ROWS 6
 
 /* Tile configuration words */
 #define MLD_CFG_ROWS 0

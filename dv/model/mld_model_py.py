@@ -15,6 +15,7 @@ OFMT_INT8, OFMT_E4M3, OFMT_E5M2, OFMT_BF16, OFMT_INT32, OFMT_FP32 = 0, 1, 2, 3, 
 VC_PASS, VC_DATAEXC, VC_LOCATED, VC_UNLOC = 0, 1, 2, 3
 VC_NAMES = ["pass", "data exception", "located", "unlocated"]
 NRULE_BASE, NRULE_SUBNORMAL = 0, 1
+RK_DATA, RK_DIG0, RK_DIG1, RK_DIG2, RK_MAG, RK_WCHK, RK_WABS = range(7)
 
 (CFG_ROWS, CFG_DCOLS, CFG_FMTA, CFG_FMTB, CFG_MT, CFG_K, CFG_W, CFG_CHKEN, CFG_FMAP_LO, CFG_FMAP_HI,
  CFG_WIT_LO, CFG_WIT_HI, CFG_ATT, CFG_NRULE) = range(14)
@@ -91,7 +92,7 @@ class Model:
         cfg[CFG_WIT_LO], cfg[CFG_WIT_HI] = np.uint32(wit & 0xFFFFFFFF).view(np.int32), wit >> 32
         cfg[CFG_ATT], cfg[CFG_NRULE] = attempt, rule
         c = np.zeros((m_rows, width), dtype=np.uint32)
-        fin = np.zeros((m_rows + 5, pcols), dtype=np.uint32)
+        fin = np.zeros((m_rows + 6, pcols), dtype=np.uint32)
         cse = np.zeros(2 * (dcols + 2) + 1, dtype=np.uint32)
         vrd = np.zeros(VRD_WORDS, dtype=np.uint32)
         cls = self.lib.mld_model_tile(ptr(cfg, ctypes.c_int), ptr(a_codes, ctypes.c_ushort),

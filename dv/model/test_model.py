@@ -338,6 +338,37 @@ def test_faults(model, rng):
     model.lib.mld_model_clear_faults()
     check(cls == VC_LOCATED and vrd[VRD_ROLE_FAIL_LO] == 1 << 2, "weight fault in column 2: %s" % VC_NAMES[cls])
 
+    # Stuck magnitude bit 4 of one INT8 weight, whose errors cancel over the passes of the weight check row
+    print("[fault] stuck weight bit with errors of opposite sign in two passes")
+    rows, dcols, passes = 8, 8, 6
+    a = rng.integers(-128, 128, (16, rows * passes)).astype(np.int8)
+    b = rng.integers(-128, 128, (rows * passes, dcols)).astype(np.int8)
+    b[3::rows, 2] = [3, -3, 19, -19, 51, -51]
+    errors = []
+
+    def stuck_weight(ctx, pcol, pass_index, attempt, nrows, lanes, act, wgt, kind, out):
+        word = wgt[3]
+        if word & (1 << 36):
+            return
+        value = word - (1 << 24) if word & (1 << 23) else word
+        faulty = -(abs(value) | 16) if value < 0 else value | 16
+        errors.append(faulty - value)
+        for r in range(nrows):
+            op = act[r * lanes + 3]
+            if op & (1 << 20):
+                continue
+            a_value = (op & 0xFF) - 256 if op & 0x80 else op & 0xFF
+            delta = abs(faulty) - abs(value) if kind[r] == RK_WABS else faulty - value
+            out[r] = (out[r] + a_value * delta) & 0xFFFFFFFF
+    hook = HOOK(stuck_weight)
+    model.lib.mld_model_set_hook(hook, None, 2)
+    cls, _, _, _, vrd = model.tile(a.view(np.uint8), b.view(np.uint8), FMT_INT8, FMT_INT8, rows=rows, dcols=dcols)
+    model.lib.mld_model_clear_faults()
+    print("    weight errors per pass %s, sum %d" % (errors, sum(errors)))
+    check(sum(errors) == 0 and errors.count(0) == passes - 2, "the signed weight errors cancel")
+    check(cls == VC_LOCATED and vrd[VRD_ROLE_FAIL_LO] == 1 << 2,
+          "cancelling weight fault in column 2: %s mask %#x" % (VC_NAMES[cls], vrd[VRD_ROLE_FAIL_LO]))
+
 
 def gemm_image(rng, fmt, m, n, k, ofmt, base, extra_flags=0):
     image = np.zeros(0x80000, dtype=np.uint8)

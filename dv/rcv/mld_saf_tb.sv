@@ -259,7 +259,7 @@ module mld_saf_tb;
   task automatic run_tile(input int slot, input int mrows, input int klen, input int fp,
                           input int chken, input int drop_tap);
     int passes = (klen + ROWS - 1) / ROWS;
-    int checks = (chken != 0) ? ((fp != 0) ? 5 : 3) : 0;
+    int checks = (chken != 0) ? ((fp != 0) ? 6 : 4) : 0;
     int per_pass = mrows + checks;
     logic [MLD_TC_W-1:0] t = '0;
     t[MLD_TC_FMTA_LSB+:2] = (fp != 0) ? MLD_FMT_BF16 : MLD_FMT_INT8;

@@ -72,7 +72,7 @@ module mld_top_acct (
 
   wire [2:0] kind = feed_row_tag[MLD_RT_KIND_LSB+:3];
   wire [8:0] row = feed_row_tag[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
-  wire is_check = kind inside {MLD_RK_DIG0, MLD_RK_DIG1, MLD_RK_DIG2, MLD_RK_MAG, MLD_RK_WCHK};
+  wire is_check = kind inside {MLD_RK_DIG0, MLD_RK_DIG1, MLD_RK_DIG2, MLD_RK_MAG, MLD_RK_WCHK, MLD_RK_WABS};
   wire doorbell_aw = s_axil_awvalid && s_axil_awready && s_axil_awaddr == DOORBELL;
   wire doorbell_w = s_axil_wvalid && s_axil_wready;
 

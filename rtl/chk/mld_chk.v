@@ -477,7 +477,8 @@ module mld_chk (
   wire [PCOLS*MLD_CHK_CK_W-1:0] ckind_r0 = plan_ckind_q[slot_r0];
   wire [WSUM_W-1:0] wsum_r0 = wsum_q[slot_r0];
   wire [WSUM_W-1:0] wabs_r0 = wabs_q[slot_r0];
-  wire row_check_r0 = valid_r0 && chken_r0 && (kind_r0 != MLD_RK_MAG);
+  // The magnitude weight check row carries sums of |b|, which the checksum lane does not sum
+  wire row_check_r0 = valid_r0 && chken_r0 && (kind_r0 != MLD_RK_MAG) && (kind_r0 != MLD_RK_WABS);
 
   // Gather logical data lanes
   reg [DCOLS*32-1:0] logical_r0;

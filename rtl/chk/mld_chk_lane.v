@@ -149,7 +149,7 @@ module mld_chk_lane (
   end
 
   // Check row values and sticky flags
-  reg [31:0] digit0_q, digit1_q, digit2_q, magrow_q, wcheck_q;
+  reg [31:0] digit0_q, digit1_q, digit2_q, magrow_q, wcheck_q, wabs_check_q;
   reg nonfinite_q;
   reg dbe_q;
 
@@ -161,6 +161,7 @@ module mld_chk_lane (
         MLD_RK_DIG2: digit2_q <= lane_value;
         MLD_RK_MAG:  magrow_q <= lane_value;
         MLD_RK_WCHK: wcheck_q <= lane_value;
+        MLD_RK_WABS: wabs_check_q <= lane_value;
         default:     ;
       endcase
     end
@@ -182,6 +183,7 @@ module mld_chk_lane (
   reg [MLD_CHK_CK_W-1:0] snap_ckind_q;
   reg [31:0] snap_partial_q[0:3];
   reg [31:0] snap_digit0_q, snap_digit1_q, snap_digit2_q, snap_magrow_q, snap_wcheck_q;
+  reg [31:0] snap_wabs_check_q;
   reg [31:0] snap_wsum_q, snap_wabs_q;
   reg [31:0] digit_first, digit_second;
   reg [MLD_CHK_WIDE_W-1:0] snap_wide_q;
@@ -245,6 +247,7 @@ module mld_chk_lane (
       snap_digit2_q <= (lane_kind == MLD_RK_DIG2) ? lane_value : digit2_q;
       snap_magrow_q <= (lane_kind == MLD_RK_MAG) ? lane_value : magrow_q;
       snap_wcheck_q <= (lane_kind == MLD_RK_WCHK) ? lane_value : wcheck_q;
+      snap_wabs_check_q <= (lane_kind == MLD_RK_WABS) ? lane_value : wabs_check_q;
     end
   end
 
@@ -347,6 +350,29 @@ module mld_chk_lane (
       .cmp_pass     (w_cmp_pass)
   );
 
+  // Magnitude weight check, against the sum of |b|
+  wire wabs_cmp_eval, wabs_cmp_pass;
+
+  // The column comparator's valid marks the lane result
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire wabs_cmp_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mld_chk_cmp u_wabs_cmp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cmp_valid    (snap_valid_q),
+      .cmp_x        (snap_wabs_check_q),
+      .cmp_y        (snap_wabs_q),
+      .cmp_mag      (snap_wabs_q),
+      .cmp_kappa    (snap_kappa_q),
+      .cmp_nterm    (snap_nterm_q),
+      .cmp_onesided (1'b0),
+      .cmp_res_valid(wabs_cmp_valid),
+      .cmp_eval     (wabs_cmp_eval),
+      .cmp_pass     (wabs_cmp_pass)
+  );
+
   // Carry the snapshot beside the adders
   localparam SIDE_W = 6 + MLD_CHK_CK_W + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W + 64;
   localparam CK_AT = 64 + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W;
@@ -354,7 +380,7 @@ module mld_chk_lane (
   wire [MLD_CHK_WIDE_W-1:0] recomb_wide = {{(MLD_CHK_WIDE_W - 32) {snap_digit1_q[31]}}, snap_digit1_q} * 256 +
       {{(MLD_CHK_WIDE_W - 32) {snap_digit0_q[31]}}, snap_digit0_q};
   wire wide_fail_c0 = (snap_wide_q != recomb_wide);
-  wire w_int_fail_c0 = (snap_wcheck_q != snap_wsum_q);
+  wire w_int_fail_c0 = (snap_wcheck_q != snap_wsum_q) || (snap_wabs_check_q != snap_wabs_q);
   wire mag_small_c0 = (snap_magrow_q[30:23] < MLD_CHK_CORNER_EXP_LIM);
   wire [SIDE_W-1:0] side_c0 = {
     snap_valid_q,
@@ -416,7 +442,7 @@ module mld_chk_lane (
   reg [SIDE_W-1:0] side_tail_q[1:TAIL];
   reg [31:0] recomb_tail_q[1:TAIL];
   reg [TAIL:1] int_equal_tail_q;
-  reg [4:1] w_eval_q, w_pass_q;
+  reg [4:1] w_eval_q, w_fail_q;
 
   always @(posedge clk or negedge rst_n) begin : result_tail
     integer stage_index;
@@ -443,8 +469,8 @@ module mld_chk_lane (
 
   // The weight result comes four cycles ahead of the column result
   always @(posedge clk) begin
-    w_eval_q <= {w_eval_q[3:1], w_cmp_eval};
-    w_pass_q <= {w_pass_q[3:1], w_cmp_pass};
+    w_eval_q <= {w_eval_q[3:1], w_cmp_eval && wabs_cmp_eval};
+    w_fail_q <= {w_fail_q[3:1], (w_cmp_eval && !w_cmp_pass) || (wabs_cmp_eval && !wabs_cmp_pass)};
   end
 
   wire [SIDE_W-1:0] side_done = side_tail_q[TAIL];
@@ -452,14 +478,14 @@ module mld_chk_lane (
   wire [MLD_CHK_CK_W-1:0] ckind_done = side_done[CK_AT+:MLD_CHK_CK_W];
   wire checked_done = int_done ? (ckind_done == MLD_CHK_CK_DIGIT) : (ckind_done != MLD_CHK_CK_NONE);
   wire w_eval_done = w_eval_q[4];
-  wire w_pass_done = w_pass_q[4];
+  wire w_fail_done = w_fail_q[4];
 
   assign lane_res_valid = col_cmp_valid;
   assign lane_col_eval = !checked_done || int_done || col_cmp_eval;
   assign lane_col_fail = checked_done &&
       (int_done ? !int_equal_tail_q[TAIL] : (col_cmp_eval && !col_cmp_pass));
   assign lane_w_eval = int_done || w_eval_done;
-  assign lane_w_fail = int_done ? side_done[SIDE_W-4] : (w_eval_done && !w_pass_done);
+  assign lane_w_fail = int_done ? side_done[SIDE_W-4] : w_fail_done;
   assign lane_wide_fail = int_done && (ckind_done == MLD_CHK_CK_DIGIT) && side_done[SIDE_W-3];
   assign lane_nonfinite = !int_done && side_done[SIDE_W-5];
   assign lane_dbe_seen = side_done[SIDE_W-6];

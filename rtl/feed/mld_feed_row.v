@@ -382,16 +382,20 @@ module mld_feed_row (
   reg [MLD_RK_W-1:0] check_kind;
   always @(*) begin
     check_index = check_q;
-    if (check_int_q && (check_q == 3'd2)) check_index = MLD_FEED_ROW_WCHK;
+    if (check_int_q && (check_q >= 3'd2)) check_index = check_q + 3'd2;
     case (check_index)
       3'd0: check_kind = MLD_RK_DIG0;
       3'd1: check_kind = MLD_RK_DIG1;
       3'd2: check_kind = MLD_RK_DIG2;
       3'd3: check_kind = MLD_RK_MAG;
-      default: check_kind = MLD_RK_WCHK;
+      3'd4: check_kind = MLD_RK_WCHK;
+      default: check_kind = MLD_RK_WABS;
     endcase
   end
-  wire [ROWS*MLD_OP_W-1:0] check_lanes = cse_chk_row[check_index*ROWS*MLD_OP_W+:ROWS*MLD_OP_W];
+
+  // The magnitude weight check row takes the ones of the weight check row
+  wire [2:0] check_source = (check_index > MLD_FEED_ROW_WCHK) ? MLD_FEED_ROW_WCHK : check_index;
+  wire [ROWS*MLD_OP_W-1:0] check_lanes = cse_chk_row[check_source*ROWS*MLD_OP_W+:ROWS*MLD_OP_W];
 
   // Assemble the row entering row 0
   // A check lane skips when no data row of its own pass had a term there. The skip bit of mld_cse
@@ -415,7 +419,7 @@ module mld_feed_row (
       check_operand = check_lanes[index0*MLD_OP_W+:MLD_OP_W];
       check_operand[MLD_OP_SKIP] = !check_any_q[index0];
       issue_lanes[index0*MLD_ACT_W+:MLD_ACT_W] = check_go
-          ? {check_buf_q, check_kind == MLD_RK_MAG, check_operand}
+          ? {check_buf_q, (check_kind == MLD_RK_MAG) || (check_kind == MLD_RK_WABS), check_operand}
           : {bufsel, 1'b0, data_lanes[index0*MLD_OP_W+:MLD_OP_W]};
     end
   end

@@ -1,8 +1,8 @@
 // Checker constants
 
 // Check rows per pass
-localparam MLD_CHK_NCHK_INT = 3;
-localparam MLD_CHK_NCHK_FP = 5;
+localparam MLD_CHK_NCHK_INT = 4;
+localparam MLD_CHK_NCHK_FP = 6;
 
 // Kappa and n
 localparam MLD_CHK_KAPPA_W = 17;

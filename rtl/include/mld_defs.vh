@@ -48,6 +48,7 @@ localparam [2:0] MLD_RK_DIG1 = 3'd2;
 localparam [2:0] MLD_RK_DIG2 = 3'd3;
 localparam [2:0] MLD_RK_MAG  = 3'd4;
 localparam [2:0] MLD_RK_WCHK = 3'd5;
+localparam [2:0] MLD_RK_WABS = 3'd6;
 
 // Tile slots in flight
 localparam MLD_SLOT_W      = 2;

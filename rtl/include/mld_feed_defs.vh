@@ -17,8 +17,8 @@ localparam MLD_FEED_RDQ_W = $clog2(MLD_FEED_RDQ + 1);
 // Passes and check rows
 localparam MLD_FEED_KI_W = $clog2(ROWS);
 localparam MLD_FEED_KV_W = $clog2(ROWS + 1);
-localparam MLD_FEED_NCHK_INT = 3;
-localparam MLD_FEED_NCHK_FP = 5;
+localparam MLD_FEED_NCHK_INT = 4;
+localparam MLD_FEED_NCHK_FP = 6;
 localparam MLD_FEED_NCHK = 5;
 localparam [2:0] MLD_FEED_ROW_WCHK = 3'd4;
 

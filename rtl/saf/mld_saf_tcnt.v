@@ -108,7 +108,7 @@ module mld_saf_tcnt (
   wire [MLD_TC_KLEN_W:0] iss_ksum = {1'b0, iss_klen} + {1'b0, ROWS_M1};
   wire [MLD_TC_KLEN_W:0] iss_pass = iss_ksum >> ROWS_LOG;
   wire iss_int = (rcv_iss_tile[MLD_TC_FMTA_LSB+:MLD_FMT_W] == MLD_FMT_INT8);
-  wire [2:0] iss_chk = !rcv_iss_tile[MLD_TC_CHKEN] ? 3'd0 : (iss_int ? 3'd3 : 3'd5);
+  wire [2:0] iss_chk = !rcv_iss_tile[MLD_TC_CHKEN] ? 3'd0 : (iss_int ? 3'd4 : 3'd6);
   wire [MLD_TC_OPK_W-1:0] iss_opk = rcv_iss_tile[MLD_TC_OPK_LSB+:MLD_TC_OPK_W];
   wire iss_window = (iss_opk == MLD_OPK_DW) || (iss_opk == MLD_OPK_POOL);
   wire [2:0] iss_ofmt = rcv_iss_tile[MLD_TC_TAG] ?

@@ -91,7 +91,6 @@ report them and fail on any other failure.
 
 Data corruption and targets missed:
 - `test:top_repair_cost_full`: with the fault from the first tile of a six-tile job, tiles 0 and 1 both run again and each costs 1,056 extra cycles against its tile time plus 100 (858 and 760). With the fault from a middle or the last tile the affected tile costs 740 against 760, and later tiles run once at the fault-free rate. This is the second attempt at the figure. A tile that fails while the next tile's passes are already in mld_feed waits for those passes, because the accumulator holds one tile's rows, so the per-tile figure would need a second accumulator region or preemption of work in flight.
-- `test:top_weight_stuck`: with weight bit 4 of one PE (physical column 2, row 3) held at 1, the first tile's weight check passes, because the stuck bit adds +16 to the weight in one pass and -16 in another and the weight check row sums the passes of the tile. Its row checks fail with no role column failing, so the tile is unlocated on its run and its plain retry, and the engine stops with FATAL (cause 0x01) instead of committing column 2. The second tile, where the errors do not cancel, is located. The test prints the error each stripe adds to the weight sum.
 - `test:top_wr_decerr`: a DECERR on the second beat of a C store ends the job with WR_DECERR at the burst address, as specified, but mld_saf also raises the non-fatal alarm with cause 0x10. The first two bursts of the 64-row tile image (16 and 13 beats) are sent and the rest is not, so the beats announced for the image are never reached. The store beat count check has no exception for a store cut short by a bus error, while the alarm table of the interface specification gives 0x10 only for a job that ends with STCOUNT.
 - Full-size synthesis of the mld_cse and mld_vpu shells, with their window modules as black boxes, has not finished, so `make synth` has no figure for either shell. The window sum lanes, window MACs, window checks and post-processor lanes finish with positive slack. The window stream parity (mld_vpu_wpar and the parity in mld_feed_win) has not been synthesized.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
