@@ -450,17 +450,17 @@ were before the check stage and the weight prefetch were added.
      - INT8, 256 rows, K of 256
      - off, on
      - 256.9, 259.9
-     - 256.9, 259.9
+     - 256.9, 260.0
    * - full
      - E4M3, 256 rows, K of 256
      - off, on
      - 256.9, 274.9
-     - 256.9, 271.4
+     - 256.9, 271.5
    * - full
      - INT8, 32 rows, K of 256
      - off, on
      - 53.1, 55.2
-     - 37.4, 38.6
+     - 37.4, 38.9
 
 An INT8 pass costs its four check rows, which for an even row count include
 the slot that the accumulator bank rule would leave idle. An FP pass also
