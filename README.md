@@ -92,7 +92,6 @@ report them and fail on any other failure.
 
 Data corruption and targets missed:
 - `test:top_repair_cost_full`: with the fault from the first tile of a six-tile job, tiles 0 and 1 both run again and each costs 1,056 extra cycles against its tile time plus 100 (858 and 760). With the fault from a middle or the last tile the affected tile costs 740 against 760, and later tiles run once at the fault-free rate. This is the second attempt at the figure. A tile that fails while the next tile's passes are already in mld_feed waits for those passes, because the accumulator holds one tile's rows, so the per-tile figure would need a second accumulator region or preemption of work in flight.
-- `test:top_weight_stuck`: with weight bit 4 of one PE (physical column 2, row 3) held at 1, the first tile's weight check passes, because the stuck bit adds +16 to the weight in one pass and -16 in another and the weight check row sums the passes of the tile. Its row checks fail with no role column failing, so the tile is unlocated on its run and its plain retry, and the engine stops with FATAL (cause 0x01) instead of committing column 2. The second tile, where the errors do not cancel, is located. The test prints the error each stripe adds to the weight sum.
 - Full-size synthesis of the mld_cse and mld_vpu shells, with their window modules as black boxes, has not finished, so `make synth` has no figure for either shell. The window sum lanes, window MACs, window checks and post-processor lanes finish with positive slack. The window stream parity (mld_vpu_wpar and the parity in mld_feed_win) has not been synthesized.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 
@@ -112,6 +111,7 @@ Features not built or simplified:
 - `make pnr-saf` fails on the current mld_saf after two attempts. The first stopped in pin placement, because the state taps need about 4,100 pins, so the block's utilisation in `syn/pnr/units.txt` was lowered to 20% to size the die by its pins. The second stops in clock tree synthesis: 2,330 endpoints have hold violations, and hold repair reaches the maximum buffer count after 4,020 buffers. The cause has not been analysed. The layout figures in the table are from mld_saf before its shadows were added.
 - mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is 831 lines after its split, about 235 of them ports and declarations. The early decision of a failed run at its verdict is exercised only twice in `test-rcv_unit`.
 - The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile).
+- The magnitude weight check row keeps the errors of one stuck weight bit from cancelling over the passes of a tile, but two faulty weights in one column whose errors have opposite signs can still cancel on both weight check rows, across passes as within one. The extra comparator of every checker lane has not been synthesized, so the mld_chk area and timing figures are from the checker without it.
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
