@@ -1,5 +1,6 @@
 // mld_top testbench
 `include "mld_top_acct.svh"
+`include "mld_top_random.svh"
 module mld_top_tb;
   import mld_tb_pkg::*;
   import mld_top_tb_pkg::*;
@@ -422,7 +423,7 @@ module mld_top_tb;
 
   // Run the test named on the command line
   initial begin
-    mld_top_tests env;
+    mld_top_random_pkg::mld_top_random_tests env;
 
     // Assert reset with an edge at time 0 so that asynchronous resets act at once
     top.rst_n = 1'b1;

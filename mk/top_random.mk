@@ -1,0 +1,23 @@
+# Random top-level job stream
+
+N    ?= 40
+SEED ?= 1
+
+# Run one seed of any length, for example make test-random SEED=7 N=60
+.PHONY: test-random
+test-random:
+	@scripts/run_test.sh top_random_$(SEED)_$(N) bash -c '$(MAKE) --no-print-directory $(TOP_SMALL) && \
+	  $(TOP_SMALL) +test=random +seed=$(SEED) +jobs=$(N) +verilator+rand+reset+2 +verilator+seed+$(SEED)'
+
+# Short seeds in the regression
+define top_random_test
+TESTS += top_random_$(1)
+.PHONY: test-top_random_$(1)
+test-top_random_$(1):
+	@scripts/run_test.sh top_random_$(1) bash -c '$$(MAKE) --no-print-directory $$(TOP_SMALL) && \
+	  $$(TOP_SMALL) +test=random +seed=$(1) +jobs=$(2) +verilator+rand+reset+2 +verilator+seed+$(1)'
+endef
+
+$(eval $(call top_random_test,101,12))
+$(eval $(call top_random_test,102,12))
+$(eval $(call top_random_test,103,12))
