@@ -447,8 +447,11 @@ static int weight_valid(const tile_t *t, int l) { return l >= t->dcols || l < t-
 /* Build check rows and weight sums (mld_cse) */
 static void encode_checks(tile_t *t, const float *a, const int32_t *a_int) {
   int i, k, l, n = t->dcols + 2;
-  float *column = (float *)malloc(sizeof(float) * (size_t)(t->m_rows > t->k_len ? t->m_rows : t->k_len) + 4);
-  float *absval = (float *)malloc(sizeof(float) * (size_t)(t->m_rows > t->k_len ? t->m_rows : t->k_len) + 4);
+  /* The scratch rows hold a column of M_t or K values, or a row of the n check weights */
+  size_t length = (size_t)(t->m_rows > t->k_len ? t->m_rows : t->k_len);
+  if (length < (size_t)n) length = (size_t)n;
+  float *column = (float *)malloc(sizeof(float) * length);
+  float *absval = (float *)malloc(sizeof(float) * length);
 
   /* Per-k checksum and magnitude weights over logical data columns */
   for (k = 0; k < t->k_len; k++) {
