@@ -387,3 +387,213 @@ These runs were made on this branch after the window datapath was merged.
      - passes. The first depthwise job ends fatal, no descriptor is fetched after the fatal stop, and no byte stored by any job differs from its old value or the model's
    * - GEMM tests on the model with the two-step FP epilogue
      - ``top_smoke_2x2``, ``top_gemm_int8``, ``top_gemm_bf16``, ``top_gemm_fp8``, ``top_nan_a``, ``top_faultmap``, ``top_ring``, ``top_repair``, ``top_bus_errors``, ``top_reset`` and ``top_desc_errors`` pass
+
+Random top-level regression
+---------------------------
+
+The random test runs a stream of jobs drawn from one seed through the
+reduced top-level testbench (``dv/top/mld_top_random.svh``). You run a seed
+with ``make test-random SEED=7 N=60``, where ``N`` is the number of jobs.
+The log gives the seed, the memory timing and one line per job with its
+opcode, shape, formats, flags, fault and the code the model predicts, so the
+same seed and ``N`` rebuild the same stream. ``make test`` runs seeds 101,
+102 and 103 with 12 jobs each (``top_random_101`` to ``top_random_103``).
+
+Jobs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Drawn from
+   * - opcode
+     - GEMM (one job in three), convolution, depthwise convolution, max and average pooling. The residual add is set on 15% of the GEMM, convolution and depthwise jobs
+   * - formats
+     - INT8 with INT8 or raw INT32 output, or FP operands (E4M3, E5M2 and BF16, drawn apart for A and B of GEMM and convolution) with E4M3, E5M2, BF16 or raw FP32 output. Pooling keeps its input format
+   * - GEMM sizes
+     - 1 to the limits of the reduced build (K up to 256, 128 with BF16, N up to 512, M up to 300, or 40 when N is above 128). Three draws in ten take 30, 34 or 38, and two take 1, 2, 7, 8, 9, 15, 16, 17 or 33
+   * - window shapes
+     - ``H`` and ``W`` up to 40 with the same edge sizes, ``C`` up to 64, ``CO`` up to 96, and most feature maps below 400 pixels. Kernels 1 to 7 for convolution and 1 to 3 otherwise, stride and dilation 1 to 7 (1 in most draws), padding 0 to 7
+   * - epilogue
+     - ReLU, clip with random bounds and a zero point, where the output format allows them
+   * - flags
+     - interrupt 30%, barrier 25%, check rows off 15%, and the dump on 15% of the GEMM jobs with check rows on
+   * - memory, per seed
+     - ready 50% to 100%, response gaps 0% to 24%, reordering and read interleaving in 70% of the seeds, read latency 10 to 309 cycles plus up to 99 cycles of jitter, write latency 1 to 60 cycles
+
+Each job gets one fault, drawn with these weights:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Weight
+     - What is injected
+   * - none
+     - 40
+     -
+   * - operand values
+     - 10
+     - a NaN or an infinity in A or B, a B column of 2^120 against an A row of 64 (accumulator overflow), or cancelling sums
+   * - descriptor
+     - 10
+     - bad CRC, a zero size, C past the window limit, A below the window base, a size over the limit, an undefined format, a misaligned C address, a reserved bit, or a kernel, stride, dilation or padding out of range
+   * - fetch error
+     - 3
+     - SLVERR or DECERR on a beat of the descriptor fetch
+   * - read error
+     - 6
+     - SLVERR or DECERR on a random beat of an A or B burst
+   * - write error
+     - 5
+     - SLVERR or DECERR on a random beat of one C burst
+   * - stuck bit
+     - 5
+     - bit 5 or 20 of a data, checksum, magnitude or spare column stuck at 1 (three in four) or 0
+   * - transient
+     - 5
+     - bit 5 or 20 of one column flipped in one to four rows of the first tile
+   * - poison
+     - 5
+     - one poisoned lane in an A, B, post-processor or staging read
+   * - dropped W beat
+     - 3
+     - one W beat hidden from the port, with WREADY held high for that job
+   * - lane mismatch
+     - 3
+     - one post-processor tile end forced to a lane mismatch on a raw FP32 job
+
+Array faults, bus errors, poison, the dropped beat and the lane mismatch go
+on a GEMM that runs alone. The model is given the same array fault. Other
+jobs run one to three to a doorbell.
+
+Checks
+~~~~~~
+
+The model predicts every status record, output byte and dump byte, and the
+write check compares every W beat with the final image as it is sent. After
+each doorbell the test also compares:
+
+* ``ERR_CODE``, ``ERR_INDEX`` and ``ERR_ADDR`` for the last failing job
+* ``IRQ_STATUS`` and the ``irq`` pin, then clears them
+* ``CNT_TILES``, ``CNT_RETRIES``, ``CNT_TRANSIENT``, ``CNT_REPAIRS``,
+  ``CNT_DATAEXC`` and ``CNT_ECC`` with the sums of the model's status words,
+  after clearing them before the doorbell
+* ``FAULT_MAP_LO`` and ``FAULT_MAP_HI`` after a stuck bit
+
+The counters are not compared after a job whose status words are partly
+left to the design (the retries of a stuck bit, the lane mismatch, bus
+errors, poison and the dropped beat). A job that ends with an error may
+have stored only bytes that are old or expected. An alarm is allowed only
+from a job that may raise one (the dropped beat, a poisoned staging read,
+or a job that the model ends with FATAL), and the engine is reset after
+every alarm, which clears the fault map. The test ends on the cycle
+watchdog at 400,000 cycles plus 250,000 cycles per job.
+
+To study one kind of job, run the binary with ``+rand_op=N`` (opcode) or
+``+rand_fault=N`` (fault kind in the order of the table above, from 0).
+``make test-top_random_conv_pad`` runs eight convolutions taken from failing
+seeds, each beside a variant without the suspected feature.
+
+The stream leaves out the lane force of ``build/top/small_win``, the
+watchdog code, the dump flag on window jobs, forced shadow and duplicate
+faults (``top_saf_force``) and a reset during a job.
+
+Results
+~~~~~~~
+
+These runs were made with ``make test-random`` at the reduced size and 12
+jobs per seed (``make test-top_random_101`` to ``103`` for the registered
+seeds), on a shared machine where one seed took 20 s to 7 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - seeds 1 to 14 and 22 to 38 (31 seeds, 372 jobs)
+     - 22 pass, 8 fail and 1 aborted (seed 24, the model's buffer overrun fixed since, see below)
+   * - ``top_random_101``, ``top_random_102``, ``top_random_103``
+     - fail, about 50 s to 110 s each
+   * - ``top_random_conv_pad``
+     - fails on four of its eight convolutions
+
+The failing seeds fall into these cases. In each, the model completes the
+job and the design does not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stimulus
+     - Expected
+     - Seen
+     - Seeds
+   * - a convolution with an output pixel whose window lies wholly in the padding (``PB`` or ``PR`` above the dilated kernel's reach)
+     - the job completes
+     - FATAL with cause 0x01 (``rcv_fatal``), two retries and one column committed, and in seeds 1, 7 and 13 output bytes that differ from the model stored before the alarm
+     - 1, 7, 13, 35, 102, ``top_random_conv_pad``
+   * - a convolution with ``K = KH * KW * ceil(C/32) * 32`` equal to 256, the reduced build's limit
+     - the job completes
+     - FATAL with cause 0x01; the same jobs with K of 128 pass
+     - 101, 102, ``top_random_conv_pad``
+   * - depthwise convolution or average pooling with an output pixel whose window holds no valid tap
+     - zero in that pixel (doc/conv.rst)
+     - other values stored (160 and 2,337 bytes)
+     - 22, 28
+   * - SLVERR or DECERR on a write response of a C burst that is not the job's last
+     - the job ends with WR_SLVERR or WR_DECERR and no alarm
+     - the non-fatal alarm 0x10, and in seeds 24 and 103 the next fault-free jobs end with STCOUNT (0x21)
+     - 8, 24, 101, 103
+   * - an FP GEMM with the dump flag and K below 32 (BF16 194x8x6 to E4M3, E5M2 17x34x16 with a NaN in A)
+     - the dump records of the model
+     - 287 and 47 differing dump bytes, the job completes
+     - 22, 37
+
+Seed 24 first aborted with a heap error in the C model. A job with M_t and K
+both below ``DCOLS + 2`` overran the model's check-row scratch buffers,
+which were sized for a column of M_t or K values only. They are now sized
+for the check weights too, and ``model_py`` and ``model_dpi`` pass after the
+change. The seeds above ran before the fix.
+
+Coverage
+--------
+
+``make coverage`` builds every testbench again with Verilator
+``--coverage-line --coverage-user`` into ``build/cov/build`` and runs the
+tests of ``make test`` one at a time, keeping each test's ``coverage.dat``
+in ``build/cov/dat``. ``verilator_coverage`` merges them into
+``build/cov/merged.dat``, and ``scripts/coverage_report.py`` writes
+``build/cov/report.txt``. You can give ``COV_TESTS`` to run a subset, and
+``make coverage-report`` merges and reports whatever data is there. The
+tests write their results to ``build/results`` and ``build/logs`` as in
+``make test``.
+
+The report gives line and branch coverage of each unit (``rtl/<unit>/``)
+against the 90% target, the files below the target, and the bins of the
+covergroups in the random test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins
+   * - ``cg_job``
+     - opcode, A and B format, output format, opcode by A format by output format, the format pair, every status code, every fault kind, and the recovery path (clean, plain retry, transient, repair, fatal)
+   * - ``cg_window``
+     - stride and dilation (1, 2, 3 to 7, refused), padding (0, 1 to 3, 4 to 7, refused) and kernel size, per axis
+   * - ``cg_size``
+     - M, N, K, ``H``, ``W``, ``C`` and ``CO`` by size (1, 2 to 7, 8, the edges 30, 34 and 38, above 256)
+   * - ``cg_verdict``
+     - verdict class by A format, from the tiles of jobs that run alone
+   * - ``cg_alarm``
+     - the first alarm cause before each reset
+
+Cross bins that no legal job reaches are excluded in the report, each with
+its reason: INT8 operands with an FP output and FP operands with an INT8
+output, pooling with an output format other than its input format, INT8
+paired with an FP format, and K above 256. The status codes FETCH (no status
+record is written) and XF_WINDOW (not reachable from a valid descriptor)
+are excluded too. No line or branch point is excluded. Tests whose
+testbench is not built through ``VTBFLAGS`` (the Python-driven unit benches)
+write no coverage data and are listed as such, which fails the target.

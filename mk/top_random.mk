@@ -21,3 +21,6 @@ endef
 $(eval $(call top_random_test,101,12))
 $(eval $(call top_random_test,102,12))
 $(eval $(call top_random_test,103,12))
+
+# Convolution shapes from failing seeds, beside variants without the suspected feature
+$(eval $(call top_test,random_conv_pad,SMALL,random_conv_pad,1))

@@ -556,6 +556,7 @@ package mld_top_random_pkg;
                r.number, wj.job.index, op_name(wj.op), shape, d.fmt_a, d.fmt_b, d.ofmt, d.relu, d.clip,
                wj.residual, d.dump, d.check_off, d.barrier, d.irq, fault_name(r.fault), r.what == "" ? "" : {" (", r.what, ")"},
                code_name(wj.job.model_code), code_name(wj.job.expect_code));
+      $fflush();
     endfunction
 
     // Checks
@@ -969,6 +970,43 @@ package mld_top_random_pkg;
       summary();
     endtask
 
+    // Convolutions taken from failing seeds, each beside a variant without the suspected feature
+    task directed_conv();
+      // fmt, ofmt, H, W, C, CO, KH, KW, SH, SW, DH, DW, PT, PB, PL, PR
+      int cases[8][16] = '{
+          '{FMT_INT8, OFMT_INT8, 6, 30, 1, 38, 2, 3, 1, 1, 1, 1, 0, 0, 0, 0},
+          '{FMT_INT8, OFMT_INT8, 6, 30, 1, 38, 2, 3, 1, 1, 1, 1, 0, 2, 0, 2},
+          '{FMT_INT8, OFMT_INT8, 6, 30, 1, 38, 2, 3, 1, 1, 1, 1, 0, 1, 0, 2},
+          '{FMT_INT8, OFMT_INT8, 8, 10, 33, 23, 4, 1, 1, 1, 1, 1, 3, 3, 0, 0},
+          '{FMT_INT8, OFMT_INT8, 8, 10, 33, 23, 4, 1, 1, 1, 1, 1, 5, 3, 0, 0},
+          '{FMT_E4M3, OFMT_BF16, 34, 38, 5, 4, 2, 4, 2, 4, 2, 1, 1, 0, 3, 1},
+          '{FMT_INT8, OFMT_INT8, 8, 10, 32, 23, 4, 1, 1, 1, 1, 1, 3, 3, 0, 0},
+          '{FMT_E4M3, OFMT_BF16, 34, 38, 5, 4, 2, 2, 2, 4, 2, 1, 1, 0, 1, 1}
+      };
+      int failed_before;
+      env.top.budget = 3_000_000;
+      env.allow_alarms = 1;
+      env.start_test(8);
+      env.reg_write(REG_IRQ_ENABLE, 32'hF);
+      env.mem.set_random(80, 10, 1);
+      foreach (cases[i]) begin
+        mld_rand_job r = new();
+        mld_rand_job batch[$];
+        int v[16] = cases[i];
+        r.number = i;
+        r.alone = 1;
+        r.wj = conv.make_window(OP_CONV, v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10],
+                                v[11], v[12], v[13], v[14], v[15]);
+        r.wj.job.expect_code = -1;
+        batch.push_back(r);
+        failed_before = env.errors;
+        run_batch(batch);
+        $display("[rand] case %0d: status 0x%08h, %s", i, tbmem_rd32(r.wj.job.d.s_addr),
+                 env.errors == failed_before ? "as the model" : "DIFFERS from the model");
+        jobs_done++;
+      end
+    endtask
+
     task check_irq_fetch();
       logic [31:0] data;
       env.reg_read(REG_IRQ_STATUS, data);
@@ -999,6 +1037,10 @@ package mld_top_random_pkg;
 
     virtual task run_test(string name);
       if (name == "random") mld_top_random::run(this);
+      else if (name == "random_conv_pad") begin
+        mld_top_random test = new(this);
+        test.directed_conv();
+      end
       else super.run_test(name);
     endtask
   endclass

@@ -90,6 +90,10 @@ here are expected to fail; `make test`, `make test-full` and `make mutants`
 report them and fail on any other failure.
 
 Data corruption and targets missed:
+- `test:top_random_101`: an E4M3 convolution to raw FP32 with a residual (H 30, W 7, C 11, CO 38, kernel 4x2, stride 4,1, padding 0,2,0,7, so K is 256 and whole output columns lie in the padding) ends FATAL with cause 0x01 (`rcv_fatal`) where the model completes it, and a write DECERR on a middle C burst raises the non-fatal alarm 0x10.
+- `test:top_random_102`: an E4M3 convolution to BF16 (H 34, W 38, C 5, CO 4, kernel 2x4, stride 2,4, dilation 2,1, padding 1,0,3,1, K 256) ends FATAL with cause 0x01 in the first batch, and later an INT8 convolution whose last output row lies wholly in the padding does the same. The model completes both.
+- `test:top_random_103`: after a write DECERR on a middle C burst, the next fault-free GEMM ends with STCOUNT (0x21) and the non-fatal alarm 0x10, where the model completes it.
+- `test:top_random_conv_pad`: convolutions from failing seeds end FATAL with cause 0x01 (`rcv_fatal`) where the model completes them. An INT8 job whose last output row lies wholly in the padding fails and the same job with one padding row less passes. INT8 and E4M3 jobs with K = 256, the reduced build's limit, fail, and the same jobs with K = 128 pass.
 - `test:top_repair_cost_full`: with the fault from the first tile of a six-tile job, tiles 0 and 1 both run again and each costs 1,056 extra cycles against its tile time plus 100 (858 and 760). With the fault from a middle or the last tile the affected tile costs 740 against 760, and later tiles run once at the fault-free rate. This is the second attempt at the figure. A tile that fails while the next tile's passes are already in mld_feed waits for those passes, because the accumulator holds one tile's rows, so the per-tile figure would need a second accumulator region or preemption of work in flight.
 - Full-size synthesis of the mld_cse and mld_vpu shells, with their window modules as black boxes, has not finished, so `make synth` has no figure for either shell. The window sum lanes, window MACs, window checks and post-processor lanes finish with positive slack. The window stream parity (mld_vpu_wpar and the parity in mld_feed_win) has not been synthesized.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
