@@ -594,6 +594,6 @@ its reason: INT8 operands with an FP output and FP operands with an INT8
 output, pooling with an output format other than its input format, INT8
 paired with an FP format, and K above 256. The status codes FETCH (no status
 record is written) and XF_WINDOW (not reachable from a valid descriptor)
-are excluded too. No line or branch point is excluded. Tests whose
-testbench is not built through ``VTBFLAGS`` (the Python-driven unit benches)
-write no coverage data and are listed as such, which fails the target.
+are excluded too. No line or branch point is excluded. A test that writes
+no coverage data, for example one whose testbench is not built with
+``VTBFLAGS``, is listed as such and fails the target.
