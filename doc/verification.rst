@@ -395,9 +395,13 @@ The random test runs a stream of jobs drawn from one seed through the
 reduced top-level testbench (``dv/top/mld_top_random.svh``). You run a seed
 with ``make test-random SEED=7 N=60``, where ``N`` is the number of jobs.
 The log gives the seed, the memory timing and one line per job with its
-opcode, shape, formats, flags, fault and the code the model predicts, so the
-same seed and ``N`` rebuild the same stream. ``make test`` runs seeds 101,
-102 and 103 with 12 jobs each (``top_random_101`` to ``top_random_103``).
+opcode, shape, formats, flags, fault and the code the model predicts. The
+job list depends only on the seed and ``N``, because the test reseeds the
+SystemVerilog generator from the C generator of ``mld_tb_gen.c`` before each
+group of draws. The memory model draws its READY and gap patterns on every
+cycle, so they also depend on the design's timing, and a design change can
+meet the same jobs with other patterns. ``make test`` runs seeds 101, 102
+and 103 with 12 jobs each (``top_random_101`` to ``top_random_103``).
 
 Jobs
 ~~~~
@@ -488,13 +492,16 @@ errors, poison and the dropped beat). A job that ends with an error may
 have stored only bytes that are old or expected. An alarm is allowed only
 from a job that may raise one (the dropped beat, a poisoned staging read,
 or a job that the model ends with FATAL), and the engine is reset after
-every alarm, which clears the fault map. The test ends on the cycle
-watchdog at 400,000 cycles plus 250,000 cycles per job.
+every alarm, which clears the fault map. A doorbell whose jobs have not
+all retired after 800,000 cycles fails the test, and the test ends on the
+cycle watchdog at 300,000 cycles plus 150,000 cycles per job.
 
 To study one kind of job, run the binary with ``+rand_op=N`` (opcode) or
 ``+rand_fault=N`` (fault kind in the order of the table above, from 0).
 ``make test-top_random_conv_pad`` runs eight convolutions taken from failing
-seeds, each beside a variant without the suspected feature.
+seeds, and ``make test-top_random_cases`` runs depthwise, pooling, write
+error and dump jobs from failing seeds, each beside a variant without the
+suspected feature.
 
 The stream leaves out the lane force of ``build/top/small_win``, the
 watchdog code, the dump flag on window jobs, forced shadow and duplicate
@@ -504,8 +511,11 @@ Results
 ~~~~~~~
 
 These runs were made with ``make test-random`` at the reduced size and 12
-jobs per seed (``make test-top_random_101`` to ``103`` for the registered
-seeds), on a shared machine where one seed took 20 s to 7 minutes.
+jobs per seed, on a shared machine where one seed took 20 s to 7 minutes.
+The runs of seeds 1 to 38 were made before the test reseeded its generator
+per group of draws, so those seeds now give other job lists. The failing
+jobs are described below by their shapes, which you can rebuild with
+``top_random_conv_pad`` or by hand.
 
 .. list-table::
    :header-rows: 1
@@ -514,10 +524,14 @@ seeds), on a shared machine where one seed took 20 s to 7 minutes.
      - Result
    * - seeds 1 to 14 and 22 to 38 (31 seeds, 372 jobs)
      - 22 pass, 8 fail and 1 aborted (seed 24, the model's buffer overrun fixed since, see below)
-   * - ``top_random_101``, ``top_random_102``, ``top_random_103``
-     - fail, about 50 s to 110 s each
+   * - ``top_random_101``, ``top_random_102`` after the reseeding
+     - pass, in 125 s and 86 s
+   * - ``top_random_103`` after the reseeding
+     - fails. A BF16 convolution to raw FP32 (H 8, W 16, C 22, CO 1, kernel 1x2, padding 2,0,0,2, two output rows wholly in the padding) ends FATAL with cause 0x01
    * - ``top_random_conv_pad``
      - fails on four of its eight convolutions
+   * - ``top_random_cases``
+     - fails on four of its eight jobs, see the table below
 
 The failing seeds fall into these cases. In each, the model completes the
 job and the design does not.
@@ -537,18 +551,22 @@ job and the design does not.
      - the job completes
      - FATAL with cause 0x01; the same jobs with K of 128 pass
      - 101, 102, ``top_random_conv_pad``
-   * - depthwise convolution or average pooling with an output pixel whose window holds no valid tap
-     - zero in that pixel (doc/conv.rst)
-     - other values stored (160 and 2,337 bytes)
+   * - E4M3 depthwise convolution to raw FP32 with kernel 3x1 and dilation 5 (seed 22), INT8 average pooling with kernel 1x3 and padding 0,7,1,2 (seed 28)
+     - the model's outputs
+     - 160 and 2,337 differing bytes stored, the jobs complete. Average pooling with only rows in the padding passes in ``top_random_cases``
      - 22, 28
    * - SLVERR or DECERR on a write response of a C burst that is not the job's last
      - the job ends with WR_SLVERR or WR_DECERR and no alarm
      - the non-fatal alarm 0x10, and in seeds 24 and 103 the next fault-free jobs end with STCOUNT (0x21)
-     - 8, 24, 101, 103
+     - 8, 24, 101, 103, ``top_random_cases`` (SLVERR on beat 0 of the first burst)
    * - an FP GEMM with the dump flag and K below 32 (BF16 194x8x6 to E4M3, E5M2 17x34x16 with a NaN in A)
      - the dump records of the model
-     - 287 and 47 differing dump bytes, the job completes
-     - 22, 37
+     - 287 and 47 differing dump bytes with the job completed, and in ``top_random_cases`` FATAL with cause 0x01 for the BF16 job (the same job with K of 38 passes)
+     - 22, 37, ``top_random_cases``
+   * - E4M3 depthwise convolution to raw FP32, kernel 3x1 with dilation 4 or 5 (H 10, W 4, C 8)
+     - the model's outputs
+     - zeros in part of the output, the job completes, with and without a window that lies wholly in the padding
+     - ``top_random_cases``
 
 Seed 24 first aborted with a heap error in the C model. A job with M_t and K
 both below ``DCOLS + 2`` overran the model's check-row scratch buffers,

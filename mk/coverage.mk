@@ -1,8 +1,11 @@
 # Line, branch and functional coverage
 
 COV_DIR   := $(BUILD)/cov
-COV_FLAGS := --coverage-line --coverage-user
 COV_TESTS ?= $(TESTS)
+
+# Covergroup bins are class members, which unique X initialisation would fill with random counts, so
+# every variable starts at zero in these builds.
+COV_VTBFLAGS := $(subst --x-initial unique,--x-initial 0,$(VTBFLAGS)) --coverage-line --coverage-user
 
 # Build every testbench again with coverage into its own tree, run each test and keep its data file.
 # The binaries write coverage.dat into the working directory, so the tests run one at a time.
@@ -11,7 +14,7 @@ coverage:
 	@rm -rf $(COV_DIR)/dat; mkdir -p $(COV_DIR)/dat
 	@for test in $(COV_TESTS); do \
 	  rm -f coverage.dat; \
-	  $(MAKE) --no-print-directory BUILD=$(COV_DIR)/build VTBFLAGS="$(VTBFLAGS) $(COV_FLAGS)" test-$$test; \
+	  $(MAKE) --no-print-directory BUILD=$(COV_DIR)/build VTBFLAGS="$(COV_VTBFLAGS)" test-$$test; \
 	  if [ -f coverage.dat ]; then mv coverage.dat $(COV_DIR)/dat/$$test.dat; \
 	  else echo "[cov] $$test wrote no coverage data"; echo $$test >> $(COV_DIR)/dat/missing.txt; fi; \
 	done

@@ -24,3 +24,6 @@ $(eval $(call top_random_test,103,12))
 
 # Convolution shapes from failing seeds, beside variants without the suspected feature
 $(eval $(call top_test,random_conv_pad,SMALL,random_conv_pad,1))
+
+# Depthwise, pooling, write error and dump cases from failing seeds, each beside a variant
+$(eval $(call top_test,random_cases,SMALL,random_cases,1))

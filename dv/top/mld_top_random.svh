@@ -130,6 +130,13 @@ package mld_top_random_pkg;
 
     // Draws
 
+    // Reseed the SystemVerilog generator from the C one before each group of draws. The memory model
+    // draws from the same generator on every cycle, so without this the job list would change with the
+    // design's timing and with the build.
+    function void reseed();
+      void'($urandom(int'(tbgen_random())));
+    endfunction
+
     function int pick(int count);
       return count <= 1 ? 0 : int'($urandom % count);
     endfunction
@@ -430,7 +437,9 @@ package mld_top_random_pkg;
     function mld_rand_job draw_job();
       mld_rand_job r = new();
       int ops_drawn[6] = '{OP_GEMM, OP_GEMM, OP_CONV, OP_DW, OP_MAXPOOL, OP_AVGPOOL};
-      int op = ops_drawn[pick(6)];
+      int op;
+      reseed();
+      op = ops_drawn[pick(6)];
       r.fault = only_fault >= 0 ? fault_e'(only_fault) : draw_fault();
       if (only_op != 0) op = only_op;
       r.number = drawn++;
@@ -705,6 +714,7 @@ package mld_top_random_pkg;
     // Arm the fault of a job that runs alone, in the design and in the model
     function void arm(mld_rand_job r);
       mld_job job = r.wj.job;
+      reseed();
       case (r.fault)
         F_RD_ERR: begin
           bit on_b = chance(50);
@@ -832,7 +842,9 @@ package mld_top_random_pkg;
       mld_job job = r.wj.job;
       desc_words_t words = conv.pack(r.wj);
       longint slot = RING_BASE + 128 * env.ring_head;
-      logic [1:0] resp = chance(50) ? RESP_SLVERR : RESP_DECERR;
+      logic [1:0] resp;
+      reseed();
+      resp = chance(50) ? RESP_SLVERR : RESP_DECERR;
       foreach (words[i]) tbmem_wr32(slot + 4 * i, words[i]);
       env.mem.inject(0, slot, slot + 128, pick(4) - 1, resp);
       job.index = env.ring_head;
@@ -876,7 +888,9 @@ package mld_top_random_pkg;
         if (batch[i].fault == F_STUCK || batch[i].fault == F_FLIP) sb_fault_clear();
         if (batch[i].alarm_ok || batch[i].wj.job.model_code == ERR_FATAL) alarm_ok = 1;
       end
-      env.wait_idle(2_000_000);
+
+      // After a fatal error no descriptor is fetched, so stop waiting once the engine holds no job
+      conv.wait_fatal_end(800_000);
       foreach (batch[i]) begin
         if (batch[i].alone) disarm(batch[i]);
         if (batch[i].wj.job.expect_code != ERR_NONE) last_error = i;
@@ -931,15 +945,18 @@ package mld_top_random_pkg;
         $display("[rand] stream narrowed to opcode %0d, fault kind %0d", only_op, only_fault);
       $display("[rand] seed %0d, %0d jobs; rerun with make test-random SEED=%0d N=%0d", env.seed, jobs_total,
                env.seed, jobs_total);
-      env.top.budget = 400_000 + 250_000 * longint'(jobs_total);
+      env.top.budget = 300_000 + 150_000 * longint'(jobs_total);
       env.allow_alarms = 1;
       env.start_test(8);
       env.reg_write(REG_IRQ_ENABLE, 32'hF);
+      reseed();
       draw_memory();
 
       while (jobs_done < jobs_total) begin
         mld_rand_job batch[$];
-        int size = 1 + pick(3);
+        int size;
+        reseed();
+        size = 1 + pick(3);
 
         // Free the heap and the region table once no job is in flight
         if (env.heap_next > MEM_BYTES / 2) begin
@@ -1007,6 +1024,82 @@ package mld_top_random_pkg;
       end
     endtask
 
+    // Run one job alone and say whether it ended as the model predicts
+    task run_case(string what, mld_rand_job r);
+      mld_rand_job batch[$];
+      int failed_before = env.errors;
+      int number = jobs_done;
+      r.number = number;
+      r.alone = 1;
+      if (r.wj.job.expect_code == 0) r.wj.job.expect_code = -1;
+      $display("[rand] case %0d: %s", number, what);
+      batch.push_back(r);
+      run_batch(batch);
+      $display("[rand] case %0d: status 0x%08h, %s", number, tbmem_rd32(r.wj.job.d.s_addr),
+               env.errors == failed_before ? "as the model" : "DIFFERS from the model");
+    endtask
+
+    function mld_rand_job window_case(int op, int fmt, int ofmt, int h, int w, int c, int kh, int kw, int dh,
+                                      int pt, int pb, int pl, int pr);
+      mld_rand_job r = new();
+      r.wj = conv.make_window(op, fmt, ofmt, h, w, c, 0, kh, kw, 1, 1, dh, 1, pt, pb, pl, pr);
+      r.wj.job.expect_code = -1;
+      return r;
+    endfunction
+
+    // Other failures of the random stream, each beside a variant without the suspected feature
+    task directed_misc();
+      mld_rand_job r;
+      env.top.budget = 3_000_000;
+      env.allow_alarms = 1;
+      env.start_test(8);
+      env.reg_write(REG_IRQ_ENABLE, 32'hF);
+      env.mem.set_random(80, 10, 1);
+
+      // Windows with no valid tap must give zero
+      run_case("depthwise, no valid tap in output column 0",
+               window_case(OP_DW, FMT_E4M3, OFMT_FP32, 10, 4, 8, 3, 1, 5, 0, 1, 1, 0));
+      run_case("depthwise, every window with a valid tap",
+               window_case(OP_DW, FMT_E4M3, OFMT_FP32, 10, 4, 8, 3, 1, 4, 0, 1, 0, 0));
+      run_case("average pooling, three output rows with no valid tap",
+               window_case(OP_AVGPOOL, FMT_INT8, FMT_INT8, 12, 12, 8, 1, 3, 1, 0, 3, 0, 0));
+      run_case("average pooling, no padding",
+               window_case(OP_AVGPOOL, FMT_INT8, FMT_INT8, 12, 12, 8, 1, 3, 1, 0, 0, 0, 0));
+
+      // A write error on the first C burst, then a clean job
+      r = new();
+      r.wj = new();
+      r.wj.op = OP_GEMM;
+      r.wj.job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 24, 48);
+      env.mem.inject(1, r.wj.job.d.c_addr, r.wj.job.d.c_addr + 32, 0, RESP_SLVERR);
+      r.wj.job.expect_code = ERR_WR_SLV;
+      r.wj.job.outputs_free = 1;
+      run_case("SLVERR on beat 0 of the first C burst of a 64x24x48 INT8 GEMM", r);
+      if (env.mem.injects_left() != 0) env.fail("no burst hit the injected error");
+      env.mem.inject_clear();
+      r = new();
+      r.wj = new();
+      r.wj.op = OP_GEMM;
+      r.wj.job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 40, 16, 32);
+      run_case("clean 40x16x32 INT8 GEMM after the write error", r);
+
+      // Dump of an FP GEMM with K below 32
+      r = new();
+      r.wj = new();
+      r.wj.op = OP_GEMM;
+      r.wj.job = env.make_gemm(FMT_BF16, FMT_BF16, OFMT_E4M3, 194, 8, 6);
+      tbgen_params(r.wj.job.d.p_addr, 8, 1, 0);
+      env.enable_dump(r.wj.job);
+      run_case("BF16 194x8x6 GEMM to E4M3 with the dump", r);
+      r = new();
+      r.wj = new();
+      r.wj.op = OP_GEMM;
+      r.wj.job = env.make_gemm(FMT_BF16, FMT_BF16, OFMT_E4M3, 194, 8, 38);
+      tbgen_params(r.wj.job.d.p_addr, 8, 1, 0);
+      env.enable_dump(r.wj.job);
+      run_case("BF16 194x8x38 GEMM to E4M3 with the dump", r);
+    endtask
+
     task check_irq_fetch();
       logic [31:0] data;
       env.reg_read(REG_IRQ_STATUS, data);
@@ -1037,7 +1130,10 @@ package mld_top_random_pkg;
 
     virtual task run_test(string name);
       if (name == "random") mld_top_random::run(this);
-      else if (name == "random_conv_pad") begin
+      else if (name == "random_cases") begin
+        mld_top_random test = new(this);
+        test.directed_misc();
+      end else if (name == "random_conv_pad") begin
         mld_top_random test = new(this);
         test.directed_conv();
       end

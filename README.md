@@ -90,10 +90,9 @@ here are expected to fail; `make test`, `make test-full` and `make mutants`
 report them and fail on any other failure.
 
 Data corruption and targets missed:
-- `test:top_random_101`: an E4M3 convolution to raw FP32 with a residual (H 30, W 7, C 11, CO 38, kernel 4x2, stride 4,1, padding 0,2,0,7, so K is 256 and whole output columns lie in the padding) ends FATAL with cause 0x01 (`rcv_fatal`) where the model completes it, and a write DECERR on a middle C burst raises the non-fatal alarm 0x10.
-- `test:top_random_102`: an E4M3 convolution to BF16 (H 34, W 38, C 5, CO 4, kernel 2x4, stride 2,4, dilation 2,1, padding 1,0,3,1, K 256) ends FATAL with cause 0x01 in the first batch, and later an INT8 convolution whose last output row lies wholly in the padding does the same. The model completes both.
-- `test:top_random_103`: after a write DECERR on a middle C burst, the next fault-free GEMM ends with STCOUNT (0x21) and the non-fatal alarm 0x10, where the model completes it.
+- `test:top_random_103`: a BF16 convolution to raw FP32 (H 8, W 16, C 22, CO 1, kernel 1x2, padding 2,0,0,2, so two output rows lie wholly in the padding) ends FATAL with cause 0x01 (`rcv_fatal`) where the model completes it, and the GEMMs queued behind it end FATAL or are not fetched.
 - `test:top_random_conv_pad`: convolutions from failing seeds end FATAL with cause 0x01 (`rcv_fatal`) where the model completes them. An INT8 job whose last output row lies wholly in the padding fails and the same job with one padding row less passes. INT8 and E4M3 jobs with K = 256, the reduced build's limit, fail, and the same jobs with K = 128 pass.
+- `test:top_random_cases`: an E4M3 depthwise convolution to raw FP32 with kernel 3x1 and dilation 4 or 5 stores zeros where the model has values, an SLVERR on beat 0 of the first C burst of an INT8 GEMM raises the non-fatal alarm 0x10 (the next clean job completes), and a BF16 194x8x6 GEMM to E4M3 with the dump ends FATAL with cause 0x01 where the same job with K 38 passes.
 - `test:top_repair_cost_full`: with the fault from the first tile of a six-tile job, tiles 0 and 1 both run again and each costs 1,056 extra cycles against its tile time plus 100 (858 and 760). With the fault from a middle or the last tile the affected tile costs 740 against 760, and later tiles run once at the fault-free rate. This is the second attempt at the figure. A tile that fails while the next tile's passes are already in mld_feed waits for those passes, because the accumulator holds one tile's rows, so the per-tile figure would need a second accumulator region or preemption of work in flight.
 - Full-size synthesis of the mld_cse and mld_vpu shells, with their window modules as black boxes, has not finished, so `make synth` has no figure for either shell. The window sum lanes, window MACs, window checks and post-processor lanes finish with positive slack. The window stream parity (mld_vpu_wpar and the parity in mld_feed_win) has not been synthesized.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
@@ -114,8 +113,8 @@ Features not built or simplified:
 - The DMA has one 256-bit scratchpad port for loads and stores. A run longer than four beats that is not merged from rows gets strobes only on its first four beats.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
 - The reduced mld_spm is missing from `make pnr`, and only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run.
-- The SymbiYosys proofs and the coverage target are not built.
-- No top-level test puts a NaN in B or produces a write DECERR.
+- The SymbiYosys proofs are not built. `make coverage` has run on 10 of the tests of `make test` only (common_fifo, common_secded, dma_unit, spm_unit, top_smoke_2x2, top_gemm_int8, top_bus_errors, top_desc_errors, top_random_101 and top_random_103), and there rtl/pea (86.2% of lines), rtl/rcv (84.2% of lines, 78.8% of branches) and the functions in rtl/include (17.4%) miss the 90% target. The covergroup counts of that run are not valid, because unique X initialisation filled the bins with random counts. `mk/coverage.mk` now builds with zero initialisation, which has not been run through.
+- Random seeds met two faults that no registered test reproduces: an FP GEMM with the dump flag and K below 32 (BF16 194x8x6 to E4M3, E5M2 17x34x16 with a NaN in A) completed with dump records that differ from the model's in 287 and 47 bytes, and INT8 average pooling with output rows and columns wholly in the padding (H 39, W 38, C 38, kernel 1x3, padding 0,7,1,2) stored 2,337 bytes that differ from the model's. Neither has been analysed.
 - The testbench has no force on a PE weight register or an accumulator lane, so the stuck-weight repair and the accumulator lane defect (doc/design_review.rst) have no top-level test.
 - top_fmap_n256 takes about two minutes of simulation at the reduced size.
 - The full-size top-level tests run in `make test-full`, outside `make test`, because they take more than an hour. `make test-full` has not been run as a whole on this commit. On its RTL, top_repair_columns_full, top_tiny_products_full, top_fmap_n256_full, top_raw_perf_full and top_conv_full_fp8 pass, and top_repair_cost_full and top_transient_cost_full fail as listed. top_conv_full_int8 passed on an earlier integrated design, top_conv_full_bf16 has not finished a run, and the other full-size tests were run on their branches before the last merges. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
