@@ -607,6 +607,11 @@ covergroups in the random test:
    * - ``cg_alarm``
      - the first alarm cause before each reset
 
+Verilator 5.052 leaves the bin counters of these covergroups uninitialised,
+with unique and with zero X initialisation alike, so a bin that was never
+sampled can show a large count. Until that is solved the covergroup part of
+the report has no valid figure, and only the line and branch figures count.
+
 Cross bins that no legal job reaches are excluded in the report, each with
 its reason: INT8 operands with an FP output and FP operands with an INT8
 output, pooling with an output format other than its input format, INT8
@@ -615,3 +620,65 @@ record is written) and XF_WINDOW (not reachable from a valid descriptor)
 are excluded too. No line or branch point is excluded. A test that writes
 no coverage data, for example one whose testbench is not built with
 ``VTBFLAGS``, is listed as such and fails the target.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+``make coverage COV_TESTS="..."`` ran on 10 tests of ``make test`` only:
+common_fifo, common_secded, dma_unit, spm_unit, top_smoke_2x2,
+top_gemm_int8, top_bus_errors, top_desc_errors, top_random_101 and
+top_random_103 (the last two with their job lists from before the
+reseeding). top_random_102 failed in that run and wrote no data, and
+top_dw was stopped. The other tests of ``make test`` were not run with
+coverage, so these figures are not the target's figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - acc
+     - 100.0%
+     - 97.8%
+   * - chk
+     - 99.3%
+     - 95.4%
+   * - cmd
+     - 91.2%
+     - 92.4%
+   * - common
+     - 100.0%
+     - 99.3%
+   * - cse
+     - 94.9%
+     - 95.9%
+   * - dma
+     - 98.2%
+     - 98.8%
+   * - feed
+     - 97.6%
+     - 92.9%
+   * - pea
+     - 86.2% (misses)
+     - 95.9%
+   * - rcv
+     - 84.2% (misses)
+     - 78.8% (misses)
+   * - saf
+     - 97.4%
+     - 93.9%
+   * - spm
+     - 100.0%
+     - 93.8%
+   * - vpu
+     - 95.0%
+     - 94.1%
+   * - functions in rtl/include
+     - 17.4% (misses)
+     - 17.2% (misses)
+
+The files below 90% in that run include ``mld_pea.v`` (25% of lines),
+``mld_rcv_err.v`` (33%), ``mld_rcv_fsm.v`` (50%) and the post-processor lane
+functions in ``mld_vpu_lane.vh`` (16.5%). The unit benches of these units
+and the window tests were not among the tests that ran.

@@ -1,11 +1,8 @@
 # Line, branch and functional coverage
 
-COV_DIR   := $(BUILD)/cov
-COV_TESTS ?= $(TESTS)
-
-# Covergroup bins are class members, which unique X initialisation would fill with random counts, so
-# every variable starts at zero in these builds.
-COV_VTBFLAGS := $(subst --x-initial unique,--x-initial 0,$(VTBFLAGS)) --coverage-line --coverage-user
+COV_DIR      := $(BUILD)/cov
+COV_TESTS    ?= $(TESTS)
+COV_VTBFLAGS := $(VTBFLAGS) --coverage-line --coverage-user
 
 # Build every testbench again with coverage into its own tree, run each test and keep its data file.
 # The binaries write coverage.dat into the working directory, so the tests run one at a time.

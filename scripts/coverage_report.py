@@ -129,6 +129,8 @@ def main():
     # Functional cover points of the testbenches
     print()
     print("Functional coverage (bins hit of bins counted)")
+    print("  Not valid with Verilator 5.052, which leaves covergroup bin counters uninitialised, so a bin")
+    print("  never sampled can show a count. The figures below are listed only to show the bins.")
     excluded = []
     for group in sorted(groups):
         hit = total = 0

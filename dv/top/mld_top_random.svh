@@ -81,6 +81,7 @@ package mld_top_random_pkg;
     int retries_max = 0;
     int poison_client = 0;
     int lane_bad = 0;
+    bit written = 0;
   endclass
 
   class mld_top_random;
@@ -597,6 +598,7 @@ package mld_top_random_pkg;
       end
       check_partial(r);
       if (r.wj.op != OP_GEMM) conv.accept_tiles(r.wj);
+      r.written = sb_status_written(job.handle);
       env.check_job(job, check_regs);
 
       // The window codes give the descriptor address like the other validator codes
@@ -604,7 +606,7 @@ package mld_top_random_pkg;
         env.reg_expect("ERR_ADDR_LO", REG_ERR_ADDR_LO, job.desc_addr[31:0]);
         env.reg_expect("ERR_ADDR_HI", REG_ERR_ADDR_HI, 32'(job.desc_addr[39:32]));
       end
-      if (sb_status_written(job.handle)) codes[word0[7:0]]++;
+      if (r.written) codes[word0[7:0]]++;
       else no_record++;
       ops[r.wj.op]++;
       sum_tiles += job.st[4];
@@ -624,7 +626,7 @@ package mld_top_random_pkg;
       int code = tbmem_rd32(job.d.s_addr) & 8'hFF;
       int recovery = 0;
       int seen_retries = tbmem_rd32(job.d.s_addr + 20);
-      if (!sb_status_written(job.handle)) code = -1;
+      if (!r.written) code = -1;
       if (code == ERR_FATAL) recovery = 4;
       else if (job.st[11] != 0) recovery = 3;
       else if (job.st[10] != 0) recovery = 2;

@@ -113,7 +113,7 @@ Features not built or simplified:
 - The DMA has one 256-bit scratchpad port for loads and stores. A run longer than four beats that is not merged from rows gets strobes only on its first four beats.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
 - The reduced mld_spm is missing from `make pnr`, and only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run.
-- The SymbiYosys proofs are not built. `make coverage` has run on 10 of the tests of `make test` only (common_fifo, common_secded, dma_unit, spm_unit, top_smoke_2x2, top_gemm_int8, top_bus_errors, top_desc_errors, top_random_101 and top_random_103), and there rtl/pea (86.2% of lines), rtl/rcv (84.2% of lines, 78.8% of branches) and the functions in rtl/include (17.4%) miss the 90% target. The covergroup counts of that run are not valid, because unique X initialisation filled the bins with random counts. `mk/coverage.mk` now builds with zero initialisation, which has not been run through.
+- The SymbiYosys proofs are not built. `make coverage` has run on 10 of the tests of `make test` only (common_fifo, common_secded, dma_unit, spm_unit, top_smoke_2x2, top_gemm_int8, top_bus_errors, top_desc_errors, top_random_101 and top_random_103), and there rtl/pea (86.2% of lines), rtl/rcv (84.2% of lines, 78.8% of branches) and the functions in rtl/include (17.4%) miss the 90% target. The covergroups of the random test give no valid figure: Verilator 5.052 leaves their bin counters uninitialised (counts such as 1600416877 on bins never sampled, with unique and with zero X initialisation), so the functional cover points are not measured.
 - Random seeds met two faults that no registered test reproduces: an FP GEMM with the dump flag and K below 32 (BF16 194x8x6 to E4M3, E5M2 17x34x16 with a NaN in A) completed with dump records that differ from the model's in 287 and 47 bytes, and INT8 average pooling with output rows and columns wholly in the padding (H 39, W 38, C 38, kernel 1x3, padding 0,7,1,2) stored 2,337 bytes that differ from the model's. Neither has been analysed.
 - The testbench has no force on a PE weight register or an accumulator lane, so the stuck-weight repair and the accumulator lane defect (doc/design_review.rst) have no top-level test.
 - top_fmap_n256 takes about two minutes of simulation at the reduced size.
