@@ -525,13 +525,13 @@ jobs are described below by their shapes, which you can rebuild with
    * - seeds 1 to 14 and 22 to 38 (31 seeds, 372 jobs)
      - 22 pass, 8 fail and 1 aborted (seed 24, the model's buffer overrun fixed since, see below)
    * - ``top_random_101``, ``top_random_102`` after the reseeding
-     - pass, in 125 s and 86 s
+     - pass, in 30 s and 18 s on the committed testbench
    * - ``top_random_103`` after the reseeding
      - fails. A BF16 convolution to raw FP32 (H 8, W 16, C 22, CO 1, kernel 1x2, padding 2,0,0,2, two output rows wholly in the padding) ends FATAL with cause 0x01
    * - ``top_random_conv_pad``
      - fails on four of its eight convolutions
    * - ``top_random_cases``
-     - fails on four of its eight jobs, see the table below
+     - fails on four of the seven jobs it reaches, see the table below (265 s)
 
 The failing seeds fall into these cases. In each, the model completes the
 job and the design does not.
@@ -561,7 +561,7 @@ job and the design does not.
      - 8, 24, 101, 103, ``top_random_cases`` (SLVERR on beat 0 of the first burst)
    * - an FP GEMM with the dump flag and K below 32 (BF16 194x8x6 to E4M3, E5M2 17x34x16 with a NaN in A)
      - the dump records of the model
-     - 287 and 47 differing dump bytes with the job completed, and in ``top_random_cases`` FATAL with cause 0x01 for the BF16 job (the same job with K of 38 passes)
+     - 287 and 47 differing dump bytes with the job completed. In ``top_random_cases`` the BF16 job ended FATAL with cause 0x01 in one build and left the ring stopped in the committed one, and the same job with K of 38 passed
      - 22, 37, ``top_random_cases``
    * - E4M3 depthwise convolution to raw FP32, kernel 3x1 with dilation 4 or 5 (H 10, W 4, C 8)
      - the model's outputs

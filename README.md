@@ -92,7 +92,7 @@ report them and fail on any other failure.
 Data corruption and targets missed:
 - `test:top_random_103`: a BF16 convolution to raw FP32 (H 8, W 16, C 22, CO 1, kernel 1x2, padding 2,0,0,2, so two output rows lie wholly in the padding) ends FATAL with cause 0x01 (`rcv_fatal`) where the model completes it, and the GEMMs queued behind it end FATAL or are not fetched.
 - `test:top_random_conv_pad`: convolutions from failing seeds end FATAL with cause 0x01 (`rcv_fatal`) where the model completes them. An INT8 job whose last output row lies wholly in the padding fails and the same job with one padding row less passes. INT8 and E4M3 jobs with K = 256, the reduced build's limit, fail, and the same jobs with K = 128 pass.
-- `test:top_random_cases`: an E4M3 depthwise convolution to raw FP32 with kernel 3x1 and dilation 4 or 5 stores zeros where the model has values, an SLVERR on beat 0 of the first C burst of an INT8 GEMM raises the non-fatal alarm 0x10 (the next clean job completes), and a BF16 194x8x6 GEMM to E4M3 with the dump ends FATAL with cause 0x01 where the same job with K 38 passes.
+- `test:top_random_cases`: an E4M3 depthwise convolution to raw FP32 with kernel 3x1 and dilation 4 or 5 stores zeros where the model has values, an SLVERR on beat 0 of the first C burst of an INT8 GEMM raises the non-fatal alarm 0x10 (the next clean job completes), and a BF16 194x8x6 GEMM to E4M3 with the dump, which the model completes, ended FATAL with cause 0x01 in one build and in the committed one leaves the ring stopped (tail not advanced in 800,000 cycles, STATUS 0x5), which ends the test before its last case. The same job with K 38 passed.
 - `test:top_repair_cost_full`: with the fault from the first tile of a six-tile job, tiles 0 and 1 both run again and each costs 1,056 extra cycles against its tile time plus 100 (858 and 760). With the fault from a middle or the last tile the affected tile costs 740 against 760, and later tiles run once at the fault-free rate. This is the second attempt at the figure. A tile that fails while the next tile's passes are already in mld_feed waits for those passes, because the accumulator holds one tile's rows, so the per-tile figure would need a second accumulator region or preemption of work in flight.
 - Full-size synthesis of the mld_cse and mld_vpu shells, with their window modules as black boxes, has not finished, so `make synth` has no figure for either shell. The window sum lanes, window MACs, window checks and post-processor lanes finish with positive slack. The window stream parity (mld_vpu_wpar and the parity in mld_feed_win) has not been synthesized.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
