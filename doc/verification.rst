@@ -409,6 +409,24 @@ properties are written in the wrappers and checkers of ``formal/``. The environm
 rules a unit's neighbours keep) is written as assumptions in ``formal/``,
 never in the RTL or the bound checkers.
 
+Random top-level regression
+---------------------------
+
+The random test runs a stream of jobs drawn from one seed through the
+reduced top-level testbench (``dv/top/mld_top_random.svh``). You run a seed
+with ``make test-random SEED=7 N=60``, where ``N`` is the number of jobs.
+The log gives the seed, the memory timing and one line per job with its
+opcode, shape, formats, flags, fault and the code the model predicts. The
+job list depends only on the seed and ``N``, because the test reseeds the
+SystemVerilog generator from the C generator of ``mld_tb_gen.c`` before each
+group of draws. The memory model draws its READY and gap patterns on every
+cycle, so they also depend on the design's timing, and a design change can
+meet the same jobs with other patterns. ``make test`` runs seeds 101, 102
+and 103 with 12 jobs each (``top_random_101`` to ``top_random_103``).
+
+Jobs
+~~~~
+
 .. list-table::
    :header-rows: 1
 
@@ -483,29 +501,294 @@ data rows equal to ``256 * r1 + r0``) follows from the exact products by the
 distributive law modulo 2^32. mld_feed, mld_cse, mld_acc and mld_chk are not
 part of this proof, and ROWS 1 leaves out the partial sum passed between PEs.
 
-The scratchpad proof found that feed weights can wait longer than the nine
-cycles of doc/spm.rst. In the counterexample the other clients keep asking
-for the bank group of feed weights, and every client holds its request until
-it is taken. While feed weights wait,
-the other four clients are granted and the scrubber takes its forced slot.
-mld_dma, vpu write and vpu read, each granted early in that time, ask again,
-become urgent after four cycles and pass feed weights a second time, because
-they come before it in the urgent order. Runs of the same proof with the
-feed weights bound changed in ``SPM_BOUNDS`` fail at 10 and 11 cycles and
-prove 12, so its worst-case wait is 12 cycles. With feed weights left out of
-``SPM_CHECK_CLIENTS``, the bounds of the four other clients (5, 6, 7 and 8
-cycles) are proved.
+The first runs of the scratchpad proofs found two faults, both since fixed
+in the RTL (doc/spm.rst gives the rules now kept). Feed weights could wait 12
+cycles against the bound of nine, because mld_dma, vpu write and vpu read,
+each granted early while feed weights waited, asked again, became urgent and
+passed feed weights a second time. The scrubber could be 17 cycles between
+accesses, when a client wrote every corrected lane of a pending write-back in
+the 16th cycle. Both proofs pass with the figures of doc/spm.rst.
 
-The scrubber can be 17 cycles between accesses, one more than its interval.
-This happens when a client writes every corrected lane of a pending
-write-back in the 16th cycle, so the write-back is dropped and the next read
-follows in the next cycle.
-
-The ``rcv_release`` run showed that ``map_excl`` of mld_rcv_map resets to
-all ones while ``map_bad`` resets to 0. A fault map of all ones written in
-the first two cycles after reset therefore matches the map before the
-pipeline has run, and a tile would be issued with every column off. The
-command unit cannot offer a tile that early, so the proof assumes that no
-fault map is written in the first three cycles after reset. It also assumes
-that the fault map is written only with no tile in the engine, and that each
+The ``rcv_release`` run showed that a fault map of all ones written in the
+first two cycles after reset matched the reset value of ``map_excl`` (all
+ones) while ``map_bad`` reset to 0, so a tile could issue with every column
+off. ``map_bad`` now resets to 1. The proof still assumes that no fault map
+is written in the first three cycles after reset, because without that
+assumption it fails at step 3, and that trace has not been analysed. The
+command unit cannot offer a tile that early. The proof also assumes that
+the fault map is written only with no tile in the engine, and that each
 verdict, tile end and tile count belongs to a run in flight.
+
+   * - Item
+     - Drawn from
+   * - opcode
+     - GEMM (one job in three), convolution, depthwise convolution, max and average pooling. The residual add is set on 15% of the GEMM, convolution and depthwise jobs
+   * - formats
+     - INT8 with INT8 or raw INT32 output, or FP operands (E4M3, E5M2 and BF16, drawn apart for A and B of GEMM and convolution) with E4M3, E5M2, BF16 or raw FP32 output. Pooling keeps its input format
+   * - GEMM sizes
+     - 1 to the limits of the reduced build (K up to 256, 128 with BF16, N up to 512, M up to 300, or 40 when N is above 128). Three draws in ten take 30, 34 or 38, and two take 1, 2, 7, 8, 9, 15, 16, 17 or 33
+   * - window shapes
+     - ``H`` and ``W`` up to 40 with the same edge sizes, ``C`` up to 64, ``CO`` up to 96, and most feature maps below 400 pixels. Kernels 1 to 7 for convolution and 1 to 3 otherwise, stride and dilation 1 to 7 (1 in most draws), padding 0 to 7
+   * - epilogue
+     - ReLU, clip with random bounds and a zero point, where the output format allows them
+   * - flags
+     - interrupt 30%, barrier 25%, check rows off 15%, and the dump on 15% of the GEMM jobs with check rows on
+   * - memory, per seed
+     - ready 50% to 100%, response gaps 0% to 24%, reordering and read interleaving in 70% of the seeds, read latency 10 to 309 cycles plus up to 99 cycles of jitter, write latency 1 to 60 cycles
+
+Each job gets one fault, drawn with these weights:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Weight
+     - What is injected
+   * - none
+     - 40
+     -
+   * - operand values
+     - 10
+     - a NaN or an infinity in A or B, a B column of 2^120 against an A row of 64 (accumulator overflow), or cancelling sums
+   * - descriptor
+     - 10
+     - bad CRC, a zero size, C past the window limit, A below the window base, a size over the limit, an undefined format, a misaligned C address, a reserved bit, or a kernel, stride, dilation or padding out of range
+   * - fetch error
+     - 3
+     - SLVERR or DECERR on a beat of the descriptor fetch
+   * - read error
+     - 6
+     - SLVERR or DECERR on a random beat of an A or B burst
+   * - write error
+     - 5
+     - SLVERR or DECERR on a random beat of one C burst
+   * - stuck bit
+     - 5
+     - bit 5 or 20 of a data, checksum, magnitude or spare column stuck at 1 (three in four) or 0
+   * - transient
+     - 5
+     - bit 5 or 20 of one column flipped in one to four rows of the first tile
+   * - poison
+     - 5
+     - one poisoned lane in an A, B, post-processor or staging read
+   * - dropped W beat
+     - 3
+     - one W beat hidden from the port, with WREADY held high for that job
+   * - lane mismatch
+     - 3
+     - one post-processor tile end forced to a lane mismatch on a raw FP32 job
+
+Array faults, bus errors, poison, the dropped beat and the lane mismatch go
+on a GEMM that runs alone. The model is given the same array fault. Other
+jobs run one to three to a doorbell.
+
+Checks
+~~~~~~
+
+The model predicts every status record, output byte and dump byte, and the
+write check compares every W beat with the final image as it is sent. After
+each doorbell the test also compares:
+
+* ``ERR_CODE``, ``ERR_INDEX`` and ``ERR_ADDR`` for the last failing job
+* ``IRQ_STATUS`` and the ``irq`` pin, then clears them
+* ``CNT_TILES``, ``CNT_RETRIES``, ``CNT_TRANSIENT``, ``CNT_REPAIRS``,
+  ``CNT_DATAEXC`` and ``CNT_ECC`` with the sums of the model's status words,
+  after clearing them before the doorbell
+* ``FAULT_MAP_LO`` and ``FAULT_MAP_HI`` after a stuck bit
+
+The counters are not compared after a job whose status words are partly
+left to the design (the retries of a stuck bit, the lane mismatch, bus
+errors, poison and the dropped beat). A job that ends with an error may
+have stored only bytes that are old or expected. An alarm is allowed only
+from a job that may raise one (the dropped beat, a poisoned staging read,
+or a job that the model ends with FATAL), and the engine is reset after
+every alarm, which clears the fault map. A doorbell whose jobs have not
+all retired after 800,000 cycles fails the test, and the test ends on the
+cycle watchdog at 300,000 cycles plus 150,000 cycles per job.
+
+To study one kind of job, run the binary with ``+rand_op=N`` (opcode) or
+``+rand_fault=N`` (fault kind in the order of the table above, from 0).
+``make test-top_random_conv_pad`` runs eight convolutions taken from failing
+seeds, and ``make test-top_random_cases`` runs depthwise, pooling, write
+error and dump jobs from failing seeds, each beside a variant without the
+suspected feature.
+
+The stream leaves out the lane force of ``build/top/small_win``, the
+watchdog code, the dump flag on window jobs, forced shadow and duplicate
+faults (``top_saf_force``) and a reset during a job.
+
+Results
+~~~~~~~
+
+These runs were made with ``make test-random`` at the reduced size and 12
+jobs per seed, on a shared machine where one seed took 20 s to 7 minutes.
+The runs of seeds 1 to 38 were made before the test reseeded its generator
+per group of draws, so those seeds now give other job lists. The failing
+jobs are described below by their shapes, which you can rebuild with
+``top_random_conv_pad`` or by hand.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - seeds 1 to 14 and 22 to 38 (31 seeds, 372 jobs)
+     - 22 pass, 8 fail and 1 aborted (seed 24, the model's buffer overrun fixed since, see below)
+   * - ``top_random_101``, ``top_random_102`` after the reseeding
+     - pass, in 30 s and 18 s on the committed testbench
+   * - ``top_random_103`` after the reseeding
+     - fails. A BF16 convolution to raw FP32 (H 8, W 16, C 22, CO 1, kernel 1x2, padding 2,0,0,2, two output rows wholly in the padding) ends FATAL with cause 0x01
+   * - ``top_random_conv_pad``
+     - fails on four of its eight convolutions
+   * - ``top_random_cases``
+     - fails on four of the seven jobs it reaches, see the table below (265 s)
+
+The failing seeds fall into these cases. In each, the model completes the
+job and the design does not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stimulus
+     - Expected
+     - Seen
+     - Seeds
+   * - a convolution with an output pixel whose window lies wholly in the padding (``PB`` or ``PR`` above the dilated kernel's reach)
+     - the job completes
+     - FATAL with cause 0x01 (``rcv_fatal``), two retries and one column committed, and in seeds 1, 7 and 13 output bytes that differ from the model stored before the alarm
+     - 1, 7, 13, 35, 102, ``top_random_conv_pad``
+   * - a convolution with ``K = KH * KW * ceil(C/32) * 32`` equal to 256, the reduced build's limit
+     - the job completes
+     - FATAL with cause 0x01; the same jobs with K of 128 pass
+     - 101, 102, ``top_random_conv_pad``
+   * - E4M3 depthwise convolution to raw FP32 with kernel 3x1 and dilation 5 (seed 22), INT8 average pooling with kernel 1x3 and padding 0,7,1,2 (seed 28)
+     - the model's outputs
+     - 160 and 2,337 differing bytes stored, the jobs complete. Average pooling with only rows in the padding passes in ``top_random_cases``
+     - 22, 28
+   * - SLVERR or DECERR on a write response of a C burst that is not the job's last
+     - the job ends with WR_SLVERR or WR_DECERR and no alarm
+     - the non-fatal alarm 0x10, and in seeds 24 and 103 the next fault-free jobs end with STCOUNT (0x21)
+     - 8, 24, 101, 103, ``top_random_cases`` (SLVERR on beat 0 of the first burst)
+   * - an FP GEMM with the dump flag and K below 32 (BF16 194x8x6 to E4M3, E5M2 17x34x16 with a NaN in A)
+     - the dump records of the model
+     - 287 and 47 differing dump bytes with the job completed. In ``top_random_cases`` the BF16 job ended FATAL with cause 0x01 in one build and left the ring stopped in the committed one, and the same job with K of 38 passed
+     - 22, 37, ``top_random_cases``
+   * - E4M3 depthwise convolution to raw FP32, kernel 3x1 with dilation 4 or 5 (H 10, W 4, C 8)
+     - the model's outputs
+     - zeros in part of the output, the job completes, with and without a window that lies wholly in the padding
+     - ``top_random_cases``
+
+Seed 24 first aborted with a heap error in the C model. A job with M_t and K
+both below ``DCOLS + 2`` overran the model's check-row scratch buffers,
+which were sized for a column of M_t or K values only. They are now sized
+for the check weights too, and ``model_py`` and ``model_dpi`` pass after the
+change. The seeds above ran before the fix.
+
+Coverage
+--------
+
+``make coverage`` builds every testbench again with Verilator
+``--coverage-line --coverage-user`` into ``build/cov/build`` and runs the
+tests of ``make test`` one at a time, keeping each test's ``coverage.dat``
+in ``build/cov/dat``. ``verilator_coverage`` merges them into
+``build/cov/merged.dat``, and ``scripts/coverage_report.py`` writes
+``build/cov/report.txt``. You can give ``COV_TESTS`` to run a subset, and
+``make coverage-report`` merges and reports whatever data is there. The
+tests write their results to ``build/results`` and ``build/logs`` as in
+``make test``.
+
+The report gives line and branch coverage of each unit (``rtl/<unit>/``)
+against the 90% target, the files below the target, and the bins of the
+covergroups in the random test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins
+   * - ``cg_job``
+     - opcode, A and B format, output format, opcode by A format by output format, the format pair, every status code, every fault kind, and the recovery path (clean, plain retry, transient, repair, fatal)
+   * - ``cg_window``
+     - stride and dilation (1, 2, 3 to 7, refused), padding (0, 1 to 3, 4 to 7, refused) and kernel size, per axis
+   * - ``cg_size``
+     - M, N, K, ``H``, ``W``, ``C`` and ``CO`` by size (1, 2 to 7, 8, the edges 30, 34 and 38, above 256)
+   * - ``cg_verdict``
+     - verdict class by A format, from the tiles of jobs that run alone
+   * - ``cg_alarm``
+     - the first alarm cause before each reset
+
+Verilator 5.052 leaves the bin counters of these covergroups uninitialised,
+with unique and with zero X initialisation alike, so a bin that was never
+sampled can show a large count. Until that is solved the covergroup part of
+the report has no valid figure, and only the line and branch figures count.
+
+Cross bins that no legal job reaches are excluded in the report, each with
+its reason: INT8 operands with an FP output and FP operands with an INT8
+output, pooling with an output format other than its input format, INT8
+paired with an FP format, and K above 256. The status codes FETCH (no status
+record is written) and XF_WINDOW (not reachable from a valid descriptor)
+are excluded too. No line or branch point is excluded. A test that writes
+no coverage data, for example one whose testbench is not built with
+``VTBFLAGS``, is listed as such and fails the target.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+``make coverage COV_TESTS="..."`` ran on 10 tests of ``make test`` only:
+common_fifo, common_secded, dma_unit, spm_unit, top_smoke_2x2,
+top_gemm_int8, top_bus_errors, top_desc_errors, top_random_101 and
+top_random_103 (the last two with their job lists from before the
+reseeding). top_random_102 failed in that run and wrote no data, and
+top_dw was stopped. The other tests of ``make test`` were not run with
+coverage, so these figures are not the target's figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - acc
+     - 100.0%
+     - 97.8%
+   * - chk
+     - 99.3%
+     - 95.4%
+   * - cmd
+     - 91.2%
+     - 92.4%
+   * - common
+     - 100.0%
+     - 99.3%
+   * - cse
+     - 94.9%
+     - 95.9%
+   * - dma
+     - 98.2%
+     - 98.8%
+   * - feed
+     - 97.6%
+     - 92.9%
+   * - pea
+     - 86.2% (misses)
+     - 95.9%
+   * - rcv
+     - 84.2% (misses)
+     - 78.8% (misses)
+   * - saf
+     - 97.4%
+     - 93.9%
+   * - spm
+     - 100.0%
+     - 93.8%
+   * - vpu
+     - 95.0%
+     - 94.1%
+   * - functions in rtl/include
+     - 17.4% (misses)
+     - 17.2% (misses)
+
+The files below 90% in that run include ``mld_pea.v`` (25% of lines),
+``mld_rcv_err.v`` (33%), ``mld_rcv_fsm.v`` (50%) and the post-processor lane
+functions in ``mld_vpu_lane.vh`` (16.5%). The unit benches of these units
+and the window tests were not among the tests that ran.

@@ -1,6 +1,7 @@
 // mld_top testbench
 `include "mld_top_acct.svh"
 `include "mld_top_cases.svh"
+`include "mld_top_random.svh"
 module mld_top_tb;
   import mld_tb_pkg::*;
   import mld_top_tb_pkg::*;
@@ -540,7 +541,7 @@ module mld_top_tb;
   end
 
   // Send the safety monitor tests to their own tasks
-  class mld_top_saf_tests extends mld_top_cases_pkg::mld_top_cases;
+  class mld_top_saf_tests extends mld_top_random_pkg::mld_top_random_tests;
     function new(virtual mld_axil_if axil, virtual mld_top_if top, int rows, int dcols, int spm_kib,
                  int aw);
       super.new(axil, top, rows, dcols, spm_kib, aw);
