@@ -398,7 +398,8 @@ runs all of them, and ``make proof-NAME`` runs one. Each result is written
 to ``build/formal/NAME``, and ``scripts/formal_summary.py`` reads every
 status file. A failed, undecided, errored or timed-out proof, or a missing
 status file, fails the target. Every proof stops after 600 s. The target is
-not part of ``make test``.
+not part of ``make test``, but CI runs it after ``make mutants``, four proofs
+at a time (``PROOF_JOBS``).
 
 Yosys reads immediate assertions and clocked assertions of one expression
 only. The alarm rules of mld_saf and the release rule of mld_rcv, which the

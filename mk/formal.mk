@@ -1,6 +1,7 @@
 # Formal proofs
 
 FORMAL_BUILD := $(abspath $(BUILD)/formal)
+PROOF_JOBS   ?= 4
 PROOFS       := secded crc saf_alarm remap3 remap8 rcv_release checksum spm_clients spm_scrub
 
 .PHONY: proofs $(addprefix proof-,$(PROOFS))
@@ -8,7 +9,7 @@ PROOFS       := secded crc saf_alarm remap3 remap8 rcv_release checksum spm_clie
 # Run every proof, then fail unless each one passed
 proofs formal:
 	@mkdir -p $(FORMAL_BUILD)
-	@$(MAKE) --no-print-directory -k $(addprefix proof-,$(PROOFS)) || true
+	@$(MAKE) --no-print-directory -k -j $(PROOF_JOBS) $(addprefix proof-,$(PROOFS)) || true
 	@python3 scripts/formal_summary.py $(FORMAL_BUILD) $(PROOFS)
 
 $(addprefix proof-,$(PROOFS)): proof-%:

@@ -42,7 +42,7 @@ The specification is in `doc/` (start with `doc/overview.rst` and
 
 ## Build and test
 
-Test command: `make lint test elab mutants`
+Test command: `make lint test elab mutants proofs`
 
 | Target | What it runs |
 | --- | --- |
@@ -55,8 +55,10 @@ Test command: `make lint test elab mutants`
 | `make falsealarm` | 100,000 fault-free FP tiles on the reference model |
 | `make proofs` | the SymbiYosys proofs of doc/verification.rst, failing on any proof that does not pass |
 | `make mutants` | the planted test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
+| `make test-random SEED=7 N=60` | one seed of the random top-level regression (doc/verification.rst) |
+| `make coverage` | `make test` with Verilator line and branch coverage, reported per unit |
 
-Verilator 5.052, Yosys with slang, Python 3 with NumPy, ml-dtypes and
+Verilator 5.052, Yosys with slang, SymbiYosys with bitwuzla, eqy, Python 3 with NumPy, ml-dtypes and
 softfloatpy are needed. `.ci/run` installs the Python packages into
 `build/venv`.
 
