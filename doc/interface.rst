@@ -209,7 +209,7 @@ write first, so the read returns the new value.
      - ``CNT_TRANSIENT``
      - RW
      - 0
-     - located faults that did not repeat
+     - faults, located or not, that did not repeat when their tile ran again
    * - 0x08C
      - ``CNT_REPAIRS``
      - RW

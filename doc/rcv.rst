@@ -219,6 +219,13 @@ If that map is narrowed, new tiles wait until the witness verdict is in.
 Only one diagnosis runs at a time. A tile that locates other new columns
 meanwhile waits for its decision until the diagnosis ends.
 
+A fault that does not come back when its tile runs again is a transient,
+whether or not it was located. A plain retry of an unlocated failure that
+passes, a witness retry in which a column of ``F`` passes and a passing
+third-column witness run are each counted as one transient of the tile's
+job. A plain retry of a located failure runs on a map that already excludes
+the failing columns, so its pass is not counted.
+
 A mirror failure does not hold a tile. When the spare is a mirror and its
 observer check fails on two decided tiles in a row, the spare is committed.
 
@@ -302,7 +309,7 @@ Counters and state
      - once per retry decision (plain, witness or third-column witness)
    * - ``rcv_cnt_transient``
      - ``rcv_cnt_transient_tag``
-     - once per diagnosis in which a column of ``F`` passed, and once per passing third-column witness run
+     - once per diagnosis in which a column of ``F`` passed, once per passing third-column witness run, and once per passing plain retry of an unlocated failure
    * - ``rcv_cnt_repair``
      - ``rcv_cnt_repair_tag``
      - once per committed column, one per cycle, tag 0 first
@@ -333,6 +340,20 @@ mld_rcv_fsm state, padded to 8 bits.
 The shadow copy takes the FSM inputs ``fsm_start``, ``fsm_narrow``,
 ``fsm_issue``, ``fsm_done``, ``fsm_cancel`` and ``fsm_fatal`` from mld_rcv.
 
+Recovery cost
+-------------
+
+The cost of a fault is what it adds to the job. It is the job's cycles from
+doorbell to interrupt with the fault minus the same job's cycles without it,
+both started from the same engine state. The limit is one fault-free tile
+time plus 100 cycles for every tile that runs again, where the tile time is
+measured in the fault-free job from the tile's first array row to its
+verdict. A tile's own span from first row to last verdict also holds cycles
+spent on the next tile already in flight, so it is reported but not judged.
+Tiles issued after the last retried verdict must run once at the fault-free
+rate. ``make test-top_repair_cost_full`` and
+``make test-top_transient_cost_full`` measure these figures.
+
 Verification
 ------------
 
@@ -352,6 +373,8 @@ it builds by listing the healthy columns.
      - fault map, retries, transients and repairs as expected, all tiles released once
    * - second permanent column
      - narrowed map, four-column tail runs of the INT8 output issued, all tiles released
+   * - unlocated once
+     - one plain retry, one transient with the tile's tag, all tiles released
    * - third permanent column, unlocated twice
      - fatal, the third column after its third-column witness run
    * - transients on two tiles, the second located while the first diagnosis runs
@@ -363,13 +386,13 @@ it builds by listing the healthy columns.
    * - window tiles, also on a narrowed map
      - released on the tile end alone, issued with full ``NCOLS``, no tail run
    * - window lane mismatch once, twice
-     - one plain retry and all tiles released, or fatal with the lane on ``rcv_fatal_lane``
+     - one plain retry, one transient and all tiles released, or fatal with the lane on ``rcv_fatal_lane``
    * - window depthwise check not evaluable
      - released once with class data exception
    * - scrubber error for job 1
      - one job error with tag 1 and the reported address
    * - lane mismatch, unlocated once
-     - one plain retry, all tiles released
+     - one plain retry, one transient with the tile's tag, all tiles released
    * - mirror failing on consecutive and on separate tiles
      - spare committed only in the first case
    * - poisoned operand

@@ -408,8 +408,8 @@ int mld_model_recover(int pcols, unsigned int *state, int attempt, const unsigne
   if (cls == MLD_MODEL_VC_PASS || cls == MLD_MODEL_VC_DATAEXC) {
     action = MLD_MODEL_ACT_RELEASE;
 
-    /* A third-column witness run that passes was a transient */
-    if (third) transient = 1;
+    /* A third-column witness run or a plain retry that passes was a transient */
+    if (third || (attempt > 0 && !wit)) transient = 1;
     if (verdict[MLD_VRD_MIR_FAIL]) {
       state[2]++;
       if (state[2] >= 2) {

@@ -640,6 +640,12 @@ module mld_rcv_tb;
     if (c.trans_id >= 0 && k.trans2_id < 0 && transient_tags[c.trans_id%2] != c.exp_transients)
       fail($sformatf(
            "%s: %0d transients on tag %0d", c.name, transient_tags[c.trans_id%2], c.trans_id % 2));
+    if (c.unloc_id >= 0 && c.unloc_times == 1 && transient_tags[c.unloc_id%2] != 1)
+      fail($sformatf("%s: %0d transients on tag %0d", c.name, transient_tags[c.unloc_id%2],
+                     c.unloc_id % 2));
+    if (c.lane_bad_id >= 0 && k.lane_times == 1 && transient_tags[c.lane_bad_id%2] != 1)
+      fail($sformatf("%s: %0d transients on tag %0d", c.name, transient_tags[c.lane_bad_id%2],
+                     c.lane_bad_id % 2));
     if (repair_tag_bad != 0)
       fail($sformatf("%s: %0d repairs with the wrong tag", c.name, repair_tag_bad));
     if (rcv_fatal && rcv_fatal_lane != ((k.exp_lane >= 0) ? 8'(k.exp_lane) : 8'hff))
@@ -764,11 +770,11 @@ module mld_rcv_tb;
                     col5 | col2, 0, 1, 0, 1, 1});
     cases.push_back('{"third permanent", wide2, wide2 | col2, -1, 0, -1, 0, -1, -1, -1, -1, -1,
                     wide2, 1, 1, 0, 0, 0});
-    cases.push_back('{"unlocated once", none, none, -1, 0, 4, 1, -1, -1, -1, -1, -1, none, 0, 1, 0,
+    cases.push_back('{"unlocated once", none, none, -1, 0, 4, 1, -1, -1, -1, -1, -1, none, 0, 1, 1,
                     0, 0});
     cases.push_back('{"unlocated twice", none, none, -1, 0, 4, 2, -1, -1, -1, -1, -1, none, 1, 1, 0,
                     0, 0});
-    cases.push_back('{"lane mismatch", none, none, -1, 0, -1, 0, -1, -1, 6, -1, -1, none, 0, 1, 0,
+    cases.push_back('{"lane mismatch", none, none, -1, 0, -1, 0, -1, -1, 6, -1, -1, none, 0, 1, 1,
                     0, 0});
     cases.push_back('{"mirror twice", none, none, -1, 0, -1, 0, 3, 4, -1, -1, -1, spare, 0, 0, 0, 1,
                     0});
@@ -841,7 +847,7 @@ module mld_rcv_tb;
         },
         k);
     run_case(
-        '{"window lane once", none, none, -1, 0, -1, 0, -1, -1, 5, -1, -1, none, 0, 1, 0, 0, 0}, k);
+        '{"window lane once", none, none, -1, 0, -1, 0, -1, -1, 5, -1, -1, none, 0, 1, 1, 0, 0}, k);
     k.lane_times = 2;
     k.exp_lane   = 3 + 5 % 4;
     run_case(

@@ -182,6 +182,7 @@ module mld_rcv (
   reg [MLD_SLOTS-1:0] sl_colrun_q;
   reg [MLD_SLOTS-1:0] sl_win_q;
   reg [MLD_SLOTS-1:0] sl_third_q;
+  reg [MLD_SLOTS-1:0] sl_plain_q;
   reg [PCOLS-1:0] sl_suspect_q[0:MLD_SLOTS-1];
   reg [7:0] sl_lane_q[0:MLD_SLOTS-1];
   reg [MLD_SLOT_W-1:0] sl_link_q[0:MLD_SLOTS-1];
@@ -326,6 +327,7 @@ module mld_rcv (
       .slot_poison(sl_poison_q),
       .slot_wit(sl_wit_q),
       .slot_third(sl_third_q),
+      .slot_plain(sl_plain_q),
       .slot_colrun(sl_colrun_q),
       .fmap(fmap_q),
       .prov(prov_q),
@@ -353,6 +355,10 @@ module mld_rcv (
   );
 
   wire [1:0] dec_att = dec_tile[MLD_TC_ATT_LSB+:MLD_TC_ATT_W];
+
+  // Mark the plain retry of an unlocated failure
+  // A located failure retried plainly ran on columns already excluded, so its pass proves nothing.
+  wire plain_retry = do_retry && (sl_class_q[dec_slot] != MLD_VC_LOCATED);
   wire dec_tag = dec_tile[MLD_TC_TAG];
   wire [MLD_TC_W-1:0] dec_colrun_tile;
   reg [MLD_TC_W-1:0] dec_retry_tile;
@@ -516,6 +522,7 @@ module mld_rcv (
       sl_colrun_q  <= {MLD_SLOTS{1'b0}};
       sl_win_q     <= {MLD_SLOTS{1'b0}};
       sl_third_q   <= {MLD_SLOTS{1'b0}};
+      sl_plain_q   <= {MLD_SLOTS{1'b0}};
     end else begin
       // Capture results, a window tile has only its tile end
       if (chk_vrd_valid && !sl_win_q[chk_vrd_slot]) begin
@@ -573,6 +580,7 @@ module mld_rcv (
       if (dec_valid) begin
         sl_wit_q[dec_slot]   <= 1'b0;
         sl_third_q[dec_slot] <= do_third;
+        sl_plain_q[dec_slot] <= 1'b0;
         if (do_third) begin
           sl_suspect_q[dec_slot] <= dec_new;
         end
@@ -595,6 +603,7 @@ module mld_rcv (
           sl_sel_q[free_slot] <= sl_sel_q[dec_slot];
           sl_suspect_q[free_slot] <= dec_new;
           sl_third_q[free_slot] <= do_third;
+          sl_plain_q[free_slot] <= plain_retry;
           sl_colrun_q[free_slot] <= sl_colrun_q[dec_slot];
           sl_abort_q[free_slot] <= cmd_abort_valid && (cmd_abort_tag == dec_tag);
           sl_poison_q[free_slot] <= 1'b0;
@@ -603,6 +612,7 @@ module mld_rcv (
         end else begin
           sl_state_q[dec_slot] <= MLD_RCV_SL_RETRY;
           sl_tile_q[dec_slot][MLD_TC_ATT_LSB+:MLD_TC_ATT_W] <= dec_att + 2'd1;
+          sl_plain_q[dec_slot] <= plain_retry;
         end
       end
 
@@ -630,6 +640,7 @@ module mld_rcv (
         end
         if (take_new) begin
           sl_third_q[next_slot]  <= 1'b0;
+          sl_plain_q[next_slot]  <= 1'b0;
           sl_abort_q[next_slot]  <= 1'b0;
           sl_poison_q[next_slot] <= 1'b0;
           sl_colrun_q[next_slot] <= next_clamped;

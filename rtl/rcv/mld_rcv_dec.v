@@ -18,6 +18,7 @@ module mld_rcv_dec (
     slot_poison,
     slot_wit,
     slot_third,
+    slot_plain,
     slot_colrun,
     fmap,
     prov,
@@ -74,6 +75,7 @@ module mld_rcv_dec (
   input [MLD_SLOTS-1:0] slot_poison;
   input [MLD_SLOTS-1:0] slot_wit;
   input [MLD_SLOTS-1:0] slot_third;
+  input [MLD_SLOTS-1:0] slot_plain;
   input [MLD_SLOTS-1:0] slot_colrun;
   input [PCOLS-1:0] fmap;
   input [PCOLS-1:0] prov;
@@ -192,6 +194,7 @@ module mld_rcv_dec (
 
   // Weigh witness and mirror evidence
   reg third_done;
+  reg plain_done;
   reg third_again;
   reg third_new;
   reg [PCOLS-1:0] perm_cols;
@@ -203,11 +206,13 @@ module mld_rcv_dec (
     dec_oeval = slot_oeval[dec_slot*PCOLS+:PCOLS];
     wit_done = dec_valid && slot_wit[dec_slot];
     third_done = dec_valid && slot_third[dec_slot];
+    plain_done = dec_valid && slot_plain[dec_slot];
 
     // Treat a witness whose check could not be evaluated as failing
+    // A plain retry of an unlocated failure that passes was a transient as well.
     perm_cols = prov & (dec_ofail | ~dec_oeval);
     wit_transient = (wit_done && ((prov & ~perm_cols) != {PCOLS{1'b0}})) ||
-        (third_done && dec_good && !dec_dead);
+        ((third_done || plain_done) && dec_good && !dec_dead);
 
     // Condemn the spare after mirror failures on consecutive tiles
     mirror_seen = dec_valid && (slot_spare_role[dec_slot*MLD_ROLE_W+:MLD_ROLE_W] == MLD_ROLE_MIR) &&
