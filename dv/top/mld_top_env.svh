@@ -221,12 +221,21 @@ class mld_top_env;
   task wait_tail(int target, longint limit = 1_000_000);
     logic [31:0] tail;
     longint start = top.cycles;
+    longint dead_since = -1;
     do begin
       reg_read(REG_RING_TAIL, tail);
       if (tail[15:0] == target) break;
       // Stop here because every later check would wait on a hung engine
       if (top.cycles - start > limit) begin
         fail($sformatf("ring tail stuck at %0d, waiting for %0d", tail, target));
+        finish_test();
+      end
+
+      // Stop soon after an unexpected fatal alarm, because the engine takes no job until reset
+      if (top.alarm_fatal === 1'b1 && !allow_alarms && dead_since < 0) dead_since = top.cycles;
+      if (dead_since >= 0 && top.cycles - dead_since > 20_000) begin
+        fail($sformatf("fatal alarm since cycle %0d, ring tail stuck at %0d, waiting for %0d", dead_since, tail,
+                       target));
         finish_test();
       end
       wait_cycles(16);

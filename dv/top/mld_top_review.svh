@@ -101,99 +101,6 @@ class mld_top_review;
     env.wait_cycles(4);
   endtask
 
-  // Cost of a transient fault in the first tile of a 256x256x256 INT8 GEMM
-  task test_transient_cost();
-    int fault_col = 5;
-    int tiles;
-    longint clean_job;
-    longint fault_job;
-    longint clean_time[];
-    longint clean_start[];
-    mld_job base;
-    env.top.budget = 1_500_000;
-    env.start_test();
-    env.mem.rd_latency = 200;
-    env.reg_write(REG_IRQ_ENABLE, 32'h1);
-    env.clear_repairs();
-    base = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 256, 256, 256);
-    tiles = (256 + env.tile_height(base.d) - 1) / env.tile_height(base.d) *
-            ((256 + env.dcols - 1) / env.dcols);
-    clean_time = new[tiles];
-    clean_start = new[tiles];
-
-    // Warm up the ring, then measure the job without the fault
-    begin
-      mld_job warm = env.clone_job(base);
-      longint spent;
-      timed_job(warm, spent);
-    end
-    env.top.tiles_clear();
-    begin
-      mld_job job = env.clone_job(base);
-      timed_job(job, clean_job);
-    end
-    if (env.top.tiles_seen != tiles || env.top.reruns_seen != 0)
-      env.fail($sformatf("fault-free job: %0d tiles and %0d reruns seen, expected %0d and 0",
-                         env.top.tiles_seen, env.top.reruns_seen, tiles));
-    for (int id = 0; id < tiles; id++) begin
-      clean_time[id]  = env.top.tile_time(id, 0);
-      clean_start[id] = env.top.first_row[id][0] - env.top.first_row[0][0];
-      if (clean_time[id] <= 0) env.fail($sformatf("tile %0d of the fault-free job was not seen", id));
-    end
-
-    // Flip bit 20 of one column in the first four result rows of the first tile
-    $display("[tb] %0d: bit 20 of column %0d flipped in four rows of tile 0", env.top.cycles, fault_col);
-    env.clear_repairs();
-    env.top.tiles_clear();
-    env.top.fault_col = fault_col;
-    env.top.fault_bit = 20;
-    env.top.fault_rows_left = 4;
-    env.top.fault_mode = 2;
-    sb_fault_flip(fault_col, 20, 4);
-    begin
-      mld_job job = env.clone_job(base);
-      timed_job(job, fault_job);
-      if (job.st[5] != 1 || job.st[10] != 1)
-        env.fail($sformatf("the model predicts %0d retries and %0d transients, expected 1 and 1",
-                           job.st[5], job.st[10]));
-    end
-    if (env.top.fault_rows_left != 0)
-      env.fail($sformatf("%0d flipped rows never came", env.top.fault_rows_left));
-    env.top.fault_mode = 0;
-    env.expect_recovery("after the transient", 1, 1, 0, 0);
-    if (env.top.reruns_seen != 1)
-      env.fail($sformatf("%0d reruns issued, expected 1", env.top.reruns_seen));
-
-    // Report the affected tile and the start of every later tile against the fault-free job
-    $display("FIGURE transient_cost job: %0d cycles, %0d without the fault, %0d extra", fault_job,
-             clean_job, fault_job - clean_job);
-    for (int id = 0; id < tiles; id++) begin
-      int last = env.top.last_attempt(id);
-      longint span;
-      longint start;
-      if (last < 0 || env.top.first_row[id][0] < 0) begin
-        env.fail($sformatf("tile %0d: no run seen", id));
-        continue;
-      end
-      span  = env.top.verdict_at[id][last] - env.top.first_row[id][0];
-      start = env.top.first_row[id][0] - env.top.first_row[0][0];
-      $display("FIGURE transient_cost tile %0d: %0d runs, %0d cycles first row to last verdict (%0d without), starts %0d cycles later than without",
-               id, last + 1, span, clean_time[id], start - clean_start[id]);
-      if (last > 0) begin
-        $display("FIGURE transient_cost tile %0d extra: %0d cycles (limit %0d, one tile time plus 100)",
-                 id, span - clean_time[id], clean_time[id] + 100);
-        if (span - clean_time[id] > clean_time[id] + 100)
-          env.fail($sformatf("tile %0d cost %0d extra cycles, above one tile time plus 100 (%0d)", id,
-                             span - clean_time[id], clean_time[id] + 100));
-        if (id != 0) env.fail($sformatf("tile %0d ran again, although the fault hit tile 0 only", id));
-      end else if (env.top.tile_time(id, 0) > clean_time[id] + 8) begin
-        env.fail($sformatf("tile %0d took %0d cycles, %0d without the fault", id, env.top.tile_time(id, 0),
-                           clean_time[id]));
-      end
-    end
-    if (env.top.last_attempt(0) < 1) env.fail("tile 0 never ran again, so the fault was never seen");
-  endtask
-
   // Raw INT32 output beside INT8 output on the 256x256x256 INT8 GEMM
   //
   // mld_vpu writes a raw row in two cycles and an INT8 row in one (doc/vpu.rst), so even with no
@@ -275,7 +182,6 @@ class mld_top_review;
   task run_named(string name);
     case (name)
       "tiny_products": test_tiny_products();
-      "transient_cost": test_transient_cost();
       "raw_perf": test_raw_perf();
       "fmap_n256": test_fmap_n256();
       default: env.fail($sformatf("unknown review test %s", name));

@@ -266,6 +266,7 @@ module mld_top_tb;
         end else if (selected && top.fault_mode == 2 && top.fault_rows_left > 0 &&
                      dut.u_pea.pea_res_valid === 1'b1) begin
           value = ~dut.u_pea.pea_res_data[Index];
+          $display("[tb] %0d: bit %0d of column %0d flipped from %b", top.cycles, FAULT_BITS[b], c, ~value);
           force dut.u_pea.pea_res_data[Index] = value;
           forced = 1'b1;
           top.fault_rows_left--;
@@ -311,6 +312,22 @@ module mld_top_tb;
           top.verdict_at[id][attempt] = top.cycles;
           top.verdict_class[id][attempt] = int'(dut.chk_vrd_class);
         end
+        if (dut.chk_vrd_class != MLD_VC_PASS && dut.chk_vrd_class != MLD_VC_DATAEXC)
+          $display("[tb] %0d: tile %0d run %0d: verdict class %0d, failing role columns 0x%0h", top.cycles, id,
+                   attempt, dut.chk_vrd_class, dut.chk_vrd_role_fail);
+      end
+
+      // Report failing tile ends and counts of every run
+      if (dut.vpu_tend_valid === 1'b1 && !(dut.vpu_tend_lane_ok === 1'b1 && dut.vpu_tend_wacc === 1'b1)) begin
+        slot = int'(dut.vpu_tend_slot);
+        $display("[tb] %0d: tile %0d run %0d: tile end lane ok %b (lane %0d), writes accepted %b, %0d writes",
+                 top.cycles, top.slot_tile[slot], top.slot_att[slot], dut.vpu_tend_lane_ok, dut.vpu_tend_lane,
+                 dut.vpu_tend_wacc, dut.vpu_tend_wcount);
+      end
+      if (dut.saf_tcnt_valid === 1'b1 && dut.saf_tcnt_ok !== 1'b1) begin
+        slot = int'(dut.saf_tcnt_slot);
+        $display("[tb] %0d: tile %0d run %0d: count check failed", top.cycles, top.slot_tile[slot],
+                 top.slot_att[slot]);
       end
     end
   end

@@ -10,6 +10,7 @@ package mld_top_tb_pkg;
   typedef class mld_top_conv;
   typedef class mld_top_review;
   typedef class mld_top_corner;
+  typedef class mld_top_rcv;
 
   `include "mld_top_env.svh"
   `include "mld_top_saf.svh"
@@ -17,5 +18,6 @@ package mld_top_tb_pkg;
   `include "mld_top_conv.svh"
   `include "mld_top_review.svh"
   `include "mld_top_corner.svh"
+  `include "mld_top_rcv.svh"
 
 endpackage

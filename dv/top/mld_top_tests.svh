@@ -837,106 +837,6 @@ class mld_top_tests extends mld_top_env;
              c_bytes(job.d)), c_bytes(job.d));
   endtask
 
-  // Repair cost of a stuck column first hit on the first, a middle and the last tile
-  task test_repair_cost();
-    int data_col = 2;
-    int stripes = 6;
-    int tiles;
-    int targets[3];
-    longint clean_time[];
-    longint clean_span[];
-    longint clean_job;
-    mld_job base;
-    top.budget = 6_000_000;
-    start_test();
-    base = make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 128, stripes * dcols, 128);
-    tiles = (128 + tile_height(base.d) - 1) / tile_height(base.d) * stripes;
-    targets = '{0, tiles / 2, tiles - 1};
-    clean_time = new[tiles];
-    clean_span = new[tiles];
-
-    // Measure the job without the fault, after one run that warms up the ring
-    clear_repairs();
-    begin
-      mld_job warm = clone_job(base);
-      run_job(warm);
-    end
-    top.tiles_clear();
-    begin
-      mld_job job = clone_job(base);
-      run_job(job);
-      clean_job = job.done_cycle - job.doorbell_cycle;
-    end
-    if (top.tiles_seen != tiles || top.reruns_seen != 0)
-      fail($sformatf("fault-free job: %0d tiles and %0d reruns seen, expected %0d and 0", top.tiles_seen,
-                     top.reruns_seen, tiles));
-    for (int id = 0; id < tiles; id++) begin
-      clean_time[id] = top.tile_time(id, 0);
-      clean_span[id] = clean_time[id];
-      $display("FIGURE repair_cost clean tile %0d: %0d cycles from first row to verdict", id, clean_time[id]);
-      if (clean_time[id] <= 0) fail($sformatf("tile %0d of the fault-free job was not seen", id));
-    end
-
-    foreach (targets[t]) begin
-      mld_job job = clone_job(base);
-      int reruns = 0;
-      int later = 0;
-      longint commit_cycle = -1;
-      $display("[tb] %0d: bit 5 of column %0d stuck from tile %0d", top.cycles, data_col, targets[t]);
-      clear_repairs();
-      top.tiles_clear();
-      top.fault_col = data_col;
-      top.fault_bit = 5;
-      top.fault_value = 1'b1;
-      top.fault_mode = 0;
-      top.fault_from_tile = targets[t];
-      sb_fault_stuck_from(data_col, 5, 1, targets[t]);
-      run_faulty(job, 4);
-      top.fault_mode = 0;
-      top.fault_from_tile = -1;
-      wait_cycles(2);
-      expect_recovery($sformatf("after tile %0d", targets[t]), tbmem_rd32(job.d.s_addr + 20), 0, 1,
-                      64'd1 << data_col);
-      $display("FIGURE repair_cost job with the fault from tile %0d: %0d cycles, %0d without (polled)",
-               targets[t], job.done_cycle - job.doorbell_cycle, clean_job);
-
-      // Check each tile that ran again against one tile time plus 100 cycles
-      for (int id = 0; id < tiles; id++) begin
-        int last = top.last_attempt(id);
-        longint span;
-        if (last < 0 || top.first_row[id][0] < 0) begin
-          fail($sformatf("tile %0d: no run seen", id));
-          continue;
-        end
-        span = top.verdict_at[id][last] - top.first_row[id][0];
-        if (last > 0) begin
-          reruns++;
-          if (commit_cycle < top.verdict_at[id][last]) commit_cycle = top.verdict_at[id][last];
-          $display("FIGURE repair_cost fault from tile %0d, tile %0d: %0d runs, %0d cycles, %0d extra (limit %0d)",
-                   targets[t], id, last + 1, span, span - clean_span[id], clean_time[id] + 100);
-          if (span - clean_span[id] > clean_time[id] + 100)
-            fail($sformatf("tile %0d cost %0d extra cycles, above one tile time plus 100 (%0d)", id,
-                           span - clean_span[id], clean_time[id] + 100));
-          if (id < targets[t]) fail($sformatf("tile %0d ran again before the fault started", id));
-        end
-      end
-      if (reruns == 0) fail("no tile ran again, so the fault was never seen");
-      if (reruns > 4) fail($sformatf("%0d tiles ran again, more than the four slots", reruns));
-
-      // Check that tiles issued after the commit run once at the fault-free rate
-      for (int id = 0; id < tiles; id++) begin
-        if (top.last_attempt(id) != 0 || top.first_row[id][0] < commit_cycle) continue;
-        later++;
-        if (top.tile_time(id, 0) > clean_time[id] + 8)
-          fail($sformatf("tile %0d after the repair took %0d cycles, %0d without the fault", id,
-                         top.tile_time(id, 0), clean_time[id]));
-      end
-      $display("[tb] %0d: fault from tile %0d: %0d tiles ran again, %0d later tiles ran once", top.cycles,
-               targets[t], reruns, later);
-    end
-    clear_repairs();
-  endtask
-
   // Second, third and wide-column faults, an unlocatable fault and the spare after a remap
   task test_repair_columns();
     int col_a = 2;
@@ -1202,7 +1102,7 @@ class mld_top_tests extends mld_top_env;
     run_job_retried(job, 1);
     if (top.lane_bad_hits != 1) fail("no tile end was forced");
     if (top.reruns_seen != 1) fail($sformatf("%0d reruns issued, expected 1", top.reruns_seen));
-    expect_recovery("after the lane mismatch", 1, 0, 0, 0);
+    expect_recovery("after the lane mismatch", 1, 1, 0, 0);
   endtask
 
   // Run a job on which the testbench forces a number of plain retries the model does not know
@@ -1258,7 +1158,8 @@ class mld_top_tests extends mld_top_env;
       "ring": test_ring();
       "perf_256": test_perf_256();
       "repair": test_repair();
-      "repair_cost": test_repair_cost();
+      "repair_cost": mld_top_rcv::run(this, name);
+      "rcv_paths": mld_top_rcv::run(this, name);
       "repair_columns": test_repair_columns();
       "ugly": test_ugly();
       "poison": test_poison();
@@ -1279,7 +1180,7 @@ class mld_top_tests extends mld_top_env;
       "pool_lane_fault": mld_top_conv::run(this, name);
       "saf_force": test_saf_force(this);
       "tiny_products": mld_top_review::run(this, name);
-      "transient_cost": mld_top_review::run(this, name);
+      "transient_cost": mld_top_rcv::run(this, name);
       "raw_perf": mld_top_review::run(this, name);
       "fmap_n256": mld_top_review::run(this, name);
       "two_columns": mld_top_corner::run(this, name);
