@@ -213,6 +213,10 @@ Results
      - passes. The job takes 6,574 cycles without the fault. A fault from tile 0 reruns tiles 0 and 1 and costs 1,048 cycles (limit 1,618), a fault from tile 3 costs 631 and one from tile 5 costs 594 (limit 760 each). The spans of the retried tiles grow by 1,056 and 740 cycles, because a retry waits for the next tile's passes already in mld_feed
    * - ``top_transient_cost_full``
      - passes. The job takes 18,287 cycles without the fault and 2,080 more with either fault (limit 2,507). The four flipped bits go from 0, 1, 0 and 1, so the changes cancel in the column sum and the first verdict is unlocated. The single flip is located. Each gives one retry and one transient in the model and in ``CNT_RETRIES`` and ``CNT_TRANSIENT``
+   * - ``top_rcv_paths``, ``top_rcv_paths_full``
+     - pass (31 s and 51 s). At the full size the checksum flip is located on the checksum column and the spare after the remap is located on every early tile. With bit 5 instead of bit 20 on that spare, the full-size job ended FATAL after one transient (README known issues)
+   * - ``top_conv_full_bf16``
+     - fails. Its third job ends FATAL without a fault, its last tile unlocated on both runs with every column check failing (README known issues)
    * - ``top_ugly``, ``top_ugly_full``
      - pass. Infinities give 4 to 8 data exceptions per job and overflows 2 to 4, and no job retries
    * - ``top_poison``, ``top_poison_full``

@@ -91,6 +91,7 @@ here are expected to fail; `make test`, `make test-full` and `make mutants`
 report them and fail on any other failure.
 
 Data corruption and targets missed:
+- `test:top_conv_full_bf16`: the third job (BF16 38x38x30 to 30 channels, 3x3, dilation 2, padding 2, FP32 output, seven tiles) ends FATAL with no fault injected. The first run of its last tile and its plain retry are both unlocated, with the column checks of all 30 data columns, the checksum and the magnitude column failing, while the model releases every tile. The first six tiles are written bit-exact. The cause has not been found. The test never finished before because the fourth job then waited up to 4,000,000 cycles on the dead engine, which takes hours at the full size; the testbench now stops 20,000 cycles after an unexpected fatal alarm, and the test fails after about 80,000 cycles.
 - Full-size synthesis of the mld_cse and mld_vpu shells, with their window modules as black boxes, has not finished, so `make synth` has no figure for either shell. The window sum lanes, window MACs, window checks and post-processor lanes finish with positive slack. The window stream parity (mld_vpu_wpar and the parity in mld_feed_win) has not been synthesized.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 
@@ -104,6 +105,7 @@ Features not built or simplified:
 - mld_saf has no duplicate of the valids formed combinationally from several requesters (`dma_spm_req_valid`, `feed_act_req_valid`, `feed_wgt_req_valid`, `vpu_rd_req_valid`, `feed_cse_win_valid`), nor of `cmd_xf_valid`, `cmd_st_exp_valid` and the error valids. The abort-drain bound covers mld_dma only. The shadows of the planner tile issue, checker slot sequencing and post-processor tile end cover control state only, not tile addresses or counts, and the planner shadow compares one cycle late. No depthwise or pooling job has run at the top level with a forced divergence of these shadows. That `pea_res_valid_dup` now survives synthesis as a separate pipeline was not checked in a synthesis run.
 - A stuck `cmd_sts_req_valid` makes mld_dma write a status beat to address 0 before the fatal alarm rises. The duplicated valid detects the fault but does not prevent the write.
 - `make pnr-saf` fails on the current mld_saf after two attempts. The first stopped in pin placement, because the state taps need about 4,100 pins, so the block's utilisation in `syn/pnr/units.txt` was lowered to 20% to size the die by its pins. The second stops in clock tree synthesis: 2,330 endpoints have hold violations, and hold repair reaches the maximum buffer count after 4,020 buffers. The cause has not been analysed. The layout figures in the table are from mld_saf before its shadows were added.
+- With bit 5 of the spare stuck after a one-column remap, a 64x101x48 INT8 job at the full size ended FATAL after one transient, where the model, which decides one tile at a time, commits the spare. On that map the spare computes the magnitude column, which in INT mode is checked only on its weight check row, where bit 5 may already be set, so the fault shows on some runs only and its witness can pass. top_rcv_paths sticks bit 20 instead. The decisions that led to FATAL have not been traced.
 - mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is 831 lines after its split, about 235 of them ports and declarations. The early decision of a failed run at its verdict is exercised only twice in `test-rcv_unit`.
 - The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile), and counts ECC corrections of the accumulator without a job tag.
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
@@ -114,4 +116,4 @@ Features not built or simplified:
 - No top-level test puts a NaN in B or produces a write DECERR.
 - The testbench has no force on a PE weight register or an accumulator lane, so the stuck-weight repair and the accumulator lane defect (doc/design_review.rst) have no top-level test.
 - top_fmap_n256 takes about two minutes of simulation at the reduced size.
-- The full-size top-level tests run in `make test-full`, outside `make test`, because they take more than an hour. `make test-full` has not been run as a whole on this commit. On its RTL, top_repair_columns_full, top_tiny_products_full, top_fmap_n256_full, top_raw_perf_full and top_conv_full_fp8 pass, and top_repair_cost_full and top_transient_cost_full fail as listed. top_conv_full_int8 passed on an earlier integrated design, top_conv_full_bf16 has not finished a run, and the other full-size tests were run on their branches before the last merges. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
+- The full-size top-level tests run in `make test-full`, outside `make test`, because they take more than an hour. `make test-full` has not been run as a whole on this commit. On its RTL, top_repair_cost_full, top_transient_cost_full, top_rcv_paths_full and top_lane_mismatch_full pass, and top_conv_full_bf16 fails as listed. top_tiny_products_full, top_fmap_n256_full, top_raw_perf_full and top_conv_full_fp8 passed before the transient counting changed, top_conv_full_int8 passed on an earlier integrated design, and the other full-size tests were run on their branches before the last merges. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
