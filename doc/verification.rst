@@ -216,7 +216,9 @@ Results
    * - ``top_rcv_paths``, ``top_rcv_paths_full``
      - pass (31 s and 51 s). At the full size the checksum flip is located on the checksum column and the spare after the remap is located on every early tile. With bit 5 instead of bit 20 on that spare, the full-size job ended FATAL after one transient (README known issues)
    * - ``top_conv_full_bf16``
-     - fails. Its third job ends FATAL without a fault, its last tile unlocated on both runs with every column check failing (README known issues)
+     - fails. Its third job ends FATAL without a fault, its last tile, in which one kernel row reads only padding, unlocated on both runs with every column check failing (README known issues)
+   * - ``top_conv_pad_pass``
+     - fails. Its first job, INT8, ends FATAL at the first tile, in which kernel row 0 reads only padding (README known issues)
    * - ``top_ugly``, ``top_ugly_full``
      - pass. Infinities give 4 to 8 data exceptions per job and overflows 2 to 4, and no job retries
    * - ``top_poison``, ``top_poison_full``

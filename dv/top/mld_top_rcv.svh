@@ -355,11 +355,34 @@ class mld_top_rcv;
     env.clear_repairs();
   endtask
 
+  // Convolutions with a kernel row that meets only padding in some tiles
+  //
+  // With a 3x1 kernel, dilation 2 and padding 2, kernel row 0 reads input row oy-2 and kernel row 2
+  // reads oy+2. At the reduced size these jobs get one or two output rows per tile, so in the first
+  // and the last tile one kernel row, a whole pass of K, reads padding only. A fatal job leaves the
+  // engine dead until reset, so only the first failing job is seen.
+  task test_conv_pad_pass();
+    mld_top_conv conv = new(env);
+    mld_win_job jobs[$];
+    env.top.budget = 4_000_000;
+    env.start_test();
+    env.mem.set_random(80, 10, 1);
+    jobs.push_back(conv.make_window(OP_CONV, FMT_INT8, OFMT_INT32, 34, 16, 30, 8, 3, 1, 1, 1, 2, 1, 2, 2, 0, 0));
+    jobs.push_back(conv.make_window(OP_CONV, FMT_INT8, OFMT_INT8, 34, 16, 30, 8, 3, 1, 1, 1, 2, 1, 2, 2, 0, 0));
+    jobs.push_back(conv.make_window(OP_CONV, FMT_E4M3, OFMT_FP32, 34, 16, 30, 8, 3, 1, 1, 1, 2, 1, 2, 2, 0, 0));
+    jobs.push_back(conv.make_window(OP_CONV, FMT_BF16, OFMT_FP32, 34, 16, 30, 8, 3, 1, 1, 1, 2, 1, 2, 2, 0, 0));
+    foreach (jobs[i]) begin
+      $display("[tb] %0d: convolution %0d of %0d", env.top.cycles, i + 1, jobs.size());
+      conv.run_window(jobs[i]);
+    end
+  endtask
+
   task run_named(string name);
     case (name)
       "repair_cost": test_repair_cost();
       "transient_cost": test_transient_cost();
       "rcv_paths": test_rcv_paths();
+      "conv_pad_pass": test_conv_pad_pass();
       default: env.fail($sformatf("unknown recovery test %s", name));
     endcase
   endtask

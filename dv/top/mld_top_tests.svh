@@ -1160,6 +1160,7 @@ class mld_top_tests extends mld_top_env;
       "repair": test_repair();
       "repair_cost": mld_top_rcv::run(this, name);
       "rcv_paths": mld_top_rcv::run(this, name);
+      "conv_pad_pass": mld_top_rcv::run(this, name);
       "repair_columns": test_repair_columns();
       "ugly": test_ugly();
       "poison": test_poison();
