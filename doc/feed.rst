@@ -130,8 +130,11 @@ check rows follow at rows ``MROWS``, ``MROWS+1`` and so on.
      - DIG0, DIG1, DIG2, MAG, WCHK
 
 A lane with no term in any data row of the pass (k past ``KLEN``, a masked
-channel, or every row masked) carries the skip bit in every check row. The
-MAG row sets the magnitude row bit of every lane. If a column sum is a NaN or
+channel, or every row masked) carries the skip bit in every digit and MAG
+row. The WCHK row skips only the lanes without a weight (k past ``KLEN`` or a
+masked channel), because the weight sum of mld_cse holds every loaded weight,
+also in a convolution pass whose rows all read padding. The MAG row sets the
+magnitude row bit of every lane. If a column sum is a NaN or
 an infinity, DIG0 carries it and DIG1 and DIG2 are zero.
 
 When a pass has issued its last data row, it moves to the check stage, which

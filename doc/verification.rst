@@ -218,7 +218,7 @@ Results
    * - ``top_conv_full_bf16``
      - fails. Its third job ends FATAL without a fault, its last tile, in which one kernel row reads only padding, unlocated on both runs with every column check failing (README known issues)
    * - ``top_conv_pad_pass``
-     - fails. Its first job, INT8, ends FATAL at the first tile, in which kernel row 0 reads only padding (README known issues)
+     - passes, INT8, E4M3 and BF16 bit-exact without a retry. Before the weight check row kept the lanes of a pass whose rows all read padding, the INT8 job ended FATAL at its first tile, with every column's weight check failing
    * - ``top_ugly``, ``top_ugly_full``
      - pass. Infinities give 4 to 8 data exceptions per job and overflows 2 to 4, and no job retries
    * - ``top_poison``, ``top_poison_full``

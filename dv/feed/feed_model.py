@@ -395,7 +395,9 @@ def expected_streams(tiles, rows, dcols):
                 row_list.append(dict(slot=tile.slot, kind=RK_DATA, row=m, first=first, last=last, intm=int_mode,
                                      buf=buf, magrow=False, lanes=lanes, values=None))
             # Check rows
-            # A check row lane is skipped when no data row of the pass has a term in it
+            # A check row lane is skipped when no data row of the pass has a term in it, and a weight
+            # check lane only when it has no weight
+            weighted = [tile.k_valid(pass_index * rows + i) for i in range(rows)]
             if f['CHKEN']:
                 if int_mode:
                     low = [(s & 0xFF) - 256 if s & 0x80 else s & 0xFF for s in lane_int]
@@ -404,7 +406,8 @@ def expected_streams(tiles, rows, dcols):
                     kinds = [(RK_DIG0, [('int', lo & 0xFF) for lo in low]), (RK_DIG1, [('int', h & 0xFF) for h in high]),
                              (RK_WCHK, [('int', 1)] * rows)]
                     for index, (kind, lanes) in enumerate(kinds):
-                        lanes = [lane if valid[i] else ('skip',) for i, lane in enumerate(lanes)]
+                        present = weighted if kind == RK_WCHK else valid
+                        lanes = [lane if present[i] else ('skip',) for i, lane in enumerate(lanes)]
                         row_list.append(dict(slot=tile.slot, kind=kind, row=mrows + index, first=first, last=last,
                                              intm=True, buf=buf, magrow=False, lanes=lanes, values=None))
                 else:
@@ -422,7 +425,8 @@ def expected_streams(tiles, rows, dcols):
                                               for i in range(rows)]))
                     rows_out.append((RK_WCHK, [('val', Fraction(1))] * rows))
                     for index, (kind, lanes) in enumerate(rows_out):
-                        lanes = [lane if valid[i] else ('skip',) for i, lane in enumerate(lanes)]
+                        present = weighted if kind == RK_WCHK else valid
+                        lanes = [lane if present[i] else ('skip',) for i, lane in enumerate(lanes)]
                         row_list.append(dict(slot=tile.slot, kind=kind, row=mrows + index, first=first, last=last,
                                              intm=False, buf=buf, magrow=kind == RK_MAG, lanes=lanes, values=True))
         # Per-tile weight sums

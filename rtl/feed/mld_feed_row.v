@@ -234,6 +234,7 @@ module mld_feed_row (
   reg [MLD_TC_MROWS_W-1:0] check_mrows_q;
   reg [2:0] check_q;
   reg [ROWS-1:0] check_any_q;
+  reg [ROWS-1:0] check_wgt_q;
   reg [MLD_FEED_GAP_W-1:0] fp_gap_q;
   reg [1:0] loaded_q;
 
@@ -302,6 +303,7 @@ module mld_feed_row (
       check_mrows_q <= {MLD_TC_MROWS_W{1'b0}};
       check_q <= 3'd0;
       check_any_q <= {ROWS{1'b0}};
+      check_wgt_q <= {ROWS{1'b0}};
     end else if (hand_over) begin
       check_busy_q <= 1'b1;
       check_slot_q <= slot;
@@ -312,6 +314,7 @@ module mld_feed_row (
       check_mrows_q <= mrows;
       check_q <= 3'd0;
       check_any_q <= pass_any;
+      check_wgt_q <= wgt_lanes;
     end else if (check_go) begin
       check_q <= check_q + 1'b1;
       if (last_check) check_busy_q <= 1'b0;
@@ -355,6 +358,7 @@ module mld_feed_row (
   wire [511:0] read_data = data_word[511:0];
   wire [15:0] read_poison = data_word[RSP_W-1:512];
   wire [ROWS*MLD_OP_W-1:0] data_lanes;
+  wire [ROWS-1:0] wgt_lanes;
 
   genvar lane;
   generate
@@ -373,7 +377,8 @@ module mld_feed_row (
           .skip(read_masked || (lane >= kval)),
           .operand(data_lanes[lane*MLD_OP_W+:MLD_OP_W])
       );
-      assign data_any[lane] = !data_lanes[lane*MLD_OP_W+MLD_OP_SKIP];
+      assign data_any[lane]  = !data_lanes[lane*MLD_OP_W+MLD_OP_SKIP];
+      assign wgt_lanes[lane] = !(lane >= kval);
     end
   endgenerate
 
@@ -396,6 +401,8 @@ module mld_feed_row (
   // Assemble the row entering row 0
   // A check lane skips when no data row of its own pass had a term there. The skip bit of mld_cse
   // is not used, because its lane flags already follow the next pass's rows.
+  // A weight check lane skips only without a weight, because the weight sum of mld_cse holds every
+  // loaded weight, also those of a pass whose rows all read padding.
   reg [ROWS*MLD_ACT_W-1:0] issue_lanes;
   reg issue_valid;
   reg [MLD_RT_W-1:0] issue_tag;
@@ -413,7 +420,7 @@ module mld_feed_row (
     issue_tag[MLD_RT_INTM] = check_go ? check_int_q : int_mode;
     for (index0 = 0; index0 < ROWS; index0 = index0 + 1) begin
       check_operand = check_lanes[index0*MLD_OP_W+:MLD_OP_W];
-      check_operand[MLD_OP_SKIP] = !check_any_q[index0];
+      check_operand[MLD_OP_SKIP] = (check_kind == MLD_RK_WCHK) ? !check_wgt_q[index0] : !check_any_q[index0];
       issue_lanes[index0*MLD_ACT_W+:MLD_ACT_W] = check_go
           ? {check_buf_q, check_kind == MLD_RK_MAG, check_operand}
           : {bufsel, 1'b0, data_lanes[index0*MLD_OP_W+:MLD_OP_W]};
