@@ -215,8 +215,8 @@ Results
      - passes. The job takes 18,287 cycles without the fault and 2,080 more with either fault (limit 2,507). The four flipped bits go from 0, 1, 0 and 1, so the changes cancel in the column sum and the first verdict is unlocated. The single flip is located. Each gives one retry and one transient in the model and in ``CNT_RETRIES`` and ``CNT_TRANSIENT``
    * - ``top_rcv_paths``, ``top_rcv_paths_full``
      - pass (31 s and 51 s). At the full size the checksum flip is located on the checksum column and the spare after the remap is located on every early tile. With bit 5 instead of bit 20 on that spare, the full-size job ended FATAL after one transient (README known issues)
-   * - ``top_conv_full_bf16``
-     - fails. Its third job ends FATAL without a fault, its last tile, in which one kernel row reads only padding, unlocated on both runs with every column check failing (README known issues)
+   * - ``top_conv_full_int8``, ``top_conv_full_bf16``, ``top_conv_full_fp8``
+     - pass (119,597, 108,203 and 145,445 cycles, 349 s, 355 s and 413 s). ``top_conv_full_bf16`` had never finished, because its third job went FATAL (the last tile has a kernel row that reads only padding, and the weight check row then skipped that pass) and its fourth job then waited up to 4,000,000 cycles on the dead engine. The testbench now stops 20,000 cycles after an unexpected fatal alarm
    * - ``top_conv_pad_pass``
      - passes, INT8, E4M3 and BF16 bit-exact without a retry. Before the weight check row kept the lanes of a pass whose rows all read padding, the INT8 job ended FATAL at its first tile, with every column's weight check failing
    * - ``top_ugly``, ``top_ugly_full``

@@ -91,7 +91,6 @@ here are expected to fail; `make test`, `make test-full` and `make mutants`
 report them and fail on any other failure.
 
 Data corruption and targets missed:
-- `test:top_conv_full_bf16`: the third job (BF16 38x38x30 to 30 channels, 3x3, dilation 2, padding 2, FP32 output, seven tiles of six output rows) ends FATAL with no fault injected. In its last tile, kernel row 2 reads only bottom padding, and the first run and the plain retry of that tile are both unlocated, with the column checks of every data, checksum and magnitude column failing, while the model releases every tile. top_conv_pad_pass shows the same at the reduced size. The test never finished before because the fourth job then waited up to 4,000,000 cycles on the dead engine, which takes hours at the full size; the testbench now stops 20,000 cycles after an unexpected fatal alarm, and the test fails after about 80,000 cycles.
 - Full-size synthesis of the mld_cse and mld_vpu shells, with their window modules as black boxes, has not finished, so `make synth` has no figure for either shell. The window sum lanes, window MACs, window checks and post-processor lanes finish with positive slack. The window stream parity (mld_vpu_wpar and the parity in mld_feed_win) has not been synthesized.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 
@@ -116,4 +115,4 @@ Features not built or simplified:
 - No top-level test puts a NaN in B or produces a write DECERR.
 - The testbench has no force on a PE weight register or an accumulator lane, so the stuck-weight repair and the accumulator lane defect (doc/design_review.rst) have no top-level test.
 - top_fmap_n256 takes about two minutes of simulation at the reduced size.
-- The full-size top-level tests run in `make test-full`, outside `make test`, because they take more than an hour. `make test-full` has not been run as a whole on this commit. On its RTL, top_repair_cost_full, top_transient_cost_full, top_rcv_paths_full and top_lane_mismatch_full pass, and top_conv_full_bf16 fails as listed. top_tiny_products_full, top_fmap_n256_full, top_raw_perf_full and top_conv_full_fp8 passed before the transient counting changed, top_conv_full_int8 passed on an earlier integrated design, and the other full-size tests were run on their branches before the last merges. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
+- The full-size top-level tests run in `make test-full`, outside `make test`, because they take more than an hour. `make test-full` has not been run as a whole on this commit. On its RTL, top_repair_cost_full, top_transient_cost_full, top_rcv_paths_full and the three top_conv_full tests pass. top_repair_full, top_repair_columns_full and top_lane_mismatch_full passed on the RTL before the weight check change in mld_feed, top_tiny_products_full, top_fmap_n256_full and top_raw_perf_full before the transient counting changed, and the other full-size tests were run on their branches before the last merges. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
