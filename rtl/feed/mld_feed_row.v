@@ -276,6 +276,7 @@ module mld_feed_row (
 
   // Step through data rows and collect the lanes that carry a term
   wire [ROWS-1:0] data_any;
+  wire [ROWS-1:0] wgt_lanes;
   wire [ROWS-1:0] pass_any = (first_data ? {ROWS{1'b0}} : lane_any_q) | data_any;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -358,7 +359,6 @@ module mld_feed_row (
   wire [511:0] read_data = data_word[511:0];
   wire [15:0] read_poison = data_word[RSP_W-1:512];
   wire [ROWS*MLD_OP_W-1:0] data_lanes;
-  wire [ROWS-1:0] wgt_lanes;
 
   genvar lane;
   generate
