@@ -130,7 +130,10 @@ check rows follow at rows ``MROWS``, ``MROWS+1`` and so on.
      - DIG0, DIG1, DIG2, MAG, WCHK, WABS
 
 A lane with no term in any data row of the pass (k past ``KLEN``, a masked
-channel, or every row masked) carries the skip bit in every check row. The
+channel, or every row masked) carries the skip bit in every digit and MAG
+row. The WCHK and WABS rows skip only the lanes without a weight (k past
+``KLEN`` or a masked channel), because the weight sums of mld_cse hold every
+loaded weight, also in a convolution pass whose rows all read padding. The
 WABS row repeats the WCHK lanes. The MAG and WABS rows set the magnitude row
 bit of every lane, so the PEs multiply by the weight's absolute value. If a column sum is a NaN or
 an infinity, DIG0 carries it and DIG1 and DIG2 are zero.
