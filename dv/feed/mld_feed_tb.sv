@@ -95,6 +95,9 @@ module mld_feed_tb;
   logic [DCOLS*MLD_WOP_W-1:0] feed_win_data;
   logic [DCOLS-1:0] feed_win_par;
   logic feed_cse_win_valid;
+  logic feed_act_req_valid_dup;
+  logic feed_wgt_req_valid_dup;
+  logic feed_cse_win_valid_dup;
   logic [DCOLS*MLD_OP_W-1:0] feed_cse_win_data;
   logic [MLD_WTAP_W-1:0] feed_cse_win_tap;
   logic [1:0] feed_cse_win_phase;
@@ -284,6 +287,16 @@ module mld_feed_tb;
       $display("[tb] cycle %0d watchdog: no row, weight load or issue for %0d cycles", cycle, WATCHDOG);
       $display("TEST FAILED: watchdog");
       $fatal(1, "feed stalled");
+    end
+  end
+
+  // Compare the duplicated valids with their primaries
+  always @(posedge clk) begin
+    if (rst_n && ({feed_act_req_valid_dup, feed_wgt_req_valid_dup, feed_cse_win_valid_dup} !==
+                  {feed_act_req_valid, feed_wgt_req_valid, feed_cse_win_valid})) begin
+      $display("[tb] cycle %0d duplicated valid differs from its primary", cycle);
+      $display("TEST FAILED: duplicate");
+      $fatal(1, "duplicate mismatch");
     end
   end
 
