@@ -74,8 +74,11 @@ rtl/vpu/mld_vpu_fadd.v
 rtl/vpu/mld_vpu_ibuf.v
 rtl/vpu/mld_vpu_lane.v
 rtl/vpu/mld_vpu_lane_fp.v
+rtl/vpu/mld_vpu_lanes.v
 rtl/vpu/mld_vpu_param.v
+rtl/vpu/mld_vpu_rchk.v
 rtl/vpu/mld_vpu_res.v
+rtl/vpu/mld_vpu_tab.v
 rtl/vpu/mld_vpu_wchk.v
 rtl/vpu/mld_vpu_wgt.v
 rtl/vpu/mld_vpu_win.v

@@ -19,7 +19,7 @@ module mld_top_saf_force (
         3: force mld_top_tb.dut.u_acc.fin_valid_q = 1'b1;
         4: force mld_top_tb.dut.u_acc.out_valid_q = 1'b1;
         5: force mld_top_tb.dut.u_chk.vrd_valid_q = 1'b1;
-        6: force mld_top_tb.dut.u_vpu.tend_valid_q = 1'b1;
+        6: force mld_top_tb.dut.u_vpu.u_tab.tend_valid_q = 1'b1;
         7: force mld_top_tb.dut.u_dma.u_slots.done_valid_q = 1'b1;
         8: force mld_top_tb.dut.u_dma.u_slots.beats_valid_q = 1'b1;
         9: force mld_top_tb.dut.u_pea.row_valid_q = '1;
@@ -74,8 +74,8 @@ module mld_top_saf_force (
           force mld_top_tb.dut.u_chk.vrd_slot_q = value;
         end
         30: begin
-          value = 16'(mld_top_tb.dut.u_vpu.sl_sent_q) ^ 16'd1;
-          force mld_top_tb.dut.u_vpu.sl_sent_q = value;
+          value = 16'(mld_top_tb.dut.u_vpu.u_tab.sl_sent_q) ^ 16'd1;
+          force mld_top_tb.dut.u_vpu.u_tab.sl_sent_q = value;
         end
         31: force mld_top_tb.dut.u_dma.u_b.sts_valid_q = 1'b1;
         32: force mld_top_tb.dut.u_dma.u_r.dsc_valid_q = 1'b1;
@@ -103,7 +103,7 @@ module mld_top_saf_force (
     release mld_top_tb.dut.u_acc.fin_valid_q;
     release mld_top_tb.dut.u_acc.out_valid_q;
     release mld_top_tb.dut.u_chk.vrd_valid_q;
-    release mld_top_tb.dut.u_vpu.tend_valid_q;
+    release mld_top_tb.dut.u_vpu.u_tab.tend_valid_q;
     release mld_top_tb.dut.u_dma.u_slots.done_valid_q;
     release mld_top_tb.dut.u_dma.u_slots.beats_valid_q;
     release mld_top_tb.dut.u_pea.row_valid_q;
@@ -129,7 +129,7 @@ module mld_top_saf_force (
     release mld_top_tb.dut.u_vpu.u_wr.wr_valid_q;
     release mld_top_tb.dut.u_cmd.u_plan.u_issue.it_id;
     release mld_top_tb.dut.u_chk.vrd_slot_q;
-    release mld_top_tb.dut.u_vpu.sl_sent_q;
+    release mld_top_tb.dut.u_vpu.u_tab.sl_sent_q;
   endtask
 
 endmodule

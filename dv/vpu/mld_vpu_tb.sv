@@ -338,12 +338,12 @@ module mld_vpu_tb;
   int mismatch_slot = -1;
   int mismatch_lane[SLOTS];
   always @(negedge clk) begin
-    if (mismatch_slot >= 0 && dut.out_row && (int'(dut.out_slot) == mismatch_slot) && dut.check_used) begin
-      force dut.check_result = ~dut.lane_result[dut.out_check*32+:32];
+    if (mismatch_slot >= 0 && dut.out_row && (int'(dut.out_slot) == mismatch_slot) && dut.u_rchk.check_used) begin
+      force dut.u_rchk.check_result = ~dut.lane_result[dut.out_check*32+:32];
       mismatch_lane[mismatch_slot] = int'(dut.out_check);
       mismatch_slot = -1;
       @(negedge clk);
-      release dut.check_result;
+      release dut.u_rchk.check_result;
     end
   end
 
@@ -429,13 +429,13 @@ module mld_vpu_tb;
       forever begin
         @(posedge stuck_weight_on[k] or posedge stuck_data_on[k]);
         if (stuck_weight_on[k]) begin
-          force dut.g_lane[k].u_wmac.weight_in = dut.g_lane[k].u_wmac.wm_w | weight_mask;
+          force dut.u_lanes.g_lane[k].u_wmac.weight_in = dut.u_lanes.g_lane[k].u_wmac.wm_w | weight_mask;
           @(negedge stuck_weight_on[k]);
-          release dut.g_lane[k].u_wmac.weight_in;
+          release dut.u_lanes.g_lane[k].u_wmac.weight_in;
         end else begin
-          force dut.g_lane[k].u_wmac.data_in = dut.g_lane[k].u_wmac.wm_x | data_mask;
+          force dut.u_lanes.g_lane[k].u_wmac.data_in = dut.u_lanes.g_lane[k].u_wmac.wm_x | data_mask;
           @(negedge stuck_data_on[k]);
-          release dut.g_lane[k].u_wmac.data_in;
+          release dut.u_lanes.g_lane[k].u_wmac.data_in;
         end
       end
     end
@@ -447,8 +447,8 @@ module mld_vpu_tb;
   int rows_checked[SLOTS];
   always @(posedge clk) begin
     if (rst_n && dut.chk_done) begin
-      id_fails[dut.chk_slot] |= dut.wc_id_fail & dut.chk_used;
-      ones_fails[dut.chk_slot] |= dut.wc_ones_fail & dut.chk_used;
+      id_fails[dut.chk_slot] |= dut.wc_id_fail & dut.u_rchk.chk_used;
+      ones_fails[dut.chk_slot] |= dut.wc_ones_fail & dut.u_rchk.chk_used;
       rows_checked[dut.chk_slot]++;
     end
   end

@@ -141,42 +141,27 @@ module mld_vpu (
   output [1+MLD_SLOT_W+MLD_SLOTS-1:0] vpu_tend_tap;
   output [2*MLD_SLOTS+1+MLD_SLOT_W-1:0] vpu_tend_state;
 
-  integer s0;
-  integer s1;
-
-  // Tile table, captured on the issue handshake
-  reg [MLD_SLOTS-1:0] sl_active_q;
-  reg [MLD_SLOTS-1:0] sl_sent_q;
-  reg [MLD_SLOTS-1:0] sl_lane_ok_q;
-  reg [MLD_SLOTS-1:0] sl_intm_q;
-  reg [MLD_SLOTS-1:0] sl_relu_q;
-  reg [MLD_SLOTS-1:0] sl_clip_q;
-  reg [MLD_SLOTS-1:0] sl_two_q;
-  reg [MLD_SLOTS-1:0] sl_lost_q;
-  reg [4:0] sl_place_q[0:MLD_SLOTS-1];
-  reg [MLD_TC_NCOLS_W-1:0] sl_ncols_q[0:MLD_SLOTS-1];
-  reg [8:0] sl_mrows_q[0:MLD_SLOTS-1];
-  reg [SPAW-1:0] sl_sbase_q[0:MLD_SLOTS-1];
-  reg [SPAW-1:0] sl_rbase_q[0:MLD_SLOTS-1];
-  reg [2:0] sl_ofmt_q[0:MLD_SLOTS-1];
-  reg [7:0] sl_zp_q[0:MLD_SLOTS-1];
-  reg [7:0] sl_clo_q[0:MLD_SLOTS-1];
-  reg [7:0] sl_chi_q[0:MLD_SLOTS-1];
-  reg [15:0] sl_dump_q[0:MLD_SLOTS-1];
-  reg [8:0] sl_rows_done_q[0:MLD_SLOTS-1];
-  reg [15:0] sl_dump_done_q[0:MLD_SLOTS-1];
-  reg [15:0] sl_wr_gen_q[0:MLD_SLOTS-1];
-  reg [15:0] sl_wr_acc_q[0:MLD_SLOTS-1];
-  reg [MLD_SLOTS-1:0] sl_pool_q;
-  reg [MLD_SLOTS-1:0] sl_avg_q;
-  reg [MLD_SLOTS-1:0] sl_wcheck_q;
-  reg [MLD_SLOTS-1:0] sl_res_q;
-  reg [MLD_SLOTS-1:0] sl_streamed_q;
-  reg [MLD_SLOTS-1:0] sl_dexc_q;
-  reg [7:0] sl_fail_lane_q[0:MLD_SLOTS-1];
-  reg [8:0] sl_checks_q[0:MLD_SLOTS-1];
-  reg [MLD_CHK_KAPPA_W-1:0] sl_kappa_q[0:MLD_SLOTS-1];
-  reg [MLD_CHK_NTERM_W-1:0] sl_nterm_q[0:MLD_SLOTS-1];
+  // Tile table
+  wire [MLD_SLOTS-1:0] sl_active;
+  wire [MLD_SLOTS-1:0] sl_intm;
+  wire [MLD_SLOTS-1:0] sl_relu;
+  wire [MLD_SLOTS-1:0] sl_clip;
+  wire [MLD_SLOTS-1:0] sl_two;
+  wire [MLD_SLOTS-1:0] sl_pool;
+  wire [MLD_SLOTS-1:0] sl_avg;
+  wire [MLD_SLOTS-1:0] sl_wcheck;
+  wire [MLD_SLOTS-1:0] sl_res;
+  wire [MLD_SLOTS*5-1:0] table_place;
+  wire [MLD_SLOTS*MLD_TC_NCOLS_W-1:0] table_ncols;
+  wire [MLD_SLOTS*9-1:0] table_mrows;
+  wire [MLD_SLOTS*SPAW-1:0] table_sbase;
+  wire [MLD_SLOTS*SPAW-1:0] table_rbase;
+  wire [MLD_SLOTS*3-1:0] table_ofmt;
+  wire [MLD_SLOTS*8-1:0] table_zp;
+  wire [MLD_SLOTS*8-1:0] table_clo;
+  wire [MLD_SLOTS*8-1:0] table_chi;
+  wire [MLD_SLOTS*MLD_CHK_KAPPA_W-1:0] table_kappa;
+  wire [MLD_SLOTS*MLD_CHK_NTERM_W-1:0] table_nterm;
 
   wire issue = rcv_iss_valid && feed_iss_ready;
   wire iss_tag = rcv_iss_tile[MLD_TC_TAG];
@@ -428,12 +413,12 @@ module mld_vpu (
       .feed_win_plast(feed_win_plast),
       .feed_win_rlast(feed_win_rlast),
       .feed_win_tlast(feed_win_tlast),
-      .wn_active(sl_active_q),
-      .wn_intm(sl_intm_q),
-      .wn_pool(sl_pool_q),
-      .wn_avg(sl_avg_q),
-      .wn_res(sl_res_q),
-      .wn_wcheck(sl_wcheck_q),
+      .wn_active(sl_active),
+      .wn_intm(sl_intm),
+      .wn_pool(sl_pool),
+      .wn_avg(sl_avg),
+      .wn_res(sl_res),
+      .wn_wcheck(sl_wcheck),
       .wn_loaded(par_ready & wg_ready),
       .wn_room(win_room),
       .wn_rs_count(rs_row_count),
@@ -460,17 +445,16 @@ module mld_vpu (
   reg [RES_CNT_W:0] inflight_q;
   wire [RES_CNT_W-1:0] res_count;
   wire [RES_CNT_W:0] res_used = inflight_q + {1'b0, res_count};
-  wire ib_res_ok = !sl_res_q[ib_slot] || (rs_row_valid && (rs_row_slot == ib_slot));
-  assign ib_ready = par_ready[ib_slot] && (res_used < RES_DEPTH[RES_CNT_W:0]) && ib_res_ok &&
-      win_idle && !win_claim;
+  wire ib_res_ok = !sl_res[ib_slot] || (rs_row_valid && (rs_row_slot == ib_slot));
+  assign ib_ready = par_ready[ib_slot] && (res_used < RES_DEPTH[RES_CNT_W:0]) && ib_res_ok && win_idle && !win_claim;
   wire row_go = ib_valid && ib_ready;
   assign win_room = res_used < RES_DEPTH[RES_CNT_W:0];
   wire epi_go = row_go || win_go;
   wire [MLD_SLOT_W-1:0] epi_slot = win_go ? wo_slot : ib_slot;
   wire [8:0] epi_row = win_go ? wo_pixel : ib_row;
   wire [LANE_LOG-1:0] check_lane = epi_row[LANE_LOG-1:0];
-  wire epi_pool = win_go && sl_pool_q[wo_slot];
-  assign rs_row_pop = epi_go && sl_res_q[epi_slot];
+  wire epi_pool = win_go && sl_pool[wo_slot];
+  assign rs_row_pop = epi_go && sl_res[epi_slot];
 
   wire [DATA_W-1:0] row_bias = par_bias[epi_slot*DATA_W+:DATA_W];
   wire [DATA_W-1:0] row_scale = par_scale[epi_slot*DATA_W+:DATA_W];
@@ -482,87 +466,64 @@ module mld_vpu (
   wire [DCOLS:0] lane_valid_out;
   wire [DCOLS:0] mac_valid;
   wire [DCOLS-1:0] wc_valid;
-  wire [DCOLS:0] mac_nonfinite;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [(DCOLS+1)*32-1:0] lane_result;
   wire [(DCOLS+1)*32-1:0] mac_sum;
-  wire [(DCOLS+1)*32-1:0] mac_scale;
   wire [DCOLS-1:0] wc_id_fail;
   wire [DCOLS-1:0] wc_ones_fail;
   wire [DCOLS-1:0] wc_dexc;
 
-  genvar g;
-  generate
-    for (g = 0; g <= DCOLS; g = g + 1) begin : g_lane
-      wire [LANE_LOG-1:0] pick = (g == DCOLS) ? check_lane : g[LANE_LOG-1:0];
-      wire [LANE_LOG-1:0] source = (g == DCOLS) ? win_pick : g[LANE_LOG-1:0];
-      wire is_abs = (feed_win_kind == MLD_WK_WABS);
-      wire [31:0] epi_acc = win_go ? mac_sum[g*32+:32] : ib_data[pick*32+:32];
-      wire [31:0] epi_bias = epi_pool ? (sl_intm_q[wo_slot] ? 32'd0 : MLD_VPU_F32_NEG_ZERO) :
-          row_bias[pick*32+:32];
-      wire [31:0] epi_scale = epi_pool ? (sl_intm_q[wo_slot] ? 32'd1 : mac_scale[g*32+:32]) :
-          row_scale[pick*32+:32];
-
-      mld_vpu_wmac u_wmac (
-          .clk(clk),
-          .rst_n(rst_n),
-          .wm_valid(win_fire),
-          .wm_first(feed_win_tap == {MLD_WTAP_W{1'b0}}),
-          .wm_last(feed_win_plast),
-          .wm_fp(win_fp),
-          .wm_op(win_op),
-          .wm_abs(is_abs),
-          .wm_x(feed_win_data[source*MLD_WOP_W+:MLD_WOP_W]),
-          .wm_w(win_pool ? pool_weight : win_weights[source*MLD_OP_W+:MLD_OP_W]),
-          .wm_out_valid(mac_valid[g]),
-          .wm_sum(mac_sum[g*32+:32]),
-          .wm_scale(mac_scale[g*32+:32]),
-          .wm_nonfinite(mac_nonfinite[g])
-      );
-
-      mld_vpu_lane u_lane (
-          .clk(clk),
-          .rst_n(rst_n),
-          .lane_valid(epi_go),
-          .lane_intm(sl_intm_q[epi_slot]),
-          .lane_ofmt(sl_ofmt_q[epi_slot]),
-          .lane_relu(sl_relu_q[epi_slot] && !epi_pool),
-          .lane_clip(sl_clip_q[epi_slot] && !epi_pool),
-          .lane_zp(epi_pool ? 8'd0 : sl_zp_q[epi_slot]),
-          .lane_clo(sl_clo_q[epi_slot]),
-          .lane_chi(sl_chi_q[epi_slot]),
-          .lane_acc(epi_acc),
-          .lane_bias(epi_bias),
-          .lane_scale(epi_scale),
-          .lane_shift(epi_pool ? 6'd0 : row_shift[pick*6+:6]),
-          .lane_res_en(sl_res_q[epi_slot]),
-          .lane_res(rs_row_data[pick*32+:32]),
-          .lane_out_valid(lane_valid_out[g]),
-          .lane_out(lane_result[g*32+:32])
-      );
-
-      if (g < DCOLS) begin : g_check
-        mld_vpu_wchk u_wchk (
-            .clk(clk),
-            .rst_n(rst_n),
-            .wc_valid(wo_valid && sl_wcheck_q[wo_slot]),
-            .wc_kind(wo_kind),
-            .wc_part(column),
-            .wc_fp(!sl_intm_q[wo_slot]),
-            .wc_value(mac_sum[g*32+:32]),
-            .wc_nonfinite(mac_nonfinite[g]),
-            .wc_row_end(wo_row_end),
-            .wc_kappa(sl_kappa_q[wo_slot]),
-            .wc_nterm(sl_nterm_q[wo_slot]),
-            .wc_tapsum(wo_tapsum[g*32+:32]),
-            .wc_res_valid(wc_valid[g]),
-            .wc_id_fail(wc_id_fail[g]),
-            .wc_ones_fail(wc_ones_fail[g]),
-            .wc_dexc(wc_dexc[g])
-        );
-      end
-    end
-  endgenerate
+  mld_vpu_lanes #(
+      .DCOLS(DCOLS)
+  ) u_lanes (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ln_go(epi_go),
+      .ln_win_go(win_go),
+      .ln_pool(epi_pool),
+      .ln_pool_intm(sl_intm[wo_slot]),
+      .ln_check_lane(check_lane),
+      .ln_ib_data(ib_data),
+      .ln_bias(row_bias),
+      .ln_scale(row_scale),
+      .ln_shift(row_shift),
+      .ln_intm(sl_intm[epi_slot]),
+      .ln_ofmt(table_ofmt[epi_slot*3+:3]),
+      .ln_relu(sl_relu[epi_slot]),
+      .ln_clip(sl_clip[epi_slot]),
+      .ln_zp(table_zp[epi_slot*8+:8]),
+      .ln_clo(table_clo[epi_slot*8+:8]),
+      .ln_chi(table_chi[epi_slot*8+:8]),
+      .ln_res_en(sl_res[epi_slot]),
+      .ln_res(rs_row_data),
+      .ln_win_fire(win_fire),
+      .ln_win_first(feed_win_tap == {MLD_WTAP_W{1'b0}}),
+      .ln_win_last(feed_win_plast),
+      .ln_win_fp(win_fp),
+      .ln_win_op(win_op),
+      .ln_win_kind(feed_win_kind),
+      .ln_win_pick(win_pick),
+      .ln_win_data(feed_win_data),
+      .ln_pool_tap(win_pool),
+      .ln_pool_weight(pool_weight),
+      .ln_weights(win_weights),
+      .ln_wc_valid(wo_valid && sl_wcheck[wo_slot]),
+      .ln_wc_kind(wo_kind),
+      .ln_wc_part(column),
+      .ln_wc_fp(!sl_intm[wo_slot]),
+      .ln_wc_row_end(wo_row_end),
+      .ln_wc_kappa(table_kappa[wo_slot*MLD_CHK_KAPPA_W+:MLD_CHK_KAPPA_W]),
+      .ln_wc_nterm(table_nterm[wo_slot*MLD_CHK_NTERM_W+:MLD_CHK_NTERM_W]),
+      .ln_wc_tapsum(wo_tapsum),
+      .ln_out_valid(lane_valid_out),
+      .ln_result(lane_result),
+      .ln_mac_valid(mac_valid),
+      .ln_mac_sum(mac_sum),
+      .ln_wc_res_valid(wc_valid),
+      .ln_id_fail(wc_id_fail),
+      .ln_ones_fail(wc_ones_fail),
+      .ln_dexc(wc_dexc)
+  );
 
   // Check the parity of every lane of the window stream
   wire [MLD_SLOT_W-1:0] par_slot;
@@ -578,7 +539,7 @@ module mld_vpu (
       .wp_valid(win_fire),
       .wp_slot(feed_win_slot),
       .wp_tlast(feed_win_tlast),
-      .wp_ncols(sl_ncols_q[feed_win_slot]),
+      .wp_ncols(table_ncols[feed_win_slot*MLD_TC_NCOLS_W+:MLD_TC_NCOLS_W]),
       .wp_data(feed_win_data),
       .wp_par(feed_win_par),
       .wp_out_slot(par_slot),
@@ -587,84 +548,49 @@ module mld_vpu (
       .wp_lane(par_lane)
   );
 
-  // Compare the check lane's window result with its lane's
-  wire [LANE_LOG-1:0] wo_pick = wo_pixel[LANE_LOG-1:0];
-  wire wo_used = ({{(MLD_TC_NCOLS_W - LANE_LOG) {1'b0}}, wo_pick} < sl_ncols_q[wo_slot]);
-  wire mac_fail = wo_valid && wo_used && (mac_sum[DCOLS*32+:32] != mac_sum[wo_pick*32+:32]);
-
-  // Collect the identity and weight checks of a row
-  reg [MLD_VPU_WCHK_LAT-1:0] wk_valid;
-  integer w;
-  reg [MLD_SLOT_W-1:0] wk_slot[0:MLD_VPU_WCHK_LAT-1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wk_valid <= {MLD_VPU_WCHK_LAT{1'b0}};
-      for (w = 0; w < MLD_VPU_WCHK_LAT; w = w + 1) begin
-        wk_slot[w] <= {MLD_SLOT_W{1'b0}};
-      end
-    end else begin
-      wk_valid   <= {wk_valid[MLD_VPU_WCHK_LAT-2:0], wo_row_end};
-      wk_slot[0] <= wo_slot;
-      for (w = 1; w < MLD_VPU_WCHK_LAT; w = w + 1) begin
-        wk_slot[w] <= wk_slot[w-1];
-      end
-    end
-  end
-
-  wire chk_done = wk_valid[MLD_VPU_WCHK_LAT-1];
-  wire [MLD_SLOT_W-1:0] chk_slot = wk_slot[MLD_VPU_WCHK_LAT-1];
-  reg [DCOLS-1:0] chk_used;
-  reg chk_any_fail;
-  reg chk_any_dexc;
-  reg [7:0] chk_lane;
-  integer c;
-
-  always @* begin
-    chk_any_fail = 1'b0;
-    chk_any_dexc = 1'b0;
-    chk_lane = MLD_VPU_NO_LANE;
-    for (c = DCOLS - 1; c >= 0; c = c - 1) begin
-      chk_used[c] = (c < sl_ncols_q[chk_slot]);
-      if (chk_used[c] && (wc_id_fail[c] || wc_ones_fail[c])) begin
-        chk_any_fail = 1'b1;
-        chk_lane = c[7:0];
-      end
-      if (chk_used[c] && wc_dexc[c]) begin
-        chk_any_dexc = 1'b1;
-      end
-    end
-  end
-
-  // Row identity beside the lanes
-  reg [MLD_SLOT_W-1:0] meta_slot_q[0:MLD_VPU_LANE_LAT-1];
-  reg [8:0] meta_row_q[0:MLD_VPU_LANE_LAT-1];
-  integer m;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (m = 0; m < MLD_VPU_LANE_LAT; m = m + 1) begin
-        meta_slot_q[m] <= {MLD_SLOT_W{1'b0}};
-        meta_row_q[m]  <= 9'd0;
-      end
-    end else begin
-      meta_slot_q[0] <= epi_slot;
-      meta_row_q[0]  <= epi_row;
-      for (m = 1; m < MLD_VPU_LANE_LAT; m = m + 1) begin
-        meta_slot_q[m] <= meta_slot_q[m-1];
-        meta_row_q[m]  <= meta_row_q[m-1];
-      end
-    end
-  end
-
+  // Row, window and identity checks
   wire out_row = lane_valid_out[0];
-  wire [MLD_SLOT_W-1:0] out_slot = meta_slot_q[MLD_VPU_LANE_LAT-1];
-  wire [8:0] out_row_index = meta_row_q[MLD_VPU_LANE_LAT-1];
-  wire [LANE_LOG-1:0] out_check = out_row_index[LANE_LOG-1:0];
-  wire [31:0] check_result = lane_result[DCOLS*32+:32];
-  wire [31:0] checked_result = lane_result[out_check*32+:32];
-  wire check_used = ({{(MLD_TC_NCOLS_W - LANE_LOG) {1'b0}}, out_check} < sl_ncols_q[out_slot]);
-  wire check_fail = out_row && check_used && (check_result != checked_result);
+  wire [MLD_SLOT_W-1:0] out_slot;
+  wire [8:0] out_row_index;
+  wire [LANE_LOG-1:0] out_check;
+  wire check_fail;
+  wire mac_fail;
+  wire [LANE_LOG-1:0] wo_pick = wo_pixel[LANE_LOG-1:0];
+  wire chk_done;
+  wire [MLD_SLOT_W-1:0] chk_slot;
+  wire chk_any_fail;
+  wire chk_any_dexc;
+  wire [7:0] chk_lane;
+
+  mld_vpu_rchk #(
+      .DCOLS(DCOLS)
+  ) u_rchk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ck_ncols(table_ncols),
+      .ck_epi_slot(epi_slot),
+      .ck_epi_row(epi_row),
+      .ck_out_valid(out_row),
+      .ck_lane_result(lane_result),
+      .ck_wo_valid(wo_valid),
+      .ck_wo_slot(wo_slot),
+      .ck_wo_lane(wo_pick),
+      .ck_wo_row_end(wo_row_end),
+      .ck_mac_sum(mac_sum),
+      .ck_id_fail(wc_id_fail),
+      .ck_ones_fail(wc_ones_fail),
+      .ck_dexc(wc_dexc),
+      .ck_chk_done(chk_done),
+      .ck_chk_slot(chk_slot),
+      .ck_chk_fail(chk_any_fail),
+      .ck_chk_dexc(chk_any_dexc),
+      .ck_chk_lane(chk_lane),
+      .ck_out_slot(out_slot),
+      .ck_out_row(out_row_index),
+      .ck_out_check(out_check),
+      .ck_check_fail(check_fail),
+      .ck_mac_fail(mac_fail)
+  );
 
   // Queue finished rows for the writer
   wire res_valid;
@@ -723,17 +649,7 @@ module mld_vpu (
   wire dump_lost;
   wire [MLD_SLOT_W-1:0] dump_lost_slot;
   wire take_dump;
-  wire [MLD_SLOTS*9-1:0] table_mrows;
-  wire [MLD_SLOTS*MLD_TC_NCOLS_W-1:0] table_ncols;
-  wire [MLD_SLOTS*SPAW-1:0] table_rbase;
 
-  generate
-    for (g = 0; g < MLD_SLOTS; g = g + 1) begin : g_table
-      assign table_mrows[g*9+:9] = sl_mrows_q[g];
-      assign table_ncols[g*MLD_TC_NCOLS_W+:MLD_TC_NCOLS_W] = sl_ncols_q[g];
-      assign table_rbase[g*SPAW+:SPAW] = sl_rbase_q[g];
-    end
-  endgenerate
 
   mld_vpu_dump #(
       .DCOLS  (DCOLS),
@@ -758,9 +674,6 @@ module mld_vpu (
   );
 
   // Staging writer
-  wire [MLD_SLOTS*5-1:0] table_place;
-  wire [MLD_SLOTS*3-1:0] table_ofmt;
-  wire [MLD_SLOTS*SPAW-1:0] table_sbase;
   wire wr_made;
   wire [MLD_SLOT_W-1:0] wr_made_slot;
   wire wr_accepted;
@@ -768,13 +681,6 @@ module mld_vpu (
   wire wr_acc_dump;
   wire wr_acc_row_end;
 
-  generate
-    for (g = 0; g < MLD_SLOTS; g = g + 1) begin : g_wr_table
-      assign table_place[g*5+:5] = sl_place_q[g];
-      assign table_ofmt[g*3+:3] = sl_ofmt_q[g];
-      assign table_sbase[g*SPAW+:SPAW] = sl_sbase_q[g];
-    end
-  endgenerate
 
   mld_vpu_wr #(
       .DCOLS  (DCOLS),
@@ -788,7 +694,7 @@ module mld_vpu (
       .wr_place(table_place),
       .wr_ncols(table_ncols),
       .wr_ofmt(table_ofmt),
-      .wr_two(sl_two_q),
+      .wr_two(sl_two),
       .wr_mrows(table_mrows),
       .wr_sbase(table_sbase),
       .dump_any(dump_any),
@@ -811,235 +717,93 @@ module mld_vpu (
       .vpu_wr_req_valid_dup(vpu_wr_req_valid_dup)
   );
 
-
-  // Pick a finished tile for its tile-end record
-  reg tend_any;
-  reg [MLD_SLOT_W-1:0] tend_pick;
-  always @* begin
-    tend_any  = 1'b0;
-    tend_pick = {MLD_SLOT_W{1'b0}};
-    for (s0 = MLD_SLOTS - 1; s0 >= 0; s0 = s0 - 1) begin
-      if (sl_active_q[s0] && !sl_sent_q[s0] && (sl_rows_done_q[s0] == sl_mrows_q[s0]) &&
-          (sl_dump_done_q[s0] == sl_dump_q[s0]) && sl_streamed_q[s0] && (sl_checks_q[s0] == 9'd0)) begin
-        tend_any  = 1'b1;
-        tend_pick = s0[MLD_SLOT_W-1:0];
-      end
-    end
-  end
-
-  reg tend_valid_q;
-  reg [MLD_SLOT_W-1:0] tend_slot_q;
-  reg tend_lane_ok_q;
-  reg [15:0] tend_wcount_q;
-  reg tend_wacc_q;
-  reg tend_poison_q;
-  reg [7:0] tend_lane_q;
-  reg tend_dexc_q;
-
-  // Rows whose identity check starts or ends this cycle
-  reg [MLD_SLOTS-1:0] check_add;
-  reg [MLD_SLOTS-1:0] check_sub;
-  always @* begin
-    check_add = {MLD_SLOTS{1'b0}};
-    check_sub = {MLD_SLOTS{1'b0}};
-    check_add[feed_win_slot] = win_fire && feed_win_rlast && sl_wcheck_q[feed_win_slot];
-    check_sub[chk_slot] = chk_done;
-  end
-
-  // Update the tile table
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sl_active_q  <= {MLD_SLOTS{1'b0}};
-      sl_sent_q    <= {MLD_SLOTS{1'b0}};
-      sl_lane_ok_q <= {MLD_SLOTS{1'b0}};
-      sl_intm_q    <= {MLD_SLOTS{1'b0}};
-      sl_relu_q    <= {MLD_SLOTS{1'b0}};
-      sl_clip_q    <= {MLD_SLOTS{1'b0}};
-      sl_two_q     <= {MLD_SLOTS{1'b0}};
-      sl_lost_q    <= {MLD_SLOTS{1'b0}};
-      for (s1 = 0; s1 < MLD_SLOTS; s1 = s1 + 1) begin
-        sl_place_q[s1]     <= 5'd0;
-        sl_ncols_q[s1]     <= {MLD_TC_NCOLS_W{1'b0}};
-        sl_mrows_q[s1]     <= 9'd0;
-        sl_sbase_q[s1]     <= {SPAW{1'b0}};
-        sl_rbase_q[s1]     <= {SPAW{1'b0}};
-        sl_ofmt_q[s1]      <= 3'd0;
-        sl_zp_q[s1]        <= 8'd0;
-        sl_clo_q[s1]       <= 8'd0;
-        sl_chi_q[s1]       <= 8'd0;
-        sl_dump_q[s1]      <= 16'd0;
-        sl_rows_done_q[s1] <= 9'd0;
-        sl_dump_done_q[s1] <= 16'd0;
-        sl_wr_gen_q[s1]    <= 16'd0;
-        sl_wr_acc_q[s1]    <= 16'd0;
-      end
-      tend_valid_q   <= 1'b0;
-      tend_slot_q    <= {MLD_SLOT_W{1'b0}};
-      tend_lane_ok_q <= 1'b0;
-      tend_wcount_q  <= 16'd0;
-      tend_wacc_q    <= 1'b0;
-      tend_poison_q  <= 1'b0;
-      tend_lane_q    <= MLD_VPU_NO_LANE;
-      tend_dexc_q    <= 1'b0;
-      sl_pool_q      <= {MLD_SLOTS{1'b0}};
-      sl_avg_q       <= {MLD_SLOTS{1'b0}};
-      sl_wcheck_q    <= {MLD_SLOTS{1'b0}};
-      sl_res_q       <= {MLD_SLOTS{1'b0}};
-      sl_streamed_q  <= {MLD_SLOTS{1'b0}};
-      sl_dexc_q      <= {MLD_SLOTS{1'b0}};
-      for (s1 = 0; s1 < MLD_SLOTS; s1 = s1 + 1) begin
-        sl_fail_lane_q[s1] <= MLD_VPU_NO_LANE;
-        sl_checks_q[s1]    <= 9'd0;
-        sl_kappa_q[s1]     <= {MLD_CHK_KAPPA_W{1'b0}};
-        sl_nterm_q[s1]     <= {MLD_CHK_NTERM_W{1'b0}};
-      end
-    end else begin
-      // Record failed checks, the first failing lane of each tile
-      if (check_fail) begin
-        sl_lane_ok_q[out_slot] <= 1'b0;
-        if (sl_fail_lane_q[out_slot] == MLD_VPU_NO_LANE) begin
-          sl_fail_lane_q[out_slot] <= {{(8 - LANE_LOG) {1'b0}}, out_check};
-        end
-      end
-      if (mac_fail) begin
-        sl_lane_ok_q[wo_slot] <= 1'b0;
-        if ((sl_fail_lane_q[wo_slot] == MLD_VPU_NO_LANE) && !(check_fail && (out_slot == wo_slot))) begin
-          sl_fail_lane_q[wo_slot] <= {{(8 - LANE_LOG) {1'b0}}, wo_pick};
-        end
-      end
-      if (chk_done && chk_any_fail) begin
-        sl_lane_ok_q[chk_slot] <= 1'b0;
-        if ((sl_fail_lane_q[chk_slot] == MLD_VPU_NO_LANE) && !(check_fail && (out_slot == chk_slot)) &&
-            !(mac_fail && (wo_slot == chk_slot))) begin
-          sl_fail_lane_q[chk_slot] <= chk_lane;
-        end
-      end
-      if (par_fail) begin
-        sl_lane_ok_q[par_slot] <= 1'b0;
-        if ((sl_fail_lane_q[par_slot] == MLD_VPU_NO_LANE) && !(check_fail && (out_slot == par_slot)) &&
-            !(mac_fail && (wo_slot == par_slot)) && !(chk_done && chk_any_fail && (chk_slot == par_slot))) begin
-          sl_fail_lane_q[par_slot] <= par_lane;
-        end
-      end
-      if (chk_done && chk_any_dexc) begin
-        sl_dexc_q[chk_slot] <= 1'b1;
-      end
-
-      // Count the rows whose checks are still on their way
-      for (s1 = 0; s1 < MLD_SLOTS; s1 = s1 + 1) begin
-        if (check_add[s1] && !check_sub[s1]) begin
-          sl_checks_q[s1] <= sl_checks_q[s1] + 9'd1;
-        end else if (check_sub[s1] && !check_add[s1]) begin
-          sl_checks_q[s1] <= sl_checks_q[s1] - 9'd1;
-        end
-      end
-      if (par_tlast) begin
-        sl_streamed_q[par_slot] <= 1'b1;
-      end
-
-      // Count progress
-      if (wr_made) begin
-        sl_wr_gen_q[wr_made_slot] <= sl_wr_gen_q[wr_made_slot] + 16'd1;
-      end
-      if (dump_lost) begin
-        sl_lost_q[dump_lost_slot] <= 1'b1;
-      end
-      if (wr_accepted) begin
-        sl_wr_acc_q[wr_acc_slot] <= sl_wr_acc_q[wr_acc_slot] + 16'd1;
-        if (wr_acc_dump) begin
-          sl_dump_done_q[wr_acc_slot] <= sl_dump_done_q[wr_acc_slot] + 16'd1;
-        end
-        if (wr_acc_row_end) begin
-          sl_rows_done_q[wr_acc_slot] <= sl_rows_done_q[wr_acc_slot] + 9'd1;
-        end
-      end
-
-      // Send one tile-end record per cycle
-      tend_valid_q <= tend_any;
-      tend_slot_q <= tend_pick;
-      tend_lane_ok_q <= sl_lane_ok_q[tend_pick];
-      tend_wcount_q <= sl_wr_acc_q[tend_pick];
-      tend_wacc_q <= (sl_wr_acc_q[tend_pick] == sl_wr_gen_q[tend_pick]) && !sl_lost_q[tend_pick];
-      tend_poison_q <= par_poison[tend_pick] || wg_poison[tend_pick] || rs_poison[tend_pick];
-      tend_lane_q <= sl_fail_lane_q[tend_pick];
-      tend_dexc_q <= sl_dexc_q[tend_pick];
-      if (tend_any) begin
-        sl_sent_q[tend_pick] <= 1'b1;
-      end
-
-      // Capture a new tile
-      if (issue) begin
-        sl_active_q[rcv_iss_slot]    <= 1'b1;
-        sl_sent_q[rcv_iss_slot]      <= 1'b0;
-        sl_lane_ok_q[rcv_iss_slot]   <= 1'b1;
-        sl_intm_q[rcv_iss_slot]      <= iss_intm;
-        sl_relu_q[rcv_iss_slot]      <= iss_cfg[MLD_VC_RELU];
-        sl_clip_q[rcv_iss_slot]      <= iss_cfg[MLD_VC_CLIP];
-        sl_two_q[rcv_iss_slot]       <= mld_vpu_two_blocks(iss_place, iss_ncols);
-        sl_lost_q[rcv_iss_slot]      <= 1'b0;
-        sl_place_q[rcv_iss_slot]     <= iss_place;
-        sl_ncols_q[rcv_iss_slot]     <= iss_ncols;
-        sl_mrows_q[rcv_iss_slot]     <= rcv_iss_tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W];
-        sl_sbase_q[rcv_iss_slot]     <= rcv_iss_tile[MLD_TC_SBASE_LSB+:SPAW];
-        sl_rbase_q[rcv_iss_slot]     <= iss_rbase;
-        sl_ofmt_q[rcv_iss_slot]      <= iss_ofmt;
-        sl_zp_q[rcv_iss_slot]        <= iss_cfg[MLD_VC_ZP_LSB+:8];
-        sl_clo_q[rcv_iss_slot]       <= iss_cfg[MLD_VC_CLO_LSB+:8];
-        sl_chi_q[rcv_iss_slot]       <= iss_cfg[MLD_VC_CHI_LSB+:8];
-        sl_dump_q[rcv_iss_slot]      <= mld_vpu_dump_lines(rcv_iss_tile);
-        sl_rows_done_q[rcv_iss_slot] <= 9'd0;
-        sl_dump_done_q[rcv_iss_slot] <= 16'd0;
-        sl_wr_gen_q[rcv_iss_slot]    <= 16'd0;
-        sl_wr_acc_q[rcv_iss_slot]    <= 16'd0;
-        sl_pool_q[rcv_iss_slot]      <= iss_pool;
-        sl_avg_q[rcv_iss_slot]       <= iss_ccfg[MLD_CC_AVG];
-        sl_wcheck_q[rcv_iss_slot]    <= iss_dw && rcv_iss_tile[MLD_TC_CHKEN];
-        sl_res_q[rcv_iss_slot]       <= iss_res;
-        sl_streamed_q[rcv_iss_slot]  <= !(iss_pool || iss_dw);
-        sl_dexc_q[rcv_iss_slot]      <= 1'b0;
-        sl_fail_lane_q[rcv_iss_slot] <= MLD_VPU_NO_LANE;
-        sl_checks_q[rcv_iss_slot]    <= 9'd0;
-        sl_kappa_q[rcv_iss_slot]     <= iss_kappa;
-        sl_nterm_q[rcv_iss_slot]     <= iss_nterm;
-      end
-    end
-  end
-
-  assign vpu_tend_valid   = tend_valid_q;
-  assign vpu_tend_slot    = tend_slot_q;
-  assign vpu_tend_lane_ok = tend_lane_ok_q;
-  assign vpu_tend_wcount  = tend_wcount_q;
-  assign vpu_tend_wacc    = tend_wacc_q;
-  assign vpu_tend_poison  = tend_poison_q;
-  assign vpu_tend_lane    = tend_lane_q;
-  assign vpu_tend_dexc    = tend_dexc_q;
-
-  // Duplicate tile-end valid for mld_saf
-  // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.
-  (* keep *)
-  reg tend_valid_dup_n_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tend_valid_dup_n_q <= 1'b1;
-    end else begin
-      tend_valid_dup_n_q <= !(tend_any);
-    end
-  end
-
-  assign vpu_tend_valid_dup = !tend_valid_dup_n_q;
-
-  // Tile-end inputs and state for the mld_saf shadow
-  reg [MLD_SLOTS-1:0] tend_ready;
-  always @* begin : tend_ready_scan
-    integer slot_index;
-    for (slot_index = 0; slot_index < MLD_SLOTS; slot_index = slot_index + 1) begin
-      tend_ready[slot_index] = (sl_rows_done_q[slot_index] == sl_mrows_q[slot_index]) &&
-          (sl_dump_done_q[slot_index] == sl_dump_q[slot_index]) && sl_streamed_q[slot_index] &&
-          (sl_checks_q[slot_index] == 9'd0);
-    end
-  end
-
-  assign vpu_tend_tap = {issue, rcv_iss_slot, tend_ready};
-  assign vpu_tend_state = {sl_active_q, sl_sent_q, tend_valid_q, tend_slot_q};
+  // Tile table and tile-end records
+  mld_vpu_tab #(
+      .DCOLS  (DCOLS),
+      .SPM_KIB(SPM_KIB)
+  ) u_tab (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tab_iss_valid(issue),
+      .tab_iss_slot(rcv_iss_slot),
+      .tab_iss_intm(iss_intm),
+      .tab_iss_relu(iss_cfg[MLD_VC_RELU]),
+      .tab_iss_clip(iss_cfg[MLD_VC_CLIP]),
+      .tab_iss_two(mld_vpu_two_blocks(iss_place, iss_ncols)),
+      .tab_iss_place(iss_place),
+      .tab_iss_ncols(iss_ncols),
+      .tab_iss_mrows(rcv_iss_tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W]),
+      .tab_iss_sbase(rcv_iss_tile[MLD_TC_SBASE_LSB+:SPAW]),
+      .tab_iss_rbase(iss_rbase),
+      .tab_iss_ofmt(iss_ofmt),
+      .tab_iss_zp(iss_cfg[MLD_VC_ZP_LSB+:8]),
+      .tab_iss_clo(iss_cfg[MLD_VC_CLO_LSB+:8]),
+      .tab_iss_chi(iss_cfg[MLD_VC_CHI_LSB+:8]),
+      .tab_iss_dump(mld_vpu_dump_lines(rcv_iss_tile)),
+      .tab_iss_pool(iss_pool),
+      .tab_iss_avg(iss_ccfg[MLD_CC_AVG]),
+      .tab_iss_wcheck(iss_dw && rcv_iss_tile[MLD_TC_CHKEN]),
+      .tab_iss_res(iss_res),
+      .tab_iss_streamed(!(iss_pool || iss_dw)),
+      .tab_iss_kappa(iss_kappa),
+      .tab_iss_nterm(iss_nterm),
+      .tab_check_fail(check_fail),
+      .tab_check_slot(out_slot),
+      .tab_check_lane(out_check),
+      .tab_mac_fail(mac_fail),
+      .tab_mac_slot(wo_slot),
+      .tab_mac_lane(wo_pick),
+      .tab_chk_done(chk_done),
+      .tab_chk_fail(chk_any_fail),
+      .tab_chk_dexc(chk_any_dexc),
+      .tab_chk_slot(chk_slot),
+      .tab_chk_lane(chk_lane),
+      .tab_par_fail(par_fail),
+      .tab_par_slot(par_slot),
+      .tab_par_lane(par_lane),
+      .tab_par_tlast(par_tlast),
+      .tab_win_row(win_fire && feed_win_rlast),
+      .tab_win_slot(feed_win_slot),
+      .tab_wr_made(wr_made),
+      .tab_wr_made_slot(wr_made_slot),
+      .tab_dump_lost(dump_lost),
+      .tab_dump_lost_slot(dump_lost_slot),
+      .tab_wr_accepted(wr_accepted),
+      .tab_wr_acc_slot(wr_acc_slot),
+      .tab_wr_acc_dump(wr_acc_dump),
+      .tab_wr_acc_row_end(wr_acc_row_end),
+      .tab_poison(par_poison | wg_poison | rs_poison),
+      .tab_active(sl_active),
+      .tab_intm(sl_intm),
+      .tab_relu(sl_relu),
+      .tab_clip(sl_clip),
+      .tab_two(sl_two),
+      .tab_pool(sl_pool),
+      .tab_avg(sl_avg),
+      .tab_wcheck(sl_wcheck),
+      .tab_res(sl_res),
+      .tab_place(table_place),
+      .tab_ncols(table_ncols),
+      .tab_mrows(table_mrows),
+      .tab_sbase(table_sbase),
+      .tab_rbase(table_rbase),
+      .tab_ofmt(table_ofmt),
+      .tab_zp(table_zp),
+      .tab_clo(table_clo),
+      .tab_chi(table_chi),
+      .tab_kappa(table_kappa),
+      .tab_nterm(table_nterm),
+      .vpu_tend_valid(vpu_tend_valid),
+      .vpu_tend_slot(vpu_tend_slot),
+      .vpu_tend_lane_ok(vpu_tend_lane_ok),
+      .vpu_tend_wcount(vpu_tend_wcount),
+      .vpu_tend_wacc(vpu_tend_wacc),
+      .vpu_tend_poison(vpu_tend_poison),
+      .vpu_tend_lane(vpu_tend_lane),
+      .vpu_tend_dexc(vpu_tend_dexc),
+      .vpu_tend_valid_dup(vpu_tend_valid_dup),
+      .vpu_tend_tap(vpu_tend_tap),
+      .vpu_tend_state(vpu_tend_state)
+  );
 
 endmodule

@@ -178,7 +178,7 @@ bind mld_vpu mld_vpu_chk #(
     .vpu_wr_req_wdata(vpu_wr_req_wdata),
     .vpu_wr_req_wmask(vpu_wr_req_wmask),
     .vpu_tend_valid(vpu_tend_valid),
-    .sl_active(sl_active_q),
+    .sl_active(sl_active),
     .vpu_tend_slot(vpu_tend_slot),
     .feed_win_valid(feed_win_valid),
     .vpu_win_ready(vpu_win_ready),
