@@ -23,13 +23,24 @@ Every block and unit is constrained by ``syn/pnr/constraint.sdc``.
    * - Clock ``clk``
      - 2500 ps, 50 ps setup and 20 ps hold uncertainty
    * - Input delay, every port except ``clk``
-     - 500 ps maximum, 50 ps minimum
+     - 500 ps maximum, 50 ps minimum, from the clock at a register clock pin of the block
    * - Output delay, every port
-     - 500 ps maximum, -50 ps minimum
+     - 500 ps maximum, -50 ps minimum, from the clock at a register clock pin of the block
    * - Input drive
      - BUFx2_ASAP7_75t_R
    * - Output load
      - 3.898 fF
+
+The port delays are given from the clock arrival at one register clock pin
+of the block (``-reference_pin``), because the neighbouring units hang on the
+same clock tree and their flops see about the same insertion delay. Before
+clock tree synthesis that arrival is zero, so synthesis and placement are
+timed as before. After it, the launch of every input and the capture of every
+output move with the clock tree, and the hold check of an input sees only the
+skew between two flops of the tree, 50 ps of neighbour clock-to-output and
+wire, and the 20 ps uncertainty. With the delays taken from the ideal clock
+edge, every input that reaches a flop through a few gates missed hold by about
+the insertion delay. A block without registers falls back to the clock edge.
 
 Before placement the reset net is not buffered, so ``make synth`` sets a
 false path from ``rst_n`` and times data pins only. After placement the flow
