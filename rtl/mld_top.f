@@ -40,9 +40,12 @@ rtl/feed/mld_feed_win.v
 rtl/feed/mld_feed_win_gen.v
 rtl/cse/mld_cse.v
 rtl/cse/mld_cse_acc4.v
+rtl/cse/mld_cse_alane.v
+rtl/cse/mld_cse_cstage.v
 rtl/cse/mld_cse_fadd.v
 rtl/cse/mld_cse_n2f.v
 rtl/cse/mld_cse_split.v
+rtl/cse/mld_cse_wcol.v
 rtl/cse/mld_cse_win.v
 rtl/cse/mld_cse_win_lane.v
 rtl/pea/mld_pe_narrow.v

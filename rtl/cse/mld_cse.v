@@ -108,8 +108,7 @@ module mld_cse (
     for (col = 0; col < DCOLS; col = col + 1) begin
       if (!feed_cse_wrow[col*MLD_OP_W+MLD_OP_SKIP]) begin
         tap_any = 1'b1;
-        tap_nonfinite = tap_nonfinite | feed_cse_wrow[col*MLD_OP_W+MLD_OP_NAN]
-                        | feed_cse_wrow[col*MLD_OP_W+MLD_OP_INF];
+        tap_nonfinite = tap_nonfinite | feed_cse_wrow[col*MLD_OP_W+MLD_OP_NAN] | feed_cse_wrow[col*MLD_OP_W+MLD_OP_INF];
         tap_isum = tap_isum + {{8{feed_cse_wrow[col*MLD_OP_W+7]}}, feed_cse_wrow[col*MLD_OP_W+:8]};
         tap_imag = tap_imag + (feed_cse_wrow[col*MLD_OP_W+7]
                                ? 16'd0 - {{8{1'b1}}, feed_cse_wrow[col*MLD_OP_W+:8]}
@@ -162,45 +161,15 @@ module mld_cse (
   generate
     for (gc = 0; gc < MLD_CSE_NSUM; gc = gc + 1) begin : g_chain
       for (gj = 0; gj < NCH; gj = gj + 1) begin : g_stage
-        wire [MLD_OP_W-1:0] element = dl_row[MLD_CSE_ADD_LAT*gj][(4*gj+gc)*MLD_OP_W+:MLD_OP_W];
-        wire [31:0] element_fp;
-        wire [31:0] previous_sum = (gj == 0) ? MLD_CSE_FP_ZERO : chain_sum[gc][(gj>0)?gj-1 : 0];
-        wire [31:0] previous_abs = (gj == 0) ? MLD_CSE_FP_ZERO : chain_abs[gc][(gj>0)?gj-1 : 0];
-        /* verilator lint_off PINCONNECTEMPTY */
-        // Chain adders run every cycle, so their valid and tag outputs are not needed
-        mld_cse_n2f u_n2f (
-            .operand(element),
-            .value  (element_fp)
-        );
-        mld_cse_fadd #(
-            .ROUND_UP(0)
-        ) u_sum (
+        mld_cse_cstage u_stage (
             .clk(clk),
             .rst_n(rst_n),
-            .in_valid(1'b1),
-            .in_tag(1'b0),
-            .in_bypass(element[MLD_OP_SKIP]),
-            .in_a(previous_sum),
-            .in_b(element_fp),
-            .out_valid(),
-            .out_tag(),
-            .out_sum(chain_sum[gc][gj])
+            .cs_element(dl_row[MLD_CSE_ADD_LAT*gj][(4*gj+gc)*MLD_OP_W+:MLD_OP_W]),
+            .cs_sum_in((gj == 0) ? MLD_CSE_FP_ZERO : chain_sum[gc][(gj>0)?gj-1 : 0]),
+            .cs_abs_in((gj == 0) ? MLD_CSE_FP_ZERO : chain_abs[gc][(gj>0)?gj-1 : 0]),
+            .cs_sum(chain_sum[gc][gj]),
+            .cs_abs(chain_abs[gc][gj])
         );
-        mld_cse_fadd #(
-            .ROUND_UP(1)
-        ) u_abs (
-            .clk(clk),
-            .rst_n(rst_n),
-            .in_valid(1'b1),
-            .in_tag(1'b0),
-            .in_bypass(element[MLD_OP_SKIP]),
-            .in_a(previous_abs),
-            .in_b({1'b0, element_fp[30:0]}),
-            .out_valid(),
-            .out_tag(),
-            .out_sum(chain_abs[gc][gj])
-        );
-        /* verilator lint_on PINCONNECTEMPTY */
       end
     end
   endgenerate
@@ -374,8 +343,8 @@ module mld_cse (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [WCOLS-1:0] tile_sum_done;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [WCOLS*32-1:0] tile_int_sum_q;
-  reg [WCOLS*32-1:0] tile_int_abs_q;
+  wire [WCOLS*32-1:0] tile_int_sum;
+  wire [WCOLS*32-1:0] tile_int_abs;
 
   generate
     for (gj = 0; gj < WCOLS; gj = gj + 1) begin : g_tile
@@ -387,18 +356,6 @@ module mld_cse (
       wire [31:0] column_value;
       wire [31:0] column_int;
       wire [31:0] column_int_abs;
-      // All accumulators share one schedule, so one done flag serves; the rest feed the bound checker
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire sum_busy;
-      /* verilator lint_on UNUSEDSIGNAL */
-      // All accumulators share one schedule, so one done flag serves; the rest feed the bound checker
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire abs_busy;
-      /* verilator lint_on UNUSEDSIGNAL */
-      // All accumulators share one schedule, so one done flag serves; the rest feed the bound checker
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire abs_done;
-      /* verilator lint_on UNUSEDSIGNAL */
 
       if (gj < DCOLS) begin : g_data
         wire [MLD_OP_W-1:0] element = dl_row[0][gj*MLD_OP_W+:MLD_OP_W];
@@ -426,44 +383,24 @@ module mld_cse (
         assign column_int_abs = out_skip ? 32'd0 : (int_value[15] ? 32'd0 - column_int : column_int);
       end
 
-      mld_cse_acc4 #(
-          .ROUND_UP(0)
-      ) u_sum (
+      mld_cse_wcol u_col (
           .clk(clk),
           .rst_n(rst_n),
-          .in_valid(column_valid && !column_int_mode),
-          .in_first(column_first),
-          .in_index(column_index),
-          .in_skip(column_skip),
-          .in_data(column_value),
-          .finish(tile_finish),
-          .busy(sum_busy),
-          .out_valid(tile_sum_done[gj]),
-          .out_sum(tile_fp_sum[gj*32+:32])
+          .wc_valid(column_valid),
+          .wc_int_mode(column_int_mode),
+          .wc_first(column_first),
+          .wc_index(column_index),
+          .wc_skip(column_skip),
+          .wc_value(column_value),
+          .wc_int(column_int),
+          .wc_int_abs(column_int_abs),
+          .wc_finish(tile_finish),
+          .wc_done(tile_sum_done[gj]),
+          .wc_fp_sum(tile_fp_sum[gj*32+:32]),
+          .wc_fp_abs(tile_fp_abs[gj*32+:32]),
+          .wc_int_sum(tile_int_sum[gj*32+:32]),
+          .wc_int_abs_sum(tile_int_abs[gj*32+:32])
       );
-      mld_cse_acc4 #(
-          .ROUND_UP(1)
-      ) u_abs (
-          .clk(clk),
-          .rst_n(rst_n),
-          .in_valid(column_valid && !column_int_mode),
-          .in_first(column_first),
-          .in_index(column_index),
-          .in_skip(column_skip),
-          .in_data({1'b0, column_value[30:0]}),
-          .finish(tile_finish),
-          .busy(abs_busy),
-          .out_valid(abs_done),
-          .out_sum(tile_fp_abs[gj*32+:32])
-      );
-
-      // Add integer weights exactly
-      always @(posedge clk) begin
-        if (column_valid) begin
-          tile_int_sum_q[gj*32+:32] <= (column_first ? 32'd0 : tile_int_sum_q[gj*32+:32]) + column_int;
-          tile_int_abs_q[gj*32+:32] <= (column_first ? 32'd0 : tile_int_abs_q[gj*32+:32]) + column_int_abs;
-        end
-      end
     end
   endgenerate
 
@@ -473,7 +410,7 @@ module mld_cse (
   wire tile_push = tile_sum_done[0];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ENTRY_W-1:0] tile_entry = tile_int_q
-      ? {tile_nonfinite_q, tile_slot_q, tile_int_abs_q, tile_int_sum_q}
+      ? {tile_nonfinite_q, tile_slot_q, tile_int_abs, tile_int_sum}
       : {tile_nonfinite_q, tile_slot_q, tile_fp_abs, tile_fp_sum};
   // All accumulators share one schedule, so one done flag serves; the rest feed the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -605,65 +542,20 @@ module mld_cse (
 
   generate
     for (gj = 0; gj < ROWS; gj = gj + 1) begin : g_lane
-      wire [MLD_OP_W-1:0] element = a0_row[gj*MLD_OP_W+:MLD_OP_W];
-      wire [31:0] element_fp;
-      wire [31:0] lane_sum;
-      wire [31:0] lane_abs;
-      // All accumulators share one schedule, so one done flag serves; the rest feed the bound checker
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire sum_busy;
-      /* verilator lint_on UNUSEDSIGNAL */
-      // All accumulators share one schedule, so one done flag serves; the rest feed the bound checker
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire abs_busy;
-      /* verilator lint_on UNUSEDSIGNAL */
-      // All accumulators share one schedule, so one done flag serves; the rest feed the bound checker
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire abs_done;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      mld_cse_n2f u_n2f (
-          .operand(element),
-          .value  (element_fp)
-      );
-      mld_cse_acc4 #(
-          .ROUND_UP(0)
-      ) u_sum (
+      mld_cse_alane u_lane (
           .clk(clk),
           .rst_n(rst_n),
-          .in_valid(a0_valid),
-          .in_first(a0_first),
-          .in_index(a0_index),
-          .in_skip(element[MLD_OP_SKIP]),
-          .in_data(element_fp),
-          .finish(a0_valid && a0_last),
-          .busy(sum_busy),
-          .out_valid(lane_done[gj]),
-          .out_sum(lane_sum)
-      );
-      mld_cse_acc4 #(
-          .ROUND_UP(1)
-      ) u_abs (
-          .clk(clk),
-          .rst_n(rst_n),
-          .in_valid(a0_valid),
-          .in_first(a0_first),
-          .in_index(a0_index),
-          .in_skip(element[MLD_OP_SKIP]),
-          .in_data({1'b0, element_fp[30:0]}),
-          .finish(a0_valid && a0_last),
-          .busy(abs_busy),
-          .out_valid(abs_done),
-          .out_sum(lane_abs)
-      );
-      mld_cse_split u_split (
-          .column_sum(lane_sum),
-          .magnitude_sum(lane_abs),
-          .lane_valid(lane_any_q[gj]),
-          .digit0(fp_digit0[gj*MLD_OP_W+:MLD_OP_W]),
-          .digit1(fp_digit1[gj*MLD_OP_W+:MLD_OP_W]),
-          .digit2(fp_digit2[gj*MLD_OP_W+:MLD_OP_W]),
-          .magnitude(fp_magnitude[gj*MLD_OP_W+:MLD_OP_W])
+          .al_valid(a0_valid),
+          .al_first(a0_first),
+          .al_index(a0_index),
+          .al_finish(a0_valid && a0_last),
+          .al_element(a0_row[gj*MLD_OP_W+:MLD_OP_W]),
+          .al_any(lane_any_q[gj]),
+          .al_done(lane_done[gj]),
+          .al_digit0(fp_digit0[gj*MLD_OP_W+:MLD_OP_W]),
+          .al_digit1(fp_digit1[gj*MLD_OP_W+:MLD_OP_W]),
+          .al_digit2(fp_digit2[gj*MLD_OP_W+:MLD_OP_W]),
+          .al_magnitude(fp_magnitude[gj*MLD_OP_W+:MLD_OP_W])
       );
     end
   endgenerate
