@@ -18,7 +18,13 @@ Structure
    * - Module
      - Function
    * - mld_vpu
-     - tile table, read port sharing, lane inputs, result queue, check results and tile-end records
+     - issue decode, read port sharing, row start, lane inputs and the result queue
+   * - mld_vpu_tab
+     - tile table, failed checks and progress of each tile, tile-end records
+   * - mld_vpu_lanes
+     - the ``DCOLS + 1`` lanes with their window MACs and the ``DCOLS`` window checks
+   * - mld_vpu_rchk
+     - row identity beside the lanes, check lane compare, window MAC compare and identity check results
    * - mld_vpu_ibuf
      - input buffer of ``MLD_VPU_CREDITS = 2*L*ROWS + 64`` rows
    * - mld_vpu_param
