@@ -69,7 +69,7 @@ module mld_cse (
   output reg cse_wide_valid;
   output reg [2*MLD_WOP_W-1:0] cse_wide;
   output reg cse_chk_valid;
-  output reg [MLD_CSE_NROW*ROWS*MLD_OP_W-1:0] cse_chk_row;
+  output [MLD_CSE_NROW*ROWS*MLD_OP_W-1:0] cse_chk_row;
   output reg cse_wsum_valid;
   output cse_wsum_valid_dup;
   output reg [MLD_SLOT_W-1:0] cse_wsum_slot;
@@ -94,25 +94,17 @@ module mld_cse (
   // ---------------------------------------------------------------------
   // Weight rows
 
-  // Sum integer weights at the tap
-  reg signed [15:0] tap_isum;
-  reg [15:0] tap_imag;
+  // Flag the skipped and nonfinite columns at the tap
   reg tap_any;
   reg tap_nonfinite;
   integer col;
   always @(*) begin
-    tap_isum = 16'sd0;
-    tap_imag = 16'd0;
     tap_any = 1'b0;
     tap_nonfinite = 1'b0;
     for (col = 0; col < DCOLS; col = col + 1) begin
       if (!feed_cse_wrow[col*MLD_OP_W+MLD_OP_SKIP]) begin
         tap_any = 1'b1;
         tap_nonfinite = tap_nonfinite | feed_cse_wrow[col*MLD_OP_W+MLD_OP_NAN] | feed_cse_wrow[col*MLD_OP_W+MLD_OP_INF];
-        tap_isum = tap_isum + {{8{feed_cse_wrow[col*MLD_OP_W+7]}}, feed_cse_wrow[col*MLD_OP_W+:8]};
-        tap_imag = tap_imag + (feed_cse_wrow[col*MLD_OP_W+7]
-                               ? 16'd0 - {{8{1'b1}}, feed_cse_wrow[col*MLD_OP_W+:8]}
-                               : {8'd0, feed_cse_wrow[col*MLD_OP_W+:8]});
       end
     end
   end
@@ -124,7 +116,7 @@ module mld_cse (
   reg dl_first[0:WLAT];
   reg dl_last[0:WLAT];
   reg dl_any[0:WLAT];
-  reg [31:0] dl_isum[0:WLAT];
+  reg [31:0] dl_isum[2:WLAT];
   integer stage0;
   integer stage1;
 
@@ -143,14 +135,56 @@ module mld_cse (
     dl_first[0] <= feed_cse_wrow_first;
     dl_last[0]  <= feed_cse_wrow_last;
     dl_any[0]   <= tap_any;
-    dl_isum[0]  <= {tap_isum, tap_imag};
     for (stage1 = 1; stage1 <= WLAT; stage1 = stage1 + 1) begin
       dl_row[stage1]   <= dl_row[stage1-1];
       dl_int[stage1]   <= dl_int[stage1-1];
       dl_first[stage1] <= dl_first[stage1-1];
       dl_last[stage1]  <= dl_last[stage1-1];
       dl_any[stage1]   <= dl_any[stage1-1];
-      dl_isum[stage1]  <= dl_isum[stage1-1];
+    end
+  end
+
+  // Sum integer weights in two stages, a quarter of the row first
+  // The sums enter the delay line at stage 2, because one sum over the whole row in front of stage 0 missed 400 MHz.
+  localparam GROUP = DCOLS / 4;
+  reg [15:0] group_isum[0:3];
+  reg [15:0] group_imag[0:3];
+  reg [15:0] part_isum_q[0:3];
+  reg [15:0] part_imag_q[0:3];
+  integer group;
+  integer member;
+
+  always @(*) begin
+    for (group = 0; group < 4; group = group + 1) begin
+      group_isum[group] = 16'd0;
+      group_imag[group] = 16'd0;
+      for (member = 0; member < GROUP; member = member + 1) begin
+        if (!dl_row[0][(group*GROUP+member)*MLD_OP_W+MLD_OP_SKIP]) begin
+          group_isum[group] = group_isum[group] + {{8{dl_row[0][(group*GROUP+member)*MLD_OP_W+7]}},
+                                                   dl_row[0][(group*GROUP+member)*MLD_OP_W+:8]};
+          group_imag[group] = group_imag[group] + (dl_row[0][(group*GROUP+member)*MLD_OP_W+7]
+              ? 16'd0 - {{8{1'b1}}, dl_row[0][(group*GROUP+member)*MLD_OP_W+:8]}
+              : {8'd0, dl_row[0][(group*GROUP+member)*MLD_OP_W+:8]});
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (group = 0; group < 4; group = group + 1) begin
+      part_isum_q[group] <= group_isum[group];
+      part_imag_q[group] <= group_imag[group];
+    end
+  end
+
+  wire [15:0] row_isum = (part_isum_q[0] + part_isum_q[1]) + (part_isum_q[2] + part_isum_q[3]);
+  wire [15:0] row_imag = (part_imag_q[0] + part_imag_q[1]) + (part_imag_q[2] + part_imag_q[3]);
+  integer stage2;
+
+  always @(posedge clk) begin
+    dl_isum[2] <= {row_isum, row_imag};
+    for (stage2 = 3; stage2 <= WLAT; stage2 = stage2 + 1) begin
+      dl_isum[stage2] <= dl_isum[stage2-1];
     end
   end
 
@@ -463,14 +497,12 @@ module mld_cse (
 
   reg signed [15:0] lane_isum_q[0:ROWS-1];
   reg [ROWS-1:0] lane_any_q;
-  reg pass_int_q;
   reg [1:0] row_index_q;
   wire [1:0] row_index = feed_cse_arow_first ? 2'd0 : row_index_q;
   reg a_nonfinite_q;
   reg tap_a_nonfinite;
   integer lane0;
   integer lane1;
-  integer lane2;
 
   always @(*) begin
     tap_a_nonfinite = 1'b0;
@@ -484,13 +516,11 @@ module mld_cse (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_index_q <= 2'd0;
+      row_index_q   <= 2'd0;
       a_nonfinite_q <= 1'b0;
-      pass_int_q <= 1'b0;
     end else if (feed_cse_arow_valid) begin
       row_index_q   <= row_index + 2'd1;
       a_nonfinite_q <= feed_cse_arow_tend ? 1'b0 : (a_nonfinite_q | tap_a_nonfinite);
-      if (feed_cse_arow_first) pass_int_q <= feed_cse_arow_int;
     end
   end
 
@@ -560,24 +590,6 @@ module mld_cse (
     end
   endgenerate
 
-  // Build the check rows
-  reg [ROWS*MLD_OP_W-1:0] int_digit0;
-  reg [ROWS*MLD_OP_W-1:0] int_digit1;
-  reg [ROWS*MLD_OP_W-1:0] ones_row;
-  // All accumulators share one schedule, so one done flag serves; the rest feed the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [15:0] high_part;
-  /* verilator lint_on UNUSEDSIGNAL */
-  always @(*) begin
-    for (lane2 = 0; lane2 < ROWS; lane2 = lane2 + 1) begin
-      high_part = lane_isum_q[lane2] - {{8{lane_isum_q[lane2][7]}}, lane_isum_q[lane2][7:0]};
-      int_digit0[lane2*MLD_OP_W+:MLD_OP_W] = {!lane_any_q[lane2], 12'd0, lane_isum_q[lane2][7:0]};
-      int_digit1[lane2*MLD_OP_W+:MLD_OP_W] = {!lane_any_q[lane2], 12'd0, high_part[15:8]};
-      ones_row[lane2*MLD_OP_W+:MLD_OP_W] = pass_int_q ? {!lane_any_q[lane2], 12'd0, 8'd1}
-                                                      : {!lane_any_q[lane2], 3'b000, 9'd153, 8'h80};
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cse_chk_valid <= 1'b0;
@@ -597,13 +609,41 @@ module mld_cse (
     end
   end
 
-  always @(*) begin
-    if (pass_int_q) begin
-      cse_chk_row = {ones_row, {2 * ROWS * MLD_OP_W{1'b0}}, int_digit1, int_digit0};
-    end else begin
-      cse_chk_row = {ones_row, fp_rows_q};
+  // Build the check rows, each lane with its own copy of the pass format
+  // The copies are kept apart, because one flop driving all 3,360 row bits left 160 outputs behind one buffer.
+  localparam ROW_BITS = ROWS * MLD_OP_W;
+  genvar gr;
+  generate
+    for (gr = 0; gr < ROWS; gr = gr + 1) begin : g_row
+      (* keep = "true" *) reg pass_int_lane_q;
+      wire [15:0] lane_isum = lane_isum_q[gr];
+      // Only the high byte is a digit
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [15:0] high_part = lane_isum - {{8{lane_isum[7]}}, lane_isum[7:0]};
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire lane_skip = !lane_any_q[gr];
+      wire [MLD_OP_W-1:0] int_digit0 = {lane_skip, 12'd0, lane_isum[7:0]};
+      wire [MLD_OP_W-1:0] int_digit1 = {lane_skip, 12'd0, high_part[15:8]};
+      wire [MLD_OP_W-1:0] ones = pass_int_lane_q ? {lane_skip, 12'd0, 8'd1} : {lane_skip, 3'b000, 9'd153, 8'h80};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pass_int_lane_q <= 1'b0;
+        end else if (feed_cse_arow_valid && feed_cse_arow_first) begin
+          pass_int_lane_q <= feed_cse_arow_int;
+        end
+      end
+
+      assign cse_chk_row[gr*MLD_OP_W+:MLD_OP_W] = pass_int_lane_q ? int_digit0 : fp_rows_q[gr*MLD_OP_W+:MLD_OP_W];
+      assign cse_chk_row[ROW_BITS+gr*MLD_OP_W+:MLD_OP_W] = pass_int_lane_q ? int_digit1 :
+          fp_rows_q[ROW_BITS+gr*MLD_OP_W+:MLD_OP_W];
+      assign cse_chk_row[2*ROW_BITS+gr*MLD_OP_W+:MLD_OP_W] = pass_int_lane_q ? {MLD_OP_W{1'b0}} :
+          fp_rows_q[2*ROW_BITS+gr*MLD_OP_W+:MLD_OP_W];
+      assign cse_chk_row[3*ROW_BITS+gr*MLD_OP_W+:MLD_OP_W] = pass_int_lane_q ? {MLD_OP_W{1'b0}} :
+          fp_rows_q[3*ROW_BITS+gr*MLD_OP_W+:MLD_OP_W];
+      assign cse_chk_row[4*ROW_BITS+gr*MLD_OP_W+:MLD_OP_W] = ones;
     end
-  end
+  endgenerate
 
   // Queue the activation nonfinite flag at each tile end
   mld_fifo #(
