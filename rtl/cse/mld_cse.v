@@ -153,6 +153,7 @@ module mld_cse (
   reg [15:0] part_imag_q[0:3];
   integer group;
   integer member;
+  integer part;
 
   always @(*) begin
     for (group = 0; group < 4; group = group + 1) begin
@@ -171,9 +172,9 @@ module mld_cse (
   end
 
   always @(posedge clk) begin
-    for (group = 0; group < 4; group = group + 1) begin
-      part_isum_q[group] <= group_isum[group];
-      part_imag_q[group] <= group_imag[group];
+    for (part = 0; part < 4; part = part + 1) begin
+      part_isum_q[part] <= group_isum[part];
+      part_imag_q[part] <= group_imag[part];
     end
   end
 
