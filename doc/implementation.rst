@@ -79,10 +79,11 @@ synthesized as a block of its own. The results are written to
      - all blocks, the per-unit totals and the ten worst endpoints of every unit
 
 The whole design is too large to synthesize flat on the shared machine, so
-it is split at repeated modules. ``syn/synth/blocks.txt`` lists the 19
+it is split at repeated modules. ``syn/synth/blocks.txt`` lists the 22
 blocks, their parameters, the modules they leave as black boxes and how many
 times each occurs in the design (35 checker lanes, 33 post-processor lanes,
-33 window MACs, 32 window checks, 32 window sum lanes, 31 narrow and 4 wide
+33 window MACs, 32 window checks, 32 window sum lanes, 32 checksum chain
+stages, 34 weight sum columns, 32 check row lanes, 31 narrow and 4 wide
 array columns). The top-level shell holds ``mld_top``
 with every unit left as a black box, so the blocks cover the whole design. A
 unit shell is the unit with its repeated module left as a black box. Paths
@@ -93,10 +94,20 @@ mld_cse and the mld_vpu shell are split at their window modules, because
 flat they did not finish. The 32 window sum lanes of mld_cse come to about
 720,000 cells (22,487 cells each in ``make syn-unit``), and the window MACs
 and window checks add about 830,000 cells to the mld_vpu shell (7,822 and
-17,842 cells each). A flat mld_cse run was still in the Yosys optimization
-before technology mapping after 18 minutes. The read port of a window sum
+17,842 cells each). The read port of a window sum
 lane runs straight from the mld_cse inputs to its outputs, so the leaf block
 times it with the full port budgets.
+
+With its window sum lanes as black boxes, the mld_cse shell still did not
+finish, because it held 202 FP32 adders: 64 in the weight chains, six that
+combine the chains, two four-sum accumulators (mld_cse_acc4) in each of the
+34 weight sum columns and in each of the 32 activation lanes. One adder is
+1,670 cells and one accumulator 2,623 cells (``make syn-unit``), so the
+shell came to about 500,000 cells, twice the largest block that had
+finished. The chain stage, the weight sum column and the check row lane are
+now modules of their own (mld_cse_cstage, mld_cse_wcol, mld_cse_alane), and
+each is a block. As for the other black boxes, a path between one of them
+and the shell is timed only in the leaf block, against the port budgets.
 
 You can rerun one block with ``make synth-<block>``. Each block copies the
 RTL of its commit into ``build/synth/src-<commit>``, so two blocks of
@@ -106,7 +117,9 @@ The table below was measured block by block with ``make synth-<block>``
 (slow corner, 2500 ps) on the commits given. Between those commits the
 checker and accumulator RTL changed only by an unused wire, and
 ``e2aa82f45b65`` merges newer mld_rcv, mld_spm, mld_dma and mld_top sources.
-The mld_chk_lane run still used resource sharing, the other runs did not.
+``323c62ef36d1`` holds mld_saf with its shadows, ``b79bda779754`` splits the
+FP datapaths out of mld_cse and ``7ddc33cbb24f`` pipelines its integer weight
+sum. The mld_chk_lane run still used resource sharing, the other runs did not.
 Cells and area are per block, and area
 includes the fakeram macros. Slack is the worst setup slack of one block.
 The runtime is the wall time of synthesis and timing on the loaded machine.
@@ -124,12 +137,12 @@ The runtime is the wall time of synthesis and timing on the loaded machine.
      - Runtime (s)
    * - mld_saf
      - 1
-     - ``e2aa82f45b65``
-     - 8,405
-     - 1,161
-     - 924
+     - ``323c62ef36d1``
+     - 13,352
+     - 1,887
+     - 211
      - 0
-     - 20
+     - 130
    * - mld_rcv
      - 1
      - ``e2aa82f45b65``
@@ -210,6 +223,38 @@ The runtime is the wall time of synthesis and timing on the loaded machine.
      - 425
      - 0
      - 108
+   * - mld_cse shell
+     - 1
+     - ``7ddc33cbb24f``
+     - 81,163
+     - 13,087
+     - 742
+     - 0
+     - 795
+   * - mld_cse_cstage
+     - 32
+     - ``b79bda779754``
+     - 3,500
+     - 457
+     - 345
+     - 0
+     - 150
+   * - mld_cse_wcol
+     - 34
+     - ``b79bda779754``
+     - 5,837
+     - 826
+     - 525
+     - 0
+     - 113
+   * - mld_cse_alane
+     - 32
+     - ``b79bda779754``
+     - 6,081
+     - 821
+     - 381
+     - 0
+     - 36
    * - mld_vpu_wmac
      - 33
      - ``32fa8c48c0ef``
@@ -259,9 +304,9 @@ The runtime is the wall time of synthesis and timing on the loaded machine.
      - 0
      - 14
 
-With every block multiplied by its count, the 14 blocks that finished come to
-about 6.26 million cells and 1.10 mm2 (0.86 mm2 without the fakeram macros of
-mld_spm and mld_acc). The array alone is about 3.83 million cells and the
+With every block multiplied by its count, the 21 blocks that finished come to
+about 6.85 million cells and 1.18 mm2 (0.94 mm2 without the fakeram macros of
+mld_spm and mld_acc). mld_cse alone is about 1.31 million cells. The array alone is about 3.83 million cells and the
 checker about 1.30 million. Every block that finished meets 400 MHz before placement. The
 worst slack of the design is +41 ps, in the mld_chk shell.
 
@@ -308,6 +353,35 @@ is forwarded into the stage 2 register so that the adder loop passes a single
 2:1 select, and the bank of a read comes from a register loaded from the
 incoming tag. The accumulator latencies are unchanged.
 
+Checksum encoder timing
+-----------------------
+
+The first run of the mld_cse shell without its FP adders missed 400 MHz.
+The table lists the runs in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Commit
+     - WNS (ps)
+     - Worst path
+   * - mld_cse shell
+     - ``b79bda779754``
+     - -2,468
+     - input ``feed_cse_wrow`` through the 32-term integer weight sum into the first delay stage, and ``pass_int_q`` through one buffer to 160 check row outputs (-317)
+   * - mld_cse shell
+     - ``7ddc33cbb24f``
+     - 742
+     - the adder that combines the two chain pairs
+
+The integer weight sum of a row is now formed from the registered row in two
+stages, four sums of eight columns and then their total, and enters the
+delay line at its third stage. The sums leave the delay line in the same
+cycle as before, so the latency of the weight rows is unchanged. Every lane
+of the check rows has its own copy of the pass format flop, kept apart in
+synthesis.
+
 Window sum timing
 -----------------
 
@@ -340,6 +414,52 @@ before placement).
 
 Both runs give the mapper the port drive and flop load. The worst path of
 the new lane runs from ``add_index_b`` through an adder's alignment.
+
+Window sum and weight stores
+----------------------------
+
+The window sums (``sum_q`` and ``abs_q`` of mld_cse_win_lane, 73,728 flops
+at the full size) and the depthwise weight store (``raw_q`` of mld_vpu_wgt,
+18,432 flops) are read at one index across all lanes, so each could be one
+wide memory. They stay in flops, because a single-port macro serves one
+access per cycle and both stores take more:
+
+* A window sum lane reads two partial sums and writes the adder result in
+  the same cycle while it combines the partial sums of a tap, and mld_vpu
+  reads a finished sum through the read port at any time.
+* The weight store takes a response row, and in the same cycle the window
+  stream reads one tap row and the tap sum adder reads another. The stream
+  read is combinational, where a macro gives its data one cycle later.
+
+The table compares the storage area of both choices. The flop area counts
+DFFHQNx1_ASAP7_75t_R (0.2916 um2) per bit without the write and read
+multiplexers. The macro area is the ``area`` of the fakeram liberty file,
+with one copy of the store per access in a cycle. For the weight store a
+copy per slot also works, because a slot's rows are written and summed
+before its stream starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Flops
+     - Flop area (um2)
+     - Macro choice
+     - Macro area (um2)
+   * - Window sums, 36 entries of 2,048 bits
+     - 73,728
+     - 21,499
+     - four copies of 74 fakeram7_64x28 (or 8 fakeram7_64x256)
+     - 22,273 (48,557)
+   * - Depthwise weights, 36 rows of 512 bits
+     - 18,432
+     - 5,375
+     - one copy of 19 fakeram7_64x28 (or 2 fakeram7_64x256) per slot
+     - 5,719 (12,139)
+
+The smallest macros are 64 words deep, so a store of 36 entries or of 9 rows
+per slot leaves most of each macro unused. The flop stores are the cheaper
+choice and are kept.
 
 Unit layout
 -----------
@@ -435,13 +555,11 @@ The following was not run or did not finish:
 * Whole-design synthesis in one run was not attempted. The blocks add up to
   about six million cells, which would not fit in the memory of the shared
   machine.
-* The mld_cse and mld_vpu shells, with their window modules left as black
-  boxes, did not finish. On the loaded machine the mld_cse shell had not reached
-  the mapping to ASAP7 cells after about 70 minutes and the mld_vpu shell was
-  still in generic technology mapping after about 15 minutes, when the work
-  ended.
-  Their leaf blocks (mld_cse_win_lane, mld_vpu_wmac, mld_vpu_wchk,
-  mld_vpu_lane) have finished, so only the two shells are missing from the
-  cse and vpu totals of ``make synth``.
+* The mld_vpu shell, with its lanes, window MACs and window checks left as
+  black boxes, had not finished when the work ended. The run of commit
+  ``6eef451`` was past the generic mapping after about 70 minutes on the
+  loaded machine. After memory mapping its netlist held about 44,000 coarse
+  cells, including the 32 tap sum adders of mld_vpu_wgt. Its slack is not
+  known.
 * The layout of mld_rcv, mld_pea_col and every larger unit was not run. On
   the shared machine a 5,000-cell unit takes 25 to 90 minutes.
