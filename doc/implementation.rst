@@ -109,6 +109,10 @@ now modules of their own (mld_cse_cstage, mld_cse_wcol, mld_cse_alane), and
 each is a block. As for the other black boxes, a path between one of them
 and the shell is timed only in the leaf block, against the port budgets.
 
+The mld_vpu shell needed no change. It comes to 516,537 cells, 77,681 of
+them flops, and took 82 minutes on the loaded machine. An earlier attempt had been stopped after
+about 15 minutes, still in generic mapping.
+
 You can rerun one block with ``make synth-<block>``. Each block copies the
 RTL of its commit into ``build/synth/src-<commit>``, so two blocks of
 different commits can run at once.
@@ -117,7 +121,8 @@ The table below was measured block by block with ``make synth-<block>``
 (slow corner, 2500 ps) on the commits given. Between those commits the
 checker and accumulator RTL changed only by an unused wire, and
 ``e2aa82f45b65`` merges newer mld_rcv, mld_spm, mld_dma and mld_top sources.
-``323c62ef36d1`` holds mld_saf with its shadows, ``b79bda779754`` splits the
+``323c62ef36d1`` holds mld_saf with its shadows, ``6eef4511e7b5`` splits
+mld_vpu into its tile table, lanes and row checks, ``b79bda779754`` splits the
 FP datapaths out of mld_cse and ``7ddc33cbb24f`` pipelines its integer weight
 sum. The mld_chk_lane run still used resource sharing, the other runs did not.
 Cells and area are per block, and area
@@ -255,6 +260,14 @@ The runtime is the wall time of synthesis and timing on the loaded machine.
      - 381
      - 0
      - 36
+   * - mld_vpu shell
+     - 1
+     - ``6eef4511e7b5``
+     - 516,537
+     - 92,143
+     - 284
+     - 0
+     - 4,968
    * - mld_vpu_wmac
      - 33
      - ``32fa8c48c0ef``
@@ -304,9 +317,10 @@ The runtime is the wall time of synthesis and timing on the loaded machine.
      - 0
      - 14
 
-With every block multiplied by its count, the 21 blocks that finished come to
-about 6.85 million cells and 1.18 mm2 (0.94 mm2 without the fakeram macros of
-mld_spm and mld_acc). mld_cse alone is about 1.31 million cells. The array alone is about 3.83 million cells and the
+With every block multiplied by its count, the 22 blocks come to about 7.37
+million cells and 1.27 mm2 (1.01 mm2 without the fakeram macros of mld_spm,
+mld_acc and the post-processor input buffer). mld_cse is about 1.31 million
+cells. The array alone is about 3.83 million cells and the
 checker about 1.30 million. Every block that finished meets 400 MHz before placement. The
 worst slack of the design is +41 ps, in the mld_chk shell.
 
@@ -534,6 +548,27 @@ Hold is the worst hold slack at each corner, and every TNS was zero.
 All three units pass. mld_saf and mld_pe_narrow were laid out from commit
 ``1ea2fc4b36f3`` and mld_pe_wide from ``c4f921012dcf``.
 
+Safety monitor layout
+---------------------
+
+mld_saf at the reduced size has about 4,100 input pins, the state taps of the
+units it shadows, and most of them reach a flop through a few gates. Its die
+is therefore sized by its pins (20% utilization in ``syn/pnr/units.txt``),
+and the clock tree spans the whole die. ``make pnr-saf`` on commit
+``323c62ef36d1`` builds a tree of 143 buffers to 2,058 sinks, with a network
+latency of 159 to 288 ps at the slow corner.
+
+With the port delays taken from the ideal clock edge, every such input missed
+hold by about that latency. On the netlist after clock tree synthesis 2,330
+endpoints fail hold (worst -236.5 ps at the slow corner and -155.2 ps at the
+fast corner), and the earlier layout stopped when hold repair reached its
+limit of 4,020 buffers. With the delays taken from a register clock pin
+(Constraints), clock tree synthesis finds 18 hold endpoints and inserts 18
+buffers, after which the worst hold slack is +15.0 ps at the slow corner and
++0.2 ps at the fast corner with placement parasitics. The figures are for
+mld_saf as it is on commit ``323c62ef36d1``, before its ports change for the
+new duplicated valids and abort-drain bounds.
+
 Gate-level reset check
 ----------------------
 
@@ -553,13 +588,7 @@ Not run
 The following was not run or did not finish:
 
 * Whole-design synthesis in one run was not attempted. The blocks add up to
-  about six million cells, which would not fit in the memory of the shared
+  about 7.4 million cells, which would not fit in the memory of the shared
   machine.
-* The mld_vpu shell, with its lanes, window MACs and window checks left as
-  black boxes, had not finished when the work ended. The run of commit
-  ``6eef451`` was past the generic mapping after about 70 minutes on the
-  loaded machine. After memory mapping its netlist held about 44,000 coarse
-  cells, including the 32 tap sum adders of mld_vpu_wgt. Its slack is not
-  known.
 * The layout of mld_rcv, mld_pea_col and every larger unit was not run. On
   the shared machine a 5,000-cell unit takes 25 to 90 minutes.
