@@ -556,18 +556,34 @@ units it shadows, and most of them reach a flop through a few gates. Its die
 is therefore sized by its pins (20% utilization in ``syn/pnr/units.txt``),
 and the clock tree spans the whole die. ``make pnr-saf`` on commit
 ``323c62ef36d1`` builds a tree of 143 buffers to 2,058 sinks, with a network
-latency of 159 to 288 ps at the slow corner.
+latency of 159 to 288 ps (``make pnr-hold-saf``).
 
 With the port delays taken from the ideal clock edge, every such input missed
-hold by about that latency. On the netlist after clock tree synthesis 2,330
-endpoints fail hold (worst -236.5 ps at the slow corner and -155.2 ps at the
-fast corner), and the earlier layout stopped when hold repair reached its
-limit of 4,020 buffers. With the delays taken from a register clock pin
-(Constraints), clock tree synthesis finds 18 hold endpoints and inserts 18
-buffers, after which the worst hold slack is +15.0 ps at the slow corner and
-+0.2 ps at the fast corner with placement parasitics. The figures are for
+hold by about that latency, and the earlier layout stopped when hold repair
+reached its limit of 4,020 buffers. With the delays taken from a register
+clock pin (Constraints), clock tree synthesis finds 18 hold endpoints and
+inserts 18 buffers.
+
+``make pnr-hold-saf`` times the netlist after clock tree synthesis both ways,
+with placement parasitics, and gives the results below. The figures are for
 mld_saf as it is on commit ``323c62ef36d1``, before its ports change for the
 new duplicated valids and abort-drain bounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port delays from
+     - Hold endpoints
+     - WC hold WNS (ps)
+     - BC hold WNS (ps)
+   * - register clock pin
+     - 0
+     - 15.0
+     - 0.2
+   * - ideal clock edge
+     - 2,330
+     - -236.5
+     - -155.2
 
 Gate-level reset check
 ----------------------

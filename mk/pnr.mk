@@ -25,6 +25,11 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@rm -rf $(BUILD)/pnr/$*
 	@syn/pnr/run_unit.sh $*
 
+# Time hold after clock tree synthesis with the port delays from a register clock pin and from the clock edge
+.PHONY: $(addprefix pnr-hold-,$(PNR_UNITS))
+$(addprefix pnr-hold-,$(PNR_UNITS)): pnr-hold-%:
+	@syn/pnr/hold_compare.sh $*
+
 pnr-summary:
 	@python3 syn/pnr/summarize.py $(PNR_UNITS)
 
