@@ -585,6 +585,11 @@ new duplicated valids and abort-drain bounds.
      - -236.5
      - -155.2
 
+After global routing the flow found no setup or hold violation, with a clock
+slack of +545.6 ps (``make pnr-saf``, log ``5_1_grt.log``). Detailed routing
+had finished its first pass with 4,451 violations and was still running when
+the work ended, so mld_saf with its shadows has no routed figures yet.
+
 Gate-level reset check
 ----------------------
 
