@@ -102,7 +102,8 @@ With its window sum lanes as black boxes, the mld_cse shell still did not
 finish, because it held 202 FP32 adders: 64 in the weight chains, six that
 combine the chains, two four-sum accumulators (mld_cse_acc4) in each of the
 34 weight sum columns and in each of the 32 activation lanes. One adder is
-1,670 cells and one accumulator 2,623 cells (``make syn-unit``), so the
+1,670 cells and one accumulator 2,623 cells (``make syn-unit`` with
+``syn/cse_fadd.f`` and ``syn/cse_acc4.f``), so the
 shell came to about 500,000 cells, twice the largest block that had
 finished. The chain stage, the weight sum column and the check row lane are
 now modules of their own (mld_cse_cstage, mld_cse_wcol, mld_cse_alane), and

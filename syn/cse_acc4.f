@@ -1,0 +1,2 @@
+rtl/cse/mld_cse_fadd.v
+rtl/cse/mld_cse_acc4.v

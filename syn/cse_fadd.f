@@ -1,0 +1,1 @@
+rtl/cse/mld_cse_fadd.v
