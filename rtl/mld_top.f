@@ -40,9 +40,12 @@ rtl/feed/mld_feed_win.v
 rtl/feed/mld_feed_win_gen.v
 rtl/cse/mld_cse.v
 rtl/cse/mld_cse_acc4.v
+rtl/cse/mld_cse_alane.v
+rtl/cse/mld_cse_cstage.v
 rtl/cse/mld_cse_fadd.v
 rtl/cse/mld_cse_n2f.v
 rtl/cse/mld_cse_split.v
+rtl/cse/mld_cse_wcol.v
 rtl/cse/mld_cse_win.v
 rtl/cse/mld_cse_win_lane.v
 rtl/pea/mld_pe_narrow.v
@@ -74,8 +77,11 @@ rtl/vpu/mld_vpu_fadd.v
 rtl/vpu/mld_vpu_ibuf.v
 rtl/vpu/mld_vpu_lane.v
 rtl/vpu/mld_vpu_lane_fp.v
+rtl/vpu/mld_vpu_lanes.v
 rtl/vpu/mld_vpu_param.v
+rtl/vpu/mld_vpu_rchk.v
 rtl/vpu/mld_vpu_res.v
+rtl/vpu/mld_vpu_tab.v
 rtl/vpu/mld_vpu_wchk.v
 rtl/vpu/mld_vpu_wgt.v
 rtl/vpu/mld_vpu_win.v

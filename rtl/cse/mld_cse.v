@@ -69,7 +69,7 @@ module mld_cse (
   output reg cse_wide_valid;
   output reg [2*MLD_WOP_W-1:0] cse_wide;
   output reg cse_chk_valid;
-  output reg [MLD_CSE_NROW*ROWS*MLD_OP_W-1:0] cse_chk_row;
+  output [MLD_CSE_NROW*ROWS*MLD_OP_W-1:0] cse_chk_row;
   output reg cse_wsum_valid;
   output cse_wsum_valid_dup;
   output reg [MLD_SLOT_W-1:0] cse_wsum_slot;
@@ -94,26 +94,17 @@ module mld_cse (
   // ---------------------------------------------------------------------
   // Weight rows
 
-  // Sum integer weights at the tap
-  reg signed [15:0] tap_isum;
-  reg [15:0] tap_imag;
+  // Flag the skipped and nonfinite columns at the tap
   reg tap_any;
   reg tap_nonfinite;
   integer col;
   always @(*) begin
-    tap_isum = 16'sd0;
-    tap_imag = 16'd0;
     tap_any = 1'b0;
     tap_nonfinite = 1'b0;
     for (col = 0; col < DCOLS; col = col + 1) begin
       if (!feed_cse_wrow[col*MLD_OP_W+MLD_OP_SKIP]) begin
         tap_any = 1'b1;
-        tap_nonfinite = tap_nonfinite | feed_cse_wrow[col*MLD_OP_W+MLD_OP_NAN]
-                        | feed_cse_wrow[col*MLD_OP_W+MLD_OP_INF];
-        tap_isum = tap_isum + {{8{feed_cse_wrow[col*MLD_OP_W+7]}}, feed_cse_wrow[col*MLD_OP_W+:8]};
-        tap_imag = tap_imag + (feed_cse_wrow[col*MLD_OP_W+7]
-                               ? 16'd0 - {{8{1'b1}}, feed_cse_wrow[col*MLD_OP_W+:8]}
-                               : {8'd0, feed_cse_wrow[col*MLD_OP_W+:8]});
+        tap_nonfinite = tap_nonfinite | feed_cse_wrow[col*MLD_OP_W+MLD_OP_NAN] | feed_cse_wrow[col*MLD_OP_W+MLD_OP_INF];
       end
     end
   end
@@ -125,7 +116,7 @@ module mld_cse (
   reg dl_first[0:WLAT];
   reg dl_last[0:WLAT];
   reg dl_any[0:WLAT];
-  reg [31:0] dl_isum[0:WLAT];
+  reg [31:0] dl_isum[2:WLAT];
   integer stage0;
   integer stage1;
 
@@ -144,14 +135,57 @@ module mld_cse (
     dl_first[0] <= feed_cse_wrow_first;
     dl_last[0]  <= feed_cse_wrow_last;
     dl_any[0]   <= tap_any;
-    dl_isum[0]  <= {tap_isum, tap_imag};
     for (stage1 = 1; stage1 <= WLAT; stage1 = stage1 + 1) begin
       dl_row[stage1]   <= dl_row[stage1-1];
       dl_int[stage1]   <= dl_int[stage1-1];
       dl_first[stage1] <= dl_first[stage1-1];
       dl_last[stage1]  <= dl_last[stage1-1];
       dl_any[stage1]   <= dl_any[stage1-1];
-      dl_isum[stage1]  <= dl_isum[stage1-1];
+    end
+  end
+
+  // Sum integer weights in two stages, a quarter of the row first
+  // The sums enter the delay line at stage 2, because one sum over the whole row in front of stage 0 missed 400 MHz.
+  localparam GROUP = DCOLS / 4;
+  reg [15:0] group_isum[0:3];
+  reg [15:0] group_imag[0:3];
+  reg [15:0] part_isum_q[0:3];
+  reg [15:0] part_imag_q[0:3];
+  integer group;
+  integer member;
+  integer part;
+
+  always @(*) begin
+    for (group = 0; group < 4; group = group + 1) begin
+      group_isum[group] = 16'd0;
+      group_imag[group] = 16'd0;
+      for (member = 0; member < GROUP; member = member + 1) begin
+        if (!dl_row[0][(group*GROUP+member)*MLD_OP_W+MLD_OP_SKIP]) begin
+          group_isum[group] = group_isum[group] + {{8{dl_row[0][(group*GROUP+member)*MLD_OP_W+7]}},
+                                                   dl_row[0][(group*GROUP+member)*MLD_OP_W+:8]};
+          group_imag[group] = group_imag[group] + (dl_row[0][(group*GROUP+member)*MLD_OP_W+7]
+              ? 16'd0 - {{8{1'b1}}, dl_row[0][(group*GROUP+member)*MLD_OP_W+:8]}
+              : {8'd0, dl_row[0][(group*GROUP+member)*MLD_OP_W+:8]});
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (part = 0; part < 4; part = part + 1) begin
+      part_isum_q[part] <= group_isum[part];
+      part_imag_q[part] <= group_imag[part];
+    end
+  end
+
+  wire [15:0] row_isum = (part_isum_q[0] + part_isum_q[1]) + (part_isum_q[2] + part_isum_q[3]);
+  wire [15:0] row_imag = (part_imag_q[0] + part_imag_q[1]) + (part_imag_q[2] + part_imag_q[3]);
+  integer stage2;
+
+  always @(posedge clk) begin
+    dl_isum[2] <= {row_isum, row_imag};
+    for (stage2 = 3; stage2 <= WLAT; stage2 = stage2 + 1) begin
+      dl_isum[stage2] <= dl_isum[stage2-1];
     end
   end
 
@@ -162,45 +196,15 @@ module mld_cse (
   generate
     for (gc = 0; gc < MLD_CSE_NSUM; gc = gc + 1) begin : g_chain
       for (gj = 0; gj < NCH; gj = gj + 1) begin : g_stage
-        wire [MLD_OP_W-1:0] element = dl_row[MLD_CSE_ADD_LAT*gj][(4*gj+gc)*MLD_OP_W+:MLD_OP_W];
-        wire [31:0] element_fp;
-        wire [31:0] previous_sum = (gj == 0) ? MLD_CSE_FP_ZERO : chain_sum[gc][(gj>0)?gj-1 : 0];
-        wire [31:0] previous_abs = (gj == 0) ? MLD_CSE_FP_ZERO : chain_abs[gc][(gj>0)?gj-1 : 0];
-        /* verilator lint_off PINCONNECTEMPTY */
-        // Chain adders run every cycle, so their valid and tag outputs are not needed
-        mld_cse_n2f u_n2f (
-            .operand(element),
-            .value  (element_fp)
-        );
-        mld_cse_fadd #(
-            .ROUND_UP(0)
-        ) u_sum (
+        mld_cse_cstage u_stage (
             .clk(clk),
             .rst_n(rst_n),
-            .in_valid(1'b1),
-            .in_tag(1'b0),
-            .in_bypass(element[MLD_OP_SKIP]),
-            .in_a(previous_sum),
-            .in_b(element_fp),
-            .out_valid(),
-            .out_tag(),
-            .out_sum(chain_sum[gc][gj])
+            .cs_element(dl_row[MLD_CSE_ADD_LAT*gj][(4*gj+gc)*MLD_OP_W+:MLD_OP_W]),
+            .cs_sum_in((gj == 0) ? MLD_CSE_FP_ZERO : chain_sum[gc][(gj>0)?gj-1 : 0]),
+            .cs_abs_in((gj == 0) ? MLD_CSE_FP_ZERO : chain_abs[gc][(gj>0)?gj-1 : 0]),
+            .cs_sum(chain_sum[gc][gj]),
+            .cs_abs(chain_abs[gc][gj])
         );
-        mld_cse_fadd #(
-            .ROUND_UP(1)
-        ) u_abs (
-            .clk(clk),
-            .rst_n(rst_n),
-            .in_valid(1'b1),
-            .in_tag(1'b0),
-            .in_bypass(element[MLD_OP_SKIP]),
-            .in_a(previous_abs),
-            .in_b({1'b0, element_fp[30:0]}),
-            .out_valid(),
-            .out_tag(),
-            .out_sum(chain_abs[gc][gj])
-        );
-        /* verilator lint_on PINCONNECTEMPTY */
       end
     end
   endgenerate
@@ -374,8 +378,8 @@ module mld_cse (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [WCOLS-1:0] tile_sum_done;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [WCOLS*32-1:0] tile_int_sum_q;
-  reg [WCOLS*32-1:0] tile_int_abs_q;
+  wire [WCOLS*32-1:0] tile_int_sum;
+  wire [WCOLS*32-1:0] tile_int_abs;
 
   generate
     for (gj = 0; gj < WCOLS; gj = gj + 1) begin : g_tile
@@ -387,18 +391,6 @@ module mld_cse (
       wire [31:0] column_value;
       wire [31:0] column_int;
       wire [31:0] column_int_abs;
-      // All accumulators share one schedule, so one done flag serves; the rest feed the bound checker
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire sum_busy;
-      /* verilator lint_on UNUSEDSIGNAL */
-      // All accumulators share one schedule, so one done flag serves; the rest feed the bound checker
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire abs_busy;
-      /* verilator lint_on UNUSEDSIGNAL */
-      // All accumulators share one schedule, so one done flag serves; the rest feed the bound checker
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire abs_done;
-      /* verilator lint_on UNUSEDSIGNAL */
 
       if (gj < DCOLS) begin : g_data
         wire [MLD_OP_W-1:0] element = dl_row[0][gj*MLD_OP_W+:MLD_OP_W];
@@ -426,44 +418,24 @@ module mld_cse (
         assign column_int_abs = out_skip ? 32'd0 : (int_value[15] ? 32'd0 - column_int : column_int);
       end
 
-      mld_cse_acc4 #(
-          .ROUND_UP(0)
-      ) u_sum (
+      mld_cse_wcol u_col (
           .clk(clk),
           .rst_n(rst_n),
-          .in_valid(column_valid && !column_int_mode),
-          .in_first(column_first),
-          .in_index(column_index),
-          .in_skip(column_skip),
-          .in_data(column_value),
-          .finish(tile_finish),
-          .busy(sum_busy),
-          .out_valid(tile_sum_done[gj]),
-          .out_sum(tile_fp_sum[gj*32+:32])
+          .wc_valid(column_valid),
+          .wc_int_mode(column_int_mode),
+          .wc_first(column_first),
+          .wc_index(column_index),
+          .wc_skip(column_skip),
+          .wc_value(column_value),
+          .wc_int(column_int),
+          .wc_int_abs(column_int_abs),
+          .wc_finish(tile_finish),
+          .wc_done(tile_sum_done[gj]),
+          .wc_fp_sum(tile_fp_sum[gj*32+:32]),
+          .wc_fp_abs(tile_fp_abs[gj*32+:32]),
+          .wc_int_sum(tile_int_sum[gj*32+:32]),
+          .wc_int_abs_sum(tile_int_abs[gj*32+:32])
       );
-      mld_cse_acc4 #(
-          .ROUND_UP(1)
-      ) u_abs (
-          .clk(clk),
-          .rst_n(rst_n),
-          .in_valid(column_valid && !column_int_mode),
-          .in_first(column_first),
-          .in_index(column_index),
-          .in_skip(column_skip),
-          .in_data({1'b0, column_value[30:0]}),
-          .finish(tile_finish),
-          .busy(abs_busy),
-          .out_valid(abs_done),
-          .out_sum(tile_fp_abs[gj*32+:32])
-      );
-
-      // Add integer weights exactly
-      always @(posedge clk) begin
-        if (column_valid) begin
-          tile_int_sum_q[gj*32+:32] <= (column_first ? 32'd0 : tile_int_sum_q[gj*32+:32]) + column_int;
-          tile_int_abs_q[gj*32+:32] <= (column_first ? 32'd0 : tile_int_abs_q[gj*32+:32]) + column_int_abs;
-        end
-      end
     end
   endgenerate
 
@@ -473,7 +445,7 @@ module mld_cse (
   wire tile_push = tile_sum_done[0];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ENTRY_W-1:0] tile_entry = tile_int_q
-      ? {tile_nonfinite_q, tile_slot_q, tile_int_abs_q, tile_int_sum_q}
+      ? {tile_nonfinite_q, tile_slot_q, tile_int_abs, tile_int_sum}
       : {tile_nonfinite_q, tile_slot_q, tile_fp_abs, tile_fp_sum};
   // All accumulators share one schedule, so one done flag serves; the rest feed the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -526,14 +498,12 @@ module mld_cse (
 
   reg signed [15:0] lane_isum_q[0:ROWS-1];
   reg [ROWS-1:0] lane_any_q;
-  reg pass_int_q;
   reg [1:0] row_index_q;
   wire [1:0] row_index = feed_cse_arow_first ? 2'd0 : row_index_q;
   reg a_nonfinite_q;
   reg tap_a_nonfinite;
   integer lane0;
   integer lane1;
-  integer lane2;
 
   always @(*) begin
     tap_a_nonfinite = 1'b0;
@@ -547,13 +517,11 @@ module mld_cse (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_index_q <= 2'd0;
+      row_index_q   <= 2'd0;
       a_nonfinite_q <= 1'b0;
-      pass_int_q <= 1'b0;
     end else if (feed_cse_arow_valid) begin
       row_index_q   <= row_index + 2'd1;
       a_nonfinite_q <= feed_cse_arow_tend ? 1'b0 : (a_nonfinite_q | tap_a_nonfinite);
-      if (feed_cse_arow_first) pass_int_q <= feed_cse_arow_int;
     end
   end
 
@@ -605,86 +573,23 @@ module mld_cse (
 
   generate
     for (gj = 0; gj < ROWS; gj = gj + 1) begin : g_lane
-      wire [MLD_OP_W-1:0] element = a0_row[gj*MLD_OP_W+:MLD_OP_W];
-      wire [31:0] element_fp;
-      wire [31:0] lane_sum;
-      wire [31:0] lane_abs;
-      // All accumulators share one schedule, so one done flag serves; the rest feed the bound checker
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire sum_busy;
-      /* verilator lint_on UNUSEDSIGNAL */
-      // All accumulators share one schedule, so one done flag serves; the rest feed the bound checker
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire abs_busy;
-      /* verilator lint_on UNUSEDSIGNAL */
-      // All accumulators share one schedule, so one done flag serves; the rest feed the bound checker
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire abs_done;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      mld_cse_n2f u_n2f (
-          .operand(element),
-          .value  (element_fp)
-      );
-      mld_cse_acc4 #(
-          .ROUND_UP(0)
-      ) u_sum (
+      mld_cse_alane u_lane (
           .clk(clk),
           .rst_n(rst_n),
-          .in_valid(a0_valid),
-          .in_first(a0_first),
-          .in_index(a0_index),
-          .in_skip(element[MLD_OP_SKIP]),
-          .in_data(element_fp),
-          .finish(a0_valid && a0_last),
-          .busy(sum_busy),
-          .out_valid(lane_done[gj]),
-          .out_sum(lane_sum)
-      );
-      mld_cse_acc4 #(
-          .ROUND_UP(1)
-      ) u_abs (
-          .clk(clk),
-          .rst_n(rst_n),
-          .in_valid(a0_valid),
-          .in_first(a0_first),
-          .in_index(a0_index),
-          .in_skip(element[MLD_OP_SKIP]),
-          .in_data({1'b0, element_fp[30:0]}),
-          .finish(a0_valid && a0_last),
-          .busy(abs_busy),
-          .out_valid(abs_done),
-          .out_sum(lane_abs)
-      );
-      mld_cse_split u_split (
-          .column_sum(lane_sum),
-          .magnitude_sum(lane_abs),
-          .lane_valid(lane_any_q[gj]),
-          .digit0(fp_digit0[gj*MLD_OP_W+:MLD_OP_W]),
-          .digit1(fp_digit1[gj*MLD_OP_W+:MLD_OP_W]),
-          .digit2(fp_digit2[gj*MLD_OP_W+:MLD_OP_W]),
-          .magnitude(fp_magnitude[gj*MLD_OP_W+:MLD_OP_W])
+          .al_valid(a0_valid),
+          .al_first(a0_first),
+          .al_index(a0_index),
+          .al_finish(a0_valid && a0_last),
+          .al_element(a0_row[gj*MLD_OP_W+:MLD_OP_W]),
+          .al_any(lane_any_q[gj]),
+          .al_done(lane_done[gj]),
+          .al_digit0(fp_digit0[gj*MLD_OP_W+:MLD_OP_W]),
+          .al_digit1(fp_digit1[gj*MLD_OP_W+:MLD_OP_W]),
+          .al_digit2(fp_digit2[gj*MLD_OP_W+:MLD_OP_W]),
+          .al_magnitude(fp_magnitude[gj*MLD_OP_W+:MLD_OP_W])
       );
     end
   endgenerate
-
-  // Build the check rows
-  reg [ROWS*MLD_OP_W-1:0] int_digit0;
-  reg [ROWS*MLD_OP_W-1:0] int_digit1;
-  reg [ROWS*MLD_OP_W-1:0] ones_row;
-  // All accumulators share one schedule, so one done flag serves; the rest feed the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [15:0] high_part;
-  /* verilator lint_on UNUSEDSIGNAL */
-  always @(*) begin
-    for (lane2 = 0; lane2 < ROWS; lane2 = lane2 + 1) begin
-      high_part = lane_isum_q[lane2] - {{8{lane_isum_q[lane2][7]}}, lane_isum_q[lane2][7:0]};
-      int_digit0[lane2*MLD_OP_W+:MLD_OP_W] = {!lane_any_q[lane2], 12'd0, lane_isum_q[lane2][7:0]};
-      int_digit1[lane2*MLD_OP_W+:MLD_OP_W] = {!lane_any_q[lane2], 12'd0, high_part[15:8]};
-      ones_row[lane2*MLD_OP_W+:MLD_OP_W] = pass_int_q ? {!lane_any_q[lane2], 12'd0, 8'd1}
-                                                      : {!lane_any_q[lane2], 3'b000, 9'd153, 8'h80};
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -705,13 +610,41 @@ module mld_cse (
     end
   end
 
-  always @(*) begin
-    if (pass_int_q) begin
-      cse_chk_row = {ones_row, {2 * ROWS * MLD_OP_W{1'b0}}, int_digit1, int_digit0};
-    end else begin
-      cse_chk_row = {ones_row, fp_rows_q};
+  // Build the check rows, each lane with its own copy of the pass format
+  // The copies are kept apart, because one flop driving all 3,360 row bits left 160 outputs behind one buffer.
+  localparam ROW_BITS = ROWS * MLD_OP_W;
+  genvar gr;
+  generate
+    for (gr = 0; gr < ROWS; gr = gr + 1) begin : g_row
+      (* keep = "true" *) reg pass_int_lane_q;
+      wire [15:0] lane_isum = lane_isum_q[gr];
+      // Only the high byte is a digit
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [15:0] high_part = lane_isum - {{8{lane_isum[7]}}, lane_isum[7:0]};
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire lane_skip = !lane_any_q[gr];
+      wire [MLD_OP_W-1:0] int_digit0 = {lane_skip, 12'd0, lane_isum[7:0]};
+      wire [MLD_OP_W-1:0] int_digit1 = {lane_skip, 12'd0, high_part[15:8]};
+      wire [MLD_OP_W-1:0] ones = pass_int_lane_q ? {lane_skip, 12'd0, 8'd1} : {lane_skip, 3'b000, 9'd153, 8'h80};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pass_int_lane_q <= 1'b0;
+        end else if (feed_cse_arow_valid && feed_cse_arow_first) begin
+          pass_int_lane_q <= feed_cse_arow_int;
+        end
+      end
+
+      assign cse_chk_row[gr*MLD_OP_W+:MLD_OP_W] = pass_int_lane_q ? int_digit0 : fp_rows_q[gr*MLD_OP_W+:MLD_OP_W];
+      assign cse_chk_row[ROW_BITS+gr*MLD_OP_W+:MLD_OP_W] = pass_int_lane_q ? int_digit1 :
+          fp_rows_q[ROW_BITS+gr*MLD_OP_W+:MLD_OP_W];
+      assign cse_chk_row[2*ROW_BITS+gr*MLD_OP_W+:MLD_OP_W] = pass_int_lane_q ? {MLD_OP_W{1'b0}} :
+          fp_rows_q[2*ROW_BITS+gr*MLD_OP_W+:MLD_OP_W];
+      assign cse_chk_row[3*ROW_BITS+gr*MLD_OP_W+:MLD_OP_W] = pass_int_lane_q ? {MLD_OP_W{1'b0}} :
+          fp_rows_q[3*ROW_BITS+gr*MLD_OP_W+:MLD_OP_W];
+      assign cse_chk_row[4*ROW_BITS+gr*MLD_OP_W+:MLD_OP_W] = ones;
     end
-  end
+  endgenerate
 
   // Queue the activation nonfinite flag at each tile end
   mld_fifo #(
