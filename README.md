@@ -84,7 +84,7 @@ beside it. Targets are the customer's figures.
 | Scratchpad feed rate with DMA and post-processor traffic | 1 row per cycle | 0.996 rows per cycle per feed port | `make test-spm_unit` |
 | Narrow PE, slow corner, 2.5 ns, before placement | no negative slack | +511 ps | `make syn-units` |
 | Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +386 ps | `make syn-units` |
-| Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 17 of 19 blocks synthesized (the mld_cse and mld_vpu shells did not finish), all with positive slack (worst +41 ps, checker shell; checker lane +110 ps, mld_acc +156 ps, mld_rcv +850 ps, mld_spm +717 ps, window sum lane +425 ps, window check +339 ps, window MAC +337 ps) | `make synth-<block>` |
+| Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 22 of 22 blocks synthesized, all with positive slack (worst +41 ps, checker shell; checker lane +110 ps, mld_acc +156 ps, mld_rcv +850 ps, mld_spm +717 ps, mld_cse shell +742 ps, mld_vpu shell +284 ps, mld_saf +405 ps, window sum lane +425 ps, window check +339 ps, window MAC +337 ps). Each block was run on the commit doc/implementation.rst gives; the checker figures predate the magnitude weight check comparator, and no block was run again on the merged design | `make synth-<block>` |
 | Layout of mld_saf, mld_pe_narrow, mld_pe_wide at both corners | routed, no DRC, no negative slack | all three pass (mld_saf before its shadows were added) | `make pnr-<unit>` |
 
 ## Known issues
@@ -97,11 +97,11 @@ Data corruption and targets missed:
 - `test:top_random_103`: a BF16 convolution to raw FP32 (H 8, W 16, C 22, CO 1, kernel 1x2, padding 2,0,0,2, so two output rows lie wholly in the padding) ends FATAL with cause 0x01 (`rcv_fatal`) where the model completes it, and the GEMMs queued behind it end FATAL or are not fetched.
 - `test:top_random_conv_pad`: convolutions from failing seeds end FATAL with cause 0x01 (`rcv_fatal`) where the model completes them. An INT8 job whose last output row lies wholly in the padding fails and the same job with one padding row less passes. INT8 and E4M3 jobs with K = 256, the reduced build's limit, fail, and the same jobs with K = 128 pass.
 - `test:top_random_cases`: an E4M3 depthwise convolution to raw FP32 with kernel 3x1 and dilation 4 or 5 stores zeros where the model has values, an SLVERR on beat 0 of the first C burst of an INT8 GEMM raises the non-fatal alarm 0x10 (the next clean job completes), and a BF16 194x8x6 GEMM to E4M3 with the dump, which the model completes, ended FATAL with cause 0x01 in one build and in the committed one leaves the ring stopped (tail not advanced in 800,000 cycles, STATUS 0x5), which ends the test before its last case. The same job with K 38 passed.
-- Full-size synthesis of the mld_cse and mld_vpu shells, with their window modules as black boxes, has not finished, so `make synth` has no figure for either shell. The window sum lanes, window MACs, window checks and post-processor lanes finish with positive slack. The window stream parity (mld_vpu_wpar and the parity in mld_feed_win) has not been synthesized.
+- The window stream parity in mld_feed_win has not been synthesized; the mld_feed figure is from an earlier commit.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 
 Planted test bugs that the tests do not catch (table in `dv/mutants/mutants.tsv`):
-- `mutant:M24`: mld_vpu.v line 653, loop bound `<` changed to `<=` in the row identity pipeline, passes vpu_unit. The extra iteration writes entry `MLD_VPU_LANE_LAT` of an array of that many entries, which Verilog ignores, so no test can see it. This is one of the two allowed waivers; no equivalence proof was run.
+- `mutant:M24`: mld_vpu_rchk.v line 136, loop bound `<` changed to `<=` in the row identity pipeline, passes vpu_unit. The extra iteration writes entry `MLD_VPU_LANE_LAT` of an array of that many entries, which Verilog ignores, so no test can see it. This is one of the two allowed waivers; no equivalence proof was run.
 - `mutant:M34`: mld_vpu_wchk.v line 77, reset value of `upd_nf` changed from zeros to ones, passes vpu_unit. The reset bits are shifted out before `upd_valid`, which resets to zero, lets any bit be read, so no test can see the change, and eqy cannot prove it because it compares the register itself. This is the second of the two allowed waivers.
 
 Features not built or simplified:
@@ -113,7 +113,7 @@ Features not built or simplified:
 - The duplicates of the combinational scratchpad request valids and of `feed_cse_win_valid` are second copies of their requesters' valid terms; no netlist check shows that synthesis keeps them apart from the primaries.
 - The drain bound of mld_feed, mld_vpu, mld_rcv and the planner (codes 0x04 to 0x07) counts 65,535 cycles without progress of either job, not a fixed time from the abort, so a unit that stalls one job's drain while serving the other job is caught only once the other job stops.
 - A status valid and its duplicate stuck together outside a status step write nothing and raise no alarm, but hold back the running job's stores, so that job ends only by its watchdog.
-- `make pnr-saf` fails on the current mld_saf after two attempts. The first stopped in pin placement, because the state taps need about 4,100 pins, so the block's utilisation in `syn/pnr/units.txt` was lowered to 20% to size the die by its pins. The second stops in clock tree synthesis: 2,330 endpoints have hold violations, and hold repair reaches the maximum buffer count after 4,020 buffers. The cause has not been analysed. The layout figures in the table are from mld_saf before its shadows were added.
+- `make pnr-saf` on mld_saf as it was before its new duplicated valids and drain bounds passes clock tree synthesis (18 hold buffers, once the port delays are timed from a register clock pin) and global routing with no setup or hold violation, but detailed routing (4,451 violations after its first pass) did not finish, so mld_saf with its shadows has no routed figures. The other units' layout figures predate the register-pin port delays.
 - With bit 5 of the spare stuck after a one-column remap, a 64x101x48 INT8 job at the full size ended FATAL after one transient, where the model, which decides one tile at a time, commits the spare. On that map the spare computes the magnitude column, which in INT mode is checked only on its weight check row, where bit 5 may already be set, so the fault shows on some runs only and its witness can pass. top_rcv_paths sticks bit 20 instead. The decisions that led to FATAL have not been traced.
 - mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is 831 lines after its split, about 235 of them ports and declarations. The early decision of a failed run at its verdict is exercised only twice in `test-rcv_unit`.
 - The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile).
