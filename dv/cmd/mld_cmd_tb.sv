@@ -84,6 +84,10 @@ module mld_cmd_tb;
   logic [3:0] spm_ecc_corr = 0;
   logic [ECC_W-1:0] acc_ecc_corr = 0;
   wire cmd_st_exp_valid, cmd_st_exp_tag;
+  wire cmd_xf_valid_dup;
+  wire cmd_st_exp_valid_dup;
+  wire [2*AW-1:0] cmd_sts_base;
+  wire [1:0] cmd_sts_live;
   wire [15:0] cmd_st_exp_beats;
   wire [ 5:0] cmd_st_exp_id;
   logic saf_st_mismatch_valid = 0, saf_st_mismatch_tag = 0;
@@ -114,6 +118,14 @@ module mld_cmd_tb;
 
   // Test bookkeeping
   int errors = 0;
+
+  // Compare the duplicated transfer and announcement valids with their primaries
+  always @(posedge clk) begin
+    if (rst_n && ({cmd_xf_valid_dup, cmd_st_exp_valid_dup} !== {cmd_xf_valid, cmd_st_exp_valid})) begin
+      $display("ERROR duplicated planner valid differs at time %0t", $time);
+      errors++;
+    end
+  end
   int checks = 0;
   bit [31:0] mem[bit [37:0]];
   int njobs, nphase0, nphase1;

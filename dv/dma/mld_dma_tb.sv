@@ -64,6 +64,7 @@ module mld_dma_tb;
   logic dsc_rsp_last;
   logic [7:0] dsc_rsp_err;
   logic sts_valid = 1'b0;
+  logic sts_live = 1'b0;
   logic sts_ready;
   logic [AW-1:0] sts_addr = '0;
   logic [255:0] sts_data = '0;
@@ -130,6 +131,7 @@ module mld_dma_tb;
       .m_axi_rresp       (rresp),
       .m_axi_rlast       (rlast),
       .cmd_xf_valid      (cmd_xf_valid),
+      .cmd_xf_valid_dup  (cmd_xf_valid),
       .dma_xf_ready      (dma_xf_ready),
       .cmd_xf            (cmd_xf),
       .dma_xf_done_valid (done_valid),
@@ -151,6 +153,9 @@ module mld_dma_tb;
       .dma_dsc_rsp_last  (dsc_rsp_last),
       .dma_dsc_rsp_err   (dsc_rsp_err),
       .cmd_sts_req_valid (sts_valid),
+      .cmd_sts_req_valid_dup(sts_valid),
+      .cmd_sts_base      ({sts_addr, sts_addr}),
+      .cmd_sts_live      ({1'b0, sts_live}),
       .dma_sts_req_ready (sts_ready),
       .cmd_sts_req_addr  (sts_addr),
       .cmd_sts_req_data  (sts_data),
@@ -818,10 +823,12 @@ module mld_dma_tb;
       sts_addr  = 40'(WIN_BASE[1] + 64'h8000_0000 + round * 32);
       sts_data  = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
       sts_strb  = (round == 0) ? 32'hffff_ffff : $urandom;
+      sts_live  = 1'b1;
       sts_valid = 1'b1;
       do @(posedge clk); while (!sts_ready);
       #0.1 sts_valid = 1'b0;
       while (!sts_done_valid) @(posedge clk);
+      sts_live = 1'b0;
       checks++;
       for (int lane = 0; lane < 32; lane++) begin
         logic [7:0] want_byte;

@@ -277,6 +277,7 @@ class mld_top_env;
         else sb_expect_status(job.handle, 3, (tbmem_rd32(job.d.s_addr + 12) & 8'hFF) | (job.st[3] & 32'hFFFFFF00));
       end
     end
+    if (!job.outputs_free && job.unchecked_words[3]) sb_expect_status(job.handle, 3, tbmem_rd32(job.d.s_addr + 12));
     bad = sb_job_compare(job.handle);
     if (bad) fail($sformatf("job %0d: %0d output elements or bytes differ from the model", job.index, bad));
 

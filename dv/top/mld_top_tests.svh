@@ -1108,7 +1108,8 @@ class mld_top_tests extends mld_top_env;
   // Run a job on which the testbench forces a number of plain retries the model does not know
   task run_job_retried(mld_job job, int extra);
     int seen;
-    job.unchecked_words |= 1 << 5;
+    // Leave the retries and the counts of word 3 to the design, because the model does not see the fault
+    job.unchecked_words |= (1 << 5) | (1 << 3);
     submit(job);
     wait_idle();
     seen = tbmem_rd32(job.d.s_addr + 20);

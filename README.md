@@ -94,6 +94,7 @@ here are expected to fail; `make test`, `make test-full` and `make mutants`
 report them and fail on any other failure.
 
 Data corruption and targets missed:
+- Random seeds met two faults that no registered test reproduces: an FP GEMM with the dump flag and K below 32 (BF16 194x8x6 to E4M3, E5M2 17x34x16 with a NaN in A) completed with dump records that differ from the model's in 287 and 47 bytes, and INT8 average pooling with output rows and columns wholly in the padding (H 39, W 38, C 38, kernel 1x3, padding 0,7,1,2) stored 2,337 bytes that differ from the model's. Neither has been analysed.
 - `test:top_random_103`: a BF16 convolution to raw FP32 (H 8, W 16, C 22, CO 1, kernel 1x2, padding 2,0,0,2, so two output rows lie wholly in the padding) ends FATAL with cause 0x01 (`rcv_fatal`) where the model completes it, and the GEMMs queued behind it end FATAL or are not fetched.
 - `test:top_random_conv_pad`: convolutions from failing seeds end FATAL with cause 0x01 (`rcv_fatal`) where the model completes them. An INT8 job whose last output row lies wholly in the padding fails and the same job with one padding row less passes. INT8 and E4M3 jobs with K = 256, the reduced build's limit, fail, and the same jobs with K = 128 pass.
 - `test:top_random_cases`: an E4M3 depthwise convolution to raw FP32 with kernel 3x1 and dilation 4 or 5 stores zeros where the model has values, an SLVERR on beat 0 of the first C burst of an INT8 GEMM raises the non-fatal alarm 0x10 (the next clean job completes), and a BF16 194x8x6 GEMM to E4M3 with the dump, which the model completes, ended FATAL with cause 0x01 in one build and in the committed one leaves the ring stopped (tail not advanced in 800,000 cycles, STATUS 0x5), which ends the test before its last case. The same job with K 38 passed.
@@ -105,7 +106,7 @@ Planted test bugs that the tests do not catch (table in `dv/mutants/mutants.tsv`
 - `mutant:M34`: mld_vpu_wchk.v line 77, reset value of `upd_nf` changed from zeros to ones, passes vpu_unit. The reset bits are shifted out before `upd_valid`, which resets to zero, lets any bit be read, so no test can see the change, and eqy cannot prove it because it compares the register itself. This is the second of the two allowed waivers.
 
 Features not built or simplified:
-- Depthwise convolution and pooling windows are limited to 3x3 (the specification's limit). FP depthwise convolution and FP average pooling take one tap every three cycles, and a depthwise row with check rows waits 14 cycles (1x1) to 27 cycles (3x3) while mld_cse combines the window sums. The depthwise weight store is 18,432 flops at full size, and the window sums 73,728 flops, not behind mld_ram_sp.
+- Depthwise convolution and pooling windows are limited to 3x3 (the specification's limit). FP depthwise convolution and FP average pooling take one tap every three cycles, and a depthwise row with check rows waits 14 cycles (1x1) to 27 cycles (3x3) while mld_cse combines the window sums. The depthwise weight store (18,432 flops at full size) and the window sums (73,728 flops) stay in flops, because they take three to four accesses per cycle and single-port macros of the same function are larger (doc/implementation.rst).
 - The failing lane of a window tile carries no job tag. mld_cmd writes it into the status record of the oldest job still active, so a failed tile of the younger of two running jobs puts its lane into the older job's record.
 - Scratchpad ECC corrections, scrubber reads included, are counted for the job whose tag owns the scratchpad half, so a correction of a word outside a running job's buffers still counts in that job's record. The model does not predict corrections, so top_count_jobs checks the scratchpad case only as at least one in the job with the flipped word and none in the other.
 - The window stream parity misses an even number of flipped bits in one lane operand.
@@ -125,6 +126,5 @@ Features not built or simplified:
 - `make coverage` has run on 10 of the tests of `make test` only (common_fifo, common_secded, dma_unit, spm_unit, top_smoke_2x2, top_gemm_int8, top_bus_errors, top_desc_errors, top_random_101 and top_random_103), and there rtl/pea (86.2% of lines), rtl/rcv (84.2% of lines, 78.8% of branches) and the functions in rtl/include (17.4%) miss the 90% target. The covergroups of the random test give no valid figure: Verilator 5.052 leaves their bin counters uninitialised (counts such as 1600416877 on bins never sampled, with unique and with zero X initialisation), so the functional cover points are not measured.
 - `proof-rcv_release` is a bounded run of 13 cycles, not a proof, and `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3), not the checksum rows of mld_feed and mld_cse or the checks of mld_chk. The store-side release rule has no proof on mld_dma.
 - `proof-rcv_release` assumes that the fault map is not written in the first three cycles after reset. mld_rcv_map now resets `map_bad` to 1 with `map_excl` all ones, so a map of all ones written then no longer issues a tile with every column off, but with the assumption removed the proof still fails at step 3, and that trace has not been analysed. The command unit cannot offer a tile that early.
-- Random seeds met two faults that no registered test reproduces: an FP GEMM with the dump flag and K below 32 (BF16 194x8x6 to E4M3, E5M2 17x34x16 with a NaN in A) completed with dump records that differ from the model's in 287 and 47 bytes, and INT8 average pooling with output rows and columns wholly in the padding (H 39, W 38, C 38, kernel 1x3, padding 0,7,1,2) stored 2,337 bytes that differ from the model's. Neither has been analysed.
 - top_fmap_n256 takes about two minutes of simulation at the reduced size.
-- The full-size top-level tests run in `make test-full`, outside `make test`, because they take more than an hour. `make test-full` has not been run as a whole on this commit. On its RTL, top_repair_cost_full, top_transient_cost_full, top_rcv_paths_full and the three top_conv_full tests pass. top_repair_full, top_repair_columns_full and top_lane_mismatch_full passed on the RTL before the weight check change in mld_feed, top_tiny_products_full, top_fmap_n256_full and top_raw_perf_full before the transient counting changed, and the other full-size tests were run on their branches before the last merges. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
+- The full-size top-level tests run in `make test-full`, outside `make test`, because they take more than an hour. `make test-full` has not been run as a whole, and no full-size test other than top_perf_256 (in `make test`) has run on the merged design. Before the last merges, on the recovery branch, top_repair_cost_full, top_transient_cost_full, top_rcv_paths_full and the three top_conv_full tests passed, and top_repair_full, top_repair_columns_full and top_lane_mismatch_full passed before the weight check change in mld_feed. top_tiny_products_full, top_fmap_n256_full and top_raw_perf_full last passed before the transient counting changed. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
