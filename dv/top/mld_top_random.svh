@@ -595,6 +595,12 @@ package mld_top_random_pkg;
         env.expect_eq("status word 5 (retries) after a lane mismatch", tbmem_rd32(job.d.s_addr + 20), job.st[5] + 1);
         sb_expect_status(job.handle, 5, tbmem_rd32(job.d.s_addr + 20));
         sum_retries++;
+
+        // The passing plain retry of the unlocated failure counts one transient
+        env.expect_eq("status word 3 transients after a lane mismatch", (tbmem_rd32(job.d.s_addr + 12) >> 8) & 32'hFF,
+                      ((job.st[3] >> 8) & 32'hFF) + 1);
+        sb_expect_status(job.handle, 3, tbmem_rd32(job.d.s_addr + 12));
+        sum_transient++;
       end
       check_partial(r);
       if (r.wj.op != OP_GEMM) conv.accept_tiles(r.wj);
@@ -793,7 +799,7 @@ package mld_top_random_pkg;
           env.top.lane_bad_hits = 0;
           env.top.lane_bad_left = 1;
           r.lane_bad = 1;
-          job.unchecked_words |= 1 << 5;
+          job.unchecked_words |= (1 << 5) | (1 << 3);
         end
         default: ;
       endcase
