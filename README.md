@@ -95,9 +95,8 @@ report them and fail on any other failure.
 
 Data corruption and targets missed:
 - Random seeds met two faults that no registered test reproduces: an FP GEMM with the dump flag and K below 32 (BF16 194x8x6 to E4M3, E5M2 17x34x16 with a NaN in A) completed with dump records that differ from the model's in 287 and 47 bytes, and INT8 average pooling with output rows and columns wholly in the padding (H 39, W 38, C 38, kernel 1x3, padding 0,7,1,2) stored 2,337 bytes that differ from the model's. Neither has been analysed.
-- `test:top_random_103`: a BF16 convolution to raw FP32 (H 8, W 16, C 22, CO 1, kernel 1x2, padding 2,0,0,2, so two output rows lie wholly in the padding) ends FATAL with cause 0x01 (`rcv_fatal`) where the model completes it, and the GEMMs queued behind it end FATAL or are not fetched.
-- `test:top_random_conv_pad`: convolutions from failing seeds end FATAL with cause 0x01 (`rcv_fatal`) where the model completes them. An INT8 job whose last output row lies wholly in the padding fails and the same job with one padding row less passes. INT8 and E4M3 jobs with K = 256, the reduced build's limit, fail, and the same jobs with K = 128 pass.
-- `test:top_random_cases`: an E4M3 depthwise convolution to raw FP32 with kernel 3x1 and dilation 4 or 5 stores zeros where the model has values, an SLVERR on beat 0 of the first C burst of an INT8 GEMM raises the non-fatal alarm 0x10 (the next clean job completes), and a BF16 194x8x6 GEMM to E4M3 with the dump, which the model completes, ended FATAL with cause 0x01 in one build and in the committed one leaves the ring stopped (tail not advanced in 800,000 cycles, STATUS 0x5), which ends the test before its last case. The same job with K 38 passed.
+- `test:top_random_cases`: an E4M3 depthwise convolution to raw FP32 with kernel 3x1 and dilation 4 or 5 stores zeros where the model has values (78 and 253 differing elements, with and without an output column that has no valid tap), and a BF16 194x8x6 GEMM to E4M3 with the dump, which the model completes, ends FATAL with cause 0x01 after one retry. The same GEMM with K 38 completes as the model does. Neither has been analysed.
+- `test:top_scrub_poison`: the feed-first case passes, but in the scrubber-first case the word flipped four words in front of the scrubber is read by neither the scrubber nor the feed after the flip, so the job completes where the test expects POISON. The test picks the word at the DMA write that lands it, and whether the scrubber had already passed it by the time of the flip has not been analysed.
 - The window stream parity in mld_feed_win has not been synthesized; the mld_feed figure is from an earlier commit.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 
