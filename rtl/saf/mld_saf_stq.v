@@ -50,6 +50,7 @@ module mld_saf_stq (
   output st_overflow;
 
   integer e;
+  integer drop;
 
   // Store expectations in the order of their write beats
   reg [MLD_SAF_STQ-1:0] st_valid_q;
@@ -147,9 +148,9 @@ module mld_saf_stq (
 
       // Drop the entries of a drained abort, whose transfers left without a report
       if (dma_abort_done) begin
-        for (e = 0; e < MLD_SAF_STQ; e = e + 1) begin
-          if (st_tag_q[e] == abort_tag_q) begin
-            st_valid_q[e] <= 1'b0;
+        for (drop = 0; drop < MLD_SAF_STQ; drop = drop + 1) begin
+          if (st_tag_q[drop] == abort_tag_q) begin
+            st_valid_q[drop] <= 1'b0;
           end
         end
       end
