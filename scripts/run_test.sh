@@ -20,5 +20,5 @@ else
   echo fail > "build/results/${name}"
   echo "[test] ${name}: FAIL rc=${rc} ($(( $(date +%s) - start )) s), last lines of ${log}:"
   tail -n 15 "${log}" | sed 's/^/    /'
+  exit 1
 fi
-exit 0

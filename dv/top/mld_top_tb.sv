@@ -2,6 +2,11 @@
 `include "mld_top_acct.svh"
 `include "mld_top_cases.svh"
 `include "mld_top_random.svh"
+`include "mld_top_rcase_a.svh"
+`include "mld_top_rcase_b.svh"
+`include "mld_top_rcase_c.svh"
+`include "mld_top_rcase_d.svh"
+`include "mld_top_rcase_e.svh"
 module mld_top_tb;
   import mld_tb_pkg::*;
   import mld_top_tb_pkg::*;
@@ -569,7 +574,15 @@ module mld_top_tb;
         "saf_scrub": test_saf_scrub(this);
         "saf_bus": test_saf_bus(this);
         "saf_drain": test_saf_drain(this);
-        default: super.run_test(name);
+        default: begin
+          bit found;
+          mld_top_rcase_a_pkg::mld_top_rcase_a::run(this, name, found);
+          if (!found) mld_top_rcase_b_pkg::mld_top_rcase_b::run(this, name, found);
+          if (!found) mld_top_rcase_c_pkg::mld_top_rcase_c::run(this, name, found);
+          if (!found) mld_top_rcase_d_pkg::mld_top_rcase_d::run(this, name, found);
+          if (!found) mld_top_rcase_e_pkg::mld_top_rcase_e::run(this, name, found);
+          if (!found) super.run_test(name);
+        end
       endcase
     endtask
   endclass
