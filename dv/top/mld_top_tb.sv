@@ -7,6 +7,7 @@
 `include "mld_top_rcase_c.svh"
 `include "mld_top_rcase_d.svh"
 `include "mld_top_rcase_e.svh"
+`include "mld_top_rcase_f.svh"
 module mld_top_tb;
   import mld_tb_pkg::*;
   import mld_top_tb_pkg::*;
@@ -581,6 +582,7 @@ module mld_top_tb;
           if (!found) mld_top_rcase_c_pkg::mld_top_rcase_c::run(this, name, found);
           if (!found) mld_top_rcase_d_pkg::mld_top_rcase_d::run(this, name, found);
           if (!found) mld_top_rcase_e_pkg::mld_top_rcase_e::run(this, name, found);
+          if (!found) mld_top_rcase_f_pkg::mld_top_rcase_f::run(this, name, found);
           if (!found) super.run_test(name);
         end
       endcase

@@ -1,0 +1,1 @@
+# Directed cases from random seeds, group f
