@@ -45,9 +45,8 @@ Structure
    * - ``mld_cmd_chk_bind.sv``
      - bound SVA checkers (not synthesized)
 
-The job and planner state machines have their own modules and report their
-state on ``cmd_job_state`` and ``cmd_plan_state``, so mld_saf can run shadow
-copies on the same inputs.
+The job state machine has its own module and reports its state on
+``cmd_job_state``, so mld_saf can run a shadow copy on the same inputs.
 
 Job flow
 --------

@@ -230,6 +230,11 @@ write first, so the read returns the new value.
      - RO
      - 0
      - ``[5:0]`` post-processor lane of the last failed window tile, ``[31]`` valid
+   * - 0x09C
+     - ``SCRUB_ADDR``
+     - RO
+     - 0
+     - ``[19:0]`` scratchpad byte address of the lowest uncorrectable lane of the last word in which the scrubber found a double-bit error, ``[31]`` valid
    * - 0x0A0
      - ``WDOG_DEFAULT``
      - RW

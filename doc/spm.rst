@@ -178,6 +178,8 @@ address on ``spm_job_err_addr``, and mld_rcv ends the job with
 ``MLD_ERR_POISON``. Otherwise ``spm_scrub_alarm`` pulses for the non-fatal
 alarm of mld_saf. All of these outputs are registered and pulse together
 with ``spm_scrub_dbe_valid``, one cycle after the scrubber's own report.
+mld_cmd keeps the address of the last report in the ``SCRUB_ADDR`` register,
+so software can find the word whichever way the report went.
 
 The scrubber may use an idle bank once eight cycles have passed since its
 last access, and it takes its bank ahead of every client once 16 cycles have

@@ -35,6 +35,7 @@
 #define MLD_REG_CNT_DATAEXC    0x090u
 #define MLD_REG_CNT_ECC        0x094u
 #define MLD_REG_FAIL_LANE      0x098u
+#define MLD_REG_SCRUB_ADDR     0x09Cu
 #define MLD_REG_WDOG_DEFAULT   0x0A0u
 #define MLD_REG_SAF_CAUSE      0x0B0u
 #define MLD_REG_SAF_CAUSE_HI   0x0B4u
@@ -116,6 +117,10 @@
 #define MLD_FAIL_LANE_SHIFT     0
 #define MLD_FAIL_LANE_MASK      0x0000003Fu
 #define MLD_FAIL_LANE_VALID     0x80000000u
+
+/* SCRUB_ADDR */
+#define MLD_SCRUB_ADDR_MASK     0x000FFFFFu
+#define MLD_SCRUB_ADDR_VALID    0x80000000u
 
 /* Descriptor: 32 little-endian words */
 #define MLD_DESC_BYTES          128u

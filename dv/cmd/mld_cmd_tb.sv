@@ -78,6 +78,8 @@ module mld_cmd_tb;
   logic rcv_cnt_retry = 0, rcv_cnt_transient = 0, rcv_cnt_repair = 0;
   logic rcv_cnt_retry_tag = 0, rcv_cnt_transient_tag = 0, rcv_cnt_repair_tag = 0;
   logic [7:0] rcv_fatal_lane = 8'hFF;
+  logic spm_scrub_dbe_valid = 1'b0;
+  logic [19:0] spm_scrub_dbe_addr = 20'd0;
   logic [7:0] spm_ecc_corr_job = 0;
   logic acc_ecc_corr_tag = 0;
   logic [31:0] chk_kappa = 32'h1234, chk_nterm = 32'h99;
@@ -95,7 +97,7 @@ module mld_cmd_tb;
   logic [31:0] saf_cause_hi = 32'h0000_05A5;
   logic saf_fatal = 0, saf_nonfatal = 0;
   wire [1:0] cmd_job_active;
-  wire [7:0] cmd_job_state, cmd_plan_state;
+  wire [7:0] cmd_job_state;
   // Safety monitor taps, not checked here
   wire [3*AW+MLD_JR_W+MLD_VC_W+130:0] cmd_job_tap;
   wire cmd_abort_valid_dup;
@@ -1011,8 +1013,7 @@ module mld_cmd_tb;
     end while (d != 32'(nphase0) && timeout < 4000);
     if (d != 32'(nphase0))
       $display(
-          "[tb] stuck: plan state %02x job state %02x, %0d tiles held, %0d transfers pending",
-          cmd_plan_state,
+          "[tb] stuck: job state %02x, %0d tiles held, %0d transfers pending",
           cmd_job_state,
           tiles.size(),
           xfs.size()
@@ -1089,8 +1090,8 @@ module mld_cmd_tb;
   initial begin
     #5ms;
     $display("ERROR: simulation timeout");
-    $display("[tb] plan state %02x job state %02x, %0d tiles held, %0d transfers pending",
-             cmd_plan_state, cmd_job_state, tiles.size(), xfs.size());
+    $display("[tb] job state %02x, %0d tiles held, %0d transfers pending", cmd_job_state,
+             tiles.size(), xfs.size());
     $display("TEST FAILED");
     $finish;
   end

@@ -31,6 +31,7 @@ package mld_tb_pkg;
   localparam logic [11:0] REG_CNT_DATAEXC = 12'h090;
   localparam logic [11:0] REG_CNT_ECC = 12'h094;
   localparam logic [11:0] REG_WDOG_DEFAULT = 12'h0A0;
+  localparam logic [11:0] REG_SCRUB_ADDR = 12'h09C;
   localparam logic [11:0] REG_SAF_CAUSE = 12'h0B0;
   localparam logic [11:0] REG_SAF_CAUSE_HI = 12'h0B4;
 

@@ -196,6 +196,8 @@ task automatic test_saf_scrub(mld_top_env env);
     env.run_job(job);
   end
   if (env.top.fatal_seen || env.top.nonfatal_seen) env.fail("alarm raised before the error was placed");
+  env.reg_read(REG_SCRUB_ADDR, data);
+  env.expect_eq("SCRUB_ADDR before the error", data, 0);
 
   // Flip two bits of one word while the engine is idle
   $display("[tb] %0d: double-bit error placed in bank 5, row %0d, lane 2", env.top.cycles, SAF_SCRUB_ROW);
@@ -220,6 +222,10 @@ task automatic test_saf_scrub(mld_top_env env);
   env.expect_eq("SAF_CAUSE first cause", data[7:0], 8'h12);
   env.expect_eq("SAF_CAUSE_HI", data_hi, 32'h1 << (53 - 24));
   env.expect_eq("SAF_CAUSE mask", data[31:8], 0);
+
+  // Bank 5 and lane 2 of the row give the byte address, as the banks interleave every 16 bytes
+  env.reg_read(REG_SCRUB_ADDR, data);
+  env.expect_eq("SCRUB_ADDR", data, 32'h8000_0000 | (SAF_SCRUB_ROW * 256 + 5 * 16 + 2 * 4));
 
   // Repair the word and run on, because a non-fatal alarm stops nothing
   saf_force_applied = 0;

@@ -78,6 +78,8 @@ module mld_cmd (
     rcv_cnt_transient_tag,
     rcv_cnt_repair_tag,
     rcv_fatal_lane,
+    spm_scrub_dbe_valid,
+    spm_scrub_dbe_addr,
     chk_kappa,
     chk_nterm,
     spm_ecc_corr,
@@ -96,7 +98,6 @@ module mld_cmd (
     saf_nonfatal,
     cmd_job_active,
     cmd_job_state,
-    cmd_plan_state,
     cmd_job_tap,
     cmd_abort_valid_dup,
     cmd_sts_req_valid_dup,
@@ -207,6 +208,8 @@ module mld_cmd (
   input rcv_cnt_transient_tag;
   input rcv_cnt_repair_tag;
   input [7:0] rcv_fatal_lane;
+  input spm_scrub_dbe_valid;
+  input [MLD_SCRUB_ADDR_W-1:0] spm_scrub_dbe_addr;
   input [31:0] chk_kappa;
   input [31:0] chk_nterm;
   input [3:0] spm_ecc_corr;
@@ -225,7 +228,6 @@ module mld_cmd (
   input saf_nonfatal;
   output [1:0] cmd_job_active;
   output [7:0] cmd_job_state;
-  output [7:0] cmd_plan_state;
   output [3*AW+MLD_JR_W+MLD_VC_W+130:0] cmd_job_tap;
   output cmd_abort_valid_dup;
   output cmd_sts_req_valid_dup;
@@ -436,6 +438,8 @@ module mld_cmd (
       .rcv_cnt_transient(rcv_cnt_transient),
       .rcv_cnt_repair(rcv_cnt_repair),
       .rcv_fatal_lane(rcv_fatal_lane),
+      .spm_scrub_dbe_valid(spm_scrub_dbe_valid),
+      .spm_scrub_dbe_addr(spm_scrub_dbe_addr),
       .chk_kappa(chk_kappa),
       .chk_nterm(chk_nterm),
       .spm_ecc_corr(spm_ecc_corr),
@@ -606,7 +610,6 @@ module mld_cmd (
       .cmd_st_exp_beats(cmd_st_exp_beats),
       .cmd_st_exp_id(cmd_st_exp_id),
       .cmd_st_exp_tag(cmd_st_exp_tag),
-      .cmd_plan_state(cmd_plan_state),
       .cmd_tile_valid_dup(cmd_tile_valid_dup),
       .cmd_xf_valid_dup(cmd_xf_valid_dup),
       .cmd_st_exp_valid_dup(cmd_st_exp_valid_dup),

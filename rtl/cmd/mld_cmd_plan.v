@@ -45,7 +45,6 @@ module mld_cmd_plan (
     cmd_st_exp_beats,
     cmd_st_exp_id,
     cmd_st_exp_tag,
-    cmd_plan_state,
     cmd_tile_valid_dup,
     cmd_xf_valid_dup,
     cmd_st_exp_valid_dup,
@@ -110,7 +109,6 @@ module mld_cmd_plan (
   output [15:0] cmd_st_exp_beats;
   output [5:0] cmd_st_exp_id;
   output cmd_st_exp_tag;
-  output [7:0] cmd_plan_state;
   output cmd_tile_valid_dup;
   output cmd_xf_valid_dup;
   output cmd_st_exp_valid_dup;
@@ -186,7 +184,6 @@ module mld_cmd_plan (
   wire ld_b2_ok;
   wire ld_p_ready;
   wire ld_done;
-  wire [2:0] ld_state;
   wire go_tile;
   wire it_active;
   wire it_done;
@@ -374,7 +371,6 @@ module mld_cmd_plan (
       .ld_b2_ok(ld_b2_ok),
       .ld_p_ready(ld_p_ready),
       .ld_done(ld_done),
-      .ld_state(ld_state),
       .cmd_a_slices(cmd_a_slices),
       .cmd_b_slices(cmd_b_slices)
   );
@@ -513,6 +509,5 @@ module mld_cmd_plan (
   assign plan_xf_hold = {cmd_xf_valid && cmd_xf[MLD_XF_TAG], cmd_xf_valid && !cmd_xf[MLD_XF_TAG]};
   assign plan_tile_hold = {cmd_tile_valid && cmd_tile[MLD_TC_TAG], cmd_tile_valid && !cmd_tile[MLD_TC_TAG]};
   assign plan_busy = rg_state != MLD_PS_IDLE;
-  assign cmd_plan_state = {it_done, ld_state, rg_tag, 1'b0, rg_state};
 
 endmodule

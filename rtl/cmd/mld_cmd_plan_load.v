@@ -76,7 +76,6 @@ module mld_cmd_plan_load (
     ld_b2_ok,
     ld_p_ready,
     ld_done,
-    ld_state,
     cmd_a_slices,
     cmd_b_slices
 );
@@ -172,7 +171,6 @@ module mld_cmd_plan_load (
   output ld_b2_ok;
   output ld_p_ready;
   output ld_done;
-  output [2:0] ld_state;
   output [4*8-1:0] cmd_a_slices;
   output [8*8-1:0] cmd_b_slices;
 
@@ -383,7 +381,6 @@ module mld_cmd_plan_load (
                                  bf_cnt[rg_tag][it_bnext+2] != 8'd0);
   assign ld_p_ready = t_pready[rg_tag];
   assign ld_done = la_done && lb_done && lp_done;
-  assign ld_state = {la_done, lb_done, lp_done};
 
   // Decode load completions; residual loads are the staging side's
   wire dn_load = dma_xf_done_valid && !dma_xf_done_dir;

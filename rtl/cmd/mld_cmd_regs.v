@@ -44,6 +44,8 @@ module mld_cmd_regs (
     rcv_cnt_transient,
     rcv_cnt_repair,
     rcv_fatal_lane,
+    spm_scrub_dbe_valid,
+    spm_scrub_dbe_addr,
     chk_kappa,
     chk_nterm,
     spm_ecc_corr,
@@ -120,6 +122,8 @@ module mld_cmd_regs (
   /* verilator lint_off UNUSEDSIGNAL */
   input [7:0] rcv_fatal_lane;
   /* verilator lint_on UNUSEDSIGNAL */
+  input spm_scrub_dbe_valid;
+  input [MLD_SCRUB_ADDR_W-1:0] spm_scrub_dbe_addr;
   input [31:0] chk_kappa;
   input [31:0] chk_nterm;
   input [3:0] spm_ecc_corr;
@@ -185,8 +189,8 @@ module mld_cmd_regs (
       MLD_REG_ERR_CODE, MLD_REG_ERR_ADDR_LO, MLD_REG_ERR_ADDR_HI, MLD_REG_ERR_INDEX,
       MLD_REG_FAULT_MAP_LO, MLD_REG_FAULT_MAP_HI, MLD_REG_KAPPA, MLD_REG_NTERM,
       MLD_REG_CNT_TILES, MLD_REG_CNT_RETRIES, MLD_REG_CNT_TRANSIENT, MLD_REG_CNT_REPAIRS,
-      MLD_REG_CNT_DATAEXC, MLD_REG_CNT_ECC, MLD_REG_FAIL_LANE, MLD_REG_WDOG_DEFAULT,
-      MLD_REG_SAF_CAUSE, MLD_REG_SAF_CAUSE_HI:
+      MLD_REG_CNT_DATAEXC, MLD_REG_CNT_ECC, MLD_REG_FAIL_LANE, MLD_REG_SCRUB_ADDR,
+      MLD_REG_WDOG_DEFAULT, MLD_REG_SAF_CAUSE, MLD_REG_SAF_CAUSE_HI:
       w_mapped = 1'b1;
       default: w_mapped = 1'b0;
     endcase
@@ -336,6 +340,19 @@ module mld_cmd_regs (
     end
   end
 
+  // Hold the address of the last scrubber double-bit error
+  reg [MLD_SCRUB_ADDR_W-1:0] scrub_addr;
+  reg scrub_addr_valid;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_addr <= {MLD_SCRUB_ADDR_W{1'b0}};
+      scrub_addr_valid <= 1'b0;
+    end else if (spm_scrub_dbe_valid) begin
+      scrub_addr <= spm_scrub_dbe_addr;
+      scrub_addr_valid <= 1'b1;
+    end
+  end
+
   // Select read data
   reg [31:0] rd_value;
   reg rd_mapped;
@@ -371,6 +388,8 @@ module mld_cmd_regs (
       MLD_REG_CNT_DATAEXC: rd_value = cnt_dataexc;
       MLD_REG_CNT_ECC: rd_value = cnt_ecc;
       MLD_REG_FAIL_LANE: rd_value = {fail_lane_valid, {(31 - MLD_LANE_W) {1'b0}}, fail_lane};
+      MLD_REG_SCRUB_ADDR:
+      rd_value = {scrub_addr_valid, {(31 - MLD_SCRUB_ADDR_W) {1'b0}}, scrub_addr};
       MLD_REG_WDOG_DEFAULT: rd_value = reg_wdog_default;
       MLD_REG_SAF_CAUSE: rd_value = saf_cause;
       MLD_REG_SAF_CAUSE_HI: rd_value = saf_cause_hi;

@@ -30,6 +30,7 @@ localparam [11:0] MLD_REG_CNT_REPAIRS   = 12'h08C;
 localparam [11:0] MLD_REG_CNT_DATAEXC   = 12'h090;
 localparam [11:0] MLD_REG_CNT_ECC       = 12'h094;
 localparam [11:0] MLD_REG_FAIL_LANE     = 12'h098;
+localparam [11:0] MLD_REG_SCRUB_ADDR    = 12'h09C;
 localparam [11:0] MLD_REG_WDOG_DEFAULT  = 12'h0A0;
 localparam [11:0] MLD_REG_SAF_CAUSE     = 12'h0B0;
 localparam [11:0] MLD_REG_SAF_CAUSE_HI  = 12'h0B4;
@@ -47,6 +48,9 @@ localparam MLD_IRQ_NONFATAL          = 3;
 // Failing lane register and status record word 3
 localparam [7:0] MLD_NO_LANE         = 8'hFF;
 localparam MLD_LANE_W                = 6;
+
+// Scrubber error address register, wide enough for 1 MiB
+localparam MLD_SCRUB_ADDR_W          = 20;
 
 // AXI responses
 localparam [1:0] MLD_RESP_OKAY   = 2'b00;

@@ -185,11 +185,7 @@ module mld_top (
   wire [5:0] cmd_st_exp_id;
   wire cmd_st_exp_tag;
   wire [ST_W-1:0] cmd_job_state;
-  // The job activity and planner state have no reader yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] cmd_job_active;
-  wire [ST_W-1:0] cmd_plan_state;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // mld_dma outputs
   wire dma_xf_ready;
@@ -240,11 +236,9 @@ module mld_top (
   wire [15:0] spm_vrd_rsp_poison;
   wire spm_vwr_req_ready;
   wire [3:0] spm_ecc_corr;
-  // Scrubber reports are not yet routed to the job that owns the word
-  /* verilator lint_off UNUSEDSIGNAL */
   wire spm_scrub_dbe_valid;
   wire [SPA-1:0] spm_scrub_dbe_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MLD_SCRUB_ADDR_W-1:0] scrub_dbe_addr_wide = {{(MLD_SCRUB_ADDR_W - SPA) {1'b0}}, spm_scrub_dbe_addr};
 
   // mld_feed outputs
   wire feed_iss_ready;
@@ -555,6 +549,8 @@ module mld_top (
       .rcv_cnt_transient_tag(rcv_cnt_transient_tag),
       .rcv_cnt_repair_tag(rcv_cnt_repair_tag),
       .rcv_fatal_lane(rcv_fatal_lane),
+      .spm_scrub_dbe_valid(spm_scrub_dbe_valid),
+      .spm_scrub_dbe_addr(scrub_dbe_addr_wide),
       .chk_kappa(chk_kappa),
       .chk_nterm(chk_nterm),
       .spm_ecc_corr(spm_ecc_corr),
@@ -573,7 +569,6 @@ module mld_top (
       .saf_nonfatal(saf_nonfatal),
       .cmd_job_active(cmd_job_active),
       .cmd_job_state(cmd_job_state),
-      .cmd_plan_state(cmd_plan_state),
       .cmd_job_tap(cmd_job_tap),
       .cmd_abort_valid_dup(cmd_abort_valid_dup),
       .cmd_sts_req_valid_dup(cmd_sts_req_valid_dup),
