@@ -14,8 +14,46 @@ package mld_top_rcase_a_pkg;
       mld_top_rcase_a test = new(env);
       found = 1;
       case (name)
+        "rand_dw_staging_align": test.dw_staging_align();
         default: found = 0;
       endcase
+    endtask
+
+    // Start a case with the memory timing of its seed
+    task start(int ready, int gap, bit mix, int latency, int jitter, int write_latency);
+      env.top.budget = 3_000_000;
+      env.allow_alarms = 1;
+      env.start_test(8);
+      env.reg_write(REG_IRQ_ENABLE, 32'hF);
+      env.mem.set_random(ready, gap, mix);
+      env.mem.rd_latency = latency;
+      env.mem.rd_jitter = jitter;
+      env.mem.wr_latency = write_latency;
+    endtask
+
+    // Build a window job with every field given
+    function mld_rand_job window(int op, int fmt, int ofmt, int h, int w, int c, int co, int kh, int kw, int sh,
+                                 int sw, int dh, int dw, int pt, int pb, int pl, int pr, bit check_off = 0,
+                                 bit residual = 0);
+      mld_rand_job r = new();
+      r.wj = conv.make_window(op, fmt, ofmt, h, w, c, co, kh, kw, sh, sw, dh, dw, pt, pb, pl, pr);
+      r.wj.job.expect_code = -1;
+      r.wj.job.d.check_off = check_off;
+      if (residual) conv.add_residual(r.wj);
+      return r;
+    endfunction
+
+    // Run depthwise jobs with three B buffers of an odd number of 32-byte weight rows
+    task dw_staging_align();
+      start(68, 0, 1, 181, 14, 37);
+      run_case("INT8 depthwise 2x1x5, kernel 1x1, to INT32",
+               window(OP_DW, FMT_INT8, OFMT_INT32, 2, 1, 5, 0, 1, 1, 1, 1, 1, 1, 0, 0, 0, 0));
+      run_case("E4M3 depthwise 2x2x16, kernel 1x1, stride 5,3, to FP32",
+               window(OP_DW, FMT_E4M3, OFMT_FP32, 2, 2, 16, 0, 1, 1, 5, 3, 1, 1, 0, 0, 0, 0));
+      run_case("INT8 depthwise 2x16x21, kernel 1x3, stride 6,6, dilation 1,3, padding 0,2,4,0, to INT32",
+               window(OP_DW, FMT_INT8, OFMT_INT32, 2, 16, 21, 0, 1, 3, 6, 6, 1, 3, 0, 2, 4, 0));
+      run_case("INT8 depthwise 2x1x5, kernel 1x2, padding 0,0,0,1, to INT32 (two taps)",
+               window(OP_DW, FMT_INT8, OFMT_INT32, 2, 1, 5, 0, 1, 2, 1, 1, 1, 1, 0, 0, 0, 1));
     endtask
   endclass
 endpackage
