@@ -2,3 +2,6 @@
 
 # Depthwise jobs whose staging base is not 64-byte aligned
 $(eval $(call top_test,rand_dw_staging_align,SMALL,rand_dw_staging_align,1003))
+
+# Convolutions with an M-tile whose input rows all lie in the padding
+$(eval $(call top_test,rand_conv_band_in_padding,SMALL,rand_conv_band_in_padding,1020))

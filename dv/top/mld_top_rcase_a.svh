@@ -15,6 +15,7 @@ package mld_top_rcase_a_pkg;
       found = 1;
       case (name)
         "rand_dw_staging_align": test.dw_staging_align();
+        "rand_conv_band_in_padding": test.conv_band_in_padding();
         default: found = 0;
       endcase
     endtask
@@ -54,6 +55,19 @@ package mld_top_rcase_a_pkg;
                window(OP_DW, FMT_INT8, OFMT_INT32, 2, 16, 21, 0, 1, 3, 6, 6, 1, 3, 0, 2, 4, 0));
       run_case("INT8 depthwise 2x1x5, kernel 1x2, padding 0,0,0,1, to INT32 (two taps)",
                window(OP_DW, FMT_INT8, OFMT_INT32, 2, 1, 5, 0, 1, 2, 1, 1, 1, 1, 0, 0, 0, 1));
+    endtask
+
+    // Run convolutions with an M-tile whose input rows all lie in the padding
+    task conv_band_in_padding();
+      start(68, 0, 1, 181, 14, 37);
+      run_case("INT8 convolution 7x34x32 to 13, kernel 1x5, stride 6,1, padding 2,1,0,0, to INT32",
+               window(OP_CONV, FMT_INT8, OFMT_INT32, 7, 34, 32, 13, 1, 5, 6, 1, 3, 1, 2, 1, 0, 0));
+      run_case("E4M3 convolution 8x17x32 to 16, kernel 1x7, stride 3,1, padding 0,3,0,2, to BF16",
+               window(OP_CONV, FMT_E4M3, OFMT_BF16, 8, 17, 32, 16, 1, 7, 3, 1, 1, 1, 0, 3, 0, 2));
+      run_case("INT8 convolution 11x17x24 to 15, kernel 1x5, stride 3,1, padding 0,4,4,0, no check rows, to INT32",
+               window(OP_CONV, FMT_INT8, OFMT_INT32, 11, 17, 24, 15, 1, 5, 3, 1, 1, 1, 0, 4, 4, 0, 1));
+      run_case("E4M3 convolution 8x17x32 to 16, kernel 1x7, stride 3,1, padding 0,0,0,2, to BF16 (no empty band)",
+               window(OP_CONV, FMT_E4M3, OFMT_BF16, 8, 17, 32, 16, 1, 7, 3, 1, 1, 1, 0, 0, 0, 2));
     endtask
   endclass
 endpackage
