@@ -5,3 +5,6 @@ $(eval $(call top_test,rand_dw_staging_align,SMALL,rand_dw_staging_align,1003))
 
 # Convolutions with an M-tile whose input rows all lie in the padding
 $(eval $(call top_test,rand_conv_band_in_padding,SMALL,rand_conv_band_in_padding,1020))
+
+# A stuck column found while one column is committed
+$(eval $(call top_test,rand_stuck_second_column,SMALL,rand_stuck_second_column,1003))

@@ -16,6 +16,7 @@ package mld_top_rcase_a_pkg;
       case (name)
         "rand_dw_staging_align": test.dw_staging_align();
         "rand_conv_band_in_padding": test.conv_band_in_padding();
+        "rand_stuck_second_column": test.stuck_second_column();
         default: found = 0;
       endcase
     endtask
@@ -44,6 +45,20 @@ package mld_top_rcase_a_pkg;
       return r;
     endfunction
 
+    // Build a GEMM job with fresh operands
+    function mld_rand_job gemm(int fmt_a, int fmt_b, int ofmt, int m, int n, int k, bit check_off = 0,
+                               bit residual = 0, bit dump = 0);
+      mld_rand_job r = new();
+      r.wj = new();
+      r.wj.op = OP_GEMM;
+      r.wj.job = env.make_gemm(fmt_a, fmt_b, ofmt, m, n, k);
+      r.wj.job.expect_code = -1;
+      r.wj.job.d.check_off = check_off;
+      if (residual) conv.add_residual(r.wj);
+      if (dump) env.enable_dump(r.wj.job);
+      return r;
+    endfunction
+
     // Run depthwise jobs with three B buffers of an odd number of 32-byte weight rows
     task dw_staging_align();
       start(68, 0, 1, 181, 14, 37);
@@ -68,6 +83,29 @@ package mld_top_rcase_a_pkg;
                window(OP_CONV, FMT_INT8, OFMT_INT32, 11, 17, 24, 15, 1, 5, 3, 1, 1, 1, 0, 4, 4, 0, 1));
       run_case("E4M3 convolution 8x17x32 to 16, kernel 1x7, stride 3,1, padding 0,0,0,2, to BF16 (no empty band)",
                window(OP_CONV, FMT_E4M3, OFMT_BF16, 8, 17, 32, 16, 1, 7, 3, 1, 1, 1, 0, 0, 0, 2));
+    endtask
+
+    // Run a GEMM with one stuck result bit, and check the fault map against the model
+    task run_stuck(string what, mld_rand_job r, int column, int bit_index, bit value);
+      longint map;
+      env.stuck(column, bit_index, value);
+      sb_fault_stuck(column, bit_index, value);
+      r.retries_max = 4;
+      r.wj.job.unchecked_words |= 1 << 5;
+      run_case(what, r);
+      map = {32'(r.wj.job.st[14]), 32'(r.wj.job.st[13])};
+      env.expect_map(what, map);
+      env.stuck_clear();
+      sb_fault_clear();
+    endtask
+
+    // Stick a second column while one column is committed
+    task stuck_second_column();
+      start(68, 0, 1, 181, 14, 37);
+      run_stuck("INT8 GEMM 46x19x246, bit 5 of physical column 8 stuck at 1",
+                gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 46, 19, 246), 8, 5, 1);
+      run_stuck("INT8 GEMM 32x19x103 to INT8, bit 20 of physical column 7 stuck at 1",
+                gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 32, 19, 103), 7, 20, 1);
     endtask
   endclass
 endpackage
