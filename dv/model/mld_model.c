@@ -708,7 +708,6 @@ static void check_tile(tile_t *t, int rule, unsigned int *vrd) {
   for (p = 0; p < pcols; p++) {
     int l = t->logical[p], mag_type = l == t->dcols + 1, result;
     if (t->role[p] == MLD_MODEL_ROLE_OFF || l < 0) continue;
-    if (l < t->dcols && l >= t->width) continue;
 
     if (t->int_mode) {
       if (!mag_type) {
@@ -831,8 +830,6 @@ int mld_model_tile_masked(const int *cfg, const unsigned short *a, const unsigne
   if (width < 0) return -2;
   t.width = cfg[MLD_CFG_W] < width ? cfg[MLD_CFG_W] : width;
   if (t.width < 1) return -1;
-  for (p = 0; p < t.pcols; p++)
-    if (t.role[p] == MLD_MODEL_ROLE_DATA && t.logical[p] >= t.width) t.role[p] = MLD_MODEL_ROLE_OFF;
 
   /* Row kinds */
   t.nchk = t.check_rows ? (t.int_mode ? 4 : 6) : 0;
