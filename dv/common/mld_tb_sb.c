@@ -15,8 +15,10 @@ uint8_t *tbmem_image(void);
 uint8_t *tbmem_golden(void);
 uint64_t tbmem_image_size(void);
 void tbmem_region_add(long long lo, long long hi);
+void tbmem_region_unchecked(long long lo, long long hi);
 
 #define MAX_JOBS 64
+#define ERR_FATAL 0x40
 #define MAX_REPORT 12
 
 typedef struct {
@@ -31,11 +33,15 @@ typedef struct {
   int code;
   int status_written;
   uint8_t *c_before;
+  uint8_t *c_clean;
   uint8_t *d_before;
   unsigned int st[MLD_ST_WORDS];
 } sb_job_t;
 
 static sb_job_t jobs[MAX_JOBS];
+
+// Stuck bit armed with sb_fault_stuck, so that it can be armed again after a fault-free run
+static int stuck_armed, stuck_col, stuck_bit, stuck_value, hook_armed;
 
 // Regions of every job since the start, for naming mismatches
 #define MAX_NAMED 2048
@@ -145,6 +151,17 @@ int sb_submit(long long desc_addr, int ring_index, int rows, int dcols, int spm_
     job->d_before = (uint8_t *)malloc(job->d_hi - job->d_lo);
     memcpy(job->d_before, before + job->d_lo, job->d_hi - job->d_lo);
   }
+
+  // A FATAL job may still store tiles that passed while another tile was diagnosed, in any order, so keep
+  // the fault-free C as a second allowed value. Only a plain stuck bit can be armed again afterwards.
+  if (job->code == ERR_FATAL && job->c_hi > job->c_lo && !hook_armed) {
+    unsigned int st[MLD_ST_WORDS];
+    mld_model_clear_faults();
+    job->c_clean = (uint8_t *)malloc(job->c_hi - job->c_lo);
+    mld_model_job(desc, (unsigned long long)desc_addr, before, 0, size, opt, st);
+    memcpy(job->c_clean, before + job->c_lo, job->c_hi - job->c_lo);
+    if (stuck_armed) mld_model_set_stuck(stuck_col, stuck_bit, stuck_value, 0xFF);
+  }
   free(before);
 
   // Cross-check the model on INT8 jobs with raw output by a plain matrix product
@@ -171,6 +188,7 @@ int sb_submit(long long desc_addr, int ring_index, int rows, int dcols, int spm_
   tbmem_region_add((long long)job->c_lo, (long long)job->c_hi);
   tbmem_region_add((long long)job->s_addr, (long long)job->s_addr + 32);
   if (job->d_hi > job->d_lo) tbmem_region_add((long long)job->d_lo, (long long)job->d_hi);
+  if (job->c_clean) tbmem_region_unchecked((long long)job->c_lo, (long long)job->c_hi);
   return handle;
 }
 
@@ -185,8 +203,10 @@ int sb_status_written(int handle) { return jobs[handle].status_written; }
 void sb_release(int handle) {
   if (handle < 0 || handle >= MAX_JOBS) return;
   free(jobs[handle].c_before);
+  free(jobs[handle].c_clean);
   free(jobs[handle].d_before);
   jobs[handle].c_before = NULL;
+  jobs[handle].c_clean = NULL;
   jobs[handle].d_before = NULL;
   jobs[handle].used = 0;
 }
@@ -201,6 +221,7 @@ int sb_partial_check(int handle) {
     uint8_t old = job->c_before[a - job->c_lo];
     if (image[a] != old) written++;
     if (image[a] == old || image[a] == golden[a]) continue;
+    if (job->c_clean && image[a] == job->c_clean[a - job->c_lo]) continue;
     if (bad < MAX_REPORT)
       printf("[sb] MISMATCH C byte 0x%llx of an interrupted job: old 0x%02x, expected 0x%02x, seen 0x%02x\n",
              (unsigned long long)a, old, golden[a], image[a]);
@@ -339,7 +360,13 @@ static void flip_hook(void *ctx, int pcol, int pass, int attempt, int nrows, int
   for (int r = 0; r < nrows && r < flip_rows; r++) out[r] ^= 1u << flip_bit;
 }
 
-void sb_fault_stuck(int pcol, int bit, int value) { mld_model_set_stuck(pcol, bit, value, 0xFF); }
+void sb_fault_stuck(int pcol, int bit, int value) {
+  stuck_armed = 1;
+  stuck_col = pcol;
+  stuck_bit = bit;
+  stuck_value = value;
+  mld_model_set_stuck(pcol, bit, value, 0xFF);
+}
 
 // Stuck bit from one tile of the job on, for jobs whose tiles all use every data column
 static int from_bit, from_value, from_tile, from_tiles_seen;
@@ -363,6 +390,7 @@ void sb_fault_stuck_from(int pcol, int bit, int value, int first_tile) {
   from_value = value;
   from_tile = first_tile;
   from_tiles_seen = 0;
+  hook_armed = 1;
   mld_model_set_hook(stuck_from_hook, NULL, pcol);
 }
 
@@ -373,6 +401,7 @@ void sb_fault_flip(int pcol, int bit, int rows) {
   flip_rows = rows;
   flip_tiles = 0;
   flip_tile = 0;
+  hook_armed = 1;
   mld_model_set_hook(flip_hook, NULL, pcol);
 }
 
@@ -384,6 +413,8 @@ void sb_fault_flip_tile(int pcol, int bit, int rows, int tile) {
 
 void sb_fault_clear(void) {
   flip_col = -1;
+  stuck_armed = 0;
+  hook_armed = 0;
   mld_model_clear_faults();
 }
 

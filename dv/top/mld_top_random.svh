@@ -511,6 +511,9 @@ package mld_top_random_pkg;
         sb_expect_status(job.handle, 0, job.expect_code | 32'h100 | (env.ring_head << 16));
         job.unchecked_words |= 8'hFC;
       end
+
+      // Tiles that pass beside the tile that goes fatal are still released, so the design may count more
+      if (job.model_code == ERR_FATAL) job.unchecked_words |= 1 << 4;
       for (int w = 0; w < 8; w++)
         if (job.unchecked_words[w]) tbmem_region_unchecked(job.d.s_addr + 4 * w, job.d.s_addr + 4 * w + 4);
       if (job.model_code == ERR_NONE) begin
@@ -589,6 +592,14 @@ package mld_top_random_pkg;
       if (r.retries_max > job.st[5]) begin
         int seen = tbmem_rd32(job.d.s_addr + 20);
         if (seen >= job.st[5] && seen <= r.retries_max) sb_expect_status(job.handle, 5, seen);
+        counters_known = 0;
+      end
+      if (job.model_code == ERR_FATAL) begin
+        int stripe = env.dcols - 1;
+        int seen = tbmem_rd32(job.d.s_addr + 16);
+        int most = r.wj.op == OP_GEMM ? (job.d.m + 7) / 8 * ((job.d.n + stripe - 1) / stripe)
+                                      : r.wj.out_h() * int'(blocks(r.wj.channels_out())) * ((32 + stripe - 1) / stripe);
+        if (seen >= job.st[4] && seen <= most) sb_expect_status(job.handle, 4, seen);
         counters_known = 0;
       end
       if (r.lane_bad > 0) begin
