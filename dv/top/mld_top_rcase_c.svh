@@ -75,7 +75,7 @@ package mld_top_rcase_c_pkg;
     endtask
 
     // INT8 GEMM with the dump and K below one pass of 32 (seed 1016)
-    task rand_dump_int8_short_k();
+    task rand_dump_short_k_fatal();
       setup();
       run_case("INT8 34x14x9 GEMM to INT8 with the dump", gemm_case(FMT_INT8, FMT_INT8, OFMT_INT8, 34, 14, 9, 1));
       run_case("INT8 34x14x40 GEMM to INT8 with the dump", gemm_case(FMT_INT8, FMT_INT8, OFMT_INT8, 34, 14, 40, 1));
@@ -96,7 +96,7 @@ package mld_top_rcase_c_pkg;
       found = 1;
       case (name)
         "rand_conv_empty_band": test.rand_conv_empty_band();
-        "rand_dump_int8_short_k": test.rand_dump_int8_short_k();
+        "rand_dump_short_k_fatal": test.rand_dump_short_k_fatal();
         "rand_dw_e4m3_one_row": test.rand_dw_e4m3_one_row();
         default: found = 0;
       endcase
