@@ -226,6 +226,12 @@ of ``R`` at a time from bit 8 down, which finds the largest ``R`` because
 the footprint grows with ``R``. A job for which even ``R = 1`` does not fit
 fails with FOOTPRINT.
 
+Three depthwise B buffers with an odd ``KH * KW`` and 8-bit weights end 32
+bytes off a 64-byte boundary. The planner then leaves 32 bytes free after
+them, because the staging buffers must start 64-byte aligned, and the
+validator counts these bytes when it checks whether three B and four staging
+buffers fit.
+
 A convolution runs as a GEMM with ``M = OH * OW``, ``N = CO`` and the ``K``
 above, and its B blocks are loaded exactly as a GEMM's. Depthwise and pooling
 jobs are planned as window tiles. For each M-tile, and for each channel

@@ -9,11 +9,45 @@ package mld_top_rcase_e_pkg;
       super.new(env);
     endfunction
 
+    function mld_rand_job window_job(int op, int fmt, int ofmt, int h, int w, int c, int kh, int kw, int dh,
+                                     int dw, int pt, int pb, int pl, int pr);
+      mld_rand_job r = new();
+      r.wj = conv.make_window(op, fmt, ofmt, h, w, c, 0, kh, kw, 1, 1, dh, dw, pt, pb, pl, pr);
+      r.wj.job.expect_code = -1;
+      return r;
+    endfunction
+
+    task start_cases();
+      env.top.budget = 3_000_000;
+      env.allow_alarms = 1;
+      env.start_test(8);
+      env.reg_write(REG_IRQ_ENABLE, 32'hF);
+      env.mem.set_random(80, 10, 1);
+    endtask
+
+    // Small depthwise jobs with 8-bit weights and an odd tap count, which get three weight buffers
+    task dw_staging_align();
+      start_cases();
+      run_case("E4M3 to FP32, 3x1, dilation 5, no valid tap in output column 0",
+               window_job(OP_DW, FMT_E4M3, OFMT_FP32, 10, 4, 8, 3, 1, 5, 1, 0, 1, 1, 0));
+      run_case("E4M3 to FP32, 3x1, dilation 4",
+               window_job(OP_DW, FMT_E4M3, OFMT_FP32, 10, 4, 8, 3, 1, 4, 1, 0, 0, 0, 0));
+      run_case("E4M3 to FP32, 1x3, dilation 1,4",
+               window_job(OP_DW, FMT_E4M3, OFMT_FP32, 4, 10, 8, 1, 3, 1, 4, 0, 0, 0, 0));
+      run_case("INT8 to INT32, 3x1, dilation 4",
+               window_job(OP_DW, FMT_INT8, OFMT_INT32, 10, 4, 8, 3, 1, 4, 1, 0, 0, 0, 0));
+      run_case("E4M3 to E4M3, 3x3, padding 1", window_job(OP_DW, FMT_E4M3, OFMT_E4M3, 4, 4, 8, 3, 3, 1, 1, 1, 1, 1, 1));
+      run_case("INT8 to INT8, 1x1", window_job(OP_DW, FMT_INT8, OFMT_INT8, 3, 5, 8, 1, 1, 1, 1, 0, 0, 0, 0));
+      run_case("BF16 to FP32, 3x1, dilation 4",
+               window_job(OP_DW, FMT_BF16, OFMT_FP32, 10, 4, 8, 3, 1, 4, 1, 0, 0, 0, 0));
+    endtask
+
     // Run the named case, or leave found clear for a name of another group
     static task run(mld_top_tests env, string name, output bit found);
       mld_top_rcase_e test = new(env);
       found = 1;
       case (name)
+        "rand_dw_staging_align": test.dw_staging_align();
         default: found = 0;
       endcase
     endtask

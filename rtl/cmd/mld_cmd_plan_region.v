@@ -263,8 +263,11 @@ module mld_cmd_plan_region (
   endgenerate
 
   // Place parameters, B buffers, A buffers and staging in that order
+  // Leave 32 bytes after three depthwise weight buffers of an odd number of rows,
+  // because the staging buffers must start on a 64-byte port word.
+  wire [SPA-1:0] b_gap = {{(SPA - 6) {1'b0}}, rg_wide && b_size[5], 5'd0};
   wire [SPA-1:0] b_start = rg_p_base + rg_pbytes;
-  wire [SPA-1:0] a_start = b_start + (rg_wide ? b_size + (b_size << 1) : (b_size << 1));
+  wire [SPA-1:0] a_start = b_start + (rg_wide ? b_size + (b_size << 1) + b_gap : (b_size << 1));
   wire [SPA-1:0] s_start = a_start + (a_size << 1);
   assign rg_a_start = a_start;
   assign rg_b_start = b_start;

@@ -234,7 +234,8 @@ module mld_cmd_val (
   wire [4:0] win_sb_shift = 5'd6 + {3'd0, osh} + {4'd0, res};
   wire [26:0] win_sb = ({18'd0, cand_mt} << win_sb_shift) + (dump ? {2'd0, MLD_DUMP_BYTES} : 27'd0);
   wire [26:0] win_fixed_n = {2'd0, pbytes} + {1'd0, bb, 1'b0};
-  wire [26:0] win_fixed_w = win_fixed_n + {2'd0, bb};
+  // Count the gap that the planner leaves after three depthwise weight buffers
+  wire [26:0] win_fixed_w = win_fixed_n + {2'd0, bb} + {21'd0, bb[5], 5'd0};
   wire cand_ok = {7'd0, cand} <= oh && cand_mt <= MT_MAX && tot_narrow <= HALF_WIDE;
 
   // Shared multiplier: two 12x16 halves, then their sum
