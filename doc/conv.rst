@@ -148,7 +148,10 @@ A tile holds whole output rows: ``R`` rows, ``M_t = R * OW`` GEMM rows, with
 ``R`` chosen by the planner. For each M-tile the planner loads the band of
 input rows that the tile reads, ``IY0 = oy0*SH - PT`` to
 ``IY0 + (R-1)*SH + (KH-1)*DH`` clipped to the input, one channel group after
-the other. A pass can start as soon as its channel group has arrived.
+the other. A pass can start as soon as its channel group has arrived. When
+every row of a tile lies in the top or bottom padding, the clipped band is
+empty, and the planner loads input row 0 of each channel group in its place.
+No tap of such a tile reads the band, because every tap is masked.
 
 Depthwise convolution
 ---------------------

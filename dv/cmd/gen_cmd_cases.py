@@ -224,9 +224,11 @@ def plan(w, mt, fit, width):
             iy0 = t * r * g["sh"] - g["pt"]
             iylo = max(0, iy0)
             iyhi = min(g["h"] - 1, iy0 + bspan - 1)
-            amem = w[4] + iylo * rowb
+            # A band wholly in the padding loads input row 0 alone
+            empty = iyhi < iylo
+            amem = w[4] + (0 if empty else iylo * rowb)
             for grp in range(g["cg"]):
-                bands.append((amem + grp * plane, (iyhi - iylo + 1) * rowb))
+                bands.append((amem + grp * plane, (1 if empty else iyhi - iylo + 1) * rowb))
         if op in (1, 2):
             stripes = [(n0, min(width, n - n0)) for n0 in range(0, n, width)]
         else:

@@ -42,12 +42,30 @@ package mld_top_rcase_e_pkg;
                window_job(OP_DW, FMT_BF16, OFMT_FP32, 10, 4, 8, 3, 1, 4, 1, 0, 0, 0, 0));
     endtask
 
+    // Tiles of several output rows whose input band lies wholly in the top or bottom padding
+    task pool_pad_band();
+      start_cases();
+      run_case("INT8 average pooling, 1x3, 39 rows, last tile in the bottom padding",
+               window_job(OP_AVGPOOL, FMT_INT8, FMT_INT8, 39, 38, 38, 1, 3, 1, 1, 0, 7, 1, 2));
+      run_case("INT8 average pooling, 1x3, 12 rows, last two tiles in the bottom padding",
+               window_job(OP_AVGPOOL, FMT_INT8, FMT_INT8, 12, 38, 8, 1, 3, 1, 1, 0, 7, 1, 2));
+      run_case("E4M3 max pooling, 1x3, bottom padding",
+               window_job(OP_MAXPOOL, FMT_E4M3, FMT_E4M3, 12, 38, 8, 1, 3, 1, 1, 0, 7, 1, 2));
+      run_case("INT8 depthwise 1x3 to INT32, bottom padding",
+               window_job(OP_DW, FMT_INT8, OFMT_INT32, 12, 38, 8, 1, 3, 1, 1, 0, 7, 1, 2));
+      run_case("INT8 max pooling, 1x1, one row per tile, first tile in the top padding",
+               window_job(OP_MAXPOOL, FMT_INT8, FMT_INT8, 3, 100, 8, 1, 1, 1, 1, 1, 0, 0, 0));
+      run_case("INT8 average pooling, no padding",
+               window_job(OP_AVGPOOL, FMT_INT8, FMT_INT8, 12, 38, 8, 1, 3, 1, 1, 0, 0, 1, 2));
+    endtask
+
     // Run the named case, or leave found clear for a name of another group
     static task run(mld_top_tests env, string name, output bit found);
       mld_top_rcase_e test = new(env);
       found = 1;
       case (name)
         "rand_dw_staging_align": test.dw_staging_align();
+        "rand_pool_pad_band": test.pool_pad_band();
         default: found = 0;
       endcase
     endtask

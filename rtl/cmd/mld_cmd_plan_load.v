@@ -272,8 +272,11 @@ module mld_cmd_plan_load (
   wire [13:0] la_iy_end = la_iy0 + {1'b0, rg_bspan} - 14'd1;
   wire [11:0] la_iylo = la_above ? 12'd0 : la_iy0[11:0];
   wire [11:0] la_iyhi = (!la_iy_end[13] && la_iy_end[12:0] >= {1'b0, rg_ih}) ? rg_ih - 12'd1 : la_iy_end[11:0];
-  wire [11:0] la_nrows = la_iyhi - la_iylo + 12'd1;
-  wire [39:0] la_band_mem = rg_a_mem + la_grp_mem + (la_above ? 40'd0 : la_iy_mem[39:0]);
+  // Load row 0 alone for a band wholly in the padding, which no tap reads,
+  // because the clipped range is empty and its row count would wrap.
+  wire la_empty = la_iy_end[13] || (!la_above && la_iy0[12:0] >= {1'b0, rg_ih});
+  wire [11:0] la_nrows = la_empty ? 12'd1 : la_iyhi - la_iylo + 12'd1;
+  wire [39:0] la_band_mem = rg_a_mem + la_grp_mem + ((la_above || la_empty) ? 40'd0 : la_iy_mem[39:0]);
   wire la_pixel_runs = rg_rowb[18:16] != 3'd0;
 
   // Choose the next load
