@@ -186,10 +186,16 @@ with ``M = MROWS`` and ``N = NCOLS``:
      - magnitude row at the magnitude column (0 for INT)
 
 For ``[[1, 2], [3, 4]] x [[5, 6], [7, 8]]`` words 0 to 6 are 41, 93, 41, 93,
-62, 72 and 134. The dump takes ``2M + 2N + 3`` cycles, and the next tile with
-``DUMP`` set must not deliver its data rows before it has finished, because
-the row words sit in single-port RAMs (two ``mld_ram_sp`` of 256 x 32).
-An assertion checks this.
+62, 72 and 134. The dump takes ``2M + 2N + 3`` cycles.
+
+The row words sit in single-port RAMs (two ``mld_ram_sp`` of 256 x 32), so
+the next dumped tile must not deliver its data rows before the dump has
+finished. A tile of one or two passes delivers its rows sooner than that.
+The checker therefore raises ``chk_dump_busy`` on the issue handshake of a
+tile with ``DUMP`` and ``CHKEN`` set and lowers it in the cycle the last word
+of that tile's dump leaves, and mld_rcv issues no other dumped tile while it
+is high. The bound assertions ``dump_spaced``, ``dump_ram_free`` and
+``dump_not_restarted`` check the spacing.
 
 Ports
 -----
@@ -224,6 +230,9 @@ Ports
    * - ``chk_dump_valid``, ``chk_dump_slot``, ``chk_dump_index``, ``chk_dump_data``
      - 1, 2, 10, 32
      - checksum dump
+   * - ``chk_dump_busy``
+     - 1
+     - a dumped tile is between its issue and the last word of its dump
 
 Verification
 ------------
@@ -234,7 +243,8 @@ tile as the array would compute it (ascending-k fused multiply-adds per pass,
 pass adds, check rows and weight sums from softfloat), injects the fault, and
 derives the verdict with its own implementation of the rules above, using
 exact rationals for the FP bound. The testbench compares every verdict field,
-the verdict latency, kappa and n, and every dump word.
+the verdict latency, kappa and n, and every dump word, and checks that
+``chk_dump_busy`` is high for every dump word but the last.
 
 .. list-table::
    :header-rows: 1

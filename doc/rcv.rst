@@ -20,6 +20,13 @@ register holds ``rcv_iss_*`` until ``feed_iss_ready``. The issued record is
 the planner's record with ``ATT`` set to the run number (0, 1 or 2) and, on a
 narrowed map, ``NCOLS`` reduced to ``DCOLS-1``.
 
+A GEMM or convolution tile with ``DUMP`` and ``CHKEN`` set is not loaded into
+the issue register while ``chk_dump_busy`` is high or the register holds
+another such tile, because mld_chk reads out one dump at a time. Tiles are
+issued in order, so the tiles behind a held one wait as well, and a dumped
+job runs one tile at a time from issue to the end of its dump. Tail runs
+carry no dump and are not held.
+
 .. list-table::
    :header-rows: 1
 
@@ -279,6 +286,9 @@ unit interfaces.
    * - Port
      - Direction
      - Meaning
+   * - ``chk_dump_busy``
+     - from mld_chk
+     - a dumped tile is between its issue and the end of its dump
    * - ``vpu_tend_lane[8]``
      - from mld_vpu
      - failing lane of the tile end, valid when ``vpu_tend_lane_ok`` is clear
@@ -389,6 +399,8 @@ it builds by listing the healthy columns.
      - one plain retry, one transient and all tiles released, or fatal with the lane on ``rcv_fatal_lane``
    * - window depthwise check not evaluable
      - released once with class data exception
+   * - dumped tiles, clean, with a transient and with a second permanent column
+     - no dumped run issued while the played ``chk_dump_busy`` is high, results as without the dump
    * - scrubber error for job 1
      - one job error with tag 1 and the reported address
    * - lane mismatch, unlocated once

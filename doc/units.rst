@@ -206,7 +206,8 @@ mld_chk sends the verdict on ``chk_vrd_valid`` with ``chk_vrd_slot``,
 ``chk_vrd_exc_count[16]``, and ``chk_kappa`` and ``chk_nterm`` for the
 registers. The checksum dump leaves on ``chk_dump_valid``,
 ``chk_dump_slot``, ``chk_dump_index`` and ``chk_dump_data[32]`` to mld_vpu,
-which writes it into staging after the tile's rows.
+which writes it into staging after the tile's rows. ``chk_dump_busy`` tells
+mld_rcv that a dumped tile is between its issue and the end of its dump.
 
 Post-processor and release
 --------------------------

@@ -695,8 +695,8 @@ job and the design does not.
      - 8, 24, 101, 103, ``top_random_cases`` (SLVERR on beat 0 of the first burst)
    * - an FP GEMM with the dump flag and K below 32 (BF16 194x8x6 to E4M3, E5M2 17x34x16 with a NaN in A)
      - the dump records of the model
-     - 287 and 47 differing dump bytes with the job completed. In ``top_random_cases`` the BF16 job ended FATAL with cause 0x01 in one build and left the ring stopped in the committed one, and the same job with K of 38 passed
-     - 22, 37, ``top_random_cases``
+     - 287 and 47 differing dump bytes with the job completed. In ``top_random_cases`` the BF16 job ended FATAL with cause 0x01 in one build and left the ring stopped in the committed one, and the same job with K of 38 passed. Tiles of one or two passes delivered their rows while the previous dump was still read from the checker's single-port RAMs. mld_rcv now holds a dumped tile on ``chk_dump_busy`` (doc/chk.rst), and ``top_dump_spacing`` passes
+     - 22, 37, ``top_random_cases``, ``top_dump_spacing``
    * - E4M3 depthwise convolution to raw FP32, kernel 3x1 with dilation 4 or 5 (H 10, W 4, C 8)
      - the model's outputs
      - zeros in part of the output, the job completes, with and without a window that lies wholly in the padding

@@ -41,6 +41,7 @@ module mld_chk_tb;
   logic [MLD_SLOT_W-1:0] chk_dump_slot;
   logic [9:0] chk_dump_index;
   logic [31:0] chk_dump_data;
+  logic chk_dump_busy;
   logic chk_vrd_valid_dup;
   logic [2*MLD_SLOT_W+1:0] chk_slot_tap;
   logic [4*MLD_SLOT_W+3:0] chk_slot_state;
@@ -79,6 +80,7 @@ module mld_chk_tb;
       .chk_dump_slot    (chk_dump_slot),
       .chk_dump_index   (chk_dump_index),
       .chk_dump_data    (chk_dump_data),
+      .chk_dump_busy    (chk_dump_busy),
       .chk_vrd_valid_dup(chk_vrd_valid_dup),
       .chk_slot_tap     (chk_slot_tap),
       .chk_slot_state   (chk_slot_state)
@@ -272,6 +274,12 @@ module mld_chk_tb;
       end else begin
         expect_d = dumps.pop_front();
         dumps_seen++;
+
+        // Only the closing word of a record may leave after the busy flag drops
+        if (!chk_dump_busy && dumps.size() != 0 && dumps[0].index != 0) begin
+          $display("ERROR dump word %0d left with chk_dump_busy low", chk_dump_index);
+          errors++;
+        end
         if (chk_dump_slot !== expect_d.slot || chk_dump_index !== expect_d.index ||
             chk_dump_data !== expect_d.data) begin
           $display("ERROR dump word: got slot %0d index %0d data %h, expected slot %0d index %0d data %h",
@@ -353,6 +361,10 @@ module mld_chk_tb;
 
     if (slot_mismatches != 0) begin
       $display("ERROR slot sequencing or verdict valid differs from its shadow in %0d cycles", slot_mismatches);
+      errors++;
+    end
+    if (chk_dump_busy) begin
+      $display("ERROR chk_dump_busy still high after the last dump");
       errors++;
     end
     if (verdicts.size() != 0 || dumps.size() != 0) begin

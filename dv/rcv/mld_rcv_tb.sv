@@ -21,6 +21,7 @@ module mld_rcv_tb;
   logic [2*MLD_VCFG_W-1:0] cmd_vcfg;
   logic rcv_iss_valid;
   logic feed_iss_ready;
+  logic chk_dump_busy;
   logic [MLD_SLOT_W-1:0] rcv_iss_slot;
   logic [MLD_TC_W-1:0] rcv_iss_tile;
   logic [PCOLS*MLD_ROLE_W-1:0] rcv_iss_role;
@@ -87,6 +88,7 @@ module mld_rcv_tb;
       .cmd_vcfg(cmd_vcfg),
       .rcv_iss_valid(rcv_iss_valid),
       .feed_iss_ready(feed_iss_ready),
+      .chk_dump_busy(chk_dump_busy),
       .rcv_iss_slot(rcv_iss_slot),
       .rcv_iss_tile(rcv_iss_tile),
       .rcv_iss_role(rcv_iss_role),
@@ -200,6 +202,8 @@ module mld_rcv_tb;
     t[MLD_TC_BBASE2_LSB+:20] = 20'h02000;
     t[MLD_TC_SBASE_LSB+:20] = 20'h04000;
     t[MLD_TC_N0_LSB+:16] = n0[15:0];
+    t[MLD_TC_CHKEN] = 1'b1;
+    t[MLD_TC_DUMP] = dumps && (opk == MLD_OPK_GEMM);
     return t;
   endfunction
 
@@ -218,10 +222,14 @@ module mld_rcv_tb;
         t[MLD_TC_OPK_LSB+:MLD_TC_OPK_W] == MLD_OPK_POOL;
   endfunction
 
+  function automatic logic is_dumped(input logic [MLD_TC_W-1:0] t);
+    return t[MLD_TC_DUMP] && t[MLD_TC_CHKEN] && !is_window(t);
+  endfunction
+
   // Write count the post-processor would report for a tile
   function automatic int writes_of(input logic [MLD_TC_W-1:0] t);
     int blocks = ((t[MLD_TC_N0_LSB+:5] + t[MLD_TC_NCOLS_LSB+:6]) > 32) ? 2 : 1;
-    return t[MLD_TC_MROWS_LSB+:9] * blocks;
+    return t[MLD_TC_MROWS_LSB+:9] * blocks + (is_dumped(t) ? 64 : 0);
   endfunction
 
   // Scenario state
@@ -238,6 +246,9 @@ module mld_rcv_tb;
   int noeval_id;
   int dexc_id;
   bit windows;
+  bit dumps;
+  int dump_end;
+  int dump_runs;
   int retry_tags[2];
   int reissue_tags[2];
   int transient_tags[2];
@@ -296,6 +307,21 @@ module mld_rcv_tb;
     cmd_tile = make_tile(sent, sent % 2, planned_cols(sent), 32 * (sent % 4), planned_kind(sent));
     feed_iss_ready = ($urandom % 4) != 0;
     cmd_rel_ready = ($urandom % 3) != 0;
+  end
+
+  // Play the checker's dump flag, which drops some cycles after the dumped tile's verdict
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk_dump_busy <= 1'b0;
+      dump_end = -1;
+    end else if (rcv_iss_valid && feed_iss_ready && is_dumped(rcv_iss_tile)) begin
+      if (chk_dump_busy) fail("dumped tile issued while the checker owes a dump");
+      dump_runs++;
+      chk_dump_busy <= 1'b1;
+    end else if (dump_end >= 0 && cycle >= dump_end) begin
+      chk_dump_busy <= 1'b0;
+      dump_end = -1;
+    end
   end
 
   // Check every issued map against the exclusions of the cycle it was loaded in
@@ -402,6 +428,8 @@ module mld_rcv_tb;
           ofail[p] = broken && oeval[p];
         end
       end
+      if (is_dumped(r.tile)) dump_end = cycle + 20 + int'($urandom % 40);
+
       // Window tiles get neither a verdict nor a count result
       chk_vrd_valid = !is_window(r.tile);
       chk_vrd_slot = r.slot[1:0];
@@ -493,6 +521,7 @@ module mld_rcv_tb;
   // Settings added for window tiles, witnesses without a result and scrubber errors
   typedef struct {
     bit windows;
+    bit dumps;
     int lane_times;
     int noeval_id;
     int dexc_id;
@@ -505,6 +534,7 @@ module mld_rcv_tb;
   function automatic knob_t plain();
     knob_t k;
     k.windows = 0;
+    k.dumps = 0;
     k.lane_times = 1;
     k.noeval_id = -1;
     k.dexc_id = -1;
@@ -539,6 +569,8 @@ module mld_rcv_tb;
     trans2_col = k.trans2_col;
     dexc_id = k.dexc_id;
     windows = k.windows;
+    dumps = k.dumps;
+    dump_runs = 0;
     retry_tags = '{0, 0};
     reissue_tags = '{0, 0};
     transient_tags = '{0, 0};
@@ -651,6 +683,7 @@ module mld_rcv_tb;
     if (rcv_fatal && rcv_fatal_lane != ((k.exp_lane >= 0) ? 8'(k.exp_lane) : 8'hff))
       fail($sformatf("%s: fatal lane %0d", c.name, rcv_fatal_lane));
     if (k.windows && window_runs == 0) fail($sformatf("%s: no window tile issued", c.name));
+    if (k.dumps && dump_runs < 6) fail($sformatf("%s: %0d dumped runs issued", c.name, dump_runs));
     if (!c.exp_fatal && (k.dexc_id >= 0) != (exc_released == 1))
       fail($sformatf("%s: %0d tiles released as data exceptions", c.name, exc_released));
     if (!c.exp_fatal) begin
@@ -745,6 +778,7 @@ module mld_rcv_tb;
     // Give tag 1 BF16 output, so its tail runs are two columns wide
     cmd_vcfg[MLD_VCFG_W+MLD_VC_OFMT_LSB+:MLD_VC_OFMT_W] = MLD_OFMT_BF16;
     windows = 0;
+    dumps = 0;
     noeval_id = -1;
     trans2_id = -1;
     dexc_id = -1;
@@ -863,6 +897,15 @@ module mld_rcv_tb;
     k.scrub_tag = 1;
     run_case('{"scrub error", none, none, -1, 0, -1, 0, -1, -1, -1, -1, -1, none, 0, 0, 0, 0, 0},
              k);
+
+    // Dumped tiles wait for the checker's dump flag, also on retries and tail runs
+    k = plain();
+    k.dumps = 1;
+    run_case('{"dump clean", none, none, -1, 0, -1, 0, -1, -1, -1, -1, -1, none, 0, 0, 0, 0, 0}, k);
+    run_case('{"dump transient", none, none, 3, 2, -1, 0, -1, -1, -1, -1, -1, none, 0, 1, 1, 0, 0},
+             k);
+    run_case('{"dump second permanent", col2, col5 | col2, -1, 0, -1, 0, -1, -1, -1, -1, -1,
+               col5 | col2, 0, 1, 0, 1, 1}, k);
 
     $display("[rcv] %0d maps checked on issue", check_maps);
     $display("[rcv] %0d late tile ends, %0d retries decided before their tile end", late_ends,

@@ -9,11 +9,47 @@ package mld_top_rcase_f_pkg;
       super.new(env);
     endfunction
 
+    function mld_rand_job dump_gemm(int fmt_a, int fmt_b, int ofmt, int m, int n, int k);
+      mld_rand_job r = new();
+      r.wj = new();
+      r.wj.op = OP_GEMM;
+      r.wj.job = env.make_gemm(fmt_a, fmt_b, ofmt, m, n, k);
+      env.enable_dump(r.wj.job);
+      return r;
+    endfunction
+
+    // Dumped tiles that follow each other faster than a dump is read out
+    task dump_spacing();
+      mld_rand_job r;
+      env.top.budget = 3_000_000;
+      env.allow_alarms = 1;
+      env.start_test(8);
+      env.reg_write(REG_IRQ_ENABLE, 32'hF);
+      env.mem.set_random(80, 10, 1);
+
+      // Run one pass per tile
+      r = dump_gemm(FMT_BF16, FMT_BF16, OFMT_E4M3, 194, 8, 6);
+      tbgen_params(r.wj.job.d.p_addr, 8, 1, 0);
+      run_case("BF16 194x8x6 GEMM to E4M3 with the dump", r);
+      run_case("INT8 96x16x8 GEMM to INT8 with the dump", dump_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 96, 16, 8));
+
+      // Run two passes per tile, with a NaN in A
+      r = dump_gemm(FMT_E5M2, FMT_E5M2, OFMT_BF16, 17, 34, 16);
+      tbgen_element(r.wj.job.d.a_addr, FMT_E5M2, 17, 5, 9, tbgen_nan_code(FMT_E5M2));
+      run_case("E5M2 17x34x16 GEMM to BF16 with the dump and a NaN in A", r);
+
+      // Run five passes per tile, slower than the dump
+      r = dump_gemm(FMT_BF16, FMT_BF16, OFMT_E4M3, 194, 8, 38);
+      tbgen_params(r.wj.job.d.p_addr, 8, 1, 0);
+      run_case("BF16 194x8x38 GEMM to E4M3 with the dump", r);
+    endtask
+
     // Run the named case, or leave found clear for a name of another group
     static task run(mld_top_tests env, string name, output bit found);
       mld_top_rcase_f test = new(env);
       found = 1;
       case (name)
+        "dump_spacing": test.dump_spacing();
         default: found = 0;
       endcase
     endtask

@@ -31,6 +31,7 @@ module mld_chk (
     chk_dump_slot,
     chk_dump_index,
     chk_dump_data,
+    chk_dump_busy,
     chk_vrd_valid_dup,
     chk_slot_tap,
     chk_slot_state
@@ -88,6 +89,7 @@ module mld_chk (
   output [MLD_SLOT_W-1:0] chk_dump_slot;
   output [MLD_CHK_DUMP_IDX_W-1:0] chk_dump_index;
   output [31:0] chk_dump_data;
+  output chk_dump_busy;
   output chk_vrd_valid_dup;
   output [2*MLD_SLOT_W+1:0] chk_slot_tap;
   output [4*MLD_SLOT_W+3:0] chk_slot_state;
@@ -796,6 +798,7 @@ module mld_chk (
   assign chk_nterm = nterm_q;
 
   // Checksum dump
+  wire dump_done;
   wire dump_row = valid_r0 && tile_dump_q[slot_r0] && chken_r0 && (kind_r0 == MLD_RK_DATA);
   wire dump_start = end_valid_q[COL_LAT] && tile_dump_q[end_slot_q[COL_LAT]] &&
       tile_chken_q[end_slot_q[COL_LAT]];
@@ -822,8 +825,27 @@ module mld_chk (
       .chk_dump_valid(chk_dump_valid),
       .chk_dump_slot (chk_dump_slot),
       .chk_dump_index(chk_dump_index),
-      .chk_dump_data (chk_dump_data)
+      .chk_dump_data (chk_dump_data),
+      .dump_done     (dump_done)
   );
+
+  // Hold off the next dumped tile until this dump is out
+  // A tile with few passes delivers its rows faster than its dump is read from the
+  // single-port RAMs, so mld_rcv issues no dumped tile while another is between issue and dump end.
+  wire dump_issue = issue && rcv_iss_tile[MLD_TC_DUMP] && rcv_iss_tile[MLD_TC_CHKEN];
+  reg  dump_busy_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dump_busy_q <= 1'b0;
+    end else if (dump_issue) begin
+      dump_busy_q <= 1'b1;
+    end else if (dump_done) begin
+      dump_busy_q <= 1'b0;
+    end
+  end
+
+  assign chk_dump_busy = dump_busy_q;
 
   // Duplicate verdict valid for mld_saf
   // Keep the duplicate inverted, because synthesis merges two flops with the same input and reset.

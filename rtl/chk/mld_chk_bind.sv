@@ -24,7 +24,9 @@ module mld_chk_sva #(
     input logic dump_row,
     input logic dump_start,
     input logic dump_active,
-    input logic dump_reading
+    input logic dump_reading,
+    input logic dump_issue,
+    input logic dump_busy
 );
 
   // Check a tile's rows wait for its n term, two cycles after the issue
@@ -83,6 +85,11 @@ module mld_chk_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !(dump_start && dump_active))
   else $error("dump started before the previous one finished");
 
+  // Check no dumped tile is issued while another dump is owed
+  dump_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dump_issue && dump_busy))
+  else $error("dumped tile issued while chk_dump_busy is high");
+
 endmodule
 
 bind mld_chk mld_chk_sva #(
@@ -109,7 +116,9 @@ bind mld_chk mld_chk_sva #(
     .dump_row         (dump_row),
     .dump_start       (dump_start),
     .dump_active      (u_dump.active_q),
-    .dump_reading     (u_dump.active_q && (u_dump.in_csum || u_dump.in_mag))
+    .dump_reading     (u_dump.active_q && (u_dump.in_csum || u_dump.in_mag)),
+    .dump_issue       (dump_issue),
+    .dump_busy        (dump_busy_q)
 );
 
 // Checker lane assertions

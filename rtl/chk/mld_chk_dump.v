@@ -20,7 +20,8 @@ module mld_chk_dump (
     chk_dump_valid,
     chk_dump_slot,
     chk_dump_index,
-    chk_dump_data
+    chk_dump_data,
+    dump_done
 );
   parameter DCOLS = 32;
 
@@ -54,6 +55,7 @@ module mld_chk_dump (
   output [MLD_SLOT_W-1:0] chk_dump_slot;
   output [IDX_W-1:0] chk_dump_index;
   output [31:0] chk_dump_data;
+  output dump_done;
   // Row words of the checksum and magnitude columns
   reg active_q;
   reg [IDX_W-1:0] index_q;
@@ -121,6 +123,8 @@ module mld_chk_dump (
   wire [IDX_W-1:0] magrow_word = column_word - ncols_q - 10'd1;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [IDX_W-1:0] last_index = two_m + {ncols_q[IDX_W-2:0], 1'b0} + 10'd2;
+
+  assign dump_done = active_q && (index_q == last_index);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -9,6 +9,7 @@ module mld_rcv (
     cmd_vcfg,
     rcv_iss_valid,
     feed_iss_ready,
+    chk_dump_busy,
     rcv_iss_slot,
     rcv_iss_tile,
     rcv_iss_role,
@@ -104,6 +105,7 @@ module mld_rcv (
   /* verilator lint_on UNUSEDSIGNAL */
   output rcv_iss_valid;
   input feed_iss_ready;
+  input chk_dump_busy;
   output [MLD_SLOT_W-1:0] rcv_iss_slot;
   output [MLD_TC_W-1:0] rcv_iss_tile;
   output [ROLE_BUS-1:0] rcv_iss_role;
@@ -244,6 +246,15 @@ module mld_rcv (
     input [MLD_TC_OPK_W-1:0] opk;
     begin
       window_kind = (opk == MLD_OPK_DW) || (opk == MLD_OPK_POOL);
+    end
+  endfunction
+
+  // Tiles that leave a checksum dump
+  function automatic dump_kind;
+    input [MLD_TC_W-1:0] tile;
+    begin
+      dump_kind = tile[MLD_TC_DUMP] && tile[MLD_TC_CHKEN] &&
+          !window_kind(tile[MLD_TC_OPK_LSB+:MLD_TC_OPK_W]);
     end
   endfunction
 
@@ -393,6 +404,7 @@ module mld_rcv (
   reg load_ok;
   reg take_retry;
   reg take_new;
+  reg dump_hold;
   reg witness_run;
   reg [MLD_TC_W-1:0] next_tile;
   reg [ROLE_BUS-1:0] next_role;
@@ -419,12 +431,6 @@ module mld_rcv (
         free_slot = s1[MLD_SLOT_W-1:0];
       end
     end
-    load_ok = (!iss_valid_q || feed_iss_ready) && map_current && !map_bad && !fsm_dead;
-    take_retry = load_ok && retry_any;
-    take_new = load_ok && !retry_any && free_any && !fsm_hold && cmd_tile_valid && !dec_early;
-    witness_run = fsm_in_retry && (retry_slot == wit_slot_q);
-    next_slot = take_retry ? retry_slot : free_slot;
-
     if (retry_any) begin
       next_tile = sl_tile_q[retry_slot];
     end else begin
@@ -432,8 +438,17 @@ module mld_rcv (
       next_tile[MLD_TC_ATT_LSB+:MLD_TC_ATT_W] = 2'd0;
     end
 
+    // Keep a dumped tile back while the checker still owes the dump of another
+    dump_hold = dump_kind(next_tile) && (chk_dump_busy || (iss_valid_q && dump_kind(iss_tile_q)));
+
+    load_ok = (!iss_valid_q || feed_iss_ready) && map_current && !map_bad && !fsm_dead;
+    take_retry = load_ok && retry_any && !dump_hold;
+    take_new = load_ok && !retry_any && free_any && !fsm_hold && cmd_tile_valid && !dec_early && !dump_hold;
+    witness_run = fsm_in_retry && (retry_slot == wit_slot_q);
+    next_slot = take_retry ? retry_slot : free_slot;
+
     // Drop the last logical column on a narrowed map
-    next_window  = window_kind(next_tile[MLD_TC_OPK_LSB+:MLD_TC_OPK_W]);
+    next_window = window_kind(next_tile[MLD_TC_OPK_LSB+:MLD_TC_OPK_W]);
     next_clamped = 1'b0;
     if (map_narrow && !next_window && (next_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W] > NARROW_COLS)) begin
       next_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W] = NARROW_COLS;
@@ -453,7 +468,7 @@ module mld_rcv (
     end
   end
 
-  assign rcv_tile_ready = load_ok && !retry_any && free_any && !fsm_hold && !dec_early;
+  assign rcv_tile_ready = load_ok && !retry_any && free_any && !fsm_hold && !dec_early && !dump_hold;
 
   wire fsm_issue = take_retry && witness_run;
   wire abort_wit = cmd_abort_valid && fsm_in_retry &&

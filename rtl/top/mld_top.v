@@ -306,6 +306,7 @@ module mld_top (
   wire [MLD_SLOT_W-1:0] chk_dump_slot;
   wire [9:0] chk_dump_index;
   wire [31:0] chk_dump_data;
+  wire chk_dump_busy;
 
   // mld_rcv outputs
   wire rcv_tile_ready;
@@ -964,6 +965,7 @@ module mld_top (
       .chk_dump_slot(chk_dump_slot),
       .chk_dump_index(chk_dump_index),
       .chk_dump_data(chk_dump_data),
+      .chk_dump_busy(chk_dump_busy),
       .chk_vrd_valid_dup(chk_vrd_valid_dup),
       .chk_slot_tap(chk_slot_tap),
       .chk_slot_state(chk_slot_state)
@@ -984,6 +986,7 @@ module mld_top (
       .cmd_vcfg(cmd_vcfg),
       .rcv_iss_valid(rcv_iss_valid),
       .feed_iss_ready(feed_iss_ready),
+      .chk_dump_busy(chk_dump_busy),
       .rcv_iss_slot(rcv_iss_slot),
       .rcv_iss_tile(rcv_iss_tile),
       .rcv_iss_role(rcv_iss_role),
