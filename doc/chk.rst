@@ -60,6 +60,11 @@ The weight checks compare the weight check row with ``cse_wsum`` and the
 magnitude weight check row with ``cse_wabs`` of the column's logical column.
 A column fails if either check fails.
 
+A witness is checked even when its logical column is not one of the tile's
+``NCOLS`` columns. This happens to the witness of logical column
+``DCOLS-1`` in a witness retry on a narrowed map. Its weights and weight
+sums are then zero, so the witness passes only if it computes zeros.
+
 Column sums add data row ``i`` into partial sum ``i mod 4``. The digits
 recombine as ``256 * r1 + r0`` modulo 2^32 for INT and as ``(r0 + r1) + r2``
 with round to nearest even for FP. The magnitude used by an FP check is the

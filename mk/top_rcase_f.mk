@@ -2,3 +2,6 @@
 
 # Dumped tiles closer together than a dump takes to read out
 $(eval $(call top_test,dump_spacing,SMALL,dump_spacing,61))
+
+# Witness of logical column DCOLS-1 on a narrowed retry
+$(eval $(call top_test,witness_past_ncols,SMALL,witness_past_ncols,62))

@@ -708,7 +708,6 @@ static void check_tile(tile_t *t, int rule, unsigned int *vrd) {
   for (p = 0; p < pcols; p++) {
     int l = t->logical[p], mag_type = l == t->dcols + 1, result;
     if (t->role[p] == MLD_MODEL_ROLE_OFF || l < 0) continue;
-    if (l < t->dcols && l >= t->width) continue;
 
     if (t->int_mode) {
       if (!mag_type) {

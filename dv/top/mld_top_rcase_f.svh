@@ -44,12 +44,48 @@ package mld_top_rcase_f_pkg;
       run_case("BF16 194x8x38 GEMM to E4M3 with the dump", r);
     endtask
 
+    // A witness whose logical column falls outside the narrowed tile of its retry
+    //
+    // With column 6 committed, physical column 8 computes logical column 7. Its witness retry runs on
+    // a narrowed map of DCOLS-1 columns, so the witness computes a column with zero weights, where a
+    // stuck-at-1 bit still shows.
+    task witness_past_ncols();
+      int dcols = env.dcols;
+      int col_a = dcols - 2;
+      int col_b = dcols;
+      longint map = 64'd1 << col_a;
+      env.top.budget = 10_000_000;
+      env.start_test();
+      env.mem.set_random(90, 5, 1);
+      env.clear_repairs();
+      env.reg_write(REG_FAULT_MAP_LO, map[31:0]);
+      env.reg_write(REG_FAULT_MAP_HI, 32'(map[63:32]));
+      env.fmap_lo = map[31:0];
+      env.fmap_hi = map[63:32];
+
+      // Stick bit 5 of the column that computes logical column DCOLS-1
+      $display("[tb] %0d: column %0d committed, bit 5 of column %0d stuck at 1", env.top.cycles, col_a, col_b);
+      env.stuck(col_b, 5, 1);
+      sb_fault_stuck(col_b, 5, 1);
+      begin
+        mld_job job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 92, 3 * dcols, 255);
+        env.run_faulty(job, 4);
+        if (env.model_map(job) != (map | (64'd1 << col_b)))
+          env.fail($sformatf("the model commits 0x%0h", env.model_map(job)));
+      end
+      env.expect_map("after the witness", map | (64'd1 << col_b));
+      env.reg_expect("CNT_TRANSIENT after the witness", REG_CNT_TRANSIENT, 0);
+      env.stuck_clear();
+      sb_fault_clear();
+    endtask
+
     // Run the named case, or leave found clear for a name of another group
     static task run(mld_top_tests env, string name, output bit found);
       mld_top_rcase_f test = new(env);
       found = 1;
       case (name)
         "dump_spacing": test.dump_spacing();
+        "witness_past_ncols": test.witness_past_ncols();
         default: found = 0;
       endcase
     endtask

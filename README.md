@@ -114,6 +114,7 @@ Features not built or simplified:
 - The drain bound of mld_feed, mld_vpu, mld_rcv and the planner (codes 0x04 to 0x07) counts 65,535 cycles without progress of either job, not a fixed time from the abort, so a unit that stalls one job's drain while serving the other job is caught only once the other job stops.
 - A status valid and its duplicate stuck together outside a status step write nothing and raise no alarm, but hold back the running job's stores, so that job ends only by its watchdog.
 - `make pnr-saf` on mld_saf as it was before its new duplicated valids and drain bounds passes clock tree synthesis (18 hold buffers, once the port delays are timed from a register clock pin) and global routing with no setup or hold violation, but detailed routing (4,451 violations after its first pass) did not finish, so mld_saf with its shadows has no routed figures. The other units' layout figures predate the register-pin port delays.
+- A witness retry on a narrowed map does not repeat the failed computation for every witness. The witness of logical column `DCOLS-1` gets zero weights, and a witness of the checksum or magnitude column gets weights summed over `DCOLS-1` columns. A fault that does not show on those values (for example a bit stuck at 0 in a column of zeros) makes the witness pass and is counted as a transient, and the next tile fails again.
 - With bit 5 of the spare stuck after a one-column remap, a 64x101x48 INT8 job at the full size ended FATAL after one transient, where the model, which decides one tile at a time, commits the spare. On that map the spare computes the magnitude column, which in INT mode is checked only on its weight check row, where bit 5 may already be set, so the fault shows on some runs only and its witness can pass. top_rcv_paths sticks bit 20 instead. The decisions that led to FATAL have not been traced.
 - mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is 831 lines after its split, about 235 of them ports and declarations. The early decision of a failed run at its verdict is exercised only twice in `test-rcv_unit`.
 - The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile).
