@@ -94,8 +94,8 @@ here are expected to fail; `make test`, `make test-full` and `make mutants`
 report them and fail on any other failure.
 
 Data corruption and targets missed:
-- Random seeds met two faults that no registered test reproduces: an FP GEMM with the dump flag and K below 32 (BF16 194x8x6 to E4M3, E5M2 17x34x16 with a NaN in A) completed with dump records that differ from the model's in 287 and 47 bytes, and INT8 average pooling with output rows and columns wholly in the padding (H 39, W 38, C 38, kernel 1x3, padding 0,7,1,2) stored 2,337 bytes that differ from the model's. Neither has been analysed.
-- `test:top_random_cases`: an E4M3 depthwise convolution to raw FP32 with kernel 3x1 and dilation 4 or 5 stores zeros where the model has values (78 and 253 differing elements, with and without an output column that has no valid tap), and a BF16 194x8x6 GEMM to E4M3 with the dump, which the model completes, ends FATAL with cause 0x01 after one retry. The same GEMM with K 38 completes as the model does. Neither has been analysed.
+- Random seeds met a fault that no registered test reproduces: INT8 average pooling with output rows and columns wholly in the padding (H 39, W 38, C 38, kernel 1x3, padding 0,7,1,2) stored 2,337 bytes that differ from the model's. It has not been analysed.
+- `test:top_random_cases`: an E4M3 depthwise convolution to raw FP32 with kernel 3x1 and dilation 4 or 5 stores zeros where the model has values (78 and 253 differing elements, with and without an output column that has no valid tap). This has not been analysed.
 - `test:top_scrub_poison`: the feed-first case passes, but in the scrubber-first case the word flipped four words in front of the scrubber is read by neither the scrubber nor the feed after the flip, so the job completes where the test expects POISON. The test picks the word at the DMA write that lands it, and whether the scrubber had already passed it by the time of the flip has not been analysed.
 - The window stream parity in mld_feed_win has not been synthesized; the mld_feed figure is from an earlier commit.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
@@ -114,6 +114,7 @@ Features not built or simplified:
 - The drain bound of mld_feed, mld_vpu, mld_rcv and the planner (codes 0x04 to 0x07) counts 65,535 cycles without progress of either job, not a fixed time from the abort, so a unit that stalls one job's drain while serving the other job is caught only once the other job stops.
 - A status valid and its duplicate stuck together outside a status step write nothing and raise no alarm, but hold back the running job's stores, so that job ends only by its watchdog.
 - `make pnr-saf` on mld_saf as it was before its new duplicated valids and drain bounds passes clock tree synthesis (18 hold buffers, once the port delays are timed from a register clock pin) and global routing with no setup or hold violation, but detailed routing (4,451 violations after its first pass) did not finish, so mld_saf with its shadows has no routed figures. The other units' layout figures predate the register-pin port delays.
+- A witness retry on a narrowed map does not repeat the failed computation for every witness. The witness of logical column `DCOLS-1` gets zero weights, and a witness of the checksum or magnitude column gets weights summed over `DCOLS-1` columns. A fault that does not show on those values (for example a bit stuck at 0 in a column of zeros) makes the witness pass and is counted as a transient, and the next tile fails again.
 - With bit 5 of the spare stuck after a one-column remap, a 64x101x48 INT8 job at the full size ended FATAL after one transient, where the model, which decides one tile at a time, commits the spare. On that map the spare computes the magnitude column, which in INT mode is checked only on its weight check row, where bit 5 may already be set, so the fault shows on some runs only and its witness can pass. top_rcv_paths sticks bit 20 instead. The decisions that led to FATAL have not been traced.
 - mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is 831 lines after its split, about 235 of them ports and declarations. The early decision of a failed run at its verdict is exercised only twice in `test-rcv_unit`.
 - The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile).
