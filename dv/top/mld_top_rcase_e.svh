@@ -64,7 +64,7 @@ package mld_top_rcase_e_pkg;
       mld_top_rcase_e test = new(env);
       found = 1;
       case (name)
-        "rand_dw_staging_align": test.dw_staging_align();
+        "rand_dw_staging_odd_taps": test.dw_staging_align();
         "rand_pool_pad_band": test.pool_pad_band();
         default: found = 0;
       endcase
