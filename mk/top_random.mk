@@ -9,6 +9,21 @@ test-random:
 	@scripts/run_test.sh top_random_$(SEED)_$(N) bash -c '$(MAKE) --no-print-directory $(TOP_SMALL) && \
 	  $(TOP_SMALL) +test=random +seed=$(SEED) +jobs=$(N) +verilator+rand+reset+2 +verilator+seed+$(SEED)'
 
+# Run seeds FIRST to LAST from one build, PAR at a time, for example make test-random-sweep FIRST=1 LAST=64
+FIRST         ?= 1
+LAST          ?= $(FIRST)
+SIZE          ?= small
+PAR           ?= $(shell nproc)
+SWEEP_TIMEOUT ?= 3600
+SWEEP_BINARY   = $(if $(filter full,$(SIZE)),$(TOP_FULL),$(TOP_SMALL))
+
+.PHONY: test-random-sweep
+test-random-sweep:
+	@case "$(SIZE)" in small|full) ;; *) echo "[sweep] SIZE must be small or full"; exit 1 ;; esac
+	@$(MAKE) --no-print-directory $(SWEEP_BINARY)
+	@python3 scripts/random_sweep.py $(SWEEP_BINARY) $(FIRST) $(LAST) --jobs $(N) --par $(PAR) \
+	  --timeout $(SWEEP_TIMEOUT) --out $(BUILD)/sweep/$(SIZE)
+
 # Short seeds in the regression
 define top_random_test
 TESTS += top_random_$(1)
