@@ -37,6 +37,9 @@ $(eval $(call top_random_test,101,12))
 $(eval $(call top_random_test,102,12))
 $(eval $(call top_random_test,103,12))
 
+# Eight 20-job seeds, fixed before they were first run
+$(foreach seed,301 302 303 304 305 306 307 308,$(eval $(call top_random_test,$(seed),20)))
+
 # Convolution shapes from failing seeds, beside variants without the suspected feature
 $(eval $(call top_test,random_conv_pad,SMALL,random_conv_pad,1))
 
