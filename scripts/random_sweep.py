@@ -21,9 +21,10 @@ def first_error(log):
 
 
 def run_seed(args, seed):
-    log = pathlib.Path(args.out) / f"{args.test}_{seed}_{args.jobs}.log"
-    command = [args.binary, f"+test={args.test}", f"+seed={seed}", f"+jobs={args.jobs}",
-               "+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + args.plusarg
+    name = f"{args.test}_{seed}" + (f"_{args.jobs}" if args.jobs else "")
+    log = pathlib.Path(args.out) / f"{name}.log"
+    command = [args.binary, f"+test={args.test}", f"+seed={seed}", "+verilator+rand+reset+2",
+               f"+verilator+seed+{seed}"] + ([f"+jobs={args.jobs}"] if args.jobs else []) + args.plusarg
     start = time.time()
     with log.open("w") as out:
         try:
@@ -38,6 +39,10 @@ def run_seed(args, seed):
         why = ""
     elif rc is None:
         why = f"time-out after {args.timeout} s"
+    elif rc < 0:
+        why = f"killed by signal {-rc}: {first_error(log)}"
+    elif rc == 0:
+        why = "exit 0 without the pass line"
     else:
         why = f"rc={rc}: {first_error(log)}"
     return seed, passed, seconds, why, log
@@ -60,7 +65,7 @@ def main():
     parser.add_argument("binary")
     parser.add_argument("first", type=int)
     parser.add_argument("last", type=int)
-    parser.add_argument("--jobs", type=int, default=40, help="jobs per seed (+jobs)")
+    parser.add_argument("--jobs", type=int, help="jobs per seed (+jobs)")
     parser.add_argument("--test", default="random")
     parser.add_argument("--par", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit per seed in seconds")
@@ -72,8 +77,9 @@ def main():
     if not seeds:
         sys.exit(f"[sweep] empty seed range {args.first} to {args.last}")
     pathlib.Path(args.out).mkdir(parents=True, exist_ok=True)
-    print(f"[sweep] {args.test}: seeds {args.first} to {args.last}, {args.jobs} jobs each, {args.par} at a time,"
-          f" logs in {args.out}", flush=True)
+    jobs = f", {args.jobs} jobs each" if args.jobs else ""
+    print(f"[sweep] {args.test}: seeds {args.first} to {args.last}{jobs}, {args.par} at a time, logs in {args.out}",
+          flush=True)
 
     # Report each seed as it ends
     results = []
@@ -85,7 +91,7 @@ def main():
     failed = [r for r in results if not r[1]]
 
     # Write the summary in seed order
-    summary = pathlib.Path(args.out) / f"summary_{args.test}_{args.first}_{args.last}_{args.jobs}.txt"
+    summary = pathlib.Path(args.out) / f"summary_{args.test}_{args.first}_{args.last}.txt"
     with summary.open("w") as out:
         for seed, passed, seconds, why, log in sorted(results):
             out.write(f"{seed} {'pass' if passed else 'FAIL'} {seconds:.0f}s {log} {why}\n")
