@@ -114,6 +114,9 @@ Tests
    * - ``falsealarm``
      - ``make falsealarm``
      - 100,000 fault-free FP tiles (M_t 30 to 64, K 30 to 96, 32 columns, E4M3, E5M2 and BF16) in the sets (-1,1), (-100,100), cancelling columns, tiny values, all-negative B columns and +-0.5 weights with zero row sums. It fails at one false alarm or more and reports the old rule ``n = b`` beside the specified one
+   * - ``falsealarm_rtl``
+     - ``make falsealarm-rtl``
+     - 100,000 fault-free FP tiles through the reduced design, see the section on false alarms through the design
 
 Top-level tests
 ---------------
@@ -446,7 +449,29 @@ SystemVerilog generator from the C generator of ``mld_tb_gen.c`` before each
 group of draws. The memory model draws its READY and gap patterns on every
 cycle, so they also depend on the design's timing, and a design change can
 meet the same jobs with other patterns. ``make test`` runs seeds 101, 102
-and 103 with 12 jobs each (``top_random_101`` to ``top_random_103``).
+and 103 with 12 jobs each (``top_random_101`` to ``top_random_103``) and
+seeds 301 to 308 with 20 jobs each (``top_random_301`` to
+``top_random_308``). The eight 20-job seeds were fixed before they were
+first run, and a failing one stays in the list.
+
+Sweeps
+~~~~~~
+
+To run many seeds from one build, use the sweep target:
+
+.. code-block:: sh
+
+   make test-random-sweep FIRST=1 LAST=64 N=40 SIZE=small PAR=8
+
+It builds the testbench of the given size once and runs every seed from
+``FIRST`` to ``LAST`` with ``N`` jobs, ``PAR`` at a time (the number of
+cores by default). Each seed's log is kept in ``build/sweep/<size>``, and a
+line is printed as each seed ends, with the first error line of a failing
+seed. A seed passes only if the testbench exits with 0 and printed its pass
+line, so a crash, a silent exit and a time-out all count as failures. The
+wall-clock limit per seed is ``SWEEP_TIMEOUT`` (3,600 s by default). The
+summary file in the same folder lists every seed with its result and run
+time, and the target exits non-zero if any seed failed.
 
 Jobs
 ~~~~
@@ -707,6 +732,77 @@ both below ``DCOLS + 2`` overran the model's check-row scratch buffers,
 which were sized for a column of M_t or K values only. They are now sized
 for the check weights too, and ``model_py`` and ``model_dpi`` pass after the
 change. The seeds above ran before the fix.
+
+The eight 20-job seeds of ``make test`` were run once, two at a time on a
+shared, loaded machine, with the testbench of the branch on which they were
+added. Six pass and two fail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Result
+     - Time
+   * - 301
+     - fails. An E5M2 convolution to BF16 (H 38, W 30, C 32, CO 8, kernel 1x6, stride 1,4, padding 0,4,1,0), rung beside an FP GEMM with a NaN in A, stores 560 bytes that differ from the model (every one listed in the log holds BF16 NaN, 0x7FC0) and counts one data exception in its own record (status word 6), where the model predicts none, so ``CNT_DATAEXC`` is 5 against 4. The next E4M3 depthwise job to BF16 (H 11, W 5, C 33, kernel 3x3, stride 1,3) then differs in 594 bytes
+     - 556 s
+   * - 302 to 307
+     - pass
+     - 438 s, 139 s, 145 s, 87 s, 117 s and 87 s
+   * - 308
+     - fails. An E4M3 by BF16 GEMM to BF16 (26x17x101) with bit 5 of physical column 1 stuck at 1 is located on tile 2 and the design commits column 1 (``FAULT_MAP_LO`` 0x2, one column in status word 3), where the model commits none
+     - 55 s
+
+False alarms through the design
+-------------------------------
+
+``make falsealarm`` measures the false-alarm rate on the model alone.
+``make falsealarm-rtl`` runs fault-free FP tiles through the reduced design
+instead, outside ``make test``. It builds the reduced testbench and runs the
+test ``falsealarm`` (``dv/top/mld_top_falsealarm.svh``) in ``FA_CHUNKS``
+chunks (16 by default) with seeds from ``FA_SEED`` on, ``PAR`` at a time,
+until each chunk has its share of ``FA_TILES`` (100,000 by default). The
+chunk logs are kept in ``build/falsealarm_rtl``.
+
+Each chunk submits GEMMs in batches of four and checks every job's status
+record and output bytes against the model as in any other test. The jobs are
+cheap and have many stripes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Values
+   * - M
+     - even, 2 to 12
+   * - K
+     - 2 to 24
+   * - N
+     - 24 to 32 stripes of ``DCOLS`` columns
+   * - A and B formats
+     - E4M3, E5M2 and BF16, B equal to A in about two jobs of three and drawn freely otherwise
+   * - output format
+     - E4M3, E5M2, BF16 or FP32
+   * - value set
+     - in turn: random values in (-1,1), random values in (-100,100), A rows mirrored in pairs so that every column sum of the tile cancels, and B columns mirrored within each stripe so that every row sum of the stripe cancels
+
+In the two cancelling sets the range is (-1,1) or (-100,100), and the last
+bit of one element per sum is flipped in about half of the sums, so the sums
+are exactly zero or one unit in the last place away from it.
+
+A chunk counts tiles, retries, transients and committed columns from the
+status records (words 3 to 5) and compares the sums with ``CNT_TILES``,
+``CNT_RETRIES``, ``CNT_TRANSIENT``, ``CNT_REPAIRS`` and ``CNT_DATAEXC`` at
+the end. It fails on any retry, transient or committed column, on a fault
+map that is not empty, and on any job that differs from the model. The
+target adds up the chunks and prints the tile count and the number of false
+alarms (tiles retried). It fails if a chunk failed, if fewer than
+``FA_TILES`` tiles were counted, or if any tile was retried, counted as a
+transient or repaired.
+
+A tile costs about 100 cycles, and one simulation runs about 18 tiles per
+second on a loaded machine, so 100,000 tiles take about 95 CPU minutes, or
+about 12 minutes on eight cores.
 
 Coverage
 --------
