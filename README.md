@@ -94,8 +94,7 @@ here are expected to fail; `make test`, `make test-full` and `make mutants`
 report them and fail on any other failure.
 
 Data corruption and targets missed:
-- Random seeds met faults that no registered test reproduces: INT8 average pooling with output rows and columns wholly in the padding (H 39, W 38, C 38, kernel 1x3, padding 0,7,1,2) stored 2,337 bytes that differ from the model's, and in seed 3000 with `+rand_fault=6` a BF16 by E4M3 16x30x48 GEMM to E5M2 with column 5 committed and bit 5 of column 6 stuck at 1 ended FATAL after its second run was located on column 6 again, where the model completes it. Neither has been analysed.
-- `test:top_random_cases`: an E4M3 depthwise convolution to raw FP32 with kernel 3x1 and dilation 4 or 5 stores zeros where the model has values (78 and 253 differing elements, with and without an output column that has no valid tap). This has not been analysed.
+- In seed 3000 of the random stream with `+rand_fault=6`, a BF16 by E4M3 16x30x48 GEMM to E5M2 with column 5 committed and bit 5 of column 6 stuck at 1 ended FATAL after its second run was located on column 6 again, where the model completes it. No registered test reproduces it yet, and it has not been analysed.
 - `test:top_scrub_poison`: the feed-first case passes, but in the scrubber-first case the word flipped four words in front of the scrubber is read by neither the scrubber nor the feed after the flip, so the job completes where the test expects POISON. The test picks the word at the DMA write that lands it, and whether the scrubber had already passed it by the time of the flip has not been analysed.
 - The window stream parity in mld_feed_win has not been synthesized; the mld_feed figure is from an earlier commit.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
