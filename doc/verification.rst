@@ -240,6 +240,8 @@ Results
      - passes, about 15 s of which is the C++ build
    * - ``falsealarm``
      - 0 false alarms and 0 data exceptions in 100,000 tiles (about 16,667 per set), with the specified ``n`` and with ``n = b``. The run takes about 7 minutes
+   * - ``falsealarm_rtl``
+     - 0 false alarms in 100,926 tiles through the reduced design, see the section on false alarms through the design
 
 Cover points
 ------------
@@ -800,9 +802,14 @@ alarms (tiles retried). It fails if a chunk failed, if fewer than
 ``FA_TILES`` tiles were counted, or if any tile was retried, counted as a
 transient or repaired.
 
-A tile costs about 100 cycles, and one simulation runs about 18 tiles per
-second on a loaded machine, so 100,000 tiles take about 95 CPU minutes, or
-about 12 minutes on eight cores.
+A tile costs about 100 cycles, and 100,000 tiles take about 97 CPU
+minutes, or about 13 minutes on eight free cores.
+
+``make falsealarm-rtl PAR=2`` counted 100,926 tiles in 3,604 jobs (25,334
+in (-1,1), 25,220 in (-100,100), 25,141 with cancelling A columns and 25,231
+with cancelling B rows) with no retry, transient, committed column or data
+exception, so no false alarm, and every job matched the model. With two
+chunks at a time on a shared, loaded machine it took 66 minutes.
 
 Coverage
 --------
