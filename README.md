@@ -77,7 +77,7 @@ beside it. Targets are the customer's figures.
 | Stuck-at faults detected, one narrow PE, INT8 | at least 99% of dangerous faults | 100% (10,583 of 10,583) | `make faults` |
 | Stuck-at faults detected, one narrow PE, BF16 | at least 97% of dangerous faults | 99.83% with below-threshold faults counted as safe, as the reference documents count them; 60.36% of all dangerous faults | `make faults` |
 | False alarms in fault-free FP tiles (reference model) | fewer than 1 in 100,000 | 0 in 100,000 | `make falsealarm` |
-| False alarms in fault-free FP tiles through the reduced design | fewer than 1 in 100,000 | 0 in 100,926 tiles (no retry, transient or repair; every job as the model) | `make falsealarm-rtl` |
+| False alarms in fault-free FP tiles through the reduced design | fewer than 1 in 100,000 | 0 in 100,926 tiles (no retry, transient or repair, every job as the model), run on the commit that added the target, before the planner, dump and recovery fixes of the same day | `make falsealarm-rtl` |
 | One patched faulty column: bit-exact, committed, later tiles without retry | as stated | passes at both sizes | `make test-top_repair`, `make test-top_repair_full` |
 | Cost of a stuck column to the job at full size | at most one tile time plus 100 cycles per tile run again | 631 and 594 extra cycles against 760 for a fault from a middle or the last tile; 1,048 against 1,618 when the fault starts in the first tile and tiles 0 and 1 run again | `make test-top_repair_cost_full` |
 | Cost of a transient in the first tile of the 256x256x256 INT8 GEMM | at most one tile time plus 100 cycles | 2,080 extra cycles against 2,507, unlocated (four rows) and located (one element) | `make test-top_transient_cost_full` |
