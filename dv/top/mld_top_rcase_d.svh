@@ -9,11 +9,66 @@ package mld_top_rcase_d_pkg;
       super.new(env);
     endfunction
 
+    // Start a directed case with the settings of the other random cases
+    task start_case();
+      env.top.budget = 3_000_000;
+      env.allow_alarms = 1;
+      env.start_test(8);
+      env.reg_write(REG_IRQ_ENABLE, 32'hF);
+      env.mem.set_random(80, 10, 1);
+    endtask
+
+    // Build a GEMM job of the random stream with the dump flag
+    function mld_rand_job dump_gemm(int fmt_a, int fmt_b, int ofmt, int m, int n, int k, bit relu);
+      mld_rand_job r = new();
+      r.wj = new();
+      r.wj.op = OP_GEMM;
+      r.wj.job = env.make_gemm(fmt_a, fmt_b, ofmt, m, n, k);
+      r.wj.job.d.relu = relu;
+      if (relu || ofmt == OFMT_INT8) tbgen_params(r.wj.job.d.p_addr, n, fmt_a != FMT_INT8, 0);
+      env.enable_dump(r.wj.job);
+      $display("[rand] tile height %0d", env.tile_height(r.wj.job.d));
+      return r;
+    endfunction
+
+    // A one-row M-tile right after a full M-tile, both dumped
+    task rand_dump_overlap_last_mtile();
+      start_case();
+      run_case("INT8 65x8x38 GEMM to INT32 with the dump, a 64-row tile and then a one-row tile",
+               dump_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 65, 8, 38, 0));
+    endtask
+
+    // Two stripes of one pass each, both dumped
+    task rand_dump_overlap_one_pass();
+      start_case();
+      run_case("E5M2 35x16x7 GEMM to E4M3 with ReLU and the dump, two tiles of one pass",
+               dump_gemm(FMT_E5M2, FMT_E5M2, OFMT_E4M3, 35, 16, 7, 1));
+    endtask
+
+    // INT8 depthwise convolution to raw INT32 with a row stride above the kernel height, beside the
+    // same job with stride 1
+    task rand_dw_int8_row_stride();
+      mld_rand_job r = new();
+      start_case();
+      r.wj = conv.make_window(OP_DW, FMT_INT8, OFMT_INT32, 3, 4, 34, 0, 3, 1, 4, 1, 1, 1, 0, 0, 0, 0, 1.0);
+      r.wj.job.expect_code = -1;
+      r.wj.job.d.barrier = 1;
+      run_case("INT8 depthwise 3x4x34, kernel 3x1, stride 4,1, to INT32", r);
+      r = new();
+      r.wj = conv.make_window(OP_DW, FMT_INT8, OFMT_INT32, 3, 4, 34, 0, 3, 1, 1, 1, 1, 1, 0, 0, 0, 0, 1.0);
+      r.wj.job.expect_code = -1;
+      r.wj.job.d.barrier = 1;
+      run_case("INT8 depthwise 3x4x34, kernel 3x1, stride 1,1, to INT32", r);
+    endtask
+
     // Run the named case, or leave found clear for a name of another group
     static task run(mld_top_tests env, string name, output bit found);
       mld_top_rcase_d test = new(env);
       found = 1;
       case (name)
+        "rand_dump_overlap_last_mtile": test.rand_dump_overlap_last_mtile();
+        "rand_dump_overlap_one_pass": test.rand_dump_overlap_one_pass();
+        "rand_dw_int8_row_stride": test.rand_dw_int8_row_stride();
         default: found = 0;
       endcase
     endtask
