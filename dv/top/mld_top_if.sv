@@ -44,7 +44,7 @@ interface mld_top_if (
   longint     spm_flip_last = -1;
 
   // Arm a flip of the first lane word that the DMA writes into scratchpad half flip_write_half (with
-  // flip_ahead set, the first one at most that many words in front of the scrubber), or of the word
+  // flip_ahead set, the first one three to that many words in front of the scrubber), or of the word
   // scrub_ahead words in front of the scrubber while the job of tag flip_scrub_half runs
   int         flip_write_half = -1;
   int         flip_ahead = 0;

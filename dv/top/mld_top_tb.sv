@@ -527,6 +527,7 @@ module mld_top_tb;
   always @(negedge clk) begin
     int delay;
     int index;
+    int flip_half;
     longint word;
     top.scrub_word = longint'(dut.u_spm.u_scrub.word_q);
 
@@ -534,7 +535,15 @@ module mld_top_tb;
     if (top.flip_write_addr >= 0) begin
       delay++;
       if (delay == 8) begin
-        top.spm_flip_addr = top.flip_write_addr;
+        // Give up a word that the scrubber reached during the wait and take a later write, because a flip
+        // behind the scrubber is reported by nothing until the next sweep
+        if (top.flip_ahead != 0 && (top.flip_write_addr >> 4) <= top.scrub_word) begin
+          $display("[tb] %0d: scrubber at word %0d reached word %0d before the flip, waiting for another write",
+                   top.cycles, top.scrub_word, top.flip_write_addr >> 4);
+          top.flip_write_half = flip_half;
+        end else begin
+          top.spm_flip_addr = top.flip_write_addr;
+        end
         top.flip_write_addr = -1;
       end
     end
@@ -545,9 +554,11 @@ module mld_top_tb;
       while (!dut.dma_spm_req_wmask[index]) index++;
       word = (longint'(dut.dma_spm_req_addr) + 4 * index) >> 4;
 
-      // With flip_ahead set, take only a word the scrubber reaches within that many words
-      if (top.flip_ahead == 0 || (word > top.scrub_word && word <= top.scrub_word + top.flip_ahead)) begin
+      // With flip_ahead set, take only a word the scrubber reaches within that many words. Skip the next two
+      // words, because the scrubber can read two more words in the eight cycles before the flip.
+      if (top.flip_ahead == 0 || (word > top.scrub_word + 2 && word <= top.scrub_word + top.flip_ahead)) begin
         top.flip_write_addr = longint'(dut.dma_spm_req_addr) + 4 * index;
+        flip_half = top.flip_write_half;
         top.flip_write_half = -1;
         delay = 0;
       end
