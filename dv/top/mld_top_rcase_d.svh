@@ -9,13 +9,16 @@ package mld_top_rcase_d_pkg;
       super.new(env);
     endfunction
 
-    // Start a directed case with the settings of the other random cases
-    task start_case();
+    // Start a directed case with the memory timing of its seed
+    task start_case(int ready, int gap, bit mix, int rd_latency, int rd_jitter, int wr_latency);
       env.top.budget = 3_000_000;
       env.allow_alarms = 1;
       env.start_test(8);
       env.reg_write(REG_IRQ_ENABLE, 32'hF);
-      env.mem.set_random(80, 10, 1);
+      env.mem.set_random(ready, gap, mix);
+      env.mem.rd_latency = rd_latency;
+      env.mem.rd_jitter = rd_jitter;
+      env.mem.wr_latency = wr_latency;
     endtask
 
     // Build a GEMM job of the random stream with the dump flag
@@ -31,25 +34,42 @@ package mld_top_rcase_d_pkg;
       return r;
     endfunction
 
-    // A one-row M-tile right after a full M-tile, both dumped
+    // A one-row M-tile right after a full M-tile, both dumped, on tag 1 and with the job that followed it
+    // in the seed
     task rand_dump_overlap_last_mtile();
-      start_case();
-      run_case("INT8 65x8x38 GEMM to INT32 with the dump, a 64-row tile and then a one-row tile",
-               dump_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 65, 8, 38, 0));
+      mld_rand_job batch[$];
+      mld_rand_job r = new();
+      start_case(90, 24, 0, 56, 94, 30);
+      r.wj = new();
+      r.wj.op = OP_GEMM;
+      r.wj.job = env.make_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, 32, 16, 53);
+      run_case("BF16 32x16x53 GEMM to FP32 ahead of it, so that the dumped job runs on tag 1", r);
+      batch.push_back(dump_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 193, 36, 38, 0));
+      r = new();
+      r.wj = new();
+      r.wj.op = OP_GEMM;
+      r.wj.job = env.make_gemm(FMT_E5M2, FMT_E5M2, OFMT_FP32, 30, 9, 52);
+      batch.push_back(r);
+      foreach (batch[i]) begin
+        batch[i].number = i + 1;
+        batch[i].wj.job.expect_code = -1;
+      end
+      $display("[rand] case 1: INT8 193x36x38 GEMM to INT8 with the dump, then an E5M2 30x9x52 GEMM");
+      run_batch(batch);
     endtask
 
     // Two stripes of one pass each, both dumped
     task rand_dump_overlap_one_pass();
-      start_case();
+      start_case(80, 19, 0, 276, 84, 25);
       run_case("E5M2 35x16x7 GEMM to E4M3 with ReLU and the dump, two tiles of one pass",
                dump_gemm(FMT_E5M2, FMT_E5M2, OFMT_E4M3, 35, 16, 7, 1));
     endtask
 
-    // INT8 depthwise convolution to raw INT32 with a row stride above the kernel height, beside the
-    // same job with stride 1
-    task rand_dw_int8_row_stride();
+    // INT8 depthwise convolution with kernel 3x1 to raw INT32, with the row stride of the seed above the
+    // kernel height and with stride 1
+    task rand_dw_raw_kernel_3x1();
       mld_rand_job r = new();
-      start_case();
+      start_case(51, 4, 1, 242, 33, 40);
       r.wj = conv.make_window(OP_DW, FMT_INT8, OFMT_INT32, 3, 4, 34, 0, 3, 1, 4, 1, 1, 1, 0, 0, 0, 0, 1.0);
       r.wj.job.expect_code = -1;
       r.wj.job.d.barrier = 1;
@@ -68,7 +88,7 @@ package mld_top_rcase_d_pkg;
       case (name)
         "rand_dump_overlap_last_mtile": test.rand_dump_overlap_last_mtile();
         "rand_dump_overlap_one_pass": test.rand_dump_overlap_one_pass();
-        "rand_dw_int8_row_stride": test.rand_dw_int8_row_stride();
+        "rand_dw_raw_kernel_3x1": test.rand_dw_raw_kernel_3x1();
         default: found = 0;
       endcase
     endtask
