@@ -98,7 +98,6 @@ report them and fail on any other failure.
 
 Data corruption and targets missed:
 - In seed 3000 of the random stream with `+rand_fault=6`, a BF16 by E4M3 16x30x48 GEMM to E5M2 with column 5 committed and bit 5 of column 6 stuck at 1 ended FATAL after its second run was located on column 6 again, where the model completes it. No registered test reproduces it yet, and it has not been analysed.
-- `test:top_scrub_poison`: the feed-first case passes, but in the scrubber-first case the word flipped four words in front of the scrubber is read by neither the scrubber nor the feed after the flip, so the job completes where the test expects POISON. The test picks the word at the DMA write that lands it, and whether the scrubber had already passed it by the time of the flip has not been analysed.
 - The window stream parity in mld_feed_win has not been synthesized; the mld_feed figure is from an earlier commit.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 
