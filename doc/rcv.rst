@@ -193,6 +193,9 @@ columns.
      - Result
      - Action
    * - any
+     - passes on a column committed since its issue
+     - run again on the current map, ``ATT`` unchanged
+   * - any
      - passes
      - release, or the tail run if one is owed
    * - third run (``ATT`` 2)
@@ -232,6 +235,14 @@ passes, a witness retry in which a column of ``F`` passes and a passing
 third-column witness run are each counted as one transient of the tile's
 job. A plain retry of a located failure runs on a map that already excludes
 the failing columns, so its pass is not counted.
+
+A run that passes can still hold values from a column that was committed
+while it ran, because it was issued before the fault was located. An FP
+error of a stuck low bit can lie below the check bound. Such a run is
+therefore run again on the current map, with its ``ATT`` unchanged, and is
+counted as a retry. A passing run that gave a role to a column under
+diagnosis is not decided until the diagnosis ends. Data, checksum and
+magnitude roles count here, witness and mirror roles do not.
 
 A mirror failure does not hold a tile. When the spare is a mirror and its
 observer check fails on two decided tiles in a row, the spare is committed.
@@ -316,7 +327,7 @@ Counters and state
      - Pulses
    * - ``rcv_cnt_retry``
      - ``rcv_cnt_retry_tag``
-     - once per retry decision (plain, witness or third-column witness)
+     - once per retry decision (plain, witness, third-column witness, or a passing run on a committed column)
    * - ``rcv_cnt_transient``
      - ``rcv_cnt_transient_tag``
      - once per diagnosis in which a column of ``F`` passed, once per passing third-column witness run, and once per passing plain retry of an unlocated failure

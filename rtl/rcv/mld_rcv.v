@@ -290,6 +290,8 @@ module mld_rcv (
   reg [MLD_SLOTS*PCOLS-1:0] slot_ofail_bus;
   reg [MLD_SLOTS*PCOLS-1:0] slot_oeval_bus;
   reg [MLD_SLOTS*PCOLS-1:0] slot_suspect_bus;
+  reg [MLD_SLOTS*PCOLS-1:0] slot_used_bus;
+  integer u;
 
   always @* begin
     for (s0 = 0; s0 < MLD_SLOTS; s0 = s0 + 1) begin
@@ -301,6 +303,14 @@ module mld_rcv (
       slot_ofail_bus[s0*PCOLS+:PCOLS] = sl_ofail_q[s0];
       slot_oeval_bus[s0*PCOLS+:PCOLS] = sl_oeval_q[s0];
       slot_suspect_bus[s0*PCOLS+:PCOLS] = sl_suspect_q[s0];
+
+      // List the columns that computed a role of an array tile
+      for (u = 0; u < PCOLS; u = u + 1) begin
+        slot_used_bus[s0*PCOLS+u] = !sl_win_q[s0] &&
+            ((sl_role_q[s0][u*MLD_ROLE_W+:MLD_ROLE_W] == MLD_ROLE_DATA) ||
+             (sl_role_q[s0][u*MLD_ROLE_W+:MLD_ROLE_W] == MLD_ROLE_CSUM) ||
+             (sl_role_q[s0][u*MLD_ROLE_W+:MLD_ROLE_W] == MLD_ROLE_MAG));
+      end
     end
   end
 
@@ -314,6 +324,7 @@ module mld_rcv (
   wire do_rel;
   wire do_colrun;
   wire do_retry;
+  wire do_rerun;
   wire do_diag;
   wire do_third;
   wire do_fatal;
@@ -335,6 +346,7 @@ module mld_rcv (
       .slot_ofail(slot_ofail_bus),
       .slot_oeval(slot_oeval_bus),
       .slot_suspect(slot_suspect_bus),
+      .slot_used(slot_used_bus),
       .slot_vrd(sl_vrd_q),
       .slot_tend(sl_tend_q),
       .slot_tend_ok(sl_tend_ok_q),
@@ -360,6 +372,7 @@ module mld_rcv (
       .do_rel(do_rel),
       .do_colrun(do_colrun),
       .do_retry(do_retry),
+      .do_rerun(do_rerun),
       .do_diag(do_diag),
       .do_third(do_third),
       .do_fatal(do_fatal),
@@ -613,6 +626,9 @@ module mld_rcv (
           sl_state_q[dec_slot]  <= MLD_RCV_SL_RETRY;
           sl_colrun_q[dec_slot] <= 1'b0;
           sl_tile_q[dec_slot]   <= dec_colrun_tile;
+        end else if (do_rerun) begin
+          // Run a passing tile again on the map without a column committed after its issue
+          sl_state_q[dec_slot] <= MLD_RCV_SL_RETRY;
         end else if (dec_early) begin
           sl_state_q[dec_slot] <= MLD_RCV_SL_DRAIN;
           sl_third_q[dec_slot] <= 1'b0;
@@ -784,7 +800,7 @@ module mld_rcv (
   ) u_cnt (
       .clk(clk),
       .rst_n(rst_n),
-      .cnt_retry_event(do_retry || do_diag || do_third),
+      .cnt_retry_event(do_retry || do_rerun || do_diag || do_third),
       .cnt_transient_event(wit_transient),
       .cnt_event_tag(dec_tag),
       .cnt_commit_cols(commit_cols),

@@ -9,6 +9,7 @@ module mld_rcv_dec (
     slot_ofail,
     slot_oeval,
     slot_suspect,
+    slot_used,
     slot_vrd,
     slot_tend,
     slot_tend_ok,
@@ -34,6 +35,7 @@ module mld_rcv_dec (
     do_rel,
     do_colrun,
     do_retry,
+    do_rerun,
     do_diag,
     do_third,
     do_fatal,
@@ -66,6 +68,7 @@ module mld_rcv_dec (
   input [COL_BUS-1:0] slot_ofail;
   input [COL_BUS-1:0] slot_oeval;
   input [COL_BUS-1:0] slot_suspect;
+  input [COL_BUS-1:0] slot_used;
   input [MLD_SLOTS-1:0] slot_vrd;
   input [MLD_SLOTS-1:0] slot_tend;
   input [MLD_SLOTS-1:0] slot_tend_ok;
@@ -91,6 +94,7 @@ module mld_rcv_dec (
   output reg do_rel;
   output reg do_colrun;
   output reg do_retry;
+  output reg do_rerun;
   output reg do_diag;
   output reg do_third;
   output reg do_fatal;
@@ -144,6 +148,8 @@ module mld_rcv_dec (
   reg [MLD_VC_W-1:0] class_s;
   reg [PCOLS-1:0] slot_new;
   reg slot_good;
+  reg [MLD_SLOTS-1:0] stale_wait;
+  reg dec_stale;
 
   always @* begin
     early_room = 1'b0;
@@ -172,11 +178,14 @@ module mld_rcv_dec (
       needs_fsm[s] = !slot_abort[s] && !slot_poison[s] && !slot_good &&
           (slot_tile[s*MLD_TC_W+MLD_TC_ATT_LSB+:MLD_TC_ATT_W] != MLD_RCV_LAST_ATT) &&
           (class_s == MLD_VC_LOCATED) && (slot_new != {PCOLS{1'b0}});
+
+      // Hold a passing run that computed on a column under diagnosis
+      stale_wait[s] = slot_good && !slot_wit[s] && ((slot_used[s*PCOLS+:PCOLS] & prov) != {PCOLS{1'b0}});
     end
     dec_valid = 1'b0;
     dec_slot  = {MLD_SLOT_W{1'b0}};
     for (s = MLD_SLOTS - 1; s >= 0; s = s - 1) begin
-      if (done_vec[s] && !(needs_fsm[s] && fsm_busy && !slot_wit[s])) begin
+      if (done_vec[s] && !(needs_fsm[s] && fsm_busy && !slot_wit[s]) && !(stale_wait[s] && fsm_busy)) begin
         dec_valid = 1'b1;
         dec_slot  = s[MLD_SLOT_W-1:0];
       end
@@ -190,6 +199,7 @@ module mld_rcv_dec (
         slot_tend_ok[dec_slot] && slot_tcnt_ok[dec_slot];
     dec_located = (dec_class == MLD_VC_LOCATED);
     dec_new = slot_rfail[dec_slot*PCOLS+:PCOLS] & ~excl;
+    dec_stale = (slot_used[dec_slot*PCOLS+:PCOLS] & fmap) != {PCOLS{1'b0}};
   end
 
   // Weigh witness and mirror evidence
@@ -240,12 +250,15 @@ module mld_rcv_dec (
     do_rel = 1'b0;
     do_colrun = 1'b0;
     do_retry = 1'b0;
+    do_rerun = 1'b0;
     do_diag = 1'b0;
     do_third = 1'b0;
     do_fatal = 1'b0;
     if (dec_valid) begin
       if (dec_dead) begin
         do_free = 1'b1;
+      end else if (dec_good && dec_stale) begin
+        do_rerun = 1'b1;
       end else if (dec_good) begin
         do_colrun = slot_colrun[dec_slot];
         do_rel = !slot_colrun[dec_slot];
