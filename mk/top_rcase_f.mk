@@ -5,3 +5,6 @@ $(eval $(call top_test,dump_spacing,SMALL,dump_spacing,61))
 
 # Witness of logical column DCOLS-1 on a narrowed retry
 $(eval $(call top_test,witness_past_ncols,SMALL,witness_past_ncols,62))
+
+# Passing tile computed on a column committed while it ran
+$(eval $(call top_test,rand_pass_on_committed_column,SMALL,rand_pass_on_committed_column,3001))

@@ -79,6 +79,18 @@ package mld_top_rcase_f_pkg;
       sb_fault_clear();
     endtask
 
+    // A tile of seed 3001 that passes on a column committed while it ran
+    //
+    // Bit 5 of column 6 stuck at 1 is located on tile 3 while the next tile already runs on column 6. That
+    // tile's FP error lies below the check bound, so it must run again on the new map rather than store
+    // what the stuck column computed.
+    task pass_on_committed_column();
+      mld_top_rcase_b_pkg::mld_top_rcase_b replayer = new(env);
+      int keep[$] = '{12};
+      replayer.only_fault = F_STUCK;
+      replayer.replay(30, keep);
+    endtask
+
     // Run the named case, or leave found clear for a name of another group
     static task run(mld_top_tests env, string name, output bit found);
       mld_top_rcase_f test = new(env);
@@ -86,6 +98,7 @@ package mld_top_rcase_f_pkg;
       case (name)
         "dump_spacing": test.dump_spacing();
         "witness_past_ncols": test.witness_past_ncols();
+        "rand_pass_on_committed_column": test.pass_on_committed_column();
         default: found = 0;
       endcase
     endtask
