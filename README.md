@@ -97,7 +97,6 @@ here are expected to fail; `make test`, `make test-full` and `make mutants`
 report them and fail on any other failure.
 
 Data corruption and targets missed:
-- In seed 3000 of the random stream with `+rand_fault=6`, a BF16 by E4M3 16x30x48 GEMM to E5M2 with column 5 committed and bit 5 of column 6 stuck at 1 ended FATAL after its second run was located on column 6 again, where the model completes it. No registered test reproduces it yet, and it has not been analysed.
 - The window stream parity in mld_feed_win has not been synthesized; the mld_feed figure is from an earlier commit.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 
@@ -117,6 +116,9 @@ Features not built or simplified:
 - `make pnr-saf` on mld_saf as it was before its new duplicated valids and drain bounds passes clock tree synthesis (18 hold buffers, once the port delays are timed from a register clock pin) and global routing with no setup or hold violation, but detailed routing (4,451 violations after its first pass) did not finish, so mld_saf with its shadows has no routed figures. The other units' layout figures predate the register-pin port delays.
 - A witness retry on a narrowed map does not repeat the failed computation for every witness. The witness of logical column `DCOLS-1` gets zero weights, and a witness of the checksum or magnitude column gets weights summed over `DCOLS-1` columns. A fault that does not show on those values (for example a bit stuck at 0 in a column of zeros) makes the witness pass and is counted as a transient, and the next tile fails again.
 - With bit 5 of the spare stuck after a one-column remap, a 64x101x48 INT8 job at the full size ended FATAL after one transient, where the model, which decides one tile at a time, commits the spare. On that map the spare computes the magnitude column, which in INT mode is checked only on its weight check row, where bit 5 may already be set, so the fault shows on some runs only and its witness can pass. top_rcv_paths sticks bit 20 instead. The decisions that led to FATAL have not been traced.
+- A passing run that used a column now under diagnosis waits for that diagnosis and runs again if the column is committed. When a later tile's passing run and the failing run are decided in the same cycle and the passing one is taken first, it is released before the diagnosis starts. This gap was found by reading mld_rcv_dec.v and has no test.
+- A run at attempt 1 that fails on a column whose diagnosis another tile is running has no new columns, and the decision table makes that fatal. This path was found by reading mld_rcv_dec.v and was not reproduced. A model that decides one tile at a time never has two diagnoses of one column running.
+- The model gives a tail run a fresh attempt count, where doc/rcv.rst gives the tail run the attempt count of its tile. No test has shown the difference.
 - mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is 831 lines after its split, about 235 of them ports and declarations. The early decision of a failed run at its verdict is exercised only twice in `test-rcv_unit`.
 - The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile).
 - The magnitude weight check row keeps the errors of one stuck weight bit from cancelling over the passes of a tile, but two faulty weights in one column whose errors have opposite signs can still cancel on both weight check rows, across passes as within one. The extra comparator of every checker lane has not been synthesized, so the mld_chk area and timing figures are from the checker without it.
