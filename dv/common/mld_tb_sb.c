@@ -164,20 +164,24 @@ int sb_submit(long long desc_addr, int ring_index, int rows, int dcols, int spm_
   }
   free(before);
 
-  // Cross-check the model on INT8 jobs with raw output by a plain matrix product
+  // Cross-check the model on INT8 jobs with raw output by a plain matrix product, plus the residual as a
+  // 32-bit integer
   if (job->code == 0 && ofmt == MLD_MODEL_OFMT_INT32 && ((w0 >> 8) & 15) == 0) {
     uint64_t a_addr = addr_at(desc, 4), b_addr = addr_at(desc, 6);
     uint32_t k_len = word_at(desc, 8) & 0xFFFF;
+    int residual = (w0 >> 22) & 1;
+    uint64_t r_addr = addr_at(desc, 26);
     int wrong = 0;
     for (uint32_t i = 0; i < m; i++)
       for (uint32_t j = 0; j < n; j++) {
-        uint32_t sum = 0;
+        uint64_t offset = (((uint64_t)(j / 32) * m + i) * 32 + j % 32) * 4;
+        uint32_t sum = residual ? word_at(golden, r_addr + offset) : 0;
         for (uint32_t k = 0; k < k_len; k++) {
           int8_t a = (int8_t)golden[a_addr + ((uint64_t)(k / 32) * m + i) * 32 + k % 32];
           int8_t b = (int8_t)golden[b_addr + ((uint64_t)(j / 32) * k_len + k) * 32 + j % 32];
           sum += (uint32_t)(a * b);
         }
-        if (word_at(golden, job->c_lo + (((uint64_t)(j / 32) * m + i) * 32 + j % 32) * 4) != sum) wrong++;
+        if (word_at(golden, job->c_lo + offset) != sum) wrong++;
       }
     if (wrong) printf("[sb] MODEL DISAGREES with the plain INT8 product in %d elements\n", wrong);
   }
