@@ -8,3 +8,6 @@ $(eval $(call top_test,rand_conv_band_in_padding,SMALL,rand_conv_band_in_padding
 
 # A stuck column found while one column is committed
 $(eval $(call top_test,rand_stuck_second_column,SMALL,rand_stuck_second_column,1003))
+
+# A stuck bit below the FP check threshold on a tile issued before the commit
+$(eval $(call top_test,rand_stuck_below_threshold_in_flight,SMALL,rand_stuck_below_threshold_in_flight,1103))

@@ -17,6 +17,7 @@ package mld_top_rcase_a_pkg;
         "rand_dw_staging_align": test.dw_staging_align();
         "rand_conv_band_in_padding": test.conv_band_in_padding();
         "rand_stuck_second_column": test.stuck_second_column();
+        "rand_stuck_below_threshold_in_flight": test.stuck_below_threshold_in_flight();
         default: found = 0;
       endcase
     endtask
@@ -106,6 +107,72 @@ package mld_top_rcase_a_pkg;
                 gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 46, 19, 246), 8, 5, 1);
       run_stuck("INT8 GEMM 32x19x103 to INT8, bit 20 of physical column 7 stuck at 1",
                 gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 32, 19, 103), 7, 20, 1);
+    endtask
+
+    // Draw the job stream of a seed as the random test does, and run only the listed jobs. The jobs left
+    // out still take their draws, so the kept ones get the operands and memory timing of the seed.
+    task replay_jobs(int seed_jobs, int keep[$]);
+      mld_rand_job pending;
+      int count = 0;
+      int left = keep.size();
+      jobs_total = seed_jobs;
+      env.top.budget = 300_000 + 150_000 * longint'(keep.size());
+      env.allow_alarms = 1;
+      env.start_test(8);
+      env.reg_write(REG_IRQ_ENABLE, 32'hF);
+      reseed();
+      draw_memory();
+      while (count < jobs_total && left > 0) begin
+        mld_rand_job batch[$];
+        mld_rand_job kept[$];
+        int size;
+        reseed();
+        size = 1 + pick(3);
+        if (env.heap_next > MEM_BYTES / 2) begin
+          env.heap_next = HEAP_BASE;
+          tbmem_region_clear();
+        end
+        if (pending == null) pending = draw_job();
+
+        // Skip a fetch error, taking its one draw
+        if (pending.fault == F_FETCH) begin
+          reseed();
+          pending = null;
+          count++;
+          continue;
+        end
+        if (pending.alone) begin
+          batch.push_back(pending);
+          pending = null;
+        end else begin
+          while (batch.size() < size && count + batch.size() < jobs_total) begin
+            if (pending == null) pending = draw_job();
+            if (pending.alone || pending.fault == F_FETCH) break;
+            batch.push_back(pending);
+            pending = null;
+          end
+        end
+        count += batch.size();
+
+        // Keep the listed jobs, and take the arming draw of every job left out alone
+        foreach (batch[i]) begin
+          if (batch[i].number inside {keep}) kept.push_back(batch[i]);
+          else if (batch[i].alone) reseed();
+        end
+        if (kept.size() == 0) continue;
+        $display("[rand] %0d: replayed batch of %0d jobs", env.top.cycles, kept.size());
+        run_batch(kept);
+        left -= kept.size();
+      end
+      if (left != 0) env.fail($sformatf("%0d listed jobs were never drawn", left));
+    endtask
+
+    // Bit 5 of physical column 5 stuck at 1 on an E5M2/E4M3 58x18x109 GEMM to FP32 (seed 1103, job 26). Tile 2
+    // locates the column, and tile 3, issued on the empty map before that verdict, passes its check with the
+    // bit's error in column 5 and is stored before the column is committed.
+    task stuck_below_threshold_in_flight();
+      int keep[$] = '{26};
+      replay_jobs(40, keep);
     endtask
   endclass
 endpackage
