@@ -735,25 +735,38 @@ which were sized for a column of M_t or K values only. They are now sized
 for the check weights too, and ``model_py`` and ``model_dpi`` pass after the
 change. The seeds above ran before the fix.
 
-The eight 20-job seeds of ``make test`` were run once, two at a time on a
-shared, loaded machine, with the testbench of the branch on which they were
-added. Six pass and two fail.
+The eight 20-job seeds of ``make test`` were first run on the commit that
+added them, before the planner, dump and recovery fixes described below.
+Seeds 302 to 307 passed. Seed 301 failed on an E5M2 convolution whose last
+M-tile read only padding rows, which loaded a wrapped band row count, and
+seed 308 failed on a stuck column that the design committed while the model
+skipped the witness of a column past a narrowed tile. Both pass once those
+causes were fixed, and all eight passed when run again with
+``scripts/random_sweep.py`` on the merged design (178 s to 352 s each, two
+at a time on a loaded machine).
+
+Sweep results
+~~~~~~~~~~~~~
+
+The seeds below ran at the reduced size with 40 jobs each, on the design
+after the fixes that their failures led to.
 
 .. list-table::
    :header-rows: 1
 
-   * - Seed
+   * - Seeds
+     - Command
      - Result
-     - Time
-   * - 301
-     - fails. An E5M2 convolution to BF16 (H 38, W 30, C 32, CO 8, kernel 1x6, stride 1,4, padding 0,4,1,0), rung beside an FP GEMM with a NaN in A, stores 560 bytes that differ from the model (every one listed in the log holds BF16 NaN, 0x7FC0) and counts one data exception in its own record (status word 6), where the model predicts none, so ``CNT_DATAEXC`` is 5 against 4. The next E4M3 depthwise job to BF16 (H 11, W 5, C 33, kernel 3x3, stride 1,3) then differs in 594 bytes
-     - 556 s
-   * - 302 to 307
-     - pass
-     - 438 s, 139 s, 145 s, 87 s, 117 s and 87 s
-   * - 308
-     - fails. An E4M3 by BF16 GEMM to BF16 (26x17x101) with bit 5 of physical column 1 stuck at 1 is located on tile 2 and the design commits column 1 (``FAULT_MAP_LO`` 0x2, one column in status word 3), where the model commits none
-     - 55 s
+   * - 1000 to 1029
+     - ``scripts/random_sweep.py`` (the script of ``make test-random-sweep``)
+     - 30 of 30 pass. These include the 18 seeds that failed before the planner, dump, model and testbench fixes
+   * - 1100 to 1174
+     - ``make test-random-sweep FIRST=... LAST=... N=40 PAR=2``, in three ranges
+     - 74 of 75 pass. Seed 1103 failed on a tile issued before a stuck column was committed, which passed its check with an error below the FP threshold and was released with the old column's values. mld_rcv now holds such a run until the diagnosis ends and runs it again if the column is committed. ``top_rand_stuck_below_threshold_in_flight`` replays the job and passes after that change. The whole range was not run again
+
+Each root cause found by a failing seed has a directed test in
+``dv/top/mld_top_rcase_a.svh`` to ``mld_top_rcase_f.svh`` (tests
+``top_rand_*``, ``top_dump_spacing`` and ``top_witness_past_ncols``).
 
 False alarms through the design
 -------------------------------

@@ -77,6 +77,8 @@ beside it. Targets are the customer's figures.
 | Stuck-at faults detected, one narrow PE, INT8 | at least 99% of dangerous faults | 100% (10,583 of 10,583) | `make faults` |
 | Stuck-at faults detected, one narrow PE, BF16 | at least 97% of dangerous faults | 99.83% with below-threshold faults counted as safe, as the reference documents count them; 60.36% of all dangerous faults | `make faults` |
 | False alarms in fault-free FP tiles (reference model) | fewer than 1 in 100,000 | 0 in 100,000 | `make falsealarm` |
+| Random regression, fresh seeds at the reduced size, 40 jobs each | every seed passes | 74 of 75 (seeds 1100 to 1174, run in three ranges). Seed 1103 failed before the release hold in mld_rcv was added, and its directed case passes after it | `make test-random-sweep FIRST=1100 LAST=1174 N=40` |
+| Random regression, the 30 seeds that were run first, 40 jobs each | every seed passes | 30 of 30 (seeds 1000 to 1029, on the design before the release hold) | `make test-random-sweep FIRST=1000 LAST=1029 N=40` |
 | False alarms in fault-free FP tiles through the reduced design | fewer than 1 in 100,000 | 0 in 100,926 tiles (no retry, transient or repair, every job as the model), run on the commit that added the target, before the planner, dump and recovery fixes of the same day | `make falsealarm-rtl` |
 | One patched faulty column: bit-exact, committed, later tiles without retry | as stated | passes at both sizes | `make test-top_repair`, `make test-top_repair_full` |
 | Cost of a stuck column to the job at full size | at most one tile time plus 100 cycles per tile run again | 631 and 594 extra cycles against 760 for a fault from a middle or the last tile; 1,048 against 1,618 when the fault starts in the first tile and tiles 0 and 1 run again | `make test-top_repair_cost_full` |
@@ -99,10 +101,12 @@ report them and fail on any other failure.
 Data corruption and targets missed:
 - The window stream parity in mld_feed_win has not been synthesized; the mld_feed figure is from an earlier commit.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
+- The fresh-seed sweep at the reduced size covered seeds 1100 to 1174 (75 seeds of 40 jobs), not 200, and seed 1103 of it failed before the release hold in mld_rcv was added; the range was not run again as a whole after that change. The sweep of 10 fresh seeds of 20 jobs at the full size is reported below. No whole sweep of fresh seeds has yet passed on the design as it lands.
 
 Planted test bugs that the tests do not catch (table in `dv/mutants/mutants.tsv`):
 - `mutant:M24`: mld_vpu_rchk.v line 136, loop bound `<` changed to `<=` in the row identity pipeline, passes vpu_unit. The extra iteration writes entry `MLD_VPU_LANE_LAT` of an array of that many entries, which Verilog ignores, so no test can see it. This is one of the two allowed waivers; no equivalence proof was run.
 - `mutant:M34`: mld_vpu_wchk.v line 77, reset value of `upd_nf` changed from zeros to ones, passes vpu_unit. The reset bits are shifted out before `upd_valid`, which resets to zero, lets any bit be read, so no test can see the change, and eqy cannot prove it because it compares the register itself. This is the second of the two allowed waivers.
+- `mutant:M10`: mld_rcv_dec.v line 177, `&&` changed to `||` in `slot_good`, passes rcv_unit since the hold of a passing run that used a column under diagnosis was added. Before that change rcv_unit killed it. The mutant makes a run that passed its check but failed its tile-end or count check wait for a diagnosis on one of its columns, where the design decides it at once, and no rcv_unit case has such a run during a diagnosis. No test or equivalence proof has been added yet, so this is a survivor beyond the two waivers.
 
 Features not built or simplified:
 - Depthwise convolution and pooling windows are limited to 3x3 (the specification's limit). FP depthwise convolution and FP average pooling take one tap every three cycles, and a depthwise row with check rows waits 14 cycles (1x1) to 27 cycles (3x3) while mld_cse combines the window sums. The depthwise weight store (18,432 flops at full size) and the window sums (73,728 flops) stay in flops, because they take three to four accesses per cycle and single-port macros of the same function are larger (doc/implementation.rst).
