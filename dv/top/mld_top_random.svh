@@ -170,9 +170,10 @@ package mld_top_random_pkg;
       return fp_out[pick(4)];
     endfunction
 
+    // Count the K rule in whole 32-element blocks, so BF16 at the full size stops at 1280, not 1296
     function int k_limit(int fmt_a, int fmt_b);
-      int limit = env.spm_kib == 64 ? 256 : 2592;
-      return (fmt_a == FMT_BF16 || fmt_b == FMT_BF16) ? limit / 2 : limit;
+      int bytes = env.spm_kib == 64 ? 256 : 2592;
+      return (fmt_a == FMT_BF16 || fmt_b == FMT_BF16) ? bytes / 64 * 32 : bytes;
     endfunction
 
     function int n_limit();
