@@ -59,6 +59,51 @@ package mld_top_rcase_e_pkg;
                window_job(OP_AVGPOOL, FMT_INT8, FMT_INT8, 12, 38, 8, 1, 3, 1, 1, 0, 0, 1, 2));
     endtask
 
+    function mld_rand_job gemm_job(int fmt_a, int fmt_b, int ofmt, int m, int n, int k);
+      mld_rand_job r = new();
+      r.wj = new();
+      r.wj.op = OP_GEMM;
+      r.wj.job = env.make_gemm(fmt_a, fmt_b, ofmt, m, n, k);
+      r.wj.job.expect_code = -1;
+      return r;
+    endfunction
+
+    // E5M2 by BF16 GEMMs at the K limit of the build and past it. The K rule counts whole blocks of 32
+    // elements, so BF16 stops at 1280 at the full size and at 128 at the reduced size.
+    task bf16_k_edge();
+      int limit = k_limit(FMT_E5M2, FMT_BF16);
+      int over[2] = '{1, 14};
+      mld_rand_job r;
+      start_cases();
+      $display("[rand] K limit with BF16 is %0d", limit);
+      if (limit % 32 != 0) env.fail($sformatf("K limit %0d with BF16 is not a whole number of blocks", limit));
+
+      // Run a clean job at the limit
+      r = gemm_job(FMT_E5M2, FMT_BF16, OFMT_E5M2, 16, 40, limit);
+      run_case($sformatf("E5M2 by BF16 16x40x%0d GEMM to E5M2, at the K limit", limit), r);
+      env.expect_eq("model code at the K limit", r.wj.job.model_code, ERR_NONE);
+
+      // Hit a B read with SLVERR on a job at the limit
+      r = gemm_job(FMT_E5M2, FMT_BF16, OFMT_E5M2, 86, 126, limit);
+      env.mem.inject(0, r.wj.job.d.b_addr, r.wj.job.d.b_addr + b_bytes(r.wj.job.d), 12, RESP_SLVERR);
+      r.wj.job.expect_code = ERR_RD_SLV;
+      r.wj.job.outputs_free = 1;
+      run_case($sformatf("E5M2 by BF16 86x126x%0d GEMM to E5M2, SLVERR on beat 12 of a B read", limit), r);
+      if (env.mem.injects_left() != 0) env.fail("no burst hit the injected error");
+      env.mem.inject_clear();
+      env.expect_eq("model code at the K limit with a read error", r.wj.job.model_code, ERR_NONE);
+
+      // Refuse the jobs past the limit, in the model and in the design
+      foreach (over[i]) begin
+        r = gemm_job(FMT_E5M2, FMT_BF16, OFMT_E5M2, 86, 126, limit + over[i]);
+        r.wj.job.expect_code = ERR_LIMIT;
+        run_case($sformatf("E5M2 by BF16 86x126x%0d GEMM to E5M2, past the K limit", limit + over[i]), r);
+      end
+      r = gemm_job(FMT_BF16, FMT_BF16, OFMT_FP32, 8, 33, limit + 1);
+      r.wj.job.expect_code = ERR_LIMIT;
+      run_case($sformatf("BF16 8x33x%0d GEMM to FP32, past the K limit", limit + 1), r);
+    endtask
+
     // Run the named case, or leave found clear for a name of another group
     static task run(mld_top_tests env, string name, output bit found);
       mld_top_rcase_e test = new(env);
@@ -66,6 +111,7 @@ package mld_top_rcase_e_pkg;
       case (name)
         "rand_dw_staging_odd_taps": test.dw_staging_align();
         "rand_pool_pad_band": test.pool_pad_band();
+        "rand_bf16_k_edge": test.bf16_k_edge();
         default: found = 0;
       endcase
     endtask
