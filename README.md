@@ -79,6 +79,7 @@ beside it. Targets are the customer's figures.
 | False alarms in fault-free FP tiles (reference model) | fewer than 1 in 100,000 | 0 in 100,000 | `make falsealarm` |
 | Random regression, fresh seeds at the reduced size, 40 jobs each | every seed passes | 74 of 75 (seeds 1100 to 1174, run in three ranges). Seed 1103 failed before the release hold in mld_rcv was added, and its directed case passes after it | `make test-random-sweep FIRST=1100 LAST=1174 N=40` |
 | Random regression, the 30 seeds that were run first, 40 jobs each | every seed passes | 30 of 30 (seeds 1000 to 1029, on the design before the release hold) | `make test-random-sweep FIRST=1000 LAST=1029 N=40` |
+| Random regression, fresh seeds at the full size, 20 jobs each | every seed passes | 8 of 9 (seeds 1500 to 1508). Seed 1506 failed because the testbench drew a BF16 K of 1,281 to 1,296 for a read-error job, past the specification's limit of 1,280, and the job ended LIMIT. The draw now keeps to the limit and `top_rand_bf16_k_edge` covers the edge, but seed 1506 was not run again | `make test-random-sweep FIRST=1500 LAST=1508 N=20 SIZE=full` |
 | False alarms in fault-free FP tiles through the reduced design | fewer than 1 in 100,000 | 0 in 100,926 tiles (no retry, transient or repair, every job as the model), run on the commit that added the target, before the planner, dump and recovery fixes of the same day | `make falsealarm-rtl` |
 | One patched faulty column: bit-exact, committed, later tiles without retry | as stated | passes at both sizes | `make test-top_repair`, `make test-top_repair_full` |
 | Cost of a stuck column to the job at full size | at most one tile time plus 100 cycles per tile run again | 631 and 594 extra cycles against 760 for a fault from a middle or the last tile; 1,048 against 1,618 when the fault starts in the first tile and tiles 0 and 1 run again | `make test-top_repair_cost_full` |
@@ -101,7 +102,7 @@ report them and fail on any other failure.
 Data corruption and targets missed:
 - The window stream parity in mld_feed_win has not been synthesized; the mld_feed figure is from an earlier commit.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
-- The fresh-seed sweep at the reduced size covered seeds 1100 to 1174 (75 seeds of 40 jobs), not 200, and seed 1103 of it failed before the release hold in mld_rcv was added; the range was not run again as a whole after that change. The sweep of 10 fresh seeds of 20 jobs at the full size is reported below. No whole sweep of fresh seeds has yet passed on the design as it lands.
+- The fresh-seed sweep at the reduced size covered seeds 1100 to 1174 (75 seeds of 40 jobs), not 200, and seed 1103 of it failed before the release hold in mld_rcv was added; the range was not run again as a whole after that change. At the full size, 9 of the 10 fresh seeds of 20 jobs ran (1500 to 1508, 8 to 25 minutes each), and 1509 did not run in the time. No whole sweep of fresh seeds has yet passed on the design as it lands.
 
 Planted test bugs that the tests do not catch (table in `dv/mutants/mutants.tsv`):
 - `mutant:M24`: mld_vpu_rchk.v line 136, loop bound `<` changed to `<=` in the row identity pipeline, passes vpu_unit. The extra iteration writes entry `MLD_VPU_LANE_LAT` of an array of that many entries, which Verilog ignores, so no test can see it. This is one of the two allowed waivers; no equivalence proof was run.
