@@ -748,7 +748,7 @@ at a time on a loaded machine).
 Sweep results
 ~~~~~~~~~~~~~
 
-The seeds below ran at the reduced size with 40 jobs each, on the design
+The seeds below ran at the reduced size with 40 jobs each unless the table says otherwise, on the design
 after the fixes that their failures led to.
 
 .. list-table::
