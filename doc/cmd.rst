@@ -98,7 +98,7 @@ for BF16).
      - Full build (512 KiB)
      - Reduced build (64 KiB)
    * - ``ceil(K/32) * 32 * esize``
-     - at most 2592 bytes (K up to 2592 for 8-bit, 1296 for BF16)
+     - at most 2592 bytes (K up to 2592 for 8-bit, 1280 for BF16)
      - at most 256 bytes (K up to 256 for 8-bit, 128 for BF16)
    * - ``N``
      - at most 4096

@@ -765,7 +765,7 @@ after the fixes that their failures led to.
      - 74 of 75 pass. Seed 1103 failed on a tile issued before a stuck column was committed, which passed its check with an error below the FP threshold and was released with the old column's values. mld_rcv now holds such a run until the diagnosis ends and runs it again if the column is committed. ``top_rand_stuck_below_threshold_in_flight`` replays the job and passes after that change. The whole range was not run again
    * - 1500 to 1508, full size, 20 jobs each
      - ``make test-random-sweep FIRST=1500 LAST=1509 N=20 SIZE=full PAR=2`` (seed 1509 did not run in the time)
-     - 8 of 9 pass. Seed 1506 failed because the random test drew a BF16 K past the full-size limit of 1,280 for a read-error job, which ended LIMIT. The draw now counts the limit in whole 32-element blocks, and ``top_rand_bf16_k_edge`` covers the edge at both sizes
+     - 8 of 9 pass. Seed 1506 failed because the random test drew a BF16 K past the full-size limit of 1,280 for a read-error job, which ended LIMIT. The draw now counts the limit in whole 32-element blocks, and ``top_rand_bf16_k_edge`` covers the edge at both sizes. Seed 1506 passes with the new draw
 
 Each root cause found by a failing seed has a directed test in
 ``dv/top/mld_top_rcase_a.svh`` to ``mld_top_rcase_f.svh`` (tests

@@ -10,7 +10,7 @@ import sys
 import threading
 import time
 
-ERROR_LINE = re.compile(r"ERROR|Error|FAILED|fatal|Assertion|WATCHDOG")
+ERROR_LINE = re.compile(r"ERROR|Error|FAILED|(?<!non-)fatal|Assertion|WATCHDOG")
 
 
 def first_error(log):

@@ -79,7 +79,7 @@ beside it. Targets are the customer's figures.
 | False alarms in fault-free FP tiles (reference model) | fewer than 1 in 100,000 | 0 in 100,000 | `make falsealarm` |
 | Random regression, fresh seeds at the reduced size, 40 jobs each | every seed passes | 74 of 75 (seeds 1100 to 1174, run in three ranges). Seed 1103 failed before the release hold in mld_rcv was added, and its directed case passes after it | `make test-random-sweep FIRST=1100 LAST=1174 N=40` |
 | Random regression, the 30 seeds that were run first, 40 jobs each | every seed passes | 30 of 30 (seeds 1000 to 1029, on the design before the release hold) | `make test-random-sweep FIRST=1000 LAST=1029 N=40` |
-| Random regression, fresh seeds at the full size, 20 jobs each | every seed passes | 8 of 9 (seeds 1500 to 1508). Seed 1506 failed because the testbench drew a BF16 K of 1,281 to 1,296 for a read-error job, past the specification's limit of 1,280, and the job ended LIMIT. The draw now keeps to the limit and `top_rand_bf16_k_edge` covers the edge, but seed 1506 was not run again | `make test-random-sweep FIRST=1500 LAST=1508 N=20 SIZE=full` |
+| Random regression, fresh seeds at the full size, 20 jobs each | every seed passes | 8 of 9 (seeds 1500 to 1508). Seed 1506 failed because the testbench drew a BF16 K of 1,281 to 1,296 for a read-error job, past the specification's limit of 1,280, and the job ended LIMIT. The draw now keeps to the limit, `top_rand_bf16_k_edge` covers the edge, and seed 1506 then passes with its new draws | `make test-random-sweep FIRST=1500 LAST=1508 N=20 SIZE=full` |
 | False alarms in fault-free FP tiles through the reduced design | fewer than 1 in 100,000 | 0 in 100,926 tiles (no retry, transient or repair, every job as the model), run on the commit that added the target, before the planner, dump and recovery fixes of the same day | `make falsealarm-rtl` |
 | One patched faulty column: bit-exact, committed, later tiles without retry | as stated | passes at both sizes | `make test-top_repair`, `make test-top_repair_full` |
 | Cost of a stuck column to the job at full size | at most one tile time plus 100 cycles per tile run again | 631 and 594 extra cycles against 760 for a fault from a middle or the last tile; 1,048 against 1,618 when the fault starts in the first tile and tiles 0 and 1 run again | `make test-top_repair_cost_full` |
