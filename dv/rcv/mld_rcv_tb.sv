@@ -251,6 +251,7 @@ module mld_rcv_tb;
   int dump_runs;
   int retry_tags[2];
   int reissue_tags[2];
+  int issued_runs[int];
   int transient_tags[2];
   int repair_tag_bad;
   int last_wit_tag;
@@ -277,6 +278,10 @@ module mld_rcv_tb;
     logic [PCOLS*MLD_ROLE_W-1:0] role;
   } run_t;
   run_t runs[$];
+  run_t issue_log[$];
+  bit directed;
+  int release_cycle[int];
+  int last_retry_cycle;
 
   // Tile ends and counts, which mld_vpu can send long after the verdict
   typedef struct {
@@ -303,10 +308,12 @@ module mld_rcv_tb;
     if (rst_n && cmd_tile_valid && rcv_tile_ready) sent <= sent + 1;
   end
   always @(negedge clk) begin
-    cmd_tile_valid = rst_n && (sent < ntiles) && (($urandom % 3) != 0);
-    cmd_tile = make_tile(sent, sent % 2, planned_cols(sent), 32 * (sent % 4), planned_kind(sent));
-    feed_iss_ready = ($urandom % 4) != 0;
-    cmd_rel_ready = ($urandom % 3) != 0;
+    if (!directed) begin
+      cmd_tile_valid = rst_n && (sent < ntiles) && (($urandom % 3) != 0);
+      cmd_tile = make_tile(sent, sent % 2, planned_cols(sent), 32 * (sent % 4), planned_kind(sent));
+      feed_iss_ready = ($urandom % 4) != 0;
+      cmd_rel_ready = ($urandom % 3) != 0;
+    end
   end
 
   // Play the checker's dump flag, which drops some cycles after the dumped tile's verdict
@@ -386,8 +393,10 @@ module mld_rcv_tb;
           fail($sformatf(
                "window tile %0d issued with %0d columns", rcv_iss_tile[MLD_TC_ID_LSB+:16], ncols));
       end
-      if (rcv_iss_tile[MLD_TC_ATT_LSB+:2] != 0 && !tail)
+      // Count a retry, and a second run with the same ATT of a tile that ran on a committed column
+      if ((rcv_iss_tile[MLD_TC_ATT_LSB+:2] != 0 || issued_runs.exists(id)) && !tail)
         reissue_tags[rcv_iss_tile[MLD_TC_TAG]]++;
+      if (!tail) issued_runs[id] = 1;
       if (wit != 0) last_wit_tag = rcv_iss_tile[MLD_TC_TAG];
       check_maps++;
       iss_count++;
@@ -395,85 +404,88 @@ module mld_rcv_tb;
       r.due  = cycle + 10 + ($urandom % 30);
       r.tile = rcv_iss_tile;
       r.role = rcv_iss_role;
-      runs.push_back(r);
+      if (directed) issue_log.push_back(r);
+      else runs.push_back(r);
     end
     if (!rcv_iss_valid || feed_iss_ready) load_excl = rcv_fmap | dut.prov_q;
   end
 
   // Play the checker, post-processor and counters for finished runs
   always @(negedge clk) begin
-    chk_vrd_valid = 1'b0;
-    vpu_tend_valid = 1'b0;
-    saf_tcnt_valid = 1'b0;
-    feed_poison_valid = 1'b0;
-    if (runs.size() > 0 && runs[0].due <= cycle) begin
-      automatic run_t r = runs.pop_front();
-      automatic int id = r.tile[MLD_TC_ID_LSB+:16];
-      automatic int att = r.tile[MLD_TC_ATT_LSB+:2];
-      automatic logic [PCOLS-1:0] rfail = '0;
-      automatic logic [PCOLS-1:0] ofail = '0;
-      automatic logic [PCOLS-1:0] oeval = '0;
-      for (int p = 0; p < PCOLS; p++) begin
-        automatic logic [2:0] ro = r.role[p*MLD_ROLE_W+:MLD_ROLE_W];
-        automatic
-        logic
-        broken = perm_faults[p] || (id == trans_id && att == 0 && p == trans_col) ||
-            (id == trans2_id && att == 0 && p == trans2_col);
-        if (ro == MLD_ROLE_MIR) begin
-          foreach (mirror_bad_tiles[k]) if (mirror_bad_tiles[k] == id) broken = 1'b1;
+    if (!directed) begin
+      chk_vrd_valid = 1'b0;
+      vpu_tend_valid = 1'b0;
+      saf_tcnt_valid = 1'b0;
+      feed_poison_valid = 1'b0;
+      if (runs.size() > 0 && runs[0].due <= cycle) begin
+        automatic run_t r = runs.pop_front();
+        automatic int id = r.tile[MLD_TC_ID_LSB+:16];
+        automatic int att = r.tile[MLD_TC_ATT_LSB+:2];
+        automatic logic [PCOLS-1:0] rfail = '0;
+        automatic logic [PCOLS-1:0] ofail = '0;
+        automatic logic [PCOLS-1:0] oeval = '0;
+        for (int p = 0; p < PCOLS; p++) begin
+          automatic logic [2:0] ro = r.role[p*MLD_ROLE_W+:MLD_ROLE_W];
+          automatic
+          logic
+          broken = perm_faults[p] || (id == trans_id && att == 0 && p == trans_col) ||
+              (id == trans2_id && att == 0 && p == trans2_col);
+          if (ro == MLD_ROLE_MIR) begin
+            foreach (mirror_bad_tiles[k]) if (mirror_bad_tiles[k] == id) broken = 1'b1;
+          end
+          if (ro == MLD_ROLE_DATA || ro == MLD_ROLE_CSUM || ro == MLD_ROLE_MAG) rfail[p] = broken;
+          if (ro == MLD_ROLE_MIR || ro == MLD_ROLE_WIT) begin
+            oeval[p] = !(ro == MLD_ROLE_WIT && id == noeval_id);
+            ofail[p] = broken && oeval[p];
+          end
         end
-        if (ro == MLD_ROLE_DATA || ro == MLD_ROLE_CSUM || ro == MLD_ROLE_MAG) rfail[p] = broken;
-        if (ro == MLD_ROLE_MIR || ro == MLD_ROLE_WIT) begin
-          oeval[p] = !(ro == MLD_ROLE_WIT && id == noeval_id);
-          ofail[p] = broken && oeval[p];
-        end
-      end
-      if (is_dumped(r.tile)) dump_end = cycle + 20 + int'($urandom % 40);
+        if (is_dumped(r.tile)) dump_end = cycle + 20 + int'($urandom % 40);
 
-      // Window tiles get neither a verdict nor a count result
-      chk_vrd_valid = !is_window(r.tile);
-      chk_vrd_slot = r.slot[1:0];
-      chk_vrd_role_fail = rfail;
-      chk_vrd_obs_fail = ofail;
-      chk_vrd_obs_eval = oeval;
-      if (id == unloc_id && att < unloc_times) chk_vrd_class = MLD_VC_UNLOC;
-      else if (count_ones(rfail) > 2) chk_vrd_class = MLD_VC_UNLOC;
-      else if (rfail != 0) chk_vrd_class = MLD_VC_LOCATED;
-      else chk_vrd_class = MLD_VC_PASS;
-      begin
-        // Delay every other tile end by up to 80 cycles, in order
-        automatic tend_t e;
-        e.slot = r.slot;
-        e.lane_ok = !(id == lane_bad_id && att < lane_times);
-        e.lane = e.lane_ok ? 8'h00 : 8'(3 + id % 4);
-        e.dexc = is_window(r.tile) && (id == dexc_id);
-        e.wcount = 16'(writes_of(r.tile));
-        e.window = is_window(r.tile);
-        e.due = cycle + ((($urandom % 2) == 0) ? 0 : int'($urandom % 80));
-        if (e.due <= end_due) e.due = end_due + 1;
-        end_due = e.due;
-        if (e.due > cycle) late_ends++;
-        ends.push_back(e);
+        // Window tiles get neither a verdict nor a count result
+        chk_vrd_valid = !is_window(r.tile);
+        chk_vrd_slot = r.slot[1:0];
+        chk_vrd_role_fail = rfail;
+        chk_vrd_obs_fail = ofail;
+        chk_vrd_obs_eval = oeval;
+        if (id == unloc_id && att < unloc_times) chk_vrd_class = MLD_VC_UNLOC;
+        else if (count_ones(rfail) > 2) chk_vrd_class = MLD_VC_UNLOC;
+        else if (rfail != 0) chk_vrd_class = MLD_VC_LOCATED;
+        else chk_vrd_class = MLD_VC_PASS;
+        begin
+          // Delay every other tile end by up to 80 cycles, in order
+          automatic tend_t e;
+          e.slot = r.slot;
+          e.lane_ok = !(id == lane_bad_id && att < lane_times);
+          e.lane = e.lane_ok ? 8'h00 : 8'(3 + id % 4);
+          e.dexc = is_window(r.tile) && (id == dexc_id);
+          e.wcount = 16'(writes_of(r.tile));
+          e.window = is_window(r.tile);
+          e.due = cycle + ((($urandom % 2) == 0) ? 0 : int'($urandom % 80));
+          if (e.due <= end_due) e.due = end_due + 1;
+          end_due = e.due;
+          if (e.due > cycle) late_ends++;
+          ends.push_back(e);
+        end
+        if (id == poison_id) begin
+          feed_poison_valid = 1'b1;
+          feed_poison_slot  = r.slot[1:0];
+          feed_poison_addr  = SPAW'(16'h1240);
+        end
       end
-      if (id == poison_id) begin
-        feed_poison_valid = 1'b1;
-        feed_poison_slot  = r.slot[1:0];
-        feed_poison_addr  = SPAW'(16'h1240);
+      if (ends.size() > 0 && ends[0].due <= cycle) begin
+        automatic tend_t e = ends.pop_front();
+        vpu_tend_valid = 1'b1;
+        vpu_tend_slot = e.slot[1:0];
+        vpu_tend_lane_ok = e.lane_ok;
+        vpu_tend_lane = e.lane;
+        vpu_tend_dexc = e.dexc;
+        vpu_tend_wcount = e.wcount;
+        vpu_tend_wacc = 1'b1;
+        vpu_tend_poison = 1'b0;
+        saf_tcnt_valid = !e.window;
+        saf_tcnt_slot = e.slot[1:0];
+        saf_tcnt_ok = 1'b1;
       end
-    end
-    if (ends.size() > 0 && ends[0].due <= cycle) begin
-      automatic tend_t e = ends.pop_front();
-      vpu_tend_valid = 1'b1;
-      vpu_tend_slot = e.slot[1:0];
-      vpu_tend_lane_ok = e.lane_ok;
-      vpu_tend_lane = e.lane;
-      vpu_tend_dexc = e.dexc;
-      vpu_tend_wcount = e.wcount;
-      vpu_tend_wacc = 1'b1;
-      vpu_tend_poison = 1'b0;
-      saf_tcnt_valid = !e.window;
-      saf_tcnt_slot = e.slot[1:0];
-      saf_tcnt_ok = 1'b1;
     end
   end
 
@@ -484,6 +496,7 @@ module mld_rcv_tb;
         if (released.exists(int'(rcv_rel_id)))
           fail($sformatf("tile %0d released twice", rcv_rel_id));
         released[int'(rcv_rel_id)] = 1;
+        release_cycle[int'(rcv_rel_id)] = cycle;
         if (rcv_rel_tag != rcv_rel_id[0])
           fail($sformatf("tile %0d released with tag %0d", rcv_rel_id, rcv_rel_tag));
         if (rcv_rel_class != ((int'(rcv_rel_id) == dexc_id) ? MLD_VC_DATAEXC : MLD_VC_PASS))
@@ -494,6 +507,7 @@ module mld_rcv_tb;
       transients += rcv_cnt_transient;
       repairs += rcv_cnt_repair;
       if (rcv_cnt_retry) retry_tags[rcv_cnt_retry_tag]++;
+      if (rcv_cnt_retry) last_retry_cycle = cycle;
       if (rcv_cnt_transient) transient_tags[rcv_cnt_transient_tag]++;
       if (rcv_cnt_repair &&
           int'(rcv_cnt_repair_tag) != ((repair_tag_want >= 0) ? repair_tag_want : last_wit_tag))
@@ -573,6 +587,7 @@ module mld_rcv_tb;
     dump_runs = 0;
     retry_tags = '{0, 0};
     reissue_tags = '{0, 0};
+    issued_runs.delete();
     transient_tags = '{0, 0};
     repair_tag_bad = 0;
     last_wit_tag = -1;
@@ -751,6 +766,269 @@ module mld_rcv_tb;
              fatals, errors);
   endtask
 
+  // Directed cases drive the checker, post-processor and counter results cycle by cycle
+  int directed_retries[2];
+  int directed_transients[2];
+  int directed_repairs;
+  always @(posedge clk) begin
+    if (rst_n && directed) begin
+      if (rcv_cnt_retry) directed_retries[rcv_cnt_retry_tag]++;
+      if (rcv_cnt_transient) directed_transients[rcv_cnt_transient_tag]++;
+      directed_repairs += rcv_cnt_repair;
+    end
+  end
+
+  task automatic directed_start(input string name);
+    $display("[rcv] directed case %s", name);
+    directed = 1'b1;
+    rst_n = 1'b0;
+    runs.delete();
+    ends.delete();
+    issue_log.delete();
+    released.delete();
+    release_cycle.delete();
+    directed_retries = '{0, 0};
+    directed_transients = '{0, 0};
+    directed_repairs = 0;
+    repair_tag_bad = 0;
+    dumps = 0;
+    windows = 0;
+    dexc_id = -1;
+    repair_tag_want = -1;
+    last_wit_tag = -1;
+    cmd_tile_valid = 1'b0;
+    chk_vrd_valid = 1'b0;
+    vpu_tend_valid = 1'b0;
+    saf_tcnt_valid = 1'b0;
+    feed_poison_valid = 1'b0;
+    feed_iss_ready = 1'b1;
+    cmd_rel_ready = 1'b1;
+    cmd_fmap_we = 1'b0;
+    cmd_abort_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+  endtask
+
+  // Offer one full-width GEMM tile until it is taken
+  task automatic send_tile(input int id);
+    bit taken = 1'b0;
+    cmd_tile = make_tile(id, id % 2, DCOLS, 32 * (id % 4), MLD_OPK_GEMM);
+    cmd_tile_valid = 1'b1;
+    for (int n = 0; n < 200 && !taken; n++) begin
+      @(posedge clk);
+      taken = rcv_tile_ready;
+    end
+    if (!taken) fail($sformatf("tile %0d not taken", id));
+    @(negedge clk);
+    cmd_tile_valid = 1'b0;
+  endtask
+
+  // Wait for the issue of a tile run and return it
+  task automatic find_issue(input int id, input int att, input int limit, output run_t r, output bit seen);
+    seen = 1'b0;
+    for (int n = 0; n < limit && !seen; n++) begin
+      foreach (issue_log[i]) begin
+        if (!seen && int'(issue_log[i].tile[MLD_TC_ID_LSB+:16]) == id &&
+            int'(issue_log[i].tile[MLD_TC_ATT_LSB+:2]) == att) begin
+          r = issue_log[i];
+          issue_log.delete(i);
+          seen = 1'b1;
+        end
+      end
+      if (!seen) @(negedge clk);
+    end
+  endtask
+
+  task automatic expect_issue(input string name, input int id, input int att, output run_t r);
+    bit seen;
+    find_issue(id, att, 200, r, seen);
+    if (!seen) fail($sformatf("%s: tile %0d never issued with ATT %0d", name, id, att));
+    else $display("[rcv]   tile %0d issued with ATT %0d on slot %0d at cycle %0d", id, att, r.slot, cycle);
+  endtask
+
+  // Set one result for the coming clock edge, send_results sends them
+  task automatic put_verdict(input int slot, input logic [MLD_VC_W-1:0] cls, input logic [PCOLS-1:0] rfail,
+                           input logic [PCOLS-1:0] ofail, input logic [PCOLS-1:0] oeval);
+    chk_vrd_valid = 1'b1;
+    chk_vrd_slot = slot[1:0];
+    chk_vrd_class = cls;
+    chk_vrd_role_fail = rfail;
+    chk_vrd_obs_fail = ofail;
+    chk_vrd_obs_eval = oeval;
+  endtask
+
+  task automatic put_tile_end(input int slot, input logic ok, input logic [MLD_TC_W-1:0] tile);
+    vpu_tend_valid = 1'b1;
+    vpu_tend_slot = slot[1:0];
+    vpu_tend_lane_ok = ok;
+    vpu_tend_lane = ok ? 8'h00 : 8'h03;
+    vpu_tend_dexc = 1'b0;
+    vpu_tend_wcount = 16'(writes_of(tile));
+    vpu_tend_wacc = 1'b1;
+    vpu_tend_poison = 1'b0;
+  endtask
+
+  task automatic put_count(input int slot, input logic ok);
+    saf_tcnt_valid = 1'b1;
+    saf_tcnt_slot = slot[1:0];
+    saf_tcnt_ok = ok;
+  endtask
+
+  task automatic send_results(input int n = 1);
+    @(negedge clk);
+    chk_vrd_valid = 1'b0;
+    vpu_tend_valid = 1'b0;
+    saf_tcnt_valid = 1'b0;
+    if (n > 1) repeat (n - 1) @(negedge clk);
+  endtask
+
+  // Pass a run with a clean tile end and count
+  task automatic pass_run(input run_t r);
+    put_verdict(r.slot, MLD_VC_PASS, '0, '0, '0);
+    send_results();
+    put_tile_end(r.slot, 1'b1, r.tile);
+    put_count(r.slot, 1'b1);
+    send_results();
+  endtask
+
+  // Give a witness run its verdict, the failing witnesses are committed
+  task automatic end_witness(input run_t r, input logic [PCOLS-1:0] wit_fail);
+    logic [PCOLS-1:0] wit = '0;
+    for (int p = 0; p < PCOLS; p++) wit[p] = (r.role[p*MLD_ROLE_W+:MLD_ROLE_W] == MLD_ROLE_WIT);
+    put_verdict(r.slot, MLD_VC_PASS, '0, wit_fail & wit, wit);
+    send_results();
+    put_tile_end(r.slot, 1'b1, r.tile);
+    put_count(r.slot, 1'b1);
+    send_results();
+  endtask
+
+  task automatic wait_release(input string name, input int id);
+    for (int n = 0; n < 100 && !released.exists(id); n++) @(negedge clk);
+    if (!released.exists(id)) fail($sformatf("%s: tile %0d never released", name, id));
+  endtask
+
+  function automatic logic role_on(input run_t r, input int p);
+    automatic logic [2:0] ro = r.role[p*MLD_ROLE_W+:MLD_ROLE_W];
+    return ro == MLD_ROLE_DATA || ro == MLD_ROLE_CSUM || ro == MLD_ROLE_MAG;
+  endfunction
+
+  task automatic directed_finish(input string name, input logic [PCOLS-1:0] exp_fmap, input int exp_retries[2],
+                          input int exp_transients[2], input int exp_repairs);
+    send_results(20);
+    if (rcv_fatal) fail($sformatf("%s: fatal", name));
+    if (rcv_fmap != exp_fmap) fail($sformatf("%s: fault map %b, expected %b", name, rcv_fmap, exp_fmap));
+    if (directed_retries != exp_retries)
+      fail($sformatf("%s: retries by tag %0d %0d, expected %0d %0d", name, directed_retries[0], directed_retries[1],
+                     exp_retries[0], exp_retries[1]));
+    if (directed_transients != exp_transients)
+      fail($sformatf("%s: transients by tag %0d %0d, expected %0d %0d", name, directed_transients[0],
+                     directed_transients[1], exp_transients[0], exp_transients[1]));
+    if (directed_repairs != exp_repairs) fail($sformatf("%s: %0d repairs, expected %0d", name, directed_repairs, exp_repairs));
+    if (repair_tag_bad != 0) fail($sformatf("%s: %0d repairs with the wrong tag", name, repair_tag_bad));
+    if (issue_log.size() != 0) fail($sformatf("%s: %0d unexpected runs issued", name, issue_log.size()));
+    foreach (released[id]) if (id > 2) fail($sformatf("%s: unknown tile %0d released", name, id));
+    $display("[rcv] directed case %s: fmap %b retries %0d %0d transients %0d %0d repairs %0d, %0d errors so far",
+             name, rcv_fmap, directed_retries[0], directed_retries[1], directed_transients[0], directed_transients[1], directed_repairs, errors);
+    directed = 1'b0;
+  endtask
+
+  // A later tile's passing run and a failing run on one of its columns are decided in one cycle
+  task automatic case_same_cycle();
+    string name = "pass beside a new diagnosis";
+    logic [PCOLS-1:0] col2 = PCOLS'(1) << 2;
+    run_t a, b, d, w, again;
+    directed_start(name);
+    send_tile(0);
+    expect_issue(name, 0, 0, a);
+    send_tile(1);
+    expect_issue(name, 1, 0, b);
+    pass_run(a);
+    wait_release(name, 0);
+    send_tile(2);
+    expect_issue(name, 2, 0, d);
+    if (d.slot > b.slot) fail($sformatf("%s: tile 2 on slot %0d above slot %0d", name, d.slot, b.slot));
+
+    // Send the last result of tile 2 with the located verdict of tile 1
+    put_verdict(d.slot, MLD_VC_PASS, '0, '0, '0);
+    send_results();
+    put_tile_end(d.slot, 1'b1, d.tile);
+    send_results();
+    put_count(d.slot, 1'b1);
+    put_verdict(b.slot, MLD_VC_LOCATED, col2, '0, '0);
+    send_results();
+    expect_issue(name, 1, 1, w);
+    if (w.role[2*MLD_ROLE_W+:MLD_ROLE_W] != MLD_ROLE_WIT) fail($sformatf("%s: column 2 is no witness", name));
+    put_tile_end(b.slot, 1'b1, b.tile);
+    put_count(b.slot, 1'b1);
+    send_results(30);
+    if (released.exists(2)) fail($sformatf("%s: tile 2 released while column 2 was under diagnosis", name));
+
+    // Commit column 2, tile 2 must run again without it
+    end_witness(w, col2);
+    expect_issue(name, 2, 0, again);
+    if (role_on(again, 2)) fail($sformatf("%s: tile 2 ran again on column 2", name));
+    if (released.exists(2) && release_cycle[2] < cycle - 1)
+      fail($sformatf("%s: tile 2 released before its second run", name));
+    pass_run(again);
+    wait_release(name, 1);
+    wait_release(name, 2);
+    directed_finish(name, col2, '{1, 1}, '{0, 0}, 1);
+  endtask
+
+  // A passing run uses the column of a located failure that waits for another diagnosis
+  task automatic case_behind_waiting();
+    string name = "pass behind a waiting diagnosis";
+    logic [PCOLS-1:0] col2 = PCOLS'(1) << 2;
+    logic [PCOLS-1:0] col5 = PCOLS'(1) << 5;
+    run_t a, b, d, w0, w1, again;
+    directed_start(name);
+    send_tile(0);
+    expect_issue(name, 0, 0, a);
+    send_tile(1);
+    expect_issue(name, 1, 0, b);
+    put_verdict(a.slot, MLD_VC_LOCATED, col2, '0, '0);
+    send_results();
+    expect_issue(name, 0, 1, w0);
+    put_tile_end(a.slot, 1'b1, a.tile);
+    put_count(a.slot, 1'b1);
+    send_results();
+
+    // Tile 2 runs without column 2 while tile 1 waits to diagnose column 5
+    send_tile(2);
+    expect_issue(name, 2, 0, d);
+    if (!role_on(d, 5) || role_on(d, 2)) fail($sformatf("%s: tile 2 map", name));
+    put_verdict(b.slot, MLD_VC_LOCATED, col5, '0, '0);
+    send_results();
+    put_tile_end(b.slot, 1'b1, b.tile);
+    put_count(b.slot, 1'b1);
+    send_results();
+    pass_run(d);
+    send_results(30);
+    if (released.exists(2)) fail($sformatf("%s: tile 2 released before column 5 was diagnosed", name));
+
+    // Clear column 2 as transient, tile 0 used column 5 as well
+    end_witness(w0, '0);
+    expect_issue(name, 1, 1, w1);
+    if (w1.role[5*MLD_ROLE_W+:MLD_ROLE_W] != MLD_ROLE_WIT) fail($sformatf("%s: column 5 is no witness", name));
+    send_results(20);
+    if (released.exists(2)) fail($sformatf("%s: tile 2 released while column 5 was under diagnosis", name));
+    if (released.exists(0)) fail($sformatf("%s: tile 0 released while column 5 was under diagnosis", name));
+
+    // Commit column 5, the witness run of tile 0 and tile 2 run again without it
+    end_witness(w1, col5);
+    expect_issue(name, 2, 0, again);
+    if (role_on(again, 5)) fail($sformatf("%s: tile 2 ran again on column 5", name));
+    pass_run(again);
+    expect_issue(name, 0, 1, again);
+    if (role_on(again, 5)) fail($sformatf("%s: tile 0 ran again on column 5", name));
+    pass_run(again);
+    wait_release(name, 0);
+    wait_release(name, 1);
+    wait_release(name, 2);
+    directed_finish(name, col5, '{3, 1}, '{1, 0}, 1);
+  endtask
+
   initial begin
     case_t cases[$];
     case_t c;
@@ -906,6 +1184,10 @@ module mld_rcv_tb;
              k);
     run_case('{"dump second permanent", col2, col5 | col2, -1, 0, -1, 0, -1, -1, -1, -1, -1,
                col5 | col2, 0, 1, 0, 1, 1}, k);
+
+    // Decisions in one cycle and results held back during a diagnosis
+    case_same_cycle();
+    case_behind_waiting();
 
     $display("[rcv] %0d maps checked on issue", check_maps);
     $display("[rcv] %0d late tile ends, %0d retries decided before their tile end", late_ends,

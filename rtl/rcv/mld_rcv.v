@@ -325,6 +325,7 @@ module mld_rcv (
   wire do_colrun;
   wire do_retry;
   wire do_rerun;
+  wire do_keep;
   wire do_diag;
   wire do_third;
   wire do_fatal;
@@ -373,6 +374,7 @@ module mld_rcv (
       .do_colrun(do_colrun),
       .do_retry(do_retry),
       .do_rerun(do_rerun),
+      .do_keep(do_keep),
       .do_diag(do_diag),
       .do_third(do_third),
       .do_fatal(do_fatal),
@@ -627,8 +629,11 @@ module mld_rcv (
           sl_colrun_q[dec_slot] <= 1'b0;
           sl_tile_q[dec_slot]   <= dec_colrun_tile;
         end else if (do_rerun) begin
-          // Run a passing tile again on the map without a column committed after its issue
+          // Run a tile again on the map without a column committed after its issue
           sl_state_q[dec_slot] <= MLD_RCV_SL_RETRY;
+        end else if (do_keep) begin
+          // End the diagnosis of a witness run and decide the run itself later
+          sl_state_q[dec_slot] <= MLD_RCV_SL_RUN;
         end else if (dec_early) begin
           sl_state_q[dec_slot] <= MLD_RCV_SL_DRAIN;
           sl_third_q[dec_slot] <= 1'b0;

@@ -36,6 +36,7 @@ module mld_rcv_dec (
     do_colrun,
     do_retry,
     do_rerun,
+    do_keep,
     do_diag,
     do_third,
     do_fatal,
@@ -95,6 +96,7 @@ module mld_rcv_dec (
   output reg do_colrun;
   output reg do_retry;
   output reg do_rerun;
+  output reg do_keep;
   output reg do_diag;
   output reg do_third;
   output reg do_fatal;
@@ -148,8 +150,14 @@ module mld_rcv_dec (
   reg [MLD_VC_W-1:0] class_s;
   reg [PCOLS-1:0] slot_new;
   reg slot_good;
+  reg [MLD_SLOTS-1:0] good_vec;
   reg [MLD_SLOTS-1:0] stale_wait;
+  reg [MLD_SLOTS-1:0] diag_next;
+  reg [MLD_SLOTS-1:0] pend_wait;
+  reg [MLD_SLOTS-1:0] hold;
+  reg [PCOLS-1:0] pend_cols;
   reg dec_stale;
+  reg dec_pend;
 
   always @* begin
     early_room = 1'b0;
@@ -175,17 +183,38 @@ module mld_rcv_dec (
           ((slot_tend[s] && slot_tcnt[s]) || early_vec[s]);
       slot_good = ((class_s == MLD_VC_PASS) || (class_s == MLD_VC_DATAEXC)) &&
           slot_tend_ok[s] && slot_tcnt_ok[s];
+      good_vec[s] = slot_good;
       needs_fsm[s] = !slot_abort[s] && !slot_poison[s] && !slot_good &&
           (slot_tile[s*MLD_TC_W+MLD_TC_ATT_LSB+:MLD_TC_ATT_W] != MLD_RCV_LAST_ATT) &&
           (class_s == MLD_VC_LOCATED) && (slot_new != {PCOLS{1'b0}});
 
       // Hold a passing run that computed on a column under diagnosis
       stale_wait[s] = slot_good && !slot_wit[s] && ((slot_used[s*PCOLS+:PCOLS] & prov) != {PCOLS{1'b0}});
+
+      // List the columns of located failures that will start a diagnosis
+      diag_next[s] = (slot_state[s*MLD_RCV_SL_W+:MLD_RCV_SL_W] == MLD_RCV_SL_RUN) && slot_vrd[s] &&
+          needs_fsm[s];
     end
+
+    pend_cols = {PCOLS{1'b0}};
+    for (s = 0; s < MLD_SLOTS; s = s + 1) begin
+      if (diag_next[s]) begin
+        pend_cols = pend_cols | (slot_rfail[s*PCOLS+:PCOLS] & ~excl);
+      end
+    end
+
+    // Keep a passing run back while a failure on one of its columns is undecided
+    // A witness run is still decided, because the failure may wait for the end of its diagnosis.
+    for (s = 0; s < MLD_SLOTS; s = s + 1) begin
+      pend_wait[s] = good_vec[s] && ((slot_used[s*PCOLS+:PCOLS] & pend_cols) != {PCOLS{1'b0}});
+      hold[s] = (needs_fsm[s] && fsm_busy && !slot_wit[s]) ||
+          (stale_wait[s] && fsm_busy) || (pend_wait[s] && !slot_wit[s]);
+    end
+
     dec_valid = 1'b0;
     dec_slot  = {MLD_SLOT_W{1'b0}};
     for (s = MLD_SLOTS - 1; s >= 0; s = s - 1) begin
-      if (done_vec[s] && !(needs_fsm[s] && fsm_busy && !slot_wit[s]) && !(stale_wait[s] && fsm_busy)) begin
+      if (done_vec[s] && !hold[s]) begin
         dec_valid = 1'b1;
         dec_slot  = s[MLD_SLOT_W-1:0];
       end
@@ -200,6 +229,7 @@ module mld_rcv_dec (
     dec_located = (dec_class == MLD_VC_LOCATED);
     dec_new = slot_rfail[dec_slot*PCOLS+:PCOLS] & ~excl;
     dec_stale = (slot_used[dec_slot*PCOLS+:PCOLS] & fmap) != {PCOLS{1'b0}};
+    dec_pend = (slot_used[dec_slot*PCOLS+:PCOLS] & pend_cols) != {PCOLS{1'b0}};
   end
 
   // Weigh witness and mirror evidence
@@ -251,12 +281,15 @@ module mld_rcv_dec (
     do_colrun = 1'b0;
     do_retry = 1'b0;
     do_rerun = 1'b0;
+    do_keep = 1'b0;
     do_diag = 1'b0;
     do_third = 1'b0;
     do_fatal = 1'b0;
     if (dec_valid) begin
       if (dec_dead) begin
         do_free = 1'b1;
+      end else if (dec_good && dec_pend) begin
+        do_keep = 1'b1;
       end else if (dec_good && dec_stale) begin
         do_rerun = 1'b1;
       end else if (dec_good) begin
