@@ -1029,6 +1029,56 @@ module mld_rcv_tb;
     directed_finish(name, col5, '{3, 1}, '{1, 0}, 1);
   endtask
 
+  // A second run fails on the column that another tile's diagnosis holds
+  task automatic case_second_on_diag(input bit commit);
+    string name = commit ? "second run on a committed diagnosis" : "second run on a transient diagnosis";
+    logic [PCOLS-1:0] col2 = PCOLS'(1) << 2;
+    run_t a, e, b, w, w2, again;
+    directed_start(name);
+    send_tile(0);
+    expect_issue(name, 0, 0, a);
+    put_verdict(a.slot, MLD_VC_UNLOC, '0, '0, '0);
+    send_results();
+    expect_issue(name, 0, 1, e);
+    put_tile_end(a.slot, 1'b1, a.tile);
+    put_count(a.slot, 1'b1);
+    send_results();
+    send_tile(1);
+    expect_issue(name, 1, 0, b);
+    put_verdict(b.slot, MLD_VC_LOCATED, col2, '0, '0);
+    send_results();
+    expect_issue(name, 1, 1, w);
+    put_tile_end(b.slot, 1'b1, b.tile);
+    put_count(b.slot, 1'b1);
+    send_results();
+
+    // The second run of tile 0 computed on column 2 before the diagnosis began
+    if (!role_on(e, 2)) fail($sformatf("%s: second run of tile 0 without column 2", name));
+    put_verdict(e.slot, MLD_VC_LOCATED, col2, '0, '0);
+    send_results();
+    put_tile_end(e.slot, 1'b1, e.tile);
+    put_count(e.slot, 1'b1);
+    send_results(30);
+    if (rcv_fatal) fail($sformatf("%s: fatal while column 2 was under diagnosis", name));
+    if (issue_log.size() != 0) fail($sformatf("%s: run issued before the diagnosis ended", name));
+    end_witness(w, commit ? col2 : '0);
+    if (commit) begin
+      // Run tile 0 again on the new map, its attempt count unchanged
+      expect_issue(name, 0, 1, again);
+      if (role_on(again, 2)) fail($sformatf("%s: tile 0 ran again on column 2", name));
+      pass_run(again);
+    end else begin
+      // Diagnose column 2 again with the failure of tile 0
+      expect_issue(name, 0, 2, w2);
+      if (w2.role[2*MLD_ROLE_W+:MLD_ROLE_W] != MLD_ROLE_WIT) fail($sformatf("%s: column 2 is no witness", name));
+      end_witness(w2, '0);
+    end
+    wait_release(name, 0);
+    wait_release(name, 1);
+    if (commit) directed_finish(name, col2, '{2, 1}, '{0, 0}, 1);
+    else directed_finish(name, '0, '{2, 1}, '{1, 1}, 0);
+  endtask
+
   initial begin
     case_t cases[$];
     case_t c;
@@ -1188,6 +1238,8 @@ module mld_rcv_tb;
     // Decisions in one cycle and results held back during a diagnosis
     case_same_cycle();
     case_behind_waiting();
+    case_second_on_diag(1'b1);
+    case_second_on_diag(1'b0);
 
     $display("[rcv] %0d maps checked on issue", check_maps);
     $display("[rcv] %0d late tile ends, %0d retries decided before their tile end", late_ends,

@@ -153,11 +153,14 @@ module mld_rcv_dec (
   reg [MLD_SLOTS-1:0] good_vec;
   reg [MLD_SLOTS-1:0] stale_wait;
   reg [MLD_SLOTS-1:0] diag_next;
+  reg [MLD_SLOTS-1:0] diag_wait;
   reg [MLD_SLOTS-1:0] pend_wait;
   reg [MLD_SLOTS-1:0] hold;
   reg [PCOLS-1:0] pend_cols;
   reg dec_stale;
   reg dec_pend;
+  reg dec_fail_stale;
+  reg [PCOLS-1:0] dec_rfail;
 
   always @* begin
     early_room = 1'b0;
@@ -191,6 +194,11 @@ module mld_rcv_dec (
       // Hold a passing run that computed on a column under diagnosis
       stale_wait[s] = slot_good && !slot_wit[s] && ((slot_used[s*PCOLS+:PCOLS] & prov) != {PCOLS{1'b0}});
 
+      // Hold a second run that failed on a column under diagnosis until its outcome is known
+      diag_wait[s] = !slot_abort[s] && !slot_poison[s] && !slot_wit[s] &&
+          (class_s == MLD_VC_LOCATED) && (att_s != 2'd0) && (att_s != MLD_RCV_LAST_ATT) &&
+          ((slot_rfail[s*PCOLS+:PCOLS] & prov) != {PCOLS{1'b0}});
+
       // List the columns of located failures that will start a diagnosis
       diag_next[s] = (slot_state[s*MLD_RCV_SL_W+:MLD_RCV_SL_W] == MLD_RCV_SL_RUN) && slot_vrd[s] &&
           needs_fsm[s];
@@ -208,7 +216,7 @@ module mld_rcv_dec (
     for (s = 0; s < MLD_SLOTS; s = s + 1) begin
       pend_wait[s] = good_vec[s] && ((slot_used[s*PCOLS+:PCOLS] & pend_cols) != {PCOLS{1'b0}});
       hold[s] = (needs_fsm[s] && fsm_busy && !slot_wit[s]) ||
-          (stale_wait[s] && fsm_busy) || (pend_wait[s] && !slot_wit[s]);
+          ((stale_wait[s] || diag_wait[s]) && fsm_busy) || (pend_wait[s] && !slot_wit[s]);
     end
 
     dec_valid = 1'b0;
@@ -230,6 +238,9 @@ module mld_rcv_dec (
     dec_new = slot_rfail[dec_slot*PCOLS+:PCOLS] & ~excl;
     dec_stale = (slot_used[dec_slot*PCOLS+:PCOLS] & fmap) != {PCOLS{1'b0}};
     dec_pend = (slot_used[dec_slot*PCOLS+:PCOLS] & pend_cols) != {PCOLS{1'b0}};
+    dec_rfail = slot_rfail[dec_slot*PCOLS+:PCOLS];
+    dec_fail_stale = dec_located && ((dec_rfail & fmap) != {PCOLS{1'b0}}) &&
+        ((dec_rfail & ~fmap) == {PCOLS{1'b0}});
   end
 
   // Weigh witness and mirror evidence
@@ -299,6 +310,8 @@ module mld_rcv_dec (
         do_fatal = 1'b1;
       end else if (third_done && third_again) begin
         do_fatal = 1'b1;
+      end else if (dec_fail_stale && (dec_att != 2'd0)) begin
+        do_rerun = 1'b1;
       end else if (dec_located && (dec_new != {PCOLS{1'b0}}) && third_new) begin
         do_third = 1'b1;
       end else if (dec_located && (dec_new != {PCOLS{1'b0}})) begin
