@@ -1079,6 +1079,69 @@ module mld_rcv_tb;
     else directed_finish(name, '0, '{2, 1}, '{1, 1}, 0);
   endtask
 
+  // A run that passed its check but failed its tile end or count is retried at once during a diagnosis
+  task automatic case_bad_end_during_diag();
+    string name = "bad tile end during a diagnosis";
+    logic [PCOLS-1:0] col2 = PCOLS'(1) << 2;
+    run_t a, b, c, w, b1, c1;
+    bit b1_seen, c1_seen;
+    int at;
+    directed_start(name);
+    send_tile(0);
+    expect_issue(name, 0, 0, a);
+    send_tile(1);
+    expect_issue(name, 1, 0, b);
+    send_tile(2);
+    expect_issue(name, 2, 0, c);
+    put_verdict(a.slot, MLD_VC_LOCATED, col2, '0, '0);
+    send_results();
+    expect_issue(name, 0, 1, w);
+    put_tile_end(a.slot, 1'b1, a.tile);
+    put_count(a.slot, 1'b1);
+    send_results();
+    if (!role_on(b, 2) || !role_on(c, 2)) fail($sformatf("%s: tiles 1 and 2 without column 2", name));
+
+    // Fail the count of tile 1, its retry must not wait for the witness verdict
+    put_verdict(b.slot, MLD_VC_PASS, '0, '0, '0);
+    send_results();
+    put_tile_end(b.slot, 1'b1, b.tile);
+    put_count(b.slot, 1'b0);
+    at = cycle;
+    send_results();
+    find_issue(1, 1, 12, b1, b1_seen);
+    if (!b1_seen || rcv_state == 0)
+      fail($sformatf("%s: tile 1 with a failed count not retried during the diagnosis", name));
+    else if (last_retry_cycle > at + 3)
+      fail($sformatf("%s: retry of tile 1 counted %0d cycles after its count", name, last_retry_cycle - at));
+    else $display("[rcv]   tile 1 retried %0d cycles after its count, diagnosis state %0d", last_retry_cycle - at, rcv_state);
+
+    // Fail the tile end of tile 2 in the same way
+    put_verdict(c.slot, MLD_VC_PASS, '0, '0, '0);
+    send_results();
+    put_tile_end(c.slot, 1'b0, c.tile);
+    put_count(c.slot, 1'b1);
+    at = cycle;
+    send_results();
+    find_issue(2, 1, 12, c1, c1_seen);
+    if (!c1_seen || rcv_state == 0)
+      fail($sformatf("%s: tile 2 with a failed tile end not retried during the diagnosis", name));
+    else if (last_retry_cycle > at + 3)
+      fail($sformatf("%s: retry of tile 2 counted %0d cycles after its tile end", name, last_retry_cycle - at));
+    else $display("[rcv]   tile 2 retried %0d cycles after its tile end, diagnosis state %0d", last_retry_cycle - at, rcv_state);
+    if (released.exists(1) || released.exists(2)) fail($sformatf("%s: failed run released", name));
+
+    // End the diagnosis as transient and pass the retries
+    end_witness(w, '0);
+    if (!b1_seen) expect_issue(name, 1, 1, b1);
+    if (!c1_seen) expect_issue(name, 2, 1, c1);
+    pass_run(b1);
+    pass_run(c1);
+    wait_release(name, 0);
+    wait_release(name, 1);
+    wait_release(name, 2);
+    directed_finish(name, '0, '{2, 1}, '{2, 1}, 0);
+  endtask
+
   initial begin
     case_t cases[$];
     case_t c;
@@ -1240,6 +1303,7 @@ module mld_rcv_tb;
     case_behind_waiting();
     case_second_on_diag(1'b1);
     case_second_on_diag(1'b0);
+    case_bad_end_during_diag();
 
     $display("[rcv] %0d maps checked on issue", check_maps);
     $display("[rcv] %0d late tile ends, %0d retries decided before their tile end", late_ends,
