@@ -214,6 +214,12 @@ columns.
      - located with no new columns, or unlocated
      - plain retry on the current map
    * - second
+     - located on a column under diagnosis
+     - wait for the end of the diagnosis, then decide again
+   * - second
+     - located only on columns committed since its issue
+     - run again on the current map, ``ATT`` unchanged
+   * - second
      - unlocated, or located with no new columns
      - fatal
 
@@ -229,6 +235,15 @@ If that map is narrowed, new tiles wait until the witness verdict is in.
 Only one diagnosis runs at a time. A tile that locates other new columns
 meanwhile waits for its decision until the diagnosis ends.
 
+A second run that was issued before a diagnosis began can fail on a column
+of ``F``. It has no new columns, but the failure is not held against the
+tile, because the run computed on a column that was not yet suspected. The
+run waits until the diagnosis ends. When the column is committed, every
+failing column of the run is now committed, and the tile runs again on the
+new map with its ``ATT`` unchanged. When the column is cleared as
+transient, the failure is decided as a located failure with new columns,
+which gives a witness retry as the third run.
+
 A fault that does not come back when its tile runs again is a transient,
 whether or not it was located. A plain retry of an unlocated failure that
 passes, a witness retry in which a column of ``F`` passes and a passing
@@ -243,6 +258,16 @@ therefore run again on the current map, with its ``ATT`` unchanged, and is
 counted as a retry. A passing run that gave a role to a column under
 diagnosis is not decided until the diagnosis ends. Data, checksum and
 magnitude roles count here, witness and mirror roles do not.
+
+A passing run is also held while another run has a located failure with
+new columns that the run used and that failure is not yet decided. This
+covers a failure whose results come in the same cycle as the passing run's
+last result, and a failure that waits for the running diagnosis. Once the
+failure starts its diagnosis, the passing run waits for that diagnosis as
+above. A witness run is never held, because the failure may wait for its
+diagnosis to end. When a passing witness run used such a column, its
+verdict still ends the diagnosis, and the run stays in its slot to be
+decided again as an ordinary passing run.
 
 A mirror failure does not hold a tile. When the spare is a mirror and its
 observer check fails on two decided tiles in a row, the spare is committed.
@@ -327,7 +352,7 @@ Counters and state
      - Pulses
    * - ``rcv_cnt_retry``
      - ``rcv_cnt_retry_tag``
-     - once per retry decision (plain, witness, third-column witness, or a passing run on a committed column)
+     - once per retry decision (plain, witness, third-column witness, or a run again on the current map)
    * - ``rcv_cnt_transient``
      - ``rcv_cnt_transient_tag``
      - once per diagnosis in which a column of ``F`` passed, once per passing third-column witness run, and once per passing plain retry of an unlocated failure
@@ -424,10 +449,22 @@ it builds by listing the healthy columns.
      - its unreleased tiles are never released (one presented release excepted), the other job's tiles all are
    * - every other tile-end record and count sent up to 80 cycles after the verdict, in all cases above
      - the same results, with at least one retry decided before its tile end
+   * - passing run of a later tile on a lower slot, its last result in the cycle of a located verdict on column 2
+     - tile held through the diagnosis, run again without column 2 after the commit, then released
+   * - passing run on column 5 while a located failure on column 5 waits for the diagnosis of column 2
+     - tile held, witness run of column 2 kept after its verdict, both run again without column 5 after its commit
+   * - second run located on column 2 while another tile's diagnosis of column 2 runs
+     - no fatal error, the run goes again with ``ATT`` 1 after the commit, or gets a witness retry with ``ATT`` 2 when column 2 passes
+   * - passing verdict with a failed count, and with a failed tile end, on a column under diagnosis
+     - plain retry counted within 3 cycles of the last result and issued before the witness verdict
 
 In every case the retry pulses of each tag must equal the runs issued
 again for that tag, transients must carry the tag of the faulty tile and
-repairs the tag of the witness run or mirror tile.
+repairs the tag of the witness run or mirror tile. A run issued again
+with an unchanged ``ATT`` counts as a run issued again. The last four rows
+are directed cases, in which the testbench sends each verdict, tile-end
+record and count in a chosen cycle and checks when runs are issued and
+released and when a retry is counted.
 
 The bound checker asserts that every enabled logical column is placed on
 exactly one healthy column, that no issued map excludes more than two
