@@ -107,7 +107,6 @@ Data corruption and targets missed:
 Planted test bugs that the tests do not catch (table in `dv/mutants/mutants.tsv`):
 - `mutant:M24`: mld_vpu_rchk.v line 136, loop bound `<` changed to `<=` in the row identity pipeline, passes vpu_unit. The extra iteration writes entry `MLD_VPU_LANE_LAT` of an array of that many entries, which Verilog ignores, so no test can see it. This is one of the two allowed waivers; no equivalence proof was run.
 - `mutant:M34`: mld_vpu_wchk.v line 77, reset value of `upd_nf` changed from zeros to ones, passes vpu_unit. The reset bits are shifted out before `upd_valid`, which resets to zero, lets any bit be read, so no test can see the change, and eqy cannot prove it because it compares the register itself. This is the second of the two allowed waivers.
-- `mutant:M10`: mld_rcv_dec.v line 177, `&&` changed to `||` in `slot_good`, passes rcv_unit since the hold of a passing run that used a column under diagnosis was added. Before that change rcv_unit killed it. The mutant makes a run that passed its check but failed its tile-end or count check wait for a diagnosis on one of its columns, where the design decides it at once, and no rcv_unit case has such a run during a diagnosis. No test or equivalence proof has been added yet, so this is a survivor beyond the two waivers.
 
 Features not built or simplified:
 - Depthwise convolution and pooling windows are limited to 3x3 (the specification's limit). FP depthwise convolution and FP average pooling take one tap every three cycles, and a depthwise row with check rows waits 14 cycles (1x1) to 27 cycles (3x3) while mld_cse combines the window sums. The depthwise weight store (18,432 flops at full size) and the window sums (73,728 flops) stay in flops, because they take three to four accesses per cycle and single-port macros of the same function are larger (doc/implementation.rst).
@@ -121,8 +120,8 @@ Features not built or simplified:
 - `make pnr-saf` on mld_saf as it was before its new duplicated valids and drain bounds passes clock tree synthesis (18 hold buffers, once the port delays are timed from a register clock pin) and global routing with no setup or hold violation, but detailed routing (4,451 violations after its first pass) did not finish, so mld_saf with its shadows has no routed figures. The other units' layout figures predate the register-pin port delays.
 - A witness retry on a narrowed map does not repeat the failed computation for every witness. The witness of logical column `DCOLS-1` gets zero weights, and a witness of the checksum or magnitude column gets weights summed over `DCOLS-1` columns. A fault that does not show on those values (for example a bit stuck at 0 in a column of zeros) makes the witness pass and is counted as a transient, and the next tile fails again.
 - With bit 5 of the spare stuck after a one-column remap, a 64x101x48 INT8 job at the full size ended FATAL after one transient, where the model, which decides one tile at a time, commits the spare. On that map the spare computes the magnitude column, which in INT mode is checked only on its weight check row, where bit 5 may already be set, so the fault shows on some runs only and its witness can pass. top_rcv_paths sticks bit 20 instead. The decisions that led to FATAL have not been traced.
-- A passing run that used a column now under diagnosis waits for that diagnosis and runs again if the column is committed. When a later tile's passing run and the failing run are decided in the same cycle and the passing one is taken first, it is released before the diagnosis starts. This gap was found by reading mld_rcv_dec.v and has no test.
-- A run at attempt 1 that fails on a column whose diagnosis another tile is running has no new columns, and the decision table makes that fatal. This path was found by reading mld_rcv_dec.v and was not reproduced. A model that decides one tile at a time never has two diagnoses of one column running.
+- A passing run is held while a located failure on one of its columns is undecided, and that hold assumes that the tile ends of mld_vpu never wait for a release. Only the top-level tests back that assumption, and a held run can wait hundreds of cycles while the failure waits for a free slot.
+- A witness run that passed but used a column of another undecided failure ends its diagnosis and is then decided again as a passing run. Its mirror evidence would be counted twice, but a witness run never has a mirror spare because its map excludes the columns under diagnosis, so no test has such a case.
 - The model gives a tail run a fresh attempt count, where doc/rcv.rst gives the tail run the attempt count of its tile. No test has shown the difference.
 - mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is 831 lines after its split, about 235 of them ports and declarations. The early decision of a failed run at its verdict is exercised only twice in `test-rcv_unit`.
 - The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile).
