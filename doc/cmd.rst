@@ -467,7 +467,7 @@ is running, aborting or draining.
    * - ``acc_ecc_corr``
      - ``acc_ecc_corr_tag``
    * - ``rcv_fatal_lane`` (a new lane other than 0xFF)
-     - the oldest active job
+     - ``rcv_fatal_lane_tag``
 
 The counts of a tag are cleared when its job starts and when it retires, so a
 job that the validator rejects reports zero. They are taken into the record in

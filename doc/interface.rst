@@ -414,8 +414,8 @@ was read (the lower half belongs to tag 0, the upper half to tag 1), and
 accumulator corrections the tag of the row's tile. An event counts while its
 job is running, aborting or draining. The transient and column counts
 saturate at 255. The failing lane is set when a window tile fails its lane
-check twice and stops the engine. The lane carries no tag, so it is written
-into the record of the oldest job still running at that moment. The counter
+check twice and stops the engine, and it is written into the record of the
+job whose tile failed. The counter
 registers (``CNT_*``) count the events of every job.
 
 Error codes

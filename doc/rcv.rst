@@ -286,7 +286,7 @@ map excludes three columns. ``rcv_fatal`` stays high until reset, nothing
 more is issued or released, and a release or issue being presented is
 withdrawn. ``rcv_fatal_lane`` then holds the failing lane that the tile-end
 record of the fatal run reported on ``vpu_tend_lane``, or 255 when its lane
-check passed.
+check passed, and ``rcv_fatal_lane_tag`` holds the job tag of that run.
 
 Poison and abort
 ----------------
@@ -337,6 +337,9 @@ unit interfaces.
    * - ``rcv_fatal_lane[8]``
      - to mld_cmd
      - failing lane of the fatal run, 255 when none
+   * - ``rcv_fatal_lane_tag``
+     - to mld_cmd
+     - job tag of the fatal run
    * - ``rcv_cnt_retry_tag``, ``rcv_cnt_transient_tag``, ``rcv_cnt_repair_tag``
      - to mld_cmd
      - job tag of each counter pulse

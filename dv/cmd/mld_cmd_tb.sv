@@ -78,6 +78,7 @@ module mld_cmd_tb;
   logic rcv_cnt_retry = 0, rcv_cnt_transient = 0, rcv_cnt_repair = 0;
   logic rcv_cnt_retry_tag = 0, rcv_cnt_transient_tag = 0, rcv_cnt_repair_tag = 0;
   logic [7:0] rcv_fatal_lane = 8'hFF;
+  logic rcv_fatal_lane_tag = 1'b0;
   logic spm_scrub_dbe_valid = 1'b0;
   logic [19:0] spm_scrub_dbe_addr = 20'd0;
   logic [7:0] spm_ecc_corr_job = 0;
@@ -504,6 +505,7 @@ module mld_cmd_tb;
         if (j_inj[t.job] == 6) begin
           fatal_lane = $urandom_range(0, DCOLS - 1);
           rcv_fatal_lane <= 8'(fatal_lane);
+          rcv_fatal_lane_tag <= t.tag;
           rcv_fatal <= 1'b1;
         end
       end

@@ -45,6 +45,7 @@ module mld_rcv_tb;
   logic spm_job_err_tag;
   logic [SPAW-1:0] spm_job_err_addr;
   logic [7:0] rcv_fatal_lane;
+  logic rcv_fatal_lane_tag;
   logic rcv_cnt_retry_tag;
   logic rcv_cnt_transient_tag;
   logic rcv_cnt_repair_tag;
@@ -126,6 +127,7 @@ module mld_rcv_tb;
       .rcv_rel_class(rcv_rel_class),
       .rcv_fatal(rcv_fatal),
       .rcv_fatal_lane(rcv_fatal_lane),
+      .rcv_fatal_lane_tag(rcv_fatal_lane_tag),
       .rcv_job_err_valid(rcv_job_err_valid),
       .rcv_job_err_tag(rcv_job_err_tag),
       .rcv_job_err_code(rcv_job_err_code),

@@ -78,6 +78,7 @@ module mld_cmd (
     rcv_cnt_transient_tag,
     rcv_cnt_repair_tag,
     rcv_fatal_lane,
+    rcv_fatal_lane_tag,
     spm_scrub_dbe_valid,
     spm_scrub_dbe_addr,
     chk_kappa,
@@ -208,6 +209,7 @@ module mld_cmd (
   input rcv_cnt_transient_tag;
   input rcv_cnt_repair_tag;
   input [7:0] rcv_fatal_lane;
+  input rcv_fatal_lane_tag;
   input spm_scrub_dbe_valid;
   input [MLD_SCRUB_ADDR_W-1:0] spm_scrub_dbe_addr;
   input [31:0] chk_kappa;
@@ -303,8 +305,8 @@ module mld_cmd (
   wire [7:0] acc_ecc_wide = {{(8 - ECC_W) {1'b0}}, acc_ecc_corr};
   wire lane_new = rcv_fatal_lane != MLD_NO_LANE && rcv_fatal_lane != lane_seen;
 
-  // Give a failed window tile's lane to the oldest active job, because the lane carries no tag
-  wire lane_tag = cmd_job_active[sts_tag] ? sts_tag : !sts_tag;
+  // Give a failed window tile's lane to its own job
+  wire lane_tag = rcv_fatal_lane_tag;
 
   integer slot;
   always @(posedge clk or negedge rst_n) begin

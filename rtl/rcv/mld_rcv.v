@@ -47,6 +47,7 @@ module mld_rcv (
     rcv_rel_class,
     rcv_fatal,
     rcv_fatal_lane,
+    rcv_fatal_lane_tag,
     rcv_job_err_valid,
     rcv_job_err_tag,
     rcv_job_err_code,
@@ -146,6 +147,7 @@ module mld_rcv (
   output [MLD_VC_W-1:0] rcv_rel_class;
   output rcv_fatal;
   output [7:0] rcv_fatal_lane;
+  output rcv_fatal_lane_tag;
   output rcv_job_err_valid;
   output rcv_job_err_tag;
   output [MLD_ERR_W-1:0] rcv_job_err_code;
@@ -201,6 +203,7 @@ module mld_rcv (
   reg [MLD_SLOT_W-1:0] wit_slot_q;
   reg [1:0] mirror_streak_q;
   reg [7:0] fatal_lane_q;
+  reg fatal_tag_q;
 
   // Issue register
   reg iss_valid_q;
@@ -767,6 +770,7 @@ module mld_rcv (
       wit_slot_q      <= {MLD_SLOT_W{1'b0}};
       mirror_streak_q <= 2'd0;
       fatal_lane_q    <= MLD_RCV_NO_LANE;
+      fatal_tag_q     <= 1'b0;
     end else begin
       fmap_q <= fmap_next;
       if (wit_done || abort_wit) begin
@@ -790,6 +794,7 @@ module mld_rcv (
       end
       if (do_fatal) begin
         fatal_lane_q <= sl_lane_q[dec_slot];
+        fatal_tag_q  <= dec_tag;
       end
     end
   end
@@ -797,6 +802,7 @@ module mld_rcv (
   assign rcv_fmap = fmap_q;
   assign rcv_fatal = fsm_dead;
   assign rcv_fatal_lane = fatal_lane_q;
+  assign rcv_fatal_lane_tag = fatal_tag_q;
   assign rcv_state = fsm_state;
 
   // Counter events

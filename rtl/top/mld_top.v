@@ -324,6 +324,7 @@ module mld_top (
   wire rcv_cnt_transient;
   wire rcv_cnt_repair;
   wire [7:0] rcv_fatal_lane;
+  wire rcv_fatal_lane_tag;
   wire rcv_cnt_retry_tag;
   wire rcv_cnt_transient_tag;
   wire rcv_cnt_repair_tag;
@@ -550,6 +551,7 @@ module mld_top (
       .rcv_cnt_transient_tag(rcv_cnt_transient_tag),
       .rcv_cnt_repair_tag(rcv_cnt_repair_tag),
       .rcv_fatal_lane(rcv_fatal_lane),
+      .rcv_fatal_lane_tag(rcv_fatal_lane_tag),
       .spm_scrub_dbe_valid(spm_scrub_dbe_valid),
       .spm_scrub_dbe_addr(scrub_dbe_addr_wide),
       .chk_kappa(chk_kappa),
@@ -1029,6 +1031,7 @@ module mld_top (
       .rcv_cnt_transient(rcv_cnt_transient),
       .rcv_cnt_repair(rcv_cnt_repair),
       .rcv_fatal_lane(rcv_fatal_lane),
+      .rcv_fatal_lane_tag(rcv_fatal_lane_tag),
       .rcv_cnt_retry_tag(rcv_cnt_retry_tag),
       .rcv_cnt_transient_tag(rcv_cnt_transient_tag),
       .rcv_cnt_repair_tag(rcv_cnt_repair_tag),

@@ -110,7 +110,6 @@ Planted test bugs that the tests do not catch (table in `dv/mutants/mutants.tsv`
 
 Features not built or simplified:
 - Depthwise convolution and pooling windows are limited to 3x3 (the specification's limit). FP depthwise convolution and FP average pooling take one tap every three cycles, and a depthwise row with check rows waits 14 cycles (1x1) to 27 cycles (3x3) while mld_cse combines the window sums. The depthwise weight store (18,432 flops at full size) and the window sums (73,728 flops) stay in flops, because they take three to four accesses per cycle and single-port macros of the same function are larger (doc/implementation.rst).
-- The failing lane of a window tile carries no job tag. mld_cmd writes it into the status record of the oldest job still active, so a failed tile of the younger of two running jobs puts its lane into the older job's record.
 - Scratchpad ECC corrections, scrubber reads included, are counted for the job whose tag owns the scratchpad half, so a correction of a word outside a running job's buffers still counts in that job's record. The model does not predict corrections, so top_count_jobs checks the scratchpad case only as at least one in the job with the flipped word and none in the other.
 - The window stream parity misses an even number of flipped bits in one lane operand.
 - The shadows of the planner tile issue, checker slot sequencing and post-processor tile end cover control state only, not the tile addresses or counts they issue. That `pea_res_valid_dup` survives synthesis as a separate pipeline was not checked in a synthesis run.
