@@ -35,5 +35,16 @@ bind mld_rcv rcv_release_chk #(
     .rel_slot(rel_slot_q),
     .rcv_fatal(rcv_fatal),
     .cmd_fmap_we(cmd_fmap_we),
-    .engine_idle(free_vec == 4'hf && !iss_valid_q)
+    .engine_idle(free_vec == 4'hf && !iss_valid_q),
+    .rcv_state(rcv_state),
+    .slot_state(sl_state_q),
+    .slot_tile(sl_tile_q),
+    .slot_expw(sl_expw_q),
+    .slot_class(sl_class_q),
+    .slot_vrd(sl_vrd_q),
+    .slot_tend(sl_tend_q),
+    .slot_tend_ok(sl_tend_ok_q),
+    .slot_tcnt(sl_tcnt_q),
+    .slot_tcnt_ok(sl_tcnt_ok_q),
+    .slot_window(sl_win_q)
 );

@@ -1,7 +1,7 @@
 [options]
-mode bmc
+mode prove
 timeout 600
-depth 13
+depth 6
 
 [engines]
 smtbmc bitwuzla

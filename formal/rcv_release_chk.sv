@@ -30,12 +30,30 @@ module rcv_release_chk #(
     input logic [1:0] rel_slot,
     input logic rcv_fatal,
     input logic cmd_fmap_we,
-    input logic engine_idle
+    input logic engine_idle,
+    input logic [7:0] rcv_state,
+    input logic [2:0] slot_state[4],
+    input logic [TC_W-1:0] slot_tile[4],
+    input logic [15:0] slot_expw[4],
+    input logic [1:0] slot_class[4],
+    input logic [3:0] slot_vrd,
+    input logic [3:0] slot_tend,
+    input logic [3:0] slot_tend_ok,
+    input logic [3:0] slot_tcnt,
+    input logic [3:0] slot_tcnt_ok,
+    input logic [3:0] slot_window
 );
 
   localparam [1:0] CLASS_PASS = 2'd0;
   localparam [1:0] CLASS_DATAEXC = 2'd1;
   localparam OPK_LSB = 194;
+  localparam [2:0] FREE = 3'd0;
+  localparam [2:0] RUN = 3'd1;
+  localparam [2:0] RETRY = 3'd2;
+  localparam [2:0] REL = 3'd3;
+  localparam [2:0] SHOW = 3'd4;
+  localparam [2:0] DRAIN = 3'd5;
+  localparam [7:0] LAST_STATE = 8'd5;
 
   // Results of the last run handed to the array, per slot
   logic [3:0] run_out;
@@ -51,18 +69,23 @@ module rcv_release_chk #(
 
   wire issue = rcv_iss_valid && feed_iss_ready && !rcv_fatal;
   wire iss_window = rcv_iss_tile[OPK_LSB+1];
+  wire release_fire = rst_n && rcv_rel_valid && cmd_rel_ready && !rcv_fatal;
 
   // Count the first cycles after reset
   logic [1:0] since_reset;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) since_reset <= 2'd0;
-    else if (since_reset != 2'd3) since_reset <= since_reset + 2'd1;
+    else if (since_reset != 2'd2) since_reset <= since_reset + 2'd1;
   end
 
-  // Write the fault map only with no tile in the engine, and not while the map pipeline leaves reset
+  // Write the fault map only with no tile in the engine and never in the first two cycles after reset
+  // mld_cmd_regs holds the AXI-Lite readies low in the first cycle and registers cmd_fmap_we behind
+  // the write, so the earliest pulse is in the third cycle. The reset values of the map pipeline in
+  // mld_rcv_map do not agree with each other (count_excl_q all ones, total 0), and a write of all
+  // ones in the first cycle would issue a tile with every column off in the second.
   always_comb begin
-    if (rst_n && cmd_fmap_we) assume (engine_idle && since_reset == 2'd3);
+    if (rst_n && cmd_fmap_we) assume (engine_idle && since_reset == 2'd2);
   end
 
   // Results come only for a run in flight, once each
@@ -72,7 +95,6 @@ module rcv_release_chk #(
     if (rst_n && vpu_tend_valid) assume (run_out[vpu_tend_slot] && !tend_seen[vpu_tend_slot]);
     if (rst_n && saf_tcnt_valid)
       assume (run_out[saf_tcnt_slot] && !tcnt_seen[saf_tcnt_slot] && !window[saf_tcnt_slot]);
-    if (rst_n && rcv_iss_valid) assume (!run_out[rcv_iss_slot]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -123,13 +145,112 @@ module rcv_release_chk #(
   end
 
   // Release only the tile whose last run passed and ended clean
+  wire rel_not_out = !run_out[rel_slot];
+  wire rel_verdict = vrd_good[rel_slot] && (vrd_seen[rel_slot] || window[rel_slot]);
+  wire rel_tile_end = tend_seen[rel_slot] && tend_good[rel_slot];
+  wire rel_same_tile = rcv_rel_id == run_id[rel_slot] && rcv_rel_tag == run_tag[rel_slot];
+  wire rel_class_good = rcv_rel_class == CLASS_PASS || rcv_rel_class == CLASS_DATAEXC;
+
+`ifndef FORMAL
+  assert property (@(posedge clk) disable iff (!rst_n || rcv_fatal)
+      rcv_rel_valid && cmd_rel_ready |-> rel_not_out && rel_verdict && rel_tile_end)
+  else $error("release before the verdict and tile end of the last run");
+
+  assert property (@(posedge clk) disable iff (!rst_n || rcv_fatal)
+      rcv_rel_valid && cmd_rel_ready |-> rel_same_tile && rel_class_good)
+  else $error("release names another tile or a failed class");
+`endif
+
   always_ff @(posedge clk) begin
-    if (rst_n && rcv_rel_valid && cmd_rel_ready && !rcv_fatal) begin
-      assert (!run_out[rel_slot]);
-      assert (vrd_good[rel_slot] && (vrd_seen[rel_slot] || window[rel_slot]));
-      assert (tend_seen[rel_slot] && tend_good[rel_slot]);
-      assert (rcv_rel_id == run_id[rel_slot] && rcv_rel_tag == run_tag[rel_slot]);
-      assert (rcv_rel_class == CLASS_PASS || rcv_rel_class == CLASS_DATAEXC);
+    if (release_fire) begin
+      assert (rel_not_out);
+      assert (rel_verdict);
+      assert (rel_tile_end);
+      assert (rel_same_tile);
+      assert (rel_class_good);
+    end
+  end
+
+  // Show that array and window tiles reach a release
+  always_ff @(posedge clk) begin
+    cover (release_fire && !window[rel_slot]);
+    cover (release_fire && window[rel_slot]);
+  end
+
+  // Relate the slot table to the results seen at the ports
+  // These hold only until the recovery unit goes fatal, which stops every release.
+  logic [3:0] pending;
+  logic [3:0] slot_good_class;
+  logic [3:0] state_ok;
+  logic [3:0] idle_ok;
+  logic [3:0] pending_ok;
+  logic [3:0] handed_ok;
+  logic [3:0] retired_ok;
+  logic [3:0] drain_ok;
+  logic [3:0] release_ok;
+  logic [3:0] show_ok;
+  logic register_ok;
+
+  always_comb begin
+    for (int s = 0; s < 4; s++) begin
+      automatic logic handed;
+      pending[s] = rcv_iss_valid && rcv_iss_slot == 2'(s);
+      slot_good_class[s] = slot_class[s] == CLASS_PASS || slot_class[s] == CLASS_DATAEXC;
+      handed = (slot_state[s] == RUN && !pending[s]) || slot_state[s] == DRAIN ||
+          slot_state[s] == REL || slot_state[s] == SHOW;
+
+      state_ok[s] = slot_state[s] <= DRAIN;
+      idle_ok[s] = !(slot_state[s] == FREE || slot_state[s] == RETRY) || !run_out[s];
+
+      // Check a run still waiting in the issue register
+      pending_ok[s] = !pending[s] || (slot_state[s] == RUN && !run_out[s] && !slot_tend[s] &&
+          slot_vrd[s] == slot_window[s] && slot_tcnt[s] == slot_window[s] &&
+          slot_window[s] == rcv_iss_tile[OPK_LSB+1] && slot_tile[s] == rcv_iss_tile &&
+          slot_expw[s] == rcv_iss_expw &&
+          (!slot_window[s] || (slot_class[s] == CLASS_PASS && slot_tcnt_ok[s])));
+
+      // Check a run the array has taken
+      handed_ok[s] = !handed || (window[s] == slot_window[s] &&
+          slot_vrd[s] == (vrd_seen[s] || window[s]) && slot_tend[s] == tend_seen[s] &&
+          slot_tcnt[s] == (tcnt_seen[s] || window[s]) &&
+          (!slot_tend[s] || slot_tend_ok[s] == tend_good[s]) &&
+          run_id[s] == slot_tile[s][16:1] && run_tag[s] == slot_tile[s][0] &&
+          run_expw[s] == slot_expw[s] &&
+          (!slot_vrd[s] || window[s] || vrd_good[s] == slot_good_class[s]) &&
+          (!window[s] || (vrd_good[s] && slot_good_class[s] && slot_tcnt_ok[s])));
+
+      retired_ok[s] = !(slot_state[s] == RUN && !pending[s] && !run_out[s]) ||
+          (slot_vrd[s] && slot_tend[s] && slot_tcnt[s]);
+      drain_ok[s] = slot_state[s] != DRAIN || (run_out[s] && !slot_window[s] && slot_vrd[s]);
+      release_ok[s] = !(slot_state[s] == REL || slot_state[s] == SHOW) ||
+          (!run_out[s] && slot_vrd[s] && slot_tend[s] && slot_tcnt[s] && slot_tend_ok[s] &&
+           slot_tcnt_ok[s] && slot_good_class[s]);
+      show_ok[s] = (slot_state[s] == SHOW) == (rcv_rel_valid && rel_slot == 2'(s));
+    end
+
+    register_ok = !rcv_rel_valid || (rcv_rel_id == slot_tile[rel_slot][16:1] &&
+        rcv_rel_tag == slot_tile[rel_slot][0] && rcv_rel_class == slot_class[rel_slot]);
+  end
+
+`ifndef FORMAL
+  assert property (@(posedge clk) disable iff (!rst_n || rcv_fatal)
+      rcv_state <= LAST_STATE && (&state_ok) && (&idle_ok) && (&pending_ok) && (&handed_ok) &&
+      (&retired_ok) && (&drain_ok) && (&release_ok) && (&show_ok) && register_ok)
+  else $error("slot table disagrees with the results seen");
+`endif
+
+  always_comb begin
+    if (rst_n && !rcv_fatal) begin
+      assert (rcv_state <= LAST_STATE);
+      assert (&state_ok);
+      assert (&idle_ok);
+      assert (&pending_ok);
+      assert (&handed_ok);
+      assert (&retired_ok);
+      assert (&drain_ok);
+      assert (&release_ok);
+      assert (&show_ok);
+      assert (register_ok);
     end
   end
 
