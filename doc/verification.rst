@@ -438,46 +438,6 @@ properties are written in the wrappers and checkers of ``formal/``. The environm
 rules a unit's neighbours keep) is written as assumptions in ``formal/``,
 never in the RTL or the bound checkers.
 
-Random top-level regression
----------------------------
-
-The random test runs a stream of jobs drawn from one seed through the
-reduced top-level testbench (``dv/top/mld_top_random.svh``). You run a seed
-with ``make test-random SEED=7 N=60``, where ``N`` is the number of jobs.
-The log gives the seed, the memory timing and one line per job with its
-opcode, shape, formats, flags, fault and the code the model predicts. The
-job list depends only on the seed and ``N``, because the test reseeds the
-SystemVerilog generator from the C generator of ``mld_tb_gen.c`` before each
-group of draws. The memory model draws its READY and gap patterns on every
-cycle, so they also depend on the design's timing, and a design change can
-meet the same jobs with other patterns. ``make test`` runs seeds 101, 102
-and 103 with 12 jobs each (``top_random_101`` to ``top_random_103``) and
-seeds 301 to 308 with 20 jobs each (``top_random_301`` to
-``top_random_308``). The eight 20-job seeds were fixed before they were
-first run, and a failing one stays in the list.
-
-Sweeps
-~~~~~~
-
-To run many seeds from one build, use the sweep target:
-
-.. code-block:: sh
-
-   make test-random-sweep FIRST=1 LAST=64 N=40 SIZE=small PAR=8
-
-It builds the testbench of the given size once and runs every seed from
-``FIRST`` to ``LAST`` with ``N`` jobs, ``PAR`` at a time (the number of
-cores by default). Each seed's log is kept in ``build/sweep/<size>``, and a
-line is printed as each seed ends, with the first error line of a failing
-seed. A seed passes only if the testbench exits with 0 and printed its pass
-line, so a crash, a silent exit and a time-out all count as failures. The
-wall-clock limit per seed is ``SWEEP_TIMEOUT`` (3,600 s by default). The
-summary file in the same folder lists every seed with its result and run
-time, and the target exits non-zero if any seed failed.
-
-Jobs
-~~~~
-
 .. list-table::
    :header-rows: 1
 
@@ -569,6 +529,49 @@ assumption it fails at step 3, and that trace has not been analysed. The
 command unit cannot offer a tile that early. The proof also assumes that
 the fault map is written only with no tile in the engine, and that each
 verdict, tile end and tile count belongs to a run in flight.
+
+Random top-level regression
+---------------------------
+
+The random test runs a stream of jobs drawn from one seed through the
+reduced top-level testbench (``dv/top/mld_top_random.svh``). You run a seed
+with ``make test-random SEED=7 N=60``, where ``N`` is the number of jobs.
+The log gives the seed, the memory timing and one line per job with its
+opcode, shape, formats, flags, fault and the code the model predicts. The
+job list depends only on the seed and ``N``, because the test reseeds the
+SystemVerilog generator from the C generator of ``mld_tb_gen.c`` before each
+group of draws. The memory model draws its READY and gap patterns on every
+cycle, so they also depend on the design's timing, and a design change can
+meet the same jobs with other patterns. ``make test`` runs seeds 101, 102
+and 103 with 12 jobs each (``top_random_101`` to ``top_random_103``) and
+seeds 301 to 308 with 20 jobs each (``top_random_301`` to
+``top_random_308``). The eight 20-job seeds were fixed before they were
+first run, and a failing one stays in the list.
+
+Sweeps
+~~~~~~
+
+To run many seeds from one build, use the sweep target:
+
+.. code-block:: sh
+
+   make test-random-sweep FIRST=1 LAST=64 N=40 SIZE=small PAR=8
+
+It builds the testbench of the given size once and runs every seed from
+``FIRST`` to ``LAST`` with ``N`` jobs, ``PAR`` at a time (the number of
+cores by default). Each seed's log is kept in ``build/sweep/<size>``, and a
+line is printed as each seed ends, with the first error line of a failing
+seed. A seed passes only if the testbench exits with 0 and printed its pass
+line, so a crash, a silent exit and a time-out all count as failures. The
+wall-clock limit per seed is ``SWEEP_TIMEOUT`` (3,600 s by default). The
+summary file in the same folder lists every seed with its result and run
+time, and the target exits non-zero if any seed failed.
+
+Jobs
+~~~~
+
+.. list-table::
+   :header-rows: 1
 
    * - Item
      - Drawn from
