@@ -2,7 +2,7 @@
 
 FORMAL_BUILD := $(abspath $(BUILD)/formal)
 PROOF_JOBS   ?= 4
-PROOFS       := secded crc saf_alarm remap3 remap8 rcv_release rcv_release_cover checksum spm_clients spm_scrub
+PROOFS       := secded crc saf_alarm remap3 remap8 rcv_release rcv_release_cover dma_release dma_release_cover checksum spm_clients spm_scrub
 
 .PHONY: proofs $(addprefix proof-,$(PROOFS))
 
