@@ -473,10 +473,28 @@ never in the RTL or the bound checkers.
      - proved
    * - ``make proof-rcv_release``
      - mld_rcv, DCOLS 8, 64 KiB
-     - a release handshake names the tile of the slot's last issued run, after a verdict of pass or data exception (a window tile needs none) and a tile end with a clean lane, accumulator and poison flag and the expected write count. The twin of the bound release rule holds as well
-     - smtbmc bitwuzla, bounded 13 cycles
-     - 81 s
-     - no failure within 13 cycles, not a proof
+     - a release handshake names the tile of the slot's last issued run, after a verdict of pass or data exception (a window tile needs none) and a tile end with a clean lane, accumulator and poison flag and the expected write count. The twin of the bound release rule and the column placement of every issue hold as well
+     - smtbmc bitwuzla, k-induction 6
+     - 45 s
+     - proved
+   * - ``make proof-rcv_release_cover``
+     - as ``proof-rcv_release``
+     - a release handshake of an array tile and of a window tile
+     - smtbmc bitwuzla, cover 12
+     - 109 s
+     - both reached in step 9
+   * - ``make proof-dma_release``
+     - mld_dma, 64 KiB, AW 40
+     - a W beat of a store is on the port only while a store transfer taken on ``cmd_xf`` is open, and a status beat only while a status write is open. No store or status completion comes with none open, and no write ID is reused before its response
+     - smtbmc bitwuzla, bounded 20 cycles
+     - 237 s
+     - no failure within 20 cycles, not a proof
+   * - ``make proof-dma_release_cover``
+     - as ``proof-dma_release``
+     - a store beat and a status beat accepted on the W channel
+     - smtbmc bitwuzla, cover 19
+     - 313 s
+     - store beat reached in step 18, status beat in step 4
    * - ``make proof-checksum``
      - mld_pea, ROWS 1, DCOLS 3, two data rows
      - in INT mode every data and checksum column result of the data, digit and weight check rows equals the exact INT32 sum of products of the INT8 inputs, with the checksum weights and digit rows formed as doc/numerics.rst describes
@@ -497,8 +515,8 @@ never in the RTL or the bound checkers.
      - proved
 
 The times are wall-clock times on a shared machine, of one ``make proofs`` run
-for every proof but the two scratchpad ones, which were run on their own
-targets.
+for every proof but the two scratchpad ones and the four release runs, which
+were run on their own targets.
 
 The checksum wrapper runs one tile on a fixed schedule, so the bounded run
 covers every INT8 input and the only cycle in which results are compared. Its
@@ -520,15 +538,37 @@ passed feed weights a second time. The scrubber could be 17 cycles between
 accesses, when a client wrote every corrected lane of a pending write-back in
 the 16th cycle. Both proofs pass with the figures of doc/spm.rst.
 
-The ``rcv_release`` run showed that a fault map of all ones written in the
-first two cycles after reset matched the reset value of ``map_excl`` (all
-ones) while ``map_bad`` reset to 0, so a tile could issue with every column
-off. ``map_bad`` now resets to 1. The proof still assumes that no fault map
-is written in the first three cycles after reset, because without that
-assumption it fails at step 3, and that trace has not been analysed. The
-command unit cannot offer a tile that early. The proof also assumes that
-the fault map is written only with no tile in the engine, and that each
-verdict, tile end and tile count belongs to a run in flight.
+The ``rcv_release`` proof closes by induction with invariants in
+``formal/rcv_release_chk.sv`` that tie the slot table of mld_rcv to the results
+seen at its ports. They cover the state of each slot, the run that waits in
+the issue register, the verdict, tile end and count flags of a run the array
+has taken, and the tile on the release register. They hold until the unit
+goes fatal, which stops every release. The environment assumes that each
+verdict, tile end and tile count belongs to a run in flight and comes once,
+that the fault map is written only with no tile in the engine, and that
+``cmd_fmap_we`` is low in the first two cycles after reset. mld_cmd_regs
+keeps the last rule, because its AXI-Lite readies are low in the first cycle
+and the write pulse is registered behind the handshake.
+
+Without the last rule the proof fails at step 3. A fault map of all ones
+written in the first cycle after reset is in ``fmap_q`` in the second cycle.
+In that cycle mld_rcv_map shows the reset value of ``count_excl_q`` (all ones)
+as ``map_excl`` and the reset value of ``total`` (0) as ``map_bad``, so the
+map matches the fault map, is not marked bad, and a tile issues with every
+column off. The reset values of the map pipeline disagree with each other,
+and resetting ``map_bad`` to 1 covers only the first cycle.
+
+mld_dma has no release port. mld_cmd_plan_store turns a release from mld_rcv
+into a store transfer on ``cmd_xf``, so the store side of the release rule
+on mld_dma is that no W beat of a store leaves unless a store transfer it
+was given is still open. ``proof-dma_release`` checks this with the status
+writes counted apart (mld_dma_w marks a status beat). The environment answers
+every scratchpad read exactly three cycles after it was taken, and gives a B
+response only to an open write ID after the last W beat of its burst. The
+run is bounded. Store beats first reach the port in step 18, so the 20 cycles
+cover only the first two cycles in which one can leave. An abc pdr run of
+the same property found no invariant in 600 s. The link from the release
+handshake to the store transfer in mld_cmd_plan_store is in no proof.
 
 Random top-level regression
 ---------------------------
