@@ -5,9 +5,7 @@ bind mld_dma formal_reset u_formal_reset (
     .rst_n(rst_n)
 );
 
-bind mld_dma dma_release_chk #(
-    .AW(AW)
-) u_release_chk (
+bind mld_dma dma_release_chk u_release_chk (
     .clk(clk),
     .rst_n(rst_n),
     .xf_take(xf_valid && dma_xf_ready),

@@ -1,8 +1,6 @@
 // Store beats of mld_dma against the transfers it was given
 
-module dma_release_chk #(
-    parameter AW = 40
-) (
+module dma_release_chk (
     input logic clk,
     input logic rst_n,
     input logic xf_take,
@@ -75,6 +73,11 @@ module dma_release_chk #(
   end
 
   // Reuse a write ID only once it was answered
+`ifndef FORMAL
+  assert property (@(posedge clk) disable iff (!rst_n) aw_take |-> !aw_open[m_axi_awid])
+  else $error("write ID reused before its response");
+`endif
+
   always_comb begin
     if (rst_n && aw_take) assert (!aw_open[m_axi_awid]);
   end
@@ -113,6 +116,10 @@ module dma_release_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (!store_out || store_open != 4'd0) && (!dma_sts_done_valid || status_open != 2'd0))
   else $error("completion with nothing open");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_in && !store_out |-> store_open != 4'hf)
+  else $error("open store count overflows");
 `endif
 
   always_comb begin
