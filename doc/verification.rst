@@ -841,13 +841,13 @@ tests write their results to ``build/results`` and ``build/logs`` as in
 ``make test``.
 
 The report gives line and branch coverage of each unit (``rtl/<unit>/``)
-against the 90% target, the files below the target, and the bins of the
-covergroups in the random test:
+against the 90% target, the files below the target, and every functional
+bin of the random test:
 
 .. list-table::
    :header-rows: 1
 
-   * - Covergroup
+   * - Group
      - Bins
    * - ``cg_job``
      - opcode, A and B format, output format, opcode by A format by output format, the format pair, every status code, every fault kind, and the recovery path (clean, plain retry, transient, repair, fatal)
@@ -860,10 +860,48 @@ covergroups in the random test:
    * - ``cg_alarm``
      - the first alarm cause before each reset
 
-Verilator 5.052 leaves the bin counters of these covergroups uninitialised,
-with unique and with zero X initialisation alike, so a bin that was never
-sampled can show a large count. Until that is solved the covergroup part of
-the report has no valid figure, and only the line and branch figures count.
+Functional coverage is counted by the testbench itself, in the class
+``mld_top_cover`` (``dv/top/mld_top_cover.svh``), with one integer counter
+per bin and per cross bin. A sample whose value falls in no bin of a point
+is counted as outside that point, and a cross bin counts only when every
+point of the cross hits a bin. A job that ends with a descriptor fetch error
+never runs, so it is sampled for its fault kind only.
+
+SystemVerilog covergroups are not used. Verilator 5.052 keeps the counters
+of a covergroup registered with the coverage writer after the covergroup's
+object is freed. Every top-level test builds and drops the directed-case
+classes derived from the random class, so ``coverage.dat`` was read from
+freed memory and showed counts such as 1600416877 on bins that were never
+sampled.
+
+The random class writes its counts after every batch and at the end of the
+test. In a testbench built with ``+define+MLD_COVER``, as ``make coverage``
+builds it, the file is ``cover_<test>.txt`` in the working directory, and
+``make coverage`` keeps it as ``build/cov/dat/<test>.cover`` beside the
+test's ``.dat`` file. You can also give ``+cover_file=<path>`` to any build
+of the testbench to write the counts of one run. The file holds these lines:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``samples <group> <count>``
+     - samples taken by the group
+   * - ``bin <group> <point> <bin> <count>``
+     - hits of one bin. A cross bin is named by its bins joined with commas (``gemm,int8,int32``)
+   * - ``outside <group> <point> <count>``
+     - samples that fall in no bin of the point
+   * - ``end <lines>``
+     - the number of ``bin`` and ``outside`` lines, written last
+
+``scripts/coverage_report.py`` sums the files of all tests and lists every
+bin with its count. ``scripts/coverage_report.py --functional <dir>``
+reports the functional files of a folder alone. The report fails when a
+file has a line it cannot parse, has no end line, holds other bins than the
+other files, or has a point whose bins and outside count do not add up to
+the samples of its group. It also fails when no test wrote a file, when a
+bin without an exclusion reason is not hit, and when an excluded bin is hit.
 
 Cross bins that no legal job reaches are excluded in the report, each with
 its reason: INT8 operands with an FP output and FP operands with an INT8

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Coverage report from a merged Verilator coverage data file."""
+"""Coverage report from merged Verilator data and the functional coverage files of the tests."""
 import collections
 import os
 import re
@@ -13,8 +13,8 @@ POOLING = ("maxpool", "avgpool")
 
 # Coverage bins that no legal job can reach, with the reason
 EXCLUDED_CODES = {
-    "validator[9]": "FETCH (0x0A) writes no status record (doc/interface.rst, Error codes)",
-    "bus[4]": "XF_WINDOW (0x14) is not reachable from a valid descriptor (doc/interface.rst, Error codes)",
+    "validator[0x0A]": "FETCH (0x0A) writes no status record (doc/interface.rst, Error codes)",
+    "bus[0x14]": "XF_WINDOW (0x14) is not reachable from a valid descriptor (doc/interface.rst, Error codes)",
 }
 
 
@@ -36,6 +36,64 @@ def parse(path):
             yield fields, int(match.group(2))
 
 
+def parse_cover(path):
+    """Read one functional coverage file, raising ValueError on any line it cannot use."""
+    samples, bins, outside = {}, {}, {}
+    end = None
+    with open(path, encoding="ascii") as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            where = f"{path}:{number}"
+            if end is not None:
+                raise ValueError(f"{where}: line after the end line")
+            fields = text.split()
+            try:
+                count = int(fields[-1])
+            except ValueError:
+                count = -1
+            if count < 0:
+                raise ValueError(f"{where}: unparsed line: {text}")
+            if fields[0] == "samples" and len(fields) == 3 and fields[1] not in samples:
+                samples[fields[1]] = count
+            elif fields[0] == "bin" and len(fields) == 5 and tuple(fields[1:4]) not in bins:
+                bins[tuple(fields[1:4])] = count
+            elif fields[0] == "outside" and len(fields) == 4 and tuple(fields[1:3]) not in outside:
+                outside[tuple(fields[1:3])] = count
+            elif fields[0] == "end" and len(fields) == 2:
+                end = count
+            else:
+                raise ValueError(f"{where}: unparsed line: {text}")
+    if end is None:
+        raise ValueError(f"{path}: no end line, so the file is cut short")
+    if end != len(bins) + len(outside):
+        raise ValueError(f"{path}: end line gives {end} bin lines, the file holds {len(bins) + len(outside)}")
+
+    # Every sample falls in exactly one bin of a point or outside it
+    sums = collections.Counter()
+    for (group, point, _), count in bins.items():
+        sums[group, point] += count
+    for group, point in sums:
+        if group not in samples:
+            raise ValueError(f"{path}: no sample count for {group}")
+        if (group, point) not in outside:
+            raise ValueError(f"{path}: no outside count for {group}.{point}")
+        total = sums[group, point] + outside[group, point]
+        if total != samples[group]:
+            raise ValueError(f"{path}: {group}.{point} counts {total} samples, {group} took {samples[group]}")
+    return samples, bins, outside
+
+
+def bin_reason(point, bin_name):
+    """Reason why a bin cannot be hit, or None."""
+    if "," in bin_name:
+        return cross_reason(point, bin_name.split(","))
+    if point == "c_code":
+        return EXCLUDED_CODES.get(bin_name)
+    return None
+
+
 def cross_reason(name, bins):
     """Reason why a cross bin is illegal, or None."""
     if name == "c_op_fmt_ofmt":
@@ -49,117 +107,151 @@ def cross_reason(name, bins):
     if name == "c_fmt_pair":
         if (bins[0] == "int8") != (bins[1] == "int8"):
             return "INT8 pairs only with INT8 (doc/cmd.rst, Limits)"
-    if name == "c_dimension_size" and bins[0] in ("dim[2]",) and bins[1] == "above_256":
+    if name == "c_dimension_size" and bins[0] == "k" and bins[1] == "above_256":
         return "K above 256 exceeds the reduced build's K limit (doc/cmd.rst, Limits)"
     return None
 
 
 def main():
-    if len(sys.argv) < 2:
+    if len(sys.argv) < 2 or (sys.argv[1] == "--functional" and len(sys.argv) != 3):
         print("usage: coverage_report.py MERGED.dat [DATA_DIR]")
+        print("       coverage_report.py --functional DATA_DIR")
         return 1
     merged, data_dir = sys.argv[1], sys.argv[2] if len(sys.argv) > 2 else None
     failed = False
-
-    # Say which tests gave data and which did not
-    if data_dir:
-        tests = sorted(f[:-4] for f in os.listdir(data_dir) if f.endswith(".dat"))
-        print(f"Coverage data from {len(tests)} tests: {' '.join(tests)}")
-        missing_file = os.path.join(data_dir, "missing.txt")
-        if os.path.exists(missing_file):
-            with open(missing_file) as handle:
-                missing = handle.read().split()
-            print(f"No coverage data from {len(missing)} tests: {' '.join(missing)}")
-            failed = True
-
-    # Collect code points by unit and functional bins by group
-    code = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
-    files = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
-    groups = collections.defaultdict(list)
+    covergroup_points = 0
     cover_properties = []
-    for fields, count in parse(merged):
-        kind = fields.get("t", "")
-        path = fields.get("f", "")
-        if kind in ("line", "branch"):
-            match = re.search(r"(?:^|/)rtl/([^/]+)/", path)
-            if not match:
-                continue
-            unit = match.group(1)
-            code[unit][kind][0] += count > 0
-            code[unit][kind][1] += 1
-            files[path][kind][0] += count > 0
-            files[path][kind][1] += 1
-        elif kind == "covergroup":
-            group = fields.get("page", "").split("/")[-1]
-            groups[group].append((fields.get("h", ""), fields, count))
-        elif kind == "user":
-            cover_properties.append((fields.get("h", ""), count))
+    if merged == "--functional":
+        merged = None
+        print("Functional coverage only, no line or branch data read")
 
-    if not code:
-        print("No line or branch points of rtl/ in the data")
-        return 1
+    if merged is not None:
+        # Say which tests gave data and which did not
+        if data_dir:
+            tests = sorted(f[:-4] for f in os.listdir(data_dir) if f.endswith(".dat"))
+            print(f"Coverage data from {len(tests)} tests: {' '.join(tests)}")
+            missing_file = os.path.join(data_dir, "missing.txt")
+            if os.path.exists(missing_file):
+                with open(missing_file) as handle:
+                    missing = handle.read().split()
+                print(f"No coverage data from {len(missing)} tests: {' '.join(missing)}")
+                failed = True
 
+        # Collect code points by unit and functional bins by group
+        code = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+        files = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+        for fields, count in parse(merged):
+            kind = fields.get("t", "")
+            path = fields.get("f", "")
+            if kind in ("line", "branch"):
+                match = re.search(r"(?:^|/)rtl/([^/]+)/", path)
+                if not match:
+                    continue
+                unit = match.group(1)
+                code[unit][kind][0] += count > 0
+                code[unit][kind][1] += 1
+                files[path][kind][0] += count > 0
+                files[path][kind][1] += 1
+            elif kind == "covergroup":
+                covergroup_points += 1
+            elif kind == "user":
+                cover_properties.append((fields.get("h", ""), count))
+
+        if not code:
+            print("No line or branch points of rtl/ in the data")
+            return 1
+
+        print()
+        print(f"Line and branch coverage by unit (target {TARGET:.0f}% each, no exclusions)")
+        print(f"{'unit':<8} {'lines':>14} {'line %':>7} {'branches':>14} {'branch %':>8}  verdict")
+        for unit in sorted(code):
+            line_hit, line_all = code[unit]["line"]
+            branch_hit, branch_all = code[unit]["branch"]
+            line_pct = 100.0 * line_hit / line_all if line_all else 100.0
+            branch_pct = 100.0 * branch_hit / branch_all if branch_all else 100.0
+            verdict = "meets" if line_pct >= TARGET and branch_pct >= TARGET else "MISSES"
+            failed |= verdict != "meets"
+            print(f"{unit:<8} {line_hit:>6}/{line_all:<7} {line_pct:>6.1f}% {branch_hit:>6}/{branch_all:<7} "
+                  f"{branch_pct:>7.1f}%  {verdict}")
+
+        print()
+        print("Files below the target")
+        below = 0
+        for path in sorted(files):
+            line_hit, line_all = files[path]["line"]
+            branch_hit, branch_all = files[path]["branch"]
+            line_pct = 100.0 * line_hit / line_all if line_all else 100.0
+            branch_pct = 100.0 * branch_hit / branch_all if branch_all else 100.0
+            if line_pct < TARGET or branch_pct < TARGET:
+                print(f"  {path}: lines {line_pct:.1f}%, branches {branch_pct:.1f}%")
+                below += 1
+        if not below:
+            print("  none")
+
+    # Merge the functional coverage files, which must all hold the same bins
     print()
-    print(f"Line and branch coverage by unit (target {TARGET:.0f}% each, no exclusions)")
-    print(f"{'unit':<8} {'lines':>14} {'line %':>7} {'branches':>14} {'branch %':>8}  verdict")
-    for unit in sorted(code):
-        line_hit, line_all = code[unit]["line"]
-        branch_hit, branch_all = code[unit]["branch"]
-        line_pct = 100.0 * line_hit / line_all if line_all else 100.0
-        branch_pct = 100.0 * branch_hit / branch_all if branch_all else 100.0
-        verdict = "meets" if line_pct >= TARGET and branch_pct >= TARGET else "MISSES"
-        failed |= verdict != "meets"
-        print(f"{unit:<8} {line_hit:>6}/{line_all:<7} {line_pct:>6.1f}% {branch_hit:>6}/{branch_all:<7} "
-              f"{branch_pct:>7.1f}%  {verdict}")
+    cover_files = sorted(f for f in os.listdir(data_dir) if f.endswith(".cover")) if data_dir else []
+    print(f"Functional coverage from {len(cover_files)} tests: {' '.join(f[:-6] for f in cover_files)}")
+    samples, bins, outside = collections.Counter(), {}, collections.Counter()
+    try:
+        for name in cover_files:
+            path = os.path.join(data_dir, name)
+            file_samples, file_bins, file_outside = parse_cover(path)
+            if bins and list(file_bins) != list(bins):
+                raise ValueError(f"{path}: the bins differ from those of the other files")
+            for key, count in file_bins.items():
+                bins[key] = bins.get(key, 0) + count
+            samples.update(file_samples)
+            outside.update(file_outside)
+    except (OSError, ValueError) as error:
+        print(f"  cannot read the functional coverage: {error}")
+        bins = {}
+        failed = True
+    if not cover_files:
+        print("  no functional coverage file (no test of the random class ran with coverage)")
+        failed = True
+    if covergroup_points:
+        print(f"  {covergroup_points} covergroup points in the Verilator data are not used, because their counts are not valid")
 
-    print()
-    print("Files below the target")
-    below = 0
-    for path in sorted(files):
-        line_hit, line_all = files[path]["line"]
-        branch_hit, branch_all = files[path]["branch"]
-        line_pct = 100.0 * line_hit / line_all if line_all else 100.0
-        branch_pct = 100.0 * branch_hit / branch_all if branch_all else 100.0
-        if line_pct < TARGET or branch_pct < TARGET:
-            print(f"  {path}: lines {line_pct:.1f}%, branches {branch_pct:.1f}%")
-            below += 1
-    if not below:
-        print("  none")
-
-    # Functional cover points of the testbenches
-    print()
-    print("Functional coverage (bins hit of bins counted)")
-    print("  Not valid with Verilator 5.052, which leaves covergroup bin counters uninitialised, so a bin")
-    print("  never sampled can show a count. The figures below are listed only to show the bins.")
+    # Report every bin
     excluded = []
-    for group in sorted(groups):
-        hit = total = 0
-        unhit = []
-        for name, fields, count in groups[group]:
-            parts = name.split(".")
-            point = parts[1] if len(parts) > 2 else name
-            bin_name = fields.get("bin", parts[-1])
-            reason = None
-            if "Cb" in fields:
-                reason = cross_reason(point, fields["Cb"].split(","))
-            elif point == "c_code":
-                reason = EXCLUDED_CODES.get(bin_name)
-            if reason:
-                excluded.append(f"{group}.{point}.{bin_name}: {reason}")
+    points = collections.defaultdict(list)
+    for (group, point, bin_name), count in bins.items():
+        points[group, point].append((bin_name, count))
+    unhit_total = 0
+    for group in dict.fromkeys(group for group, _ in points):
+        group_hit = group_total = 0
+        lines = []
+        for (point_group, point), point_bins in points.items():
+            if point_group != group:
                 continue
-            total += 1
-            if count > 0:
-                hit += 1
-            else:
-                unhit.append(f"{point}.{bin_name}")
-        pct = 100.0 * hit / total if total else 0.0
-        print(f"  {group}: {hit}/{total} ({pct:.1f}%)")
-        for item in unhit[:40]:
-            print(f"    not hit: {item}")
-        if len(unhit) > 40:
-            print(f"    ... {len(unhit) - 40} more bins not hit")
-    if not groups:
-        print("  no covergroup data (the random test did not run)")
+            hit = total = 0
+            rows = []
+            for bin_name, count in point_bins:
+                reason = bin_reason(point, bin_name)
+                mark = ""
+                if reason and count:
+                    mark = "HIT, BUT EXCLUDED"
+                    failed = True
+                elif reason:
+                    mark = "excluded"
+                    excluded.append(f"{group}.{point}.{bin_name}: {reason}")
+                else:
+                    total += 1
+                    hit += count > 0
+                    mark = "" if count else "NOT HIT"
+                rows.append(f"      {bin_name:<28} {count:>8}  {mark}".rstrip())
+            group_hit += hit
+            group_total += total
+            unhit_total += total - hit
+            lines.append(f"    {point}: {hit}/{total} bins hit, {outside[group, point]} samples outside every bin")
+            lines.extend(rows)
+        pct = 100.0 * group_hit / group_total if group_total else 0.0
+        print(f"  {group}: {samples[group]} samples, {group_hit}/{group_total} bins hit ({pct:.1f}%)")
+        for line in lines:
+            print(line)
+    if unhit_total:
+        print(f"  {unhit_total} bins without an exclusion reason are not hit")
         failed = True
     for name, count in cover_properties:
         print(f"  cover property {name}: {count}")
@@ -168,6 +260,9 @@ def main():
     print(f"Excluded bins ({len(excluded)})")
     for item in excluded:
         print(f"  {item}")
+    print()
+    scope = "Coverage" if merged is not None else "Functional coverage"
+    print(f"{scope} target {'missed' if failed else 'met'}")
     return 1 if failed else 0
 
 

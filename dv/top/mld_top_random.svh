@@ -19,57 +19,10 @@ package mld_top_random_pkg;
     F_KINDS
   } fault_e;
 
-  // Functional coverage, read from the coverage data file
-  covergroup cg_job with function sample(int op, int fmt_a, int fmt_b, int ofmt, int code, int fault,
-                                         int recovery);
-    c_op: coverpoint op {bins gemm = {1}; bins conv = {2}; bins dw = {3}; bins maxpool = {4}; bins avgpool = {5};}
-    c_fmt_a: coverpoint fmt_a {bins int8 = {0}; bins e4m3 = {1}; bins e5m2 = {2}; bins bf16 = {3};}
-    c_fmt_b: coverpoint fmt_b {bins int8 = {0}; bins e4m3 = {1}; bins e5m2 = {2}; bins bf16 = {3};}
-    c_ofmt: coverpoint ofmt {
-      bins int8 = {0}; bins e4m3 = {1}; bins e5m2 = {2}; bins bf16 = {3}; bins int32 = {4}; bins fp32 = {5};
-    }
-    c_op_fmt_ofmt: cross c_op, c_fmt_a, c_ofmt;
-    c_fmt_pair: cross c_fmt_a, c_fmt_b;
-    c_code: coverpoint code {
-      bins none = {8'h00}; bins validator[] = {[8'h01 : 8'h0F]}; bins bus[] = {[8'h10 : 8'h14]};
-      bins poison = {8'h20}; bins stcount = {8'h21}; bins watchdog = {8'h30}; bins fatal = {8'h40};
-    }
-    c_fault: coverpoint fault {bins kind[] = {[0 : 10]};}
-    c_recovery: coverpoint recovery {
-      bins clean = {0}; bins plain_retry = {1}; bins transient = {2}; bins repair = {3}; bins fatal = {4};
-    }
-  endgroup
-
-  covergroup cg_window with function sample(int stride, int dilation, int padding, int kernel);
-    c_stride: coverpoint stride {bins one = {1}; bins two = {2}; bins more = {[3 : 7]}; bins refused = {0, [8 : 15]};}
-    c_dilation: coverpoint dilation {bins one = {1}; bins two = {2}; bins more = {[3 : 7]}; bins refused = {0, [8 : 15]};}
-    c_padding: coverpoint padding {bins none = {0}; bins up_to_3 = {[1 : 3]}; bins up_to_7 = {[4 : 7]}; bins refused = {[8 : 255]};}
-    c_kernel: coverpoint kernel {bins one = {1}; bins up_to_3 = {[2 : 3]}; bins up_to_7 = {[4 : 7]};}
-  endgroup
-
-  // Sizes by dimension: 0 M, 1 N, 2 K, 3 H, 4 W, 5 C, 6 CO
-  covergroup cg_size with function sample(int dimension, int size);
-    c_dimension: coverpoint dimension {bins dim[] = {[0 : 6]};}
-    c_size: coverpoint size {
-      bins one = {1}; bins below_tile = {[2 : 7]}; bins tile = {8}; bins edge_30 = {30}; bins edge_34 = {34};
-      bins edge_38 = {38}; bins above_256 = {[257 : 65535]};
-    }
-    c_dimension_size: cross c_dimension, c_size;
-  endgroup
-
-  covergroup cg_verdict with function sample(int fmt, int verdict);
-    c_fmt: coverpoint fmt {bins int8 = {0}; bins e4m3 = {1}; bins e5m2 = {2}; bins bf16 = {3};}
-    c_class: coverpoint verdict {bins pass = {0}; bins data_exception = {1}; bins located = {2}; bins unlocated = {3};}
-    c_fmt_class: cross c_fmt, c_class;
-  endgroup
-
-  covergroup cg_alarm with function sample(int cause);
-    c_cause: coverpoint cause {
-      bins rcv_fatal = {8'h01}; bins event_1 = {8'h02}; bins dma_drain = {8'h03}; bins drain[] = {[8'h04 : 8'h07]};
-      bins st_mismatch = {8'h10}; bins st_stray = {8'h11}; bins scrub = {8'h12}; bins shadow = {[8'h20 : 8'h2A]};
-      bins duplicate = {[8'h30 : 8'h50]};
-    }
-  endgroup
+  // Count the bins in the testbench instead of in covergroups. Verilator 5.052 keeps a covergroup's
+  // counters registered after its object is freed, and every top-level test builds and drops the
+  // directed-case classes derived from this one, so coverage.dat read freed memory.
+  `include "mld_top_cover.svh"
 
   class mld_rand_job;
     mld_win_job wj;
@@ -98,11 +51,7 @@ package mld_top_random_pkg;
     int w_ready_pct;
     int only_op = 0;
     int only_fault = -1;
-    cg_job cov_job;
-    cg_window cov_window;
-    cg_size cov_size;
-    cg_verdict cov_verdict;
-    cg_alarm cov_alarm;
+    mld_top_cover coverage;
     int unchecked_counters = 0;
 
     // Expected counter sums since the last clear
@@ -117,11 +66,7 @@ package mld_top_random_pkg;
     function new(mld_top_tests env);
       this.env = env;
       this.conv = new(env);
-      cov_job = new();
-      cov_window = new();
-      cov_size = new();
-      cov_verdict = new();
-      cov_alarm = new();
+      coverage = new();
     endfunction
 
     static task run(mld_top_tests env);
@@ -649,20 +594,20 @@ package mld_top_random_pkg;
       else if (job.st[11] != 0) recovery = 3;
       else if (job.st[10] != 0) recovery = 2;
       else if (code >= 0 && seen_retries != 0) recovery = 1;
-      cov_job.sample(wj.op, job.d.fmt_a, job.d.fmt_b, job.d.ofmt, code, r.fault, recovery);
+      coverage.sample_job(wj.op, job.d.fmt_a, job.d.fmt_b, job.d.ofmt, code, r.fault, recovery);
       if (wj.op == OP_GEMM) begin
-        cov_size.sample(0, job.d.m);
-        cov_size.sample(1, job.d.n);
-        cov_size.sample(2, job.d.k);
+        coverage.sample_size(0, job.d.m);
+        coverage.sample_size(1, job.d.n);
+        coverage.sample_size(2, job.d.k);
       end else begin
-        cov_window.sample(wj.sh, wj.dh, wj.pt, wj.kh);
-        cov_window.sample(wj.sw, wj.dw, wj.pl, wj.kw);
-        cov_window.sample(-1, -1, wj.pb, -1);
-        cov_window.sample(-1, -1, wj.pr, -1);
-        cov_size.sample(3, wj.h);
-        cov_size.sample(4, wj.w);
-        cov_size.sample(5, wj.c);
-        if (wj.op == OP_CONV) cov_size.sample(6, wj.co);
+        coverage.sample_window(wj.sh, wj.dh, wj.pt, wj.kh);
+        coverage.sample_window(wj.sw, wj.dw, wj.pl, wj.kw);
+        coverage.sample_window(-1, -1, wj.pb, -1);
+        coverage.sample_window(-1, -1, wj.pr, -1);
+        coverage.sample_size(3, wj.h);
+        coverage.sample_size(4, wj.w);
+        coverage.sample_size(5, wj.c);
+        if (wj.op == OP_CONV) coverage.sample_size(6, wj.co);
       end
     endfunction
 
@@ -672,7 +617,7 @@ package mld_top_random_pkg;
       for (int id = 0; id < env.top.TileMax; id++)
         for (int attempt = 0; attempt < 3; attempt++)
           if (env.top.verdict_class[id][attempt] >= 0)
-            cov_verdict.sample(batch[0].wj.job.d.fmt_a, env.top.verdict_class[id][attempt]);
+            coverage.sample_verdict(batch[0].wj.job.d.fmt_a, env.top.verdict_class[id][attempt]);
     endfunction
 
     // Compare the counters with the sums of the model's status words
@@ -884,6 +829,9 @@ package mld_top_random_pkg;
         env.fail("a job whose fetch failed wrote a status record");
       codes[ERR_FETCH]++;
       jobs_done++;
+
+      // Count the fault kind only, because the job never ran
+      coverage.sample_job(-1, -1, -1, -1, -1, F_FETCH, -1);
     endtask
 
     // Reset after an alarm and start from an empty fault map
@@ -936,9 +884,10 @@ package mld_top_random_pkg;
         logic [31:0] cause;
         env.reg_read(REG_SAF_CAUSE, cause);
         $display("[rand] %0d: alarm cause 0x%02h, SAF_CAUSE 0x%08h", env.top.cycles, cause[7:0], cause);
-        cov_alarm.sample(cause[7:0]);
+        coverage.sample_alarm(cause[7:0]);
         restart();
       end
+      write_cover();
     endtask
 
     // Draw the memory timing of the seed
@@ -1005,7 +954,13 @@ package mld_top_random_pkg;
         run_batch(batch);
       end
       summary();
+      write_cover();
     endtask
+
+    // Write the counts so far after every batch, so the directed cases built on this class write theirs too
+    function void write_cover();
+      if (!coverage.write(env.test_name, env.seed)) env.fail("functional coverage not written");
+    endfunction
 
     // Convolutions taken from failing seeds, each beside a variant without the suspected feature
     task directed_conv();
