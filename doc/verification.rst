@@ -915,6 +915,41 @@ no coverage data, for example one whose testbench is not built with
 Coverage results
 ~~~~~~~~~~~~~~~~
 
+The functional counts below come from the plain reduced testbench with
+``+cover_file=``, for top_random_101 and top_random_103 (12 jobs each).
+The job list of seed 101 is the same as before the change, job for job.
+``make coverage`` has not been run with the new counters yet. Note that a
+testbench built with the coverage options drew another job list for seed
+101 from job 7 on, so the coverage run of a seed does not exercise the same
+jobs as the plain run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Samples
+     - Bins hit
+   * - ``cg_job``
+     - 24
+     - 58 of 118 (49.2%)
+   * - ``cg_window``
+     - 20
+     - 10 of 15 (66.7%)
+   * - ``cg_size``
+     - 74
+     - 29 of 62 (46.8%)
+   * - ``cg_verdict``
+     - 51
+     - 14 of 24 (58.3%)
+   * - ``cg_alarm``
+     - 3
+     - 1 of 12 (8.3%)
+
+Both seeds run GEMM, convolution and average pooling only, with no fetch
+error, stuck column, repair or fatal end, and every alarm was a status
+mismatch (0x10). The 119 bins that are not hit fail the functional target.
+
+
 ``make coverage COV_TESTS="..."`` ran on 10 tests of ``make test`` only:
 common_fifo, common_secded, dma_unit, spm_unit, top_smoke_2x2,
 top_gemm_int8, top_bus_errors, top_desc_errors, top_random_101 and

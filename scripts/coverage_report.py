@@ -13,7 +13,7 @@ POOLING = ("maxpool", "avgpool")
 
 # Coverage bins that no legal job can reach, with the reason
 EXCLUDED_CODES = {
-    "validator[0x0A]": "FETCH (0x0A) writes no status record (doc/interface.rst, Error codes)",
+    "validator[0x0a]": "FETCH (0x0A) writes no status record (doc/interface.rst, Error codes)",
     "bus[0x14]": "XF_WINDOW (0x14) is not reachable from a valid descriptor (doc/interface.rst, Error codes)",
 }
 
