@@ -8,6 +8,7 @@
 `include "mld_top_rcase_d.svh"
 `include "mld_top_rcase_e.svh"
 `include "mld_top_rcase_f.svh"
+`include "mld_top_rcase_h.svh"
 `include "mld_top_falsealarm.svh"
 module mld_top_tb;
   import mld_tb_pkg::*;
@@ -595,6 +596,7 @@ module mld_top_tb;
           if (!found) mld_top_rcase_d_pkg::mld_top_rcase_d::run(this, name, found);
           if (!found) mld_top_rcase_e_pkg::mld_top_rcase_e::run(this, name, found);
           if (!found) mld_top_rcase_f_pkg::mld_top_rcase_f::run(this, name, found);
+          if (!found) mld_top_rcase_h_pkg::mld_top_rcase_h::run(this, name, found);
           if (!found) mld_top_falsealarm_pkg::mld_top_falsealarm::run(this, name, found);
           if (!found) super.run_test(name);
         end
