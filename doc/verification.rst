@@ -475,7 +475,7 @@ never in the RTL or the bound checkers.
      - mld_rcv, DCOLS 8, 64 KiB
      - a release handshake names the tile of the slot's last issued run, after a verdict of pass or data exception (a window tile needs none) and a tile end with a clean lane, accumulator and poison flag and the expected write count. The twin of the bound release rule and the column placement of every issue hold as well
      - smtbmc bitwuzla, k-induction 6
-     - 45 s
+     - 38 s
      - proved
    * - ``make proof-rcv_release_cover``
      - as ``proof-rcv_release``
@@ -545,18 +545,16 @@ the issue register, the verdict, tile end and count flags of a run the array
 has taken, and the tile on the release register. They hold until the unit
 goes fatal, which stops every release. The environment assumes that each
 verdict, tile end and tile count belongs to a run in flight and comes once,
-that the fault map is written only with no tile in the engine, and that
-``cmd_fmap_we`` is low in the first two cycles after reset. mld_cmd_regs
-keeps the last rule, because its AXI-Lite readies are low in the first cycle
-and the write pulse is registered behind the handshake.
+and that the fault map is written only with no tile in the engine.
 
-Without the last rule the proof fails at step 3. A fault map of all ones
-written in the first cycle after reset is in ``fmap_q`` in the second cycle.
-In that cycle mld_rcv_map shows the reset value of ``count_excl_q`` (all ones)
-as ``map_excl`` and the reset value of ``total`` (0) as ``map_bad``, so the
-map matches the fault map, is not marked bad, and a tile issues with every
-column off. The reset values of the map pipeline disagree with each other,
-and resetting ``map_bad`` to 1 covers only the first cycle.
+An earlier form of the proof also kept ``cmd_fmap_we`` low in the first two
+cycles after reset, because without that rule it failed at step 3. A fault
+map of all ones written in the first cycle was in ``fmap_q`` in the second,
+where mld_rcv_map still showed the reset value of ``count_excl_q`` (all ones)
+as ``map_excl`` beside a ``total`` of 0, so the map looked current and good
+and a tile issued with every column off. ``total`` now resets to 3, which
+agrees with the all-ones exclusion count, and the proof passes without the
+rule.
 
 mld_dma has no release port. mld_cmd_plan_store turns a release from mld_rcv
 into a store transfer on ``cmd_xf``, so the store side of the release rule

@@ -1,6 +1,6 @@
 [options]
 mode cover
-timeout 600
+timeout 1500
 depth 19
 # Writing the VCD of a 19-step trace of mld_dma takes longer than the time limit
 vcd off

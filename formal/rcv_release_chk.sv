@@ -71,21 +71,9 @@ module rcv_release_chk #(
   wire iss_window = rcv_iss_tile[OPK_LSB+1];
   wire release_fire = rst_n && rcv_rel_valid && cmd_rel_ready && !rcv_fatal;
 
-  // Count the first cycles after reset
-  logic [1:0] since_reset;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) since_reset <= 2'd0;
-    else if (since_reset != 2'd2) since_reset <= since_reset + 2'd1;
-  end
-
-  // Write the fault map only with no tile in the engine and never in the first two cycles after reset
-  // mld_cmd_regs holds the AXI-Lite readies low in the first cycle and registers cmd_fmap_we behind
-  // the write, so the earliest pulse is in the third cycle. The reset values of the map pipeline in
-  // mld_rcv_map do not agree with each other (count_excl_q all ones, total 0), and a write of all
-  // ones in the first cycle would issue a tile with every column off in the second.
+  // Write the fault map only with no tile in the engine
   always_comb begin
-    if (rst_n && cmd_fmap_we) assume (engine_idle && since_reset == 2'd2);
+    if (rst_n && cmd_fmap_we) assume (engine_idle);
   end
 
   // Results come only for a run in flight, once each

@@ -98,7 +98,7 @@ module mld_rcv_map (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_excl_q <= {PCOLS{1'b1}};
-      total <= 2'd0;
+      total <= 2'd3;
       for (p1 = 0; p1 < PCOLS; p1 = p1 + 1) begin
         below[p1] <= 2'd0;
       end

@@ -130,7 +130,6 @@ Features not built or simplified:
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
 - The reduced mld_spm is missing from `make pnr`, and only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run.
 - `make coverage` has run on 10 of the tests of `make test` only (common_fifo, common_secded, dma_unit, spm_unit, top_smoke_2x2, top_gemm_int8, top_bus_errors, top_desc_errors, top_random_101 and top_random_103), and there rtl/pea (86.2% of lines), rtl/rcv (84.2% of lines, 78.8% of branches) and the functions in rtl/include (17.4%) miss the 90% target. The covergroups of the random test give no valid figure: Verilator 5.052 leaves their bin counters uninitialised (counts such as 1600416877 on bins never sampled, with unique and with zero X initialisation), so the functional cover points are not measured.
-- `proof-rcv_release` is a bounded run of 13 cycles, not a proof, and `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3), not the checksum rows of mld_feed and mld_cse or the checks of mld_chk. The store-side release rule has no proof on mld_dma.
-- `proof-rcv_release` assumes that the fault map is not written in the first three cycles after reset. mld_rcv_map now resets `map_bad` to 1 with `map_excl` all ones, so a map of all ones written then no longer issues a tile with every column off, but with the assumption removed the proof still fails at step 3, and that trace has not been analysed. The command unit cannot offer a tile that early.
+- `proof-dma_release` is a bounded run of 20 cycles on mld_dma, not a proof, and store beats first reach the port in its step 18. The link from the release handshake to the store transfer in mld_cmd_plan_store is in no proof. `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3), not the checksum rows of mld_feed and mld_cse or the checks of mld_chk.
 - top_fmap_n256 takes about two minutes of simulation at the reduced size.
 - The full-size top-level tests run in `make test-full`, outside `make test`, because they take more than an hour. `make test-full` has not been run as a whole, and no full-size test other than top_perf_256 (in `make test`) has run on the merged design. Before the last merges, on the recovery branch, top_repair_cost_full, top_transient_cost_full, top_rcv_paths_full and the three top_conv_full tests passed, and top_repair_full, top_repair_columns_full and top_lane_mismatch_full passed before the weight check change in mld_feed. top_tiny_products_full, top_fmap_n256_full and top_raw_perf_full last passed before the transient counting changed. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
