@@ -143,6 +143,23 @@ int sb_submit(long long desc_addr, int ring_index, int rows, int dcols, int spm_
     }
     if (a + 1 > job->d_hi) job->d_hi = a + 1;
   }
+
+  // Register a window job's whole output tensor, because an output byte that already holds its result is
+  // left unchanged by the model but still written by the engine
+  int opcode = w0 & 0xFF;
+  if (opcode >= 0x02 && opcode <= 0x05 && job->code == 0 && job->d_lo == addr_at(desc, 8)) {
+    uint32_t size_hw = word_at(desc, 88), chans = word_at(desc, 92);
+    uint32_t geo = word_at(desc, 96), pads = word_at(desc, 100);
+    int h = size_hw & 0xFFFF, w = size_hw >> 16;
+    int kh = geo & 15, kw = (geo >> 4) & 15, sh = (geo >> 8) & 15, sw = (geo >> 12) & 15;
+    int dh = (geo >> 16) & 15, dw = (geo >> 20) & 15;
+    int pt = pads & 255, pb = (pads >> 8) & 255, pl = (pads >> 16) & 255, pr = pads >> 24;
+    uint64_t oh = (uint64_t)((h + pt + pb - dh * (kh - 1) - 1) / sh + 1);
+    uint64_t ow = (uint64_t)((w + pl + pr - dw * (kw - 1) - 1) / sw + 1);
+    uint64_t channels = opcode == 0x02 ? chans >> 16 : chans & 0xFFFF;
+    uint64_t end = job->d_lo + (channels + 31) / 32 * oh * ow * 32 * (uint64_t)fmt_bytes(ofmt);
+    if (end > job->d_hi) job->d_hi = end;
+  }
   job->status_written = memcmp(before + job->s_addr, golden + job->s_addr, 32) != 0;
   job->c_before = (uint8_t *)malloc(job->c_hi - job->c_lo);
   memcpy(job->c_before, before + job->c_lo, job->c_hi - job->c_lo);
