@@ -117,7 +117,7 @@ Features not built or simplified:
 - The drain bound of mld_feed, mld_vpu, mld_rcv and the planner (codes 0x04 to 0x07) counts 65,535 cycles without progress of either job, not a fixed time from the abort, so a unit that stalls one job's drain while serving the other job is caught only once the other job stops.
 - A status valid and its duplicate stuck together outside a status step write nothing and raise no alarm, but hold back the running job's stores, so that job ends only by its watchdog.
 - `make pnr-saf` on mld_saf as it was before its new duplicated valids and drain bounds passes clock tree synthesis (18 hold buffers, once the port delays are timed from a register clock pin) and global routing with no setup or hold violation, but detailed routing (4,451 violations after its first pass) did not finish, so mld_saf with its shadows has no routed figures. The other units' layout figures predate the register-pin port delays.
-- A witness retry on a narrowed map does not repeat the failed computation for every witness. The witness of logical column `DCOLS-1` gets zero weights, and a witness of the checksum or magnitude column gets weights summed over `DCOLS-1` columns. A fault that does not show on those values (for example a bit stuck at 0 in a column of zeros) makes the witness pass and is counted as a transient, and the next tile fails again.
+- `test:top_rand_stuck_witness_zero`: a witness retry on a narrowed map does not repeat the failed computation for every witness. The witness of logical column `DCOLS-1` gets zero weights, and a witness of the checksum or magnitude column gets weights summed over `DCOLS-1` columns. A fault that does not show on those values makes the witness pass and is counted as a transient, and the next tile fails again. Random seed 2070 shows it: with column 2 committed, bit 5 of physical column 8 (then logical data column 7) stuck at 0 is never committed, and every tile on it takes a retry and a tail run. The design counts 8 transients where the model, which decides one tile at a time, counts 12, because four tiles fail while another tile's diagnosis of the column runs and get plain retries, whose passes are not counted. The test replays the seed's two jobs and fails on that count.
 - With bit 5 of the spare stuck after a one-column remap, a 64x101x48 INT8 job at the full size ended FATAL after one transient, where the model, which decides one tile at a time, commits the spare. On that map the spare computes the magnitude column, which in INT mode is checked only on its weight check row, where bit 5 may already be set, so the fault shows on some runs only and its witness can pass. top_rcv_paths sticks bit 20 instead. The decisions that led to FATAL have not been traced.
 - A passing run is held while a located failure on one of its columns is undecided, and that hold assumes that the tile ends of mld_vpu never wait for a release. Only the top-level tests back that assumption, and a held run can wait hundreds of cycles while the failure waits for a free slot.
 - A witness run that passed but used a column of another undecided failure ends its diagnosis and is then decided again as a passing run. Its mirror evidence would be counted twice, but a witness run never has a mirror spare because its map excludes the columns under diagnosis, so no test has such a case.
@@ -129,7 +129,7 @@ Features not built or simplified:
 - The DMA has one 256-bit scratchpad port for loads and stores.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
 - The reduced mld_spm is missing from `make pnr`, and only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run.
-- `make coverage` has run on 10 of the tests of `make test` only (common_fifo, common_secded, dma_unit, spm_unit, top_smoke_2x2, top_gemm_int8, top_bus_errors, top_desc_errors, top_random_101 and top_random_103), and there rtl/pea (86.2% of lines), rtl/rcv (84.2% of lines, 78.8% of branches) and the functions in rtl/include (17.4%) miss the 90% target. The covergroups of the random test give no valid figure: Verilator 5.052 leaves their bin counters uninitialised (counts such as 1600416877 on bins never sampled, with unique and with zero X initialisation), so the functional cover points are not measured.
+- `make coverage` has run on 10 of the tests of `make test` only (common_fifo, common_secded, dma_unit, spm_unit, top_smoke_2x2, top_gemm_int8, top_bus_errors, top_desc_errors, top_random_101 and top_random_103), and there rtl/pea (86.2% of lines), rtl/rcv (84.2% of lines, 78.8% of branches) and the functions in rtl/include (17.4%) miss the 90% target. Those figures predate the recovery and testbench changes since. The functional cover points are now counted by the testbench (`dv/top/mld_top_cover.svh`), because Verilator 5.052 kept the counters of freed covergroup objects registered and added them up. `make coverage` has not been run with the new counters. Seeds 101 and 103 run alone hit 112 of 231 functional bins, and the report fails on the rest. A coverage build draws a different job list for seed 101 from its seventh job on, which has not been explained.
 - `proof-dma_release` is a bounded run of 20 cycles on mld_dma, not a proof, and store beats first reach the port in its step 18. The link from the release handshake to the store transfer in mld_cmd_plan_store is in no proof. `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3), not the checksum rows of mld_feed and mld_cse or the checks of mld_chk.
 - top_fmap_n256 takes about two minutes of simulation at the reduced size.
 - The full-size top-level tests run in `make test-full`, outside `make test`, because they take more than an hour. `make test-full` has not been run as a whole, and no full-size test other than top_perf_256 (in `make test`) has run on the merged design. Before the last merges, on the recovery branch, top_repair_cost_full, top_transient_cost_full, top_rcv_paths_full and the three top_conv_full tests passed, and top_repair_full, top_repair_columns_full and top_lane_mismatch_full passed before the weight check change in mld_feed. top_tiny_products_full, top_fmap_n256_full and top_raw_perf_full last passed before the transient counting changed. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
