@@ -61,9 +61,11 @@ magnitude weight check row with ``cse_wabs`` of the column's logical column.
 A column fails if either check fails.
 
 A witness is checked even when its logical column is not one of the tile's
-``NCOLS`` columns. This happens to the witness of logical column
-``DCOLS-1`` in a witness retry on a narrowed map. Its weights and weight
-sums are then zero, so the witness passes only if it computes zeros.
+``NCOLS`` columns, which happens in a tile narrower than ``DCOLS``. Its
+weights and weight sums are then zero, so the witness passes only if it
+computes zeros. mld_rcv never runs a witness on a narrowed map. A diagnosis
+that would narrow the map repeats the failed run on its own map with no
+witness, and the suspect columns are judged on their role checks.
 
 Column sums add data row ``i`` into partial sum ``i mod 4``. The digits
 recombine as ``256 * r1 + r0`` modulo 2^32 for INT and as ``(r0 + r1) + r2``

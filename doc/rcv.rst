@@ -49,8 +49,9 @@ Tile map
 --------
 
 The map is computed from the excluded columns, which are the committed
-faults plus any columns under diagnosis. A three-stage pipeline forms it, and
-nothing is issued until the map matches the current exclusions. The enabled
+faults plus any columns under diagnosis by a witness retry. A three-stage
+pipeline forms it, and nothing is issued until the map matches the current
+exclusions. The enabled
 logical columns are data ``0 .. DCOLS-1``, checksum ``DCOLS`` and magnitude
 ``DCOLS+1``. With two excluded columns, logical column ``DCOLS-1`` is dropped.
 The enabled logical columns are dealt out in order to the healthy physical
@@ -170,8 +171,9 @@ One finished run is decided per cycle. A run that fails release counts as
 unlocated unless the checker class is located.
 
 A run whose verdict is located or unlocated is decided as soon as the
-verdict is in, when the table below gives a retry, a witness retry or a
-third-column witness run and a slot is free. Its tile-end record and count
+verdict is in, when the table below gives a retry, a witness retry, a
+witness run on the failed run's map or a third-column witness run and a slot
+is free. Its tile-end record and count
 result can follow hundreds of cycles later, because mld_vpu is still writing
 the tile to staging. The retry therefore moves to the free slot with the
 tile record, its run number, the witness selects and the owed tail
@@ -182,9 +184,10 @@ run's own slot. A poisoned tile-end record of a drained run marks its retry
 poisoned. A run that is decided fatal, and every run when no slot is free,
 waits for all three results as before. A failing window tile is
 therefore always unlocated. In the table, new columns are the failing role
-columns that are not already excluded, and a third column means that the new
+columns that are not already excluded. A third column means that the new
 columns together with the committed ones would exclude three or more
-columns.
+columns, and a narrowing diagnosis means that they would exclude exactly two.
+The rows are tried in order and the first one that matches applies.
 
 .. list-table::
    :header-rows: 1
@@ -198,6 +201,9 @@ columns.
    * - any
      - passes
      - release, or the tail run if one is owed
+   * - own-map witness run
+     - fails or has class data exception, and is not located on a new column
+     - commit as described below, run again on the new map with ``ATT`` 2
    * - third run (``ATT`` 2)
      - fails
      - fatal
@@ -208,7 +214,10 @@ columns.
      - located with new columns, a third column
      - third-column witness run
    * - first or second
-     - located with new columns, no third column
+     - located with new columns, a narrowing diagnosis
+     - own-map witness run
+   * - first or second
+     - located with new columns, one excluded column in total
      - witness retry with those columns excluded
    * - first
      - located with no new columns, or unlocated
@@ -223,6 +232,12 @@ columns.
      - unlocated, or located with no new columns
      - fatal
 
+An own-map witness run with class data exception does not pass, because the
+role checks of ``F`` were not all evaluated. It is decided as a second run
+when it is located on a new column, so it ends fatal when it is itself the
+third run. Its passing columns and its commits are decided first, as
+described below.
+
 A witness retry excludes the failing columns ``F`` from the map. Each column
 in ``F`` gets role witness and keeps the select it had in the failed run.
 When that run's verdict arrives, every column of ``F`` whose observer check
@@ -230,10 +245,39 @@ failed is committed to the fault map. A witness whose column check is not
 evaluable is not transient. It counts as a failing witness, so its column is
 committed as permanent. Only a column whose check was evaluated and passed
 is transient, and then the map is unchanged. The retry is released only on
-its own role checks. Tiles issued while the diagnosis runs use the map without ``F``.
-If that map is narrowed, new tiles wait until the witness verdict is in.
-Only one diagnosis runs at a time. A tile that locates other new columns
-meanwhile waits for its decision until the diagnosis ends.
+its own role checks. Tiles issued while the diagnosis runs use the map
+without ``F``. Only one diagnosis runs at a time. A tile that locates other
+new columns meanwhile waits for its decision until the diagnosis ends.
+
+A witness retry is used only when ``F`` is the one excluded column. On a
+narrowed map a witness would not repeat the computation that failed, because
+logical column ``DCOLS-1`` is dropped and the checksum and magnitude weights
+are summed over ``DCOLS-1`` columns. A fault that does not show on those
+values (a bit stuck at 0 in a column of zero weights, for example) would
+pass as a transient and fail the next tile again. A narrowing diagnosis
+therefore gets an own-map witness run instead. This is a retry on the map of
+the committed columns, the map the failed run had, with ``ATT`` one higher
+and the full ``NCOLS``. No column is a witness. Every column keeps the role
+and select it had in the failed run, so every column of ``F`` repeats
+exactly the computation that failed. Columns of ``F`` stay under diagnosis
+as for a witness retry, and new tiles wait until the verdict of the
+own-map witness run is in.
+
+When that verdict is decided, the columns of ``F`` are weighed on the role
+checks:
+
+* A column of ``F`` that fails its role check again is committed.
+* When the run is unlocated, has class data exception or fails its tile end
+  or count, every column of ``F`` is committed.
+* When a column of ``F`` passed its role check and was not committed, one
+  transient is counted for the tile's job and the column is cleared.
+
+The run is released only when it passes with class pass, its tile end and
+its count. Otherwise it is never stored. Unless it is located on a new
+column outside ``F``, the tile then runs again on the new map with ``ATT`` 2 (unchanged when the own-map witness run was itself the
+third run), with its tail run when that map is narrowed. When it is located
+on a new column outside ``F``, that failure is decided by the table as a
+located failure of a second run, after the commits above.
 
 A second run that was issued before a diagnosis began can fail on a column
 of ``F``. It has no new columns, but the failure is not held against the
@@ -242,14 +286,15 @@ run waits until the diagnosis ends. When the column is committed, every
 failing column of the run is now committed, and the tile runs again on the
 new map with its ``ATT`` unchanged. When the column is cleared as
 transient, the failure is decided as a located failure with new columns,
-which gives a witness retry as the third run.
+which gives a witness retry or an own-map witness run as the third run.
 
 A fault that does not come back when its tile runs again is a transient,
 whether or not it was located. A plain retry of an unlocated failure that
 passes, a witness retry in which a column of ``F`` passes and a passing
 third-column witness run are each counted as one transient of the tile's
 job. A plain retry of a located failure runs on a map that already excludes
-the failing columns, so its pass is not counted.
+the failing columns, so its pass is not counted. An own-map witness run is
+counted as for a witness retry, but on the role checks of ``F``.
 
 A run that passes can still hold values from a column that was committed
 while it ran, because it was issued before the fault was located. An FP
@@ -352,7 +397,7 @@ Counters and state
      - Pulses
    * - ``rcv_cnt_retry``
      - ``rcv_cnt_retry_tag``
-     - once per retry decision (plain, witness, third-column witness, or a run again on the current map)
+     - once per retry decision (plain, witness, own-map witness, third-column witness, a run again on the new map after an own-map witness run, or a run again on the current map)
    * - ``rcv_cnt_transient``
      - ``rcv_cnt_transient_tag``
      - once per diagnosis in which a column of ``F`` passed, once per passing third-column witness run, and once per passing plain retry of an unlocated failure
@@ -377,14 +422,16 @@ mld_rcv_fsm state, padded to 8 bits.
    * - 0
      - idle
    * - 1, 2
-     - witness retry waiting for issue (2 with a narrowed map)
+     - witness retry waiting for issue (2 for the own-map witness run of a narrowing diagnosis)
    * - 3, 4
-     - witness retry issued, waiting for its verdict (4 narrowed)
+     - witness retry issued, waiting for its verdict (4 for the own-map witness run)
    * - 5
      - fatal
 
 The shadow copy takes the FSM inputs ``fsm_start``, ``fsm_narrow``,
 ``fsm_issue``, ``fsm_done``, ``fsm_cancel`` and ``fsm_fatal`` from mld_rcv.
+``fsm_narrow`` is asserted from the cycle after the decision of a narrowing
+diagnosis until that diagnosis ends. States 2 and 4 hold new tiles back.
 
 Recovery cost
 -------------
