@@ -276,6 +276,7 @@ module mld_rcv_tb;
     int due;
     logic [MLD_TC_W-1:0] tile;
     logic [PCOLS*MLD_ROLE_W-1:0] role;
+    logic [PCOLS*MLD_SEL_W-1:0] sel;
   } run_t;
   run_t runs[$];
   run_t issue_log[$];
@@ -333,6 +334,7 @@ module mld_rcv_tb;
 
   // Check every issued map against the exclusions of the cycle it was loaded in
   logic [PCOLS-1:0] load_excl;
+  logic load_own;
   always @(posedge clk) begin
     if (rst_n && rcv_iss_valid && feed_iss_ready) begin
       automatic run_t r;
@@ -375,7 +377,7 @@ module mld_rcv_tb;
              ));
       if (narrow && ncols > DCOLS - 1 && !is_window(rcv_iss_tile))
         fail("narrowed tile keeps all columns");
-      if (narrow && dut.prov_q != 0 && rcv_iss_tile[MLD_TC_ATT_LSB+:2] == 0 && !tail)
+      if ((narrow || load_own) && dut.prov_q != 0 && rcv_iss_tile[MLD_TC_ATT_LSB+:2] == 0 && !tail)
         fail("new tile issued while a narrowing diagnosis runs");
 
       // Check that a tail run covers the 32-bit staging word of the dropped column (INT8 on tag 0, BF16 on tag 1)
@@ -397,17 +399,21 @@ module mld_rcv_tb;
       if ((rcv_iss_tile[MLD_TC_ATT_LSB+:2] != 0 || issued_runs.exists(id)) && !tail)
         reissue_tags[rcv_iss_tile[MLD_TC_TAG]]++;
       if (!tail) issued_runs[id] = 1;
-      if (wit != 0) last_wit_tag = rcv_iss_tile[MLD_TC_TAG];
+      if (wit != 0 || dut.sl_wit_q[rcv_iss_slot]) last_wit_tag = rcv_iss_tile[MLD_TC_TAG];
       check_maps++;
       iss_count++;
       r.slot = rcv_iss_slot;
       r.due  = cycle + 10 + ($urandom % 30);
       r.tile = rcv_iss_tile;
       r.role = rcv_iss_role;
+      r.sel  = rcv_iss_sel;
       if (directed) issue_log.push_back(r);
       else runs.push_back(r);
     end
-    if (!rcv_iss_valid || feed_iss_ready) load_excl = rcv_fmap | dut.prov_q;
+    if (!rcv_iss_valid || feed_iss_ready) begin
+      load_own  = dut.wit_own_q;
+      load_excl = rcv_fmap | (load_own ? '0 : dut.prov_q);
+    end
   end
 
   // Play the checker, post-processor and counters for finished runs
@@ -1142,6 +1148,151 @@ module mld_rcv_tb;
     directed_finish(name, '0, '{2, 1}, '{2, 1}, 0);
   endtask
 
+  // Load a fault map in a directed case and let the map settle
+  task automatic directed_preload(input logic [PCOLS-1:0] fmap);
+    cmd_fmap_we = 1'b1;
+    cmd_fmap_wdata = fmap;
+    @(negedge clk);
+    cmd_fmap_we = 1'b0;
+    repeat (5) @(negedge clk);
+  endtask
+
+  // Offer a new tile for some cycles and check that it is not taken
+  task automatic expect_no_take(input string name, input int id, input int cycles);
+    cmd_tile = make_tile(id, id % 2, DCOLS, 32 * (id % 4), MLD_OPK_GEMM);
+    cmd_tile_valid = 1'b1;
+    for (int n = 0; n < cycles; n++) begin
+      @(posedge clk);
+      if (rcv_tile_ready) fail($sformatf("%s: tile %0d taken while the diagnosis runs", name, id));
+    end
+    @(negedge clk);
+    cmd_tile_valid = 1'b0;
+  endtask
+
+  // A diagnosis that would narrow the map repeats the failed run on its own map
+  task automatic case_own_map(input bit again);
+    string name = again ? "own-map witness fails again" : "own-map witness passes";
+    logic [PCOLS-1:0] col2 = PCOLS'(1) << 2;
+    logic [PCOLS-1:0] col8 = PCOLS'(1) << 8;
+    run_t a, w, g, tl, d;
+    directed_start(name);
+    directed_preload(col2);
+    send_tile(0);
+    expect_issue(name, 0, 0, a);
+    if (a.role[8*MLD_ROLE_W+:MLD_ROLE_W] != MLD_ROLE_DATA || a.sel[8*MLD_SEL_W+:MLD_SEL_W] != 2'd1)
+      fail($sformatf("%s: column 8 does not compute logical column 7", name));
+    put_verdict(a.slot, MLD_VC_LOCATED, col8, '0, '0);
+    send_results();
+    expect_issue(name, 0, 1, w);
+
+    // Check that the witness run repeats the failed computation
+    if (w.role != a.role || w.sel != a.sel)
+      fail($sformatf("%s: witness run map differs from the failed run (column 8 role %0d sel %0d)", name,
+                     w.role[8*MLD_ROLE_W+:MLD_ROLE_W], w.sel[8*MLD_SEL_W+:MLD_SEL_W]));
+    if (int'(w.tile[MLD_TC_NCOLS_LSB+:6]) != DCOLS)
+      fail($sformatf("%s: witness run with %0d columns", name, w.tile[MLD_TC_NCOLS_LSB+:6]));
+    put_tile_end(a.slot, 1'b1, a.tile);
+    put_count(a.slot, 1'b1);
+    send_results();
+    expect_no_take(name, 1, 20);
+
+    if (again) begin
+      // Fail column 8 again, the run is not released and the tile runs on the narrowed map
+      put_verdict(w.slot, MLD_VC_LOCATED, col8, '0, '0);
+      send_results();
+      put_tile_end(w.slot, 1'b1, w.tile);
+      put_count(w.slot, 1'b1);
+      send_results();
+      expect_issue(name, 0, 2, g);
+      if (int'(g.tile[MLD_TC_NCOLS_LSB+:6]) != DCOLS - 1 || role_on(g, 8) || role_on(g, 2))
+        fail($sformatf("%s: third run with %0d columns on the old map", name, g.tile[MLD_TC_NCOLS_LSB+:6]));
+      if (released.exists(0)) fail($sformatf("%s: failed witness run released", name));
+      pass_run(g);
+      if (released.exists(0)) fail($sformatf("%s: tile 0 released before its tail run", name));
+      expect_issue(name, 0, 2, tl);
+      if (int'(tl.tile[MLD_TC_N0_LSB+:16]) != DCOLS - 4) fail($sformatf("%s: no tail run after the third run", name));
+      pass_run(tl);
+      wait_release(name, 0);
+      send_tile(1);
+      expect_issue(name, 1, 0, d);
+      if (role_on(d, 8)) fail($sformatf("%s: tile 1 on column 8", name));
+      pass_run(d);
+      expect_issue(name, 1, 0, tl);
+      pass_run(tl);
+      wait_release(name, 1);
+      directed_finish(name, col2 | col8, '{2, 0}, '{0, 0}, 1);
+    end else begin
+      // Pass the witness run, it is released and the map is unchanged
+      pass_run(w);
+      wait_release(name, 0);
+      send_tile(1);
+      expect_issue(name, 1, 0, d);
+      if (!role_on(d, 8)) fail($sformatf("%s: tile 1 without column 8", name));
+      pass_run(d);
+      wait_release(name, 1);
+      directed_finish(name, col2, '{1, 0}, '{1, 0}, 0);
+    end
+  endtask
+
+  // Check whether a stuck bit in a column shows, only non-zero weights expose it
+  function automatic logic stuck_shows(input run_t r, input int p);
+    automatic logic [2:0] ro = r.role[p*MLD_ROLE_W+:MLD_ROLE_W];
+    automatic logic [1:0] code = r.sel[p*MLD_SEL_W+:MLD_SEL_W];
+    automatic int logical = (code == 2'd3) ? p + 1 : p - int'(code);
+    automatic int ncols = r.tile[MLD_TC_NCOLS_LSB+:6];
+    if (ro == MLD_ROLE_OFF || ro == MLD_ROLE_MIR) return 1'b0;
+    return logical >= DCOLS || logical < ncols;
+  endfunction
+
+  // Play the checker for every issued run with one stuck column until a tile is released
+  int played_fails;
+  task automatic play_stuck(input string name, input int id, input int p, input int limit);
+    for (int n = 0; n < limit && !released.exists(id) && !rcv_fatal; n++) begin
+      if (issue_log.size() > 0) begin
+        automatic run_t r = issue_log.pop_front();
+        automatic logic [PCOLS-1:0] rfail = '0;
+        automatic logic [PCOLS-1:0] ofail = '0;
+        automatic logic [PCOLS-1:0] oeval = '0;
+        automatic logic shows = stuck_shows(r, p);
+        for (int q = 0; q < PCOLS; q++)
+        if (r.role[q*MLD_ROLE_W+:MLD_ROLE_W] == MLD_ROLE_WIT) oeval[q] = 1'b1;
+        if (shows && r.role[p*MLD_ROLE_W+:MLD_ROLE_W] == MLD_ROLE_WIT) ofail[p] = 1'b1;
+        else if (shows) rfail[p] = 1'b1;
+        automatic string outcome = "passes";
+        if (shows) outcome = "fails";
+        played_fails += (rfail != 0);
+        $display("[rcv]   tile %0d ATT %0d N0 %0d NCOLS %0d, column %0d role %0d %s", r.tile[MLD_TC_ID_LSB+:16],
+                 r.tile[MLD_TC_ATT_LSB+:2], r.tile[MLD_TC_N0_LSB+:16], r.tile[MLD_TC_NCOLS_LSB+:6], p,
+                 r.role[p*MLD_ROLE_W+:MLD_ROLE_W], outcome);
+        put_verdict(r.slot, (rfail != 0) ? MLD_VC_LOCATED : MLD_VC_PASS, rfail, ofail, oeval);
+        send_results();
+        put_tile_end(r.slot, 1'b1, r.tile);
+        put_count(r.slot, 1'b1);
+        send_results();
+      end else begin
+        @(negedge clk);
+      end
+    end
+    if (!released.exists(id)) fail($sformatf("%s: tile %0d never released", name, id));
+  endtask
+
+  // Column 2 committed, a bit of column 8 stuck at 0 shows only where the weights are not zero
+  task automatic case_seed_shape();
+    string name = "stuck bit beside a committed column";
+    logic [PCOLS-1:0] col2 = PCOLS'(1) << 2;
+    logic [PCOLS-1:0] col8 = PCOLS'(1) << 8;
+    directed_start(name);
+    directed_preload(col2);
+    played_fails = 0;
+    for (int id = 0; id < 3; id++) begin
+      send_tile(id);
+      play_stuck(name, id, 8, 600);
+    end
+    if (played_fails != 2)
+      fail($sformatf("%s: %0d failing runs, expected the first run and its witness run", name, played_fails));
+    directed_finish(name, col2 | col8, '{2, 0}, '{0, 0}, 1);
+  endtask
+
   initial begin
     case_t cases[$];
     case_t c;
@@ -1192,7 +1343,7 @@ module mld_rcv_tb;
     cases.push_back('{"permanent checksum", none, csum, -1, 0, -1, 0, -1, -1, -1, -1, -1, csum, 0,
                     1, 0, 1, 0});
     cases.push_back('{"second permanent", col2, col5 | col2, -1, 0, -1, 0, -1, -1, -1, -1, -1,
-                    col5 | col2, 0, 1, 0, 1, 1});
+                    col5 | col2, 0, 2, 0, 1, 1});
     cases.push_back('{"third permanent", wide2, wide2 | col2, -1, 0, -1, 0, -1, -1, -1, -1, -1,
                     wide2, 1, 1, 0, 0, 0});
     cases.push_back('{"unlocated once", none, none, -1, 0, 4, 1, -1, -1, -1, -1, -1, none, 0, 1, 1,
@@ -1296,7 +1447,7 @@ module mld_rcv_tb;
     run_case('{"dump transient", none, none, 3, 2, -1, 0, -1, -1, -1, -1, -1, none, 0, 1, 1, 0, 0},
              k);
     run_case('{"dump second permanent", col2, col5 | col2, -1, 0, -1, 0, -1, -1, -1, -1, -1,
-               col5 | col2, 0, 1, 0, 1, 1}, k);
+               col5 | col2, 0, 2, 0, 1, 1}, k);
 
     // Decisions in one cycle and results held back during a diagnosis
     case_same_cycle();
@@ -1304,6 +1455,9 @@ module mld_rcv_tb;
     case_second_on_diag(1'b1);
     case_second_on_diag(1'b0);
     case_bad_end_during_diag();
+    case_own_map(1'b1);
+    case_own_map(1'b0);
+    case_seed_shape();
 
     $display("[rcv] %0d maps checked on issue", check_maps);
     $display("[rcv] %0d late tile ends, %0d retries decided before their tile end", late_ends,

@@ -198,6 +198,7 @@ module mld_rcv (
   // Fault map and diagnosis
   reg [PCOLS-1:0] fmap_q;
   reg [PCOLS-1:0] prov_q;
+  reg wit_own_q;
   reg [MLD_SLOT_W-1:0] wit_slot_q;
   reg [1:0] mirror_streak_q;
   reg [7:0] fatal_lane_q;
@@ -221,7 +222,8 @@ module mld_rcv (
   reg [MLD_TC_ID_W-1:0] rel_id_q;
   reg [MLD_VC_W-1:0] rel_class_q;
 
-  wire [PCOLS-1:0] excl = fmap_q | prov_q;
+  // Leave the suspects on the map of an own-map witness run
+  wire [PCOLS-1:0] excl = fmap_q | (wit_own_q ? {PCOLS{1'b0}} : prov_q);
   wire [ROLE_BUS-1:0] map_role;
   wire [SEL_BUS-1:0] map_sel;
   wire [LANE_BUS-1:0] map_lane;
@@ -328,7 +330,9 @@ module mld_rcv (
   wire do_keep;
   wire do_diag;
   wire do_third;
+  wire do_again;
   wire do_fatal;
+  wire diag_narrow;
   wire wit_done;
   wire wit_transient;
   wire mirror_seen;
@@ -364,6 +368,7 @@ module mld_rcv (
       .mirror_streak(mirror_streak_q),
       .fsm_busy(fsm_busy),
       .fsm_dead(fsm_dead),
+      .wit_own(wit_own_q),
       .dec_valid(dec_valid),
       .dec_slot(dec_slot),
       .dec_early(dec_early),
@@ -377,7 +382,9 @@ module mld_rcv (
       .do_keep(do_keep),
       .do_diag(do_diag),
       .do_third(do_third),
+      .do_again(do_again),
       .do_fatal(do_fatal),
+      .diag_narrow(diag_narrow),
       .wit_done(wit_done),
       .wit_transient(wit_transient),
       .mirror_seen(mirror_seen),
@@ -473,7 +480,7 @@ module mld_rcv (
     // Witnesses keep their old logical column
     next_role = map_role;
     next_sel  = map_sel;
-    if (witness_run) begin
+    if (witness_run && !wit_own_q) begin
       for (c = 0; c < PCOLS; c = c + 1) begin
         if (prov_q[c]) begin
           next_role[c*MLD_ROLE_W+:MLD_ROLE_W] = MLD_ROLE_WIT;
@@ -489,13 +496,13 @@ module mld_rcv (
   wire abort_wit = cmd_abort_valid && fsm_in_retry &&
       (sl_tile_q[wit_slot_q][MLD_TC_TAG] == cmd_abort_tag) &&
       (sl_state_q[wit_slot_q] == MLD_RCV_SL_RETRY) && !(take_retry && (retry_slot == wit_slot_q));
-  wire map_narrow_now = map_narrow && map_current;
+  wire fsm_narrow_in = (map_narrow && map_current) || wit_own_q;
 
   mld_rcv_fsm u_fsm (
       .clk(clk),
       .rst_n(rst_n),
       .fsm_start(do_diag),
-      .fsm_narrow(map_narrow_now),
+      .fsm_narrow(fsm_narrow_in),
       .fsm_issue(fsm_issue),
       .fsm_done(wit_done),
       .fsm_cancel(abort_wit),
@@ -634,6 +641,10 @@ module mld_rcv (
         end else if (do_keep) begin
           // End the diagnosis of a witness run and decide the run itself later
           sl_state_q[dec_slot] <= MLD_RCV_SL_RUN;
+        end else if (do_again) begin
+          // Run a failed own-map witness run again on the new map as the last run
+          sl_state_q[dec_slot] <= MLD_RCV_SL_RETRY;
+          sl_tile_q[dec_slot][MLD_TC_ATT_LSB+:MLD_TC_ATT_W] <= MLD_RCV_LAST_ATT;
         end else if (dec_early) begin
           sl_state_q[dec_slot] <= MLD_RCV_SL_DRAIN;
           sl_third_q[dec_slot] <= 1'b0;
@@ -764,16 +775,19 @@ module mld_rcv (
     if (!rst_n) begin
       fmap_q          <= {PCOLS{1'b0}};
       prov_q          <= {PCOLS{1'b0}};
+      wit_own_q       <= 1'b0;
       wit_slot_q      <= {MLD_SLOT_W{1'b0}};
       mirror_streak_q <= 2'd0;
       fatal_lane_q    <= MLD_RCV_NO_LANE;
     end else begin
       fmap_q <= fmap_next;
       if (wit_done || abort_wit) begin
-        prov_q <= {PCOLS{1'b0}};
+        prov_q    <= {PCOLS{1'b0}};
+        wit_own_q <= 1'b0;
       end
       if (do_diag) begin
         prov_q     <= dec_new;
+        wit_own_q  <= diag_narrow;
         wit_slot_q <= dec_early ? free_slot : dec_slot;
       end
       if (mirror_seen) begin
@@ -786,6 +800,7 @@ module mld_rcv (
       if (cmd_fmap_we) begin
         fmap_q <= cmd_fmap_wdata;
         prov_q <= {PCOLS{1'b0}};
+        wit_own_q <= 1'b0;
         mirror_streak_q <= 2'd0;
       end
       if (do_fatal) begin
@@ -805,7 +820,7 @@ module mld_rcv (
   ) u_cnt (
       .clk(clk),
       .rst_n(rst_n),
-      .cnt_retry_event(do_retry || do_rerun || do_diag || do_third),
+      .cnt_retry_event(do_retry || do_rerun || do_diag || do_third || do_again),
       .cnt_transient_event(wit_transient),
       .cnt_event_tag(dec_tag),
       .cnt_commit_cols(commit_cols),
@@ -888,7 +903,7 @@ module mld_rcv (
 
   // Recovery machine inputs for the mld_saf shadow
   assign rcv_fsm_tap = {
-    do_diag, map_narrow_now, fsm_issue, wit_done, abort_wit, do_fatal || (map_bad && map_current)
+    do_diag, fsm_narrow_in, fsm_issue, wit_done, abort_wit, do_fatal || (map_bad && map_current)
   };
 
 endmodule

@@ -26,6 +26,7 @@ module mld_rcv_dec (
     mirror_streak,
     fsm_busy,
     fsm_dead,
+    wit_own,
     dec_valid,
     dec_slot,
     dec_early,
@@ -39,7 +40,9 @@ module mld_rcv_dec (
     do_keep,
     do_diag,
     do_third,
+    do_again,
     do_fatal,
+    diag_narrow,
     wit_done,
     wit_transient,
     mirror_seen,
@@ -86,6 +89,7 @@ module mld_rcv_dec (
   input [1:0] mirror_streak;
   input fsm_busy;
   input fsm_dead;
+  input wit_own;
   output reg dec_valid;
   output reg [MLD_SLOT_W-1:0] dec_slot;
   output reg dec_early;
@@ -99,7 +103,9 @@ module mld_rcv_dec (
   output reg do_keep;
   output reg do_diag;
   output reg do_third;
+  output reg do_again;
   output reg do_fatal;
+  output reg diag_narrow;
   output reg wit_done;
   output reg wit_transient;
   output reg mirror_seen;
@@ -146,6 +152,7 @@ module mld_rcv_dec (
   reg dec_dead;
   reg dec_good;
   reg dec_located;
+  reg dec_clean;
   reg [MLD_VC_W-1:0] dec_class;
   reg [MLD_VC_W-1:0] class_s;
   reg [PCOLS-1:0] slot_new;
@@ -155,6 +162,7 @@ module mld_rcv_dec (
   reg [MLD_SLOTS-1:0] diag_next;
   reg [MLD_SLOTS-1:0] diag_wait;
   reg [MLD_SLOTS-1:0] pend_wait;
+  reg [MLD_SLOTS-1:0] own_wait;
   reg [MLD_SLOTS-1:0] hold;
   reg [PCOLS-1:0] pend_cols;
   reg dec_stale;
@@ -199,6 +207,10 @@ module mld_rcv_dec (
           (class_s == MLD_VC_LOCATED) && (att_s != 2'd0) && (att_s != MLD_RCV_LAST_ATT) &&
           ((slot_rfail[s*PCOLS+:PCOLS] & prov) != {PCOLS{1'b0}});
 
+      // Hold every other failed run while an own-map witness run is out
+      // Its retry would run on the suspects again, because they stay on the map.
+      own_wait[s] = wit_own && !slot_abort[s] && !slot_poison[s] && !slot_wit[s] && !slot_good;
+
       // List the columns of located failures that will start a diagnosis
       diag_next[s] = (slot_state[s*MLD_RCV_SL_W+:MLD_RCV_SL_W] == MLD_RCV_SL_RUN) && slot_vrd[s] &&
           needs_fsm[s];
@@ -216,7 +228,7 @@ module mld_rcv_dec (
     for (s = 0; s < MLD_SLOTS; s = s + 1) begin
       pend_wait[s] = good_vec[s] && ((slot_used[s*PCOLS+:PCOLS] & pend_cols) != {PCOLS{1'b0}});
       hold[s] = (needs_fsm[s] && fsm_busy && !slot_wit[s]) ||
-          ((stale_wait[s] || diag_wait[s]) && fsm_busy) || (pend_wait[s] && !slot_wit[s]);
+          ((stale_wait[s] || diag_wait[s] || own_wait[s]) && fsm_busy) || (pend_wait[s] && !slot_wit[s]);
     end
 
     dec_valid = 1'b0;
@@ -235,6 +247,7 @@ module mld_rcv_dec (
     dec_good = ((dec_class == MLD_VC_PASS) || (dec_class == MLD_VC_DATAEXC)) &&
         slot_tend_ok[dec_slot] && slot_tcnt_ok[dec_slot];
     dec_located = (dec_class == MLD_VC_LOCATED);
+    dec_clean = (dec_class == MLD_VC_PASS) && slot_tend_ok[dec_slot] && slot_tcnt_ok[dec_slot];
     dec_new = slot_rfail[dec_slot*PCOLS+:PCOLS] & ~excl;
     dec_stale = (slot_used[dec_slot*PCOLS+:PCOLS] & fmap) != {PCOLS{1'b0}};
     dec_pend = (slot_used[dec_slot*PCOLS+:PCOLS] & pend_cols) != {PCOLS{1'b0}};
@@ -246,6 +259,9 @@ module mld_rcv_dec (
   // Weigh witness and mirror evidence
   reg third_done;
   reg plain_done;
+  reg own_done;
+  reg own_all;
+  reg dec_pass;
   reg third_again;
   reg third_new;
   reg [PCOLS-1:0] perm_cols;
@@ -258,10 +274,20 @@ module mld_rcv_dec (
     wit_done = dec_valid && slot_wit[dec_slot];
     third_done = dec_valid && slot_third[dec_slot];
     plain_done = dec_valid && slot_plain[dec_slot];
+    own_done = wit_done && wit_own;
+
+    // Judge an own-map witness run on the role checks of its suspects
+    // A data exception left some of those checks unevaluated, so it condemns every suspect.
+    own_all = !dec_located && !dec_clean;
+    dec_pass = dec_good && !(own_done && !dec_clean);
 
     // Treat a witness whose check could not be evaluated as failing
     // A plain retry of an unlocated failure that passes was a transient as well.
-    perm_cols = prov & (dec_ofail | ~dec_oeval);
+    if (own_done) begin
+      perm_cols = prov & (own_all ? {PCOLS{1'b1}} : slot_rfail[dec_slot*PCOLS+:PCOLS]);
+    end else begin
+      perm_cols = prov & (dec_ofail | ~dec_oeval);
+    end
     wit_transient = (wit_done && ((prov & ~perm_cols) != {PCOLS{1'b0}})) ||
         ((third_done || plain_done) && dec_good && !dec_dead);
 
@@ -283,6 +309,7 @@ module mld_rcv_dec (
     third_again = (slot_rfail[dec_slot*PCOLS+:PCOLS] & slot_suspect[dec_slot*PCOLS+:PCOLS]) !=
         {PCOLS{1'b0}};
     third_new = (count_sat3(fmap_next | dec_new) == 2'd3);
+    diag_narrow = (count_sat3(fmap_next | dec_new) == 2'd2);
   end
 
   // Decide release, retry, diagnosis or fatal
@@ -295,17 +322,20 @@ module mld_rcv_dec (
     do_keep = 1'b0;
     do_diag = 1'b0;
     do_third = 1'b0;
+    do_again = 1'b0;
     do_fatal = 1'b0;
     if (dec_valid) begin
       if (dec_dead) begin
         do_free = 1'b1;
-      end else if (dec_good && dec_pend) begin
+      end else if (dec_pass && dec_pend) begin
         do_keep = 1'b1;
-      end else if (dec_good && dec_stale) begin
+      end else if (dec_pass && dec_stale) begin
         do_rerun = 1'b1;
-      end else if (dec_good) begin
+      end else if (dec_pass) begin
         do_colrun = slot_colrun[dec_slot];
         do_rel = !slot_colrun[dec_slot];
+      end else if (own_done && !(dec_located && (dec_new != {PCOLS{1'b0}}))) begin
+        do_again = 1'b1;
       end else if (dec_att == MLD_RCV_LAST_ATT) begin
         do_fatal = 1'b1;
       end else if (third_done && third_again) begin
