@@ -1254,12 +1254,11 @@ module mld_rcv_tb;
         automatic logic [PCOLS-1:0] ofail = '0;
         automatic logic [PCOLS-1:0] oeval = '0;
         automatic logic shows = stuck_shows(r, p);
+        automatic string outcome = shows ? "fails" : "passes";
         for (int q = 0; q < PCOLS; q++)
         if (r.role[q*MLD_ROLE_W+:MLD_ROLE_W] == MLD_ROLE_WIT) oeval[q] = 1'b1;
         if (shows && r.role[p*MLD_ROLE_W+:MLD_ROLE_W] == MLD_ROLE_WIT) ofail[p] = 1'b1;
         else if (shows) rfail[p] = 1'b1;
-        automatic string outcome = "passes";
-        if (shows) outcome = "fails";
         played_fails += (rfail != 0);
         $display("[rcv]   tile %0d ATT %0d N0 %0d NCOLS %0d, column %0d role %0d %s", r.tile[MLD_TC_ID_LSB+:16],
                  r.tile[MLD_TC_ATT_LSB+:2], r.tile[MLD_TC_N0_LSB+:16], r.tile[MLD_TC_NCOLS_LSB+:6], p,
