@@ -171,9 +171,8 @@ One finished run is decided per cycle. A run that fails release counts as
 unlocated unless the checker class is located.
 
 A run whose verdict is located or unlocated is decided as soon as the
-verdict is in, when the table below gives a retry, a witness retry, a
-witness run on the failed run's map or a third-column witness run and a slot
-is free. Its tile-end record and count
+verdict is in, when the table below gives a retry, a witness retry, an
+own-map witness run or a third-column witness run and a slot is free. Its tile-end record and count
 result can follow hundreds of cycles later, because mld_vpu is still writing
 the tile to staging. The retry therefore moves to the free slot with the
 tile record, its run number, the witness selects and the owed tail
@@ -181,8 +180,9 @@ run, and the failed run's slot waits in the drain state until its tile-end
 record and count result are in. mld_vpu and mld_saf keep the state of a run
 per slot until its tile end, so the retry cannot be issued on the failed
 run's own slot. A poisoned tile-end record of a drained run marks its retry
-poisoned. A run that is decided fatal, and every run when no slot is free,
-waits for all three results as before. A failing window tile is
+poisoned. A run that is decided fatal, a failed own-map witness run that is run
+again on the new map, and every run when no slot is free, wait for all
+three results as before. A failing window tile is
 therefore always unlocated. In the table, new columns are the failing role
 columns that are not already excluded. A third column means that the new
 columns together with the committed ones would exclude three or more
@@ -261,7 +261,11 @@ and the full ``NCOLS``. No column is a witness. Every column keeps the role
 and select it had in the failed run, so every column of ``F`` repeats
 exactly the computation that failed. Columns of ``F`` stay under diagnosis
 as for a witness retry, and new tiles wait until the verdict of the
-own-map witness run is in.
+own-map witness run is in. Every other failed run also waits for that
+verdict before it is decided, because a retry on this map would use the
+columns of ``F`` again. Retries decided before the diagnosis began are still
+issued, and their results are held as for any run that used a column under
+diagnosis.
 
 When that verdict is decided, the columns of ``F`` are weighed on the role
 checks:
@@ -430,8 +434,8 @@ mld_rcv_fsm state, padded to 8 bits.
 
 The shadow copy takes the FSM inputs ``fsm_start``, ``fsm_narrow``,
 ``fsm_issue``, ``fsm_done``, ``fsm_cancel`` and ``fsm_fatal`` from mld_rcv.
-``fsm_narrow`` is asserted from the cycle after the decision of a narrowing
-diagnosis until that diagnosis ends. States 2 and 4 hold new tiles back.
+``fsm_narrow`` is asserted while the current map is narrowed and from the
+cycle after the decision of a narrowing diagnosis until that diagnosis ends. States 2 and 4 hold new tiles back.
 
 Recovery cost
 -------------
@@ -504,11 +508,17 @@ it builds by listing the healthy columns.
      - no fatal error, the run goes again with ``ATT`` 1 after the commit, or gets a witness retry with ``ATT`` 2 when column 2 passes
    * - passing verdict with a failed count, and with a failed tile end, on a column under diagnosis
      - plain retry counted within 3 cycles of the last result and issued before the witness verdict
+   * - column 2 committed, located failure on column 8 that repeats on the own-map witness run
+     - witness run with the failed run's roles, selects and full ``NCOLS``, no new tile taken meanwhile, column 8 committed, tile run with ``ATT`` 2 and ``DCOLS-1`` columns and then its tail run, two retries, no transient
+   * - the same failure that passes on the own-map witness run
+     - witness run released, one transient, map unchanged, the next tile runs on column 8
+   * - column 2 committed, a bit of column 8 stuck at 0 that shows only on non-zero weights, three tiles
+     - only the first run and its own-map witness run fail, column 8 committed, two retries on the first tile, no transient, the later tiles run once with their tail runs
 
 In every case the retry pulses of each tag must equal the runs issued
 again for that tag, transients must carry the tag of the faulty tile and
 repairs the tag of the witness run or mirror tile. A run issued again
-with an unchanged ``ATT`` counts as a run issued again. The last four rows
+with an unchanged ``ATT`` counts as a run issued again. The last seven rows
 are directed cases, in which the testbench sends each verdict, tile-end
 record and count in a chosen cycle and checks when runs are issued and
 released and when a retry is counted.
