@@ -177,11 +177,13 @@ void mld_model_set_stuck(int pcol, int bit, int value, int attempts);
 void mld_model_clear_faults(void);
 
 /*
- * Recovery. state (at least 7 words) holds the committed fault map (words 0,
- * 1), the mirror failure streak (2), the provisional witness set (3, 4) and
- * the columns of a third-column witness run (5, 6) between calls.
+ * Recovery. state (at least 10 words) holds the committed fault map (words 0,
+ * 1), the mirror failure streak (2), the provisional witness set (3, 4), the
+ * columns of a third-column witness run (5, 6), the columns of a narrowing
+ * witness run (7, 8) and a flag for a plain retry of an unlocated failure (9)
+ * between calls.
  * Returns the action and sets next (witness set lo, hi, commit lo, hi,
- * transient flag) for the following attempt.
+ * transient flag, ATT of the next run, narrowing witness set lo, hi).
  */
 int mld_model_recover(int pcols, unsigned int *state, int attempt, const unsigned int *verdict,
                       unsigned int *next);

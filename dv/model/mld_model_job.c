@@ -382,17 +382,27 @@ int mld_model_validate(const unsigned char *desc, int spm_kib, int dcols) {
 }
 
 /* Recovery decisions (mld_rcv) */
+static unsigned long long state_pair(const unsigned int *words, int index) {
+  return words[index] | ((unsigned long long)words[index + 1] << 32);
+}
+
+static void put_pair(unsigned int *words, int index, unsigned long long value) {
+  words[index] = (unsigned)value;
+  words[index + 1] = (unsigned)(value >> 32);
+}
+
 int mld_model_recover(int pcols, unsigned int *state, int attempt, const unsigned int *verdict,
                       unsigned int *next) {
-  unsigned long long fmap = state[0] | ((unsigned long long)state[1] << 32);
-  unsigned long long wit = state[3] | ((unsigned long long)state[4] << 32);
-  unsigned long long third = state[5] | ((unsigned long long)state[6] << 32);
-  unsigned long long role_fail =
-      verdict[MLD_VRD_ROLE_FAIL_LO] | ((unsigned long long)verdict[MLD_VRD_ROLE_FAIL_HI] << 32);
-  unsigned long long obs_fail = verdict[MLD_VRD_OBS_FAIL_LO] | ((unsigned long long)verdict[MLD_VRD_OBS_FAIL_HI] << 32);
-  unsigned long long obs_eval = verdict[MLD_VRD_OBS_EVAL_LO] | ((unsigned long long)verdict[MLD_VRD_OBS_EVAL_HI] << 32);
-  unsigned long long commit = 0, next_wit = 0, next_third = 0, fresh;
-  int cls = (int)verdict[MLD_VRD_CLASS], transient = 0, passed = 0, action, p;
+  unsigned long long fmap = state_pair(state, 0);
+  unsigned long long wit = state_pair(state, 3);
+  unsigned long long third = state_pair(state, 5);
+  unsigned long long narrow = state_pair(state, 7);
+  unsigned long long role_fail = state_pair(verdict, MLD_VRD_ROLE_FAIL_LO);
+  unsigned long long obs_fail = state_pair(verdict, MLD_VRD_OBS_FAIL_LO);
+  unsigned long long obs_eval = state_pair(verdict, MLD_VRD_OBS_EVAL_LO);
+  unsigned long long commit = 0, next_wit = 0, next_third = 0, next_narrow = 0, fresh;
+  int cls = (int)verdict[MLD_VRD_CLASS], transient = 0, passed = 0, plain = 0, action, p;
+  int next_attempt = attempt < 2 ? attempt + 1 : 2;
 
   /* Witness evidence: a repeat failure or an unevaluable check is permanent */
   for (p = 0; p < pcols; p++) {
@@ -402,14 +412,23 @@ int mld_model_recover(int pcols, unsigned int *state, int attempt, const unsigne
     else
       passed = 1;
   }
-  transient = passed;
-  fresh = role_fail & ~fmap;
 
-  if (cls == MLD_MODEL_VC_PASS || cls == MLD_MODEL_VC_DATAEXC) {
+  /* Own-map witness run: the columns under diagnosis repeated their roles, and data exception does not pass */
+  if (narrow) {
+    if (cls == MLD_MODEL_VC_UNLOC || cls == MLD_MODEL_VC_DATAEXC)
+      commit |= narrow;
+    else
+      commit |= role_fail & narrow;
+    if (narrow & ~commit) passed = 1;
+  }
+  transient = passed;
+  fresh = role_fail & ~fmap & ~narrow;
+
+  if ((cls == MLD_MODEL_VC_PASS || cls == MLD_MODEL_VC_DATAEXC) && !(narrow && commit)) {
     action = MLD_MODEL_ACT_RELEASE;
 
-    /* A third-column witness run or a plain retry that passes was a transient */
-    if (third || (attempt > 0 && !wit)) transient = 1;
+    /* A third-column witness run or a plain retry of an unlocated failure that passes was a transient */
+    if (third || state[9]) transient = 1;
     if (verdict[MLD_VRD_MIR_FAIL]) {
       state[2]++;
       if (state[2] >= 2) {
@@ -422,19 +441,27 @@ int mld_model_recover(int pcols, unsigned int *state, int attempt, const unsigne
     } else {
       state[2] = 0;
     }
+  } else if (narrow && !(cls == MLD_MODEL_VC_LOCATED && fresh)) {
+    /* An own-map witness run that does not pass is never stored, and the tile runs again on the new map */
+    action = MLD_MODEL_ACT_RETRY;
+    next_attempt = 2;
   } else if (third && cls == MLD_MODEL_VC_LOCATED && (role_fail & third)) {
     action = MLD_MODEL_ACT_FATAL;
   } else if (attempt >= 2) {
     action = MLD_MODEL_ACT_FATAL;
   } else if (cls == MLD_MODEL_VC_LOCATED && fresh) {
-    /* A third excluded column first gets a witness run on the same map */
+    /* A third or second excluded column first gets a witness run on the failed run's map */
+    int excluded = popcount64(fmap | commit | fresh);
     action = MLD_MODEL_ACT_RETRY;
-    if (popcount64(fmap | commit | fresh) >= 3)
+    if (excluded >= 3)
       next_third = fresh;
+    else if (excluded == 2)
+      next_narrow = fresh;
     else
       next_wit = fresh;
   } else {
     action = attempt == 0 ? MLD_MODEL_ACT_RETRY : MLD_MODEL_ACT_FATAL;
+    plain = cls != MLD_MODEL_VC_LOCATED;
   }
 
   fmap |= commit;
@@ -443,18 +470,17 @@ int mld_model_recover(int pcols, unsigned int *state, int attempt, const unsigne
     fmap &= ~commit;
   }
 
-  state[0] = (unsigned)fmap;
-  state[1] = (unsigned)(fmap >> 32);
-  state[3] = (unsigned)next_wit;
-  state[4] = (unsigned)(next_wit >> 32);
-  state[5] = (unsigned)next_third;
-  state[6] = (unsigned)(next_third >> 32);
+  put_pair(state, 0, fmap);
+  put_pair(state, 3, next_wit);
+  put_pair(state, 5, next_third);
+  put_pair(state, 7, next_narrow);
+  state[9] = (unsigned)plain;
   if (next) {
-    next[0] = (unsigned)next_wit;
-    next[1] = (unsigned)(next_wit >> 32);
-    next[2] = (unsigned)commit;
-    next[3] = (unsigned)(commit >> 32);
+    put_pair(next, 0, next_wit);
+    put_pair(next, 2, commit);
     next[4] = (unsigned)transient;
+    next[5] = (unsigned)next_attempt;
+    put_pair(next, 6, next_narrow);
   }
   return action;
 }
@@ -577,31 +603,32 @@ static void finish(image_t *img, const desc_t *d, int code, unsigned ring, unsig
     for (i = 0; i < 8; i++) store(img, d->s_addr + 4u * (unsigned)i, 4, st[i]);
 }
 
-/* Run one tile with its retries; returns the action taken last */
+/* Run one tile with its retries from run number attempt; returns the action taken last */
 static int run_tile(const int *base_cfg, const unsigned short *a, const unsigned char *skip,
                     const unsigned char *k_absent, const unsigned short *b, unsigned int *c, unsigned int *fin,
                     unsigned int *vrd, unsigned int *state, int pcols, unsigned *retries, unsigned *transient,
-                    unsigned *repairs, int *width_used) {
-  int cfg[MLD_CFG_WORDS], attempt, action = MLD_MODEL_ACT_FATAL;
+                    unsigned *repairs, int *width_used, int *attempt) {
+  int cfg[MLD_CFG_WORDS], action = MLD_MODEL_ACT_RETRY;
   unsigned int next[8];
 
   memcpy(cfg, base_cfg, sizeof cfg);
-  for (attempt = 0; attempt < 3; attempt++) {
+  while (action == MLD_MODEL_ACT_RETRY) {
     unsigned long long before = state[0] | ((unsigned long long)state[1] << 32);
     cfg[MLD_CFG_FMAP_LO] = (int)state[0];
     cfg[MLD_CFG_FMAP_HI] = (int)state[1];
     cfg[MLD_CFG_WIT_LO] = (int)state[3];
     cfg[MLD_CFG_WIT_HI] = (int)state[4];
-    cfg[MLD_CFG_ATT] = attempt;
+    cfg[MLD_CFG_ATT] = *attempt;
     *width_used = popcount64(before | state[3] | ((unsigned long long)state[4] << 32)) == 2
                       ? base_cfg[MLD_CFG_DCOLS] - 1
                       : base_cfg[MLD_CFG_DCOLS];
     if (mld_model_tile_masked(cfg, a, skip, k_absent, b, c, fin, NULL, vrd) < 0) return MLD_MODEL_ACT_FATAL;
-    action = mld_model_recover(pcols, state, attempt, vrd, next);
+    action = mld_model_recover(pcols, state, *attempt, vrd, next);
     *transient += next[4];
     *repairs += (unsigned)popcount64(next[2] | ((unsigned long long)next[3] << 32));
     if (action != MLD_MODEL_ACT_RETRY) break;
     (*retries)++;
+    *attempt = (int)next[5];
   }
   return action;
 }
@@ -922,10 +949,10 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
   desc_t d;
   image_t img = {mem, mem_base, mem_size, 0};
   int rows = opt[MLD_JOB_ROWS], dcols = opt[MLD_JOB_DCOLS], pcols = dcols + 3, code, action, conv;
-  int ea, eb, eo, width_used, job_stripe;
+  int ea, eb, eo, width_used, job_stripe, attempt;
   unsigned ring = (unsigned)opt[MLD_JOB_RING_INDEX] & 0xFFFF, m_tile, tile_size, m0, n0, i, k, j;
   unsigned m_total, n_total, k_total, tile_id = 0;
-  unsigned int state[8] = {0}, vrd[MLD_VRD_WORDS];
+  unsigned int state[10] = {0}, vrd[MLD_VRD_WORDS];
   int cfg[MLD_CFG_WORDS] = {0};
   counts_t n = {0, 0, 0, 0, 0, 0, 0, -1};
   unsigned short *a, *b;
@@ -1024,8 +1051,9 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
 
       cfg[MLD_CFG_MT] = (int)mt;
       cfg[MLD_CFG_W] = (int)w;
+      attempt = 0;
       action = run_tile(cfg, a, conv ? skip : NULL, k_absent, b, c, fin, vrd, state, pcols, &n.retries, &n.transient,
-                        &n.repairs, &width_used);
+                        &n.repairs, &width_used, &attempt);
       if (action == MLD_MODEL_ACT_FATAL) {
         code = ERR_FATAL;
         break;
@@ -1085,7 +1113,8 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
       tile_id++;
 
       /* A tile that ran narrowed leaves its last column to a tail run, which starts on the column's
-         32-bit staging word because the scratchpad masks whole words */
+         32-bit staging word because the scratchpad masks whole words. The tail keeps the ATT of the
+         run that passed. */
       if (done < w) {
         int one[MLD_CFG_WORDS];
         unsigned col = n0 + done, back = eo == 4 ? 0 : col % (4u / (unsigned)eo), g = back + 1;
@@ -1094,7 +1123,7 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
         for (k = 0; k < k_total; k++)
           for (j = 0; j < g; j++) b[(size_t)k * g + j] = b[(size_t)k * w + done - back + j];
         action = run_tile(one, a, conv ? skip : NULL, k_absent, b, c, fin, vrd, state, pcols, &n.retries,
-                          &n.transient, &n.repairs, &width_used);
+                          &n.transient, &n.repairs, &width_used, &attempt);
         if (action == MLD_MODEL_ACT_FATAL) {
           code = ERR_FATAL;
           break;

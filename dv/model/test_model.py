@@ -477,6 +477,48 @@ def test_recovery_rules(model, rng):
     check(code == 0 and st[5] >= 1 and st[10] == st[5] and st[13] == 0x3, "transient third column is released")
 
 
+def test_own_map_witness(model, rng):
+    print("[job] own-map witness run of logical column DCOLS-1 with one column committed")
+    base = 0x8000_0000
+    dcols, committed, column = 8, 1 << 6, 8
+    image, fields, (a, b), (c_addr, _, _) = gemm_image(rng, FMT_INT8, 16, 16, 70, OFMT_INT32, base)
+    exact = (a.astype(np.int64) @ b.astype(np.int64)).astype(np.int32)
+
+    # Check the fault first: bit 5 stuck at 0 hides on zero weights and shows on the real ones
+    model.lib.mld_model_set_stuck(column, 5, 0, 0xFF)
+    own = model.tile(a.view(np.uint8), b.view(np.uint8)[:, :dcols], FMT_INT8, FMT_INT8, rows=8, dcols=dcols,
+                     fmap=committed)[4]
+    narrowed = model.tile(a.view(np.uint8), b.view(np.uint8)[:, :dcols - 1], FMT_INT8, FMT_INT8, rows=8,
+                          dcols=dcols, fmap=committed, wit=1 << column)[4]
+    check(own[VRD_CLASS] == VC_LOCATED and own[VRD_ROLE_FAIL_LO] == 1 << column,
+          "stuck bit located on its own map")
+    check(narrowed[VRD_CLASS] == VC_PASS and narrowed[VRD_OBS_FAIL_LO] == 0 and narrowed[VRD_OBS_EVAL_LO] >> column & 1,
+          "stuck bit invisible to a witness on the narrowed map")
+
+    # Commit a permanent fault and stay bit-exact on the narrowed map
+    job_image = image.copy()
+    code, st = model.job(descriptor(fields), base, job_image, base, rows=8, dcols=dcols, m_tile=16, fmap=committed)
+    model.lib.mld_model_clear_faults()
+    got = job_image[c_addr - base:c_addr - base + 16 * 32 * 4].view(np.int32).reshape(16, 32)[:, :16]
+    print("    permanent: code %#x tiles %d retries %d transients %d repairs %d map %#x"
+          % (code, st[4], st[5], st[10], st[11], st[13]))
+    check(code == 0 and np.array_equal(got, exact), "permanent fault: C bit-exact")
+    check(st[13] == committed | 1 << column and st[11] == 1 and st[10] == 0, "permanent fault committed, no transient")
+    check(st[5] == 2, "permanent fault: own-map witness run and the run at ATT 2 are the retries")
+
+    # Count a transient on the first run of a one-tile job and keep the map
+    fields[1] = 16 | (dcols << 16)
+    job_image = image.copy()
+    model.lib.mld_model_set_stuck(column, 5, 0, 0x01)
+    code, st = model.job(descriptor(fields), base, job_image, base, rows=8, dcols=dcols, m_tile=16, fmap=committed)
+    model.lib.mld_model_clear_faults()
+    got = job_image[c_addr - base:c_addr - base + 16 * 32 * 4].view(np.int32).reshape(16, 32)[:, :dcols]
+    print("    transient: code %#x tiles %d retries %d transients %d repairs %d map %#x"
+          % (code, st[4], st[5], st[10], st[11], st[13]))
+    check(code == 0 and st[4] == 1 and np.array_equal(got, exact[:, :dcols]), "transient: one tile, C bit-exact")
+    check(st[13] == committed and st[11] == 0 and st[10] == 1 and st[5] == 1, "transient counted once, map kept")
+
+
 def test_map(model):
     print("[map] in-order remap with faults among the wide columns")
     role, logical, sel = ((ctypes.c_int * 64)() for _ in range(3))
@@ -552,7 +594,8 @@ def main():
     rng = np.random.default_rng(20240611)
     random.seed(1)
     for test in (test_decode, test_encode, test_fma, test_add_up, test_crc, test_order, test_two_by_two,
-                 test_fault_free, test_subnormal_rule, test_faults, test_jobs, test_recovery_rules, test_map, test_validate):
+                 test_fault_free, test_subnormal_rule, test_faults, test_jobs, test_recovery_rules, test_own_map_witness,
+                 test_map, test_validate):
         args = (model, rng) if test.__code__.co_argcount == 2 else (model,)
         test(*args)
     window_tests(model, rng, check)
