@@ -78,6 +78,7 @@ package mld_top_random_pkg;
     string what = "";
     bit alone = 0;
     bit alarm_ok = 0;
+    // Retries the design may take beyond the model's count
     int retries_max = 0;
     int poison_client = 0;
     int lane_bad = 0;
@@ -589,10 +590,13 @@ package mld_top_random_pkg;
       mld_job job = r.wj.job;
       int word0 = tbmem_rd32(job.d.s_addr);
 
-      // Tiles in flight before a commit may each take one plain retry, up to the slot count
-      if (r.retries_max > job.st[5]) begin
+      // Tiles in flight before a commit may each take one more retry than the model, up to the slot count
+      if (r.retries_max > 0) begin
         int seen = tbmem_rd32(job.d.s_addr + 20);
-        if (seen >= job.st[5] && seen <= r.retries_max) sb_expect_status(job.handle, 5, seen);
+        if (seen >= job.st[5] && seen <= job.st[5] + r.retries_max) sb_expect_status(job.handle, 5, seen);
+        else
+          env.fail($sformatf("job %0d status word 5: %0d retries, the model gives %0d and allows %0d more",
+                             job.index, seen, job.st[5], r.retries_max));
         counters_known = 0;
       end
       if (job.model_code == ERR_FATAL) begin
