@@ -44,11 +44,11 @@ package mld_top_rcase_f_pkg;
       run_case("BF16 194x8x38 GEMM to E4M3 with the dump", r);
     endtask
 
-    // A witness whose logical column falls outside the narrowed tile of its retry
+    // A stuck column of logical column DCOLS-1 beside a committed column
     //
-    // With column 6 committed, physical column 8 computes logical column 7. Its witness retry runs on
-    // a narrowed map of DCOLS-1 columns, so the witness computes a column with zero weights, where a
-    // stuck-at-1 bit still shows.
+    // With column DCOLS-2 committed, physical column DCOLS computes logical column DCOLS-1. Excluding it
+    // would narrow the map, so the diagnosis repeats the failed run on its own map, where the column fails
+    // its role check again. It is committed without a transient, and the tile runs again narrowed at ATT 2.
     task witness_past_ncols();
       int dcols = env.dcols;
       int col_a = dcols - 2;
@@ -69,9 +69,24 @@ package mld_top_rcase_f_pkg;
       sb_fault_stuck(col_b, 5, 1);
       begin
         mld_job job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 92, 3 * dcols, 255);
-        env.run_faulty(job, 4);
+        int seen;
+        job.unchecked_words |= 1 << 5;
+        env.submit(job);
+        sb_fault_clear();
+        env.wait_idle();
+
+        // Expect the own-map witness run and the narrowed run after it as the model's only retries
         if (env.model_map(job) != (map | (64'd1 << col_b)))
           env.fail($sformatf("the model commits 0x%0h", env.model_map(job)));
+        env.expect_eq("model retries", job.st[5], 2);
+        env.expect_eq("model transients", job.st[10], 0);
+        env.expect_eq("model repairs", job.st[11], 1);
+
+        // Allow one more retry for each tile in flight at the commit, up to the slot count
+        seen = tbmem_rd32(job.d.s_addr + 20);
+        if (seen >= job.st[5] && seen <= job.st[5] + 4) sb_expect_status(job.handle, 5, seen);
+        else env.fail($sformatf("status word 5: %0d retries, the model gives %0d", seen, job.st[5]));
+        env.check_job(job);
       end
       env.expect_map("after the witness", map | (64'd1 << col_b));
       env.reg_expect("CNT_TRANSIENT after the witness", REG_CNT_TRANSIENT, 0);
