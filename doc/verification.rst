@@ -110,7 +110,7 @@ Tests
      - the 2x2 job and descriptor CRC through the DPI package in Verilator
    * - ``model_recover``
      - ``make test``
-     - the recovery decision table case by case: a witness that fails again, passes, or cannot be evaluated, two witnesses with different outcomes, a new column beside two committed ones whose rerun passes, is located again, fails unlocated or is located on another column, one committed and two new columns, a second wide column, plain retries, the attempt limit and the mirror streak
+     - the recovery decision table case by case: a witness that fails again, passes, or cannot be evaluated, a new column beside two committed ones whose rerun passes, is located again, fails unlocated or is located on another column, one committed and two new columns, a second wide column, plain retries, the attempt limit and the mirror streak; and the own-map witness run of a diagnosis that would narrow the map: its suspect failing again (committed, the tile runs again at ATT 2 and its tail run keeps ATT 2), passing (one transient), with a data exception or unlocated (committed), two suspects with different outcomes, a suspect beside a new column, and an own-map witness run that is itself the third run
    * - ``falsealarm``
      - ``make falsealarm``
      - 100,000 fault-free FP tiles (M_t 30 to 64, K 30 to 96, 32 columns, E4M3, E5M2 and BF16) in the sets (-1,1), (-100,100), cancelling columns, tiny values, all-negative B columns and +-0.5 weights with zero row sums. It fails at one false alarm or more and reports the old rule ``n = b`` beside the specified one
@@ -807,9 +807,15 @@ after the fixes that their failures led to.
    * - 1500 to 1508, full size, 20 jobs each
      - ``make test-random-sweep FIRST=1500 LAST=1509 N=20 SIZE=full PAR=2`` (seed 1509 did not run in the time)
      - 8 of 9 pass. Seed 1506 failed because the random test drew a BF16 K past the full-size limit of 1,280 for a read-error job, which ended LIMIT. The draw now counts the limit in whole 32-element blocks, and ``top_rand_bf16_k_edge`` covers the edge at both sizes. Seed 1506 passes with the new draw
+   * - 2000 to 2130
+     - ``make test-random-sweep FIRST=2000 LAST=2199 N=40``, stopped after 131 seeds had ended
+     - 129 of 131 pass, on the commit before the own-map witness run and the release hold. Seed 2070 failed on its transient count: with column 2 committed, bit 5 of logical column 7 stuck at 0 showed on the original run but not on its witness, which ran on a narrowed map with zero weights, so the column was never committed. The diagnosis now repeats such a run on its own map, and ``top_rand_stuck_witness_zero`` replays the seed's two jobs and passes. Seed 2075 failed in the testbench, whose scoreboard did not register the part of a window job's output tensor that already held its result; it passes after that fix with the same cycle count
+   * - 1600 to 1608, full size, 20 jobs each
+     - ``make test-random-sweep FIRST=1600 LAST=1609 N=20 SIZE=full PAR=1`` (seed 1609 did not finish in the time)
+     - 9 of 9 pass (584 s to 3,292 s each), on the same commit as seeds 2000 to 2130
 
 Each root cause found by a failing seed has a directed test in
-``dv/top/mld_top_rcase_a.svh`` to ``mld_top_rcase_f.svh`` (tests
+``dv/top/mld_top_rcase_a.svh`` to ``mld_top_rcase_h.svh`` (tests
 ``top_rand_*``, ``top_dump_spacing`` and ``top_witness_past_ncols``).
 
 False alarms through the design

@@ -77,9 +77,9 @@ beside it. Targets are the customer's figures.
 | Stuck-at faults detected, one narrow PE, INT8 | at least 99% of dangerous faults | 100% (10,583 of 10,583) | `make faults` |
 | Stuck-at faults detected, one narrow PE, BF16 | at least 97% of dangerous faults | 99.83% with below-threshold faults counted as safe, as the reference documents count them; 60.36% of all dangerous faults | `make faults` |
 | False alarms in fault-free FP tiles (reference model) | fewer than 1 in 100,000 | 0 in 100,000 | `make falsealarm` |
-| Random regression, fresh seeds at the reduced size, 40 jobs each | every seed passes | 74 of 75 (seeds 1100 to 1174, run in three ranges). Seed 1103 failed before the release hold in mld_rcv was added, and its directed case passes after it | `make test-random-sweep FIRST=1100 LAST=1174 N=40` |
+| Random regression, fresh seeds at the reduced size, 40 jobs each | every seed passes | 129 of 131 (seeds 2000 to 2130, stopped before 200, on the commit before the own-map witness run and the release hold). Seed 2070 failed on a transient count and seed 2075 on a testbench scoreboard region; both replay as directed tests that pass after their fixes (doc/verification.rst) | `make test-random-sweep FIRST=2000 LAST=2199 N=40` |
 | Random regression, the 30 seeds that were run first, 40 jobs each | every seed passes | 30 of 30 (seeds 1000 to 1029, on the design before the release hold) | `make test-random-sweep FIRST=1000 LAST=1029 N=40` |
-| Random regression, fresh seeds at the full size, 20 jobs each | every seed passes | 8 of 9 (seeds 1500 to 1508). Seed 1506 failed because the testbench drew a BF16 K of 1,281 to 1,296 for a read-error job, past the specification's limit of 1,280, and the job ended LIMIT. The draw now keeps to the limit, `top_rand_bf16_k_edge` covers the edge, and seed 1506 then passes with its new draws | `make test-random-sweep FIRST=1500 LAST=1508 N=20 SIZE=full` |
+| Random regression, fresh seeds at the full size, 20 jobs each | every seed passes | 9 of 9 (seeds 1600 to 1608, on the same commit; 1609 did not finish) | `make test-random-sweep FIRST=1600 LAST=1609 N=20 SIZE=full PAR=1` |
 | False alarms in fault-free FP tiles through the reduced design | fewer than 1 in 100,000 | 0 in 100,926 tiles (no retry, transient or repair, every job as the model), run on the commit that added the target, before the planner, dump and recovery fixes of the same day | `make falsealarm-rtl` |
 | One patched faulty column: bit-exact, committed, later tiles without retry | as stated | passes at both sizes | `make test-top_repair`, `make test-top_repair_full` |
 | Cost of a stuck column to the job at full size | at most one tile time plus 100 cycles per tile run again | 631 and 594 extra cycles against 760 for a fault from a middle or the last tile; 1,048 against 1,618 when the fault starts in the first tile and tiles 0 and 1 run again | `make test-top_repair_cost_full` |
@@ -102,7 +102,7 @@ report them and fail on any other failure.
 Data corruption and targets missed:
 - The window stream parity in mld_feed_win has not been synthesized; the mld_feed figure is from an earlier commit.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
-- The fresh-seed sweep at the reduced size covered seeds 1100 to 1174 (75 seeds of 40 jobs), not 200, and seed 1103 of it failed before the release hold in mld_rcv was added; the range was not run again as a whole after that change. At the full size, 9 of the 10 fresh seeds of 20 jobs ran (1500 to 1508, 8 to 25 minutes each), and 1509 did not run in the time. No whole sweep of fresh seeds has yet passed on the design as it lands.
+- The last fresh-seed sweep (`make test-random-sweep`) ran on an earlier commit, before the release hold, the own-map witness run and the scoreboard fix of a window job's output tensor. At the reduced size, seeds 2000 to 2130 of 40 jobs were run and stopped after 131 seeds, not 200: 129 passed, seed 2070 failed on a transient count (a witness on a narrowed map, now the own-map witness run, replayed by top_rand_stuck_witness_zero) and seed 2075 failed on a testbench scoreboard region (fixed, the seed then passed). At the full size, seeds 1600 to 1608 of 20 jobs passed (10 to 55 minutes each), and 1609 did not finish. No whole sweep of fresh seeds has yet passed on the design as it lands.
 
 Planted test bugs that the tests do not catch (table in `dv/mutants/mutants.tsv`):
 - `mutant:M24`: mld_vpu_rchk.v line 136, loop bound `<` changed to `<=` in the row identity pipeline, passes vpu_unit. The extra iteration writes entry `MLD_VPU_LANE_LAT` of an array of that many entries, which Verilog ignores, so no test can see it. This is one of the two allowed waivers; no equivalence proof was run.
@@ -117,11 +117,9 @@ Features not built or simplified:
 - The drain bound of mld_feed, mld_vpu, mld_rcv and the planner (codes 0x04 to 0x07) counts 65,535 cycles without progress of either job, not a fixed time from the abort, so a unit that stalls one job's drain while serving the other job is caught only once the other job stops.
 - A status valid and its duplicate stuck together outside a status step write nothing and raise no alarm, but hold back the running job's stores, so that job ends only by its watchdog.
 - `make pnr-saf` on mld_saf as it was before its new duplicated valids and drain bounds passes clock tree synthesis (18 hold buffers, once the port delays are timed from a register clock pin) and global routing with no setup or hold violation, but detailed routing (4,451 violations after its first pass) did not finish, so mld_saf with its shadows has no routed figures. The other units' layout figures predate the register-pin port delays.
-- `test:top_rand_stuck_witness_zero`: a witness retry on a narrowed map does not repeat the failed computation for every witness. The witness of logical column `DCOLS-1` gets zero weights, and a witness of the checksum or magnitude column gets weights summed over `DCOLS-1` columns. A fault that does not show on those values makes the witness pass and is counted as a transient, and the next tile fails again. Random seed 2070 shows it: with column 2 committed, bit 5 of physical column 8 (then logical data column 7) stuck at 0 is never committed, and every tile on it takes a retry and a tail run. The design counts 8 transients where the model, which decides one tile at a time, counts 12, because four tiles fail while another tile's diagnosis of the column runs and get plain retries, whose passes are not counted. The test replays the seed's two jobs and fails on that count.
 - With bit 5 of the spare stuck after a one-column remap, a 64x101x48 INT8 job at the full size ended FATAL after one transient, where the model, which decides one tile at a time, commits the spare. On that map the spare computes the magnitude column, which in INT mode is checked only on its weight check row, where bit 5 may already be set, so the fault shows on some runs only and its witness can pass. top_rcv_paths sticks bit 20 instead. The decisions that led to FATAL have not been traced.
 - A passing run is held while a located failure on one of its columns is undecided, and that hold assumes that the tile ends of mld_vpu never wait for a release. Only the top-level tests back that assumption, and a held run can wait hundreds of cycles while the failure waits for a free slot.
 - A witness run that passed but used a column of another undecided failure ends its diagnosis and is then decided again as a passing run. Its mirror evidence would be counted twice, but a witness run never has a mirror spare because its map excludes the columns under diagnosis, so no test has such a case.
-- The model gives a tail run a fresh attempt count, where doc/rcv.rst gives the tail run the attempt count of its tile. No test has shown the difference.
 - mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is 831 lines after its split, about 235 of them ports and declarations. The early decision of a failed run at its verdict is exercised only twice in `test-rcv_unit`.
 - The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile).
 - The magnitude weight check row keeps the errors of one stuck weight bit from cancelling over the passes of a tile, but two faulty weights in one column whose errors have opposite signs can still cancel on both weight check rows, across passes as within one. The extra comparator of every checker lane has not been synthesized, so the mld_chk area and timing figures are from the checker without it.
