@@ -157,7 +157,7 @@ through the design.
      - a second permanent column while the first is still stuck (narrowed stripes, bit-exact), a third column (witness run, then fatal, no C byte written), a lane mismatch on every tile end (fatal after the plain retry, no C byte written), the checksum column and the spare, and the spare after a one-column remap
    * - ``top_two_columns``
      - reduced
-     - bit 5 of physical column 2 and bit 20 of column 5 stuck at 1 from the first tile of a 96x26x48 INT8 job with an empty map. The first run of tile 0 is located, its one witness retry passes, and any other tile that fails has its verdict before the witness verdict and takes one plain retry. Between the failed verdict and the witness verdict, mld_feed takes at most one new tile (the one already held in the issue register), and only before the witness retry. Both columns are committed, ``CNT_REPAIRS`` 2, ``CNT_TRANSIENT`` 0, ``CNT_RETRIES`` and status word 5 one more than the plain retries, and every element of C is written and bit-exact
+     - bit 5 of physical column 2 and bit 20 of column 5 stuck at 1 from the first tile of a 96x26x48 INT8 job with an empty map. The first run of tile 0 is located. Excluding both columns would narrow the map, so its witness retry repeats the run on its own map and is located again, both columns are committed, and tile 0 runs a third time on the narrowed map and passes. Any other tile that fails has its verdict before the witness verdict and takes one plain retry. Between the failed verdict and the witness verdict, mld_feed takes at most one new tile (the one already held in the issue register), and only before the witness retry. Both columns are committed, ``CNT_REPAIRS`` 2, ``CNT_TRANSIENT`` 0, ``CNT_RETRIES`` and status word 5 two more than the plain retries, and every element of C is written and bit-exact
    * - ``top_reset_recover``
      - reduced
      - bit 5 of physical column 2 stuck at 1 from tile 3 of a 96x32x48 INT8 job, and the engine reset at the first rerun seen by the tile monitor. Every register of doc/interface.rst except ``BUILD2`` reads its reset value, at least one C byte was stored and every C byte holds its old value or the model's. A fresh job with the column stuck from its first tile is bit-exact with one repair, and a clean job on the repaired map follows
@@ -231,7 +231,7 @@ Results
    * - ``top_lane_mismatch``, ``top_lane_mismatch_full``, ``top_small_tiles``, ``top_small_tiles_full``
      - pass
    * - ``top_two_columns``
-     - passes in about 4 s. Tile 0 failed at cycle 1,289 and its witness retry was taken at 1,853, after tile 2, which had been held in the issue register and then failed on the full map. Tiles 1 and 2 each took a plain retry, so the design counted 3 retries where the model, which runs one tile at a time, counts 1
+     - passes in about 4 s. Tile 0 failed at cycle 1,290 and its own-map witness run was taken at 1,854, after tile 2, which had been held in the issue register and then failed on the full map. The witness run was located again at 2,514 and tile 0 passed on the narrowed map at 5,068. Tiles 1 and 2 each took a plain retry, so the design counted 4 retries where the model, which runs one tile at a time, counts 2
    * - ``top_reset_recover``
      - passes in about 6 s. The reset came at cycle 2,780, when 1,536 of the 3,072 C bytes (four of the eight tiles) had been stored
    * - ``top_gemm_int8_full``, ``top_gemm_bf16_full``, ``top_gemm_fp8_full``, ``top_nan_a_full``, ``top_faultmap_full``

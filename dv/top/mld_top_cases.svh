@@ -387,7 +387,8 @@ package mld_top_cases_pkg;
       wait_idle(4_000_000);
       seen = tbmem_rd32(wj.job.d.s_addr + 20);
       $display("[tb] %0d: convolution: %0d retries, the model %0d", top.cycles, seen, wj.job.st[5]);
-      if (seen >= wj.job.st[5] && seen <= 4) sb_expect_status(wj.job.handle, 5, seen);
+      if (seen >= wj.job.st[5] && seen <= wj.job.st[5] + 4) sb_expect_status(wj.job.handle, 5, seen);
+      else fail($sformatf("convolution: %0d retries, the model gives %0d and allows 4 more", seen, wj.job.st[5]));
       conv.finish_job(wj);
       if (model_map(wj.job) != 64'd1 << col)
         fail($sformatf("the model commits 0x%0h", model_map(wj.job)));

@@ -170,13 +170,19 @@ class mld_top_corner;
     if (job.st[11] != 2) env.fail($sformatf("the model counts %0d repairs, expected 2", job.st[11]));
     if (job.st[10] != 0) env.fail($sformatf("the model counts %0d transients, expected 0", job.st[10]));
 
-    // Check the first run of tile 0 was located and its witness retry passed
+    // Check tile 0: located, its own-map witness run located again, then a pass on the narrowed map
+    //
+    // Excluding both columns would narrow the map, so the witness run repeats the failed run on its own map.
     if (env.top.verdict_class[0][0] != ClassLocated)
       env.fail($sformatf("tile 0 first run: class %0d, expected located", env.top.verdict_class[0][0]));
-    if (env.top.last_attempt(0) != 1)
-      env.fail($sformatf("tile 0 ran to attempt %0d, expected a witness retry only", env.top.last_attempt(0)));
-    else if (env.top.verdict_class[0][1] != ClassPass)
-      env.fail($sformatf("tile 0 witness retry: class %0d, expected pass", env.top.verdict_class[0][1]));
+    if (env.top.last_attempt(0) != 2)
+      env.fail($sformatf("tile 0 ran to attempt %0d, expected its own-map witness run and one narrowed run",
+                         env.top.last_attempt(0)));
+    else if (env.top.verdict_class[0][1] != ClassLocated)
+      env.fail($sformatf("tile 0 own-map witness run: class %0d, expected located", env.top.verdict_class[0][1]));
+    else if (env.top.verdict_class[0][2] != ClassPass)
+      env.fail($sformatf("tile 0 narrowed run: class %0d, expected pass", env.top.verdict_class[0][2]));
+    if (job.st[5] != 2) env.fail($sformatf("the model counts %0d retries, expected 2", job.st[5]));
     if (witness_verdict < 0) env.fail("no witness verdict seen for tile 0");
     $display("[tb] %0d: tile 0 failed verdict at %0d, witness verdict at %0d", env.top.cycles,
              env.top.verdict_at[0][0], witness_verdict);
@@ -224,10 +230,10 @@ class mld_top_corner;
 
     // Check the counters and the map
     retries = tbmem_rd32(job.d.s_addr + 20);
-    if (retries != 1 + failed_first)
-      env.fail($sformatf("status word 5 gives %0d retries, expected 1 for tile 0 plus %0d plain retries",
+    if (retries != 2 + failed_first)
+      env.fail($sformatf("status word 5 gives %0d retries, expected 2 for tile 0 plus %0d plain retries",
                          retries, failed_first));
-    env.expect_recovery("after two columns in one tile", 1 + failed_first, 0, 2, map);
+    env.expect_recovery("after two columns in one tile", 2 + failed_first, 0, 2, map);
     env.reg_expect("STATUS after two columns in one tile", REG_STATUS, 0);
     check_written(job);
 

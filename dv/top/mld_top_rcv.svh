@@ -377,11 +377,54 @@ class mld_top_rcv;
     end
   endtask
 
+  // Bit 5 of the spare stuck after a one-column remap
+  //
+  // The spare then computes the magnitude column, which in INT mode is checked only on its weight check row,
+  // so the stuck bit shows on the runs whose check value has bit 5 clear. Excluding the spare would narrow the
+  // map, so its diagnosis repeats the failed run on its own map, where the bit shows again.
+  task test_rcv_spare_bit5();
+    int dcols = env.dcols;
+    int spare = dcols + 2;
+    int col_a = 2;
+    longint map;
+    env.top.budget = 10_000_000;
+    env.start_test();
+    env.mem.set_random(90, 5, 1);
+    env.clear_repairs();
+
+    // Commit a data column, so that the spare takes the one-place shift
+    $display("[tb] %0d: permanent data column %0d", env.top.cycles, col_a);
+    env.stuck(col_a, 5, 1);
+    sb_fault_stuck_from(col_a, 5, 1, 0);
+    begin
+      mld_job job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 96, 3 * dcols + 2, 48);
+      env.run_faulty(job, 4);
+      env.expect_recovery("after the data column", tbmem_rd32(job.d.s_addr + 20), 0, 1, 64'd1 << col_a);
+    end
+
+    // Stick bit 5 of the spare and run the job of the known full-size case
+    $display("[tb] %0d: bit 5 of spare column %0d stuck at 1 after the remap", env.top.cycles, spare);
+    env.stuck(spare, 5, 1);
+    sb_fault_stuck(spare, 5, 1);
+    begin
+      mld_job job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT8, 64, 3 * dcols + 5, 48);
+      env.run_faulty(job, 4);
+      map = env.model_map(job);
+      $display("[tb] %0d: the model commits 0x%0h with %0d retries and %0d transients", env.top.cycles, map,
+               job.st[5], job.st[10]);
+      if (map != ((64'd1 << col_a) | (64'd1 << spare))) env.fail($sformatf("the model commits 0x%0h", map));
+    end
+    env.expect_map("after the spare", (64'd1 << col_a) | (64'd1 << spare));
+    env.reg_expect("CNT_REPAIRS after the spare", REG_CNT_REPAIRS, 2);
+    env.reg_expect("CNT_TRANSIENT after the spare", REG_CNT_TRANSIENT, 0);
+  endtask
+
   task run_named(string name);
     case (name)
       "repair_cost": test_repair_cost();
       "transient_cost": test_transient_cost();
       "rcv_paths": test_rcv_paths();
+      "rcv_spare_bit5": test_rcv_spare_bit5();
       "conv_pad_pass": test_conv_pad_pass();
       default: env.fail($sformatf("unknown recovery test %s", name));
     endcase

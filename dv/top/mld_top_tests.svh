@@ -684,9 +684,11 @@ class mld_top_tests extends mld_top_env;
     wait_idle();
 
     // Tiles issued before a commit may each take one plain retry, up to the slot count
-    if (retries_max > job.st[5]) begin
+    if (retries_max > 0) begin
       int seen = tbmem_rd32(job.d.s_addr + 20);
-      if (seen >= job.st[5] && seen <= retries_max) sb_expect_status(job.handle, 5, seen);
+      if (seen >= job.st[5] && seen <= job.st[5] + retries_max) sb_expect_status(job.handle, 5, seen);
+      else fail($sformatf("status word 5: %0d retries, the model gives %0d and allows %0d more", seen, job.st[5],
+                          retries_max));
     end
     check_job(job);
   endtask
@@ -1161,6 +1163,7 @@ class mld_top_tests extends mld_top_env;
       "repair": test_repair();
       "repair_cost": mld_top_rcv::run(this, name);
       "rcv_paths": mld_top_rcv::run(this, name);
+      "rcv_spare_bit5": mld_top_rcv::run(this, name);
       "conv_pad_pass": mld_top_rcv::run(this, name);
       "repair_columns": test_repair_columns();
       "ugly": test_ugly();
