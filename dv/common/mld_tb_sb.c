@@ -34,6 +34,7 @@ typedef struct {
   int status_written;
   uint8_t *c_before;
   uint8_t *c_clean;
+  uint8_t *c_beside;
   uint8_t *d_before;
   unsigned int st[MLD_ST_WORDS];
 } sb_job_t;
@@ -178,6 +179,16 @@ int sb_submit(long long desc_addr, int ring_index, int rows, int dcols, int spm_
     mld_model_job(desc, (unsigned long long)desc_addr, before, 0, size, opt, st);
     memcpy(job->c_clean, before + job->c_lo, job->c_hi - job->c_lo);
     if (stuck_armed) mld_model_set_stuck(stuck_col, stuck_bit, stuck_value, 0xFF);
+
+    // A tile that passes beside the fatal one on the stuck column holds the stuck bit's error below the
+    // check bound, so keep the tiles that pass with the fault as a third allowed value
+    if (stuck_armed) {
+      job->c_beside = (uint8_t *)malloc(job->c_hi - job->c_lo);
+      mld_model_set_fatal_beside(1);
+      mld_model_job(desc, (unsigned long long)desc_addr, before, 0, size, opt, st);
+      mld_model_set_fatal_beside(0);
+      memcpy(job->c_beside, before + job->c_lo, job->c_hi - job->c_lo);
+    }
   }
   free(before);
 
@@ -225,9 +236,11 @@ void sb_release(int handle) {
   if (handle < 0 || handle >= MAX_JOBS) return;
   free(jobs[handle].c_before);
   free(jobs[handle].c_clean);
+  free(jobs[handle].c_beside);
   free(jobs[handle].d_before);
   jobs[handle].c_before = NULL;
   jobs[handle].c_clean = NULL;
+  jobs[handle].c_beside = NULL;
   jobs[handle].d_before = NULL;
   jobs[handle].used = 0;
 }
@@ -237,12 +250,16 @@ int sb_partial_check(int handle) {
   sb_job_t *job = &jobs[handle];
   uint8_t *image = tbmem_image();
   uint8_t *golden = tbmem_golden();
-  int bad = 0, written = 0;
+  int bad = 0, written = 0, beside = 0;
   for (uint64_t a = job->c_lo; a < job->c_hi; a++) {
     uint8_t old = job->c_before[a - job->c_lo];
     if (image[a] != old) written++;
     if (image[a] == old || image[a] == golden[a]) continue;
     if (job->c_clean && image[a] == job->c_clean[a - job->c_lo]) continue;
+    if (job->c_beside && image[a] == job->c_beside[a - job->c_lo]) {
+      beside++;
+      continue;
+    }
     if (bad < MAX_REPORT)
       printf("[sb] MISMATCH C byte 0x%llx of an interrupted job: old 0x%02x, expected 0x%02x, seen 0x%02x\n",
              (unsigned long long)a, old, golden[a], image[a]);
@@ -250,6 +267,9 @@ int sb_partial_check(int handle) {
   }
   printf("[sb] interrupted job: %d of %llu C bytes written\n", written,
          (unsigned long long)(job->c_hi - job->c_lo));
+  if (beside)
+    printf("[sb] interrupted job: %d C bytes hold the stuck bit's error of a tile that passed beside the fatal one\n",
+           beside);
   return bad;
 }
 

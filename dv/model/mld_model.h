@@ -176,6 +176,9 @@ void mld_model_set_hook(mld_model_hook_t hook, void *ctx, int pcol);
 void mld_model_set_stuck(int pcol, int bit, int value, int attempts);
 void mld_model_clear_faults(void);
 
+/* Leave fatal tiles unwritten and run the job's other tiles, for the tiles that a FATAL job may release */
+void mld_model_set_fatal_beside(int on);
+
 /*
  * Recovery. state (at least 10 words) holds the committed fault map (words 0,
  * 1), the mirror failure streak (2), the provisional witness set (3, 4), the

@@ -603,6 +603,11 @@ static void finish(image_t *img, const desc_t *d, int code, unsigned ring, unsig
     for (i = 0; i < 8; i++) store(img, d->s_addr + 4u * (unsigned)i, 4, st[i]);
 }
 
+/* Skip a fatal tile and go on with the job's other tiles, set by mld_model_set_fatal_beside */
+static int fatal_beside;
+
+void mld_model_set_fatal_beside(int on) { fatal_beside = on; }
+
 /* Run one tile with its retries from run number attempt; returns the action taken last */
 static int run_tile(const int *base_cfg, const unsigned short *a, const unsigned char *skip,
                     const unsigned char *k_absent, const unsigned short *b, unsigned int *c, unsigned int *fin,
@@ -952,7 +957,8 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
   int ea, eb, eo, width_used, job_stripe, attempt;
   unsigned ring = (unsigned)opt[MLD_JOB_RING_INDEX] & 0xFFFF, m_tile, tile_size, m0, n0, i, k, j;
   unsigned m_total, n_total, k_total, tile_id = 0;
-  unsigned int state[10] = {0}, vrd[MLD_VRD_WORDS];
+  unsigned int state[10] = {0}, saved[10], vrd[MLD_VRD_WORDS];
+  int fatal_seen = 0;
   int cfg[MLD_CFG_WORDS] = {0};
   counts_t n = {0, 0, 0, 0, 0, 0, 0, -1};
   unsigned short *a, *b;
@@ -1052,8 +1058,18 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
       cfg[MLD_CFG_MT] = (int)mt;
       cfg[MLD_CFG_W] = (int)w;
       attempt = 0;
+      memcpy(saved, state, sizeof saved);
       action = run_tile(cfg, a, conv ? skip : NULL, k_absent, b, c, fin, vrd, state, pcols, &n.retries, &n.transient,
                         &n.repairs, &width_used, &attempt);
+
+      /* Leave a fatal tile unwritten on its map and plan the next one as if it never ran */
+      if (action == MLD_MODEL_ACT_FATAL && fatal_beside) {
+        memcpy(state, saved, sizeof saved);
+        fatal_seen = 1;
+        tile_id++;
+        n0 += w;
+        continue;
+      }
       if (action == MLD_MODEL_ACT_FATAL) {
         code = ERR_FATAL;
         break;
@@ -1122,8 +1138,15 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
         one[MLD_CFG_W] = (int)g;
         for (k = 0; k < k_total; k++)
           for (j = 0; j < g; j++) b[(size_t)k * g + j] = b[(size_t)k * w + done - back + j];
+        memcpy(saved, state, sizeof saved);
         action = run_tile(one, a, conv ? skip : NULL, k_absent, b, c, fin, vrd, state, pcols, &n.retries,
                           &n.transient, &n.repairs, &width_used, &attempt);
+        if (action == MLD_MODEL_ACT_FATAL && fatal_beside) {
+          memcpy(state, saved, sizeof saved);
+          fatal_seen = 1;
+          n0 += done + 1;
+          continue;
+        }
         if (action == MLD_MODEL_ACT_FATAL) {
           code = ERR_FATAL;
           break;
@@ -1139,6 +1162,7 @@ int mld_model_job(const unsigned char *desc, unsigned long long desc_addr, unsig
     }
   }
 
+  if (fatal_seen && code == ERR_NONE) code = ERR_FATAL;
   free(a);
   free(skip);
   free(b);
