@@ -10,6 +10,7 @@
 `include "mld_top_rcase_f.svh"
 `include "mld_top_rcase_g.svh"
 `include "mld_top_rcase_h.svh"
+`include "mld_top_rcase_i.svh"
 `include "mld_top_falsealarm.svh"
 module mld_top_tb;
   import mld_tb_pkg::*;
@@ -492,6 +493,9 @@ module mld_top_tb;
       if (dut.rcv_cnt_transient === 1'b1)
         $display("[tb] %0d: transient, tag %0d", top.cycles, dut.rcv_cnt_transient_tag);
       if (dut.rcv_cnt_repair === 1'b1) $display("[tb] %0d: repair, tag %0d", top.cycles, dut.rcv_cnt_repair_tag);
+      if (dut.rcv_rel_valid === 1'b1 && dut.cmd_rel_ready === 1'b1)
+        $display("[tb] %0d: release tile %0d tag %0d class %0d", top.cycles, dut.rcv_rel_id, dut.rcv_rel_tag,
+                 dut.rcv_rel_class);
     end
     if (rst_n === 1'b1 && dut.spm_job_err_valid === 1'b1) begin
       $display("[tb] %0d: scrubber reports 0x%05h to job tag %0d", top.cycles, dut.spm_job_err_addr,
@@ -599,6 +603,7 @@ module mld_top_tb;
           if (!found) mld_top_rcase_f_pkg::mld_top_rcase_f::run(this, name, found);
           if (!found) mld_top_rcase_g_pkg::mld_top_rcase_g::run(this, name, found);
           if (!found) mld_top_rcase_h_pkg::mld_top_rcase_h::run(this, name, found);
+          if (!found) mld_top_rcase_i_pkg::mld_top_rcase_i::run(this, name, found);
           if (!found) mld_top_falsealarm_pkg::mld_top_falsealarm::run(this, name, found);
           if (!found) super.run_test(name);
         end
