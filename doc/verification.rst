@@ -152,6 +152,9 @@ through the design.
    * - ``top_rcv_paths``
      - both
      - a transient in the checksum column, a data column committed and then the spare stuck after that remap (second column, narrowed stripes), a third column (fatal, no C byte written), a lane mismatch on every tile end (fatal, no C byte written) and the spare stuck as the mirror (committed after two failing tiles, no retry). Every output byte is checked as it is written, and the registers and the status record afterwards
+   * - ``top_rcv_spare_bit5``
+     - both
+     - a data column committed, then bit 5 of the spare stuck at 1 after that remap, where the magnitude column's INT check shows the bit on some runs only. The spare is committed with no transient in the model and the design, ``CNT_REPAIRS`` 2, and every output byte is checked as it is written
    * - ``top_repair_columns``
      - both
      - a second permanent column while the first is still stuck (narrowed stripes, bit-exact), a third column (witness run, then fatal, no C byte written), a lane mismatch on every tile end (fatal after the plain retry, no C byte written), the checksum column and the spare, and the spare after a one-column remap
@@ -217,7 +220,7 @@ Results
    * - ``top_transient_cost_full``
      - passes. The job takes 18,287 cycles without the fault and 2,080 more with either fault (limit 2,507). The four flipped bits go from 0, 1, 0 and 1, so the changes cancel in the column sum and the first verdict is unlocated. The single flip is located. Each gives one retry and one transient in the model and in ``CNT_RETRIES`` and ``CNT_TRANSIENT``
    * - ``top_rcv_paths``, ``top_rcv_paths_full``
-     - pass (31 s and 51 s). At the full size the checksum flip is located on the checksum column and the spare after the remap is located on every early tile. With bit 5 instead of bit 20 on that spare, the full-size job ended FATAL after one transient (README known issues)
+     - pass (31 s and 51 s). At the full size the checksum flip is located on the checksum column and the spare after the remap is located on every early tile. With bit 5 instead of bit 20 on that spare, the full-size job once ended FATAL after one transient, before the own-map witness run. ``top_rcv_spare_bit5_full`` covers that case and passes in 77 s
    * - ``top_conv_full_int8``, ``top_conv_full_bf16``, ``top_conv_full_fp8``
      - pass (119,597, 108,203 and 145,445 cycles, 349 s, 355 s and 413 s). ``top_conv_full_bf16`` had never finished, because its third job went FATAL (the last tile has a kernel row that reads only padding, and the weight check row then skipped that pass) and its fourth job then waited up to 4,000,000 cycles on the dead engine. The testbench now stops 20,000 cycles after an unexpected fatal alarm
    * - ``top_conv_pad_pass``

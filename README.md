@@ -48,7 +48,7 @@ Test command: `make lint test elab mutants proofs`
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size and reduced builds |
 | `make test` | unit and top-level tests, compared with the known-issues list below |
-| `make test-full` | the full-size top-level tests (about an hour), compared with the same list |
+| `make test-full` | the full-size top-level tests (about ten minutes with `TEST_JOBS=2`, after a five-minute build), compared with the same list |
 | `make elab` | Yosys elaboration, rejecting latches, loops, undriven and multiply driven nets |
 | `make syn-units` | Yosys and OpenSTA timing of one narrow PE, one wide PE and one checker lane |
 | `make synth` | full-size synthesis and slow-corner timing, block by block (doc/implementation.rst) |
@@ -117,7 +117,7 @@ Features not built or simplified:
 - The drain bound of mld_feed, mld_vpu, mld_rcv and the planner (codes 0x04 to 0x07) counts 65,535 cycles without progress of either job, not a fixed time from the abort, so a unit that stalls one job's drain while serving the other job is caught only once the other job stops.
 - A status valid and its duplicate stuck together outside a status step write nothing and raise no alarm, but hold back the running job's stores, so that job ends only by its watchdog.
 - `make pnr-saf` on mld_saf as it was before its new duplicated valids and drain bounds passes clock tree synthesis (18 hold buffers, once the port delays are timed from a register clock pin) and global routing with no setup or hold violation, but detailed routing (4,451 violations after its first pass) did not finish, so mld_saf with its shadows has no routed figures. The other units' layout figures predate the register-pin port delays.
-- With bit 5 of the spare stuck after a one-column remap, a 64x101x48 INT8 job at the full size ended FATAL after one transient, where the model, which decides one tile at a time, commits the spare. On that map the spare computes the magnitude column, which in INT mode is checked only on its weight check row, where bit 5 may already be set, so the fault shows on some runs only and its witness can pass. top_rcv_paths sticks bit 20 instead. The decisions that led to FATAL have not been traced.
+- A passing run is not held while a third-column witness run on one of its columns is out, because doc/rcv.rst holds a run only behind an undecided failure, and a third column is decided when its witness run starts. A FATAL job can therefore store a tile that passed with a stuck bit's error below the FP check bound (random seed 3136, replayed by top_rand_third_column_beside). The write check of a FATAL job accepts, byte by byte, the old value, the result, the fault-free result and the result of the tiles that pass with the fault, not tile by tile. That last value comes from a model run that skips fatal tiles, which covers array jobs with one stuck bit only.
 - A passing run is held while a located failure on one of its columns is undecided, and that hold assumes that the tile ends of mld_vpu never wait for a release. Only the top-level tests back that assumption, and a held run can wait hundreds of cycles while the failure waits for a free slot.
 - A witness run that passed but used a column of another undecided failure ends its diagnosis and is then decided again as a passing run. Its mirror evidence would be counted twice, but a witness run never has a mirror spare because its map excludes the columns under diagnosis, so no test has such a case.
 - mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is 831 lines after its split, about 235 of them ports and declarations. The early decision of a failed run at its verdict is exercised only twice in `test-rcv_unit`.
@@ -130,4 +130,4 @@ Features not built or simplified:
 - `make coverage` has run on 10 of the tests of `make test` only (common_fifo, common_secded, dma_unit, spm_unit, top_smoke_2x2, top_gemm_int8, top_bus_errors, top_desc_errors, top_random_101 and top_random_103), and there rtl/pea (86.2% of lines), rtl/rcv (84.2% of lines, 78.8% of branches) and the functions in rtl/include (17.4%) miss the 90% target. Those figures predate the recovery and testbench changes since. The functional cover points are now counted by the testbench (`dv/top/mld_top_cover.svh`), because Verilator 5.052 kept the counters of freed covergroup objects registered and added them up. `make coverage` has not been run with the new counters. Seeds 101 and 103 run alone hit 112 of 231 functional bins, and the report fails on the rest. A coverage build draws a different job list for seed 101 from its seventh job on, which has not been explained.
 - `proof-dma_release` is a bounded run of 20 cycles on mld_dma, not a proof, and store beats first reach the port in its step 18. The link from the release handshake to the store transfer in mld_cmd_plan_store is in no proof. `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3), not the checksum rows of mld_feed and mld_cse or the checks of mld_chk.
 - top_fmap_n256 takes about two minutes of simulation at the reduced size.
-- The full-size top-level tests run in `make test-full`, outside `make test`, because they take more than an hour. `make test-full` has not been run as a whole, and no full-size test other than top_perf_256 (in `make test`) has run on the merged design. Before the last merges, on the recovery branch, top_repair_cost_full, top_transient_cost_full, top_rcv_paths_full and the three top_conv_full tests passed, and top_repair_full, top_repair_columns_full and top_lane_mismatch_full passed before the weight check change in mld_feed. top_tiny_products_full, top_fmap_n256_full and top_raw_perf_full last passed before the transient counting changed. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
+- The full-size top-level tests run in `make test-full`, outside `make test`, because they need the full-size build (about five minutes) and run for about ten minutes with `TEST_JOBS=2`. `make test-full TEST_JOBS=2` ran as a whole on the commit before the own-map witness expectations of top_two_columns and run_faulty's retry window, and all 21 tests passed, each on its one fixed seed. top_rcv_spare_bit5_full was added after that run and passed alone. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
