@@ -4,6 +4,7 @@
 #include <float.h>
 #include <math.h>
 #include <stdint.h>
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -654,6 +655,14 @@ static void run_array(tile_t *t) {
 }
 
 /* Checker (mld_chk) */
+
+/* Print a failing FP check of one column when MLD_MODEL_TRACE is set */
+static void trace_check(const char *what, int p, float x, float y, float mag, unsigned kappa, unsigned nterm) {
+  if (!getenv("MLD_MODEL_TRACE")) return;
+  printf("[model] column %d: %s check fails, x %08x y %08x mag %08x kappa %u n %u\n", p, what, f2u(x), f2u(y),
+         f2u(mag), kappa, nterm);
+}
+
 static int big_or_nonfinite(float x) { return !isfinite(x) || fabsf(x) >= 0x1p127f; }
 
 static void check_tile(tile_t *t, int rule, unsigned int *vrd) {
@@ -723,21 +732,26 @@ static void check_tile(tile_t *t, int rule, unsigned int *vrd) {
 
     for (i = 0; i < t->m_rows; i++) column[i] = u2f(v[(size_t)i * pcols + p]);
     if (mag_type) {
-      result = mld_model_fp_check(sum4(column, t->m_rows, 1, 1), u2f(v[(size_t)magrow * pcols + p]),
-                                  u2f(v[(size_t)magrow * pcols + p]), kappa, nterm, 1);
+      float s = sum4(column, t->m_rows, 1, 1), vm = u2f(v[(size_t)magrow * pcols + p]);
+      result = mld_model_fp_check(s, vm, vm, kappa, nterm, 1);
+      if (result == 1) trace_check("corner", p, s, vm, vm, kappa, nterm);
     } else {
       float y = add_rne(add_rne(u2f(v[(size_t)dig0 * pcols + p]), u2f(v[(size_t)dig1 * pcols + p])),
                         u2f(v[(size_t)dig2 * pcols + p]));
-      result = mld_model_fp_check(sum4(column, t->m_rows, 1, 0), y, u2f(v[(size_t)magrow * pcols + p]),
-                                  kappa, nterm, 0);
+      float s = sum4(column, t->m_rows, 1, 0), vm = u2f(v[(size_t)magrow * pcols + p]);
+      result = mld_model_fp_check(s, y, vm, kappa, nterm, 0);
+      if (result == 1) trace_check("column", p, s, y, vm, kappa, nterm);
     }
     if (result == 1) fail[p] = 1;
     if (result == 2) unevaluable[p] = 1;
 
     result = mld_model_fp_check(u2f(v[(size_t)wchk * pcols + p]), t->wsum[l], t->wabs[l], kappa, nterm, 0);
+    if (result == 1) trace_check("weight", p, u2f(v[(size_t)wchk * pcols + p]), t->wsum[l], t->wabs[l], kappa, nterm);
     if (result == 1) fail[p] = 1;
     if (result == 2) unevaluable[p] = 1;
     result = mld_model_fp_check(u2f(v[(size_t)wabs_row * pcols + p]), t->wabs[l], t->wabs[l], kappa, nterm, 0);
+    if (result == 1)
+      trace_check("magnitude weight", p, u2f(v[(size_t)wabs_row * pcols + p]), t->wabs[l], t->wabs[l], kappa, nterm);
     if (result == 1) fail[p] = 1;
     if (result == 2) unevaluable[p] = 1;
 

@@ -1,6 +1,7 @@
 /* Malindang-NPU job-level model */
 #include <math.h>
 #include <stdint.h>
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -624,6 +625,11 @@ static int run_tile(const int *base_cfg, const unsigned short *a, const unsigned
                       : base_cfg[MLD_CFG_DCOLS];
     if (mld_model_tile_masked(cfg, a, skip, k_absent, b, c, fin, NULL, vrd) < 0) return MLD_MODEL_ACT_FATAL;
     action = mld_model_recover(pcols, state, *attempt, vrd, next);
+    if (getenv("MLD_MODEL_TRACE"))
+      printf("[model] tile MT %d W %d run %d: verdict class %u, role columns 0x%llx, row fail %u, action %d\n",
+             cfg[MLD_CFG_MT], cfg[MLD_CFG_W], *attempt, vrd[MLD_VRD_CLASS],
+             (unsigned long long)vrd[MLD_VRD_ROLE_FAIL_LO] | ((unsigned long long)vrd[MLD_VRD_ROLE_FAIL_HI] << 32),
+             vrd[MLD_VRD_ROW_FAIL], action);
     *transient += next[4];
     *repairs += (unsigned)popcount64(next[2] | ((unsigned long long)next[3] << 32));
     if (action != MLD_MODEL_ACT_RETRY) break;
