@@ -129,7 +129,7 @@ int sb_submit(long long desc_addr, int ring_index, int rows, int dcols, int spm_
   opt[MLD_JOB_RING_INDEX] = ring_index;
   opt[MLD_JOB_FMAP_LO] = fmap_lo;
   opt[MLD_JOB_FMAP_HI] = fmap_hi;
-  opt[MLD_JOB_NRULE] = MLD_MODEL_NRULE_BASE;
+  opt[MLD_JOB_NRULE] = MLD_MODEL_NRULE_SUBNORMAL;
   job->code = mld_model_job(desc, (unsigned long long)desc_addr, golden, 0, size, opt, job->st);
 
   // Bytes the model wrote outside C and the status record belong to the dump
