@@ -10,6 +10,7 @@
 `include "mld_top_rcase_f.svh"
 `include "mld_top_rcase_g.svh"
 `include "mld_top_rcase_h.svh"
+`include "mld_top_rcase_j.svh"
 `include "mld_top_falsealarm.svh"
 module mld_top_tb;
   import mld_tb_pkg::*;
@@ -599,6 +600,7 @@ module mld_top_tb;
           if (!found) mld_top_rcase_f_pkg::mld_top_rcase_f::run(this, name, found);
           if (!found) mld_top_rcase_g_pkg::mld_top_rcase_g::run(this, name, found);
           if (!found) mld_top_rcase_h_pkg::mld_top_rcase_h::run(this, name, found);
+          if (!found) mld_top_rcase_j_pkg::mld_top_rcase_j::run(this, name, found);
           if (!found) mld_top_falsealarm_pkg::mld_top_falsealarm::run(this, name, found);
           if (!found) super.run_test(name);
         end
