@@ -43,8 +43,8 @@ module mld_chk_tb;
   logic [31:0] chk_dump_data;
   logic chk_dump_busy;
   logic chk_vrd_valid_dup;
-  logic [2*MLD_SLOT_W+1:0] chk_slot_tap;
-  logic [4*MLD_SLOT_W+3:0] chk_slot_state;
+  logic [MLD_SLOT_TAP_W-1:0] chk_slot_tap;
+  logic [MLD_SLOT_STATE_W-1:0] chk_slot_state;
 
   mld_chk #(
       .ROWS (ROWS),

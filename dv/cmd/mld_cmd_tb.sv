@@ -105,8 +105,8 @@ module mld_cmd_tb;
   wire cmd_sts_req_valid_dup;
   wire cmd_dsc_req_valid_dup;
   wire cmd_tile_valid_dup;
-  wire [MLD_PS_W+73:0] cmd_issue_tap;
-  wire [99:0] cmd_issue_state;
+  wire [MLD_ISSUE_TAP_W-1:0] cmd_issue_tap;
+  wire [MLD_ISSUE_STATE_W-1:0] cmd_issue_state;
 
   mld_cmd #(
       .ROWS(ROWS),

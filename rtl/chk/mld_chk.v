@@ -91,8 +91,8 @@ module mld_chk (
   output [31:0] chk_dump_data;
   output chk_dump_busy;
   output chk_vrd_valid_dup;
-  output [2*MLD_SLOT_W+1:0] chk_slot_tap;
-  output [4*MLD_SLOT_W+3:0] chk_slot_state;
+  output [MLD_SLOT_TAP_W-1:0] chk_slot_tap;
+  output [MLD_SLOT_STATE_W-1:0] chk_slot_state;
   genvar lane;
 
   // Capture the tile on the issue handshake. Depthwise and pooling tiles never reach the
@@ -862,7 +862,35 @@ module mld_chk (
   assign chk_vrd_valid_dup = !vrd_valid_dup_n_q;
 
   // Slot sequencing inputs and state for the mld_saf shadow
-  assign chk_slot_tap = {issue, rcv_iss_slot, verdict, res_slot};
+  localparam SLOT_ROW_W = 31 + MLD_RT_ROW_W;
+  reg [MLD_SLOTS*SLOT_ROW_W-1:0] slot_table;
+  always @* begin : slot_table_pack
+    integer slot_index;
+    for (slot_index = 0; slot_index < MLD_SLOTS; slot_index = slot_index + 1) begin
+      slot_table[slot_index*SLOT_ROW_W+:SLOT_ROW_W] = {
+        tile_fp_q[slot_index],
+        tile_chken_q[slot_index],
+        tile_dump_q[slot_index],
+        tile_mrows_q[slot_index],
+        tile_klen_q[slot_index],
+        tile_ncols_q[slot_index],
+        plan_end_row_q[slot_index]
+      };
+    end
+  end
+
+  assign chk_slot_tap = {
+    issue,
+    rcv_iss_slot,
+    verdict,
+    res_slot,
+    rcv_iss_tile[MLD_TC_FMTA_LSB+:MLD_FMT_W],
+    rcv_iss_tile[MLD_TC_CHKEN],
+    rcv_iss_tile[MLD_TC_DUMP],
+    rcv_iss_tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W],
+    rcv_iss_tile[MLD_TC_KLEN_LSB+:MLD_TC_KLEN_W],
+    rcv_iss_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W]
+  };
   assign chk_slot_state = {
     derive_valid_q,
     derive_slot_q,
@@ -871,7 +899,8 @@ module mld_chk (
     nterm_valid_q,
     nterm_slot_q,
     vrd_valid_q,
-    vrd_slot_q
+    vrd_slot_q,
+    slot_table
   };
 
 endmodule

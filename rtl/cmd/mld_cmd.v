@@ -239,8 +239,8 @@ module mld_cmd (
   output cmd_st_exp_valid_dup;
   output [2*AW-1:0] cmd_sts_base;
   output [1:0] cmd_sts_live;
-  output [MLD_PS_W+73:0] cmd_issue_tap;
-  output [99:0] cmd_issue_state;
+  output [MLD_ISSUE_TAP_W-1:0] cmd_issue_tap;
+  output [MLD_ISSUE_STATE_W-1:0] cmd_issue_state;
 
   wire reg_enable;
   wire [AW-1:0] reg_ring_base;

@@ -112,8 +112,8 @@ module mld_cmd_plan (
   output cmd_tile_valid_dup;
   output cmd_xf_valid_dup;
   output cmd_st_exp_valid_dup;
-  output [MLD_PS_W+73:0] cmd_issue_tap;
-  output [99:0] cmd_issue_state;
+  output [MLD_ISSUE_TAP_W-1:0] cmd_issue_tap;
+  output [MLD_ISSUE_STATE_W-1:0] cmd_issue_state;
 
   wire [MLD_PS_W-1:0] rg_state;
   wire rg_tag;

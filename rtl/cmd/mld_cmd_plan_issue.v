@@ -70,8 +70,8 @@ module mld_cmd_plan_issue (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SPA = MLD_SPA_W;
-  localparam TAP_W = MLD_PS_W + 74;
-  localparam STATE_W = 100;
+  localparam TAP_W = MLD_ISSUE_TAP_W;
+  localparam STATE_W = MLD_ISSUE_STATE_W;
 
   input clk;
   input rst_n;
@@ -316,10 +316,23 @@ module mld_cmd_plan_issue (
     ld_b2_ok,
     ld_p_ready,
     en_ok,
-    rcv_tile_ready
+    rcv_tile_ready,
+    rg_opk,
+    rg_dump,
+    rg_chken,
+    rg_fmta,
+    rg_fmtb,
+    rg_k[12:0],
+    rg_iy_first,
+    rg_rsh,
+    rg_a_base,
+    rg_b_base,
+    rg_s_base,
+    rg_a_blk_spm,
+    rg_t_smask
   };
   assign issue_state = {
-    cmd_tile_valid, it_done, it_id, it_mt, it_m0, it_n0, it_gfirst, it_gbase, it_bfirst
+    cmd_tile_valid, it_done, it_id, it_mt, it_m0, it_n0, it_gfirst, it_gbase, it_bfirst, it_iy0, cmd_tile
   };
 
 endmodule

@@ -143,6 +143,10 @@ localparam [1:0] MLD_PS_SETUP  = 2'd1;
 localparam [1:0] MLD_PS_RUN    = 2'd2;
 localparam [1:0] MLD_PS_BASE   = 2'd3;
 
+// Planner tile issue tap and state for the mld_saf shadow
+localparam MLD_ISSUE_TAP_W     = MLD_PS_W + 325;
+localparam MLD_ISSUE_STATE_W   = 114 + MLD_TC_W;
+
 // Validator states
 localparam MLD_VS_W            = 3;
 localparam [2:0] MLD_VS_IDLE   = 3'd0;

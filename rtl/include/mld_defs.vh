@@ -64,6 +64,12 @@ localparam MLD_RT_FIRST     = 14;
 localparam MLD_RT_LAST      = 15;
 localparam MLD_RT_INTM      = 16;
 
+// Checker slot and post-processor tile-end taps and states for the mld_saf shadows
+localparam MLD_SLOT_TAP_W   = 2 * MLD_SLOT_W + 34;
+localparam MLD_SLOT_STATE_W = 4 * MLD_SLOT_W + 4 + MLD_SLOTS * (31 + MLD_RT_ROW_W);
+localparam MLD_TEND_TAP_W   = 2 * MLD_SLOT_W + MLD_SLOTS + 80;
+localparam MLD_TEND_STATE_W = 2 * MLD_SLOTS + 1 + MLD_SLOT_W + MLD_SLOTS * 117 + 16;
+
 // Column roles in a tile map
 localparam MLD_ROLE_W      = 3;
 localparam [2:0] MLD_ROLE_OFF  = 3'd0;

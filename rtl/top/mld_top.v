@@ -423,12 +423,12 @@ module mld_top (
   wire vpu_wr_req_valid_dup;
   wire dma_sts_done_valid_dup;
   wire dma_dsc_rsp_valid_dup;
-  wire [MLD_PS_W+73:0] cmd_issue_tap;
-  wire [99:0] cmd_issue_state;
-  wire [2*MLD_SLOT_W+1:0] chk_slot_tap;
-  wire [4*MLD_SLOT_W+3:0] chk_slot_state;
-  wire [MLD_SLOT_W+MLD_SLOTS:0] vpu_tend_tap;
-  wire [2*MLD_SLOTS+MLD_SLOT_W:0] vpu_tend_state;
+  wire [MLD_ISSUE_TAP_W-1:0] cmd_issue_tap;
+  wire [MLD_ISSUE_STATE_W-1:0] cmd_issue_state;
+  wire [MLD_SLOT_TAP_W-1:0] chk_slot_tap;
+  wire [MLD_SLOT_STATE_W-1:0] chk_slot_state;
+  wire [MLD_TEND_TAP_W-1:0] vpu_tend_tap;
+  wire [MLD_TEND_STATE_W-1:0] vpu_tend_state;
   wire dma_spm_req_valid_dup;
   wire feed_act_req_valid_dup;
   wire feed_wgt_req_valid_dup;

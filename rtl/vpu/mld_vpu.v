@@ -139,8 +139,8 @@ module mld_vpu (
   output [MLD_SLOT_W-1:0] vpu_wr_slot;
   output vpu_tend_valid_dup;
   output vpu_wr_req_valid_dup;
-  output [1+MLD_SLOT_W+MLD_SLOTS-1:0] vpu_tend_tap;
-  output [2*MLD_SLOTS+1+MLD_SLOT_W-1:0] vpu_tend_state;
+  output [MLD_TEND_TAP_W-1:0] vpu_tend_tap;
+  output [MLD_TEND_STATE_W-1:0] vpu_tend_state;
   output vpu_rd_req_valid_dup;
 
   // Tile table

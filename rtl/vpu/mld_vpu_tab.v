@@ -177,8 +177,8 @@ module mld_vpu_tab (
   output [7:0] vpu_tend_lane;
   output vpu_tend_dexc;
   output vpu_tend_valid_dup;
-  output [1+MLD_SLOT_W+MLD_SLOTS-1:0] vpu_tend_tap;
-  output [2*MLD_SLOTS+1+MLD_SLOT_W-1:0] vpu_tend_state;
+  output [MLD_TEND_TAP_W-1:0] vpu_tend_tap;
+  output [MLD_TEND_STATE_W-1:0] vpu_tend_state;
 
   integer s0;
   integer s1;
@@ -466,17 +466,42 @@ module mld_vpu_tab (
   assign vpu_tend_valid_dup = !tend_valid_dup_n_q;
 
   // Tile-end inputs and state for the mld_saf shadow
-  reg [MLD_SLOTS-1:0] tend_ready;
-  always @* begin : tend_ready_scan
+  localparam TEND_ROW_W = 117;
+  reg [MLD_SLOTS-1:0] stream_done;
+  reg [MLD_SLOTS*TEND_ROW_W-1:0] tend_table;
+  always @* begin : tend_table_pack
     integer slot_index;
     for (slot_index = 0; slot_index < MLD_SLOTS; slot_index = slot_index + 1) begin
-      tend_ready[slot_index] = (sl_rows_done_q[slot_index] == sl_mrows_q[slot_index]) &&
-          (sl_dump_done_q[slot_index] == sl_dump_q[slot_index]) && sl_streamed_q[slot_index] &&
-          (sl_checks_q[slot_index] == 9'd0);
+      stream_done[slot_index] = sl_streamed_q[slot_index] && (sl_checks_q[slot_index] == 9'd0);
+      tend_table[slot_index*TEND_ROW_W+:TEND_ROW_W] = {
+        sl_mrows_q[slot_index],
+        sl_dump_q[slot_index],
+        sl_ncols_q[slot_index],
+        sl_place_q[slot_index],
+        {{(MLD_SPA_W - SPAW) {1'b0}}, sl_sbase_q[slot_index]},
+        {{(MLD_SPA_W - SPAW) {1'b0}}, sl_rbase_q[slot_index]},
+        sl_rows_done_q[slot_index],
+        sl_dump_done_q[slot_index],
+        sl_wr_acc_q[slot_index]
+      };
     end
   end
 
-  assign vpu_tend_tap   = {tab_iss_valid, tab_iss_slot, tend_ready};
-  assign vpu_tend_state = {sl_active_q, sl_sent_q, tend_valid_q, tend_slot_q};
+  assign vpu_tend_tap = {
+    tab_iss_valid,
+    tab_iss_slot,
+    stream_done,
+    tab_iss_mrows,
+    tab_iss_dump,
+    tab_iss_ncols,
+    tab_iss_place,
+    {{(MLD_SPA_W - SPAW) {1'b0}}, tab_iss_sbase},
+    {{(MLD_SPA_W - SPAW) {1'b0}}, tab_iss_rbase},
+    tab_wr_accepted,
+    tab_wr_acc_slot,
+    tab_wr_acc_dump,
+    tab_wr_acc_row_end
+  };
+  assign vpu_tend_state = {sl_active_q, sl_sent_q, tend_valid_q, tend_slot_q, tend_table, tend_wcount_q};
 
 endmodule

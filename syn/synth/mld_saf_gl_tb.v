@@ -26,12 +26,12 @@ module mld_saf_gl_tb;
   localparam AWC_TAP_W = REC_W + MLD_DMA_SLOTS + AW + MLD_DMA_ID_W + 6;
   localparam W_TAP_W = WJOB_W + MLD_DMA_SLOTS * MLD_XF_STRB_W + 547;
   localparam B_TAP_W = AW + 2 * MLD_DMA_ID_W + MLD_DMA_SLOT_W + 5;
-  localparam ISSUE_TAP_W = MLD_PS_W + 74;
-  localparam ISSUE_STATE_W = 100;
-  localparam SLOT_TAP_W = 2 * MLD_SLOT_W + 2;
-  localparam SLOT_STATE_W = 4 * MLD_SLOT_W + 4;
-  localparam TEND_TAP_W = 1 + MLD_SLOT_W + MLD_SLOTS;
-  localparam TEND_STATE_W = 2 * MLD_SLOTS + 1 + MLD_SLOT_W;
+  localparam ISSUE_TAP_W = MLD_ISSUE_TAP_W;
+  localparam ISSUE_STATE_W = MLD_ISSUE_STATE_W;
+  localparam SLOT_TAP_W = MLD_SLOT_TAP_W;
+  localparam SLOT_STATE_W = MLD_SLOT_STATE_W;
+  localparam TEND_TAP_W = MLD_TEND_TAP_W;
+  localparam TEND_STATE_W = MLD_TEND_STATE_W;
   localparam CONTROL_W = 2 + 2 + 2 * MLD_SAF_REG_W + 4 + MLD_SAF_CAUSE_W;
 
   reg clk;
