@@ -137,9 +137,8 @@ localparam MLD_SAF_DR_PLAN = 3;
 localparam MLD_SAF_DRAIN_W = 13;
 localparam [12:0] MLD_SAF_DRAIN_MAX = 13'd4095;
 
-// Datapath and planner drain bound in cycles without progress while an aborted tag has work
-localparam MLD_SAF_UDRAIN_W = 16;
-localparam [15:0] MLD_SAF_UDRAIN_MAX = 16'd65535;
+// Width of the datapath and planner drain counts, which run from the abort of a job
+localparam MLD_SAF_UDRAIN_W = 20;
 
 // Element counters
 localparam MLD_SAF_CNT_W = 24;

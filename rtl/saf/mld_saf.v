@@ -521,11 +521,11 @@ module mld_saf (
 
   // Bound the drain of the datapath and the planner
   wire [MLD_SAF_DRAINS-1:0] drain_unit_late;
-  wire drain_progress = feed_row_valid || vpu_row_valid || vpu_tend_valid || chk_vrd_valid ||
-      rcv_rel_valid || dma_xf_done_valid || (m_axi_wvalid && m_axi_wready) ||
-      (vpu_wr_req_valid && spm_vwr_req_ready);
 
-  mld_saf_drain u_drain (
+  mld_saf_drain #(
+      .ROWS(ROWS),
+      .SPM_KIB(SPM_KIB)
+  ) u_drain (
       .clk(clk),
       .rst_n(rst_n),
       .cmd_job_state(cmd_job_state),
@@ -535,7 +535,6 @@ module mld_saf (
                   ~vpu_tend_state[TEND_STATE_W-1-MLD_SLOTS-:MLD_SLOTS]),
       .rcv_slot_busy(rcv_slot_busy),
       .rcv_slot_tag(rcv_slot_tag),
-      .progress(drain_progress),
       .drain_late(drain_unit_late)
   );
 

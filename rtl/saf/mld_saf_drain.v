@@ -9,9 +9,10 @@ module mld_saf_drain (
     vpu_active,
     rcv_slot_busy,
     rcv_slot_tag,
-    progress,
     drain_late
 );
+  parameter ROWS = 32;
+  parameter SPM_KIB = 512;
 
   /* verilator lint_off UNUSEDPARAM */
   // The shared includes carry constants this module does not need
@@ -19,6 +20,18 @@ module mld_saf_drain (
   `include "mld_cmd_defs.vh"
   `include "mld_saf_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  // Size the bounds from the largest legal job
+  // The K limit repeats the rule of the descriptor validator. The hold of mld_cmd_job at that K
+  // and a 256-row tile covers the drain of every tile in flight.
+  localparam HALF_BYTES = SPM_KIB * 512;
+  localparam NMAX = SPM_KIB * 8;
+  localparam KMAX = ((HALF_BYTES - (NMAX / 32) * 384 - 2 * (2 * MLD_MT_MIN * 32 * 4)) / 80) / 32 * 32;
+  localparam HOLD_MAX = (KMAX / ROWS + 5) * 2048 + 4096;
+  localparam PLAN_MAX = HOLD_MAX + 4096;
+  localparam UNIT_MAX = 2 * HOLD_MAX + 8192;
+  localparam [MLD_SAF_UDRAIN_W-1:0] PLAN_BOUND = PLAN_MAX[MLD_SAF_UDRAIN_W-1:0];
+  localparam [MLD_SAF_UDRAIN_W-1:0] UNIT_BOUND = UNIT_MAX[MLD_SAF_UDRAIN_W-1:0];
 
   input clk;
   input rst_n;
@@ -31,7 +44,6 @@ module mld_saf_drain (
   input [MLD_SLOTS-1:0] vpu_active;
   input [MLD_SLOTS-1:0] rcv_slot_busy;
   input [MLD_SLOTS-1:0] rcv_slot_tag;
-  input progress;
   output [MLD_SAF_DRAINS-1:0] drain_late;
 
   integer t0;
@@ -63,11 +75,11 @@ module mld_saf_drain (
     end
   end
 
-  wire [1:0] any_work = plan_work | feed_work | vpu_work | rcv_work;
+  wire [1:0] unit_work = feed_work | vpu_work | rcv_work;
 
-  // Count the cycles without progress while an aborted tag has work left
-  // Progress of either job restarts the count, because the units serve both jobs in turn. A tile
-  // that waits in mld_vpu holds back the feed of later tiles, so mld_vpu is blamed first.
+  // Count the cycles since the job of each tag entered its abort
+  // The count runs from the abort alone, so work of the other job cannot extend it. A new job of
+  // the tag ends the count, because its tiles carry the same tag.
   reg [1:0] draining_q;
   reg [MLD_SAF_UDRAIN_W-1:0] count_q[0:1];
   reg [MLD_SAF_DRAINS-1:0] late_q;
@@ -75,15 +87,27 @@ module mld_saf_drain (
   always @* begin
     late_d = {MLD_SAF_DRAINS{1'b0}};
     for (t1 = 0; t1 < 2; t1 = t1 + 1) begin
-      if (draining_q[t1] && any_work[t1] && !progress && (count_q[t1] == MLD_SAF_UDRAIN_MAX)) begin
+      // A planner that still waits for a slot is held back by the unit of the oldest tile
+      if (draining_q[t1] && (count_q[t1] == PLAN_BOUND) && plan_work[t1]) begin
+        if (|in_vpu) begin
+          late_d[MLD_SAF_DR_VPU] = 1'b1;
+        end else if (|in_rcv) begin
+          late_d[MLD_SAF_DR_RCV] = 1'b1;
+        end else if (|in_feed) begin
+          late_d[MLD_SAF_DR_FEED] = 1'b1;
+        end else begin
+          late_d[MLD_SAF_DR_PLAN] = 1'b1;
+        end
+      end
+
+      // A tile of the tag that is still held at the unit bound is reported with its unit
+      if (draining_q[t1] && (count_q[t1] == UNIT_BOUND)) begin
         if (vpu_work[t1]) begin
           late_d[MLD_SAF_DR_VPU] = 1'b1;
         end else if (rcv_work[t1]) begin
           late_d[MLD_SAF_DR_RCV] = 1'b1;
         end else if (feed_work[t1]) begin
           late_d[MLD_SAF_DR_FEED] = 1'b1;
-        end else begin
-          late_d[MLD_SAF_DR_PLAN] = 1'b1;
         end
       end
     end
@@ -98,10 +122,11 @@ module mld_saf_drain (
     end else begin
       late_q <= late_d;
       for (t2 = 0; t2 < 2; t2 = t2 + 1) begin
-        draining_q[t2] <= (draining_q[t2] || (job_st[t2] == MLD_JS_ABORT)) && (aborting[t2] || any_work[t2]);
-        if (!draining_q[t2] || !any_work[t2] || progress || (count_q[t2] == MLD_SAF_UDRAIN_MAX)) begin
+        draining_q[t2] <= (draining_q[t2] || (job_st[t2] == MLD_JS_ABORT)) &&
+            (aborting[t2] || unit_work[t2]) && (job_st[t2] != MLD_JS_LOAD);
+        if (!draining_q[t2]) begin
           count_q[t2] <= {MLD_SAF_UDRAIN_W{1'b0}};
-        end else begin
+        end else if (count_q[t2] != UNIT_BOUND) begin
           count_q[t2] <= count_q[t2] + 1'b1;
         end
       end
