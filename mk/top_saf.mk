@@ -14,3 +14,13 @@ TESTS += top_saf_drain
 .PHONY: test-top_saf_drain
 test-top_saf_drain:
 	@scripts/run_test.sh top_saf_drain $(call top_run,SMALL,saf_drain,43)
+
+TESTS += top_saf_fields
+.PHONY: test-top_saf_fields
+test-top_saf_fields:
+	@scripts/run_test.sh top_saf_fields $(call top_run,SMALL,saf_fields,44)
+
+TESTS += top_saf_drain_busy
+.PHONY: test-top_saf_drain_busy
+test-top_saf_drain_busy:
+	@scripts/run_test.sh top_saf_drain_busy $(call top_run,SMALL,saf_drain_busy,45)

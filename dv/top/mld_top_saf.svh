@@ -6,8 +6,16 @@ bit saf_force_applied = 0;
 
 localparam int SAF_FORCE_CASES = 43;
 
-// Job sequencer state of the design, copied by mld_top_saf_force
+// Job sequencer state of the design and its tile-end count, kept by mld_top_saf_force
 logic [7:0] saf_job_state;
+longint saf_tend_count = 0;
+
+// Forced issued fields, numbered by mld_top_saf_force from SAF_FIELD_FIRST
+localparam int SAF_FIELD_FIRST = 50;
+localparam int SAF_FIELD_CASES = 4;
+
+// Forced stall of one tile end while the other job runs
+localparam int SAF_DRAIN_BUSY = 54;
 
 // The first forced case that must leave no byte of its job written
 localparam int SAF_FORCE_CLEAN_FIRST = 33;
@@ -325,6 +333,212 @@ task automatic test_saf_bus(mld_top_env env);
   if (env.top.fatal_seen) env.fail("fatal alarm on the clean job");
 endtask
 
+function automatic saf_force_case_t saf_field_case(int index);
+  saf_force_case_t cases[SAF_FIELD_CASES] = '{
+      '{"A base of the issued tile record", 8'h28, 11},
+      '{"row count of a checker slot", 8'h29, 12},
+      '{"staging base of a post-processor slot", 8'h2A, 13},
+      '{"write count of the tile-end record", 8'h2A, 13}
+  };
+  return cases[index];
+endfunction
+
+// Drain bounds of mld_saf_drain, counted from the abort of a job
+function automatic longint saf_drain_hold(mld_top_env env);
+  longint half = longint'(env.spm_kib) * 512;
+  longint nmax = longint'(env.spm_kib) * 8;
+  longint kmax = ((half - (nmax / 32) * 384 - 4096) / 80) / 32 * 32;
+  return (kmax / env.rows + 5) * 2048 + 4096;
+endfunction
+
+function automatic longint saf_drain_plan_bound(mld_top_env env);
+  return saf_drain_hold(env) + 4096;
+endfunction
+
+function automatic longint saf_drain_unit_bound(mld_top_env env);
+  return 2 * saf_drain_hold(env) + 8192;
+endfunction
+
+// Force one issued tile field on a running job and check the shadow's alarm, with a reset between cases
+task automatic test_saf_fields(mld_top_env env);
+  logic [31:0] data;
+  logic [31:0] data_hi;
+  logic [55:0] mask;
+  env.top.budget = 1_000_000;
+  env.allow_alarms = 1;
+  env.start_test();
+  env.mem.set_random(90, 5, 1);
+
+  for (int index = 0; index < SAF_FIELD_CASES; index++) begin
+    saf_force_case_t entry = saf_field_case(index);
+    mld_job job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 2 * env.dcols, 64);
+    longint beats_before = env.mem.rd_beats;
+    longint stray_before = tbmem_stray_bytes();
+    longint bad_before = tbmem_bad_writes();
+    longint written;
+    longint start;
+    int waited = 0;
+
+    // Start a job and wait for its loads
+    env.submit(job);
+    start = env.top.cycles;
+    while (env.mem.rd_beats < beats_before + 8 && env.top.cycles - start < 20_000) env.wait_cycles(1);
+    if (env.top.alarm_fatal !== 1'b0) env.fail($sformatf("%s: fatal alarm before the force", entry.name));
+    tbmem_region_unchecked(job.d.s_addr, job.d.s_addr + 32);
+
+    // Change the field and wait for the alarm
+    $display("[tb] %0d: field case %0d, %s", env.top.cycles, index, entry.name);
+    env.top.fatal_seen = 0;
+    saf_force_applied = 0;
+    saf_force_request = SAF_FIELD_FIRST + index;
+    while (!saf_force_applied && env.top.cycles - start < 40_000) env.wait_cycles(1);
+    if (!saf_force_applied) env.fail($sformatf("%s: the field was never forced", entry.name));
+    while (env.top.alarm_fatal !== 1'b1 && waited < 200) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (env.top.alarm_fatal !== 1'b1 || env.top.alarm_fatal_n !== 1'b0)
+      env.fail($sformatf("%s: no fatal alarm within 200 cycles", entry.name));
+    else $display("[tb] %0d: fatal alarm %0d cycles after the force", env.top.cycles, waited);
+    env.expect_eq({entry.name, ": alarm_cause"}, env.top.alarm_cause, entry.cause);
+
+    // Read the first cause, the sticky mask and the status
+    env.reg_read(REG_SAF_CAUSE, data);
+    env.expect_eq({entry.name, ": SAF_CAUSE first cause"}, data[7:0], entry.cause);
+    env.reg_read(REG_SAF_CAUSE_HI, data_hi);
+    mask = {data_hi, data[31:8]};
+    if (!mask[entry.event_index])
+      env.fail($sformatf("%s: mask 0x%014h (SAF_CAUSE_HI, SAF_CAUSE[31:8]) lacks event bit %0d",
+                         entry.name, mask, entry.event_index));
+    else $display("[tb] %0d: SAF_CAUSE 0x%08h, SAF_CAUSE_HI 0x%08h", env.top.cycles, data, data_hi);
+    env.reg_read(REG_STATUS, data);
+    if (!data[1]) env.fail($sformatf("%s: STATUS.fatal not set", entry.name));
+
+    // Keep the field wrong for a while, then check that nothing of the job reached memory
+    env.wait_cycles(300);
+    saf_force_request = -1;
+    env.wait_cycles(2);
+    written = tbmem_written_bytes(job.d.c_addr, job.d.c_addr + c_bytes(job.d));
+    $display("[tb] %0d: %0d bytes of the job written", env.top.cycles, written);
+    if (written != 0) env.fail($sformatf("%s: %0d bytes of the job written", entry.name, written));
+    if (tbmem_stray_bytes() != stray_before)
+      env.fail($sformatf("%s: %0d bytes written outside the jobs' regions", entry.name,
+                         tbmem_stray_bytes() - stray_before));
+    if (tbmem_bad_writes() != bad_before)
+      env.fail($sformatf("%s: %0d bad bytes written", entry.name, tbmem_bad_writes() - bad_before));
+
+    // Drop the interrupted job, then reset
+    sb_accept_outputs(job.handle, 0);
+    sb_release(job.handle);
+    env.apply_reset(4);
+    env.ring_setup(8);
+    if (env.top.alarm_fatal !== 1'b0 || env.top.alarm_cause !== 8'h00)
+      env.fail($sformatf("%s: alarms not cleared by reset", entry.name));
+  end
+
+  // Run a clean job after the last case
+  env.top.fatal_seen = 0;
+  env.top.nonfatal_seen = 0;
+  begin
+    mld_job job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 40, 40, 40);
+    env.run_job(job);
+  end
+  if (env.top.fatal_seen || env.top.nonfatal_seen) env.fail("alarm raised on the clean job");
+endtask
+
+// A tile of an aborted job that never ends while the other job runs raises the drain alarm of
+// mld_vpu within the bound counted from the abort
+task automatic test_saf_drain_busy(mld_top_env env);
+  logic [31:0] data;
+  logic [31:0] data_hi;
+  longint bound = saf_drain_unit_bound(env);
+  longint aborted = -1;
+  longint alarmed = -1;
+  longint last_tend = -1;
+  longint tends_after_abort = 0;
+  longint seen;
+  longint start;
+  logic [2:0] long_state = 3'd0;
+  mld_job short_job;
+  mld_job long_job;
+  env.top.budget = 3_000_000;
+  env.allow_alarms = 1;
+  env.start_test();
+  env.mem.set_random(90, 5, 1);
+  $display("[tb] drain bound of the datapath units %0d cycles from the abort", bound);
+
+  // Stall the tile end of slot 0, which takes the one tile of the first job
+  saf_force_applied = 0;
+  saf_force_request = SAF_DRAIN_BUSY;
+  while (!saf_force_applied) env.wait_cycles(1);
+
+  // Start a one-tile job that the watchdog ends and a long job behind it
+  short_job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, env.rows, env.dcols, env.rows);
+  short_job.d.watchdog = 2000;
+  long_job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 256, 512, 256);
+  long_job.d.watchdog = 32'd50_000_000;
+  env.top.fatal_seen = 0;
+  env.submit(short_job);
+  env.submit(long_job);
+  tbmem_region_unchecked(short_job.d.s_addr, short_job.d.s_addr + 32);
+  tbmem_region_unchecked(long_job.d.s_addr, long_job.d.s_addr + 32);
+  start = env.top.cycles;
+
+  // Wait for the abort of tag 0, then for the alarm, and follow the tile ends of the long job
+  seen = saf_tend_count;
+  while (env.top.alarm_fatal !== 1'b1 && env.top.cycles - start < bound + 100_000) begin
+    if (aborted < 0 && saf_job_state[2:0] == 3'd4) begin
+      aborted = env.top.cycles;
+      $display("[tb] %0d: first job aborted", aborted);
+    end
+    if (saf_tend_count != seen) begin
+      seen = saf_tend_count;
+      last_tend = env.top.cycles;
+      if (aborted >= 0) tends_after_abort++;
+    end
+    if (aborted >= 0 && env.top.cycles - aborted > bound + 16) break;
+    long_state = saf_job_state[5:3];
+    env.wait_cycles(1);
+  end
+  if (env.top.alarm_fatal === 1'b1) alarmed = env.top.cycles;
+
+  // Check the alarm, its timing and that the long job was still served
+  if (aborted < 0) env.fail("the first job was not aborted");
+  else if (alarmed < 0) env.fail($sformatf("no fatal alarm within %0d cycles of the abort", bound + 16));
+  else begin
+    $display("[tb] %0d: fatal alarm %0d cycles after the abort, %0d tile ends since, the last at %0d",
+             alarmed, alarmed - aborted, tends_after_abort, last_tend);
+    if (alarmed - aborted < bound)
+      env.fail($sformatf("drain alarm %0d cycles after the abort, before its bound", alarmed - aborted));
+    env.expect_eq("alarm_cause", env.top.alarm_cause, 8'h05);
+    env.reg_read(REG_SAF_CAUSE, data);
+    env.reg_read(REG_SAF_CAUSE_HI, data_hi);
+    $display("[tb] %0d: SAF_CAUSE 0x%08h, SAF_CAUSE_HI 0x%08h", env.top.cycles, data, data_hi);
+    env.expect_eq("SAF_CAUSE first cause", data[7:0], 8'h05);
+    if (!data_hi[48-24]) env.fail("SAF_CAUSE_HI lacks event bit 48");
+    if (long_state != 3'd3) env.fail($sformatf("the long job was in state %0d, not running, before the alarm", long_state));
+    if (tends_after_abort < 8 || alarmed - last_tend > 20_000)
+      env.fail($sformatf("the long job was not served during the drain (%0d tile ends, the last at %0d)",
+                         tends_after_abort, last_tend));
+  end
+
+  // Drop the stall and both jobs, then reset and run a clean job
+  saf_force_request = -1;
+  env.wait_cycles(2);
+  sb_accept_outputs(short_job.handle, 0);
+  sb_release(short_job.handle);
+  sb_accept_outputs(long_job.handle, 0);
+  sb_release(long_job.handle);
+  env.apply_reset(4);
+  env.ring_setup(8);
+  env.top.fatal_seen = 0;
+  begin
+    mld_job job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 40, 40, 40);
+    env.run_job(job);
+  end
+  if (env.top.fatal_seen) env.fail("fatal alarm on the clean job");
+endtask
+
 // A unit that stalls the drain of an aborted job raises the fatal alarm with its own code
 task automatic test_saf_drain(mld_top_env env);
   logic [31:0] data;
@@ -355,7 +569,7 @@ task automatic test_saf_drain(mld_top_env env);
     start = env.top.cycles;
 
     // Wait for the abort, then for the alarm
-    while (env.top.alarm_fatal !== 1'b1 && env.top.cycles - start < 100_000) begin
+    while (env.top.alarm_fatal !== 1'b1 && env.top.cycles - start < saf_drain_unit_bound(env) + 50_000) begin
       if (aborted < 0 && (saf_job_state[2:0] == 3'd4 || saf_job_state[5:3] == 3'd4)) begin
         aborted = env.top.cycles;
         $display("[tb] %0d: job aborted", aborted);
@@ -365,6 +579,8 @@ task automatic test_saf_drain(mld_top_env env);
     if (aborted < 0) env.fail($sformatf("%s: the job was not aborted", names[unit]));
     if (env.top.alarm_fatal !== 1'b1) env.fail($sformatf("%s: no fatal alarm", names[unit]));
     else $display("[tb] %0d: fatal alarm %0d cycles after the abort", env.top.cycles, env.top.cycles - aborted);
+    if (aborted >= 0 && env.top.cycles - aborted > (unit == 3 ? saf_drain_plan_bound(env) : saf_drain_unit_bound(env)) + 16)
+      env.fail($sformatf("%s: alarm later than the bound from the abort", names[unit]));
     env.expect_eq({names[unit], ": alarm_cause"}, env.top.alarm_cause, 8'h04 + unit);
     env.reg_read(REG_SAF_CAUSE, data);
     env.reg_read(REG_SAF_CAUSE_HI, data_hi);

@@ -7,6 +7,7 @@ module mld_top_saf_force (
 
   int active = -1;
   logic [15:0] value;
+  logic [220:0] record;
 
   // Apply the requested fault at a falling edge
   always @(negedge clk) begin
@@ -111,6 +112,29 @@ module mld_top_saf_force (
         48: force mld_top_tb.dut.saf_tcnt_valid = 1'b0;
         49: force mld_top_tb.dut.u_cmd.plan_tile_hold = 2'b11;
 
+        // Change one issued field while the shadow keeps the right copy
+        50: begin
+          while (!mld_top_tb.dut.u_cmd.u_plan.u_issue.cmd_tile_valid) @(negedge clk);
+          record = mld_top_tb.dut.u_cmd.u_plan.u_issue.cmd_tile ^ (221'd1 << 57);
+          force mld_top_tb.dut.u_cmd.u_plan.u_issue.cmd_tile = record;
+        end
+        51: begin
+          while (!mld_top_tb.dut.u_chk.derive_valid_q) @(negedge clk);
+          value = 16'(mld_top_tb.dut.u_chk.tile_mrows_q[0]) ^ 16'd1;
+          force mld_top_tb.dut.u_chk.tile_mrows_q[0] = value[8:0];
+        end
+        52: begin
+          value = 16'(mld_top_tb.dut.u_vpu.u_tab.sl_sbase_q[0]) ^ 16'h0020;
+          force mld_top_tb.dut.u_vpu.u_tab.sl_sbase_q[0] = value;
+        end
+        53: begin
+          value = mld_top_tb.dut.u_vpu.u_tab.tend_wcount_q ^ 16'd1;
+          force mld_top_tb.dut.u_vpu.u_tab.tend_wcount_q = value;
+        end
+
+        // Never end the tile of slot 0, while the tiles of the other slots end as usual
+        54: force mld_top_tb.dut.u_vpu.u_tab.sl_streamed_q = 4'b1110;
+
         // Flip two bits of one code word in the upper half of the scratchpad
         SAF_SCRUB_FLIP: begin
           mld_top_tb.dut.u_spm.g_bank[5].u_bank.g_lane[2].u_ram.mem[SAF_SCRUB_ROW] =
@@ -132,8 +156,9 @@ module mld_top_saf_force (
     end
   end
 
-  // Copy the job states for the drain test
+  // Copy the job states and count the tile ends for the drain tests
   always @(negedge clk) saf_job_state = mld_top_tb.dut.cmd_job_state;
+  always @(posedge clk) if (mld_top_tb.dut.vpu_tend_valid === 1'b1) saf_tend_count++;
 
   // Release every forced signal
   task automatic release_all();
@@ -185,6 +210,11 @@ module mld_top_saf_force (
     release mld_top_tb.dut.spm_vwr_req_ready;
     release mld_top_tb.dut.saf_tcnt_valid;
     release mld_top_tb.dut.u_cmd.plan_tile_hold;
+    release mld_top_tb.dut.u_cmd.u_plan.u_issue.cmd_tile;
+    release mld_top_tb.dut.u_chk.tile_mrows_q[0];
+    release mld_top_tb.dut.u_vpu.u_tab.sl_sbase_q[0];
+    release mld_top_tb.dut.u_vpu.u_tab.tend_wcount_q;
+    release mld_top_tb.dut.u_vpu.u_tab.sl_streamed_q;
   endtask
 
 endmodule

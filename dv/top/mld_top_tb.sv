@@ -589,6 +589,8 @@ module mld_top_tb;
         "saf_scrub": test_saf_scrub(this);
         "saf_bus": test_saf_bus(this);
         "saf_drain": test_saf_drain(this);
+        "saf_fields": test_saf_fields(this);
+        "saf_drain_busy": test_saf_drain_busy(this);
         default: begin
           bit found;
           mld_top_rcase_a_pkg::mld_top_rcase_a::run(this, name, found);
