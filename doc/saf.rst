@@ -97,8 +97,10 @@ end with a false fatal alarm.
 Three machines are not modules of their own: the planner's tile issue in
 mld_cmd_plan_issue, the checker's slot sequencing in mld_chk and the
 post-processor's tile end in mld_vpu. For these, mld_saf holds a second
-description of the next-state logic, written from the unit's RTL, and the
-unit exports the inputs of that logic and its state registers.
+description of the next-state logic, written from the unit's RTL. The unit
+exports the inputs of that logic, its state registers and the records and
+counts that it issues, and the shadow forms the same records and counts from
+its own registers.
 
 .. list-table::
    :header-rows: 1
@@ -109,31 +111,42 @@ unit exports the inputs of that logic and its state registers.
      - State compared
    * - 0x28
      - planner tile issue (``mld_saf_sh_issue``)
-     - ``cmd_issue_tap``: plan state, tag, init, lane, wide and resident flags, M, N, B blocks, M-tile rows, width, abort and fatal, the load and enable grants, ``rcv_tile_ready``
-     - ``cmd_issue_state``: ``cmd_tile_valid``, ``it_done``, tile ID, M-tile, M and N origin, first and base group, first B buffer
+     - ``cmd_issue_tap``: plan state, tag, init, lane, wide and resident flags, M, N, B blocks, M-tile rows, width, abort and fatal, the load and enable grants, ``rcv_tile_ready``, then the record inputs (OPK, dump and check flags, A and B formats, K, first input row and row step, A, B and staging buffer bases, A block stride, staging index mask)
+     - ``cmd_issue_state``: ``cmd_tile_valid``, ``it_done``, tile ID, M-tile, M and N origin, first and base group, first B buffer, input row origin and the whole issued record ``cmd_tile``
    * - 0x29
      - checker slot sequencing (``mld_saf_sh_slot``)
-     - ``chk_slot_tap``: issue, issued slot, verdict, result slot
-     - ``chk_slot_state``: valid and slot of the derive, plan and term-count stages and of the verdict register
+     - ``chk_slot_tap``: issue, issued slot, verdict, result slot, and the issued tile's A format, check and dump flags, ``MROWS``, ``KLEN`` and ``NCOLS``
+     - ``chk_slot_state``: valid and slot of the derive, plan and term-count stages and of the verdict register, then per slot the FP, check and dump flags, ``MROWS``, ``KLEN``, ``NCOLS`` and the last row of the tile
    * - 0x2A
      - post-processor tile end (``mld_saf_sh_tend``)
-     - ``vpu_tend_tap``: issue, issued slot, per-slot finished flags
-     - ``vpu_tend_state``: per-slot active and sent flags, ``tend_valid_q``, ``tend_slot_q``
+     - ``vpu_tend_tap``: issue, issued slot, per-slot stream-done flags, the issued ``MROWS``, dump count, ``NCOLS``, lane place, staging and residual bases, and the accepted staging writes with slot, dump and row-end flags
+     - ``vpu_tend_state``: per-slot active and sent flags, ``tend_valid_q``, ``tend_slot_q``, then per slot the captured counts and bases and the counts of finished rows, dump writes and accepted writes, and the record's write count ``tend_wcount_q``
 
-The address and data registers of these units (tile addresses, buffer
-bases, counts behind the finished flags) are not shadowed. The planner
-shadow compares in the same cycle as the other shadows, so a fault is
+The record of the planner is compared in the cycle in which
+``cmd_tile_valid`` presents it, and a difference raises the alarm on the
+second edge, while mld_rcv may already hold the tile. Nothing of the tile can
+reach memory by then, because a tile needs its feed, array and
+post-processor passes before any staging write. The post-processor shadow
+decides the end of a tile from its own counts of rows and dump writes, so a
+fault in those counters of mld_vpu is seen twice, once in the compared counts
+and once in the tile-end record. The stream-done flag of each slot (the
+window stream has ended and no identity check is outstanding) still comes
+from mld_vpu. The bases of a slot are compared at their full width of
+``MLD_SPA_W`` bits with zeros above the scratchpad address.
+
+The planner shadow compares in the same cycle as the planner, so a fault is
 flagged two edges after the diverging edge. To fit its next-state logic
 behind the 500 ps input budget of the tap ports, the shadow decides the last
 stripe of a row of tiles from the stripe end and the full tile width in
 parallel. This equals the planner's ``n0 + ncols >= N`` while the column
 origin stays within its stripe, which holds in every reachable state
-(``make synth-saf`` gives +404.7 ps worst slack at 2.5 ns with this form and
--4.0 ps with the planner's form). In the mld_saf netlist the plan and
-term-count stages of the checker shadow share their flops, because they
-load the same values, and a difference in either unit register is still
-seen. If you change the next-state logic
-of one of these units, you must change its shadow in mld_saf too.
+(``make synth-saf`` gave +404.7 ps worst slack at 2.5 ns with this form
+before the record compare was added, and -4.0 ps with the planner's form).
+In the mld_saf netlist the plan and term-count stages of the checker shadow
+share their flops, because they load the same values, and a difference in
+either unit register is still seen. If you change the next-state logic or
+the issued record of one of these units, you must change its shadow in
+mld_saf too.
 
 Every shadow instance carries ``(* keep_hierarchy *)`` and the compare and
 alarm flops carry ``(* keep *)``. ``make elab`` and ``make synth`` read the
@@ -332,10 +345,10 @@ because only one abort is outstanding at a time.
 The tiles of the aborted job that are already in the datapath run to their
 end, and mld_cmd releases the tag of the job to mld_dma only once its
 planner holds no transfer or tile of it. mld_saf_drain bounds this drain for
-each job tag from the cycle the job enters its abort state
-(``cmd_job_state``) until no unit holds work of the tag. Each slot that
-mld_rcv holds (``rcv_slot_busy``, ``rcv_slot_tag``) is placed at the first
-unit that has not finished its tile.
+each job tag with a count that starts in the cycle the job enters its abort
+state (``cmd_job_state``). Each slot that mld_rcv holds (``rcv_slot_busy``,
+``rcv_slot_tag``) is placed at the first unit that has not finished its
+tile.
 
 .. list-table::
    :header-rows: 1
@@ -356,19 +369,47 @@ unit that has not finished its tile.
      - planner
      - the job is in its abort state and its abort has not been sent to mld_dma
 
-A count runs while the tag holds work and restarts on every cycle with
-progress of either job: a feed row, a post-processor row, staging write or
-tile end, a verdict, a release, a finished transfer or a W beat. When it
-reaches 65,535 cycles without progress, the fatal alarm is raised with the
-code of the unit that holds the work, taken in the order mld_vpu, mld_rcv,
-mld_feed, planner. mld_vpu comes first because a tile that waits in mld_vpu
-holds back the feed of later tiles. The count is restarted by progress
-rather than fixed from the abort, because a legal drain of a tile with a
-long K can take far longer than any fixed bound that a test could reach.
+The count is never restarted by progress, so a unit that serves the other
+job while it holds back a tile of the aborted one is still caught. Two
+bounds apply, both counted from the abort.
 
-A unit that stalls the drain of one job while it still serves the other job
-is not caught until the other job stops too. A window tile reads no feed
-rows, so a stalled window stream is reported as mld_vpu.
+.. list-table::
+   :header-rows: 1
+
+   * - Bound
+     - Value
+     - Reduced build
+     - Full build
+   * - planner
+     - ``H + 4096``
+     - 83,968 cycles
+     - 184,320 cycles
+   * - mld_feed, mld_vpu, mld_rcv
+     - ``2 * H + 8192``
+     - 167,936 cycles
+     - 368,640 cycles
+
+``H = (floor(KMAX/ROWS) + 5) * 2048 + 4096`` is the tag hold of mld_cmd at
+the largest legal K (``KMAX`` is 256 in the reduced build and 2592 in the
+full build, from the validator's rule) and a 256-row tile, which gives
+79,872 and 180,224 cycles. The hold is sized for the drain of every tile in
+flight, and it does not depend on which job the tiles belong to. The planner
+sends the abort once it holds no tile of the job. A held tile waits for a
+free slot of mld_rcv, which the drain of the tiles ahead gives within
+``H``, and the abort of the other tag can take up to 4,096 more cycles. The
+tiles of the job then drain within ``H`` after an answer that comes within
+4,096 cycles (code 0x03), so the units get ``2 * H + 8192``.
+
+When the planner still holds work at its bound, the alarm carries the code
+of the unit that holds the oldest tile in flight of either job, taken in the
+order mld_vpu, mld_rcv, mld_feed, and the planner's own code only when no
+unit holds a tile. A tile of the tag that is still held at the unit bound
+raises the code of its unit in the same order. mld_vpu comes first because a
+tile that waits in mld_vpu holds back the feed of later tiles. The count
+ends when the tag has neither an abort state nor work, or when a new job of
+the tag starts its load, because the tiles of that job carry the same tag.
+A window tile reads no feed rows, so a stalled window stream is reported as
+mld_vpu.
 
 Bus writes
 ----------
@@ -533,9 +574,11 @@ job as a POISON error instead.
 Not yet built
 -------------
 
-The lockstep shadows of the planner tile issue, checker slot sequencing and
-post-processor tile end compare the state alone, not the tile addresses and
-counts that those units issue.
+The checker shadow does not compare the column roles, the error bound or the
+term count of a slot, and the post-processor shadow does not compare the
+output format, clip bounds, flags and failing lane of a slot. The drain
+count of a tag ends when a new job of that tag starts its load, so a tile
+that is still held at that point is not reported.
 
 Verification
 ------------
@@ -641,9 +684,30 @@ engine and no alarm may rise. A clean job runs after the last run.
 ``make test-top_saf_drain`` stalls one unit and runs a job with a short
 watchdog, once per unit. The stalls hold ``spm_act_req_ready`` low, hold
 ``spm_vwr_req_ready`` low, hold ``saf_tcnt_valid`` low (so mld_rcv never
-decides the tile), and hold ``plan_tile_hold`` of mld_cmd high. The job must be aborted and the
-fatal alarm must rise with code 0x04, 0x05, 0x06 or 0x07 and its mask bit.
-A clean job runs after the last case.
+decides the tile), and hold ``plan_tile_hold`` of mld_cmd high. The job must
+be aborted and the fatal alarm must rise with code 0x04, 0x05, 0x06 or 0x07
+and its mask bit, no later than its bound after the abort. A clean job runs
+after the last case.
+
+``make test-top_saf_drain_busy`` holds the stream-done flag of slot 0 in
+mld_vpu low, so the one tile of a first job (8 x 8 x 8, watchdog 2,000
+cycles) never ends, and runs a 256 x 512 x 256 INT8 job behind it. The first
+job must be aborted, and the fatal alarm must rise with code 0x05 and mask
+bit 48 between the unit bound and 16 cycles after it, counted from the
+abort. The long job must still be running at the alarm, with at least eight
+tile ends since the abort and one in the last 20,000 cycles.
+
+``make test-top_saf_fields`` starts a 64 x 16 x 64 INT8 job for each case,
+waits for its loads and forces one issued field on the unit while the
+shadow keeps the right value: bit 5 of the A base in the planner's record
+(``cmd_tile``, forced once it is presented), the row count of checker slot
+0 (``tile_mrows_q``, forced after a derive step), the staging base of
+post-processor slot 0 (``sl_sbase_q``) and the write count of the tile-end
+record (``tend_wcount_q``). Each case must raise the fatal alarm within 200
+cycles with code 0x28, 0x29 or 0x2A and the shadow's mask bit, set
+``STATUS.fatal``, and write no byte of the job's output and none outside
+the jobs' regions in the 300 cycles that follow. A clean job runs after the
+last case.
 
 ``make test-top_saf_scrub`` runs a clean job, flips two bits of one code
 word in the upper half of the reduced scratchpad (bank 5, row 200, lane 2)
