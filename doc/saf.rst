@@ -400,10 +400,10 @@ free slot of mld_rcv, which the drain of the tiles ahead gives within
 tiles of the job then drain within ``H`` after an answer that comes within
 4,096 cycles (code 0x03), so the units get ``2 * H + 8192``.
 
-When the planner still holds work at its bound, the alarm carries the code
-of the unit that holds the oldest tile in flight of either job, taken in the
-order mld_vpu, mld_rcv, mld_feed, and the planner's own code only when no
-unit holds a tile. A tile of the tag that is still held at the unit bound
+When the planner still holds work at its bound, its wait for a slot is
+blamed on the units. The alarm carries the code of a unit that holds a tile
+of either job, taken in the order mld_vpu, mld_rcv, mld_feed, and the
+planner's own code only when no unit holds a tile. A tile of the tag that is still held at the unit bound
 raises the code of its unit in the same order. mld_vpu comes first because a
 tile that waits in mld_vpu holds back the feed of later tiles. The count
 ends when the tag has neither an abort state nor work, or when a new job of
