@@ -140,8 +140,9 @@ behind the 500 ps input budget of the tap ports, the shadow decides the last
 stripe of a row of tiles from the stripe end and the full tile width in
 parallel. This equals the planner's ``n0 + ncols >= N`` while the column
 origin stays within its stripe, which holds in every reachable state
-(``make synth-saf`` gave +404.7 ps worst slack at 2.5 ns with this form
-before the record compare was added, and -4.0 ps with the planner's form).
+(``make synth-saf`` gives +413.1 ps worst slack at 2.5 ns with this form and
+the record and count compares, in 19,324 cells, and gave -4.0 ps with the
+planner's form before those compares were added).
 In the mld_saf netlist the plan and term-count stages of the checker shadow
 share their flops, because they load the same values, and a difference in
 either unit register is still seen. If you change the next-state logic or
