@@ -155,12 +155,12 @@ module mld_saf (
   localparam AWC_TAP_W = REC_W + MLD_DMA_SLOTS + AW + MLD_DMA_ID_W + 6;
   localparam W_TAP_W = WJOB_W + MLD_DMA_SLOTS * MLD_XF_STRB_W + 547;
   localparam B_TAP_W = AW + 2 * MLD_DMA_ID_W + MLD_DMA_SLOT_W + 5;
-  localparam ISSUE_TAP_W = MLD_PS_W + 74;
-  localparam ISSUE_STATE_W = 100;
-  localparam SLOT_TAP_W = 2 * MLD_SLOT_W + 2;
-  localparam SLOT_STATE_W = 4 * MLD_SLOT_W + 4;
-  localparam TEND_TAP_W = 1 + MLD_SLOT_W + MLD_SLOTS;
-  localparam TEND_STATE_W = 2 * MLD_SLOTS + 1 + MLD_SLOT_W;
+  localparam ISSUE_TAP_W = MLD_ISSUE_TAP_W;
+  localparam ISSUE_STATE_W = MLD_ISSUE_STATE_W;
+  localparam SLOT_TAP_W = MLD_SLOT_TAP_W;
+  localparam SLOT_STATE_W = MLD_SLOT_STATE_W;
+  localparam TEND_TAP_W = MLD_TEND_TAP_W;
+  localparam TEND_STATE_W = MLD_TEND_STATE_W;
 
   input clk;
   input rst_n;
@@ -521,11 +521,11 @@ module mld_saf (
 
   // Bound the drain of the datapath and the planner
   wire [MLD_SAF_DRAINS-1:0] drain_unit_late;
-  wire drain_progress = feed_row_valid || vpu_row_valid || vpu_tend_valid || chk_vrd_valid ||
-      rcv_rel_valid || dma_xf_done_valid || (m_axi_wvalid && m_axi_wready) ||
-      (vpu_wr_req_valid && spm_vwr_req_ready);
 
-  mld_saf_drain u_drain (
+  mld_saf_drain #(
+      .ROWS(ROWS),
+      .SPM_KIB(SPM_KIB)
+  ) u_drain (
       .clk(clk),
       .rst_n(rst_n),
       .cmd_job_state(cmd_job_state),
@@ -535,7 +535,6 @@ module mld_saf (
                   ~vpu_tend_state[TEND_STATE_W-1-MLD_SLOTS-:MLD_SLOTS]),
       .rcv_slot_busy(rcv_slot_busy),
       .rcv_slot_tag(rcv_slot_tag),
-      .progress(drain_progress),
       .drain_late(drain_unit_late)
   );
 
