@@ -122,7 +122,7 @@ The table below was measured block by block with ``make synth-<block>``
 (slow corner, 2500 ps) on the commits given. Between those commits the
 checker and accumulator RTL changed only by an unused wire, and
 ``e2aa82f45b65`` merges newer mld_rcv, mld_spm, mld_dma and mld_top sources.
-``323c62ef36d1`` holds mld_saf with its shadows, ``6eef4511e7b5`` splits
+``dba201bd2f77`` holds mld_saf with its shadows and their record and count compares, ``6eef4511e7b5`` splits
 mld_vpu into its tile table, lanes and row checks, ``b79bda779754`` splits the
 FP datapaths out of mld_cse and ``7ddc33cbb24f`` pipelines its integer weight
 sum. The mld_chk_lane run still used resource sharing, the other runs did not.
@@ -143,12 +143,12 @@ The runtime is the wall time of synthesis and timing on the loaded machine.
      - Runtime (s)
    * - mld_saf
      - 1
-     - ``323c62ef36d1``
-     - 13,352
-     - 1,887
-     - 211
+     - ``dba201bd2f77``
+     - 19,324
+     - 2,691
+     - 413
      - 0
-     - 130
+     - not recorded
    * - mld_rcv
      - 1
      - ``e2aa82f45b65``

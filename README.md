@@ -35,7 +35,7 @@ for one 400 MHz clock in ASAP7.
 | mld_chk | row, column, weight and magnitude checks, verdicts |
 | mld_rcv | tile table, tile maps, release, retry, witness runs, fault map, per-job counter events |
 | mld_vpu | requantization epilogue, residual add, max and average pooling, depthwise convolution with the window-sum identity and per-lane weight checks, window stream parity, rotating check lane, staging writes |
-| mld_saf | lockstep shadows of the job sequencer, planner tile issue, pass sequencer, checker slot sequencing, recovery machine, post-processor tile end and DMA channels, 31 duplicated handshake valids, element counters, abort-drain bounds of mld_dma and of mld_feed, mld_vpu, mld_rcv and the planner, alarm pairs with first cause and a sticky mask of 54 events |
+| mld_saf | lockstep shadows of the job sequencer, planner tile issue (with the whole issued tile record), pass sequencer, checker slot sequencing (with the slot counts), recovery machine, post-processor tile end (with the slot counts, bases and tile-end write count) and DMA channels, 31 duplicated handshake valids, element counters, abort-drain bounds of mld_dma and of mld_feed, mld_vpu, mld_rcv and the planner counted from the abort, alarm pairs with first cause and a sticky mask of 54 events |
 
 The specification is in `doc/` (start with `doc/overview.rst` and
 `doc/interface.rst`; the window operations are in `doc/conv.rst`). The register header is `sw/mld_regs.h`.
@@ -112,9 +112,9 @@ Features not built or simplified:
 - Depthwise convolution and pooling windows are limited to 3x3 (the specification's limit). FP depthwise convolution and FP average pooling take one tap every three cycles, and a depthwise row with check rows waits 14 cycles (1x1) to 27 cycles (3x3) while mld_cse combines the window sums. The depthwise weight store (18,432 flops at full size) and the window sums (73,728 flops) stay in flops, because they take three to four accesses per cycle and single-port macros of the same function are larger (doc/implementation.rst).
 - Scratchpad ECC corrections, scrubber reads included, are counted for the job whose tag owns the scratchpad half, so a correction of a word outside a running job's buffers still counts in that job's record. The model does not predict corrections, so top_count_jobs checks the scratchpad case only as at least one in the job with the flipped word and none in the other.
 - The window stream parity misses an even number of flipped bits in one lane operand.
-- The shadows of the planner tile issue, checker slot sequencing and post-processor tile end cover control state only, not the tile addresses or counts they issue. That `pea_res_valid_dup` survives synthesis as a separate pipeline was not checked in a synthesis run.
+- The checker shadow does not compare the column roles, error bound or term count of a slot, and the post-processor shadow does not compare the output format, clip bounds, flags or failing lane of a slot. That `pea_res_valid_dup` survives synthesis as a separate pipeline was not checked in a synthesis run.
 - The duplicates of the combinational scratchpad request valids and of `feed_cse_win_valid` are second copies of their requesters' valid terms; no netlist check shows that synthesis keeps them apart from the primaries.
-- The drain bound of mld_feed, mld_vpu, mld_rcv and the planner (codes 0x04 to 0x07) counts 65,535 cycles without progress of either job, not a fixed time from the abort, so a unit that stalls one job's drain while serving the other job is caught only once the other job stops.
+- The drain count of an aborted tag (codes 0x04 to 0x07) ends when a new job of the same tag starts its load, so a tile still held at that point is not reported. A stalled drain is reported at a fixed bound from the abort, 167,936 cycles in the reduced build (368,640 at the full size), which is long against a job because it covers the largest legal job's tag hold twice.
 - A status valid and its duplicate stuck together outside a status step write nothing and raise no alarm, but hold back the running job's stores, so that job ends only by its watchdog.
 - `make pnr-saf` on mld_saf as it was before its new duplicated valids and drain bounds passes clock tree synthesis (18 hold buffers, once the port delays are timed from a register clock pin) and global routing with no setup or hold violation, but detailed routing (4,451 violations after its first pass) did not finish, so mld_saf with its shadows has no routed figures. The other units' layout figures predate the register-pin port delays.
 - A passing run is not held while a third-column witness run on one of its columns is out, because doc/rcv.rst holds a run only behind an undecided failure, and a third column is decided when its witness run starts. A FATAL job can therefore store a tile that passed with a stuck bit's error below the FP check bound (random seed 3136, replayed by top_rand_third_column_beside). The write check of a FATAL job accepts, byte by byte, the old value, the result, the fault-free result and the result of the tiles that pass with the fault, not tile by tile. That last value comes from a model run that skips fatal tiles, which covers array jobs with one stuck bit only.
