@@ -816,9 +816,15 @@ after the fixes that their failures led to.
    * - 1600 to 1608, full size, 20 jobs each
      - ``make test-random-sweep FIRST=1600 LAST=1609 N=20 SIZE=full PAR=1`` (seed 1609 did not finish in the time)
      - 9 of 9 pass (584 s to 3,292 s each), on the same commit as seeds 2000 to 2130
+   * - 3000 to 3199
+     - ``make test-random-sweep FIRST=3000 LAST=3199 N=40``, stopped after 108 seeds had ended, once the two failures below were found to be testbench errors
+     - 107 of 108 pass, on the commit with the own-map witness run and the release hold, before the mld_saf record compares. Seed 3136 failed in the write check of a FATAL job, which refused four bytes of a tile that had passed beside the fatal tile with a stuck bit's error below the FP check bound. The specification allows that release (README known issues), so the write check now also accepts the values of the tiles that pass with the fault. ``top_rand_third_column_beside`` replays the seed's three jobs and passes
+   * - 1700 to 1707, full size, 20 jobs each
+     - ``make test-random-sweep FIRST=1700 LAST=1709 N=20 SIZE=full PAR=2``, stopped before seeds 1708 and 1709 ended
+     - 7 of 8 pass (438 s to 1,082 s each), on the same commit as seeds 3000 to 3199. Seed 1703 failed because the scoreboard ran the model with the old threshold rule ``n = b``, so the model committed a stuck column whose error on a tail-stripe padding column lay between ``b`` and the specified bound. The scoreboard now uses the specified rule, ``top_rand_stuck_tail_column_replay_full`` replays the job, and the seed passes with the fixed testbench (273 s). The earlier sweeps ran with the old rule too
 
 Each root cause found by a failing seed has a directed test in
-``dv/top/mld_top_rcase_a.svh`` to ``mld_top_rcase_h.svh`` (tests
+``dv/top/mld_top_rcase_a.svh`` to ``mld_top_rcase_j.svh`` (tests
 ``top_rand_*``, ``top_dump_spacing`` and ``top_witness_past_ncols``).
 
 False alarms through the design
