@@ -1,0 +1,20 @@
+[options]
+mode bmc
+timeout 600
+depth 18
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -I include --top chk_lane_top mld_chk_lane.v mld_chk_add.v mld_chk_cmp.v mld_acc_fadd.v formal_reset.sv chk_lane_top.sv
+prep -top chk_lane_top
+
+[files]
+../rtl/include/
+../rtl/chk/mld_chk_lane.v
+../rtl/chk/mld_chk_add.v
+../rtl/chk/mld_chk_cmp.v
+../rtl/acc/mld_acc_fadd.v
+formal_reset.sv
+chk_lane_top.sv
