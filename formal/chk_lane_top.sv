@@ -45,9 +45,7 @@ module chk_lane_top #(
   wire [3:0] checks_seen = first_row ? 4'd0 : checks_seen_q;
   wire [8:0] end_row = rows + 9'd3;
 
-  // Sum the data rows in four partial sums by row index and pair them as the lane does
-  // Sums grouped any other way leave the solver to prove the reassociation, which did not
-  // finish within the time limit.
+  // Sum the data rows in four partial sums by row index, paired as in the lane
   wire [31:0] data_sum = (partial_q[0] + partial_q[1]) + (partial_q[2] + partial_q[3]);
   wire fin_data = row_q < rows;
   wire [2:0] fin_kind = fin_data ? MLD_RK_DATA : fin_check_kind;
@@ -104,7 +102,8 @@ module chk_lane_top #(
       for (int p = 0; p < 4; p++) begin
         if (first_row) partial_q[p] <= '0;
       end
-      if (fin_data) partial_q[row_q[1:0]] <= (first_row ? 32'd0 : partial_q[row_q[1:0]]) + fin_value;
+      if (fin_data)
+        partial_q[row_q[1:0]] <= (first_row ? 32'd0 : partial_q[row_q[1:0]]) + fin_value;
       checks_seen_q <= checks_seen;
       case (fin_kind)
         MLD_RK_DIG0: begin
@@ -209,7 +208,7 @@ module chk_lane_top #(
     end
   end
 
-  // Show results of a long data column and of two tiles back to back
+  // Show the result of a second tile
   logic [1:0] results;
 
   always_ff @(posedge clk or negedge rst_n) begin

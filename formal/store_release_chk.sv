@@ -87,7 +87,8 @@ module store_release_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) store_new |-> store_ok)
   else $error("store transfer of a tile not released, or sent twice");
 
-  assert property (@(posedge clk) disable iff (!rst_n) xf_valid_q && !xf_taken_q |-> cmd_xf_valid && cmd_xf == xf_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xf_valid_q && !xf_taken_q |-> cmd_xf_valid && cmd_xf == xf_q)
   else $error("transfer changed before it was taken");
 `endif
 
