@@ -1,7 +1,7 @@
 [options]
 mode bmc
-timeout 1500
-depth 20
+timeout 600
+depth 22
 
 [engines]
 smtbmc bitwuzla

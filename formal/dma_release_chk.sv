@@ -132,10 +132,20 @@ module dma_release_chk (
     end
   end
 
-  // Show that store and status beats leave
+  // Count the store bursts whose last beat has left
+  logic [1:0] store_bursts;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) store_bursts <= '0;
+    else if (store_beat && m_axi_wready && m_axi_wlast && store_bursts != 2'd3)
+      store_bursts <= store_bursts + 2'd1;
+  end
+
+  // Show that store and status beats leave, and that a second store burst ends
   always_ff @(posedge clk) begin
     cover (rst_n && store_beat && m_axi_wready);
     cover (rst_n && status_beat && m_axi_wready);
+    cover (rst_n && store_beat && m_axi_wready && m_axi_wlast && store_bursts == 2'd1);
   end
 
 endmodule

@@ -1,8 +1,8 @@
 [options]
 mode cover
-timeout 1500
-depth 19
-# Writing the VCD of a 19-step trace of mld_dma takes longer than the time limit
+timeout 600
+depth 24
+# Writing the VCD of a 24-step trace of mld_dma takes longer than the time limit
 vcd off
 
 [engines]
