@@ -432,7 +432,9 @@ at a time (``PROOF_JOBS``).
 Yosys reads immediate assertions and clocked assertions of one expression
 only. The alarm rules of mld_saf and the release rule of mld_rcv, which the
 bound checkers state as concurrent assertions, therefore have a twin of that
-form beside them, and Verilator runs both in the unit tests. Yosys is given
+form beside them, and Verilator runs both in the unit tests. The checkers of
+the DMA and store planner runs keep the same pair, a concurrent assertion and
+its immediate twin. Yosys is given
 ``FORMAL``, which hides the concurrent assertions it cannot read. The other
 properties are written in the wrappers and checkers of ``formal/``. The environment of a proof (a reset in the first cycle, the
 rules a unit's neighbours keep) is written as assumptions in ``formal/``,
@@ -486,15 +488,39 @@ never in the RTL or the bound checkers.
    * - ``make proof-dma_release``
      - mld_dma, 64 KiB, AW 40
      - a W beat of a store is on the port only while a store transfer taken on ``cmd_xf`` is open, and a status beat only while a status write is open. No store or status completion comes with none open, and no write ID is reused before its response
-     - smtbmc bitwuzla, bounded 20 cycles
-     - 237 s
-     - no failure within 20 cycles, not a proof
+     - smtbmc bitwuzla, bounded 22 cycles
+     - 260 s
+     - no failure within 22 cycles, not a proof
    * - ``make proof-dma_release_cover``
      - as ``proof-dma_release``
-     - a store beat and a status beat accepted on the W channel
-     - smtbmc bitwuzla, cover 19
-     - 313 s
-     - store beat reached in step 18, status beat in step 4
+     - a store beat and a status beat accepted on the W channel, and the last beat of a second store burst
+     - smtbmc bitwuzla, cover 24
+     - 358 s
+     - status beat reached in step 4, store beat in step 18, last beat of the second store burst in step 19
+   * - ``make proof-store_release``
+     - mld_cmd_plan_store, two tags of four staging entries
+     - a store transfer put on ``cmd_xf`` names a staging entry whose tile was released after its issue, and each store part (image 0, image 1, dump) is sent once per release. A transfer on ``cmd_xf`` holds until it is taken
+     - smtbmc bitwuzla, k-induction 4
+     - 7 s
+     - proved
+   * - ``make proof-store_release_cover``
+     - as ``proof-store_release``
+     - a store of each part after its release
+     - smtbmc bitwuzla, cover 8
+     - 28 s
+     - image 0 reached in step 5, image 1 and dump in step 6
+   * - ``make proof-chk_row``
+     - mld_chk_row, DCOLS 3
+     - every INT row whose checksum lane equals the sum of its data lanes modulo 2^32 is evaluated and passes its row check
+     - smtbmc bitwuzla, k-induction 16
+     - 33 s
+     - proved
+   * - ``make proof-chk_lane``
+     - mld_chk_lane, INT tiles of one to eight data rows
+     - every INT tile whose digit rows recombine to the sum of its data rows modulo 2^32 and whose weight check rows equal ``lane_wsum`` and ``lane_wabs`` gives one result 10 cycles after its last row, with the column check and both weight checks evaluated and passed
+     - abc bmc3, bounded 19 cycles
+     - 300 s
+     - no failure within 19 cycles, which reaches the results of tiles of one to three data rows only, not a proof
    * - ``make proof-checksum``
      - mld_pea, ROWS 1, DCOLS 3, two data rows
      - in INT mode every data and checksum column result of the data, digit and weight check rows equals the exact INT32 sum of products of the INT8 inputs, with the checksum weights and digit rows formed as doc/numerics.rst describes
@@ -515,8 +541,8 @@ never in the RTL or the bound checkers.
      - proved
 
 The times are wall-clock times on a shared machine, of one ``make proofs`` run
-for every proof but the two scratchpad ones and the four release runs, which
-were run on their own targets.
+for every proof but the two scratchpad ones, the release and store runs and the
+two checker runs, which were run on their own targets.
 
 The checksum wrapper runs one tile on a fixed schedule, so the bounded run
 covers every INT8 input and the only cycle in which results are compared. Its
@@ -562,11 +588,63 @@ on mld_dma is that no W beat of a store leaves unless a store transfer it
 was given is still open. ``proof-dma_release`` checks this with the status
 writes counted apart (mld_dma_w marks a status beat). The environment answers
 every scratchpad read exactly three cycles after it was taken, and gives a B
-response only to an open write ID after the last W beat of its burst. The
-run is bounded. Store beats first reach the port in step 18, so the 20 cycles
-cover only the first two cycles in which one can leave. An abc pdr run of
-the same property found no invariant in 600 s. The link from the release
-handshake to the store transfer in mld_cmd_plan_store is in no proof.
+response only to an open write ID after the last W beat of its burst.
+
+The ``dma_release`` run is bounded. A k-induction run to depth 24 (``mode
+prove``) passed its base case in 413 s, and its induction step had reached
+only step 9 of 24 when the 600 s limit stopped it, so the proof stayed
+undecided. An abc pdr run of the same property found no invariant in 600 s.
+Closing it needs invariants over the staging buffers, the burst queue and the
+write ID table of mld_dma, and none are written yet.
+
+The cover run shows the last beat of a second store burst in step 19, so
+the 22 cycles of the bounded run hold two whole store bursts and the two
+cycles after them. No store beat leaves before step 18, so those two bursts
+are of one beat each. A burst of 16 beats is staged whole before its first beat leaves, so two such bursts
+need more than twice the 22 cycles, which is out of reach of a run under
+600 s. A bounded run to 24 cycles took 573 s on the shared machine, too close
+to the limit for CI, so the run stops at 22.
+
+``proof-store_release`` covers the step before. The checker in
+``formal/store_release_chk.sv`` records, per staging entry (tag and index),
+the tile issued on ``go_tile``, the release that names the entry and the
+store parts sent since. A release names the entry given by the low bits of
+``rcv_rel_id`` masked with ``rg_t_smask``, as in mld_cmd_plan_store. The
+environment issues a tile only into an entry with ``en_ok`` and ``it_active``
+set, which is the rule of mld_cmd_plan_issue, and gives only loads on
+``ld_xf``. The induction closes with two invariants, asserted beside the
+property: an entry in ``MLD_EN_WAIT`` holds an issued tile not yet released,
+and an entry in ``MLD_EN_STORE`` holds a released tile none of whose pending
+parts was sent. With ``proof-rcv_release`` this carries the release rule from
+the verdict to the store transfer. Only the last step, from the transfer to
+the W beats of mld_dma, is bounded.
+
+The checker proofs run on the two units of mld_chk that make its INT
+decisions. Each is given only fault-free rows, in the form mld_chk gives
+them. A row for mld_chk_row has any data lanes and a checksum lane equal to
+their sum modulo 2^32. A tile for mld_chk_lane has its data rows in row
+order, then its four check rows in any order, with ``lane_end_next`` a cycle
+ahead of the last row, and a tile can follow the last one at once. The
+data values are free. The
+digit rows hold any pair whose recombination ``256 * r1 + r0`` equals the sum
+of the data rows modulo 2^32, and the weight check rows equal the tile's
+``lane_wsum`` and ``lane_wabs``. Every fault-free INT tile is one of these
+cases, because ``proof-checksum`` shows exact INT32 products in the array
+(at ROWS 1) and both identities then follow by the distributive law.
+
+mld_chk_row is proved at DCOLS 3, the smallest array that mld_pea allows,
+so no smaller configuration of mld_chk exists. Each lane then joins its chain
+at the first step, and the delay lines of wider arrays are not part of the
+proof. mld_chk_lane has no parameters, and its size is set by the tile.
+
+The lane run is bounded. A result leaves 10 cycles after the last row of its
+tile, so 19 cycles reach the results of tiles of one to three data rows
+only. Partial sum 3 and the wrap to partial sum 0 at row 4 are outside the
+run. With abc bmc3 the step of the two-row tiles took about 30 s and the step
+of the three-row tiles about four minutes, and smtbmc with bitwuzla took about
+a minute for each step from step 18. The role map,
+the weight sum selection and the lane gathering of mld_chk are not part of
+these proofs.
 
 Random top-level regression
 ---------------------------

@@ -1,7 +1,7 @@
 [options]
 mode bmc
 timeout 600
-depth 18
+depth 19
 
 [engines]
 abc bmc3
