@@ -128,6 +128,8 @@ Features not built or simplified:
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
 - The reduced mld_spm is missing from `make pnr`, and only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run.
 - `make coverage` has run on 10 of the tests of `make test` only (common_fifo, common_secded, dma_unit, spm_unit, top_smoke_2x2, top_gemm_int8, top_bus_errors, top_desc_errors, top_random_101 and top_random_103), and there rtl/pea (86.2% of lines), rtl/rcv (84.2% of lines, 78.8% of branches) and the functions in rtl/include (17.4%) miss the 90% target. Those figures predate the recovery and testbench changes since. The functional cover points are now counted by the testbench (`dv/top/mld_top_cover.svh`), because Verilator 5.052 kept the counters of freed covergroup objects registered and added them up. `make coverage` has not been run with the new counters. Seeds 101 and 103 run alone hit 112 of 231 functional bins, and the report fails on the rest. A coverage build draws a different job list for seed 101 from its seventh job on, which has not been explained.
-- `proof-dma_release` is a bounded run of 20 cycles on mld_dma, not a proof, and store beats first reach the port in its step 18. The link from the release handshake to the store transfer in mld_cmd_plan_store is in no proof. `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3), not the checksum rows of mld_feed and mld_cse or the checks of mld_chk.
+- `proof-dma_release` is a bounded run of 22 cycles on mld_dma, not a proof. Its k-induction run to depth 24 stayed undecided, with the induction step at step 9 of 24 when the 600 s limit stopped it. The 22 cycles hold two whole store bursts of one beat each (the second ends in step 19), not two bursts of 16 beats.
+- `proof-chk_lane` is a bounded run of 19 cycles on mld_chk_lane that reaches INT tiles of one to three data rows only, and `proof-chk_row` is proved at DCOLS 3 only. The role map, weight sum selection and lane gathering of mld_chk, and every FP check, are in no proof.
+- `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3), not the checksum rows of mld_feed and mld_cse.
 - top_fmap_n256 takes about two minutes of simulation at the reduced size.
 - The full-size top-level tests run in `make test-full`, outside `make test`, because they need the full-size build (about five minutes) and run for about ten minutes with `TEST_JOBS=2`. `make test-full TEST_JOBS=2` ran as a whole on the commit before the own-map witness expectations of top_two_columns and run_faulty's retry window, and all 21 tests passed, each on its one fixed seed. top_rcv_spare_bit5_full was added after that run and passed alone. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
