@@ -89,7 +89,7 @@ covers it. A row whose test does not exist yet says so.
      - A transient in tile T held T's B stripe, and with two B slots the next stripe waited about 560 cycles.
      - minor
      - B holds three stripes where they fit.
-     - top_transient_cost_full (bit 20 of one column flipped in four rows of the first tile of a 256x256x256 INT8 GEMM, then in one row, compared with the same job without the fault), which passes. Each fault costs the job 2,080 cycles (one tile time plus 100 is 2,507) and counts one retry and one transient.
+     - top_transient_cost_full (bit 20 of one column flipped in four rows of the first tile of a 256x256x256 INT8 GEMM, then in one row, compared with the same job without the fault), which passes. Each fault costs the job 2,080 cycles (one tile time plus 100 is 2,508) and counts one retry and one transient.
    * - 16
      - A permanent double-bit defect in one accumulator lane was unlocated and fatal.
      - minor
