@@ -406,9 +406,10 @@ module mld_rcv (
   reg [MLD_TC_W-1:0] dec_retry_tile;
 
   // Count the run in the record of the retry
+  // A failed own-map witness run runs again as the last run, also when it moves to a free slot.
   always @* begin
     dec_retry_tile = dec_tile;
-    dec_retry_tile[MLD_TC_ATT_LSB+:MLD_TC_ATT_W] = dec_att + 2'd1;
+    dec_retry_tile[MLD_TC_ATT_LSB+:MLD_TC_ATT_W] = do_again ? MLD_RCV_LAST_ATT : dec_att + 2'd1;
   end
 
   mld_rcv_colrun #(
@@ -644,7 +645,7 @@ module mld_rcv (
         end else if (do_keep) begin
           // End the diagnosis of a witness run and decide the run itself later
           sl_state_q[dec_slot] <= MLD_RCV_SL_RUN;
-        end else if (do_again) begin
+        end else if (do_again && !dec_early) begin
           // Run a failed own-map witness run again on the new map as the last run
           sl_state_q[dec_slot] <= MLD_RCV_SL_RETRY;
           sl_tile_q[dec_slot][MLD_TC_ATT_LSB+:MLD_TC_ATT_W] <= MLD_RCV_LAST_ATT;
