@@ -900,6 +900,12 @@ after the fixes that their failures led to.
    * - 1700 to 1707, full size, 20 jobs each
      - ``make test-random-sweep FIRST=1700 LAST=1709 N=20 SIZE=full PAR=2``, stopped before seeds 1708 and 1709 ended
      - 7 of 8 pass (438 s to 1,082 s each), on the same commit as seeds 3000 to 3199. Seed 1703 failed because the scoreboard ran the model with the old threshold rule ``n = b``, so the model committed a stuck column whose error on a tail-stripe padding column lay between ``b`` and the specified bound. The scoreboard now uses the specified rule, ``top_rand_stuck_tail_column_replay_full`` replays the job, and the seed passes with the fixed testbench (273 s). The earlier sweeps ran with the old rule too
+   * - 3200 to 3232, 3300 to 3334 and 3360 to 3377
+     - ``make test-random-sweep FIRST=3200 LAST=3399 N=40``, run in ranges from one build and stopped for time after 86 seeds had ended
+     - 86 of 86 pass, with both testbench fixes and the mld_saf record compares, on the commit before the rerun of a failed own-map witness run decided at its verdict was moved to a free slot
+   * - 1710 to 1714, full size, 20 jobs each
+     - ``make test-random-sweep FIRST=1710 LAST=1719 N=20 SIZE=full PAR=2``, stopped before seed 1715 ended
+     - 5 of 5 pass (255 s to 1,151 s each), on the same commit as seeds 3200 to 3377
 
 Each root cause found by a failing seed has a directed test in
 ``dv/top/mld_top_rcase_a.svh`` to ``mld_top_rcase_j.svh`` (tests

@@ -77,9 +77,9 @@ beside it. Targets are the customer's figures.
 | Stuck-at faults detected, one narrow PE, INT8 | at least 99% of dangerous faults | 100% (10,583 of 10,583) | `make faults` |
 | Stuck-at faults detected, one narrow PE, BF16 | at least 97% of dangerous faults | 99.83% with below-threshold faults counted as safe, as the reference documents count them; 60.36% of all dangerous faults | `make faults` |
 | False alarms in fault-free FP tiles (reference model) | fewer than 1 in 100,000 | 0 in 100,000 | `make falsealarm` |
-| Random regression, fresh seeds at the reduced size, 40 jobs each | every seed passes | 129 of 131 (seeds 2000 to 2130, stopped before 200, on the commit before the own-map witness run and the release hold). Seed 2070 failed on a transient count and seed 2075 on a testbench scoreboard region; both replay as directed tests that pass after their fixes (doc/verification.rst) | `make test-random-sweep FIRST=2000 LAST=2199 N=40` |
+| Random regression, fresh seeds at the reduced size, 40 jobs each | every seed passes | 86 of 86 (seeds 3200 to 3232, 3300 to 3334 and 3360 to 3377, stopped before 200, on the commit before the last mld_rcv change). The range before it, seeds 3000 to 3107, passed 107 of 108, and its failure (seed 3136) was a testbench error (doc/verification.rst) | `make test-random-sweep FIRST=3200 LAST=3399 N=40` |
 | Random regression, the 30 seeds that were run first, 40 jobs each | every seed passes | 30 of 30 (seeds 1000 to 1029, on the design before the release hold) | `make test-random-sweep FIRST=1000 LAST=1029 N=40` |
-| Random regression, fresh seeds at the full size, 20 jobs each | every seed passes | 9 of 9 (seeds 1600 to 1608, on the same commit; 1609 did not finish) | `make test-random-sweep FIRST=1600 LAST=1609 N=20 SIZE=full PAR=1` |
+| Random regression, fresh seeds at the full size, 20 jobs each | every seed passes | 5 of 5 (seeds 1710 to 1714, on the same commit, stopped before 1715). Seeds 1700 to 1707 before them passed 7 of 8, and seed 1703 failed on a testbench threshold error | `make test-random-sweep FIRST=1710 LAST=1719 N=20 SIZE=full PAR=2` |
 | False alarms in fault-free FP tiles through the reduced design | fewer than 1 in 100,000 | 0 in 100,926 tiles (no retry, transient or repair, every job as the model), run on the commit that added the target, before the planner, dump and recovery fixes of the same day | `make falsealarm-rtl` |
 | One patched faulty column: bit-exact, committed, later tiles without retry | as stated | passes at both sizes | `make test-top_repair`, `make test-top_repair_full` |
 | Cost of a stuck column to the job at full size | at most one tile time plus 100 cycles per tile run again | 632 and 595 extra cycles against 761 for a fault from a middle or the last tile; 1,048 against 1,620 when the fault starts in the first tile and tiles 0 and 1 run again | `make test-top_repair_cost_full` |
@@ -102,7 +102,7 @@ report them and fail on any other failure.
 Data corruption and targets missed:
 - The window stream parity in mld_feed_win has not been synthesized; the mld_feed figure is from an earlier commit.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
-- The last fresh-seed sweep (`make test-random-sweep`) ran on an earlier commit, before the release hold, the own-map witness run and the scoreboard fix of a window job's output tensor. At the reduced size, seeds 2000 to 2130 of 40 jobs were run and stopped after 131 seeds, not 200: 129 passed, seed 2070 failed on a transient count (a witness on a narrowed map, now the own-map witness run, replayed by top_rand_stuck_witness_zero) and seed 2075 failed on a testbench scoreboard region (fixed, the seed then passed). At the full size, seeds 1600 to 1608 of 20 jobs passed (10 to 55 minutes each), and 1609 did not finish. No whole sweep of fresh seeds has yet passed on the design as it lands.
+- No whole sweep of 200 fresh seeds has passed on the design as it lands. The last sweep (`make test-random-sweep`, reduced size, 40 jobs) ran seeds 3200 to 3232, 3300 to 3334 and 3360 to 3377 (86 seeds, all passed) and, at the full size with 20 jobs, seeds 1710 to 1714 (all passed), on the commit before the last mld_rcv change, and was stopped for time. That change moves the rerun of a failed own-map witness run that is decided at its verdict to a free slot. It was found when proof-rcv_release failed its induction step, and no simulation test reaches that early path. The sweep before it (seeds 3000 to 3107 and 1700 to 1707) found two testbench errors and no design error (doc/verification.rst).
 
 Planted test bugs that the tests do not catch (table in `dv/mutants/mutants.tsv`):
 - `mutant:M24`: mld_vpu_rchk.v line 136, loop bound `<` changed to `<=` in the row identity pipeline, passes vpu_unit. The extra iteration writes entry `MLD_VPU_LANE_LAT` of an array of that many entries, which Verilog ignores, so no test can see it. This is one of the two allowed waivers; no equivalence proof was run.
@@ -132,4 +132,4 @@ Features not built or simplified:
 - `proof-chk_lane` is a bounded run of 19 cycles on mld_chk_lane that reaches INT tiles of one to three data rows only, and `proof-chk_row` is proved at DCOLS 3 only. The role map, weight sum selection and lane gathering of mld_chk, and every FP check, are in no proof.
 - `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3), not the checksum rows of mld_feed and mld_cse.
 - top_fmap_n256 takes about two minutes of simulation at the reduced size.
-- The full-size top-level tests run in `make test-full`, outside `make test`, because they need the full-size build (about five minutes) and run for about ten minutes with `TEST_JOBS=2`. `make test-full TEST_JOBS=2` ran as a whole on the commit before the own-map witness expectations of top_two_columns and run_faulty's retry window, and all 21 tests passed, each on its one fixed seed. top_rcv_spare_bit5_full was added after that run and passed alone. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
+- The full-size top-level tests run in `make test-full`, outside `make test`, because they need the full-size build (about five minutes) and run for about ten to twenty minutes with `TEST_JOBS=2`. `make test-full TEST_JOBS=2` ran as a whole on the commit before the last mld_rcv change, and all 24 tests passed, each on its one fixed seed. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
