@@ -58,6 +58,7 @@ class mld_top_count;
     first = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 64, 2 * env.dcols, 56);
     tiles = ceil_div(first.d.m, env.tile_height(first.d)) * 2;
     sb_fault_flip_tile(FlipCol, FlipBit, FlipRows, tiles - 1);
+    first.unchecked_words |= 1 << 5;
     env.submit(first, 0);
     sb_fault_clear();
     if (first.st[4] != tiles) env.fail($sformatf("the model releases %0d tiles, expected %0d", first.st[4], tiles));
@@ -106,7 +107,12 @@ class mld_top_count;
     show_record(first);
     show_record(second);
 
-    // Tiles issued before the commit may each take one plain retry, up to the slot count
+    // Allow each tile issued before the commit one rerun on the new map, up to the slot count
+    seen = tbmem_rd32(first.d.s_addr + 20);
+    if (seen < first.st[5] || seen > first.st[5] + 4)
+      env.fail($sformatf("job %0d: %0d retries, the model predicts %0d plus up to 4", first.index, seen,
+                         first.st[5]));
+    else sb_expect_status(first.handle, 5, seen);
     seen = tbmem_rd32(second.d.s_addr + 20);
     if (seen < second.st[5] || seen > second.st[5] + 4)
       env.fail($sformatf("job %0d: %0d retries, the model predicts %0d plus up to 4", second.index, seen,
