@@ -117,6 +117,7 @@ Features not built or simplified:
 - The drain count of an aborted tag (codes 0x04 to 0x07) ends when a new job of the same tag starts its load, so a tile still held at that point is not reported. A stalled drain is reported at a fixed bound from the abort, 167,936 cycles in the reduced build (368,640 at the full size), which is long against a job because it covers the largest legal job's tag hold twice.
 - A status valid and its duplicate stuck together outside a status step write nothing and raise no alarm, but hold back the running job's stores, so that job ends only by its watchdog.
 - `make pnr-saf` on mld_saf as it was before its new duplicated valids and drain bounds passes clock tree synthesis (18 hold buffers, once the port delays are timed from a register clock pin) and global routing with no setup or hold violation, but detailed routing (4,451 violations after its first pass) did not finish, so mld_saf with its shadows has no routed figures. The other units' layout figures predate the register-pin port delays.
+- top_count_jobs, like the random test and the repair tests, checks a job's retry count only as a range from the model's count to that count plus 4 (the slot count), because the model runs one job at a time and cannot see which tiles run again after a column commit that overlaps their run.
 - A passing run is not held while a third-column witness run on one of its columns is out, because doc/rcv.rst holds a run only behind an undecided failure, and a third column is decided when its witness run starts. A FATAL job can therefore store a tile that passed with a stuck bit's error below the FP check bound (random seed 3136, replayed by top_rand_third_column_beside). The write check of a FATAL job accepts, byte by byte, the old value, the result, the fault-free result and the result of the tiles that pass with the fault, not tile by tile. That last value comes from a model run that skips fatal tiles, which covers array jobs with one stuck bit only.
 - A passing run is held while a located failure on one of its columns is undecided, and that hold assumes that the tile ends of mld_vpu never wait for a release. Only the top-level tests back that assumption, and a held run can wait hundreds of cycles while the failure waits for a free slot.
 - A witness run that passed but used a column of another undecided failure ends its diagnosis and is then decided again as a passing run. Its mirror evidence would be counted twice, but a witness run never has a mirror spare because its map excludes the columns under diagnosis, so no test has such a case.
