@@ -216,13 +216,13 @@ Results
    * - ``top_tiny_products_full``, ``top_fmap_n256_full``, ``top_raw_perf_full``
      - pass (24 s, 86 s and 77 s)
    * - ``top_repair_cost_full``
-     - passes. The job takes 6,574 cycles without the fault. A fault from tile 0 reruns tiles 0 and 1 and costs 1,048 cycles (limit 1,620), a fault from tile 3 costs 632 and one from tile 5 costs 595 (limit 761 each). The spans of the retried tiles grow by 1,056 and 740 cycles, because a retry waits for the next tile's passes already in mld_feed
+     - passes. The job takes 6,574 cycles without the fault. A fault from tile 0 reruns tiles 0 and 1 and costs 1,048 cycles (limit 1,620), a fault from tile 3 costs 632 and one from tile 5 costs 595 (limit 761 each). The spans of the retried tiles grow by 1,056 and 741 cycles, because a retry waits for the next tile's passes already in mld_feed
    * - ``top_transient_cost_full``
      - passes. The job takes 18,287 cycles without the fault and 2,080 more with either fault (limit 2,508). The four flipped bits go from 0, 1, 0 and 1, so the changes cancel in the column sum and the first verdict is unlocated. The single flip is located. Each gives one retry and one transient in the model and in ``CNT_RETRIES`` and ``CNT_TRANSIENT``
    * - ``top_rcv_paths``, ``top_rcv_paths_full``
      - pass (31 s and 51 s). At the full size the checksum flip is located on the checksum column and the spare after the remap is located on every early tile. With bit 5 instead of bit 20 on that spare, the full-size job once ended FATAL after one transient, before the own-map witness run. ``top_rcv_spare_bit5_full`` covers that case and passes in 77 s
    * - ``top_conv_full_int8``, ``top_conv_full_bf16``, ``top_conv_full_fp8``
-     - pass (119,867, 108,239 and 145,319 cycles, 129 s, 112 s and 197 s two at a time). ``top_conv_full_bf16`` had never finished, because its third job went FATAL (the last tile has a kernel row that reads only padding, and the weight check row then skipped that pass) and its fourth job then waited up to 4,000,000 cycles on the dead engine. The testbench now stops 20,000 cycles after an unexpected fatal alarm
+     - pass (119,867, 108,239 and 145,319 cycles, 178 s, 152 s and 208 s, three tests at a time on a loaded machine). ``top_conv_full_bf16`` had never finished, because its third job went FATAL (the last tile has a kernel row that reads only padding, and the weight check row then skipped that pass) and its fourth job then waited up to 4,000,000 cycles on the dead engine. The testbench now stops 20,000 cycles after an unexpected fatal alarm
    * - ``top_conv_pad_pass``
      - passes, INT8, E4M3 and BF16 bit-exact without a retry. Before the weight check row kept the lanes of a pass whose rows all read padding, the INT8 job ended FATAL at its first tile, with every column's weight check failing
    * - ``top_ugly``, ``top_ugly_full``

@@ -133,4 +133,4 @@ Features not built or simplified:
 - `proof-chk_lane` is a bounded run of 19 cycles on mld_chk_lane that reaches INT tiles of one to three data rows only, and `proof-chk_row` is proved at DCOLS 3 only. The role map, weight sum selection and lane gathering of mld_chk, and every FP check, are in no proof.
 - `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3), not the checksum rows of mld_feed and mld_cse.
 - top_fmap_n256 takes about two minutes of simulation at the reduced size.
-- The full-size top-level tests run in `make test-full`, outside `make test`, because they need the full-size build (about five minutes) and run for about ten to twenty minutes with `TEST_JOBS=2`. `make test-full TEST_JOBS=2` ran as a whole on the commit before the last mld_rcv change, and all 24 tests passed, each on its one fixed seed. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
+- The full-size top-level tests run in `make test-full`, outside `make test`, because they need the full-size build (about five minutes) and run for ten to twenty minutes with `TEST_JOBS=2` or 3. `make test-full` ran as a whole on the design as it lands, and all 24 tests passed, each on its one fixed seed. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
