@@ -906,6 +906,9 @@ after the fixes that their failures led to.
    * - 1710 to 1714, full size, 20 jobs each
      - ``make test-random-sweep FIRST=1710 LAST=1719 N=20 SIZE=full PAR=2``, stopped before seed 1715 ended
      - 5 of 5 pass (255 s to 1,151 s each), on the same commit as seeds 3200 to 3377
+   * - 3400 to 3481 (without 3478)
+     - ``make test-random-sweep FIRST=3400 LAST=3599 N=40``, run in ranges from one build and stopped for time after 81 seeds had ended
+     - 81 of 81 pass (45 s to 272 s each), on the design with the early own-map rerun in a free slot
 
 Each root cause found by a failing seed has a directed test in
 ``dv/top/mld_top_rcase_a.svh`` to ``mld_top_rcase_j.svh`` (tests

@@ -77,9 +77,9 @@ beside it. Targets are the customer's figures.
 | Stuck-at faults detected, one narrow PE, INT8 | at least 99% of dangerous faults | 100% (10,583 of 10,583) | `make faults` |
 | Stuck-at faults detected, one narrow PE, BF16 | at least 97% of dangerous faults | 99.83% with below-threshold faults counted as safe, as the reference documents count them; 60.36% of all dangerous faults | `make faults` |
 | False alarms in fault-free FP tiles (reference model) | fewer than 1 in 100,000 | 0 in 100,000 | `make falsealarm` |
-| Random regression, fresh seeds at the reduced size, 40 jobs each | every seed passes | 86 of 86 (seeds 3200 to 3232, 3300 to 3334 and 3360 to 3377, stopped before 200, on the commit before the last mld_rcv change). The range before it, seeds 3000 to 3107, passed 107 of 108, and its failure (seed 3136) was a testbench error (doc/verification.rst) | `make test-random-sweep FIRST=3200 LAST=3399 N=40` |
+| Random regression, fresh seeds at the reduced size, 40 jobs each | every seed passes | 81 of 81 on the design as it lands (seeds 3400 to 3481 but 3478, stopped before 200). On the commit before the last mld_rcv change, 86 of 86 (seeds 3200 to 3377 in three ranges); before both testbench fixes, seeds 3000 to 3107 passed 107 of 108, and the failure (seed 3136) was a testbench error (doc/verification.rst) | `make test-random-sweep FIRST=3400 LAST=3599 N=40` |
 | Random regression, the 30 seeds that were run first, 40 jobs each | every seed passes | 30 of 30 (seeds 1000 to 1029, on the design before the release hold) | `make test-random-sweep FIRST=1000 LAST=1029 N=40` |
-| Random regression, fresh seeds at the full size, 20 jobs each | every seed passes | 5 of 5 (seeds 1710 to 1714, on the same commit, stopped before 1715). Seeds 1700 to 1707 before them passed 7 of 8, and seed 1703 failed on a testbench threshold error | `make test-random-sweep FIRST=1710 LAST=1719 N=20 SIZE=full PAR=2` |
+| Random regression, fresh seeds at the full size, 20 jobs each | every seed passes | 5 of 5 (seeds 1710 to 1714, on the commit before the last mld_rcv change, stopped before 1715); none on the design as it lands. Seeds 1700 to 1707 before them passed 7 of 8, and seed 1703 failed on a testbench threshold error | `make test-random-sweep FIRST=1710 LAST=1719 N=20 SIZE=full PAR=2` |
 | False alarms in fault-free FP tiles through the reduced design | fewer than 1 in 100,000 | 0 in 100,926 tiles (no retry, transient or repair, every job as the model), run on the commit that added the target, before the planner, dump and recovery fixes of the same day | `make falsealarm-rtl` |
 | One patched faulty column: bit-exact, committed, later tiles without retry | as stated | passes at both sizes | `make test-top_repair`, `make test-top_repair_full` |
 | Cost of a stuck column to the job at full size | at most one tile time plus 100 cycles per tile run again | 632 and 595 extra cycles against 761 for a fault from a middle or the last tile; 1,048 against 1,620 when the fault starts in the first tile and tiles 0 and 1 run again | `make test-top_repair_cost_full` |
@@ -102,7 +102,7 @@ report them and fail on any other failure.
 Data corruption and targets missed:
 - The window stream parity in mld_feed_win has not been synthesized; the mld_feed figure is from an earlier commit.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
-- No whole sweep of 200 fresh seeds has passed on the design as it lands. The last sweep (`make test-random-sweep`, reduced size, 40 jobs) ran seeds 3200 to 3232, 3300 to 3334 and 3360 to 3377 (86 seeds, all passed) and, at the full size with 20 jobs, seeds 1710 to 1714 (all passed), on the commit before the last mld_rcv change, and was stopped for time. That change moves the rerun of a failed own-map witness run that is decided at its verdict to a free slot. It was found when proof-rcv_release failed its induction step, and no simulation test reaches that early path. The sweep before it (seeds 3000 to 3107 and 1700 to 1707) found two testbench errors and no design error (doc/verification.rst).
+- No whole sweep of 200 fresh seeds has passed on the design as it lands. On that design, `make test-random-sweep` at the reduced size with 40 jobs ran seeds 3400 to 3477, 3479, 3480 and 3481 (81 seeds, all passed) before it was stopped for time, and no full-size seed ran. The sweep before it, on the commit before the last mld_rcv change, passed seeds 3200 to 3232, 3300 to 3334 and 3360 to 3377 (86 seeds) and, at the full size with 20 jobs, seeds 1710 to 1714. That change moves the rerun of a failed own-map witness run that is decided at its verdict to a free slot. It was found when proof-rcv_release failed its induction step, and no simulation test reaches that early path. The sweeps before (seeds 3000 to 3107 and 1700 to 1707) found two testbench errors and no design error (doc/verification.rst).
 
 Planted test bugs that the tests do not catch (table in `dv/mutants/mutants.tsv`):
 - `mutant:M24`: mld_vpu_rchk.v line 136, loop bound `<` changed to `<=` in the row identity pipeline, passes vpu_unit. The extra iteration writes entry `MLD_VPU_LANE_LAT` of an array of that many entries, which Verilog ignores, so no test can see it. This is one of the two allowed waivers; no equivalence proof was run.
