@@ -26,7 +26,7 @@ cell_dir="${flow_home}/platforms/asap7/verilog/stdcell"
 out="build/gls/${unit}"
 period=2500
 rm -rf "${out}"
-mkdir -p "${out}/lib" "${out}/sim"
+mkdir -p "${out}/lib" "${out}/sim" "${out}/reset"
 summary="${out}/summary.txt"
 start=$(date +%s)
 
@@ -71,6 +71,9 @@ done
 dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
 files=$(grep -v '^\s*//' rtl/mld_top.f | grep -v '^\s*$' | tr '\n' ' ')
 printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898\n' > "${out}/abc.constr"
+
+# Give the testbenches a time unit, as the cell models carry their own
+printf '`timescale 1ns / 1ps\n' > "${out}/sim/timescale.v"
 
 # Synthesize every module at every parameter set
 total_cells=0
@@ -123,6 +126,28 @@ YS
   # Rename the netlists and write the module that selects one by parameters
   python3 scripts/gls_shim.py "${module}" "${out}/sim" "${known}" "${shim_args[@]}" | tee "${out}/${module}_shim.log" ||
     fail "shim for ${module} not written"
+  # Check every netlist out of reset with its inputs held at zero
+  for netlist in "${out}/sim/${module}"__gl*.v; do
+    renamed=$(basename "${netlist}" .v)
+    set +e
+    python3 scripts/gls_reset_tb.py "${netlist}" "${renamed}" "${out}/reset/${renamed}_tb.v" > "${out}/${renamed}_reset.log"
+    rc=$?
+    set -e
+    if [ "${rc}" -eq 2 ]; then
+      cat "${out}/${renamed}_reset.log"
+      continue
+    fi
+    [ "${rc}" -eq 0 ] || fail "reset testbench for ${renamed} not written"
+    iverilog -g2012 -gno-specify -o "${out}/reset/${renamed}.vvp" -s gls_reset_tb "${out}/sim/timescale.v" \
+      "${out}/reset/${renamed}_tb.v" "${netlist}" syn/gls/fakeram_models.v ${models} \
+      > "${out}/${renamed}_reset_compile.log" 2>&1 || fail "reset testbench for ${renamed} does not compile"
+    vvp -n "${out}/reset/${renamed}.vvp" >> "${out}/${renamed}_reset.log" 2>&1 || true
+    grep -E "^\[reset\]|ERROR" "${out}/${renamed}_reset.log" | head -20
+    if ! grep -q "^TEST PASSED" "${out}/${renamed}_reset.log"; then
+      reset_failures="${reset_failures:-}${renamed} "
+    fi
+  done
+
   flops=$(awk '{for (i = 1; i <= NF; i++) if ($i == "flops") s += $(i - 1)} END {print s + 0}' "${out}/${module}_shim.log")
   total_flops=$(( total_flops + flops ))
   netlists+=("${out}/sim/${module}_shim.v" "${out}/sim/${module}"__gl*.v)
@@ -150,22 +175,42 @@ case "${unit}" in
     ;;
 esac
 
-# Give the testbench a time unit, as the cell models carry their own
-printf '`timescale 1ns / 1ps\n' > "${out}/sim/timescale.v"
+# Report both checks in the summary before leaving
+finish() {
+  local result=pass
+  if [ -n "${reset_failures:-}" ] || [ "${test_result}" != "pass" ]; then
+    result=fail
+  fi
+  echo "unit=${unit} result=${result} test=${test_result} reset_failures=\"${reset_failures:-}\"" \
+    "cells=${total_cells} flops=${total_flops} synth_s=${synth_s} sim_s=${sim_s:--}" \
+    "reason=\"${reason:-}\"" > "${summary}"
+  echo "[gls] ${unit}: testbench ${test_result}${reason:+ (${reason})}, reset check ${reset_failures:+failed on }${reset_failures:-passed}"
+  echo "[gls] ${unit}: ${total_cells} cells, ${total_flops} flops, synthesis ${synth_s} s, simulation ${sim_s:--} s"
+  if [ "${result}" = "pass" ]; then
+    echo "TEST PASSED"
+    exit 0
+  fi
+  echo "TEST FAILED"
+  exit 1
+}
 
 # Compile the testbench against the netlists and the cell models
 echo "[gls] ${unit}: compiling ${tb_top} against ${total_cells} cells"
 if ! iverilog -g2012 -gno-specify -Irtl/include -Idv/common -o "${out}/sim/gls.vvp" -s "${tb_top}" \
-    "${tb_args[@]}" "${out}/sim/timescale.v" ${tb_files//,/ } "${netlists[@]}" ${models} \
-    > "${out}/compile.log" 2>&1; then
-  grep -E "error|sorry" "${out}/compile.log" | sort | uniq -c | sort -rn | head -10
-  fail "iverilog cannot compile ${tb_top}, see ${out}/compile.log"
+    "${tb_args[@]}" "${out}/sim/timescale.v" ${tb_files//,/ } "${netlists[@]}" syn/gls/fakeram_models.v \
+    ${models} > "${out}/compile.log" 2>&1; then
+  grep -E "error|sorry" "${out}/compile.log" | cut -d: -f3- | sed 's/ Try -g.*//' | sort | uniq -c | sort -rn | head -10
+  test_result="not run"
+  reason="iverilog cannot compile ${tb_top}"
+  finish
 fi
 
 # Reject port mismatches, which would leave pins floating
 if grep -qiE "port .* (size|width)|padding|unconnected|implicit" "${out}/compile.log"; then
   grep -iE "port .* (size|width)|padding|unconnected|implicit" "${out}/compile.log" | head
-  fail "port mismatch in ${out}/compile.log"
+  test_result="not run"
+  reason="port mismatch in ${out}/compile.log"
+  finish
 fi
 
 # Run the testbench and require its own pass line
@@ -177,12 +222,12 @@ rc=$?
 set -e
 sim_s=$(( $(date +%s) - sim_start ))
 grep -E "^\[|ERROR|FAIL|PASS" "${out}/sim.log" | tail -15
+test_result=pass
 if [ "${rc}" -ne 0 ] || ! grep -q "^TEST PASSED" "${out}/sim.log"; then
-  fail "testbench did not pass (rc ${rc}) in ${sim_s} s, see ${out}/sim.log"
+  test_result=fail
+  reason="testbench did not pass, exit code ${rc}"
+elif grep -q "^\[gls\] ERROR" "${out}/sim.log"; then
+  test_result=fail
+  reason="unknown control outputs out of reset"
 fi
-if grep -q "^\[gls\] ERROR" "${out}/sim.log"; then
-  fail "unknown outputs out of reset in ${sim_s} s, see ${out}/sim.log"
-fi
-echo "unit=${unit} result=pass cells=${total_cells} flops=${total_flops} synth_s=${synth_s} sim_s=${sim_s}" > "${summary}"
-echo "[gls] ${unit}: pass, ${total_cells} cells, ${total_flops} flops, synthesis ${synth_s} s, simulation ${sim_s} s"
-echo "TEST PASSED"
+finish
