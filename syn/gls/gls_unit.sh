@@ -25,10 +25,14 @@ libdir="${flow_home}/platforms/asap7/lib/NLDM"
 cell_dir="${flow_home}/platforms/asap7/verilog/stdcell"
 out="build/gls/${unit}"
 period=2500
-rm -rf "${out}"
+# Keep the netlists of an earlier run when GLS_REUSE=1
+if [ "${GLS_REUSE:-0}" = "1" ]; then
+  rm -rf "${out}/sim" "${out}/reset" "${out}/lib"
+else
+  rm -rf "${out}"
+fi
 mkdir -p "${out}/lib" "${out}/sim" "${out}/reset"
 summary="${out}/summary.txt"
-start=$(date +%s)
 
 # Record a failure in the summary before leaving
 fail() {
@@ -109,15 +113,21 @@ opt_clean -purge
 tee -o ${out}/${name}.cells.rpt stat ${libargs}
 write_verilog -noattr -noexpr ${out}/${name}.v
 YS
-    echo "[gls] ${unit}: synthesizing ${module} ${params}"
-    synth_start=$(date +%s)
-    if ! (ulimit -v 6000000; yosys -q -l "${out}/${name}.yosys.log" -s "${out}/${name}.ys" > /dev/null 2>&1); then
-      grep -iE "error" "${out}/${name}.yosys.log" | head -10
-      fail "yosys failed on ${module} ${params}, see ${out}/${name}.yosys.log"
+    if [ "${GLS_REUSE:-0}" = "1" ] && [ -s "${out}/${name}.v" ] && [ -s "${out}/${name}.time" ]; then
+      echo "[gls] ${unit}: reusing the netlist of ${module} ${params}"
+    else
+      echo "[gls] ${unit}: synthesizing ${module} ${params}"
+      synth_start=$(date +%s)
+      if ! (ulimit -v 6000000; yosys -q -l "${out}/${name}.yosys.log" -s "${out}/${name}.ys" > /dev/null 2>&1); then
+        grep -iE "error" "${out}/${name}.yosys.log" | head -10
+        fail "yosys failed on ${module} ${params}, see ${out}/${name}.yosys.log"
+      fi
+      echo $(( $(date +%s) - synth_start )) > "${out}/${name}.time"
     fi
     cells=$(awk '/cells$/ {print $1; exit} /Number of cells/ {print $NF; exit}' "${out}/${name}.cells.rpt")
     [ -n "${cells}" ] || fail "cell count missing in ${out}/${name}.cells.rpt"
-    echo "[gls] ${unit}: ${module} ${params}: ${cells} cells in $(( $(date +%s) - synth_start )) s"
+    echo "[gls] ${unit}: ${module} ${params}: ${cells} cells, synthesized in $(cat "${out}/${name}.time") s"
+    synth_s=$(( ${synth_s:-0} + $(cat "${out}/${name}.time") ))
     total_cells=$(( total_cells + cells ))
     shim_args+=("${out}/${name}.v:${params}")
     index=$(( index + 1 ))
@@ -141,7 +151,9 @@ YS
     iverilog -g2012 -gno-specify -o "${out}/reset/${renamed}.vvp" -s gls_reset_tb "${out}/sim/timescale.v" \
       "${out}/reset/${renamed}_tb.v" "${netlist}" syn/gls/fakeram_models.v ${models} \
       > "${out}/${renamed}_reset_compile.log" 2>&1 || fail "reset testbench for ${renamed} does not compile"
+    reset_start=$(date +%s)
     vvp -n "${out}/reset/${renamed}.vvp" >> "${out}/${renamed}_reset.log" 2>&1 || true
+    reset_s=$(( ${reset_s:-0} + $(date +%s) - reset_start ))
     grep -E "^\[reset\]|ERROR" "${out}/${renamed}_reset.log" | head -20
     if ! grep -q "^TEST PASSED" "${out}/${renamed}_reset.log"; then
       reset_failures="${reset_failures:-}${renamed} "
@@ -152,7 +164,6 @@ YS
   total_flops=$(( total_flops + flops ))
   netlists+=("${out}/sim/${module}_shim.v" "${out}/sim/${module}"__gl*.v)
 done
-synth_s=$(( $(date +%s) - start ))
 
 # Prepare the stimulus files some testbenches read
 tb_args=()
@@ -182,10 +193,10 @@ finish() {
     result=fail
   fi
   echo "unit=${unit} result=${result} test=${test_result} reset_failures=\"${reset_failures:-}\"" \
-    "cells=${total_cells} flops=${total_flops} synth_s=${synth_s} sim_s=${sim_s:--}" \
+    "cells=${total_cells} flops=${total_flops} synth_s=${synth_s} reset_s=${reset_s:--} sim_s=${sim_s:--}" \
     "reason=\"${reason:-}\"" > "${summary}"
   echo "[gls] ${unit}: testbench ${test_result}${reason:+ (${reason})}, reset check ${reset_failures:+failed on }${reset_failures:-passed}"
-  echo "[gls] ${unit}: ${total_cells} cells, ${total_flops} flops, synthesis ${synth_s} s, simulation ${sim_s:--} s"
+  echo "[gls] ${unit}: ${total_cells} cells, ${total_flops} flops, synthesis ${synth_s} s, reset check ${reset_s:--} s, simulation ${sim_s:--} s"
   if [ "${result}" = "pass" ]; then
     echo "TEST PASSED"
     exit 0
@@ -199,7 +210,8 @@ echo "[gls] ${unit}: compiling ${tb_top} against ${total_cells} cells"
 if ! iverilog -g2012 -gno-specify -Irtl/include -Idv/common -o "${out}/sim/gls.vvp" -s "${tb_top}" \
     "${tb_args[@]}" "${out}/sim/timescale.v" ${tb_files//,/ } "${netlists[@]}" syn/gls/fakeram_models.v \
     ${models} > "${out}/compile.log" 2>&1; then
-  grep -E "error|sorry" "${out}/compile.log" | cut -d: -f3- | sed 's/ Try -g.*//' | sort | uniq -c | sort -rn | head -10
+  grep -E "error|sorry" "${out}/compile.log" | grep -v "ifnone with an edge-sensitive path" | cut -d: -f3- |
+    sed 's/ Try -g.*//' | sort | uniq -c | sort -rn | head -10
   test_result="not run"
   reason="iverilog cannot compile ${tb_top}"
   finish
