@@ -604,6 +604,183 @@ sample passes. The check passes on the full-size netlist, with all 23 control
 bits known in each of the 36 samples. The same testbench fails on every
 sample when ``rst_n`` is never asserted.
 
+Gate-level simulation of the units
+----------------------------------
+
+Run ``make gls-<unit>`` to synthesize one unit of the reduced build to ASAP7
+cells and run its own unit testbench against the netlist in Icarus Verilog,
+with every flop starting at X. ``make gls`` runs every unit in
+``syn/gls/units.txt`` and prints their summaries. The SECDED and FIFO runs
+take under a minute each and are also part of ``make test``
+(``gls_common_secded`` and ``gls_common_fifo``). The other units take minutes
+to synthesize and run only on request. Set ``GLS_REUSE=1`` to simulate the
+netlists of an earlier run again without synthesis. The results are written
+to ``build/gls/<unit>/``, with one line in ``summary.txt``.
+
+``syn/gls/gls_unit.sh`` synthesizes each module of the unit at the
+parameters its testbench uses (ROWS=8, DCOLS=8, SPM_KIB=64, AW=40), with the
+script and libraries of ``make synth``. The fakeram macros stay black boxes,
+and ``syn/gls/fakeram_models.v`` models them in simulation. A model drives X
+on its read data in every cycle without a read, so logic that uses an idle
+macro output is caught. ``scripts/gls_shim.py`` renames each netlist and
+writes a module with the RTL name that picks the netlist by its parameters.
+It stops the simulation when a testbench asks for parameters that no netlist
+was built for. The shim delays every output by 10 ps, as a clock-to-output
+time, so a testbench that samples on the clock edge sees the value from
+before the edge, as it does in RTL. The testbench is then compiled with the
+ASAP7 RVT cell models of the flow (``platforms/asap7/verilog/stdcell``) and
+``-gno-specify``, and the unit passes only on its own ``TEST PASSED`` line.
+
+Icarus is a four-state simulator without random initialization, and the flop
+of every cell model is a UDP without an initial statement, so every flop
+reads X until it is reset or loaded. The run stops when a cell model contains
+an initial statement, when a netlist contains an initial block, a register
+initial value or an unmapped generic cell, and when a port of the testbench
+is left unconnected or changes width.
+
+The FIFO testbench compares ``count``, ``out_valid`` and ``in_ready`` with
+``!=``, which lets an X pass. In a run by hand with ``rst_n`` held high from
+time zero, it still printed ``TEST PASSED`` on the netlists. The shim therefore also checks
+the outputs named in the last column of ``syn/gls/units.txt`` on every clock
+edge with ``rst_n`` high, and the run fails on any X. With ``rst_n`` held high
+this check flagged all four FIFOs from the first edge. In another run by hand,
+one AND2 cell of the 16-entry FIFO changed to an OR2 made the testbench fail
+with 782 errors.
+
+Every netlist with ``clk`` and ``rst_n`` also runs a reset check,
+written by ``scripts/gls_reset_tb.py``. All inputs are held at zero, reset is
+asserted for 8 cycles and the netlist then idles for 2,000 cycles. The check
+fails when a one-bit control output (a name containing valid, ready, err,
+alarm, fatal, done, busy, irq, abort, grant, stall or _dup) is X in any
+cycle after reset. It also reports how many flops are still X and which
+wider outputs are X. These counts are for information, because data
+registers without reset are allowed.
+
+The table below was measured with ``make gls-<unit>`` on the shared machine,
+with the RTL of commit ``1e9488f``. Cells and flops are for all netlists of
+the unit. The FIFO test uses four netlists (12 bits wide, depths 1, 3, 4 and
+16) and the SECDED test two (encoder and decoder). Times are wall time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Synthesis (s)
+     - Reset check (s)
+     - Testbench (s)
+     - Unit testbench
+     - Reset check
+     - Flops X after reset and idle
+   * - common_secded
+     - 263
+     - 0
+     - 6
+     - none
+     - 8
+     - pass
+     - none (no flops)
+     - 0
+   * - common_fifo
+     - 1,453
+     - 315
+     - 9
+     - 0
+     - 19
+     - pass
+     - pass
+     - 288 (FIFO data)
+   * - dma
+     - 85,838
+     - 17,302
+     - 56
+     - 83
+     - not run
+     - does not compile
+     - pass
+     - 16,524
+   * - spm
+     - 63,202
+     - 7,085
+     - 145
+     - 39
+     - not run
+     - does not compile
+     - pass
+     - 1,848
+   * - rcv
+     - 12,361
+     - 2,006
+     - 39
+     - 9
+     - not run
+     - does not compile
+     - pass
+     - 0
+   * - cmd
+     - 60,131
+     - 10,393
+     - 134
+     - 340
+     - not run
+     - does not compile
+     - pass
+     - 0
+   * - chk
+     - 476,232
+     - 56,422
+     - 874
+     - 549
+     - not run
+     - does not compile
+     - pass
+     - 49,233
+
+The reset check passed on every clocked netlist, with all of its control
+outputs known in every cycle after reset. mld_rcv and mld_cmd reset every
+flop. In mld_chk the count of unknown flops grows by 8,609 while it idles,
+because registers without reset load from registers that are still X. Its
+four control outputs stay known. In mld_dma one bit of ``dma_wr_state``
+stays X, the drop flag of the W job queue head, which the DMA testbench
+already leaves out of its reset check as payload.
+
+Only the SECDED and FIFO testbenches compile in Icarus 13. The others use
+SystemVerilog that Icarus does not support, and their runs fail at compile
+time with the messages below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Unsupported in Icarus 13
+   * - dma
+     - concurrent assertions with implication in ``mld_dma_chk``, unpacked structs, ``automatic`` variables in static blocks, an unpacked array parameter
+   * - spm
+     - concurrent assertions in ``mld_spm_chk``, unpacked structs, unpacked array parameters, ``automatic`` variables in static blocks
+   * - chk
+     - unpacked structs (one holds a ``string``)
+   * - rcv
+     - unpacked structs, ``automatic`` variables in static blocks
+   * - cmd
+     - unpacked structs, ``automatic`` variables in static blocks, a ``foreach`` over two dimensions
+
+The spm testbench also flips bits in ``dut.g_bank[*].u_bank.g_lane[*].u_ram.mem``
+and reads ``dut.u_scrub.word_q`` and ``dut.scrub_sweep_done``, which a flat
+netlist does not have. To run these units, each testbench and checker needs
+an Icarus version without those constructs (packed structs with the
+``string`` fields moved out, static variables, procedural twins of the
+concurrent assertions), and the spm testbench needs its error injection moved
+to the fakeram models. A four-state simulator with full SystemVerilog support
+would run the testbenches as they are.
+
+The top-level smoke and repair tests were not run at the gate level. The
+top-level testbench calls its memory model, scoreboard and reference model
+through DPI-C and is built from classes with virtual interfaces, none of
+which Icarus supports. The reduced mld_top was not synthesized flat
+for this reason. For scale, its checker alone comes to 476,232 cells, for
+which Yosys took 874 s and 2 GB.
+
 Not run
 -------
 
