@@ -5,8 +5,8 @@ GLS_UNITS := $(shell awk '!/^\#/ && NF {print $$1}' syn/gls/units.txt)
 # Run every unit, outside the regression because the larger ones take minutes
 .PHONY: gls $(addprefix gls-,$(GLS_UNITS))
 gls:
-	@$(MAKE) --no-print-directory -k $(addprefix gls-,$(GLS_UNITS)); \
-	  cat $(BUILD)/gls/*/summary.txt
+	@$(MAKE) --no-print-directory -k $(addprefix gls-,$(GLS_UNITS)); status=$$?; \
+	  cat $(BUILD)/gls/*/summary.txt; exit $$status
 
 $(addprefix gls-,$(GLS_UNITS)): gls-%:
 	@syn/gls/gls_unit.sh $*
