@@ -619,8 +619,8 @@ to ``build/gls/<unit>/``, with one line in ``summary.txt``.
 
 ``syn/gls/gls_unit.sh`` synthesizes each module of the unit at the
 parameters its testbench uses (ROWS=8, DCOLS=8, SPM_KIB=64, AW=40), with the
-script and libraries of ``make synth``. The fakeram macros stay black boxes,
-and ``syn/gls/fakeram_models.v`` models them in simulation. A model drives X
+Yosys steps and libraries of ``make synth``. The fakeram macros stay black boxes,
+and ``scripts/gls_fakeram.py`` writes their simulation models. A model drives X
 on its read data in every cycle without a read, so logic that uses an idle
 macro output is caught. ``scripts/gls_shim.py`` renames each netlist and
 writes a module with the RTL name that picks the netlist by its parameters.

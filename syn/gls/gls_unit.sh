@@ -76,6 +76,10 @@ dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use 
 files=$(grep -v '^\s*//' rtl/mld_top.f | grep -v '^\s*$' | tr '\n' ' ')
 printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898\n' > "${out}/abc.constr"
 
+# Model the macros for simulation
+python3 scripts/gls_fakeram.py "${out}/sim/fakeram_models.v" "${macro_names[@]}" ||
+  fail "fakeram models not written"
+
 # Give the testbenches a time unit, as the cell models carry their own
 printf '`timescale 1ns / 1ps\n' > "${out}/sim/timescale.v"
 
@@ -149,7 +153,7 @@ YS
     fi
     [ "${rc}" -eq 0 ] || fail "reset testbench for ${renamed} not written"
     iverilog -g2012 -gno-specify -o "${out}/reset/${renamed}.vvp" -s gls_reset_tb "${out}/sim/timescale.v" \
-      "${out}/reset/${renamed}_tb.v" "${netlist}" syn/gls/fakeram_models.v ${models} \
+      "${out}/reset/${renamed}_tb.v" "${netlist}" "${out}/sim/fakeram_models.v" ${models} \
       > "${out}/${renamed}_reset_compile.log" 2>&1 || fail "reset testbench for ${renamed} does not compile"
     reset_start=$(date +%s)
     vvp -n "${out}/reset/${renamed}.vvp" >> "${out}/${renamed}_reset.log" 2>&1 || true
@@ -208,7 +212,7 @@ finish() {
 # Compile the testbench against the netlists and the cell models
 echo "[gls] ${unit}: compiling ${tb_top} against ${total_cells} cells"
 if ! iverilog -g2012 -gno-specify -Irtl/include -Idv/common -o "${out}/sim/gls.vvp" -s "${tb_top}" \
-    "${tb_args[@]}" "${out}/sim/timescale.v" ${tb_files//,/ } "${netlists[@]}" syn/gls/fakeram_models.v \
+    "${tb_args[@]}" "${out}/sim/timescale.v" ${tb_files//,/ } "${netlists[@]}" "${out}/sim/fakeram_models.v" \
     ${models} > "${out}/compile.log" 2>&1; then
   grep -E "error|sorry" "${out}/compile.log" | grep -v "ifnone with an edge-sensitive path" | cut -d: -f3- |
     sed 's/ Try -g.*//' | sort | uniq -c | sort -rn | head -10

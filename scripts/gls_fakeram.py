@@ -1,0 +1,77 @@
+#!/usr/bin/env python3
+# Fakeram simulation models
+"""Usage: gls_fakeram.py OUT_FILE MACRO [MACRO ...], each named fakeram7_<depth>x<width>"""
+import re
+import sys
+
+CORE = """module mld_gls_fakeram (clk, ce_in, we_in, addr_in, wd_in, rd_out);
+  parameter WIDTH = 32;
+  parameter DEPTH = 256;
+  localparam ADDR_W = $clog2(DEPTH);
+
+  input clk;
+  input ce_in;
+  input we_in;
+  input [ADDR_W-1:0] addr_in;
+  input [WIDTH-1:0] wd_in;
+  output reg [WIDTH-1:0] rd_out;
+
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+
+  // Drive X on every cycle without a read, so logic that uses an idle output is seen
+  always @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= {WIDTH{1'bx}};
+    end
+  end
+
+endmodule
+"""
+
+WRAPPER = """
+module {name} (clk, ce_in, we_in, addr_in, wd_in, rd_out);
+  input clk;
+  input ce_in;
+  input we_in;
+  input [{addr_msb}:0] addr_in;
+  input [{data_msb}:0] wd_in;
+  output [{data_msb}:0] rd_out;
+
+  mld_gls_fakeram #(
+      .WIDTH({width}),
+      .DEPTH({depth})
+  ) u_ram (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
+"""
+
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit(__doc__)
+    text = ["// Fakeram simulation models, written by scripts/gls_fakeram.py", "", CORE]
+    for name in sys.argv[2:]:
+        match = re.fullmatch(r"fakeram7_(\d+)x(\d+)", name)
+        if not match:
+            sys.exit(f"[gls] {name}: not a fakeram7_<depth>x<width> macro")
+        depth, width = int(match.group(1)), int(match.group(2))
+        text.append(WRAPPER.format(name=name, depth=depth, width=width,
+                                   addr_msb=(depth - 1).bit_length() - 1, data_msb=width - 1))
+    with open(sys.argv[1], "w") as handle:
+        handle.write("\n".join(text))
+
+
+if __name__ == "__main__":
+    main()
