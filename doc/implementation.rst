@@ -736,18 +736,38 @@ the unit. The FIFO test uses four netlists (12 bits wide, depths 1, 3, 4 and
      - does not compile
      - pass
      - 49,233
+   * - acc
+     - 49,366
+     - 6,892
+     - 121
+     - 44
+     - not run
+     - does not compile
+     - pass
+     - 4,464
+   * - saf
+     - 19,866
+     - 2,732
+     - 56
+     - 92
+     - not run
+     - does not compile
+     - pass
+     - 44 (FIFO data)
 
 The reset check passed on every clocked netlist, with all of its control
 outputs known in every cycle after reset. mld_rcv and mld_cmd reset every
 flop. In mld_chk the count of unknown flops grows by 8,609 while it idles,
 because registers without reset load from registers that are still X. Its
-four control outputs stay known. In mld_dma one bit of ``dma_wr_state``
+four control outputs stay known. The 44 unknown flops of mld_saf are the
+entries of two FIFOs in its DMA shadows. In mld_dma one bit of ``dma_wr_state``
 stays X, the drop flag of the W job queue head, which the DMA testbench
 already leaves out of its reset check as payload.
 
 Only the SECDED and FIFO testbenches compile in Icarus 13. The others use
 SystemVerilog that Icarus does not support, and their runs fail at compile
-time with the messages below.
+time with the messages below. For acc and saf only the reset check has
+results.
 
 .. list-table::
    :header-rows: 1
@@ -764,15 +784,23 @@ time with the messages below.
      - unpacked structs, ``automatic`` variables in static blocks
    * - cmd
      - unpacked structs, ``automatic`` variables in static blocks, a ``foreach`` over two dimensions
+   * - acc
+     - an unpacked struct, a part-select of a function result
+   * - saf
+     - an ``automatic`` variable in a static block
 
-The spm testbench also flips bits in ``dut.g_bank[*].u_bank.g_lane[*].u_ram.mem``
-and reads ``dut.u_scrub.word_q`` and ``dut.scrub_sweep_done``, which a flat
-netlist does not have. To run these units, each testbench and checker needs
-an Icarus version without those constructs (packed structs with the
-``string`` fields moved out, static variables, procedural twins of the
-concurrent assertions), and the spm testbench needs its error injection moved
-to the fakeram models. A four-state simulator with full SystemVerilog support
-would run the testbenches as they are.
+Three testbenches also reach into the design, which a flat netlist does not
+allow. The spm testbench flips bits in
+``dut.g_bank[*].u_bank.g_lane[*].u_ram.mem`` and reads ``dut.u_scrub.word_q``
+and ``dut.scrub_sweep_done``, the acc testbench counts ``dut.queue_push``,
+and the saf testbench takes the shadow states from ``dut.u_shadow`` and the
+shadow modules. To run these units, each testbench and checker needs an
+Icarus version without those constructs (packed structs with the ``string``
+fields moved out, static variables, procedural twins of the concurrent
+assertions). These three also need their internal signals brought out to
+ports, or their error injection moved to the fakeram models. A four-state
+simulator with full SystemVerilog support would run the dma, chk, rcv and
+cmd testbenches as they are.
 
 The top-level smoke and repair tests were not run at the gate level. The
 top-level testbench calls its memory model, scoreboard and reference model

@@ -179,7 +179,10 @@ case "${unit}" in
     tb_args=(-P"${tb_top}".ROWS=8 -P"${tb_top}".DCOLS=8)
     plusargs=(+stim="${out}/tiles.stim" +exp="${out}/tiles.exp" +cmp="${out}/cmp.vec")
     ;;
-  rcv)
+  acc)
+    tb_args=(-P"${tb_top}".ROWS=8 -P"${tb_top}".DCOLS=8)
+    ;;
+  rcv | saf)
     tb_args=(-P"${tb_top}".ROWS=8 -P"${tb_top}".DCOLS=8 -P"${tb_top}".SPM_KIB=64 -P"${tb_top}".AW=40)
     ;;
   cmd)
