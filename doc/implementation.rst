@@ -629,19 +629,22 @@ was built for. The shim delays every output by 10 ps, as a clock-to-output
 time, so a testbench that samples on the clock edge sees the value from
 before the edge, as it does in RTL. The testbench is then compiled with the
 ASAP7 RVT cell models of the flow (``platforms/asap7/verilog/stdcell``) and
-``-gno-specify``, and the unit passes only on its own ``TEST PASSED`` line.
+``-gno-specify``. The unit passes only when its testbench prints its own
+``TEST PASSED`` line and both checks below pass.
 
 Icarus is a four-state simulator without random initialization, and the flop
 of every cell model is a UDP without an initial statement, so every flop
-reads X until it is reset or loaded. The run stops when a cell model contains
+reads X until it is reset or loaded. The reset check below shows it, as
+every flop without a reset still reads X after four cycles in reset (16,518
+of the 17,302 flops of mld_dma, for example). The run stops when a cell model contains
 an initial statement, when a netlist contains an initial block, a register
 initial value or an unmapped generic cell, and when a port of the testbench
 is left unconnected or changes width.
 
 The FIFO testbench compares ``count``, ``out_valid`` and ``in_ready`` with
 ``!=``, which lets an X pass. In a run by hand with ``rst_n`` held high from
-time zero, it still printed ``TEST PASSED`` on the netlists. The shim therefore also checks
-the outputs named in the last column of ``syn/gls/units.txt`` on every clock
+time zero, it still printed ``TEST PASSED`` on the netlists. The shim
+therefore also checks the outputs named in the last column of ``syn/gls/units.txt`` on every clock
 edge with ``rst_n`` high, and the run fails on any X. With ``rst_n`` held high
 this check flagged all four FIFOs from the first edge. In another run by hand,
 one AND2 cell of the 16-entry FIFO changed to an OR2 made the testbench fail
