@@ -1,13 +1,13 @@
 [options]
-mode bmc
+mode prove
 timeout 600
-depth 19
+depth 3
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -I include --top chk_lane_top mld_chk_lane.v mld_chk_add.v mld_chk_cmp.v mld_acc_fadd.v formal_reset.sv chk_lane_top.sv
+read_slang -I include --top chk_lane_top -G MAX_ROWS=256 mld_chk_lane.v mld_chk_add.v mld_chk_cmp.v mld_acc_fadd.v formal_reset.sv chk_lane_top.sv
 prep -top chk_lane_top
 
 [files]

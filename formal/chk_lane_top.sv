@@ -189,12 +189,197 @@ module chk_lane_top #(
       .lane_magrow()
   );
 
+  // Follow each data row through the lane's adder stages
+  logic [3:1] stage_valid;
+  logic [8:0] stage_row[1:3];
+  logic [31:0] stage_value[1:3];
+
+  wire r0_data = valid_r0 && kind_r0 == MLD_RK_DATA;
+  wire r0_end = valid_r0 && end_r0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stage_valid <= '0;
+    else stage_valid <= r0_end ? 3'b000 : {stage_valid[2:1], r0_data};
+  end
+
+  always_ff @(posedge clk) begin
+    stage_row[1] <= row_r0;
+    stage_value[1] <= value_r0;
+    for (int i = 2; i <= 3; i++) begin
+      stage_row[i] <= stage_row[i-1];
+      stage_value[i] <= stage_value[i-1];
+    end
+  end
+
+  // Tie the wrapper's tile state to its own rules
+  // A tile is open at the lane from its first row through the cycle its last row is taken.
+  wire lane_open = row_q != 9'd0 || r0_end;
+  wire [8:0] data_seen = row_q < rows_q ? row_q : rows_q;
+  wire [8:0] lane_rows = row_q == 9'd0 ? rows_q : data_seen;
+  wire [31:0] digit_recomb = {digit1_q[23:0], 8'd0} + digit0_q;
+
+  always_comb begin
+    if (rst_n) begin
+      assert (rows_q >= 9'd1 && rows_q <= 9'(MAX_ROWS));
+      assert (ckind_q == MLD_CHK_CK_DIGIT || ckind_q == MLD_CHK_CK_CORNER);
+      assert (row_q <= rows_q + 9'd3);
+      if (row_q != 9'd0 && row_q <= rows_q) assert (checks_seen_q == 4'd0);
+      if (row_q > rows_q)
+        assert (4'($countones(checks_seen_q)) == 4'(row_q - rows_q));
+      if (r0_end) assert (row_q == 9'd0 && checks_seen_q == 4'hf && row_r0 == rows_q + 9'd3);
+      if (valid_r0 && !end_r0) assert (row_q == row_r0 + 9'd1);
+      if (valid_r0) assert (r0_data == (row_r0 < rows_q));
+      for (int p = 0; p < 4; p++) begin
+        if (row_q != 9'd0 && 9'(p) >= data_seen) assert (partial_q[p] == 32'd0);
+      end
+      if (lane_open && checks_seen_q[1:0] == 2'b11) assert (digit_recomb == data_sum);
+    end
+  end
+
+  // Tie the lane's partial sums to the wrapper's, allowing for one row of each part in flight
+  always_comb begin
+    if (rst_n) begin
+      assert (u_lane.pending_valid_q == stage_valid);
+      for (int i = 1; i <= 3; i++) begin
+        if (stage_valid[i]) begin
+          assert (u_lane.pending_part_q[i-1] == stage_row[i][1:0]);
+          assert (stage_row[i] < rows_q && stage_row[i] < row_q && stage_row[i] + 9'(i) + 9'd1 >= row_q);
+          if (valid_r0) assert (stage_row[i] < row_r0);
+          for (int j = i + 1; j <= 3; j++) begin
+            if (stage_valid[j]) assert (stage_row[j] < stage_row[i]);
+          end
+        end
+      end
+      if (stage_valid[1]) begin
+        assert (u_lane.addend_int_q);
+        assert (u_lane.addend_q == stage_value[1]);
+        assert (u_lane.operand_q + u_lane.addend_q == partial_q[stage_row[1][1:0]]);
+      end
+      if (stage_valid[3]) assert (u_lane.running_sum == partial_q[stage_row[3][1:0]]);
+      if (!lane_open) assert (u_lane.partial_used_q == 4'd0 && stage_valid == 3'b000);
+      for (int p = 0; p < 4; p++) begin
+        logic hit;
+        logic fresh;
+        logic [31:0] value;
+        hit = 1'b0;
+        fresh = 1'b0;
+        value = '0;
+        if (r0_data && row_r0[1:0] == 2'(p)) begin
+          hit = 1'b1;
+          fresh = row_r0 < 9'd4;
+          value = value_r0;
+        end
+        for (int i = 1; i <= 3; i++) begin
+          if (stage_valid[i] && stage_row[i][1:0] == 2'(p)) begin
+            assert (!hit);
+            hit = 1'b1;
+            fresh = stage_row[i] < 9'd4;
+            value = stage_value[i];
+          end
+        end
+        if (hit && fresh) assert (!u_lane.partial_used_q[p] && partial_q[p] == value);
+        if (hit && !fresh)
+          assert (u_lane.partial_used_q[p] && u_lane.partial_q[p] + value == partial_q[p]);
+        if (!hit && lane_open) begin
+          assert (u_lane.partial_used_q[p] == (9'(p) < lane_rows));
+          if (u_lane.partial_used_q[p]) assert (u_lane.partial_q[p] == partial_q[p]);
+          else assert (partial_q[p] == 32'd0);
+        end
+      end
+    end
+  end
+
+  // Tie the lane's check row registers to the rows given
+  always_comb begin
+    if (rst_n && lane_open) begin
+      if (checks_seen_q[0] && !(valid_r0 && kind_r0 == MLD_RK_DIG0))
+        assert (u_lane.digit0_q == digit0_q);
+      if (checks_seen_q[1] && !(valid_r0 && kind_r0 == MLD_RK_DIG1))
+        assert (u_lane.digit1_q == digit1_q);
+      if (checks_seen_q[2] && !(valid_r0 && kind_r0 == MLD_RK_WCHK))
+        assert (u_lane.wcheck_q == wsum_q);
+      if (checks_seen_q[3] && !(valid_r0 && kind_r0 == MLD_RK_WABS))
+        assert (u_lane.wabs_check_q == wabs_q);
+    end
+  end
+
+  // Tie the row register to the wrapper's tile state
+  always_comb begin
+    if (rst_n && valid_r0) begin
+      assert (wsum_r0 == wsum_q && wabs_r0 == wabs_q && ckind_r0 == ckind_q);
+      if (kind_r0 == MLD_RK_DIG0) assert (value_r0 == digit0_q);
+      if (kind_r0 == MLD_RK_DIG1) assert (value_r0 == digit1_q);
+      if (kind_r0 == MLD_RK_WCHK) assert (value_r0 == wsum_q);
+      if (kind_r0 == MLD_RK_WABS) assert (value_r0 == wabs_q);
+    end
+  end
+
+  // Empty the adder stages before the last row of a tile
+  always_comb begin
+    if (rst_n) begin
+      if (r0_end) assert (stage_valid == 3'b000);
+      for (int i = 1; i <= 3; i++) begin
+        if (row_q > rows_q && 9'(i) < row_q - rows_q) assert (!stage_valid[i]);
+      end
+    end
+  end
+
   // Expect one result per tile a fixed time after its last row
   logic [RESULT_LAT:1] end_age;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) end_age <= '0;
     else end_age <= {end_age[RESULT_LAT-1:1], valid_r0 && end_r0};
+  end
+
+  // Tie the snapshot and the result pipeline to the tile that ended
+  localparam SIDE_W = 6 + MLD_CHK_CK_W + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W + 64;
+  localparam SIDE_VALID = SIDE_W - 1;
+  localparam SIDE_INT = SIDE_W - 2;
+  localparam SIDE_W_FAIL = SIDE_W - 4;
+  localparam SIDE_CK = 64 + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W;
+
+  wire [31:0] snap_sum = (u_lane.snap_partial_q[0] + u_lane.snap_partial_q[1]) +
+      (u_lane.snap_partial_q[2] + u_lane.snap_partial_q[3]);
+
+  always_comb begin
+    if (rst_n) begin
+      assert (u_lane.take_q == {4{valid_r0 && end_r0}});
+      assert (u_lane.snap_valid_q == end_age[1]);
+      if (u_lane.snap_valid_q) begin
+        assert (u_lane.snap_int_q);
+        assert (u_lane.snap_ckind_q == MLD_CHK_CK_DIGIT || u_lane.snap_ckind_q == MLD_CHK_CK_CORNER);
+        assert (u_lane.snap_wcheck_q == u_lane.snap_wsum_q);
+        assert (u_lane.snap_wabs_check_q == u_lane.snap_wabs_q);
+        assert (snap_sum == u_lane.digit_first + u_lane.digit_second);
+      end
+      for (int i = 1; i <= 4; i++) begin
+        assert (u_lane.side_q[i][SIDE_VALID] == end_age[i+1]);
+        if (u_lane.side_q[i][SIDE_VALID]) begin
+          assert (u_lane.side_q[i][SIDE_INT] && !u_lane.side_q[i][SIDE_W_FAIL]);
+          assert (u_lane.side_q[i][SIDE_CK+:2] == MLD_CHK_CK_DIGIT ||
+                  u_lane.side_q[i][SIDE_CK+:2] == MLD_CHK_CK_CORNER);
+        end
+      end
+      if (u_lane.side_q[2][SIDE_VALID]) begin
+        assert (u_lane.int_c2 && u_lane.digit2_c2 == 32'd0);
+        assert (u_lane.pair_low + u_lane.pair_high == u_lane.digit_pair);
+      end
+      if (u_lane.side_q[4][SIDE_VALID]) assert (u_lane.column_sum == u_lane.recomb);
+      for (int i = 1; i <= 5; i++) begin
+        assert (u_lane.side_tail_q[i][SIDE_VALID] == end_age[i+5]);
+        if (u_lane.side_tail_q[i][SIDE_VALID]) begin
+          assert (u_lane.side_tail_q[i][SIDE_INT] && !u_lane.side_tail_q[i][SIDE_W_FAIL]);
+          assert (u_lane.side_tail_q[i][SIDE_CK+:2] == MLD_CHK_CK_DIGIT ||
+                  u_lane.side_tail_q[i][SIDE_CK+:2] == MLD_CHK_CK_CORNER);
+          assert (u_lane.int_equal_tail_q[i]);
+        end
+      end
+      assert (u_lane.u_column_cmp.valid_s1 == end_age[6]);
+      assert (u_lane.u_column_cmp.valid_s2 == end_age[7]);
+      assert (u_lane.u_column_cmp.valid_s3 == end_age[8]);
+      assert (u_lane.u_column_cmp.valid_s4 == end_age[9]);
+    end
   end
 
   // Pass the column and both weight checks of every tile
