@@ -519,11 +519,17 @@ never in the RTL or the bound checkers.
      - 33 s
      - proved
    * - ``make proof-chk_lane``
-     - mld_chk_lane, INT tiles of one to eight data rows
+     - mld_chk_lane, INT tiles of one to 256 data rows
      - every INT tile whose digit rows recombine to the sum of its data rows modulo 2^32 and whose weight check rows equal ``lane_wsum`` and ``lane_wabs`` gives one result 10 cycles after its last row, with the column check and both weight checks evaluated and passed
-     - abc bmc3, bounded 19 cycles
-     - 300 s
-     - no failure within 19 cycles, which reaches the results of tiles of one to three data rows only, not a proof
+     - smtbmc bitwuzla, k-induction 3
+     - 19 s
+     - proved
+   * - ``make proof-chk_lane_cover``
+     - as ``proof-chk_lane``
+     - the result of a second tile
+     - smtbmc yices, cover 24
+     - 4 s
+     - reached in step 22
    * - ``make proof-checksum``
      - mld_pea, ROWS 1, DCOLS 3, two data rows
      - in INT mode every data and checksum column result of the data, digit and weight check rows equals the exact INT32 sum of products of the INT8 inputs, with the checksum weights and digit rows formed as doc/numerics.rst describes
@@ -640,14 +646,21 @@ so no smaller configuration of mld_chk exists. Each lane then joins its chain
 at the first step, and the delay lines of wider arrays are not part of the
 proof. mld_chk_lane has no parameters, and its size is set by the tile.
 
-The lane run is bounded. A result leaves 10 cycles after the last row of its
-tile, so 19 cycles reach the results of tiles of one to three data rows
-only. Partial sum 3 and the wrap to partial sum 0 at row 4 are outside the
-run. With abc bmc3 the step of the two-row tiles took about 30 s and the step
-of the three-row tiles about four minutes, and smtbmc with bitwuzla took about
-a minute for each step from step 18. The role map,
-the weight sum selection and the lane gathering of mld_chk are not part of
-these proofs.
+The lane proof closes by induction with invariants in
+``formal/chk_lane_top.sv``, asserted beside the property. The wrapper follows
+every data row through the three adder stages of the lane. The invariants tie
+the lane's four partial sums and their used flags to the sums of the wrapper,
+with at most one row of each partial sum in flight, and the digit and weight
+check registers to the check rows given. They also tie the snapshot to the
+tile that ended (its partial sums add up to the recombined digits, and its
+weight check rows equal its weight sums) and the valid bits of the snapshot,
+the side pipeline and the column comparator to the cycles since the tile's
+last row. Tiles have up to 256 data rows, the largest ``MROWS``, so every
+partial sum and its wrap after row 3 are covered. A wrapper in which the
+weight check row is left free fails the induction. Without the invariants an
+induction run to depth 14 failed, from lane partial sums that the wrapper
+never gave. The role map, the weight sum selection and the lane gathering of
+mld_chk are not part of these proofs.
 
 Random top-level regression
 ---------------------------
