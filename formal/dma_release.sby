@@ -1,10 +1,10 @@
 [options]
 mode bmc
 timeout 600
-depth 22
+depth 25
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
 read_slang -D FORMAL -I include --top mld_dma -G SPM_KIB=64 -G AW=40 mld_dma.v mld_dma_agen.v mld_dma_ar.v mld_dma_aw.v mld_dma_b.v mld_dma_r.v mld_dma_slots.v mld_dma_stage.v mld_dma_w.v mld_dma_xchk.v mld_fifo.v formal_reset.sv dma_release_chk.sv dma_bind.sv
