@@ -491,9 +491,9 @@ never in the RTL or the bound checkers.
    * - ``make proof-dma_release``
      - mld_dma, 64 KiB, AW 40
      - a W beat of a store is on the port only while a store transfer taken on ``cmd_xf`` is open, and a status beat only while a status write is open. No store or status completion comes with none open, and no write ID is reused before its response
-     - smtbmc bitwuzla, bounded 22 cycles
-     - 260 s
-     - no failure within 22 cycles, not a proof
+     - abc bmc3, bounded 25 cycles
+     - 169 s
+     - no failure within 25 cycles, not a proof
    * - ``make proof-dma_release_cover``
      - as ``proof-dma_release``
      - a store beat and a status beat accepted on the W channel, and the last beat of a second store burst
@@ -536,6 +536,18 @@ never in the RTL or the bound checkers.
      - smtbmc bitwuzla, bounded 20 cycles, which covers the one cycle that compares the results
      - 304 s
      - proved for the tile schedule of the wrapper
+   * - ``make proof-cse_rows``
+     - mld_cse, ROWS 2, DCOLS 4, INT8 passes of one to 256 data rows, weight and window paths idle
+     - from the cycle after the last data row of a pass with check rows until the next pass starts, ``cse_chk_valid`` is set and in every lane ``256 * r1 + r0`` of the digit rows equals the exact sum of the lane's unskipped data elements, DIG2 and MAG are zero, the ones row is 1, and each row carries the skip bit exactly when the lane had no unskipped element
+     - smtbmc bitwuzla, k-induction 3
+     - 5 s
+     - proved
+   * - ``make proof-cse_rows_cover``
+     - as ``proof-cse_rows``
+     - the check rows of a second pass of three data rows
+     - smtbmc bitwuzla, cover 8
+     - 4 s
+     - reached in step 6
    * - ``make proof-spm_clients``
      - mld_spm, 64 KiB, RAM read data free
      - every client waits at most its bound of doc/spm.rst when it holds its request until it is taken
@@ -564,6 +576,20 @@ sum of the data lanes equal to the checksum lane, and the column sum of the
 data rows equal to ``256 * r1 + r0``) follows from the exact products by the
 distributive law modulo 2^32. mld_feed, mld_cse, mld_acc and mld_chk are not
 part of this proof, and ROWS 1 leaves out the partial sum passed between PEs.
+
+``proof-cse_rows`` covers the digit rows that mld_cse forms for the array. It
+runs at DCOLS 4, the smallest mld_cse allows, because its weight sums are four
+interleaved chains of ``DCOLS/4`` columns. ROWS 2 is used rather than 1 so
+that two lanes, each with its own copy of the pass format, are checked side
+by side. The wrapper gives INT8 passes only, frames each pass with its first
+and last data row as mld_feed does, and keeps its own exact 32-bit sum of every
+lane. The induction closes with invariants that hold each lane's 16-bit sum
+in mld_cse equal to the low half of the wrapper's sum, which stays within
+``-128`` to ``127`` times the row count. With passes of up to 256 rows, the
+largest ``MROWS``, the 16-bit sums cannot wrap, and a wrapper that allows 300
+rows fails the induction. FP passes, the weight sums (``cse_wide``,
+``cse_wsum``) and the window sums are not part of this proof, and mld_feed
+is in no proof.
 
 The first runs of the scratchpad proofs found two faults, both since fixed
 in the RTL (doc/spm.rst gives the rules now kept). Feed weights could wait 12
@@ -599,20 +625,32 @@ writes counted apart (mld_dma_w marks a status beat). The environment answers
 every scratchpad read exactly three cycles after it was taken, and gives a B
 response only to an open write ID after the last W beat of its burst.
 
-The ``dma_release`` run is bounded. A k-induction run to depth 24 (``mode
-prove``) passed its base case in 413 s, and its induction step had reached
-only step 9 of 24 when the 600 s limit stopped it, so the proof stayed
-undecided. An abc pdr run of the same property found no invariant in 600 s.
-Closing it needs invariants over the staging buffers, the burst queue and the
-write ID table of mld_dma, and none are written yet.
+The ``dma_release`` run is bounded. A k-induction run with smtbmc fails its
+step at once, with yices at depth 4 in a few seconds, from states that no
+trace from reset reaches. The first such state has the open store count of
+the checker at its 4-bit limit. That limit can also be reached from reset,
+because a store transfer that a stopped tag drops, or that retires silently,
+is never answered on ``dma_xf_done`` (doc/dma.rst), so the checker count
+does not fall for it and its overflow assertion holds only for bounded
+runs. With that assertion left out, the next state has the open status
+count of the checker at its 2-bit limit, so a refused status write wraps it
+to zero and its answer then fails the completion check.
+An unbounded proof needs the checker to count silent ends, and invariants
+that tie, per store slot, the open burst count of mld_dma_slots to the bursts
+held in mld_dma_stage, the pending write IDs of mld_dma_b and the jobs queued
+in mld_dma_w, and that tie the B response rule of the environment to the
+order of the W queue. None are written yet. An earlier k-induction run to
+depth 24 with bitwuzla stayed undecided at 600 s, and an abc pdr run found no
+invariant in 600 s.
 
 The cover run shows the last beat of a second store burst in step 19, so
-the 22 cycles of the bounded run hold two whole store bursts and the two
+the 25 cycles of the bounded run hold two whole store bursts and the five
 cycles after them. No store beat leaves before step 18, so those two bursts
-are of one beat each. A burst of 16 beats is staged whole before its first beat leaves, so two such bursts
-need more than twice the 22 cycles, which is out of reach of a run under
-600 s. A bounded run to 24 cycles took 573 s on the shared machine, too close
-to the limit for CI, so the run stops at 22.
+are of one beat each. A burst of 16 beats is staged whole before its first
+beat leaves, so two such bursts need more than 40 cycles, which is out of
+reach of a run under 600 s. abc bmc3 checks 25 cycles in about 170 s and 26
+cycles in about 430 s, against 260 s for 22 cycles and 573 s for 24 with
+smtbmc and bitwuzla, so the run stops at 25.
 
 ``proof-store_release`` covers the step before. The checker in
 ``formal/store_release_chk.sv`` records, per staging entry (tag and index),
