@@ -243,7 +243,8 @@ module chk_lane_top #(
       for (int i = 1; i <= 3; i++) begin
         if (stage_valid[i]) begin
           assert (u_lane.pending_part_q[i-1] == stage_row[i][1:0]);
-          assert (stage_row[i] < rows_q && stage_row[i] < row_q && stage_row[i] + 9'(i) + 9'd1 >= row_q);
+          assert (stage_row[i] < rows_q && stage_row[i] < row_q);
+          assert (stage_row[i] + 9'(i) + 9'd1 >= row_q);
           if (valid_r0) assert (stage_row[i] < row_r0);
           for (int j = i + 1; j <= 3; j++) begin
             if (stage_valid[j]) assert (stage_row[j] < stage_row[i]);
