@@ -2,7 +2,7 @@
 
 FORMAL_BUILD := $(abspath $(BUILD)/formal)
 PROOF_JOBS   ?= 4
-PROOFS       := secded crc saf_alarm remap3 remap8 rcv_release rcv_release_cover dma_release dma_release_cover dma_ids dma_ids_cover store_release store_release_cover chk_row chk_lane chk_lane_cover checksum cse_rows cse_rows_cover spm_clients spm_scrub
+PROOFS       := secded crc saf_alarm remap3 remap8 rcv_release rcv_release_cover dma_release dma_release_cover dma_ids dma_ids_cover dma_slots dma_slots_cover store_release store_release_cover chk_row chk_lane chk_lane_cover checksum cse_rows cse_rows_cover spm_clients spm_scrub
 
 .PHONY: proofs $(addprefix proof-,$(PROOFS))
 

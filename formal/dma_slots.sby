@@ -1,0 +1,29 @@
+[options]
+mode prove
+timeout 600
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -I include --top mld_dma -G SPM_KIB=64 -G AW=40 mld_dma.v mld_dma_agen.v mld_dma_ar.v mld_dma_aw.v mld_dma_b.v mld_dma_r.v mld_dma_slots.v mld_dma_stage.v mld_dma_w.v mld_dma_xchk.v mld_fifo.v formal_reset.sv fifo_ptr_chk.sv dma_slots_chk.sv dma_slots_bind.sv
+prep -top mld_dma
+
+[files]
+../rtl/include/
+../rtl/dma/mld_dma.v
+../rtl/dma/mld_dma_agen.v
+../rtl/dma/mld_dma_ar.v
+../rtl/dma/mld_dma_aw.v
+../rtl/dma/mld_dma_b.v
+../rtl/dma/mld_dma_r.v
+../rtl/dma/mld_dma_slots.v
+../rtl/dma/mld_dma_stage.v
+../rtl/dma/mld_dma_w.v
+../rtl/dma/mld_dma_xchk.v
+../rtl/common/mld_fifo.v
+formal_reset.sv
+fifo_ptr_chk.sv
+dma_slots_chk.sv
+dma_slots_bind.sv
