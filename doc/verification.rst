@@ -500,6 +500,30 @@ never in the RTL or the bound checkers.
      - smtbmc bitwuzla, cover 24
      - 358 s
      - status beat reached in step 4, store beat in step 18, last beat of the second store burst in step 19
+   * - ``make proof-dma_ids``
+     - mld_dma, 64 KiB, AW 40
+     - no write ID is reused before its response. The free list of mld_dma_aw is the complement of the pending IDs of mld_dma_b, and every open ID and the ID on the AW channel is pending
+     - smtbmc yices, k-induction 2
+     - 3 s
+     - proved
+   * - ``make proof-dma_ids_cover``
+     - as ``proof-dma_ids``
+     - a write ID taken again after its response
+     - smtbmc yices, cover 24
+     - 4 s
+     - reached in step 6
+   * - ``make proof-dma_slots``
+     - mld_dma, 64 KiB, AW 40
+     - the open burst count of every store slot of mld_dma_slots equals the bursts of that slot held in mld_dma_stage (the current burst and the pending and staged records), waiting for their B response in mld_dma_b or answered in the last cycle. A slot that holds a burst, or whose burst generator runs, stays in use, so it cannot retire
+     - smtbmc bitwuzla, k-induction 2
+     - 27 s
+     - proved
+   * - ``make proof-dma_slots_cover``
+     - as ``proof-dma_slots``
+     - a store burst waiting for its B response
+     - smtbmc yices, cover 20
+     - 32 s
+     - reached in step 17
    * - ``make proof-store_release``
      - mld_cmd_plan_store, two tags of four staging entries
      - a store transfer put on ``cmd_xf`` names a staging entry whose tile was released after its issue, and each store part (image 0, image 1, dump) is sent once per release. A transfer on ``cmd_xf`` holds until it is taken
@@ -635,13 +659,26 @@ does not fall for it and its overflow assertion holds only for bounded
 runs. With that assertion left out, the next state has the open status
 count of the checker at its 2-bit limit, so a refused status write wraps it
 to zero and its answer then fails the completion check.
-An unbounded proof needs the checker to count silent ends, and invariants
-that tie, per store slot, the open burst count of mld_dma_slots to the bursts
-held in mld_dma_stage, the pending write IDs of mld_dma_b and the jobs queued
-in mld_dma_w, and that tie the B response rule of the environment to the
-order of the W queue. None are written yet. An earlier k-induction run to
-depth 24 with bitwuzla stayed undecided at 600 s, and an abc pdr run found no
-invariant in 600 s.
+An earlier k-induction run to depth 24 with bitwuzla stayed undecided at
+600 s, and an abc pdr run found no invariant in 600 s.
+
+Two parts of the argument are proved without a bound. ``proof-dma_ids``
+shows the write ID rule with only one environment rule (a B response names
+an open ID), and ``proof-dma_slots`` shows that no store slot retires while
+a burst of it is staged or waits for its B response. Its environment answers
+every scratchpad read three cycles after it was taken, as in
+``proof-dma_release``, and gives a B response only to an open ID, at any time
+after the AW handshake. Both close by induction with invariants that are
+asserted beside them, and ``formal/fifo_ptr_chk.sv``, bound to every
+mld_fifo, holds each FIFO's write pointer ``count`` entries ahead of its read
+pointer. The invariants of ``proof-dma_slots`` also tie the read tags in
+flight to the environment's reads and their last-beat tags to the pending
+records of mld_dma_stage. What is still open is the step from the W port to
+the slot. A store beat on the W port must be shown to belong to a write ID
+that is still pending, which needs the jobs queued in mld_dma_w tied to the
+write IDs in allocation order and the B response rule tied to that order,
+and the open store count of the checker must count the silent ends. Those
+invariants are not written, so the rule on the W port stays bounded.
 
 The cover run shows the last beat of a second store burst in step 19, so
 the 25 cycles of the bounded run hold two whole store bursts and the five
