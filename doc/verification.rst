@@ -585,9 +585,9 @@ never in the RTL or the bound checkers.
      - 177 s
      - proved
 
-The times are wall-clock times on a shared machine, of one ``make proofs`` run
-for every proof but the two scratchpad ones, the release and store runs and the
-two checker runs, which were run on their own targets.
+The times are wall-clock times on a shared machine. Those of the scratchpad,
+release, store, checker, lane, checksum encoder and DMA runs come from their
+own targets, and the others from one ``make proofs`` run.
 
 The checksum wrapper runs one tile on a fixed schedule, so the bounded run
 covers every INT8 input and the only cycle in which results are compared. Its
@@ -669,11 +669,11 @@ a burst of it is staged or waits for its B response. Its environment answers
 every scratchpad read three cycles after it was taken, as in
 ``proof-dma_release``, and gives a B response only to an open ID, at any time
 after the AW handshake. Both close by induction with invariants that are
-asserted beside them, and ``formal/fifo_ptr_chk.sv``, bound to every
-mld_fifo, holds each FIFO's write pointer ``count`` entries ahead of its read
-pointer. The invariants of ``proof-dma_slots`` also tie the read tags in
-flight to the environment's reads and their last-beat tags to the pending
-records of mld_dma_stage. What is still open is the step from the W port to
+asserted beside them. In ``proof-dma_slots``, ``formal/fifo_ptr_chk.sv`` is
+bound to every mld_fifo and holds its write pointer ``count`` entries ahead of
+its read pointer, and further invariants tie the read tags in flight to the
+environment's reads and their last-beat tags to the pending records of
+mld_dma_stage. What is still open is the step from the W port to
 the slot. A store beat on the W port must be shown to belong to a write ID
 that is still pending, which needs the jobs queued in mld_dma_w tied to the
 write IDs in allocation order and the B response rule tied to that order,
