@@ -491,9 +491,9 @@ never in the RTL or the bound checkers.
    * - ``make proof-dma_release``
      - mld_dma, 64 KiB, AW 40
      - a W beat of a store is on the port only while a store transfer taken on ``cmd_xf`` is open, and a status beat only while a status write is open. No store or status completion comes with none open, and no write ID is reused before its response
-     - abc bmc3, bounded 25 cycles
-     - 169 s
-     - no failure within 25 cycles, not a proof
+     - abc bmc3, bounded 24 cycles
+     - 283 s
+     - no failure within 24 cycles, not a proof
    * - ``make proof-dma_release_cover``
      - as ``proof-dma_release``
      - a store beat and a status beat accepted on the W channel, and the last beat of a second store burst
@@ -504,25 +504,25 @@ never in the RTL or the bound checkers.
      - mld_dma, 64 KiB, AW 40
      - no write ID is reused before its response. The free list of mld_dma_aw is the complement of the pending IDs of mld_dma_b, and every open ID and the ID on the AW channel is pending
      - smtbmc yices, k-induction 2
-     - 3 s
+     - 4 s
      - proved
    * - ``make proof-dma_ids_cover``
      - as ``proof-dma_ids``
      - a write ID taken again after its response
      - smtbmc yices, cover 24
-     - 4 s
+     - 5 s
      - reached in step 6
    * - ``make proof-dma_slots``
      - mld_dma, 64 KiB, AW 40
      - the open burst count of every store slot of mld_dma_slots equals the bursts of that slot held in mld_dma_stage (the current burst and the pending and staged records), waiting for their B response in mld_dma_b or answered in the last cycle. A slot that holds a burst, or whose burst generator runs, stays in use, so it cannot retire
      - smtbmc bitwuzla, k-induction 2
-     - 27 s
+     - 39 s
      - proved
    * - ``make proof-dma_slots_cover``
      - as ``proof-dma_slots``
      - a store burst waiting for its B response
      - smtbmc yices, cover 20
-     - 32 s
+     - 43 s
      - reached in step 17
    * - ``make proof-store_release``
      - mld_cmd_plan_store, two tags of four staging entries
@@ -546,13 +546,13 @@ never in the RTL or the bound checkers.
      - mld_chk_lane, INT tiles of one to 256 data rows
      - every INT tile whose digit rows recombine to the sum of its data rows modulo 2^32 and whose weight check rows equal ``lane_wsum`` and ``lane_wabs`` gives one result 10 cycles after its last row, with the column check and both weight checks evaluated and passed
      - smtbmc bitwuzla, k-induction 3
-     - 19 s
+     - 26 s
      - proved
    * - ``make proof-chk_lane_cover``
      - as ``proof-chk_lane``
      - the result of a second tile
      - smtbmc yices, cover 24
-     - 4 s
+     - 6 s
      - reached in step 22
    * - ``make proof-checksum``
      - mld_pea, ROWS 1, DCOLS 3, two data rows
@@ -564,7 +564,7 @@ never in the RTL or the bound checkers.
      - mld_cse, ROWS 2, DCOLS 4, INT8 passes of one to 256 data rows, weight and window paths idle
      - from the cycle after the last data row of a pass with check rows until the next pass starts, ``cse_chk_valid`` is set and in every lane ``256 * r1 + r0`` of the digit rows equals the exact sum of the lane's unskipped data elements, DIG2 and MAG are zero, the ones row is 1, and each row carries the skip bit exactly when the lane had no unskipped element
      - smtbmc bitwuzla, k-induction 3
-     - 5 s
+     - 6 s
      - proved
    * - ``make proof-cse_rows_cover``
      - as ``proof-cse_rows``
@@ -681,13 +681,15 @@ and the open store count of the checker must count the silent ends. Those
 invariants are not written, so the rule on the W port stays bounded.
 
 The cover run shows the last beat of a second store burst in step 19, so
-the 25 cycles of the bounded run hold two whole store bursts and the five
+the 24 cycles of the bounded run hold two whole store bursts and the four
 cycles after them. No store beat leaves before step 18, so those two bursts
 are of one beat each. A burst of 16 beats is staged whole before its first
 beat leaves, so two such bursts need more than 40 cycles, which is out of
 reach of a run under 600 s. abc bmc3 checks 25 cycles in about 170 s and 26
-cycles in about 430 s, against 260 s for 22 cycles and 573 s for 24 with
-smtbmc and bitwuzla, so the run stops at 25.
+cycles in about 430 s on a lightly loaded machine, against 260 s for 22
+cycles and 573 s for 24 with smtbmc and bitwuzla. With the machine loaded
+about three times over, 25 cycles did not finish in 600 s and 24 took
+283 s, so the run stops at 24.
 
 ``proof-store_release`` covers the step before. The checker in
 ``formal/store_release_chk.sv`` records, per staging entry (tag and index),

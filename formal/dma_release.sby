@@ -1,7 +1,7 @@
 [options]
 mode bmc
 timeout 600
-depth 25
+depth 24
 
 [engines]
 abc bmc3

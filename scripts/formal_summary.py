@@ -18,6 +18,16 @@ def bounded(workdir):
     return ""
 
 
+def wall_seconds(workdir, fallback):
+    """Read the wall-clock time of a run from its log, else keep the status field."""
+    log = workdir / "logfile.txt"
+    if log.exists():
+        found = re.search(r"Elapsed clock time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", log.read_text())
+        if found:
+            return found.group(1)
+    return fallback
+
+
 def main():
     build, names = pathlib.Path(sys.argv[1]), sys.argv[2:]
     if not names:
@@ -32,7 +42,7 @@ def main():
             continue
         fields = status.read_text().split()
         verdict = fields[0] if fields else "EMPTY"
-        seconds = fields[2] if len(fields) > 2 else "?"
+        seconds = wall_seconds(build / name, fields[2] if len(fields) > 2 else "?")
         if verdict == "PASS":
             print(f"[formal] {name}: pass{bounded(build / name)} ({seconds} s)")
         else:
