@@ -491,15 +491,39 @@ never in the RTL or the bound checkers.
    * - ``make proof-dma_release``
      - mld_dma, 64 KiB, AW 40
      - a W beat of a store is on the port only while a store transfer taken on ``cmd_xf`` is open, and a status beat only while a status write is open. No store or status completion comes with none open, and no write ID is reused before its response
-     - smtbmc bitwuzla, bounded 22 cycles
-     - 260 s
-     - no failure within 22 cycles, not a proof
+     - abc bmc3, bounded 24 cycles
+     - 283 s
+     - no failure within 24 cycles, not a proof
    * - ``make proof-dma_release_cover``
      - as ``proof-dma_release``
      - a store beat and a status beat accepted on the W channel, and the last beat of a second store burst
      - smtbmc bitwuzla, cover 24
      - 358 s
      - status beat reached in step 4, store beat in step 18, last beat of the second store burst in step 19
+   * - ``make proof-dma_ids``
+     - mld_dma, 64 KiB, AW 40
+     - no write ID is reused before its response. The free list of mld_dma_aw is the complement of the pending IDs of mld_dma_b, and every open ID and the ID on the AW channel is pending
+     - smtbmc yices, k-induction 2
+     - 4 s
+     - proved
+   * - ``make proof-dma_ids_cover``
+     - as ``proof-dma_ids``
+     - a write ID taken again after its response
+     - smtbmc yices, cover 24
+     - 5 s
+     - reached in step 6
+   * - ``make proof-dma_slots``
+     - mld_dma, 64 KiB, AW 40
+     - the open burst count of every store slot of mld_dma_slots equals the bursts of that slot held in mld_dma_stage (the current burst and the pending and staged records), waiting for their B response in mld_dma_b or answered in the last cycle. A slot that holds a burst, or whose burst generator runs, stays in use, so it cannot retire
+     - smtbmc bitwuzla, k-induction 2
+     - 39 s
+     - proved
+   * - ``make proof-dma_slots_cover``
+     - as ``proof-dma_slots``
+     - a store burst waiting for its B response
+     - smtbmc yices, cover 20
+     - 43 s
+     - reached in step 17
    * - ``make proof-store_release``
      - mld_cmd_plan_store, two tags of four staging entries
      - a store transfer put on ``cmd_xf`` names a staging entry whose tile was released after its issue, and each store part (image 0, image 1, dump) is sent once per release. A transfer on ``cmd_xf`` holds until it is taken
@@ -519,17 +543,35 @@ never in the RTL or the bound checkers.
      - 33 s
      - proved
    * - ``make proof-chk_lane``
-     - mld_chk_lane, INT tiles of one to eight data rows
+     - mld_chk_lane, INT tiles of one to 256 data rows
      - every INT tile whose digit rows recombine to the sum of its data rows modulo 2^32 and whose weight check rows equal ``lane_wsum`` and ``lane_wabs`` gives one result 10 cycles after its last row, with the column check and both weight checks evaluated and passed
-     - abc bmc3, bounded 19 cycles
-     - 300 s
-     - no failure within 19 cycles, which reaches the results of tiles of one to three data rows only, not a proof
+     - smtbmc bitwuzla, k-induction 3
+     - 26 s
+     - proved
+   * - ``make proof-chk_lane_cover``
+     - as ``proof-chk_lane``
+     - the result of a second tile
+     - smtbmc yices, cover 24
+     - 6 s
+     - reached in step 22
    * - ``make proof-checksum``
      - mld_pea, ROWS 1, DCOLS 3, two data rows
      - in INT mode every data and checksum column result of the data, digit and weight check rows equals the exact INT32 sum of products of the INT8 inputs, with the checksum weights and digit rows formed as doc/numerics.rst describes
      - smtbmc bitwuzla, bounded 20 cycles, which covers the one cycle that compares the results
      - 304 s
      - proved for the tile schedule of the wrapper
+   * - ``make proof-cse_rows``
+     - mld_cse, ROWS 2, DCOLS 4, INT8 passes of one to 256 data rows, weight and window paths idle
+     - from the cycle after the last data row of a pass with check rows until the next pass starts, ``cse_chk_valid`` is set and in every lane ``256 * r1 + r0`` of the digit rows equals the exact sum of the lane's unskipped data elements, DIG2 and MAG are zero, the ones row is 1, and each row carries the skip bit exactly when the lane had no unskipped element
+     - smtbmc bitwuzla, k-induction 3
+     - 6 s
+     - proved
+   * - ``make proof-cse_rows_cover``
+     - as ``proof-cse_rows``
+     - the check rows of a second pass of three data rows
+     - smtbmc bitwuzla, cover 8
+     - 4 s
+     - reached in step 6
    * - ``make proof-spm_clients``
      - mld_spm, 64 KiB, RAM read data free
      - every client waits at most its bound of doc/spm.rst when it holds its request until it is taken
@@ -543,9 +585,9 @@ never in the RTL or the bound checkers.
      - 177 s
      - proved
 
-The times are wall-clock times on a shared machine, of one ``make proofs`` run
-for every proof but the two scratchpad ones, the release and store runs and the
-two checker runs, which were run on their own targets.
+The times are wall-clock times on a shared machine. Those of the scratchpad,
+release, store, checker, lane, checksum encoder and DMA runs come from their
+own targets, and the others from one ``make proofs`` run.
 
 The checksum wrapper runs one tile on a fixed schedule, so the bounded run
 covers every INT8 input and the only cycle in which results are compared. Its
@@ -558,6 +600,20 @@ sum of the data lanes equal to the checksum lane, and the column sum of the
 data rows equal to ``256 * r1 + r0``) follows from the exact products by the
 distributive law modulo 2^32. mld_feed, mld_cse, mld_acc and mld_chk are not
 part of this proof, and ROWS 1 leaves out the partial sum passed between PEs.
+
+``proof-cse_rows`` covers the digit rows that mld_cse forms for the array. It
+runs at DCOLS 4, the smallest mld_cse allows, because its weight sums are four
+interleaved chains of ``DCOLS/4`` columns. ROWS 2 is used rather than 1 so
+that two lanes, each with its own copy of the pass format, are checked side
+by side. The wrapper gives INT8 passes only, frames each pass with its first
+and last data row as mld_feed does, and keeps its own exact 32-bit sum of every
+lane. The induction closes with invariants that hold each lane's 16-bit sum
+in mld_cse equal to the low half of the wrapper's sum, which stays within
+``-128`` to ``127`` times the row count. With passes of up to 256 rows, the
+largest ``MROWS``, the 16-bit sums cannot wrap, and a wrapper that allows 300
+rows fails the induction. FP passes, the weight sums (``cse_wide``,
+``cse_wsum``) and the window sums are not part of this proof, and mld_feed
+is in no proof.
 
 The first runs of the scratchpad proofs found two faults, both since fixed
 in the RTL (doc/spm.rst gives the rules now kept). Feed weights could wait 12
@@ -593,20 +649,47 @@ writes counted apart (mld_dma_w marks a status beat). The environment answers
 every scratchpad read exactly three cycles after it was taken, and gives a B
 response only to an open write ID after the last W beat of its burst.
 
-The ``dma_release`` run is bounded. A k-induction run to depth 24 (``mode
-prove``) passed its base case in 413 s, and its induction step had reached
-only step 9 of 24 when the 600 s limit stopped it, so the proof stayed
-undecided. An abc pdr run of the same property found no invariant in 600 s.
-Closing it needs invariants over the staging buffers, the burst queue and the
-write ID table of mld_dma, and none are written yet.
+The ``dma_release`` run is bounded. A k-induction run with smtbmc fails its
+step at once, with yices at depth 4 in a few seconds, from states that no
+trace from reset reaches. The first such state has the open store count of
+the checker at its 4-bit limit. That limit can also be reached from reset,
+because a store transfer that a stopped tag drops, or that retires silently,
+is never answered on ``dma_xf_done`` (doc/dma.rst), so the checker count
+does not fall for it and its overflow assertion holds only for bounded
+runs. With that assertion left out, the next state has the open status
+count of the checker at its 2-bit limit, so a refused status write wraps it
+to zero and its answer then fails the completion check.
+An earlier k-induction run to depth 24 with bitwuzla stayed undecided at
+600 s, and an abc pdr run found no invariant in 600 s.
+
+Two parts of the argument are proved without a bound. ``proof-dma_ids``
+shows the write ID rule with only one environment rule (a B response names
+an open ID), and ``proof-dma_slots`` shows that no store slot retires while
+a burst of it is staged or waits for its B response. Its environment answers
+every scratchpad read three cycles after it was taken, as in
+``proof-dma_release``, and gives a B response only to an open ID, at any time
+after the AW handshake. Both close by induction with invariants that are
+asserted beside them. In ``proof-dma_slots``, ``formal/fifo_ptr_chk.sv`` is
+bound to every mld_fifo and holds its write pointer ``count`` entries ahead of
+its read pointer, and further invariants tie the read tags in flight to the
+environment's reads and their last-beat tags to the pending records of
+mld_dma_stage. What is still open is the step from the W port to
+the slot. A store beat on the W port must be shown to belong to a write ID
+that is still pending, which needs the jobs queued in mld_dma_w tied to the
+write IDs in allocation order and the B response rule tied to that order,
+and the open store count of the checker must count the silent ends. Those
+invariants are not written, so the rule on the W port stays bounded.
 
 The cover run shows the last beat of a second store burst in step 19, so
-the 22 cycles of the bounded run hold two whole store bursts and the two
+the 24 cycles of the bounded run hold two whole store bursts and the four
 cycles after them. No store beat leaves before step 18, so those two bursts
-are of one beat each. A burst of 16 beats is staged whole before its first beat leaves, so two such bursts
-need more than twice the 22 cycles, which is out of reach of a run under
-600 s. A bounded run to 24 cycles took 573 s on the shared machine, too close
-to the limit for CI, so the run stops at 22.
+are of one beat each. A burst of 16 beats is staged whole before its first
+beat leaves, so two such bursts need more than 40 cycles, which is out of
+reach of a run under 600 s. abc bmc3 checks 25 cycles in about 170 s and 26
+cycles in about 430 s on a lightly loaded machine, against 260 s for 22
+cycles and 573 s for 24 with smtbmc and bitwuzla. With the machine loaded
+about three times over, 25 cycles did not finish in 600 s and 24 took
+283 s, so the run stops at 24.
 
 ``proof-store_release`` covers the step before. The checker in
 ``formal/store_release_chk.sv`` records, per staging entry (tag and index),
@@ -640,14 +723,21 @@ so no smaller configuration of mld_chk exists. Each lane then joins its chain
 at the first step, and the delay lines of wider arrays are not part of the
 proof. mld_chk_lane has no parameters, and its size is set by the tile.
 
-The lane run is bounded. A result leaves 10 cycles after the last row of its
-tile, so 19 cycles reach the results of tiles of one to three data rows
-only. Partial sum 3 and the wrap to partial sum 0 at row 4 are outside the
-run. With abc bmc3 the step of the two-row tiles took about 30 s and the step
-of the three-row tiles about four minutes, and smtbmc with bitwuzla took about
-a minute for each step from step 18. The role map,
-the weight sum selection and the lane gathering of mld_chk are not part of
-these proofs.
+The lane proof closes by induction with invariants in
+``formal/chk_lane_top.sv``, asserted beside the property. The wrapper follows
+every data row through the three adder stages of the lane. The invariants tie
+the lane's four partial sums and their used flags to the sums of the wrapper,
+with at most one row of each partial sum in flight, and the digit and weight
+check registers to the check rows given. They also tie the snapshot to the
+tile that ended (its partial sums add up to the recombined digits, and its
+weight check rows equal its weight sums) and the valid bits of the snapshot,
+the side pipeline and the column comparator to the cycles since the tile's
+last row. Tiles have up to 256 data rows, the largest ``MROWS``, so every
+partial sum and its wrap after row 3 are covered. A wrapper in which the
+weight check row is left free fails the induction. Without the invariants an
+induction run to depth 14 failed, from lane partial sums that the wrapper
+never gave. The role map, the weight sum selection and the lane gathering of
+mld_chk are not part of these proofs.
 
 Random top-level regression
 ---------------------------
