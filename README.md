@@ -59,8 +59,9 @@ Test command: `make lint test elab mutants proofs`
 | `make mutants` | the planted test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make test-random SEED=7 N=60` | one seed of the random top-level regression (doc/verification.rst) |
 | `make coverage` | `make test` with Verilator line and branch coverage, reported per unit |
+| `make gls-<unit>` | a unit's reduced ASAP7 netlist from X in Icarus, under its own unit testbench and a reset check (doc/implementation.rst) |
 
-Verilator 5.052, Yosys with slang, SymbiYosys with bitwuzla, eqy, Python 3 with NumPy, ml-dtypes and
+Verilator 5.052, Icarus Verilog, Yosys with slang, SymbiYosys with bitwuzla, eqy, Python 3 with NumPy, ml-dtypes and
 softfloatpy are needed. `.ci/run` installs the Python packages into
 `build/venv`.
 
@@ -129,8 +130,10 @@ Features not built or simplified:
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
 - The reduced mld_spm is missing from `make pnr`, and only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run.
 - `make coverage` has run on 10 of the tests of `make test` only (common_fifo, common_secded, dma_unit, spm_unit, top_smoke_2x2, top_gemm_int8, top_bus_errors, top_desc_errors, top_random_101 and top_random_103), and there rtl/pea (86.2% of lines), rtl/rcv (84.2% of lines, 78.8% of branches) and the functions in rtl/include (17.4%) miss the 90% target. Those figures predate the recovery and testbench changes since. The functional cover points are now counted by the testbench (`dv/top/mld_top_cover.svh`), because Verilator 5.052 kept the counters of freed covergroup objects registered and added them up. `make coverage` has not been run with the new counters. Seeds 101 and 103 run alone hit 112 of 231 functional bins, and the report fails on the rest. A coverage build draws a different job list for seed 101 from its seventh job on, which has not been explained.
-- `proof-dma_release` is a bounded run of 22 cycles on mld_dma, not a proof. Its k-induction run to depth 24 stayed undecided, with the induction step at step 9 of 24 when the 600 s limit stopped it. The 22 cycles hold two whole store bursts of one beat each (the second ends in step 19), not two bursts of 16 beats.
-- `proof-chk_lane` is a bounded run of 19 cycles on mld_chk_lane that reaches INT tiles of one to three data rows only, and `proof-chk_row` is proved at DCOLS 3 only. The role map, weight sum selection and lane gathering of mld_chk, and every FP check, are in no proof.
-- `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3), not the checksum rows of mld_feed and mld_cse.
+- Gate-level runs (`make gls-<unit>`): the SECDED and FIFO unit testbenches pass on their reduced netlists from X, and both run in `make test`. The dma, spm, chk, rcv, cmd, acc and saf netlists pass only the generated reset check (no control output X after reset), because Icarus 13 cannot compile their unit testbenches (concurrent assertions, unpacked structs, `automatic` variables in static blocks, unpacked array parameters), so `make gls` fails on them as not run. The spm, acc and saf testbenches also read signals inside the design, which a flat netlist lacks. The top-level smoke and repair tests have not run on a netlist, because the top-level testbench needs DPI-C, classes and virtual interfaces.
+- The FIFO unit testbench compares `count`, `out_valid` and `in_ready` with `!=`, so an X on them passes in the RTL run; the gate-level run adds its own X check on those outputs.
+- `proof-dma_release` is a bounded run of 24 cycles on mld_dma (abc bmc3), not a proof. The 24 cycles hold two store bursts of one beat each (the second ends in step 19), not two bursts of 16 beats. `proof-dma_ids` (no write ID is reused before its response) and `proof-dma_slots` (no store slot retires while a burst of it is staged or waits for its B response) are proved by k-induction, but the step from a W beat to a pending write ID is not. The checker's open store count does not count the transfers that a stopped tag ends without a completion, so its overflow assertion holds only for bounded runs.
+- `proof-chk_lane` is proved by k-induction for INT tiles of one to 256 data rows on mld_chk_lane alone, and `proof-chk_row` is proved at DCOLS 3 only. The role map, weight sum selection and lane gathering of mld_chk, and every FP check, are in no proof.
+- `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3). `proof-cse_rows` proves only the INT8 digit, magnitude and ones rows of mld_cse (ROWS 2, DCOLS 4), with the weight and window paths idle. The FP check rows and weight sums of mld_cse, and the checksum rows of mld_feed, are in no proof.
 - top_fmap_n256 takes about two minutes of simulation at the reduced size.
 - The full-size top-level tests run in `make test-full`, outside `make test`, because they need the full-size build (about five minutes) and run for ten to twenty minutes with `TEST_JOBS=2` or 3. `make test-full` ran as a whole on the design as it lands, and all 24 tests passed, each on its one fixed seed. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
