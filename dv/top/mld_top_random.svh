@@ -92,6 +92,10 @@ package mld_top_random_pkg;
       return ($urandom % 100) < pct;
     endfunction
 
+    // Never put a draw in an operand of && or ||. Verilator short-circuits some of them and not
+    // others, and a coverage build decides differently, so the seed would not rerun the same jobs.
+    // Draw into a variable first, or nest an if where the draw is meant to be skipped.
+
     // Size from 1 to the limit, with the tile edges weighted up
     function int draw_size(int limit, int typical);
       int edges[12] = '{30, 34, 38, 1, 2, 7, 8, 9, 15, 16, 17, 33};
@@ -142,7 +146,8 @@ package mld_top_random_pkg;
     // Epilogue options of a job
     function void draw_epilogue(mld_job job);
       bit raw = job.d.ofmt == OFMT_INT32 || job.d.ofmt == OFMT_FP32;
-      job.d.relu = !raw && chance(25);
+      bit relu = chance(25);
+      job.d.relu = !raw && relu;
       if (job.d.ofmt == OFMT_INT8) begin
         job.d.zero_point = int'($urandom % 21) - 10;
         if (chance(25)) begin
@@ -157,7 +162,8 @@ package mld_top_random_pkg;
       job.d.irq = chance(30);
       job.d.barrier = chance(25);
       job.d.check_off = chance(15);
-      if (!window && !job.d.check_off && chance(15)) env.enable_dump(job);
+      if (!window && !job.d.check_off)
+        if (chance(15)) env.enable_dump(job);
     endfunction
 
     // GEMM with random formats and sizes
@@ -199,17 +205,20 @@ package mld_top_random_pkg;
       int c = draw_size(64, 24);
       int co = op == OP_CONV ? draw_size(96, 24) : 0;
       int elem = fmt == FMT_BF16 ? 2 : 1;
+      bit narrow, inside_limit, mixed;
       foreach (pads[i]) pads[i] = chance(50) ? 0 : pick(kh > kw ? kh : kw) + (chance(10) ? pick(8) : 0);
       foreach (pads[i]) if (pads[i] > 7) pads[i] = 7;
 
       // Keep most feature maps small, because every pixel costs simulation time
-      if (h * w > 400 && chance(80)) begin
+      narrow = chance(80);
+      if (h * w > 400 && narrow) begin
         if (chance(50)) h = 1 + pick(8);
         else w = 1 + pick(8);
       end
 
       // Keep a convolution's K inside the limit most of the time
-      if (op == OP_CONV && chance(90))
+      inside_limit = chance(90);
+      if (op == OP_CONV && inside_limit)
         while (kh * kw * blocks(c) * 32 * elem > k_limit(fmt, fmt)) begin
           if (c > 32) c = 32;
           else if (kh > 1) kh--;
@@ -226,7 +235,8 @@ package mld_top_random_pkg;
       wj.job.expect_code = -1;
 
       // Mixed FP weights for a convolution
-      if (op == OP_CONV && !int8 && chance(40)) begin
+      mixed = chance(40);
+      if (op == OP_CONV && !int8 && mixed) begin
         int fmt_b = draw_fp();
         int k_total = wj.k_len();
         wj.job.d.fmt_b = fmt_b;
@@ -253,7 +263,8 @@ package mld_top_random_pkg;
       int m = job.d.m;
       int k = job.d.k;
       int n = job.d.n;
-      if (fmt_a == FMT_INT8 || chance(25)) begin
+      bit cancel = chance(25);
+      if (fmt_a == FMT_INT8 || cancel) begin
         r.what = "cancelling sums in A";
         tbgen_matrix(job.d.a_addr, fmt_a, m, k, GEN_CANCEL, chance(50) ? 1.0 : 100.0);
         return;
@@ -367,7 +378,8 @@ package mld_top_random_pkg;
     // Make the GEMM shape that the array faults and bus errors need
     function mld_win_job fault_gemm(bit fp32_out);
       mld_win_job wj = new();
-      int int8 = !fp32_out && chance(50);
+      bit int8_drawn = chance(50);
+      int int8 = !fp32_out && int8_drawn;
       int fmt_a = int8 ? FMT_INT8 : draw_fp();
       int fmt_b = int8 ? FMT_INT8 : draw_fp();
       int ofmt = fp32_out ? OFMT_FP32 : draw_ofmt(int8);
@@ -386,6 +398,7 @@ package mld_top_random_pkg;
       mld_rand_job r = new();
       int ops_drawn[6] = '{OP_GEMM, OP_GEMM, OP_CONV, OP_DW, OP_MAXPOOL, OP_AVGPOOL};
       int op;
+      bit residual;
       reseed();
       op = ops_drawn[pick(6)];
       r.fault = only_fault >= 0 ? fault_e'(only_fault) : draw_fault();
@@ -416,9 +429,12 @@ package mld_top_random_pkg;
       end
 
       // Residual add for GEMM, convolution and depthwise convolution
-      if (op inside {OP_GEMM, OP_CONV, OP_DW} && chance(15) && !r.wj.job.d.dump) conv.add_residual(r.wj);
+      residual = chance(15);
+      if (op inside {OP_GEMM, OP_CONV, OP_DW} && residual && !r.wj.job.d.dump) conv.add_residual(r.wj);
       if (r.fault == F_DATA) begin
-        if (r.wj.job.d.fmt_a == FMT_INT8 && chance(50)) begin
+        bit dropped = 0;
+        if (r.wj.job.d.fmt_a == FMT_INT8) dropped = chance(50);
+        if (dropped) begin
           r.fault = F_NONE;
           draws[F_DATA]--;
           draws[F_NONE]++;
