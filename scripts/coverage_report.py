@@ -130,12 +130,10 @@ def main():
         if data_dir:
             tests = sorted(f[:-4] for f in os.listdir(data_dir) if f.endswith(".dat"))
             print(f"Coverage data from {len(tests)} tests: {' '.join(tests)}")
-            missing_file = os.path.join(data_dir, "missing.txt")
-            if os.path.exists(missing_file):
-                with open(missing_file) as handle:
-                    missing = handle.read().split()
+            # Tests that simulate no RTL, or build their own testbench without the coverage options
+            missing = sorted(f[:-5] for f in os.listdir(data_dir) if f.endswith(".none"))
+            if missing:
                 print(f"No coverage data from {len(missing)} tests: {' '.join(missing)}")
-                failed = True
 
         # Collect code points by unit and functional bins by group
         code = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
