@@ -49,6 +49,10 @@ class mld_top_cover;
   string size_bins[$] = '{"one", "below_tile", "tile", "edge_30", "edge_34", "edge_38", "above_256"};
   string class_bins[$] = '{"pass", "data_exception", "located", "unlocated"};
   string cause_bins[$];
+  string path_bins[$] = '{"retry", "transient", "commit", "spare_condemned", "witness_retry", "own_map_witness",
+                          "narrowing", "third_column", "unlocated_fatal", "located_fatal"};
+  int unsigned paths_counted[$];
+  int unsigned causes_counted[256];
 
   // cg_job
   mld_cover_point job_op, job_fmt_a, job_fmt_b, job_ofmt, job_op_fmt_ofmt, job_fmt_pair;
@@ -65,6 +69,9 @@ class mld_top_cover;
 
   // cg_alarm
   mld_cover_point alarm_cause;
+
+  // cg_recovery
+  mld_cover_point recovery_path;
 
   function new();
     // Name the value bins
@@ -97,6 +104,8 @@ class mld_top_cover;
     verdict_class = point("cg_verdict", "c_class", class_bins);
     verdict_fmt_class = point("cg_verdict", "c_fmt_class", pairs(fmt_bins, class_bins));
     alarm_cause = point("cg_alarm", "c_cause", cause_bins);
+    recovery_path = point("cg_recovery", "c_path", path_bins);
+    foreach (path_bins[i]) paths_counted.push_back(0);
     foreach (points[i]) samples[points[i].group] = 0;
   endfunction
 
@@ -229,6 +238,21 @@ class mld_top_cover;
   function void sample_alarm(int cause);
     samples["cg_alarm"]++;
     alarm_cause.hit(cause_bin(cause));
+  endfunction
+
+  // Take the recovery paths and alarm causes that the testbench counted since the last call
+  function void collect(virtual mld_top_if top);
+    foreach (top.path_seen[path])
+      while (paths_counted[path] < top.path_seen[path]) begin
+        samples["cg_recovery"]++;
+        recovery_path.hit(path);
+        paths_counted[path]++;
+      end
+    foreach (top.alarm_cause_seen[cause])
+      while (causes_counted[cause] < top.alarm_cause_seen[cause]) begin
+        sample_alarm(cause);
+        causes_counted[cause]++;
+      end
   endfunction
 
   // Write the counts when +cover_file=PATH is given, or to cover_<test>.txt in a coverage build

@@ -19,6 +19,8 @@ class mld_top_env;
   longint status_next = STATUS_BASE;
   int fmap_lo = 0;
   int fmap_hi = 0;
+  mld_top_cover coverage = new();
+  bit sample_codes = 1;
 
   function new(virtual mld_axil_if axil, virtual mld_top_if top, int rows, int dcols,
                int spm_kib, int aw);
@@ -254,6 +256,10 @@ class mld_top_env;
     logic [31:0] data;
     int bad;
     job.done_cycle = top.cycles;
+    if (sample_codes) begin
+      int seen = (job.handle >= 0 && !sb_status_written(job.handle)) ? -1 : code;
+      coverage.sample_job(-1, job.d.fmt_a, job.d.fmt_b, job.d.ofmt, seen, -1, -1);
+    end
     if (job.handle >= 0 && !sb_status_written(job.handle)) begin
       $display("[tb] %0d: job %0d has no status record to check (address not trusted)", top.cycles,
                job.index);
@@ -322,6 +328,8 @@ class mld_top_env;
     longint stray = tbmem_stray_bytes();
     int bad;
     wait_cycles(20);
+    coverage.collect(top);
+    if (!coverage.write(test_name, seed)) fail("functional coverage not written");
     if (stray != 0)
       fail($sformatf("%0d bytes written outside the jobs' regions, first at 0x%0h", stray,
                      tbmem_stray_first()));

@@ -88,6 +88,12 @@ interface mld_top_if (
   int         tiles_seen = 0;
   int         reruns_seen = 0;
 
+  // Recovery paths taken since time 0, in the bin order of mld_top_cover
+  int         path_seen[10] = '{default: 0};
+
+  // First alarm cause after each reset, counted by value
+  int         alarm_cause_seen[256] = '{default: 0};
+
   function automatic void tiles_clear();
     for (int i = 0; i < TileMax; i++) begin
       for (int a = 0; a < 3; a++) begin

@@ -19,11 +19,6 @@ package mld_top_random_pkg;
     F_KINDS
   } fault_e;
 
-  // Count the bins in the testbench instead of in covergroups. Verilator 5.052 keeps a covergroup's
-  // counters registered after its object is freed, and every top-level test builds and drops the
-  // directed-case classes derived from this one, so coverage.dat read freed memory.
-  `include "mld_top_cover.svh"
-
   class mld_rand_job;
     mld_win_job wj;
     fault_e fault = F_NONE;
@@ -67,7 +62,10 @@ package mld_top_random_pkg;
     function new(mld_top_tests env);
       this.env = env;
       this.conv = new(env);
-      coverage = new();
+
+      // Share the test's counters, and sample the jobs here with their fault and recovery
+      coverage = env.coverage;
+      env.sample_codes = 0;
     endfunction
 
     static task run(mld_top_tests env);
@@ -892,6 +890,7 @@ package mld_top_random_pkg;
       check_irq(batch);
       check_counters();
       sample_verdicts(batch);
+      coverage.collect(env.top);
 
       // An alarm must come from a job that may raise it, and needs a reset to clear
       if ((env.top.fatal_seen || env.top.nonfatal_seen) && !alarm_ok)
@@ -904,7 +903,6 @@ package mld_top_random_pkg;
         logic [31:0] cause;
         env.reg_read(REG_SAF_CAUSE, cause);
         $display("[rand] %0d: alarm cause 0x%02h, SAF_CAUSE 0x%08h", env.top.cycles, cause[7:0], cause);
-        coverage.sample_alarm(cause[7:0]);
         restart();
       end
       write_cover();

@@ -12,6 +12,10 @@ package mld_top_tb_pkg;
   typedef class mld_top_corner;
   typedef class mld_top_rcv;
 
+  // Count the bins in the testbench instead of in covergroups. Verilator 5.052 keeps a covergroup's
+  // counters registered after its object is freed, and every top-level test builds and drops the
+  // directed-case classes derived from the random class, so coverage.dat read freed memory.
+  `include "mld_top_cover.svh"
   `include "mld_top_env.svh"
   `include "mld_top_saf.svh"
   `include "mld_top_tests.svh"
