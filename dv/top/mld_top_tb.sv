@@ -12,6 +12,7 @@
 `include "mld_top_rcase_h.svh"
 `include "mld_top_rcase_i.svh"
 `include "mld_top_rcase_j.svh"
+`include "mld_top_rcase_k.svh"
 `include "mld_top_falsealarm.svh"
 module mld_top_tb;
   import mld_tb_pkg::*;
@@ -505,6 +506,65 @@ module mld_top_tb;
     end
   end
 
+  // Count the recovery paths and the first alarm cause after reset (signals of doc/units.rst)
+  //
+  // Witness runs are counted when issued (rcv_state 3 and 4), because the own-map witness run waits for
+  // issue in state 1, not in the state 2 of doc/rcv.rst.
+  // Narrowing is a commit that leaves two columns excluded. A third column is a located verdict whose new
+  // columns would exclude three with the map. The class of the last failing verdict or tile end tells an
+  // unlocated fatal end from a located one.
+  logic spare_before = 1'b0;
+  logic [DCOLS+2:0] map_before = '0;
+  bit map_written = 1'b0;
+  bit fatal_before = 1'b0;
+  bit alarm_before = 1'b0;
+  int state_before = 0;
+  int fail_class = -1;
+  always @(negedge clk) begin
+    logic [DCOLS+2:0] fresh;
+    if (rst_n !== 1'b1) begin
+      spare_before = 1'b0;
+      map_before = '0;
+      map_written = 1'b0;
+      fatal_before = 1'b0;
+      alarm_before = 1'b0;
+      state_before = 0;
+      fail_class = -1;
+    end else begin
+      fresh = dut.chk_vrd_role_fail & ~dut.rcv_fmap;
+      if (dut.rcv_cnt_retry === 1'b1) top.path_seen[0]++;
+      if (dut.rcv_cnt_transient === 1'b1) top.path_seen[1]++;
+      if (dut.rcv_cnt_repair === 1'b1) top.path_seen[2]++;
+      if (dut.rcv_fmap[DCOLS+2] === 1'b1 && spare_before !== 1'b1 && !map_written) top.path_seen[3]++;
+      if (dut.rcv_state == 3 && state_before != 3) top.path_seen[4]++;
+      if (dut.rcv_state == 4 && state_before != 4) top.path_seen[5]++;
+      if ($countones(dut.rcv_fmap) == 2 && $countones(map_before) == 1 && !map_written) top.path_seen[6]++;
+      if (dut.chk_vrd_valid === 1'b1 && dut.chk_vrd_class == MLD_VC_LOCATED && fresh != 0 &&
+          $countones(dut.rcv_fmap | fresh) >= 3)
+        top.path_seen[7]++;
+
+      // Remember the class of the last failure
+      if (dut.chk_vrd_valid === 1'b1 && (dut.chk_vrd_class == MLD_VC_LOCATED || dut.chk_vrd_class == MLD_VC_UNLOC))
+        fail_class = int'(dut.chk_vrd_class);
+      if (dut.vpu_tend_valid === 1'b1 && dut.vpu_tend_lane_ok !== 1'b1) fail_class = int'(MLD_VC_UNLOC);
+      if (dut.rcv_fatal === 1'b1 && !fatal_before) begin
+        if (fail_class == int'(MLD_VC_UNLOC)) top.path_seen[8]++;
+        else if (fail_class == int'(MLD_VC_LOCATED)) top.path_seen[9]++;
+      end
+      if ((alarm_fatal === 1'b1 || alarm_nonfatal === 1'b1) && !alarm_before) begin
+        top.alarm_cause_seen[alarm_cause]++;
+        alarm_before = 1'b1;
+      end
+      if (top.show_counts && int'(dut.rcv_state) != state_before)
+        $display("[tb] %0d: recovery state %0d, fault map 0x%0h", top.cycles, dut.rcv_state, dut.rcv_fmap);
+      spare_before = dut.rcv_fmap[DCOLS+2];
+      map_before = dut.rcv_fmap;
+      map_written = dut.cmd_fmap_we === 1'b1;
+      state_before = int'(dut.rcv_state);
+      fatal_before = dut.rcv_fatal === 1'b1;
+    end
+  end
+
   // Flip a bit of an accumulator word one cycle after its write, so that the next pass corrects it
   for (genvar bank = 0; bank < 2; bank++) begin : g_acc_flip
     always @(negedge clk) begin
@@ -608,6 +668,7 @@ module mld_top_tb;
           if (!found) mld_top_rcase_h_pkg::mld_top_rcase_h::run(this, name, found);
           if (!found) mld_top_rcase_i_pkg::mld_top_rcase_i::run(this, name, found);
           if (!found) mld_top_rcase_j_pkg::mld_top_rcase_j::run(this, name, found);
+          if (!found) mld_top_rcase_k_pkg::mld_top_rcase_k::run(this, name, found);
           if (!found) mld_top_falsealarm_pkg::mld_top_falsealarm::run(this, name, found);
           if (!found) super.run_test(name);
         end
