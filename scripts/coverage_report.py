@@ -11,11 +11,31 @@ FORMATS = ["int8", "e4m3", "e5m2", "bf16"]
 OUTPUTS = {"int8": 0, "e4m3": 1, "e5m2": 2, "bf16": 3, "int32": 4, "fp32": 5}
 POOLING = ("maxpool", "avgpool")
 
+# Lines that the reduced build cannot reach, one a line as PATH:LINE REASON
+EXCLUSIONS = "dv/coverage/exclusions.txt"
+
 # Coverage bins that no legal job can reach, with the reason
 EXCLUDED_CODES = {
     "validator[0x0a]": "FETCH (0x0A) writes no status record (doc/interface.rst, Error codes)",
     "bus[0x14]": "XF_WINDOW (0x14) is not reachable from a valid descriptor (doc/interface.rst, Error codes)",
 }
+
+
+def read_exclusions(path):
+    """Map (file, line) to the reason it is excluded, raising ValueError on a line without a reason."""
+    exclusions = {}
+    if not os.path.exists(path):
+        return exclusions
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = re.match(r"^(rtl/\S+):(\d+)\s+(\S.*)$", text)
+            if not match:
+                raise ValueError(f"{path}:{number}: expected PATH:LINE REASON")
+            exclusions[match.group(1), int(match.group(2))] = match.group(3)
+    return exclusions
 
 
 def parse(path):
@@ -135,33 +155,54 @@ def main():
             if missing:
                 print(f"No coverage data from {len(missing)} tests: {' '.join(missing)}")
 
-        # Collect code points by unit and functional bins by group
-        code = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
-        files = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+        # Collect code points by source position, hit when any instance hit them
+        exclusions = read_exclusions(EXCLUSIONS)
+        points = {}
+        instances = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
         for fields, count in parse(merged):
             kind = fields.get("t", "")
             path = fields.get("f", "")
             if kind in ("line", "branch"):
-                match = re.search(r"(?:^|/)rtl/([^/]+)/", path)
+                match = re.search(r"(?:^|/)(rtl/([^/]+)/.*)$", path)
                 if not match:
                     continue
-                unit = match.group(1)
-                code[unit][kind][0] += count > 0
-                code[unit][kind][1] += 1
-                files[path][kind][0] += count > 0
-                files[path][kind][1] += 1
+                path, unit = match.group(1), match.group(2)
+                key = (unit, path, int(fields.get("l", 0)), fields.get("n", ""), kind, fields.get("o", ""))
+                points[key] = points.get(key, 0) + count
+                instances[unit][kind][0] += count > 0
+                instances[unit][kind][1] += 1
             elif kind == "covergroup":
                 covergroup_points += 1
             elif kind == "user":
                 cover_properties.append((fields.get("h", ""), count))
 
-        if not code:
+        if not points:
             print("No line or branch points of rtl/ in the data")
             return 1
 
+        # Take out the excluded lines, each with its reason
+        code = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+        files = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+        missed = collections.defaultdict(set)
+        excluded_code = collections.defaultdict(lambda: [0, 0])
+        for (unit, path, line, _, kind, _), count in sorted(points.items()):
+            if (path, line) in exclusions:
+                excluded_code[path, line][0] += 1
+                excluded_code[path, line][1] += count > 0
+                continue
+            code[unit][kind][0] += count > 0
+            code[unit][kind][1] += 1
+            files[path][kind][0] += count > 0
+            files[path][kind][1] += 1
+            if not count:
+                missed[path].add(line)
+
         print()
-        print(f"Line and branch coverage by unit (target {TARGET:.0f}% each, no exclusions)")
-        print(f"{'unit':<8} {'lines':>14} {'line %':>7} {'branches':>14} {'branch %':>8}  verdict")
+        print(f"Line and branch coverage by unit (target {TARGET:.0f}% each)")
+        print("A point is a line block or branch of the source, hit when any instance ran it. The last")
+        print("columns count every instance's points apart, for information.")
+        print(f"{'unit':<8} {'lines':>14} {'line %':>7} {'branches':>14} {'branch %':>8}  verdict "
+              f"  {'instance lines':>14} {'instance branches':>17}")
         for unit in sorted(code):
             line_hit, line_all = code[unit]["line"]
             branch_hit, branch_all = code[unit]["branch"]
@@ -169,11 +210,28 @@ def main():
             branch_pct = 100.0 * branch_hit / branch_all if branch_all else 100.0
             verdict = "meets" if line_pct >= TARGET and branch_pct >= TARGET else "MISSES"
             failed |= verdict != "meets"
+            each = instances[unit]
+            each_line = 100.0 * each["line"][0] / each["line"][1] if each["line"][1] else 100.0
+            each_branch = 100.0 * each["branch"][0] / each["branch"][1] if each["branch"][1] else 100.0
             print(f"{unit:<8} {line_hit:>6}/{line_all:<7} {line_pct:>6.1f}% {branch_hit:>6}/{branch_all:<7} "
-                  f"{branch_pct:>7.1f}%  {verdict}")
+                  f"{branch_pct:>7.1f}%  {verdict:<7} {each_line:>13.1f}% {each_branch:>16.1f}%")
 
         print()
-        print("Files below the target")
+        print(f"Excluded lines ({len(exclusions)} in {EXCLUSIONS})")
+        for (path, line), reason in sorted(exclusions.items()):
+            total, hit = excluded_code.get((path, line), (0, 0))
+            mark = ""
+            if hit:
+                mark = " HIT, BUT EXCLUDED"
+                failed = True
+            elif not total:
+                mark = " (no coverage point on this line)"
+            print(f"  {path}:{line}: {reason}{mark}")
+        if not exclusions:
+            print("  none")
+
+        print()
+        print("Files below the target, with the lines that hold a missed point")
         below = 0
         for path in sorted(files):
             line_hit, line_all = files[path]["line"]
@@ -182,6 +240,7 @@ def main():
             branch_pct = 100.0 * branch_hit / branch_all if branch_all else 100.0
             if line_pct < TARGET or branch_pct < TARGET:
                 print(f"  {path}: lines {line_pct:.1f}%, branches {branch_pct:.1f}%")
+                print(f"    missed at {' '.join(str(line) for line in sorted(missed[path]))}")
                 below += 1
         if not below:
             print("  none")
@@ -206,7 +265,7 @@ def main():
         bins = {}
         failed = True
     if not cover_files:
-        print("  no functional coverage file (no test of the random class ran with coverage)")
+        print("  no functional coverage file (no top-level test ran with coverage)")
         failed = True
     if covergroup_points:
         print(f"  {covergroup_points} covergroup points in the Verilator data are not used, because their counts are not valid")
