@@ -63,9 +63,8 @@ package mld_top_random_pkg;
       this.env = env;
       this.conv = new(env);
 
-      // Share the test's counters, and sample the jobs here with their fault and recovery
+      // Share the test's counters
       coverage = env.coverage;
-      env.sample_codes = 0;
     endfunction
 
     static task run(mld_top_tests env);
@@ -866,6 +865,11 @@ package mld_top_random_pkg;
       int last_error = -1;
       bit alarm_ok = 0;
       bit fatal = 0;
+      bit sample_codes = env.sample_codes;
+
+      // Sample the batch's jobs here, with their fault and recovery, and not again in check_job. Every test
+      // builds the directed-case classes while it looks up its name, so this is not set at construction.
+      env.sample_codes = 0;
       clear_counters();
       env.top.tiles_clear();
       foreach (batch[i]) begin
@@ -905,6 +909,7 @@ package mld_top_random_pkg;
         $display("[rand] %0d: alarm cause 0x%02h, SAF_CAUSE 0x%08h", env.top.cycles, cause[7:0], cause);
         restart();
       end
+      env.sample_codes = sample_codes;
       write_cover();
     endtask
 
