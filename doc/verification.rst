@@ -973,19 +973,78 @@ chunks at a time on a shared, loaded machine it took 66 minutes.
 Coverage
 --------
 
-``make coverage`` builds every testbench again with Verilator
-``--coverage-line --coverage-user`` into ``build/cov/build`` and runs the
-tests of ``make test`` one at a time, keeping each test's ``coverage.dat``
-in ``build/cov/dat``. ``verilator_coverage`` merges them into
-``build/cov/merged.dat``, and ``scripts/coverage_report.py`` writes
-``build/cov/report.txt``. You can give ``COV_TESTS`` to run a subset, and
-``make coverage-report`` merges and reports whatever data is there. The
-tests write their results to ``build/results`` and ``build/logs`` as in
-``make test``.
+``make coverage`` builds the testbenches again with Verilator
+``--coverage-line --coverage-user`` and ``+define+MLD_COVER`` into
+``build/cov/build``, runs the tests of ``make test`` on those builds and
+reports line, branch and functional coverage. The shared top-level
+testbenches are built first, as in ``make test``. ``COV_JOBS`` tests then
+run at a time (``TEST_JOBS`` by default), each in its own folder under
+``build/cov/run``. The folder links to the tree and to ``build``, so the
+test finds every file where it expects it, while ``coverage.dat`` and
+``cover_<test>.txt`` land in a folder of their own. The tests write their
+results to ``build/results`` and ``build/logs`` as in ``make test``.
 
-The report gives line and branch coverage of each unit (``rtl/<unit>/``)
-against the 90% target, the files below the target, and every functional
-bin of the random test:
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Action
+   * - ``make coverage``
+     - build, run every test and report, from an empty ``build/cov/dat``
+   * - ``make coverage-run COV_TESTS="..."``
+     - run the named tests and add their data to ``build/cov/dat``, replacing their earlier data
+   * - ``make coverage-report``
+     - merge the data in ``build/cov/dat`` into ``build/cov/merged.dat`` and write ``build/cov/report.txt``
+
+Each test leaves ``<test>.dat`` and, for a top-level test, ``<test>.cover``
+in ``build/cov/dat``. A test that writes no ``coverage.dat`` leaves
+``<test>.none`` instead and is listed in the report. These are the tests
+that simulate no RTL (model_py, model_dpi, model_recover, cmd_regs_header,
+fault_smoke) and the unit tests whose scripts build their own testbench
+without ``VTBFLAGS`` (chk_unit, chk_full, acc_unit, feed_unit, feed_full,
+feed_fadd, feed_win). Their units are still measured through the top-level
+tests.
+
+Line and branch coverage
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The report gives the line and branch coverage of every unit
+(``rtl/<unit>/``, with the functions of ``rtl/include`` as unit
+``include``) against 90% each. A line point is a Verilator statement block
+and a branch point is one arm of an ``if`` or ``case``. A point is counted
+once for its place in the source file, and it is hit when any instance in
+any testbench ran it. The report also gives the figures with the points of
+every instance counted apart, for information only. Every file below 90% is
+listed with the lines that hold a missed point.
+
+A line that the reduced build cannot reach is excluded in
+``dv/coverage/exclusions.txt``, one a line as ``rtl/<unit>/<file>:<line>``
+followed by the reason. The report lists every exclusion with its reason
+and fails when an excluded line was hit.
+
+Functional coverage
+~~~~~~~~~~~~~~~~~~~
+
+Functional coverage is counted by the testbench itself, in the class
+``mld_top_cover`` (``dv/top/mld_top_cover.svh``), with one integer counter
+per bin and per cross bin. SystemVerilog covergroups are not used, because
+Verilator 5.052 keeps the counters of a covergroup registered with the
+coverage writer after the covergroup's object is freed, and every
+top-level test builds and drops the directed-case classes derived from the
+random class. ``coverage.dat`` was then read from freed memory and showed
+counts such as 1600416877 on bins that were never sampled.
+
+The test environment holds one counter object for the whole test, so every
+top-level test counts. The random class and the directed cases derived from
+it sample each job with its opcode, formats, status code, drawn fault and
+recovery, and its sizes and window settings. The other top-level tests
+sample the formats and the status code of every job they check. The
+testbench module counts the recovery paths and the first alarm cause after
+each reset from the design's signals, in every top-level test. A sample
+whose value falls in no bin of a point is counted as outside that point,
+and a cross bin counts only when every point of the cross hits a bin. A job
+that ends with a descriptor fetch error never runs, so it is sampled for
+its fault kind only.
 
 .. list-table::
    :header-rows: 1
@@ -993,7 +1052,7 @@ bin of the random test:
    * - Group
      - Bins
    * - ``cg_job``
-     - opcode, A and B format, output format, opcode by A format by output format, the format pair, every status code, every fault kind, and the recovery path (clean, plain retry, transient, repair, fatal)
+     - opcode, A and B format, output format, opcode by A format by output format, the format pair, every status code, every fault kind, and the recovery of the job (clean, plain retry, transient, repair, fatal)
    * - ``cg_window``
      - stride and dilation (1, 2, 3 to 7, refused), padding (0, 1 to 3, 4 to 7, refused) and kernel size, per axis
    * - ``cg_size``
@@ -1001,28 +1060,45 @@ bin of the random test:
    * - ``cg_verdict``
      - verdict class by A format, from the tiles of jobs that run alone
    * - ``cg_alarm``
-     - the first alarm cause before each reset
+     - the first alarm cause after each reset
+   * - ``cg_recovery``
+     - every recovery path taken, in the table below
 
-Functional coverage is counted by the testbench itself, in the class
-``mld_top_cover`` (``dv/top/mld_top_cover.svh``), with one integer counter
-per bin and per cross bin. A sample whose value falls in no bin of a point
-is counted as outside that point, and a cross bin counts only when every
-point of the cross hits a bin. A job that ends with a descriptor fetch error
-never runs, so it is sampled for its fault kind only.
+.. list-table::
+   :header-rows: 1
 
-SystemVerilog covergroups are not used. Verilator 5.052 keeps the counters
-of a covergroup registered with the coverage writer after the covergroup's
-object is freed. Every top-level test builds and drops the directed-case
-classes derived from the random class, so ``coverage.dat`` was read from
-freed memory and showed counts such as 1600416877 on bins that were never
-sampled.
+   * - Path
+     - Counted when
+   * - ``retry``
+     - ``rcv_cnt_retry`` pulses
+   * - ``transient``
+     - ``rcv_cnt_transient`` pulses
+   * - ``commit``
+     - ``rcv_cnt_repair`` pulses
+   * - ``spare_condemned``
+     - the spare column (``DCOLS+2``) enters ``rcv_fmap`` other than by a map write
+   * - ``witness_retry``
+     - ``rcv_state`` enters 3 (witness retry issued)
+   * - ``own_map_witness``
+     - ``rcv_state`` enters 4 (own-map witness run of a narrowing diagnosis issued)
+   * - ``narrowing``
+     - ``rcv_fmap`` goes from one to two excluded columns other than by a map write
+   * - ``third_column``
+     - a located verdict whose failing columns outside the map would exclude three or more with it
+   * - ``unlocated_fatal``
+     - ``rcv_fatal`` rises after an unlocated verdict or a failing lane check
+   * - ``located_fatal``
+     - ``rcv_fatal`` rises after a located verdict
 
-The random class writes its counts after every batch and at the end of the
-test. In a testbench built with ``+define+MLD_COVER``, as ``make coverage``
-builds it, the file is ``cover_<test>.txt`` in the working directory, and
-``make coverage`` keeps it as ``build/cov/dat/<test>.cover`` beside the
-test's ``.dat`` file. You can also give ``+cover_file=<path>`` to any build
-of the testbench to write the counts of one run. The file holds these lines:
+Witness runs are counted when they are issued. The own-map witness run
+waits for issue in ``rcv_state`` 1, not in the state 2 that doc/rcv.rst
+gives, so a count on entry to state 2 would never see it.
+
+The counts are written after every batch of the random class and when the
+test ends. In a testbench built with ``+define+MLD_COVER``, as
+``make coverage`` builds it, the file is ``cover_<test>.txt`` in the working
+directory. You can also give ``+cover_file=<path>`` to any build of the
+testbench to write the counts of one run. The file holds these lines:
 
 .. list-table::
    :header-rows: 1
@@ -1051,55 +1127,33 @@ its reason: INT8 operands with an FP output and FP operands with an INT8
 output, pooling with an output format other than its input format, INT8
 paired with an FP format, and K above 256. The status codes FETCH (no status
 record is written) and XF_WINDOW (not reachable from a valid descriptor)
-are excluded too. No line or branch point is excluded. A test that writes
-no coverage data, for example one whose testbench is not built with
-``VTBFLAGS``, is listed as such and fails the target.
+are excluded too.
 
-Coverage results
-~~~~~~~~~~~~~~~~
-
-The functional counts below come from the plain reduced testbench with
-``+cover_file=``, for top_random_101 and top_random_103 (12 jobs each).
-The job list of seed 101 is the same as before the change, job for job.
-``make coverage`` has not been run with the new counters yet. Note that a
-testbench built with the coverage options drew another job list for seed
-101 from job 7 on, so the coverage run of a seed does not exercise the same
-jobs as the plain run.
+The directed cases of ``mk/top_rcase_k.mk`` aim at bins that the other
+tests leave empty:
 
 .. list-table::
    :header-rows: 1
 
-   * - Group
-     - Samples
-     - Bins hit
-   * - ``cg_job``
-     - 24
-     - 58 of 118 (49.2%)
-   * - ``cg_window``
-     - 20
-     - 10 of 15 (66.7%)
-   * - ``cg_size``
-     - 74
-     - 29 of 62 (46.8%)
-   * - ``cg_verdict``
-     - 51
-     - 14 of 24 (58.3%)
-   * - ``cg_alarm``
-     - 3
-     - 1 of 12 (8.3%)
+   * - Test
+     - Cases
+   * - ``top_rand_column_paths``
+     - bit 20 of the spare stuck at 1 (spare condemned), then bit 20 of physical columns 1, 3 and 5 stuck at 1 in turn on the growing map (witness retry and commit, own-map witness run and narrowing, third column and a located fatal end), each judged by the model and each failing without its path
+   * - ``top_rand_lane_twice``
+     - a one-tile INT8 GEMM whose tile end fails the lane check on both runs, expected FATAL with an unlocated fatal path
+   * - ``top_rand_large_sizes``
+     - max pooling with ``H`` 260, average pooling with ``W`` 260 (refused with FOOTPRINT at the reduced size) and a convolution with ``CO`` 260
 
-Both seeds run GEMM, convolution and average pooling only, with no fetch
-error, stuck column, repair or fatal end, and every alarm was a status
-mismatch (0x10). The 119 bins that are not hit fail the functional target.
+Coverage results
+~~~~~~~~~~~~~~~~
 
-
-``make coverage COV_TESTS="..."`` ran on 10 tests of ``make test`` only:
-common_fifo, common_secded, dma_unit, spm_unit, top_smoke_2x2,
-top_gemm_int8, top_bus_errors, top_desc_errors, top_random_101 and
-top_random_103 (the last two with their job lists from before the
-reseeding). top_random_102 failed in that run and wrote no data, and
-top_dw was stopped. The other tests of ``make test`` were not run with
-coverage, so these figures are not the target's figures.
+``make coverage`` has not yet run to its end in one pass. The figures below
+come from coverage builds of the testbench before the sampling change
+described at the end of this section, and from 43 of the 116 tests of
+``make test``, run with ``make coverage-run`` two at a time in an order that
+put the recovery, random, watchdog and safety tests first, until the time
+for the run was spent. Every test that ran passed. The tests with data are:
+cmd_unit_small, common_fifo, common_secded, dma_unit, pea_pe, pea_unit, rcv_unit, saf_unit, spm_unit, top_axi_mem, top_bus_errors, top_conv_inf_pad, top_desc_errors, top_faultmap, top_fmap_n256, top_gemm_bf16, top_gemm_fp8, top_gemm_int8, top_lane_mismatch, top_nan_a, top_poison, top_rand_column_paths, top_rand_lane_twice, top_rand_large_sizes, top_random_101, top_random_301, top_repair, top_repair_columns, top_reset, top_reset_recover, top_ring, top_saf_bus, top_saf_fields, top_saf_force, top_saf_scrub, top_small_tiles, top_smoke_2x2, top_stcount, top_tiny_products, top_two_columns, top_ugly, top_watchdog, vpu_unit.
 
 .. list-table::
    :header-rows: 1
@@ -1108,46 +1162,90 @@ coverage, so these figures are not the target's figures.
      - Lines
      - Branches
    * - acc
-     - 100.0%
-     - 97.8%
+     - 100.0% (46 of 46)
+     - 98.9% (89 of 90)
    * - chk
-     - 99.3%
-     - 95.4%
+     - 100.0% (153 of 153)
+     - 98.2% (218 of 222)
    * - cmd
-     - 91.2%
-     - 92.4%
+     - 98.0% (239 of 244)
+     - 98.8% (482 of 488)
    * - common
-     - 100.0%
-     - 99.3%
+     - 100.0% (5 of 5)
+     - 100.0% (20 of 20)
    * - cse
-     - 94.9%
-     - 95.9%
+     - 98.1% (104 of 106)
+     - 99.0% (208 of 210)
    * - dma
-     - 98.2%
-     - 98.8%
+     - 100.0% (84 of 84)
+     - 100.0% (246 of 246)
    * - feed
-     - 97.6%
-     - 92.9%
-   * - pea
-     - 86.2% (misses)
-     - 95.9%
-   * - rcv
-     - 84.2% (misses)
-     - 78.8% (misses)
-   * - saf
-     - 97.4%
-     - 93.9%
-   * - spm
-     - 100.0%
-     - 93.8%
-   * - vpu
-     - 95.0%
-     - 94.1%
+     - 100.0% (126 of 126)
+     - 99.6% (227 of 228)
    * - functions in rtl/include
-     - 17.4% (misses)
-     - 17.2% (misses)
+     - 100.0% (31 of 31)
+     - 96.7% (29 of 30)
+   * - pea
+     - 100.0% (39 of 39)
+     - 100.0% (60 of 60)
+   * - rcv
+     - 99.1% (114 of 115)
+     - 98.8% (170 of 172)
+   * - saf
+     - 91.3% (63 of 69)
+     - 96.5% (164 of 170)
+   * - spm
+     - 100.0% (50 of 50)
+     - 95.6% (65 of 68)
+   * - vpu
+     - 100.0% (258 of 258)
+     - 99.3% (439 of 442)
 
-The files below 90% in that run include ``mld_pea.v`` (25% of lines),
-``mld_rcv_err.v`` (33%), ``mld_rcv_fsm.v`` (50%) and the post-processor lane
-functions in ``mld_vpu_lane.vh`` (16.5%). The unit benches of these units
-and the window tests were not among the tests that ran.
+The ten points of ``rtl/pea/mld_pea.v`` in the exclusion file are the only
+exclusions. On these tests every unit meets 90% of lines and of branches.
+Two files are below 90% on their own, ``mld_saf_drain.v`` (53.8% of lines,
+50.0% of branches, with top_saf_drain and top_saf_drain_busy not yet run)
+and ``mld_cse_win.v`` (86.7% of lines).
+
+The functional counts come from the same tests. 167 of 241 bins are hit,
+79 bins are excluded with their reasons, and the 74 bins that are not hit
+fail the target. The bins not hit are 28 opcode, format and output
+format crosses (most of them depthwise convolution and convolution), 12
+status codes (nine validator codes, the bus codes 0x12 and 0x13 and
+WATCHDOG), the format pair BF16 with E4M3, the write error fault, dilation 2 and a refused dilation and
+padding, 13 size crosses, 9 verdict class by format crosses (no tile of a
+job run alone was unlocated), and the alarm causes DMA drain, drain 0x04 to
+0x07 and stray status.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Samples
+     - Bins hit
+   * - ``cg_job``
+     - 44
+     - 76 of 118
+   * - ``cg_window``
+     - 48
+     - 12 of 15
+   * - ``cg_size``
+     - 121
+     - 49 of 62
+   * - ``cg_verdict``
+     - 139
+     - 14 of 24
+   * - ``cg_alarm``
+     - 58
+     - 6 of 12
+   * - ``cg_recovery``
+     - 95
+     - 10 of 10
+
+Every recovery path was taken. In that run the directed top-level tests
+that are not built on the random class sampled no jobs, because every test
+builds the directed-case classes while it looks up its name, and their
+constructor turned the environment's job sampling off. The WATCHDOG code
+of top_watchdog and the validator codes of top_desc_errors are therefore
+missing from ``c_code``. The testbench now turns the sampling off only while
+a random batch runs, and that change has not been run with coverage.
