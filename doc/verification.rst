@@ -1138,7 +1138,7 @@ tests leave empty:
    * - Test
      - Cases
    * - ``top_rand_column_paths``
-     - bit 20 of the spare stuck at 1 (spare condemned), then bit 20 of physical columns 1, 3 and 5 stuck at 1 in turn on the growing map (witness retry and commit, own-map witness run and narrowing, third column and a located fatal end), each judged by the model and each failing without its path
+     - bit 20 of the spare stuck at 1 (spare condemned), then bit 20 of physical columns 1, 3 and 5 stuck at 1 in turn on the growing map (witness retry and commit, own-map witness run and narrowing, third column and a located fatal end). Every job is compared with the model, and a case fails when its path is not seen
    * - ``top_rand_lane_twice``
      - a one-tile INT8 GEMM whose tile end fails the lane check on both runs, expected FATAL with an unlocated fatal path
    * - ``top_rand_large_sizes``
