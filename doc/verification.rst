@@ -1149,11 +1149,11 @@ Coverage results
 
 ``make coverage`` has not yet run to its end in one pass. The figures below
 come from coverage builds of the testbench before the sampling change
-described at the end of this section, and from 43 of the 116 tests of
+described at the end of this section, and from 44 of the 116 tests of
 ``make test``, run with ``make coverage-run`` two at a time in an order that
 put the recovery, random, watchdog and safety tests first, until the time
 for the run was spent. Every test that ran passed. The tests with data are:
-cmd_unit_small, common_fifo, common_secded, dma_unit, pea_pe, pea_unit, rcv_unit, saf_unit, spm_unit, top_axi_mem, top_bus_errors, top_conv_inf_pad, top_desc_errors, top_faultmap, top_fmap_n256, top_gemm_bf16, top_gemm_fp8, top_gemm_int8, top_lane_mismatch, top_nan_a, top_poison, top_rand_column_paths, top_rand_lane_twice, top_rand_large_sizes, top_random_101, top_random_301, top_repair, top_repair_columns, top_reset, top_reset_recover, top_ring, top_saf_bus, top_saf_fields, top_saf_force, top_saf_scrub, top_small_tiles, top_smoke_2x2, top_stcount, top_tiny_products, top_two_columns, top_ugly, top_watchdog, vpu_unit.
+cmd_unit_small, common_fifo, common_secded, dma_unit, pea_pe, pea_unit, rcv_unit, saf_unit, spm_unit, top_axi_mem, top_bus_errors, top_conv_inf_pad, top_desc_errors, top_faultmap, top_fmap_n256, top_gemm_bf16, top_gemm_fp8, top_gemm_int8, top_lane_mismatch, top_nan_a, top_poison, top_rand_column_paths, top_rand_lane_twice, top_rand_large_sizes, top_random_101, top_random_301, top_repair, top_repair_columns, top_reset, top_reset_recover, top_ring, top_saf_bus, top_saf_drain_busy, top_saf_fields, top_saf_force, top_saf_scrub, top_small_tiles, top_smoke_2x2, top_stcount, top_tiny_products, top_two_columns, top_ugly, top_watchdog, vpu_unit.
 
 .. list-table::
    :header-rows: 1
@@ -1192,8 +1192,8 @@ cmd_unit_small, common_fifo, common_secded, dma_unit, pea_pe, pea_unit, rcv_unit
      - 99.1% (114 of 115)
      - 98.8% (170 of 172)
    * - saf
-     - 91.3% (63 of 69)
-     - 96.5% (164 of 170)
+     - 92.8% (64 of 69)
+     - 97.6% (166 of 170)
    * - spm
      - 100.0% (50 of 50)
      - 95.6% (65 of 68)
@@ -1203,19 +1203,18 @@ cmd_unit_small, common_fifo, common_secded, dma_unit, pea_pe, pea_unit, rcv_unit
 
 The ten points of ``rtl/pea/mld_pea.v`` in the exclusion file are the only
 exclusions. On these tests every unit meets 90% of lines and of branches.
-Two files are below 90% on their own, ``mld_saf_drain.v`` (53.8% of lines,
-50.0% of branches, with top_saf_drain and top_saf_drain_busy not yet run)
+Two files are below 90% on their own, ``mld_saf_drain.v`` (61.5% of lines,
+70.0% of branches, with top_saf_drain not yet run)
 and ``mld_cse_win.v`` (86.7% of lines).
 
-The functional counts come from the same tests. 167 of 241 bins are hit,
-79 bins are excluded with their reasons, and the 74 bins that are not hit
+The functional counts come from the same tests. 168 of 241 bins are hit,
+79 bins are excluded with their reasons, and the 73 bins that are not hit
 fail the target. The bins not hit are 28 opcode, format and output
 format crosses (most of them depthwise convolution and convolution), 12
 status codes (nine validator codes, the bus codes 0x12 and 0x13 and
 WATCHDOG), the format pair BF16 with E4M3, the write error fault, dilation 2 and a refused dilation and
 padding, 13 size crosses, 9 verdict class by format crosses (no tile of a
-job run alone was unlocated), and the alarm causes DMA drain, drain 0x04 to
-0x07 and stray status.
+job run alone was unlocated), and the alarm causes DMA drain, drain 0x04, 0x06 and 0x07 and stray status.
 
 .. list-table::
    :header-rows: 1
@@ -1224,7 +1223,7 @@ job run alone was unlocated), and the alarm causes DMA drain, drain 0x04 to
      - Samples
      - Bins hit
    * - ``cg_job``
-     - 44
+     - 45
      - 76 of 118
    * - ``cg_window``
      - 48
@@ -1236,8 +1235,8 @@ job run alone was unlocated), and the alarm causes DMA drain, drain 0x04 to
      - 139
      - 14 of 24
    * - ``cg_alarm``
-     - 58
-     - 6 of 12
+     - 59
+     - 7 of 12
    * - ``cg_recovery``
      - 95
      - 10 of 10
