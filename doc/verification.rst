@@ -1214,7 +1214,8 @@ format crosses (most of them depthwise convolution and convolution), 12
 status codes (nine validator codes, the bus codes 0x12 and 0x13 and
 WATCHDOG), the format pair BF16 with E4M3, the write error fault, dilation 2 and a refused dilation and
 padding, 13 size crosses, 9 verdict class by format crosses (no tile of a
-job run alone was unlocated), and the alarm causes DMA drain, drain 0x04, 0x06 and 0x07 and stray status.
+job run alone was unlocated), and the alarm causes DMA drain, drain 0x04,
+0x06 and 0x07 and stray status.
 
 .. list-table::
    :header-rows: 1
