@@ -19,11 +19,6 @@ package mld_top_random_pkg;
     F_KINDS
   } fault_e;
 
-  // Count the bins in the testbench instead of in covergroups. Verilator 5.052 keeps a covergroup's
-  // counters registered after its object is freed, and every top-level test builds and drops the
-  // directed-case classes derived from this one, so coverage.dat read freed memory.
-  `include "mld_top_cover.svh"
-
   class mld_rand_job;
     mld_win_job wj;
     fault_e fault = F_NONE;
@@ -67,7 +62,9 @@ package mld_top_random_pkg;
     function new(mld_top_tests env);
       this.env = env;
       this.conv = new(env);
-      coverage = new();
+
+      // Share the test's counters
+      coverage = env.coverage;
     endfunction
 
     static task run(mld_top_tests env);
@@ -91,6 +88,10 @@ package mld_top_random_pkg;
     function bit chance(int pct);
       return ($urandom % 100) < pct;
     endfunction
+
+    // Never put a draw in an operand of && or ||. Verilator short-circuits some of them and not
+    // others, and a coverage build decides differently, so the seed would not rerun the same jobs.
+    // Draw into a variable first, or nest an if where the draw is meant to be skipped.
 
     // Size from 1 to the limit, with the tile edges weighted up
     function int draw_size(int limit, int typical);
@@ -142,7 +143,8 @@ package mld_top_random_pkg;
     // Epilogue options of a job
     function void draw_epilogue(mld_job job);
       bit raw = job.d.ofmt == OFMT_INT32 || job.d.ofmt == OFMT_FP32;
-      job.d.relu = !raw && chance(25);
+      bit relu = chance(25);
+      job.d.relu = !raw && relu;
       if (job.d.ofmt == OFMT_INT8) begin
         job.d.zero_point = int'($urandom % 21) - 10;
         if (chance(25)) begin
@@ -157,7 +159,8 @@ package mld_top_random_pkg;
       job.d.irq = chance(30);
       job.d.barrier = chance(25);
       job.d.check_off = chance(15);
-      if (!window && !job.d.check_off && chance(15)) env.enable_dump(job);
+      if (!window && !job.d.check_off)
+        if (chance(15)) env.enable_dump(job);
     endfunction
 
     // GEMM with random formats and sizes
@@ -199,17 +202,20 @@ package mld_top_random_pkg;
       int c = draw_size(64, 24);
       int co = op == OP_CONV ? draw_size(96, 24) : 0;
       int elem = fmt == FMT_BF16 ? 2 : 1;
+      bit narrow, inside_limit, mixed;
       foreach (pads[i]) pads[i] = chance(50) ? 0 : pick(kh > kw ? kh : kw) + (chance(10) ? pick(8) : 0);
       foreach (pads[i]) if (pads[i] > 7) pads[i] = 7;
 
       // Keep most feature maps small, because every pixel costs simulation time
-      if (h * w > 400 && chance(80)) begin
+      narrow = chance(80);
+      if (h * w > 400 && narrow) begin
         if (chance(50)) h = 1 + pick(8);
         else w = 1 + pick(8);
       end
 
       // Keep a convolution's K inside the limit most of the time
-      if (op == OP_CONV && chance(90))
+      inside_limit = chance(90);
+      if (op == OP_CONV && inside_limit)
         while (kh * kw * blocks(c) * 32 * elem > k_limit(fmt, fmt)) begin
           if (c > 32) c = 32;
           else if (kh > 1) kh--;
@@ -226,7 +232,8 @@ package mld_top_random_pkg;
       wj.job.expect_code = -1;
 
       // Mixed FP weights for a convolution
-      if (op == OP_CONV && !int8 && chance(40)) begin
+      mixed = chance(40);
+      if (op == OP_CONV && !int8 && mixed) begin
         int fmt_b = draw_fp();
         int k_total = wj.k_len();
         wj.job.d.fmt_b = fmt_b;
@@ -253,7 +260,8 @@ package mld_top_random_pkg;
       int m = job.d.m;
       int k = job.d.k;
       int n = job.d.n;
-      if (fmt_a == FMT_INT8 || chance(25)) begin
+      bit cancel = chance(25);
+      if (fmt_a == FMT_INT8 || cancel) begin
         r.what = "cancelling sums in A";
         tbgen_matrix(job.d.a_addr, fmt_a, m, k, GEN_CANCEL, chance(50) ? 1.0 : 100.0);
         return;
@@ -367,7 +375,8 @@ package mld_top_random_pkg;
     // Make the GEMM shape that the array faults and bus errors need
     function mld_win_job fault_gemm(bit fp32_out);
       mld_win_job wj = new();
-      int int8 = !fp32_out && chance(50);
+      bit int8_drawn = chance(50);
+      int int8 = !fp32_out && int8_drawn;
       int fmt_a = int8 ? FMT_INT8 : draw_fp();
       int fmt_b = int8 ? FMT_INT8 : draw_fp();
       int ofmt = fp32_out ? OFMT_FP32 : draw_ofmt(int8);
@@ -386,6 +395,7 @@ package mld_top_random_pkg;
       mld_rand_job r = new();
       int ops_drawn[6] = '{OP_GEMM, OP_GEMM, OP_CONV, OP_DW, OP_MAXPOOL, OP_AVGPOOL};
       int op;
+      bit residual;
       reseed();
       op = ops_drawn[pick(6)];
       r.fault = only_fault >= 0 ? fault_e'(only_fault) : draw_fault();
@@ -416,9 +426,12 @@ package mld_top_random_pkg;
       end
 
       // Residual add for GEMM, convolution and depthwise convolution
-      if (op inside {OP_GEMM, OP_CONV, OP_DW} && chance(15) && !r.wj.job.d.dump) conv.add_residual(r.wj);
+      residual = chance(15);
+      if (op inside {OP_GEMM, OP_CONV, OP_DW} && residual && !r.wj.job.d.dump) conv.add_residual(r.wj);
       if (r.fault == F_DATA) begin
-        if (r.wj.job.d.fmt_a == FMT_INT8 && chance(50)) begin
+        bit dropped = 0;
+        if (r.wj.job.d.fmt_a == FMT_INT8) dropped = chance(50);
+        if (dropped) begin
           r.fault = F_NONE;
           draws[F_DATA]--;
           draws[F_NONE]++;
@@ -852,6 +865,11 @@ package mld_top_random_pkg;
       int last_error = -1;
       bit alarm_ok = 0;
       bit fatal = 0;
+      bit sample_codes = env.sample_codes;
+
+      // Sample the batch's jobs here, with their fault and recovery, and not again in check_job. Every test
+      // builds the directed-case classes while it looks up its name, so this is not set at construction.
+      env.sample_codes = 0;
       clear_counters();
       env.top.tiles_clear();
       foreach (batch[i]) begin
@@ -876,6 +894,7 @@ package mld_top_random_pkg;
       check_irq(batch);
       check_counters();
       sample_verdicts(batch);
+      coverage.collect(env.top);
 
       // An alarm must come from a job that may raise it, and needs a reset to clear
       if ((env.top.fatal_seen || env.top.nonfatal_seen) && !alarm_ok)
@@ -888,9 +907,9 @@ package mld_top_random_pkg;
         logic [31:0] cause;
         env.reg_read(REG_SAF_CAUSE, cause);
         $display("[rand] %0d: alarm cause 0x%02h, SAF_CAUSE 0x%08h", env.top.cycles, cause[7:0], cause);
-        coverage.sample_alarm(cause[7:0]);
         restart();
       end
+      env.sample_codes = sample_codes;
       write_cover();
     endtask
 
