@@ -75,12 +75,16 @@ rtl/vpu/mld_vpu.v
 rtl/vpu/mld_vpu_dump.v
 rtl/vpu/mld_vpu_fadd.v
 rtl/vpu/mld_vpu_ibuf.v
+rtl/vpu/mld_vpu_issue.v
 rtl/vpu/mld_vpu_lane.v
 rtl/vpu/mld_vpu_lane_fp.v
 rtl/vpu/mld_vpu_lanes.v
 rtl/vpu/mld_vpu_param.v
 rtl/vpu/mld_vpu_rchk.v
+rtl/vpu/mld_vpu_rd.v
 rtl/vpu/mld_vpu_res.v
+rtl/vpu/mld_vpu_result.v
+rtl/vpu/mld_vpu_start.v
 rtl/vpu/mld_vpu_tab.v
 rtl/vpu/mld_vpu_wchk.v
 rtl/vpu/mld_vpu_wgt.v

@@ -73,31 +73,18 @@ module mld_vpu (
   localparam LANE_LOG = $clog2(DCOLS);
   localparam CREDITS = 2 * L * ROWS + 64;
   localparam IB_CNT_W = $clog2(CREDITS + 2);
-  localparam RES_DEPTH = MLD_VPU_WFIFO_DEPTH;
   localparam RES_W = DATA_W + MLD_SLOT_W + 9;
-  localparam RES_CNT_W = $clog2(RES_DEPTH + 1);
-  localparam SRC_DEPTH = 16;
   localparam RS_CNT_W = $clog2(MLD_VPU_RES_DEPTH + 1);
-  localparam [1:0] RD_PARAM = 2'd0;
-  localparam [1:0] RD_WEIGHT = 2'd1;
-  localparam [1:0] RD_RES = 2'd2;
-
-  // Weight of one for pooling taps: FP 128 * 2^(153-160), INT 1
-  localparam [MLD_OP_W-1:0] POOL_ONE_FP = {4'd0, 9'd153, 8'h80};
-  localparam [MLD_OP_W-1:0] POOL_ONE_INT = {4'd0, 9'd0, 8'h01};
 
   input clk;
   input rst_n;
   input rcv_iss_valid;
   input feed_iss_ready;
   input [MLD_SLOT_W-1:0] rcv_iss_slot;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the fields that shape the output are read
   input [MLD_TC_W-1:0] rcv_iss_tile;
   input [2*MLD_VCFG_W-1:0] cmd_vcfg;
   input [2*MLD_CCFG_W-1:0] cmd_ccfg;
   input [MLD_RT_W-1:0] acc_out_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
   input acc_out_valid;
   input [DATA_W-1:0] acc_out_data;
   output vpu_credit;
@@ -165,48 +152,83 @@ module mld_vpu (
   wire [MLD_SLOTS*MLD_CHK_KAPPA_W-1:0] table_kappa;
   wire [MLD_SLOTS*MLD_CHK_NTERM_W-1:0] table_nterm;
 
-  wire issue = rcv_iss_valid && feed_iss_ready;
-  wire iss_tag = rcv_iss_tile[MLD_TC_TAG];
-  wire [MLD_VCFG_W-1:0] iss_cfg = iss_tag ? cmd_vcfg[MLD_VCFG_W+:MLD_VCFG_W] : cmd_vcfg[0+:MLD_VCFG_W];
-  wire [2:0] iss_ofmt = iss_cfg[MLD_VC_OFMT_LSB+:MLD_VC_OFMT_W];
-  wire iss_intm = (rcv_iss_tile[MLD_TC_FMTA_LSB+:MLD_FMT_W] == MLD_FMT_INT8);
-  wire [1:0] iss_opk = rcv_iss_tile[MLD_TC_OPK_LSB+:MLD_TC_OPK_W];
-  wire iss_pool = (iss_opk == MLD_OPK_POOL);
-  wire iss_dw = (iss_opk == MLD_OPK_DW);
-  wire iss_need = !iss_pool && (iss_intm ? (iss_ofmt == MLD_OFMT_INT8) :
-      ((iss_ofmt == MLD_OFMT_E4M3) || (iss_ofmt == MLD_OFMT_E5M2) || (iss_ofmt == MLD_OFMT_BF16)));
-  wire [MLD_CCFG_W-1:0] iss_ccfg = iss_tag ? cmd_ccfg[MLD_CCFG_W+:MLD_CCFG_W] : cmd_ccfg[0+:MLD_CCFG_W];
-  wire [MLD_CC_F_W-1:0] iss_kh = iss_ccfg[MLD_CC_KH_LSB+:MLD_CC_F_W];
-  wire [MLD_CC_F_W-1:0] iss_kw = iss_ccfg[MLD_CC_KW_LSB+:MLD_CC_F_W];
-  wire [MLD_WTAP_W-1:0] iss_taps = {1'b0, iss_kh} * {1'b0, iss_kw};
-  wire [MLD_CC_OW_W-1:0] iss_ow = iss_ccfg[MLD_CC_OW_LSB+:MLD_CC_OW_W];
-  wire iss_res = iss_cfg[MLD_VC_RES] && !iss_pool;
-  wire [1:0] iss_size = (iss_ofmt == MLD_OFMT_INT32) || (iss_ofmt == MLD_OFMT_FP32) ? 2'd2 :
-      ((iss_ofmt == MLD_OFMT_BF16) ? 2'd1 : 2'd0);
+  // Issue decode
+  wire issue;
+  wire iss_intm;
+  wire iss_relu;
+  wire iss_clip;
+  wire iss_pool;
+  wire iss_avg;
+  wire iss_dw;
+  wire iss_wcheck;
+  wire iss_res;
+  wire iss_streamed;
+  wire iss_need;
+  wire iss_two;
+  wire [4:0] iss_place;
+  wire [MLD_TC_NCOLS_W-1:0] iss_ncols;
+  wire [8:0] iss_mrows;
+  wire [SPAW-1:0] iss_sbase;
+  wire [SPAW-1:0] iss_rbase;
+  wire [SPAW-1:0] iss_gbase;
+  wire [SPAW-1:0] iss_res_base;
+  wire [SPAW-1:0] iss_bbase;
+  wire [MLD_FMT_W-1:0] iss_fmtb;
+  wire [MLD_WTAP_W-1:0] iss_taps;
+  wire [2:0] iss_ofmt;
+  wire [1:0] iss_size;
+  wire [7:0] iss_zp;
+  wire [7:0] iss_clo;
+  wire [7:0] iss_chi;
+  wire [15:0] iss_dump;
+  wire [MLD_CHK_KAPPA_W-1:0] iss_kappa;
+  wire [MLD_CHK_NTERM_W-1:0] iss_nterm;
 
-  // Identity thresholds, 2T + 2 ceil(OW/4) + 10 and T (2 OW + 2) + OW + 8
-  wire [MLD_CHK_KAPPA_W-1:0] iss_kappa = {{(MLD_CHK_KAPPA_W - MLD_WTAP_W - 1) {1'b0}}, iss_taps, 1'b0} +
-      {{(MLD_CHK_KAPPA_W - MLD_CC_OW_W + 1) {1'b0}}, iss_ow[MLD_CC_OW_W-1:2], 1'b0} +
-      ((iss_ow[1:0] != 2'd0) ? 17'd12 : 17'd10);
-  wire [MLD_CHK_NTERM_W-1:0] iss_nterm = {{(MLD_CHK_NTERM_W - MLD_WTAP_W) {1'b0}}, iss_taps} *
-      {{(MLD_CHK_NTERM_W - MLD_CC_OW_W - 1) {1'b0}}, iss_ow, 1'b0} +
-      {{(MLD_CHK_NTERM_W - MLD_WTAP_W - 1) {1'b0}}, iss_taps, 1'b0} +
-      {{(MLD_CHK_NTERM_W - MLD_CC_OW_W) {1'b0}}, iss_ow} + 21'd8;
-  wire [4:0] iss_place = rcv_iss_tile[MLD_TC_N0_LSB+:5];
-  wire [MLD_TC_NCOLS_W-1:0] iss_ncols = rcv_iss_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W];
-  wire [10:0] iss_group = rcv_iss_tile[MLD_TC_N0_LSB+5+:11];
-  wire [SPAW-1:0] iss_rbase = rcv_iss_tile[MLD_TC_SBASE_LSB+:SPAW] + iss_cfg[MLD_VC_DBASE_LSB+:SPAW];
-  wire [SPAW-1:0] iss_pbase = iss_cfg[MLD_VC_PBASE_LSB+:SPAW];
-  wire [SPAW-1:0] iss_gbase = iss_pbase + ({{(SPAW - 11) {1'b0}}, iss_group} << 8) +
-      ({{(SPAW - 11) {1'b0}}, iss_group} << 7);
+  mld_vpu_issue #(
+      .DCOLS  (DCOLS),
+      .SPM_KIB(SPM_KIB)
+  ) u_issue (
+      .rcv_iss_valid(rcv_iss_valid),
+      .feed_iss_ready(feed_iss_ready),
+      .rcv_iss_tile(rcv_iss_tile),
+      .cmd_vcfg(cmd_vcfg),
+      .cmd_ccfg(cmd_ccfg),
+      .iss_fire(issue),
+      .iss_intm(iss_intm),
+      .iss_relu(iss_relu),
+      .iss_clip(iss_clip),
+      .iss_pool(iss_pool),
+      .iss_avg(iss_avg),
+      .iss_dw(iss_dw),
+      .iss_wcheck(iss_wcheck),
+      .iss_res(iss_res),
+      .iss_streamed(iss_streamed),
+      .iss_need(iss_need),
+      .iss_two(iss_two),
+      .iss_place(iss_place),
+      .iss_ncols(iss_ncols),
+      .iss_mrows(iss_mrows),
+      .iss_sbase(iss_sbase),
+      .iss_rbase(iss_rbase),
+      .iss_gbase(iss_gbase),
+      .iss_res_base(iss_res_base),
+      .iss_bbase(iss_bbase),
+      .iss_fmtb(iss_fmtb),
+      .iss_taps(iss_taps),
+      .iss_ofmt(iss_ofmt),
+      .iss_size(iss_size),
+      .iss_zp(iss_zp),
+      .iss_clo(iss_clo),
+      .iss_chi(iss_chi),
+      .iss_dump(iss_dump),
+      .iss_kappa(iss_kappa),
+      .iss_nterm(iss_nterm)
+  );
 
   // Input buffer
   wire ib_valid;
   wire ib_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only slot and row of the tag are needed after the buffer
   wire [MLD_RT_W-1:0] ib_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [DATA_W-1:0] ib_data;
   /* verilator lint_off UNUSEDSIGNAL */
   // Occupancy is for the bound checker
@@ -296,9 +318,9 @@ module mld_vpu (
       .wg_iss_valid(issue),
       .wg_iss_slot(rcv_iss_slot),
       .wg_iss_need(iss_dw),
-      .wg_iss_base(rcv_iss_tile[MLD_TC_BBASE_LSB+:SPAW]),
+      .wg_iss_base(iss_bbase),
       .wg_iss_taps(iss_taps),
-      .wg_iss_fmt(rcv_iss_tile[MLD_TC_FMTB_LSB+:MLD_FMT_W]),
+      .wg_iss_fmt(iss_fmtb),
       .wg_iss_place(iss_place),
       .wg_iss_ncols(iss_ncols),
       .wg_req_valid(wg_req_valid),
@@ -338,11 +360,11 @@ module mld_vpu (
       .rs_iss_valid(issue),
       .rs_iss_slot(rcv_iss_slot),
       .rs_iss_need(iss_res),
-      .rs_iss_base(rcv_iss_tile[MLD_TC_SBASE_LSB+:SPAW] + iss_cfg[MLD_VC_ROFS_LSB+:SPAW]),
-      .rs_iss_mrows(rcv_iss_tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W]),
+      .rs_iss_base(iss_res_base),
+      .rs_iss_mrows(iss_mrows),
       .rs_iss_place(iss_place),
       .rs_iss_ncols(iss_ncols),
-      .rs_iss_two(mld_vpu_two_blocks(iss_place, iss_ncols)),
+      .rs_iss_two(iss_two),
       .rs_iss_size(iss_size),
       .rs_req_valid(rs_req_valid),
       .rs_req_ready(rs_req_ready),
@@ -359,45 +381,39 @@ module mld_vpu (
       .rs_req_valid_dup(rs_req_valid_dup)
   );
 
-  // Share the read port, parameters first, and route responses in request order
-  wire src_valid;
-  wire src_room;
-  wire [1:0] src_client;
+  // Read port, shared in request order
   /* verilator lint_off UNUSEDSIGNAL */
-  // The full flag alone limits outstanding reads
-  wire [$clog2(SRC_DEPTH+1)-1:0] src_count;
+  // The response queue state is for the bound checker
+  wire src_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [1:0] rd_pick = par_req_valid ? RD_PARAM : (wg_req_valid ? RD_WEIGHT : RD_RES);
-  wire rd_fire = vpu_rd_req_valid && spm_vrd_req_ready;
-  assign vpu_rd_req_valid = src_room && (par_req_valid || wg_req_valid || rs_req_valid);
 
-  // Duplicate read valid for mld_saf, a separate OR of the requester copies
-  (* keep *)
-  wire rd_req_valid_dup_n = !src_room || !(par_req_valid_dup || wg_req_valid_dup || rs_req_valid_dup);
-  assign vpu_rd_req_valid_dup = !rd_req_valid_dup_n;
-  assign vpu_rd_req_addr = par_req_valid ? par_req_addr : (wg_req_valid ? wg_req_addr : rs_req_addr);
-  assign par_req_ready = spm_vrd_req_ready && src_room;
-  assign wg_req_ready = spm_vrd_req_ready && src_room && !par_req_valid;
-  assign rs_req_ready = spm_vrd_req_ready && src_room && !par_req_valid && !wg_req_valid;
-
-  mld_fifo #(
-      .WIDTH(2),
-      .DEPTH(SRC_DEPTH)
-  ) u_src (
+  mld_vpu_rd #(
+      .SPM_KIB(SPM_KIB)
+  ) u_rd (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(rd_fire),
-      .in_ready(src_room),
-      .in_data(rd_pick),
-      .out_valid(src_valid),
-      .out_ready(spm_vrd_rsp_valid),
-      .out_data(src_client),
-      .count(src_count)
+      .par_req_valid(par_req_valid),
+      .par_req_ready(par_req_ready),
+      .par_req_addr(par_req_addr),
+      .par_req_valid_dup(par_req_valid_dup),
+      .par_rsp_valid(par_rsp_valid),
+      .wg_req_valid(wg_req_valid),
+      .wg_req_ready(wg_req_ready),
+      .wg_req_addr(wg_req_addr),
+      .wg_req_valid_dup(wg_req_valid_dup),
+      .wg_rsp_valid(wg_rsp_valid),
+      .rs_req_valid(rs_req_valid),
+      .rs_req_ready(rs_req_ready),
+      .rs_req_addr(rs_req_addr),
+      .rs_req_valid_dup(rs_req_valid_dup),
+      .rs_rsp_valid(rs_rsp_valid),
+      .vpu_rd_req_valid(vpu_rd_req_valid),
+      .spm_vrd_req_ready(spm_vrd_req_ready),
+      .vpu_rd_req_addr(vpu_rd_req_addr),
+      .spm_vrd_rsp_valid(spm_vrd_rsp_valid),
+      .vpu_rd_req_valid_dup(vpu_rd_req_valid_dup),
+      .rd_src_valid(src_valid)
   );
-
-  assign par_rsp_valid = spm_vrd_rsp_valid && src_valid && (src_client == RD_PARAM);
-  assign wg_rsp_valid  = spm_vrd_rsp_valid && src_valid && (src_client == RD_WEIGHT);
-  assign rs_rsp_valid  = spm_vrd_rsp_valid && src_valid && (src_client == RD_RES);
 
   // Window stream
   wire win_fire;
@@ -413,8 +429,7 @@ module mld_vpu (
   wire win_go;
   wire wo_row_end;
   wire [1:0] column;
-  wire win_room;
-  wire [MLD_OP_W-1:0] pool_weight = win_fp ? POOL_ONE_FP : POOL_ONE_INT;
+  wire res_room;
 
   mld_vpu_win #(
       .DCOLS(DCOLS)
@@ -435,7 +450,7 @@ module mld_vpu (
       .wn_res(sl_res),
       .wn_wcheck(sl_wcheck),
       .wn_loaded(par_ready & wg_ready),
-      .wn_room(win_room),
+      .wn_room(res_room),
       .wn_rs_count(rs_row_count),
       .wn_rs_slot(rs_row_slot),
       .wn_fire(win_fire),
@@ -454,26 +469,42 @@ module mld_vpu (
       .wn_column(column)
   );
 
-  // Start a row when its parameters and residual are in and the result queue has room
-  wire [MLD_SLOT_W-1:0] ib_slot = ib_tag[MLD_RT_SLOT_LSB+:MLD_SLOT_W];
-  wire [8:0] ib_row = ib_tag[MLD_RT_ROW_LSB+:MLD_RT_ROW_W];
-  reg [RES_CNT_W:0] inflight_q;
-  wire [RES_CNT_W-1:0] res_count;
-  wire [RES_CNT_W:0] res_used = inflight_q + {1'b0, res_count};
-  wire ib_res_ok = !sl_res[ib_slot] || (rs_row_valid && (rs_row_slot == ib_slot));
-  assign ib_ready = par_ready[ib_slot] && (res_used < RES_DEPTH[RES_CNT_W:0]) && ib_res_ok && win_idle && !win_claim;
-  wire row_go = ib_valid && ib_ready;
-  assign win_room = res_used < RES_DEPTH[RES_CNT_W:0];
-  wire epi_go = row_go || win_go;
-  wire [MLD_SLOT_W-1:0] epi_slot = win_go ? wo_slot : ib_slot;
-  wire [8:0] epi_row = win_go ? wo_pixel : ib_row;
-  wire [LANE_LOG-1:0] check_lane = epi_row[LANE_LOG-1:0];
-  wire epi_pool = win_go && sl_pool[wo_slot];
-  assign rs_row_pop = epi_go && sl_res[epi_slot];
+  // Row start
+  wire row_go;
+  wire epi_go;
+  wire [MLD_SLOT_W-1:0] epi_slot;
+  wire [8:0] epi_row;
+  wire [LANE_LOG-1:0] check_lane;
+  wire epi_pool;
+  wire [MLD_OP_W-1:0] pool_weight;
 
-  wire [DATA_W-1:0] row_bias = par_bias[epi_slot*DATA_W+:DATA_W];
-  wire [DATA_W-1:0] row_scale = par_scale[epi_slot*DATA_W+:DATA_W];
-  wire [DCOLS*6-1:0] row_shift = par_shift[epi_slot*DCOLS*6+:DCOLS*6];
+  mld_vpu_start #(
+      .DCOLS(DCOLS)
+  ) u_start (
+      .st_ib_valid(ib_valid),
+      .st_ib_ready(ib_ready),
+      .st_ib_tag(ib_tag),
+      .st_par_ready(par_ready),
+      .st_res(sl_res),
+      .st_pool(sl_pool),
+      .st_rs_valid(rs_row_valid),
+      .st_rs_slot(rs_row_slot),
+      .st_rs_pop(rs_row_pop),
+      .st_room(res_room),
+      .st_win_idle(win_idle),
+      .st_win_claim(win_claim),
+      .st_win_go(win_go),
+      .st_win_fp(win_fp),
+      .st_win_slot(wo_slot),
+      .st_win_pixel(wo_pixel),
+      .st_row_go(row_go),
+      .st_go(epi_go),
+      .st_slot(epi_slot),
+      .st_row(epi_row),
+      .st_check_lane(check_lane),
+      .st_pool_row(epi_pool),
+      .st_pool_weight(pool_weight)
+  );
 
   // Main lanes and the rotating check lane, each with its window MAC
   /* verilator lint_off UNUSEDSIGNAL */
@@ -499,9 +530,9 @@ module mld_vpu (
       .ln_pool_intm(sl_intm[wo_slot]),
       .ln_check_lane(check_lane),
       .ln_ib_data(ib_data),
-      .ln_bias(row_bias),
-      .ln_scale(row_scale),
-      .ln_shift(row_shift),
+      .ln_bias(par_bias[epi_slot*DATA_W+:DATA_W]),
+      .ln_scale(par_scale[epi_slot*DATA_W+:DATA_W]),
+      .ln_shift(par_shift[epi_slot*DCOLS*6+:DCOLS*6]),
       .ln_intm(sl_intm[epi_slot]),
       .ln_ofmt(table_ofmt[epi_slot*3+:3]),
       .ln_relu(sl_relu[epi_slot]),
@@ -607,54 +638,34 @@ module mld_vpu (
       .ck_mac_fail(mac_fail)
   );
 
-  // Queue finished rows for the writer
+  // Result queue
   wire res_valid;
   wire res_pop;
   wire [RES_W-1:0] res_data;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The credit count keeps the queue from filling
+  // The room count keeps the queue from filling, so its ready is for the bound checker
   wire res_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  mld_fifo #(
-      .WIDTH(RES_W),
-      .DEPTH(RES_DEPTH)
-  ) u_res (
+  mld_vpu_result #(
+      .DCOLS(DCOLS)
+  ) u_result (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(out_row),
-      .in_ready(res_in_ready),
-      .in_data({out_row_index, out_slot, lane_result[DATA_W-1:0]}),
-      .out_valid(res_valid),
-      .out_ready(res_pop),
-      .out_data(res_data),
-      .count(res_count)
+      .rq_row_go(row_go),
+      .rq_win_claim(win_claim),
+      .rq_room(res_room),
+      .rq_in_valid(out_row),
+      .rq_in_ready(res_in_ready),
+      .rq_in_row(out_row_index),
+      .rq_in_slot(out_slot),
+      .rq_in_data(lane_result[DATA_W-1:0]),
+      .rq_out_valid(res_valid),
+      .rq_out_pop(res_pop),
+      .rq_out_data(res_data),
+      .vpu_row_valid(vpu_row_valid),
+      .vpu_row_slot(vpu_row_slot)
   );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inflight_q <= {(RES_CNT_W + 1) {1'b0}};
-    end else if ((row_go || win_claim) && !out_row) begin
-      inflight_q <= inflight_q + 1'b1;
-    end else if (out_row && !(row_go || win_claim)) begin
-      inflight_q <= inflight_q - 1'b1;
-    end
-  end
-
-  reg row_pulse_q;
-  reg [MLD_SLOT_W-1:0] row_slot_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_pulse_q <= 1'b0;
-      row_slot_q  <= {MLD_SLOT_W{1'b0}};
-    end else begin
-      row_pulse_q <= out_row;
-      row_slot_q  <= out_slot;
-    end
-  end
-
-  assign vpu_row_valid = row_pulse_q;
-  assign vpu_row_slot  = row_slot_q;
 
   // Checksum dump record
   wire dump_any;
@@ -742,24 +753,24 @@ module mld_vpu (
       .tab_iss_valid(issue),
       .tab_iss_slot(rcv_iss_slot),
       .tab_iss_intm(iss_intm),
-      .tab_iss_relu(iss_cfg[MLD_VC_RELU]),
-      .tab_iss_clip(iss_cfg[MLD_VC_CLIP]),
-      .tab_iss_two(mld_vpu_two_blocks(iss_place, iss_ncols)),
+      .tab_iss_relu(iss_relu),
+      .tab_iss_clip(iss_clip),
+      .tab_iss_two(iss_two),
       .tab_iss_place(iss_place),
       .tab_iss_ncols(iss_ncols),
-      .tab_iss_mrows(rcv_iss_tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W]),
-      .tab_iss_sbase(rcv_iss_tile[MLD_TC_SBASE_LSB+:SPAW]),
+      .tab_iss_mrows(iss_mrows),
+      .tab_iss_sbase(iss_sbase),
       .tab_iss_rbase(iss_rbase),
       .tab_iss_ofmt(iss_ofmt),
-      .tab_iss_zp(iss_cfg[MLD_VC_ZP_LSB+:8]),
-      .tab_iss_clo(iss_cfg[MLD_VC_CLO_LSB+:8]),
-      .tab_iss_chi(iss_cfg[MLD_VC_CHI_LSB+:8]),
-      .tab_iss_dump(mld_vpu_dump_lines(rcv_iss_tile)),
+      .tab_iss_zp(iss_zp),
+      .tab_iss_clo(iss_clo),
+      .tab_iss_chi(iss_chi),
+      .tab_iss_dump(iss_dump),
       .tab_iss_pool(iss_pool),
-      .tab_iss_avg(iss_ccfg[MLD_CC_AVG]),
-      .tab_iss_wcheck(iss_dw && rcv_iss_tile[MLD_TC_CHKEN]),
+      .tab_iss_avg(iss_avg),
+      .tab_iss_wcheck(iss_wcheck),
       .tab_iss_res(iss_res),
-      .tab_iss_streamed(!(iss_pool || iss_dw)),
+      .tab_iss_streamed(iss_streamed),
       .tab_iss_kappa(iss_kappa),
       .tab_iss_nterm(iss_nterm),
       .tab_check_fail(check_fail),
