@@ -18,7 +18,15 @@ Structure
    * - Module
      - Function
    * - mld_vpu
-     - issue decode, read port sharing, row start, lane inputs and the result queue
+     - shell with the instances below and their wiring
+   * - mld_vpu_issue
+     - issue decode of the tile record, ``cmd_vcfg`` and ``cmd_ccfg`` (formats, bases, taps and identity thresholds)
+   * - mld_vpu_rd
+     - read port sharing and the routing of each response to its client
+   * - mld_vpu_start
+     - row start, the choice between a buffer row and a window pixel, and the pooling weight
+   * - mld_vpu_result
+     - result queue of ``MLD_VPU_WFIFO_DEPTH = 16`` rows, its room count and ``vpu_row_valid``
    * - mld_vpu_tab
      - tile table, failed checks and progress of each tile, tile-end records
    * - mld_vpu_lanes
@@ -57,6 +65,11 @@ identity check reuses the checker's threshold comparator (mld_chk_cmp), so
 the unit test builds those files as well. mld_vpu_fadd is the accumulator's
 adder with one more register stage between the alignment and the add. The lane
 constants and FP helper functions are in ``rtl/include/mld_vpu_lane.vh``.
+
+``make eqy-vpu_split`` proves the flattened mld_vpu equivalent to the
+single-file shell of commit ``1e9488f4bf7d`` at the reduced size (8 rows, 8
+columns, 64 KiB). The old shell is taken from git and every other source from
+your tree, so you can rerun the proof after a change to the shell.
 
 The issue handshake captures the tile record and the job's ``cmd_vcfg``
 entry into the tile table, so you can change ``cmd_vcfg`` for the next job
