@@ -381,7 +381,7 @@ module mld_vpu (
       .rs_req_valid_dup(rs_req_valid_dup)
   );
 
-  // Read port, shared in request order
+  // Read port
   /* verilator lint_off UNUSEDSIGNAL */
   // The response queue state is for the bound checker
   wire src_valid;
