@@ -129,7 +129,11 @@ Features not built or simplified:
 - The DMA has one 256-bit scratchpad port for loads and stores.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
 - The reduced mld_spm is missing from `make pnr`, and only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run.
-- `make coverage` has run on 10 of the tests of `make test` only (common_fifo, common_secded, dma_unit, spm_unit, top_smoke_2x2, top_gemm_int8, top_bus_errors, top_desc_errors, top_random_101 and top_random_103), and there rtl/pea (86.2% of lines), rtl/rcv (84.2% of lines, 78.8% of branches) and the functions in rtl/include (17.4%) miss the 90% target. Those figures predate the recovery and testbench changes since. The functional cover points are now counted by the testbench (`dv/top/mld_top_cover.svh`), because Verilator 5.052 kept the counters of freed covergroup objects registered and added them up. `make coverage` has not been run with the new counters. Seeds 101 and 103 run alone hit 112 of 231 functional bins, and the report fails on the rest. A coverage build draws a different job list for seed 101 from its seventh job on, which has not been explained.
+- `make coverage` has not run to its end in one pass. On 44 of the tests of `make test` (run with `make coverage-run` two at a time, list in doc/verification.rst), every unit meets 90% of lines and of branches (lowest rtl/saf at 92.8% of lines, with top_saf_drain not run, so mld_saf_drain.v is at 61.5%), after the elaboration-time select functions of mld_pea.v were excluded with their reason. 168 of 241 functional bins are hit, and the report fails on the other 73 (listed in doc/verification.rst). The recovery paths and design figures of these tests were taken before the last mld_vpu split and testbench sampling change, which have not been run with coverage.
+- In that coverage run the directed top-level tests not built on the random class sampled no jobs, so the WATCHDOG code and the validator codes of top_desc_errors were not counted. The testbench now turns the job sampling off only while a random batch runs.
+- The chk, acc and feed unit tests and fault_smoke build their own testbenches in their scripts without the coverage options, and the model tests simulate no RTL, so `make coverage` gets no data from them.
+- The own-map witness run of a narrowing diagnosis waits for issue in `rcv_state` 1 and then goes to 4, where doc/rcv.rst gives state 2 while it waits (seen in top_rand_column_paths). The difference has not been resolved in the design or the specification.
+- top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
 - Gate-level runs (`make gls-<unit>`): the SECDED and FIFO unit testbenches pass on their reduced netlists from X, and both run in `make test`. The dma, spm, chk, rcv, cmd, acc and saf netlists pass only the generated reset check (no control output X after reset), because Icarus 13 cannot compile their unit testbenches (concurrent assertions, unpacked structs, `automatic` variables in static blocks, unpacked array parameters), so `make gls` fails on them as not run. The spm, acc and saf testbenches also read signals inside the design, which a flat netlist lacks. The top-level smoke and repair tests have not run on a netlist, because the top-level testbench needs DPI-C, classes and virtual interfaces.
 - The FIFO unit testbench compares `count`, `out_valid` and `in_ready` with `!=`, so an X on them passes in the RTL run; the gate-level run adds its own X check on those outputs.
 - `proof-dma_release` is a bounded run of 24 cycles on mld_dma (abc bmc3), not a proof. The 24 cycles hold two store bursts of one beat each (the second ends in step 19), not two bursts of 16 beats. `proof-dma_ids` (no write ID is reused before its response) and `proof-dma_slots` (no store slot retires while a burst of it is staged or waits for its B response) are proved by k-induction, but the step from a W beat to a pending write ID is not. The checker's open store count does not count the transfers that a stopped tag ends without a completion, so its overflow assertion holds only for bounded runs.
