@@ -66,10 +66,12 @@ the unit test builds those files as well. mld_vpu_fadd is the accumulator's
 adder with one more register stage between the alignment and the add. The lane
 constants and FP helper functions are in ``rtl/include/mld_vpu_lane.vh``.
 
-``make eqy-vpu_split`` proves the flattened mld_vpu equivalent to the
-single-file shell of commit ``1e9488f4bf7d`` at the reduced size (8 rows, 8
+``make eqy-vpu_split`` checks the flattened mld_vpu against the single-file
+shell of commit ``1e9488f4bf7d`` with eqy at the reduced size (8 rows, 8
 columns, 64 KiB). The old shell is taken from git and every other source from
-your tree, so you can rerun the proof after a change to the shell.
+your tree, so you can rerun the check after a change to the shell. The design
+splits into 9,795 partitions, and those of the staging writer take several
+minutes each, so plan on more than an hour with two jobs.
 
 The issue handshake captures the tile record and the job's ``cmd_vcfg``
 entry into the tile table, so you can change ``cmd_vcfg`` for the next job
