@@ -80,9 +80,11 @@ def run_one(row):
     if ident in equivalent_rows():
         # A survivor listed as equivalent counts only while its proof still passes
         proof = subprocess.run([sys.executable, "scripts/mutants_eqy.py", ident], capture_output=True, text=True)
+        lines = proof.stdout.strip().splitlines()
+        verdict = lines[-1].split(": ", 1)[-1] if lines else "no proof output"
         if proof.returncode == 0:
-            return ident, "equivalent", f"{path}:{index + 1} passes {test}, proven equivalent by eqy"
-        return ident, "survived", f"{path}:{index + 1} passes {test}, and its equivalence proof failed"
+            return ident, "equivalent", f"{path}:{index + 1} passes {test}, {verdict}"
+        return ident, "survived", f"{path}:{index + 1} passes {test}, and its equivalence proof failed: {verdict}"
     return ident, "survived", f"{path}:{index + 1} passes {test}"
 
 
@@ -91,20 +93,29 @@ def main():
     rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
     rows = [row for row in rows if not only or row[0] in only]
     workers = int(os.environ.get("MUTANT_WORKERS", max(1, (os.cpu_count() or 2) // 2)))
-    print(f"[mutants] {len(rows)} planted test bugs, {workers} at a time")
+    print(f"[mutants] {len(rows)} planted test bugs, {workers} at a time", flush=True)
     known = known_survivors()
     unexpected = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for ident, state, detail in pool.map(run_one, rows):
-            note = ""
-            if state not in ("killed", "equivalent"):
-                if ident in known:
+    counts = {"killed": 0, "equivalent": 0, "listed": 0}
+    try:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+            for ident, state, detail in pool.map(run_one, rows):
+                note = ""
+                if state in ("killed", "equivalent"):
+                    counts[state] += 1
+                    if ident in known:
+                        note = " (listed as a known issue, remove it from the list)"
+                elif ident in known:
+                    counts["listed"] += 1
                     note = " (known issue)"
                 else:
                     unexpected.append(ident)
-            elif ident in known:
-                note = " (listed as a known issue, remove it from the list)"
-            print(f"[mutants] {ident}: {state}, {detail}{note}", flush=True)
+                print(f"[mutants] {ident}: {state}, {detail}{note}", flush=True)
+    finally:
+        # Print the counts on every run, also when a row fails or the run is stopped
+        other = len(rows) - sum(counts.values())
+        print(f"[mutants] {len(rows)} rows: {counts['killed']} killed, {counts['equivalent']} proven equivalent, "
+              f"{counts['listed']} waived or listed survivors, {other} other", flush=True)
     if unexpected:
         print(f"[mutants] unexpected: {' '.join(unexpected)}")
         sys.exit(1)
