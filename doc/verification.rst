@@ -649,6 +649,217 @@ a minute for each step from step 18. The role map,
 the weight sum selection and the lane gathering of mld_chk are not part of
 these proofs.
 
+Planted test bugs
+-----------------
+
+The planted test bugs show that each unit test fails when the RTL it checks
+is wrong. Each row of ``dv/mutants/mutants.tsv`` changes one RTL line by one
+operator and names the test that must catch it. ``make mutants`` copies the
+tree for each row, changes the line in the copy, builds and runs the test
+there, and deletes the copy, so the design is never changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Meaning
+   * - killed
+     - the test fails on the changed copy. A build error is no kill, and neither is the 300 s wall-clock limit of a row. The cycle watchdog of a testbench is a kill
+   * - proven equivalent
+     - the test passes, the row is listed in ``dv/mutants/equivalent.tsv``, and its proof passes in the same run
+   * - waived or listed survivor
+     - the row is neither killed nor proven, and it is listed as ``mutant:ID`` in the known issues of the README with its reason. At most two rows of the whole table may be waived
+   * - other
+     - anything else (a survivor that is not listed, a failed proof, a build error, a time-out or a line that is gone), which fails the target
+
+Every run ends with one line that gives the number of rows and the count of
+each result, also when the run fails. Set ``MUTANT_WORKERS`` to the number of
+rows run at a time, and name rows to run only those
+(``python3 scripts/mutants_run.py M10 M24``).
+
+Drawing the rows
+~~~~~~~~~~~~~~~~
+
+The rows were drawn by ``scripts/mutants_draw.py`` with ``shuf`` and the fixed
+random source ``dv/mutants/seed.txt``. The first draw took 15 lines from the
+control units (mld_cmd, mld_rcv, mld_saf, mld_dma) and 15 from the datapath
+units (M01 to M30). The second draw (M31 to M42) took lines from named groups
+of files on the tree of its commit:
+
+.. code-block:: none
+
+   python3 scripts/mutants_draw.py window:3 vpu_window:3 vpu_parity:1 shadow:1 duplicate:2 strobe:2
+
+The groups are the window stream and window sum modules, the depthwise and
+pooling modules of mld_vpu, the window stream parity, the mld_saf shadow
+modules, every line that forms a duplicated valid, and the strobe lines of
+the DMA write path. Each group is drawn with its own ``shuf`` call, in the
+order given, from the lines not already in the table.
+
+The operator of a row is the first entry of the script's fixed list that
+applies to the right-hand side of the line. Later draws only add rows. A row
+leaves the table only if its line is gone or the changed copy does not build.
+When a file is split or a signal on a drawn line is renamed, the row keeps
+its id and follows its statement with the same operator change.
+
+History of the table
+~~~~~~~~~~~~~~~~~~~~
+
+No row has left the table, and no row has had its operator or its operand
+changed. The rows below moved with their statements. Each of them still
+holds its first fault on the line that now does the same job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Drawn on
+     - Now on
+     - Listed as a survivor when it moved
+   * - M02, M04, M14
+     - ``mld_cmd_plan.v``
+     - ``mld_cmd_plan_region.v`` and ``mld_cmd_plan_store.v``
+     - no
+   * - M05, M08
+     - ``mld_cmd_plan.v``
+     - ``mld_cmd_plan_load.v`` and ``mld_cmd_plan_issue.v``
+     - yes, both
+   * - M23, M28
+     - ``mld_vpu.v`` and ``mld_vpu_lane.v``
+     - ``mld_vpu_wr.v`` and ``mld_vpu_lane.vh``
+     - no
+   * - M24
+     - ``mld_vpu.v``
+     - ``mld_vpu_rchk.v``
+     - yes
+   * - M12
+     - ``mld_dma.v``
+     - ``mld_dma_slots.v``
+     - no
+   * - M10
+     - ``mld_rcv.v``
+     - ``mld_rcv_dec.v``
+     - no
+   * - M25
+     - ``mld_cse.v``
+     - the same file, after the encoder's FP datapaths moved out
+     - no
+
+The old text of M02, M05, M10 and M14 follows renamed signals. M05 now spans
+two lines, and the row holds the first of them, which carries the reference
+count test that the row changes. The condition of M14 gained ``rg_pool``
+with an ``||``, which a new draw would change first, and the row keeps its
+first fault on the constant. Other rows changed only their line numbers,
+because the runner finds a line by its text near the recorded number.
+
+The first run left twelve survivors (M05, M06, M07, M08, M10, M17, M18, M21,
+M22, M24, M26 and M30), and M10 survived again for a while after the hold of
+a passing run that used a column under diagnosis was added. M05 and M08 are
+killed by cmd_unit on their new lines and M24 is proven equivalent, so none
+of the rows that moved while listed needs an extra row.
+
+Before the second draw, the script was changed to keep the assignment of a
+statement that follows an ``if`` on the same line out of reach, and to stop
+reading ``- 1'b1`` as the literal 1. That change also changes which lines the
+same command draws. Run with the rules from before the change on the same
+tree, the command draws five rows that differ from M31, M32, M33, M35 and
+M38. Four of them are back in the table as M43 to M46, on the lines that now
+hold them. The fifth (``seen_q`` in mld_cse_win.v with ``<=`` changed to
+``<``) does not build, so it stays out.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A row in ``dv/mutants/equivalent.tsv`` gives the method and the reason. The
+proof is run by ``scripts/mutants_eqy.py`` inside ``make mutants``, each
+under a 300 s limit, and the row counts as equivalent only while it passes. A
+time-out or an undecided result is a failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Method
+     - Proof
+     - Rows
+   * - ``eqy``
+     - eqy compares the module with its changed copy at their default parameters, every matched signal in one partition group, k-induction of depth 2 with bitwuzla. Names in the ``unmatched`` column (loop variables and temporaries that reach no output) are left out of the matching
+     - M24, M36, M45
+   * - ``miter``
+     - Yosys builds a miter of the flattened module and its changed copy (``miter -equiv -flatten -make_assert``), and ABC's ``dprove`` proves that no output can differ. Every register of both copies starts at zero and the reset input is free in every cycle
+     - M31, M34
+
+eqy matches registers by name, so it cannot prove a row that changes the
+reset value of a register that no output can see, and the miter method is
+used for those. The miter starts both copies at zero because a register
+without a reset would otherwise start at unrelated values in the two copies.
+Inputs before a reset can load other values into those registers, and the
+reset may come in any cycle, but a power-up value that no input sequence
+reaches is outside the proof. M31 was first proven with eqy, which took 268 s
+of the 300 s limit on a loaded machine, and the miter proves it in about 70 s.
+The miter leaves M36 undecided after 240 s, so M36 stays with eqy.
+
+Both methods fail on visible rows. With ``--method miter``, dprove finds an
+output difference for M35 (frame 9) and M37 (frame 2) in about 2 s, and with
+``--method eqy`` eqy fails on both in under 10 s:
+
+.. code-block:: none
+
+   python3 scripts/mutants_eqy.py --method miter M35 M37
+
+Results
+~~~~~~~
+
+The table has 46 rows. Every row is killed by its test or proven
+equivalent when each proof is given its time, and no row is waived. Two whole
+runs of ``make mutants`` with ``MUTANT_WORKERS=3`` were made on a machine
+shared with other jobs. The first (18 minutes) failed only on M31, whose eqy
+proof then ran past the limit, and M31 was moved to the miter. The second (37 minutes)
+ran at a load average of about 25 on 8 cores and ended with this line:
+
+.. code-block:: none
+
+   [mutants] 46 rows: 39 killed, 3 proven equivalent, 0 waived or listed survivors, 4 other
+
+In that run the proofs of M34 (dprove) and M36 (eqy) ran past the 300 s
+limit and count as failures, and the feed_win runs of M43 and M44 ran past
+the 300 s limit of a row, which is no kill. The same proofs took 62 s and
+160 s on a less loaded machine, and feed_win killed M43 and M44 in the first
+run and in their own run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Change
+     - Result
+   * - M10
+     - ``&&`` to ``||`` in the passing-run test of mld_rcv_dec.v
+     - killed by rcv_unit (case ``bad tile end during a diagnosis``)
+   * - M24
+     - loop bound ``<`` to ``<=`` in the row identity pipeline of mld_vpu_rchk.v
+     - proven equivalent by eqy in 10 s to 24 s
+   * - M30
+     - reset value of ``nterm_slot_q`` in mld_chk.v
+     - killed by chk_unit, which runs the mld_saf slot shadow beside the checker and fails on any cycle in which the two differ
+   * - M31
+     - loop bound ``<`` to ``<=`` in the column loop of mld_feed_win.v
+     - proven equivalent by the miter in 71 s alone and 422 s in the second whole run
+   * - M34
+     - reset value of ``upd_nf`` in mld_vpu_wchk.v
+     - proven equivalent by the miter in 62 s alone and 177 s in the first whole run, past the limit in the second
+   * - M36
+     - loop bound ``<`` to ``<=`` in the partial sum loop of mld_vpu_wchk.v
+     - proven equivalent by eqy in 160 s in the first whole run, past the limit in the second
+   * - M45
+     - ``- 1'b1`` to ``- 2'b1`` in the claim counter of mld_vpu_win.v
+     - proven equivalent by eqy in 4 s
+   * - M37 to M40
+     - reset values and duplicated valids
+     - killed by the checks added with them. vpu_unit runs the mld_saf tile-end shadow beside mld_vpu, dma_unit compares its five duplicated valids with their valids in every cycle, and a bound checker on mld_vpu_wpar requires every parity verdict to follow its transfer by exactly two cycles
+   * - M43, M44, M46
+     - rows added back from the old draw rules
+     - killed by feed_win, feed_win and chk_unit
+
 Random top-level regression
 ---------------------------
 

@@ -56,7 +56,7 @@ Test command: `make lint test elab mutants proofs`
 | `make falsealarm-rtl` | at least 100,000 fault-free FP tiles through the reduced design, in parallel chunks |
 | `make test-random-sweep FIRST=a LAST=b N=40` | a range of random seeds from one build, in parallel, with a pass or fail line per seed and a total |
 | `make proofs` | the SymbiYosys proofs of doc/verification.rst, failing on any proof that does not pass |
-| `make mutants` | the planted test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
+| `make mutants` | the planted test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, and the equivalence proofs of `dv/mutants/equivalent.tsv` for rows whose test passes; the run ends with the count of each result |
 | `make test-random SEED=7 N=60` | one seed of the random top-level regression (doc/verification.rst) |
 | `make coverage` | `make test` with Verilator line and branch coverage, reported per unit |
 
@@ -104,9 +104,10 @@ Data corruption and targets missed:
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 - No whole sweep of 200 fresh seeds has passed on the design as it lands. On that design, `make test-random-sweep` at the reduced size with 40 jobs ran seeds 3400 to 3477, 3479, 3480 and 3481 (81 seeds, all passed) before it was stopped for time, and no full-size seed ran. The sweep before it, on the commit before the last mld_rcv change, passed seeds 3200 to 3232, 3300 to 3334 and 3360 to 3377 (86 seeds) and, at the full size with 20 jobs, seeds 1710 to 1714. That change moves the rerun of a failed own-map witness run that is decided at its verdict to a free slot. It was found when proof-rcv_release failed its induction step, and no simulation test reaches that early path. The sweeps before (seeds 3000 to 3107 and 1700 to 1707) found two testbench errors and no design error (doc/verification.rst).
 
-Planted test bugs that the tests do not catch (table in `dv/mutants/mutants.tsv`):
-- `mutant:M24`: mld_vpu_rchk.v line 136, loop bound `<` changed to `<=` in the row identity pipeline, passes vpu_unit. The extra iteration writes entry `MLD_VPU_LANE_LAT` of an array of that many entries, which Verilog ignores, so no test can see it. This is one of the two allowed waivers; no equivalence proof was run.
-- `mutant:M34`: mld_vpu_wchk.v line 77, reset value of `upd_nf` changed from zeros to ones, passes vpu_unit. The reset bits are shifted out before `upd_valid`, which resets to zero, lets any bit be read, so no test can see the change, and eqy cannot prove it because it compares the register itself. This is the second of the two allowed waivers.
+Planted test bugs (table in `dv/mutants/mutants.tsv`):
+- Every row is killed by its test or proven equivalent, and none is waived, but the last whole `make mutants` run, at a load average of about 25 on 8 cores, failed because the proofs of M34 (miter) and M36 (eqy) ran past their 300 s limit and the feed_win runs of M43 and M44 ran past the 300 s limit of a row. The proofs took 62 s and 160 s on a less loaded machine, and feed_win killed M43 and M44 in the run before.
+- The miter proofs of M31 and M34 start both copies with every register at zero and leave the reset free, so a power-up value that no input sequence reaches before a reset is outside them.
+- Rows M43 to M46 are the rows that the draw rules from before the second draw give on that draw's tree. Whether those rules were ever run for that draw is not recorded, so the four rows are a reconstruction.
 
 Features not built or simplified:
 - Depthwise convolution and pooling windows are limited to 3x3 (the specification's limit). FP depthwise convolution and FP average pooling take one tap every three cycles, and a depthwise row with check rows waits 14 cycles (1x1) to 27 cycles (3x3) while mld_cse combines the window sums. The depthwise weight store (18,432 flops at full size) and the window sums (73,728 flops) stay in flops, because they take three to four accesses per cycle and single-port macros of the same function are larger (doc/implementation.rst).
