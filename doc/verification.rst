@@ -754,7 +754,7 @@ there, and deletes the copy, so the design is never changed.
    * - Result
      - Meaning
    * - killed
-     - the test fails on the changed copy. A build error is no kill, and neither is the 300 s wall-clock limit of a row. The cycle watchdog of a testbench is a kill
+     - the test fails on the changed copy. A build error is no kill, and neither is the 600 s wall-clock limit of a row. The cycle watchdog of a testbench is a kill
    * - proven equivalent
      - the test passes, the row is listed in ``dv/mutants/equivalent.tsv``, and its proof passes in the same run
    * - waived or listed survivor
@@ -862,7 +862,7 @@ Equivalence proofs
 
 A row in ``dv/mutants/equivalent.tsv`` gives the method and the reason. The
 proof is run by ``scripts/mutants_eqy.py`` inside ``make mutants``, each
-under a 300 s limit, and the row counts as equivalent only while it passes. A
+under a 600 s limit, and the row counts as equivalent only while it passes. A
 time-out or an undecided result is a failure.
 
 .. list-table::
@@ -885,7 +885,7 @@ without a reset would otherwise start at unrelated values in the two copies.
 Inputs before a reset can load other values into those registers, and the
 reset may come in any cycle, but a power-up value that no input sequence
 reaches is outside the proof. M31 was first proven with eqy, which took 268 s
-of the 300 s limit on a loaded machine, and the miter proves it in about 70 s.
+of the 300 s limit it then had, on a loaded machine, and the miter proves it in about 70 s.
 The miter leaves M36 undecided after 240 s, so M36 stays with eqy.
 
 Both methods fail on visible rows. With ``--method miter``, dprove finds an
@@ -911,8 +911,8 @@ ran at a load average of about 25 on 8 cores and ended with this line:
    [mutants] 46 rows: 39 killed, 3 proven equivalent, 0 waived or listed survivors, 4 other
 
 In that run the proofs of M34 (dprove) and M36 (eqy) ran past the 300 s
-limit and count as failures, and the feed_win runs of M43 and M44 ran past
-the 300 s limit of a row, which is no kill. The same proofs took 62 s and
+limit they then had and count as failures, and the feed_win runs of M43 and M44 ran past
+the 300 s limit of a row, which is no kill. Both limits are now 600 s. The same proofs took 62 s and
 160 s on a less loaded machine, and feed_win killed M43 and M44 in the first
 run and in their own run.
 

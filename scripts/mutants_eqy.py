@@ -6,7 +6,7 @@ import subprocess
 import sys
 import time
 
-PROOF_LIMIT = 300
+PROOF_LIMIT = 600
 TABLE = pathlib.Path("dv/mutants/mutants.tsv")
 EQUIVALENT = pathlib.Path("dv/mutants/equivalent.tsv")
 WORK = pathlib.Path("build/mutants_eqy")

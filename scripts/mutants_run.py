@@ -12,7 +12,7 @@ import sys
 TABLE = pathlib.Path("dv/mutants/mutants.tsv")
 EQUIVALENT = pathlib.Path("dv/mutants/equivalent.tsv")
 README = pathlib.Path("README.md")
-WALL_LIMIT = 300
+WALL_LIMIT = 600
 
 
 def equivalent_rows():
