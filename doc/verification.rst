@@ -1212,7 +1212,7 @@ after the fixes that their failures led to.
      - 81 of 81 pass (45 s to 272 s each), on the design with the early own-map rerun in a free slot
    * - 3600 to 3799
      - ``make test-random-sweep FIRST=3600 LAST=3799 N=40``, run in ranges from one build
-     - 200 of 200 pass (41 s to 786 s each on a loaded machine), on the design as it lands. The rows of mld_vpu split out later are checked against it by test, and seeds 3600 and 3701 gave the same job lists and results on the later testbench
+     - 200 of 200 pass (41 s to 786 s each on a loaded machine), on the RTL before the mld_vpu split and the testbench sampling change. Seeds 3600 and 3701 gave the same job lists and results when run again on the split mld_vpu with the new testbench
    * - 1720 to 1729, full size, 20 jobs each
      - ``make test-random-sweep FIRST=1720 LAST=1729 N=20 SIZE=full PAR=2``
      - 9 of 10 pass (173 s to 1,786 s each), on the same commit as seeds 3600 to 3799. Seed 1729 fails in job 12, a fault-free BF16 GEMM whose tile of 5 rows has weight check rows that overflow while its corner is finite and below 2^127. mld_chk follows the corner-only rule for non-finite values in chk.rst, the model follows the per-row rule in numerics.rst, and the tile ends FATAL where the model expects a data exception. The two documents disagree and the seed is a known issue
