@@ -916,6 +916,13 @@ the 300 s limit of a row, which is no kill. Both limits are now 600 s. The same 
 160 s on a less loaded machine, and feed_win killed M43 and M44 in the first
 run and in their own run.
 
+With both limits at 600 s, a third whole run with ``MUTANT_WORKERS=3`` on the
+merged design took about 20 minutes and ended with this line:
+
+.. code-block:: none
+
+   [mutants] 46 rows: 41 killed, 5 proven equivalent, 0 waived or listed survivors, 0 other
+
 .. list-table::
    :header-rows: 1
 

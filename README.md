@@ -106,7 +106,7 @@ Data corruption and targets missed:
 - Random seed 1729 at the full size (`make test-random-sweep FIRST=1729 LAST=1729 N=20 SIZE=full`) fails: its fault-free BF16 GEMM of job 12 (M 37, N 34, K 661, a column of B at 2^120) ends FATAL on tile 2, a tile of 5 rows whose weight check rows overflow to infinity while its corner stays finite and below 2^127. mld_chk applies the corner-only rule for non-finite values of doc/chk.rst (FP threshold), which fails columns 15, 33 and 34, so the tile is unlocated and goes FATAL after its retry. The model applies the rule of doc/numerics.rst (Exceptions), which also exempts a value whose row has a non-finite magnitude column value, and predicts a data exception. The two documents disagree, the design and specification have not been changed, and no directed test of the case has run yet. This is the only failure of the last sweep on the design as it lands: `make test-random-sweep` at the reduced size with 40 jobs passed all 200 seeds from 3600 to 3799, and at the full size with 20 jobs passed 9 of the 10 seeds from 1720 to 1729 (doc/verification.rst).
 
 Planted test bugs (table in `dv/mutants/mutants.tsv`):
-- Every row is killed by its test or proven equivalent, and none is waived, but the last whole `make mutants` run, at a load average of about 25 on 8 cores, failed because the proofs of M34 (miter) and M36 (eqy) ran past their 300 s limit and the feed_win runs of M43 and M44 ran past the 300 s limit of a row. The proofs took 62 s and 160 s on a less loaded machine, and feed_win killed M43 and M44 in the run before.
+- Every row of the 46 is killed by its test or proven equivalent, and none is waived. The last whole `make mutants` run, on the commit as it lands with three rows at a time, ended with 41 killed and 5 proven equivalent. An earlier run on a machine loaded about three times over failed because two proofs and two feed_win rows ran past the 300 s limit they then had, and both limits are now 600 s.
 - The miter proofs of M31 and M34 start both copies with every register at zero and leave the reset free, so a power-up value that no input sequence reaches before a reset is outside them.
 - Rows M43 to M46 are the rows that the draw rules from before the second draw give on that draw's tree. Whether those rules were ever run for that draw is not recorded, so the four rows are a reconstruction.
 
