@@ -63,6 +63,12 @@ interface mld_top_if (
   // Print every issue and counter pulse with its job tag
   bit         show_counts = 0;
 
+  // Print the map, weight sums and finished rows of every run issued from cycle fin_show_from up to
+  // fin_show_to
+  longint     fin_show_from = -1;
+  longint     fin_show_to = -1;
+  bit         fin_shown[4] = '{default: 1'b0};
+
   // Further stuck bits by physical column, bit 0 for result bit 5 and bit 1 for bit 20
   logic [1:0] stuck_on[64] = '{default: 2'b00};
   logic [1:0] stuck_value[64] = '{default: 2'b00};

@@ -12,6 +12,7 @@
 `include "mld_top_rcase_h.svh"
 `include "mld_top_rcase_i.svh"
 `include "mld_top_rcase_j.svh"
+`include "mld_top_rcase_l.svh"
 `include "mld_top_falsealarm.svh"
 module mld_top_tb;
   import mld_tb_pkg::*;
@@ -353,6 +354,57 @@ module mld_top_tb;
     end
   end
 
+  // Print the checker inputs of the runs issued in the chosen cycles (signals of doc/units.rst)
+  initial begin
+    void'($value$plusargs("fin_from=%d", top.fin_show_from));
+    void'($value$plusargs("fin_to=%d", top.fin_show_to));
+  end
+
+  always @(negedge clk) begin
+    int slot;
+    string line;
+    if (rst_n === 1'b1 && top.fin_show_from >= 0) begin
+      if (dut.rcv_iss_valid === 1'b1 && dut.feed_iss_ready === 1'b1) begin
+        slot = int'(dut.rcv_iss_slot);
+        top.fin_shown[slot] = top.cycles >= top.fin_show_from && top.cycles <= top.fin_show_to;
+        if (top.fin_shown[slot]) begin
+          line = "";
+          for (int p = DCOLS + 2; p >= 0; p--)
+            line = {line, $sformatf(" %0d/%0d", dut.rcv_iss_role[3*p+:3], dut.rcv_iss_sel[2*p+:2])};
+          $display("[fin] %0d: issue slot %0d tile %0d run %0d tag %0d M0 %0d N0 %0d rows %0d cols %0d K %0d, map 0x%0h",
+                   top.cycles, slot, dut.rcv_iss_tile[MLD_TC_ID_LSB+:MLD_TC_ID_W],
+                   dut.rcv_iss_tile[MLD_TC_ATT_LSB+:MLD_TC_ATT_W], dut.rcv_iss_tile[MLD_TC_TAG],
+                   dut.rcv_iss_tile[MLD_TC_M0_LSB+:MLD_TC_M0_W], dut.rcv_iss_tile[MLD_TC_N0_LSB+:MLD_TC_N0_W],
+                   dut.rcv_iss_tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W],
+                   dut.rcv_iss_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W],
+                   dut.rcv_iss_tile[MLD_TC_KLEN_LSB+:MLD_TC_KLEN_W], dut.rcv_fmap);
+          $display("[fin] %0d: role/select from physical column %0d down to 0:%s", top.cycles, DCOLS + 2, line);
+        end
+      end
+      if (dut.cse_wsum_valid === 1'b1 && top.fin_shown[int'(dut.cse_wsum_slot)]) begin
+        $display("[fin] %0d: weight sums of slot %0d, non-finite operand %b", top.cycles, dut.cse_wsum_slot,
+                 dut.cse_nonfinite);
+        for (int l = 0; l < DCOLS + 2; l++)
+          $display("[fin]   logical column %0d: sum %08h magnitude %08h", l, dut.cse_wsum[32*l+:32],
+                   dut.cse_wabs[32*l+:32]);
+      end
+      if (dut.acc_fin_valid === 1'b1) begin
+        slot = int'(dut.acc_fin_tag[MLD_RT_SLOT_LSB+:MLD_SLOT_W]);
+        if (top.fin_shown[slot]) begin
+          line = "";
+          for (int p = 0; p < DCOLS + 3; p++) line = {line, $sformatf(" %08h", dut.acc_fin_data[32*p+:32])};
+          $display("[fin] %0d: slot %0d kind %0d row %0d dbe 0x%0h:%s", top.cycles, slot,
+                   dut.acc_fin_tag[MLD_RT_KIND_LSB+:MLD_RK_W], dut.acc_fin_tag[MLD_RT_ROW_LSB+:MLD_RT_ROW_W],
+                   dut.acc_fin_dbe, line);
+        end
+      end
+      if (dut.chk_vrd_valid === 1'b1 && top.fin_shown[int'(dut.chk_vrd_slot)])
+        $display("[fin] %0d: verdict slot %0d class %0d, role columns 0x%0h, observers 0x%0h evaluated 0x%0h, first row %0d, %0d checks not evaluable",
+                 top.cycles, dut.chk_vrd_slot, dut.chk_vrd_class, dut.chk_vrd_role_fail, dut.chk_vrd_obs_fail,
+                 dut.chk_vrd_obs_eval, dut.chk_vrd_first_row, dut.chk_vrd_exc_count);
+    end
+  end
+
   // Poison one lane of a scratchpad read response (client signals of doc/units.rst)
   always @(negedge clk) begin
     bit hit;
@@ -608,6 +660,7 @@ module mld_top_tb;
           if (!found) mld_top_rcase_h_pkg::mld_top_rcase_h::run(this, name, found);
           if (!found) mld_top_rcase_i_pkg::mld_top_rcase_i::run(this, name, found);
           if (!found) mld_top_rcase_j_pkg::mld_top_rcase_j::run(this, name, found);
+          if (!found) mld_top_rcase_l_pkg::mld_top_rcase_l::run(this, name, found);
           if (!found) mld_top_falsealarm_pkg::mld_top_falsealarm::run(this, name, found);
           if (!found) super.run_test(name);
         end

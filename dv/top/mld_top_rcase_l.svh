@@ -1,0 +1,118 @@
+// Directed cases from random seeds, group l
+package mld_top_rcase_l_pkg;
+  import mld_tb_pkg::*;
+  import mld_top_tb_pkg::*;
+  import mld_top_random_pkg::*;
+
+  class mld_top_rcase_l extends mld_top_random;
+    function new(mld_top_tests env);
+      super.new(env);
+    endfunction
+
+    task start();
+      env.top.budget = 3_000_000;
+      env.allow_alarms = 1;
+      env.start_test(8);
+      env.reg_write(REG_IRQ_ENABLE, 32'hF);
+      env.mem.set_random(80, 10, 1);
+    endtask
+
+    // Print the design's verdict of every run of the last job's tiles
+    function void report_verdicts(string what);
+      for (int id = 0; id < env.top.TileMax; id++)
+        for (int attempt = 0; attempt < 3; attempt++)
+          if (env.top.verdict_at[id][attempt] >= 0)
+            $display("[rand] %s: tile %0d run %0d verdict class %0d at cycle %0d", what, id, attempt,
+                     env.top.verdict_class[id][attempt], env.top.verdict_at[id][attempt]);
+    endfunction
+
+    // Commit one column through a stuck bit on an INT8 GEMM, as seed 1729 job 10 did, and keep the map
+    task commit_column(int column);
+      mld_rand_job r = new();
+      string what = $sformatf("INT8 GEMM 40x%0dx300, bit 5 of physical column %0d stuck at 1", 2 * env.dcols, column);
+      longint map;
+      r.wj = new();
+      r.wj.op = OP_GEMM;
+      r.wj.job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 40, 2 * env.dcols, 300);
+      r.wj.job.expect_code = -1;
+      env.stuck(column, 5, 1);
+      sb_fault_stuck(column, 5, 1);
+      r.retries_max = 4;
+      r.wj.job.unchecked_words |= 1 << 5;
+      run_case(what, r);
+      map = {32'(r.wj.job.st[14]), 32'(r.wj.job.st[13])};
+      env.expect_map("after the stuck column", map);
+      if (map != 64'd1 << column) env.fail($sformatf("the model commits map 0x%0h, not column %0d", map, column));
+      env.stuck_clear();
+      sb_fault_clear();
+    endtask
+
+    // Run seed 1729 job 12's GEMM shape, BF16 to E4M3 with ReLU and a residual, whose row of 64 meets a
+    // column of 2^120 in the last M-tile
+    task run_overflow(string what, int k);
+      mld_rand_job r = new();
+      int m = 37;
+      int n = env.dcols + 2;
+      int row = m - 3;
+      int col = env.dcols / 2 - 1;
+      longint map;
+      r.wj = new();
+      r.wj.op = OP_GEMM;
+      r.wj.job = env.make_gemm(FMT_BF16, FMT_BF16, OFMT_E4M3, m, n, k);
+      r.wj.job.expect_code = -1;
+      r.wj.job.d.relu = 1;
+      tbgen_params(r.wj.job.d.p_addr, n, 1, 0);
+      conv.add_residual(r.wj);
+
+      // Place the overflow as the random test does
+      for (int kk = 0; kk < k; kk++) begin
+        tbgen_element(r.wj.job.d.b_addr, FMT_BF16, k, kk, col, 32'h7B80);
+        tbgen_element(r.wj.job.d.a_addr, FMT_BF16, m, row, kk, 32'h4280);
+      end
+      what = $sformatf("%s, BF16 %0dx%0dx%0d GEMM to E4M3 with ReLU and residual, A row %0d of 64, B column %0d of 2^120",
+                       what, m, n, k, row, col);
+      run_case(what, r);
+      report_verdicts(what);
+      map = {32'(r.wj.job.st[14]), 32'(r.wj.job.st[13])};
+      if (r.wj.job.model_code != ERR_FATAL) env.expect_map({"after the overflow, ", what}, map);
+    endtask
+
+    // Seed 1729 job 12 after its committed column, beside the same job on an empty map
+    task overflow_committed_column();
+      int column = env.dcols * 11 / 16;
+      int k = env.spm_kib == 64 ? 120 : 661;
+      start();
+      commit_column(column);
+      run_overflow($sformatf("column %0d committed", column), k);
+
+      // Clear the map for the variant
+      env.reg_write(REG_FAULT_MAP_LO, 0);
+      env.reg_write(REG_FAULT_MAP_HI, 0);
+      env.fmap_lo = 0;
+      env.fmap_hi = 0;
+      run_overflow("empty map", k);
+    endtask
+
+    // Seed 1729 jobs 10 and 12 with the seed's operands and memory timing, or job 12 alone
+    task overflow_committed_replay(bit with_commit);
+      mld_top_rcase_b_pkg::mld_top_rcase_b replayer = new(env);
+      int keep[$];
+      if (with_commit) keep = '{10, 12};
+      else keep = '{12};
+      replayer.replay(20, keep);
+      report_verdicts("seed 1729 job 12");
+    endtask
+
+    // Run the named case, or leave found clear for a name of another group
+    static task run(mld_top_tests env, string name, output bit found);
+      mld_top_rcase_l test = new(env);
+      found = 1;
+      case (name)
+        "rand_overflow_committed_column": test.overflow_committed_column();
+        "rand_overflow_committed_replay": test.overflow_committed_replay(1);
+        "rand_overflow_replay": test.overflow_committed_replay(0);
+        default: found = 0;
+      endcase
+    endtask
+  endclass
+endpackage
