@@ -29,11 +29,11 @@ package mld_top_rcase_l_pkg;
     // Commit one column through a stuck bit on an INT8 GEMM, as seed 1729 job 10 did, and keep the map
     task commit_column(int column);
       mld_rand_job r = new();
-      string what = $sformatf("INT8 GEMM 40x%0dx300, bit 5 of physical column %0d stuck at 1", 2 * env.dcols, column);
+      string what = $sformatf("INT8 GEMM 40x%0dx200, bit 5 of physical column %0d stuck at 1", 2 * env.dcols, column);
       longint map;
       r.wj = new();
       r.wj.op = OP_GEMM;
-      r.wj.job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 40, 2 * env.dcols, 300);
+      r.wj.job = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 40, 2 * env.dcols, 200);
       r.wj.job.expect_code = -1;
       env.stuck(column, 5, 1);
       sb_fault_stuck(column, 5, 1);
@@ -55,6 +55,7 @@ package mld_top_rcase_l_pkg;
       int n = env.dcols + 2;
       int row = m - 3;
       int col = env.dcols / 2 - 1;
+      int big = env.spm_kib == 64 ? 32'h7C80 : 32'h7B80;
       longint map;
       r.wj = new();
       r.wj.op = OP_GEMM;
@@ -64,13 +65,14 @@ package mld_top_rcase_l_pkg;
       tbgen_params(r.wj.job.d.p_addr, n, 1, 0);
       conv.add_residual(r.wj);
 
-      // Place the overflow as the random test does
+      // Place the overflow as the random test does. The reduced build caps K at 128, so its column is 2^122 to
+      // make the weight check row overflow as K 661 does with 2^120.
       for (int kk = 0; kk < k; kk++) begin
-        tbgen_element(r.wj.job.d.b_addr, FMT_BF16, k, kk, col, 32'h7B80);
+        tbgen_element(r.wj.job.d.b_addr, FMT_BF16, k, kk, col, big);
         tbgen_element(r.wj.job.d.a_addr, FMT_BF16, m, row, kk, 32'h4280);
       end
-      what = $sformatf("%s, BF16 %0dx%0dx%0d GEMM to E4M3 with ReLU and residual, A row %0d of 64, B column %0d of 2^120",
-                       what, m, n, k, row, col);
+      what = $sformatf("%s, BF16 %0dx%0dx%0d GEMM to E4M3 with ReLU and residual, A row %0d of 64, B column %0d of 0x%04h",
+                       what, m, n, k, row, col, big);
       run_case(what, r);
       report_verdicts(what);
       map = {32'(r.wj.job.st[14]), 32'(r.wj.job.st[13])};
