@@ -1225,7 +1225,7 @@ after the fixes that their failures led to.
      - 9 of 10 pass (173 s to 1,786 s each), on the same commit as seeds 3600 to 3799. Seed 1729 fails in job 12, a fault-free BF16 GEMM whose tile of 5 rows has weight check rows that overflow while its corner is finite and below 2^127. mld_chk follows the corner-only rule for non-finite values in chk.rst, the model follows the per-row rule in numerics.rst, and the tile ends FATAL where the model expects a data exception. The two documents disagree and the seed is a known issue
 
 Each root cause found by a failing seed has a directed test in
-``dv/top/mld_top_rcase_a.svh`` to ``mld_top_rcase_j.svh`` (tests
+``dv/top/mld_top_rcase_a.svh`` to ``mld_top_rcase_l.svh`` (tests
 ``top_rand_*``, ``top_dump_spacing`` and ``top_witness_past_ncols``).
 
 False alarms through the design
