@@ -133,7 +133,7 @@ Features not built or simplified:
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
-- The reduced mld_spm is missing from `make pnr`, and only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run.
+- The reduced mld_spm is missing from `make pnr`, and only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run. `make pnr-rcv` on the design as it lands placed mld_rcv and passed clock tree synthesis and global routing with no setup or hold violation (clock slack +320.5 ps, log `5_1_grt.log`), but detailed routing had 4,706 violations after its first pass and was stopped for time, so mld_rcv has no routed figures.
 - `make coverage` has not run to its end in one pass. On 44 of the tests of `make test` (run with `make coverage-run` two at a time, list in doc/verification.rst), every unit meets 90% of lines and of branches (lowest rtl/saf at 92.8% of lines, with top_saf_drain not run, so mld_saf_drain.v is at 61.5%), after the elaboration-time select functions of mld_pea.v were excluded with their reason. 168 of 241 functional bins are hit, and the report fails on the other 73 (listed in doc/verification.rst). The recovery paths and design figures of these tests were taken before the last mld_vpu split and testbench sampling change, which have not been run with coverage.
 - In that coverage run the directed top-level tests not built on the random class sampled no jobs, so the WATCHDOG code and the validator codes of top_desc_errors were not counted. The testbench now turns the job sampling off only while a random batch runs.
 - The chk, acc and feed unit tests and fault_smoke build their own testbenches in their scripts without the coverage options, and the model tests simulate no RTL, so `make coverage` gets no data from them.
