@@ -170,6 +170,7 @@ module chk_lane_top #(
       .lane_end(end_r0),
       .lane_end_next(fin_end),
       .lane_value(value_r0),
+      .lane_row_mag_good(1'b1),
       .lane_dbe(dbe_r0),
       .lane_ckind(ckind_r0),
       .lane_wsum(wsum_r0),
@@ -184,7 +185,6 @@ module chk_lane_top #(
       .lane_wide_fail(),
       .lane_nonfinite(),
       .lane_dbe_seen(),
-      .lane_mag_small(),
       .lane_recomb(),
       .lane_magrow()
   );

@@ -183,6 +183,28 @@ def check_kind(tile, p):
     return 'digit'
 
 
+def good_magnitude(bits):
+    """Finite and below 2^127"""
+    return ((bits >> 23) & 0xFF) < 254
+
+
+def located_nonfinite(tile, p):
+    """Non-finite value in column p that only a fault explains (doc/numerics.rst, Exceptions)"""
+    if tile.cse_nonfinite:
+        return False
+    magrow = tile.row(RK_MAG)[2][p]
+    wabs = tile.wabs[tile.plan.logical[p]]
+    for kind, _, values, _ in tile.rows:
+        if not is_nonfinite(values[p]) or not good_magnitude(values[tile.plan.mag]):
+            continue
+        if not good_magnitude(magrow):
+            continue
+        if kind in (RK_WCHK, RK_WABS) and not good_magnitude(wabs):
+            continue
+        return True
+    return False
+
+
 def model_verdict(tile):
     """Expected verdict, written from the checker rules"""
     pcols = len(tile.roles)
@@ -220,7 +242,6 @@ def model_verdict(tile):
     col_eval = [True] * pcols
     w_eval = [True] * pcols
     nonfinite = [False] * pcols
-    mag_small = False
     for p in range(pcols):
         if tile.roles[p] == ROLE_OFF:
             continue
@@ -248,9 +269,7 @@ def model_verdict(tile):
             abs_eval, abs_ok = fp_check(wabs_row, tile.wabs[log], tile.wabs[log], tile.kappa, tile.nterm)
             w_eval[p] = signed_eval and abs_eval
             failed |= (signed_eval and not signed_ok) or (abs_eval and not abs_ok)
-            nonfinite[p] = any(is_nonfinite(r[2][p]) for r in rows)
-            if tile.roles[p] == ROLE_MAG and ((magrow >> 23) & 0xFF) < 254:
-                mag_small = True
+            nonfinite[p] = located_nonfinite(tile, p)
         else:
             colsum = sum(column) & MASK32
             recomb = (256 * r1 + r0) & MASK32
@@ -262,7 +281,7 @@ def model_verdict(tile):
             wide_fail[p] = kind == 'digit' and wide != 256 * to_s32(r1) + to_s32(r0)
         fail32[p] = failed
     for p in range(pcols):
-        if fp and nonfinite[p] and not tile.cse_nonfinite and mag_small:
+        if nonfinite[p]:
             fail32[p] = True
 
     is_role = [r in (ROLE_DATA, ROLE_CSUM, ROLE_MAG) for r in tile.roles]
@@ -521,6 +540,43 @@ def main():
     out.group([inf_fault, corner, wrong], ['fp infinity from fault', 'fp corner check',
                                            'fp wrong value'])
 
+    # Non-finite values against the magnitudes that bound them. Weights of 2^126 in one column
+    # overflow its weight check rows and the magnitude column's, while tiny A keeps the corner small.
+    mag_lane = full.index(ROLE_MAG)
+    a = [[bf16(2.0 ** -100 * rng.uniform(0.5, 1.0)) for _ in range(rows)] for _ in range(4)]
+    b = [[bf16(2.0 ** 126) if j == 3 else bf16(rng.uniform(-1, 1)) for j in range(dcols)]
+         for _ in range(rows)]
+    overflow = Tile(True, a, b, full, dcols, rows)
+    assert is_nonfinite(overflow.row(RK_WCHK)[2][3]) and is_nonfinite(overflow.row(RK_WCHK)[2][mag_lane])
+    assert not is_nonfinite(overflow.row(RK_MAG)[2][mag_lane])
+    a, b = random_fp(rng, 6, 2 * rows, dcols)
+    weight_fault = Tile(True, a, b, full, dcols, rows)
+    weight_fault.row(RK_WCHK)[2][2] = 0x7F800000
+    big_wabs = Tile(True, a, b, full, dcols, rows)
+    big_wabs.row(RK_WCHK)[2][2] = 0x7F800000
+    big_wabs.row(RK_WABS)[2][2] = 0x7F000000
+    big_wabs.wabs[big_wabs.plan.logical[2]] = 0x7F000000
+    for tile, cls in ((overflow, VC_DATAEXC), (weight_fault, VC_LOCATED), (big_wabs, VC_DATAEXC)):
+        assert model_verdict(tile)['cls'] == cls
+    out.group([overflow, weight_fault, big_wabs], ['fp weight row overflow', 'fp infinity on weight row',
+                                                   'fp infinity large wabs'])
+
+    # The same fault under the encoder's non-finite flag, in the mirror, and under a large magnitude row
+    a, b = random_fp(rng, 6, rows, dcols)
+    flagged = Tile(True, a, b, full, dcols, rows)
+    flagged.row(RK_DATA, 3)[2][1] = 0x7F800000
+    flagged.cse_nonfinite = True
+    mirror = Tile(True, a, b, full, dcols, rows)
+    mirror.row(RK_DATA, 2)[2][full.index(ROLE_MIR)] = 0xFF800000
+    big_magrow = Tile(True, a, b, full, dcols, rows)
+    big_magrow.row(RK_DATA, 1)[2][4] = 0x7FC00000
+    big_magrow.row(RK_MAG)[2][4] = 0x7F000000
+    for tile, cls in ((flagged, VC_DATAEXC), (mirror, VC_PASS), (big_magrow, VC_DATAEXC)):
+        assert model_verdict(tile)['cls'] == cls
+    assert model_verdict(mirror)['obs_fail'] == 1 << full.index(ROLE_MIR)
+    out.group([flagged, mirror, big_magrow], ['fp infinity with cse flag', 'fp infinity in mirror',
+                                              'fp nan large magrow'])
+
     # Weight errors that cancel over the passes on the weight check row but not on its magnitude row
     a, b = random_int(rng, 6, 2 * rows, dcols)
     cancel_int = Tile(False, a, b, full, dcols, rows)
@@ -543,7 +599,6 @@ def main():
     out.group([inside, outside, tiny], ['fp edge inside', 'fp edge outside', 'fp subnormal range'])
 
     # The same edges on the magnitude column, whose bound uses the magnitude weight sum
-    mag_lane = full.index(ROLE_MAG)
     mag_inside = Tile(True, a, b, full, dcols, rows)
     margin_in = edge_wsum(mag_inside, mag_lane, True)
     mag_outside = Tile(True, a, b, full, dcols, rows)

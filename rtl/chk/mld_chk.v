@@ -56,7 +56,7 @@ module mld_chk (
   localparam ALIGN = ROW_LAT - COL_LAT;
   localparam PASS_SHIFT = $clog2(ROWS);
   localparam RANK_W = 6;
-  localparam LANE_RES_W = 8;
+  localparam LANE_RES_W = 7;
   localparam SIDE_W = 5 + MLD_SLOT_W + MLD_RT_ROW_W;
 
   input clk;
@@ -106,7 +106,6 @@ module mld_chk (
   reg [MLD_TC_MROWS_W-1:0] tile_mrows_q[0:MLD_SLOTS-1];
   reg [MLD_TC_KLEN_W-1:0] tile_klen_q[0:MLD_SLOTS-1];
   reg [MLD_TC_NCOLS_W-1:0] tile_ncols_q[0:MLD_SLOTS-1];
-  reg [ROLE_W-1:0] tile_role_q[0:MLD_SLOTS-1];
 
   always @(posedge clk or negedge rst_n) begin : tile_capture
     integer slot_index;
@@ -118,7 +117,6 @@ module mld_chk (
         tile_mrows_q[slot_index] <= {MLD_TC_MROWS_W{1'b0}};
         tile_klen_q[slot_index] <= {MLD_TC_KLEN_W{1'b0}};
         tile_ncols_q[slot_index] <= {MLD_TC_NCOLS_W{1'b0}};
-        tile_role_q[slot_index] <= {ROLE_W{1'b0}};
       end
     end else if (issue) begin
       tile_fp_q[rcv_iss_slot] <= (rcv_iss_tile[MLD_TC_FMTA_LSB+:MLD_FMT_W] != MLD_FMT_INT8);
@@ -127,7 +125,6 @@ module mld_chk (
       tile_mrows_q[rcv_iss_slot] <= rcv_iss_tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W];
       tile_klen_q[rcv_iss_slot] <= rcv_iss_tile[MLD_TC_KLEN_LSB+:MLD_TC_KLEN_W];
       tile_ncols_q[rcv_iss_slot] <= rcv_iss_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W];
-      tile_role_q[rcv_iss_slot] <= rcv_iss_role;
     end
   end
 
@@ -177,6 +174,20 @@ module mld_chk (
     end
   end
 
+  // Place the magnitude column a cycle ahead of the plan, because the row flags read it on
+  // acc_fin_valid, as the tile end row does
+  reg [1:0] derive_mag_at;
+
+  always @(*) begin : magnitude_place
+    integer lane_index;
+    derive_mag_at = 2'd0;
+    for (lane_index = DCOLS - 1; lane_index < PCOLS; lane_index = lane_index + 1) begin
+      if (derive_role_q[lane_index*MLD_ROLE_W+:MLD_ROLE_W] == MLD_ROLE_MAG) begin
+        derive_mag_at = lane_index[1:0] - DCOLS[1:0] + 2'd1;
+      end
+    end
+  end
+
   // Register the ranks, then derive the plan from them
   reg plan_valid_q;
   reg [MLD_SLOT_W-1:0] plan_slot_q;
@@ -211,7 +222,7 @@ module mld_chk (
   reg [PCOLS*3-1:0] plan_wsel;
   reg [DCOLS*2-1:0] plan_offset;
   reg [DCOLS-1:0] plan_lane_used;
-  reg [1:0] plan_csum_at, plan_mag_at;
+  reg [1:0] plan_csum_at;
   reg [RANK_W-1:0] active_total, old_width;
   reg [RANK_W-1:0] rank_of[0:PCOLS-1];
   reg [RANK_W-1:0] active_of[0:PCOLS-1];
@@ -231,7 +242,6 @@ module mld_chk (
     old_width = (active_total - 6'd2 < DCOLS[RANK_W-1:0]) ? (active_total - 6'd2) : DCOLS[RANK_W-1:0];
 
     plan_csum_at = 2'd0;
-    plan_mag_at = 2'd0;
     for (lane_index = 0; lane_index < PCOLS; lane_index = lane_index + 1) begin
       role_of = derive_role[lane_index*MLD_ROLE_W+:MLD_ROLE_W];
       plan_is_role[lane_index] = (role_of == MLD_ROLE_DATA) || (role_of == MLD_ROLE_CSUM) ||
@@ -269,9 +279,6 @@ module mld_chk (
       endcase
       if ((lane_index >= DCOLS - 1) && (role_of == MLD_ROLE_CSUM)) begin
         plan_csum_at = lane_index[1:0] - DCOLS[1:0] + 2'd1;
-      end
-      if ((lane_index >= DCOLS - 1) && (role_of == MLD_ROLE_MAG)) begin
-        plan_mag_at = lane_index[1:0] - DCOLS[1:0] + 2'd1;
       end
     end
 
@@ -382,11 +389,11 @@ module mld_chk (
         plan_offset_q[plan_slot_q] <= plan_offset;
         plan_lane_used_q[plan_slot_q] <= plan_lane_used;
         plan_csum_at_q[plan_slot_q] <= plan_csum_at;
-        plan_mag_at_q[plan_slot_q] <= plan_mag_at;
       end
       if (derive_valid_q) begin
         plan_kappa_q[derive_slot_q]   <= kappa_value;
         plan_end_row_q[derive_slot_q] <= derive_end_row;
+        plan_mag_at_q[derive_slot_q]  <= derive_mag_at;
       end
     end
   end
@@ -462,6 +469,15 @@ module mld_chk (
     end else begin
       end_r0 <= end_next;
     end
+  end
+
+  // Flag the rows whose magnitude column value is finite and below 2^127
+  wire [1:0] fin_mag_at = plan_mag_at_q[fin_slot];
+  wire [7:0] fin_mag_exp = acc_fin_data[(DCOLS-1+{30'd0, fin_mag_at})*32+23+:8];
+  reg row_mag_good_r0;
+
+  always @(posedge clk) begin
+    row_mag_good_r0 <= (fin_mag_exp < MLD_CHK_MAG_EXP_LIM);
   end
 
   wire [MLD_SLOT_W-1:0] slot_r0 = tag_r0[MLD_RT_SLOT_LSB+:MLD_SLOT_W];
@@ -563,32 +579,32 @@ module mld_chk (
       end
 
       mld_chk_lane u_lane (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .lane_valid    (valid_r0),
-          .lane_int      (!fp_r0),
-          .lane_kind     (kind_r0),
-          .lane_row      (row_r0),
-          .lane_end      (end_r0),
-          .lane_end_next (end_next),
-          .lane_value    (data_r0[lane*32+:32]),
-          .lane_dbe      (dbe_r0[lane]),
-          .lane_ckind    (ckind_r0[lane*MLD_CHK_CK_W+:MLD_CHK_CK_W]),
-          .lane_wsum     (wsum_sel),
-          .lane_wabs     (wabs_sel),
-          .lane_kappa    (kappa_r0),
-          .lane_nterm    (nterm_r0),
-          .lane_res_valid(lane_res_valid[lane]),
-          .lane_col_eval (lane_res[lane*LANE_RES_W+0]),
-          .lane_col_fail (lane_res[lane*LANE_RES_W+1]),
-          .lane_w_eval   (lane_res[lane*LANE_RES_W+2]),
-          .lane_w_fail   (lane_res[lane*LANE_RES_W+3]),
-          .lane_wide_fail(lane_res[lane*LANE_RES_W+4]),
-          .lane_nonfinite(lane_res[lane*LANE_RES_W+5]),
-          .lane_dbe_seen (lane_res[lane*LANE_RES_W+6]),
-          .lane_mag_small(lane_res[lane*LANE_RES_W+7]),
-          .lane_recomb   (lane_recomb[lane*32+:32]),
-          .lane_magrow   (lane_magrow[lane*32+:32])
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .lane_valid       (valid_r0),
+          .lane_int         (!fp_r0),
+          .lane_kind        (kind_r0),
+          .lane_row         (row_r0),
+          .lane_end         (end_r0),
+          .lane_end_next    (end_next),
+          .lane_value       (data_r0[lane*32+:32]),
+          .lane_row_mag_good(row_mag_good_r0),
+          .lane_dbe         (dbe_r0[lane]),
+          .lane_ckind       (ckind_r0[lane*MLD_CHK_CK_W+:MLD_CHK_CK_W]),
+          .lane_wsum        (wsum_sel),
+          .lane_wabs        (wabs_sel),
+          .lane_kappa       (kappa_r0),
+          .lane_nterm       (nterm_r0),
+          .lane_res_valid   (lane_res_valid[lane]),
+          .lane_col_eval    (lane_res[lane*LANE_RES_W+0]),
+          .lane_col_fail    (lane_res[lane*LANE_RES_W+1]),
+          .lane_w_eval      (lane_res[lane*LANE_RES_W+2]),
+          .lane_w_fail      (lane_res[lane*LANE_RES_W+3]),
+          .lane_wide_fail   (lane_res[lane*LANE_RES_W+4]),
+          .lane_nonfinite   (lane_res[lane*LANE_RES_W+5]),
+          .lane_dbe_seen    (lane_res[lane*LANE_RES_W+6]),
+          .lane_recomb      (lane_recomb[lane*32+:32]),
+          .lane_magrow      (lane_magrow[lane*32+:32])
       );
     end
   endgenerate
@@ -667,38 +683,22 @@ module mld_chk (
   // Form the verdict at the tile's last row check
   wire [PCOLS-1:0] is_role_v = plan_is_role_q[res_slot];
   wire [PCOLS-1:0] is_obs_v = plan_is_obs_q[res_slot];
-  wire [PCOLS-1:0] csum_mag_v;
   reg [PCOLS-1:0] col_eval_v, w_eval_v, fail32_v, wide_fail_v, nonfinite_v;
-  reg corner_ok_v;
   reg [PCOLS-1:0] role_fail_v, obs_fail_v, obs_eval_v;
   reg [RANK_W-1:0] role_fail_count;
   reg [MLD_CHK_EXC_W+1:0] col_exc_count;
   reg [MLD_CHK_EXC_W+1:0] exc_total;
   reg [MLD_VC_W-1:0] class_v;
 
-  generate
-    for (lane = 0; lane < PCOLS; lane = lane + 1) begin : g_mag
-      wire [MLD_ROLE_W-1:0] role = tile_role_q[res_slot][lane*MLD_ROLE_W+:MLD_ROLE_W];
-      assign csum_mag_v[lane] = (role == MLD_ROLE_MAG);
-    end
-  endgenerate
-
   always @(*) begin : verdict_form
     integer lane_index;
-    corner_ok_v = 1'b0;
-    for (lane_index = 0; lane_index < PCOLS; lane_index = lane_index + 1) begin
-      if (csum_mag_v[lane_index] && lane_res_v[lane_index*LANE_RES_W+7]) begin
-        corner_ok_v = 1'b1;
-      end
-    end
-
-    // A non-finite result with finite operands and a small magnitude comes from a fault
+    // A non-finite result with finite operands and good magnitudes comes from a fault
     for (lane_index = 0; lane_index < PCOLS; lane_index = lane_index + 1) begin
       col_eval_v[lane_index] = lane_res_v[lane_index*LANE_RES_W+0];
       w_eval_v[lane_index] = lane_res_v[lane_index*LANE_RES_W+2];
       wide_fail_v[lane_index] = lane_res_v[lane_index*LANE_RES_W+4];
       nonfinite_v[lane_index] = lane_res_v[lane_index*LANE_RES_W+5] && res_fp &&
-          !nonfinite_q[res_slot] && corner_ok_v;
+          !nonfinite_q[res_slot];
       fail32_v[lane_index] = lane_res_v[lane_index*LANE_RES_W+1] ||
           lane_res_v[lane_index*LANE_RES_W+3] || lane_res_v[lane_index*LANE_RES_W+6] ||
           nonfinite_v[lane_index];

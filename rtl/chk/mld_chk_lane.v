@@ -10,6 +10,7 @@ module mld_chk_lane (
     lane_end,
     lane_end_next,
     lane_value,
+    lane_row_mag_good,
     lane_dbe,
     lane_ckind,
     lane_wsum,
@@ -24,7 +25,6 @@ module mld_chk_lane (
     lane_wide_fail,
     lane_nonfinite,
     lane_dbe_seen,
-    lane_mag_small,
     lane_recomb,
     lane_magrow
 );
@@ -44,6 +44,7 @@ module mld_chk_lane (
   input lane_end;
   input lane_end_next;
   input [31:0] lane_value;
+  input lane_row_mag_good;
   input lane_dbe;
   input [MLD_CHK_CK_W-1:0] lane_ckind;
   input [31:0] lane_wsum;
@@ -58,11 +59,16 @@ module mld_chk_lane (
   output lane_wide_fail;
   output lane_nonfinite;
   output lane_dbe_seen;
-  output lane_mag_small;
   output [31:0] lane_recomb;
   output [31:0] lane_magrow;
   wire is_data = lane_valid && (lane_kind == MLD_RK_DATA);
   wire value_nonfinite = (lane_value[30:23] == MLD_F32_EXP_MAX);
+
+  // Count a non-finite value only on a row whose magnitude column value is finite and below
+  // 2^127. Keep the weight check rows apart, because they also need a good weight magnitude sum.
+  wire weight_row = (lane_kind == MLD_RK_WCHK) || (lane_kind == MLD_RK_WABS);
+  wire nonfinite_row = value_nonfinite && lane_row_mag_good && !weight_row;
+  wire nonfinite_weight = value_nonfinite && lane_row_mag_good && weight_row;
 
   // Running column sum, four partial sums by row index. Updates still in flight when a tile
   // ends come from a tile without check rows and are dropped.
@@ -150,7 +156,8 @@ module mld_chk_lane (
 
   // Check row values and sticky flags
   reg [31:0] digit0_q, digit1_q, digit2_q, magrow_q, wcheck_q, wabs_check_q;
-  reg nonfinite_q;
+  reg nonfinite_row_q;
+  reg nonfinite_weight_q;
   reg dbe_q;
 
   always @(posedge clk) begin
@@ -169,10 +176,12 @@ module mld_chk_lane (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nonfinite_q <= 1'b0;
+      nonfinite_row_q <= 1'b0;
+      nonfinite_weight_q <= 1'b0;
       dbe_q <= 1'b0;
     end else if (lane_valid) begin
-      nonfinite_q <= !lane_end && (nonfinite_q || value_nonfinite);
+      nonfinite_row_q <= !lane_end && (nonfinite_row_q || nonfinite_row);
+      nonfinite_weight_q <= !lane_end && (nonfinite_weight_q || nonfinite_weight);
       dbe_q <= !lane_end && (dbe_q || lane_dbe);
     end
   end
@@ -187,7 +196,8 @@ module mld_chk_lane (
   reg [31:0] snap_wsum_q, snap_wabs_q;
   reg [31:0] digit_first, digit_second;
   reg [MLD_CHK_WIDE_W-1:0] snap_wide_q;
-  reg snap_nonfinite_q;
+  reg snap_nonfinite_row_q;
+  reg snap_nonfinite_weight_q;
   reg snap_dbe_q;
   reg [MLD_CHK_KAPPA_W-1:0] snap_kappa_q;
   reg [MLD_CHK_NTERM_W-1:0] snap_nterm_q;
@@ -268,7 +278,8 @@ module mld_chk_lane (
   always @(posedge clk) begin
     if (take_q[3]) begin
       snap_wide_q <= wide_q;
-      snap_nonfinite_q <= nonfinite_q || value_nonfinite;
+      snap_nonfinite_row_q <= nonfinite_row_q || nonfinite_row;
+      snap_nonfinite_weight_q <= nonfinite_weight_q || nonfinite_weight;
       snap_dbe_q <= dbe_q || lane_dbe;
       snap_kappa_q <= lane_kappa;
       snap_nterm_q <= lane_nterm;
@@ -374,26 +385,27 @@ module mld_chk_lane (
   );
 
   // Carry the snapshot beside the adders
-  localparam SIDE_W = 6 + MLD_CHK_CK_W + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W + 64;
-  localparam CK_AT = 64 + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W;
+  localparam SIDE_W = 6 + MLD_CHK_CK_W + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W + 32;
+  localparam CK_AT = 32 + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W;
   localparam SIDE_STAGES = 4;
   wire [MLD_CHK_WIDE_W-1:0] recomb_wide = {{(MLD_CHK_WIDE_W - 32) {snap_digit1_q[31]}}, snap_digit1_q} * 256 +
       {{(MLD_CHK_WIDE_W - 32) {snap_digit0_q[31]}}, snap_digit0_q};
   wire wide_fail_c0 = (snap_wide_q != recomb_wide);
   wire w_int_fail_c0 = (snap_wcheck_q != snap_wsum_q) || (snap_wabs_check_q != snap_wabs_q);
-  wire mag_small_c0 = (snap_magrow_q[30:23] < MLD_CHK_CORNER_EXP_LIM);
+  wire magrow_good_c0 = (snap_magrow_q[30:23] < MLD_CHK_MAG_EXP_LIM);
+  wire wabs_good_c0 = (snap_wabs_q[30:23] < MLD_CHK_MAG_EXP_LIM);
+  wire nonfinite_c0 = magrow_good_c0 && (snap_nonfinite_row_q || (snap_nonfinite_weight_q && wabs_good_c0));
   wire [SIDE_W-1:0] side_c0 = {
     snap_valid_q,
     snap_int_q,
     wide_fail_c0,
     w_int_fail_c0,
-    snap_nonfinite_q,
+    nonfinite_c0,
     snap_dbe_q,
     snap_ckind_q,
     snap_kappa_q,
     snap_nterm_q,
-    snap_magrow_q,
-    {mag_small_c0, 31'd0}
+    snap_magrow_q
   };
   reg [SIDE_W-1:0] side_q[1:SIDE_STAGES];
 
@@ -414,9 +426,9 @@ module mld_chk_lane (
   wire [SIDE_W-1:0] side_c4 = side_q[SIDE_STAGES];
   wire valid_c4 = side_c4[SIDE_W-1];
   wire [MLD_CHK_CK_W-1:0] ckind_c4 = side_c4[CK_AT+:MLD_CHK_CK_W];
-  wire [MLD_CHK_KAPPA_W-1:0] kappa_c4 = side_c4[64+MLD_CHK_NTERM_W+:MLD_CHK_KAPPA_W];
-  wire [MLD_CHK_NTERM_W-1:0] nterm_c4 = side_c4[64+:MLD_CHK_NTERM_W];
-  wire [31:0] magrow_c4 = side_c4[32+:32];
+  wire [MLD_CHK_KAPPA_W-1:0] kappa_c4 = side_c4[32+MLD_CHK_NTERM_W+:MLD_CHK_KAPPA_W];
+  wire [MLD_CHK_NTERM_W-1:0] nterm_c4 = side_c4[32+:MLD_CHK_NTERM_W];
+  wire [31:0] magrow_c4 = side_c4[0+:32];
   wire corner_c4 = (ckind_c4 == MLD_CHK_CK_CORNER);
 
   // Column check against the digits, or the one-sided corner check
@@ -489,8 +501,7 @@ module mld_chk_lane (
   assign lane_wide_fail = int_done && (ckind_done == MLD_CHK_CK_DIGIT) && side_done[SIDE_W-3];
   assign lane_nonfinite = !int_done && side_done[SIDE_W-5];
   assign lane_dbe_seen = side_done[SIDE_W-6];
-  assign lane_mag_small = side_done[31];
-  assign lane_magrow = side_done[32+:32];
+  assign lane_magrow = side_done[0+:32];
   assign lane_recomb = recomb_tail_q[TAIL];
 
 endmodule

@@ -38,4 +38,4 @@ localparam [1:0] MLD_CHK_CK_DIGIT = 2'd1;
 localparam [1:0] MLD_CHK_CK_CORNER = 2'd2;
 
 // Magnitude limit for the non-finite rule, exponent field of 2^127
-localparam [7:0] MLD_CHK_CORNER_EXP_LIM = 8'd254;
+localparam [7:0] MLD_CHK_MAG_EXP_LIM = 8'd254;
