@@ -758,10 +758,12 @@ static void check_tile(tile_t *t, int rule, unsigned int *vrd) {
     /* A non-finite result that no operand or magnitude explains is a fault */
     for (r = 0; r < t->total_rows && !t->nonfinite; r++) {
       float x = u2f(v[(size_t)r * pcols + p]);
+      int weight_row = t->kind[r] == MLD_MODEL_RK_WCHK || t->kind[r] == MLD_MODEL_RK_WABS;
       if (isfinite(x)) continue;
       if (big_or_nonfinite(u2f(v[(size_t)r * pcols + mag_p])) ||
           big_or_nonfinite(u2f(v[(size_t)magrow * pcols + p])))
         continue;
+      if (weight_row && big_or_nonfinite(t->wabs[l])) continue;
       fail[p] = 1;
     }
   }
