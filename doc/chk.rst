@@ -127,11 +127,20 @@ in the second stage and added over the second and third, with the carry of
 the low 33 bits registered between them.
 
 A check whose inputs contain a NaN or an infinity is not evaluable. The bound
-itself cannot overflow, because ``kappa * 2^-24`` is below one. A
-non-finite value in any row of a column is still a failure of that column
-when ``cse_nonfinite`` is 0 for the tile and the magnitude column's
-magnitude row value is finite and below 2^127. A fault that turns a finite
-result into infinity is then located rather than released.
+itself cannot overflow, because ``kappa * 2^-24`` is below one. When a
+non-finite value is still a failure of its column is given once, in the
+Numerics page, section Exceptions, and the checker follows it exactly.
+
+Each lane applies that rule with two sticky flags per tile. As a row arrives
+on ``acc_fin_valid``, the checker compares the exponent field of its magnitude
+column value with 254 and registers the result beside the row for every
+lane. A lane sets its first flag for a non-finite value on a data, digit or
+magnitude row whose magnitude column value passed, and its second flag for
+one on either weight check row whose magnitude column value passed. At the
+tile end the lane keeps the first flag only if its own magnitude row value is
+finite and below 2^127, and the second only if ``cse_wabs`` of its logical
+column is as well. The verdict counts the result for FP tiles with
+``cse_nonfinite`` 0.
 
 Verdict
 -------
@@ -272,6 +281,12 @@ the verdict latency, kappa and n, and every dump word, and checks that
      - data exception
    * - FP infinity from a fault, inflated magnitude column, one wrong value
      - located
+   * - FP infinity from a fault on the weight check row, all magnitudes good
+     - located
+   * - FP weight check rows overflowed by a column of ``2^126`` weights (infinite row magnitude, corner finite), infinity on the weight check row beside a ``cse_wabs`` of ``2^127``, NaN in a column whose magnitude row value is ``2^127``, infinity from a fault with ``cse_nonfinite`` set
+     - data exception
+   * - FP infinity in the mirror column, all magnitudes good
+     - pass (mirror in ``chk_vrd_obs_fail``)
    * - INT and FP with a wrong magnitude weight check row value in one column
      - located
    * - FP weight sum just inside and just outside the bound

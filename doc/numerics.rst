@@ -258,12 +258,23 @@ Exceptions
 A check whose inputs include a NaN or an infinity, or whose magnitude or
 threshold overflows FP32, is not evaluable and counts as a data exception.
 
-A non-finite value in a role column is a failure of that column (a located
-fault) unless mld_cse saw a NaN or infinity among the tile's valid operands
-(``cse_nonfinite``), or the row's magnitude column value or the column's
-magnitude row value is at least 2^127 or not finite. Without this rule a
-fault that drives one result to infinity would be released as a data
-exception.
+A non-finite value (NaN or infinity) in any row of a role column, data row
+or check row, is a failure of that column, and so a located fault, only when
+all of the following hold:
+
+* ``cse_nonfinite`` is 0 for the tile, so mld_cse saw no NaN or infinity
+  among the tile's valid operands.
+* The row's magnitude column value is finite and below 2^127.
+* The column's magnitude row value is finite and below 2^127.
+* For a value on the weight check row or the magnitude weight check row, the
+  weight magnitude sum of the column (``cse_wabs`` of its logical column) is
+  also finite and below 2^127.
+
+Otherwise the data can explain the value, and the checks it enters are not
+evaluable and count as data exceptions. A fault that turns a finite result
+into infinity in a row and column whose magnitudes are finite and below 2^127
+is still located, where it would otherwise be released as a data exception.
+Observer columns (mirror, witness) follow the same rule for their evidence.
 
 The verdict is located when one or two role columns fail, unlocated when a
 row check fails with no role column failing or more than two role columns
