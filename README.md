@@ -103,8 +103,7 @@ report them and fail on any other failure.
 Data corruption and targets missed:
 - The window stream parity in mld_feed_win has not been synthesized; the mld_feed figure is from an earlier commit.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
-- `test:top_rand_overflow_committed_column`: a fault-free BF16 GEMM whose weight check rows overflow to infinity while its corner stays finite and below 2^127 ends FATAL. mld_chk applies the corner-only rule for non-finite values of doc/chk.rst (FP threshold), so every column whose weight check holds an infinity fails, the tile is unlocated and goes FATAL after its retry. The model applies the rule of doc/numerics.rst (Exceptions), which also exempts a value whose row has a non-finite magnitude column value, and predicts a data exception. The two documents disagree, and neither the design nor the specification has been changed. The test runs a 37x10x120 GEMM to E4M3 with ReLU and a residual, one row of A at 64 and one column of B at 2^122, after a committed column and again on an empty map, and both jobs end FATAL where the model ends NONE. It was built from random seed 1729 at the full size (`make test-random-sweep FIRST=1729 LAST=1729 N=20 SIZE=full`), whose job 12 (M 37, N 34, K 661, a column of B at 2^120) fails the same way on its tile of 5 rows.
-- `test:top_rand_overflow_committed_column_full`: the same case at the full size with the seed's column of 2^120 and K 661. It has not run yet.
+- `test:top_rand_overflow_committed_column_full`: the full-size form of top_rand_overflow_committed_column, a fault-free BF16 GEMM from random seed 1729 whose weight check rows overflow to infinity while its corner stays finite, here with the seed's column of 2^120 and K 661. It has not run yet on the checker that follows the non-finite rule of doc/numerics.rst (Exceptions).
 - `test:top_rand_overflow_committed_replay_full`: replays jobs 10 and 12 of seed 1729 with the seed's own operands. It has not run yet.
 - `test:top_rand_overflow_replay_full`: replays job 12 of seed 1729 alone on an empty map. It has not run yet.
 - Seed 1729 is the only failure of the last sweep on the design as it lands: `make test-random-sweep` at the reduced size with 40 jobs passed all 200 seeds from 3600 to 3799, and at the full size with 20 jobs passed 9 of the 10 seeds from 1720 to 1729 (doc/verification.rst).
