@@ -334,11 +334,11 @@ module chk_lane_top #(
   end
 
   // Tie the snapshot and the result pipeline to the tile that ended
-  localparam SIDE_W = 6 + MLD_CHK_CK_W + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W + 64;
+  localparam SIDE_W = 6 + MLD_CHK_CK_W + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W + 32;
   localparam SIDE_VALID = SIDE_W - 1;
   localparam SIDE_INT = SIDE_W - 2;
   localparam SIDE_W_FAIL = SIDE_W - 4;
-  localparam SIDE_CK = 64 + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W;
+  localparam SIDE_CK = 32 + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W;
 
   wire [31:0] snap_sum = (u_lane.snap_partial_q[0] + u_lane.snap_partial_q[1]) +
       (u_lane.snap_partial_q[2] + u_lane.snap_partial_q[3]);
