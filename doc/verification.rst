@@ -1224,9 +1224,43 @@ after the fixes that their failures led to.
      - ``make test-random-sweep FIRST=1720 LAST=1729 N=20 SIZE=full PAR=2``
      - 9 of 10 pass (173 s to 1,786 s each), on the same commit as seeds 3600 to 3799. Seed 1729 fails in job 12, a fault-free BF16 GEMM whose tile of 5 rows has weight check rows that overflow while its corner is finite and below 2^127. mld_chk follows the corner-only rule for non-finite values in chk.rst, the model follows the per-row rule in numerics.rst, and the tile ends FATAL where the model expects a data exception. The two documents disagree and the seed is a known issue
 
-Each root cause found by a failing seed has a directed test in
-``dv/top/mld_top_rcase_a.svh`` to ``mld_top_rcase_l.svh`` (tests
-``top_rand_*``, ``top_dump_spacing`` and ``top_witness_past_ncols``).
+Each root cause found by a failing seed has a directed test. The tests are
+kept in files named after what they exercise, each a file
+``dv/top/mld_top_rcase_<name>.svh`` with its package and class
+``mld_top_rcase_<name>`` and its make file ``mk/top_rcase_<name>.mk``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Tests
+   * - ``staging_stuck``
+     - ``top_rand_dw_staging_align``, ``top_rand_conv_band_in_padding``, ``top_rand_stuck_second_column``, ``top_rand_stuck_below_threshold_in_flight``
+   * - ``padding_fatal``
+     - ``top_rand_stuck_pad_column``, ``top_rand_band_in_padding``, ``top_rand_dump_int8_short_k``, ``top_rand_fatal_released_beside``
+   * - ``short_shapes``
+     - ``top_rand_conv_empty_band``, ``top_rand_dump_short_k_fatal``, ``top_rand_dw_e4m3_one_row``
+   * - ``dump_overlap``
+     - ``top_rand_dump_overlap_last_mtile``, ``top_rand_dump_overlap_one_pass``, ``top_rand_dw_raw_kernel_3x1``
+   * - ``odd_taps_k_edge``
+     - ``top_rand_dw_staging_odd_taps``, ``top_rand_pool_pad_band``, ``top_rand_bf16_k_edge`` (and ``_full``)
+   * - ``dump_witness``
+     - ``top_dump_spacing``, ``top_witness_past_ncols``, ``top_rand_pass_on_committed_column``
+   * - ``narrowing``
+     - ``top_rand_stuck_witness_zero``
+   * - ``last_pixel``
+     - ``top_rand_pool_last_pixel``, ``top_rand_pool_last_pixel_replay``
+   * - ``third_column``
+     - ``top_rand_third_column_beside``, ``top_rand_second_column_beside``
+   * - ``tail_column``
+     - ``top_rand_stuck_tail_column`` (and ``_full``), ``top_rand_stuck_tail_column_replay_full``
+   * - ``cover_paths``
+     - ``top_rand_column_paths``, ``top_rand_lane_twice``, ``top_rand_large_sizes``
+   * - ``overflow``
+     - ``top_rand_overflow_committed_column`` (and ``_full``), ``top_rand_overflow_committed_replay_full``, ``top_rand_overflow_replay_full``
+
+The seed replay that several of these tests use is in
+``mld_top_rcase_padding_fatal.svh``.
 
 False alarms through the design
 -------------------------------
@@ -1443,7 +1477,7 @@ paired with an FP format, and K above 256. The status codes FETCH (no status
 record is written) and XF_WINDOW (not reachable from a valid descriptor)
 are excluded too.
 
-The directed cases of ``mk/top_rcase_k.mk`` aim at bins that the other
+The directed cases of ``mk/top_rcase_cover_paths.mk`` aim at bins that the other
 tests leave empty:
 
 .. list-table::

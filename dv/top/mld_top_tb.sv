@@ -2,18 +2,18 @@
 `include "mld_top_acct.svh"
 `include "mld_top_cases.svh"
 `include "mld_top_random.svh"
-`include "mld_top_rcase_a.svh"
-`include "mld_top_rcase_b.svh"
-`include "mld_top_rcase_c.svh"
-`include "mld_top_rcase_d.svh"
-`include "mld_top_rcase_e.svh"
-`include "mld_top_rcase_f.svh"
-`include "mld_top_rcase_g.svh"
-`include "mld_top_rcase_h.svh"
-`include "mld_top_rcase_i.svh"
-`include "mld_top_rcase_j.svh"
-`include "mld_top_rcase_k.svh"
-`include "mld_top_rcase_l.svh"
+`include "mld_top_rcase_staging_stuck.svh"
+`include "mld_top_rcase_padding_fatal.svh"
+`include "mld_top_rcase_short_shapes.svh"
+`include "mld_top_rcase_dump_overlap.svh"
+`include "mld_top_rcase_odd_taps_k_edge.svh"
+`include "mld_top_rcase_dump_witness.svh"
+`include "mld_top_rcase_narrowing.svh"
+`include "mld_top_rcase_last_pixel.svh"
+`include "mld_top_rcase_third_column.svh"
+`include "mld_top_rcase_tail_column.svh"
+`include "mld_top_rcase_cover_paths.svh"
+`include "mld_top_rcase_overflow.svh"
 `include "mld_top_falsealarm.svh"
 module mld_top_tb;
   import mld_tb_pkg::*;
@@ -710,18 +710,18 @@ module mld_top_tb;
         "saf_drain_busy": test_saf_drain_busy(this);
         default: begin
           bit found;
-          mld_top_rcase_a_pkg::mld_top_rcase_a::run(this, name, found);
-          if (!found) mld_top_rcase_b_pkg::mld_top_rcase_b::run(this, name, found);
-          if (!found) mld_top_rcase_c_pkg::mld_top_rcase_c::run(this, name, found);
-          if (!found) mld_top_rcase_d_pkg::mld_top_rcase_d::run(this, name, found);
-          if (!found) mld_top_rcase_e_pkg::mld_top_rcase_e::run(this, name, found);
-          if (!found) mld_top_rcase_f_pkg::mld_top_rcase_f::run(this, name, found);
-          if (!found) mld_top_rcase_g_pkg::mld_top_rcase_g::run(this, name, found);
-          if (!found) mld_top_rcase_h_pkg::mld_top_rcase_h::run(this, name, found);
-          if (!found) mld_top_rcase_i_pkg::mld_top_rcase_i::run(this, name, found);
-          if (!found) mld_top_rcase_j_pkg::mld_top_rcase_j::run(this, name, found);
-          if (!found) mld_top_rcase_k_pkg::mld_top_rcase_k::run(this, name, found);
-          if (!found) mld_top_rcase_l_pkg::mld_top_rcase_l::run(this, name, found);
+          mld_top_rcase_staging_stuck_pkg::mld_top_rcase_staging_stuck::run(this, name, found);
+          if (!found) mld_top_rcase_padding_fatal_pkg::mld_top_rcase_padding_fatal::run(this, name, found);
+          if (!found) mld_top_rcase_short_shapes_pkg::mld_top_rcase_short_shapes::run(this, name, found);
+          if (!found) mld_top_rcase_dump_overlap_pkg::mld_top_rcase_dump_overlap::run(this, name, found);
+          if (!found) mld_top_rcase_odd_taps_k_edge_pkg::mld_top_rcase_odd_taps_k_edge::run(this, name, found);
+          if (!found) mld_top_rcase_dump_witness_pkg::mld_top_rcase_dump_witness::run(this, name, found);
+          if (!found) mld_top_rcase_narrowing_pkg::mld_top_rcase_narrowing::run(this, name, found);
+          if (!found) mld_top_rcase_last_pixel_pkg::mld_top_rcase_last_pixel::run(this, name, found);
+          if (!found) mld_top_rcase_third_column_pkg::mld_top_rcase_third_column::run(this, name, found);
+          if (!found) mld_top_rcase_tail_column_pkg::mld_top_rcase_tail_column::run(this, name, found);
+          if (!found) mld_top_rcase_cover_paths_pkg::mld_top_rcase_cover_paths::run(this, name, found);
+          if (!found) mld_top_rcase_overflow_pkg::mld_top_rcase_overflow::run(this, name, found);
           if (!found) mld_top_falsealarm_pkg::mld_top_falsealarm::run(this, name, found);
           if (!found) super.run_test(name);
         end

@@ -1,10 +1,10 @@
-// Directed cases from random seeds, group f
-package mld_top_rcase_f_pkg;
+// Dump spacing and witness runs on committed columns
+package mld_top_rcase_dump_witness_pkg;
   import mld_tb_pkg::*;
   import mld_top_tb_pkg::*;
   import mld_top_random_pkg::*;
 
-  class mld_top_rcase_f extends mld_top_random;
+  class mld_top_rcase_dump_witness extends mld_top_random;
     function new(mld_top_tests env);
       super.new(env);
     endfunction
@@ -100,7 +100,7 @@ package mld_top_rcase_f_pkg;
     // tile's FP error lies below the check bound, so it must run again on the new map rather than store
     // what the stuck column computed.
     task pass_on_committed_column();
-      mld_top_rcase_b_pkg::mld_top_rcase_b replayer = new(env);
+      mld_top_rcase_padding_fatal_pkg::mld_top_rcase_padding_fatal replayer = new(env);
       int keep[$] = '{12};
       replayer.only_fault = F_STUCK;
       replayer.replay(30, keep);
@@ -108,7 +108,7 @@ package mld_top_rcase_f_pkg;
 
     // Run the named case, or leave found clear for a name of another group
     static task run(mld_top_tests env, string name, output bit found);
-      mld_top_rcase_f test = new(env);
+      mld_top_rcase_dump_witness test = new(env);
       found = 1;
       case (name)
         "dump_spacing": test.dump_spacing();

@@ -1,10 +1,10 @@
-// Directed cases from random seeds, group h
-package mld_top_rcase_h_pkg;
+// Window output rows that hold their result
+package mld_top_rcase_last_pixel_pkg;
   import mld_tb_pkg::*;
   import mld_top_tb_pkg::*;
   import mld_top_random_pkg::*;
 
-  class mld_top_rcase_h extends mld_top_random;
+  class mld_top_rcase_last_pixel extends mld_top_random;
     function new(mld_top_tests env);
       super.new(env);
     endfunction
@@ -63,14 +63,14 @@ package mld_top_rcase_h_pkg;
 
     // Seed 2075 job 12 alone, with the seed's operands, output fill and memory timing
     task pool_last_pixel_replay();
-      mld_top_rcase_b_pkg::mld_top_rcase_b replayer = new(env);
+      mld_top_rcase_padding_fatal_pkg::mld_top_rcase_padding_fatal replayer = new(env);
       int keep[$] = '{12};
       replayer.replay(40, keep);
     endtask
 
     // Run the named case, or leave found clear for a name of another group
     static task run(mld_top_tests env, string name, output bit found);
-      mld_top_rcase_h test = new(env);
+      mld_top_rcase_last_pixel test = new(env);
       found = 1;
       case (name)
         "rand_pool_last_pixel": test.pool_last_pixel();

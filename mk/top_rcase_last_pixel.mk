@@ -1,4 +1,4 @@
-# Directed cases from random seeds, group h
+# Window output rows that hold their result
 
 # Window output row that holds its result before the job
 $(eval $(call top_test,rand_pool_last_pixel,SMALL,rand_pool_last_pixel,91))

@@ -1,10 +1,10 @@
-// Directed cases for cover bins, group k
-package mld_top_rcase_k_pkg;
+// Directed cases for cover bins
+package mld_top_rcase_cover_paths_pkg;
   import mld_tb_pkg::*;
   import mld_top_tb_pkg::*;
   import mld_top_random_pkg::*;
 
-  class mld_top_rcase_k extends mld_top_random;
+  class mld_top_rcase_cover_paths extends mld_top_random;
     function new(mld_top_tests env);
       super.new(env);
     endfunction
@@ -129,7 +129,7 @@ package mld_top_rcase_k_pkg;
 
     // Run the named case, or leave found clear for a name of another group
     static task run(mld_top_tests env, string name, output bit found);
-      mld_top_rcase_k test = new(env);
+      mld_top_rcase_cover_paths test = new(env);
       found = 1;
       case (name)
         "rand_column_paths": test.column_paths();

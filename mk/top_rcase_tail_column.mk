@@ -1,4 +1,4 @@
-# Directed cases from random seeds, group j
+# Stuck columns past a tail stripe
 
 # Stuck bit 5 in a column past the valid columns of a GEMM's tail stripe
 $(eval $(call top_test,rand_stuck_tail_column,SMALL,rand_stuck_tail_column,97))

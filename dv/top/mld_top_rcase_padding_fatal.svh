@@ -1,17 +1,17 @@
-// Directed cases from random seeds, group b
-package mld_top_rcase_b_pkg;
+// Padding columns and bands, short dumps and fatal ends
+package mld_top_rcase_padding_fatal_pkg;
   import mld_tb_pkg::*;
   import mld_top_tb_pkg::*;
   import mld_top_random_pkg::*;
 
-  class mld_top_rcase_b extends mld_top_random;
+  class mld_top_rcase_padding_fatal extends mld_top_random;
     function new(mld_top_tests env);
       super.new(env);
     endfunction
 
     // Run the named case, or leave found clear for a name of another group
     static task run(mld_top_tests env, string name, output bit found);
-      mld_top_rcase_b test = new(env);
+      mld_top_rcase_padding_fatal test = new(env);
       found = 1;
       case (name)
         "rand_stuck_pad_column": test.stuck_pad_column();

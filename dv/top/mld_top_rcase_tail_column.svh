@@ -1,10 +1,10 @@
-// Directed cases from random seeds, group j
-package mld_top_rcase_j_pkg;
+// Stuck columns past a tail stripe
+package mld_top_rcase_tail_column_pkg;
   import mld_tb_pkg::*;
   import mld_top_tb_pkg::*;
   import mld_top_random_pkg::*;
 
-  class mld_top_rcase_j extends mld_top_random;
+  class mld_top_rcase_tail_column extends mld_top_random;
     function new(mld_top_tests env);
       super.new(env);
     endfunction
@@ -74,7 +74,7 @@ package mld_top_rcase_j_pkg;
 
     // Seed 1703 job 12 alone, with the seed's operands and memory timing
     task stuck_tail_column_replay();
-      mld_top_rcase_b_pkg::mld_top_rcase_b replayer = new(env);
+      mld_top_rcase_padding_fatal_pkg::mld_top_rcase_padding_fatal replayer = new(env);
       int keep[$] = '{12};
       int k = 216;
       int depth = 32;
@@ -90,7 +90,7 @@ package mld_top_rcase_j_pkg;
 
     // Run the named case, or leave found clear for a name of another group
     static task run(mld_top_tests env, string name, output bit found);
-      mld_top_rcase_j test = new(env);
+      mld_top_rcase_tail_column test = new(env);
       found = 1;
       case (name)
         "rand_stuck_tail_column": test.stuck_tail_column();

@@ -1,4 +1,4 @@
-# Directed cases from random seeds, group l
+# Accumulator overflow beside a committed column
 
 # Accumulator overflow in a BF16 GEMM after a committed column
 $(eval $(call top_test,rand_overflow_committed_column,SMALL,rand_overflow_committed_column,1729))

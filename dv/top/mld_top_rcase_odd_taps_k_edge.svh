@@ -1,10 +1,10 @@
-// Directed cases from random seeds, group e
-package mld_top_rcase_e_pkg;
+// Odd tap counts, padding bands and the BF16 K limit
+package mld_top_rcase_odd_taps_k_edge_pkg;
   import mld_tb_pkg::*;
   import mld_top_tb_pkg::*;
   import mld_top_random_pkg::*;
 
-  class mld_top_rcase_e extends mld_top_random;
+  class mld_top_rcase_odd_taps_k_edge extends mld_top_random;
     function new(mld_top_tests env);
       super.new(env);
     endfunction
@@ -106,7 +106,7 @@ package mld_top_rcase_e_pkg;
 
     // Run the named case, or leave found clear for a name of another group
     static task run(mld_top_tests env, string name, output bit found);
-      mld_top_rcase_e test = new(env);
+      mld_top_rcase_odd_taps_k_edge test = new(env);
       found = 1;
       case (name)
         "rand_dw_staging_odd_taps": test.dw_staging_align();

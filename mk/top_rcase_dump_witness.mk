@@ -1,4 +1,4 @@
-# Directed cases from random seeds, group f
+# Dump spacing and witness runs on committed columns
 
 # Dumped tiles closer together than a dump takes to read out
 $(eval $(call top_test,dump_spacing,SMALL,dump_spacing,61))

@@ -1,4 +1,4 @@
-# Directed cases from random seeds, group a
+# Depthwise staging, empty bands and stuck columns
 
 # Depthwise jobs whose staging base is not 64-byte aligned
 $(eval $(call top_test,rand_dw_staging_align,SMALL,rand_dw_staging_align,1003))

@@ -1,4 +1,4 @@
-# Directed cases for cover bins, group k
+# Directed cases for cover bins
 
 # Stuck spare, then a first, second and third stuck column on the growing map
 $(eval $(call top_test,rand_column_paths,SMALL,rand_column_paths,41))

@@ -1,17 +1,17 @@
-// Directed cases from random seeds, group a
-package mld_top_rcase_a_pkg;
+// Depthwise staging, empty bands and stuck columns
+package mld_top_rcase_staging_stuck_pkg;
   import mld_tb_pkg::*;
   import mld_top_tb_pkg::*;
   import mld_top_random_pkg::*;
 
-  class mld_top_rcase_a extends mld_top_random;
+  class mld_top_rcase_staging_stuck extends mld_top_random;
     function new(mld_top_tests env);
       super.new(env);
     endfunction
 
     // Run the named case, or leave found clear for a name of another group
     static task run(mld_top_tests env, string name, output bit found);
-      mld_top_rcase_a test = new(env);
+      mld_top_rcase_staging_stuck test = new(env);
       found = 1;
       case (name)
         "rand_dw_staging_align": test.dw_staging_align();

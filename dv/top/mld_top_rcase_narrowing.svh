@@ -1,10 +1,10 @@
-// Directed cases from random seeds, group g
-package mld_top_rcase_g_pkg;
+// Stuck-at-0 column on a narrowed map
+package mld_top_rcase_narrowing_pkg;
   import mld_tb_pkg::*;
   import mld_top_tb_pkg::*;
   import mld_top_random_pkg::*;
 
-  class mld_top_rcase_g extends mld_top_random;
+  class mld_top_rcase_narrowing extends mld_top_random;
     function new(mld_top_tests env);
       super.new(env);
     endfunction
@@ -16,7 +16,7 @@ package mld_top_rcase_g_pkg;
     // zeros and passes. The column is never committed, and some tiles fail while another tile's diagnosis
     // of column 8 runs.
     task stuck_witness_zero();
-      mld_top_rcase_b_pkg::mld_top_rcase_b replayer = new(env);
+      mld_top_rcase_padding_fatal_pkg::mld_top_rcase_padding_fatal replayer = new(env);
       int keep[$] = '{29, 37};
       env.top.show_counts = 1;
       replayer.replay(40, keep);
@@ -25,7 +25,7 @@ package mld_top_rcase_g_pkg;
 
     // Run the named case, or leave found clear for a name of another group
     static task run(mld_top_tests env, string name, output bit found);
-      mld_top_rcase_g test = new(env);
+      mld_top_rcase_narrowing test = new(env);
       found = 1;
       case (name)
         "rand_stuck_witness_zero": test.stuck_witness_zero();

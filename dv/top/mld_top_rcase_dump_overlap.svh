@@ -1,10 +1,10 @@
-// Directed cases from random seeds, group d
-package mld_top_rcase_d_pkg;
+// Overlapping dumps and raw depthwise output
+package mld_top_rcase_dump_overlap_pkg;
   import mld_tb_pkg::*;
   import mld_top_tb_pkg::*;
   import mld_top_random_pkg::*;
 
-  class mld_top_rcase_d extends mld_top_random;
+  class mld_top_rcase_dump_overlap extends mld_top_random;
     function new(mld_top_tests env);
       super.new(env);
     endfunction
@@ -83,7 +83,7 @@ package mld_top_rcase_d_pkg;
 
     // Run the named case, or leave found clear for a name of another group
     static task run(mld_top_tests env, string name, output bit found);
-      mld_top_rcase_d test = new(env);
+      mld_top_rcase_dump_overlap test = new(env);
       found = 1;
       case (name)
         "rand_dump_overlap_last_mtile": test.rand_dump_overlap_last_mtile();

@@ -1,17 +1,17 @@
-// Directed cases from random seeds, group i
-package mld_top_rcase_i_pkg;
+// Passing tiles beside a witness run
+package mld_top_rcase_third_column_pkg;
   import mld_tb_pkg::*;
   import mld_top_tb_pkg::*;
   import mld_top_random_pkg::*;
 
-  class mld_top_rcase_i extends mld_top_random;
+  class mld_top_rcase_third_column extends mld_top_random;
     function new(mld_top_tests env);
       super.new(env);
     endfunction
 
     // Replay the listed jobs of the seed with every issue, verdict, release and counter shown
     task replay_shown(int keep[$]);
-      mld_top_rcase_b_pkg::mld_top_rcase_b replayer = new(env);
+      mld_top_rcase_padding_fatal_pkg::mld_top_rcase_padding_fatal replayer = new(env);
       env.top.show_counts = 1;
       replayer.replay(40, keep);
       env.top.show_counts = 0;
@@ -37,7 +37,7 @@ package mld_top_rcase_i_pkg;
 
     // Run the named case, or leave found clear for a name of another group
     static task run(mld_top_tests env, string name, output bit found);
-      mld_top_rcase_i test = new(env);
+      mld_top_rcase_third_column test = new(env);
       found = 1;
       case (name)
         "rand_third_column_beside": test.third_column_beside();

@@ -1,10 +1,10 @@
-// Directed cases from random seeds, group l
-package mld_top_rcase_l_pkg;
+// Accumulator overflow beside a committed column
+package mld_top_rcase_overflow_pkg;
   import mld_tb_pkg::*;
   import mld_top_tb_pkg::*;
   import mld_top_random_pkg::*;
 
-  class mld_top_rcase_l extends mld_top_random;
+  class mld_top_rcase_overflow extends mld_top_random;
     function new(mld_top_tests env);
       super.new(env);
     endfunction
@@ -97,7 +97,7 @@ package mld_top_rcase_l_pkg;
 
     // Seed 1729 jobs 10 and 12 with the seed's operands and memory timing, or job 12 alone
     task overflow_committed_replay(bit with_commit);
-      mld_top_rcase_b_pkg::mld_top_rcase_b replayer = new(env);
+      mld_top_rcase_padding_fatal_pkg::mld_top_rcase_padding_fatal replayer = new(env);
       int keep[$];
       if (with_commit) keep = '{10, 12};
       else keep = '{12};
@@ -107,7 +107,7 @@ package mld_top_rcase_l_pkg;
 
     // Run the named case, or leave found clear for a name of another group
     static task run(mld_top_tests env, string name, output bit found);
-      mld_top_rcase_l test = new(env);
+      mld_top_rcase_overflow test = new(env);
       found = 1;
       case (name)
         "rand_overflow_committed_column": test.overflow_committed_column();

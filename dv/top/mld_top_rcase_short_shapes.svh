@@ -1,10 +1,10 @@
-// Directed cases from random seeds, group c
-package mld_top_rcase_c_pkg;
+// Empty bands, short K and single rows
+package mld_top_rcase_short_shapes_pkg;
   import mld_tb_pkg::*;
   import mld_top_tb_pkg::*;
   import mld_top_random_pkg::*;
 
-  class mld_top_rcase_c extends mld_top_random;
+  class mld_top_rcase_short_shapes extends mld_top_random;
     function new(mld_top_tests env);
       super.new(env);
     endfunction
@@ -92,7 +92,7 @@ package mld_top_rcase_c_pkg;
 
     // Run the named case, or leave found clear for a name of another group
     static task run(mld_top_tests env, string name, output bit found);
-      mld_top_rcase_c test = new(env);
+      mld_top_rcase_short_shapes test = new(env);
       found = 1;
       case (name)
         "rand_conv_empty_band": test.rand_conv_empty_band();
