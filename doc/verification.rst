@@ -264,7 +264,7 @@ Not covered yet
 
 * Review findings 4 (stuck weight) and 16 (accumulator lane defect) have no top-level test, because the testbench has no force on a PE weight register or an accumulator lane.
 * No top-level test puts a NaN in B or produces a write DECERR.
-* A forced fault can hit only bits 5 and 20 of a physical column, because a force needs a constant select.
+* A forced fault can hit only bits 5, 20 and 30 of a physical column, because a force needs a constant select.
 * The model has no accumulator ECC, element counters, post-processor lane check or store beat counts, so those verdict inputs come only from the RTL tests.
 * Bus errors, poison and the watchdog are outside the model. The testbench sets those status codes itself.
 * The model injects a lane fault only as a stuck bit on the window stream, held for the whole job. ``top_dw_lane_fault`` compares status words 0, 1, 3 and 4 with the model under the same fault and requires at least one retry, because every tile in flight can take its own plain retry while the model runs tiles one at a time. The pooling and residual fault tests are judged by the job's error and the bytes stored.

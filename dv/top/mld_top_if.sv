@@ -69,9 +69,9 @@ interface mld_top_if (
   longint     fin_show_to = -1;
   bit         fin_shown[4] = '{default: 1'b0};
 
-  // Further stuck bits by physical column, bit 0 for result bit 5 and bit 1 for bit 20
-  logic [1:0] stuck_on[64] = '{default: 2'b00};
-  logic [1:0] stuck_value[64] = '{default: 2'b00};
+  // Further stuck bits by physical column, bits 0 to 2 for result bits 5, 20 and 30
+  logic [2:0] stuck_on[64] = '{default: 3'b000};
+  logic [2:0] stuck_value[64] = '{default: 3'b000};
 
   // Forced inter-unit signals: poison client (1 A, 2 B, 3 post-processor read, 4 DMA read)
   int         poison_client = 0;

@@ -1,4 +1,4 @@
-// Accumulator overflow beside a committed column
+// Results driven to infinity, by an overflow or by a stuck bit
 package mld_top_rcase_overflow_pkg;
   import mld_tb_pkg::*;
   import mld_top_tb_pkg::*;
@@ -105,6 +105,69 @@ package mld_top_rcase_overflow_pkg;
       report_verdicts("seed 1729 job 12");
     endtask
 
+    // Build a one-pass BF16 GEMM to FP32 whose column holds one result of 1.0 among results of at least 2
+    //
+    // Column sums of A are 1024 + 4 + 2^-6 in every k, so all three digit rows are nonzero, and every result of
+    // the column but row 5's already has bit 30 set. A stuck-at-1 on bit 30 then changes row 5's 1.0 to
+    // infinity and nothing else, so only the non-finite rule can locate the column.
+    function mld_rand_job infinity_gemm(int column);
+      int m = 8;
+      int k = env.rows;
+      int row_codes[8] = '{16'h4480, 16'h4000, 16'h3C80, 16'h3F00, 16'h3F00, 16'h0000, 16'h3F00, 16'h3F00};
+      mld_rand_job r = new();
+      r.wj = new();
+      r.wj.op = OP_GEMM;
+      r.wj.job = env.make_gemm(FMT_BF16, FMT_BF16, OFMT_FP32, m, env.dcols, k);
+      r.wj.job.expect_code = -1;
+
+      // Fill A by rows, with row 5 at 2^-8 in k 0 only
+      for (int row = 0; row < m; row++)
+        for (int kk = 0; kk < k; kk++) tbgen_element(r.wj.job.d.a_addr, FMT_BF16, m, row, kk, row_codes[row]);
+      tbgen_element(r.wj.job.d.a_addr, FMT_BF16, m, 5, 0, 16'h3B80);
+
+      // Set the column's weights to 256
+      for (int kk = 0; kk < k; kk++) tbgen_element(r.wj.job.d.b_addr, FMT_BF16, k, kk, column, 16'h4380);
+      return r;
+    endfunction
+
+    // A stuck bit that drives one finite result of a fault-free tile to infinity
+    task stuck_infinity();
+      int column = 3;
+      mld_rand_job r;
+      string what;
+      longint map;
+      start();
+
+      // Run the job without the fault first, which must pass with no retry
+      what = $sformatf("BF16 8x%0dx%0d GEMM to FP32, no stuck bit", env.dcols, env.rows);
+      r = infinity_gemm(column);
+      run_case(what, r);
+      report_verdicts(what);
+      if (r.wj.job.st[5] != 0 || r.wj.job.st[6] != 0)
+        env.fail($sformatf("%s: the model gives %0d retries and %0d data exceptions", what, r.wj.job.st[5],
+                           r.wj.job.st[6]));
+
+      // Stick bit 30 of the column, show the design's finished rows and expect the commit
+      what = $sformatf("BF16 8x%0dx%0d GEMM to FP32, bit 30 of physical column %0d stuck at 1", env.dcols, env.rows,
+                       column);
+      r = infinity_gemm(column);
+      env.stuck(column, 30, 1);
+      sb_fault_stuck(column, 30, 1);
+      r.retries_max = 4;
+      env.top.fin_show_from = env.top.cycles;
+      env.top.fin_show_to = env.top.cycles + 100_000;
+      run_case(what, r);
+      env.top.fin_show_from = -1;
+      report_verdicts(what);
+      map = {32'(r.wj.job.st[14]), 32'(r.wj.job.st[13])};
+      env.expect_map({"after the infinity, ", what}, map);
+      if (r.wj.job.model_code != ERR_NONE || map != 64'd1 << column || r.wj.job.st[6] != 0)
+        env.fail($sformatf("%s: the model ends with code 0x%02h, map 0x%0h and %0d data exceptions", what,
+                           r.wj.job.model_code, map, r.wj.job.st[6]));
+      env.stuck_clear();
+      sb_fault_clear();
+    endtask
+
     // Run the named case, or leave found clear for a name of another group
     static task run(mld_top_tests env, string name, output bit found);
       mld_top_rcase_overflow test = new(env);
@@ -113,6 +176,7 @@ package mld_top_rcase_overflow_pkg;
         "rand_overflow_committed_column": test.overflow_committed_column();
         "rand_overflow_committed_replay": test.overflow_committed_replay(1);
         "rand_overflow_replay": test.overflow_committed_replay(0);
+        "rand_stuck_infinity": test.stuck_infinity();
         default: found = 0;
       endcase
     endtask

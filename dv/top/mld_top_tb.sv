@@ -249,10 +249,10 @@ module mld_top_tb;
   // Forces need constant selects, so only the bits in FAULT_BITS of each physical column can be
   // hit. A flipped bit is forced from the falling edge to just after the rising edge where the
   // row is taken, then released so that the next row is seen unforced.
-  localparam int FAULT_BITS[2] = '{5, 20};
+  localparam int FAULT_BITS[3] = '{5, 20, 30};
 
   for (genvar c = 0; c < DCOLS + 3; c++) begin : g_fault_col
-    for (genvar b = 0; b < 2; b++) begin : g_fault_bit
+    for (genvar b = 0; b < 3; b++) begin : g_fault_bit
       localparam int Index = 32 * c + FAULT_BITS[b];
       logic forced = 1'b0;
       logic value;

@@ -800,13 +800,15 @@ class mld_top_tests extends mld_top_env;
   endtask
 
   function void stuck(int column, int bit_index, bit value);
-    int index = bit_index == 5 ? 0 : 1;
+    int index;
+    if (!(bit_index inside {5, 20, 30})) $fatal(1, "no force on result bit %0d", bit_index);
+    index = bit_index == 5 ? 0 : bit_index == 20 ? 1 : 2;
     top.stuck_on[column][index] = 1'b1;
     top.stuck_value[column][index] = value;
   endfunction
 
   function void stuck_clear();
-    for (int c = 0; c < 64; c++) top.stuck_on[c] = 2'b00;
+    for (int c = 0; c < 64; c++) top.stuck_on[c] = 3'b000;
   endfunction
 
   // Reset after a fatal error and start a fresh ring with an empty fault map
