@@ -1257,7 +1257,7 @@ kept in files named after what they exercise, each a file
    * - ``cover_paths``
      - ``top_rand_column_paths``, ``top_rand_lane_twice``, ``top_rand_large_sizes``
    * - ``overflow``
-     - ``top_rand_overflow_committed_column`` (and ``_full``), ``top_rand_overflow_committed_replay_full``, ``top_rand_overflow_replay_full``
+     - ``top_rand_overflow_committed_column`` (and ``_full``), ``top_rand_overflow_committed_replay_full``, ``top_rand_overflow_replay_full``, ``top_rand_stuck_infinity`` (and ``_full`` and ``_tile``)
 
 The seed replay that several of these tests use is in
 ``mld_top_rcase_padding_fatal.svh``.

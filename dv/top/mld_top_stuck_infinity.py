@@ -8,7 +8,8 @@ sys.path.insert(0, "dv/model")
 from mld_model_py import FMT_BF16, VC_LOCATED, VC_NAMES, VC_PASS, VRD_ROLE_FAIL_HI, VRD_ROLE_FAIL_LO, \
     VRD_ROW_FAIL, Model  # noqa: E402
 
-# Same operands as infinity_gemm in mld_top_rcase_overflow.svh
+# Keep A and the column's weights equal to infinity_gemm in mld_top_rcase_overflow.svh. The other weights
+# are drawn here, as the testbench draws its own, and enter only the magnitude column.
 ROW_CODES = [0x4480, 0x4000, 0x3C80, 0x3F00, 0x3F00, 0x0000, 0x3F00, 0x3F00]
 COLUMN = 3
 ROW = 5
