@@ -1224,10 +1224,11 @@ after the fixes that their failures led to.
      - ``make test-random-sweep FIRST=1720 LAST=1729 N=20 SIZE=full PAR=2``
      - 9 of 10 pass (173 s to 1,786 s each), on the same commit as seeds 3600 to 3799. Seed 1729 fails in job 12, a fault-free BF16 GEMM whose tile of 5 rows has weight check rows that overflow while its corner is finite and below 2^127. mld_chk follows the corner-only rule for non-finite values in chk.rst, the model follows the per-row rule in numerics.rst, and the tile ends FATAL where the model expects a data exception. The two documents disagree and the seed is a known issue
 
-Each root cause found by a failing seed has a directed test. The tests are
-kept in files named after what they exercise, each a file
-``dv/top/mld_top_rcase_<name>.svh`` with its package and class
-``mld_top_rcase_<name>`` and its make file ``mk/top_rcase_<name>.mk``:
+Each root cause found by a failing seed has a directed test. These tests,
+the directed cover cases and the stuck bit that drives a finite result to
+infinity are kept in files named after what they exercise. Each name has a
+file ``dv/top/mld_top_rcase_<name>.svh`` with its package and class
+``mld_top_rcase_<name>``, and a make file ``mk/top_rcase_<name>.mk``:
 
 .. list-table::
    :header-rows: 1
