@@ -1222,7 +1222,7 @@ after the fixes that their failures led to.
      - 200 of 200 pass (41 s to 786 s each on a loaded machine), on the RTL before the mld_vpu split and the testbench sampling change. Seeds 3600 and 3701 gave the same job lists and results when run again on the split mld_vpu with the new testbench
    * - 1720 to 1729, full size, 20 jobs each
      - ``make test-random-sweep FIRST=1720 LAST=1729 N=20 SIZE=full PAR=2``
-     - 9 of 10 pass (173 s to 1,786 s each), on the same commit as seeds 3600 to 3799. Seed 1729 fails in job 12, a fault-free BF16 GEMM whose tile of 5 rows has weight check rows that overflow while its corner is finite and below 2^127. mld_chk follows the corner-only rule for non-finite values in chk.rst, the model follows the per-row rule in numerics.rst, and the tile ends FATAL where the model expects a data exception. The two documents disagree and the seed is a known issue
+     - 9 of 10 pass (173 s to 1,786 s each), on the same commit as seeds 3600 to 3799. Seed 1729 fails in job 12, a fault-free BF16 GEMM whose tile of 5 rows has weight check rows that overflow while its corner is finite and below 2^127. mld_chk then followed a corner-only rule for non-finite values, the model followed the per-row rule in numerics.rst, and the tile ended FATAL where the model expected a data exception. mld_chk now follows numerics.rst (Exceptions), and top_rand_overflow_committed_column, its full-size form and the two full-size replays of the seed pass. The seed itself has not been run again
 
 Each root cause found by a failing seed has a directed test in
 ``dv/top/mld_top_rcase_a.svh`` to ``mld_top_rcase_l.svh`` (tests

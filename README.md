@@ -103,10 +103,6 @@ report them and fail on any other failure.
 Data corruption and targets missed:
 - The window stream parity in mld_feed_win has not been synthesized; the mld_feed figure is from an earlier commit.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
-- `test:top_rand_overflow_committed_column_full`: the full-size form of top_rand_overflow_committed_column, a fault-free BF16 GEMM from random seed 1729 whose weight check rows overflow to infinity while its corner stays finite, here with the seed's column of 2^120 and K 661. It has not run yet on the checker that follows the non-finite rule of doc/numerics.rst (Exceptions).
-- `test:top_rand_overflow_committed_replay_full`: replays jobs 10 and 12 of seed 1729 with the seed's own operands. It has not run yet.
-- `test:top_rand_overflow_replay_full`: replays job 12 of seed 1729 alone on an empty map. It has not run yet.
-- Seed 1729 is the only failure of the last sweep on the design as it lands: `make test-random-sweep` at the reduced size with 40 jobs passed all 200 seeds from 3600 to 3799, and at the full size with 20 jobs passed 9 of the 10 seeds from 1720 to 1729 (doc/verification.rst).
 
 Planted test bugs (table in `dv/mutants/mutants.tsv`):
 - Every row of the 46 is killed by its test or proven equivalent, and none is waived. The last whole `make mutants` run, on the commit as it lands with three rows at a time, ended with 41 killed and 5 proven equivalent. An earlier run on a machine loaded about three times over failed because two proofs and two feed_win rows ran past the 300 s limit they then had, and both limits are now 600 s.
@@ -129,6 +125,7 @@ Features not built or simplified:
 - mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is 916 lines after its split, about 270 of them ports and declarations. The early decision of a failed run at its verdict is exercised only twice in `test-rcv_unit`, and never for a failed own-map witness run.
 - The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile).
 - The magnitude weight check row keeps the errors of one stuck weight bit from cancelling over the passes of a tile, but two faulty weights in one column whose errors have opposite signs can still cancel on both weight check rows, across passes as within one. The extra comparator of every checker lane has not been synthesized, so the mld_chk area and timing figures are from the checker without it.
+- The weight magnitude sum condition of the non-finite rule (doc/numerics.rst, Exceptions) was added to the model together with the checker change. Only `make test-chk_unit` and `make test-chk_full` have a case for it, against the testbench's own reference, so no test compares the model's form of that condition with the design.
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
