@@ -438,7 +438,18 @@ mld_rcv_fsm state, padded to 8 bits.
 The shadow copy takes the FSM inputs ``fsm_start``, ``fsm_narrow``,
 ``fsm_issue``, ``fsm_done``, ``fsm_cancel`` and ``fsm_fatal`` from mld_rcv.
 ``fsm_narrow`` is asserted while the current map is narrowed and from the
-cycle after the decision of a narrowing diagnosis until that diagnosis ends. States 2 and 4 hold new tiles back.
+cycle in which a narrowing diagnosis is decided until the cycle in which its
+verdict is decided, that cycle excluded. It is asserted in the decision cycle
+itself because the machine leaves state 0 in that cycle and must already know
+the kind of diagnosis, so that an own-map witness run waits in state 2 from
+the first cycle after its decision.
+
+States 2 and 4 hold new tiles back. A new tile can still be taken in the
+decision cycle itself, which is treated as taken before the diagnosis began.
+Holding it back would put the whole decision in front of the issue logic in
+one cycle, and it is not needed, because the results of such a tile wait for
+the end of the diagnosis as those of any run that used a column under
+diagnosis.
 
 Recovery cost
 -------------

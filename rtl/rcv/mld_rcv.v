@@ -500,7 +500,10 @@ module mld_rcv (
   wire abort_wit = cmd_abort_valid && fsm_in_retry &&
       (sl_tile_q[wit_slot_q][MLD_TC_TAG] == cmd_abort_tag) &&
       (sl_state_q[wit_slot_q] == MLD_RCV_SL_RETRY) && !(take_retry && (retry_slot == wit_slot_q));
-  wire fsm_narrow_in = (map_narrow && map_current) || wit_own_q;
+
+  // Flag a narrowing diagnosis already in its decision cycle
+  // The machine then waits in state 2 from the first cycle, and an ending own-map run does not count.
+  wire fsm_narrow_in = (map_narrow && map_current) || (wit_own_q && !wit_done) || (do_diag && diag_narrow);
 
   mld_rcv_fsm u_fsm (
       .clk(clk),

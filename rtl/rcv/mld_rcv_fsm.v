@@ -47,7 +47,7 @@ module mld_rcv_fsm (
     case (state_q)
       MLD_RCV_ST_IDLE: begin
         if (fsm_start) begin
-          state_d = MLD_RCV_ST_RETRY;
+          state_d = fsm_narrow ? MLD_RCV_ST_RETRY_NARROW : MLD_RCV_ST_RETRY;
         end
       end
       MLD_RCV_ST_RETRY: begin
@@ -68,7 +68,7 @@ module mld_rcv_fsm (
       end
       MLD_RCV_ST_WITNESS, MLD_RCV_ST_WITNESS_NARROW: begin
         if (fsm_done && fsm_start) begin
-          state_d = MLD_RCV_ST_RETRY;
+          state_d = fsm_narrow ? MLD_RCV_ST_RETRY_NARROW : MLD_RCV_ST_RETRY;
         end else if (fsm_done) begin
           state_d = MLD_RCV_ST_IDLE;
         end
