@@ -523,16 +523,22 @@ it builds by listing the healthy columns.
    * - passing verdict with a failed count, and with a failed tile end, on a column under diagnosis
      - plain retry counted within 3 cycles of the last result and issued before the witness verdict
    * - column 2 committed, located failure on column 8 that repeats on the own-map witness run
-     - witness run with the failed run's roles, selects and full ``NCOLS``, no new tile taken meanwhile, column 8 committed, tile run with ``ATT`` 2 and ``DCOLS-1`` columns and then its tail run, two retries, no transient
+     - ``rcv_state`` 2 and then 4, witness run with the failed run's roles, selects and full ``NCOLS``, no new tile taken meanwhile, column 8 committed, tile run with ``ATT`` 2 and ``DCOLS-1`` columns and then its tail run, two retries, no transient
    * - the same failure that passes on the own-map witness run
-     - witness run released, one transient, map unchanged, the next tile runs on column 8
+     - ``rcv_state`` 2 and then 4, witness run released, one transient, map unchanged, the next tile runs on column 8
+   * - the own-map witness run of column 8 held for issue behind a tile in the issue register, a new tile offered throughout
+     - ``rcv_state`` 2 in every cycle from the first after the decision until the issue, then 4 and 0, no new tile taken before the verdict, the held tile released only after it
+   * - a new tile offered in exactly the decision cycle of the own-map witness run of column 8, which fails again
+     - tile taken in that cycle and held through the diagnosis, then run again without column 8 and with its tail run, retries 2 and 1 by tag
+   * - no column committed, a failure located on columns 3 and 5 whose own-map witness run passes them and fails on column 6
+     - ``rcv_state`` 2, 4, 1, 3 and 0, a witness retry of column 6 with ``ATT`` 2, two transients, map unchanged
    * - column 2 committed, a bit of column 8 stuck at 0 that shows only on non-zero weights, three tiles
      - only the first run and its own-map witness run fail, column 8 committed, two retries on the first tile, no transient, the later tiles run once with their tail runs
 
 In every case the retry pulses of each tag must equal the runs issued
 again for that tag, transients must carry the tag of the faulty tile and
 repairs the tag of the witness run or mirror tile. A run issued again
-with an unchanged ``ATT`` counts as a run issued again. The last seven rows
+with an unchanged ``ATT`` counts as a run issued again. The last ten rows
 are directed cases, in which the testbench sends each verdict, tile-end
 record and count in a chosen cycle and checks when runs are issued and
 released and when a retry is counted.
@@ -541,7 +547,12 @@ The bound checker asserts that every enabled logical column is placed on
 exactly one healthy column, that no issued map excludes more than two
 columns, that a tile is accepted only into a free slot, that a release has a
 passing verdict, tile-end record and count, that a window tile never owes a
-tail run, that a repair is counted only with a committed column, and
-that issue and release hold until taken. The same test at the full size passed
-once by hand. It is not in ``make test`` because its build takes several
-minutes.
+tail run, that a repair is counted only with a committed column, that
+issue and release hold until taken, that no new tile is taken in states 2
+and 4, and that an own-map witness run is only in states 2 and 4. Two more
+rules make the last one provable by induction in ``make proof-rcv_release``.
+At most one slot carries the witness flag, and none does in states 0 to 2.
+
+The same test at the full size passed once by hand, before the directed
+cases of the ``rcv_state`` sequence were added. It is not in ``make test``
+because its build takes several minutes.

@@ -786,9 +786,41 @@ module mld_rcv_tb;
     end
   end
 
+  // Record every change of the recovery state, and new tiles taken while that is forbidden
+  int state_trail[$];
+  logic [7:0] state_seen;
+  bit no_take;
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      state_seen = 8'd0;
+    end else if (directed && rcv_state != state_seen) begin
+      state_trail.push_back(int'(rcv_state));
+      state_seen = rcv_state;
+    end
+  end
+  always @(posedge clk) begin
+    if (rst_n && directed && no_take && cmd_tile_valid && rcv_tile_ready)
+      fail($sformatf("new tile %0d taken in recovery state %0d", cmd_tile[MLD_TC_ID_LSB+:16], rcv_state));
+  end
+
+  function automatic string trail_text(input int states[$]);
+    string text = "";
+    foreach (states[i]) text = {text, $sformatf(" %0d", states[i])};
+    return text;
+  endfunction
+
+  // Compare the state changes of the case so far
+  task automatic expect_trail(input string name, input int want[$]);
+    if (state_trail != want)
+      fail($sformatf("%s: recovery states%s, expected%s", name, trail_text(state_trail), trail_text(want)));
+    else $display("[rcv]   recovery states%s", trail_text(state_trail));
+  endtask
+
   task automatic directed_start(input string name);
     $display("[rcv] directed case %s", name);
     directed = 1'b1;
+    state_trail.delete();
+    no_take = 1'b0;
     rst_n = 1'b0;
     runs.delete();
     ends.delete();
@@ -1186,6 +1218,7 @@ module mld_rcv_tb;
     put_verdict(a.slot, MLD_VC_LOCATED, col8, '0, '0);
     send_results();
     expect_issue(name, 0, 1, w);
+    expect_trail(name, '{2, 4});
 
     // Check that the witness run repeats the failed computation
     if (w.role != a.role || w.sel != a.sel)
@@ -1234,6 +1267,167 @@ module mld_rcv_tb;
       wait_release(name, 1);
       directed_finish(name, col2, '{1, 0}, '{1, 0}, 0);
     end
+  endtask
+
+  // Keep the own-map witness run waiting for issue behind a tile in the issue register
+  task automatic case_own_map_wait();
+    string name = "own-map witness waits for issue";
+    logic [PCOLS-1:0] col2 = PCOLS'(1) << 2;
+    logic [PCOLS-1:0] col8 = PCOLS'(1) << 8;
+    run_t a, b, w, d;
+    bit taken = 1'b0;
+    directed_start(name);
+    directed_preload(col2);
+    send_tile(0);
+    expect_issue(name, 0, 0, a);
+
+    // Park tile 1 in the issue register and offer tile 2 from here on
+    feed_iss_ready = 1'b0;
+    send_tile(1);
+    cmd_tile = make_tile(2, 0, DCOLS, 64, MLD_OPK_GEMM);
+    cmd_tile_valid = 1'b1;
+    no_take = 1'b1;
+
+    // Locate column 8, the witness run waits in state 2 from the cycle after the decision
+    put_verdict(a.slot, MLD_VC_LOCATED, col8, '0, '0);
+    send_results();
+    for (int n = 1; n <= 12; n++) begin
+      @(negedge clk);
+      if (rcv_state != 8'd2)
+        fail($sformatf("%s: recovery state %0d in cycle %0d after the decision", name, rcv_state, n));
+    end
+    expect_trail(name, '{2});
+    if (issue_log.size() != 0) fail($sformatf("%s: run issued while the issue register was held", name));
+
+    // Let tile 1 go, the witness run follows it
+    feed_iss_ready = 1'b1;
+    expect_issue(name, 1, 0, b);
+    expect_issue(name, 0, 1, w);
+    if (w.role != a.role || w.sel != a.sel || int'(w.tile[MLD_TC_NCOLS_LSB+:6]) != DCOLS)
+      fail($sformatf("%s: witness run is not the failed run on its own map", name));
+    put_tile_end(a.slot, 1'b1, a.tile);
+    put_count(a.slot, 1'b1);
+    send_results();
+
+    // Pass tile 1, it is held until the witness verdict because it computed on column 8
+    pass_run(b);
+    send_results(10);
+    if (released.exists(1)) fail($sformatf("%s: tile 1 released during the diagnosis of column 8", name));
+    expect_trail(name, '{2, 4});
+
+    // Pass the witness run, the diagnosis ends and tile 2 may enter
+    pass_run(w);
+    no_take = 1'b0;
+    for (int n = 0; n < 50 && !taken; n++) begin
+      @(posedge clk);
+      taken = rcv_tile_ready;
+    end
+    @(negedge clk);
+    cmd_tile_valid = 1'b0;
+    if (!taken) fail($sformatf("%s: tile 2 not taken after the diagnosis", name));
+    expect_trail(name, '{2, 4, 0});
+    expect_issue(name, 2, 0, d);
+    if (!role_on(d, 8)) fail($sformatf("%s: tile 2 without column 8", name));
+    pass_run(d);
+    wait_release(name, 0);
+    wait_release(name, 1);
+    wait_release(name, 2);
+    directed_finish(name, col2, '{1, 0}, '{1, 0}, 0);
+  endtask
+
+  // Take a new tile in the decision cycle of a narrowing diagnosis
+  task automatic case_own_map_decision_take();
+    string name = "tile taken in the own-map decision cycle";
+    logic [PCOLS-1:0] col2 = PCOLS'(1) << 2;
+    logic [PCOLS-1:0] col8 = PCOLS'(1) << 8;
+    run_t a, b, w, g, b2, tl0, tl1;
+    bit taken;
+    bit deciding;
+    directed_start(name);
+    directed_preload(col2);
+    send_tile(0);
+    expect_issue(name, 0, 0, a);
+
+    // Send the tile end and count first, so the failure is decided in its own slot
+    put_tile_end(a.slot, 1'b1, a.tile);
+    put_count(a.slot, 1'b1);
+    send_results();
+    put_verdict(a.slot, MLD_VC_LOCATED, col8, '0, '0);
+    send_results();
+
+    // Offer tile 1 in exactly the decision cycle
+    cmd_tile = make_tile(1, 1, DCOLS, 32, MLD_OPK_GEMM);
+    cmd_tile_valid = 1'b1;
+    @(posedge clk);
+    taken = rcv_tile_ready;
+    deciding = dut.do_diag && dut.diag_narrow;
+    @(negedge clk);
+    cmd_tile_valid = 1'b0;
+    if (!deciding) fail($sformatf("%s: the narrowing diagnosis was not decided with the offer", name));
+    if (!taken) fail($sformatf("%s: tile 1 not taken in the decision cycle", name));
+    expect_issue(name, 1, 0, b);
+    expect_issue(name, 0, 1, w);
+    expect_trail(name, '{2, 4});
+    if (!role_on(b, 8)) fail($sformatf("%s: tile 1 without column 8", name));
+
+    // Pass tile 1, it waits for the witness verdict
+    pass_run(b);
+    send_results(10);
+    if (released.exists(1)) fail($sformatf("%s: tile 1 released during the diagnosis of column 8", name));
+
+    // Fail column 8 again, both tiles run on the narrowed map with their tail runs
+    put_verdict(w.slot, MLD_VC_LOCATED, col8, '0, '0);
+    send_results();
+    put_tile_end(w.slot, 1'b1, w.tile);
+    put_count(w.slot, 1'b1);
+    send_results();
+    expect_issue(name, 0, 2, g);
+    expect_issue(name, 1, 0, b2);
+    if (role_on(g, 8) || role_on(b2, 8)) fail($sformatf("%s: run again on column 8", name));
+    if (released.exists(1)) fail($sformatf("%s: tile 1 released from its run on column 8", name));
+    pass_run(g);
+    pass_run(b2);
+    expect_issue(name, 0, 2, tl0);
+    expect_issue(name, 1, 0, tl1);
+    pass_run(tl0);
+    pass_run(tl1);
+    wait_release(name, 0);
+    wait_release(name, 1);
+    expect_trail(name, '{2, 4, 0});
+    directed_finish(name, col2 | col8, '{2, 1}, '{0, 0}, 1);
+  endtask
+
+  // End an own-map witness run with a failure that starts a plain witness retry
+  task automatic case_own_map_to_witness();
+    string name = "own-map witness run starts a witness retry";
+    logic [PCOLS-1:0] col3 = PCOLS'(1) << 3;
+    logic [PCOLS-1:0] col5 = PCOLS'(1) << 5;
+    logic [PCOLS-1:0] col6 = PCOLS'(1) << 6;
+    run_t a, w, w2;
+    directed_start(name);
+    send_tile(0);
+    expect_issue(name, 0, 0, a);
+    put_tile_end(a.slot, 1'b1, a.tile);
+    put_count(a.slot, 1'b1);
+    send_results();
+    put_verdict(a.slot, MLD_VC_LOCATED, col3 | col5, '0, '0);
+    send_results();
+    expect_issue(name, 0, 1, w);
+    if (w.role != a.role) fail($sformatf("%s: witness run map differs from the failed run", name));
+
+    // Columns 3 and 5 pass, column 6 fails, which leaves one excluded column
+    put_tile_end(w.slot, 1'b1, w.tile);
+    put_count(w.slot, 1'b1);
+    send_results();
+    put_verdict(w.slot, MLD_VC_LOCATED, col6, '0, '0);
+    send_results();
+    expect_issue(name, 0, 2, w2);
+    if (w2.role[6*MLD_ROLE_W+:MLD_ROLE_W] != MLD_ROLE_WIT) fail($sformatf("%s: column 6 is no witness", name));
+    if (!role_on(w2, 3) || !role_on(w2, 5)) fail($sformatf("%s: cleared columns left off the map", name));
+    end_witness(w2, '0);
+    wait_release(name, 0);
+    expect_trail(name, '{2, 4, 1, 3, 0});
+    directed_finish(name, '0, '{2, 0}, '{2, 0}, 0);
   endtask
 
   // Check whether a stuck bit in a column shows, only non-zero weights expose it
@@ -1458,6 +1652,9 @@ module mld_rcv_tb;
     case_bad_end_during_diag();
     case_own_map(1'b1);
     case_own_map(1'b0);
+    case_own_map_wait();
+    case_own_map_decision_take();
+    case_own_map_to_witness();
     case_seed_shape();
 
     $display("[rcv] %0d maps checked on issue", check_maps);

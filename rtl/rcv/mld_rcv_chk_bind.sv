@@ -28,7 +28,10 @@ module mld_rcv_chk #(
     input logic [3:0] slot_window,
     input logic [3:0] slot_colrun,
     input logic rcv_cnt_repair,
-    input logic [DCOLS+2:0] fmap
+    input logic [DCOLS+2:0] fmap,
+    input logic [7:0] rcv_state,
+    input logic wit_own,
+    input logic [3:0] slot_wit
 );
   localparam PCOLS = DCOLS + 3;
 
@@ -109,7 +112,25 @@ module mld_rcv_chk #(
   // Fatal is held until reset
   assert property (@(posedge clk) disable iff (!rst_n) rcv_fatal |=> rcv_fatal)
   else $error("fatal dropped");
+
+  // No new tile is taken in states 2 and 4
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_tile_valid && rcv_tile_ready |-> rcv_state != 8'd2 && rcv_state != 8'd4)
+  else $error("new tile taken in recovery state %0d", rcv_state);
 `endif
+
+  // Keep an own-map witness run in states 2 and 4
+  // The witness flags are checked too, because the state rule alone is not inductive.
+  always_comb begin
+    if (rst_n && !rcv_fatal) begin
+      assert ((slot_wit & (slot_wit - 4'd1)) == 4'd0)
+      else $error("witness run flagged on two slots");
+      assert (rcv_state > 8'd2 || slot_wit == 4'd0)
+      else $error("witness run flagged in recovery state %0d", rcv_state);
+      assert (!wit_own || rcv_state == 8'd2 || rcv_state == 8'd4)
+      else $error("own-map witness run in recovery state %0d", rcv_state);
+    end
+  end
 
   // Formal twins of the release rule
   always_ff @(posedge clk) begin
@@ -151,5 +172,8 @@ bind mld_rcv mld_rcv_chk #(
     .slot_window(sl_win_q),
     .slot_colrun(sl_colrun_q),
     .rcv_cnt_repair(rcv_cnt_repair),
-    .fmap(rcv_fmap)
+    .fmap(rcv_fmap),
+    .rcv_state(rcv_state),
+    .wit_own(wit_own_q),
+    .slot_wit(sl_wit_q)
 );
