@@ -438,11 +438,11 @@ mld_rcv_fsm state, padded to 8 bits.
 The shadow copy takes the FSM inputs ``fsm_start``, ``fsm_narrow``,
 ``fsm_issue``, ``fsm_done``, ``fsm_cancel`` and ``fsm_fatal`` from mld_rcv.
 ``fsm_narrow`` is asserted while the current map is narrowed and from the
-cycle in which a narrowing diagnosis is decided until the cycle in which its
-verdict is decided, that cycle excluded. It is asserted in the decision cycle
-itself because the machine leaves state 0 in that cycle and must already know
-the kind of diagnosis, so that an own-map witness run waits in state 2 from
-the first cycle after its decision.
+cycle in which a narrowing diagnosis is decided up to the cycle before its
+verdict is decided. It is asserted in the decision cycle itself because the
+machine leaves state 0 in that cycle and must already know the kind of
+diagnosis, so that an own-map witness run waits in state 2 from the first
+cycle after its decision.
 
 States 2 and 4 hold new tiles back. A new tile can still be taken in the
 decision cycle itself, which is treated as taken before the diagnosis began.
