@@ -64,6 +64,8 @@ rtl/chk/mld_chk_cmp.v
 rtl/chk/mld_chk_dump.v
 rtl/chk/mld_chk_lane.v
 rtl/chk/mld_chk_row.v
+rtl/chk/mld_chk_tend.v
+rtl/chk/mld_chk_walk.v
 rtl/rcv/mld_rcv.v
 rtl/rcv/mld_rcv_fsm.v
 rtl/rcv/mld_rcv_map.v

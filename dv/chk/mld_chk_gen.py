@@ -365,10 +365,23 @@ class Writer:
             self.stim.append('W %x %x %x %x' % (slot, int(tile.cse_nonfinite),
                                                  pack_lanes(tile.wsum), pack_lanes(tile.wabs)))
             self.count += 1
+        # Keep the ends of every other checked tile PCOLS cycles apart, as the array's pass
+        # rules do, because each snapshot bank is walked one column per cycle
+        clock = 0
+        checked_ends = []
         for tile, slot, name in zip(tiles, slots, names):
             if isinstance(tile, WindowTile):
                 print('[gen] %-28s slot %d -> no rows, no verdict' % (name, slot))
                 continue
+            end = clock + len(tile.rows)
+            if tile.chken and len(checked_ends) >= 2 and end - checked_ends[-2] < self.dcols + 3:
+                wait = checked_ends[-2] + self.dcols + 3 - end
+                self.stim.append('G %x' % wait)
+                clock += wait
+                end += wait
+            clock = end
+            if tile.chken:
+                checked_ends.append(end)
             for number, (kind, index, values, dbe) in enumerate(tile.rows):
                 tag = slot | kind << 2 | index << 5 | 1 << 15 | (0 if tile.fp else 1 << 16)
                 last = int(number == len(tile.rows) - 1)

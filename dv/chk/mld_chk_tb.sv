@@ -9,7 +9,7 @@ module mld_chk_tb;
 
   localparam PCOLS = DCOLS + 3;
   localparam WSUM_W = (DCOLS + 2) * 32;
-  localparam VERDICT_LAT = 2 * ((DCOLS + 3) / 4) + 12;
+  localparam VERDICT_LAT = DCOLS + 16;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;

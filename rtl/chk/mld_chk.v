@@ -52,11 +52,12 @@ module mld_chk (
   localparam ROLE_W = PCOLS * MLD_ROLE_W;
   localparam CHAIN = (DCOLS + 3) / 4;
   localparam ROW_LAT = 2 * CHAIN + 5 + MLD_CHK_CMP_LAT;
-  localparam COL_LAT = 5 + MLD_CHK_CMP_LAT;
-  localparam ALIGN = ROW_LAT - COL_LAT;
+  localparam WALK_LAT = PCOLS + MLD_CHK_TEND_LAT + 1;
+  localparam ROW_DELAY = WALK_LAT - ROW_LAT;
+  localparam COL_W = $clog2(PCOLS);
   localparam PASS_SHIFT = $clog2(ROWS);
   localparam RANK_W = 6;
-  localparam LANE_RES_W = 8;
+  localparam LANE_RES_W = MLD_CHK_RES_W;
   localparam SIDE_W = 5 + MLD_SLOT_W + MLD_RT_ROW_W;
 
   input clk;
@@ -496,8 +497,8 @@ module mld_chk (
   wire [SIDE_W-1:0] row_side_r0 = {
     valid_r0, row_check_r0, end_r0, chken_r0, fp_r0, slot_r0, row_r0
   };
-  wire [SIDE_W-1:0] row_res_side;
-  wire row_res_eval, row_res_fail;
+  wire [SIDE_W-1:0] row_out_side;
+  wire row_out_eval, row_out_fail;
 
   mld_chk_row #(
       .DCOLS (DCOLS),
@@ -512,19 +513,55 @@ module mld_chk (
       .row_kappa_in(kappa_r0),
       .row_nterm_in(nterm_r0),
       .row_side_in (row_side_r0),
-      .row_res_side(row_res_side),
-      .row_res_eval(row_res_eval),
-      .row_res_fail(row_res_fail)
+      .row_res_side(row_out_side),
+      .row_res_eval(row_out_eval),
+      .row_res_fail(row_out_fail)
   );
 
-  // Column checks, one lane per physical column
-  wire [PCOLS*LANE_RES_W-1:0] lane_res;
-  // Read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PCOLS-1:0] lane_res_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [DATA_W-1:0] lane_recomb;
-  wire [DATA_W-1:0] lane_magrow;
+  // Hold the row check results until the column walk of the tile is done
+  reg [SIDE_W-1:0] row_delay_side_q[1:ROW_DELAY];
+  reg [ROW_DELAY:1] row_delay_eval_q, row_delay_fail_q;
+
+  always @(posedge clk or negedge rst_n) begin : row_delay
+    integer stage_index;
+    if (!rst_n) begin
+      for (stage_index = 1; stage_index <= ROW_DELAY; stage_index = stage_index + 1) begin
+        row_delay_side_q[stage_index] <= {SIDE_W{1'b0}};
+      end
+    end else begin
+      row_delay_side_q[1] <= row_out_side;
+      for (stage_index = 2; stage_index <= ROW_DELAY; stage_index = stage_index + 1) begin
+        row_delay_side_q[stage_index] <= row_delay_side_q[stage_index-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    row_delay_eval_q <= {row_delay_eval_q[ROW_DELAY-1:1], row_out_eval};
+    row_delay_fail_q <= {row_delay_fail_q[ROW_DELAY-1:1], row_out_fail};
+  end
+
+  wire [SIDE_W-1:0] row_res_side = row_delay_side_q[ROW_DELAY];
+  wire row_res_eval = row_delay_eval_q[ROW_DELAY];
+  wire row_res_fail = row_delay_fail_q[ROW_DELAY];
+
+  // Alternate the snapshot banks over checked tiles
+  reg end_bank_q;
+  wire walk_start = end_r0 && chken_r0;
+  wire next_bank = end_bank_q ^ walk_start;
+  wire take_next = end_next && tile_chken_q[fin_slot];
+  wire [1:0] lane_take_next = {take_next && next_bank, take_next && !next_bank};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_bank_q <= 1'b0;
+    end else begin
+      end_bank_q <= next_bank;
+    end
+  end
+
+  // Column snapshots, one lane per physical column
+  wire [PCOLS*MLD_CHK_SNAP_W-1:0] snap_even, snap_odd;
 
   generate
     for (lane = 0; lane < PCOLS; lane = lane + 1) begin : g_lane
@@ -570,67 +607,63 @@ module mld_chk (
           .lane_kind     (kind_r0),
           .lane_row      (row_r0),
           .lane_end      (end_r0),
-          .lane_end_next (end_next),
+          .lane_take_next(lane_take_next),
           .lane_value    (data_r0[lane*32+:32]),
           .lane_dbe      (dbe_r0[lane]),
-          .lane_ckind    (ckind_r0[lane*MLD_CHK_CK_W+:MLD_CHK_CK_W]),
           .lane_wsum     (wsum_sel),
           .lane_wabs     (wabs_sel),
-          .lane_kappa    (kappa_r0),
-          .lane_nterm    (nterm_r0),
-          .lane_res_valid(lane_res_valid[lane]),
-          .lane_col_eval (lane_res[lane*LANE_RES_W+0]),
-          .lane_col_fail (lane_res[lane*LANE_RES_W+1]),
-          .lane_w_eval   (lane_res[lane*LANE_RES_W+2]),
-          .lane_w_fail   (lane_res[lane*LANE_RES_W+3]),
-          .lane_wide_fail(lane_res[lane*LANE_RES_W+4]),
-          .lane_nonfinite(lane_res[lane*LANE_RES_W+5]),
-          .lane_dbe_seen (lane_res[lane*LANE_RES_W+6]),
-          .lane_mag_small(lane_res[lane*LANE_RES_W+7]),
-          .lane_recomb   (lane_recomb[lane*32+:32]),
-          .lane_magrow   (lane_magrow[lane*32+:32])
+          .lane_snap_even(snap_even[lane*MLD_CHK_SNAP_W+:MLD_CHK_SNAP_W]),
+          .lane_snap_odd (snap_odd[lane*MLD_CHK_SNAP_W+:MLD_CHK_SNAP_W])
       );
     end
   endgenerate
 
-  // Slot of each tile end, timed to the lane results
-  reg [COL_LAT:1] end_valid_q;
-  reg [MLD_SLOT_W-1:0] end_slot_q[1:COL_LAT];
+  // Walk the columns of each bank through its own tile-end unit
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] walk_busy;
+  wire [1:0] walk_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PCOLS*LANE_RES_W-1:0] walk_res[0:1];
+  wire [1:0] walk_col_valid;
+  wire [COL_W-1:0] walk_col_index[0:1];
+  wire [1:0] walk_col_dump;
+  wire [MLD_SLOT_W-1:0] walk_col_slot[0:1];
+  wire [31:0] walk_col_recomb[0:1];
+  wire [31:0] walk_col_magrow[0:1];
+  genvar bank;
 
-  always @(posedge clk or negedge rst_n) begin : end_delay
-    integer stage_index;
-    if (!rst_n) begin
-      end_valid_q <= {COL_LAT{1'b0}};
-      for (stage_index = 1; stage_index <= COL_LAT; stage_index = stage_index + 1) begin
-        end_slot_q[stage_index] <= {MLD_SLOT_W{1'b0}};
-      end
-    end else begin
-      end_valid_q   <= {end_valid_q[COL_LAT-1:1], end_r0};
-      end_slot_q[1] <= slot_r0;
-      for (stage_index = 2; stage_index <= COL_LAT; stage_index = stage_index + 1) begin
-        end_slot_q[stage_index] <= end_slot_q[stage_index-1];
-      end
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_walk
+      mld_chk_walk #(
+          .PCOLS(PCOLS)
+      ) u_walk (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .walk_start     (walk_start && (end_bank_q == bank[0])),
+          .walk_int       (!fp_r0),
+          .walk_kappa     (kappa_r0),
+          .walk_nterm     (nterm_r0),
+          .walk_ckind     (ckind_r0),
+          .walk_slot      (slot_r0),
+          .walk_dump      (tile_dump_q[slot_r0]),
+          .walk_snap      ((bank == 0) ? snap_even : snap_odd),
+          .walk_busy      (walk_busy[bank]),
+          .walk_res       (walk_res[bank]),
+          .walk_col_valid (walk_col_valid[bank]),
+          .walk_col_index (walk_col_index[bank]),
+          .walk_col_dump  (walk_col_dump[bank]),
+          .walk_col_slot  (walk_col_slot[bank]),
+          .walk_col_recomb(walk_col_recomb[bank]),
+          .walk_col_magrow(walk_col_magrow[bank]),
+          .walk_done      (walk_done[bank])
+      );
     end
-  end
+  endgenerate
 
-  // Hold lane results until the tile's last row check is done
-  reg [PCOLS*LANE_RES_W-1:0] align_q[1:ALIGN];
-
-  always @(posedge clk or negedge rst_n) begin : result_align
-    integer stage_index;
-    if (!rst_n) begin
-      for (stage_index = 1; stage_index <= ALIGN; stage_index = stage_index + 1) begin
-        align_q[stage_index] <= {(PCOLS * LANE_RES_W) {1'b0}};
-      end
-    end else begin
-      align_q[1] <= lane_res;
-      for (stage_index = 2; stage_index <= ALIGN; stage_index = stage_index + 1) begin
-        align_q[stage_index] <= align_q[stage_index-1];
-      end
-    end
-  end
-
-  wire [PCOLS*LANE_RES_W-1:0] lane_res_v = align_q[ALIGN];
+  // Take the column results of the tile's bank at its verdict
+  reg verdict_bank_q;
+  wire [PCOLS*LANE_RES_W-1:0] lane_res_v = verdict_bank_q ? walk_res[1] : walk_res[0];
 
   // Accumulate row check results per tile
   wire res_valid = row_res_side[SIDE_W-1];
@@ -738,6 +771,14 @@ module mld_chk (
 
   wire verdict = res_valid && res_end;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_bank_q <= 1'b0;
+    end else if (verdict && res_chken) begin
+      verdict_bank_q <= !verdict_bank_q;
+    end
+  end
+
   reg vrd_valid_q;
   reg [MLD_SLOT_W-1:0] vrd_slot_q;
   reg [MLD_VC_W-1:0] vrd_class_q;
@@ -800,8 +841,28 @@ module mld_chk (
   // Checksum dump
   wire dump_done;
   wire dump_row = valid_r0 && tile_dump_q[slot_r0] && chken_r0 && (kind_r0 == MLD_RK_DATA);
-  wire dump_start = end_valid_q[COL_LAT] && tile_dump_q[end_slot_q[COL_LAT]] &&
-      tile_chken_q[end_slot_q[COL_LAT]];
+
+  // Take column words from the walk of the dumped tile, then start the dump
+  wire dump_col_odd = walk_col_valid[1] && walk_col_dump[1];
+  wire dump_col_valid = (walk_col_valid[0] && walk_col_dump[0]) || dump_col_odd;
+  wire [COL_W-1:0] dump_col_index = dump_col_odd ? walk_col_index[1] : walk_col_index[0];
+  wire [MLD_SLOT_W-1:0] dump_col_slot = dump_col_odd ? walk_col_slot[1] : walk_col_slot[0];
+  wire [31:0] dump_col_recomb = dump_col_odd ? walk_col_recomb[1] : walk_col_recomb[0];
+  wire [31:0] dump_col_magrow = dump_col_odd ? walk_col_magrow[1] : walk_col_magrow[0];
+  reg dump_start;
+  reg [MLD_SLOT_W-1:0] dump_slot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dump_start  <= 1'b0;
+      dump_slot_q <= {MLD_SLOT_W{1'b0}};
+    end else begin
+      dump_start <= dump_col_valid && (dump_col_index == PCOLS[COL_W-1:0] - 1'b1);
+      if (dump_col_valid) begin
+        dump_slot_q <= dump_col_slot;
+      end
+    end
+  end
 
   mld_chk_dump #(
       .DCOLS(DCOLS)
@@ -812,16 +873,18 @@ module mld_chk (
       .dump_row_index(row_r0[7:0]),
       .dump_row_csum (csum_r0),
       .dump_row_mag  (mag_r0),
+      .dump_col_valid(dump_col_valid),
+      .dump_col_index(dump_col_index),
+      .dump_fp       (tile_fp_q[dump_col_slot]),
+      .dump_offset   (plan_offset_q[dump_col_slot]),
+      .dump_csum_at  (plan_csum_at_q[dump_col_slot]),
+      .dump_mag_at   (plan_mag_at_q[dump_col_slot]),
+      .dump_recomb   (dump_col_recomb),
+      .dump_magrow   (dump_col_magrow),
       .dump_start    (dump_start),
-      .dump_slot     (end_slot_q[COL_LAT]),
-      .dump_fp       (tile_fp_q[end_slot_q[COL_LAT]]),
-      .dump_mrows    (tile_mrows_q[end_slot_q[COL_LAT]]),
-      .dump_ncols    (tile_ncols_q[end_slot_q[COL_LAT]]),
-      .dump_offset   (plan_offset_q[end_slot_q[COL_LAT]]),
-      .dump_csum_at  (plan_csum_at_q[end_slot_q[COL_LAT]]),
-      .dump_mag_at   (plan_mag_at_q[end_slot_q[COL_LAT]]),
-      .dump_recomb   (lane_recomb),
-      .dump_magrow   (lane_magrow),
+      .dump_slot     (dump_slot_q),
+      .dump_mrows    (tile_mrows_q[dump_slot_q]),
+      .dump_ncols    (tile_ncols_q[dump_slot_q]),
       .chk_dump_valid(chk_dump_valid),
       .chk_dump_slot (chk_dump_slot),
       .chk_dump_index(chk_dump_index),

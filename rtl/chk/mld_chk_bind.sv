@@ -2,8 +2,7 @@
 
 module mld_chk_sva #(
     parameter int PCOLS   = 35,
-    parameter int ROW_LAT = 23,
-    parameter int ALIGN   = 15
+    parameter int ROW_LAT = 23
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,7 +15,9 @@ module mld_chk_sva #(
     input logic end_r0,
     input logic res_valid,
     input logic res_end,
-    input logic lane_done,
+    input logic res_chken,
+    input logic [1:0] walk_done,
+    input logic verdict_bank,
     input logic chk_vrd_valid,
     input logic [PCOLS-1:0] chk_vrd_role_fail,
     input logic [PCOLS-1:0] chk_vrd_obs_fail,
@@ -65,10 +66,16 @@ module mld_chk_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) chk_vrd_valid |-> $past(end_r0, ROW_LAT + 1))
   else $error("verdict without a tile end");
 
-  // Check the column results meet the tile's last row check
+  // Check the column walk of a checked tile ends just before its verdict is formed
   columns_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_done |-> ##ALIGN(res_valid && res_end))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_done != 2'b00) |-> ##1 (res_valid && res_end && res_chken))
   else $error("column results out of step with the row checks");
+
+  verdict_bank_walked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_end && res_chken |-> (verdict_bank ? $past(walk_done[1]) : $past(walk_done[0])))
+  else $error("verdict formed from a bank whose walk did not just end");
 
   // Check a column is never both a failing role and an observer
   roles_apart :
@@ -94,8 +101,7 @@ endmodule
 
 bind mld_chk mld_chk_sva #(
     .PCOLS  (DCOLS + 3),
-    .ROW_LAT(ROW_LAT),
-    .ALIGN  (ALIGN)
+    .ROW_LAT(WALK_LAT)
 ) u_chk_sva (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -108,7 +114,9 @@ bind mld_chk mld_chk_sva #(
     .end_r0           (end_r0),
     .res_valid        (res_valid),
     .res_end          (res_end),
-    .lane_done        (lane_res_valid[0]),
+    .res_chken        (res_chken),
+    .walk_done        (walk_done),
+    .verdict_bank     (verdict_bank_q),
     .chk_vrd_valid    (chk_vrd_valid),
     .chk_vrd_role_fail(chk_vrd_role_fail),
     .chk_vrd_obs_fail (chk_vrd_obs_fail),
@@ -126,18 +134,66 @@ bind mld_chk mld_chk_sva #(
 module mld_chk_lane_sva (
     input logic clk,
     input logic rst_n,
-    input logic [3:0] take
+    input logic [3:0] take_even,
+    input logic [3:0] take_odd
 );
 
   // Check the snapshot enable copies never disagree
   take_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) (take == 4'b0000) || (take == 4'b1111))
-  else $error("snapshot enable copies disagree: %b", take);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((take_even == 4'b0000) || (take_even == 4'b1111)) &&
+      ((take_odd == 4'b0000) || (take_odd == 4'b1111)))
+  else $error("snapshot enable copies disagree: %b %b", take_even, take_odd);
+
+  // Check the two banks are never loaded by the same tile end
+  one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take_even[0] && take_odd[0]))
+  else $error("both snapshot banks loaded at once");
 
 endmodule
 
 bind mld_chk_lane mld_chk_lane_sva u_lane_sva (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .take (take_q)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .take_even(g_bank[0].take_q),
+    .take_odd (g_bank[1].take_q)
+);
+
+// Column walk assertions
+
+module mld_chk_walk_sva #(
+    parameter int PCOLS = 35
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic walk_start,
+    input logic [PCOLS-1:0] select,
+    input logic [$clog2(PCOLS)-1:0] column
+);
+
+  // Check a checked tile never ends while its bank still has columns to read. The last column
+  // may be read in the cycle the next tile's snapshot is taken.
+  walk_not_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> (select[PCOLS-2:0] == '0))
+  else $error("tile end while the walk of its bank has columns left, select %b", select);
+
+  // Check the select is one-hot and matches the column number
+  select_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(select))
+  else $error("walk select not one-hot: %b", select);
+
+  select_column :
+  assert property (@(posedge clk) disable iff (!rst_n) (select != '0) |-> select[column])
+  else $error("walk column %0d does not match its select %b", column, select);
+
+endmodule
+
+bind mld_chk_walk mld_chk_walk_sva #(
+    .PCOLS(PCOLS)
+) u_walk_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .walk_start(walk_start),
+    .select    (select_q),
+    .column    (column_q)
 );

@@ -7,16 +7,18 @@ module mld_chk_dump (
     dump_row_index,
     dump_row_csum,
     dump_row_mag,
-    dump_start,
-    dump_slot,
+    dump_col_valid,
+    dump_col_index,
     dump_fp,
-    dump_mrows,
-    dump_ncols,
     dump_offset,
     dump_csum_at,
     dump_mag_at,
     dump_recomb,
     dump_magrow,
+    dump_start,
+    dump_slot,
+    dump_mrows,
+    dump_ncols,
     chk_dump_valid,
     chk_dump_slot,
     chk_dump_index,
@@ -34,6 +36,7 @@ module mld_chk_dump (
   localparam PCOLS = DCOLS + 3;
   localparam IDX_W = MLD_CHK_DUMP_IDX_W;
   localparam COL_W = (DCOLS > 1) ? $clog2(DCOLS) : 1;
+  localparam PCOL_W = $clog2(PCOLS);
 
   input clk;
   input rst_n;
@@ -41,16 +44,18 @@ module mld_chk_dump (
   input [7:0] dump_row_index;
   input [31:0] dump_row_csum;
   input [31:0] dump_row_mag;
-  input dump_start;
-  input [MLD_SLOT_W-1:0] dump_slot;
+  input dump_col_valid;
+  input [PCOL_W-1:0] dump_col_index;
   input dump_fp;
-  input [MLD_TC_MROWS_W-1:0] dump_mrows;
-  input [MLD_TC_NCOLS_W-1:0] dump_ncols;
   input [DCOLS*2-1:0] dump_offset;
   input [1:0] dump_csum_at;
   input [1:0] dump_mag_at;
-  input [PCOLS*32-1:0] dump_recomb;
-  input [PCOLS*32-1:0] dump_magrow;
+  input [31:0] dump_recomb;
+  input [31:0] dump_magrow;
+  input dump_start;
+  input [MLD_SLOT_W-1:0] dump_slot;
+  input [MLD_TC_MROWS_W-1:0] dump_mrows;
+  input [MLD_TC_NCOLS_W-1:0] dump_ncols;
   output chk_dump_valid;
   output [MLD_SLOT_W-1:0] chk_dump_slot;
   output [IDX_W-1:0] chk_dump_index;
@@ -96,22 +101,30 @@ module mld_chk_dump (
       .rdata(mag_rdata)
   );
 
-  // Row words in logical order, captured when the column checks finish
+  // Row words in logical order, captured column by column as the walk checks them
   reg [31:0] recomb_q[0:DCOLS-1];
   reg [31:0] magrow_q[0:DCOLS-1];
   reg [31:0] corner_q, magrow_csum_q, magrow_mag_q;
+  wire [31:0] magrow_word_in = dump_fp ? dump_magrow : 32'd0;
+  wire [PCOL_W-1:0] csum_column = DCOLS[PCOL_W-1:0] - 1'b1 + {{(PCOL_W - 2) {1'b0}}, dump_csum_at};
+  wire [PCOL_W-1:0] mag_column = DCOLS[PCOL_W-1:0] - 1'b1 + {{(PCOL_W - 2) {1'b0}}, dump_mag_at};
 
   always @(posedge clk) begin : column_capture
     integer lane_index;
-    if (dump_start) begin
-      for (lane_index = 0; lane_index < DCOLS; lane_index = lane_index + 1) begin
-        recomb_q[lane_index] <= dump_recomb[(lane_index + {30'd0, dump_offset[lane_index*2+:2]})*32+:32];
-        magrow_q[lane_index] <= dump_fp ?
-            dump_magrow[(lane_index + {30'd0, dump_offset[lane_index*2+:2]})*32+:32] : 32'd0;
+    reg [PCOL_W-1:0] physical;
+    for (lane_index = 0; lane_index < DCOLS; lane_index = lane_index + 1) begin
+      physical = lane_index[PCOL_W-1:0] + {{(PCOL_W - 2) {1'b0}}, dump_offset[lane_index*2+:2]};
+      if (dump_col_valid && (dump_col_index == physical)) begin
+        recomb_q[lane_index] <= dump_recomb;
+        magrow_q[lane_index] <= magrow_word_in;
       end
-      corner_q <= dump_recomb[(DCOLS-1+{30'd0, dump_csum_at})*32+:32];
-      magrow_csum_q <= dump_fp ? dump_magrow[(DCOLS-1+{30'd0, dump_csum_at})*32+:32] : 32'd0;
-      magrow_mag_q <= dump_fp ? dump_magrow[(DCOLS-1+{30'd0, dump_mag_at})*32+:32] : 32'd0;
+    end
+    if (dump_col_valid && (dump_col_index == csum_column)) begin
+      corner_q <= dump_recomb;
+      magrow_csum_q <= magrow_word_in;
+    end
+    if (dump_col_valid && (dump_col_index == mag_column)) begin
+      magrow_mag_q <= magrow_word_in;
     end
   end
 

@@ -8,25 +8,13 @@ module mld_chk_lane (
     lane_kind,
     lane_row,
     lane_end,
-    lane_end_next,
+    lane_take_next,
     lane_value,
     lane_dbe,
-    lane_ckind,
     lane_wsum,
     lane_wabs,
-    lane_kappa,
-    lane_nterm,
-    lane_res_valid,
-    lane_col_eval,
-    lane_col_fail,
-    lane_w_eval,
-    lane_w_fail,
-    lane_wide_fail,
-    lane_nonfinite,
-    lane_dbe_seen,
-    lane_mag_small,
-    lane_recomb,
-    lane_magrow
+    lane_snap_even,
+    lane_snap_odd
 );
   // The includes hold constants for every unit
   /* verilator lint_off UNUSEDPARAM */
@@ -42,25 +30,13 @@ module mld_chk_lane (
   input [MLD_RK_W-1:0] lane_kind;
   input [MLD_RT_ROW_W-1:0] lane_row;
   input lane_end;
-  input lane_end_next;
+  input [1:0] lane_take_next;
   input [31:0] lane_value;
   input lane_dbe;
-  input [MLD_CHK_CK_W-1:0] lane_ckind;
   input [31:0] lane_wsum;
   input [31:0] lane_wabs;
-  input [MLD_CHK_KAPPA_W-1:0] lane_kappa;
-  input [MLD_CHK_NTERM_W-1:0] lane_nterm;
-  output lane_res_valid;
-  output lane_col_eval;
-  output lane_col_fail;
-  output lane_w_eval;
-  output lane_w_fail;
-  output lane_wide_fail;
-  output lane_nonfinite;
-  output lane_dbe_seen;
-  output lane_mag_small;
-  output [31:0] lane_recomb;
-  output [31:0] lane_magrow;
+  output [MLD_CHK_SNAP_W-1:0] lane_snap_even;
+  output [MLD_CHK_SNAP_W-1:0] lane_snap_odd;
   wire is_data = lane_valid && (lane_kind == MLD_RK_DATA);
   wire value_nonfinite = (lane_value[30:23] == MLD_F32_EXP_MAX);
 
@@ -177,320 +153,107 @@ module mld_chk_lane (
     end
   end
 
-  // Take a snapshot at the tile's last row, so the next tile can start at once
-  reg snap_valid_q;
-  reg snap_int_q;
-  reg [MLD_CHK_CK_W-1:0] snap_ckind_q;
-  reg [31:0] snap_partial_q[0:3];
-  reg [31:0] snap_digit0_q, snap_digit1_q, snap_digit2_q, snap_magrow_q, snap_wcheck_q;
-  reg [31:0] snap_wabs_check_q;
-  reg [31:0] snap_wsum_q, snap_wabs_q;
-  reg [31:0] digit_first, digit_second;
-  reg [MLD_CHK_WIDE_W-1:0] snap_wide_q;
-  reg snap_nonfinite_q;
-  reg snap_dbe_q;
-  reg [MLD_CHK_KAPPA_W-1:0] snap_kappa_q;
-  reg [MLD_CHK_NTERM_W-1:0] snap_nterm_q;
-
-  // Register the snapshot enable a cycle ahead in four copies, because together they drive
-  // about 600 snapshot flops. Each copy is a separate kept register, since the synthesis
-  // script keeps only flops whose own net is marked keep.
-  wire [3:0] take_q;
+  // Take a snapshot of a checked tile at its last row, so the next tile can start at once.
+  // Checked tiles alternate between two banks, because the walk of one bank still reads it
+  // when the next tile ends.
+  wire [MLD_CHK_SNAP_W-1:0] snap_bank[0:1];
+  genvar bank;
   genvar copy;
 
   generate
-    for (copy = 0; copy < 4; copy = copy + 1) begin : g_take
-      (* keep = "true" *) reg take_copy_q;
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      // Register the snapshot enable a cycle ahead in four copies, because together they drive
+      // about 430 snapshot flops. Each copy is a separate kept register, since the synthesis
+      // script keeps only flops whose own net is marked keep.
+      wire [3:0] take_q;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          take_copy_q <= 1'b0;
-        end else begin
-          take_copy_q <= lane_end_next;
+      for (copy = 0; copy < 4; copy = copy + 1) begin : g_take
+        (* keep = "true" *) reg take_copy_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            take_copy_q <= 1'b0;
+          end else begin
+            take_copy_q <= lane_take_next[bank];
+          end
+        end
+
+        assign take_q[copy] = take_copy_q;
+      end
+
+      reg [31:0] snap_partial_q[0:3];
+      reg [31:0] snap_digit0_q, snap_digit1_q, snap_digit2_q, snap_magrow_q, snap_wcheck_q;
+      reg [31:0] snap_wabs_check_q;
+      reg [31:0] snap_wsum_q, snap_wabs_q;
+      reg [MLD_CHK_WIDE_W-1:0] snap_wide_q;
+      reg snap_nonfinite_q;
+      reg snap_dbe_q;
+
+      // Snapshot the partial sums. The last data row's update is still at the adder output
+      // when the tile's last check row arrives, so it is taken from there.
+      always @(posedge clk) begin : snapshot_sums
+        integer index;
+        if (take_q[0]) begin
+          for (index = 0; index < 4; index = index + 1) begin
+            if (pending_valid_q[2] && (pending_part_q[2] == index[1:0])) begin
+              snap_partial_q[index] <= running_sum;
+            end else begin
+              snap_partial_q[index] <= partial_used_q[index] ? partial_q[index] : 32'd0;
+            end
+          end
         end
       end
 
-      assign take_q[copy] = take_copy_q;
+      // Snapshot the check row values
+      always @(posedge clk) begin
+        if (take_q[1]) begin
+          snap_digit0_q <= (lane_kind == MLD_RK_DIG0) ? lane_value : digit0_q;
+          snap_digit1_q <= (lane_kind == MLD_RK_DIG1) ? lane_value : digit1_q;
+          snap_digit2_q <= (lane_kind == MLD_RK_DIG2) ? lane_value : digit2_q;
+          snap_magrow_q <= (lane_kind == MLD_RK_MAG) ? lane_value : magrow_q;
+          snap_wcheck_q <= (lane_kind == MLD_RK_WCHK) ? lane_value : wcheck_q;
+          snap_wabs_check_q <= (lane_kind == MLD_RK_WABS) ? lane_value : wabs_check_q;
+        end
+      end
+
+      // Snapshot the weight sums
+      always @(posedge clk) begin
+        if (take_q[2]) begin
+          snap_wsum_q <= lane_wsum;
+          snap_wabs_q <= lane_wabs;
+        end
+      end
+
+      // Snapshot the wide sum and the flags
+      always @(posedge clk) begin
+        if (take_q[3]) begin
+          snap_wide_q <= wide_q;
+          snap_nonfinite_q <= nonfinite_q || value_nonfinite;
+          snap_dbe_q <= dbe_q || lane_dbe;
+        end
+      end
+
+      assign snap_bank[bank] = {
+        snap_dbe_q,
+        snap_nonfinite_q,
+        snap_wide_q,
+        snap_wabs_q,
+        snap_wsum_q,
+        snap_wabs_check_q,
+        snap_wcheck_q,
+        snap_magrow_q,
+        snap_digit2_q,
+        snap_digit1_q,
+        snap_digit0_q,
+        snap_partial_q[3],
+        snap_partial_q[2],
+        snap_partial_q[1],
+        snap_partial_q[0]
+      };
     end
   endgenerate
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snap_valid_q <= 1'b0;
-    end else begin
-      snap_valid_q <= take_q[0];
-    end
-  end
-
-  // Snapshot the partial sums and the tile's settings. The last data row's update is still
-  // at the adder output when the tile's last check row arrives, so it is taken from there.
-  always @(posedge clk) begin : snapshot_sums
-    integer index;
-    if (take_q[0]) begin
-      snap_int_q   <= lane_int;
-      snap_ckind_q <= lane_ckind;
-      for (index = 0; index < 4; index = index + 1) begin
-        if (pending_valid_q[2] && (pending_part_q[2] == index[1:0])) begin
-          snap_partial_q[index] <= running_sum;
-        end else begin
-          snap_partial_q[index] <= partial_used_q[index] ? partial_q[index] : 32'd0;
-        end
-      end
-    end
-  end
-
-  // Snapshot the check row values
-  always @(posedge clk) begin
-    if (take_q[1]) begin
-      snap_digit0_q <= (lane_kind == MLD_RK_DIG0) ? lane_value : digit0_q;
-      snap_digit1_q <= (lane_kind == MLD_RK_DIG1) ? lane_value : digit1_q;
-      snap_digit2_q <= (lane_kind == MLD_RK_DIG2) ? lane_value : digit2_q;
-      snap_magrow_q <= (lane_kind == MLD_RK_MAG) ? lane_value : magrow_q;
-      snap_wcheck_q <= (lane_kind == MLD_RK_WCHK) ? lane_value : wcheck_q;
-      snap_wabs_check_q <= (lane_kind == MLD_RK_WABS) ? lane_value : wabs_check_q;
-    end
-  end
-
-  // Snapshot the digit pair and the weight sums
-  always @(posedge clk) begin
-    if (take_q[2]) begin
-      // INT recombines as (r1 << 8) + r0, FP as r0 + r1
-      digit_first <= lane_int ? {(lane_kind == MLD_RK_DIG1) ? lane_value[23:0] : digit1_q[23:0], 8'd0} :
-          ((lane_kind == MLD_RK_DIG0) ? lane_value : digit0_q);
-      digit_second <= lane_int ? ((lane_kind == MLD_RK_DIG0) ? lane_value : digit0_q) :
-          ((lane_kind == MLD_RK_DIG1) ? lane_value : digit1_q);
-      snap_wsum_q <= lane_wsum;
-      snap_wabs_q <= lane_wabs;
-    end
-  end
-
-  // Snapshot the wide sum, the flags and the threshold factors
-  always @(posedge clk) begin
-    if (take_q[3]) begin
-      snap_wide_q <= wide_q;
-      snap_nonfinite_q <= nonfinite_q || value_nonfinite;
-      snap_dbe_q <= dbe_q || lane_dbe;
-      snap_kappa_q <= lane_kappa;
-      snap_nterm_q <= lane_nterm;
-    end
-  end
-
-  // Combine partial sums and recombine digits
-  wire [31:0] pair_low, pair_high, digit_pair, column_sum, recomb;
-  reg [31:0] digit2_c1, digit2_c2;
-  reg int_c1, int_c2;
-
-  always @(posedge clk) begin
-    digit2_c1 <= snap_int_q ? 32'd0 : snap_digit2_q;
-    digit2_c2 <= digit2_c1;
-    int_c1 <= snap_int_q;
-    int_c2 <= int_c1;
-  end
-
-  mld_chk_add u_pair_low (
-      .clk    (clk),
-      .add_int(snap_int_q),
-      .add_a  (snap_partial_q[0]),
-      .add_b  (snap_partial_q[1]),
-      .add_sum(pair_low)
-  );
-
-  mld_chk_add u_pair_high (
-      .clk    (clk),
-      .add_int(snap_int_q),
-      .add_a  (snap_partial_q[2]),
-      .add_b  (snap_partial_q[3]),
-      .add_sum(pair_high)
-  );
-
-  mld_chk_add u_digit_pair (
-      .clk    (clk),
-      .add_int(snap_int_q),
-      .add_a  (digit_first),
-      .add_b  (digit_second),
-      .add_sum(digit_pair)
-  );
-
-  mld_chk_add u_column (
-      .clk    (clk),
-      .add_int(int_c2),
-      .add_a  (pair_low),
-      .add_b  (pair_high),
-      .add_sum(column_sum)
-  );
-
-  mld_chk_add u_recomb (
-      .clk    (clk),
-      .add_int(int_c2),
-      .add_a  (digit_pair),
-      .add_b  (digit2_c2),
-      .add_sum(recomb)
-  );
-
-  // Weight check, started from the snapshot
-  wire w_cmp_eval, w_cmp_pass;
-
-  // The column comparator's valid marks the lane result
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire w_cmp_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  mld_chk_cmp u_weight_cmp (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cmp_valid    (snap_valid_q),
-      .cmp_x        (snap_wcheck_q),
-      .cmp_y        (snap_wsum_q),
-      .cmp_mag      (snap_wabs_q),
-      .cmp_kappa    (snap_kappa_q),
-      .cmp_nterm    (snap_nterm_q),
-      .cmp_onesided (1'b0),
-      .cmp_res_valid(w_cmp_valid),
-      .cmp_eval     (w_cmp_eval),
-      .cmp_pass     (w_cmp_pass)
-  );
-
-  // Magnitude weight check, against the sum of |b|
-  wire wabs_cmp_eval, wabs_cmp_pass;
-
-  // The column comparator's valid marks the lane result
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire wabs_cmp_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  mld_chk_cmp u_wabs_cmp (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cmp_valid    (snap_valid_q),
-      .cmp_x        (snap_wabs_check_q),
-      .cmp_y        (snap_wabs_q),
-      .cmp_mag      (snap_wabs_q),
-      .cmp_kappa    (snap_kappa_q),
-      .cmp_nterm    (snap_nterm_q),
-      .cmp_onesided (1'b0),
-      .cmp_res_valid(wabs_cmp_valid),
-      .cmp_eval     (wabs_cmp_eval),
-      .cmp_pass     (wabs_cmp_pass)
-  );
-
-  // Carry the snapshot beside the adders
-  localparam SIDE_W = 6 + MLD_CHK_CK_W + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W + 64;
-  localparam CK_AT = 64 + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W;
-  localparam SIDE_STAGES = 4;
-  wire [MLD_CHK_WIDE_W-1:0] recomb_wide = {{(MLD_CHK_WIDE_W - 32) {snap_digit1_q[31]}}, snap_digit1_q} * 256 +
-      {{(MLD_CHK_WIDE_W - 32) {snap_digit0_q[31]}}, snap_digit0_q};
-  wire wide_fail_c0 = (snap_wide_q != recomb_wide);
-  wire w_int_fail_c0 = (snap_wcheck_q != snap_wsum_q) || (snap_wabs_check_q != snap_wabs_q);
-  wire mag_small_c0 = (snap_magrow_q[30:23] < MLD_CHK_CORNER_EXP_LIM);
-  wire [SIDE_W-1:0] side_c0 = {
-    snap_valid_q,
-    snap_int_q,
-    wide_fail_c0,
-    w_int_fail_c0,
-    snap_nonfinite_q,
-    snap_dbe_q,
-    snap_ckind_q,
-    snap_kappa_q,
-    snap_nterm_q,
-    snap_magrow_q,
-    {mag_small_c0, 31'd0}
-  };
-  reg [SIDE_W-1:0] side_q[1:SIDE_STAGES];
-
-  always @(posedge clk or negedge rst_n) begin : side_delay
-    integer index;
-    if (!rst_n) begin
-      for (index = 1; index <= SIDE_STAGES; index = index + 1) begin
-        side_q[index] <= {SIDE_W{1'b0}};
-      end
-    end else begin
-      side_q[1] <= side_c0;
-      for (index = 2; index <= SIDE_STAGES; index = index + 1) begin
-        side_q[index] <= side_q[index-1];
-      end
-    end
-  end
-
-  wire [SIDE_W-1:0] side_c4 = side_q[SIDE_STAGES];
-  wire valid_c4 = side_c4[SIDE_W-1];
-  wire [MLD_CHK_CK_W-1:0] ckind_c4 = side_c4[CK_AT+:MLD_CHK_CK_W];
-  wire [MLD_CHK_KAPPA_W-1:0] kappa_c4 = side_c4[64+MLD_CHK_NTERM_W+:MLD_CHK_KAPPA_W];
-  wire [MLD_CHK_NTERM_W-1:0] nterm_c4 = side_c4[64+:MLD_CHK_NTERM_W];
-  wire [31:0] magrow_c4 = side_c4[32+:32];
-  wire corner_c4 = (ckind_c4 == MLD_CHK_CK_CORNER);
-
-  // Column check against the digits, or the one-sided corner check
-  wire col_cmp_valid, col_cmp_eval, col_cmp_pass;
-
-  mld_chk_cmp u_column_cmp (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cmp_valid    (valid_c4),
-      .cmp_x        (column_sum),
-      .cmp_y        (corner_c4 ? magrow_c4 : recomb),
-      .cmp_mag      (magrow_c4),
-      .cmp_kappa    (kappa_c4),
-      .cmp_nterm    (nterm_c4),
-      .cmp_onesided (corner_c4),
-      .cmp_res_valid(col_cmp_valid),
-      .cmp_eval     (col_cmp_eval),
-      .cmp_pass     (col_cmp_pass)
-  );
-
-  // Hold results until the column comparator finishes
-  localparam TAIL = MLD_CHK_CMP_LAT;
-  reg [SIDE_W-1:0] side_tail_q[1:TAIL];
-  reg [31:0] recomb_tail_q[1:TAIL];
-  reg [TAIL:1] int_equal_tail_q;
-  reg [4:1] w_eval_q, w_fail_q;
-
-  always @(posedge clk or negedge rst_n) begin : result_tail
-    integer stage_index;
-    if (!rst_n) begin
-      for (stage_index = 1; stage_index <= TAIL; stage_index = stage_index + 1) begin
-        side_tail_q[stage_index] <= {SIDE_W{1'b0}};
-      end
-    end else begin
-      side_tail_q[1] <= side_c4;
-      for (stage_index = 2; stage_index <= TAIL; stage_index = stage_index + 1) begin
-        side_tail_q[stage_index] <= side_tail_q[stage_index-1];
-      end
-    end
-  end
-
-  always @(posedge clk) begin : value_tail
-    integer stage_index;
-    recomb_tail_q[1] <= recomb;
-    for (stage_index = 2; stage_index <= TAIL; stage_index = stage_index + 1) begin
-      recomb_tail_q[stage_index] <= recomb_tail_q[stage_index-1];
-    end
-    int_equal_tail_q <= {int_equal_tail_q[TAIL-1:1], column_sum == recomb};
-  end
-
-  // The weight result comes four cycles ahead of the column result
-  always @(posedge clk) begin
-    w_eval_q <= {w_eval_q[3:1], w_cmp_eval && wabs_cmp_eval};
-    w_fail_q <= {w_fail_q[3:1], (w_cmp_eval && !w_cmp_pass) || (wabs_cmp_eval && !wabs_cmp_pass)};
-  end
-
-  wire [SIDE_W-1:0] side_done = side_tail_q[TAIL];
-  wire int_done = side_done[SIDE_W-2];
-  wire [MLD_CHK_CK_W-1:0] ckind_done = side_done[CK_AT+:MLD_CHK_CK_W];
-  wire checked_done = int_done ? (ckind_done == MLD_CHK_CK_DIGIT) : (ckind_done != MLD_CHK_CK_NONE);
-  wire w_eval_done = w_eval_q[4];
-  wire w_fail_done = w_fail_q[4];
-
-  assign lane_res_valid = col_cmp_valid;
-  assign lane_col_eval = !checked_done || int_done || col_cmp_eval;
-  assign lane_col_fail = checked_done &&
-      (int_done ? !int_equal_tail_q[TAIL] : (col_cmp_eval && !col_cmp_pass));
-  assign lane_w_eval = int_done || w_eval_done;
-  assign lane_w_fail = int_done ? side_done[SIDE_W-4] : w_fail_done;
-  assign lane_wide_fail = int_done && (ckind_done == MLD_CHK_CK_DIGIT) && side_done[SIDE_W-3];
-  assign lane_nonfinite = !int_done && side_done[SIDE_W-5];
-  assign lane_dbe_seen = side_done[SIDE_W-6];
-  assign lane_mag_small = side_done[31];
-  assign lane_magrow = side_done[32+:32];
-  assign lane_recomb = recomb_tail_q[TAIL];
+  assign lane_snap_even = snap_bank[0];
+  assign lane_snap_odd  = snap_bank[1];
 
 endmodule

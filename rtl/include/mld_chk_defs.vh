@@ -23,6 +23,35 @@ localparam MLD_CHK_CMP_LAT = 5;
 // Wide INT column sums
 localparam MLD_CHK_WIDE_W = 40;
 
+// Lane snapshot fields, read column by column by the tile-end walk
+localparam MLD_CHK_SNAP_PART_AT = 0;
+localparam MLD_CHK_SNAP_DIG0_AT = 128;
+localparam MLD_CHK_SNAP_DIG1_AT = 160;
+localparam MLD_CHK_SNAP_DIG2_AT = 192;
+localparam MLD_CHK_SNAP_MAG_AT = 224;
+localparam MLD_CHK_SNAP_WCHK_AT = 256;
+localparam MLD_CHK_SNAP_WABSCHK_AT = 288;
+localparam MLD_CHK_SNAP_WSUM_AT = 320;
+localparam MLD_CHK_SNAP_WABS_AT = 352;
+localparam MLD_CHK_SNAP_WIDE_AT = 384;
+localparam MLD_CHK_SNAP_NONFINITE_AT = MLD_CHK_SNAP_WIDE_AT + MLD_CHK_WIDE_W;
+localparam MLD_CHK_SNAP_DBE_AT = MLD_CHK_SNAP_NONFINITE_AT + 1;
+localparam MLD_CHK_SNAP_W = MLD_CHK_SNAP_DBE_AT + 1;
+
+// Column result bits of the tile-end walk
+localparam MLD_CHK_RES_W = 8;
+localparam MLD_CHK_RES_COL_EVAL = 0;
+localparam MLD_CHK_RES_COL_FAIL = 1;
+localparam MLD_CHK_RES_W_EVAL = 2;
+localparam MLD_CHK_RES_W_FAIL = 3;
+localparam MLD_CHK_RES_WIDE_FAIL = 4;
+localparam MLD_CHK_RES_NONFINITE = 5;
+localparam MLD_CHK_RES_DBE = 6;
+localparam MLD_CHK_RES_MAG_SMALL = 7;
+
+// Unit delay from a walked column to its result
+localparam MLD_CHK_TEND_LAT = 10;
+
 // Verdict fields
 localparam MLD_CHK_FIRST_ROW_W = 9;
 localparam [8:0] MLD_CHK_NO_ROW = 9'h1FF;
