@@ -589,14 +589,16 @@ def main():
                  full, dcols, rows, dump=True, ncols=2)
     words = dump_words(small)
     assert words[0:2] == [41, 93] and words[4:7] == [62, 72, 134], words
-    out.group([small], ['int 2x2 dump'], gap=60)
+    # Leave room for the dump, which starts DCOLS + 17 cycles after the tile's last row
+    dump_wait = dcols + 4
+    out.group([small], ['int 2x2 dump'], gap=60 + dump_wait)
     a, b = random_fp(rng, 6, rows, dcols)
     fp_dump = Tile(True, a, b, full, dcols, rows, dump=True)
-    out.group([fp_dump], ['fp dump'], gap=100)
+    out.group([fp_dump], ['fp dump'], gap=100 + dump_wait)
 
     # A narrowed map moves the data lanes, and the dump follows the logical columns
     narrowed_dump = Tile(True, a7, b7, two_off, dcols, rows, dump=True)
-    out.group([narrowed_dump], ['fp narrowed dump'], gap=100)
+    out.group([narrowed_dump], ['fp narrowed dump'], gap=100 + dump_wait)
 
     # Window tiles take a slot each but send no rows
     a, b = random_fp(rng, 5, rows, dcols)
