@@ -1,8 +1,8 @@
-// Fault-free INT tiles through one checker lane
+// Fault-free INT tiles through one checker lane and its tile-end walks
 
 module chk_lane_top #(
     parameter MAX_ROWS = 8,
-    parameter RESULT_LAT = 10
+    parameter RESULT_LAT = 11
 ) (
     input logic clk,
     input logic rst_n,
@@ -154,11 +154,18 @@ module chk_lane_top #(
     end
   end
 
-  logic lane_res_valid;
-  logic lane_col_eval;
-  logic lane_col_fail;
-  logic lane_w_eval;
-  logic lane_w_fail;
+  // Alternate the snapshot banks over tiles as mld_chk does
+  logic end_bank_q;
+  wire r0_end_early = valid_r0 && end_r0;
+  wire next_bank = end_bank_q ^ r0_end_early;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) end_bank_q <= 1'b0;
+    else end_bank_q <= next_bank;
+  end
+
+  logic [MLD_CHK_SNAP_W-1:0] snap_even;
+  logic [MLD_CHK_SNAP_W-1:0] snap_odd;
 
   mld_chk_lane u_lane (
       .clk(clk),
@@ -168,26 +175,46 @@ module chk_lane_top #(
       .lane_kind(kind_r0),
       .lane_row(row_r0),
       .lane_end(end_r0),
-      .lane_end_next(fin_end),
+      .lane_take_next({fin_end && next_bank, fin_end && !next_bank}),
       .lane_value(value_r0),
       .lane_dbe(dbe_r0),
-      .lane_ckind(ckind_r0),
       .lane_wsum(wsum_r0),
       .lane_wabs(wabs_r0),
-      .lane_kappa(kappa),
-      .lane_nterm(nterm),
-      .lane_res_valid(lane_res_valid),
-      .lane_col_eval(lane_col_eval),
-      .lane_col_fail(lane_col_fail),
-      .lane_w_eval(lane_w_eval),
-      .lane_w_fail(lane_w_fail),
-      .lane_wide_fail(),
-      .lane_nonfinite(),
-      .lane_dbe_seen(),
-      .lane_mag_small(),
-      .lane_recomb(),
-      .lane_magrow()
+      .lane_snap_even(snap_even),
+      .lane_snap_odd(snap_odd)
   );
+
+  // Walk each bank as a one-column array
+  logic [1:0] walk_res_valid;
+  logic [MLD_CHK_RES_W-1:0] walk_res_bits[2];
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_walk
+    mld_chk_walk #(
+        .PCOLS(1)
+    ) u_walk (
+        .clk(clk),
+        .rst_n(rst_n),
+        .walk_start(r0_end_early && end_bank_q == 1'(bank)),
+        .walk_int(1'b1),
+        .walk_kappa(kappa),
+        .walk_nterm(nterm),
+        .walk_ckind(ckind_r0),
+        .walk_slot(2'd0),
+        .walk_dump(1'b0),
+        .walk_snap(bank == 0 ? snap_even : snap_odd),
+        .walk_busy(),
+        .walk_res(),
+        .walk_col_valid(walk_res_valid[bank]),
+        .walk_col_index(),
+        .walk_col_dump(),
+        .walk_col_slot(),
+        .walk_col_recomb(),
+        .walk_col_magrow(),
+        .walk_done()
+    );
+
+    assign walk_res_bits[bank] = u_walk.res_bits;
+  end
 
   // Follow each data row through the lane's adder stages
   logic [3:1] stage_valid;
@@ -333,63 +360,96 @@ module chk_lane_top #(
     else end_age <= {end_age[RESULT_LAT-1:1], valid_r0 && end_r0};
   end
 
-  // Tie the snapshot and the result pipeline to the tile that ended
+  // Keep the bank of each tile end beside its age
+  logic [RESULT_LAT:1] end_bank_age;
+
+  always_ff @(posedge clk) begin
+    end_bank_age <= {end_bank_age[RESULT_LAT-1:1], end_bank_q};
+  end
+
+  // Tie each bank's snapshot, walk and tile-end unit to the tile that ended
   localparam SIDE_W = 6 + MLD_CHK_CK_W + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W + 64;
   localparam SIDE_VALID = SIDE_W - 1;
   localparam SIDE_INT = SIDE_W - 2;
   localparam SIDE_W_FAIL = SIDE_W - 4;
   localparam SIDE_CK = 64 + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W;
 
-  wire [31:0] snap_sum = (u_lane.snap_partial_q[0] + u_lane.snap_partial_q[1]) +
-      (u_lane.snap_partial_q[2] + u_lane.snap_partial_q[3]);
+  for (genvar bank = 0; bank < 2; bank++) begin : g_tie
+    wire [MLD_CHK_SNAP_W-1:0] snap = bank == 0 ? snap_even : snap_odd;
+    wire [31:0] bank_sum = (snap[0+:32] + snap[32+:32]) + (snap[64+:32] + snap[96+:32]);
+    wire [31:0] bank_recomb = {snap[MLD_CHK_SNAP_DIG1_AT+:24], 8'd0} + snap[MLD_CHK_SNAP_DIG0_AT+:32];
+    wire [RESULT_LAT:1] age;
+    wire [31:0] tend_sum = (g_walk[bank].u_walk.u_tend.snap_partial_q[0] +
+        g_walk[bank].u_walk.u_tend.snap_partial_q[1]) +
+        (g_walk[bank].u_walk.u_tend.snap_partial_q[2] + g_walk[bank].u_walk.u_tend.snap_partial_q[3]);
 
-  always_comb begin
-    if (rst_n) begin
-      assert (u_lane.take_q == {4{valid_r0 && end_r0}});
-      assert (u_lane.snap_valid_q == end_age[1]);
-      if (u_lane.snap_valid_q) begin
-        assert (u_lane.snap_int_q);
-        assert (u_lane.snap_ckind_q == MLD_CHK_CK_DIGIT || u_lane.snap_ckind_q == MLD_CHK_CK_CORNER);
-        assert (u_lane.snap_wcheck_q == u_lane.snap_wsum_q);
-        assert (u_lane.snap_wabs_check_q == u_lane.snap_wabs_q);
-        assert (snap_sum == u_lane.digit_first + u_lane.digit_second);
-      end
-      for (int i = 1; i <= 4; i++) begin
-        assert (u_lane.side_q[i][SIDE_VALID] == end_age[i+1]);
-        if (u_lane.side_q[i][SIDE_VALID]) begin
-          assert (u_lane.side_q[i][SIDE_INT] && !u_lane.side_q[i][SIDE_W_FAIL]);
-          assert (u_lane.side_q[i][SIDE_CK+:2] == MLD_CHK_CK_DIGIT ||
-                  u_lane.side_q[i][SIDE_CK+:2] == MLD_CHK_CK_CORNER);
-        end
-      end
-      if (u_lane.side_q[2][SIDE_VALID]) begin
-        assert (u_lane.int_c2 && u_lane.digit2_c2 == 32'd0);
-        assert (u_lane.pair_low + u_lane.pair_high == u_lane.digit_pair);
-      end
-      if (u_lane.side_q[4][SIDE_VALID]) assert (u_lane.column_sum == u_lane.recomb);
-      for (int i = 1; i <= 5; i++) begin
-        assert (u_lane.side_tail_q[i][SIDE_VALID] == end_age[i+5]);
-        if (u_lane.side_tail_q[i][SIDE_VALID]) begin
-          assert (u_lane.side_tail_q[i][SIDE_INT] && !u_lane.side_tail_q[i][SIDE_W_FAIL]);
-          assert (u_lane.side_tail_q[i][SIDE_CK+:2] == MLD_CHK_CK_DIGIT ||
-                  u_lane.side_tail_q[i][SIDE_CK+:2] == MLD_CHK_CK_CORNER);
-          assert (u_lane.int_equal_tail_q[i]);
-        end
-      end
-      assert (u_lane.u_column_cmp.valid_s1 == end_age[6]);
-      assert (u_lane.u_column_cmp.valid_s2 == end_age[7]);
-      assert (u_lane.u_column_cmp.valid_s3 == end_age[8]);
-      assert (u_lane.u_column_cmp.valid_s4 == end_age[9]);
+    for (genvar i = 1; i <= RESULT_LAT; i++) begin : g_age
+      assign age[i] = end_age[i] && (end_bank_age[i] == 1'(bank));
     end
-  end
 
-  // Pass the column and both weight checks of every tile
-  always_comb begin
-    if (rst_n) begin
-      assert (lane_res_valid == end_age[RESULT_LAT]);
-      if (lane_res_valid) begin
-        assert (lane_col_eval && !lane_col_fail);
-        assert (lane_w_eval && !lane_w_fail);
+    always_comb begin
+      if (rst_n) begin
+        assert (u_lane.g_bank[bank].take_q == {4{r0_end_early && end_bank_q == 1'(bank)}});
+        assert (g_walk[bank].u_walk.select_q[0] == age[1]);
+        if (age[1]) begin
+          assert (g_walk[bank].u_walk.tile_int_q);
+          assert (g_walk[bank].u_walk.tile_ckind_q == MLD_CHK_CK_DIGIT ||
+                  g_walk[bank].u_walk.tile_ckind_q == MLD_CHK_CK_CORNER);
+          assert (snap[MLD_CHK_SNAP_WCHK_AT+:32] == snap[MLD_CHK_SNAP_WSUM_AT+:32]);
+          assert (snap[MLD_CHK_SNAP_WABSCHK_AT+:32] == snap[MLD_CHK_SNAP_WABS_AT+:32]);
+          assert (bank_sum == bank_recomb);
+        end
+        assert (g_walk[bank].u_walk.u_tend.snap_valid_q == age[2]);
+        if (age[2]) begin
+          assert (g_walk[bank].u_walk.u_tend.snap_int_q);
+          assert (g_walk[bank].u_walk.u_tend.snap_ckind_q == MLD_CHK_CK_DIGIT ||
+                  g_walk[bank].u_walk.u_tend.snap_ckind_q == MLD_CHK_CK_CORNER);
+          assert (g_walk[bank].u_walk.u_tend.snap_wcheck_q == g_walk[bank].u_walk.u_tend.snap_wsum_q);
+          assert (g_walk[bank].u_walk.u_tend.snap_wabs_check_q == g_walk[bank].u_walk.u_tend.snap_wabs_q);
+          assert (tend_sum == g_walk[bank].u_walk.u_tend.digit_first +
+                  g_walk[bank].u_walk.u_tend.digit_second);
+        end
+        for (int i = 1; i <= 4; i++) begin
+          assert (g_walk[bank].u_walk.u_tend.side_q[i][SIDE_VALID] == age[i+2]);
+          if (g_walk[bank].u_walk.u_tend.side_q[i][SIDE_VALID]) begin
+            assert (g_walk[bank].u_walk.u_tend.side_q[i][SIDE_INT] &&
+                    !g_walk[bank].u_walk.u_tend.side_q[i][SIDE_W_FAIL]);
+            assert (g_walk[bank].u_walk.u_tend.side_q[i][SIDE_CK+:2] == MLD_CHK_CK_DIGIT ||
+                    g_walk[bank].u_walk.u_tend.side_q[i][SIDE_CK+:2] == MLD_CHK_CK_CORNER);
+          end
+        end
+        if (g_walk[bank].u_walk.u_tend.side_q[2][SIDE_VALID]) begin
+          assert (g_walk[bank].u_walk.u_tend.int_c2 && g_walk[bank].u_walk.u_tend.digit2_c2 == 32'd0);
+          assert (g_walk[bank].u_walk.u_tend.pair_low + g_walk[bank].u_walk.u_tend.pair_high ==
+                  g_walk[bank].u_walk.u_tend.digit_pair);
+        end
+        if (g_walk[bank].u_walk.u_tend.side_q[4][SIDE_VALID])
+          assert (g_walk[bank].u_walk.u_tend.column_sum == g_walk[bank].u_walk.u_tend.recomb);
+        for (int i = 1; i <= 5; i++) begin
+          assert (g_walk[bank].u_walk.u_tend.side_tail_q[i][SIDE_VALID] == age[i+6]);
+          if (g_walk[bank].u_walk.u_tend.side_tail_q[i][SIDE_VALID]) begin
+            assert (g_walk[bank].u_walk.u_tend.side_tail_q[i][SIDE_INT] &&
+                    !g_walk[bank].u_walk.u_tend.side_tail_q[i][SIDE_W_FAIL]);
+            assert (g_walk[bank].u_walk.u_tend.side_tail_q[i][SIDE_CK+:2] == MLD_CHK_CK_DIGIT ||
+                    g_walk[bank].u_walk.u_tend.side_tail_q[i][SIDE_CK+:2] == MLD_CHK_CK_CORNER);
+            assert (g_walk[bank].u_walk.u_tend.int_equal_tail_q[i]);
+          end
+        end
+        assert (g_walk[bank].u_walk.u_tend.u_column_cmp.valid_s1 == age[7]);
+        assert (g_walk[bank].u_walk.u_tend.u_column_cmp.valid_s2 == age[8]);
+        assert (g_walk[bank].u_walk.u_tend.u_column_cmp.valid_s3 == age[9]);
+        assert (g_walk[bank].u_walk.u_tend.u_column_cmp.valid_s4 == age[10]);
+      end
+    end
+
+    // Pass the column and both weight checks of every tile
+    always_comb begin
+      if (rst_n) begin
+        assert (walk_res_valid[bank] == age[RESULT_LAT]);
+        if (walk_res_valid[bank]) begin
+          assert (walk_res_bits[bank][MLD_CHK_RES_COL_EVAL] && !walk_res_bits[bank][MLD_CHK_RES_COL_FAIL]);
+          assert (walk_res_bits[bank][MLD_CHK_RES_W_EVAL] && !walk_res_bits[bank][MLD_CHK_RES_W_FAIL]);
+        end
       end
     end
   end
@@ -399,11 +459,11 @@ module chk_lane_top #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) results <= '0;
-    else if (lane_res_valid && results != 2'd3) results <= results + 2'd1;
+    else if (walk_res_valid != 2'b00 && results != 2'd3) results <= results + 2'd1;
   end
 
   always_ff @(posedge clk) begin
-    cover (rst_n && lane_res_valid && results == 2'd1);
+    cover (rst_n && walk_res_valid != 2'b00 && results == 2'd1);
   end
 
 endmodule
