@@ -48,6 +48,7 @@ GROUPS = {
     "shadow": (["rtl/saf/mld_saf_sh_*.v"], None),
     "duplicate": (["rtl/*/*.v"], r"_dup(_n)?(_q)?\b"),
     "strobe": (["rtl/dma/mld_dma_w.v", "rtl/dma/mld_dma_agen.v"], r"strb|run_pos|run_beat|pos_next|run_per|lanes|pattern"),
+    "tile_end": (["rtl/chk/mld_chk_walk.v", "rtl/chk/mld_chk_tend.v", "rtl/chk/mld_chk_dump.v"], None),
 }
 GROUP_EXCLUDE = ("rtl/saf/mld_saf.v", "rtl/saf/mld_saf_shadow.v", "rtl/top/")
 FILE_TEST = {
