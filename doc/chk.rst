@@ -161,15 +161,85 @@ and the column and weight checks of role columns. It saturates at 0xFFFF.
 When ``CHKEN`` is 0, the verdict is pass with no checks made. All masks and
 counts are zero and the first row is 0x1FF.
 
-The verdict leaves ``2 * ceil(DCOLS / 4) + 12`` cycles after the tile's last
-row on ``acc_fin_valid``, which is 28 cycles at full size and 16 at the
-reduced size.
+The verdict leaves ``DCOLS + 16`` cycles after the tile's last row on
+``acc_fin_valid``, which is 48 cycles at full size and 24 at the reduced
+size.
+
+Tile end
+--------
+
+Each lane (mld_chk_lane) keeps only its per-row state: the four partial sums
+with their adder, the 40-bit INT sum, the check row values and the sticky
+flags. At the last row of a checked tile it copies them, together with the
+weight sums of its logical column, into one of two snapshot banks of 426
+bits. Checked tiles take the banks in turn, and a tile with ``CHKEN`` 0 takes
+no snapshot. The next tile can start in the lane at once.
+
+The column checks of a tile run in one shared tile-end unit per bank
+(mld_chk_tend), which holds the five adders (pair low, pair high, digit pair,
+column, recombination) and the three comparators (weight check, magnitude
+weight check, column or corner check) that every lane used to hold. The walk
+(mld_chk_walk) reads one physical column per cycle, from column 0 upward,
+starting one cycle after the snapshot. Each column goes through the same adds
+in the same order as before, so every result is bit-exact with a per-lane
+check. The unit writes the eight result bits of each column into the bank's
+result vector, and sends the recombined digits and the magnitude row value of
+a dumped tile to the dump. The row check results are delayed by
+``WALK_LAT - ROW_LAT`` cycles (20 at full size, 8 at the reduced size) to meet
+the last column, and the verdict is formed in the next cycle from the vector
+of the tile's bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycles after the tile's last row on ``acc_fin_valid``
+   * - snapshot taken
+     - 1
+   * - result of physical column ``c``
+     - ``c + 12``
+   * - verdict on ``chk_vrd_valid``
+     - ``DCOLS + 16``
+   * - first dump word on ``chk_dump_valid``
+     - ``DCOLS + 17``
+
+A bank is read for ``PCOLS`` cycles, so two checked tiles with one checked
+tile between them must end at least ``PCOLS`` cycles apart. Consecutive
+checked tiles may end at any distance, which happens when a short tile
+follows one that was held back. In the engine the pass rules of the array
+(doc/pea.rst) keep every other tile end far enough apart. The first weight
+row of a pass waits for the last row of the pass two earlier, its first row
+enters at least ``ROWS`` cycles after that, and a checked tile has at least
+one data row and four check rows. The ends are therefore at least
+``ROWS + 5`` cycles apart, 37 at full size and 13 at the reduced size, against
+``PCOLS`` of 35 and 11. The rate is also enough for the shortest tile at full
+rate, one pass of ``ROWS`` data rows and its check rows, because one bank
+serves every other tile.
+
+The bound assertions check the walk:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Fails when
+   * - ``walk_not_cut``
+     - a checked tile ends while its bank still has columns to read (the last column may be read in the cycle of the next snapshot)
+   * - ``select_one_hot``, ``select_column``
+     - the walk select is not one-hot or does not match the column number
+   * - ``one_bank``
+     - one tile end loads both snapshot banks of a lane
+   * - ``columns_aligned``
+     - a walk ends without the tile's last row check in the next cycle
+   * - ``verdict_bank_walked``
+     - a checked verdict is formed from a bank whose walk did not end in the cycle before
 
 Checksum dump
 -------------
 
 For a tile with ``DUMP`` and ``CHKEN`` set, the checker sends words on
-``chk_dump_*`` starting 13 cycles after the tile's last row, one per cycle,
+``chk_dump_*`` starting ``DCOLS + 17`` cycles after the tile's last row (49
+at full size), one per cycle,
 with ``M = MROWS`` and ``N = NCOLS``:
 
 .. list-table::
@@ -251,7 +321,11 @@ pass adds, check rows and weight sums from softfloat), injects the fault, and
 derives the verdict with its own implementation of the rules above, using
 exact rationals for the FP bound. The testbench compares every verdict field,
 the verdict latency, kappa and n, and every dump word, and checks that
-``chk_dump_busy`` is high for every dump word but the last.
+``chk_dump_busy`` is high for every dump word but the last. Tiles of one
+group follow each other at once, except that the generator waits where a
+checked tile would end less than ``PCOLS`` cycles after the checked tile
+before the previous one. At full size it waits before 6 of the 31 tiles, at
+the reduced size never.
 
 .. list-table::
    :header-rows: 1
@@ -293,16 +367,24 @@ Timing
 ------
 
 ``make synth-chk_lane`` and ``make synth-chk_shell`` synthesize one column
-check lane and the checker shell (lanes left as black boxes) at full size.
-``make syn-chk_lane`` runs the lane through the unit flow with zero port
-delays. The measured figures are in ``doc/implementation.rst``.
+check lane and the checker shell (lanes left as black boxes, the two walks
+and their tile-end units inside) at full size. ``make syn-chk_lane`` runs the
+lane through the unit flow with zero port delays, and
+``make syn-unit SYN_TOP=mld_chk_tend SYN_FILES=rtl/chk/chk_lane.f`` does the
+same for one tile-end unit. The measured figures are in
+``doc/implementation.rst``.
 
 The lane adds each row from registers. The row value and the partial sum it
 adds to are registered on the way in, and the 40-bit INT sum also adds the
 registered value. The update of row ``i - 4`` lands in the cycle that row
 ``i`` arrives. The last data row of a tile is still at the adder output when
 the tile's last check row arrives, so the snapshot takes that partial sum from
-the adder output. The snapshot enable is loaded one cycle ahead from
-``lane_end_next`` into four registers marked keep, each driving about 150
-flops. The bound assertion ``take_copies`` checks that the four agree. The synthesis script keeps a flop whose net carries the keep
+the adder output. The snapshot enable of each bank is loaded one cycle ahead
+from its bit of ``lane_take_next`` into four registers marked keep, each
+driving about 107 flops. The bound assertion ``take_copies`` checks that the
+four copies of a bank agree.
+
+The walk selects a lane with a one-hot register and an AND-OR tree over the
+35 snapshots, and registers the selected column at the input of the tile-end
+unit, so the tree has a whole cycle. The synthesis script keeps a flop whose net carries the keep
 attribute, because Yosys would otherwise merge the copies.
