@@ -177,6 +177,7 @@ module chk_lane_top #(
       .lane_end(end_r0),
       .lane_take_next({fin_end && next_bank, fin_end && !next_bank}),
       .lane_value(value_r0),
+      .lane_row_mag_good(1'b1),
       .lane_dbe(dbe_r0),
       .lane_wsum(wsum_r0),
       .lane_wabs(wabs_r0),
@@ -368,11 +369,11 @@ module chk_lane_top #(
   end
 
   // Tie each bank's snapshot, walk and tile-end unit to the tile that ended
-  localparam SIDE_W = 6 + MLD_CHK_CK_W + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W + 64;
+  localparam SIDE_W = 6 + MLD_CHK_CK_W + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W + 32;
   localparam SIDE_VALID = SIDE_W - 1;
   localparam SIDE_INT = SIDE_W - 2;
   localparam SIDE_W_FAIL = SIDE_W - 4;
-  localparam SIDE_CK = 64 + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W;
+  localparam SIDE_CK = 32 + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W;
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_tie
     wire [MLD_CHK_SNAP_W-1:0] snap = bank == 0 ? snap_even : snap_odd;

@@ -107,7 +107,6 @@ module mld_chk (
   reg [MLD_TC_MROWS_W-1:0] tile_mrows_q[0:MLD_SLOTS-1];
   reg [MLD_TC_KLEN_W-1:0] tile_klen_q[0:MLD_SLOTS-1];
   reg [MLD_TC_NCOLS_W-1:0] tile_ncols_q[0:MLD_SLOTS-1];
-  reg [ROLE_W-1:0] tile_role_q[0:MLD_SLOTS-1];
 
   always @(posedge clk or negedge rst_n) begin : tile_capture
     integer slot_index;
@@ -119,7 +118,6 @@ module mld_chk (
         tile_mrows_q[slot_index] <= {MLD_TC_MROWS_W{1'b0}};
         tile_klen_q[slot_index] <= {MLD_TC_KLEN_W{1'b0}};
         tile_ncols_q[slot_index] <= {MLD_TC_NCOLS_W{1'b0}};
-        tile_role_q[slot_index] <= {ROLE_W{1'b0}};
       end
     end else if (issue) begin
       tile_fp_q[rcv_iss_slot] <= (rcv_iss_tile[MLD_TC_FMTA_LSB+:MLD_FMT_W] != MLD_FMT_INT8);
@@ -128,7 +126,6 @@ module mld_chk (
       tile_mrows_q[rcv_iss_slot] <= rcv_iss_tile[MLD_TC_MROWS_LSB+:MLD_TC_MROWS_W];
       tile_klen_q[rcv_iss_slot] <= rcv_iss_tile[MLD_TC_KLEN_LSB+:MLD_TC_KLEN_W];
       tile_ncols_q[rcv_iss_slot] <= rcv_iss_tile[MLD_TC_NCOLS_LSB+:MLD_TC_NCOLS_W];
-      tile_role_q[rcv_iss_slot] <= rcv_iss_role;
     end
   end
 
@@ -178,6 +175,20 @@ module mld_chk (
     end
   end
 
+  // Place the magnitude column a cycle ahead of the plan, because the row flags read it on
+  // acc_fin_valid, as the tile end row does
+  reg [1:0] derive_mag_at;
+
+  always @(*) begin : magnitude_place
+    integer lane_index;
+    derive_mag_at = 2'd0;
+    for (lane_index = DCOLS - 1; lane_index < PCOLS; lane_index = lane_index + 1) begin
+      if (derive_role_q[lane_index*MLD_ROLE_W+:MLD_ROLE_W] == MLD_ROLE_MAG) begin
+        derive_mag_at = lane_index[1:0] - DCOLS[1:0] + 2'd1;
+      end
+    end
+  end
+
   // Register the ranks, then derive the plan from them
   reg plan_valid_q;
   reg [MLD_SLOT_W-1:0] plan_slot_q;
@@ -212,7 +223,7 @@ module mld_chk (
   reg [PCOLS*3-1:0] plan_wsel;
   reg [DCOLS*2-1:0] plan_offset;
   reg [DCOLS-1:0] plan_lane_used;
-  reg [1:0] plan_csum_at, plan_mag_at;
+  reg [1:0] plan_csum_at;
   reg [RANK_W-1:0] active_total, old_width;
   reg [RANK_W-1:0] rank_of[0:PCOLS-1];
   reg [RANK_W-1:0] active_of[0:PCOLS-1];
@@ -232,7 +243,6 @@ module mld_chk (
     old_width = (active_total - 6'd2 < DCOLS[RANK_W-1:0]) ? (active_total - 6'd2) : DCOLS[RANK_W-1:0];
 
     plan_csum_at = 2'd0;
-    plan_mag_at = 2'd0;
     for (lane_index = 0; lane_index < PCOLS; lane_index = lane_index + 1) begin
       role_of = derive_role[lane_index*MLD_ROLE_W+:MLD_ROLE_W];
       plan_is_role[lane_index] = (role_of == MLD_ROLE_DATA) || (role_of == MLD_ROLE_CSUM) ||
@@ -270,9 +280,6 @@ module mld_chk (
       endcase
       if ((lane_index >= DCOLS - 1) && (role_of == MLD_ROLE_CSUM)) begin
         plan_csum_at = lane_index[1:0] - DCOLS[1:0] + 2'd1;
-      end
-      if ((lane_index >= DCOLS - 1) && (role_of == MLD_ROLE_MAG)) begin
-        plan_mag_at = lane_index[1:0] - DCOLS[1:0] + 2'd1;
       end
     end
 
@@ -383,11 +390,11 @@ module mld_chk (
         plan_offset_q[plan_slot_q] <= plan_offset;
         plan_lane_used_q[plan_slot_q] <= plan_lane_used;
         plan_csum_at_q[plan_slot_q] <= plan_csum_at;
-        plan_mag_at_q[plan_slot_q] <= plan_mag_at;
       end
       if (derive_valid_q) begin
         plan_kappa_q[derive_slot_q]   <= kappa_value;
         plan_end_row_q[derive_slot_q] <= derive_end_row;
+        plan_mag_at_q[derive_slot_q]  <= derive_mag_at;
       end
     end
   end
@@ -463,6 +470,15 @@ module mld_chk (
     end else begin
       end_r0 <= end_next;
     end
+  end
+
+  // Flag the rows whose magnitude column value is finite and below 2^127
+  wire [1:0] fin_mag_at = plan_mag_at_q[fin_slot];
+  wire [7:0] fin_mag_exp = acc_fin_data[(DCOLS-1+{30'd0, fin_mag_at})*32+23+:8];
+  reg row_mag_good_r0;
+
+  always @(posedge clk) begin
+    row_mag_good_r0 <= (fin_mag_exp < MLD_CHK_MAG_EXP_LIM);
   end
 
   wire [MLD_SLOT_W-1:0] slot_r0 = tag_r0[MLD_RT_SLOT_LSB+:MLD_SLOT_W];
@@ -600,20 +616,21 @@ module mld_chk (
       end
 
       mld_chk_lane u_lane (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .lane_valid    (valid_r0),
-          .lane_int      (!fp_r0),
-          .lane_kind     (kind_r0),
-          .lane_row      (row_r0),
-          .lane_end      (end_r0),
-          .lane_take_next(lane_take_next),
-          .lane_value    (data_r0[lane*32+:32]),
-          .lane_dbe      (dbe_r0[lane]),
-          .lane_wsum     (wsum_sel),
-          .lane_wabs     (wabs_sel),
-          .lane_snap_even(snap_even[lane*MLD_CHK_SNAP_W+:MLD_CHK_SNAP_W]),
-          .lane_snap_odd (snap_odd[lane*MLD_CHK_SNAP_W+:MLD_CHK_SNAP_W])
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .lane_valid       (valid_r0),
+          .lane_int         (!fp_r0),
+          .lane_kind        (kind_r0),
+          .lane_row         (row_r0),
+          .lane_end         (end_r0),
+          .lane_take_next   (lane_take_next),
+          .lane_value       (data_r0[lane*32+:32]),
+          .lane_row_mag_good(row_mag_good_r0),
+          .lane_dbe         (dbe_r0[lane]),
+          .lane_wsum        (wsum_sel),
+          .lane_wabs        (wabs_sel),
+          .lane_snap_even   (snap_even[lane*MLD_CHK_SNAP_W+:MLD_CHK_SNAP_W]),
+          .lane_snap_odd    (snap_odd[lane*MLD_CHK_SNAP_W+:MLD_CHK_SNAP_W])
       );
     end
   endgenerate
@@ -700,38 +717,22 @@ module mld_chk (
   // Form the verdict at the tile's last row check
   wire [PCOLS-1:0] is_role_v = plan_is_role_q[res_slot];
   wire [PCOLS-1:0] is_obs_v = plan_is_obs_q[res_slot];
-  wire [PCOLS-1:0] csum_mag_v;
   reg [PCOLS-1:0] col_eval_v, w_eval_v, fail32_v, wide_fail_v, nonfinite_v;
-  reg corner_ok_v;
   reg [PCOLS-1:0] role_fail_v, obs_fail_v, obs_eval_v;
   reg [RANK_W-1:0] role_fail_count;
   reg [MLD_CHK_EXC_W+1:0] col_exc_count;
   reg [MLD_CHK_EXC_W+1:0] exc_total;
   reg [MLD_VC_W-1:0] class_v;
 
-  generate
-    for (lane = 0; lane < PCOLS; lane = lane + 1) begin : g_mag
-      wire [MLD_ROLE_W-1:0] role = tile_role_q[res_slot][lane*MLD_ROLE_W+:MLD_ROLE_W];
-      assign csum_mag_v[lane] = (role == MLD_ROLE_MAG);
-    end
-  endgenerate
-
   always @(*) begin : verdict_form
     integer lane_index;
-    corner_ok_v = 1'b0;
-    for (lane_index = 0; lane_index < PCOLS; lane_index = lane_index + 1) begin
-      if (csum_mag_v[lane_index] && lane_res_v[lane_index*LANE_RES_W+7]) begin
-        corner_ok_v = 1'b1;
-      end
-    end
-
-    // A non-finite result with finite operands and a small magnitude comes from a fault
+    // A non-finite result with finite operands and good magnitudes comes from a fault
     for (lane_index = 0; lane_index < PCOLS; lane_index = lane_index + 1) begin
       col_eval_v[lane_index] = lane_res_v[lane_index*LANE_RES_W+0];
       w_eval_v[lane_index] = lane_res_v[lane_index*LANE_RES_W+2];
       wide_fail_v[lane_index] = lane_res_v[lane_index*LANE_RES_W+4];
       nonfinite_v[lane_index] = lane_res_v[lane_index*LANE_RES_W+5] && res_fp &&
-          !nonfinite_q[res_slot] && corner_ok_v;
+          !nonfinite_q[res_slot];
       fail32_v[lane_index] = lane_res_v[lane_index*LANE_RES_W+1] ||
           lane_res_v[lane_index*LANE_RES_W+3] || lane_res_v[lane_index*LANE_RES_W+6] ||
           nonfinite_v[lane_index];

@@ -10,6 +10,7 @@ module mld_chk_lane (
     lane_end,
     lane_take_next,
     lane_value,
+    lane_row_mag_good,
     lane_dbe,
     lane_wsum,
     lane_wabs,
@@ -32,6 +33,7 @@ module mld_chk_lane (
   input lane_end;
   input [1:0] lane_take_next;
   input [31:0] lane_value;
+  input lane_row_mag_good;
   input lane_dbe;
   input [31:0] lane_wsum;
   input [31:0] lane_wabs;
@@ -39,6 +41,12 @@ module mld_chk_lane (
   output [MLD_CHK_SNAP_W-1:0] lane_snap_odd;
   wire is_data = lane_valid && (lane_kind == MLD_RK_DATA);
   wire value_nonfinite = (lane_value[30:23] == MLD_F32_EXP_MAX);
+
+  // Count a non-finite value only on a row whose magnitude column value is finite and below
+  // 2^127. Keep the weight check rows apart, because they also need a good weight magnitude sum.
+  wire weight_row = (lane_kind == MLD_RK_WCHK) || (lane_kind == MLD_RK_WABS);
+  wire nonfinite_row = value_nonfinite && lane_row_mag_good && !weight_row;
+  wire nonfinite_weight = value_nonfinite && lane_row_mag_good && weight_row;
 
   // Running column sum, four partial sums by row index. Updates still in flight when a tile
   // ends come from a tile without check rows and are dropped.
@@ -126,7 +134,8 @@ module mld_chk_lane (
 
   // Check row values and sticky flags
   reg [31:0] digit0_q, digit1_q, digit2_q, magrow_q, wcheck_q, wabs_check_q;
-  reg nonfinite_q;
+  reg nonfinite_row_q;
+  reg nonfinite_weight_q;
   reg dbe_q;
 
   always @(posedge clk) begin
@@ -145,10 +154,12 @@ module mld_chk_lane (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nonfinite_q <= 1'b0;
+      nonfinite_row_q <= 1'b0;
+      nonfinite_weight_q <= 1'b0;
       dbe_q <= 1'b0;
     end else if (lane_valid) begin
-      nonfinite_q <= !lane_end && (nonfinite_q || value_nonfinite);
+      nonfinite_row_q <= !lane_end && (nonfinite_row_q || nonfinite_row);
+      nonfinite_weight_q <= !lane_end && (nonfinite_weight_q || nonfinite_weight);
       dbe_q <= !lane_end && (dbe_q || lane_dbe);
     end
   end
@@ -186,7 +197,8 @@ module mld_chk_lane (
       reg [31:0] snap_wabs_check_q;
       reg [31:0] snap_wsum_q, snap_wabs_q;
       reg [MLD_CHK_WIDE_W-1:0] snap_wide_q;
-      reg snap_nonfinite_q;
+      reg snap_nonfinite_row_q;
+      reg snap_nonfinite_weight_q;
       reg snap_dbe_q;
 
       // Snapshot the partial sums. The last data row's update is still at the adder output
@@ -228,14 +240,16 @@ module mld_chk_lane (
       always @(posedge clk) begin
         if (take_q[3]) begin
           snap_wide_q <= wide_q;
-          snap_nonfinite_q <= nonfinite_q || value_nonfinite;
+          snap_nonfinite_row_q <= nonfinite_row_q || nonfinite_row;
+          snap_nonfinite_weight_q <= nonfinite_weight_q || nonfinite_weight;
           snap_dbe_q <= dbe_q || lane_dbe;
         end
       end
 
       assign snap_bank[bank] = {
         snap_dbe_q,
-        snap_nonfinite_q,
+        snap_nonfinite_weight_q,
+        snap_nonfinite_row_q,
         snap_wide_q,
         snap_wabs_q,
         snap_wsum_q,

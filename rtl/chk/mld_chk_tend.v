@@ -55,7 +55,8 @@ module mld_chk_tend (
   reg [31:0] snap_wsum_q, snap_wabs_q;
   reg [31:0] digit_first, digit_second;
   reg [MLD_CHK_WIDE_W-1:0] snap_wide_q;
-  reg snap_nonfinite_q;
+  reg snap_nonfinite_row_q;
+  reg snap_nonfinite_weight_q;
   reg snap_dbe_q;
   reg [MLD_CHK_KAPPA_W-1:0] snap_kappa_q;
   reg [MLD_CHK_NTERM_W-1:0] snap_nterm_q;
@@ -85,7 +86,8 @@ module mld_chk_tend (
     snap_wsum_q <= tend_snap[MLD_CHK_SNAP_WSUM_AT+:32];
     snap_wabs_q <= tend_snap[MLD_CHK_SNAP_WABS_AT+:32];
     snap_wide_q <= tend_snap[MLD_CHK_SNAP_WIDE_AT+:MLD_CHK_WIDE_W];
-    snap_nonfinite_q <= tend_snap[MLD_CHK_SNAP_NONFINITE_AT];
+    snap_nonfinite_row_q <= tend_snap[MLD_CHK_SNAP_NONFINITE_ROW_AT];
+    snap_nonfinite_weight_q <= tend_snap[MLD_CHK_SNAP_NONFINITE_WEIGHT_AT];
     snap_dbe_q <= tend_snap[MLD_CHK_SNAP_DBE_AT];
     snap_kappa_q <= tend_kappa;
     snap_nterm_q <= tend_nterm;
@@ -193,26 +195,27 @@ module mld_chk_tend (
   );
 
   // Carry the snapshot beside the adders
-  localparam SIDE_W = 6 + MLD_CHK_CK_W + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W + 64;
-  localparam CK_AT = 64 + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W;
+  localparam SIDE_W = 6 + MLD_CHK_CK_W + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W + 32;
+  localparam CK_AT = 32 + MLD_CHK_KAPPA_W + MLD_CHK_NTERM_W;
   localparam SIDE_STAGES = 4;
   wire [MLD_CHK_WIDE_W-1:0] recomb_wide = {{(MLD_CHK_WIDE_W - 32) {snap_digit1_q[31]}}, snap_digit1_q} * 256 +
       {{(MLD_CHK_WIDE_W - 32) {snap_digit0_q[31]}}, snap_digit0_q};
   wire wide_fail_c0 = (snap_wide_q != recomb_wide);
   wire w_int_fail_c0 = (snap_wcheck_q != snap_wsum_q) || (snap_wabs_check_q != snap_wabs_q);
-  wire mag_small_c0 = (snap_magrow_q[30:23] < MLD_CHK_CORNER_EXP_LIM);
+  wire magrow_good_c0 = (snap_magrow_q[30:23] < MLD_CHK_MAG_EXP_LIM);
+  wire wabs_good_c0 = (snap_wabs_q[30:23] < MLD_CHK_MAG_EXP_LIM);
+  wire nonfinite_c0 = magrow_good_c0 && (snap_nonfinite_row_q || (snap_nonfinite_weight_q && wabs_good_c0));
   wire [SIDE_W-1:0] side_c0 = {
     snap_valid_q,
     snap_int_q,
     wide_fail_c0,
     w_int_fail_c0,
-    snap_nonfinite_q,
+    nonfinite_c0,
     snap_dbe_q,
     snap_ckind_q,
     snap_kappa_q,
     snap_nterm_q,
-    snap_magrow_q,
-    {mag_small_c0, 31'd0}
+    snap_magrow_q
   };
   reg [SIDE_W-1:0] side_q[1:SIDE_STAGES];
 
@@ -233,9 +236,9 @@ module mld_chk_tend (
   wire [SIDE_W-1:0] side_c4 = side_q[SIDE_STAGES];
   wire valid_c4 = side_c4[SIDE_W-1];
   wire [MLD_CHK_CK_W-1:0] ckind_c4 = side_c4[CK_AT+:MLD_CHK_CK_W];
-  wire [MLD_CHK_KAPPA_W-1:0] kappa_c4 = side_c4[64+MLD_CHK_NTERM_W+:MLD_CHK_KAPPA_W];
-  wire [MLD_CHK_NTERM_W-1:0] nterm_c4 = side_c4[64+:MLD_CHK_NTERM_W];
-  wire [31:0] magrow_c4 = side_c4[32+:32];
+  wire [MLD_CHK_KAPPA_W-1:0] kappa_c4 = side_c4[32+MLD_CHK_NTERM_W+:MLD_CHK_KAPPA_W];
+  wire [MLD_CHK_NTERM_W-1:0] nterm_c4 = side_c4[32+:MLD_CHK_NTERM_W];
+  wire [31:0] magrow_c4 = side_c4[0+:32];
   wire corner_c4 = (ckind_c4 == MLD_CHK_CK_CORNER);
 
   // Column check against the digits, or the one-sided corner check
@@ -320,8 +323,7 @@ module mld_chk_tend (
   assign tend_res[MLD_CHK_RES_WIDE_FAIL] = int_done && (ckind_done == MLD_CHK_CK_DIGIT) && side_done[SIDE_W-3];
   assign tend_res[MLD_CHK_RES_NONFINITE] = !int_done && side_done[SIDE_W-5];
   assign tend_res[MLD_CHK_RES_DBE] = side_done[SIDE_W-6];
-  assign tend_res[MLD_CHK_RES_MAG_SMALL] = side_done[31];
-  assign tend_magrow = side_done[32+:32];
+  assign tend_magrow = side_done[0+:32];
   assign tend_recomb = recomb_tail_q[TAIL];
 
 endmodule

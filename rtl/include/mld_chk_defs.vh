@@ -34,12 +34,13 @@ localparam MLD_CHK_SNAP_WABSCHK_AT = 288;
 localparam MLD_CHK_SNAP_WSUM_AT = 320;
 localparam MLD_CHK_SNAP_WABS_AT = 352;
 localparam MLD_CHK_SNAP_WIDE_AT = 384;
-localparam MLD_CHK_SNAP_NONFINITE_AT = MLD_CHK_SNAP_WIDE_AT + MLD_CHK_WIDE_W;
-localparam MLD_CHK_SNAP_DBE_AT = MLD_CHK_SNAP_NONFINITE_AT + 1;
+localparam MLD_CHK_SNAP_NONFINITE_ROW_AT = MLD_CHK_SNAP_WIDE_AT + MLD_CHK_WIDE_W;
+localparam MLD_CHK_SNAP_NONFINITE_WEIGHT_AT = MLD_CHK_SNAP_NONFINITE_ROW_AT + 1;
+localparam MLD_CHK_SNAP_DBE_AT = MLD_CHK_SNAP_NONFINITE_WEIGHT_AT + 1;
 localparam MLD_CHK_SNAP_W = MLD_CHK_SNAP_DBE_AT + 1;
 
 // Column result bits of the tile-end walk
-localparam MLD_CHK_RES_W = 8;
+localparam MLD_CHK_RES_W = 7;
 localparam MLD_CHK_RES_COL_EVAL = 0;
 localparam MLD_CHK_RES_COL_FAIL = 1;
 localparam MLD_CHK_RES_W_EVAL = 2;
@@ -47,7 +48,6 @@ localparam MLD_CHK_RES_W_FAIL = 3;
 localparam MLD_CHK_RES_WIDE_FAIL = 4;
 localparam MLD_CHK_RES_NONFINITE = 5;
 localparam MLD_CHK_RES_DBE = 6;
-localparam MLD_CHK_RES_MAG_SMALL = 7;
 
 // Unit delay from a walked column to its result
 localparam MLD_CHK_TEND_LAT = 10;
@@ -67,4 +67,4 @@ localparam [1:0] MLD_CHK_CK_DIGIT = 2'd1;
 localparam [1:0] MLD_CHK_CK_CORNER = 2'd2;
 
 // Magnitude limit for the non-finite rule, exponent field of 2^127
-localparam [7:0] MLD_CHK_CORNER_EXP_LIM = 8'd254;
+localparam [7:0] MLD_CHK_MAG_EXP_LIM = 8'd254;
