@@ -90,7 +90,7 @@ module mld_chk_walk (
       select_q <= {{(PCOLS - 1) {1'b0}}, 1'b1};
       column_q <= {COL_W{1'b0}};
     end else begin
-      select_q <= {select_q[PCOLS-2:0], 1'b0};
+      select_q <= select_q << 1;
       column_q <= column_q + {{(COL_W - 1) {1'b0}}, 1'b1};
     end
   end
