@@ -333,7 +333,7 @@ the verdict latency, kappa and n, and every dump word, and checks that
 ``chk_dump_busy`` is high for every dump word but the last. Tiles of one
 group follow each other at once, except that the generator waits where a
 checked tile would end less than ``PCOLS`` cycles after the checked tile
-before the previous one. At full size it waits before 6 of the 31 tiles, at
+before the previous one. At full size it waits before 8 of the 37 tiles, at
 the reduced size never.
 
 .. list-table::

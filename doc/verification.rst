@@ -543,17 +543,17 @@ never in the RTL or the bound checkers.
      - 33 s
      - proved
    * - ``make proof-chk_lane``
-     - mld_chk_lane, INT tiles of one to 256 data rows
-     - every INT tile whose digit rows recombine to the sum of its data rows modulo 2^32 and whose weight check rows equal ``lane_wsum`` and ``lane_wabs`` gives one result 10 cycles after its last row, with the column check and both weight checks evaluated and passed
+     - mld_chk_lane with two mld_chk_walk of one column each (one per snapshot bank), INT tiles of one to 256 data rows
+     - every INT tile whose digit rows recombine to the sum of its data rows modulo 2^32 and whose weight check rows equal ``lane_wsum`` and ``lane_wabs`` gives one result from the walk of its bank 11 cycles after its last row, with the column check and both weight checks evaluated and passed
      - smtbmc bitwuzla, k-induction 3
-     - 26 s
+     - 51 s
      - proved
    * - ``make proof-chk_lane_cover``
      - as ``proof-chk_lane``
      - the result of a second tile
      - smtbmc yices, cover 24
-     - 6 s
-     - reached in step 22
+     - 13 s
+     - reached in step 23
    * - ``make proof-checksum``
      - mld_pea, ROWS 1, DCOLS 3, two data rows
      - in INT mode every data and checksum column result of the data, digit and weight check rows equals the exact INT32 sum of products of the INT8 inputs, with the checksum weights and digit rows formed as doc/numerics.rst describes
@@ -721,22 +721,31 @@ cases, because ``proof-checksum`` shows exact INT32 products in the array
 mld_chk_row is proved at DCOLS 3, the smallest array that mld_pea allows,
 so no smaller configuration of mld_chk exists. Each lane then joins its chain
 at the first step, and the delay lines of wider arrays are not part of the
-proof. mld_chk_lane has no parameters, and its size is set by the tile.
+proof. mld_chk_lane has no parameters, and its size is set by the tile. The
+lane proof walks each snapshot bank as an array of one column
+(``PCOLS = 1``), so the one-hot select, the AND-OR pick of a snapshot and the
+result vector are proved only at that width, and the walk over 35 or 11
+columns is covered by the unit tests and the bound assertions of
+``rtl/chk/mld_chk_bind.sv``.
 
 The lane proof closes by induction with invariants in
 ``formal/chk_lane_top.sv``, asserted beside the property. The wrapper follows
 every data row through the three adder stages of the lane. The invariants tie
 the lane's four partial sums and their used flags to the sums of the wrapper,
 with at most one row of each partial sum in flight, and the digit and weight
-check registers to the check rows given. They also tie the snapshot to the
-tile that ended (its partial sums add up to the recombined digits, and its
-weight check rows equal its weight sums) and the valid bits of the snapshot,
-the side pipeline and the column comparator to the cycles since the tile's
-last row. Tiles have up to 256 data rows, the largest ``MROWS``, so every
-partial sum and its wrap after row 3 are covered. A wrapper in which the
-weight check row is left free fails the induction. Without the invariants an
+check registers to the check rows given. They also tie the snapshot enables
+of each bank to the tile ends that take the bank, the snapshot bank read by
+the walk and the input registers of the tile-end unit to the tile that ended
+(its partial sums add up to the recombined digits, and its weight check rows
+equal its weight sums), and the walk select and the valid bits of the unit's
+side pipeline and column comparator to the cycles since the last row of a
+tile of the same bank. A copy with the INT weight check of the tile-end unit
+inverted fails the induction. Tiles have up to 256 data rows, the largest ``MROWS``, so every
+partial sum and its wrap after row 3 are covered. With the earlier proof of
+a lane that held its own tile-end pipeline, a wrapper in which the weight
+check row was left free failed the induction, and without the invariants an
 induction run to depth 14 failed, from lane partial sums that the wrapper
-never gave. The role map, the weight sum selection and the lane gathering of
+never gave. Neither was repeated on the present structure. The role map, the weight sum selection and the lane gathering of
 mld_chk are not part of these proofs.
 
 Planted test bugs
@@ -795,8 +804,11 @@ its id and follows its statement with the same operator change.
 History of the table
 ~~~~~~~~~~~~~~~~~~~~
 
-No row has left the table, and no row has had its operator or its operand
-changed. The rows below moved with their statements. Each of them still
+One row has left the table. M22 changed the index of the magnitude row word
+that the dump captured at the start of a dump. The dump now captures each
+column as the tile-end walk checks it, with one index for both words, so the
+drawn line is gone. No row has had its operator or its operand changed. The
+rows below moved with their statements. Each of them still
 holds its first fault on the line that now does the same job.
 
 .. list-table::
@@ -847,6 +859,14 @@ M22, M24, M26 and M30), and M10 survived again for a while after the hold of
 a passing run that used a column under diagnosis was added. M05 and M08 are
 killed by cmd_unit on their new lines and M24 is proven equivalent, so none
 of the rows that moved while listed needs an extra row.
+
+The third draw (M47 to M50) took four lines from the tile-end walk, the
+shared tile-end unit and the dump (group ``tile_end``) after the column checks
+moved out of the lanes:
+
+.. code-block:: none
+
+   python3 scripts/mutants_draw.py tile_end:4
 
 Before the second draw, the script was changed to keep the assignment of a
 statement that follows an ``if`` on the same line out of reach, and to stop
