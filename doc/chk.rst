@@ -180,7 +180,7 @@ Tile end
 Each lane (mld_chk_lane) keeps only its per-row state: the four partial sums
 with their adder, the 40-bit INT sum, the check row values and the sticky
 flags. At the last row of a checked tile it copies them, together with the
-weight sums of its logical column, into one of two snapshot banks of 426
+weight sums of its logical column, into one of two snapshot banks of 427
 bits. Checked tiles take the banks in turn, and a tile with ``CHKEN`` 0 takes
 no snapshot. The next tile can start in the lane at once.
 
