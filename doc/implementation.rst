@@ -125,7 +125,7 @@ checker and accumulator RTL changed only by an unused wire, and
 ``dba201bd2f77`` holds mld_saf with its shadows and their record and count compares, ``6eef4511e7b5`` splits
 mld_vpu into its tile table, lanes and row checks, ``b79bda779754`` splits the
 FP datapaths out of mld_cse and ``7ddc33cbb24f`` pipelines its integer weight
-sum. The mld_chk_lane run still used resource sharing, the other runs did not.
+sum. None of the runs used resource sharing.
 Cells and area are per block, and area
 includes the fakeram macros. Slack is the worst setup slack of one block.
 The runtime is the wall time of synthesis and timing on the loaded machine.
@@ -199,20 +199,20 @@ The runtime is the wall time of synthesis and timing on the loaded machine.
      - 894
    * - mld_chk shell
      - 1
-     - ``807f61360c4a``
-     - 184,996
-     - 27,715
-     - 41
+     - ``e46ebf0d9be6``
+     - 255,618
+     - 36,477
+     - 156
      - 0
-     - 833
+     - 2,741
    * - mld_chk_lane
      - 35
-     - ``6ec5a951d8b6``
-     - 31,863
-     - 4,195
-     - 110
+     - ``e46ebf0d9be6``
+     - 7,115
+     - 1,052
+     - 344
      - 0
-     - 112
+     - 11
    * - mld_vpu_lane
      - 33
      - ``e2aa82f45b65``
@@ -318,12 +318,88 @@ The runtime is the wall time of synthesis and timing on the loaded machine.
      - 0
      - 14
 
-With every block multiplied by its count, the 22 blocks come to about 7.37
+With every block multiplied by its count, the 22 blocks came to about 7.37
 million cells and 1.27 mm2 (1.01 mm2 without the fakeram macros of mld_spm,
-mld_acc and the post-processor input buffer). mld_cse is about 1.31 million
-cells. The array alone is about 3.83 million cells and the
-checker about 1.30 million. Every block that finished meets 400 MHz before placement. The
-worst slack of the design is +41 ps, in the mld_chk shell.
+mld_acc and the post-processor input buffer) with the checker rows of
+``807f61360c4a`` and ``6ec5a951d8b6``, which gave the checker about 1.30
+million cells. The shared tile-end work of the checker (below) takes about
+0.80 million cells and 0.10 mm2 off those totals, and the checker is now
+about 0.50 million cells. mld_cse is about 1.31 million cells, and the
+array alone about 3.83 million. Every block that finished meets 400 MHz
+before placement. The worst slack of the design is +60 ps, in the wide
+mld_pea_col.
+
+Shared tile-end work of the checker
+-----------------------------------
+
+Every checker lane used to hold its own tile-end pipeline (five adders and
+three comparators, used once per tile). They now sit in two shared tile-end
+units that walk the columns of a tile one per cycle (doc/chk.rst, Tile end),
+and each lane keeps its per-row state and two snapshot banks. The table gives
+the full-size blocks before and after, from ``make synth-chk_lane`` and
+``make synth-chk_shell``, and one tile-end unit and one walk from
+``make syn-unit`` with ``SYN_FILES=rtl/chk/chk_lane.f`` (zero port delays).
+None of these runs used resource sharing, so the lane before is larger than
+the earlier figure of ``6ec5a951d8b6``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Commit
+     - Cells
+     - Flops
+     - Area (um2)
+     - WNS (ps)
+   * - mld_chk_lane, before
+     - ``420f62ea2118``
+     - 38,365
+     - 4,370
+     - 4,963
+     - 289
+   * - mld_chk shell, before
+     - ``420f62ea2118``
+     - 184,917
+     - 34,560
+     - 27,710
+     - 41
+   * - mld_chk_lane, per-row state and two banks
+     - ``e46ebf0d9be6``
+     - 7,115
+     - 1,411
+     - 1,052
+     - 344
+   * - mld_chk shell with two walks
+     - ``e46ebf0d9be6``
+     - 255,618
+     - 38,610
+     - 36,477
+     - 156
+   * - mld_chk_tend (``SYN_TOP=mld_chk_tend``)
+     - ``32a432205c5f``
+     - 32,073
+     - 3,898
+     - 4,222
+     - 182
+   * - mld_chk_walk, PCOLS 35 (``SYN_TOP=mld_chk_walk SYN_PARAMS="PCOLS=35"``)
+     - ``32a432205c5f``
+     - 43,349
+     - 4,341
+     - 5,709
+     - 158
+
+With 35 lanes, mld_chk came to 1,527,692 cells (187,510 flops) and
+now comes to 504,643 cells (87,995 flops), 67 percent less. The sharing
+had to save more than a fifth of mld_chk (305,538 cells) to be made. The
+tile-end part of one lane was about 32,000 cells (the lane before less the
+lane after, plus one snapshot bank, close to the 32,073 of one tile-end
+unit), so 35 of them cost about 1.1 million cells, against about 87,000 for
+the two walks. The lane and shell after include the non-finite rule of
+doc/numerics.rst, which was merged between the two runs and adds a second
+sticky flag per lane and the row magnitude flag in the shell. The tile-end
+unit and the walk were synthesized from the work tree of ``32a432205c5f``,
+before that merge. The shell synthesis took 2,741 s on a machine loaded
+about four times over.
 
 Checker and accumulator timing
 ------------------------------
@@ -354,6 +430,14 @@ lane runs used resource sharing.
    * - mld_chk shell
      - ``807f61360c4a``
      - 41
+     - ``derive_role_q`` through the column rank chain into ``plan_total_q``
+   * - mld_chk_lane
+     - ``e46ebf0d9be6``
+     - 344
+     - ``operand_q`` through the first stage of the running adder
+   * - mld_chk shell
+     - ``e46ebf0d9be6``
+     - 156
      - ``derive_role_q`` through the column rank chain into ``plan_total_q``
    * - mld_acc
      - ``807f61360c4a``
