@@ -384,10 +384,23 @@ class Writer:
             self.stim.append('W %x %x %x %x' % (slot, int(tile.cse_nonfinite),
                                                  pack_lanes(tile.wsum), pack_lanes(tile.wabs)))
             self.count += 1
+        # Keep the ends of every other checked tile PCOLS cycles apart, as the array's pass
+        # rules do, because each snapshot bank is walked one column per cycle
+        clock = 0
+        checked_ends = []
         for tile, slot, name in zip(tiles, slots, names):
             if isinstance(tile, WindowTile):
                 print('[gen] %-28s slot %d -> no rows, no verdict' % (name, slot))
                 continue
+            end = clock + len(tile.rows)
+            if tile.chken and len(checked_ends) >= 2 and end - checked_ends[-2] < self.dcols + 3:
+                wait = checked_ends[-2] + self.dcols + 3 - end
+                self.stim.append('G %x' % wait)
+                clock += wait
+                end += wait
+            clock = end
+            if tile.chken:
+                checked_ends.append(end)
             for number, (kind, index, values, dbe) in enumerate(tile.rows):
                 tag = slot | kind << 2 | index << 5 | 1 << 15 | (0 if tile.fp else 1 << 16)
                 last = int(number == len(tile.rows) - 1)
@@ -631,14 +644,16 @@ def main():
                  full, dcols, rows, dump=True, ncols=2)
     words = dump_words(small)
     assert words[0:2] == [41, 93] and words[4:7] == [62, 72, 134], words
-    out.group([small], ['int 2x2 dump'], gap=60)
+    # Leave room for the dump, which starts DCOLS + 17 cycles after the tile's last row
+    dump_wait = dcols + 4
+    out.group([small], ['int 2x2 dump'], gap=60 + dump_wait)
     a, b = random_fp(rng, 6, rows, dcols)
     fp_dump = Tile(True, a, b, full, dcols, rows, dump=True)
-    out.group([fp_dump], ['fp dump'], gap=100)
+    out.group([fp_dump], ['fp dump'], gap=100 + dump_wait)
 
     # A narrowed map moves the data lanes, and the dump follows the logical columns
     narrowed_dump = Tile(True, a7, b7, two_off, dcols, rows, dump=True)
-    out.group([narrowed_dump], ['fp narrowed dump'], gap=100)
+    out.group([narrowed_dump], ['fp narrowed dump'], gap=100 + dump_wait)
 
     # Window tiles take a slot each but send no rows
     a, b = random_fp(rng, 5, rows, dcols)
