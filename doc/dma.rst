@@ -78,9 +78,9 @@ load completes when its last beat has been accepted by the scratchpad.
 Stores
 ------
 
-A store burst is first read from the scratchpad into one of two 16-beat
-staging buffers. Only when every beat of the burst is there and none is
-poisoned is the burst's AW issued. Its W beats follow in AW order, and they
+A store burst is first read from the scratchpad into the staging buffer,
+which holds 32 beats in burst order. Only when every beat of the burst is
+there and none is poisoned is the burst's AW issued. Its W beats follow in AW order, and they
 can reach the port before the AW handshake completes, which AXI4 allows.
 WSTRB comes from the transfer's ``STRB`` pattern, which covers four beats
 and repeats along the run: beat ``j`` of a run uses ``STRB[32*(j mod
@@ -92,6 +92,18 @@ Up to eight writes are open, each with its own ID from 0 to 7. A store
 completes when the last B response has arrived. With the completion,
 ``dma_st_beats_valid`` reports the number of W beats that were sent on
 ``dma_st_beats``, with the store's ``dma_st_id`` and ``dma_st_tag``.
+
+The staging buffer keeps its beats in two banks of single-port macros
+(even and odd beats, ten fakeram7_64x28 each, of which 16 words are used).
+A bank writes on every other cycle and reads on the cycles between, and the
+other bank runs in the opposite phase, so a stream of beats is written and
+read at one beat per cycle each. A beat that arrives in its bank's read
+phase is held for one cycle in a register. Four beats are kept ready for the
+W channel in a small flop queue, and a beat bypasses the banks when nothing
+older waits in them. A beat therefore reaches the W channel as soon as it
+did in the earlier flop buffers whenever the channel keeps up, and the banks
+fill only while W waits. The W channel pops the buffer in AW order, so a
+burst's beats are always there when its W job starts.
 
 Load writes and staging reads share the single 256-bit scratchpad port and
 take turns when both are waiting. Each direction alone sustains one beat per
@@ -210,4 +222,7 @@ The bound checkers in ``dv/dma/mld_dma_chk.sv`` assert that VALID holds with
 a stable payload until READY, that no burst crosses 4 KiB, that WLAST is on
 the last beat, that at most 16 reads and 8 writes are open, that IDs are
 allocated only when free and answered only when busy, and that the staging
-queues never overflow.
+queues never overflow. For the staging banks they assert that a bank never
+reads and writes in one cycle, that each bank writes only in its own phase,
+that a held beat is written in the next cycle, that the buffer never holds
+more than 32 beats, and that the W channel never pops an empty buffer.

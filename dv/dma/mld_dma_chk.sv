@@ -154,6 +154,45 @@ module mld_dma_space_chk (
 
 endmodule
 
+module mld_dma_bank_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       phase,
+    input logic [1:0] bank_write,
+    input logic [1:0] bank_read,
+    input logic       hold_valid,
+    input logic       hold_bank,
+    input logic       direct,
+    input logic [5:0] ram_count,
+    input logic [5:0] stored,
+    input logic [5:0] inflight,
+    input logic [1:0] buf_pop
+);
+
+  // A bank takes one access per cycle, in its own phase
+  a_bank0_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bank_write[0] && bank_read[0]));
+  a_bank1_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bank_write[1] && bank_read[1]));
+  a_write_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_write != 2'b00 |-> bank_write == {phase, !phase});
+  a_read_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_read != 2'b00 |-> bank_read == {!phase, phase});
+
+  // A parked beat is written in the next cycle and never meets a direct write
+  a_hold_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> hold_bank == phase && !direct);
+
+  // Occupancy stays within the ring, and the W channel pops one beat at a time
+  a_ring_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_count <= 6'd32 && stored + inflight <= 7'd32);
+  a_bank_within_store :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_count <= stored);
+  a_one_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_pop != 2'b11);
+
+endmodule
+
 bind mld_dma mld_dma_axi_chk u_axi_chk (
     .clk    (clk),
     .rst_n  (rst_n),
@@ -192,22 +231,28 @@ bind mld_dma mld_dma_id_chk u_id_chk (
     .bid        (m_axi_bid)
 );
 
-bind mld_dma_stage mld_dma_space_chk u_buf0_chk (
+bind mld_dma_stage mld_dma_space_chk u_ahead_chk (
     .clk  (clk),
     .rst_n(rst_n),
-    .push (spm_rsp_valid && !tag_buf),
-    .ready(buf_in_ready0),
-    .pop  (buf_pop[0]),
-    .valid(buf_out_valid0)
+    .push (read_valid_q || bypass),
+    .ready(ahead_in_ready),
+    .pop  (buf_pop[0] || buf_pop[1]),
+    .valid(ahead_out_valid)
 );
 
-bind mld_dma_stage mld_dma_space_chk u_buf1_chk (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .push (spm_rsp_valid && tag_buf),
-    .ready(buf_in_ready1),
-    .pop  (buf_pop[1]),
-    .valid(buf_out_valid1)
+bind mld_dma_stage mld_dma_bank_chk u_bank_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .phase     (phase_q),
+    .bank_write(bank_write),
+    .bank_read (bank_read),
+    .hold_valid(hold_valid_q),
+    .hold_bank (hold_bank_q),
+    .direct    (direct),
+    .ram_count (ram_count_q),
+    .stored    (stored_q),
+    .inflight  (inflight_q),
+    .buf_pop   (buf_pop)
 );
 
 bind mld_dma_stage mld_dma_space_chk u_staged_chk (
