@@ -476,6 +476,138 @@ The smallest macros are 64 words deep, so a store of 36 entries or of 9 rows
 per slot leaves most of each macro unused. The flop stores are the cheaper
 choice and are kept.
 
+DMA and command unit stores
+---------------------------
+
+The DMA store staging buffer is the one large store of mld_dma and mld_cmd
+that is placed in macros. It holds 32 beats of 256 bits in two banks of ten
+fakeram7_64x28 (even and odd beats), and each bank alternates between a
+write cycle and a read cycle in the opposite phase to the other bank, so
+one beat is written and one read in every cycle (doc/dma.rst). A four-beat
+flop queue in front of the W channel covers the read latency of the
+macros. Every other store of the two units stays in flops, because it is
+smaller than one macro set, takes more than one access per cycle, or is
+read whole in one cycle.
+
+The table lists every store of 320 bits or more at the reduced size
+(AW 40, 64 KiB scratchpad, 8 rows by 8 columns for mld_cmd). Sizes were
+read from a Yosys elaboration of each unit. Flop and macro areas are
+counted as in the table above (DFFHQNx1_ASAP7_75t_R at 0.2916 um2 per bit,
+the liberty ``area`` of each fakeram macro) and leave out multiplexers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Bits
+     - Flop area (um2)
+     - Accesses per cycle, read latency
+     - Macro choice
+     - Macro area (um2)
+     - Result
+   * - Store staging buffer (mld_dma_stage), 32 beats of 256 bits
+     - 8,192
+     - 2,389
+     - one write from the scratchpad and one read to the W channel, one cycle of latency covered by the flop queue
+     - two banks of 10 fakeram7_64x28 (two banks of one fakeram7_64x256: 3,035)
+     - 1,505, plus 555 for about 1,900 flops (hold register, flop queue, pointers, output registers of the RAM wrapper)
+     - moved to macros
+   * - Read beat queue (mld_dma_r ``u_beats``), 4 beats of 284 bits
+     - 1,136
+     - 331
+     - one write and one combinational read
+     - 11 fakeram7_64x28
+     - 828
+     - kept
+   * - Read ID table (mld_dma_r), 16 entries of 66 bits
+     - 1,056
+     - 308
+     - an R beat reads and advances the address of its ID while AR allocates another ID, so up to three accesses
+     - three copies of 3 fakeram7_64x28
+     - 677
+     - kept
+   * - Transfer queues (mld_dma_xchk ``u_ldq``, ``u_stq``), 2 entries of 416 bits each
+     - 1,664
+     - 485
+     - one write and one combinational read per queue
+     - 15 fakeram7_64x28 per queue
+     - 2,257
+     - kept
+   * - Write ID table (mld_dma_b), 8 entries of 42 bits
+     - 336
+     - 98
+     - one write at AW and one read at B
+     - 2 fakeram7_64x21
+     - 113
+     - kept
+   * - Descriptor buffer (mld_cmd_fetch ``fet_dsc``), 4 beats of 256 bits
+     - 1,024
+     - 299
+     - written a beat at a time and read whole by the validator in one cycle
+     - 37 fakeram7_64x28 for a read of the whole descriptor
+     - 2,784
+     - kept
+   * - Job records (mld_cmd ``job_rec0``, ``job_rec1``), 2 records of 750 bits
+     - 1,500
+     - 437
+     - fields of both records read in parallel by the sequencer, planner and DMA window
+     - 27 fakeram7_64x28 per record
+     - 4,063
+     - kept
+   * - Validated job (mld_cmd_val), one record of 750 bits
+     - 750
+     - 219
+     - a single register
+     - none
+     - none
+     - kept
+   * - Staging entry table (mld_cmd_plan_store), 8 entries of 173 bits
+     - 1,384
+     - 404
+     - one write at issue and one combinational read for the store transfer
+     - 7 fakeram7_64x28
+     - 527
+     - kept
+   * - Load buffer table (mld_cmd_plan_load), 10 entries of 32 bits
+     - 320
+     - 93
+     - every entry compared in the same cycle
+     - none
+     - none
+     - kept
+
+A fakeram macro is 64 words deep at the least, so a store of fewer than
+about ten entries costs more in macros than in flops. The staging buffer
+uses 16 of the 64 words of each bank. The output register that
+``mld_ram_sp`` keeps behind every macro (29 flops per fakeram7_64x28) is
+counted in the staging buffer row.
+
+The unit figures below were measured with ``make gls-dma`` (synthesis of
+the reduced netlist, ``build/gls/dma/mld_dma_0.cells.rpt``) on commit
+``4891269``, and for the flop buffers on commit ``420f62e``. mld_cmd was
+not changed, and its figures are those of the gate-level table below
+(commit ``1e9488f``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (um2)
+   * - mld_dma, staging beats in flops
+     - 85,838
+     - 17,302
+     - 12,936
+   * - mld_dma, staging beats in macros
+     - 56,717 (20 of them macros)
+     - 10,896
+     - 9,958 (1,505 of it macros)
+   * - mld_cmd, unchanged
+     - 60,131
+     - 10,393
+     - not recorded
+
 Unit layout
 -----------
 

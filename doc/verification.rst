@@ -691,6 +691,20 @@ cycles and 573 s for 24 with smtbmc and bitwuzla. With the machine loaded
 about three times over, 25 cycles did not finish in 600 s and 24 took
 283 s, so the run stops at 24.
 
+The store staging beats of mld_dma_stage now sit in two banks of
+``mld_ram_sp`` (doc/dma.rst), so the six DMA proof files read
+``rtl/common/mld_ram_sp.v`` as well, where the banks are plain arrays. On
+commit ``4891269`` every DMA and store planner proof and cover passed again
+with the results of the table: ``proof-dma_ids`` in 5 s, ``proof-dma_ids_cover``
+in 4 s, ``proof-dma_slots`` in 30 s, ``proof-dma_slots_cover`` in 39 s,
+``proof-dma_release`` (24 cycles) in 116 s, ``proof-dma_release_cover`` in
+509 s with its covers in steps 4, 18 and 19, ``proof-store_release`` in 7 s
+and ``proof-store_release_cover`` in 58 s, two at a time on the loaded
+machine. No proof states that the W channel never pops an empty staging
+buffer. That rule and the bank rules are asserted in ``dv/dma/mld_dma_chk.sv``
+and hold in ``make test-dma_unit``, whose traffic fills all 32 beats of the
+buffer and holds beats back in both banks.
+
 ``proof-store_release`` covers the step before. The checker in
 ``formal/store_release_chk.sv`` records, per staging entry (tag and index),
 the tile issued on ``go_tile``, the release that names the entry and the
@@ -856,6 +870,12 @@ tree, the command draws five rows that differ from M31, M32, M33, M35 and
 M38. Four of them are back in the table as M43 to M46, on the lines that now
 hold them. The fifth (``seen_q`` in mld_cse_win.v with ``<=`` changed to
 ``<``) does not build, so it stays out.
+
+When the store staging beats moved into macros, the rows on the DMA files
+(M06, M07, M09, M11, M12, M15, M40, M41 and M42) were run again with
+``python3 scripts/mutants_run.py`` on commit ``4891269``, and all nine were
+killed by dma_unit. M07 is the only row in mld_dma_stage.v. Its line was not
+changed and moved from line 97 to line 105, so no row left the table.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
