@@ -80,8 +80,9 @@ Stores
 
 A store burst is first read from the scratchpad into the staging buffer,
 which holds 32 beats in burst order. Only when every beat of the burst is
-there and none is poisoned is the burst's AW issued. Its W beats follow in AW order, and they
-can reach the port before the AW handshake completes, which AXI4 allows.
+there and none is poisoned is the burst's AW issued. Its W beats follow in
+AW order, and they can reach the port before the AW handshake completes,
+which AXI4 allows.
 WSTRB comes from the transfer's ``STRB`` pattern, which covers four beats
 and repeats along the run: beat ``j`` of a run uses ``STRB[32*(j mod
 4)+31:32*(j mod 4)]``. In a merged run the pattern restarts at every
@@ -100,8 +101,8 @@ other bank runs in the opposite phase, so a stream of beats is written and
 read at one beat per cycle each. A beat that arrives in its bank's read
 phase is held for one cycle in a register. Four beats are kept ready for the
 W channel in a small flop queue, and a beat bypasses the banks when nothing
-older waits in them. A beat therefore reaches the W channel as soon as it
-did in the earlier flop buffers whenever the channel keeps up, and the banks
+older waits in them. A beat therefore reaches the W channel one cycle
+after its scratchpad response while the channel keeps up, and the banks
 fill only while W waits. The W channel pops the buffer in AW order, so a
 burst's beats are always there when its W job starts.
 
