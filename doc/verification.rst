@@ -691,20 +691,6 @@ cycles and 573 s for 24 with smtbmc and bitwuzla. With the machine loaded
 about three times over, 25 cycles did not finish in 600 s and 24 took
 283 s, so the run stops at 24.
 
-The store staging beats of mld_dma_stage now sit in two banks of
-``mld_ram_sp`` (doc/dma.rst), so the six DMA proof files read
-``rtl/common/mld_ram_sp.v`` as well, where the banks are plain arrays. On
-commit ``4891269`` every DMA and store planner proof and cover passed again
-with the results of the table: ``proof-dma_ids`` in 5 s, ``proof-dma_ids_cover``
-in 4 s, ``proof-dma_slots`` in 30 s, ``proof-dma_slots_cover`` in 39 s,
-``proof-dma_release`` (24 cycles) in 116 s, ``proof-dma_release_cover`` in
-509 s with its covers in steps 4, 18 and 19, ``proof-store_release`` in 7 s
-and ``proof-store_release_cover`` in 58 s, two at a time on the loaded
-machine. No proof states that the W channel never pops an empty staging
-buffer. That rule and the bank rules are asserted in ``dv/dma/mld_dma_chk.sv``
-and hold in ``make test-dma_unit``, whose traffic fills all 32 beats of the
-buffer and holds beats back in both banks.
-
 ``proof-store_release`` covers the step before. The checker in
 ``formal/store_release_chk.sv`` records, per staging entry (tag and index),
 the tile issued on ``go_tile``, the release that names the entry and the
@@ -752,6 +738,27 @@ weight check row is left free fails the induction. Without the invariants an
 induction run to depth 14 failed, from lane partial sums that the wrapper
 never gave. The role map, the weight sum selection and the lane gathering of
 mld_chk are not part of these proofs.
+
+The store staging beats of mld_dma_stage now sit in two banks of
+``mld_ram_sp`` (doc/dma.rst), so the six DMA proof files read
+``rtl/common/mld_ram_sp.v`` as well, where the banks are plain arrays. On
+commit ``4891269`` every DMA and store planner proof and cover passed again
+with the results of the table: ``proof-dma_ids`` in 3 s,
+``proof-dma_ids_cover`` in 5 s, ``proof-dma_slots`` in 26 s,
+``proof-dma_slots_cover`` in 34 s, ``proof-dma_release`` (24 cycles) in
+100 s, ``proof-dma_release_cover`` in 493 s with its covers in steps 4, 18
+and 19, ``proof-store_release`` in 8 s and ``proof-store_release_cover`` in
+19 s, two at a time on the shared machine. An earlier run of the same proofs
+while the machine was out of memory timed out on four of them
+(``proof-store_release`` among them, which does not include mld_dma) and
+left two without a result.
+
+No proof states that the W channel never pops an empty staging buffer. That
+rule and the bank rules are asserted in ``dv/dma/mld_dma_chk.sv`` and hold
+in ``make test-dma_unit``. In a run by hand with counters added to a copy of
+mld_dma_stage, that test filled all 32 beats of the buffer, wrote 2,397
+beats straight into a bank and 1,949 through the hold register, and passed
+196 beats around the banks.
 
 Planted test bugs
 -----------------
