@@ -1486,9 +1486,9 @@ its fault kind only.
    * - ``located_fatal``
      - ``rcv_fatal`` rises after a located verdict
 
-Witness runs are counted when they are issued. The own-map witness run
-waits for issue in ``rcv_state`` 1, not in the state 2 that doc/rcv.rst
-gives, so a count on entry to state 2 would never see it.
+Witness runs are counted when they are issued, on entry to ``rcv_state``
+3 or 4, so a run that waits for issue is counted once whichever state it
+waits in.
 
 The counts are written after every batch of the random class and when the
 test ends. In a testbench built with ``+define+MLD_COVER``, as

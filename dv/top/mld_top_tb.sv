@@ -560,8 +560,7 @@ module mld_top_tb;
 
   // Count the recovery paths and the first alarm cause after reset (signals of doc/units.rst)
   //
-  // Witness runs are counted when issued (rcv_state 3 and 4), because the own-map witness run waits for
-  // issue in state 1, not in the state 2 of doc/rcv.rst.
+  // Witness runs are counted when issued (rcv_state 3 and 4), once whichever state they waited in.
   // Narrowing is a commit that leaves two columns excluded. A third column is a located verdict whose new
   // columns would exclude three with the map. The class of the last failing verdict or tile end tells an
   // unlocated fatal end from a located one.
