@@ -709,7 +709,7 @@ The checker proofs run on the two units of mld_chk that make its INT
 decisions. Each is given only fault-free rows, in the form mld_chk gives
 them. A row for mld_chk_row has any data lanes and a checksum lane equal to
 their sum modulo 2^32. A tile for mld_chk_lane has its data rows in row
-order, then its four check rows in any order, with ``lane_end_next`` a cycle
+order, then its four check rows in any order, with ``lane_take_next`` a cycle
 ahead of the last row, and a tile can follow the last one at once. The
 data values are free. The
 digit rows hold any pair whose recombination ``256 * r1 + r0`` equals the sum

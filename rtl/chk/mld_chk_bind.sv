@@ -2,7 +2,7 @@
 
 module mld_chk_sva #(
     parameter int PCOLS   = 35,
-    parameter int ROW_LAT = 23
+    parameter int END_LAT = 46
 ) (
     input logic clk,
     input logic rst_n,
@@ -59,11 +59,11 @@ module mld_chk_sva #(
 
   // Check every tile end gives exactly one verdict a fixed time later
   verdict_follows_end :
-  assert property (@(posedge clk) disable iff (!rst_n) end_r0 |-> ##(ROW_LAT+1) chk_vrd_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) end_r0 |-> ##(END_LAT+1) chk_vrd_valid)
   else $error("tile end without a verdict");
 
   verdict_has_end :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_vrd_valid |-> $past(end_r0, ROW_LAT + 1))
+  assert property (@(posedge clk) disable iff (!rst_n) chk_vrd_valid |-> $past(end_r0, END_LAT + 1))
   else $error("verdict without a tile end");
 
   // Check the column walk of a checked tile ends just before its verdict is formed
@@ -101,7 +101,7 @@ endmodule
 
 bind mld_chk mld_chk_sva #(
     .PCOLS  (DCOLS + 3),
-    .ROW_LAT(WALK_LAT)
+    .END_LAT(WALK_LAT)
 ) u_chk_sva (
     .clk              (clk),
     .rst_n            (rst_n),
