@@ -357,6 +357,12 @@ the earlier figure of ``6ec5a951d8b6``.
      - 4,370
      - 4,963
      - 289
+   * - mld_chk_lane, before, with the non-finite rule
+     - ``10e79c53ce2c``
+     - 38,425
+     - @RULEFLOPS@
+     - 4,961
+     - 291
    * - mld_chk shell, before
      - ``420f62ea2118``
      - 184,917

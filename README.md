@@ -109,7 +109,7 @@ Data corruption and targets missed:
 - Seed 1729 is the only failure of the last sweep on the design as it lands: `make test-random-sweep` at the reduced size with 40 jobs passed all 200 seeds from 3600 to 3799, and at the full size with 20 jobs passed 9 of the 10 seeds from 1720 to 1729 (doc/verification.rst).
 
 Planted test bugs (table in `dv/mutants/mutants.tsv`):
-- The table holds 49 rows. M22 left it because its line is gone, and M47 to M50 were drawn from the tile-end walk group (doc/verification.rst). The last whole `make mutants` run, on an earlier commit with the 46 rows of that time and three rows at a time, ended with 41 killed and 5 proven equivalent. Of the rows on rtl/chk and M46, run alone on the shared tile-end walk before the non-finite rule was merged, ten were killed and M50 survived.
+- The table holds 49 rows. M22 left it because its line is gone, and M47 to M50 were drawn from the tile-end walk group (doc/verification.rst). The last whole `make mutants` run, on an earlier commit with the 46 rows of that time and three rows at a time, ended with 41 killed and 5 proven equivalent. The rows on rtl/chk and M46, run alone with `scripts/mutants_run.py` on the shared tile-end walk after the non-finite rule was merged, gave ten killed and M50 as its listed survivor.
 - `mutant:M50`: the reset value of `mrows_q` in mld_chk_dump set to all ones. It changes only `chk_dump_data` while `chk_dump_valid` is low, between reset and the first dump, which chk_unit does not check, so it survives. It cannot be proven equivalent, because the port value differs. An earlier run on a machine loaded about three times over failed because two proofs and two feed_win rows ran past the 300 s limit they then had, and both limits are now 600 s.
 - The miter proofs of M31 and M34 start both copies with every register at zero and leave the reset free, so a power-up value that no input sequence reaches before a reset is outside them.
 - Rows M43 to M46 are the rows that the draw rules from before the second draw give on that draw's tree. Whether those rules were ever run for that draw is not recorded, so the four rows are a reconstruction.
