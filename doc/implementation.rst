@@ -360,7 +360,7 @@ the earlier figure of ``6ec5a951d8b6``.
    * - mld_chk_lane, before, with the non-finite rule
      - ``10e79c53ce2c``
      - 38,425
-     - @RULEFLOPS@
+     - 4,363
      - 4,961
      - 291
    * - mld_chk shell, before
@@ -402,8 +402,9 @@ lane after, plus one snapshot bank, close to the 32,073 of one tile-end
 unit), so 35 of them cost about 1.1 million cells, against about 87,000 for
 the two walks. The lane and shell after include the non-finite rule of
 doc/numerics.rst, which was merged between the two runs and adds a second
-sticky flag per lane and the row magnitude flag in the shell. The tile-end
-unit and the walk were synthesized from the work tree of ``32a432205c5f``,
+sticky flag per lane and the row magnitude flag in the shell. The lane
+before, synthesized again with that rule, differs by 60 cells, so the shell
+before was not run again. The tile-end unit and the walk were synthesized from the work tree of ``32a432205c5f``,
 before that merge. The shell synthesis took 2,741 s on a machine loaded
 about four times over.
 
