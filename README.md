@@ -124,7 +124,7 @@ Features not built or simplified:
 - A witness run that passed but used a column of another undecided failure ends its diagnosis and is then decided again as a passing run. Its mirror evidence would be counted twice, but a witness run never has a mirror spare because its map excludes the columns under diagnosis, so no test has such a case.
 - mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is 916 lines after its split, about 270 of them ports and declarations. The early decision of a failed run at its verdict is exercised only twice in `test-rcv_unit`, and never for a failed own-map witness run.
 - The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile).
-- The magnitude weight check row keeps the errors of one stuck weight bit from cancelling over the passes of a tile, but two faulty weights in one column whose errors have opposite signs can still cancel on both weight check rows, across passes as within one. `make synth-chk_lane` on commit 39a51a48ab35, with that extra comparator and the per-row flags of the non-finite rule, gives 38,425 cells, 4,961 um2 and a worst slack of +290.5 ps (inside the column comparator) for one checker lane. The checker shell and the design totals in doc/implementation.rst are from before both changes.
+- The magnitude weight check row keeps the errors of one stuck weight bit from cancelling over the passes of a tile, but two faulty weights in one column whose errors have opposite signs can still cancel on both weight check rows, across passes as within one. `make synth-chk_lane` on commit 39a51a48ab35, with that extra comparator and the per-row flags of the non-finite rule, gives 38,425 cells, 4,961 um2 and a worst slack of +290.5 ps (inside the column comparator) for one checker lane, and `make synth-chk_shell` on the same commit gives 182,321 cells, 27,208 um2 and +86.4 ps (`derive_role_q` into `plan_total_q`, as before). The figures in doc/implementation.rst and the design totals are from before both changes.
 - The weight magnitude sum condition of the non-finite rule (doc/numerics.rst, Exceptions) was added to the model together with the checker change. Only `make test-chk_unit` and `make test-chk_full` have a case for it, against the testbench's own reference, so no test compares the model's form of that condition with the design.
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores.
