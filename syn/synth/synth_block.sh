@@ -45,11 +45,12 @@ for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_21112
             SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123; do
   src="${libdir}/asap7sc7p5t_${name}.lib"
   dst="build/synth/lib/asap7sc7p5t_${name}.lib"
+  # Unpack through a file of this job, because two blocks may start together
   if [ ! -s "${dst}" ]; then
     if [ -f "${src}.gz" ]; then
-      gunzip -c "${src}.gz" > "${dst}.tmp" && mv "${dst}.tmp" "${dst}"
+      gunzip -c "${src}.gz" > "${dst}.tmp.$$" && mv "${dst}.tmp.$$" "${dst}"
     elif [ -f "${src}" ]; then
-      cp "${src}" "${dst}"
+      cp "${src}" "${dst}.tmp.$$" && mv "${dst}.tmp.$$" "${dst}"
     else
       echo "[synth] missing liberty ${src}"
       exit 1
