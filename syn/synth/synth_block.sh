@@ -159,9 +159,21 @@ if ! sta -no_init -exit "${out}/sta.tcl" > "${out}/sta.rpt" 2>&1; then
   exit 1
 fi
 
+# Accept a report without paths only from a block without storage, where every path ends at a black box
+untimed=0
+if ! grep -qE "(DFF|DHL|DLL|SDF|ICG)[A-Za-z0-9]*_ASAP7" "${out}/cells.rpt" \
+   && [ "$(grep -c "^No paths found" "${out}/sta.rpt")" -eq 2 ] \
+   && grep -q "^worst slack max INF" "${out}/sta.rpt"; then
+  untimed=1
+  echo "[synth] ${block}: no register and no path between ports, the block is not timed"
+fi
+
 # Refuse a report with a missing section
-for section in "section: worst_slack" "section: tns" "section: worst_endpoints" \
-               "section: critical_path" "Startpoint" "slack"; do
+sections=("section: worst_slack" "section: tns" "section: worst_endpoints" "section: critical_path")
+if [ "${untimed}" -eq 0 ]; then
+  sections+=("Startpoint" "slack")
+fi
+for section in "${sections[@]}"; do
   if ! grep -q "${section}" "${out}/sta.rpt"; then
     echo "[synth] ${block}: report section '${section}' missing in ${out}/sta.rpt"
     exit 1
@@ -169,12 +181,21 @@ for section in "section: worst_slack" "section: tns" "section: worst_endpoints" 
 done
 cells=$(awk '/cells$/ {print $1; exit} /Number of cells/ {print $NF; exit}' "${out}/cells.rpt")
 area=$(awk '/Chip area/ {print $NF; exit}' "${out}/cells.rpt")
-wns=$(awk '/^worst slack/ {print $NF; exit}' "${out}/sta.rpt")
-tns=$(awk '/^tns/ {print $NF; exit}' "${out}/sta.rpt")
+if [ "${untimed}" -eq 1 ]; then
+  wns=untimed
+  tns=untimed
+else
+  wns=$(awk '/^worst slack/ {print $NF; exit}' "${out}/sta.rpt")
+  tns=$(awk '/^tns/ {print $NF; exit}' "${out}/sta.rpt")
+fi
 if [ -z "${cells}" ] || [ -z "${area}" ] || [ -z "${wns}" ] || [ -z "${tns}" ]; then
   echo "[synth] ${block}: cell count, area or slack missing"
   exit 1
 fi
 echo "block=${block} commit=$(cut -c1-12 "${rtl_copy}/COMMIT") top=${top} cells=${cells} area_um2=${area} wns_ps=${wns} tns_ps=${tns} runtime_s=$(( $(date +%s) - start ))" \
   > "${out}/summary.txt"
-echo "[synth] ${block}: ${cells} cells, ${area} um2, worst slack ${wns} ps"
+if [ "${untimed}" -eq 1 ]; then
+  echo "[synth] ${block}: ${cells} cells, ${area} um2, not timed"
+else
+  echo "[synth] ${block}: ${cells} cells, ${area} um2, worst slack ${wns} ps"
+fi
