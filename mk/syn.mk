@@ -14,3 +14,8 @@ syn-units:
 syn-unit:
 	@test -n "$(SYN_TOP)" -a -n "$(SYN_FILES)" || { echo "[syn] set SYN_TOP and SYN_FILES"; exit 1; }
 	@SYN_SDC=$(SYN_SDC) syn/syn_unit.sh $(SYN_TOP) $(SYN_FILES) $(SYN_PERIOD) $(SYN_PARAMS)
+
+# Area of the data columns and of the checking logic, from the block results of make synth-<block>
+.PHONY: synth-area
+synth-area:
+	@python3 syn/synth/summarize.py --area

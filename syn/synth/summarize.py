@@ -122,6 +122,14 @@ def area_table(blocks):
 def main():
     blocks = read_blocks()
     check_cover(blocks)
+
+    # Write only the area table when asked, from the blocks of the part list
+    if "--area" in sys.argv[1:]:
+        area_lines, incomplete = area_table(blocks)
+        (out / "area.txt").write_text("\n".join(area_lines) + "\n")
+        print("\n".join(area_lines))
+        return 1 if incomplete else 0
+
     print(f"[synth] {len(blocks)} blocks, {sum(b[4] for b in blocks)} block instances in the design")
     lines = ["Full-size synthesis at 2500 ps, slow corner (SS, RVT), data pins only", ""]
     lines.append(f"{'block':16} {'unit':5} {'count':>5} {'commit':12} {'cells':>9} {'area_um2':>10} "
