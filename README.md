@@ -52,6 +52,7 @@ Test command: `make lint test elab mutants proofs`
 | `make elab` | Yosys elaboration, rejecting latches, loops, undriven and multiply driven nets |
 | `make syn-units` | Yosys and OpenSTA timing of one narrow PE, one wide PE and one checker lane |
 | `make synth` | full-size synthesis and slow-corner timing, block by block (doc/implementation.rst) |
+| `make synth-area` | the area table of the checking logic from the block results of `make synth` |
 | `make falsealarm` | 100,000 fault-free FP tiles on the reference model |
 | `make falsealarm-rtl` | at least 100,000 fault-free FP tiles through the reduced design, in parallel chunks |
 | `make test-random-sweep FIRST=a LAST=b N=40` | a range of random seeds from one build, in parallel, with a pass or fail line per seed and a total |
@@ -94,6 +95,38 @@ beside it. Targets are the customer's figures.
 | Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 22 of 22 blocks synthesized, all with positive slack (worst +41 ps, checker shell; checker lane +110 ps, mld_acc +156 ps, mld_rcv +850 ps, mld_spm +717 ps, mld_cse shell +742 ps, mld_vpu shell +284 ps, mld_saf +413 ps with its record and count compares, window sum lane +425 ps, window check +339 ps, window MAC +337 ps). Each block was run on the commit doc/implementation.rst gives; the checker figures predate the magnitude weight check comparator, and no block was run again on the merged design | `make synth-<block>` |
 | Layout of mld_saf, mld_pe_narrow, mld_pe_wide at both corners | routed, no DRC, no negative slack | all three pass (mld_saf before its shadows were added) | `make pnr-<unit>` |
 
+## Area of the checking logic
+
+The customer pays for this engine instead of a lockstep copy of the array,
+so the table sets the 32 data columns of the array beside the logic that
+checks them. Each area is a sum of full-size blocks (32 rows, 32 data
+columns, 35 physical columns, 512 KiB), each synthesized with
+`make synth-<block>` on commit `420f62ea2118` and multiplied by its count in
+the design. `make synth-area` adds them up into `build/synth/area.txt`.
+The blocks and the reasons for each assignment are in doc/implementation.rst
+(Area of the checking logic).
+
+| Part | Blocks | Area (um2) | Per data column (um2) |
+| --- | --- | ---: | ---: |
+| Data columns | 31 narrow and 1 wide mld_pea_col | 459,189 | 14,350 |
+| Checksum, magnitude and spare columns | 3 wide mld_pea_col | 55,511 | 1,735 |
+| mld_cse | shell and 130 leaf blocks | 174,788 | 5,462 |
+| mld_chk | shell and 35 lanes | 201,425 | 6,294 |
+| Window checks of mld_vpu | 32 mld_vpu_wchk, mld_vpu_wpar | 84,178 | 2,631 |
+| Rotating check lane of mld_vpu | lane, window MAC, compare, input selects | 5,979 | 187 |
+| mld_saf | 1 | 2,691 | 84 |
+| Checking logic | all parts but the data columns | 524,572 | 16,393 |
+
+The checking logic is 1.14 times the area of the data columns. The three
+largest parts are mld_chk (6,294 um2 per data column, 5,429 of it in the
+checker lanes), mld_cse (5,462 um2, 2,897 of it in the window sum lanes) and
+the window checks of mld_vpu (2,631 um2). The mld_chk figures are those of
+the checker on `420f62ea2118`, with the magnitude weight comparator in every
+lane. Logic of other units that serves the checks is left out: the check
+row generation and window stream parity of mld_feed, the accumulation of
+check rows in mld_acc and the recovery in mld_rcv. Their share of those
+blocks has not been measured.
+
 ## Known issues
 
 Each line gives the item and its reason. Tests and planted test bugs listed
@@ -101,7 +134,6 @@ here are expected to fail; `make test`, `make test-full` and `make mutants`
 report them and fail on any other failure.
 
 Data corruption and targets missed:
-- The window stream parity in mld_feed_win has not been synthesized; the mld_feed figure is from an earlier commit.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 - `test:top_rand_overflow_committed_column`: a fault-free BF16 GEMM whose weight check rows overflow to infinity while its corner stays finite and below 2^127 ends FATAL. mld_chk applies the corner-only rule for non-finite values of doc/chk.rst (FP threshold), so every column whose weight check holds an infinity fails, the tile is unlocated and goes FATAL after its retry. The model applies the rule of doc/numerics.rst (Exceptions), which also exempts a value whose row has a non-finite magnitude column value, and predicts a data exception. The two documents disagree, and neither the design nor the specification has been changed. The test runs a 37x10x120 GEMM to E4M3 with ReLU and a residual, one row of A at 64 and one column of B at 2^122, after a committed column and again on an empty map, and both jobs end FATAL where the model ends NONE. It was built from random seed 1729 at the full size (`make test-random-sweep FIRST=1729 LAST=1729 N=20 SIZE=full`), whose job 12 (M 37, N 34, K 661, a column of B at 2^120) fails the same way on its tile of 5 rows.
 - `test:top_rand_overflow_committed_column_full`: the same case at the full size with the seed's column of 2^120 and K 661. It has not run yet.
@@ -118,7 +150,7 @@ Features not built or simplified:
 - Depthwise convolution and pooling windows are limited to 3x3 (the specification's limit). FP depthwise convolution and FP average pooling take one tap every three cycles, and a depthwise row with check rows waits 14 cycles (1x1) to 27 cycles (3x3) while mld_cse combines the window sums. The depthwise weight store (18,432 flops at full size) and the window sums (73,728 flops) stay in flops, because they take three to four accesses per cycle and single-port macros of the same function are larger (doc/implementation.rst).
 - Scratchpad ECC corrections, scrubber reads included, are counted for the job whose tag owns the scratchpad half, so a correction of a word outside a running job's buffers still counts in that job's record. The model does not predict corrections, so top_count_jobs checks the scratchpad case only as at least one in the job with the flipped word and none in the other.
 - The window stream parity misses an even number of flipped bits in one lane operand.
-- The checker shadow does not compare the column roles, error bound or term count of a slot, and the post-processor shadow does not compare the output format, clip bounds, flags or failing lane of a slot. That `pea_res_valid_dup` survives synthesis as a separate pipeline was not checked in a synthesis run.
+- The checker shadow does not compare the column roles, error bound or term count of a slot, and the post-processor shadow does not compare the output format, clip bounds, flags or failing lane of a slot.
 - The duplicates of the combinational scratchpad request valids and of `feed_cse_win_valid` are second copies of their requesters' valid terms; no netlist check shows that synthesis keeps them apart from the primaries.
 - The drain count of an aborted tag (codes 0x04 to 0x07) ends when a new job of the same tag starts its load, so a tile still held at that point is not reported. A stalled drain is reported at a fixed bound from the abort, 167,936 cycles in the reduced build (368,640 at the full size), which is long against a job because it covers the largest legal job's tag hold twice.
 - A status valid and its duplicate stuck together outside a status step write nothing and raise no alarm, but hold back the running job's stores, so that job ends only by its watchdog.
@@ -129,7 +161,7 @@ Features not built or simplified:
 - A witness run that passed but used a column of another undecided failure ends its diagnosis and is then decided again as a passing run. Its mirror evidence would be counted twice, but a witness run never has a mirror spare because its map excludes the columns under diagnosis, so no test has such a case.
 - mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is 916 lines after its split, about 270 of them ports and declarations. The early decision of a failed run at its verdict is exercised only twice in `test-rcv_unit`, and never for a failed own-map witness run.
 - The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile).
-- The magnitude weight check row keeps the errors of one stuck weight bit from cancelling over the passes of a tile, but two faulty weights in one column whose errors have opposite signs can still cancel on both weight check rows, across passes as within one. The extra comparator of every checker lane has not been synthesized, so the mld_chk area and timing figures are from the checker without it.
+- The magnitude weight check row keeps the errors of one stuck weight bit from cancelling over the passes of a tile, but two faulty weights in one column whose errors have opposite signs can still cancel on both weight check rows, across passes as within one.
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
