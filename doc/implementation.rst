@@ -61,7 +61,10 @@ attribute is kept, so the replicated selects of mld_acc and mld_chk_lane are
 not merged back into one flop. The run fails, after the remaining blocks have
 been run, when a block fails to synthesize, when its report lacks a section,
 when a block has no results, or when a black box of one block is not
-synthesized as a block of its own. The results are written to
+synthesized as a block of its own. A block without registers whose timer
+finds no path between its ports is recorded as not timed, because every
+path through it ends at a black box. Those paths are timed in the leaf
+blocks against the port budgets. The results are written to
 ``build/synth/``:
 
 .. list-table::
@@ -77,9 +80,11 @@ synthesized as a block of its own. The results are written to
      - one line per block, with the commit it was synthesized from
    * - ``summary.txt``
      - all blocks, the per-unit totals and the ten worst endpoints of every unit
+   * - ``area.txt``
+     - area of the data columns and of the checking logic (Area of the checking logic)
 
 The whole design is too large to synthesize flat on the shared machine, so
-it is split at repeated modules. ``syn/synth/blocks.txt`` lists the 22
+it is split at repeated modules. ``syn/synth/blocks.txt`` lists the 26
 blocks, their parameters, the modules they leave as black boxes and how many
 times each occurs in the design (35 checker lanes, 33 post-processor lanes,
 33 window MACs, 32 window checks, 32 window sum lanes, 32 checksum chain
@@ -90,13 +95,27 @@ unit shell is the unit with its repeated module left as a black box. Paths
 into and out of a black box are not timed in the shell, so they appear only
 in the leaf block.
 
+mld_pea builds physical columns ``0 .. DCOLS-2`` narrow and ``DCOLS-1 ..
+DCOLS+2`` wide. The parameters ``CAND_USE`` and ``CAND_MAG`` of a column say
+which of its four remap selects reach a logical column and which reach the
+magnitude column. When no select reaches the magnitude column, synthesis
+removes the ``|a|`` path of the column's PEs, so the wide columns are two
+blocks. ``pea_col_wide`` has the parameters of column ``DCOLS-1``
+(``CAND_USE=15``). ``pea_col_mag`` has those of column ``DCOLS``
+(``CAND_USE=15``, ``CAND_MAG=8``) and stands for columns ``DCOLS`` to
+``DCOLS+2``, which reach the magnitude column on another select and leave
+one or two selects unused. ``pea_col_narrow`` has the default parameters of
+columns 2 to ``DCOLS-2`` and stands for columns 0 and 1, which leave two and
+one selects unused. These differences are constant inputs of the remap
+multiplexer.
+
 mld_cse and the mld_vpu shell are split at their window modules, because
 flat they did not finish. The 32 window sum lanes of mld_cse come to about
-720,000 cells (22,487 cells each in ``make syn-unit``), and the window MACs
-and window checks add about 830,000 cells to the mld_vpu shell (7,822 and
-17,842 cells each). The read port of a window sum
-lane runs straight from the mld_cse inputs to its outputs, so the leaf block
-times it with the full port budgets.
+720,000 cells (22,487 cells each), and the 33 window MACs and 32 window
+checks would add about 860,000 cells to the mld_vpu shell (8,063 and 18,533
+cells each). The read port of a window
+sum lane runs straight from the mld_cse inputs to its outputs, so the leaf
+block times it with the full port budgets.
 
 With its window sum lanes as black boxes, the mld_cse shell still did not
 finish, because it held 202 FP32 adders: 64 in the weight chains, six that
@@ -110,25 +129,26 @@ now modules of their own (mld_cse_cstage, mld_cse_wcol, mld_cse_alane), and
 each is a block. As for the other black boxes, a path between one of them
 and the shell is timed only in the leaf block, against the port budgets.
 
-The mld_vpu shell needed no change. It comes to 516,537 cells, 77,681 of
-them flops, and took 82 minutes on the loaded machine. An earlier attempt had been stopped after
-about 15 minutes, still in generic mapping.
+The mld_vpu shell leaves mld_vpu_lanes, mld_vpu_rchk and mld_vpu_wpar as
+black boxes, and mld_vpu_lanes leaves its lanes, window MACs and window
+checks as black boxes. The rotating check lane, its compare and the window
+stream parity check therefore have figures of their own. mld_vpu_lanes holds
+only the input selects of the lanes, so it is the block that is not timed.
+The shell comes to 495,530 cells, 77,419 of them flops, and took 18.6
+minutes. Before this split, with the lanes, window MACs and window checks
+as its black boxes, it was 516,537 cells and took 82 minutes on a more
+heavily loaded machine.
 
 You can rerun one block with ``make synth-<block>``. Each block copies the
 RTL of its commit into ``build/synth/src-<commit>``, so two blocks of
-different commits can run at once.
+different commits can run at once. Set ``MLD_REV`` to run every block from
+the same commit while you commit other work.
 
 The table below was measured block by block with ``make synth-<block>``
-(slow corner, 2500 ps) on the commits given. Between those commits the
-checker and accumulator RTL changed only by an unused wire, and
-``e2aa82f45b65`` merges newer mld_rcv, mld_spm, mld_dma and mld_top sources.
-``dba201bd2f77`` holds mld_saf with its shadows and their record and count compares, ``6eef4511e7b5`` splits
-mld_vpu into its tile table, lanes and row checks, ``b79bda779754`` splits the
-FP datapaths out of mld_cse and ``7ddc33cbb24f`` pipelines its integer weight
-sum. The mld_chk_lane run still used resource sharing, the other runs did not.
-Cells and area are per block, and area
-includes the fakeram macros. Slack is the worst setup slack of one block.
-The runtime is the wall time of synthesis and timing on the loaded machine.
+(slow corner, 2500 ps), every block on commit ``420f62ea2118``. Cells and
+area are per block, and area includes the fakeram macros. Slack is the worst
+setup slack of one block. The runtime is the wall time of synthesis and
+timing on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -143,194 +163,341 @@ The runtime is the wall time of synthesis and timing on the loaded machine.
      - Runtime (s)
    * - mld_saf
      - 1
-     - ``dba201bd2f77``
+     - ``420f62ea2118``
      - 19,324
      - 2,691
      - 413
      - 0
-     - not recorded
+     - 26
    * - mld_rcv
      - 1
-     - ``e2aa82f45b65``
-     - 14,478
-     - 2,175
-     - 850
+     - ``420f62ea2118``
+     - 19,650
+     - 2,792
+     - 202
      - 0
-     - 44
+     - 64
    * - mld_cmd
      - 1
-     - ``e2aa82f45b65``
-     - 45,312
-     - 6,754
-     - 122
+     - ``420f62ea2118``
+     - 60,847
+     - 8,875
+     - 38
      - 0
-     - 218
+     - 116
    * - mld_dma
      - 1
-     - ``e2aa82f45b65``
-     - 86,659
-     - 13,036
-     - 449
+     - ``420f62ea2118``
+     - 87,234
+     - 13,098
+     - 577
      - 0
-     - 142
+     - 62
    * - mld_spm
      - 1
-     - ``e2aa82f45b65``
-     - 58,350
-     - 222,870
-     - 718
+     - ``420f62ea2118``
+     - 63,616
+     - 223,312
+     - 633
      - 0
-     - 156
+     - 109
    * - mld_feed
      - 1
-     - ``e2aa82f45b65``
-     - 244,926
-     - 40,991
-     - 706
+     - ``420f62ea2118``
+     - 309,505
+     - 49,888
+     - 615
      - 0
-     - 1,869
+     - 612
    * - mld_acc
      - 1
-     - ``807f61360c4a``
-     - 153,576
-     - 54,427
-     - 156
+     - ``420f62ea2118``
+     - 151,178
+     - 54,296
+     - 127
      - 0
-     - 894
+     - 450
    * - mld_chk shell
      - 1
-     - ``807f61360c4a``
-     - 184,996
-     - 27,715
+     - ``420f62ea2118``
+     - 184,917
+     - 27,710
      - 41
      - 0
-     - 833
+     - 177
    * - mld_chk_lane
      - 35
-     - ``6ec5a951d8b6``
-     - 31,863
-     - 4,195
-     - 110
+     - ``420f62ea2118``
+     - 38,365
+     - 4,963
+     - 289
      - 0
-     - 112
-   * - mld_vpu_lane
-     - 33
-     - ``e2aa82f45b65``
-     - 15,840
-     - 2,163
-     - 538
-     - 0
-     - 571
-   * - mld_cse_win_lane
-     - 32
-     - ``32fa8c48c0ef``
-     - 22,487
-     - 2,897
-     - 425
-     - 0
-     - 108
+     - 39
    * - mld_cse shell
      - 1
-     - ``7ddc33cbb24f``
+     - ``420f62ea2118``
      - 81,163
      - 13,087
      - 742
      - 0
-     - 795
+     - 92
+   * - mld_cse_win_lane
+     - 32
+     - ``420f62ea2118``
+     - 22,487
+     - 2,897
+     - 425
+     - 0
+     - 15
    * - mld_cse_cstage
      - 32
-     - ``b79bda779754``
+     - ``420f62ea2118``
      - 3,500
      - 457
      - 345
      - 0
-     - 150
+     - 7
    * - mld_cse_wcol
      - 34
-     - ``b79bda779754``
+     - ``420f62ea2118``
      - 5,837
      - 826
      - 525
      - 0
-     - 113
+     - 7
    * - mld_cse_alane
      - 32
-     - ``b79bda779754``
+     - ``420f62ea2118``
      - 6,081
      - 821
      - 381
      - 0
-     - 36
+     - 8
    * - mld_vpu shell
      - 1
-     - ``6eef4511e7b5``
-     - 516,537
-     - 92,143
-     - 284
+     - ``420f62ea2118``
+     - 495,530
+     - 90,043
+     - 338
      - 0
-     - 4,968
+     - 1,116
+   * - mld_vpu_lanes
+     - 1
+     - ``420f62ea2118``
+     - 16,568
+     - 1,557
+     - not timed
+     - not timed
+     - 26
+   * - mld_vpu_rchk
+     - 1
+     - ``420f62ea2118``
+     - 4,263
+     - 456
+     - 670
+     - 0
+     - 8
+   * - mld_vpu_wpar
+     - 1
+     - ``420f62ea2118``
+     - 1,406
+     - 221
+     - 1,559
+     - 0
+     - 16
+   * - mld_vpu_lane
+     - 33
+     - ``420f62ea2118``
+     - 20,143
+     - 2,873
+     - 217
+     - 0
+     - 186
    * - mld_vpu_wmac
      - 33
-     - ``32fa8c48c0ef``
+     - ``420f62ea2118``
      - 8,063
      - 1,093
      - 337
      - 0
-     - 39
+     - 14
    * - mld_vpu_wchk
      - 32
-     - ``32fa8c48c0ef``
+     - ``420f62ea2118``
      - 18,533
      - 2,624
      - 339
      - 0
-     - 94
+     - 22
    * - mld_pea shell
      - 1
-     - ``e2aa82f45b65``
-     - 8,095
-     - 2,374
-     - 1808
+     - ``420f62ea2118``
+     - 8,297
+     - 2,417
+     - 1,819
      - 0
-     - 22
+     - 17
    * - mld_pea_col, narrow
      - 31
-     - ``e2aa82f45b65``
+     - ``420f62ea2118``
      - 105,406
      - 14,218
      - 242
      - 0
-     - 377
+     - 293
    * - mld_pea_col, wide
-     - 4
-     - ``e2aa82f45b65``
-     - 138,059
-     - 18,424
-     - 60
+     - 1
+     - ``420f62ea2118``
+     - 137,991
+     - 18,426
+     - 40
      - 0
-     - 1,484
+     - 287
+   * - mld_pea_col, wide with magnitude select
+     - 3
+     - ``420f62ea2118``
+     - 138,422
+     - 18,504
+     - 41
+     - 0
+     - 151
    * - mld_top shell
      - 1
-     - ``e2aa82f45b65``
-     - 17
+     - ``420f62ea2118``
+     - 20
      - 1
-     - 2321
+     - 2,321
      - 0
-     - 14
+     - 11
 
-With every block multiplied by its count, the 22 blocks come to about 7.37
-million cells and 1.27 mm2 (1.01 mm2 without the fakeram macros of mld_spm,
-mld_acc and the post-processor input buffer). mld_cse is about 1.31 million
-cells. The array alone is about 3.83 million cells and the
-checker about 1.30 million. Every block that finished meets 400 MHz before placement. The
-worst slack of the design is +41 ps, in the mld_chk shell.
+With every block multiplied by its count, the 26 blocks come to about 9.42
+million cells and 1.56 mm2, or 1.28 mm2 without the 271,060 um2 of fakeram
+macros in mld_spm, mld_acc, the post-processor input buffer and the two
+checksum dumps. The array is about 3.83 million cells, mld_vpu 2.04 million,
+mld_chk 1.53 million and mld_cse 1.31 million. Every block meets 400 MHz
+before placement. The worst slack of the design is +38 ps in mld_cmd, from
+the input ``rcv_rel_tag`` into the job counter ``cnt_dexc``, followed by the
+wide array columns (+40 and +41 ps, an activation input through the PE
+multiplier) and the mld_chk shell (+41 ps).
+
+In the netlist of ``make synth-pea_shell``, ``pea_res_valid_dup`` is driven
+by the last of the 100 flops of ``row_valid_dup_n_q``, apart from the 100
+flops of ``row_valid_q``, so synthesis keeps the duplicate valid pipeline.
+This was read from the netlist by hand and is not a check of the flow.
+
+Area of the checking logic
+--------------------------
+
+The table sets the 32 data columns of the array beside the logic that checks
+them. Every row is a sum of blocks of the table above, each times its count,
+from ``make synth-<block>`` on commit ``420f62ea2118``. ``make synth-area``
+writes the same table to ``build/synth/area.txt`` from the part list
+``syn/synth/parts.txt``, and ``make synth`` writes it at the end of its run.
+The last column is the area divided by the 32 data columns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Blocks and counts
+     - Cells
+     - Area (um2)
+     - Per data column (um2)
+   * - Data columns (physical ``0 .. DCOLS-1``)
+     - 31 mld_pea_col narrow, 1 mld_pea_col wide
+     - 3,405,577
+     - 459,189
+     - 14,350
+   * - Checksum, magnitude and spare columns (physical ``DCOLS .. DCOLS+2``)
+     - 3 mld_pea_col wide with magnitude select
+     - 415,266
+     - 55,511
+     - 1,735
+   * - mld_cse
+     - 1 shell, 32 mld_cse_win_lane, 32 mld_cse_cstage, 34 mld_cse_wcol, 32 mld_cse_alane
+     - 1,305,797
+     - 174,788
+     - 5,462
+   * - mld_chk
+     - 1 shell, 35 mld_chk_lane
+     - 1,527,692
+     - 201,425
+     - 6,294
+   * - Window checks of mld_vpu
+     - 32 mld_vpu_wchk, 1 mld_vpu_wpar
+     - 594,462
+     - 84,178
+     - 2,631
+   * - Rotating check lane of mld_vpu
+     - 1 mld_vpu_lane, 1 mld_vpu_wmac, 1 mld_vpu_rchk, 1 mld_vpu_lanes
+     - 49,037
+     - 5,979
+     - 187
+   * - mld_saf
+     - 1 mld_saf
+     - 19,324
+     - 2,691
+     - 84
+   * - Checking logic
+     - the six parts above
+     - 3,911,578
+     - 524,572
+     - 16,393
+
+The checking logic takes 1.14 times the area of the 32 data columns. The
+three largest parts are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Per data column (um2)
+     - Largest share
+   * - mld_chk
+     - 6,294
+     - the 35 checker lanes, 5,429 um2 per data column
+   * - mld_cse
+     - 5,462
+     - the 32 window sum lanes, 2,897 um2 per data column
+   * - Window checks of mld_vpu
+     - 2,631
+     - the 32 mld_vpu_wchk, 2,624 um2 per data column
+
+The parts are assigned as follows:
+
+* Physical column ``DCOLS-1`` is counted as a data column, because it holds
+  logical column ``DCOLS-1`` when no column is excluded. It is wide only so
+  that it can take the checksum role after a fault, and it is 4,207 um2
+  larger than a narrow column (18,426 against 14,218 um2).
+* The mld_pea shell (2,417 um2) broadcasts the activations to all 35
+  columns, widens the narrow weights and carries the row valid pipeline and
+  its duplicate. It is counted in neither part.
+* mld_vpu_lanes holds the 32-to-1 input selects of the check lane and the
+  2-to-1 input selects of every lane. The whole block is counted with the
+  check lane. mld_vpu_rchk also carries the slot and row of each result row
+  beside the lanes, and it is counted with the check lane as well.
+* The mld_chk shell includes the two fakeram7_256x32 macros of the checksum
+  dump (688 um2). Its lanes include the magnitude weight comparator, which
+  had not been synthesized before. Without it, the lane comes to 33,319
+  cells and 4,351 um2 with +367 ps (``MLD_REV=62899e88e753 make
+  synth-chk_lane``, the parent of the commit that added it, where the lane
+  is otherwise the same). The comparator and its registers therefore add
+  5,046 cells and 613 um2 to each lane, 21,444 um2 over the 35 lanes or 670
+  um2 per data column.
+* The window stream parity formed in mld_feed (one parity tree over the 37
+  bits of each lane operand and its register) is inside the mld_feed block
+  and is not counted here. mld_vpu_wpar forms the same 32 parity trees again
+  and adds the compare, so the mld_feed part should be smaller than that
+  block (221 um2). It has not been measured on its own. The check rows that mld_feed generates and mld_acc accumulates,
+  and the recovery in mld_rcv, are in the figures of their own units.
 
 Checker and accumulator timing
 ------------------------------
 
 The checker shell, the checker lane and the accumulator now meet 400 MHz
-before placement. The table lists the runs of this work, in order. The three
-lane runs used resource sharing.
+before placement. The table lists their runs in order. The first three lane
+runs used resource sharing, and the last two runs of each block are on the
+design with the magnitude weight comparator.
 
 .. list-table::
    :header-rows: 1
@@ -359,6 +526,18 @@ lane runs used resource sharing.
      - ``807f61360c4a``
      - 156
      - ``take_sum_lane_p2`` of one lane through its adder's first stage
+   * - mld_chk_lane
+     - ``420f62ea2118``
+     - 289
+     - sum of the upper pair adder into the column adder
+   * - mld_chk shell
+     - ``420f62ea2118``
+     - 41
+     - ``derive_role_q`` through the column rank chain into ``plan_total_q``
+   * - mld_acc
+     - ``420f62ea2118``
+     - 127
+     - the stage 2 row ``new_p2`` through one lane's adder
 
 The lane registers the row value before its running adder and its 40-bit
 sum, and the threshold comparator adds the two terms of its bound over two
