@@ -997,7 +997,7 @@ Not run
 The following was not run or did not finish:
 
 * Whole-design synthesis in one run was not attempted. The blocks add up to
-  about 7.4 million cells, which would not fit in the memory of the shared
+  about 9.4 million cells, which would not fit in the memory of the shared
   machine.
 * The layout of mld_rcv, mld_pea_col and every larger unit was not run. On
   the shared machine a 5,000-cell unit takes 25 to 90 minutes.
