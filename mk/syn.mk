@@ -19,3 +19,8 @@ syn-unit:
 .PHONY: synth-area
 synth-area:
 	@python3 syn/synth/summarize.py --area
+
+# Time a unit as a whole from the netlists of its blocks, so that paths across black boxes are timed too
+.PHONY: synth-time-vpu synth-time-chk synth-time-cse
+synth-time-vpu synth-time-chk synth-time-cse: synth-time-%:
+	@syn/synth/time_unit.sh $*
