@@ -385,6 +385,58 @@ by the last of the 100 flops of ``row_valid_dup_n_q``, apart from the 100
 flops of ``row_valid_q``, so synthesis keeps the duplicate valid pipeline.
 This was read from the netlist by hand and is not a check of the flow.
 
+Joined unit timing
+------------------
+
+A path from a unit shell into a black box is timed in neither block, only
+against the port budgets on each side. Run ``make synth-time-<unit>`` (vpu,
+chk or cse) after the unit's blocks to time the unit as a whole.
+``syn/synth/time_unit.sh`` reads the netlists of every block of the unit,
+links them under the unit's top and times them with the same constraints.
+It fails when a block has no netlist, when the blocks come from different
+commits or when a module is left without a netlist. The results are written
+to ``build/synth/unit-<unit>/``.
+
+Each block was mapped without the load of the pins behind its black boxes,
+so a net that crosses into 32 leaf blocks is left unbuffered and its delay is
+far too long. The joined figures are therefore pessimistic on such nets, and
+they are given for information beside the block figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - WNS (ps)
+     - TNS (ps)
+     - Worst path
+   * - mld_vpu
+     - ``420f62ea2118``
+     - 129
+     - 0
+     - ``u_win.column_q`` of the shell into the adder ``u_part`` of every mld_vpu_wchk
+   * - mld_chk
+     - ``420f62ea2118``
+     - 41
+     - 0
+     - within the shell, as in its block
+   * - mld_cse
+     - ``420f62ea2118``
+     - -948
+     - -3,070,464
+     - ``u_win.phase_q`` through the read index ``add_index_a`` into the read multiplexers and adder of every mld_cse_win_lane
+
+In mld_cse the read index ``add_index_a`` is formed from the phase register
+in mld_cse_win and drives the two 36-entry read multiplexers of all 32 window
+sum lanes. The shell leaves it on one OAI21x1 cell, which takes 1,283 ps,
+and with that slew the first inverter in each lane takes 565 ps. Buffering
+alone may close the path, because every path of the lane block from its
+ports has at least +425 ps against the 500 ps input budget. Forming the
+index one cycle early and registering a copy of it in every lane, kept
+apart in synthesis like the replicated selects of mld_acc, would take the
+long net off the path without changing the latency. This has not been
+tried, and no layout of mld_cse has been run.
+
 Area of the checking logic
 --------------------------
 
