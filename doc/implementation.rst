@@ -394,8 +394,10 @@ chk or cse) after the unit's blocks to time the unit as a whole.
 ``syn/synth/time_unit.sh`` reads the netlists of every block of the unit,
 links them under the unit's top and times them with the same constraints.
 It fails when a block has no netlist, when the blocks come from different
-commits or when a module is left without a netlist. The results are written
-to ``build/synth/unit-<unit>/``.
+commits, when two blocks are the same module or when a module is left
+without a netlist. The results are written to ``build/synth/unit-<unit>/``.
+mld_pea cannot be joined, because its narrow and wide columns are blocks of
+the one module mld_pea_col, which the netlists cannot tell apart.
 
 Each block was mapped without the load of the pins behind its black boxes,
 so a net that crosses into 32 leaf blocks is left unbuffered and its delay is

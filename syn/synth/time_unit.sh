@@ -18,6 +18,12 @@ for row in "${rows[@]}"; do
   read -r _ _ box <<< "${row}"
   [ "${box}" = "-" ] || boxes="${boxes}${box//,/ } "
 done
+# Refuse two blocks of one module, such as the narrow and wide array columns, which one netlist name cannot tell apart
+modules=$(for row in "${rows[@]}"; do read -r _ module _ <<< "${row}"; echo "${module}"; done | sort | uniq -d)
+if [ -n "${modules}" ]; then
+  echo "[time] unit ${unit} has several blocks of ${modules//$'\n'/ }, which cannot be linked by name"
+  exit 1
+fi
 top=""
 netlists=()
 commits=()

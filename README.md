@@ -94,7 +94,7 @@ beside it. Targets are the customer's figures.
 | Narrow PE, slow corner, 2.5 ns, before placement | no negative slack | +511 ps | `make syn-units` |
 | Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +386 ps | `make syn-units` |
 | Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 26 of 26 blocks synthesized on commit `420f62ea2118`, every timed block with positive slack (worst +38 ps, mld_cmd; wide array columns +40 and +41 ps, checker shell +41 ps with the magnitude weight comparator in its lanes, checker lane +289 ps, mld_acc +127 ps, mld_vpu shell +338 ps, mld_feed +615 ps with the window stream parity, mld_saf +413 ps). mld_vpu_lanes, the input selects of the post-processor lanes, has no register and no path between its ports, so it is not timed | `make synth-<block>` |
-| Units timed whole from their block netlists, slow corner, before placement | no negative slack | mld_vpu +129 ps, mld_chk +41 ps, mld_cse -948 ps on the unbuffered window sum read index (known issues); mld_pea not run | `make synth-time-vpu`, `make synth-time-chk`, `make synth-time-cse` |
+| Units timed whole from their block netlists, slow corner, before placement | no negative slack | mld_vpu +129 ps, mld_chk +41 ps, mld_cse -948 ps on the unbuffered window sum read index (known issues); mld_pea not joined (known issues) | `make synth-time-vpu`, `make synth-time-chk`, `make synth-time-cse` |
 | Layout of mld_saf, mld_pe_narrow, mld_pe_wide at both corners | routed, no DRC, no negative slack | all three pass (mld_saf before its shadows were added) | `make pnr-<unit>` |
 
 ## Area of the checking logic
@@ -164,7 +164,7 @@ Features not built or simplified:
 - mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is 916 lines after its split, about 270 of them ports and declarations. The early decision of a failed run at its verdict is exercised only twice in `test-rcv_unit`, and never for a failed own-map witness run.
 - The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile).
 - The magnitude weight check row keeps the errors of one stuck weight bit from cancelling over the passes of a tile, but two faulty weights in one column whose errors have opposite signs can still cancel on both weight check rows, across passes as within one.
-- `make synth-time-cse` gives -948 ps (TNS -3,070,464 ps) on commit `420f62ea2118`. The read index `add_index_a` of mld_cse_win drives the read multiplexers of all 32 window sum lanes from one OAI21x1 cell (1,283 ps), because neither block was mapped with the load behind the black boxes. Buffering may close it, since the lane block has +425 ps from its ports; a registered copy of the index in every lane would remove it. Neither has been tried. The joined timing of mld_pea (about 3.8 million cells) has not been run.
+- `make synth-time-cse` gives -948 ps (TNS -3,070,464 ps) on commit `420f62ea2118`. The read index `add_index_a` of mld_cse_win drives the read multiplexers of all 32 window sum lanes from one OAI21x1 cell (1,283 ps), because neither block was mapped with the load behind the black boxes. Buffering may close it, since the lane block has +425 ps from its ports; a registered copy of the index in every lane would remove it. Neither has been tried. mld_pea cannot be timed this way, because its narrow and wide columns are blocks of one module that the netlists cannot tell apart, so the paths from its shell into the columns are timed only against the port budgets.
 - The checking logic takes 1.14 times the area of the 32 data columns it checks (524,572 against 459,189 um2, Area of the checking logic above), so it is larger than a second copy of the data columns would be before that copy's compare logic. mld_chk, mld_cse and the window checks of mld_vpu take 88% of it.
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores.
