@@ -64,7 +64,8 @@ when a block has no results, or when a black box of one block is not
 synthesized as a block of its own. A block without registers whose timer
 finds no path between its ports is recorded as not timed, because every
 path through it ends at a black box. Those paths are timed in the leaf
-blocks against the port budgets. The results are written to
+blocks against the port budgets, and through the block by
+``make synth-time-<unit>`` (Joined unit timing). The results are written to
 ``build/synth/``:
 
 .. list-table::
