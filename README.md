@@ -99,12 +99,13 @@ beside it. Targets are the customer's figures.
 
 ## Area of the checking logic
 
-The customer pays for this engine instead of a lockstep copy of the array,
-so the table sets the 32 data columns of the array beside the logic that
+The engine checks its array instead of running a lockstep copy of it, so
+the table sets the 32 data columns of the array beside the logic that
 checks them. Each area is a sum of full-size blocks (32 rows, 32 data
 columns, 35 physical columns, 512 KiB), each synthesized with
 `make synth-<block>` on commit `420f62ea2118` and multiplied by its count in
 the design. `make synth-area` adds them up into `build/synth/area.txt`.
+Per data column is the area divided by 32.
 The blocks and the reasons for each assignment are in doc/implementation.rst
 (Area of the checking logic).
 
