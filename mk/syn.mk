@@ -14,3 +14,13 @@ syn-units:
 syn-unit:
 	@test -n "$(SYN_TOP)" -a -n "$(SYN_FILES)" || { echo "[syn] set SYN_TOP and SYN_FILES"; exit 1; }
 	@SYN_SDC=$(SYN_SDC) syn/syn_unit.sh $(SYN_TOP) $(SYN_FILES) $(SYN_PERIOD) $(SYN_PARAMS)
+
+# Area of the data columns and of the checking logic, from the block results of make synth-<block>
+.PHONY: synth-area
+synth-area:
+	@python3 syn/synth/summarize.py --area
+
+# Time a unit as a whole from the netlists of its blocks, so that paths across black boxes are timed too
+.PHONY: synth-time-vpu synth-time-chk synth-time-cse
+synth-time-vpu synth-time-chk synth-time-cse: synth-time-%:
+	@syn/synth/time_unit.sh $*

@@ -52,6 +52,8 @@ Test command: `make lint test elab mutants proofs`
 | `make elab` | Yosys elaboration, rejecting latches, loops, undriven and multiply driven nets |
 | `make syn-units` | Yosys and OpenSTA timing of one narrow PE, one wide PE and one checker lane |
 | `make synth` | full-size synthesis and slow-corner timing, block by block (doc/implementation.rst) |
+| `make synth-area` | the area table of the checking logic from the block results of `make synth` |
+| `make synth-time-<unit>` | mld_vpu, mld_chk or mld_cse timed as a whole from the netlists of its blocks |
 | `make falsealarm` | 100,000 fault-free FP tiles on the reference model |
 | `make falsealarm-rtl` | at least 100,000 fault-free FP tiles through the reduced design, in parallel chunks |
 | `make test-random-sweep FIRST=a LAST=b N=40` | a range of random seeds from one build, in parallel, with a pass or fail line per seed and a total |
@@ -91,8 +93,43 @@ beside it. Targets are the customer's figures.
 | Scratchpad feed rate with DMA and post-processor traffic | 1 row per cycle | 0.996 rows per cycle per feed port | `make test-spm_unit` |
 | Narrow PE, slow corner, 2.5 ns, before placement | no negative slack | +511 ps | `make syn-units` |
 | Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +386 ps | `make syn-units` |
-| Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 22 of 22 blocks synthesized, all with positive slack (worst +41 ps, checker shell; checker lane +110 ps, mld_acc +156 ps, mld_rcv +850 ps, mld_spm +717 ps, mld_cse shell +742 ps, mld_vpu shell +284 ps, mld_saf +413 ps with its record and count compares, window sum lane +425 ps, window check +339 ps, window MAC +337 ps). Each block was run on the commit doc/implementation.rst gives; the checker figures predate the magnitude weight check comparator, and no block was run again on the merged design | `make synth-<block>` |
+| Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 26 of 26 blocks synthesized on commit `420f62ea2118` (the two mld_chk blocks on `e46ebf0d9be6`), every timed block with positive slack (worst +38 ps, mld_cmd; wide array columns +40 and +41 ps, checker shell +156 ps and checker lane +344 ps with the shared tile-end work, mld_acc +127 ps, mld_vpu shell +338 ps, mld_feed +615 ps with the window stream parity, mld_saf +413 ps). mld_vpu_lanes, the input selects of the post-processor lanes, has no register and no path between its ports, so it is timed only within `make synth-time-vpu` | `make synth-<block>` |
+| Units timed whole from their block netlists, slow corner, before placement | no negative slack | mld_vpu +129 ps, mld_chk +41 ps (on `420f62ea2118`, before the shared tile-end work; not run since), mld_cse -948 ps on the unbuffered window sum read index (known issues); mld_pea not joined (known issues) | `make synth-time-vpu`, `make synth-time-chk`, `make synth-time-cse` |
 | Layout of mld_saf, mld_pe_narrow, mld_pe_wide at both corners | routed, no DRC, no negative slack | all three pass (mld_saf before its shadows were added) | `make pnr-<unit>` |
+
+## Area of the checking logic
+
+The engine checks its array instead of running a lockstep copy of it, so
+the table sets the 32 data columns of the array beside the logic that
+checks them. Each area is a sum of full-size blocks (32 rows, 32 data
+columns, 35 physical columns, 512 KiB), each synthesized with
+`make synth-<block>` on commit `420f62ea2118` (mld_chk on `e46ebf0d9be6`,
+with its shared tile-end work) and multiplied by its count in the design. `make synth-area` adds them up into `build/synth/area.txt`.
+Per data column is the area divided by 32.
+The blocks and the reasons for each assignment are in doc/implementation.rst
+(Area of the checking logic).
+
+| Part | Blocks | Area (um2) | Per data column (um2) |
+| --- | --- | ---: | ---: |
+| Data columns | 31 narrow and 1 wide mld_pea_col | 459,189 | 14,350 |
+| Checksum, magnitude and spare columns | 3 wide mld_pea_col | 55,511 | 1,735 |
+| mld_cse | shell and 130 leaf blocks | 174,788 | 5,462 |
+| mld_chk | shell with two tile-end walks, 35 lanes | 73,297 | 2,291 |
+| Window checks of mld_vpu | 32 mld_vpu_wchk, mld_vpu_wpar | 84,178 | 2,631 |
+| Rotating check lane of mld_vpu | lane, window MAC, compare, input selects | 5,979 | 187 |
+| mld_saf | 1 | 2,691 | 84 |
+| Checking logic | all parts but the data columns | 396,444 | 12,389 |
+
+The checking logic is 0.86 times the area of the data columns. The three
+largest parts are mld_cse (5,462 um2 per data column, 2,897 of it in the
+window sum lanes), the window checks of mld_vpu (2,631 um2) and mld_chk
+(2,291 um2, 1,140 of it in the shell with its two tile-end walks). Before
+the checker shared its tile-end work among the columns, mld_chk took 6,294
+um2 per data column (201,425 um2 on `420f62ea2118`) and the checking logic
+1.14 times the data columns. Logic of other units that serves the checks is left out: the check
+row generation and window stream parity of mld_feed, the accumulation of
+check rows in mld_acc and the recovery in mld_rcv. Their share of those
+blocks has not been measured.
 
 ## Known issues
 
@@ -101,7 +138,6 @@ here are expected to fail; `make test`, `make test-full` and `make mutants`
 report them and fail on any other failure.
 
 Data corruption and targets missed:
-- The window stream parity in mld_feed_win has not been synthesized; the mld_feed figure is from an earlier commit.
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 
 Planted test bugs (table in `dv/mutants/mutants.tsv`):
@@ -114,7 +150,7 @@ Features not built or simplified:
 - Depthwise convolution and pooling windows are limited to 3x3 (the specification's limit). FP depthwise convolution and FP average pooling take one tap every three cycles, and a depthwise row with check rows waits 14 cycles (1x1) to 27 cycles (3x3) while mld_cse combines the window sums. The depthwise weight store (18,432 flops at full size) and the window sums (73,728 flops) stay in flops, because they take three to four accesses per cycle and single-port macros of the same function are larger (doc/implementation.rst).
 - Scratchpad ECC corrections, scrubber reads included, are counted for the job whose tag owns the scratchpad half, so a correction of a word outside a running job's buffers still counts in that job's record. The model does not predict corrections, so top_count_jobs checks the scratchpad case only as at least one in the job with the flipped word and none in the other.
 - The window stream parity misses an even number of flipped bits in one lane operand.
-- The checker shadow does not compare the column roles, error bound or term count of a slot, and the post-processor shadow does not compare the output format, clip bounds, flags or failing lane of a slot. That `pea_res_valid_dup` survives synthesis as a separate pipeline was not checked in a synthesis run.
+- The checker shadow does not compare the column roles, error bound or term count of a slot, and the post-processor shadow does not compare the output format, clip bounds, flags or failing lane of a slot.
 - The duplicates of the combinational scratchpad request valids and of `feed_cse_win_valid` are second copies of their requesters' valid terms; no netlist check shows that synthesis keeps them apart from the primaries.
 - The drain count of an aborted tag (codes 0x04 to 0x07) ends when a new job of the same tag starts its load, so a tile still held at that point is not reported. A stalled drain is reported at a fixed bound from the abort, 167,936 cycles in the reduced build (368,640 at the full size), which is long against a job because it covers the largest legal job's tag hold twice.
 - A status valid and its duplicate stuck together outside a status step write nothing and raise no alarm, but hold back the running job's stores, so that job ends only by its watchdog.
@@ -125,8 +161,10 @@ Features not built or simplified:
 - A witness run that passed but used a column of another undecided failure ends its diagnosis and is then decided again as a passing run. Its mirror evidence would be counted twice, but a witness run never has a mirror spare because its map excludes the columns under diagnosis, so no test has such a case.
 - mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is 919 lines after its split, about 270 of them ports and declarations. The early decision of a failed run at its verdict is exercised only twice in `test-rcv_unit`, and never for a failed own-map witness run.
 - The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile).
-- The magnitude weight check row keeps the errors of one stuck weight bit from cancelling over the passes of a tile, but two faulty weights in one column whose errors have opposite signs can still cancel on both weight check rows, across passes as within one. `make synth-chk_lane` on commit 39a51a48ab35, with that extra comparator and the per-row flags of the non-finite rule, gives 38,425 cells, 4,961 um2 and a worst slack of +290.5 ps (inside the column comparator) for one checker lane, and `make synth-chk_shell` on the same commit gives 182,321 cells, 27,208 um2 and +86.4 ps (`derive_role_q` into `plan_total_q`, as before). The figures in doc/implementation.rst and the design totals are from before both changes.
+- The magnitude weight check row keeps the errors of one stuck weight bit from cancelling over the passes of a tile, but two faulty weights in one column whose errors have opposite signs can still cancel on both weight check rows, across passes as within one.
 - The weight magnitude sum condition of the non-finite rule (doc/numerics.rst, Exceptions) was added to the model together with the checker change. Only `make test-chk_unit` and `make test-chk_full` have a case for it, against the testbench's own reference, so no test compares the model's form of that condition with the design.
+- `make synth-time-cse` gives -948 ps (TNS -3,070,464 ps) on commit `420f62ea2118`. The read index `add_index_a` of mld_cse_win drives the read multiplexers of all 32 window sum lanes from one OAI21x1 cell (1,283 ps), because neither block was mapped with the load behind the black boxes. Buffering may close it, since the lane block has +425 ps from its ports; a registered copy of the index in every lane would remove it. Neither has been tried. mld_pea cannot be timed this way, because its narrow and wide columns are blocks of one module that the netlists cannot tell apart, so the paths from its shell into the columns are timed only against the port budgets.
+- The checking logic takes 0.86 times the area of the 32 data columns it checks (396,444 against 459,189 um2, doc/implementation.rst, Area of the checking logic), so against a second copy of the data columns it saves only about a seventh of their area before that copy's compare logic. mld_cse, the window checks of mld_vpu and mld_chk take 84% of it.
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
@@ -137,7 +175,7 @@ Features not built or simplified:
 - top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
 - Gate-level runs (`make gls-<unit>`): the SECDED and FIFO unit testbenches pass on their reduced netlists from X, and both run in `make test`. The dma, spm, chk, rcv, cmd, acc and saf netlists pass only the generated reset check (no control output X after reset), because Icarus 13 cannot compile their unit testbenches (concurrent assertions, unpacked structs, `automatic` variables in static blocks, unpacked array parameters), so `make gls` fails on them as not run. The spm, acc and saf testbenches also read signals inside the design, which a flat netlist lacks. The top-level smoke and repair tests have not run on a netlist, because the top-level testbench needs DPI-C, classes and virtual interfaces.
 - The FIFO unit testbench compares `count`, `out_valid` and `in_ready` with `!=`, so an X on them passes in the RTL run; the gate-level run adds its own X check on those outputs.
-- `make eqy-vpu_split`, the equivalence check of the split mld_vpu against its single-file shell, has not finished: 9,608 of 9,795 partitions are proven, every one that holds moved logic among them, and 187 inside the unchanged mld_vpu_wr (`rot_data`, `rot_valid`, `narrow_bytes`, `narrow_lanes`) stayed undecided after about 4 minutes each. The check flattens every unchanged submodule as well, so it runs for more than an hour at two jobs. The mld_vpu shell is 835 lines of declarations and the wiring of 15 instances, and its synthesis figure in doc/implementation.rst is from before the split.
+- `make eqy-vpu_split`, the equivalence check of the split mld_vpu against its single-file shell, has not finished: 9,608 of 9,795 partitions are proven, every one that holds moved logic among them, and 187 inside the unchanged mld_vpu_wr (`rot_data`, `rot_valid`, `narrow_bytes`, `narrow_lanes`) stayed undecided after about 4 minutes each. The check flattens every unchanged submodule as well, so it runs for more than an hour at two jobs. The mld_vpu shell is 835 lines of declarations and the wiring of 15 instances.
 - `proof-dma_release` is a bounded run of 24 cycles on mld_dma (abc bmc3), not a proof. The 24 cycles hold two store bursts of one beat each (the second ends in step 19), not two bursts of 16 beats. `proof-dma_ids` (no write ID is reused before its response) and `proof-dma_slots` (no store slot retires while a burst of it is staged or waits for its B response) are proved by k-induction, but the step from a W beat to a pending write ID is not. The checker's open store count does not count the transfers that a stopped tag ends without a completion, so its overflow assertion holds only for bounded runs.
 - The W channel of mld_dma pops the store staging buffer without a valid signal, so the four-beat flop queue in front of it must always hold the next beat (doc/dma.rst). That rule is asserted only in `test-dma_unit`, because the top-level testbench does not bind the DMA checker, and no proof covers it. The staging banks use 16 of the 64 words of each fakeram7_64x28, and the output register that `mld_ram_sp` keeps behind each macro adds 580 flops to mld_dma.
 - `proof-chk_lane` is proved by k-induction for INT tiles of one to 256 data rows on mld_chk_lane alone, and `proof-chk_row` is proved at DCOLS 3 only. The role map, weight sum selection and lane gathering of mld_chk, and every FP check, are in no proof.
