@@ -726,7 +726,10 @@ lane proof walks each snapshot bank as an array of one column
 (``PCOLS = 1``), so the one-hot select, the AND-OR pick of a snapshot and the
 result vector are proved only at that width, and the walk over 35 or 11
 columns is covered by the unit tests and the bound assertions of
-``rtl/chk/mld_chk_bind.sv``.
+``rtl/chk/mld_chk_bind.sv``. The top-level testbench binds those assertions
+too, so every top-level test and random seed checks that no checked tile
+ends while its snapshot bank still has columns to walk (``walk_not_cut``).
+The other bound checkers run only in their unit testbenches.
 
 The lane proof closes by induction with invariants in
 ``formal/chk_lane_top.sv``, asserted beside the property. The wrapper follows
