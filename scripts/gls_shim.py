@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 # Netlist shims for gate-level simulation
-"""Usage: gls_shim.py MODULE OUT_DIR KNOWN NETLIST:PARAMS [NETLIST:PARAMS ...]
+"""Usage: gls_shim.py [--probes PATH,PATH] MODULE OUT_DIR KNOWN NETLIST:PARAMS [NETLIST:PARAMS ...]
 
 KNOWN lists the outputs that must never be X out of reset, or '-'. PARAMS is
-NAME=VALUE,NAME=VALUE or '-'.
+NAME=VALUE,NAME=VALUE or '-'. PROBES are signals inside the unit that the
+testbench reads, as dotted paths below the unit (u_shadow.sh_job_state).
 """
 import re
 import sys
@@ -11,9 +12,10 @@ import sys
 PORT = re.compile(r"^\s*(input|output|inout)\s+(?:\[(-?\d+):(-?\d+)\]\s+)?(\S+)\s*;")
 HEADER = re.compile(r"^module\s+(\S+?)\s*\(", re.M)
 FLOP = re.compile(r"^\s*(\w*(?:DFF|DHL|DLL|SDF)\w*_ASAP7_75t_R)\s+(\S+)\s*\(", re.M)
+WIRE = re.compile(r"^\s*(?:wire|reg|input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;", re.M)
 
-# Delay every netlist output by a clock-to-output time, so that a testbench
-# sampling on the clock edge sees the value before the edge as it does in RTL
+# Delay every netlist output and probe by a clock-to-output time, so that a
+# testbench sampling on the clock edge sees the value before the edge as in RTL
 OUT_DELAY_NS = "0.01"
 
 
@@ -42,12 +44,219 @@ def read_netlist(path, module):
     return text, ports, flops
 
 
+def escape(name):
+    return name if re.fullmatch(r"[A-Za-z_]\w*", name) else f"\\{name} "
+
+
+def probe_value(path, text, instance):
+    """Return the width of a probed signal and an expression that reads it."""
+    wires = {}
+    for msb, lsb, name in WIRE.findall(text):
+        wires[name.lstrip("\\")] = (int(msb) - int(lsb) + 1) if msb else 1
+    if path in wires:
+        return wires[path], f"{instance}.{escape(path)}"
+    width = 0
+    while f"{path}[{width}]" in wires:
+        width += 1
+    if width == 0:
+        sys.exit(f"[gls] probe {path} is not a wire of the netlist, keep it in synthesis")
+    bits = ", ".join(f"{instance}.{escape(f'{path}[{bit}]')}" for bit in reversed(range(width)))
+    return width, "{" + bits + "}"
+
+
+def probe_lines(probes, text, instance):
+    """Rebuild the scopes of the probed signals so the testbench names resolve."""
+    tree = {}
+    for path in probes:
+        parts = path.split(".")
+        if any(not re.fullmatch(r"[A-Za-z_]\w*", part) for part in parts):
+            sys.exit(f"[gls] probe {path}: only plain names are supported")
+        node = tree
+        for part in parts[:-1]:
+            node = node.setdefault(part, {})
+        node[parts[-1]] = path
+    lines = []
+
+    def emit(node, depth):
+        indent = "  " * depth
+        for name, child in node.items():
+            if isinstance(child, dict):
+                lines.append(f"{indent}if (1) begin : {name}")
+                emit(child, depth + 1)
+                lines.append(f"{indent}end")
+            else:
+                width, value = probe_value(child, text, instance)
+                lines.append(f"{indent}wire [{width - 1}:0] {name};")
+                lines.append(f"{indent}assign #{OUT_DELAY_NS} {name} = {value};")
+                print(f"[gls] probe {child}: {width} bits")
+
+    emit(tree, 1)
+    return lines
+
+
+MACRO = re.compile(r"^  (fakeram7_(\d+)x(\d+)) (\\\S+|\w+)\s*\((.*?)\n  \);\n", re.M | re.S)
+PIN = re.compile(r"^\s*\.(\w+)\((.*)\),?\s*$", re.M)
+SLICE = re.compile(r"\.(?:g_macro\.g_\w+|g_tiled\.g_(wide|narrow)\[(\d+)\]\.g_\d+)\.u_macro$")
+MACRO_OUTPUTS = ("ce_in", "we_in", "addr_in", "wd_in")
+
+
+def extract_rams(text, renamed):
+    """Move the RAM macros out of a netlist, leaving their pins as ports."""
+    rams = []
+    extra_ports, declarations = [], []
+
+    def replace(match):
+        _, depth, width, instance, body = match.groups()
+        depth, width = int(depth), int(width)
+        pins = dict(PIN.findall(body))
+        if pins.get("clk", "").strip() != "clk":
+            sys.exit(f"[gls] {renamed}: macro {instance} is not clocked by clk")
+        index = len(rams)
+        addr_w = (depth - 1).bit_length()
+        for pin, pin_w in (("ce_in", 1), ("we_in", 1), ("addr_in", addr_w), ("wd_in", width)):
+            port = f"ram{index}_{pin}"
+            extra_ports.append(port)
+            declarations.append(f"  output [{pin_w - 1}:0] {port};")
+            declarations.append(f"  assign {port} = {pins[pin]};")
+        port = f"ram{index}_rd_out"
+        extra_ports.append(port)
+        declarations.append(f"  input [{width - 1}:0] {port};")
+        declarations.append(f"  assign {pins['rd_out']} = {port};")
+        rams.append((index, instance.lstrip("\\").strip(), depth, width, addr_w))
+        return ""
+
+    text = MACRO.sub(replace, text)
+    if not rams:
+        sys.exit(f"[gls] {renamed}: no RAM macros to move out")
+    header_end = text.index(");", text.index(f"module {renamed}("))
+    text = text[:header_end] + ", " + ", ".join(extra_ports) + text[header_end:]
+    body_start = text.index(";", header_end) + 1
+    text = text[:body_start] + "\n" + "\n".join(declarations) + text[body_start:]
+    return text, rams
+
+
+def ram_lines(rams):
+    """Rebuild the RAM instances of the RTL as whole-word models, so a testbench
+    that writes their contents (u_ram.mem) reaches the data the netlist reads."""
+    groups = {}
+    for index, instance, depth, width, addr_w in rams:
+        match = SLICE.search(instance)
+        if not match:
+            sys.exit(f"[gls] macro {instance} is not inside an mld_ram_sp")
+        order = (1 if match.group(1) == "narrow" else 0, int(match.group(2) or 0))
+        groups.setdefault(instance[:match.start()], []).append((order, index, depth, width, addr_w))
+    lines = ["  // RAM contents, rebuilt from the macro pins of the netlist"]
+    patterns = {}
+    for path, slices in groups.items():
+        slices.sort()
+        _, first, depth, _, addr_w = slices[0]
+        if any(s[2] != depth for s in slices):
+            sys.exit(f"[gls] {path}: macros of different depths")
+        width = sum(s[3] for s in slices)
+        indices = tuple(int(i) for i in re.findall(r"\[(\d+)\]", path))
+        pattern = re.sub(r"\[\d+\]", "[]", path)
+        patterns.setdefault(pattern, []).append((indices, path, slices, width, depth, addr_w))
+    tree = {}
+    for number, (pattern, members) in enumerate(patterns.items()):
+        shapes = {(m[3], m[4]) for m in members}
+        if len(shapes) != 1:
+            sys.exit(f"[gls] RAMs at {pattern} differ in shape")
+        width, depth = shapes.pop()
+        addr_w = members[0][5]
+        dims = [max(m[0][d] for m in members) + 1 for d in range(len(members[0][0]))]
+        total = 1
+        for dim in dims:
+            total *= dim
+        if total != len(members):
+            sys.exit(f"[gls] RAMs at {pattern} do not fill their index ranges")
+        ranges = "".join(f"[0:{dim - 1}]" for dim in dims)
+        name = f"ram_p{number}"
+        lines += [f"  wire {name}_ce {ranges};", f"  wire {name}_we {ranges};",
+                  f"  wire [{addr_w - 1}:0] {name}_addr {ranges};",
+                  f"  wire [{width - 1}:0] {name}_wd {ranges};", f"  wire [{width - 1}:0] {name}_rd {ranges};"]
+        for indices, path, slices, _, _, _ in members:
+            element = "".join(f"[{i}]" for i in indices)
+            head = f"ram{slices[0][1]}"
+            wd = ", ".join(f"ram{s[1]}_wd_in" for s in reversed(slices))
+            rd = ", ".join(f"ram{s[1]}_rd_out" for s in reversed(slices))
+            lines += [f"  assign {name}_ce{element} = {head}_ce_in;",
+                      f"  assign {name}_we{element} = {head}_we_in;",
+                      f"  assign {name}_addr{element} = {head}_addr_in;",
+                      f"  assign {name}_wd{element} = {{{wd}}};",
+                      f"  assign {{{rd}}} = {name}_rd{element};"]
+            # Stop when the slices of one word are not driven alike
+            for _, other, _, _, _ in slices[1:]:
+                lines += ["  always @(posedge clk) begin",
+                          f"    if (rst_n && ({head}_ce_in != ram{other}_ce_in || ({head}_ce_in &&",
+                          f"        ({head}_we_in != ram{other}_we_in || {head}_addr_in != ram{other}_addr_in)))) begin",
+                          f'      $display("[gls] ERROR macros of {path} driven apart at %0t", $time);',
+                          "      $fatal(1);",
+                          "    end",
+                          "  end"]
+        node = tree
+        parts = pattern.split(".")
+        for depth_index, part in enumerate(parts[:-1]):
+            node = node.setdefault(part, {})
+        node[parts[-1]] = (name, width, depth, len(dims))
+    lines.append("")
+
+    def emit(node, level, depth):
+        indent = "  " * (depth + 1)
+        for part, child in node.items():
+            indexed = part.endswith("[]")
+            label = part[:-2] if indexed else part
+            if isinstance(child, dict):
+                if indexed:
+                    dim = ram_dim(child, level)
+                    lines.append(f"{indent}for (genvar v{level} = 0; v{level} < {dim}; v{level} = v{level} + 1) "
+                                 f"begin : {label}")
+                    emit(child, level + 1, depth + 1)
+                else:
+                    lines.append(f"{indent}if (1) begin : {label}")
+                    emit(child, level, depth + 1)
+                lines.append(f"{indent}end")
+            else:
+                name, width, ram_depth, _ = child
+                element = "".join(f"[v{i}]" for i in range(level))
+                lines += [f"{indent}mld_gls_ram #(",
+                          f"{indent}    .WIDTH({width}),",
+                          f"{indent}    .DEPTH({ram_depth})",
+                          f"{indent}) {label} (",
+                          f"{indent}    .clk  (clk),",
+                          f"{indent}    .ce_in  ({name}_ce{element}),",
+                          f"{indent}    .we_in  ({name}_we{element}),",
+                          f"{indent}    .addr_in({name}_addr{element}),",
+                          f"{indent}    .wd_in  ({name}_wd{element}),",
+                          f"{indent}    .rd_out ({name}_rd{element})",
+                          f"{indent});"]
+
+    def ram_dim(node, level):
+        # Size a loop from the index ranges of the RAMs below it
+        sizes = set()
+        for pattern, members in patterns.items():
+            for indices, path, _, _, _, _ in members:
+                sizes.add(indices[level] + 1 if level < len(indices) else 0)
+        return max(sizes)
+
+    emit(tree, 0, 0)
+    lines.append("")
+    return lines
+
+
 def main():
+    probes = []
+    if len(sys.argv) > 2 and sys.argv[1] == "--probes":
+        probes = [p for p in sys.argv[2].split(",") if p and p != "-"]
+        del sys.argv[1:3]
+    # Move the RAM macros into the shim when the testbench writes RAM contents
+    move_rams = "rams" in probes
+    probes = [p for p in probes if p != "rams"]
     if len(sys.argv) < 5:
         sys.exit(__doc__)
     module, out_dir = sys.argv[1], sys.argv[2]
     known = [] if sys.argv[3] == "-" else sys.argv[3].split(",")
     sets = []
+    texts = []
     for index, spec in enumerate(sys.argv[4:]):
         path, params = spec.split(":", 1)
         values = [] if params == "-" else [tuple(p.split("=", 1)) for p in params.split(",")]
@@ -56,7 +265,16 @@ def main():
         text = HEADER.sub(f"module {renamed}(", text, count=1)
         with open(f"{out_dir}/{renamed}.v", "w") as handle:
             handle.write(text)
+        rams = []
+        if move_rams:
+            if index > 0:
+                sys.exit(f"[gls] {module}: moving RAMs needs exactly one parameter set")
+            moved, rams = extract_rams(text, renamed)
+            with open(f"{out_dir}/{renamed}.rams.v", "w") as handle:
+                handle.write(moved)
+            print(f"[gls] {renamed}: {len(rams)} RAM macros moved into the shim for Verilator")
         sets.append((renamed, values, ports, flops))
+        texts.append(text)
         print(f"[gls] {renamed}: {params}, {len(ports)} ports, {flops} flops")
 
     # Every set must have the same parameter names and ports
@@ -96,6 +314,13 @@ def main():
         lines.append(f"  {direction} [{width}-1:0] {name};")
     lines.append("")
 
+    for index, _, depth, width, addr_w in rams:
+        lines += [f"  wire ram{index}_ce_in;", f"  wire ram{index}_we_in;",
+                  f"  wire [{addr_w - 1}:0] ram{index}_addr_in;", f"  wire [{width - 1}:0] ram{index}_wd_in;",
+                  f"  wire [{width - 1}:0] ram{index}_rd_out;"]
+    if rams:
+        lines += ram_lines(rams)
+
     lines.append("  generate")
     for index, (renamed, values, ports, flops) in enumerate(sets):
         keyword = "if" if index == 0 else "else if"
@@ -108,6 +333,9 @@ def main():
         for direction, name, _ in ports:
             signal = f"{name}_netlist" if direction == "output" else name
             connections.append(f"        .{name}({signal})")
+        for ram in rams:
+            for pin in MACRO_OUTPUTS + ("rd_out",):
+                connections.append(f"        .ram{ram[0]}_{pin}(ram{ram[0]}_{pin})")
         lines.append(f"      {renamed} u_netlist (")
         lines.append(",\n".join(connections))
         lines.append("      );")
@@ -123,6 +351,14 @@ def main():
     lines.append("    end")
     lines.append("  endgenerate")
     lines.append("")
+
+    # Read the probed signals from the netlist of the only set
+    if probes:
+        if len(sets) != 1:
+            sys.exit(f"[gls] {module}: probes need exactly one parameter set")
+        lines.append("  // Signals the testbench reads inside the unit")
+        lines += probe_lines(probes, texts[0], "g_set0.u_netlist")
+        lines.append("")
 
     # Watch the control outputs from the first clock edge out of reset. The
     # testbenches compare them with ==, which lets an X pass.

@@ -15,8 +15,9 @@ if [ -z "${row}" ]; then
   echo "[gls] unknown unit ${unit}, see syn/gls/units.txt"
   exit 1
 fi
-read -r _ modules param_sets tb_top tb_files known _ <<< "${row}"
-for tool in yosys iverilog vvp python3; do
+read -r _ modules param_sets tb_top tb_files known icarus_tb _ <<< "${row}"
+probes=$(awk -v u="${unit}" '$1 == u {printf "%s%s", sep, $2; sep = ","}' syn/gls/probes.txt)
+for tool in yosys iverilog vvp python3 "${VERILATOR:-verilator}"; do
   command -v "${tool}" > /dev/null || { echo "[gls] ${tool} not on PATH"; exit 1; }
 done
 
@@ -27,7 +28,7 @@ out="build/gls/${unit}"
 period=2500
 # Keep the netlists of an earlier run when GLS_REUSE=1
 if [ "${GLS_REUSE:-0}" = "1" ]; then
-  rm -rf "${out}/sim" "${out}/reset" "${out}/lib"
+  rm -rf "${out}/sim" "${out}/reset" "${out}/lib" "${out}/cells"
 else
   rm -rf "${out}"
 fi
@@ -76,6 +77,10 @@ dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use 
 files=$(grep -v '^\s*//' rtl/mld_top.f | grep -v '^\s*$' | tr '\n' ' ')
 printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898\n' > "${out}/abc.constr"
 
+# Write the Verilator cell models from the same libraries and check them
+python3 scripts/gls_cell_models.py "${out}/cells" "${libs[@]}" || fail "Verilator cell models not written"
+verilator_models="${out}/cells/asap7_cells.v"
+
 # Model the macros for simulation
 python3 scripts/gls_fakeram.py "${out}/sim/fakeram_models.v" "${macro_names[@]}" ||
   fail "fakeram models not written"
@@ -87,10 +92,28 @@ printf '`timescale 1ns / 1ps\n' > "${out}/sim/timescale.v"
 total_cells=0
 total_flops=0
 netlists=()
-for module in ${modules//,/ }; do
+for entry in ${modules//,/ }; do
+  # A module written as NAME:SETS keeps its own parameter sets
+  module="${entry%%:*}"
+  module_sets="${param_sets}"
+  if [ "${entry}" != "${module}" ]; then
+    module_sets="${entry#*:}"
+  fi
+  # Probes apply to the first module, the one under test
+  module_probes=""
+  if [ "${entry}" = "${modules%%,*}" ]; then
+    module_probes="${probes}"
+  fi
+  keep_probes=""
+  if [ -n "${module_probes}" ]; then
+    keep_probes="flatten"
+    for path in ${module_probes//,/ }; do
+      keep_probes="${keep_probes}"$'\n'"setattr -set keep 1 w:${path}"
+    done
+  fi
   shim_args=()
   index=0
-  for params in ${param_sets//;/ }; do
+  for params in ${module_sets//;/ }; do
     name="${module}_${index}"
     slang_args="-I rtl/include -D SYNTHESIS -D MLD_ASAP7_MACROS --ignore-assertions --top ${module}"
     if [ "${params}" != "-" ]; then
@@ -106,6 +129,7 @@ read_liberty -lib ${macro_libs[*]}
 read_slang ${slang_args} ${files}
 hierarchy -check -top ${module}
 proc
+${keep_probes}
 setattr -set keep 1 a:keep %ci1:+[Q] t:\$*dff* %i
 synth -flatten -noshare -top ${module}
 splitnets
@@ -138,8 +162,8 @@ YS
   done
 
   # Rename the netlists and write the module that selects one by parameters
-  python3 scripts/gls_shim.py "${module}" "${out}/sim" "${known}" "${shim_args[@]}" | tee "${out}/${module}_shim.log" ||
-    fail "shim for ${module} not written"
+  python3 scripts/gls_shim.py --probes "${module_probes:--}" "${module}" "${out}/sim" "${known}" "${shim_args[@]}" |
+    tee "${out}/${module}_shim.log" || fail "shim for ${module} not written"
   # Check every netlist out of reset with its inputs held at zero
   for netlist in "${out}/sim/${module}"__gl*.v; do
     renamed=$(basename "${netlist}" .v)
@@ -169,41 +193,72 @@ YS
   netlists+=("${out}/sim/${module}_shim.v" "${out}/sim/${module}"__gl*.v)
 done
 
-# Prepare the stimulus files some testbenches read
-tb_args=()
+# Prepare the stimulus files and seeds of the RTL unit tests
+seed=1
+params=()
 plusargs=()
 case "${unit}" in
+  common_secded)
+    seed=11
+    ;;
+  common_fifo)
+    seed=3
+    ;;
+  rcv)
+    seed=3
+    params=(ROWS=8 DCOLS=8 SPM_KIB=64 AW=40)
+    ;;
+  dma)
+    seed=5
+    ;;
+  spm)
+    seed=7
+    ;;
   chk)
     python3 dv/chk/mld_chk_gen.py --dcols 8 --rows 8 --seed 1 --out "${out}/tiles" > /dev/null
     python3 dv/chk/mld_chk_cmp_gen.py --seed 1 --out "${out}/cmp.vec" > /dev/null
-    tb_args=(-P"${tb_top}".ROWS=8 -P"${tb_top}".DCOLS=8)
+    params=(ROWS=8 DCOLS=8)
     plusargs=(+stim="${out}/tiles.stim" +exp="${out}/tiles.exp" +cmp="${out}/cmp.vec")
     ;;
   acc)
-    tb_args=(-P"${tb_top}".ROWS=8 -P"${tb_top}".DCOLS=8)
+    python3 dv/acc/mld_acc_gen.py --dcols 8 --seed 1 --out "${out}/passes" > /dev/null
+    python3 dv/acc/mld_acc_fadd_gen.py --seed 1 --out "${out}/fadd.vec" > /dev/null
+    params=(ROWS=8 DCOLS=8)
+    plusargs=(+stim="${out}/passes.stim" +exp="${out}/passes.exp" +fadd="${out}/fadd.vec")
     ;;
-  rcv | saf)
-    tb_args=(-P"${tb_top}".ROWS=8 -P"${tb_top}".DCOLS=8 -P"${tb_top}".SPM_KIB=64 -P"${tb_top}".AW=40)
+  saf)
+    seed=4
+    params=(ROWS=8 DCOLS=8 SPM_KIB=64 AW=40)
     ;;
   cmd)
+    seed=23
     mkdir -p "${out}/case"
     python3 dv/cmd/gen_cmd_cases.py 8 8 64 "${out}/case" > /dev/null
-    tb_args=(-P"${tb_top}".ROWS=8 -P"${tb_top}".DCOLS=8 -P"${tb_top}".SPM_KIB=64 -P"${tb_top}".AW=40)
+    params=(ROWS=8 DCOLS=8 SPM_KIB=64 AW=40)
     plusargs=(+cases="${out}/case")
     ;;
 esac
+iverilog_params=()
+verilator_params=()
+for p in "${params[@]}"; do
+  iverilog_params+=(-P"${tb_top}.${p}")
+  verilator_params+=(-G"${p}")
+done
 
-# Report both checks in the summary before leaving
+# Report every check in the summary before leaving
 finish() {
   local result=pass
-  if [ -n "${reset_failures:-}" ] || [ "${test_result}" != "pass" ]; then
+  if [ -n "${reset_failures:-}" ] || [ "${test_result}" != "pass" ] || [ "${icarus_result}" = "fail" ]; then
     result=fail
   fi
-  echo "unit=${unit} result=${result} test=${test_result} reset_failures=\"${reset_failures:-}\"" \
-    "cells=${total_cells} flops=${total_flops} synth_s=${synth_s} reset_s=${reset_s:--} sim_s=${sim_s:--}" \
+  echo "unit=${unit} result=${result} test=\"${test_result}\" icarus_test=\"${icarus_result}\"" \
+    "reset_failures=\"${reset_failures:-}\" cells=${total_cells} flops=${total_flops} synth_s=${synth_s}" \
+    "reset_s=${reset_s:--} build_s=${build_s:--} sim_s=${sim_s:--} build_mb=${build_mb:--} sim_mb=${sim_mb:--}" \
     "reason=\"${reason:-}\"" > "${summary}"
-  echo "[gls] ${unit}: testbench ${test_result}${reason:+ (${reason})}, reset check ${reset_failures:+failed on }${reset_failures:-passed}"
-  echo "[gls] ${unit}: ${total_cells} cells, ${total_flops} flops, synthesis ${synth_s} s, reset check ${reset_s:--} s, simulation ${sim_s:--} s"
+  echo "[gls] ${unit}: Verilator testbench ${test_result}${reason:+ (${reason})}, Icarus testbench ${icarus_result}," \
+    "reset check ${reset_failures:+failed on }${reset_failures:-passed}"
+  echo "[gls] ${unit}: ${total_cells} cells, ${total_flops} flops, synthesis ${synth_s} s, reset check ${reset_s:--} s," \
+    "Verilator build ${build_s:--} s (${build_mb:--} MB), simulation ${sim_s:--} s (${sim_mb:--} MB)"
   if [ "${result}" = "pass" ]; then
     echo "TEST PASSED"
     exit 0
@@ -212,41 +267,101 @@ finish() {
   exit 1
 }
 
-# Compile the testbench against the netlists and the cell models
-echo "[gls] ${unit}: compiling ${tb_top} against ${total_cells} cells"
-if ! iverilog -g2012 -gno-specify -Irtl/include -Idv/common -o "${out}/sim/gls.vvp" -s "${tb_top}" \
-    "${tb_args[@]}" "${out}/sim/timescale.v" ${tb_files//,/ } "${netlists[@]}" "${out}/sim/fakeram_models.v" \
-    ${models} > "${out}/compile.log" 2>&1; then
-  grep -E "error|sorry" "${out}/compile.log" | grep -v "ifnone with an edge-sensitive path" | cut -d: -f3- |
-    sed 's/ Try -g.*//' | sort | uniq -c | sort -rn | head -10
+# Peak resident memory of a command run under /usr/bin/time, in MB
+peak_mb() {
+  awk -F: '/Maximum resident set size/ {printf "%d", $2 / 1024}' "$1"
+}
+
+# Run the testbench in Icarus too where it compiles, as only Icarus shows X
+icarus_result="not run"
+if [ "${icarus_tb}" = "yes" ]; then
+  echo "[gls] ${unit}: compiling ${tb_top} in Icarus"
+  if ! iverilog -g2012 -gno-specify -Irtl/include -Idv/common -o "${out}/sim/gls.vvp" -s "${tb_top}" \
+      "${iverilog_params[@]}" "${out}/sim/timescale.v" ${tb_files//,/ } "${netlists[@]}" "${out}/sim/fakeram_models.v" \
+      ${models} > "${out}/icarus_compile.log" 2>&1; then
+    icarus_result=fail
+    reason="iverilog cannot compile ${tb_top}"
+  elif grep -qiE "port .* (size|width)|padding|unconnected|implicit" "${out}/icarus_compile.log"; then
+    grep -iE "port .* (size|width)|padding|unconnected|implicit" "${out}/icarus_compile.log" | head
+    icarus_result=fail
+    reason="port mismatch in ${out}/icarus_compile.log"
+  else
+    set +e
+    vvp -n "${out}/sim/gls.vvp" "${plusargs[@]}" > "${out}/icarus_sim.log" 2>&1
+    rc=$?
+    set -e
+    icarus_result=pass
+    if [ "${rc}" -ne 0 ] || ! grep -q "^TEST PASSED" "${out}/icarus_sim.log"; then
+      icarus_result=fail
+      reason="Icarus testbench did not pass, exit code ${rc}"
+    elif grep -q "^\[gls\] ERROR" "${out}/icarus_sim.log"; then
+      icarus_result=fail
+      reason="unknown control outputs out of reset in Icarus"
+    fi
+  fi
+  echo "[gls] ${unit}: Icarus testbench ${icarus_result}"
+fi
+
+# Keep the cell models out of inlining, so a large netlist shares their code
+verilator="${VERILATOR:-verilator}"
+printf '`verilator_config\nno_inline -module "*_ASAP7_75t_R"\n' > "${out}/sim/cells.vlt"
+
+# Build the testbench in Verilator against the netlists and the liberty cell
+# models. The PDK models build too, but their UDP flops let a value pass two
+# flops on one clock edge in Verilator, which the chain check shows.
+echo "[gls] ${unit}: building ${tb_top} in Verilator against ${total_cells} cells"
+rm -rf "${out}/vl"
+build_start=$(date +%s)
+set +e
+/usr/bin/time -v -o "${out}/verilator_build.time" \
+  "${verilator}" --binary --timing --assert -Wno-fatal -Irtl/include -Idv/common \
+  --x-assign unique --x-initial unique -j "${JOBS:-2}" --build-jobs "${JOBS:-2}" \
+  --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+  --timescale 1ns/1ps --Mdir "${out}/vl" --top-module "${tb_top}" "${verilator_params[@]}" \
+  "${out}/sim/cells.vlt" ${tb_files//,/ } "${netlists[@]}" "${out}/sim/fakeram_models.v" "${verilator_models}" \
+  > "${out}/verilator_build.log" 2>&1
+rc=$?
+set -e
+build_s=$(( $(date +%s) - build_start ))
+build_mb=$(peak_mb "${out}/verilator_build.time")
+if [ "${rc}" -ne 0 ]; then
+  grep -E "^%Error" "${out}/verilator_build.log" | head -10
   test_result="not run"
-  reason="iverilog cannot compile ${tb_top}"
+  reason="Verilator cannot build ${tb_top}, see ${out}/verilator_build.log"
   finish
 fi
 
-# Reject port mismatches, which would leave pins floating
-if grep -qiE "port .* (size|width)|padding|unconnected|implicit" "${out}/compile.log"; then
-  grep -iE "port .* (size|width)|padding|unconnected|implicit" "${out}/compile.log" | head
+# Reject port mismatches on the unit, which would leave pins floating or cut.
+# An output the testbench leaves open is allowed, as in the RTL test.
+outputs=$(awk '$1 == "output" {sub(/;$/, "", $NF); print $NF}' "${out}"/sim/*_shim.v | sort -u)
+mismatch=$(grep -E "^%Warning-(PINMISSING|PINCONNECTEMPTY|WIDTH[A-Z]*|IMPLICIT)" "${out}/verilator_build.log" |
+  grep -E "(${tb_files//,/|}|_shim\.v)" | grep -iE "pin|port" |
+  grep -vE "PINMISSING: .*missing pin: '($(echo ${outputs} | tr ' ' '|'))'$" || true)
+if [ -n "${mismatch}" ]; then
+  echo "${mismatch}" | head
   test_result="not run"
-  reason="port mismatch in ${out}/compile.log"
+  reason="port mismatch in ${out}/verilator_build.log"
   finish
 fi
 
-# Run the testbench and require its own pass line
-echo "[gls] ${unit}: simulating"
+# Run from random flop values and require the testbench's own pass line
+echo "[gls] ${unit}: simulating in Verilator, seed ${seed}"
 sim_start=$(date +%s)
 set +e
-vvp -n "${out}/sim/gls.vvp" "${plusargs[@]}" > "${out}/sim.log" 2>&1
+/usr/bin/time -v -o "${out}/verilator_sim.time" timeout "${GLS_TIMEOUT:-3600}" \
+  "${out}/vl/V${tb_top}" +verilator+rand+reset+2 +verilator+seed+"${seed}" "${plusargs[@]}" \
+  > "${out}/sim.log" 2>&1
 rc=$?
 set -e
 sim_s=$(( $(date +%s) - sim_start ))
+sim_mb=$(peak_mb "${out}/verilator_sim.time")
 grep -E "^\[|ERROR|FAIL|PASS" "${out}/sim.log" | tail -15
 test_result=pass
-if [ "${rc}" -ne 0 ] || ! grep -q "^TEST PASSED" "${out}/sim.log"; then
+if [ "${rc}" -eq 124 ]; then
   test_result=fail
-  reason="testbench did not pass, exit code ${rc}"
-elif grep -q "^\[gls\] ERROR" "${out}/sim.log"; then
+  reason="simulation timed out after ${GLS_TIMEOUT:-3600} s"
+elif [ "${rc}" -ne 0 ] || ! grep -q "^TEST PASSED" "${out}/sim.log"; then
   test_result=fail
-  reason="unknown control outputs out of reset"
+  reason="Verilator testbench did not pass, exit code ${rc}"
 fi
 finish
