@@ -33,6 +33,36 @@ CORE = """module mld_gls_fakeram (clk, ce_in, we_in, addr_in, wd_in, rd_out);
 endmodule
 """
 
+RAM = """
+// Whole word of an mld_ram_sp, where a testbench can write mem
+module mld_gls_ram (clk, ce_in, we_in, addr_in, wd_in, rd_out);
+  parameter WIDTH = 32;
+  parameter DEPTH = 256;
+  localparam ADDR_W = $clog2(DEPTH);
+
+  input clk;
+  input ce_in;
+  input we_in;
+  input [ADDR_W-1:0] addr_in;
+  input [WIDTH-1:0] wd_in;
+  output reg [WIDTH-1:0] rd_out;
+
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+
+  always @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= {WIDTH{1'bx}};
+    end
+  end
+
+endmodule
+"""
+
 WRAPPER = """
 module {name} (clk, ce_in, we_in, addr_in, wd_in, rd_out);
   input clk;
@@ -61,7 +91,7 @@ endmodule
 def main():
     if len(sys.argv) < 3:
         sys.exit(__doc__)
-    text = ["// Fakeram simulation models, written by scripts/gls_fakeram.py", "", CORE]
+    text = ["// Fakeram simulation models, written by scripts/gls_fakeram.py", "", CORE, RAM]
     for name in sys.argv[2:]:
         match = re.fullmatch(r"fakeram7_(\d+)x(\d+)", name)
         if not match:

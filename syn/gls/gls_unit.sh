@@ -92,6 +92,7 @@ printf '`timescale 1ns / 1ps\n' > "${out}/sim/timescale.v"
 total_cells=0
 total_flops=0
 netlists=()
+verilator_netlists=()
 for entry in ${modules//,/ }; do
   # A module written as NAME:SETS keeps its own parameter sets
   module="${entry%%:*}"
@@ -108,6 +109,7 @@ for entry in ${modules//,/ }; do
   if [ -n "${module_probes}" ]; then
     keep_probes="flatten"
     for path in ${module_probes//,/ }; do
+      [ "${path}" != "rams" ] || continue
       keep_probes="${keep_probes}"$'\n'"setattr -set keep 1 w:${path}"
     done
   fi
@@ -165,7 +167,8 @@ YS
   python3 scripts/gls_shim.py --probes "${module_probes:--}" "${module}" "${out}/sim" "${known}" "${shim_args[@]}" |
     tee "${out}/${module}_shim.log" || fail "shim for ${module} not written"
   # Check every netlist out of reset with its inputs held at zero
-  for netlist in "${out}/sim/${module}"__gl*.v; do
+  for netlist in "${out}/sim/${module}"__gl[0-9].v "${out}/sim/${module}"__gl[0-9][0-9].v; do
+    [ -f "${netlist}" ] || continue
     renamed=$(basename "${netlist}" .v)
     set +e
     python3 scripts/gls_reset_tb.py "${netlist}" "${renamed}" "${out}/reset/${renamed}_tb.v" > "${out}/${renamed}_reset.log"
@@ -190,7 +193,18 @@ YS
 
   flops=$(awk '{for (i = 1; i <= NF; i++) if ($i == "flops") s += $(i - 1)} END {print s + 0}' "${out}/${module}_shim.log")
   total_flops=$(( total_flops + flops ))
-  netlists+=("${out}/sim/${module}_shim.v" "${out}/sim/${module}"__gl*.v)
+  # Give Verilator the netlists with their RAMs moved out where there are any
+  netlists+=("${out}/sim/${module}_shim.v")
+  verilator_netlists+=("${out}/sim/${module}_shim.v")
+  for netlist in "${out}/sim/${module}"__gl[0-9].v "${out}/sim/${module}"__gl[0-9][0-9].v; do
+    [ -f "${netlist}" ] || continue
+    netlists+=("${netlist}")
+    if [ -f "${netlist%.v}.rams.v" ]; then
+      verilator_netlists+=("${netlist%.v}.rams.v")
+    else
+      verilator_netlists+=("${netlist}")
+    fi
+  done
 done
 
 # Prepare the stimulus files and seeds of the RTL unit tests
@@ -316,9 +330,9 @@ set +e
 /usr/bin/time -v -o "${out}/verilator_build.time" \
   "${verilator}" --binary --timing --assert -Wno-fatal -Irtl/include -Idv/common \
   --x-assign unique --x-initial unique -j "${JOBS:-2}" --build-jobs "${JOBS:-2}" \
-  --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+  --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
   --timescale 1ns/1ps --Mdir "${out}/vl" --top-module "${tb_top}" "${verilator_params[@]}" \
-  "${out}/sim/cells.vlt" ${tb_files//,/ } "${netlists[@]}" "${out}/sim/fakeram_models.v" "${verilator_models}" \
+  "${out}/sim/cells.vlt" ${tb_files//,/ } "${verilator_netlists[@]}" "${out}/sim/fakeram_models.v" "${verilator_models}" \
   > "${out}/verilator_build.log" 2>&1
 rc=$?
 set -e
