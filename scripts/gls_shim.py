@@ -130,8 +130,9 @@ def extract_rams(text, renamed):
         sys.exit(f"[gls] {renamed}: no RAM macros to move out")
     header_end = text.index(");", text.index(f"module {renamed}("))
     text = text[:header_end] + ", " + ", ".join(extra_ports) + text[header_end:]
-    body_start = text.index(";", header_end) + 1
-    text = text[:body_start] + "\n" + "\n".join(declarations) + text[body_start:]
+    # Place the new ports last, after every net they name is declared
+    body_end = text.rindex("endmodule")
+    text = text[:body_end] + "\n".join(declarations) + "\n" + text[body_end:]
     return text, rams
 
 
@@ -218,7 +219,7 @@ def ram_lines(rams):
             else:
                 name, width, ram_depth, _ = child
                 element = "".join(f"[v{i}]" for i in range(level))
-                lines += [f"{indent}mld_gls_ram #(",
+                lines.extend([f"{indent}mld_gls_ram #(",
                           f"{indent}    .WIDTH({width}),",
                           f"{indent}    .DEPTH({ram_depth})",
                           f"{indent}) {label} (",
@@ -228,7 +229,7 @@ def ram_lines(rams):
                           f"{indent}    .addr_in({name}_addr{element}),",
                           f"{indent}    .wd_in  ({name}_wd{element}),",
                           f"{indent}    .rd_out ({name}_rd{element})",
-                          f"{indent});"]
+                          f"{indent});"])
 
     def ram_dim(node, level):
         # Size a loop from the index ranges of the RAMs below it
