@@ -59,9 +59,29 @@ def probe_value(path, text, instance):
     while f"{path}[{width}]" in wires:
         width += 1
     if width == 0:
-        sys.exit(f"[gls] probe {path} is not a wire of the netlist, keep it in synthesis")
+        return flop_value(path, text, instance)
     bits = ", ".join(f"{instance}.{escape(f'{path}[{bit}]')}" for bit in reversed(range(width)))
     return width, "{" + bits + "}"
+
+
+def flop_value(path, text, instance):
+    """Read a memory that synthesis mapped to flops from the flop outputs."""
+    pattern = re.compile(r"^\s*(\w+_ASAP7_75t_R)\s+\\" + re.escape(path) + r"\[(\d+)\]\[(\d+)\]_reg\s", re.M)
+    flops = {}
+    for cell, word, bit in pattern.findall(text):
+        pin = "QN" if "QN" in cell else "Q"
+        flops[(int(word), int(bit))] = ("~" if pin == "QN" else "") + \
+            f"{instance}.{escape(f'{path}[{word}][{bit}]_reg')}.{pin}"
+    if not flops:
+        sys.exit(f"[gls] probe {path} is neither a wire nor flops of the netlist, keep it in synthesis")
+    words = max(w for w, _ in flops) + 1
+    width = max(b for _, b in flops) + 1
+    if len(flops) != words * width:
+        sys.exit(f"[gls] probe {path}: {len(flops)} flops do not fill {words} words of {width} bits")
+    values = []
+    for word in range(words):
+        values.append("{" + ", ".join(flops[(word, bit)] for bit in reversed(range(width))) + "}")
+    return (width, words), values
 
 
 def probe_lines(probes, text, instance):
@@ -86,9 +106,16 @@ def probe_lines(probes, text, instance):
                 lines.append(f"{indent}end")
             else:
                 width, value = probe_value(child, text, instance)
-                lines.append(f"{indent}wire [{width - 1}:0] {name};")
-                lines.append(f"{indent}assign #{OUT_DELAY_NS} {name} = {value};")
-                print(f"[gls] probe {child}: {width} bits")
+                if isinstance(width, tuple):
+                    width, words = width
+                    lines.append(f"{indent}wire [{width - 1}:0] {name} [0:{words - 1}];")
+                    for word, word_value in enumerate(value):
+                        lines.append(f"{indent}assign #{OUT_DELAY_NS} {name}[{word}] = {word_value};")
+                    print(f"[gls] probe {child}: {words} words of {width} bits from flops")
+                else:
+                    lines.append(f"{indent}wire [{width - 1}:0] {name};")
+                    lines.append(f"{indent}assign #{OUT_DELAY_NS} {name} = {value};")
+                    print(f"[gls] probe {child}: {width} bits")
 
     emit(tree, 1)
     return lines
