@@ -11,7 +11,7 @@ gls:
 $(addprefix gls-,$(GLS_UNITS)): gls-%:
 	@syn/gls/gls_unit.sh $*
 
-# Run the two common units in the regression, as each takes under a minute
+# Run the two common units in the regression, as each takes about a minute
 TESTS += gls_common_secded gls_common_fifo
 .PHONY: test-gls_common_secded test-gls_common_fifo
 test-gls_common_secded test-gls_common_fifo: test-gls_%:

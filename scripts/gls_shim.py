@@ -87,14 +87,16 @@ def flop_value(path, text, instance):
 def probe_lines(probes, text, instance):
     """Rebuild the scopes of the probed signals so the testbench names resolve."""
     tree = {}
-    for path in probes:
+    for probe in probes:
+        # A probe written as PATH:WORDS is an unpacked array, word 0 in the low bits
+        path, _, words = probe.partition(":")
         parts = path.split(".")
         if any(not re.fullmatch(r"[A-Za-z_]\w*", part) for part in parts):
             sys.exit(f"[gls] probe {path}: only plain names are supported")
         node = tree
         for part in parts[:-1]:
             node = node.setdefault(part, {})
-        node[parts[-1]] = path
+        node[parts[-1]] = (path, int(words or 0))
     lines = []
 
     def emit(node, depth):
@@ -105,8 +107,19 @@ def probe_lines(probes, text, instance):
                 emit(child, depth + 1)
                 lines.append(f"{indent}end")
             else:
+                child, array_words = child
                 width, value = probe_value(child, text, instance)
-                if isinstance(width, tuple):
+                if array_words and not isinstance(width, tuple):
+                    if width % array_words:
+                        sys.exit(f"[gls] probe {child}: {width} bits do not split into {array_words} words")
+                    word_w = width // array_words
+                    lines.append(f"{indent}wire [{width - 1}:0] {name}_bits;")
+                    lines.append(f"{indent}wire [{word_w - 1}:0] {name} [0:{array_words - 1}];")
+                    lines.append(f"{indent}assign #{OUT_DELAY_NS} {name}_bits = {value};")
+                    for word in range(array_words):
+                        lines.append(f"{indent}assign {name}[{word}] = {name}_bits[{word * word_w}+:{word_w}];")
+                    print(f"[gls] probe {child}: {array_words} words of {word_w} bits")
+                elif isinstance(width, tuple):
                     width, words = width
                     lines.append(f"{indent}wire [{width - 1}:0] {name} [0:{words - 1}];")
                     for word, word_value in enumerate(value):

@@ -110,7 +110,7 @@ for entry in ${modules//,/ }; do
     keep_probes="flatten"
     for path in ${module_probes//,/ }; do
       [ "${path}" != "rams" ] || continue
-      keep_probes="${keep_probes}"$'\n'"setattr -set keep 1 w:${path}"
+      keep_probes="${keep_probes}"$'\n'"setattr -set keep 1 w:${path%%:*}"
     done
   fi
   shim_args=()
@@ -326,13 +326,15 @@ printf '`verilator_config\nno_inline -module "*_ASAP7_75t_R"\n' > "${out}/sim/ce
 echo "[gls] ${unit}: building ${tb_top} in Verilator against ${total_cells} cells"
 rm -rf "${out}/vl"
 build_start=$(date +%s)
+# Cap every build process at GLS_MEM_MB of virtual memory, as the machine is shared
+mem_mb="${GLS_MEM_MB:-8000}"
 set +e
-/usr/bin/time -v -o "${out}/verilator_build.time" \
+(ulimit -v $(( mem_mb * 1024 )); exec /usr/bin/time -v -o "${out}/verilator_build.time" \
   "${verilator}" --binary --timing --assert -Wno-fatal -Irtl/include -Idv/common \
   --x-assign unique --x-initial unique -j "${JOBS:-2}" --build-jobs "${JOBS:-2}" \
   --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
   --timescale 1ns/1ps --Mdir "${out}/vl" --top-module "${tb_top}" "${verilator_params[@]}" \
-  "${out}/sim/cells.vlt" ${tb_files//,/ } "${verilator_netlists[@]}" "${out}/sim/fakeram_models.v" "${verilator_models}" \
+  "${out}/sim/cells.vlt" ${tb_files//,/ } "${verilator_netlists[@]}" "${out}/sim/fakeram_models.v" "${verilator_models}") \
   > "${out}/verilator_build.log" 2>&1
 rc=$?
 set -e
@@ -342,6 +344,9 @@ if [ "${rc}" -ne 0 ]; then
   grep -E "^%Error" "${out}/verilator_build.log" | head -10
   test_result="not run"
   reason="Verilator cannot build ${tb_top}, see ${out}/verilator_build.log"
+  if grep -qiE "bad_alloc|cannot allocate|out of memory|virtual memory exhausted" "${out}/verilator_build.log"; then
+    reason="Verilator build of ${tb_top} needs more than ${mem_mb} MB"
+  fi
   finish
 fi
 

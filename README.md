@@ -59,7 +59,7 @@ Test command: `make lint test elab mutants proofs`
 | `make mutants` | the planted test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, and the equivalence proofs of `dv/mutants/equivalent.tsv` for rows whose test passes; the run ends with the count of each result |
 | `make test-random SEED=7 N=60` | one seed of the random top-level regression (doc/verification.rst) |
 | `make coverage` | `make test` with Verilator line and branch coverage, reported per unit |
-| `make gls-<unit>` | a unit's reduced ASAP7 netlist from X in Icarus, under its own unit testbench and a reset check (doc/implementation.rst) |
+| `make gls-<unit>` | a unit's reduced ASAP7 netlist under its own unit testbench in Verilator from random flop values, and from X in Icarus for a reset check (doc/implementation.rst) |
 
 Verilator 5.052, Icarus Verilog, Yosys with slang, SymbiYosys with bitwuzla, eqy, Python 3 with NumPy, ml-dtypes and
 softfloatpy are needed. `.ci/run` installs the Python packages into
