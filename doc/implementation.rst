@@ -608,61 +608,146 @@ Gate-level simulation of the units
 ----------------------------------
 
 Run ``make gls-<unit>`` to synthesize one unit of the reduced build to ASAP7
-cells and run its own unit testbench against the netlist in Icarus Verilog,
-with every flop starting at X. ``make gls`` runs every unit in
-``syn/gls/units.txt`` and prints their summaries. The SECDED and FIFO runs
-take under a minute each and are also part of ``make test``
-(``gls_common_secded`` and ``gls_common_fifo``). The other units take minutes
-to synthesize and run only on request. Set ``GLS_REUSE=1`` to simulate the
-netlists of an earlier run again without synthesis. The results are written
-to ``build/gls/<unit>/``, with one line in ``summary.txt``.
+cells and run its own unit testbench against the netlist in Verilator, with
+every flop starting from a random value. The same netlist is also started
+from X in Icarus Verilog for a reset check. ``make gls`` runs every unit in
+``syn/gls/units.txt``, prints their summaries and fails when any unit fails
+or was not run. The SECDED and FIFO runs take a few minutes and are also part
+of ``make test`` (``gls_common_secded`` and ``gls_common_fifo``). The other
+units run only on request. Set ``GLS_REUSE=1`` to simulate the netlists of an
+earlier run again without synthesis. The results are written to
+``build/gls/<unit>/``, with one line in ``summary.txt``.
+
+A unit passes only when all of the following hold:
+
+* Its testbench prints its own ``TEST PASSED`` line in Verilator and exits
+  without error.
+* No control output of any of its netlists is X after reset in Icarus.
+* Where its testbench compiles in Icarus (SECDED and FIFO, marked in the
+  last column of ``syn/gls/units.txt``), it also passes there.
+
+A unit whose testbench cannot be built, whose ports do not match, or whose
+simulation times out (``GLS_TIMEOUT``, 3,600 s by default) fails. Every
+process of the Verilator build is limited to ``GLS_MEM_MB`` of virtual
+memory (8,000 MB by default), and a build that runs out fails with that
+reason.
+
+Netlists
+~~~~~~~~
 
 ``syn/gls/gls_unit.sh`` synthesizes each module of the unit at the
 parameters its testbench uses (ROWS=8, DCOLS=8, SPM_KIB=64, AW=40), with the
-Yosys steps and libraries of ``make synth``. The fakeram macros stay black boxes,
-and ``scripts/gls_fakeram.py`` writes their simulation models. A model drives X
-on its read data in every cycle without a read, so logic that uses an idle
-macro output is caught. ``scripts/gls_shim.py`` renames each netlist and
-writes a module with the RTL name that picks the netlist by its parameters.
-It stops the simulation when a testbench asks for parameters that no netlist
-was built for. The shim delays every output by 10 ps, as a clock-to-output
-time, so a testbench that samples on the clock edge sees the value from
-before the edge, as it does in RTL. The testbench is then compiled with the
-ASAP7 RVT cell models of the flow (``platforms/asap7/verilog/stdcell``) and
-``-gno-specify``. The unit passes only when its testbench prints its own
-``TEST PASSED`` line and both checks below pass.
+Yosys steps and slow-corner libraries of ``make synth``. Modules that a
+testbench instantiates beside the unit (``mld_acc_fadd``, ``mld_chk_cmp``
+and ``mld_saf_sh_slot``) are synthesized too, so no RTL is left in the
+simulation. The fakeram macros stay black boxes, and
+``scripts/gls_fakeram.py`` writes their simulation models. A model drives X
+on its read data in every cycle without a read, which becomes a random value
+in Verilator. ``scripts/gls_shim.py`` renames each netlist and writes a
+module with the RTL name that picks the netlist by its parameters. It stops
+the simulation when a testbench asks for parameters that no netlist was
+built for. The shim delays every output by 10 ps, as a clock-to-output time,
+so a testbench that samples on the clock edge sees the value from before the
+edge, as it does in RTL.
 
-Icarus is a four-state simulator without random initialization, and the flop
-of every cell model is a UDP without an initial statement, so every flop
-reads X until it is reset or loaded. The reset check below shows it, as
-every flop without a reset still reads X after four cycles in reset (16,518
-of the 17,302 flops of mld_dma, for example). The run stops when a cell model contains
-an initial statement, when a netlist contains an initial block, a register
-initial value or an unmapped generic cell, and when a port of the testbench
-is left unconnected or changes width.
+Cell models for Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator reads cell models that ``scripts/gls_cell_models.py`` generates
+from the same liberty files with Yosys (``read_liberty -ignore_miss_func``,
+then ``write_verilog``). They are written to
+``build/gls/<unit>/cells/asap7_cells.v`` on every run and are not committed.
+Before any unit uses them, the script builds a chain of 64 flops (alternately
+``DFFASRHQNx1`` and ``DFFHQNx1``, each followed by an inverter) and checks
+that one pulse moves exactly one stage per clock.
+
+The PDK models (``platforms/asap7/verilog/stdcell``) are not used in
+Verilator. Verilator 5.052 builds them with ``--timing``, accepting their UDP
+tables and ignoring their specify blocks, but their flops do not behave as
+flops there. In the chain check, the pulse moves two stages per clock,
+passing through every ``DFFASRHQNx1``. With the PDK models the rcv testbench
+failed with 2,137 errors, and it passed on the same netlist with the liberty
+models. Each of the 44 cell types of the rcv netlist agreed with its liberty
+model when driven alone, so the fault shows only where flops share a clock
+edge. Icarus keeps the PDK models, because only their UDPs give X.
+
+Random start
+~~~~~~~~~~~~
+
+The testbench is built with ``--x-assign unique`` and ``--x-initial
+unique`` and run with ``+verilator+rand+reset+2`` and the seed of its RTL
+unit test, so every flop and every fakeram word starts from a random value.
+Verilator has two states, so it cannot show X. That is left to the reset
+check in Icarus.
+
+Signals inside a unit
+~~~~~~~~~~~~~~~~~~~~~
+
+Several testbenches read or write signals inside the unit, which a flat
+netlist does not have under those names. ``syn/gls/probes.txt`` lists them
+per unit, and they are brought out as follows:
+
+* A signal that is read is kept through synthesis (the ``keep`` attribute,
+  set after flattening). The shim rebuilds its scope, for example
+  ``u_shadow.sh_job_state``, and drives it from the netlist wire with the
+  same 10 ps delay as an output. Keeping the probes adds cells, so the rcv
+  netlist has 12,591 cells instead of 12,361.
+* For ``rams`` (spm and acc, whose testbenches flip stored bits), the shim
+  moves every fakeram macro out of the netlist, leaving its pins as ports. It
+  then rebuilds each ``mld_ram_sp`` as one model at the RTL path (for
+  example ``g_bank[1].u_ram``) whose ``mem`` holds the whole word, so a bit
+  flipped by the testbench is the bit the netlist reads. A word split over
+  several macros is rebuilt from all of them, and the run stops when the
+  macros of one word are not driven alike. The Icarus reset check uses the
+  netlist with its macros in place.
+
+An array such as ``u_job.index`` of cmd is written ``PATH:WORDS`` in
+``syn/gls/probes.txt``. Synthesis flattens it into one wire with word 0 in
+the low bits, and the shim splits it back into words.
+
+The spm and dma testbenches also bind RTL checkers into the unit
+(``dv/spm/mld_spm_chk.sv`` and ``dv/dma/mld_dma_chk.sv``). Their
+assertions read signals inside the RTL modules, including modules such as
+``mld_dma_stage`` that no longer exist in a flat netlist, so both files are
+left out of the netlist runs and their assertions are not checked there.
+The AXI protocol checker of dma reads only ports, but it shares its file
+with the others and is left out with them.
+
+Port checks
+~~~~~~~~~~~
+
+The run stops when a cell model contains an initial statement, when a
+netlist contains an initial block, a register initial value or an unmapped
+generic cell, and when an input of the unit is left open or a port changes
+width. An output that the testbench leaves open is allowed, as in the RTL
+test.
+
+Reset check in Icarus
+~~~~~~~~~~~~~~~~~~~~~
+
+Every netlist with ``clk`` and ``rst_n`` also runs a reset check, written by
+``scripts/gls_reset_tb.py``, in Icarus with the PDK cell models and
+``-gno-specify``. Every flop of those models is a UDP without an initial
+statement, so it reads X until it is reset or loaded. All inputs are held at
+zero, reset is asserted for 8 cycles and the netlist then idles for 2,000
+cycles. The check fails when a one-bit control output (a name containing
+valid, ready, err, alarm, fatal, done, busy, irq, abort, grant, stall or
+_dup) is X in any cycle after reset. It also reports how many flops are
+still X and which wider outputs are X. These counts are for information,
+because data registers without reset are allowed.
 
 The FIFO testbench compares ``count``, ``out_valid`` and ``in_ready`` with
-``!=``, which lets an X pass. In a run by hand with ``rst_n`` held high from
-time zero, it still printed ``TEST PASSED`` on the netlists. The shim
-therefore also checks the outputs named in the last column of ``syn/gls/units.txt`` on every clock
-edge with ``rst_n`` high, and the run fails on any X. With ``rst_n`` held high
-this check flagged all four FIFOs from the first edge. In another run by hand,
-one AND2 cell of the 16-entry FIFO changed to an OR2 made the testbench fail
-with 782 errors.
+``!=``, which lets an X pass in Icarus. The shim therefore also checks the
+outputs named in the ``known outputs`` column of ``syn/gls/units.txt`` on
+every clock edge with ``rst_n`` high, and the Icarus run fails on any X.
 
-Every netlist with ``clk`` and ``rst_n`` also runs a reset check,
-written by ``scripts/gls_reset_tb.py``. All inputs are held at zero, reset is
-asserted for 8 cycles and the netlist then idles for 2,000 cycles. The check
-fails when a one-bit control output (a name containing valid, ready, err,
-alarm, fatal, done, busy, irq, abort, grant, stall or _dup) is X in any
-cycle after reset. It also reports how many flops are still X and which
-wider outputs are X. These counts are for information, because data
-registers without reset are allowed.
+Results
+~~~~~~~
 
 The table below was measured with ``make gls-<unit>`` on the shared machine,
-with the RTL of commit ``1e9488f``. Cells and flops are for all netlists of
-the unit. The FIFO test uses four netlists (12 bits wide, depths 1, 3, 4 and
-16) and the SECDED test two (encoder and decoder). Times are wall time.
+which was heavily loaded, so build times vary by a factor of ten between
+runs. Cells and flops are for all netlists of the unit, probes included.
+Times are wall time. Memory is the peak resident size of the Verilator build.
 
 .. list-table::
    :header-rows: 1
@@ -671,146 +756,105 @@ the unit. The FIFO test uses four netlists (12 bits wide, depths 1, 3, 4 and
      - Cells
      - Flops
      - Synthesis (s)
-     - Reset check (s)
-     - Testbench (s)
-     - Unit testbench
-     - Reset check
-     - Flops X after reset and idle
+     - Verilator build (s / MB)
+     - Simulation (s)
+     - Unit testbench in Verilator
+     - Reset check in Icarus
+     - RTL commit
    * - common_secded
      - 263
      - 0
-     - 6
-     - none
-     - 8
+     - 10
+     - 28 / 306
+     - 4
      - pass
      - none (no flops)
-     - 0
+     - a9da259
    * - common_fifo
      - 1,453
      - 315
-     - 9
-     - 0
+     - 12
+     - 34 / 305
+     - 2
+     - pass
+     - pass
+     - a9da259
+   * - rcv
+     - 12,591
+     - 2,006
      - 19
+     - 71 / 496
+     - 2
      - pass
      - pass
-     - 288 (FIFO data)
+     - 420f62e
+   * - saf
+     - 20,480
+     - 2,732
+     - 24
+     - 2,126 / 715
+     - 2
+     - pass
+     - pass
+     - 420f62e
+   * - acc
+     - 51,347
+     - 6,998
+     - 53
+     - 657 / 1,449
+     - 29
+     - pass
+     - pass
+     - a9da259
+   * - spm
+     - 63,266
+     - 7,086
+     - 188
+     - 600 / 1,861
+     - 453
+     - pass
+     - pass
+     - a9da259
    * - dma
      - 85,838
      - 17,302
-     - 56
-     - 83
+     - 64
+     - 6 / 849
+     - -
      - not run
-     - does not compile
      - pass
-     - 16,524
-   * - spm
-     - 63,202
-     - 7,085
-     - 145
-     - 39
-     - not run
-     - does not compile
-     - pass
-     - 1,848
-   * - rcv
-     - 12,361
-     - 2,006
-     - 39
-     - 9
-     - not run
-     - does not compile
-     - pass
-     - 0
+     - a9da259
    * - cmd
-     - 60,131
-     - 10,393
-     - 134
-     - 340
+     - -
+     - -
+     - -
+     - -
+     - -
      - not run
-     - does not compile
-     - pass
-     - 0
+     - not run
+     - a9da259
    * - chk
-     - 476,232
-     - 56,422
-     - 874
-     - 549
+     - -
+     - -
+     - -
+     - -
+     - -
      - not run
-     - does not compile
-     - pass
-     - 49,233
-   * - acc
-     - 49,366
-     - 6,892
-     - 121
-     - 44
      - not run
-     - does not compile
-     - pass
-     - 4,464
-   * - saf
-     - 19,866
-     - 2,732
-     - 56
-     - 92
-     - not run
-     - does not compile
-     - pass
-     - 44 (FIFO data)
+     - a9da259
 
-The reset check passed on every clocked netlist, with all of its control
-outputs known in every cycle after reset. mld_rcv and mld_cmd reset every
-flop. In mld_chk the count of unknown flops grows by 8,609 while it idles,
-because registers without reset load from registers that are still X. Its
-four control outputs stay known. The 44 unknown flops of mld_saf are the
-entries of two FIFOs in its DMA shadows. In mld_dma one bit of ``dma_wr_state``
-stays X, the drop flag of the W job queue head, which the DMA testbench
-already leaves out of its reset check as payload.
+The dma, cmd and chk rows are from the RTL of main at ``a9da259``, while
+changes to mld_chk and mld_dma are still under way. The chk netlist takes
+about 15 minutes to synthesize and 2 GB, and its Verilator build had not
+finished when these figures were taken.
 
-Only the SECDED and FIFO testbenches compile in Icarus 13. The others use
-SystemVerilog that Icarus does not support, and their runs fail at compile
-time with the messages below. For acc and saf only the reset check has
-results.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Unsupported in Icarus 13
-   * - dma
-     - concurrent assertions with implication in ``mld_dma_chk``, unpacked structs, ``automatic`` variables in static blocks, an unpacked array parameter
-   * - spm
-     - concurrent assertions in ``mld_spm_chk``, unpacked structs, unpacked array parameters, ``automatic`` variables in static blocks
-   * - chk
-     - unpacked structs (one holds a ``string``)
-   * - rcv
-     - unpacked structs, ``automatic`` variables in static blocks
-   * - cmd
-     - unpacked structs, ``automatic`` variables in static blocks, a ``foreach`` over two dimensions
-   * - acc
-     - an unpacked struct, a part-select of a function result
-   * - saf
-     - an ``automatic`` variable in a static block
-
-Three testbenches also reach into the design, which a flat netlist does not
-allow. The spm testbench flips bits in
-``dut.g_bank[*].u_bank.g_lane[*].u_ram.mem`` and reads ``dut.u_scrub.word_q``
-and ``dut.scrub_sweep_done``, the acc testbench counts ``dut.queue_push``,
-and the saf testbench takes the shadow states from ``dut.u_shadow`` and the
-shadow modules. To run these units, each testbench and checker needs an
-Icarus version without those constructs (packed structs with the ``string``
-fields moved out, static variables, procedural twins of the concurrent
-assertions). These three also need their internal signals brought out to
-ports, or their error injection moved to the fakeram models. A four-state
-simulator with full SystemVerilog support would run the dma, chk, rcv and
-cmd testbenches as they are.
-
-The top-level smoke and repair tests were not run at the gate level. The
-top-level testbench calls its memory model, scoreboard and reference model
-through DPI-C and is built from classes with virtual interfaces, none of
-which Icarus supports. The reduced mld_top was not synthesized flat
-for this reason. For scale, its checker alone comes to 476,232 cells, for
-which Yosys took 874 s and 2 GB.
+The top-level tests were not run on netlists. A top level built from unit
+netlists would also need the feed, cse, pea and vpu units synthesized, which
+have no gate-level setup yet. The Verilator builds above grow with the
+netlist (1,861 MB for the 63,266 cells of spm), and the reduced mld_chk alone
+has 476,232 cells, so a build of the whole reduced top level is expected to
+exceed the 8 GB that one run may take on the shared machine. That build was
+not attempted, so no figure for it was measured.
 
 Not run
 -------

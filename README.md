@@ -138,8 +138,8 @@ Features not built or simplified:
 - The chk, acc and feed unit tests and fault_smoke build their own testbenches in their scripts without the coverage options, and the model tests simulate no RTL, so `make coverage` gets no data from them.
 - The own-map witness run of a narrowing diagnosis waits for issue in `rcv_state` 1 and then goes to 4, where doc/rcv.rst gives state 2 while it waits (seen in top_rand_column_paths). The difference has not been resolved in the design or the specification.
 - top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
-- Gate-level runs (`make gls-<unit>`): the SECDED and FIFO unit testbenches pass on their reduced netlists from X, and both run in `make test`. The dma, spm, chk, rcv, cmd, acc and saf netlists pass only the generated reset check (no control output X after reset), because Icarus 13 cannot compile their unit testbenches (concurrent assertions, unpacked structs, `automatic` variables in static blocks, unpacked array parameters), so `make gls` fails on them as not run. The spm, acc and saf testbenches also read signals inside the design, which a flat netlist lacks. The top-level smoke and repair tests have not run on a netlist, because the top-level testbench needs DPI-C, classes and virtual interfaces.
-- The FIFO unit testbench compares `count`, `out_valid` and `in_ready` with `!=`, so an X on them passes in the RTL run; the gate-level run adds its own X check on those outputs.
+- Gate-level runs (`make gls-<unit>`): the common_secded, common_fifo, rcv, saf, acc and spm unit testbenches pass on their reduced netlists in Verilator from random flop values, and every unit netlist passes the Icarus reset check. The dma, cmd and chk netlists have not passed their unit testbenches yet (doc/implementation.rst gives the state of each), so `make gls` fails on them. The bound RTL checkers of spm and dma (`mld_spm_chk`, `mld_dma_chk.sv`) read signals inside the RTL and are not run on the netlists. The PDK Verilog cell models let a value pass two flops on one clock edge in Verilator 5.052, so the Verilator runs use cell models generated from the liberty files. The top-level smoke and repair tests have not run on a netlist.
+- The FIFO unit testbench compares `count`, `out_valid` and `in_ready` with `!=`, so an X on them passes in the RTL run; the gate-level run in Icarus adds its own X check on those outputs, which Verilator, having two states, cannot make.
 - `make eqy-vpu_split`, the equivalence check of the split mld_vpu against its single-file shell, has not finished: 9,608 of 9,795 partitions are proven, every one that holds moved logic among them, and 187 inside the unchanged mld_vpu_wr (`rot_data`, `rot_valid`, `narrow_bytes`, `narrow_lanes`) stayed undecided after about 4 minutes each. The check flattens every unchanged submodule as well, so it runs for more than an hour at two jobs. The mld_vpu shell is 835 lines of declarations and the wiring of 15 instances, and its synthesis figure in doc/implementation.rst is from before the split.
 - `proof-dma_release` is a bounded run of 24 cycles on mld_dma (abc bmc3), not a proof. The 24 cycles hold two store bursts of one beat each (the second ends in step 19), not two bursts of 16 beats. `proof-dma_ids` (no write ID is reused before its response) and `proof-dma_slots` (no store slot retires while a burst of it is staged or waits for its B response) are proved by k-induction, but the step from a W beat to a pending write ID is not. The checker's open store count does not count the transfers that a stopped tag ends without a completion, so its overflow assertion holds only for bounded runs.
 - `proof-chk_lane` is proved by k-induction for INT tiles of one to 256 data rows on mld_chk_lane alone, and `proof-chk_row` is proved at DCOLS 3 only. The role map, weight sum selection and lane gathering of mld_chk, and every FP check, are in no proof.
