@@ -146,9 +146,11 @@ different commits can run at once. Set ``MLD_REV`` to run every block from
 the same commit while you commit other work.
 
 The table below was measured block by block with ``make synth-<block>``
-(slow corner, 2500 ps), every block on commit ``420f62ea2118`` except the
-two mld_chk blocks, which are from ``e46ebf0d9be6`` with the shared tile-end
-work of the checker (Shared tile-end work of the checker, below). Cells and
+(slow corner, 2500 ps), every block on commit ``420f62ea2118`` except
+mld_rcv, mld_dma and the two mld_chk blocks, which changed after it and are
+from ``101592cca7fa``: the recovery state fix, the store staging banks of
+mld_dma (DMA and command unit stores, below) and the shared tile-end work of
+the checker (Shared tile-end work of the checker, below). Cells and
 area are per block, and area includes the fakeram macros. Slack is the worst
 setup slack of one block. The runtime is the wall time of synthesis and
 timing on the shared machine.
@@ -174,12 +176,12 @@ timing on the shared machine.
      - 26
    * - mld_rcv
      - 1
-     - ``420f62ea2118``
-     - 19,650
-     - 2,792
-     - 202
+     - ``101592cca7fa``
+     - 19,773
+     - 2,766
+     - 243
      - 0
-     - 64
+     - 175
    * - mld_cmd
      - 1
      - ``420f62ea2118``
@@ -190,12 +192,12 @@ timing on the shared machine.
      - 116
    * - mld_dma
      - 1
-     - ``420f62ea2118``
-     - 87,234
-     - 13,098
-     - 577
+     - ``101592cca7fa``
+     - 57,980
+     - 10,128
+     - 525
      - 0
-     - 62
+     - 154
    * - mld_spm
      - 1
      - ``420f62ea2118``
@@ -222,20 +224,20 @@ timing on the shared machine.
      - 450
    * - mld_chk shell
      - 1
-     - ``e46ebf0d9be6``
-     - 255,618
-     - 36,477
-     - 156
+     - ``101592cca7fa``
+     - 255,122
+     - 36,481
+     - 78
      - 0
-     - 2,741
+     - 1,646
    * - mld_chk_lane
      - 35
-     - ``e46ebf0d9be6``
+     - ``101592cca7fa``
      - 7,115
      - 1,052
      - 344
      - 0
-     - 11
+     - 26
    * - mld_cse shell
      - 1
      - ``420f62ea2118``
@@ -373,10 +375,10 @@ timing on the shared machine.
      - 0
      - 11
 
-With every block multiplied by its count, the 26 blocks come to about 8.40
-million cells and 1.43 mm2, or 1.15 mm2 without the 271,060 um2 of fakeram
-macros in mld_spm, mld_acc, the post-processor input buffer and the two
-checksum dumps. The array is about 3.83 million cells, mld_vpu 2.04 million,
+With every block multiplied by its count, the 26 blocks come to about 8.37
+million cells and 1.43 mm2, or 1.16 mm2 without the 272,565 um2 of fakeram
+macros in mld_spm, mld_acc, the store staging of mld_dma, the post-processor
+input buffer and the two checksum dumps. The array is about 3.83 million cells, mld_vpu 2.04 million,
 mld_cse 1.31 million and mld_chk 0.50 million. Every block meets 400 MHz
 before placement. The worst slack of the design is +38 ps in mld_cmd, from
 the input ``rcv_rel_tag`` into the job counter ``cnt_dexc``, followed by the
@@ -448,7 +450,7 @@ Area of the checking logic
 The table sets the 32 data columns of the array beside the logic that checks
 them. Every row is a sum of blocks of the table above, each times its count,
 from ``make synth-<block>`` on commit ``420f62ea2118``, except mld_chk,
-which adds the shell and 35 lanes of ``e46ebf0d9be6``. ``make synth-area``
+which adds the shell and 35 lanes of ``101592cca7fa``. ``make synth-area``
 writes the same table to ``build/synth/area.txt`` from the part list
 ``syn/synth/parts.txt``, and ``make synth`` writes it at the end of its run.
 The last column is the area divided by the 32 data columns.
@@ -478,8 +480,8 @@ The last column is the area divided by the 32 data columns.
      - 5,462
    * - mld_chk
      - 1 shell, 35 mld_chk_lane
-     - 504,643
-     - 73,297
+     - 504,147
+     - 73,316
      - 2,291
    * - Window checks of mld_vpu
      - 32 mld_vpu_wchk, 1 mld_vpu_wpar
@@ -498,9 +500,9 @@ The last column is the area divided by the 32 data columns.
      - 84
    * - Checking logic
      - the six parts above
-     - 2,888,529
-     - 396,444
-     - 12,389
+     - 2,888,033
+     - 396,463
+     - 12,390
 
 The checking logic takes 0.86 times the area of the 32 data columns. Before
 the tile-end work of the checker was shared, it took 1.14 times (524,572
@@ -685,6 +687,10 @@ shared tile-end work.
    * - mld_chk shell
      - ``e46ebf0d9be6``
      - 156
+     - ``derive_role_q`` through the column rank chain into ``plan_total_q``
+   * - mld_chk shell
+     - ``101592cca7fa``
+     - 78
      - ``derive_role_q`` through the column rank chain into ``plan_total_q``
 
 The lane registers the row value before its running adder and its 40-bit

@@ -93,7 +93,7 @@ beside it. Targets are the customer's figures.
 | Scratchpad feed rate with DMA and post-processor traffic | 1 row per cycle | 0.996 rows per cycle per feed port | `make test-spm_unit` |
 | Narrow PE, slow corner, 2.5 ns, before placement | no negative slack | +511 ps | `make syn-units` |
 | Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +386 ps | `make syn-units` |
-| Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 26 of 26 blocks synthesized on commit `420f62ea2118` (the two mld_chk blocks on `e46ebf0d9be6`), every timed block with positive slack (worst +38 ps, mld_cmd; wide array columns +40 and +41 ps, checker shell +156 ps and checker lane +344 ps with the shared tile-end work, mld_acc +127 ps, mld_vpu shell +338 ps, mld_feed +615 ps with the window stream parity, mld_saf +413 ps). mld_vpu_lanes, the input selects of the post-processor lanes, has no register and no path between its ports, so it is timed only within `make synth-time-vpu` | `make synth-<block>` |
+| Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 26 of 26 blocks synthesized on commit `420f62ea2118` (mld_rcv, mld_dma and the two mld_chk blocks on `101592cca7fa`), every timed block with positive slack (worst +38 ps, mld_cmd; wide array columns +40 and +41 ps, checker shell +78 ps and checker lane +344 ps with the shared tile-end work, mld_dma +525 ps with its store staging banks, mld_rcv +243 ps, mld_acc +127 ps, mld_vpu shell +338 ps, mld_feed +615 ps with the window stream parity, mld_saf +413 ps). mld_vpu_lanes, the input selects of the post-processor lanes, has no register and no path between its ports, so it is timed only within `make synth-time-vpu` | `make synth-<block>` |
 | Units timed whole from their block netlists, slow corner, before placement | no negative slack | mld_vpu +129 ps, mld_chk +41 ps (on `420f62ea2118`, before the shared tile-end work; not run since), mld_cse -948 ps on the unbuffered window sum read index (known issues); mld_pea not joined (known issues) | `make synth-time-vpu`, `make synth-time-chk`, `make synth-time-cse` |
 | Layout of mld_saf, mld_pe_narrow, mld_pe_wide at both corners | routed, no DRC, no negative slack | all three pass (mld_saf before its shadows were added) | `make pnr-<unit>` |
 
@@ -103,7 +103,7 @@ The engine checks its array instead of running a lockstep copy of it, so
 the table sets the 32 data columns of the array beside the logic that
 checks them. Each area is a sum of full-size blocks (32 rows, 32 data
 columns, 35 physical columns, 512 KiB), each synthesized with
-`make synth-<block>` on commit `420f62ea2118` (mld_chk on `e46ebf0d9be6`,
+`make synth-<block>` on commit `420f62ea2118` (mld_chk on `101592cca7fa`,
 with its shared tile-end work) and multiplied by its count in the design. `make synth-area` adds them up into `build/synth/area.txt`.
 Per data column is the area divided by 32.
 The blocks and the reasons for each assignment are in doc/implementation.rst
@@ -114,11 +114,11 @@ The blocks and the reasons for each assignment are in doc/implementation.rst
 | Data columns | 31 narrow and 1 wide mld_pea_col | 459,189 | 14,350 |
 | Checksum, magnitude and spare columns | 3 wide mld_pea_col | 55,511 | 1,735 |
 | mld_cse | shell and 130 leaf blocks | 174,788 | 5,462 |
-| mld_chk | shell with two tile-end walks, 35 lanes | 73,297 | 2,291 |
+| mld_chk | shell with two tile-end walks, 35 lanes | 73,316 | 2,291 |
 | Window checks of mld_vpu | 32 mld_vpu_wchk, mld_vpu_wpar | 84,178 | 2,631 |
 | Rotating check lane of mld_vpu | lane, window MAC, compare, input selects | 5,979 | 187 |
 | mld_saf | 1 | 2,691 | 84 |
-| Checking logic | all parts but the data columns | 396,444 | 12,389 |
+| Checking logic | all parts but the data columns | 396,463 | 12,390 |
 
 The checking logic is 0.86 times the area of the data columns. The three
 largest parts are mld_cse (5,462 um2 per data column, 2,897 of it in the
@@ -164,7 +164,7 @@ Features not built or simplified:
 - The magnitude weight check row keeps the errors of one stuck weight bit from cancelling over the passes of a tile, but two faulty weights in one column whose errors have opposite signs can still cancel on both weight check rows, across passes as within one.
 - The weight magnitude sum condition of the non-finite rule (doc/numerics.rst, Exceptions) was added to the model together with the checker change. Only `make test-chk_unit` and `make test-chk_full` have a case for it, against the testbench's own reference, so no test compares the model's form of that condition with the design.
 - `make synth-time-cse` gives -948 ps (TNS -3,070,464 ps) on commit `420f62ea2118`. The read index `add_index_a` of mld_cse_win drives the read multiplexers of all 32 window sum lanes from one OAI21x1 cell (1,283 ps), because neither block was mapped with the load behind the black boxes. Buffering may close it, since the lane block has +425 ps from its ports; a registered copy of the index in every lane would remove it. Neither has been tried. mld_pea cannot be timed this way, because its narrow and wide columns are blocks of one module that the netlists cannot tell apart, so the paths from its shell into the columns are timed only against the port budgets.
-- The checking logic takes 0.86 times the area of the 32 data columns it checks (396,444 against 459,189 um2, doc/implementation.rst, Area of the checking logic), so against a second copy of the data columns it saves only about a seventh of their area before that copy's compare logic. mld_cse, the window checks of mld_vpu and mld_chk take 84% of it.
+- The checking logic takes 0.86 times the area of the 32 data columns it checks (396,463 against 459,189 um2, doc/implementation.rst, Area of the checking logic), so against a second copy of the data columns it saves only about a seventh of their area before that copy's compare logic. mld_cse, the window checks of mld_vpu and mld_chk take 84% of it.
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
