@@ -819,19 +819,19 @@ Times are wall time. Memory is the peak resident size of the Verilator build.
      - 85,838
      - 17,302
      - 64
-     - 6 / 849
-     - -
-     - not run
+     - 1,582 / 2,337
+     - 62
+     - pass
      - pass
      - a9da259
    * - cmd
-     - -
-     - -
-     - -
-     - -
+     - 60,053
+     - 10,393
+     - 126
+     - 643 / 2,062
      - -
      - not run
-     - not run
+     - pass
      - a9da259
    * - chk
      - -
@@ -844,9 +844,8 @@ Times are wall time. Memory is the peak resident size of the Verilator build.
      - a9da259
 
 The dma, cmd and chk rows are from the RTL of main at ``a9da259``, while
-changes to mld_chk and mld_dma are still under way. The chk netlist takes
-about 15 minutes to synthesize and 2 GB, and its Verilator build had not
-finished when these figures were taken.
+changes to mld_chk and mld_dma are still under way. The dma testbench passes
+without its bound checkers (Signals inside a unit).
 
 The top-level tests were not run on netlists. A top level built from unit
 netlists would also need the feed, cse, pea and vpu units synthesized, which
