@@ -612,7 +612,7 @@ cells and run its own unit testbench against the netlist in Verilator, with
 every flop starting from a random value. The same netlist is also started
 from X in Icarus Verilog for a reset check. ``make gls`` runs every unit in
 ``syn/gls/units.txt``, prints their summaries and fails when any unit fails
-or was not run. The SECDED and FIFO runs take a few minutes and are also part
+or was not run. The SECDED and FIFO runs take about a minute each and are also part
 of ``make test`` (``gls_common_secded`` and ``gls_common_fifo``). The other
 units run only on request. Set ``GLS_REUSE=1`` to simulate the netlists of an
 earlier run again without synthesis. The results are written to
@@ -668,8 +668,8 @@ flops there. In the chain check, the pulse moves two stages per clock,
 passing through every ``DFFASRHQNx1``. With the PDK models the rcv testbench
 failed with 2,137 errors, and it passed on the same netlist with the liberty
 models. Each of the 44 cell types of the rcv netlist agreed with its liberty
-model when driven alone, so the fault shows only where flops share a clock
-edge. Icarus keeps the PDK models, because only their UDPs give X.
+model when driven alone, so the fault shows only where one flop feeds
+another on the same clock edge, as in the chain check. Icarus keeps the PDK models, because only their UDPs give X.
 
 Random start
 ~~~~~~~~~~~~
@@ -718,9 +718,11 @@ Port checks
 
 The run stops when a cell model contains an initial statement, when a
 netlist contains an initial block, a register initial value or an unmapped
-generic cell, and when an input of the unit is left open or a port changes
-width. An output that the testbench leaves open is allowed, as in the RTL
-test.
+generic cell, and when an input of the unit is left open. An output that the
+testbench leaves open is allowed, as in the RTL test. Netlist ports keep
+their RTL widths, so a testbench signal of another width (``saf_cause`` of
+cmd, 8 bits on a 32-bit port) is the same in the RTL test. It is reported in
+the run log but does not stop the run.
 
 Reset check in Icarus
 ~~~~~~~~~~~~~~~~~~~~~
@@ -845,7 +847,7 @@ Times are wall time. Memory is the peak resident size of the Verilator build.
 
 The dma, cmd and chk rows are from the RTL of main at ``a9da259``, while
 changes to mld_chk and mld_dma are still under way. The dma testbench passes
-without its bound checkers (Signals inside a unit).
+without its bound checkers, as described above.
 
 The top-level tests were not run on netlists. A top level built from unit
 netlists would also need the feed, cse, pea and vpu units synthesized, which
