@@ -830,32 +830,38 @@ Times are wall time. Memory is the peak resident size of the Verilator build.
      - 60,053
      - 10,393
      - 126
-     - 643 / 2,062
+     - 409 / 2,063
      - -
-     - not run
+     - not finished (stopped after 22 min)
      - pass
      - a9da259
    * - chk
+     - 484,899
+     - 57,099
+     - 1,066
      - -
      - -
-     - -
-     - -
-     - -
-     - not run
-     - not run
+     - not run (build stopped after 20 min at 5,259 MB)
+     - pass
      - a9da259
 
 The dma, cmd and chk rows are from the RTL of main at ``a9da259``, while
 changes to mld_chk and mld_dma are still under way. The dma testbench passes
-without its bound checkers, as described above.
+without its bound checkers, as described above. The cmd testbench built in
+409 s with 2,063 MB, but its simulation had printed no result after
+22 minutes on the loaded machine and was stopped, so cmd has no testbench
+result. The chk netlists (mld_chk with 475,634 cells and its two side
+modules) pass the reset check. Their Verilator build was still inside
+Verilator itself after 20 minutes, at 5,259 MB resident, and was stopped
+before the C++ compile, so chk has no testbench result.
 
 The top-level tests were not run on netlists. A top level built from unit
 netlists would also need the feed, cse, pea and vpu units synthesized, which
-have no gate-level setup yet. The Verilator builds above grow with the
-netlist (1,861 MB for the 63,266 cells of spm), and the reduced mld_chk alone
-has 476,232 cells, so a build of the whole reduced top level is expected to
-exceed the 8 GB that one run may take on the shared machine. That build was
-not attempted, so no figure for it was measured.
+have no gate-level setup yet. The chk build alone held 5,259 MB before its
+C++ compile began, and the other units need 0.5 to 2.3 GB each (table
+above), so a Verilator build of the whole reduced top level on netlists is
+expected to exceed the 8 GB that one run may take on the shared machine.
+That build was not attempted, so no figure for it was measured.
 
 Not run
 -------

@@ -138,7 +138,7 @@ Features not built or simplified:
 - The chk, acc and feed unit tests and fault_smoke build their own testbenches in their scripts without the coverage options, and the model tests simulate no RTL, so `make coverage` gets no data from them.
 - The own-map witness run of a narrowing diagnosis waits for issue in `rcv_state` 1 and then goes to 4, where doc/rcv.rst gives state 2 while it waits (seen in top_rand_column_paths). The difference has not been resolved in the design or the specification.
 - top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
-- Gate-level runs (`make gls-<unit>`): the common_secded, common_fifo, rcv, saf, acc and spm unit testbenches pass on their reduced netlists in Verilator from random flop values, and every unit netlist passes the Icarus reset check. The dma, cmd and chk netlists have not passed their unit testbenches yet (doc/implementation.rst gives the state of each), so `make gls` fails on them. The bound RTL checkers of spm and dma (`mld_spm_chk`, `mld_dma_chk.sv`) read signals inside the RTL and are not run on the netlists. The PDK Verilog cell models let a value pass two flops on one clock edge in Verilator 5.052, so the Verilator runs use cell models generated from the liberty files. The top-level smoke and repair tests have not run on a netlist.
+- Gate-level runs (`make gls-<unit>`): the common_secded, common_fifo, rcv, saf, acc, spm and dma unit testbenches pass on their reduced netlists in Verilator from random flop values, and every unit netlist passes the Icarus reset check. The cmd simulation did not finish within 22 minutes and the chk Verilator build was stopped at 5.3 GB before its C++ compile, so neither has a testbench result and `make gls` fails on them. The bound RTL checkers of spm and dma (`mld_spm_chk`, `mld_dma_chk.sv`) read signals inside the RTL and are not run on the netlists. The PDK Verilog cell models let a value pass two flops on one clock edge in Verilator 5.052, so the Verilator runs use cell models generated from the liberty files. The top-level smoke and repair tests have not run on a netlist.
 - The FIFO unit testbench compares `count`, `out_valid` and `in_ready` with `!=`, so an X on them passes in the RTL run; the gate-level run in Icarus adds its own X check on those outputs, which Verilator, having two states, cannot make.
 - `make eqy-vpu_split`, the equivalence check of the split mld_vpu against its single-file shell, has not finished: 9,608 of 9,795 partitions are proven, every one that holds moved logic among them, and 187 inside the unchanged mld_vpu_wr (`rot_data`, `rot_valid`, `narrow_bytes`, `narrow_lanes`) stayed undecided after about 4 minutes each. The check flattens every unchanged submodule as well, so it runs for more than an hour at two jobs. The mld_vpu shell is 835 lines of declarations and the wiring of 15 instances, and its synthesis figure in doc/implementation.rst is from before the split.
 - `proof-dma_release` is a bounded run of 24 cycles on mld_dma (abc bmc3), not a proof. The 24 cycles hold two store bursts of one beat each (the second ends in step 19), not two bursts of 16 beats. `proof-dma_ids` (no write ID is reused before its response) and `proof-dma_slots` (no store slot retires while a burst of it is staged or waits for its B response) are proved by k-induction, but the step from a W beat to a pending write ID is not. The checker's open store count does not count the transfers that a stopped tag ends without a completion, so its overflow assertion holds only for bounded runs.
