@@ -1084,7 +1084,7 @@ cells and run its own unit testbench against the netlist in Verilator, with
 every flop starting from a random value. The same netlist is also started
 from X in Icarus Verilog for a reset check. ``make gls`` runs every unit in
 ``syn/gls/units.txt``, prints their summaries and fails when any unit fails
-or was not run. The SECDED and FIFO runs take a few minutes and are also part
+or was not run. The SECDED and FIFO runs take about a minute each and are also part
 of ``make test`` (``gls_common_secded`` and ``gls_common_fifo``). The other
 units run only on request. Set ``GLS_REUSE=1`` to simulate the netlists of an
 earlier run again without synthesis. The results are written to
@@ -1140,8 +1140,8 @@ flops there. In the chain check, the pulse moves two stages per clock,
 passing through every ``DFFASRHQNx1``. With the PDK models the rcv testbench
 failed with 2,137 errors, and it passed on the same netlist with the liberty
 models. Each of the 44 cell types of the rcv netlist agreed with its liberty
-model when driven alone, so the fault shows only where flops share a clock
-edge. Icarus keeps the PDK models, because only their UDPs give X.
+model when driven alone, so the fault shows only where one flop feeds
+another on the same clock edge, as in the chain check. Icarus keeps the PDK models, because only their UDPs give X.
 
 Random start
 ~~~~~~~~~~~~
@@ -1190,9 +1190,11 @@ Port checks
 
 The run stops when a cell model contains an initial statement, when a
 netlist contains an initial block, a register initial value or an unmapped
-generic cell, and when an input of the unit is left open or a port changes
-width. An output that the testbench leaves open is allowed, as in the RTL
-test.
+generic cell, and when an input of the unit is left open. An output that the
+testbench leaves open is allowed, as in the RTL test. Netlist ports keep
+their RTL widths, so a testbench signal of another width (``saf_cause`` of
+cmd, 8 bits on a 32-bit port) is the same in the RTL test. It is reported in
+the run log but does not stop the run.
 
 Reset check in Icarus
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1291,42 +1293,47 @@ Times are wall time. Memory is the peak resident size of the Verilator build.
      - 85,838
      - 17,302
      - 64
-     - 6 / 849
-     - -
-     - not run
+     - 1,582 / 2,337
+     - 62
+     - pass
      - pass
      - a9da259
    * - cmd
+     - 60,053
+     - 10,393
+     - 126
+     - 409 / 2,063
      - -
-     - -
-     - -
-     - -
-     - -
-     - not run
-     - not run
+     - not finished (stopped after 22 min)
+     - pass
      - a9da259
    * - chk
+     - 484,899
+     - 57,099
+     - 1,066
      - -
      - -
-     - -
-     - -
-     - -
-     - not run
-     - not run
+     - not run (build stopped after 20 min at 5,259 MB)
+     - pass
      - a9da259
 
 The dma, cmd and chk rows are from the RTL of main at ``a9da259``, while
-changes to mld_chk and mld_dma are still under way. The chk netlist takes
-about 15 minutes to synthesize and 2 GB, and its Verilator build had not
-finished when these figures were taken.
+changes to mld_chk and mld_dma are still under way. The dma testbench passes
+without its bound checkers, as described above. The cmd testbench built in
+409 s with 2,063 MB, but its simulation had printed no result after
+22 minutes on the loaded machine and was stopped, so cmd has no testbench
+result. The chk netlists (mld_chk with 475,634 cells and its two side
+modules) pass the reset check. Their Verilator build was still inside
+Verilator itself after 20 minutes, at 5,259 MB resident, and was stopped
+before the C++ compile, so chk has no testbench result.
 
 The top-level tests were not run on netlists. A top level built from unit
 netlists would also need the feed, cse, pea and vpu units synthesized, which
-have no gate-level setup yet. The Verilator builds above grow with the
-netlist (1,861 MB for the 63,266 cells of spm), and the reduced mld_chk alone
-has 476,232 cells, so a build of the whole reduced top level is expected to
-exceed the 8 GB that one run may take on the shared machine. That build was
-not attempted, so no figure for it was measured.
+have no gate-level setup yet. The chk build alone held 5,259 MB before its
+C++ compile began, and the other units need 0.5 to 2.3 GB each (table
+above), so a Verilator build of the whole reduced top level on netlists is
+expected to exceed the 8 GB that one run may take on the shared machine.
+That build was not attempted, so no figure for it was measured.
 
 Not run
 -------
