@@ -1273,6 +1273,15 @@ after the fixes that their failures led to.
    * - 1720 to 1729, full size, 20 jobs each
      - ``make test-random-sweep FIRST=1720 LAST=1729 N=20 SIZE=full PAR=2``
      - 9 of 10 pass (173 s to 1,786 s each), on the same commit as seeds 3600 to 3799. Seed 1729 fails in job 12, a fault-free BF16 GEMM whose tile of 5 rows has weight check rows that overflow while its corner is finite and below 2^127. mld_chk then followed a corner-only rule for non-finite values, the model followed the per-row rule in numerics.rst, and the tile ended FATAL where the model expected a data exception. mld_chk now follows numerics.rst (Exceptions), and top_rand_overflow_committed_column, its full-size form and the two full-size replays of the seed pass. The seed itself has not been run again
+   * - 6000 to 6035
+     - ``make test-random-sweep FIRST=6000 LAST=6199 N=40 PAR=3``, stopped after 36 seeds so that the machine could run the merged design
+     - 36 of 36 pass (80 s to 350 s each), on commit ``10e79c53ce2c``, the checker with the non-finite rule of numerics.rst and the old tile-end lanes
+   * - 6200 to 6256 and 6300 to 6319
+     - ``make test-random-sweep FIRST=6200 LAST=6399 N=40``, run in two ranges from two builds of the same RTL and stopped for time after 77 seeds had ended. Seeds 6300 to 6319 ran on a testbench that binds the checker's assertions (``walk_not_cut`` among them), seeds 6200 to 6256 on one that does not
+     - 77 of 77 pass, on the design with the non-finite rule, the shared tile-end walk of the checker, the recovery state fix and the store staging banks of mld_dma
+   * - 1740 to 1743 and 1745 to 1747, full size, 20 jobs each
+     - ``make test-random-sweep FIRST=1740 LAST=1749 N=20 SIZE=full``, in two ranges, stopped for time before seeds 1744, 1748 and 1749 ended
+     - 7 of 7 pass (913 s to about 1,500 s each on a machine loaded about three times over), on the same RTL as seeds 6200 to 6256
 
 Each root cause found by a failing seed has a directed test. These tests,
 the directed cover cases and the stuck bit that drives a finite result to

@@ -80,13 +80,13 @@ beside it. Targets are the customer's figures.
 | Stuck-at faults detected, one narrow PE, INT8 | at least 99% of dangerous faults | 100% (10,583 of 10,583) | `make faults` |
 | Stuck-at faults detected, one narrow PE, BF16 | at least 97% of dangerous faults | 99.83% with below-threshold faults counted as safe, as the reference documents count them; 60.36% of all dangerous faults | `make faults` |
 | False alarms in fault-free FP tiles (reference model) | fewer than 1 in 100,000 | 0 in 100,000 | `make falsealarm` |
-| Random regression, fresh seeds at the reduced size, 40 jobs each | every seed passes | 81 of 81 on the design as it lands (seeds 3400 to 3481 but 3478, stopped before 200). On the commit before the last mld_rcv change, 86 of 86 (seeds 3200 to 3377 in three ranges); before both testbench fixes, seeds 3000 to 3107 passed 107 of 108, and the failure (seed 3136) was a testbench error (doc/verification.rst) | `make test-random-sweep FIRST=3400 LAST=3599 N=40` |
+| Random regression, fresh seeds at the reduced size, 40 jobs each | every seed passes | 77 of 77 on the design as it lands, stopped for time before 200: seeds 6200 to 6256 (top-level testbench without the checker's bound assertions) and 6300 to 6319 (with them). Seeds 6000 to 6035 passed 36 of 36 on commit `10e79c53ce2c`, the non-finite rule alone. Earlier designs in doc/verification.rst | `make test-random-sweep FIRST=6200 LAST=6399 N=40` |
 | Random regression, the 30 seeds that were run first, 40 jobs each | every seed passes | 30 of 30 (seeds 1000 to 1029, on the design before the release hold) | `make test-random-sweep FIRST=1000 LAST=1029 N=40` |
-| Random regression, fresh seeds at the full size, 20 jobs each | every seed passes | 5 of 5 (seeds 1710 to 1714, on the commit before the last mld_rcv change, stopped before 1715); none on the design as it lands. Seeds 1700 to 1707 before them passed 7 of 8, and seed 1703 failed on a testbench threshold error | `make test-random-sweep FIRST=1710 LAST=1719 N=20 SIZE=full PAR=2` |
+| Random regression, fresh seeds at the full size, 20 jobs each | every seed passes | 7 of 7 on the design as it lands, stopped for time before 10: seeds 1740 to 1743 and 1745 to 1747 (1744, 1748 and 1749 were stopped unfinished). Earlier designs in doc/verification.rst | `make test-random-sweep FIRST=1740 LAST=1749 N=20 SIZE=full PAR=2` |
 | False alarms in fault-free FP tiles through the reduced design | fewer than 1 in 100,000 | 0 in 100,926 tiles (no retry, transient or repair, every job as the model), run on the commit that added the target, before the planner, dump and recovery fixes of the same day | `make falsealarm-rtl` |
 | One patched faulty column: bit-exact, committed, later tiles without retry | as stated | passes at both sizes | `make test-top_repair`, `make test-top_repair_full` |
-| Cost of a stuck column to the job at full size | at most one tile time plus 100 cycles per tile run again | 632 and 595 extra cycles against 761 for a fault from a middle or the last tile; 1,048 against 1,620 when the fault starts in the first tile and tiles 0 and 1 run again | `make test-top_repair_cost_full` |
-| Cost of a transient in the first tile of the 256x256x256 INT8 GEMM | at most one tile time plus 100 cycles | 2,080 extra cycles against 2,508, unlocated (four rows) and located (one element) | `make test-top_transient_cost_full` |
+| Cost of a stuck column to the job at full size | at most one tile time plus 100 cycles per tile run again | 632 and 595 extra cycles against 761 for a fault from a middle or the last tile; 1,048 against 1,620 when the fault starts in the first tile and tiles 0 and 1 run again, measured before the checker shared its tile-end work, which delays the verdict by 20 more cycles at the full size (48 against 28); not run since | `make test-top_repair_cost_full` |
+| Cost of a transient in the first tile of the 256x256x256 INT8 GEMM | at most one tile time plus 100 cycles | 2,080 extra cycles against 2,508, unlocated (four rows) and located (one element), measured before the checker shared its tile-end work, which delays the verdict by 20 more cycles at the full size (48 against 28); not run since | `make test-top_transient_cost_full` |
 | Same GEMM with raw INT32 output, as the first job after reset | reported beside INT8 | 19,519 cycles against 19,837 for INT8 output in the same test (M_t 128 and 256) | `make test-top_raw_perf_full` |
 | DMA load rate, 200-cycle read latency | 1 beat per cycle | 1.000 | `make test-dma_unit` |
 | DMA store rate, 20-cycle write response | 1 beat per cycle | 1.000 (0.616 with a 200-cycle write response); a 256-row tile image leaves in 17 bursts | `make test-dma_unit` |
