@@ -141,8 +141,8 @@ Data corruption and targets missed:
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 
 Planted test bugs (table in `dv/mutants/mutants.tsv`):
-- The table holds 49 rows. M22 left it because its line is gone, and M47 to M50 were drawn from the tile-end walk group (doc/verification.rst). The last whole `make mutants` run, on an earlier commit with the 46 rows of that time and three rows at a time, ended with 41 killed and 5 proven equivalent. The rows on rtl/chk and M46, run alone with `scripts/mutants_run.py` on the shared tile-end walk after the non-finite rule was merged, gave ten killed and M50 as its listed survivor.
-- `mutant:M50`: the reset value of `mrows_q` in mld_chk_dump set to all ones. It changes only `chk_dump_data` while `chk_dump_valid` is low, between reset and the first dump, which chk_unit does not check, so it survives. It cannot be proven equivalent, because the port value differs. An earlier run on a machine loaded about three times over failed because two proofs and two feed_win rows ran past the 300 s limit they then had, and both limits are now 600 s.
+- The table holds 49 rows. M22 left it because its line is gone, and M47 to M50 were drawn from the tile-end walk group (doc/verification.rst). The last whole `make mutants` run, on an earlier commit with the 46 rows of that time and three rows at a time, ended with 41 killed and 5 proven equivalent. The rows on rtl/chk and M46, run alone with `scripts/mutants_run.py` on the shared tile-end walk after the non-finite rule was merged, gave ten killed and M50 as its listed survivor. An earlier run on a machine loaded about three times over failed because two proofs and two feed_win rows ran past the 300 s limit they then had, and both limits are now 600 s.
+- `mutant:M50`: the reset value of `mrows_q` in mld_chk_dump set to all ones. It changes only `chk_dump_data` while `chk_dump_valid` is low, between reset and the first dump, which chk_unit does not check, so it survives. It cannot be proven equivalent, because the port value differs.
 - The miter proofs of M31 and M34 start both copies with every register at zero and leave the reset free, so a power-up value that no input sequence reaches before a reset is outside them.
 - Rows M43 to M46 are the rows that the draw rules from before the second draw give on that draw's tree. Whether those rules were ever run for that draw is not recorded, so the four rows are a reconstruction.
 
