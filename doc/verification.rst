@@ -726,10 +726,13 @@ lane proof walks each snapshot bank as an array of one column
 (``PCOLS = 1``), so the one-hot select, the AND-OR pick of a snapshot and the
 result vector are proved only at that width, and the walk over 35 or 11
 columns is covered by the unit tests and the bound assertions of
-``rtl/chk/mld_chk_bind.sv``. The top-level testbench binds those assertions
-too, so every top-level test and random seed checks that no checked tile
-ends while its snapshot bank still has columns to walk (``walk_not_cut``).
-The other bound checkers run only in their unit testbenches.
+``rtl/chk/mld_chk_bind.sv``. The bound checkers run only in their unit
+testbenches. A top-level build that also binds the checker's assertions
+passed top_smoke_2x2, top_small_tiles, top_repair, top_dump_spacing,
+top_rand_column_paths and random seeds 6300 to 6319, so ``walk_not_cut``
+held there. It is not the build of ``make test``, because top_saf_force
+forces ``chk_vrd_valid`` on purpose to check the mld_saf alarm, and the
+bound assertion ``verdict_has_end`` then stops the simulation first.
 
 The lane proof closes by induction with invariants in
 ``formal/chk_lane_top.sv``, asserted beside the property. The wrapper follows

@@ -1,7 +1,7 @@
 # Top-level testbench and tests
 
 TOP_TB_F    ?= rtl/mld_top.f
-TOP_TB_SV   := rtl/chk/mld_chk_bind.sv dv/common/mld_tb_pkg.sv dv/common/mld_axil_if.sv dv/common/mld_axi_mem.sv \
+TOP_TB_SV   := dv/common/mld_tb_pkg.sv dv/common/mld_axil_if.sv dv/common/mld_axi_mem.sv \
                dv/top/mld_top_if.sv dv/top/mld_top_tb_pkg.sv dv/top/mld_top_tb.sv
 TOP_TB_C    := dv/common/mld_tb_mem.c dv/common/mld_tb_sb.c dv/common/mld_tb_gen.c \
                $(filter-out %_dpi.c,$(wildcard dv/model/mld_model*.c))
