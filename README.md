@@ -165,6 +165,7 @@ Features not built or simplified:
 - The weight magnitude sum condition of the non-finite rule (doc/numerics.rst, Exceptions) was added to the model together with the checker change. Only `make test-chk_unit` and `make test-chk_full` have a case for it, against the testbench's own reference, so no test compares the model's form of that condition with the design.
 - `make synth-time-cse` gives -948 ps (TNS -3,070,464 ps) on commit `420f62ea2118`. The read index `add_index_a` of mld_cse_win drives the read multiplexers of all 32 window sum lanes from one OAI21x1 cell (1,283 ps), because neither block was mapped with the load behind the black boxes. Buffering may close it, since the lane block has +425 ps from its ports; a registered copy of the index in every lane would remove it. Neither has been tried. mld_pea cannot be timed this way, because its narrow and wide columns are blocks of one module that the netlists cannot tell apart, so the paths from its shell into the columns are timed only against the port budgets.
 - The checking logic takes 0.86 times the area of the 32 data columns it checks (396,463 against 459,189 um2, doc/implementation.rst, Area of the checking logic), so against a second copy of the data columns it saves only about a seventh of their area before that copy's compare logic. mld_cse, the window checks of mld_vpu and mld_chk take 84% of it.
+- The checker's two snapshot banks are enough only if every other checked tile end is at least ROWS+5 cycles from the one before it (37 at the full size, 13 at the reduced size), which follows from the pass rules of doc/pea.rst but is not proven. The bound assertion `walk_not_cut` checks it in `test-chk_unit` and `test-chk_full`, and it held in a top-level build with the checker's assertions bound, on five top-level tests and random seeds 6300 to 6319 (doc/verification.rst). `make test` does not bind them at the top level, because top_saf_force forces `chk_vrd_valid` on purpose and trips `verdict_has_end`.
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
