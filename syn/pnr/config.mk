@@ -35,3 +35,6 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = $(MLD_DENSITY)
 
 export NUM_CORES = 2
+
+# Add a unit's own settings where it has them
+-include $(MLD_ROOT)/syn/pnr/unit_$(MLD_UNIT).mk

@@ -44,7 +44,12 @@ export MLD_SRC="${work}/src"
 export MLD_ROOT="${root}"
 export MLD_UNIT="${unit}"
 export MLD_TOP="${top}"
-export MLD_PARAMS="${params//[=,]/ }"
+# Pass no parameters for a unit whose column holds a dash
+if [ "${params}" = "-" ]; then
+  export MLD_PARAMS=""
+else
+  export MLD_PARAMS="${params//[=,]/ }"
+fi
 export MLD_UTIL="${util}"
 export MLD_DENSITY="${density}"
 flow=(make -f "${flow_home}/Makefile" "DESIGN_CONFIG=${root}/syn/pnr/config.mk"
@@ -55,13 +60,19 @@ reports="${work}/reports/asap7/${unit}/base"
 # Run the flow stage by stage
 start=$(date +%s)
 results="${work}/results/asap7/${unit}/base"
-for stage in synth floorplan place cts route "${logs}/6_report.log" "${results}/6_final.sdc"; do
+# Stop early on request (MLD_LAST_STAGE=grt ends after global routing)
+last="${MLD_LAST_STAGE:-}"
+for stage in synth floorplan place cts grt route "${logs}/6_report.log" "${results}/6_final.sdc"; do
   name=$(basename "${stage}")
   echo "[pnr] ${unit}: ${name} ($(( $(date +%s) - start )) s)"
   if ! "${flow[@]}" "${stage}" >> "${work}/flow.log" 2>&1; then
     echo "[pnr] ${unit}: ${name} failed, see ${work}/flow.log"
     tail -20 "${work}/flow.log"
     exit 1
+  fi
+  if [ "${name}" = "${last}" ]; then
+    echo "[pnr] ${unit}: stopped after ${name} as asked, no summary"
+    exit 0
   fi
 done
 
