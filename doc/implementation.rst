@@ -483,8 +483,14 @@ Run ``make pnr`` to lay out every unit in ``syn/pnr/units.txt``, or
 ``make pnr-<unit>`` for one of them. You can run two units at once with
 ``make -j 2 pnr``. Every unit uses the template ``syn/pnr/config.mk`` with its
 own top module, parameters, core utilization and placement density from
-``syn/pnr/units.txt``. The flow runs with ``NUM_CORES=2`` and writes its
-work folders to ``build/pnr/<unit>/``.
+``syn/pnr/units.txt``. A dash in the parameter column builds the module with
+its own defaults, as for the leaves below. A unit that needs other flow
+settings has them in ``syn/pnr/unit_<unit>.mk``, which the template includes
+last. The flow runs with ``NUM_CORES=2`` and writes its work folders to
+``build/pnr/<unit>/``. Set ``MLD_LAST_STAGE=grt`` (or ``floorplan``,
+``place``, ``cts``) to stop after that stage, for example to read the pin
+placement and the congestion report before a long detailed route. Such a
+run writes no summary.
 
 After routing, ``syn/pnr/report_unit.tcl`` reads the final database with the
 extracted parasitics and reports the setup and hold slack at both corners,
@@ -494,9 +500,63 @@ every net is routed, the DRC count is zero and no setup or hold slack is
 negative at either corner. ``make pnr-summary`` collects
 ``build/pnr/<unit>/summary.txt`` into ``build/pnr/summary.txt``.
 
-The array is laid out by its PE (mld_pe_narrow and mld_pe_wide). The column
-(mld_pea_col at ROWS=8, about 26,000 cells) is in the unit list, but it has
-not been laid out yet.
+A unit too large to lay out whole is laid out by its repeated leaf modules.
+About 60,000 cells fill the memory of the shared machine in detailed routing,
+and about 30,000 cells route in an hour. The
+leaves have no parameters, so they are the same at both sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Leaf
+     - Unit
+     - Count at full size
+     - Cells at full size (``make synth``)
+   * - mld_pe_narrow, mld_pe_wide
+     - mld_pea
+     - 31 and 4 columns of 32
+     - 4,242 and 5,393 (laid out)
+   * - mld_pea_col (ROWS=8)
+     - mld_pea
+     - 11 in the reduced build
+     - about 26,000 at ROWS=8
+   * - mld_chk_lane
+     - mld_chk
+     - 35
+     - 31,863
+   * - mld_vpu_lane
+     - mld_vpu
+     - 33
+     - 15,840
+   * - mld_vpu_wmac
+     - mld_vpu
+     - 33
+     - 8,063
+   * - mld_vpu_wchk
+     - mld_vpu
+     - 32
+     - 18,533
+   * - mld_cse_win_lane
+     - mld_cse
+     - 32
+     - 22,487
+   * - mld_cse_cstage
+     - mld_cse
+     - 32
+     - 3,500
+   * - mld_cse_wcol
+     - mld_cse
+     - 34
+     - 5,837
+   * - mld_cse_alane
+     - mld_cse
+     - 32
+     - 6,081
+
+The shells of mld_chk, mld_vpu and mld_cse, with their leaves as macros,
+have not been laid out. The stock flow builds such a block only from leaf
+abstracts that it has routed first, and no leaf of these units has been
+routed yet.
 
 The table below was measured with ``make pnr-<unit>``. Slack is in ps,
 area in um2 and runtime is the wall time of the flow on a shared machine.
@@ -546,8 +606,140 @@ Hold is the worst hold slack at each corner, and every TNS was zero.
      - 0
      - 1,512
 
-All three units pass. mld_saf and mld_pe_narrow were laid out from commit
-``1ea2fc4b36f3`` and mld_pe_wide from ``c4f921012dcf``.
+All three units pass. mld_saf (before its shadows were added) and
+mld_pe_narrow were laid out from commit ``1ea2fc4b36f3`` and mld_pe_wide from
+``c4f921012dcf``.
+
+The units below have not been routed. Each stopped in detailed routing, and
+the violation count is the last one that the router printed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Attempt
+     - Commit
+     - Stage reached
+     - Violations
+     - Why it stopped
+   * - mld_pea_col (ROWS=8)
+     - 1
+     - ``420f62ea2118``
+     - first detailed-route pass, 70%
+     - 2,370
+     - killed by the kernel when the shared machine ran out of memory (peak 7.65 GB)
+   * - mld_rcv
+     - 1
+     - not recorded
+     - second pass
+     - 4,706 after the first pass
+     - stopped for time
+   * - mld_saf (with shadows)
+     - 1
+     - ``323c62ef36d1``
+     - second pass
+     - 4,451 after the first pass
+     - stopped for time
+
+mld_pea_col (31,547 instances, 310 pins) placed at 45% utilization, passed
+clock tree synthesis with 14 hold buffers and global routing with 6 more, no
+overflow on any layer (M2 28%, M3 24%) and a clock slack of +474 ps
+(``make pnr-pea_col``, log ``5_1_grt.log``). Its memory grew to 7.1 GB by 70%
+of the first detailed-route pass, so a second attempt needs about 8 GB free
+beside the other layouts.
+
+Detailed routing of mld_rcv
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr-rcv`` with ``MLD_LAST_STAGE=grt`` and then the full route, on
+commit ``abbe2d514257`` (the RTL of ``420f62ea2118``), gave the figures
+below. The run was stopped in the second pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - Die, utilization
+     - 68.7 um on a side, 45%, 13,744 instances
+   * - Pins
+     - 974 on 2,800 slots of M4 and M5 (35%)
+   * - Flops
+     - 2,007 DFFASRHQNx1, each with its own TIEHI cell on the set pin
+   * - Global routing
+     - no overflow, M2 38%, M3 32%, M4 10%, M5 3%, clock slack +320.5 ps
+   * - First detailed-route pass
+     - 4,706 violations in 24 minutes, 4.8 GB
+
+The violations of the first pass by rule and layer were these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - M1
+     - M2
+     - M3
+     - M4
+     - M5
+     - Vias
+   * - eolKeepOut
+     - 0
+     - 1,938
+     - 106
+     - 49
+     - 0
+     - 0
+   * - Recheck
+     - 0
+     - 806
+     - 474
+     - 69
+     - 7
+     - 0
+   * - Short
+     - 0
+     - 396
+     - 56
+     - 2
+     - 5
+     - 4 (V2, V3)
+   * - EOL
+     - 0
+     - 312
+     - 36
+     - 12
+     - 0
+     - 0
+   * - Metal spacing
+     - 93
+     - 104
+     - 208
+     - 8
+     - 0
+     - 0
+   * - Cut spacing
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 21 (V3, V4)
+
+Nine in ten violations are on M2 and M3, and the pin layers M4 and M5 have
+under 3%. Global routing left every layer below 40%, and the first 20% of
+the pass routed without a violation. The violations are therefore local to
+the packed rows, where the router must reach the pins of neighbouring cells
+on M2 through the ASAP7 end-of-line keep-out, and not a shortage of tracks
+or of pin slots. Every flop of mld_rcv has an asynchronous reset and maps to
+DFFASRHQNx1, whose unused set pin takes a tie cell placed beside it, so the
+rows hold more pins than the cell count suggests.
+
+The second attempt keeps one free site on each side of every cell in
+detailed placement and two in global placement
+(``syn/pnr/unit_rcv.mk``), and lowers the utilization to 30% and the
+placement density to 0.50 to make room for the padding. It was started
+from commit ``897351ffc429``, whose RTL is that of ``420f62ea2118``.
 
 Safety monitor layout
 ---------------------
@@ -586,10 +778,41 @@ new duplicated valids and abort-drain bounds.
      - -236.5
      - -155.2
 
-After global routing the flow found no setup or hold violation, with a clock
-slack of +545.6 ps (``make pnr-saf``, log ``5_1_grt.log``). Detailed routing
-had finished its first pass with 4,451 violations and was still running when
-the work ended, so mld_saf with its shadows has no routed figures yet.
+On commit ``323c62ef36d1`` the flow found no setup or hold violation after
+global routing, with a clock slack of +545.6 ps (``make pnr-saf``, log
+``5_1_grt.log``). Detailed routing had finished its first pass with 4,451
+violations and was stopped for time, so mld_saf with its shadows has no
+routed figures yet.
+
+With the duplicated valids and drain bounds, mld_saf has 5,411 pins, and
+3,224 of them reach no cell after synthesis removes the taps that no shadow
+reads. At 20% utilization the die is 128 um on a side with 5,268 pin slots at
+the default spacing of two tracks on M4 and M5, so pin placement stops
+(PPL-0024). ``make pnr-saf`` with ``MLD_LAST_STAGE`` on commit
+``abbe2d514257`` and 12% utilization gave the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - Die, utilization
+     - 164 um on a side, 12%, 23,189 instances
+   * - Pins
+     - 5,411 on 6,768 slots of M4 and M5 (80%), 2,187 of them with a load
+   * - Flops with asynchronous reset
+     - 2,687 tie cells inserted for their set pins
+   * - Global routing
+     - no overflow, M2 10%, M3 9%, M4 4%, M5 2%
+   * - Pin net wirelength (HPWL)
+     - 122.5 mm, against 10.1 mm for the 974 pins of mld_rcv
+
+Global routing has tracks to spare on every layer, and the pin layers carry
+little of the demand. mld_saf has the same packed rows of reset flops and
+tie cells as mld_rcv, so the second attempt uses the same padding
+(``syn/pnr/unit_saf.mk``) at 12% utilization, which gives the pins their
+slots, and a placement density of 0.45. It was started from commit
+``ba8c2c42cbb3``, whose RTL is that of ``420f62ea2118``.
 
 Gate-level reset check
 ----------------------
@@ -820,5 +1043,5 @@ The following was not run or did not finish:
 * Whole-design synthesis in one run was not attempted. The blocks add up to
   about 7.4 million cells, which would not fit in the memory of the shared
   machine.
-* The layout of mld_rcv, mld_pea_col and every larger unit was not run. On
-  the shared machine a 5,000-cell unit takes 25 to 90 minutes.
+* No unit larger than mld_pe_wide has been routed (Unit layout). On the
+  shared machine a 5,000-cell unit takes 25 to 90 minutes.

@@ -92,7 +92,27 @@ beside it. Targets are the customer's figures.
 | Narrow PE, slow corner, 2.5 ns, before placement | no negative slack | +511 ps | `make syn-units` |
 | Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +386 ps | `make syn-units` |
 | Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 22 of 22 blocks synthesized, all with positive slack (worst +41 ps, checker shell; checker lane +110 ps, mld_acc +156 ps, mld_rcv +850 ps, mld_spm +717 ps, mld_cse shell +742 ps, mld_vpu shell +284 ps, mld_saf +413 ps with its record and count compares, window sum lane +425 ps, window check +339 ps, window MAC +337 ps). Each block was run on the commit doc/implementation.rst gives; the checker figures predate the magnitude weight check comparator, and no block was run again on the merged design | `make synth-<block>` |
-| Layout of mld_saf, mld_pe_narrow, mld_pe_wide at both corners | routed, no DRC, no negative slack | all three pass (mld_saf before its shadows were added) | `make pnr-<unit>` |
+| Layout of the units at both corners (doc/implementation.rst) | routed, no DRC, no negative slack | mld_pe_narrow, mld_pe_wide and mld_saf before its shadows pass; no other unit is routed yet (table below) | `make pnr-<unit>` |
+
+The layout runs at the reduced size (8 rows by 11 columns, 64 KiB). A unit
+is laid out whole when it fits the memory of the machine (about 60,000 cells
+in detailed routing), and otherwise by its repeated leaves. Cells are from
+`make gls-<unit>` at the reduced size, or from `make synth` where a unit has
+not been synthesized at that size.
+
+| Unit | Cells | Laid out | Result |
+| --- | --- | --- | --- |
+| mld_saf | 19,866 | whole | passed before its shadows were added; with them, the first attempt stopped for time at 4,451 violations and the second is described in doc/implementation.rst |
+| mld_rcv | 12,361 | whole | the first attempt stopped for time at 4,706 violations; the second is described in doc/implementation.rst |
+| mld_pea | 11 columns of about 26,000 | by column (mld_pea_col, ROWS=8) and by PE | mld_pe_narrow and mld_pe_wide pass; mld_pea_col was killed at 2,370 violations when the machine ran out of memory; the shell was not run |
+| mld_chk | 476,232 | by leaves | not run, because mld_chk_lane (31,863 cells) is being restructured; the shell was not run |
+| mld_vpu | 516,537 in the full-size shell alone | by leaves | not run: mld_vpu_lane, mld_vpu_wmac and mld_vpu_wchk are in the unit list; the shell was not run |
+| mld_cse | about 1.31 million at full size | by leaves | not run: mld_cse_win_lane, mld_cse_cstage, mld_cse_wcol and mld_cse_alane are in the unit list; the shell was not run |
+| mld_dma | 85,838 | not run | too large to lay out whole, and no leaf split has been made |
+| mld_spm | 63,202 | not run | too large to lay out whole, and no leaf split has been made |
+| mld_cmd | 60,131 | not run | at the memory limit of the machine, and no leaf split has been made |
+| mld_acc | 49,366 | not run | fits the memory, but would take about 100 minutes, and no slot was free |
+| mld_feed | 244,926 at full size, not synthesized at the reduced size | not run | too large to lay out whole, and no leaf split has been made |
 
 ## Known issues
 
@@ -122,7 +142,7 @@ Features not built or simplified:
 - The duplicates of the combinational scratchpad request valids and of `feed_cse_win_valid` are second copies of their requesters' valid terms; no netlist check shows that synthesis keeps them apart from the primaries.
 - The drain count of an aborted tag (codes 0x04 to 0x07) ends when a new job of the same tag starts its load, so a tile still held at that point is not reported. A stalled drain is reported at a fixed bound from the abort, 167,936 cycles in the reduced build (368,640 at the full size), which is long against a job because it covers the largest legal job's tag hold twice.
 - A status valid and its duplicate stuck together outside a status step write nothing and raise no alarm, but hold back the running job's stores, so that job ends only by its watchdog.
-- `make pnr-saf` on mld_saf as it was before its new duplicated valids and drain bounds passes clock tree synthesis (18 hold buffers, once the port delays are timed from a register clock pin) and global routing with no setup or hold violation, but detailed routing (4,451 violations after its first pass) did not finish, so mld_saf with its shadows has no routed figures. The other units' layout figures predate the register-pin port delays.
+- `make pnr-saf` on mld_saf with its shadows has no routed figures. Its first attempt (commit `323c62ef36d1`) stopped for time after the first detailed-route pass with 4,451 violations. On the design as it lands mld_saf has 5,411 pins, which do not fit the die of 20% utilization (5,268 pin slots), so the second attempt runs at 12% with padded cells (doc/implementation.rst). The other units' layout figures predate the register-pin port delays.
 - top_count_jobs, like the random test and the repair tests, checks a job's retry count only as a range from the model's count to that count plus 4 (the slot count), because the model runs one job at a time and cannot see which tiles run again after a column commit that overlaps their run.
 - A passing run is not held while a third-column witness run on one of its columns is out, because doc/rcv.rst holds a run only behind an undecided failure, and a third column is decided when its witness run starts. A FATAL job can therefore store a tile that passed with a stuck bit's error below the FP check bound (random seed 3136, replayed by top_rand_third_column_beside). The write check of a FATAL job accepts, byte by byte, the old value, the result, the fault-free result and the result of the tiles that pass with the fault, not tile by tile. That last value comes from a model run that skips fatal tiles, which covers array jobs with one stuck bit only.
 - A passing run is held while a located failure on one of its columns is undecided, and that hold assumes that the tile ends of mld_vpu never wait for a release. Only the top-level tests back that assumption, and a held run can wait hundreds of cycles while the failure waits for a free slot.
@@ -133,7 +153,7 @@ Features not built or simplified:
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
-- The reduced mld_spm is missing from `make pnr`, and only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run. `make pnr-rcv` on the design as it lands placed mld_rcv and passed clock tree synthesis and global routing with no setup or hold violation (clock slack +320.5 ps, log `5_1_grt.log`), but detailed routing had 4,706 violations after its first pass and was stopped for time, so mld_rcv has no routed figures.
+- Only mld_saf (before its shadows), mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run. `make pnr-rcv` placed mld_rcv and passed clock tree synthesis and global routing with no setup or hold violation (clock slack +320.5 ps, log `5_1_grt.log`), but its first attempt stopped for time with 4,706 violations after the first detailed-route pass, so mld_rcv has no routed figures. `make pnr-pea_col` (commit `420f62ea2118`) was killed in its first detailed-route pass (2,370 violations at 70%) when the machine ran out of memory. mld_dma, mld_spm, mld_cmd, mld_acc and mld_feed have not been laid out, and the leaves of mld_chk, mld_vpu and mld_cse are in the unit list but have not been run.
 - `make coverage` has not run to its end in one pass. On 44 of the tests of `make test` (run with `make coverage-run` two at a time, list in doc/verification.rst), every unit meets 90% of lines and of branches (lowest rtl/saf at 92.8% of lines, with top_saf_drain not run, so mld_saf_drain.v is at 61.5%), after the elaboration-time select functions of mld_pea.v were excluded with their reason. 168 of 241 functional bins are hit, and the report fails on the other 73 (listed in doc/verification.rst). The recovery paths and design figures of these tests were taken before the last mld_vpu split and testbench sampling change, which have not been run with coverage.
 - In that coverage run the directed top-level tests not built on the random class sampled no jobs, so the WATCHDOG code and the validator codes of top_desc_errors were not counted. The testbench now turns the job sampling off only while a random batch runs.
 - The chk, acc and feed unit tests and fault_smoke build their own testbenches in their scripts without the coverage options, and the model tests simulate no RTL, so `make coverage` gets no data from them.
