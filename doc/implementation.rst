@@ -800,8 +800,8 @@ the default spacing of two tracks on M4 and M5, so pin placement stops
      - 164 um on a side, 12%, 23,189 instances
    * - Pins
      - 5,411 on 6,768 slots of M4 and M5 (80%), 2,187 of them with a load
-   * - Flops with asynchronous reset
-     - 2,687 tie cells inserted for their set pins
+   * - Tie cells
+     - 2,687 TIEHI, most of them on the set pins of reset flops
    * - Global routing
      - no overflow, M2 10%, M3 9%, M4 4%, M5 2%
    * - Pin net wirelength (HPWL)
