@@ -605,10 +605,43 @@ Hold is the worst hold slack at each corner, and every TNS was zero.
      - 0
      - 0
      - 1,512
+   * - mld_rcv (ROWS=8, DCOLS=8, SPM_KIB=64, AW=40)
+     - 16,176
+     - 2,072
+     - 314.0
+     - 1,096.9
+     - 33.4
+     - -6.1
+     - 0
+     - 0
+     - 4,674
+   * - mld_cse_wcol
+     - 7,500
+     - 996
+     - 503.4
+     - 1,281.1
+     - 38.2
+     - -1.2
+     - 0
+     - 0
+     - 1,255
 
-All three units pass. mld_saf (before its shadows were added) and
-mld_pe_narrow were laid out from commit ``1ea2fc4b36f3`` and mld_pe_wide from
-``c4f921012dcf``.
+mld_saf (before its shadows were added) and mld_pe_narrow were laid out from
+commit ``1ea2fc4b36f3``, mld_pe_wide from ``c4f921012dcf``, mld_rcv from
+``897351ffc429`` and mld_cse_wcol from ``75e8504653da``. The RTL of the last
+two commits is that of ``420f62ea2118``. The first three units pass.
+
+mld_rcv and mld_cse_wcol are routed without a violation but fail hold at the
+fast corner, with a hold TNS of -171.6 ps and -4.0 ps. In both, every
+failing path runs from a flop straight to an output port (``rcv_iss_tile``
+and ``wc_int_sum``), against the -50 ps minimum output delay. Hold was
+repaired after clock tree synthesis and global routing with the
+global-route parasitics, and those paths lost up to 6 ps when the extracted
+parasitics replaced them. The template now repairs hold with 20 ps to spare
+(``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``, from commit
+``e66d04cefc50``). Neither unit has been laid out again with the margin.
+The runtime of mld_rcv includes 1,601 s of synthesis, which took 50 s on the
+same RTL when the machine was less loaded.
 
 The units below have not been routed. Each stopped in detailed routing, and
 the violation count is the last one that the router printed.
@@ -738,8 +771,40 @@ rows hold more pins than the cell count suggests.
 The second attempt keeps one free site on each side of every cell in
 detailed placement and two in global placement
 (``syn/pnr/unit_rcv.mk``), and lowers the utilization to 30% and the
-placement density to 0.50 to make room for the padding. It was started
-from commit ``897351ffc429``, whose RTL is that of ``420f62ea2118``.
+placement density to 0.50 to make room for the padding. It was run from
+commit ``897351ffc429``, whose RTL is that of ``420f62ea2118``. The passes
+of its detailed route ended with the counts below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - mld_rcv, padded (violations)
+     - mld_cse_wcol, not padded (violations)
+   * - 1
+     - 3,942
+     - 2,054
+   * - 2
+     - 480
+     - 268
+   * - 3
+     - 252
+     - 120
+   * - 4
+     - 7
+     - 11
+   * - 5
+     - 0
+     - 0
+
+The padding lowered the first pass by only 16%, and the M2 keep-out count
+hardly moved (1,896 against 1,938). mld_cse_wcol, at 45% without padding,
+converged in the same five passes. A first pass with thousands of
+violations is therefore normal for these blocks, and the router clears them
+in the following passes. The first attempts of mld_rcv and mld_saf stopped
+because each pass took 15 to 25 minutes on the loaded machine, and the
+detailed route of mld_rcv took 34 minutes and 6.1 GB in all. The padding is
+kept, because it does not cost timing here and lowers the first pass.
 
 Safety monitor layout
 ---------------------
