@@ -801,10 +801,11 @@ The padding lowered the first pass by only 16%, and the M2 keep-out count
 hardly moved (1,896 against 1,938). mld_cse_wcol, at 45% without padding,
 converged in the same five passes. A first pass with thousands of
 violations is therefore normal for these blocks, and the router clears them
-in the following passes. The first attempts of mld_rcv and mld_saf stopped
-because each pass took 15 to 25 minutes on the loaded machine, and the
-detailed route of mld_rcv took 34 minutes and 6.1 GB in all. The padding is
-kept, because it does not cost timing here and lowers the first pass.
+in the following passes. The first attempts of mld_rcv and mld_saf were
+stopped for time in their second pass. On the loaded machine the first pass
+of mld_rcv took 24 minutes unpadded and 15 minutes padded, and its whole
+detailed route took 34 minutes and 6.1 GB. The padding is kept, since it
+lowers the first pass.
 
 Safety monitor layout
 ---------------------
