@@ -26,13 +26,13 @@ export MACRO_PLACE_HALO = 2 2
 # Sign off at the slow corner and check hold at the fast one
 export CORNER = WC
 export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Repair hold with 20 ps to spare
 # Repair runs on global-route parasitics, and the routed flop-to-output paths of mld_rcv and mld_cse_wcol then
 # lost up to 6 ps at the fast corner.
 export HOLD_SLACK_MARGIN = 20
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = $(MLD_UTIL)
 export CORE_ASPECT_RATIO = 1
