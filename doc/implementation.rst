@@ -673,6 +673,12 @@ the violation count is the last one that the router printed.
      - second pass
      - 4,451 after the first pass
      - stopped for time
+   * - mld_saf (with shadows)
+     - 2
+     - ``ba8c2c42cbb3``
+     - first detailed-route pass, 60%
+     - 2,287
+     - stopped for time, at 11.6 GB
 
 mld_pea_col (31,547 instances, 310 pins) placed at 45% utilization, passed
 clock tree synthesis with 14 hold buffers and global routing with 6 more, no
@@ -877,8 +883,19 @@ Global routing has tracks to spare on every layer, and the pin layers carry
 little of the demand. mld_saf has the same packed rows of reset flops and
 tie cells as mld_rcv, so the second attempt uses the same padding
 (``syn/pnr/unit_saf.mk``) at 12% utilization, which gives the pins their
-slots, and a placement density of 0.45. It was started from commit
+slots, and a placement density of 0.45. It was run from commit
 ``ba8c2c42cbb3``, whose RTL is that of ``420f62ea2118``.
+
+The second attempt passed clock tree synthesis with 33 hold buffers and
+global routing with one more, no overflow (M2 15%, M3 16%) and a clock slack
+of +471.4 ps. Its detailed route had reached 60% of the first pass with
+2,287 violations after 32 minutes when the run was lost with the shell that
+started it, at 00:00 UTC, and it was not started again for lack of time.
+The count is close to the 2,370 of mld_pea_col at 70% and to the 1,809 of
+mld_rcv at 60%, whose routes went on to converge, but the die of 164 um on a
+side took 11.6 GB by then, against 10.5 GB at half of the first pass
+without padding. The next attempt needs the machine to itself, or pins on
+M6 and M7 as well, so that the die can shrink back to about 128 um.
 
 Gate-level reset check
 ----------------------

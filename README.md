@@ -102,7 +102,7 @@ not been synthesized at that size.
 
 | Unit | Cells | Laid out | Result |
 | --- | --- | --- | --- |
-| mld_saf | 19,866 | whole | passed before its shadows were added; with them, the first attempt stopped for time at 4,451 violations and the second is described in doc/implementation.rst |
+| mld_saf | 19,866 | whole | passed before its shadows were added; with them, the first attempt stopped for time at 4,451 violations after the first detailed-route pass and the second at 2,287 violations at 60% of that pass |
 | mld_rcv | 12,361 | whole | routed on the second attempt with no DRC and no setup violation, but fails hold at the fast corner by 6.1 ps (TNS -171.6 ps) on flop-to-output paths |
 | mld_pea | 11 columns of about 26,000 | by column (mld_pea_col, ROWS=8) and by PE | mld_pe_narrow and mld_pe_wide pass; mld_pea_col was killed at 2,370 violations when the machine ran out of memory; the shell was not run |
 | mld_chk | 476,232 | by leaves | not run, because mld_chk_lane (31,863 cells) is being restructured; the shell was not run |
@@ -142,7 +142,7 @@ Features not built or simplified:
 - The duplicates of the combinational scratchpad request valids and of `feed_cse_win_valid` are second copies of their requesters' valid terms; no netlist check shows that synthesis keeps them apart from the primaries.
 - The drain count of an aborted tag (codes 0x04 to 0x07) ends when a new job of the same tag starts its load, so a tile still held at that point is not reported. A stalled drain is reported at a fixed bound from the abort, 167,936 cycles in the reduced build (368,640 at the full size), which is long against a job because it covers the largest legal job's tag hold twice.
 - A status valid and its duplicate stuck together outside a status step write nothing and raise no alarm, but hold back the running job's stores, so that job ends only by its watchdog.
-- `make pnr-saf` on mld_saf with its shadows has no routed figures. Its first attempt (commit `323c62ef36d1`) stopped for time after the first detailed-route pass with 4,451 violations. On the design as it lands mld_saf has 5,411 pins, which do not fit the die of 20% utilization (5,268 pin slots), so the second attempt runs at 12% with padded cells (doc/implementation.rst). The other units' layout figures predate the register-pin port delays.
+- `make pnr-saf` on mld_saf with its shadows has no routed figures. Its first attempt (commit `323c62ef36d1`) stopped for time after the first detailed-route pass with 4,451 violations. On the design as it lands mld_saf has 5,411 pins, which do not fit the die of 20% utilization (5,268 pin slots), so the second attempt (commit `ba8c2c42cbb3`) ran at 12% with padded cells. It passed clock tree synthesis and global routing (clock slack +471.4 ps) and stopped for time at 60% of the first detailed-route pass with 2,287 violations and 11.6 GB of memory (doc/implementation.rst). The other units' layout figures predate the register-pin port delays.
 - top_count_jobs, like the random test and the repair tests, checks a job's retry count only as a range from the model's count to that count plus 4 (the slot count), because the model runs one job at a time and cannot see which tiles run again after a column commit that overlaps their run.
 - A passing run is not held while a third-column witness run on one of its columns is out, because doc/rcv.rst holds a run only behind an undecided failure, and a third column is decided when its witness run starts. A FATAL job can therefore store a tile that passed with a stuck bit's error below the FP check bound (random seed 3136, replayed by top_rand_third_column_beside). The write check of a FATAL job accepts, byte by byte, the old value, the result, the fault-free result and the result of the tiles that pass with the fault, not tile by tile. That last value comes from a model run that skips fatal tiles, which covers array jobs with one stuck bit only.
 - A passing run is held while a located failure on one of its columns is undecided, and that hold assumes that the tile ends of mld_vpu never wait for a release. Only the top-level tests back that assumption, and a held run can wait hundreds of cycles while the failure waits for a free slot.
