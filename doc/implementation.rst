@@ -891,10 +891,11 @@ global routing with one more, no overflow (M2 15%, M3 16%) and a clock slack
 of +471.4 ps. Its detailed route had reached 60% of the first pass with
 2,287 violations after 32 minutes when the run was lost with the shell that
 started it, at 00:00 UTC, and it was not started again for lack of time.
-The count is close to the 2,370 of mld_pea_col at 70% and to the 1,809 of
-mld_rcv at 60%, whose routes went on to converge, but the die of 164 um on a
-side took 11.6 GB by then, against 10.5 GB at half of the first pass
-without padding. The next attempt needs the machine to itself, or pins on
+The count is in line with other units at the same point of the first pass
+(1,809 for the first mld_rcv attempt at 60%, 2,370 for mld_pea_col at 70%),
+and the routes of mld_rcv and mld_cse_wcol cleared such counts in five
+passes. The die of 164 um on a side took 11.6 GB by then, against 10.5 GB
+at half of the first pass without padding. The next attempt needs the machine to itself, or pins on
 M6 and M7 as well, so that the die can shrink back to about 128 um.
 
 Gate-level reset check
