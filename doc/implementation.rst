@@ -555,8 +555,8 @@ leaves have no parameters, so they are the same at both sizes.
 
 The shells of mld_chk, mld_vpu and mld_cse, with their leaves as macros,
 have not been laid out. The stock flow builds such a block only from leaf
-abstracts that it has routed first, and no leaf of these units has been
-routed yet.
+abstracts that it has routed first, and mld_cse_wcol is the only one of
+these leaves routed so far.
 
 The table below was measured with ``make pnr-<unit>``. Slack is in ps,
 area in um2 and runtime is the wall time of the flow on a shared machine.
@@ -643,7 +643,7 @@ parasitics replaced them. The template now repairs hold with 20 ps to spare
 The runtime of mld_rcv includes 1,601 s of synthesis, which took 50 s on the
 same RTL when the machine was less loaded.
 
-The units below have not been routed. Each stopped in detailed routing, and
+The attempts below did not finish. Each stopped in detailed routing, and
 the violation count is the last one that the router printed.
 
 .. list-table::
