@@ -555,8 +555,8 @@ leaves have no parameters, so they are the same at both sizes.
 
 The shells of mld_chk, mld_vpu and mld_cse, with their leaves as macros,
 have not been laid out. The stock flow builds such a block only from leaf
-abstracts that it has routed first, and only mld_cse_wcol, mld_cse_alane
-and mld_cse_cstage of these leaves have been routed so far.
+abstracts that it has routed first, and only mld_cse_wcol, mld_cse_alane,
+mld_cse_cstage and mld_vpu_wmac of these leaves have been routed so far.
 
 The table below was measured with ``make pnr-<unit>``. Slack is in ps,
 area in um2 and runtime is the wall time of the flow on a shared machine.
@@ -645,14 +645,25 @@ Hold is the worst hold slack at each corner, and every TNS was zero.
      - 0
      - 0
      - 626
+   * - mld_vpu_wmac
+     - 9,617
+     - 1,269
+     - 692.1
+     - 1,643.1
+     - 16.4
+     - 17.3
+     - 0
+     - 0
+     - 936
 
 mld_saf (before its shadows were added) and mld_pe_narrow were laid out from
 commit ``1ea2fc4b36f3``, mld_pe_wide from ``c4f921012dcf``, mld_rcv from
 ``897351ffc429``, mld_cse_wcol from ``75e8504653da``, mld_cse_alane from
-``e66d04cefc50`` and mld_cse_cstage from ``d89ff914c3fd``. The RTL of the
-last four commits is that of ``420f62ea2118``. mld_saf, mld_pe_narrow,
-mld_pe_wide, mld_cse_alane and mld_cse_cstage pass. mld_cse_alane and
-mld_cse_cstage were laid out with the hold margin below. The run of
+``e66d04cefc50`` and mld_cse_cstage and mld_vpu_wmac from
+``d89ff914c3fd``. The RTL of the last four commits is that of
+``420f62ea2118``. mld_saf, mld_pe_narrow, mld_pe_wide, mld_cse_alane,
+mld_cse_cstage and mld_vpu_wmac pass. The last three were laid out with the
+hold margin below. The run of
 mld_cse_alane was lost in its first detailed-route pass and resumed from
 its global route, so its runtime covers only the detailed route and the
 report, and the stages before them took 278 s.
@@ -666,7 +677,7 @@ global-route parasitics, and those paths lost up to 6 ps when the extracted
 parasitics replaced them. The template now repairs hold with 20 ps to spare
 (``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``, from commit
 ``e66d04cefc50``). Neither unit has been laid out again with the margin,
-and both units laid out with it since meet hold at both corners.
+and the three units laid out with it since meet hold at both corners.
 The runtime of mld_rcv includes 1,601 s of synthesis, which took 50 s on the
 same RTL when the machine was less loaded.
 

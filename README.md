@@ -92,7 +92,7 @@ beside it. Targets are the customer's figures.
 | Narrow PE, slow corner, 2.5 ns, before placement | no negative slack | +511 ps | `make syn-units` |
 | Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +386 ps | `make syn-units` |
 | Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 22 of 22 blocks synthesized, all with positive slack (worst +41 ps, checker shell; checker lane +110 ps, mld_acc +156 ps, mld_rcv +850 ps, mld_spm +717 ps, mld_cse shell +742 ps, mld_vpu shell +284 ps, mld_saf +413 ps with its record and count compares, window sum lane +425 ps, window check +339 ps, window MAC +337 ps). Each block was run on the commit doc/implementation.rst gives; the checker figures predate the magnitude weight check comparator, and no block was run again on the merged design | `make synth-<block>` |
-| Layout of the units at both corners (doc/implementation.rst) | routed, no DRC, no negative slack | mld_pe_narrow, mld_pe_wide, mld_cse_alane, mld_cse_cstage and mld_saf before its shadows pass. mld_rcv and mld_cse_wcol are routed with no DRC and no setup violation but miss hold at the fast corner (-6.1 ps and -1.2 ps). mld_saf with its shadows and mld_pea_col are not routed (table below) | `make pnr-<unit>` |
+| Layout of the units at both corners (doc/implementation.rst) | routed, no DRC, no negative slack | mld_pe_narrow, mld_pe_wide, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac and mld_saf before its shadows pass. mld_rcv and mld_cse_wcol are routed with no DRC and no setup violation but miss hold at the fast corner (-6.1 ps and -1.2 ps). mld_saf with its shadows and mld_pea_col are not routed (table below) | `make pnr-<unit>` |
 
 The layout runs at the reduced size (8 rows by 11 columns, 64 KiB). A unit
 is laid out whole when it fits the memory of the machine (about 60,000 cells
@@ -106,7 +106,7 @@ not been synthesized at that size.
 | mld_rcv | 12,361 | whole | routed on the second attempt with no DRC and no setup violation, but fails hold at the fast corner by 6.1 ps (TNS -171.6 ps) on flop-to-output paths |
 | mld_pea | 11 columns of about 26,000 | by column (mld_pea_col, ROWS=8) and by PE | mld_pe_narrow and mld_pe_wide pass; mld_pea_col was killed at 2,370 violations when the machine ran out of memory; the shell was not run |
 | mld_chk | 476,232 | by leaves | not run, because mld_chk_lane (31,863 cells) is being restructured; the shell was not run |
-| mld_vpu | 516,537 in the full-size shell alone | by leaves | not run: mld_vpu_lane, mld_vpu_wmac and mld_vpu_wchk are in the unit list; the shell was not run |
+| mld_vpu | 516,537 in the full-size shell alone | by leaves | mld_vpu_wmac passes; mld_vpu_lane and mld_vpu_wchk are in the unit list but were not run; the shell was not run |
 | mld_cse | about 1.31 million at full size | by leaves | mld_cse_alane and mld_cse_cstage pass; mld_cse_wcol is routed with no DRC and no setup violation, but fails hold at the fast corner by 1.2 ps; mld_cse_win_lane was not run; the shell was not run |
 | mld_dma | 85,838 | not run | too large to lay out whole, and no leaf split has been made |
 | mld_spm | 63,202 | not run | too large to lay out whole, and no leaf split has been made |
@@ -153,7 +153,7 @@ Features not built or simplified:
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
-- Only mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_cse_alane and mld_cse_cstage pass their layouts, so `make pnr` fails on the other units. `make pnr-rcv` (commit `897351ffc429`, second attempt) and `make pnr-cse_wcol` (commit `75e8504653da`) route with no DRC, no unrouted net and no setup violation, but miss hold at the fast corner on flop-to-output paths, by 6.1 ps (TNS -171.6 ps) and 1.2 ps (TNS -4.0 ps). The template now repairs hold with 20 ps to spare, and neither unit has been laid out again with it. `make pnr-pea_col` (commit `420f62ea2118`) was killed in its first detailed-route pass (2,370 violations at 70%) when the machine ran out of memory. mld_dma, mld_spm, mld_cmd, mld_acc and mld_feed have not been laid out, and mld_chk_lane, mld_vpu_lane, mld_vpu_wmac, mld_vpu_wchk and mld_cse_win_lane are in the unit list but have not been routed.
+- Only mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_cse_alane, mld_cse_cstage and mld_vpu_wmac pass their layouts, so `make pnr` fails on the other units. `make pnr-rcv` (commit `897351ffc429`, second attempt) and `make pnr-cse_wcol` (commit `75e8504653da`) route with no DRC, no unrouted net and no setup violation, but miss hold at the fast corner on flop-to-output paths, by 6.1 ps (TNS -171.6 ps) and 1.2 ps (TNS -4.0 ps). The template now repairs hold with 20 ps to spare, and neither unit has been laid out again with it. `make pnr-pea_col` (commit `420f62ea2118`) was killed in its first detailed-route pass (2,370 violations at 70%) when the machine ran out of memory. mld_dma, mld_spm, mld_cmd, mld_acc and mld_feed have not been laid out, and mld_chk_lane, mld_vpu_lane, mld_vpu_wchk and mld_cse_win_lane are in the unit list but have not been run.
 - `make coverage` has not run to its end in one pass. On 44 of the tests of `make test` (run with `make coverage-run` two at a time, list in doc/verification.rst), every unit meets 90% of lines and of branches (lowest rtl/saf at 92.8% of lines, with top_saf_drain not run, so mld_saf_drain.v is at 61.5%), after the elaboration-time select functions of mld_pea.v were excluded with their reason. 168 of 241 functional bins are hit, and the report fails on the other 73 (listed in doc/verification.rst). The recovery paths and design figures of these tests were taken before the last mld_vpu split and testbench sampling change, which have not been run with coverage.
 - In that coverage run the directed top-level tests not built on the random class sampled no jobs, so the WATCHDOG code and the validator codes of top_desc_errors were not counted. The testbench now turns the job sampling off only while a random batch runs.
 - The chk, acc and feed unit tests and fault_smoke build their own testbenches in their scripts without the coverage options, and the model tests simulate no RTL, so `make coverage` gets no data from them.
