@@ -560,7 +560,8 @@ mld_cse_cstage and mld_vpu_wmac of these leaves have been routed so far.
 
 The table below was measured with ``make pnr-<unit>``. Slack is in ps,
 area in um2 and runtime is the wall time of the flow on a shared machine.
-Hold is the worst hold slack at each corner, and every TNS was zero.
+Hold is the worst hold slack at each corner. Every setup TNS was zero, and
+so was every hold TNS but the two given below.
 
 .. list-table::
    :header-rows: 1
@@ -668,7 +669,7 @@ mld_cse_alane was lost in its first detailed-route pass and resumed from
 its global route, so its runtime covers only the detailed route and the
 report, and the stages before them took 278 s.
 
-mld_rcv and mld_cse_wcol are routed without a violation but fail hold at the
+mld_rcv and mld_cse_wcol are routed without a DRC violation but fail hold at the
 fast corner, with a hold TNS of -171.6 ps and -4.0 ps. In both, every
 failing path runs from a flop straight to an output port (``rcv_iss_tile``
 and ``wc_int_sum``), against the -50 ps minimum output delay. Hold was
