@@ -955,8 +955,14 @@ Run ``make pnr`` to lay out every unit in ``syn/pnr/units.txt``, or
 ``make pnr-<unit>`` for one of them. You can run two units at once with
 ``make -j 2 pnr``. Every unit uses the template ``syn/pnr/config.mk`` with its
 own top module, parameters, core utilization and placement density from
-``syn/pnr/units.txt``. The flow runs with ``NUM_CORES=2`` and writes its
-work folders to ``build/pnr/<unit>/``.
+``syn/pnr/units.txt``. A dash in the parameter column builds the module with
+its own defaults, as for the leaves below. A unit that needs other flow
+settings has them in ``syn/pnr/unit_<unit>.mk``, which the template includes
+last. The flow runs with ``NUM_CORES=2`` and writes its work folders to
+``build/pnr/<unit>/``. Set ``MLD_LAST_STAGE=grt`` (or ``floorplan``,
+``place``, ``cts``) to stop after that stage, for example to read the pin
+placement and the congestion report before a long detailed route. Such a
+run writes no summary.
 
 After routing, ``syn/pnr/report_unit.tcl`` reads the final database with the
 extracted parasitics and reports the setup and hold slack at both corners,
@@ -966,13 +972,68 @@ every net is routed, the DRC count is zero and no setup or hold slack is
 negative at either corner. ``make pnr-summary`` collects
 ``build/pnr/<unit>/summary.txt`` into ``build/pnr/summary.txt``.
 
-The array is laid out by its PE (mld_pe_narrow and mld_pe_wide). The column
-(mld_pea_col at ROWS=8, about 26,000 cells) is in the unit list, but it has
-not been laid out yet.
+A unit too large to lay out whole is laid out by its repeated leaf modules.
+About 60,000 cells fill the memory of the shared machine in detailed routing,
+and about 30,000 cells route in an hour. The
+leaves have no parameters, so they are the same at both sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Leaf
+     - Unit
+     - Count at full size
+     - Cells at full size (``make synth``)
+   * - mld_pe_narrow, mld_pe_wide
+     - mld_pea
+     - 31 and 4 columns of 32
+     - 4,242 and 5,393 (laid out)
+   * - mld_pea_col (ROWS=8)
+     - mld_pea
+     - 11 in the reduced build
+     - about 26,000 at ROWS=8
+   * - mld_chk_lane
+     - mld_chk
+     - 35
+     - 31,863
+   * - mld_vpu_lane
+     - mld_vpu
+     - 33
+     - 15,840
+   * - mld_vpu_wmac
+     - mld_vpu
+     - 33
+     - 8,063
+   * - mld_vpu_wchk
+     - mld_vpu
+     - 32
+     - 18,533
+   * - mld_cse_win_lane
+     - mld_cse
+     - 32
+     - 22,487
+   * - mld_cse_cstage
+     - mld_cse
+     - 32
+     - 3,500
+   * - mld_cse_wcol
+     - mld_cse
+     - 34
+     - 5,837
+   * - mld_cse_alane
+     - mld_cse
+     - 32
+     - 6,081
+
+The shells of mld_chk, mld_vpu and mld_cse, with their leaves as macros,
+have not been laid out. The stock flow builds such a block only from leaf
+abstracts that it has routed first, and only mld_cse_wcol, mld_cse_alane,
+mld_cse_cstage and mld_vpu_wmac of these leaves have been routed so far.
 
 The table below was measured with ``make pnr-<unit>``. Slack is in ps,
 area in um2 and runtime is the wall time of the flow on a shared machine.
-Hold is the worst hold slack at each corner, and every TNS was zero.
+Hold is the worst hold slack at each corner. Every setup TNS was zero, and
+so was every hold TNS but the two given below.
 
 .. list-table::
    :header-rows: 1
@@ -1017,9 +1078,251 @@ Hold is the worst hold slack at each corner, and every TNS was zero.
      - 0
      - 0
      - 1,512
+   * - mld_rcv (ROWS=8, DCOLS=8, SPM_KIB=64, AW=40)
+     - 16,176
+     - 2,072
+     - 314.0
+     - 1,096.9
+     - 33.4
+     - -6.1
+     - 0
+     - 0
+     - 4,674
+   * - mld_cse_wcol
+     - 7,500
+     - 996
+     - 503.4
+     - 1,281.1
+     - 38.2
+     - -1.2
+     - 0
+     - 0
+     - 1,255
+   * - mld_cse_alane
+     - 7,489
+     - 983
+     - 569.5
+     - 1,312.5
+     - 28.1
+     - 18.1
+     - 0
+     - 0
+     - 745
+   * - mld_cse_cstage
+     - 4,719
+     - 592
+     - 576.0
+     - 1,333.9
+     - 40.5
+     - 21.8
+     - 0
+     - 0
+     - 626
+   * - mld_vpu_wmac
+     - 9,617
+     - 1,269
+     - 692.1
+     - 1,643.1
+     - 16.4
+     - 17.3
+     - 0
+     - 0
+     - 936
 
-All three units pass. mld_saf and mld_pe_narrow were laid out from commit
-``1ea2fc4b36f3`` and mld_pe_wide from ``c4f921012dcf``.
+mld_saf (before its shadows were added) and mld_pe_narrow were laid out from
+commit ``1ea2fc4b36f3``, mld_pe_wide from ``c4f921012dcf``, mld_rcv from
+``897351ffc429``, mld_cse_wcol from ``75e8504653da``, mld_cse_alane from
+``e66d04cefc50`` and mld_cse_cstage and mld_vpu_wmac from
+``d89ff914c3fd``. The RTL of the last four commits is that of
+``420f62ea2118``. mld_saf, mld_pe_narrow, mld_pe_wide, mld_cse_alane,
+mld_cse_cstage and mld_vpu_wmac pass. The last three were laid out with the
+hold margin below. The run of
+mld_cse_alane was lost in its first detailed-route pass and resumed from
+its global route, so its runtime covers only the detailed route and the
+report, and the stages before them took 278 s.
+
+mld_rcv and mld_cse_wcol are routed without a DRC violation but fail hold at the
+fast corner, with a hold TNS of -171.6 ps and -4.0 ps. In both, every
+failing path runs from a flop straight to an output port (``rcv_iss_tile``
+and ``wc_int_sum``), against the -50 ps minimum output delay. Hold was
+repaired after clock tree synthesis and global routing with the
+global-route parasitics, and those paths lost up to 6 ps when the extracted
+parasitics replaced them. The template now repairs hold with 20 ps to spare
+(``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``, from commit
+``e66d04cefc50``). Neither unit has been laid out again with the margin,
+and the three units laid out with it since meet hold at both corners.
+The runtime of mld_rcv includes 1,601 s of synthesis, which took 50 s on the
+same RTL when the machine was less loaded.
+
+The attempts below did not finish. Each stopped in detailed routing, and
+the violation count is the last one that the router printed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Attempt
+     - Commit
+     - Stage reached
+     - Violations
+     - Why it stopped
+   * - mld_pea_col (ROWS=8)
+     - 1
+     - ``420f62ea2118``
+     - first detailed-route pass, 70%
+     - 2,370
+     - killed by the kernel when the shared machine ran out of memory (peak 7.65 GB)
+   * - mld_rcv
+     - 1
+     - not recorded
+     - second pass
+     - 4,706 after the first pass
+     - stopped for time
+   * - mld_saf (with shadows)
+     - 1
+     - ``323c62ef36d1``
+     - second pass
+     - 4,451 after the first pass
+     - stopped for time
+   * - mld_saf (with shadows)
+     - 2
+     - ``ba8c2c42cbb3``
+     - first detailed-route pass, 60%
+     - 2,287
+     - stopped for time, at 11.6 GB
+
+mld_pea_col (31,547 instances, 310 pins) placed at 45% utilization, passed
+clock tree synthesis with 14 hold buffers and global routing with 6 more, no
+overflow on any layer (M2 28%, M3 24%) and a clock slack of +474 ps
+(``make pnr-pea_col``, log ``5_1_grt.log``). Its memory grew to 7.1 GB by 70%
+of the first detailed-route pass, so a second attempt needs about 8 GB free
+beside the other layouts.
+
+Detailed routing of mld_rcv
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr-rcv`` with ``MLD_LAST_STAGE=grt`` and then the full route, on
+commit ``abbe2d514257`` (the RTL of ``420f62ea2118``), gave the figures
+below. The run was stopped in the second pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - Die, utilization
+     - 68.7 um on a side, 45%, 13,744 instances
+   * - Pins
+     - 974 on 2,800 slots of M4 and M5 (35%)
+   * - Flops
+     - 2,007 DFFASRHQNx1, each with its own TIEHI cell on the set pin
+   * - Global routing
+     - no overflow, M2 38%, M3 32%, M4 10%, M5 3%, clock slack +320.5 ps
+   * - First detailed-route pass
+     - 4,706 violations in 24 minutes, 4.8 GB
+
+The violations of the first pass by rule and layer were these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - M1
+     - M2
+     - M3
+     - M4
+     - M5
+     - Vias
+   * - eolKeepOut
+     - 0
+     - 1,938
+     - 106
+     - 49
+     - 0
+     - 0
+   * - Recheck
+     - 0
+     - 806
+     - 474
+     - 69
+     - 7
+     - 0
+   * - Short
+     - 0
+     - 396
+     - 56
+     - 2
+     - 5
+     - 4 (V2, V3)
+   * - EOL
+     - 0
+     - 312
+     - 36
+     - 12
+     - 0
+     - 0
+   * - Metal spacing
+     - 93
+     - 104
+     - 208
+     - 8
+     - 0
+     - 0
+   * - Cut spacing
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 21 (V3, V4)
+
+Nine in ten violations are on M2 and M3, and the pin layers M4 and M5 have
+under 3%. Global routing left every layer below 40%, and the first 20% of
+the pass routed without a violation. The violations are therefore local to
+the packed rows, where the router must reach the pins of neighbouring cells
+on M2 through the ASAP7 end-of-line keep-out, and not a shortage of tracks
+or of pin slots. Every flop of mld_rcv has an asynchronous reset and maps to
+DFFASRHQNx1, whose unused set pin takes a tie cell placed beside it, so the
+rows hold more pins than the cell count suggests.
+
+The second attempt keeps one free site on each side of every cell in
+detailed placement and two in global placement
+(``syn/pnr/unit_rcv.mk``), and lowers the utilization to 30% and the
+placement density to 0.50 to make room for the padding. It was run from
+commit ``897351ffc429``, whose RTL is that of ``420f62ea2118``. The passes
+of its detailed route ended with the counts below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - mld_rcv, padded (violations)
+     - mld_cse_wcol, not padded (violations)
+   * - 1
+     - 3,942
+     - 2,054
+   * - 2
+     - 480
+     - 268
+   * - 3
+     - 252
+     - 120
+   * - 4
+     - 7
+     - 11
+   * - 5
+     - 0
+     - 0
+
+The padding lowered the first pass by only 16%, and the M2 keep-out count
+hardly moved (1,896 against 1,938). mld_cse_wcol, at 45% without padding,
+converged in the same five passes. A first pass with thousands of
+violations is therefore normal for these blocks, and the router clears them
+in the following passes. The first attempts of mld_rcv and mld_saf were
+stopped for time in their second pass. On the loaded machine the first pass
+of mld_rcv took 24 minutes unpadded and 15 minutes padded, and its whole
+detailed route took 34 minutes and 6.1 GB. The padding is kept, since it
+lowers the first pass.
 
 Safety monitor layout
 ---------------------
@@ -1058,10 +1361,53 @@ new duplicated valids and abort-drain bounds.
      - -236.5
      - -155.2
 
-After global routing the flow found no setup or hold violation, with a clock
-slack of +545.6 ps (``make pnr-saf``, log ``5_1_grt.log``). Detailed routing
-had finished its first pass with 4,451 violations and was still running when
-the work ended, so mld_saf with its shadows has no routed figures yet.
+On commit ``323c62ef36d1`` the flow found no setup or hold violation after
+global routing, with a clock slack of +545.6 ps (``make pnr-saf``, log
+``5_1_grt.log``). Detailed routing had finished its first pass with 4,451
+violations and was stopped for time, so mld_saf with its shadows has no
+routed figures yet.
+
+With the duplicated valids and drain bounds, mld_saf has 5,411 pins, and
+3,224 of them reach no cell after synthesis removes the taps that no shadow
+reads. At 20% utilization the die is 128 um on a side with 5,268 pin slots at
+the default spacing of two tracks on M4 and M5, so pin placement stops
+(PPL-0024). ``make pnr-saf`` with ``MLD_LAST_STAGE`` on commit
+``abbe2d514257`` and 12% utilization gave the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - Die, utilization
+     - 164 um on a side, 12%, 23,189 instances
+   * - Pins
+     - 5,411 on 6,768 slots of M4 and M5 (80%), 2,187 of them with a load
+   * - Tie cells
+     - 2,687 TIEHI, most of them on the set pins of reset flops
+   * - Global routing
+     - no overflow, M2 10%, M3 9%, M4 4%, M5 2%
+   * - Pin net wirelength (HPWL)
+     - 122.5 mm, against 10.1 mm for the 974 pins of mld_rcv
+
+Global routing has tracks to spare on every layer, and the pin layers carry
+little of the demand. mld_saf has the same packed rows of reset flops and
+tie cells as mld_rcv, so the second attempt uses the same padding
+(``syn/pnr/unit_saf.mk``) at 12% utilization, which gives the pins their
+slots, and a placement density of 0.45. It was run from commit
+``ba8c2c42cbb3``, whose RTL is that of ``420f62ea2118``.
+
+The second attempt passed clock tree synthesis with 33 hold buffers and
+global routing with one more, no overflow (M2 15%, M3 16%) and a clock slack
+of +471.4 ps. Its detailed route had reached 60% of the first pass with
+2,287 violations after 32 minutes when the run was lost with the shell that
+started it, at 00:00 UTC, and it was not started again for lack of time.
+The count is in line with other units at the same point of the first pass
+(1,809 for the first mld_rcv attempt at 60%, 2,370 for mld_pea_col at 70%),
+and the routes of mld_rcv and mld_cse_wcol cleared such counts in five
+passes. The die of 164 um on a side took 11.6 GB by then, against 10.5 GB
+at half of the first pass without padding. The next attempt needs the machine to itself, or pins on
+M6 and M7 as well, so that the die can shrink back to about 128 um.
 
 Gate-level reset check
 ----------------------
@@ -1343,5 +1689,5 @@ The following was not run or did not finish:
 * Whole-design synthesis in one run was not attempted. The blocks add up to
   about 8.4 million cells, which would not fit in the memory of the shared
   machine.
-* The layout of mld_rcv, mld_pea_col and every larger unit was not run. On
-  the shared machine a 5,000-cell unit takes 25 to 90 minutes.
+* No unit larger than mld_pe_wide has been routed (Unit layout). On the
+  shared machine a 5,000-cell unit takes 25 to 90 minutes.

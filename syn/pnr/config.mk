@@ -29,9 +29,17 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Repair hold with 20 ps to spare
+# Repair runs on global-route parasitics, and the routed flop-to-output paths of mld_rcv and mld_cse_wcol then
+# lost up to 6 ps at the fast corner.
+export HOLD_SLACK_MARGIN = 20
+
 export CORE_UTILIZATION = $(MLD_UTIL)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = $(MLD_DENSITY)
 
 export NUM_CORES = 2
+
+# Add a unit's own settings where it has them
+-include $(MLD_ROOT)/syn/pnr/unit_$(MLD_UNIT).mk

@@ -95,7 +95,27 @@ beside it. Targets are the customer's figures.
 | Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +386 ps | `make syn-units` |
 | Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 26 of 26 blocks synthesized on commit `420f62ea2118` (mld_rcv, mld_dma and the two mld_chk blocks on `101592cca7fa`), every timed block with positive slack (worst +38 ps, mld_cmd; wide array columns +40 and +41 ps, checker shell +78 ps and checker lane +344 ps with the shared tile-end work, mld_dma +525 ps with its store staging banks, mld_rcv +243 ps, mld_acc +127 ps, mld_vpu shell +338 ps, mld_feed +615 ps with the window stream parity, mld_saf +413 ps). mld_vpu_lanes, the input selects of the post-processor lanes, has no register and no path between its ports, so it is timed only within `make synth-time-vpu` | `make synth-<block>` |
 | Units timed whole from their block netlists, slow corner, before placement | no negative slack | mld_vpu +129 ps, mld_chk +41 ps (on `420f62ea2118`, before the shared tile-end work; not run since), mld_cse -948 ps on the unbuffered window sum read index (known issues); mld_pea not joined (known issues) | `make synth-time-vpu`, `make synth-time-chk`, `make synth-time-cse` |
-| Layout of mld_saf, mld_pe_narrow, mld_pe_wide at both corners | routed, no DRC, no negative slack | all three pass (mld_saf before its shadows were added) | `make pnr-<unit>` |
+| Layout of the units at both corners (doc/implementation.rst) | routed, no DRC, no negative slack | mld_pe_narrow, mld_pe_wide, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac and mld_saf before its shadows pass. mld_rcv and mld_cse_wcol are routed with no DRC and no setup violation but miss hold at the fast corner (-6.1 ps and -1.2 ps). mld_saf with its shadows and mld_pea_col are not routed (table below) | `make pnr-<unit>` |
+
+The layout runs at the reduced size (8 rows by 11 columns, 64 KiB). A unit
+is laid out whole when it fits the memory of the machine (about 60,000 cells
+in detailed routing), and otherwise by its repeated leaves. Cells are from
+`make gls-<unit>` at the reduced size, or from `make synth` where a unit has
+not been synthesized at that size.
+
+| Unit | Cells | Laid out | Result |
+| --- | --- | --- | --- |
+| mld_saf | 19,866 | whole | passed before its shadows were added; with them, the first attempt stopped for time at 4,451 violations after the first detailed-route pass and the second at 2,287 violations at 60% of that pass |
+| mld_rcv | 12,361 | whole | routed on the second attempt with no DRC and no setup violation, but fails hold at the fast corner by 6.1 ps (TNS -171.6 ps) on flop-to-output paths |
+| mld_pea | 11 columns of about 26,000 | by column (mld_pea_col, ROWS=8) and by PE | mld_pe_narrow and mld_pe_wide pass; mld_pea_col was killed at 2,370 violations when the machine ran out of memory; the shell was not run |
+| mld_chk | 476,232 before its tile-end work was shared | by leaves | not run; mld_chk_lane (7,115 cells at the full size with the shared tile-end work) and the shell were not laid out |
+| mld_vpu | 516,537 in the full-size shell alone | by leaves | mld_vpu_wmac passes; mld_vpu_lane and mld_vpu_wchk are in the unit list but were not run; the shell was not run |
+| mld_cse | about 1.31 million at full size | by leaves | mld_cse_alane and mld_cse_cstage pass; mld_cse_wcol is routed with no DRC and no setup violation, but fails hold at the fast corner by 1.2 ps; mld_cse_win_lane was not run; the shell was not run |
+| mld_dma | 56,717 with its store staging banks (85,838 before) | not run | at the memory limit of the machine, and no leaf split has been made |
+| mld_spm | 63,202 | not run | too large to lay out whole, and no leaf split has been made |
+| mld_cmd | 60,131 | not run | at the memory limit of the machine, and no leaf split has been made |
+| mld_acc | 49,366 | not run | fits the memory, but would take about 100 minutes, and no slot was free |
+| mld_feed | 244,926 at full size, not synthesized at the reduced size | not run | too large to lay out whole, and no leaf split has been made |
 
 ## Area of the checking logic
 
@@ -154,7 +174,7 @@ Features not built or simplified:
 - The duplicates of the combinational scratchpad request valids and of `feed_cse_win_valid` are second copies of their requesters' valid terms; no netlist check shows that synthesis keeps them apart from the primaries.
 - The drain count of an aborted tag (codes 0x04 to 0x07) ends when a new job of the same tag starts its load, so a tile still held at that point is not reported. A stalled drain is reported at a fixed bound from the abort, 167,936 cycles in the reduced build (368,640 at the full size), which is long against a job because it covers the largest legal job's tag hold twice.
 - A status valid and its duplicate stuck together outside a status step write nothing and raise no alarm, but hold back the running job's stores, so that job ends only by its watchdog.
-- `make pnr-saf` on mld_saf as it was before its new duplicated valids and drain bounds passes clock tree synthesis (18 hold buffers, once the port delays are timed from a register clock pin) and global routing with no setup or hold violation, but detailed routing (4,451 violations after its first pass) did not finish, so mld_saf with its shadows has no routed figures. The other units' layout figures predate the register-pin port delays.
+- `make pnr-saf` on mld_saf with its shadows has no routed figures. Its first attempt (commit `323c62ef36d1`) stopped for time after the first detailed-route pass with 4,451 violations. On the design as it lands mld_saf has 5,411 pins, which do not fit the die of 20% utilization (5,268 pin slots), so the second attempt (commit `ba8c2c42cbb3`) ran at 12% with padded cells. It passed clock tree synthesis and global routing (clock slack +471.4 ps) and stopped for time at 60% of the first detailed-route pass with 2,287 violations and 11.6 GB of memory (doc/implementation.rst). The other units' layout figures predate the register-pin port delays.
 - top_count_jobs, like the random test and the repair tests, checks a job's retry count only as a range from the model's count to that count plus 4 (the slot count), because the model runs one job at a time and cannot see which tiles run again after a column commit that overlaps their run.
 - A passing run is not held while a third-column witness run on one of its columns is out, because doc/rcv.rst holds a run only behind an undecided failure, and a third column is decided when its witness run starts. A FATAL job can therefore store a tile that passed with a stuck bit's error below the FP check bound (random seed 3136, replayed by top_rand_third_column_beside). The write check of a FATAL job accepts, byte by byte, the old value, the result, the fault-free result and the result of the tiles that pass with the fault, not tile by tile. That last value comes from a model run that skips fatal tiles, which covers array jobs with one stuck bit only.
 - A passing run is held while a located failure on one of its columns is undecided, and that hold assumes that the tile ends of mld_vpu never wait for a release. Only the top-level tests back that assumption, and a held run can wait hundreds of cycles while the failure waits for a free slot.
@@ -169,7 +189,7 @@ Features not built or simplified:
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
-- The reduced mld_spm is missing from `make pnr`, and only mld_saf, mld_pe_narrow and mld_pe_wide have been laid out, so `make pnr` fails on the units not yet run. `make pnr-rcv` on the design as it lands placed mld_rcv and passed clock tree synthesis and global routing with no setup or hold violation (clock slack +320.5 ps, log `5_1_grt.log`), but detailed routing had 4,706 violations after its first pass and was stopped for time, so mld_rcv has no routed figures.
+- Only mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_cse_alane, mld_cse_cstage and mld_vpu_wmac pass their layouts, so `make pnr` fails on the other units. `make pnr-rcv` (commit `897351ffc429`, second attempt) and `make pnr-cse_wcol` (commit `75e8504653da`) route with no DRC, no unrouted net and no setup violation, but miss hold at the fast corner on flop-to-output paths, by 6.1 ps (TNS -171.6 ps) and 1.2 ps (TNS -4.0 ps). The template now repairs hold with 20 ps to spare, and neither unit has been laid out again with it. `make pnr-pea_col` (commit `420f62ea2118`) was killed in its first detailed-route pass (2,370 violations at 70%) when the machine ran out of memory. mld_dma, mld_spm, mld_cmd, mld_acc and mld_feed have not been laid out, and mld_chk_lane, mld_vpu_lane, mld_vpu_wchk and mld_cse_win_lane are in the unit list but have not been run.
 - `make coverage` has not run to its end in one pass. On 44 of the tests of `make test` (run with `make coverage-run` two at a time, list in doc/verification.rst), every unit meets 90% of lines and of branches (lowest rtl/saf at 92.8% of lines, with top_saf_drain not run, so mld_saf_drain.v is at 61.5%), after the elaboration-time select functions of mld_pea.v were excluded with their reason. 168 of 241 functional bins are hit, and the report fails on the other 73 (listed in doc/verification.rst). The recovery paths and design figures of these tests were taken before the last mld_vpu split and testbench sampling change, which have not been run with coverage.
 - In that coverage run the directed top-level tests not built on the random class sampled no jobs, so the WATCHDOG code and the validator codes of top_desc_errors were not counted. The testbench now turns the job sampling off only while a random batch runs.
 - The chk, acc and feed unit tests and fault_smoke build their own testbenches in their scripts without the coverage options, and the model tests simulate no RTL, so `make coverage` gets no data from them.
