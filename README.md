@@ -115,7 +115,7 @@ not been synthesized at that size.
 | mld_spm | 63,202 | not run | too large to lay out whole, and no leaf split has been made |
 | mld_cmd | 60,131 | not run | at the memory limit of the machine, and no leaf split has been made |
 | mld_acc | 49,366 | not run | fits the memory, but would take about 100 minutes, and no slot was free |
-| mld_feed | 244,926 at full size, not synthesized at the reduced size | not run | too large to lay out whole, and no leaf split has been made |
+| mld_feed | 309,505 at full size, not synthesized at the reduced size | not run | too large to lay out whole, and no leaf split has been made |
 
 ## Area of the checking logic
 
