@@ -102,9 +102,18 @@ read at one beat per cycle each. A beat that arrives in its bank's read
 phase is held for one cycle in a register. Four beats are kept ready for the
 W channel in a small flop queue, and a beat bypasses the banks when nothing
 older waits in them. A beat therefore reaches the W channel one cycle
-after its scratchpad response while the channel keeps up, and the banks
-fill only while W waits. The W channel pops the buffer in AW order, so a
-burst's beats are always there when its W job starts.
+after its scratchpad response while the banks are empty. Once beats wait in
+the banks, every later beat takes the bank path until they have drained,
+and it reaches the flop queue two to three cycles after its response.
+
+The W channel pops the flop queue in AW order, and it sends or discards a
+store beat only while the queue's valid is asserted. This wait is needed
+because a burst is announced to the AW channel as soon as its last beat
+has left the scratchpad, which can be before that beat has passed the
+banks. A short burst that follows a stalled W channel would otherwise pop an
+empty queue and leave every later beat one place behind its burst. While
+the banks deliver one beat per cycle the queue is never empty, so the wait
+costs no throughput.
 
 Load writes and staging reads share the single 256-bit scratchpad port and
 take turns when both are waiting. Each direction alone sustains one beat per
@@ -227,3 +236,6 @@ queues never overflow. For the staging banks they assert that a bank never
 reads and writes in one cycle, that each bank writes only in its own phase,
 that a held beat is written in the next cycle, that the buffer never holds
 more than 32 beats, and that the W channel never pops an empty buffer.
+``top_rand_staging_lag_pool`` and ``top_rand_staging_lag_replay`` run the
+short store bursts after a stalled W channel at the top level and compare
+every output with the model.

@@ -768,9 +768,14 @@ while the machine was out of memory timed out on four of them
 (``proof-store_release`` among them, which does not include mld_dma) and
 left two without a result.
 
-No proof states that the W channel never pops an empty staging buffer. That
-rule and the bank rules are asserted in ``dv/dma/mld_dma_chk.sv`` and hold
-in ``make test-dma_unit``. In a run by hand with counters added to a copy of
+The W channel sends or discards a store beat only while the flop queue in
+front of it holds one, so it cannot pop an empty staging buffer. That rule
+and the bank rules are still asserted in ``dv/dma/mld_dma_chk.sv`` and hold
+in ``make test-dma_unit``, but no proof states them. Before the W channel
+waited for the queue, random seeds 6416 and 6437 popped the empty queue
+after a pooling job, and every later store of the run was shifted by one
+beat until the next reset. ``top_rand_staging_lag_pool`` and
+``top_rand_staging_lag_replay`` reproduce that case. In a run by hand with counters added to a copy of
 mld_dma_stage, that test filled all 32 beats of the buffer, wrote 2,397
 beats straight into a bank and 1,949 through the hold register, and passed
 196 beats around the banks.

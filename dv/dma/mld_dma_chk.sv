@@ -237,7 +237,7 @@ bind mld_dma_stage mld_dma_space_chk u_ahead_chk (
     .push (read_valid_q || bypass),
     .ready(ahead_in_ready),
     .pop  (buf_pop[0] || buf_pop[1]),
-    .valid(ahead_out_valid)
+    .valid(buf_valid)
 );
 
 bind mld_dma_stage mld_dma_bank_chk u_bank_chk (

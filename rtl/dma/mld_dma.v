@@ -201,7 +201,7 @@ module mld_dma (
   output [2*AW+MLD_DMA_LEN_W+MLD_DMA_ID_W+3:0] dma_ar_tap;
   output [AW+SPM_AW+2*MLD_DMA_ID_W+MLD_DMA_SLOT_W+274:0] dma_r_tap;
   output [REC_W+MLD_DMA_SLOTS+AW+MLD_DMA_ID_W+5:0] dma_aw_tap;
-  output [WJOB_W+MLD_DMA_SLOTS*MLD_XF_STRB_W+546:0] dma_w_tap;
+  output [WJOB_W+MLD_DMA_SLOTS*MLD_XF_STRB_W+547:0] dma_w_tap;
   output [AW+2*MLD_DMA_ID_W+MLD_DMA_SLOT_W+4:0] dma_b_tap;
   output dma_abort_done_dup;
   output dma_spm_req_valid_dup;
@@ -487,6 +487,7 @@ module mld_dma (
   wire [REC_W-1:0] staged_rec;
   wire [1:0] buf_pop;
   wire buf_sel;
+  wire buf_valid;
   wire [255:0] buf_data;
   wire [7:0] stage_state;
 
@@ -516,6 +517,7 @@ module mld_dma (
       .staged_rec    (staged_rec),
       .buf_pop       (buf_pop),
       .buf_sel       (buf_sel),
+      .buf_valid     (buf_valid),
       .buf_data      (buf_data),
       .stage_state   (stage_state),
       .spm_req_dup   (s_spm_valid_dup)
@@ -592,6 +594,7 @@ module mld_dma (
       .sts_strb    (cmd_sts_req_strb),
       .buf_pop     (buf_pop),
       .buf_sel     (buf_sel),
+      .buf_valid   (buf_valid),
       .buf_data    (buf_data),
       .beat_valid  (w_beat_valid),
       .beat_slot   (w_beat_slot),
@@ -826,6 +829,7 @@ module mld_dma (
     sts_valid && dma_sts_req_ready,
     cmd_sts_req_data,
     cmd_sts_req_strb,
+    buf_valid,
     buf_data,
     m_axi_wready
   };

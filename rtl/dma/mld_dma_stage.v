@@ -23,6 +23,7 @@ module mld_dma_stage (
     staged_rec,
     buf_pop,
     buf_sel,
+    buf_valid,
     buf_data,
     stage_state,
     spm_req_dup
@@ -73,6 +74,7 @@ module mld_dma_stage (
   output [REC_W-1:0] staged_rec;
   input [1:0] buf_pop;
   input buf_sel;
+  output buf_valid;
   output [255:0] buf_data;
   output [7:0] stage_state;
   output spm_req_dup;
@@ -244,7 +246,6 @@ module mld_dma_stage (
   // Beats leave through a small flop queue that is kept ahead of the W channel.
   // A beat goes straight into it while nothing older waits in the banks.
   wire ahead_in_ready;
-  wire ahead_out_valid;
   wire [2:0] ahead_count;
   reg [PAD_W-1:0] ahead_in_data;
 
@@ -357,7 +358,7 @@ module mld_dma_stage (
       .in_valid (read_valid_q || bypass),
       .in_ready (ahead_in_ready),
       .in_data  (ahead_in_data[255:0]),
-      .out_valid(ahead_out_valid),
+      .out_valid(buf_valid),
       .out_ready(buf_take),
       .out_data (buf_data),
       .count    (ahead_count)
@@ -371,7 +372,7 @@ module mld_dma_stage (
   assign spm_req_dup = !spm_req_valid_dup_n;
 
   // Space was reserved before each read, so these never block
-  wire unused_ready = &{1'b0, tag_out_valid, pend_out_valid, staged_in_ready, ahead_in_ready, ahead_out_valid, tag_count[3:2]};
+  wire unused_ready = &{1'b0, tag_out_valid, pend_out_valid, staged_in_ready, ahead_in_ready, tag_count[3:2]};
 
   // The W channel pops the one buffer in burst order, so its buffer select is not needed
   wire unused_bank = &{1'b0, buf_sel, ahead_in_data[PAD_W-1:256]};

@@ -12,6 +12,7 @@ module mld_dma_w (
     sts_strb,
     buf_pop,
     buf_sel,
+    buf_valid,
     buf_data,
     beat_valid,
     beat_slot,
@@ -41,6 +42,7 @@ module mld_dma_w (
   input [31:0] sts_strb;
   output [1:0] buf_pop;
   output buf_sel;
+  input buf_valid;
   input [255:0] buf_data;
   output beat_valid;
   output [MLD_DMA_SLOT_W-1:0] beat_slot;
@@ -93,8 +95,11 @@ module mld_dma_w (
 
   wire w_open = !wvalid_q || m_axi_wready;
   wire job_last = (beat_q == job_len);
-  wire send = job_valid && !job_drop && w_open;
-  wire discard = job_valid && job_drop;
+
+  // Wait for the staged beat, because the banks behind the queue can lag the record by a few cycles
+  wire beat_ready = job_status || buf_valid;
+  wire send = job_valid && !job_drop && w_open && beat_ready;
+  wire discard = job_valid && job_drop && buf_valid;
   wire step = send || discard;
 
   assign job_pop = step && job_last;

@@ -45,7 +45,7 @@ module mld_saf_shadow (
   localparam AR_TAP_W = 2 * AW + MLD_DMA_LEN_W + MLD_DMA_ID_W + 4;
   localparam R_TAP_W = AW + SPM_AW + 2 * MLD_DMA_ID_W + MLD_DMA_SLOT_W + 275;
   localparam AWC_TAP_W = REC_W + MLD_DMA_SLOTS + AW + MLD_DMA_ID_W + 6;
-  localparam W_TAP_W = WJOB_W + MLD_DMA_SLOTS * MLD_XF_STRB_W + 547;
+  localparam W_TAP_W = WJOB_W + MLD_DMA_SLOTS * MLD_XF_STRB_W + 548;
   localparam B_TAP_W = AW + 2 * MLD_DMA_ID_W + MLD_DMA_SLOT_W + 5;
 
   input clk;
@@ -562,6 +562,7 @@ module mld_saf_shadow (
   wire w_sts_take;
   wire [255:0] w_sts_data;
   wire [31:0] w_sts_strb;
+  wire w_buf_valid;
   wire [255:0] w_buf_data;
   wire w_wready;
   wire sh_w_wjob_ready;
@@ -581,6 +582,7 @@ module mld_saf_shadow (
           w_sts_take,
           w_sts_data,
           w_sts_strb,
+          w_buf_valid,
           w_buf_data,
           w_wready} = dma_w_tap;
 
@@ -597,6 +599,7 @@ module mld_saf_shadow (
       .sts_strb(w_sts_strb),
       .buf_pop(sh_w_buf_pop),
       .buf_sel(sh_w_buf_sel),
+      .buf_valid(w_buf_valid),
       .buf_data(w_buf_data),
       .beat_valid(sh_w_beat_valid),
       .beat_slot(sh_w_beat_slot),

@@ -411,7 +411,7 @@ module mld_top (
   wire [2*AW+MLD_DMA_LEN_W+MLD_DMA_ID_W+3:0] dma_ar_tap;
   wire [AW+SPA+2*MLD_DMA_ID_W+MLD_DMA_SLOT_W+274:0] dma_r_tap;
   wire [DMA_REC_W+MLD_DMA_SLOTS+AW+MLD_DMA_ID_W+5:0] dma_aw_tap;
-  wire [DMA_WJOB_W+MLD_DMA_SLOTS*MLD_XF_STRB_W+546:0] dma_w_tap;
+  wire [DMA_WJOB_W+MLD_DMA_SLOTS*MLD_XF_STRB_W+547:0] dma_w_tap;
   wire [AW+2*MLD_DMA_ID_W+MLD_DMA_SLOT_W+4:0] dma_b_tap;
   wire cmd_tile_valid_dup;
   wire cmd_sts_req_valid_dup;
