@@ -236,6 +236,6 @@ queues never overflow. For the staging banks they assert that a bank never
 reads and writes in one cycle, that each bank writes only in its own phase,
 that a held beat is written in the next cycle, that the buffer never holds
 more than 32 beats, and that the W channel never pops an empty buffer.
-``top_rand_staging_lag_pool`` and ``top_rand_staging_lag_replay`` run the
-short store bursts after a stalled W channel at the top level and compare
-every output with the model.
+``top_rand_staging_lag_pool`` runs pooling jobs with short store bursts at
+the top level after columns were committed, which sends beats through the
+banks just before such a burst, and compares every output with the model.

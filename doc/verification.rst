@@ -774,8 +774,9 @@ and the bank rules are still asserted in ``dv/dma/mld_dma_chk.sv`` and hold
 in ``make test-dma_unit``, but no proof states them. Before the W channel
 waited for the queue, random seeds 6416 and 6437 popped the empty queue
 after a pooling job, and every later store of the run was shifted by one
-beat until the next reset. ``top_rand_staging_lag_pool`` and
-``top_rand_staging_lag_replay`` reproduce that case. In a run by hand with counters added to a copy of
+beat until the next reset. ``top_rand_staging_lag_pool`` reproduces that
+case. Without the wait, its W channel pops the empty queue in its 15th job,
+and that job and every later one differ from the model. In a run by hand with counters added to a copy of
 mld_dma_stage, that test filled all 32 beats of the buffer, wrote 2,397
 beats straight into a bank and 1,949 through the hold register, and passed
 196 beats around the banks.
@@ -1326,6 +1327,8 @@ file ``dv/top/mld_top_rcase_<name>.svh`` with its package and class
      - ``top_rand_column_paths``, ``top_rand_lane_twice``, ``top_rand_large_sizes``
    * - ``overflow``
      - ``top_rand_overflow_committed_column`` (and ``_full``), ``top_rand_overflow_committed_replay_full``, ``top_rand_overflow_replay_full``, ``top_rand_stuck_infinity`` (and ``_full`` and ``_tile``)
+   * - ``staging_lag``
+     - ``top_rand_staging_lag_pool``
 
 The seed replay that several of these tests use is in
 ``mld_top_rcase_padding_fatal.svh``.

@@ -3,6 +3,7 @@
 `include "mld_top_cases.svh"
 `include "mld_top_random.svh"
 `include "mld_top_rcase_staging_stuck.svh"
+`include "mld_top_rcase_staging_lag.svh"
 `include "mld_top_rcase_padding_fatal.svh"
 `include "mld_top_rcase_short_shapes.svh"
 `include "mld_top_rcase_dump_overlap.svh"
@@ -710,6 +711,7 @@ module mld_top_tb;
         default: begin
           bit found;
           mld_top_rcase_staging_stuck_pkg::mld_top_rcase_staging_stuck::run(this, name, found);
+          if (!found) mld_top_rcase_staging_lag_pkg::mld_top_rcase_staging_lag::run(this, name, found);
           if (!found) mld_top_rcase_padding_fatal_pkg::mld_top_rcase_padding_fatal::run(this, name, found);
           if (!found) mld_top_rcase_short_shapes_pkg::mld_top_rcase_short_shapes::run(this, name, found);
           if (!found) mld_top_rcase_dump_overlap_pkg::mld_top_rcase_dump_overlap::run(this, name, found);
