@@ -915,6 +915,12 @@ When the store staging beats moved into macros, the rows on the DMA files
 ``python3 scripts/mutants_run.py`` on commit ``4891269``, and all nine were
 killed by dma_unit. M07 is the only row in mld_dma_stage.v. Its line was not
 changed and moved from line 97 to line 105, so no row left the table.
+After the W channel was made to wait for the staged beat (commit
+``7499174``), the same nine rows were run again and all nine were killed by
+dma_unit. On that commit ``proof-dma_ids``, ``proof-dma_ids_cover``,
+``proof-dma_slots``, ``proof-dma_slots_cover``, ``proof-saf_alarm`` and
+``proof-dma_release_cover`` passed, and ``proof-dma_release`` passed its 24
+cycles.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
