@@ -30,6 +30,11 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 $(addprefix pnr-hold-,$(PNR_UNITS)): pnr-hold-%:
 	@syn/pnr/hold_compare.sh $*
 
+# Count the cells of a unit, flat and by module
+.PHONY: $(addprefix pnr-cells-,$(PNR_UNITS))
+$(addprefix pnr-cells-,$(PNR_UNITS)): pnr-cells-%:
+	@syn/pnr/unit_cells.sh $*
+
 pnr-summary:
 	@python3 syn/pnr/summarize.py $(PNR_UNITS)
 

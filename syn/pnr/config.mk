@@ -18,16 +18,25 @@ export ADDER_MAP_FILE :=
 # Load the RAM macros for every unit
 MLD_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
              fakeram7_128x64 fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28
-export ADDITIONAL_LEFS = $(foreach m,$(MLD_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,$(MLD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+MLD_MACRO_LIBS = $(foreach m,$(MLD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# Load the abstracts of the routed units that a shell names in MLD_BLOCKS
+# The synthesis reads the slow corner view, so it leaves those modules as black boxes.
+MLD_BLOCK_DIRS = $(foreach b,$(MLD_BLOCKS),$(MLD_ROOT)/build/pnr/$(b)/results/$(PLATFORM)/$(b)/base)
+MLD_BLOCK_LEFS = $(foreach d,$(MLD_BLOCK_DIRS),$(wildcard $(d)/mld_*.lef))
+MLD_BLOCK_WC_LIBS = $(foreach d,$(MLD_BLOCK_DIRS),$(wildcard $(d)/mld_*_WC.lib))
+MLD_BLOCK_BC_LIBS = $(foreach d,$(MLD_BLOCK_DIRS),$(wildcard $(d)/mld_*_BC.lib))
+
+export ADDITIONAL_LEFS = $(foreach m,$(MLD_MACROS),$(PLATFORM_DIR)/lef/$(m).lef) $(MLD_BLOCK_LEFS)
+export ADDITIONAL_LIBS = $(MLD_MACRO_LIBS) $(MLD_BLOCK_WC_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # Sign off at the slow corner and check hold at the fast one
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(MLD_MACRO_LIBS) $(MLD_BLOCK_WC_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MLD_MACRO_LIBS) $(MLD_BLOCK_BC_LIBS)
 
 # Repair hold with 20 ps to spare
 # Repair runs on global-route parasitics, and the routed flop-to-output paths of mld_rcv and mld_cse_wcol then

@@ -28,6 +28,22 @@ if [ ! -f "${flow_home}/Makefile" ]; then
   exit 1
 fi
 
+# Refuse a shell whose routed blocks have no abstract yet
+blocks=$(awk -F'=' '/^MLD_BLOCKS *=/ {print $2}' "syn/pnr/unit_${unit}.mk" 2> /dev/null || true)
+for block in ${blocks}; do
+  block_top=$(awk -v u="${block}" '$1 == u {print $2; exit}' syn/pnr/units.txt)
+  block_dir="${root}/build/pnr/${block}/results/asap7/${block}/base"
+  for view in "${block_top}.lef" "${block_top}_WC.lib" "${block_top}_BC.lib"; do
+    if [ ! -s "${block_dir}/${view}" ]; then
+      echo "[pnr] ${unit}: block ${block} has no ${view}, run make pnr-${block} first"
+      exit 1
+    fi
+  done
+  block_commit=$(awk '{for (i = 1; i <= NF; i++) if ($i ~ /^commit=/) print substr($i, 8)}' \
+    "${root}/build/pnr/${block}/summary.txt" 2> /dev/null || true)
+  echo "[pnr] ${unit}: places ${block_top} routed from rtl ${block_commit:-of an unknown commit}"
+done
+
 work="${root}/build/pnr/${unit}"
 mkdir -p "${work}"
 
@@ -113,3 +129,18 @@ summary="${summary} bc_wns=$(value BC 4) bc_tns=$(value BC 6) bc_hold=$(value BC
 summary="${summary} wc_hold_tns=$(value WC 10) drc=${drc} unrouted=${unrouted} runtime_s=${runtime}"
 echo "${summary}" > "${work}/summary.txt"
 echo "[pnr] ${unit}: ${summary}"
+
+# Write the abstract of a unit that a shell places as a block
+if grep -qE "^MLD_BLOCKS *=.*\b${unit}\b" syn/pnr/unit_*.mk 2> /dev/null; then
+  echo "[pnr] ${unit}: writing the abstract"
+  if ! "${flow[@]}" do-generate_abstract > "${work}/abstract.log" 2>&1; then
+    echo "[pnr] ${unit}: abstract failed, see ${work}/abstract.log"
+    exit 1
+  fi
+  for view in "${top}.lef" "${top}_WC.lib" "${top}_BC.lib"; do
+    if [ ! -s "${results}/${view}" ]; then
+      echo "[pnr] ${unit}: ${view} missing after the abstract, see ${work}/abstract.log"
+      exit 1
+    fi
+  done
+fi
