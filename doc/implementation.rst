@@ -972,7 +972,8 @@ every net is routed, the DRC count is zero and no setup or hold slack is
 negative at either corner. ``make pnr-summary`` collects
 ``build/pnr/<unit>/summary.txt`` into ``build/pnr/summary.txt``.
 
-A unit too large to lay out whole is laid out by its repeated leaf modules.
+A unit too large to lay out whole is laid out by its repeated leaf modules,
+or by blocks placed in a shell (Units laid out by blocks, below).
 About 60,000 cells fill the memory of the shared machine in detailed routing,
 and about 30,000 cells route in an hour. The
 leaves have no parameters, so they are the same at both sizes.
@@ -1323,6 +1324,110 @@ stopped for time in their second pass. On the loaded machine the first pass
 of mld_rcv took 24 minutes unpadded and 15 minutes padded, and its whole
 detailed route took 34 minutes and 6.1 GB. The padding is kept, since it
 lowers the first pass.
+
+Units laid out by blocks
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+mld_spm, mld_dma, mld_cmd and mld_feed do not fit the machine whole, so each
+is split into blocks that are routed on their own and a shell that places
+them as macros. The split uses the hierarchical option of the stock flow.
+A shell names its blocks in ``MLD_BLOCKS`` in its own
+``syn/pnr/unit_<shell>.mk``. When ``make pnr-<block>`` has routed a block, it
+writes the block abstract with the flow's ``generate_abstract`` step, which
+gives a LEF view and a timing model for each corner
+(``<top>.lef``, ``<top>_WC.lib`` and ``<top>_BC.lib`` under
+``build/pnr/<block>/results/``). ``make pnr-<shell>`` stops at once when an
+abstract is missing. The template loads the abstracts with the RAM macros,
+each timing model in its own corner, and synthesis then leaves every block
+as a black box. Yosys keeps the RTL parameters on those black-box instances
+and the netlist reader of OpenROAD refuses them, so
+``syn/pnr/strip_block_params.py`` removes them from the shell netlist before
+the netlist is read. A routed block has its power pins on M5 and M6, so the
+shells use the ``BLOCKS_grid_strategy.tcl`` power grid of the platform
+instead of the default grid, which reaches macro pins on M4 only. You must
+route every block of a shell before the shell, for example
+``make pnr-spm_bank`` and then ``make pnr-spm_shell``.
+
+``make pnr-cells-<unit>`` synthesizes a unit twice at the slow corner, once
+flat, as the layout flow does, and once with every module mapped on its
+own, and lists the cells of each instance. A module mapped on its own is
+not optimized across its ports, so the count by module can differ from the
+flat count by up to 15%. The table gives the flat count, with the macros,
+and the largest parts of each unit by module, measured with
+``make pnr-cells-<unit>`` on commit ``ae953b6cf12d``. The flat counts of
+mld_spm, mld_dma, mld_cmd and mld_acc are those of ``make gls-<unit>`` in
+the layout table of README.md, because their flat runs did not finish on
+the loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, flat
+     - Cells by module
+     - Largest parts (cells by module)
+     - Laid out
+   * - mld_spm
+     - 63,202
+     - 62,517
+     - 16 banks of 2,050 to 2,066 cells and 8 macros each (32,920), the shell's own logic (28,987)
+     - by bank (``spm_bank``) and shell (``spm_shell``)
+   * - mld_dma
+     - 56,717
+     - 60,569
+     - transfer check ``u_xchk`` (18,485), store staging ``u_stage`` with the 20 macros (11,797), read channel ``u_r`` (11,202), two address generators (3,461 each), transfer slots (4,887), W channel (4,264)
+     - by ``dma_xchk``, ``dma_stage``, ``dma_r`` and shell ``dma_shell``
+   * - mld_cmd
+     - 60,131
+     - 69,343
+     - planner ``u_plan`` (30,254: store 10,756, load 8,567, region 6,480, issue 4,437), descriptor check ``u_val`` (17,042), job sequencer ``u_job`` (11,732), fetch (6,460), registers (2,465)
+     - by ``cmd_plan``, ``cmd_val`` and shell ``cmd_shell``
+   * - mld_acc
+     - 49,366
+     - 48,013
+     - 11 FP32 adders ``mld_acc_fadd`` (1,897 each, 20,867 in all), own logic (13,136), two write queues (7,400)
+     - whole (``acc``)
+   * - mld_feed
+     - 111,214
+     - 122,428
+     - weight loader ``u_wld`` (53,292), row stream ``u_row`` (35,074), window stream ``u_win`` (30,213), sequencer (2,946)
+     - by ``feed_wld``, ``feed_row``, ``feed_win`` and shell ``feed_shell``
+
+The causes of size differ by unit.
+
+* mld_spm holds 16 banks of four 39-bit SECDED lanes. No fakeram macro is
+  39 bits wide and 256 words deep, so ``mld_ram_sp`` builds each lane from
+  two fakeram7_256x32 and the unit holds 128 macros. The SECDED encoders and
+  decoders take about 1,080 cells of each bank. The shell keeps the request
+  selects of five clients and the scrubber for every bank, with 128 bits of
+  write data each, and registers three 512-bit responses and one 256-bit
+  response behind their bank selects.
+* mld_dma keeps its queues in flops. The transfer check holds two 2-entry
+  queues of 416-bit transfers (7,258 cells with their read selects) and
+  forms the extent of every transfer with six 16-by-16 products. The read
+  channel holds a 4-beat queue of 284 bits (5,434 cells), and the store
+  staging holds a 256-bit read-ahead queue (4,904 cells) in front of the W
+  channel.
+* mld_cmd has no repeated module. Its size is spread over the planner, the
+  descriptor check and the job sequencer, and the unit holds 11,174 flops
+  by module.
+* mld_acc is dominated by its 11 lane adders. It fits whole, but the layout
+  takes about 100 minutes at this size.
+* mld_feed holds a read data queue of 8 rows of 528 bits in flops
+  (``u_data``) in each of its three streams. Its flop queues take 74,577 cells by module (61%). The
+  weight loader alone comes to 53,292 cells by module, close to the limit,
+  and its read data queue (``mld_fifo`` of 528 by 8, the same module in all
+  three streams) is the next block to split off if it does not route.
+
+The blocks of mld_dma, mld_cmd and mld_feed are not repeated, and each is
+laid out once. None of them and none of their shells has been run yet.
+mld_acc is laid out whole with ``make pnr-acc`` and has not been run.
+
+mld_spm_bank takes ``ROW_W=8`` at the reduced size, 256 rows of one 128-bit
+word. At the full size (``ROW_W=11``) every lane is one fakeram7_2048x39,
+so the bank holds four macros instead of eight. The bank was laid out with
+``make pnr-spm_bank`` and had not finished its detailed route when this
+section was written.
 
 Safety monitor layout
 ---------------------

@@ -78,13 +78,22 @@ start=$(date +%s)
 results="${work}/results/asap7/${unit}/base"
 # Stop early on request (MLD_LAST_STAGE=grt ends after global routing)
 last="${MLD_LAST_STAGE:-}"
-for stage in synth floorplan place cts grt route "${logs}/6_report.log" "${results}/6_final.sdc"; do
+stages=(synth floorplan place cts grt route "${logs}/6_report.log" "${results}/6_final.sdc")
+if [ -n "${blocks}" ]; then
+  stages=("${results}/1_2_yosys.v" "${stages[@]}")
+fi
+for stage in "${stages[@]}"; do
   name=$(basename "${stage}")
   echo "[pnr] ${unit}: ${name} ($(( $(date +%s) - start )) s)"
   if ! "${flow[@]}" "${stage}" >> "${work}/flow.log" 2>&1; then
     echo "[pnr] ${unit}: ${name} failed, see ${work}/flow.log"
     tail -20 "${work}/flow.log"
     exit 1
+  fi
+  # Strip the parameters that Yosys leaves on block instances, because the netlist reader refuses them
+  if [ "${name}" = "1_2_yosys.v" ]; then
+    block_tops=$(for block in ${blocks}; do awk -v u="${block}" '$1 == u {print $2}' syn/pnr/units.txt; done)
+    python3 syn/pnr/strip_block_params.py "${stage}" ${block_tops} || exit 1
   fi
   if [ "${name}" = "${last}" ]; then
     echo "[pnr] ${unit}: stopped after ${name} as asked, no summary"
