@@ -1129,13 +1129,25 @@ so was every hold TNS but the two given below.
      - 0
      - 0
      - 936
+   * - mld_spm_bank (ROW_W=8)
+     - 3,116
+     - 3,229
+     - 897.5
+     - 1,398.8
+     - 25.2
+     - 14.6
+     - 0
+     - 0
+     - 5,862
 
 mld_saf (before its shadows were added) and mld_pe_narrow were laid out from
 commit ``1ea2fc4b36f3``, mld_pe_wide from ``c4f921012dcf``, mld_rcv from
 ``897351ffc429``, mld_cse_wcol from ``75e8504653da``, mld_cse_alane from
 ``e66d04cefc50`` and mld_cse_cstage and mld_vpu_wmac from
 ``d89ff914c3fd``. The RTL of the last four commits is that of
-``420f62ea2118``. mld_saf, mld_pe_narrow, mld_pe_wide, mld_cse_alane,
+``420f62ea2118``. mld_spm_bank was laid out from ``9c0d3ec49767``, whose
+RTL is that of ``ae953b6cf12d``, and passes (Units laid out by blocks,
+below). mld_saf, mld_pe_narrow, mld_pe_wide, mld_cse_alane,
 mld_cse_cstage and mld_vpu_wmac pass. The last three were laid out with the
 hold margin below. The run of
 mld_cse_alane was lost in its first detailed-route pass and resumed from
@@ -1346,7 +1358,11 @@ the netlist is read. A routed block has its power pins on M5 and M6, so the
 shells use the ``BLOCKS_grid_strategy.tcl`` power grid of the platform
 instead of the default grid, which reaches macro pins on M4 only. You must
 route every block of a shell before the shell, for example
-``make pnr-spm_bank`` and then ``make pnr-spm_shell``.
+``make pnr-spm_bank`` and then ``make pnr-spm_shell``. No shell has been
+run yet, so these steps have been tried only in parts. The netlist reader
+refused a one-cell netlist with instance parameters, and the script removed
+the parameters of all 16 banks from a Yosys netlist of mld_spm with the
+banks left as black boxes.
 
 ``make pnr-cells-<unit>`` synthesizes a unit twice at the slow corner, once
 flat, as the layout flow does, and once with every module mapped on its
@@ -1425,9 +1441,19 @@ mld_acc is laid out whole with ``make pnr-acc`` and has not been run.
 
 mld_spm_bank takes ``ROW_W=8`` at the reduced size, 256 rows of one 128-bit
 word. At the full size (``ROW_W=11``) every lane is one fakeram7_2048x39,
-so the bank holds four macros instead of eight. The bank was laid out with
-``make pnr-spm_bank`` and had not finished its detailed route when this
-section was written.
+so the bank holds four macros instead of eight.
+
+``make pnr-spm_bank`` passes at both corners with no DRC violation (table
+above). The flow made a die of 99.4 um on a side at 35% utilization, in
+which the eight fakeram7_256x32 take 2,809 of the 3,229 um2. Its 281 signal
+pins include the 128-bit write and read data. The detailed route ended its
+passes with 388, 23, 6, 1 and 0 violations and peaked at 2.5 GB. The flow
+took 5,862 s, 4,090 s of it in detailed routing, because its processes
+were niced on a machine loaded about 20 deep and got a small share of it. The
+abstract (``mld_spm_bank.lef``, ``mld_spm_bank_WC.lib`` and
+``mld_spm_bank_BC.lib``) was written with it. Sixteen banks take 158,100
+um2 in the shell, so the shell die will be about 600 um on a side at 45%
+utilization.
 
 Safety monitor layout
 ---------------------
