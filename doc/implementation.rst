@@ -1350,19 +1350,31 @@ gives a LEF view and a timing model for each corner
 (``<top>.lef``, ``<top>_WC.lib`` and ``<top>_BC.lib`` under
 ``build/pnr/<block>/results/``). ``make pnr-<shell>`` stops at once when an
 abstract is missing. The template loads the abstracts with the RAM macros,
-each timing model in its own corner, and synthesis then leaves every block
-as a black box. Yosys keeps the RTL parameters on those black-box instances
-and the netlist reader of OpenROAD refuses them, so
-``syn/pnr/strip_block_params.py`` removes them from the shell netlist before
-the netlist is read. A routed block has its power pins on M5 and M6, so the
+each timing model in its own corner, so that synthesis leaves every block
+as a black box. A routed block has its power pins on M5 and M6, so the
 shells use the ``BLOCKS_grid_strategy.tcl`` power grid of the platform
 instead of the default grid, which reaches macro pins on M4 only. You must
 route every block of a shell before the shell, for example
-``make pnr-spm_bank`` and then ``make pnr-spm_shell``. No shell has been
-run yet, so these steps have been tried only in parts. The netlist reader
-refused a one-cell netlist with instance parameters, and the script removed
-the parameters of all 16 banks from a Yosys netlist of mld_spm with the
-banks left as black boxes.
+``make pnr-spm_bank`` and then ``make pnr-spm_shell``.
+
+No shell can be laid out with the stock synthesis yet. The shell run
+(``syn/pnr/run_unit.sh spm_shell``, the script of ``make pnr-spm_shell``)
+on commit ``c7debb4b5198``, with the routed bank, stopped in the first
+synthesis step (``1_1_yosys_canonicalize``) with the Yosys error
+``Module `mld_spm_bank' referenced in module `mld_spm' in cell
+`g_bank[15].u_bank' does not have a parameter named 'lane'``. The slang
+frontend keeps the parameters of the RTL module on every black-box
+instance, and the liberty view of the block declares none, so the
+hierarchy check of the flow refuses them before any user script runs. The
+same parameters would also stop the netlist reader of OpenROAD, which
+refused a one-cell netlist with instance parameters.
+``syn/pnr/strip_block_params.py`` removes them from the shell netlist after
+synthesis, and it removed those of all 16 banks from a Yosys netlist of
+mld_spm with the banks left as black boxes. A shell therefore needs one of
+two changes before it can run: its netlist is synthesized outside the flow
+with the blocks as black boxes, stripped and handed in with
+``SYNTH_NETLIST_FILES``, or every block gets a wrapper without parameters
+in the RTL.
 
 ``make pnr-cells-<unit>`` synthesizes a unit twice at the slow corner, once
 flat, as the layout flow does, and once with every module mapped on its

@@ -112,7 +112,7 @@ been synthesized at the reduced size.
 | mld_chk | 476,232 before its tile-end work was shared | by leaves | not run; mld_chk_lane (7,115 cells at the full size with the shared tile-end work) and the shell were not laid out |
 | mld_vpu | 516,537 in the full-size shell alone | by leaves | mld_vpu_wmac passes; mld_vpu_lane and mld_vpu_wchk are in the unit list but were not run; the shell was not run |
 | mld_cse | about 1.31 million at full size | by leaves | mld_cse_alane and mld_cse_cstage pass; mld_cse_wcol is routed with no DRC and no setup violation, but fails hold at the fast corner by 1.2 ps; mld_cse_win_lane was not run; the shell was not run |
-| mld_spm | 63,202 | by its 16 banks (mld_spm_bank, 8 macros each) as blocks, and the shell | mld_spm_bank passes; the shell (about 29,000 cells) was not run |
+| mld_spm | 63,202 | by its 16 banks (mld_spm_bank, 8 macros each) as blocks, and the shell | mld_spm_bank passes; the shell (about 29,000 cells) stops in synthesis, because the flow refuses the parameters left on the black-box banks (doc/implementation.rst) |
 | mld_dma | 56,717 with its store staging banks (85,838 before) | by the transfer check, the store staging and the read channel as blocks, and the shell | not run |
 | mld_cmd | 60,131 | by the planner and the descriptor check as blocks, and the shell | not run |
 | mld_acc | 49,366 | whole | not run; it fits the memory but takes about 100 minutes |
