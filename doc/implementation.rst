@@ -1340,8 +1340,8 @@ lowers the first pass.
 Units laid out by blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-mld_spm, mld_dma, mld_cmd and mld_feed do not fit the machine whole, so each
-is split into blocks that are routed on their own and a shell that places
+mld_spm, mld_dma, mld_cmd and mld_feed do not fit the machine whole, or fit
+only at its limit, so each is split into blocks that are routed on their own and a shell that places
 them as macros. The split uses the hierarchical option of the stock flow.
 A shell names its blocks in ``MLD_BLOCKS`` in its own
 ``syn/pnr/unit_<shell>.mk``. When ``make pnr-<block>`` has routed a block, it
@@ -1380,8 +1380,8 @@ in the RTL.
 flat, as the layout flow does, and once with every module mapped on its
 own, and lists the cells of each instance. A module mapped on its own is
 not optimized across its ports, so the count by module can differ from the
-flat count by up to 15%. The table gives the flat count, with the macros,
-and the largest parts of each unit by module, measured with
+flat count, by 15% for mld_cmd. The table gives the flat count, with the
+macros, and the largest parts of each unit by module, measured with
 ``make pnr-cells-<unit>`` on commit ``ae953b6cf12d``. The flat counts of
 mld_spm, mld_dma, mld_cmd and mld_acc are those of ``make gls-<unit>`` in
 the layout table of README.md, because their flat runs did not finish on
@@ -1442,8 +1442,8 @@ The causes of size differ by unit.
 * mld_acc is dominated by its 11 lane adders. It fits whole, but the layout
   takes about 100 minutes at this size.
 * mld_feed holds a read data queue of 8 rows of 528 bits in flops
-  (``u_data``) in each of its three streams. Its flop queues take 74,577 cells by module (61%). The
-  weight loader alone comes to 53,292 cells by module, close to the limit,
+  (``u_data``) in each of its three streams. Its flop queues take 74,577
+  cells by module (61%). The weight loader alone comes to 53,292 cells by module, close to the limit,
   and its read data queue (``mld_fifo`` of 528 by 8, the same module in all
   three streams) is the next block to split off if it does not route.
 
@@ -1459,12 +1459,12 @@ so the bank holds four macros instead of eight.
 above). The flow made a die of 99.4 um on a side at 35% utilization, in
 which the eight fakeram7_256x32 take 2,809 of the 3,229 um2. Its 281 signal
 pins include the 128-bit write and read data. The detailed route ended its
-passes with 388, 23, 6, 1 and 0 violations and peaked at 2.5 GB. The flow
-took 5,862 s, 4,090 s of it in detailed routing, because its processes
-were niced on a machine loaded about 20 deep and got a small share of it. The
+passes with 388, 23, 6, 1, 1 and 0 violations and peaked at 2.5 GB. The
+flow took 5,862 s, 4,090 s of it in detailed routing. Its processes were
+niced on a machine loaded about 20 deep and got a small share of it. The
 abstract (``mld_spm_bank.lef``, ``mld_spm_bank_WC.lib`` and
 ``mld_spm_bank_BC.lib``) was written with it. Sixteen banks take 158,100
-um2 in the shell, so the shell die will be about 600 um on a side at 45%
+um2 in the shell, so the shell die would be about 600 um on a side at 45%
 utilization.
 
 Safety monitor layout

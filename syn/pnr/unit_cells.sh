@@ -89,7 +89,7 @@ fi
 echo "[cells] ${unit}: flat in $(( $(date +%s) - start )) s, $(( flat_cells - flat_macros )) cells and ${flat_macros} macros"
 
 # Map every module on its own so the report keeps the hierarchy
-# No logic is optimized across a module boundary, so the sum can differ from the flat count by up to 15%.
+# No logic is optimized across a module boundary, so the sum can differ from the flat count by about 15%.
 cat > "${out}/cells.ys" <<YS
 read_liberty -lib ${macro_libs[*]}
 read_slang ${slang_args} ${files}
