@@ -28,6 +28,22 @@ if [ ! -f "${flow_home}/Makefile" ]; then
   exit 1
 fi
 
+# Refuse a shell whose routed blocks have no abstract yet
+blocks=$(awk -F'=' '/^MLD_BLOCKS *=/ {print $2}' "syn/pnr/unit_${unit}.mk" 2> /dev/null || true)
+for block in ${blocks}; do
+  block_top=$(awk -v u="${block}" '$1 == u {print $2; exit}' syn/pnr/units.txt)
+  block_dir="${root}/build/pnr/${block}/results/asap7/${block}/base"
+  for view in "${block_top}.lef" "${block_top}_WC.lib" "${block_top}_BC.lib"; do
+    if [ ! -s "${block_dir}/${view}" ]; then
+      echo "[pnr] ${unit}: block ${block} has no ${view}, run make pnr-${block} first"
+      exit 1
+    fi
+  done
+  block_commit=$(awk '{for (i = 1; i <= NF; i++) if ($i ~ /^commit=/) print substr($i, 8)}' \
+    "${root}/build/pnr/${block}/summary.txt" 2> /dev/null || true)
+  echo "[pnr] ${unit}: places ${block_top} routed from rtl ${block_commit:-of an unknown commit}"
+done
+
 work="${root}/build/pnr/${unit}"
 mkdir -p "${work}"
 
@@ -62,13 +78,22 @@ start=$(date +%s)
 results="${work}/results/asap7/${unit}/base"
 # Stop early on request (MLD_LAST_STAGE=grt ends after global routing)
 last="${MLD_LAST_STAGE:-}"
-for stage in synth floorplan place cts grt route "${logs}/6_report.log" "${results}/6_final.sdc"; do
+stages=(synth floorplan place cts grt route "${logs}/6_report.log" "${results}/6_final.sdc")
+if [ -n "${blocks}" ]; then
+  stages=("${results}/1_2_yosys.v" "${stages[@]}")
+fi
+for stage in "${stages[@]}"; do
   name=$(basename "${stage}")
   echo "[pnr] ${unit}: ${name} ($(( $(date +%s) - start )) s)"
   if ! "${flow[@]}" "${stage}" >> "${work}/flow.log" 2>&1; then
     echo "[pnr] ${unit}: ${name} failed, see ${work}/flow.log"
     tail -20 "${work}/flow.log"
     exit 1
+  fi
+  # Strip the parameters that Yosys leaves on block instances, because the netlist reader refuses them
+  if [ "${name}" = "1_2_yosys.v" ]; then
+    block_tops=$(for block in ${blocks}; do awk -v u="${block}" '$1 == u {print $2}' syn/pnr/units.txt; done)
+    python3 syn/pnr/strip_block_params.py "${stage}" ${block_tops} || exit 1
   fi
   if [ "${name}" = "${last}" ]; then
     echo "[pnr] ${unit}: stopped after ${name} as asked, no summary"
@@ -113,3 +138,18 @@ summary="${summary} bc_wns=$(value BC 4) bc_tns=$(value BC 6) bc_hold=$(value BC
 summary="${summary} wc_hold_tns=$(value WC 10) drc=${drc} unrouted=${unrouted} runtime_s=${runtime}"
 echo "${summary}" > "${work}/summary.txt"
 echo "[pnr] ${unit}: ${summary}"
+
+# Write the abstract of a unit that a shell places as a block
+if grep -qE "^MLD_BLOCKS *=.*\b${unit}\b" syn/pnr/unit_*.mk 2> /dev/null; then
+  echo "[pnr] ${unit}: writing the abstract"
+  if ! "${flow[@]}" do-generate_abstract > "${work}/abstract.log" 2>&1; then
+    echo "[pnr] ${unit}: abstract failed, see ${work}/abstract.log"
+    exit 1
+  fi
+  for view in "${top}.lef" "${top}_WC.lib" "${top}_BC.lib"; do
+    if [ ! -s "${results}/${view}" ]; then
+      echo "[pnr] ${unit}: ${view} missing after the abstract, see ${work}/abstract.log"
+      exit 1
+    fi
+  done
+fi
