@@ -48,7 +48,6 @@ module mld_cse_win (
   // Stage 1: the converted terms enter the adders
   reg valid_1;
   reg [IX-1:0] index_1;
-  reg fresh_1;
   reg last_1;
 
   reg [MLD_CSE_WIN_PH_W-1:0] phase_q;
@@ -69,7 +68,6 @@ module mld_cse_win (
       int_0   <= 1'b0;
       valid_1 <= 1'b0;
       index_1 <= {IX{1'b0}};
-      fresh_1 <= 1'b0;
       last_1  <= 1'b0;
     end else begin
       valid_0 <= feed_cse_win_valid;
@@ -81,14 +79,11 @@ module mld_cse_win (
       end
       valid_1 <= valid_0;
       index_1 <= index_0;
-      fresh_1 <= fresh_0;
       last_1  <= valid_0 && last_0;
     end
   end
 
   // Step through the combine schedule
-  wire odd = step_q[0];
-  wire [MLD_WTAP_W-1:0] pair_tap = step_q[STEP_W-1:1];
   wire [MLD_WTAP_W-1:0] final_tap = step_q[MLD_WTAP_W-1:0];
   wire phase_end = (phase_q == MLD_CSE_WIN_PH_PAIRS) ? (step_q == {last_tap_q, 1'b1})
                  : (phase_q == MLD_CSE_WIN_PH_FINAL) ? (step_q == {1'b0, last_tap_q})
@@ -98,6 +93,41 @@ module mld_cse_win (
   wire long_kernel = (index_1[IX-1:2] >= MLD_CSE_WIN_LONG_TAP);
   wire long_kernel_q = (last_tap_q >= MLD_CSE_WIN_LONG_TAP);
 
+  // Next combine state
+  reg [MLD_CSE_WIN_PH_W-1:0] phase_d;
+  reg [STEP_W-1:0] step_d;
+  reg [MLD_WTAP_W-1:0] last_tap_d;
+  reg [3:0] seen_d;
+
+  always @(*) begin
+    phase_d = phase_q;
+    step_d = step_q;
+    last_tap_d = last_tap_q;
+    seen_d = seen_q;
+    if (valid_1) seen_d[index_1[1:0]] = 1'b1;
+    if (phase_q == MLD_CSE_WIN_PH_IDLE) begin
+      if (last_1) begin
+        phase_d = long_kernel ? MLD_CSE_WIN_PH_PAIRS : MLD_CSE_WIN_PH_DRAIN;
+        step_d = {STEP_W{1'b0}};
+        last_tap_d = index_1[IX-1:2];
+      end
+    end else if (phase_end) begin
+      step_d = {STEP_W{1'b0}};
+      case (phase_q)
+        MLD_CSE_WIN_PH_DRAIN: phase_d = MLD_CSE_WIN_PH_PAIRS;
+        MLD_CSE_WIN_PH_PAIRS: phase_d = long_kernel_q ? MLD_CSE_WIN_PH_FINAL : MLD_CSE_WIN_PH_GAP;
+        MLD_CSE_WIN_PH_GAP:   phase_d = MLD_CSE_WIN_PH_FINAL;
+        MLD_CSE_WIN_PH_FINAL: phase_d = MLD_CSE_WIN_PH_TAIL;
+        default: begin
+          phase_d = MLD_CSE_WIN_PH_IDLE;
+          seen_d  = 4'd0;
+        end
+      endcase
+    end else begin
+      step_d = step_q + 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= MLD_CSE_WIN_PH_IDLE;
@@ -106,30 +136,11 @@ module mld_cse_win (
       seen_q <= 4'd0;
       int_q <= 1'b0;
     end else begin
-      if (valid_1) seen_q[index_1[1:0]] <= 1'b1;
+      phase_q <= phase_d;
+      step_q <= step_d;
+      last_tap_q <= last_tap_d;
+      seen_q <= seen_d;
       if (valid_0) int_q <= int_0;
-      if (phase_q == MLD_CSE_WIN_PH_IDLE) begin
-        if (last_1) begin
-          phase_q <= long_kernel ? MLD_CSE_WIN_PH_PAIRS : MLD_CSE_WIN_PH_DRAIN;
-          step_q <= {STEP_W{1'b0}};
-          last_tap_q <= index_1[IX-1:2];
-        end
-      end else if (phase_end) begin
-        step_q <= {STEP_W{1'b0}};
-        case (phase_q)
-          MLD_CSE_WIN_PH_DRAIN: phase_q <= MLD_CSE_WIN_PH_PAIRS;
-          MLD_CSE_WIN_PH_PAIRS:
-          phase_q <= long_kernel_q ? MLD_CSE_WIN_PH_FINAL : MLD_CSE_WIN_PH_GAP;
-          MLD_CSE_WIN_PH_GAP: phase_q <= MLD_CSE_WIN_PH_FINAL;
-          MLD_CSE_WIN_PH_FINAL: phase_q <= MLD_CSE_WIN_PH_TAIL;
-          default: begin
-            phase_q <= MLD_CSE_WIN_PH_IDLE;
-            seen_q  <= 4'd0;
-          end
-        endcase
-      end else begin
-        step_q <= step_q + 1'b1;
-      end
     end
   end
 
@@ -152,35 +163,41 @@ module mld_cse_win (
 
   assign cse_win_ready = done_q[feed_cse_win_rtap];
 
-  // Select the adds: data terms, then pairs, then the final add of each tap
-  reg add_valid;
-  reg add_data;
-  reg [IX-1:0] add_index_a;
-  reg [IX-1:0] add_index_b;
-  reg add_zero_a;
-  reg add_zero_b;
+  // Select the adds of the next cycle: data terms, then pairs, then the final add of each tap
+  // The selects are formed from the next state and registered in every lane, because one
+  // combinational select cannot drive the read multiplexers of all lanes within the cycle.
+  wire next_odd = step_d[0];
+  wire [MLD_WTAP_W-1:0] next_pair_tap = step_d[STEP_W-1:1];
+  wire [MLD_WTAP_W-1:0] next_final_tap = step_d[MLD_WTAP_W-1:0];
+
+  reg next_valid;
+  reg next_data;
+  reg [IX-1:0] next_index_a;
+  reg [IX-1:0] next_index_b;
+  reg next_zero_a;
+  reg next_zero_b;
 
   always @(*) begin
-    add_valid = 1'b0;
-    add_data = 1'b0;
-    add_index_a = index_1;
-    add_index_b = index_1;
-    add_zero_a = fresh_1;
-    add_zero_b = 1'b0;
-    if (phase_q == MLD_CSE_WIN_PH_PAIRS) begin
-      add_valid   = 1'b1;
-      add_index_a = {pair_tap, odd, 1'b0};
-      add_index_b = {pair_tap, odd, 1'b1};
-      add_zero_a  = !seen_q[{odd, 1'b0}];
-      add_zero_b  = !seen_q[{odd, 1'b1}];
-    end else if (phase_q == MLD_CSE_WIN_PH_FINAL) begin
-      add_valid   = 1'b1;
-      add_index_a = {final_tap, 2'd0};
-      add_index_b = {final_tap, 2'd2};
-      add_zero_a  = 1'b0;
-    end else if (valid_1) begin
-      add_valid = 1'b1;
-      add_data  = 1'b1;
+    next_valid = 1'b0;
+    next_data = 1'b0;
+    next_index_a = index_0;
+    next_index_b = index_0;
+    next_zero_a = fresh_0;
+    next_zero_b = 1'b0;
+    if (phase_d == MLD_CSE_WIN_PH_PAIRS) begin
+      next_valid   = 1'b1;
+      next_index_a = {next_pair_tap, next_odd, 1'b0};
+      next_index_b = {next_pair_tap, next_odd, 1'b1};
+      next_zero_a  = !seen_d[{next_odd, 1'b0}];
+      next_zero_b  = !seen_d[{next_odd, 1'b1}];
+    end else if (phase_d == MLD_CSE_WIN_PH_FINAL) begin
+      next_valid   = 1'b1;
+      next_index_a = {next_final_tap, 2'd0};
+      next_index_b = {next_final_tap, 2'd2};
+      next_zero_a  = 1'b0;
+    end else if (valid_0) begin
+      next_valid = 1'b1;
+      next_data  = 1'b1;
     end
   end
 
@@ -194,13 +211,12 @@ module mld_cse_win (
           .in_load(feed_cse_win_valid),
           .in_operand(feed_cse_win_data[gl*MLD_OP_W+:MLD_OP_W]),
           .in_int(int_0),
-          .add_valid(add_valid),
-          .add_data(add_data),
-          .add_index_a(add_index_a),
-          .add_index_b(add_index_b),
-          .add_zero_a(add_zero_a),
-          .add_zero_b(add_zero_b),
-          .add_dest(add_index_a),
+          .next_valid(next_valid),
+          .next_data(next_data),
+          .next_index_a(next_index_a),
+          .next_index_b(next_index_b),
+          .next_zero_a(next_zero_a),
+          .next_zero_b(next_zero_b),
           .rd_tap(feed_cse_win_rtap),
           .rd_abs(feed_cse_win_rabs),
           .rd_int(int_q),

@@ -6,13 +6,12 @@ module mld_cse_win_lane (
     in_load,
     in_operand,
     in_int,
-    add_valid,
-    add_data,
-    add_index_a,
-    add_index_b,
-    add_zero_a,
-    add_zero_b,
-    add_dest,
+    next_valid,
+    next_data,
+    next_index_a,
+    next_index_b,
+    next_zero_a,
+    next_zero_b,
     rd_tap,
     rd_abs,
     rd_int,
@@ -29,13 +28,12 @@ module mld_cse_win_lane (
   input in_load;
   input [MLD_OP_W-1:0] in_operand;
   input in_int;
-  input add_valid;
-  input add_data;
-  input [IX-1:0] add_index_a;
-  input [IX-1:0] add_index_b;
-  input add_zero_a;
-  input add_zero_b;
-  input [IX-1:0] add_dest;
+  input next_valid;
+  input next_data;
+  input [IX-1:0] next_index_a;
+  input [IX-1:0] next_index_b;
+  input next_zero_a;
+  input next_zero_b;
   input [MLD_WTAP_W-1:0] rd_tap;
   input rd_abs;
   input rd_int;
@@ -80,16 +78,43 @@ module mld_cse_win_lane (
     skip_q <= operand_q[MLD_OP_SKIP];
   end
 
+  // Take the add selects a cycle ahead
+  // Keep this copy in every lane, because synthesis would merge the copies of all lanes into one.
+  (* keep = "true" *) reg add_valid_q;
+  (* keep = "true" *) reg add_data_q;
+  (* keep = "true" *) reg [IX-1:0] add_index_a_q;
+  (* keep = "true" *) reg [IX-1:0] add_index_b_q;
+  (* keep = "true" *) reg add_zero_a_q;
+  (* keep = "true" *) reg add_zero_b_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      add_valid_q <= 1'b0;
+      add_data_q <= 1'b0;
+      add_index_a_q <= {IX{1'b0}};
+      add_index_b_q <= {IX{1'b0}};
+      add_zero_a_q <= 1'b0;
+      add_zero_b_q <= 1'b0;
+    end else begin
+      add_valid_q <= next_valid;
+      add_data_q <= next_data;
+      add_index_a_q <= next_index_a;
+      add_index_b_q <= next_index_b;
+      add_zero_a_q <= next_zero_a;
+      add_zero_b_q <= next_zero_b;
+    end
+  end
+
   // Partial sums: four per tap, plain and absolute
   reg [31:0] sum_q[0:MLD_CSE_WIN_ENTRIES-1];
   reg [31:0] abs_q[0:MLD_CSE_WIN_ENTRIES-1];
 
   // Select adder operands
-  wire [31:0] sum_a = add_zero_a ? MLD_CSE_FP_ZERO : sum_q[add_index_a];
-  wire [31:0] abs_a = add_zero_a ? MLD_CSE_FP_ZERO : abs_q[add_index_a];
-  wire [31:0] sum_b = add_data ? term_q : (add_zero_b ? MLD_CSE_FP_ZERO : sum_q[add_index_b]);
-  wire [31:0] abs_b = add_data ? {1'b0, term_q[30:0]} : (add_zero_b ? MLD_CSE_FP_ZERO : abs_q[add_index_b]);
-  wire bypass = add_data && skip_q;
+  wire [31:0] sum_a = add_zero_a_q ? MLD_CSE_FP_ZERO : sum_q[add_index_a_q];
+  wire [31:0] abs_a = add_zero_a_q ? MLD_CSE_FP_ZERO : abs_q[add_index_a_q];
+  wire [31:0] sum_b = add_data_q ? term_q : (add_zero_b_q ? MLD_CSE_FP_ZERO : sum_q[add_index_b_q]);
+  wire [31:0] abs_b = add_data_q ? {1'b0, term_q[30:0]} : (add_zero_b_q ? MLD_CSE_FP_ZERO : abs_q[add_index_b_q]);
+  wire bypass = add_data_q && skip_q;
 
   wire sum_valid;
   wire [IX-1:0] sum_dest;
@@ -107,8 +132,8 @@ module mld_cse_win_lane (
   ) u_sum_add (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(add_valid),
-      .in_tag(add_dest),
+      .in_valid(add_valid_q),
+      .in_tag(add_index_a_q),
       .in_bypass(bypass),
       .in_a(sum_a),
       .in_b(sum_b),
@@ -123,8 +148,8 @@ module mld_cse_win_lane (
   ) u_abs_add (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(add_valid),
-      .in_tag(add_dest),
+      .in_valid(add_valid_q),
+      .in_tag(add_index_a_q),
       .in_bypass(bypass),
       .in_a(abs_a),
       .in_b(abs_b),
