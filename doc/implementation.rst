@@ -423,26 +423,44 @@ they are given for information beside the block figures.
      - 0
      - ``u_win.column_q`` of the shell into the adder ``u_part`` of every mld_vpu_wchk
    * - mld_chk
-     - ``420f62ea2118``
-     - 41
+     - ``101592cca7fa``
+     - 78
      - 0
-     - within the shell, as in its block
+     - within the shell, as in its block (``derive_role_q`` into ``plan_total_q``)
    * - mld_cse
-     - ``420f62ea2118``
-     - -948
-     - -3,070,464
-     - ``u_win.phase_q`` through the read index ``add_index_a`` into the read multiplexers and adder of every mld_cse_win_lane
+     - ``51afed415b71``
+     - -103
+     - -14,298
+     - ``dl_first`` of the shell through the tap index ``dl0_index`` into the adder ``u_sum`` of every data-column mld_cse_wcol
 
-In mld_cse the read index ``add_index_a`` is formed from the phase register
-in mld_cse_win and drives the two 36-entry read multiplexers of all 32 window
-sum lanes. The shell leaves it on one OAI21x1 cell, which takes 1,283 ps,
-and with that slew the first inverter in each lane takes 565 ps. Buffering
-alone may close the path, because every path of the lane block from its
-ports has at least +425 ps against the 500 ps input budget. Forming the
-index one cycle early and registering a copy of it in every lane, kept
-apart in synthesis like the replicated selects of mld_acc, would take the
-long net off the path without changing the latency. This has not been
-tried, and no layout of mld_cse has been run.
+The window sum lanes of mld_cse take their add selects (both read indexes,
+both zero flags, the data flag and the valid) from registers of their own.
+mld_cse_win forms the selects from the next state of its combine schedule,
+one cycle before they are used, so the cycle behaviour at its ports is
+unchanged (``make equiv-cse_win``, doc/verification.rst). Every copy carries
+the keep attribute, so synthesis keeps one per lane. When the read index
+``add_index_a`` was formed in the shell, it drove the read multiplexers of
+all 32 lanes from one OAI21x1 cell, which took 1,283 ps, and the unit had
+-948 ps (TNS -3,070,464 ps) on commit ``420f62ea2118``. On ``51afed415b71``
+``make synth-cse_win_lane`` gives +716 ps (+425 ps before) and
+``make synth-cse`` +658 ps (+742 ps before). An extra OpenSTA query of the
+joined netlists, outside the make targets, finds at least +500 ps on every
+path through an input of a lane and puts all 256 failing endpoints of the
+unit in the data-column mld_cse_wcol blocks.
+
+The worst path of the unit is now the tap index of the per-tile weight sums.
+``dl0_index`` (``dl_first[0] ? 0 : tap_index_q``) drives the index input of
+the 32 data-column mld_cse_wcol blocks from one NOR2x1 cell of the shell,
+which takes 717 ps, and with that slew the first inverter in each column
+takes 262 ps. The column block has +525 ps from its ports, so buffering the net
+may close the path. Forming the index a cycle early and registering a copy
+in every column, as in the window sum lanes, would take the net off the
+path. Neither has been tried, and no layout of mld_cse has been run.
+
+The mld_chk row uses the block netlists of ``101592cca7fa``, on which the
+shell shares the tile-end work of its lanes. The RTL of mld_chk has not
+changed since that commit. Before the sharing the unit had +41 ps on
+``420f62ea2118``.
 
 Area of the checking logic
 --------------------------
@@ -761,7 +779,10 @@ before placement).
      - +844.9 ps
 
 Both runs give the mapper the port drive and flop load. The worst path of
-the new lane runs from ``add_index_b`` through an adder's alignment.
+the new lane runs from ``add_index_b`` through an adder's alignment. The add
+selects have since moved into registers of the lane (Joined unit timing),
+and ``make synth-cse_win_lane`` gives +716 ps on ``51afed415b71``, with the
+worst path inside the adder of the absolute sums.
 
 Window sum and weight stores
 ----------------------------

@@ -572,6 +572,12 @@ never in the RTL or the bound checkers.
      - smtbmc bitwuzla, cover 8
      - 4 s
      - reached in step 6
+   * - ``make equiv-cse_win``
+     - mld_cse_win, DCOLS 2, against commit ``ae953b6cf12d``
+     - after a common reset, every output and every net of the same name in both copies is equal in every cycle, for any input sequence
+     - smtbmc bitwuzla, k-induction 2
+     - 513 s
+     - proved
    * - ``make proof-spm_clients``
      - mld_spm, 64 KiB, RAM read data free
      - every client waits at most its bound of doc/spm.rst when it holds its request until it is taken
@@ -614,6 +620,33 @@ largest ``MROWS``, the 16-bit sums cannot wrap, and a wrapper that allows 300
 rows fails the induction. FP passes, the weight sums (``cse_wide``,
 ``cse_wsum``) and the window sums are not part of this proof, and mld_feed
 is in no proof.
+
+``equiv-cse_win`` compares mld_cse_win with its form before the add selects
+were registered in the lanes. The selects (both read indexes, both zero
+flags, the data flag and the valid) are now formed from the next state of
+the combine schedule and registered in every mld_cse_win_lane, so the lanes
+see them in the same cycle as before. ``dv/formal/cse_win_equiv.sh`` takes
+mld_cse_win, mld_cse_win_lane, mld_cse_fadd and mld_cse_n2f from commit
+``ae953b6cf12d`` under new names, flattens both copies, maps the window sum
+memories to registers and pairs the copies by net name with Yosys
+``equiv_make -make_assert``. The 426 pairs at DCOLS 2 include the outputs,
+the combine state, every window sum word and the adder pipelines, and each
+pair is asserted equal, so the induction needs no further invariants. Both
+copies are reset in the first step, and storage without a reset starts at
+zero in both. The inputs are free, so the proof also covers sequences that
+mld_feed never sends. The script refuses to run when ``rtl/include`` differs
+from that commit, because both copies read the headers of the work tree.
+
+The proof does not pass on three changes planted by hand in a copy of the
+work tree. With an output changed the base case fails, and with a zero flag
+formed from the current instead of the next state, or with a wrong reset
+value of a lane register, the induction fails. At
+DCOLS 8 the base case passed, but the induction did not finish within
+30 minutes. The target checks the work tree against that commit, so a later
+change to the behaviour of the window sums makes it fail. It is not part of
+``make proofs`` and stops after 1,200 s, because under a heavy load the
+run at DCOLS 2 took 513 s of wall-clock time for 47 s of processor time (45 s
+of wall-clock time on a quieter machine).
 
 The first runs of the scratchpad proofs found two faults, both since fixed
 in the RTL (doc/spm.rst gives the rules now kept). Feed weights could wait 12

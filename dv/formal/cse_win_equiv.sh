@@ -46,7 +46,7 @@ cat > "${work}.src/cse_win_equiv.sby" <<SBY
 [options]
 mode prove
 depth ${depth}
-timeout 600
+timeout 1200
 
 [engines]
 smtbmc bitwuzla
