@@ -1050,7 +1050,8 @@ leaves have no parameters, so they are the same at both sizes.
 The shells of mld_chk, mld_vpu and mld_cse, with their leaves as macros,
 have not been laid out. The stock flow builds such a block only from leaf
 abstracts that it has routed first, and only mld_cse_wcol, mld_cse_alane,
-mld_cse_cstage and mld_vpu_wmac of these leaves have been routed so far.
+mld_cse_cstage, mld_vpu_wmac, mld_chk_lane and mld_vpu_wchk of these leaves
+have been routed so far.
 
 The table below was measured with ``make pnr-<unit>``. Slack is in ps,
 area in um2 and runtime is the wall time of the flow on a shared machine.
@@ -1111,15 +1112,35 @@ so was every hold TNS but the two given below.
      - 0
      - 4,674
    * - mld_cse_wcol
-     - 7,500
-     - 996
-     - 503.4
-     - 1,281.1
+     - 7,834
+     - 1,020
+     - 498.7
+     - 1,276.8
      - 38.2
-     - -1.2
+     - 16.2
      - 0
      - 0
-     - 1,255
+     - 1,872
+   * - mld_chk_lane
+     - 9,940
+     - 1,326
+     - 541.6
+     - 1,568.0
+     - 23.7
+     - 16.6
+     - 0
+     - 0
+     - 1,527
+   * - mld_vpu_wchk
+     - 20,077
+     - 2,865
+     - 254.6
+     - 1,181.4
+     - 33.4
+     - 14.1
+     - 0
+     - 0
+     - 3,094
    * - mld_cse_alane
      - 7,489
      - 983
@@ -1163,28 +1184,35 @@ so was every hold TNS but the two given below.
 
 mld_saf (before its shadows were added) and mld_pe_narrow were laid out from
 commit ``1ea2fc4b36f3``, mld_pe_wide from ``c4f921012dcf``, mld_rcv from
-``897351ffc429``, mld_cse_wcol from ``75e8504653da``, mld_cse_alane from
+``897351ffc429``, mld_cse_wcol, mld_chk_lane and mld_vpu_wchk from
+``ae953b6cf12d``, mld_cse_alane from
 ``e66d04cefc50`` and mld_cse_cstage and mld_vpu_wmac from
 ``d89ff914c3fd``. The RTL of the last four commits is that of
 ``420f62ea2118``. mld_spm_bank was laid out from ``9c0d3ec49767``, whose
 RTL is that of ``ae953b6cf12d``, and passes (Units laid out by blocks,
-below). mld_saf, mld_pe_narrow, mld_pe_wide, mld_cse_alane,
-mld_cse_cstage and mld_vpu_wmac pass. The last three were laid out with the
-hold margin below. The run of
+below). mld_saf, mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane,
+mld_cse_cstage, mld_vpu_wmac, mld_chk_lane and mld_vpu_wchk pass. The last
+six were laid out with the hold margin below. mld_chk_lane and mld_vpu_wchk
+were laid out before their units' later changes, the W channel valid of
+mld_dma and the registered window sum selects of mld_cse_win, neither of
+which touches them. The run of
 mld_cse_alane was lost in its first detailed-route pass and resumed from
 its global route, so its runtime covers only the detailed route and the
 report, and the stages before them took 278 s.
 
-mld_rcv and mld_cse_wcol are routed without a DRC violation but fail hold at the
-fast corner, with a hold TNS of -171.6 ps and -4.0 ps. In both, every
+mld_rcv (second attempt) and the first run of mld_cse_wcol (commit
+``75e8504653da``, 7,500 cells) were routed without a DRC violation but failed
+hold at the fast corner, by 6.1 ps and 1.2 ps, with a hold TNS of -171.6 ps
+and -4.0 ps. In both, every
 failing path runs from a flop straight to an output port (``rcv_iss_tile``
 and ``wc_int_sum``), against the -50 ps minimum output delay. Hold was
 repaired after clock tree synthesis and global routing with the
 global-route parasitics, and those paths lost up to 6 ps when the extracted
 parasitics replaced them. The template now repairs hold with 20 ps to spare
 (``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``, from commit
-``e66d04cefc50``). Neither unit has been laid out again with the margin,
-and the three units laid out with it since meet hold at both corners.
+``e66d04cefc50``). With the margin, mld_cse_wcol meets hold at both corners
+(+16.2 ps at the fast corner, table above). mld_rcv has not been laid out
+again with it.
 The runtime of mld_rcv includes 1,601 s of synthesis, which took 50 s on the
 same RTL when the machine was less loaded.
 
