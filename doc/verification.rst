@@ -1320,7 +1320,7 @@ after the fixes that their failures led to.
      - 200 of 200 pass (41 s to 786 s each on a loaded machine), on the RTL before the mld_vpu split and the testbench sampling change. Seeds 3600 and 3701 gave the same job lists and results when run again on the split mld_vpu with the new testbench
    * - 1720 to 1729, full size, 20 jobs each
      - ``make test-random-sweep FIRST=1720 LAST=1729 N=20 SIZE=full PAR=2``
-     - 9 of 10 pass (173 s to 1,786 s each), on the same commit as seeds 3600 to 3799. Seed 1729 fails in job 12, a fault-free BF16 GEMM whose tile of 5 rows has weight check rows that overflow while its corner is finite and below 2^127. mld_chk then followed a corner-only rule for non-finite values, the model followed the per-row rule in numerics.rst, and the tile ended FATAL where the model expected a data exception. mld_chk now follows numerics.rst (Exceptions), and top_rand_overflow_committed_column, its full-size form and the two full-size replays of the seed pass. The seed itself has not been run again
+     - 9 of 10 pass (173 s to 1,786 s each), on the same commit as seeds 3600 to 3799. Seed 1729 fails in job 12, a fault-free BF16 GEMM whose tile of 5 rows has weight check rows that overflow while its corner is finite and below 2^127. mld_chk then followed a corner-only rule for non-finite values, the model followed the per-row rule in numerics.rst, and the tile ended FATAL where the model expected a data exception. mld_chk now follows numerics.rst (Exceptions), and top_rand_overflow_committed_column, its full-size form and the two full-size replays of the seed pass. The seed itself passes on commit ``0eebdea76745`` (below)
    * - 6000 to 6035
      - ``make test-random-sweep FIRST=6000 LAST=6199 N=40 PAR=3``, stopped after 36 seeds so that the machine could run the merged design
      - 36 of 36 pass (80 s to 350 s each), on commit ``10e79c53ce2c``, the checker with the non-finite rule of numerics.rst and the old tile-end lanes
@@ -1330,6 +1330,21 @@ after the fixes that their failures led to.
    * - 1740 to 1743 and 1745 to 1747, full size, 20 jobs each
      - ``make test-random-sweep FIRST=1740 LAST=1749 N=20 SIZE=full``, in two ranges, stopped for time before seeds 1744, 1748 and 1749 ended
      - 7 of 7 pass (913 s to about 1,500 s each on a machine loaded about three times over), on the same RTL as seeds 6200 to 6256
+   * - 6400 to 6526
+     - ``make test-random-sweep FIRST=6400 LAST=6599 N=40 PAR=3``, stopped after 127 seeds once the cause of its two failures was fixed
+     - 125 of 127 pass, on commit ``ae953b6cf12d``. Seeds 6416 and 6437 failed with wrong bytes in every store after a pooling job, until the next reset. The W channel of mld_dma took a beat from its empty flop queue when a one-beat burst followed a burst whose beats were still in the staging banks, and every later store was one beat off. The W channel now waits for the queue's valid, ``top_rand_staging_lag_pool`` fails before that change and passes after it, and both seeds pass on the fixed RTL
+   * - 1750 to 1759, full size, 20 jobs each
+     - ``make test-random-sweep FIRST=1750 LAST=1759 N=20 SIZE=full PAR=2``
+     - 10 of 10 pass, on commit ``ae953b6cf12d``, before the W channel fix
+   * - 6600 to 6799
+     - ``make test-random-sweep FIRST=6600 LAST=6799 N=40 PAR=5``
+     - 200 of 200 pass (42 s to 144 s each, 3,247 s in all), on commit ``0eebdea76745`` with the W channel fix. The design as it lands differs from that commit only by the registered window sum selects of mld_cse_win, which ``make equiv-cse_win`` proves equivalent at DCOLS 2
+   * - 1760 to 1769, full size, 20 jobs each
+     - ``make test-random-sweep FIRST=1760 LAST=1769 N=20 SIZE=full PAR=2``
+     - 10 of 10 pass (65 s to 492 s each, 1,337 s in all), on commit ``0eebdea76745``
+   * - 1729, full size, 20 jobs
+     - ``make test-random-sweep FIRST=1729 LAST=1729 N=20 SIZE=full``
+     - passes (261 s), on commit ``0eebdea76745``. This is the seed that found the conflict of the non-finite rules
 
 Each root cause found by a failing seed has a directed test. These tests,
 the directed cover cases and the stuck bit that drives a finite result to

@@ -81,9 +81,9 @@ beside it. Targets are the customer's figures.
 | Stuck-at faults detected, one narrow PE, INT8 | at least 99% of dangerous faults | 100% (10,583 of 10,583) | `make faults` |
 | Stuck-at faults detected, one narrow PE, BF16 | at least 97% of dangerous faults | 99.83% with below-threshold faults counted as safe, as the reference documents count them; 60.36% of all dangerous faults | `make faults` |
 | False alarms in fault-free FP tiles (reference model) | fewer than 1 in 100,000 | 0 in 100,000 | `make falsealarm` |
-| Random regression, fresh seeds at the reduced size, 40 jobs each | every seed passes | 77 of 77 on the design as it lands, stopped for time before 200: seeds 6200 to 6256 (top-level testbench without the checker's bound assertions) and 6300 to 6319 (with them). Seeds 6000 to 6035 passed 36 of 36 on commit `10e79c53ce2c`, the non-finite rule alone. Earlier designs in doc/verification.rst | `make test-random-sweep FIRST=6200 LAST=6399 N=40` |
+| Random regression, fresh seeds at the reduced size, 40 jobs each | every seed passes | 200 of 200 (seeds 6600 to 6799) on commit `0eebdea76745`, whose RTL the landing design keeps but for the registered window sum selects that `make equiv-cse_win` proves equivalent at DCOLS 2. The range before it, seeds 6400 to 6526 on `ae953b6cf12d`, had two failures (6416, 6437) from the DMA W channel that the same commit fixes. Earlier designs in doc/verification.rst | `make test-random-sweep FIRST=6600 LAST=6799 N=40` |
 | Random regression, the 30 seeds that were run first, 40 jobs each | every seed passes | 30 of 30 (seeds 1000 to 1029, on the design before the release hold) | `make test-random-sweep FIRST=1000 LAST=1029 N=40` |
-| Random regression, fresh seeds at the full size, 20 jobs each | every seed passes | 7 of 7 on the design as it lands, stopped for time before 10: seeds 1740 to 1743 and 1745 to 1747 (1744, 1748 and 1749 were stopped unfinished). Earlier designs in doc/verification.rst | `make test-random-sweep FIRST=1740 LAST=1749 N=20 SIZE=full PAR=2` |
+| Random regression, fresh seeds at the full size, 20 jobs each | every seed passes | 10 of 10 (seeds 1760 to 1769) on commit `0eebdea76745`, and seed 1729 passes on it too. Seeds 1750 to 1759 passed 10 of 10 on `ae953b6cf12d`. Earlier designs in doc/verification.rst | `make test-random-sweep FIRST=1760 LAST=1769 N=20 SIZE=full PAR=2` |
 | False alarms in fault-free FP tiles through the reduced design | fewer than 1 in 100,000 | 0 in 100,926 tiles (no retry, transient or repair, every job as the model), run on the commit that added the target, before the planner, dump and recovery fixes of the same day | `make falsealarm-rtl` |
 | One patched faulty column: bit-exact, committed, later tiles without retry | as stated | passes at both sizes | `make test-top_repair`, `make test-top_repair_full` |
 | Cost of a stuck column to the job at full size | at most one tile time plus 100 cycles per tile run again | 632 and 595 extra cycles against 761 for a fault from a middle or the last tile; 1,048 against 1,620 when the fault starts in the first tile and tiles 0 and 1 run again, measured before the checker shared its tile-end work, which delays the verdict by 20 more cycles at the full size (48 against 28); not run since | `make test-top_repair_cost_full` |
