@@ -15,6 +15,7 @@
 `include "mld_top_rcase_cover_paths.svh"
 `include "mld_top_rcase_overflow.svh"
 `include "mld_top_falsealarm.svh"
+`include "mld_top_cov_cases.svh"
 module mld_top_tb;
   import mld_tb_pkg::*;
   import mld_top_tb_pkg::*;
@@ -722,6 +723,7 @@ module mld_top_tb;
           if (!found) mld_top_rcase_cover_paths_pkg::mld_top_rcase_cover_paths::run(this, name, found);
           if (!found) mld_top_rcase_overflow_pkg::mld_top_rcase_overflow::run(this, name, found);
           if (!found) mld_top_falsealarm_pkg::mld_top_falsealarm::run(this, name, found);
+          if (!found) mld_top_cov_pkg::mld_top_cov_cases::run(this, name, found);
           if (!found) super.run_test(name);
         end
       endcase
