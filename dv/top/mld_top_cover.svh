@@ -54,6 +54,9 @@ class mld_top_cover;
   int unsigned paths_counted[$];
   int unsigned causes_counted[256];
 
+  // Status code of the last job sampled, which its sizes follow
+  int last_code = -1;
+
   // cg_job
   mld_cover_point job_op, job_fmt_a, job_fmt_b, job_ofmt, job_op_fmt_ofmt, job_fmt_pair;
   mld_cover_point job_code, job_fault, job_recovery;
@@ -198,12 +201,20 @@ class mld_top_cover;
     int fmt_b_index = in_range(fmt_b, 0, 3);
     int ofmt_index = in_range(ofmt, 0, 5);
     samples["cg_job"]++;
+    last_code = code;
     job_op.hit(op_index);
     job_fmt_a.hit(fmt_a_index);
     job_fmt_b.hit(fmt_b_index);
     job_ofmt.hit(ofmt_index);
-    job_op_fmt_ofmt.hit(cross_index(cross_index(op_index, fmt_a_index, 4), ofmt_index, 6));
-    job_fmt_pair.hit(cross_index(fmt_a_index, fmt_b_index, 4));
+
+    // The format crosses count legal jobs, so a job refused with FORMAT falls outside them
+    if (code == 'h03) begin
+      job_op_fmt_ofmt.hit(-1);
+      job_fmt_pair.hit(-1);
+    end else begin
+      job_op_fmt_ofmt.hit(cross_index(cross_index(op_index, fmt_a_index, 4), ofmt_index, 6));
+      job_fmt_pair.hit(cross_index(fmt_a_index, fmt_b_index, 4));
+    end
     job_code.hit(code_bin(code));
     job_fault.hit(in_range(fault, 0, 10));
     job_recovery.hit(in_range(recovery, 0, 4));
@@ -223,7 +234,10 @@ class mld_top_cover;
     samples["cg_size"]++;
     size_dimension.hit(dimension_index);
     size_size.hit(size_index);
-    size_dimension_size.hit(cross_index(dimension_index, size_index, 7));
+
+    // Likewise the size cross counts jobs that the validator did not refuse with LIMIT
+    if (last_code == 'h06) size_dimension_size.hit(-1);
+    else size_dimension_size.hit(cross_index(dimension_index, size_index, 7));
   endfunction
 
   function void sample_verdict(int fmt, int verdict);
