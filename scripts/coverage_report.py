@@ -129,6 +129,8 @@ def cross_reason(name, bins):
             return "INT8 pairs only with INT8 (doc/cmd.rst, Limits)"
     if name == "c_dimension_size" and bins[0] == "k" and bins[1] == "above_256":
         return "K above 256 exceeds the reduced build's K limit (doc/cmd.rst, Limits)"
+    if name == "c_fmt_class" and bins == ["int8", "data_exception"]:
+        return "INT8 checks are exact and always evaluable (doc/chk.rst, Verdict)"
     return None
 
 
