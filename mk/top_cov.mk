@@ -1,9 +1,9 @@
 # Directed cases for functional bins
 
-# Convolution and depthwise convolution in every format pair and output format, then refused windows
-$(eval $(call top_test,cov_window_formats,SMALL,cov_window_formats,61))
+# Every opcode in every legal format pair and output format, then refused windows
+$(eval $(call top_test,cov_formats,SMALL,cov_formats,61))
 
-# Unlocated and data exception verdicts in every format, and a write error on a BF16 by E4M3 GEMM
+# Unlocated, located and data exception verdicts in every format, and a write error on a BF16 by E4M3 GEMM
 $(eval $(call top_test,cov_verdicts,SMALL,cov_verdicts,62))
 
 # Store beats without an announcement, and an abort that is never answered

@@ -18,6 +18,7 @@ package mld_top_cov_pkg;
 
   localparam int ClassPass = 0;
   localparam int ClassDataExc = 1;
+  localparam int ClassLocated = 2;
   localparam int ClassUnlocated = 3;
 
   // Event indices of the alarm mask
@@ -76,8 +77,25 @@ package mld_top_cov_pkg;
         env.fail($sformatf("%s: the model refuses a legal job with %s", what, code_name(r.wj.job.model_code)));
     endtask
 
-    // Convolution and depthwise convolution in every format and output format, then refused windows
-    task window_formats();
+    // Every opcode in every legal format and output format, then refused windows
+    task formats();
+      // A, B, out, M, N, K
+      int gemms[14][6] = '{
+          '{FMT_INT8, FMT_INT8, OFMT_INT8, 1, 34, 30},
+          '{FMT_INT8, FMT_INT8, OFMT_INT32, 260, 1, 8},
+          '{FMT_E4M3, FMT_E4M3, OFMT_E4M3, 5, 38, 34},
+          '{FMT_E4M3, FMT_E5M2, OFMT_E5M2, 8, 5, 38},
+          '{FMT_E4M3, FMT_BF16, OFMT_BF16, 30, 8, 5},
+          '{FMT_E4M3, FMT_E4M3, OFMT_FP32, 34, 260, 8},
+          '{FMT_E5M2, FMT_E5M2, OFMT_E4M3, 38, 30, 30},
+          '{FMT_E5M2, FMT_E4M3, OFMT_E5M2, 1, 8, 34},
+          '{FMT_E5M2, FMT_BF16, OFMT_BF16, 8, 34, 38},
+          '{FMT_E5M2, FMT_E5M2, OFMT_FP32, 30, 38, 1},
+          '{FMT_BF16, FMT_BF16, OFMT_E4M3, 34, 1, 34},
+          '{FMT_BF16, FMT_E5M2, OFMT_E5M2, 38, 5, 8},
+          '{FMT_BF16, FMT_BF16, OFMT_BF16, 5, 30, 30},
+          '{FMT_BF16, FMT_E4M3, OFMT_FP32, 8, 8, 38}
+      };
       // op, A, B, out, H, W, C, CO, KH, KW, SH, SW, DH, DW, PT, PB, PL, PR
       int cases[28][18] = '{
           '{OP_CONV, FMT_INT8, FMT_INT8, OFMT_INT8, 1, 8, 30, 34, 1, 1, 1, 1, 1, 1, 0, 0, 0, 0},
@@ -109,6 +127,17 @@ package mld_top_cov_pkg;
           '{OP_DW, FMT_BF16, FMT_BF16, OFMT_BF16, 8, 34, 3, 0, 1, 1, 4, 4, 1, 1, 0, 0, 0, 0},
           '{OP_DW, FMT_BF16, FMT_BF16, OFMT_FP32, 2, 2, 34, 0, 2, 2, 1, 1, 1, 1, 1, 1, 1, 1}
       };
+      // op, format, H, W, C, KH, KW, SH, SW, DH, DW
+      int pools[8][11] = '{
+          '{OP_MAXPOOL, FMT_INT8, 8, 8, 8, 2, 2, 1, 2, 3, 1},
+          '{OP_MAXPOOL, FMT_E4M3, 4, 4, 30, 2, 2, 2, 2, 1, 1},
+          '{OP_MAXPOOL, FMT_E5M2, 5, 3, 8, 3, 1, 1, 1, 1, 1},
+          '{OP_MAXPOOL, FMT_BF16, 4, 6, 5, 2, 3, 2, 3, 1, 1},
+          '{OP_AVGPOOL, FMT_INT8, 6, 4, 34, 3, 2, 3, 2, 1, 1},
+          '{OP_AVGPOOL, FMT_E4M3, 3, 8, 8, 1, 2, 1, 2, 1, 1},
+          '{OP_AVGPOOL, FMT_E5M2, 8, 2, 3, 2, 1, 2, 1, 1, 1},
+          '{OP_AVGPOOL, FMT_BF16, 4, 4, 38, 2, 2, 2, 2, 1, 1}
+      };
       // op, format, code, H, W, C, KH, KW, SH, SW, DH, DW, PT, PB, PL, PR
       int refused[4][16] = '{
           '{OP_DW, FMT_INT8, ERR_DILATION, 4, 4, 8, 3, 3, 1, 1, 0, 1, 0, 0, 0, 0},
@@ -119,13 +148,29 @@ package mld_top_cov_pkg;
       mld_rand_job r;
       start();
 
-      // Legal jobs
+      // GEMM
+      foreach (gemms[i]) begin
+        int v[6] = gemms[i];
+        r = gemm(v[0], v[1], v[2], v[3], v[4], v[5]);
+        run_legal($sformatf("GEMM %0d/%0d to %0d, %0dx%0dx%0d", v[0], v[1], v[2], v[3], v[4], v[5]), r);
+      end
+
+      // Convolution and depthwise convolution
       foreach (cases[i]) begin
         int v[18] = cases[i];
         string what = $sformatf("%s %0d/%0d to %0d, H %0d W %0d C %0d CO %0d, kernel %0dx%0d", op_name(v[0]), v[1],
                                 v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9]);
         r = window(v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10], v[11], v[12], v[13], v[14],
                    v[15], v[16], v[17]);
+        run_legal(what, r);
+      end
+
+      // Pooling, one job with dilation 3
+      foreach (pools[i]) begin
+        int v[11] = pools[i];
+        string what = $sformatf("%s %0d, H %0d W %0d C %0d, kernel %0dx%0d stride %0d,%0d dilation %0d,%0d",
+                                op_name(v[0]), v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9], v[10]);
+        r = window(v[0], v[1], v[1], v[1], v[2], v[3], v[4], 0, v[5], v[6], v[7], v[8], v[9], v[10], 0, 0, 0, 0);
         run_legal(what, r);
       end
 
@@ -171,29 +216,36 @@ package mld_top_cov_pkg;
       else $display("[cov] %s: tile 0 run %0d has verdict class %0d", what, attempt, seen);
     endtask
 
-    // Unlocated and data exception verdicts in every format, a write error and a one-element K
+    // Flip the bit of column 4 in the first rows of a cancelling GEMM and check the verdicts of both runs
+    task flip_case(int fmt, int rows, int first_class);
+      string names[4] = '{"INT8", "E4M3", "E5M2", "BF16"};
+      string what = $sformatf("%s 8x%0dx1 GEMM, bit of column 4 flipped in %0d rows", names[fmt], env.dcols, rows);
+      int bit_index;
+      mld_rand_job r = cancelling_gemm(fmt, bit_index);
+      env.top.fault_col = 4;
+      env.top.fault_bit = bit_index;
+      env.top.fault_rows_left = rows;
+      env.top.fault_mode = 2;
+      sb_fault_flip(4, bit_index, rows);
+      run_legal(what, r);
+      if (env.top.fault_rows_left != 0) env.fail($sformatf("%s: %0d flips never came", what, env.top.fault_rows_left));
+      env.top.fault_mode = 0;
+      env.top.fault_rows_left = 0;
+      sb_fault_clear();
+      expect_class(what, 0, first_class);
+      expect_class(what, 1, ClassPass);
+    endtask
+
+    // Unlocated, located and data exception verdicts in every format, a write error and a one-element K
     task verdicts();
       string names[4] = '{"INT8", "E4M3", "E5M2", "BF16"};
       mld_rand_job r;
       start();
 
-      // Cancelling flips on the first two rows of column 4
+      // Cancelling flips on rows 0 and 1 of column 4, then a flip on row 0 alone
       for (int fmt = FMT_INT8; fmt <= FMT_BF16; fmt++) begin
-        string what = $sformatf("%s 8x%0dx1 GEMM, bit of column 4 flipped in rows 0 and 1", names[fmt], env.dcols);
-        int bit_index;
-        r = cancelling_gemm(fmt, bit_index);
-        env.top.fault_col = 4;
-        env.top.fault_bit = bit_index;
-        env.top.fault_rows_left = 2;
-        env.top.fault_mode = 2;
-        sb_fault_flip(4, bit_index, 2);
-        run_legal(what, r);
-        if (env.top.fault_rows_left != 0) env.fail($sformatf("%s: %0d flips never came", what, env.top.fault_rows_left));
-        env.top.fault_mode = 0;
-        env.top.fault_rows_left = 0;
-        sb_fault_clear();
-        expect_class(what, 0, ClassUnlocated);
-        expect_class(what, 1, ClassPass);
+        flip_case(fmt, 2, ClassUnlocated);
+        flip_case(fmt, 1, ClassLocated);
       end
 
       // NaN in A
@@ -302,7 +354,7 @@ package mld_top_cov_pkg;
       mld_top_cov_cases test = new(env);
       found = 1;
       case (name)
-        "cov_window_formats": test.window_formats();
+        "cov_formats": test.formats();
         "cov_verdicts": test.verdicts();
         "cov_alarms": test.alarms();
         default: found = 0;
