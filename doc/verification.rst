@@ -1455,7 +1455,10 @@ each reset from the design's signals, in every top-level test. A sample
 whose value falls in no bin of a point is counted as outside that point,
 and a cross bin counts only when every point of the cross hits a bin. A job
 that ends with a descriptor fetch error never runs, so it is sampled for
-its fault kind only.
+its fault kind only. The crosses count jobs that the validator accepts: a
+job refused with FORMAT is counted outside the opcode by format and the
+format pair crosses, and the sizes of a job refused with LIMIT outside the
+size cross.
 
 .. list-table::
    :header-rows: 1
@@ -1536,7 +1539,9 @@ bin without an exclusion reason is not hit, and when an excluded bin is hit.
 Cross bins that no legal job reaches are excluded in the report, each with
 its reason: INT8 operands with an FP output and FP operands with an INT8
 output, pooling with an output format other than its input format, INT8
-paired with an FP format, and K above 256. The status codes FETCH (no status
+paired with an FP format, K above 256, and the data exception verdict of
+an INT8 tile (INT8 checks are exact integer compares, which are always
+evaluable). The status codes FETCH (no status
 record is written) and XF_WINDOW (not reachable from a valid descriptor)
 are excluded too.
 
@@ -1554,6 +1559,23 @@ tests leave empty:
      - a one-tile INT8 GEMM whose tile end fails the lane check on both runs, expected FATAL with an unlocated fatal path
    * - ``top_rand_large_sizes``
      - max pooling with ``H`` 260, average pooling with ``W`` 260 (refused with FOOTPRINT at the reduced size) and a convolution with ``CO`` 260
+
+The directed cases of ``mk/top_cov.mk`` (``dv/top/mld_top_cov_cases.svh``)
+take the bins that the random seeds reach only by their draw, and the alarm
+causes that no other top-level test raises. Every job is compared with the
+model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+   * - ``top_cov_formats``
+     - 14 GEMMs, 14 convolutions and 14 depthwise convolutions, one for each legal pair of A format and output format, and max and average pooling in each format. The GEMMs and convolutions take B in every FP format pair. Together the jobs give M, N, K, ``H``, ``W``, ``C`` and ``CO`` the sizes 1, 2 to 7, 8, 30, 34 and 38 (M and N also 260), stride and dilation 2 and 3 to 7, and padding up to 7, and each must end without error. A depthwise convolution with ``C`` 260 follows, then four refused windows: dilation 0 and 9 (DILATION), padding 9 (PADDING) and stride 8 (STRIDE)
+   * - ``top_cov_verdicts``
+     - an 8 x 8 x 1 GEMM in each format whose column 4 holds in rows 0 and 1 two results that differ in one bit (bit 5 for INT8, bit 20 of the FP32 result otherwise) and share their exponent. The bit is flipped in both rows of the first run, so the row checks fail and the column sum keeps its value, and the first run must give an unlocated verdict. The same GEMM with the bit flipped in row 0 alone must give a located verdict. The retry of each must pass. Then an 8 x 8 x 1 GEMM with a NaN in A in each FP format, whose verdict must be a data exception, and a BF16 by E4M3 GEMM with a write error armed as in the random stream
+   * - ``top_cov_alarms``
+     - an INT8 GEMM with ``cmd_st_exp_valid`` and its duplicate held at 0, which must end with STCOUNT (error address 0) and raise the non-fatal alarm with first cause 0x11 and no events but 0x10 and 0x11. Then a read error on A with ``dma_abort_done`` and its duplicate held at 0, which must raise the fatal alarm with cause 0x03 between 4,096 and 4,100 cycles after the abort is taken, with event 2 alone and ``STATUS.fatal``. A clean job follows each reset
 
 Coverage results
 ~~~~~~~~~~~~~~~~
@@ -1627,6 +1649,22 @@ WATCHDOG), the format pair BF16 with E4M3, the write error fault, dilation 2 and
 padding, 13 size crosses, 9 verdict class by format crosses (no tile of a
 job run alone was unlocated), and the alarm causes DMA drain, drain 0x04,
 0x06 and 0x07 and stray status.
+
+The tests of ``mk/top_cov.mk`` came later and are not in these figures.
+Each was run alone on commit ``1991a5e``, from the normal reduced build with
+``+cover_file``, and all three pass. Together they hit 191 of the 240 bins
+that are not excluded: top_cov_formats 168, top_cov_verdicts 62 and
+top_cov_alarms 8. Of the bins listed above they hit every opcode, format
+and output format cross, the format pair BF16 with E4M3, the write error
+fault, dilation 2, the refused dilation and padding, the size crosses
+other than ``H``, ``W`` and ``CO`` above 256 (top_rand_large_sizes), every
+verdict class by format cross, the codes STRIDE, DILATION, PADDING and
+WR_SLVERR, and the alarm causes DMA drain and stray status. The INT8 data
+exception verdict is now excluded. The other listed bins are left to tests
+that have not been run with coverage since the sampling change: the other
+validator codes (top_desc_errors and top_desc_window), WR_DECERR
+(top_wr_decerr), WATCHDOG (top_watchdog) and the drain causes 0x04, 0x06
+and 0x07 (top_saf_drain).
 
 .. list-table::
    :header-rows: 1
