@@ -1651,10 +1651,13 @@ job run alone was unlocated), and the alarm causes DMA drain, drain 0x04,
 0x06 and 0x07 and stray status.
 
 The tests of ``mk/top_cov.mk`` came later and are not in these figures.
-Each was run alone on commit ``1991a5e``, from the normal reduced build with
-``+cover_file``, and all three pass. Together they hit 191 of the 240 bins
-that are not excluded: top_cov_formats 168, top_cov_verdicts 62 and
-top_cov_alarms 8. Of the bins listed above they hit every opcode, format
+On commit ``1991a5e`` they were run with ``make coverage-run
+COV_TESTS="top_cov_formats top_cov_verdicts top_cov_alarms"`` after a
+coverage build of the reduced testbench alone, and reported with
+``scripts/coverage_report.py --functional build/cov/dat``. All three pass,
+hit no excluded bin and give the same counts as runs of the normal build
+with ``+cover_file``. Together they hit 191 of the 240 bins that are not
+excluded: top_cov_formats 168, top_cov_verdicts 62 and top_cov_alarms 8. Of the bins listed above they hit every opcode, format
 and output format cross, the format pair BF16 with E4M3, the write error
 fault, dilation 2, the refused dilation and padding, the size crosses
 other than ``H``, ``W`` and ``CO`` above 256 (top_rand_large_sizes), every
