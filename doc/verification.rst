@@ -1669,6 +1669,14 @@ validator codes (top_desc_errors and top_desc_window), WR_DECERR
 (top_wr_decerr), WATCHDOG (top_watchdog) and the drain causes 0x04, 0x06
 and 0x07 (top_saf_drain).
 
+A later partial coverage run, with functional data from top_conv_small,
+top_desc_errors, top_random_102 and top_watchdog only, left 144 bins not
+hit. The new tests hit 110 of them. Of the other 34, the INT8 data exception
+verdict is now excluded, and the rest are the bins named in the paragraph
+above or bins that the 44-test run hit (fault kinds, recovery kinds and
+paths, status codes and alarm causes of the recovery, random and safety
+tests, and ``H``, ``W`` and ``CO`` above 256 from top_rand_large_sizes).
+
 .. list-table::
    :header-rows: 1
 
