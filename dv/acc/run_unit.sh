@@ -6,7 +6,8 @@ dcols="${1:-8}"
 seed="${2:-1}"
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 cd "${root}"
-out="build/acc/d${dcols}"
+# Build folder and extra Verilator flags, which make coverage sets
+out="${MLD_BUILD:-build}/acc/d${dcols}"
 verilator="${VERILATOR:-verilator}"
 mkdir -p "${out}"
 
@@ -24,7 +25,7 @@ python3 dv/acc/mld_acc_fadd_gen.py --seed "${seed}" --out "${out}/fadd.vec"
 
 echo "[acc] building"
 "${verilator}" --binary --timing --assert -Wno-fatal -Irtl/include --x-assign unique --x-initial unique \
-  -j 2 --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" --Mdir "${out}/obj" \
+  -j 2 --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" --Mdir "${out}/obj" ${MLD_COVER_FLAGS:-} \
   --top-module mld_acc_tb -GDCOLS="${dcols}" -GROWS="${dcols}" \
   dv/acc/mld_acc_tb.sv $(cat rtl/acc/acc.f) rtl/acc/mld_acc_bind.sv rtl/common/mld_ram_sp.v \
   rtl/common/mld_secded_enc.v rtl/common/mld_secded_dec.v > "${out}/build.log" 2>&1 \

@@ -9,4 +9,3 @@ dffunmap
 abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX
 opt_clean -purge
 stat
-write_verilog -noattr -noexpr build/fault/mld_pe_narrow_gl.v

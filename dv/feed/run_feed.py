@@ -12,18 +12,24 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import feed_model as fm  # noqa: E402
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), '..', '..'))
+
+# Build folder and extra Verilator flags, which make coverage sets
+BUILD_ROOT = os.path.join(ROOT, os.environ.get('MLD_BUILD', 'build'))
+COVER_FLAGS = os.environ.get('MLD_COVER_FLAGS', '').split()
+# Allow for the slower coverage build
+TIME_LIMIT = 900 if COVER_FLAGS else 300
 SIZES = {'reduced': (8, 8, 64), 'full': (32, 32, 512)}
 L = 3
 ROWS, DCOLS, SPM_KIB = SIZES['reduced']
 PCOLS = DCOLS + 3
-BUILD = os.path.join(ROOT, 'build', 'feed', 'unit')
+BUILD = os.path.join(BUILD_ROOT, 'feed', 'unit')
 
 
 def configure(size):
     global ROWS, DCOLS, SPM_KIB, PCOLS, BUILD
     ROWS, DCOLS, SPM_KIB = SIZES[size]
     PCOLS = DCOLS + 3
-    BUILD = os.path.join(ROOT, 'build', 'feed', 'unit' if size == 'reduced' else size)
+    BUILD = os.path.join(BUILD_ROOT, 'feed', 'unit' if size == 'reduced' else size)
 
 # Tiles: formats, M_t, K, NCOLS, first column, checks on, nonfinite values allowed
 TILES = [
@@ -242,7 +248,7 @@ def build_sim():
     command = ['verilator', '--binary', '--timing', '--assert', '-Wno-fatal', '-Irtl/include',
                '--x-assign', 'unique', '--x-initial', 'unique', '-j', '2', '--build-jobs', '2',
                '--Mdir', BUILD, '--top-module', 'mld_feed_tb', f'-GROWS={ROWS}', f'-GDCOLS={DCOLS}',
-               f'-GSPM_KIB={SPM_KIB}'] + sources + ['dv/feed/mld_feed_tb.sv']
+               f'-GSPM_KIB={SPM_KIB}'] + COVER_FLAGS + sources + ['dv/feed/mld_feed_tb.sv']
     os.makedirs(BUILD, exist_ok=True)
     print('[feed] building testbench', flush=True)
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
@@ -303,9 +309,13 @@ def run_set(name, seed, image, tiles, poison, plusargs):
     print(f'[feed] {name}: model has {len(wld_expect)} weight rows, {len(rows_expect)} array rows, '
           f'{len(poison_expect)} poison reports', flush=True)
     print(f'[feed] {name}: running simulation', flush=True)
+    # Give each run its own coverage file, as the runs share the working directory
+    cover_file = []
+    if COVER_FLAGS:
+        cover_file = [f'+verilator+coverage+file+coverage_{os.path.basename(BUILD)}_{name}.dat']
     run = subprocess.run([os.path.join(BUILD, 'Vmld_feed_tb'), f'+case={case_dir}',
-                          '+verilator+rand+reset+2', f'+verilator+seed+{seed}'] + plusargs,
-                         cwd=ROOT, capture_output=True, text=True, timeout=300)
+                          '+verilator+rand+reset+2', f'+verilator+seed+{seed}'] + plusargs + cover_file,
+                         cwd=ROOT, capture_output=True, text=True, timeout=TIME_LIMIT)
     print('\n'.join('    ' + line for line in run.stdout.splitlines()[-6:]))
     if run.returncode != 0 or 'Assertion failed' in run.stdout + run.stderr:
         print(run.stderr[-3000:])

@@ -10,6 +10,12 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import win_model as wm  # noqa: E402
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), '..', '..'))
+
+# Build folder and extra Verilator flags, which make coverage sets
+BUILD_ROOT = os.path.join(ROOT, os.environ.get('MLD_BUILD', 'build'))
+COVER_FLAGS = os.environ.get('MLD_COVER_FLAGS', '').split()
+# Allow for the slower coverage build
+TIME_LIMIT = 1800 if COVER_FLAGS else 600
 SIZES = {'reduced': dict(ROWS=8, DCOLS=8, SPM_KIB=64), 'full': dict(ROWS=32, DCOLS=32, SPM_KIB=512)}
 
 # Array tiles that share the activation port: M, K, and the window tile they follow
@@ -268,6 +274,7 @@ def build_sim(build, size):
                '--x-assign', 'unique', '--x-initial', 'unique', '-j', '2', '--build-jobs', '2',
                '--output-split', '20000', '--output-split-cfuncs', '2000',
                '--Mdir', build, '--top-module', 'mld_feed_win_tb'] + [f'-G{k}={v}' for k, v in params.items()]
+    command += COVER_FLAGS
     command += sources + ['dv/feed/mld_feed_win_tb.sv']
     print(f'[feed_win] building the {size} testbench', flush=True)
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
@@ -325,7 +332,7 @@ def compare(tiles, dcols, path):
 
 def run_size(size, seed):
     params = SIZES[size]
-    build = os.path.join(ROOT, 'build', 'feed', f'win_{size}')
+    build = os.path.join(BUILD_ROOT, 'feed', f'win_{size}')
     case_dir = os.path.join(build, f'case{seed}')
     mem, tiles, lines = build_case(seed, params['DCOLS'], params['SPM_KIB'])
     poison = choose_poison(random.Random(seed + 1), tiles)
@@ -338,10 +345,13 @@ def run_size(size, seed):
     for mode in ('random', 'full_rate', 'collide'):
         print(f'[feed_win] {size}: running simulation with {mode.replace("_", " ")} ports', flush=True)
         plusargs = {'random': [], 'full_rate': ['+full_rate'], 'collide': ['+collide']}[mode]
+        # Give each run its own coverage file, as the runs share the working directory
+        if COVER_FLAGS:
+            plusargs.append(f'+verilator+coverage+file+coverage_win_{size}_{mode}.dat')
         try:
             run = subprocess.run([os.path.join(build, 'Vmld_feed_win_tb'), f'+case={case_dir}',
                                   '+verilator+rand+reset+2', f'+verilator+seed+{seed}'] + plusargs,
-                                 cwd=ROOT, capture_output=True, text=True, timeout=600)
+                                 cwd=ROOT, capture_output=True, text=True, timeout=TIME_LIMIT)
         except subprocess.TimeoutExpired:
             return errors + [f'{mode}: simulation ran past the wall-clock limit']
         shown = [line for line in run.stdout.splitlines() if 'both waiting' in line] + run.stdout.splitlines()[-3:]
