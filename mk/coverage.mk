@@ -2,40 +2,70 @@
 
 COV_DIR      := $(BUILD)/cov
 COV_TESTS    ?= $(TESTS)
-COV_JOBS     ?= $(TEST_JOBS)
-COV_VTBFLAGS := $(VTBFLAGS) --coverage-line --coverage-user +define+MLD_COVER
-COV_MAKE      = $(MAKE) --no-print-directory BUILD=$(COV_DIR)/build VTBFLAGS="$(COV_VTBFLAGS)"
+COV_JOBS     ?= 2
+COV_TIMEOUT  ?= 3600
+COV_FLAGS    := --coverage-line --coverage-user +define+MLD_COVER
+COV_VTBFLAGS := $(VTBFLAGS) $(COV_FLAGS)
+
+COV_COMMIT   ?= $(shell git rev-parse --short HEAD 2>/dev/null || echo unknown)
+
+# The unit scripts that build their own testbench read MLD_BUILD and MLD_COVER_FLAGS
+COV_ENV       = MLD_BUILD=$(COV_DIR)/build MLD_COVER_FLAGS="$(COV_FLAGS)"
+COV_SUBMAKE   = $(MAKE) --no-print-directory BUILD=$(COV_DIR)/build VTBFLAGS="$(COV_VTBFLAGS)"
+COV_MAKE      = $(COV_ENV) $(COV_SUBMAKE)
 
 # Entries of the tree that a test may read, linked into each test's own run folder
-COV_LINKS    := Makefile README.md mk rtl dv scripts sw doc formal syn build
+COV_LINKS    := Makefile README.md mk rtl dv scripts sw doc formal syn
 
-# Build the shared top-level testbenches with coverage first, run COV_JOBS tests at a time and report.
-# The binaries write coverage.dat and the random class writes cover_<test>.txt into the working
-# directory, so every test runs in its own folder under $(COV_DIR)/run, which links to the tree
-# and its build folder, so relative paths lead to the same files.
+# Every test runs in its own folder under $(COV_DIR)/run, because the binaries write coverage.dat
+# and the random class writes cover_<test>.txt into the working directory. The folder links to the
+# tree and holds its own build folder, whose results, logs and cov entries lead to $(COV_DIR), so
+# results stay apart from those of make test and a test's other build files go with its folder.
 .PHONY: coverage coverage-build coverage-run coverage-report
 coverage:
-	@rm -rf $(COV_DIR)/dat $(COV_DIR)/run; mkdir -p $(COV_DIR)/dat
-	@$(MAKE) --no-print-directory coverage-build
-	@$(MAKE) --no-print-directory coverage-run
-	@$(MAKE) --no-print-directory coverage-report
+	@echo "[cov] start $$(date -u '+%F %T') UTC on commit $(COV_COMMIT), $(COV_JOBS) tests at a time"
+	@rm -rf $(COV_DIR)/dat $(COV_DIR)/run $(COV_DIR)/results $(COV_DIR)/logs; mkdir -p $(COV_DIR)/dat
+	@start=$$(date +%s); \
+	  $(MAKE) --no-print-directory coverage-build; \
+	  $(MAKE) --no-print-directory coverage-run; run_status=$$?; \
+	  $(MAKE) --no-print-directory coverage-report; report_status=$$?; \
+	  echo "[cov] end $$(date -u '+%F %T') UTC, $$(( ($$(date +%s) - start) / 60 )) minutes"; \
+	  if [ $$run_status -ne 0 ]; then echo "[cov] test results not as expected"; fi; \
+	  if [ $$report_status -ne 0 ]; then echo "[cov] coverage target missed"; fi; \
+	  [ $$run_status -eq 0 ] && [ $$report_status -eq 0 ]
 
+# Build the shared testbenches and the model first, as two tests must never build them at once
 coverage-build:
-	@echo "[cov] building the top-level testbenches with coverage"
+	@echo "[cov] building the top-level testbenches and the model with coverage"
 	@$(COV_MAKE) -j 2 top-build JOBS=$(TOP_JOBS) || echo "[cov] top-level testbench build failed"
+	@$(COV_MAKE) $(COV_DIR)/build/model/libmld_model.so || echo "[cov] model build failed"
 
-# Run COV_TESTS and add their data to what is there, for example after a new test
+# Run COV_TESTS, COV_JOBS at a time, adding their data to what is there, and check the results
 coverage-run:
-	@mkdir -p $(COV_DIR)/dat
+	@mkdir -p $(COV_DIR)/dat $(COV_DIR)/results $(COV_DIR)/logs
 	@$(MAKE) --no-print-directory -k -j $(COV_JOBS) $(addprefix cov-,$(COV_TESTS)) || true
+	@status=0; python3 scripts/check_results.py $(COV_DIR)/results README.md $(COV_TESTS) || status=1; \
+	  late=$$(cd $(COV_DIR)/results && grep -l '^timeout' $(COV_TESTS) 2>/dev/null | tr '\n' ' '); \
+	  if [ -n "$$late" ]; then echo "[cov] timed out after $(COV_TIMEOUT) s: $$late"; status=1; fi; \
+	  exit $$status
 
 cov-%:
-	@run=$(COV_DIR)/run/$*; rm -rf $$run; mkdir -p $$run; \
+	@run=$(COV_DIR)/run/$*; rm -rf $$run; mkdir -p $$run/build $$(dirname $$run/$(COV_DIR)); \
 	  for entry in $(COV_LINKS); do if [ -e $$entry ]; then ln -s $(CURDIR)/$$entry $$run/$$entry; fi; done; \
-	  rm -f $(COV_DIR)/dat/$*.dat $(COV_DIR)/dat/$*.cover $(COV_DIR)/dat/$*.none; \
-	  (cd $$run && $(COV_MAKE) test-$*) || true; \
-	  if [ -f $$run/coverage.dat ]; then mv $$run/coverage.dat $(COV_DIR)/dat/$*.dat; \
-	  else echo "[cov] $*: no coverage data"; touch $(COV_DIR)/dat/$*.none; fi; \
+	  ln -s $(CURDIR)/$(COV_DIR) $$run/$(COV_DIR); \
+	  ln -s $(CURDIR)/$(COV_DIR)/results $$run/build/results; ln -s $(CURDIR)/$(COV_DIR)/logs $$run/build/logs; \
+	  rm -f $(COV_DIR)/results/$* $(COV_DIR)/dat/$*.dat $(COV_DIR)/dat/$*.cover $(COV_DIR)/dat/$*.none; \
+	  (cd $$run && $(COV_ENV) exec timeout -k 60 $(COV_TIMEOUT) $(COV_SUBMAKE) test-$*); status=$$?; \
+	  if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then \
+	    echo timeout > $(COV_DIR)/results/$*; echo "[cov] $*: TIMEOUT after $(COV_TIMEOUT) s"; \
+	  elif [ ! -f $(COV_DIR)/results/$* ]; then \
+	    echo missing > $(COV_DIR)/results/$*; echo "[cov] $*: no result"; \
+	  fi; \
+	  set -- $$run/coverage*.dat; \
+	  if [ ! -f $$1 ]; then echo "[cov] $*: no coverage data"; touch $(COV_DIR)/dat/$*.none; \
+	  elif [ $$# -eq 1 ]; then mv $$1 $(COV_DIR)/dat/$*.dat; \
+	  else verilator_coverage --write $(COV_DIR)/dat/$*.dat "$$@" > /dev/null \
+	    && echo "[cov] $*: coverage data of $$# runs merged"; fi; \
 	  for file in $$run/cover_*.txt; do \
 	    if [ -f $$file ]; then mv $$file $(COV_DIR)/dat/$*.cover; echo "[cov] $*: functional coverage kept"; fi; \
 	  done; \
