@@ -60,9 +60,10 @@ Netlist and fault list
 
 ``dv/fault/mld_fault_syn.ys`` reads the three PE sources, runs ``synth
 -flatten``, turns enable flops into plain flops and multiplexers with
-``dffunmap``, maps the logic with ``abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX`` and
-writes the netlist with ``write_verilog -noattr -noexpr`` to
-``build/fault/mld_pe_narrow_gl.v``.
+``dffunmap`` and maps the logic with ``abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX``.
+``dv/fault/run_fault.sh`` then writes the netlist with ``write_verilog
+-noattr -noexpr`` to ``build/fault/mld_pe_narrow_gl.v`` (under
+``build/cov/build`` in ``make coverage``).
 
 .. list-table::
    :header-rows: 1
