@@ -272,6 +272,7 @@ def main():
 
     # Report every bin
     excluded = []
+    unhit = []
     points = collections.defaultdict(list)
     for (group, point, bin_name), count in bins.items():
         points[group, point].append((bin_name, count))
@@ -297,6 +298,8 @@ def main():
                     total += 1
                     hit += count > 0
                     mark = "" if count else "NOT HIT"
+                    if not count:
+                        unhit.append(f"{group}.{point}.{bin_name}")
                 rows.append(f"      {bin_name:<28} {count:>8}  {mark}".rstrip())
             group_hit += hit
             group_total += total
@@ -312,6 +315,13 @@ def main():
         failed = True
     for name, count in cover_properties:
         print(f"  cover property {name}: {count}")
+
+    print()
+    print(f"Bins not hit ({len(unhit)})")
+    for item in unhit:
+        print(f"  {item}")
+    if not unhit:
+        print("  none")
 
     print()
     print(f"Excluded bins ({len(excluded)})")
