@@ -1388,12 +1388,24 @@ Coverage
 ``--coverage-line --coverage-user`` and ``+define+MLD_COVER`` into
 ``build/cov/build``, runs the tests of ``make test`` on those builds and
 reports line, branch and functional coverage. The shared top-level
-testbenches are built first, as in ``make test``. ``COV_JOBS`` tests then
-run at a time (``TEST_JOBS`` by default), each in its own folder under
-``build/cov/run``. The folder links to the tree and to ``build``, so the
-test finds every file where it expects it, while ``coverage.dat`` and
-``cover_<test>.txt`` land in a folder of their own. The tests write their
-results to ``build/results`` and ``build/logs`` as in ``make test``.
+testbenches and the reference model are built first. ``COV_JOBS`` tests then
+run at a time (two by default), each under a time limit of ``COV_TIMEOUT``
+seconds (3600 by default) and each in its own folder under
+``build/cov/run``. The folder links to the tree and has a ``build`` folder
+of its own, whose ``cov``, ``results`` and ``logs`` entries lead to
+``build/cov``. A test therefore finds every file where it expects it, while
+``coverage.dat`` and ``cover_<test>.txt`` land in a folder of their own, the
+results go to ``build/cov/results`` and ``build/cov/logs`` apart from those
+of ``make test``, and whatever a test writes under a fixed ``build/`` path is
+removed with its folder.
+
+After the last test the results are compared with the known-issues list of
+this README, as in ``make test``. A test that runs past the time limit is
+recorded as ``timeout`` and fails the target even when it is listed, and a
+test that leaves no result is recorded as ``missing``. The report is written
+in any case, and the target fails when a result is not as expected or when
+the report fails. The log begins with the commit and ends with the duration
+of the run.
 
 .. list-table::
    :header-rows: 1
@@ -1401,20 +1413,35 @@ results to ``build/results`` and ``build/logs`` as in ``make test``.
    * - Target
      - Action
    * - ``make coverage``
-     - build, run every test and report, from an empty ``build/cov/dat``
+     - build, run every test, check the results and report, from an empty ``build/cov/dat``
    * - ``make coverage-run COV_TESTS="..."``
-     - run the named tests and add their data to ``build/cov/dat``, replacing their earlier data
+     - run the named tests, check their results and add their data to ``build/cov/dat``, replacing their earlier data
+   * - ``make cov-<test>``
+     - run one test with coverage, without checking its result
    * - ``make coverage-report``
      - merge the data in ``build/cov/dat`` into ``build/cov/merged.dat`` and write ``build/cov/report.txt``
 
+The unit scripts that build their own testbench
+(``dv/chk/run_unit.sh``, ``dv/acc/run_unit.sh``, ``dv/feed/run_feed.py``
+and ``dv/feed/run_feed_win.py``) and ``dv/fault/run_fault.sh`` take their
+build folder from ``MLD_BUILD`` and extra Verilator options from
+``MLD_COVER_FLAGS``, which ``make coverage`` sets. Without them they build
+into ``build`` as in ``make test``. The feed scripts run their testbench
+several times in one working directory, so under coverage each run writes
+its own ``coverage_<run>.dat``, and their simulation time limits are three
+times longer.
+
 Each test leaves ``<test>.dat`` and, for a top-level test, ``<test>.cover``
-in ``build/cov/dat``. A test that writes no ``coverage.dat`` leaves
+in ``build/cov/dat``. The data of a test whose runs wrote several files is
+merged into its ``<test>.dat``. A test that writes no coverage data leaves
 ``<test>.none`` instead and is listed in the report. These are the tests
-that simulate no RTL (model_py, model_dpi, model_recover, cmd_regs_header,
-fault_smoke) and the unit tests whose scripts build their own testbench
-without ``VTBFLAGS`` (chk_unit, chk_full, acc_unit, feed_unit, feed_full,
-feed_fadd, feed_win). Their units are still measured through the top-level
-tests.
+that simulate no RTL (model_py, model_recover, cmd_regs_header), the
+gate-level tests (gls_common_secded, gls_common_fifo) and fault_smoke, which
+simulates a Yosys netlist of mld_pe_narrow in kyupy and so has no Verilator
+options to take. model_dpi builds with the options, but its data holds no
+point of ``rtl/``. Note that pea_unit runs its binary three times and every
+run writes ``coverage.dat``, so only the last run, a broken schedule that
+the bound checker is expected to report, is kept.
 
 Line and branch coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~
