@@ -1439,9 +1439,8 @@ that simulate no RTL (model_py, model_recover, cmd_regs_header), the
 gate-level tests (gls_common_secded, gls_common_fifo) and fault_smoke, which
 simulates a Yosys netlist of mld_pe_narrow in kyupy and so has no Verilator
 options to take. model_dpi builds with the options, but its data holds no
-point of ``rtl/``. Note that pea_unit runs its binary three times and every
-run writes ``coverage.dat``, so only the last run, a broken schedule that
-the bound checker is expected to report, is kept.
+point of ``rtl/``. Note that pea_unit runs its binary three times in one
+folder, so its data is that of the last run that wrote ``coverage.dat``.
 
 Line and branch coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1585,13 +1584,30 @@ tests leave empty:
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` has not yet run to its end in one pass. The figures below
-come from coverage builds of the testbench before the sampling change
-described at the end of this section, and from 44 of the 116 tests of
-``make test``, run with ``make coverage-run`` two at a time in an order that
-put the recovery, random, watchdog and safety tests first, until the time
-for the run was spent. Every test that ran passed. The tests with data are:
-cmd_unit_small, common_fifo, common_secded, dma_unit, pea_pe, pea_unit, rcv_unit, saf_unit, spm_unit, top_axi_mem, top_bus_errors, top_conv_inf_pad, top_desc_errors, top_faultmap, top_fmap_n256, top_gemm_bf16, top_gemm_fp8, top_gemm_int8, top_lane_mismatch, top_nan_a, top_poison, top_rand_column_paths, top_rand_lane_twice, top_rand_large_sizes, top_random_101, top_random_301, top_repair, top_repair_columns, top_reset, top_reset_recover, top_ring, top_saf_bus, top_saf_drain_busy, top_saf_fields, top_saf_force, top_saf_scrub, top_small_tiles, top_smoke_2x2, top_stcount, top_tiny_products, top_two_columns, top_ugly, top_watchdog, vpu_unit.
+``make coverage`` has not yet run to its end in one pass. It was started on
+commit ``7493e2b`` at 01:10 UTC with ``nice -n 10 make coverage COV_JOBS=2
+TOP_JOBS=1``, on a machine shared with other work at a load of about 20 on
+its eight cores, where each of its processes got 10 to 20% of a core. After
+20 minutes the reduced top-level build was nearly done, but the full-size
+build (about 310 MB of C++ with coverage, four times the reduced one) had
+not finished the first of its four compile units, so the run was stopped in
+its build step. The reduced build finished at 01:52 and was kept. The build
+with the window stream force was stopped as well, so top_perf_256,
+top_residual_fault, top_dw_lane_fault and top_pool_lane_fault did not run.
+
+The tests were then run from the same folder with ``make cov-<test>``, two
+at a time, the chk, acc and feed unit tests and the tests that the earlier
+partial run left out first, until 03:07 UTC. 17 of the 121 tests of
+``make test`` ended in that time and every one passed, as expected from the
+known-issues list (``scripts/check_results.py`` on ``build/cov/results``).
+feed_full and top_random_307 were stopped unfinished. A top-level test took
+2 to 25 minutes (top_conv_small 1,530 s, against 161 s in CI), so the whole
+run would have taken many hours on that machine. The figures below come
+from ``make coverage-report`` on the data of these tests, on commit
+``7493e2b``. The tests with data are acc_unit, chk_full, chk_unit,
+feed_fadd, feed_unit, feed_win, top_conv_small, top_desc_errors,
+top_random_102, top_random_103, top_random_302 to top_random_306 and
+top_watchdog. fault_smoke ran and passed but gives no coverage data.
 
 .. list-table::
    :header-rows: 1
@@ -1599,51 +1615,126 @@ cmd_unit_small, common_fifo, common_secded, dma_unit, pea_pe, pea_unit, rcv_unit
    * - Unit
      - Lines
      - Branches
+     - Against 90%
    * - acc
-     - 100.0% (46 of 46)
-     - 98.9% (89 of 90)
+     - 98.0% (50 of 51)
+     - 100.0% (94 of 94)
+     - meets
    * - chk
-     - 100.0% (153 of 153)
-     - 98.2% (218 of 222)
+     - 100.0% (173 of 173)
+     - 98.7% (235 of 238)
+     - meets
    * - cmd
-     - 98.0% (239 of 244)
-     - 98.8% (482 of 488)
+     - 91.3% (220 of 241)
+     - 96.3% (464 of 482)
+     - meets
    * - common
      - 100.0% (5 of 5)
      - 100.0% (20 of 20)
+     - meets
    * - cse
-     - 98.1% (104 of 106)
-     - 99.0% (208 of 210)
+     - 100.0% (106 of 106)
+     - 100.0% (210 of 210)
+     - meets
    * - dma
-     - 100.0% (84 of 84)
-     - 100.0% (246 of 246)
+     - 97.7% (85 of 87)
+     - 99.2% (254 of 256)
+     - meets
    * - feed
-     - 100.0% (126 of 126)
-     - 99.6% (227 of 228)
+     - 100.0% (127 of 127)
+     - 100.0% (236 of 236)
+     - meets
    * - functions in rtl/include
-     - 100.0% (31 of 31)
-     - 96.7% (29 of 30)
+     - 96.8% (30 of 31)
+     - 93.3% (28 of 30)
+     - meets
    * - pea
-     - 100.0% (39 of 39)
-     - 100.0% (60 of 60)
+     - 100.0% (36 of 36)
+     - 100.0% (50 of 50)
+     - meets
    * - rcv
-     - 99.1% (114 of 115)
-     - 98.8% (170 of 172)
+     - 87.9% (94 of 107)
+     - 90.5% (152 of 168)
+     - below
    * - saf
-     - 92.8% (64 of 69)
-     - 97.6% (166 of 170)
+     - 89.4% (59 of 66)
+     - 93.5% (157 of 168)
+     - below
    * - spm
      - 100.0% (50 of 50)
-     - 95.6% (65 of 68)
+     - 92.6% (63 of 68)
+     - meets
    * - vpu
-     - 100.0% (258 of 258)
-     - 99.3% (439 of 442)
+     - 97.7% (252 of 258)
+     - 95.9% (424 of 442)
+     - meets
 
-The ten points of ``rtl/pea/mld_pea.v`` in the exclusion file are the only
-exclusions. On these tests every unit meets 90% of lines and of branches.
-Two files are below 90% on their own, ``mld_saf_drain.v`` (61.5% of lines,
-70.0% of branches, with top_saf_drain not yet run)
-and ``mld_cse_win.v`` (86.7% of lines).
+rcv (87.9% of lines) and saf (89.4% of lines) are below 90%, so the report
+fails. Most of their missed points are in ``mld_rcv_fsm.v`` (66.7% of lines
+and branches), ``mld_rcv_dec.v`` (72.0% of lines) and ``mld_saf_drain.v``
+(53.8% of lines), whose paths are driven by the recovery, repair and safety
+tests that did not run. The other files below 90% are ``mld_cmd_regs.v``
+(76.8% of lines), ``mld_cmd_job.v``, ``mld_dma_xchk.v``, ``mld_vpu_res.v``,
+``mld_vpu_tab.v`` (66.7% of branches), ``mld_rcv_err.v``, ``mld_saf.v``,
+``mld_saf_stq.v``, ``mld_acc_bind.sv`` and the one line of
+``mld_pea_defs.vh``. The chk, acc and feed units now get data from their own
+unit tests, and chk, cse and feed reach 100% of lines.
+
+The exclusions are the ten points of ``rtl/pea/mld_pea.v`` in
+``dv/coverage/exclusions.txt`` (the functions ``logical_col``, ``cand_use``
+and ``cand_mag``, which Verilator evaluates at elaboration only, so no run
+can hit them), none of them hit, and the bins excluded in
+``scripts/coverage_report.py``, each with its reason in the report: 70
+opcode, format and output format crosses (INT8 operands with an FP output,
+FP operands with an INT8 output, pooling with an output format other than
+its input format), the six format pairs of INT8 with an FP format, the
+codes FETCH (0x0A) and XF_WINDOW (0x14), and K above 256 at the reduced
+size.
+
+Functional coverage comes from the ten top-level tests with data. 185 of
+241 bins are hit, and 56 are not hit, so the report fails. The bins not hit
+are 19 opcode, format and output format crosses (8 of convolution, 9 of
+depthwise convolution, max pooling of E4M3 and of E5M2), six status codes
+(validator 0x01 and 0x0B to 0x0E, FATAL), the fatal recovery of a job, the
+refused stride, dilation and padding, six size crosses (K of one, ``H`` and
+``W`` above 256, and ``CO`` below a tile, of a tile and above 256), six
+verdict class by format crosses, 11 of the 12 alarm causes and the
+recovery paths spare condemned, third column, unlocated fatal and located
+fatal. Most of them belong to tests that did not run. Three excluded
+format pairs are hit as well, INT8 with E4M3 (top_desc_errors), INT8 with
+BF16 (top_random_302) and E4M3 with INT8 (top_random_103), which also fails
+the report. These jobs are refused by the validator, and the testbench now
+samples the jobs of every test, refused ones included, while the report
+excludes the pairs as if only jobs that run were counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Samples
+     - Bins hit
+   * - ``cg_job``
+     - 180
+     - 92 of 118
+   * - ``cg_window``
+     - 164
+     - 12 of 15
+   * - ``cg_size``
+     - 382
+     - 56 of 62
+   * - ``cg_verdict``
+     - 296
+     - 18 of 24
+   * - ``cg_alarm``
+     - 4
+     - 1 of 12
+   * - ``cg_recovery``
+     - 36
+     - 6 of 10
+
+The WATCHDOG code of top_watchdog and the validator codes 0x02 to 0x09 of
+top_desc_errors are now counted. The list of bins not hit below is that of
+the earlier partial run of 44 tests, made before the sampling change.
 
 The functional counts come from the same tests. 168 of 241 bins are hit,
 79 bins are excluded with their reasons, and the 73 bins that are not hit
@@ -1654,36 +1745,3 @@ WATCHDOG), the format pair BF16 with E4M3, the write error fault, dilation 2 and
 padding, 13 size crosses, 9 verdict class by format crosses (no tile of a
 job run alone was unlocated), and the alarm causes DMA drain, drain 0x04,
 0x06 and 0x07 and stray status.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Group
-     - Samples
-     - Bins hit
-   * - ``cg_job``
-     - 45
-     - 76 of 118
-   * - ``cg_window``
-     - 48
-     - 12 of 15
-   * - ``cg_size``
-     - 121
-     - 49 of 62
-   * - ``cg_verdict``
-     - 139
-     - 14 of 24
-   * - ``cg_alarm``
-     - 59
-     - 7 of 12
-   * - ``cg_recovery``
-     - 95
-     - 10 of 10
-
-Every recovery path was taken. In that run the directed top-level tests
-that are not built on the random class sampled no jobs, because every test
-builds the directed-case classes while it looks up its name, and their
-constructor turned the environment's job sampling off. The WATCHDOG code
-of top_watchdog and the validator codes of top_desc_errors are therefore
-missing from ``c_code``. The testbench now turns the sampling off only while
-a random batch runs, and that change has not been run with coverage.

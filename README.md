@@ -60,7 +60,7 @@ Test command: `make lint test elab mutants proofs`
 | `make proofs` | the SymbiYosys proofs of doc/verification.rst, failing on any proof that does not pass |
 | `make mutants` | the planted test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, and the equivalence proofs of `dv/mutants/equivalent.tsv` for rows whose test passes; the run ends with the count of each result |
 | `make test-random SEED=7 N=60` | one seed of the random top-level regression (doc/verification.rst) |
-| `make coverage` | `make test` with Verilator line and branch coverage, reported per unit |
+| `make coverage` | the tests of `make test` with Verilator line and branch coverage and the testbench's functional coverage, two at a time (`COV_JOBS`), each with a time limit, compared with the known-issues list and reported per unit (doc/verification.rst) |
 | `make gls-<unit>` | a unit's reduced ASAP7 netlist under its own unit testbench in Verilator from random flop values, and from X in Icarus for a reset check (doc/implementation.rst) |
 
 Verilator 5.052, Icarus Verilog, Yosys with slang, SymbiYosys with bitwuzla, eqy, Python 3 with NumPy, ml-dtypes and
@@ -190,9 +190,9 @@ Features not built or simplified:
 - The DMA has one 256-bit scratchpad port for loads and stores.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
 - Only mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_cse_alane, mld_cse_cstage and mld_vpu_wmac pass their layouts, so `make pnr` fails on the other units. `make pnr-rcv` (commit `897351ffc429`, second attempt) and `make pnr-cse_wcol` (commit `75e8504653da`) route with no DRC, no unrouted net and no setup violation, but miss hold at the fast corner on flop-to-output paths, by 6.1 ps (TNS -171.6 ps) and 1.2 ps (TNS -4.0 ps). The template now repairs hold with 20 ps to spare, and neither unit has been laid out again with it. `make pnr-pea_col` (commit `420f62ea2118`) was killed in its first detailed-route pass (2,370 violations at 70%) when the machine ran out of memory. mld_dma, mld_spm, mld_cmd, mld_acc and mld_feed have not been laid out, and mld_chk_lane, mld_vpu_lane, mld_vpu_wchk and mld_cse_win_lane are in the unit list but have not been run.
-- `make coverage` has not run to its end in one pass. On 44 of the tests of `make test` (run with `make coverage-run` two at a time, list in doc/verification.rst), every unit meets 90% of lines and of branches (lowest rtl/saf at 92.8% of lines, with top_saf_drain not run, so mld_saf_drain.v is at 61.5%), after the elaboration-time select functions of mld_pea.v were excluded with their reason. 168 of 241 functional bins are hit, and the report fails on the other 73 (listed in doc/verification.rst). The recovery paths and design figures of these tests were taken before the last mld_vpu split and testbench sampling change, which have not been run with coverage.
+- `make coverage` has not run to its end in one pass. Started on commit `7493e2b` with two tests at a time on a machine at a load of about 20, its full-size top-level build (about 300 MB of C++ with coverage) could not compile in the time, so it was stopped in its build, and 17 of the 121 tests then ran with `make cov-<test>` on its reduced builds, all passing (list and figures in doc/verification.rst). On them rcv (87.9% of lines) and saf (89.4% of lines) are below 90%, every other unit meets 90% of lines and of branches, and 185 of 241 functional bins are hit. The report fails on these two units, on the 56 bins not hit, and on three excluded pairs of INT8 with an FP format that refused jobs now hit. top_perf_256 and the three window force tests did not run, because their builds were stopped.
 - In that coverage run the directed top-level tests not built on the random class sampled no jobs, so the WATCHDOG code and the validator codes of top_desc_errors were not counted. The testbench now turns the job sampling off only while a random batch runs.
-- The chk, acc and feed unit tests and fault_smoke build their own testbenches in their scripts without the coverage options, and the model tests simulate no RTL, so `make coverage` gets no data from them.
+- fault_smoke simulates a Yosys netlist of one PE in kyupy, and the model and gate-level tests simulate no RTL, so `make coverage` gets no line or branch data from them. pea_unit runs its binary three times in one folder, so under coverage its data is that of the last run that wrote `coverage.dat`.
 - top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
 - Gate-level runs (`make gls-<unit>`): the common_secded, common_fifo, rcv, saf, acc, spm and dma unit testbenches pass on their reduced netlists in Verilator from random flop values, and every unit netlist passes the Icarus reset check. The cmd simulation did not finish within 22 minutes and the chk Verilator build was stopped at 5.3 GB before its C++ compile, so neither has a testbench result and `make gls` fails on them. The bound RTL checkers of spm and dma (`mld_spm_chk`, `mld_dma_chk.sv`) read signals inside the RTL and are not run on the netlists. The PDK Verilog cell models let a value pass two flops on one clock edge in Verilator 5.052, so the Verilator runs use cell models generated from the liberty files. The top-level smoke and repair tests have not run on a netlist.
 - The FIFO unit testbench compares `count`, `out_valid` and `in_ready` with `!=`, so an X on them passes in the RTL run; the gate-level run in Icarus adds its own X check on those outputs, which Verilator, having two states, cannot make.
