@@ -1597,7 +1597,8 @@ top_residual_fault, top_dw_lane_fault and top_pool_lane_fault did not run.
 
 The tests were then run from the same folder with ``make cov-<test>``, two
 at a time, the chk, acc and feed unit tests and the tests that the earlier
-partial run left out first, until 03:07 UTC. 17 of the 121 tests of
+partial run left out first, until 03:07 UTC, about two hours after the
+start. 17 of the 121 tests of
 ``make test`` ended in that time and every one passed, as expected from the
 known-issues list (``scripts/check_results.py`` on ``build/cov/results``).
 feed_full and top_random_307 were stopped unfinished. A top-level test took
