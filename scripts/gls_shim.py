@@ -88,7 +88,8 @@ def probe_lines(probes, text, instance):
     """Rebuild the scopes of the probed signals so the testbench names resolve."""
     tree = {}
     for probe in probes:
-        # A probe written as PATH:WORDS is an unpacked array, word 0 in the low bits
+        # A probe written as PATH:WORDS is an unpacked array declared [0:WORDS-1].
+        # Synthesis flattens it in declaration order, so word 0 is in the high bits.
         path, _, words = probe.partition(":")
         parts = path.split(".")
         if any(not re.fullmatch(r"[A-Za-z_]\w*", part) for part in parts):
@@ -117,7 +118,8 @@ def probe_lines(probes, text, instance):
                     lines.append(f"{indent}wire [{word_w - 1}:0] {name} [0:{array_words - 1}];")
                     lines.append(f"{indent}assign #{OUT_DELAY_NS} {name}_bits = {value};")
                     for word in range(array_words):
-                        lines.append(f"{indent}assign {name}[{word}] = {name}_bits[{word * word_w}+:{word_w}];")
+                        low = (array_words - 1 - word) * word_w
+                        lines.append(f"{indent}assign {name}[{word}] = {name}_bits[{low}+:{word_w}];")
                     print(f"[gls] probe {child}: {array_words} words of {word_w} bits")
                 elif isinstance(width, tuple):
                     width, words = width
