@@ -80,9 +80,11 @@ def main():
     raw = os.path.join(out_dir, "asap7_cells.yosys.v")
     models = os.path.join(out_dir, "asap7_cells.v")
 
-    # Translate the liberty functions, sequential groups included
+    # Translate the liberty functions, sequential groups included. Drop the
+    # complementary state that the liberty ff groups declare but no pin reads,
+    # as it doubles the work of every flop in the simulation.
     print(f"[cells] reading {len(libs)} liberty files")
-    script = f"read_liberty -ignore_miss_func {' '.join(libs)}; write_verilog -noattr {raw}"
+    script = f"read_liberty -ignore_miss_func {' '.join(libs)}; opt_clean; write_verilog -noattr {raw}"
     if run(["yosys", "-q", "-p", script], os.path.join(out_dir, "yosys.log")) != 0:
         sys.exit(f"[cells] yosys failed, see {out_dir}/yosys.log")
     text = open(raw).read()
