@@ -2,6 +2,8 @@
 # Unit netlist under its own testbench
 set -euo pipefail
 
+# Read the whole script before running, so an edit cannot reach a running job
+{
 unit="$1"
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 cd "${root}"
@@ -10,9 +12,10 @@ if [ -z "${TERM:-}" ] || [ "${TERM}" = "dumb" ]; then
   export TERM=xterm
 fi
 
-row=$(awk -v u="${unit}" '$1 == u {print; exit}' syn/gls/units.txt)
+table="${GLS_TABLE:-syn/gls/units.txt}"
+row=$(awk -v u="${unit}" '$1 == u {print; exit}' "${table}")
 if [ -z "${row}" ]; then
-  echo "[gls] unknown unit ${unit}, see syn/gls/units.txt"
+  echo "[gls] unknown unit ${unit}, see ${table}"
   exit 1
 fi
 read -r _ modules param_sets tb_top tb_files known icarus_tb _ <<< "${row}"
@@ -166,9 +169,11 @@ YS
   # Rename the netlists and write the module that selects one by parameters
   python3 scripts/gls_shim.py --probes "${module_probes:--}" "${module}" "${out}/sim" "${known}" "${shim_args[@]}" |
     tee "${out}/${module}_shim.log" || fail "shim for ${module} not written"
-  # Check every netlist out of reset with its inputs held at zero
+  # Check every netlist out of reset with its inputs held at zero, unless
+  # GLS_RESET_CHECK=0 because its own unit run has checked the same netlist
   for netlist in "${out}/sim/${module}"__gl[0-9].v "${out}/sim/${module}"__gl[0-9][0-9].v; do
     [ -f "${netlist}" ] || continue
+    [ "${GLS_RESET_CHECK:-1}" = "1" ] || continue
     renamed=$(basename "${netlist}" .v)
     set +e
     python3 scripts/gls_reset_tb.py "${netlist}" "${renamed}" "${out}/reset/${renamed}_tb.v" > "${out}/${renamed}_reset.log"
@@ -206,6 +211,19 @@ YS
     fi
   done
 done
+
+# Stop at the netlists when another flow runs them, listing them for Verilator
+if [ "${GLS_NETLIST_ONLY:-0}" = "1" ]; then
+  printf '%s\n' "${verilator_netlists[@]}" > "${out}/verilator_netlists.txt"
+  result=pass
+  [ -z "${reset_failures:-}" ] || result=fail
+  echo "unit=${unit} result=${result} test=\"netlists only\" reset_failures=\"${reset_failures:-}\"" \
+    "cells=${total_cells} flops=${total_flops} synth_s=${synth_s} reset_s=${reset_s:--}" > "${summary}"
+  echo "[gls] ${unit}: ${total_cells} cells, ${total_flops} flops, synthesis ${synth_s} s," \
+    "reset check ${reset_failures:+failed on }${reset_failures:-passed}"
+  [ "${result}" = "pass" ]
+  exit
+fi
 
 # Prepare the stimulus files and seeds of the RTL unit tests
 seed=1
@@ -246,12 +264,16 @@ case "${unit}" in
     ;;
   cmd)
     seed=23
+    # Compile at -O1, as the run covers about 167,000 cycles and -O0 leaves
+    # the C++ helpers of the cell models as calls
+    opt="${GLS_OPT:--O1}"
     mkdir -p "${out}/case"
     python3 dv/cmd/gen_cmd_cases.py 8 8 64 "${out}/case" > /dev/null
     params=(ROWS=8 DCOLS=8 SPM_KIB=64 AW=40)
     plusargs=(+cases="${out}/case")
     ;;
 esac
+opt="${GLS_OPT:-${opt:--O0}}"
 iverilog_params=()
 verilator_params=()
 for p in "${params[@]}"; do
@@ -323,7 +345,7 @@ printf '`verilator_config\nno_inline -module "*_ASAP7_75t_R"\n' > "${out}/sim/ce
 # Build the testbench in Verilator against the netlists and the liberty cell
 # models. The PDK models build too, but their UDP flops let a value pass two
 # flops on one clock edge in Verilator, which the chain check shows.
-echo "[gls] ${unit}: building ${tb_top} in Verilator against ${total_cells} cells"
+echo "[gls] ${unit}: building ${tb_top} in Verilator against ${total_cells} cells, C++ ${opt}"
 rm -rf "${out}/vl"
 build_start=$(date +%s)
 # Cap every build process at GLS_MEM_MB of virtual memory, as the machine is shared
@@ -332,7 +354,7 @@ set +e
 (ulimit -v $(( mem_mb * 1024 )); exec /usr/bin/time -v -o "${out}/verilator_build.time" \
   "${verilator}" --binary --timing --assert -Wno-fatal -Irtl/include -Idv/common \
   --x-assign unique --x-initial unique -j "${JOBS:-2}" --build-jobs "${JOBS:-2}" \
-  --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
+  --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=${opt} OPT_SLOW=-O0" \
   --timescale 1ns/1ps --Mdir "${out}/vl" --top-module "${tb_top}" "${verilator_params[@]}" \
   "${out}/sim/cells.vlt" ${tb_files//,/ } "${verilator_netlists[@]}" "${out}/sim/fakeram_models.v" "${verilator_models}") \
   > "${out}/verilator_build.log" 2>&1
@@ -367,11 +389,12 @@ if [ -n "${mismatch}" ]; then
   finish
 fi
 
-# Run from random flop values and require the testbench's own pass line
+# Run from random flop values and require the testbench's own pass line,
+# with the log written line by line so a long run shows its progress
 echo "[gls] ${unit}: simulating in Verilator, seed ${seed}"
 sim_start=$(date +%s)
 set +e
-/usr/bin/time -v -o "${out}/verilator_sim.time" timeout "${GLS_TIMEOUT:-3600}" \
+/usr/bin/time -v -o "${out}/verilator_sim.time" timeout "${GLS_TIMEOUT:-3600}" stdbuf -oL \
   "${out}/vl/V${tb_top}" +verilator+rand+reset+2 +verilator+seed+"${seed}" "${plusargs[@]}" \
   > "${out}/sim.log" 2>&1
 rc=$?
@@ -388,3 +411,4 @@ elif [ "${rc}" -ne 0 ] || ! grep -q "^TEST PASSED" "${out}/sim.log"; then
   reason="Verilator testbench did not pass, exit code ${rc}"
 fi
 finish
+}
