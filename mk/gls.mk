@@ -2,14 +2,27 @@
 
 GLS_UNITS := $(shell awk '!/^\#/ && NF {print $$1}' syn/gls/units.txt)
 
-# Run every unit, outside the regression because the larger ones take minutes
-.PHONY: gls $(addprefix gls-,$(GLS_UNITS))
+# Run every unit and the top level, outside the regression because the larger
+# ones take minutes, then give one line per run. A run without a summary
+# counts as a failure.
+.PHONY: gls gls-top $(addprefix gls-,$(GLS_UNITS))
 gls:
-	@$(MAKE) --no-print-directory -k $(addprefix gls-,$(GLS_UNITS)); status=$$?; \
-	  cat $(BUILD)/gls/*/summary.txt; exit $$status
+	@rm -f $(addsuffix /summary.txt,$(addprefix $(BUILD)/gls/,$(GLS_UNITS) top))
+	@$(MAKE) --no-print-directory -k $(addprefix gls-,$(GLS_UNITS)) gls-top; status=$$?; \
+	  for unit in $(GLS_UNITS) top; do \
+	    if [ -f $(BUILD)/gls/$$unit/summary.txt ]; then cat $(BUILD)/gls/$$unit/summary.txt; \
+	    else echo "unit=$$unit result=fail reason=\"not run\""; status=1; fi; \
+	  done; \
+	  if grep -L "result=pass" $(addsuffix /summary.txt,$(addprefix $(BUILD)/gls/,$(GLS_UNITS) top)) 2> /dev/null | grep -q .; then \
+	    status=1; fi; \
+	  exit $$status
 
 $(addprefix gls-,$(GLS_UNITS)): gls-%:
 	@syn/gls/gls_unit.sh $*
+
+# Run top_smoke_2x2 on the top level with every unit as its netlist
+gls-top:
+	@syn/gls/gls_top.sh smoke_2x2 11
 
 # Run the two common units in the regression, as each takes about a minute
 TESTS += gls_common_secded gls_common_fifo
