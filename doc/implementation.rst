@@ -1429,8 +1429,8 @@ Run ``make gls-<unit>`` to synthesize one unit of the reduced build to ASAP7
 cells and run its own unit testbench against the netlist in Verilator, with
 every flop starting from a random value. The same netlist is also started
 from X in Icarus Verilog for a reset check. ``make gls`` runs every unit in
-``syn/gls/units.txt``, prints their summaries and fails when any unit fails
-or was not run. The SECDED and FIFO runs take about a minute each and are also part
+``syn/gls/units.txt`` and the top level (Top level on netlists, below), prints
+one summary line per run and fails when any of them fails or was not run. The SECDED and FIFO runs take about a minute each and are also part
 of ``make test`` (``gls_common_secded`` and ``gls_common_fifo``). The other
 units run only on request. Set ``GLS_REUSE=1`` to simulate the netlists of an
 earlier run again without synthesis. The results are written to
@@ -1475,6 +1475,9 @@ Verilator reads cell models that ``scripts/gls_cell_models.py`` generates
 from the same liberty files with Yosys (``read_liberty -ignore_miss_func``,
 then ``write_verilog``). They are written to
 ``build/gls/<unit>/cells/asap7_cells.v`` on every run and are not committed.
+Yosys also removes (``opt_clean``) the complementary state that each liberty
+``ff`` group declares (``IQNN``) but no pin reads, because Verilator would
+otherwise update two registers for every flop.
 Before any unit uses them, the script builds a chain of 64 flops (alternately
 ``DFFASRHQNx1`` and ``DFFHQNx1``, each followed by an inverter) and checks
 that one pulse moves exactly one stage per clock.
@@ -1498,6 +1501,29 @@ unit test, so every flop and every fakeram word starts from a random value.
 Verilator has two states, so it cannot show X. That is left to the reset
 check in Icarus.
 
+Run time
+~~~~~~~~
+
+The cmd testbench runs for about 167,000 cycles (418 us), far longer than
+the other unit tests. A 40 s ``perf`` profile of its netlist run, built at
+``-O0`` on commit ``a9da259``, had 61% of its samples in the model of
+``DFFASRHQNx1``, the flop with asynchronous set and reset and the only flop
+type in the cmd netlist (10,393 of them), and 24% in C++ helpers (``std::ref`` and array accessors)
+that ``-O0`` leaves as calls. The flop models then also updated the unread
+complementary state, so every flop was evaluated twice. For these reasons
+the models now leave that state out (Cell models for Verilator), and the
+cmd build compiles its C++ at ``-O1``. Set ``GLS_OPT`` to choose the level
+for any unit. The other units keep ``-O0``, as it needs less time and
+memory to build. ``--x-initial unique`` only draws the start values, so it
+costs nothing per cycle. Threads were not tried, because a run may take only
+two cores.
+
+The same profile run printed its first tile errors 579 ns into the test
+(see Signals inside a unit) and then printed nothing, because Verilator
+buffers its output when it goes to a file. The simulation now runs under
+``stdbuf -oL``, so ``build/gls/<unit>/sim.log`` shows the progress of a
+long run.
+
 Signals inside a unit
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1520,8 +1546,11 @@ per unit, and they are brought out as follows:
   netlist with its macros in place.
 
 An array such as ``u_job.index`` of cmd is written ``PATH:WORDS`` in
-``syn/gls/probes.txt``. Synthesis flattens it into one wire with word 0 in
-the low bits, and the shim splits it back into words.
+``syn/gls/probes.txt``. Synthesis flattens an array declared
+``[0:WORDS-1]`` into one wire in declaration order, with word 0 in the high
+bits, and the shim splits it back into words. A shim that takes word 0 from
+the low bits swaps the two jobs of cmd, so that its testbench checks each
+tile against the other job and fails from the first tiles on.
 
 The spm and dma testbenches also bind RTL checkers into the unit
 (``dv/spm/mld_spm_chk.sv`` and ``dv/dma/mld_dma_chk.sv``). Their
@@ -1530,6 +1559,50 @@ assertions read signals inside the RTL modules, including modules such as
 left out of the netlist runs and their assertions are not checked there.
 The AXI protocol checker of dma reads only ports, but it shares its file
 with the others and is left out with them.
+
+Top level on netlists
+~~~~~~~~~~~~~~~~~~~~~
+
+Run ``make gls-top`` to build the top-level testbench on mld_top of the
+reduced size with all eleven units replaced by their netlists, and to run
+``smoke_2x2`` on seed 11 as ``top_smoke_2x2`` does. ``syn/gls/gls_top.sh``
+synthesizes each unit at the parameters that mld_top passes it, from the
+rows of ``syn/gls/top_units.txt`` (``L=3`` on mld_feed, mld_pea, mld_vpu
+and mld_saf). mld_pea is synthesized flat, like the other units. The
+netlists of mld_cmd, mld_dma and mld_chk are the same as in their unit runs
+(``top_cmd`` keeps the probes of cmd for that reason), so you can copy them
+into ``build/gls/top_<unit>/`` and set ``GLS_REUSE=1`` to skip their
+synthesis. The reset check
+runs only when you set ``GLS_RESET_CHECK=1``, because the unit runs check
+the same netlists. mld_feed, mld_cse, mld_pea and mld_vpu have no unit run,
+so their netlists are checked out of reset only in that case. mld_top itself and
+the modules it holds beside the units (the reset synchronizer) stay RTL.
+Verilator may use 10,000 MB here (``GLS_MEM_MB``).
+
+The top-level testbench reaches into the design in these places:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reach-in
+     - In the netlist build
+   * - Reads and forces on the wires of mld_top (``dut.rcv_iss_valid``,
+       ``dut.spm_act_rsp_poison``, ``dut.feed_win_data``) and the bound
+       cycle account ``mld_top_acct``
+     - kept, as mld_top is RTL
+   * - Forces on ``dut.u_pea.pea_res_data``
+     - kept, as these are ports of the mld_pea shim
+   * - ``dut.u_spm.u_scrub.word_q`` and the scratchpad RAM words
+     - kept through the probes of ``top_spm``
+   * - ``dut.u_acc.bank_write``, ``dut.u_acc.bank_addr`` and the
+       accumulator RAM words
+     - kept through the probes of ``top_acc``
+   * - ``dv/top/mld_top_saf_force.sv``, which forces 56 signals inside
+       the units for ``top_saf_force``
+     - left out, because those registers have no name in a flat netlist
+
+Leaving out ``mld_top_saf_force.sv`` only stops ``top_saf_force``, which
+would wait for a fault that is never applied. ``smoke_2x2`` does not use it.
 
 Port checks
 ~~~~~~~~~~~
@@ -1644,6 +1717,15 @@ Times are wall time. Memory is the peak resident size of the Verilator build.
      - pass
      - pass
      - a9da259
+   * - dma
+     - 56,717
+     - 10,896
+     - 80
+     - -
+     - -
+     - not run
+     - pass
+     - 5322930
    * - cmd
      - 60,053
      - 10,393
@@ -1653,33 +1735,58 @@ Times are wall time. Memory is the peak resident size of the Verilator build.
      - not finished (stopped after 22 min)
      - pass
      - a9da259
-   * - chk
-     - 484,899
-     - 57,099
-     - 1,066
+   * - cmd
+     - 60,053
+     - 10,393
+     - 408
+     - not finished
      - -
-     - -
-     - not run (build stopped after 20 min at 5,259 MB)
+     - not run
      - pass
-     - a9da259
+     - 5322930
+   * - chk
+     - 213,752
+     - 32,694
+     - 248
+     - not finished
+     - -
+     - not run
+     - pass
+     - 5322930
 
-The dma, cmd and chk rows are from the RTL of main at ``a9da259``, while
-changes to mld_chk and mld_dma are still under way. The dma testbench passes
-without its bound checkers, as described above. The cmd testbench built in
-409 s with 2,063 MB, but its simulation had printed no result after
-22 minutes on the loaded machine and was stopped, so cmd has no testbench
-result. The chk netlists (mld_chk with 475,634 cells and its two side
-modules) pass the reset check. Their Verilator build was still inside
-Verilator itself after 20 minutes, at 5,259 MB resident, and was stopped
-before the C++ compile, so chk has no testbench result.
+The first dma and cmd rows are from the RTL of main at ``a9da259``. The dma
+testbench passed there without its bound checkers, as described above. That
+cmd run read the two words of ``u_job.index`` swapped (Signals inside a
+unit). Its Verilator binary, run again for 90 s, reported tile errors from
+579 ns on.
 
-The top-level tests were not run on netlists. A top level built from unit
-netlists would also need the feed, cse, pea and vpu units synthesized, which
-have no gate-level setup yet. The chk build alone held 5,259 MB before its
-C++ compile began, and the other units need 0.5 to 2.3 GB each (table
-above), so a Verilator build of the whole reduced top level on netlists is
-expected to exceed the 8 GB that one run may take on the shared machine.
-That build was not attempted, so no figure for it was measured.
+The rows on ``5322930`` are the current RTL, with the store staging of dma
+in macros and the shared tile-end work of mld_chk. The chk row covers
+mld_chk (204,487 cells, 31,765 flops) and its two side modules. mld_chk_walk
+and mld_chk_tend sit inside mld_chk and are flattened with it, and the chk
+testbench instantiates neither, so ``syn/gls/units.txt`` needs no row change
+for them. Every netlist passes the reset check. The machine then had a load
+of about 20 on 8 cores, and a run at ``nice -n 10`` got 10 to 20% of a core.
+At this commit none of the three Verilator builds had finished:
+
+* The chk build (``make gls-chk``, one build job, C++ at ``-O0``) was still
+  inside Verilator after 68 minutes, with 10 minutes of CPU time and
+  2,688 MB resident. This is half the 5,259 MB at which the build of the
+  earlier mld_chk was stopped.
+* The cmd build (``make gls-cmd`` with ``GLS_REUSE=1``, one build job, C++ at
+  ``-O1``) left Verilator after 2 minutes of CPU time at 1,745 MB and had
+  compiled 3 of its 338 C++ files after 18 minutes.
+* The dma run was stopped in its Verilator build, so that the chk and cmd
+  builds could keep the two cores.
+
+These runs have no testbench result, and ``make gls`` fails on them.
+
+The top-level run (``make gls-top``) was not started, because the unit
+builds above held both cores. So no top-level figure was measured. The sum
+of the unit netlists is not known either, as mld_feed, mld_cse, mld_pea and
+mld_vpu have not been synthesized at the reduced size. For scale, the
+reduced chk build alone was at 2,688 MB before its C++ compile, and the
+other unit builds took 0.3 to 2.3 GB (table above).
 
 Not run
 -------

@@ -61,7 +61,7 @@ Test command: `make lint test elab mutants proofs`
 | `make mutants` | the planted test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, and the equivalence proofs of `dv/mutants/equivalent.tsv` for rows whose test passes; the run ends with the count of each result |
 | `make test-random SEED=7 N=60` | one seed of the random top-level regression (doc/verification.rst) |
 | `make coverage` | `make test` with Verilator line and branch coverage, reported per unit |
-| `make gls-<unit>` | a unit's reduced ASAP7 netlist under its own unit testbench in Verilator from random flop values, and from X in Icarus for a reset check (doc/implementation.rst) |
+| `make gls-<unit>` | a unit's reduced ASAP7 netlist under its own unit testbench in Verilator from random flop values, and from X in Icarus for a reset check; `make gls-top` runs top_smoke_2x2 with every unit as its netlist, and `make gls` runs them all (doc/implementation.rst) |
 
 Verilator 5.052, Icarus Verilog, Yosys with slang, SymbiYosys with bitwuzla, eqy, Python 3 with NumPy, ml-dtypes and
 softfloatpy are needed. `.ci/run` installs the Python packages into
@@ -194,7 +194,7 @@ Features not built or simplified:
 - In that coverage run the directed top-level tests not built on the random class sampled no jobs, so the WATCHDOG code and the validator codes of top_desc_errors were not counted. The testbench now turns the job sampling off only while a random batch runs.
 - The chk, acc and feed unit tests and fault_smoke build their own testbenches in their scripts without the coverage options, and the model tests simulate no RTL, so `make coverage` gets no data from them.
 - top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
-- Gate-level runs (`make gls-<unit>`): the common_secded, common_fifo, rcv, saf, acc, spm and dma unit testbenches pass on their reduced netlists in Verilator from random flop values, and every unit netlist passes the Icarus reset check. The cmd simulation did not finish within 22 minutes and the chk Verilator build was stopped at 5.3 GB before its C++ compile, so neither has a testbench result and `make gls` fails on them. The bound RTL checkers of spm and dma (`mld_spm_chk`, `mld_dma_chk.sv`) read signals inside the RTL and are not run on the netlists. The PDK Verilog cell models let a value pass two flops on one clock edge in Verilator 5.052, so the Verilator runs use cell models generated from the liberty files. The top-level smoke and repair tests have not run on a netlist.
+- Gate-level runs (`make gls-<unit>`, `make gls-top`): the common_secded, common_fifo, rcv, saf, acc and spm unit testbenches pass on their reduced netlists in Verilator from random flop values, and dma passed on the RTL before its store staging moved into macros. On the current RTL the chk, cmd and dma netlists pass the Icarus reset check, but none of their Verilator builds finished on the loaded machine, so they have no testbench result. The earlier cmd run read the words of the `u_job.index` probe swapped, which is fixed. `make gls-top` (top_smoke_2x2 on mld_top with every unit as its netlist) has not been run, and `make gls` fails on every run without a result. The bound RTL checkers of spm and dma (`mld_spm_chk`, `mld_dma_chk.sv`) and the forced faults of `mld_top_saf_force.sv` name signals inside the RTL and are left out of the netlist runs. The PDK Verilog cell models let a value pass two flops on one clock edge in Verilator 5.052, so the Verilator runs use cell models generated from the liberty files.
 - The FIFO unit testbench compares `count`, `out_valid` and `in_ready` with `!=`, so an X on them passes in the RTL run; the gate-level run in Icarus adds its own X check on those outputs, which Verilator, having two states, cannot make.
 - `make eqy-vpu_split`, the equivalence check of the split mld_vpu against its single-file shell, has not finished: 9,608 of 9,795 partitions are proven, every one that holds moved logic among them, and 187 inside the unchanged mld_vpu_wr (`rot_data`, `rot_valid`, `narrow_bytes`, `narrow_lanes`) stayed undecided after about 4 minutes each. The check flattens every unchanged submodule as well, so it runs for more than an hour at two jobs. The mld_vpu shell is 835 lines of declarations and the wiring of 15 instances.
 - `proof-dma_release` is a bounded run of 24 cycles on mld_dma (abc bmc3), not a proof. The 24 cycles hold two store bursts of one beat each (the second ends in step 19), not two bursts of 16 beats. `proof-dma_ids` (no write ID is reused before its response) and `proof-dma_slots` (no store slot retires while a burst of it is staged or waits for its B response) are proved by k-induction, but the step from a W beat to a pending write ID is not. The checker's open store count does not count the transfers that a stopped tag ends without a completion, so its overflow assertion holds only for bounded runs.
