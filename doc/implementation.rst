@@ -1770,14 +1770,18 @@ of about 20 on 8 cores, and a run at ``nice -n 10`` got 10 to 20% of a core.
 At this commit none of the three Verilator builds had finished:
 
 * The chk build (``make gls-chk``, one build job, C++ at ``-O0``) was still
-  inside Verilator after 68 minutes, with 10 minutes of CPU time and
-  2,688 MB resident. This is half the 5,259 MB at which the build of the
-  earlier mld_chk was stopped.
+  inside Verilator after 107 minutes, with 15 minutes of CPU time and
+  3,827 MB resident and still growing. The build of the earlier mld_chk was
+  stopped at 5,259 MB at the same stage.
 * The cmd build (``make gls-cmd`` with ``GLS_REUSE=1``, one build job, C++ at
-  ``-O1``) left Verilator after 2 minutes of CPU time at 1,745 MB and had
-  compiled 3 of its 338 C++ files after 18 minutes.
-* The dma run was stopped in its Verilator build, so that the chk and cmd
-  builds could keep the two cores.
+  ``-O1``) wrote its C++ after about 2 minutes of Verilator CPU time, at
+  1,704 MB. With one build job Verilator joins the C++ into one fast and one
+  slow file, and the fast file had compiled 71 minutes after the build
+  started.
+* The dma run was stopped early in its Verilator build, after an edit of
+  ``gls_unit.sh`` had reached the running script, and was not started again
+  because the chk and cmd builds held the two cores. The script is now read
+  whole before it runs.
 
 These runs have no testbench result, and ``make gls`` fails on them.
 
@@ -1785,7 +1789,7 @@ The top-level run (``make gls-top``) was not started, because the unit
 builds above held both cores. So no top-level figure was measured. The sum
 of the unit netlists is not known either, as mld_feed, mld_cse, mld_pea and
 mld_vpu have not been synthesized at the reduced size. For scale, the
-reduced chk build alone was at 2,688 MB before its C++ compile, and the
+reduced chk build alone was at 3,827 MB before its C++ compile, and the
 other unit builds took 0.3 to 2.3 GB (table above).
 
 Not run
