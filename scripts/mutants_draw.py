@@ -167,7 +167,8 @@ def main():
             pool = [row for row in candidates(units) if "\t".join(row.rsplit(":", 1)) not in used]
             picked += draw(pool, share)
     lines = existing[:]
-    next_id = len(existing) + 1
+    # Number past the highest id, because rows leave the table and a row may span several lines
+    next_id = max((int(row.split("\t")[0][1:]) for row in existing), default=0) + 1
     for location in picked:
         change = mutate(location)
         if change is None:

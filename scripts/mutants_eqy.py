@@ -177,6 +177,11 @@ def main():
         sys.exit(1)
     failed = False
     for row in rows:
+        if sum(other[0] == row[0] for other in rows) > 1:
+            # Both methods compare one changed file, so a row of several lines cannot be proven
+            failed = True
+            print(f"[proof] {row[0]}: changes several lines, which neither method handles", flush=True)
+            break
         method = forced or listing(row[0])[0]
         print(f"[proof] {row[0]}: {row[1]}:{row[2]} by {method}", flush=True)
         start = time.monotonic()

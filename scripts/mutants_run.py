@@ -39,20 +39,25 @@ def locate(lines, number, old):
     return None
 
 
-def run_one(row):
-    ident, path, number, old, new, test = row
+def run_one(group, test_override=None):
+    # A row is one or more table lines with the same id, applied together
+    ident, test = group[0][0], test_override or group[0][5]
     work = pathlib.Path("build/mutants") / ident
     if work.exists():
         shutil.rmtree(work)
     shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
-    target = work / path
-    lines = target.read_text().splitlines()
-    index = locate(lines, int(number), old)
-    if index is None:
-        shutil.rmtree(work)
-        return ident, "gone", f"{path}: line no longer present"
-    lines[index] = lines[index].replace(old, new)
-    target.write_text("\n".join(lines) + "\n")
+    places = []
+    for _, path, number, old, new, _ in group:
+        target = work / path
+        lines = target.read_text().splitlines()
+        index = locate(lines, int(number), old)
+        if index is None:
+            shutil.rmtree(work)
+            return ident, "gone", f"{path}: line no longer present"
+        lines[index] = lines[index].replace(old, new)
+        target.write_text("\n".join(lines) + "\n")
+        places.append(f"{path}:{index + 1}")
+    path = places[0] if len(places) == 1 else " and ".join(places)
     env = dict(os.environ, JOBS="2")
     process = subprocess.Popen(["make", "--no-print-directory", f"test-{test}"], cwd=work, env=env,
                                stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
@@ -64,7 +69,7 @@ def run_one(row):
         os.killpg(process.pid, signal.SIGKILL)
         process.wait()
         shutil.rmtree(work, ignore_errors=True)
-        return ident, "timeout", f"{path}:{index + 1} ran past {WALL_LIMIT} s in {test}"
+        return ident, "timeout", f"{path} ran past {WALL_LIMIT} s in {test}"
     result = work / "build/results" / test
     state = result.read_text().strip() if result.exists() else "missing"
     log = work / "build/logs" / f"{test}.log"
@@ -74,32 +79,44 @@ def run_one(row):
     built = not compile_error and not re.search(r"\.(cpp|h|c):\d+:\d+: error:", text)
     shutil.rmtree(work)
     if state == "fail" and built:
-        return ident, "killed", f"{path}:{index + 1} by {test}"
+        return ident, "killed", f"{path} by {test}"
     if not built:
-        return ident, "no-build", f"{path}:{index + 1} did not build"
+        return ident, "no-build", f"{path} did not build"
     if ident in equivalent_rows():
         # A survivor listed as equivalent counts only while its proof still passes
         proof = subprocess.run([sys.executable, "scripts/mutants_eqy.py", ident], capture_output=True, text=True)
         lines = proof.stdout.strip().splitlines()
         verdict = lines[-1].split(": ", 1)[-1] if lines else "no proof output"
         if proof.returncode == 0:
-            return ident, "equivalent", f"{path}:{index + 1} passes {test}, {verdict}"
-        return ident, "survived", f"{path}:{index + 1} passes {test}, and its equivalence proof failed: {verdict}"
-    return ident, "survived", f"{path}:{index + 1} passes {test}"
+            return ident, "equivalent", f"{path} passes {test}, {verdict}"
+        return ident, "survived", f"{path} passes {test}, and its equivalence proof failed: {verdict}"
+    return ident, "survived", f"{path} passes {test}"
 
 
 def main():
-    only = set(sys.argv[1:])
-    rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
-    rows = [row for row in rows if not only or row[0] in only]
+    # Name rows to run only those, and --test NAME to run them against another test
+    arguments = sys.argv[1:]
+    test_override = None
+    if "--test" in arguments:
+        position = arguments.index("--test")
+        test_override = arguments[position + 1]
+        del arguments[position:position + 2]
+    only = set(arguments)
+    groups = {}
+    for line in TABLE.read_text().splitlines()[1:]:
+        if line.strip():
+            row = line.split("\t")
+            groups.setdefault(row[0], []).append(row)
+    rows = [group for ident, group in groups.items() if not only or ident in only]
     workers = int(os.environ.get("MUTANT_WORKERS", max(1, (os.cpu_count() or 2) // 2)))
-    print(f"[mutants] {len(rows)} planted test bugs, {workers} at a time", flush=True)
+    against = f" against {test_override}" if test_override else ""
+    print(f"[mutants] {len(rows)} planted test bugs{against}, {workers} at a time", flush=True)
     known = known_survivors()
     unexpected = []
     counts = {"killed": 0, "equivalent": 0, "listed": 0}
     try:
         with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-            for ident, state, detail in pool.map(run_one, rows):
+            for ident, state, detail in pool.map(lambda group: run_one(group, test_override), rows):
                 note = ""
                 if state in ("killed", "equivalent"):
                     counts[state] += 1
