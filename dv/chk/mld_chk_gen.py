@@ -663,6 +663,45 @@ def main():
     after.row(RK_DATA, 3)[2][2] ^= 0x10
     out.group([before, WindowTile(OPK_DW, dcols), WindowTile(OPK_POOL, dcols), after],
               ['fp before window tiles', 'depthwise tile', 'pooling tile', 'int after window tiles'])
+
+    # An infinity from a fault in a row whose magnitude column value is just 2^127 or overflowed. Column 3
+    # weighs 2^100 at k 0, and A row 2 is 2^27 or 2^29 there, so only that row's magnitude is large.
+    def row_magnitude_tile(scale):
+        a, b = random_fp(rng, 6, rows, dcols)
+        a[2][0] = bf16(2.0 ** scale)
+        b[0][3] = bf16(2.0 ** 100)
+        tile = Tile(True, a, b, full, dcols, rows)
+        tile.row(RK_DATA, 2)[2][1] = 0x7F800000
+        return tile
+
+    near = row_magnitude_tile(27)
+    assert (near.row(RK_DATA, 2)[2][mag_lane] >> 23) & 0xFF == 254
+    over = row_magnitude_tile(29)
+    assert is_nonfinite(over.row(RK_DATA, 2)[2][mag_lane])
+    a, b = random_fp(rng, 6, 2 * rows, dcols)
+    nan_fault = Tile(True, a, b, full, dcols, rows)
+    nan_fault.row(RK_DATA, 5)[2][1] = QNAN
+    for tile in (near, over):
+        assert good_magnitude(tile.row(RK_MAG)[2][1])
+        assert model_verdict(tile)['cls'] == VC_DATAEXC and model_verdict(tile)['role_fail'] == 0
+    assert model_verdict(nan_fault)['cls'] == VC_LOCATED
+    out.group([near, over, nan_fault], ['fp infinity row mag 2^127', 'fp infinity row mag inf',
+                                        'fp nan from fault'])
+
+    # The same on the weight check rows. The overflowed weight check row of a 2^126 column gets an infinity in
+    # another column, and a magnitude weight check row gets one beside a cse_wabs of 2^127.
+    weight_over = Tile(True, overflow.a, overflow.b, full, dcols, rows)
+    weight_over.row(RK_WCHK)[2][2] = 0x7F800000
+    assert is_nonfinite(weight_over.row(RK_WCHK)[2][mag_lane])
+    assert good_magnitude(weight_over.row(RK_MAG)[2][2])
+    assert good_magnitude(weight_over.wabs[weight_over.plan.logical[2]])
+    a, b = random_fp(rng, 6, 2 * rows, dcols)
+    wabs_row = Tile(True, a, b, full, dcols, rows)
+    wabs_row.row(RK_WABS)[2][2] = 0x7F800000
+    wabs_row.wabs[wabs_row.plan.logical[2]] = 0x7F000000
+    for tile in (weight_over, wabs_row):
+        assert model_verdict(tile)['cls'] == VC_DATAEXC and model_verdict(tile)['role_fail'] == 0
+    out.group([weight_over, wabs_row], ['fp infinity weight row mag', 'fp infinity wabs row'])
     out.save(args.out)
     print('[gen] wrote %d stimulus lines, %d expected lines' % (len(out.stim), len(out.expect)))
 
