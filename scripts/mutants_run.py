@@ -77,6 +77,11 @@ def run_one(group, test_override=None):
     # Count only compile errors, because a failing assertion also prints %Error at run time
     compile_error = re.search(r"^%Error: (?!.*(Assertion failed|Verilog \$stop|Verilog \$fatal))", text, re.M)
     built = not compile_error and not re.search(r"\.(cpp|h|c):\d+:\d+: error:", text)
+
+    # Keep the test log beside the copies, so a kill can be traced to the failing check
+    kept = pathlib.Path("build/mutants/logs") / f"{ident}-{test}.log"
+    kept.parent.mkdir(parents=True, exist_ok=True)
+    kept.write_text(text)
     shutil.rmtree(work)
     if state == "fail" and built:
         return ident, "killed", f"{path} by {test}"
