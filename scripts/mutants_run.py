@@ -42,7 +42,8 @@ def locate(lines, number, old):
 def run_one(group, test_override=None):
     # A row is one or more table lines with the same id, applied together
     ident, test = group[0][0], test_override or group[0][5]
-    work = pathlib.Path("build/mutants") / ident
+    # Name the copy after the test too, so a run against another test can go beside the table's run
+    work = pathlib.Path("build/mutants") / (f"{ident}-{test}" if test_override else ident)
     if work.exists():
         shutil.rmtree(work)
     shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
