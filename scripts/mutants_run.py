@@ -12,7 +12,8 @@ import sys
 TABLE = pathlib.Path("dv/mutants/mutants.tsv")
 EQUIVALENT = pathlib.Path("dv/mutants/equivalent.tsv")
 README = pathlib.Path("README.md")
-WALL_LIMIT = 600
+# A longer limit may be set for a run against another test, whose build can take longer
+WALL_LIMIT = int(os.environ.get("MUTANT_LIMIT", "600"))
 
 
 def equivalent_rows():
