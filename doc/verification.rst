@@ -779,9 +779,11 @@ Planted test bugs
 -----------------
 
 The planted test bugs show that each unit test fails when the RTL it checks
-is wrong. Each row of ``dv/mutants/mutants.tsv`` changes one RTL line by one
-operator and names the test that must catch it. ``make mutants`` copies the
-tree for each row, changes the line in the copy, builds and runs the test
+is wrong. Each row of ``dv/mutants/mutants.tsv`` changes RTL lines and names
+the test that must catch it. A drawn row changes one line by one operator. A
+row chosen by hand may change a line more, and M56 changes three lines, which
+the table holds as three lines with the same id. ``make mutants`` copies the
+tree for each row, changes the lines in the copy, builds and runs the test
 there, and deletes the copy, so the design is never changed.
 
 .. list-table::
@@ -801,7 +803,12 @@ there, and deletes the copy, so the design is never changed.
 Every run ends with one line that gives the number of rows and the count of
 each result, also when the run fails. Set ``MUTANT_WORKERS`` to the number of
 rows run at a time, and name rows to run only those
-(``python3 scripts/mutants_run.py M10 M24``).
+(``python3 scripts/mutants_run.py M10 M24``). With ``--test NAME`` the named
+rows run against another test than their own, which you can use to see what a
+top-level test catches. Such a run does not count toward the table, and
+``MUTANT_LIMIT`` can raise its wall-clock limit above 600 s for a top-level
+build. The test log of every row is kept as
+``build/mutants/logs/<row>-<test>.log``.
 
 Drawing the rows
 ~~~~~~~~~~~~~~~~
@@ -910,6 +917,114 @@ When the store staging beats moved into macros, the rows on the DMA files
 killed by dma_unit. M07 is the only row in mld_dma_stage.v. Its line was not
 changed and moved from line 97 to line 105, so no row left the table.
 
+Rows on the non-finite rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows M51 to M64 were chosen by hand, not drawn. They test the non-finite rule
+of doc/numerics.rst (Exceptions) as mld_chk_lane, mld_chk_tend and mld_chk
+apply it. Each condition of the rule is removed once, the rule is turned to
+locate every non-finite value and to locate none, and the fixed operator list
+is applied to each of the three magnitude limits, where it changes ``<`` to
+``<=`` and so counts a magnitude of 2^127 as good. Four more rows change how
+the lane sorts its rows. They remove the row magnitude condition on the
+ordinary rows alone and on the weight check rows alone, take the magnitude
+weight check row or the weight check row as an ordinary row, and count only
+infinities, not NaNs. Every row names chk_unit, which catches each of them.
+The draw script now numbers a new row past the highest id in the table,
+because M22 left it and M56 takes three lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Change
+     - Cases of chk_unit that fail
+   * - M51
+     - row magnitude condition removed (``row_mag_good_r0`` tied to 1 in mld_chk.v)
+     - ``fp infinity row mag 2^127``, ``fp infinity row mag inf``, ``fp infinity weight row mag``
+   * - M52
+     - column magnitude row condition removed (``magrow_good_c0`` tied to 1 in mld_chk_tend.v)
+     - ``fp nan large magrow``
+   * - M53
+     - ``cse_wabs`` condition removed (``wabs_good_c0`` tied to 1)
+     - ``fp infinity large wabs``, ``fp infinity wabs row``
+   * - M54
+     - ``cse_nonfinite`` condition removed (the ``nonfinite_q`` term of mld_chk.v tied to 1)
+     - ``fp infinity with cse flag``
+   * - M55
+     - no non-finite value located (the non-finite bit of ``tend_res`` tied to 0)
+     - ``fp infinity from fault``, ``fp infinity in mirror``, ``fp infinity on weight row``, ``fp nan from fault``
+   * - M56
+     - every non-finite value located (the lines of M51 and M54, and ``nonfinite_c0`` of mld_chk_tend.v reduced to the two lane flags)
+     - the 11 cases that expect a data exception from a non-finite value, ``fp nan in A`` and ``fp weight row overflow`` among them
+   * - M57
+     - ``<`` to ``<=`` on the row magnitude limit
+     - ``fp infinity row mag 2^127``
+   * - M58
+     - ``<`` to ``<=`` on the column magnitude row limit
+     - ``fp nan large magrow``
+   * - M59
+     - ``<`` to ``<=`` on the ``cse_wabs`` limit
+     - ``fp infinity large wabs``, ``fp infinity wabs row``
+   * - M60
+     - row magnitude condition removed on the ordinary rows (``nonfinite_row`` in mld_chk_lane.v)
+     - ``fp infinity row mag 2^127``, ``fp infinity row mag inf``
+   * - M61
+     - row magnitude condition removed on the weight check rows (``nonfinite_weight``)
+     - ``fp infinity weight row mag``
+   * - M62
+     - magnitude weight check row taken as an ordinary row (``weight_row``)
+     - ``fp infinity wabs row``
+   * - M63
+     - weight check row taken as an ordinary row (``weight_row``)
+     - ``fp infinity large wabs``
+   * - M64
+     - only infinities counted, not NaNs (``value_nonfinite``)
+     - ``fp nan from fault``
+
+The first run of the fourteen rows, on the checker of commit ``7635aa2``
+before the cases below were added, killed eight. M51, M57, M60, M61, M62 and
+M64 survived, because no case put a non-finite value in a row whose own
+magnitude column value was 2^127 or more while the column's magnitudes were
+good, none put one on the magnitude weight check row, and none expected a NaN
+to be located. Five cases were added to ``dv/chk/mld_chk_gen.py``. The
+generator asserts that each tile has the magnitudes it is built for and the
+class given below, and the five pass in ``make test-chk_unit`` and
+``make test-chk_full`` on commit ``eac8696``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Tile
+     - Expected class
+   * - ``fp infinity row mag 2^127``
+     - column 3 weighs 2^100 at k 0 and A row 2 is 2^27 there, so the magnitude column value of row 2 has the exponent of 2^127 and the magnitude row values of the other columns stay small. A fault puts an infinity in column 1 of row 2
+     - data exception
+   * - ``fp infinity row mag inf``
+     - the same with 2^29, so the magnitude column value of row 2 overflows
+     - data exception
+   * - ``fp nan from fault``
+     - a NaN from a fault in a data row, every magnitude good
+     - located
+   * - ``fp infinity weight row mag``
+     - the weight check rows overflowed by a column of 2^126 weights, and an infinity from a fault in another column of the weight check row
+     - data exception
+   * - ``fp infinity wabs row``
+     - an infinity on the magnitude weight check row beside a ``cse_wabs`` of 2^127
+     - data exception
+
+Four of the rows were also run against top_rand_stuck_infinity with
+``--test`` and ``MUTANT_LIMIT=1800``, one at a time, on commit ``c83d279``.
+That test catches M55. Its design verdict is a data exception, so the design
+stores the infinity and four wrong bytes with no retry and commits no column,
+where the model locates column 3 and commits it. M51 and M53 pass it, because
+its fault-free run has no non-finite value and the infinity of its stuck bit
+is located with every magnitude good, so it sees a rule that locates too
+little but not one that locates too much. The run of M56 against it did not
+end in time for this report, and no row has been run against
+top_rand_overflow_committed_column to its end.
+
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
@@ -952,8 +1067,26 @@ output difference for M35 (frame 9) and M37 (frame 2) in about 2 s, and with
 Results
 ~~~~~~~
 
-The table has 46 rows. Every row is killed by its test or proven
-equivalent when each proof is given its time, and no row is waived. Two whole
+The table has 63 rows, and the whole table has not been run since it held
+46. The 25 rows whose test is chk_unit (the rows on rtl/chk, M46 and M51 to
+M64) were run one at a time on commit ``8740323``, whose RTL and chk_unit are
+those of ``eac8696``:
+
+.. code-block:: none
+
+   python3 scripts/mutants_run.py M20 M21 M27 M29 M30 M39 M46 M47 M48 M49 M50 M51 M52 M53 M54 M55 M56 M57 M58 M59 M60 M61 M62 M63 M64
+   [mutants] 25 rows: 24 killed, 0 proven equivalent, 1 waived or listed survivors, 0 other
+
+M50 is the listed survivor (README known issues). The specification gives
+``chk_dump_data`` no value while ``chk_dump_valid`` is low. doc/chk.rst
+(Checksum dump) defines the words by their index on the valid cycles, and
+mld_vpu_dump, which was read for this, takes a word into a staging line only
+on a cycle whose valid is set. No test can therefore require a value there,
+and the row stays listed. The other 38 rows were last run in the whole runs
+of the 46-row table below.
+
+Every row of the 46-row table was killed by its test or proven equivalent
+when each proof was given its time, and no row was waived. Two whole
 runs of ``make mutants`` with ``MUTANT_WORKERS=3`` were made on a machine
 shared with other jobs. The first (18 minutes) failed only on M31, whose eqy
 proof then ran past the limit, and M31 was moved to the miter. The second (37 minutes)
