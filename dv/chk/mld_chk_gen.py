@@ -664,8 +664,8 @@ def main():
     out.group([before, WindowTile(OPK_DW, dcols), WindowTile(OPK_POOL, dcols), after],
               ['fp before window tiles', 'depthwise tile', 'pooling tile', 'int after window tiles'])
 
-    # An infinity from a fault in a row whose magnitude column value is just 2^127 or overflowed. Column 3
-    # weighs 2^100 at k 0, and A row 2 is 2^27 or 2^29 there, so only that row's magnitude is large.
+    # Put an infinity from a fault in a row whose magnitude column value is just 2^127 or overflowed. Column
+    # 3 weighs 2^100 at k 0, and A row 2 is 2^27 or 2^29 there, so only that row's magnitude is large.
     def row_magnitude_tile(scale):
         a, b = random_fp(rng, 6, rows, dcols)
         a[2][0] = bf16(2.0 ** scale)
@@ -688,8 +688,8 @@ def main():
     out.group([near, over, nan_fault], ['fp infinity row mag 2^127', 'fp infinity row mag inf',
                                         'fp nan from fault'])
 
-    # The same on the weight check rows. The overflowed weight check row of a 2^126 column gets an infinity in
-    # another column, and a magnitude weight check row gets one beside a cse_wabs of 2^127.
+    # Repeat it on the weight check rows. The overflowed weight check row of a 2^126 column gets an infinity
+    # in another column, and a magnitude weight check row gets one beside a cse_wabs of 2^127.
     weight_over = Tile(True, overflow.a, overflow.b, full, dcols, rows)
     weight_over.row(RK_WCHK)[2][2] = 0x7F800000
     assert is_nonfinite(weight_over.row(RK_WCHK)[2][mag_lane])
