@@ -1021,9 +1021,13 @@ stores the infinity and four wrong bytes with no retry and commits no column,
 where the model locates column 3 and commits it. M51 and M53 pass it, because
 its fault-free run has no non-finite value and the infinity of its stuck bit
 is located with every magnitude good, so it sees a rule that locates too
-little but not one that locates too much. The run of M56 against it did not
-end in time for this report, and no row has been run against
-top_rand_overflow_committed_column to its end.
+little but not one that locates too much. For the same reason it passes with
+M56, which locates every non-finite value. M51 also passes
+top_rand_overflow_committed_column (same options, commit ``c83d279``),
+because the accumulator overflow of that test also overflows the magnitude
+row value and ``cse_wabs`` of its column, so the rule gives a data exception
+without the row magnitude condition. A rule that locates too much is
+therefore caught only by chk_unit and chk_full (README known issues).
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
