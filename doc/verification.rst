@@ -1022,13 +1022,13 @@ where the model locates column 3 and commits it. M51 and M53 pass it, because
 its fault-free run has no non-finite value and the infinity of its stuck bit
 is located with every magnitude good, so it sees a rule that locates too
 little but not one that locates too much. For the same reason it passes with
-M56, which locates every non-finite value. M51 also passes
-top_rand_overflow_committed_column (same options, commit ``c83d279``). In its
-log the overflow jobs end every tile with a pass or a data exception and none
-located, so another condition of the rule still holds back the infinities of
-that test. Which one
-was not traced. A rule that locates too much is therefore caught only by
-chk_unit and chk_full (README known issues).
+M56, which locates every non-finite value. M51 and M53 also pass
+top_rand_overflow_committed_column (same options, commit ``c83d279``). In
+both logs the overflow jobs end every tile with a pass or a data exception and
+none located, so a condition of the rule other than the one each row removes
+still holds back the infinities of that test. Which one was not traced, and
+M52 and M56 were not run against it. A rule that locates too much is
+therefore caught only by chk_unit and chk_full (README known issues).
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
