@@ -333,8 +333,8 @@ the verdict latency, kappa and n, and every dump word, and checks that
 ``chk_dump_busy`` is high for every dump word but the last. Tiles of one
 group follow each other at once, except that the generator waits where a
 checked tile would end less than ``PCOLS`` cycles after the checked tile
-before the previous one. At full size it waits before 8 of the 37 tiles, at
-the reduced size never.
+before the previous one. With seed 1, which both targets use, it waits before
+9 of the 42 checked tiles at full size and never at the reduced size.
 
 .. list-table::
    :header-rows: 1
@@ -358,6 +358,12 @@ the reduced size never.
    * - FP infinity from a fault on the weight check row, all magnitudes good
      - located
    * - FP weight check rows overflowed by a column of ``2^126`` weights (infinite row magnitude, corner finite), infinity on the weight check row beside a ``cse_wabs`` of ``2^127``, NaN in a column whose magnitude row value is ``2^127``, infinity from a fault with ``cse_nonfinite`` set
+     - data exception
+   * - FP infinity from a fault in a row whose magnitude column value is ``2^127``, and in one whose value has overflowed
+     - data exception
+   * - FP NaN from a fault, all magnitudes good
+     - located
+   * - FP infinity from a fault on an overflowed weight check row, and on the magnitude weight check row beside a ``cse_wabs`` of ``2^127``
      - data exception
    * - FP infinity in the mirror column, all magnitudes good
      - pass (mirror in ``chk_vrd_obs_fail``)

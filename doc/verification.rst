@@ -919,12 +919,18 @@ holds its first fault on the line that now does the same job.
      - ``mld_cse.v``
      - the same file, after the encoder's FP datapaths moved out
      - no
+   * - M32
+     - ``mld_cse_win.v``
+     - the same file, where the seen flags are now formed as a next state (``seen_d``) for the selects that the lanes register
+     - no
 
 The old text of M02, M05, M10 and M14 follows renamed signals. M05 now spans
 two lines, and the row holds the first of them, which carries the reference
 count test that the row changes. The condition of M14 gained ``rg_pool``
 with an ``||``, which a new draw would change first, and the row keeps its
-first fault on the constant. Other rows changed only their line numbers,
+first fault on the constant. M32 follows its statement from the register
+``seen_q`` to its next state ``seen_d``, with the same constant changed.
+Other rows changed only their line numbers,
 because the runner finds a line by its text near the recorded number.
 
 The first run left twelve survivors (M05, M06, M07, M08, M10, M17, M18, M21,
