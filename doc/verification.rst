@@ -216,9 +216,9 @@ Results
    * - ``top_tiny_products_full``, ``top_fmap_n256_full``, ``top_raw_perf_full``
      - pass (24 s, 86 s and 77 s)
    * - ``top_repair_cost_full``
-     - passes. The job takes 6,574 cycles without the fault. A fault from tile 0 reruns tiles 0 and 1 and costs 1,048 cycles (limit 1,620), a fault from tile 3 costs 632 and one from tile 5 costs 595 (limit 761 each). The spans of the retried tiles grow by 1,056 and 741 cycles, because a retry waits for the next tile's passes already in mld_feed
+     - passes. The job takes 6,574 cycles without the fault. A fault from tile 0 reruns tiles 0 and 1 and costs 1,052 cycles (limit 1,660), a fault from tile 3 costs 652 and one from tile 5 costs 615 (limit 781 each), on commit ``4e9e77a94f0d``. A clean tile takes 681 cycles from its first row to its verdict (779 for tile 0). The spans of the retried tiles grow by 1,056 cycles (tiles 0 and 1) and 761 cycles (tiles 3 and 5), because a retry waits for the next tile's passes already in mld_feed
    * - ``top_transient_cost_full``
-     - passes. The job takes 18,287 cycles without the fault and 2,080 more with either fault (limit 2,508). The four flipped bits go from 0, 1, 0 and 1, so the changes cancel in the column sum and the first verdict is unlocated. The single flip is located. Each gives one retry and one transient in the model and in ``CNT_RETRIES`` and ``CNT_TRANSIENT``
+     - passes. The job takes 18,287 cycles without the fault and 2,080 more with either fault (limit 2,528, on commit ``4e9e77a94f0d``). The four flipped bits go from 0, 1, 0 and 1, so the changes cancel in the column sum and the first verdict is unlocated. The single flip is located. Each gives one retry and one transient in the model and in ``CNT_RETRIES`` and ``CNT_TRANSIENT``
    * - ``top_rcv_paths``, ``top_rcv_paths_full``
      - pass (31 s and 51 s). At the full size the checksum flip is located on the checksum column and the spare after the remap is located on every early tile. With bit 5 instead of bit 20 on that spare, the full-size job once ended FATAL after one transient, before the own-map witness run. ``top_rcv_spare_bit5_full`` covers that case and passes in 77 s
    * - ``top_conv_full_int8``, ``top_conv_full_bf16``, ``top_conv_full_fp8``

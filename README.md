@@ -86,8 +86,8 @@ beside it. Targets are the customer's figures.
 | Random regression, fresh seeds at the full size, 20 jobs each | every seed passes | 10 of 10 (seeds 1760 to 1769) on commit `0eebdea76745`, and seed 1729 passes on it too. Seeds 1750 to 1759 passed 10 of 10 on `ae953b6cf12d`. Earlier designs in doc/verification.rst | `make test-random-sweep FIRST=1760 LAST=1769 N=20 SIZE=full PAR=2` |
 | False alarms in fault-free FP tiles through the reduced design | fewer than 1 in 100,000 | 0 in 100,926 tiles (no retry, transient or repair, every job as the model), run on the commit that added the target, before the planner, dump and recovery fixes of the same day | `make falsealarm-rtl` |
 | One patched faulty column: bit-exact, committed, later tiles without retry | as stated | passes at both sizes | `make test-top_repair`, `make test-top_repair_full` |
-| Cost of a stuck column to the job at full size | at most one tile time plus 100 cycles per tile run again | 632 and 595 extra cycles against 761 for a fault from a middle or the last tile; 1,048 against 1,620 when the fault starts in the first tile and tiles 0 and 1 run again, measured before the checker shared its tile-end work, which delays the verdict by 20 more cycles at the full size (48 against 28); not run since | `make test-top_repair_cost_full` |
-| Cost of a transient in the first tile of the 256x256x256 INT8 GEMM | at most one tile time plus 100 cycles | 2,080 extra cycles against 2,508, unlocated (four rows) and located (one element), measured before the checker shared its tile-end work, which delays the verdict by 20 more cycles at the full size (48 against 28); not run since | `make test-top_transient_cost_full` |
+| Cost of a stuck column to the job at full size | at most one tile time plus 100 cycles per tile run again | 652 and 615 extra cycles against 781 for a fault from a middle or the last tile; 1,052 against 1,660 when the fault starts in the first tile and tiles 0 and 1 run again (commit `4e9e77a94f0d`, with the verdict 48 cycles after a tile's last row) | `make test-top_repair_cost_full` |
+| Cost of a transient in the first tile of the 256x256x256 INT8 GEMM | at most one tile time plus 100 cycles | 2,080 extra cycles against 2,528, unlocated (four rows) and located (one element), on commit `4e9e77a94f0d` | `make test-top_transient_cost_full` |
 | Same GEMM with raw INT32 output, as the first job after reset | reported beside INT8 | 19,519 cycles against 19,837 for INT8 output in the same test (M_t 128 and 256) | `make test-top_raw_perf_full` |
 | DMA load rate, 200-cycle read latency | 1 beat per cycle | 1.000 | `make test-dma_unit` |
 | DMA store rate, 20-cycle write response | 1 beat per cycle | 1.000 (0.616 with a 200-cycle write response); a 256-row tile image leaves in 17 bursts | `make test-dma_unit` |
