@@ -204,4 +204,4 @@ Features not built or simplified:
 - `proof-chk_lane` is proved by k-induction for INT tiles of one to 256 data rows on mld_chk_lane alone, and `proof-chk_row` is proved at DCOLS 3 only. The role map, weight sum selection and lane gathering of mld_chk, and every FP check, are in no proof.
 - `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3). `proof-cse_rows` proves only the INT8 digit, magnitude and ones rows of mld_cse (ROWS 2, DCOLS 4), with the weight and window paths idle. The FP check rows and weight sums of mld_cse, and the checksum rows of mld_feed, are in no proof.
 - top_fmap_n256 takes about two minutes of simulation at the reduced size.
-- The full-size top-level tests run in `make test-full`, outside `make test`, because they need the full-size build (about five minutes) and run for ten to twenty minutes with `TEST_JOBS=2` or 3. `make test-full TEST_JOBS=3` ran as a whole on commit `4e9e77a94f0d`, whose RTL and full-size tests the design as it lands keeps, and all 28 tests passed, each on its one fixed seed (771 s with the build). The full-size array testbench (`make test-pea_full`) is also outside `make test`.
+- The full-size top-level tests run in `make test-full`, outside `make test`, because they need the full-size build (about five minutes) and run for ten to twenty minutes with `TEST_JOBS=2` or 3. `make test-full TEST_JOBS=3` ran as a whole on commit `4e9e77a94f0d`, whose RTL and full-size tests the design as it lands keeps (its testbench has since gained only the directed coverage cases and a cover sampling change), and all 28 tests passed, each on its one fixed seed (771 s with the build). The full-size array testbench (`make test-pea_full`) is also outside `make test`.
