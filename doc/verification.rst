@@ -1581,11 +1581,13 @@ transient or repaired.
 A tile costs about 100 cycles, and 100,000 tiles take about 97 CPU
 minutes, or about 13 minutes on eight free cores.
 
-``make falsealarm-rtl PAR=2`` counted 100,926 tiles in 3,604 jobs (25,334
-in (-1,1), 25,220 in (-100,100), 25,141 with cancelling A columns and 25,231
-with cancelling B rows) with no retry, transient, committed column or data
-exception, so no false alarm, and every job matched the model. With two
-chunks at a time on a shared, loaded machine it took 66 minutes.
+``make falsealarm-rtl PAR=3`` on commit ``4e9e77a94f0d`` counted 100,926
+tiles in 3,604 jobs (25,334 in (-1,1), 25,220 in (-100,100), 25,141 with
+cancelling A columns and 25,231 with cancelling B rows) with no retry,
+transient, committed column or data exception, so no false alarm, and every
+job matched the model. It took 1,332 s with the build, three chunks at a
+time. The same chunks gave the same counts on the commit that added the
+target, before the planner, dump, recovery, checker and DMA changes since.
 
 Coverage
 --------
