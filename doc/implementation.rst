@@ -1102,15 +1102,15 @@ so was every hold TNS but the two given below.
      - 0
      - 1,512
    * - mld_rcv (ROWS=8, DCOLS=8, SPM_KIB=64, AW=40)
-     - 16,176
-     - 2,072
-     - 314.0
-     - 1,096.9
-     - 33.4
-     - -6.1
+     - 17,305
+     - 2,138
+     - 350.5
+     - 1,100.3
+     - 26.8
+     - 17.1
      - 0
      - 0
-     - 4,674
+     - 2,014
    * - mld_cse_wcol
      - 7,834
      - 1,020
@@ -1184,15 +1184,15 @@ so was every hold TNS but the two given below.
 
 mld_saf (before its shadows were added) and mld_pe_narrow were laid out from
 commit ``1ea2fc4b36f3``, mld_pe_wide from ``c4f921012dcf``, mld_rcv from
-``897351ffc429``, mld_cse_wcol, mld_chk_lane and mld_vpu_wchk from
+``cb28d5302afa`` (its third run), mld_cse_wcol, mld_chk_lane and mld_vpu_wchk from
 ``ae953b6cf12d``, mld_cse_alane from
 ``e66d04cefc50`` and mld_cse_cstage and mld_vpu_wmac from
 ``d89ff914c3fd``. The RTL of the last four commits is that of
 ``420f62ea2118``. mld_spm_bank was laid out from ``9c0d3ec49767``, whose
 RTL is that of ``ae953b6cf12d``, and passes (Units laid out by blocks,
 below). mld_saf, mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane,
-mld_cse_cstage, mld_vpu_wmac, mld_chk_lane and mld_vpu_wchk pass. The last
-six were laid out with the hold margin below. mld_chk_lane and mld_vpu_wchk
+mld_cse_cstage, mld_vpu_wmac, mld_chk_lane, mld_vpu_wchk and mld_rcv pass.
+The last seven were laid out with the hold margin below. mld_chk_lane and mld_vpu_wchk
 were laid out before their units' later changes, the W channel valid of
 mld_dma and the registered window sum selects of mld_cse_win, neither of
 which touches them. The run of
@@ -1200,21 +1200,20 @@ mld_cse_alane was lost in its first detailed-route pass and resumed from
 its global route, so its runtime covers only the detailed route and the
 report, and the stages before them took 278 s.
 
-mld_rcv (second attempt) and the first run of mld_cse_wcol (commit
-``75e8504653da``, 7,500 cells) were routed without a DRC violation but failed
-hold at the fast corner, by 6.1 ps and 1.2 ps, with a hold TNS of -171.6 ps
-and -4.0 ps. In both, every
+The second attempt of mld_rcv (commit ``897351ffc429``, 16,176 cells) and
+the first run of mld_cse_wcol (commit ``75e8504653da``, 7,500 cells) were
+routed without a DRC violation but failed hold at the fast corner, by 6.1 ps
+and 1.2 ps, with a hold TNS of -171.6 ps and -4.0 ps. In both, every
 failing path runs from a flop straight to an output port (``rcv_iss_tile``
 and ``wc_int_sum``), against the -50 ps minimum output delay. Hold was
 repaired after clock tree synthesis and global routing with the
 global-route parasitics, and those paths lost up to 6 ps when the extracted
 parasitics replaced them. The template now repairs hold with 20 ps to spare
 (``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``, from commit
-``e66d04cefc50``). With the margin, mld_cse_wcol meets hold at both corners
-(+16.2 ps at the fast corner, table above). mld_rcv has not been laid out
-again with it.
-The runtime of mld_rcv includes 1,601 s of synthesis, which took 50 s on the
-same RTL when the machine was less loaded.
+``e66d04cefc50``). With the margin, both meet hold at both corners (+16.2 ps
+and +17.1 ps at the fast corner, table above).
+The second attempt of mld_rcv took 4,674 s, 1,601 s of it in synthesis,
+which took 50 s on the same RTL when the machine was less loaded.
 
 The attempts below did not finish. Each stopped in detailed routing, and
 the violation count is the last one that the router printed.
