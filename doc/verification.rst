@@ -1123,8 +1123,14 @@ output difference for M35 (frame 9) and M37 (frame 2) in about 2 s, and with
 Results
 ~~~~~~~
 
-The table has 63 rows, and the whole table has not been run since it held
-46. The 25 rows whose test is chk_unit (the rows on rtl/chk, M46 and M51 to
+The table has 63 rows. The whole ``make mutants`` of ``.ci/run``, four rows
+at a time, on commit ``bc6054db4c37``, ended with this line:
+
+.. code-block:: none
+
+   [mutants] 63 rows: 57 killed, 5 proven equivalent, 1 waived or listed survivors, 0 other
+
+Before that, the 25 rows whose test is chk_unit (the rows on rtl/chk, M46 and M51 to
 M64) were run one at a time on commit ``8740323``, whose RTL and chk_unit are
 those of ``eac8696``:
 
@@ -1138,8 +1144,7 @@ M50 is the listed survivor (README known issues). The specification gives
 (Checksum dump) defines the words by their index on the valid cycles, and
 mld_vpu_dump, which was read for this, takes a word into a staging line only
 on a cycle whose valid is set. No test can therefore require a value there,
-and the row stays listed. The other 38 rows were last run in the whole runs
-of the 46-row table below.
+and the row stays listed.
 
 Every row of the 46-row table was killed by its test or proven equivalent
 when each proof was given its time, and no row was waived. Two whole

@@ -163,7 +163,7 @@ Data corruption and targets missed:
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 
 Planted test bugs (table in `dv/mutants/mutants.tsv`):
-- The table holds 63 rows. M22 left it because its line is gone, M47 to M50 were drawn from the tile-end walk group, and M51 to M64 were chosen by hand on the non-finite rule of the checker, M56 on three lines (doc/verification.rst). The last whole `make mutants` run, on an earlier commit with the 46 rows of that time and three rows at a time, ended with 41 killed and 5 proven equivalent. The 25 rows whose test is chk_unit, run one at a time with `scripts/mutants_run.py` on commit `8740323`, gave 24 killed and M50 as its listed survivor. Six of M51 to M64 survived chk_unit until five cases were added to it. An earlier run on a machine loaded about three times over failed because two proofs and two feed_win rows ran past the 300 s limit they then had, and both limits are now 600 s.
+- The table holds 63 rows. M22 left it because its line is gone, M47 to M50 were drawn from the tile-end walk group, and M51 to M64 were chosen by hand on the non-finite rule of the checker, M56 on three lines (doc/verification.rst). The whole `make mutants` run of `.ci/run` on commit `bc6054db4c37` ended with 57 killed, 5 proven equivalent and M50 as the listed survivor. Six of M51 to M64 survived chk_unit until five cases were added to it. An earlier run on a machine loaded about three times over failed because two proofs and two feed_win rows ran past the 300 s limit they then had, and both limits are now 600 s.
 - `mutant:M50`: the reset value of `mrows_q` in mld_chk_dump set to all ones. It changes only `chk_dump_data` while `chk_dump_valid` is low, between reset and the first dump. The specification defines the dump words only on the cycles of `chk_dump_valid` (doc/chk.rst, Checksum dump), so no test can require a value there, and it survives. It cannot be proven equivalent, because the port value differs.
 - Only chk_unit and chk_full catch a checker whose non-finite rule locates too much. top_rand_stuck_infinity catches M55 (no non-finite value located) but passes with M51, M53 and M56 (every non-finite value located), and top_rand_overflow_committed_column passes with M51 and with M53, whose overflow jobs still end every tile with a pass or a data exception. No other top-level test has been run against those rows.
 - The miter proofs of M31 and M34 start both copies with every register at zero and leave the reset free, so a power-up value that no input sequence reaches before a reset is outside them.
