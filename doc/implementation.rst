@@ -1050,8 +1050,8 @@ leaves have no parameters, so they are the same at both sizes.
 The shells of mld_chk, mld_vpu and mld_cse, with their leaves as macros,
 have not been laid out. The stock flow builds such a block only from leaf
 abstracts that it has routed first, and only mld_cse_wcol, mld_cse_alane,
-mld_cse_cstage, mld_vpu_wmac, mld_chk_lane and mld_vpu_wchk of these leaves
-have been routed so far.
+mld_cse_cstage, mld_cse_win_lane, mld_vpu_wmac, mld_chk_lane and
+mld_vpu_wchk of these leaves have been routed so far.
 
 The table below was measured with ``make pnr-<unit>``. Slack is in ps,
 area in um2 and runtime is the wall time of the flow on a shared machine.
@@ -1171,6 +1171,16 @@ so was every hold TNS but the two given below.
      - 0
      - 0
      - 936
+   * - mld_cse_win_lane
+     - 23,663
+     - 3,098
+     - 465.8
+     - 947.3
+     - 21.4
+     - 21.4
+     - 0
+     - 0
+     - 3,575
    * - mld_spm_bank (ROW_W=8)
      - 3,116
      - 3,229
@@ -1185,14 +1195,16 @@ so was every hold TNS but the two given below.
 mld_saf (before its shadows were added) and mld_pe_narrow were laid out from
 commit ``1ea2fc4b36f3``, mld_pe_wide from ``c4f921012dcf``, mld_rcv from
 ``cb28d5302afa`` (its third run), mld_cse_wcol, mld_chk_lane and mld_vpu_wchk from
-``ae953b6cf12d``, mld_cse_alane from
+``ae953b6cf12d``, mld_cse_win_lane from ``4e9e77a94f0d`` (with its registered
+add selects), mld_cse_alane from
 ``e66d04cefc50`` and mld_cse_cstage and mld_vpu_wmac from
 ``d89ff914c3fd``. The RTL of the last four commits is that of
 ``420f62ea2118``. mld_spm_bank was laid out from ``9c0d3ec49767``, whose
 RTL is that of ``ae953b6cf12d``, and passes (Units laid out by blocks,
 below). mld_saf, mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane,
-mld_cse_cstage, mld_vpu_wmac, mld_chk_lane, mld_vpu_wchk and mld_rcv pass.
-The last seven were laid out with the hold margin below. mld_chk_lane and mld_vpu_wchk
+mld_cse_cstage, mld_vpu_wmac, mld_chk_lane, mld_vpu_wchk, mld_rcv and
+mld_cse_win_lane pass. The last eight were laid out with the hold margin
+below. mld_chk_lane and mld_vpu_wchk
 were laid out before their units' later changes, the W channel valid of
 mld_dma and the registered window sum selects of mld_cse_win, neither of
 which touches them. The run of

@@ -96,7 +96,7 @@ beside it. Targets are the customer's figures.
 | Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +386 ps | `make syn-units` |
 | Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 26 of 26 blocks synthesized on commit `420f62ea2118` (mld_rcv, mld_dma and the two mld_chk blocks on `101592cca7fa`), every timed block with positive slack (worst +38 ps, mld_cmd; wide array columns +40 and +41 ps, checker shell +78 ps and checker lane +344 ps with the shared tile-end work, mld_dma +525 ps with its store staging banks, mld_rcv +243 ps, mld_acc +127 ps, mld_vpu shell +338 ps, mld_feed +615 ps with the window stream parity, mld_saf +413 ps). mld_vpu_lanes, the input selects of the post-processor lanes, has no register and no path between its ports, so it is timed only within `make synth-time-vpu` | `make synth-<block>` |
 | Units timed whole from their block netlists, slow corner, before placement | no negative slack | mld_vpu +129 ps (on `420f62ea2118`), mld_chk +78 ps (on `101592cca7fa`, with the shared tile-end work), mld_cse -103 ps (on `51afed415b71`) on the unbuffered tap index of the weight sums (known issues); mld_pea not joined (known issues) | `make synth-time-vpu`, `make synth-time-chk`, `make synth-time-cse` |
-| Layout of the units at both corners (doc/implementation.rst) | routed, no DRC, no negative slack | mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac, mld_vpu_wchk, mld_chk_lane, mld_spm_bank, mld_rcv and mld_saf before its shadows pass. mld_saf with its shadows and mld_pea_col are not routed (table below) | `make pnr-<unit>` |
+| Layout of the units at both corners (doc/implementation.rst) | routed, no DRC, no negative slack | mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac, mld_vpu_wchk, mld_chk_lane, mld_cse_win_lane, mld_spm_bank, mld_rcv and mld_saf before its shadows pass. mld_saf with its shadows and mld_pea_col are not routed (table below) | `make pnr-<unit>` |
 
 The layout runs at the reduced size (8 rows by 11 columns, 64 KiB). A unit
 is laid out whole when it fits the memory of the machine (about 60,000 cells
@@ -112,7 +112,7 @@ been synthesized at the reduced size.
 | mld_pea | 11 columns of about 26,000 | by column (mld_pea_col, ROWS=8) and by PE | mld_pe_narrow and mld_pe_wide pass; mld_pea_col was killed at 2,370 violations when the machine ran out of memory; the shell was not run |
 | mld_chk | 476,232 before its tile-end work was shared | by leaves | mld_chk_lane passes (9,940 cells after layout, on `ae953b6cf12d`); the shell was not laid out |
 | mld_vpu | 516,537 in the full-size shell alone | by leaves | mld_vpu_wmac and mld_vpu_wchk pass; mld_vpu_lane is in the unit list but was not run; the shell was not run |
-| mld_cse | about 1.31 million at full size | by leaves | mld_cse_alane, mld_cse_cstage and mld_cse_wcol pass (mld_cse_wcol on its second run, with the 20 ps hold margin); mld_cse_win_lane was not run; the shell was not run |
+| mld_cse | about 1.31 million at full size | by leaves | mld_cse_alane, mld_cse_cstage, mld_cse_wcol (on its second run, with the 20 ps hold margin) and mld_cse_win_lane (with its registered add selects) pass; the shell was not run |
 | mld_spm | 63,202 | by its 16 banks (mld_spm_bank, 8 macros each) as blocks, and the shell | mld_spm_bank passes; the shell (about 29,000 cells) stops in synthesis, because the flow refuses the parameters left on the black-box banks (doc/implementation.rst) |
 | mld_dma | 56,717 with its store staging banks (85,838 before) | by the transfer check, the store staging and the read channel as blocks, and the shell | not run |
 | mld_cmd | 60,131 | by the planner and the descriptor check as blocks, and the shell | not run |
@@ -192,7 +192,7 @@ Features not built or simplified:
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
-- Only mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac, mld_vpu_wchk, mld_chk_lane, mld_spm_bank and mld_rcv pass their layouts, so `make pnr` fails on the other units. The template repairs hold with 20 ps to spare, which took mld_cse_wcol from -1.2 ps to +16.2 ps and mld_rcv from -6.1 ps to +17.1 ps at the fast corner. `make pnr-pea_col` (commit `420f62ea2118`) was killed in its first detailed-route pass (2,370 violations at 70%) when the machine ran out of memory. mld_dma, mld_cmd and mld_feed are split into blocks and shells in `syn/pnr/units.txt` but none of their blocks has been laid out, and mld_acc has not been laid out whole. The shells (spm_shell, dma_shell, cmd_shell, feed_shell) stop in the flow's first synthesis step, because the frontend keeps the RTL parameters on the black-box block instances and the flow checks the hierarchy before a project script can remove them (doc/implementation.rst, Units laid out by blocks). mld_vpu_lane and mld_cse_win_lane are in the unit list but have not been run on the design as it lands.
+- Only mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac, mld_vpu_wchk, mld_chk_lane, mld_cse_win_lane, mld_spm_bank and mld_rcv pass their layouts, so `make pnr` fails on the other units. The template repairs hold with 20 ps to spare, which took mld_cse_wcol from -1.2 ps to +16.2 ps and mld_rcv from -6.1 ps to +17.1 ps at the fast corner. `make pnr-pea_col` (commit `420f62ea2118`) was killed in its first detailed-route pass (2,370 violations at 70%) when the machine ran out of memory. mld_dma, mld_cmd and mld_feed are split into blocks and shells in `syn/pnr/units.txt` but none of their blocks has been laid out, and mld_acc has not been laid out whole. The shells (spm_shell, dma_shell, cmd_shell, feed_shell) stop in the flow's first synthesis step, because the frontend keeps the RTL parameters on the black-box block instances and the flow checks the hierarchy before a project script can remove them (doc/implementation.rst, Units laid out by blocks). mld_vpu_lane is in the unit list but has not been laid out.
 - `make coverage` has not run to its end in one pass. Started on commit `7493e2b` with two tests at a time on a machine at a load of about 20, its full-size top-level build (about 300 MB of C++ with coverage) could not compile in the time, so it was stopped in its build, and 17 of the 121 tests then ran with `make cov-<test>` on its reduced builds, all passing (list and figures in doc/verification.rst). On them rcv (87.9% of lines) and saf (89.4% of lines) are below 90%, every other unit meets 90% of lines and of branches, and 185 of 241 functional bins are hit. The report fails on these two units, on the 56 bins not hit, and on three excluded pairs of INT8 with an FP format that refused jobs hit in that run. The testbench now counts a job refused with FORMAT outside the format crosses, which has not been run with coverage. top_perf_256 and the three window force tests did not run, because their builds were stopped.
 - fault_smoke simulates a Yosys netlist of one PE in kyupy, and the model and gate-level tests simulate no RTL, so `make coverage` gets no line or branch data from them. pea_unit runs its binary three times in one folder, so under coverage its data is that of the last run that wrote `coverage.dat`.
 - top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
