@@ -283,6 +283,15 @@ of that tile's dump leaves, and mld_rcv issues no other dumped tile while it
 is high. The bound assertions ``dump_spaced``, ``dump_ram_free`` and
 ``dump_not_restarted`` check the spacing.
 
+The per-column words (recombined checksum row and magnitude row at each
+logical column) are captured as the walk checks each column. From 16 columns
+up they are kept in single-port RAMs as well (three ``mld_ram_sp`` of 64
+words, 21, 21 and 25 bits wide, one 64-bit word per logical column), which
+the walk writes and the dump reads. The same spacing keeps the two apart,
+and the bound assertion ``dump_column_free`` checks it. Below 16 columns the
+words stay in flops. The corner word and the magnitude row at the checksum
+and magnitude columns are always kept in flops.
+
 Ports
 -----
 

@@ -26,6 +26,8 @@ module mld_chk_sva #(
     input logic dump_start,
     input logic dump_active,
     input logic dump_reading,
+    input logic dump_column_write,
+    input logic dump_column_read,
     input logic dump_issue,
     input logic dump_busy
 );
@@ -88,6 +90,11 @@ module mld_chk_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !(dump_row && dump_reading))
   else $error("dump rows written while the previous dump is read");
 
+  // Check the lane words are never written while the dump reads them
+  dump_column_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dump_column_write && dump_column_read))
+  else $error("dump lane words written while the previous dump reads them");
+
   dump_not_restarted :
   assert property (@(posedge clk) disable iff (!rst_n) !(dump_start && dump_active))
   else $error("dump started before the previous one finished");
@@ -125,6 +132,8 @@ bind mld_chk mld_chk_sva #(
     .dump_start       (dump_start),
     .dump_active      (u_dump.active_q),
     .dump_reading     (u_dump.active_q && (u_dump.in_csum || u_dump.in_mag)),
+    .dump_column_write(u_dump.column_write),
+    .dump_column_read (u_dump.column_read),
     .dump_issue       (dump_issue),
     .dump_busy        (dump_busy_q)
 );
