@@ -969,6 +969,258 @@ on commit ``420f62e``, and ``make test-top_perf_256`` gives 18,287 cycles
 (89.6% of peak) with check rows, 18,115 and 18,123 cycles without, and
 23,008 cycles for the BF16 job.
 
+Checker and other unit stores
+-----------------------------
+
+mld_chk keeps one store in macros at every size, the row words of the dump
+(the checksum and magnitude columns at every data row, two ``mld_ram_sp`` of
+256 x 32). From 16 columns up the per-column words of the dump are placed in
+macros as well. They are
+written by the column walk of a dumped tile, one column per cycle, and read
+by the dump sequencer one word per cycle into its output register, and
+dumped tiles are spaced so that the two never meet (doc/chk.rst, Checksum
+dump). Each logical column takes one 64-bit word (recombined checksum row
+and magnitude row), held in three ``mld_ram_sp`` of 64 words that are 21, 21
+and 25 bits wide, so every slice maps to a fakeram macro. The walked column
+is found among the lanes by the column offsets of the tile. An unused lane
+keeps offset 0 and can share a physical column with a used lane below it,
+so the lowest matching lane is written. Below 16 columns the three macros
+are larger than the flops, and the words stay in flops as before.
+
+Every other store of the checker stays in flops. Most of them are read or
+written by every lane in the same cycle, or are a few words deep where a
+macro is at least 32 words deep. The table lists every store of 320 bits or
+more at the reduced size (ROWS 8, DCOLS 8, 11 lanes) and at the full size
+(ROWS 32, DCOLS 32, 35 lanes). Sizes were read from a Yosys elaboration of
+mld_chk at both sizes on commit ``0d50f8ace339`` (``read_slang``,
+``proc``, ``memory -nomap``) and checked against the declarations, because
+the elaboration pads the delay lines of mld_chk_row to a power of two. Areas
+are counted as in the two tables above and leave out multiplexers. The 1R1W
+choice is the fakeregfile_32x46 (82.413 um2, one write and one read port)
+behind the 1R1W wrapper ``mld_ram_dp``. Pipeline registers that are written
+and read whole in every cycle (the registered row ``data_r0``, the row
+register of mld_chk_row and the adder operands of the lanes) are not stores
+and are left out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Bits, reduced / full
+     - Flop area (um2), reduced / full
+     - Accesses per cycle, read latency
+     - Macro choice
+     - Macro area (um2)
+     - Result
+   * - Dump row words (mld_chk_dump ``u_csum_ram``, ``u_mag_ram``), 2 x 256 words of 32 bits
+     - 16,384 / 16,384
+     - 4,778 / 4,778
+     - one write per data row of a dumped tile, one read per cycle of the dump, never together, read data one cycle later
+     - 2 fakeram7_256x32
+     - 688
+     - already in macros
+   * - Dump column words (mld_chk_dump), one 64-bit word per logical column
+     - 512 / 2,048
+     - 149 / 597
+     - one write per walked column, one read per cycle of the dump, never together (``dump_column_free``), read data one cycle later into the output
+     - 2 fakeram7_64x21 and 1 fakeram7_64x25
+     - 180, plus 70 wrapper flops (20)
+     - moved to macros from 16 columns up, kept in flops at 8 columns (149 against 200)
+   * - Snapshot banks (mld_chk_lane ``g_bank``), 2 banks of 427 bits in every lane
+     - 9,394 / 29,890
+     - 2,739 / 8,716
+     - every lane writes its bank at the tile's last row, all in one cycle, while the walk of the other bank reads one lane per cycle
+     - one word per bank (4,697 / 14,945 bits) in a 1R1W set: 103 / 325 fakeregfile_32x46
+     - 8,489 / 26,784
+     - kept, 2 words deep
+   * - Running column state (mld_chk_lane), 4 partial sums, 6 check row values, the 40-bit sum and 3 flags, 363 bits in every lane
+     - 3,993 / 12,705
+     - 1,164 / 3,705
+     - every lane reads and writes its own partial sum on every data row, and the snapshot reads the whole state of every lane in one cycle
+     - none
+     - none
+     - kept, read whole
+   * - Weight sums (mld_chk ``wsum_q``, ``wabs_q``), 4 slots of 2 x (DCOLS + 2) x 32 bits
+     - 2,560 / 8,704
+     - 747 / 2,538
+     - one write per tile from mld_cse, one read per row of the finished slot (a cycle early is possible), and nothing in the checker keeps the two apart
+     - 1R1W: 14 / 48 fakeregfile_32x46 (single port: 78 fakeram7_64x28, 5,869 at full size)
+     - 1,154 / 3,956
+     - kept, 4 words deep
+   * - Slot plan and tile table (mld_chk ``plan_*``, ``tile_*``), 4 slots of 183 / 423 bits
+     - 732 / 1,692
+     - 214 / 493
+     - written at issue and plan, read at up to six slots in one cycle (plan, incoming row, registered row, verdict, walked column of the dump, dump start), and the tile fields of all slots read whole by the mld_saf shadow
+     - none
+     - none
+     - kept, read whole
+   * - Row sum carry (mld_chk_row ``carry_q``), 8 / 20 stages of 118 bits
+     - 944 / 2,360
+     - 275 / 688
+     - a delay line, one write and one read per cycle at a known distance, so a read may be issued a cycle early. The 16 sideband bits hold the valid and end flags, which are reset and stay in flops
+     - 102 data bits: 1R1W 3 fakeregfile_32x46, or two alternating single-port banks of 3 fakeram7_64x28 and 1 fakeram7_64x21
+     - 247 (1R1W), 564 plus 102 hold flops per bank (single port), against 238 / 595 for the data bits in flops
+     - kept, smaller at full size only with the 1R1W wrapper
+   * - Row operand skew (mld_chk_row ``delay_q``), lanes of step s wait 2s cycles, 4 lanes (128 bits) per step
+     - 256 / 7,168
+     - 75 / 2,090
+     - one delay line per step (2 to 14 stages at full size), one write and one read per cycle at a known distance
+     - 1R1W: 3 fakeregfile_32x46 per step (247). Single port in two banks: 688 per step
+     - 989 for steps 4 to 7, against 1,642 in flops
+     - kept, smaller at full size only with the 1R1W wrapper for steps 4 to 7
+   * - Walk sideband (mld_chk_tend ``side_q``, ``side_tail_q``), 2 walks x 9 stages of 78 bits
+     - 1,404 / 1,404
+     - 409 / 409
+     - a delay line read at stage 4 and at stage 9, with the valid bit
+     - two 1R1W copies of 2 fakeregfile_32x46 per walk
+     - 659
+     - kept
+   * - Row result delay (mld_chk ``row_delay_*``), 20 stages of 18 bits at full size
+     - 144 / 360
+     - 42 / 105
+     - control flags of every row (valid, end, slot), reset
+     - none
+     - none
+     - kept, control state
+
+Two delay lines of mld_chk_row are the only other stores where a macro set
+could be smaller, and only at the full size and only with the 1R1W wrapper.
+Moving the data bits of the row sum carry and steps 4 to 7 of the operand
+skew behind ``mld_ram_dp`` would save about 350 um2 and 650 um2 of the
+36,481 um2 of the mld_chk shell, less the pointers and any output register
+of the wrapper. With ``mld_ram_sp`` they are larger, because a delay line
+takes a write and a read in every cycle, so the single-port choice needs two
+banks in alternate phases, and each bank is as wide as the line.
+
+The block figures below come from ``make synth-chk_shell`` (full size, lanes
+left as black boxes, area from ``cells.rpt`` with the macros counted). The
+timing step of the run before the change was killed when the machine ran
+out of memory, so its netlist was timed again with the same ``sta.tcl``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Commit
+     - Cells
+     - Flops
+     - Area (um2)
+     - WNS (ps)
+   * - mld_chk shell, column words in flops
+     - ``0d50f8ace339``
+     - 255,122
+     - 38,610
+     - 36,481
+     - 78
+   * - mld_chk shell, column words in macros
+     - ``15e85f211af0``
+     - 244,981 (5 of them macros)
+     - 36,629
+     - 35,142 (868 of it macros)
+     - 110
+
+The move takes 1,339 um2 (3.7 percent) and 10,141 cells off the shell. That
+is more than the 397 um2 the storage alone saves (597 um2 of flops against
+200 um2 of macros and wrapper flops), because the write enables of the 2,048
+flops and their 32-way read multiplexers go with them. The worst path is
+in the plan derivation before and after (``plan_total_q``), and none of the
+ten worst endpoints after the change is in the dump.
+
+The move was checked at the full size by ``make test-chk_full`` on commit
+``15e85f211af0``, which compares 169 dump words of three dumped tiles
+(INT 2x2, FP and FP with a narrowed map) through the behavioural model of
+``mld_ram_sp``, and at the reduced size, where the words stay in flops, by
+``make test-chk_unit``. Three faults applied by hand to a copy of the
+RAM path (the highest matching lane written, the two halves of the word
+swapped at the output, the write address taken from the read side) each
+fail ``make test-chk_full``. At the reduced size ``make test-top_smoke_2x2``,
+``make test-top_repair`` and ``make test-top_repair_columns`` pass. The
+macro build of the wrapper and a full-size top-level run with a dumped tile
+were not simulated.
+
+Store findings in other units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table lists the stores of 2,048 bits or more in mld_vpu, mld_acc,
+mld_cse and mld_pea that the other tables of this chapter do not cover, as findings for
+the owners of those units. None of them was changed. Sizes come from a Yosys
+elaboration of mld_vpu, mld_acc, mld_saf and mld_rcv at both sizes, of
+mld_cse and mld_pea at the reduced size and of mld_pea_col at the full size.
+The full-size mld_cse figures are read from the declarations, because its
+full-size elaboration was stopped for memory. Stores already behind
+``mld_ram_sp`` (the input buffer of mld_vpu, the bank RAMs of mld_acc and
+mld_spm) are left out. mld_saf, mld_rcv and the mld_spm shell have no store
+of 2,048 bits or more in flops (the largest is the read beat queue of the
+mld_saf shadow, 4 x 287 bits), and mld_spm was elaborated at the reduced
+size only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Bits, reduced / full
+     - Flop area at full size (um2)
+     - Accesses per cycle, read latency
+     - Macro choice at full size
+     - Macro area (um2)
+     - Finding
+   * - Result queue (mld_vpu_result ``u_res``, ``mld_fifo``), 16 x (DCOLS x 32 + 11)
+     - 4,272 / 16,560
+     - 4,829
+     - one push and one pop per cycle, the head read in the same cycle
+     - RAM-backed FIFO on 1R1W: 23 fakeregfile_32x46 (6 at the reduced size) and a flop output queue
+     - 1,895 (494 at the reduced size)
+     - smaller in macros at both sizes
+   * - Dump queue (mld_vpu_dump ``u_dump``, ``mld_fifo``), 16 x 521
+     - 8,336 / 8,336
+     - 2,431
+     - one push and one pop per cycle, the head read in the same cycle
+     - RAM-backed FIFO on 1R1W: 12 fakeregfile_32x46 and a flop output queue
+     - 989
+     - smaller in macros
+   * - Result rows (mld_vpu_res ``u_rows``, ``mld_fifo``), 4 x (DCOLS x 32 + 2)
+     - 1,032 / 4,104
+     - 1,197
+     - one push and one pop per cycle
+     - 1R1W: 23 fakeregfile_32x46
+     - 1,895
+     - flops smaller, 4 entries
+   * - Channel parameters (mld_vpu_param ``bias_q``, ``scale_q``, ``shift_q``), 4 slots x DCOLS
+     - 2,240 / 8,960
+     - 2,613
+     - every slot's words go to the lanes in parallel, so the store is read whole
+     - none
+     - none
+     - flops
+   * - Write queues (mld_acc ``u_wq``), 2 banks x 2 entries of 744 / 2,328 bits
+     - 2,976 / 9,312
+     - 2,715
+     - every entry is probed in the same cycle for a row still queued
+     - none (one bank alone: 51 fakeregfile_32x46, 4,203)
+     - none
+     - flops
+   * - Weight row delay line (mld_cse ``dl_row``), chain c of four columns read at stage 3c
+     - 420 / 7,728 live (2,184 / 20,832 declared)
+     - 2,253
+     - one delay line per chain (84 bits, 0 to 21 stages), one write and one read per cycle at a known distance. Odd depths rule out two alternating single-port banks
+     - 1R1W: 2 fakeregfile_32x46 per chain (165)
+     - 824 for chains 3 to 7, against 1,837 in flops
+     - smaller at full size with the 1R1W wrapper for chains 3 to 7
+   * - Weight sum queue (mld_cse ``u_wsum_queue``, ``mld_fifo``), 2 x (2 x (DCOLS + 2) x 32 + 3)
+     - 1,286 / 4,358
+     - 1,271
+     - one push and one pop per cycle, 2 entries
+     - 1R1W: 48 fakeregfile_32x46
+     - 3,956
+     - flops smaller
+   * - Weight load pipeline (mld_pea_col ``lp_weight_q``), 23 / 95 stages of 21 bits (37 in a wide column) per column
+     - 483 / 1,995 per narrow column, 851 / 3,515 per wide column (75,905 in the array at full size)
+     - 22,134 in the array
+     - shifts every cycle, and every PE row takes its weight from its own stage, so a column reads 32 stages in one cycle
+     - none
+     - none
+     - flops
+
 Unit layout
 -----------
 
