@@ -1078,8 +1078,98 @@ top_rand_overflow_committed_column (same options, commit ``c83d279``). In
 both logs the overflow jobs end every tile with a pass or a data exception and
 none located, so a condition of the rule other than the one each row removes
 still holds back the infinities of that test. Which one was not traced, and
-M52 and M56 were not run against it. A rule that locates too much is
-therefore caught only by chk_unit and chk_full (README known issues).
+M52 and M56 were not run against it. The top-level tests below were written
+for that gap.
+
+Top-level tests of the rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A checker that locates a non-finite value which the data can explain repairs
+a healthy column, so the rule is also tested through the whole design.
+``top_nonfinite_fault`` and ``top_nonfinite_data``
+(``dv/top/mld_top_rcase_nonfinite.svh``, ``mk/top_rcase_nonfinite.mk``) run
+one-pass BF16 GEMM tiles of K 8 and N 8 with raw FP32 output on the reduced
+build. Every byte, status word and counter is checked against the model, as
+in the other top-level tests, and each case also fails unless the model ends
+the job with the class that the rule gives. ``top_nonfinite_tile`` runs the
+same tiles on the model alone and fails unless each non-finite value is held
+back by the magnitude its tile is built for.
+
+In a fault-free tile the magnitudes bound the values they belong to. A
+non-finite value in a data or digit row therefore comes with a column
+magnitude row value of 2^127 or more, and one on a weight check row with a
+``cse_wabs`` of 2^127 or more. Without a fault, only a rule that drops every
+magnitude condition (M56) locates anything. The row magnitude and ``cse_wabs``
+conditions are therefore tested with bit 30 of physical column 3 stuck at 1.
+As in top_rand_stuck_infinity, every value of that column already has bit 30
+set except one result of 1.0, which becomes infinity.
+
+The ``cse_wabs`` case needs the two roundings of numerics.rst. The magnitude
+column value of the weight check row adds the same weight magnitudes as
+``cse_wabs``, so it can stay below 2^127 only because the array adds them with
+round to nearest while mld_cse rounds every add up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Tile
+     - Expected
+   * - row magnitude 2^127, stuck bit
+     - A row 5 of 2^27 at k 1 meets a weight of 2^100 in column 6, so the magnitude column value of row 5 is 2^127. Column 3 has a zero weight at k 1, and its magnitude row value stays near 2^18
+     - one data exception
+   * - column magnitude row 2^127, stuck bit
+     - weights of 2^114 in column 3 give it a magnitude row value of 1.008 * 2^127, and row 5 of 2^-114 keeps its magnitude column value near 1.0
+     - one data exception
+   * - ``cse_wabs`` 2^127, stuck bit
+     - three rows of A and the column 3 weights +-c, +-b, +-a and 1 (a, b, c of 255 * 2^118, 2^110 and 2^102), every other weight zero. The weight check row is exactly 1.0 and becomes infinity. The magnitudes add to 2^127 - 2^103 + 1, which the array rounds to 2^127 - 2^103 and mld_cse to 2^127
+     - one data exception
+   * - every magnitude small, without and with the stuck bit
+     - the first tile without the big row and weight
+     - pass, then column 3 located and committed
+   * - the three tiles above without the stuck bit (``top_nonfinite_data``)
+     - as above
+     - pass
+   * - magnitude column overflow
+     - a row 0 of 2^64 meets weights of 2^61 in columns 0 to 3 and -2^61 in columns 4 to 7. The checksum weight is zero, every data value is finite, and only the magnitude column and its mirror overflow
+     - one data exception
+   * - magnitude row overflow
+     - rows of +-2^64 at k 0 meet a weight of 2^62 in column 3. Every data value is finite and the column sums of A cancel, so only the magnitude row overflows
+     - one data exception
+   * - infinite weight
+     - the column magnitude tile with an infinity in column 3 at k 2, so ``cse_nonfinite`` is set
+     - one data exception
+
+Both tests and ``top_nonfinite_tile`` pass on commit ``d287bd9``
+(``make test-top_nonfinite_fault``, ``make test-top_nonfinite_data`` and
+``make test-top_nonfinite_tile``, 552 s with the build). The rows were then
+run against them one at a time. ``python3 scripts/mutants_run.py M51 M53 M55
+M56 --test top_nonfinite_fault`` ended with no-build for all four rows,
+because the out-of-memory killer of the loaded machine stopped verilator_bin
+or cc1plus in each build (kernel log). Each row was therefore applied to a
+copy with the script's own line search, verilated without ``--build`` and
+compiled with the generated make file, so that verilator_bin was no longer
+resident during the compile, and ``make test-top_nonfinite_fault`` then ran
+in the copy with the same flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - ``top_nonfinite_fault``
+   * - M51
+     - killed by the row magnitude case: column 3 located, committed and run again, so C[5][3] holds 1.0 where the model stores infinity, with one retry, one repair, no data exception and fault map 0x8
+   * - M53
+     - killed by the ``cse_wabs`` case: column 3 located and committed, with one retry, one repair, no data exception and fault map 0x8. C is as the model's, because the infinity is on the weight check row
+   * - M55
+     - killed by the located case: the design stores the infinity as one data exception and commits nothing, where the model locates and commits column 3
+   * - M56
+     - killed by all three stuck bit cases, each with column 3 committed, one retry and no data exception
+
+``top_nonfinite_data`` has not been run against the rows, and M52, M54 and
+M57 to M64 have not been run against either test. The
+rows keep chk_unit as their test, because it kills each of them without a
+top-level build.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -1496,8 +1586,9 @@ after the fixes that their failures led to.
      - passes (261 s), on commit ``0eebdea76745``. This is the seed that found the conflict of the non-finite rules
 
 Each root cause found by a failing seed has a directed test. These tests,
-the directed cover cases and the stuck bit that drives a finite result to
-infinity are kept in files named after what they exercise. Each name has a
+the directed cover cases, the stuck bit that drives a finite result to
+infinity and the cases of the non-finite rule are kept in files named after
+what they exercise. Each name has a
 file ``dv/top/mld_top_rcase_<name>.svh`` with its package and class
 ``mld_top_rcase_<name>``, and a make file ``mk/top_rcase_<name>.mk``:
 
@@ -1530,6 +1621,8 @@ file ``dv/top/mld_top_rcase_<name>.svh`` with its package and class
      - ``top_rand_column_paths``, ``top_rand_lane_twice``, ``top_rand_large_sizes``
    * - ``overflow``
      - ``top_rand_overflow_committed_column`` (and ``_full``), ``top_rand_overflow_committed_replay_full``, ``top_rand_overflow_replay_full``, ``top_rand_stuck_infinity`` (and ``_full`` and ``_tile``)
+   * - ``nonfinite``
+     - ``top_nonfinite_fault``, ``top_nonfinite_data``, ``top_nonfinite_tile``
    * - ``staging_lag``
      - ``top_rand_staging_lag_pool``
 
