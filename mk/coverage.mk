@@ -34,10 +34,20 @@ coverage:
 	  if [ $$report_status -ne 0 ]; then echo "[cov] coverage target missed"; fi; \
 	  [ $$run_status -eq 0 ] && [ $$report_status -eq 0 ]
 
-# Build the shared testbenches and the model first, as two tests must never build them at once
+# Build the shared testbenches and the model first, as two tests must never build them at once.
+# The builds go one after the other, to stay within TOP_JOBS cores. The full size serves only
+# top_perf_256 in the regression, so it is compiled without C++ optimization to save build time.
+COV_COPT      ?= -O1
+COV_FULL_COPT ?= -O0
 coverage-build:
 	@echo "[cov] building the top-level testbenches and the model with coverage"
-	@$(COV_MAKE) -j 2 top-build JOBS=$(TOP_JOBS) || echo "[cov] top-level testbench build failed"
+	@for size in small small_win full; do \
+	  opt=$(COV_COPT); if [ $$size = full ]; then opt=$(COV_FULL_COPT); fi; \
+	  start=$$(date +%s); \
+	  $(COV_MAKE) $(COV_DIR)/build/top/$$size/Vmld_top_tb JOBS=$(TOP_JOBS) TOP_COPT=$$opt \
+	    && echo "[cov] $$size testbench built with $$opt in $$(( $$(date +%s) - start )) s" \
+	    || echo "[cov] $$size testbench build failed"; \
+	done
 	@$(COV_MAKE) $(COV_DIR)/build/model/libmld_model.so || echo "[cov] model build failed"
 
 # Run COV_TESTS, COV_JOBS at a time, adding their data to what is there, and check the results

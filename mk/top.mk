@@ -10,13 +10,14 @@ TOP_TB_DEPS := $(TOP_TB_SV) $(TOP_TB_C) $(wildcard dv/top/*.svh dv/model/*.h) \
 TOP_DIR     ?= $(BUILD)/top
 TOP_SMALL   := $(TOP_DIR)/small/Vmld_top_tb
 TOP_FULL    := $(TOP_DIR)/full/Vmld_top_tb
+TOP_COPT    ?= -O1
 
 # Build one binary per array size
 define top_build
 	@test -f $(TOP_TB_F) || { echo "[top] missing $(TOP_TB_F)"; exit 1; }
 	@echo "[top] building $(1)"
 	@$(VERILATOR) $(VTBFLAGS) -Idv/top -f $(TOP_TB_F) $(TOP_TB_SV) $(TOP_TB_C) \
-	  --top-module mld_top_tb --timescale 1ps/1ps $(2) -CFLAGS "-I$(CURDIR)/dv/model -O1" \
+	  --top-module mld_top_tb --timescale 1ps/1ps $(2) -CFLAGS "-I$(CURDIR)/dv/model $(TOP_COPT)" \
 	  -Mdir $(TOP_DIR)/$(1) -o Vmld_top_tb > $(TOP_DIR)/$(1).log 2>&1 \
 	  || { tail -n 40 $(TOP_DIR)/$(1).log; exit 1; }
 endef

@@ -6,8 +6,9 @@ dir="$2"
 shift 2
 flags=("$@")
 
+# Give each run its own coverage file, as the runs share one folder
 echo "[pea_unit] legal schedule"
-"${sim}" "${flags[@]}" +prog="${dir}/array.prog" | tee "${dir}/legal.log"
+"${sim}" "${flags[@]}" +verilator+coverage+file+coverage_legal.dat +prog="${dir}/array.prog" | tee "${dir}/legal.log"
 if ! grep -q "^TEST PASSED" "${dir}/legal.log"; then
   echo "[pea_unit] legal schedule failed"
   exit 1
@@ -20,7 +21,8 @@ for hazard in early late; do
     late) message="before its weights arrived" ;;
   esac
   echo "[pea_unit] ${hazard} load, expecting the checker to report it"
-  "${sim}" "${flags[@]}" +prog="${dir}/hazard_${hazard}.prog" > "${dir}/hazard_${hazard}.log" 2>&1
+  "${sim}" "${flags[@]}" +verilator+coverage+file+"coverage_hazard_${hazard}.dat" \
+    +prog="${dir}/hazard_${hazard}.prog" > "${dir}/hazard_${hazard}.log" 2>&1
   if ! grep -q "${message}" "${dir}/hazard_${hazard}.log"; then
     echo "[pea_unit] checker missed the ${hazard} load"
     tail -5 "${dir}/hazard_${hazard}.log"
