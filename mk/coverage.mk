@@ -34,26 +34,50 @@ coverage:
 	  if [ $$report_status -ne 0 ]; then echo "[cov] coverage target missed"; fi; \
 	  [ $$run_status -eq 0 ] && [ $$report_status -eq 0 ]
 
-# Build the shared testbenches and the model first, as two tests must never build them at once.
-# The builds go one after the other, to stay within TOP_JOBS cores. The full size serves only
-# top_perf_256 in the regression, so it is compiled without C++ optimization to save build time.
+# Build the reduced testbench and the model first, as two tests must never build them at once
 COV_COPT      ?= -O1
-COV_FULL_COPT ?= -O0
 coverage-build:
-	@echo "[cov] building the top-level testbenches and the model with coverage"
-	@for size in small small_win full; do \
-	  opt=$(COV_COPT); if [ $$size = full ]; then opt=$(COV_FULL_COPT); fi; \
-	  start=$$(date +%s); \
-	  $(COV_MAKE) $(COV_DIR)/build/top/$$size/Vmld_top_tb JOBS=$(TOP_JOBS) TOP_COPT=$$opt \
-	    && echo "[cov] $$size testbench built with $$opt in $$(( $$(date +%s) - start )) s" \
-	    || echo "[cov] $$size testbench build failed"; \
-	done
+	@echo "[cov] building the reduced top-level testbench and the model with coverage"
+	@start=$$(date +%s); \
+	  $(COV_MAKE) $(COV_DIR)/build/top/small/Vmld_top_tb JOBS=$(TOP_JOBS) TOP_COPT=$(COV_COPT) \
+	  && echo "[cov] small testbench built with $(COV_COPT) in $$(( $$(date +%s) - start )) s" \
+	  || echo "[cov] small testbench build failed"
 	@$(COV_MAKE) $(COV_DIR)/build/model/libmld_model.so || echo "[cov] model build failed"
 
-# Run COV_TESTS, COV_JOBS at a time, adding their data to what is there, and check the results
+# Tests on the window force build and the full-size build, which run after the others
+COV_LATE       = $(addprefix top_,$(TOP_WIN_FORCE)) top_perf_256
+
+# Only the late tests use these builds, so they compile on one core while the other tests run.
+# Both skip C++ optimization to save build time. The full size takes no line coverage, because
+# with it the model holds about 300 MB of C++ that does not compile in the time of a run, so
+# top_perf_256 gives functional data only. COV_FULL_FLAGS="$(COV_FLAGS)" restores it.
+COV_LATE_COPT  ?= -O0
+COV_FULL_FLAGS ?= --coverage-user +define+MLD_COVER
+coverage-build-late:
+	@for size in small_win full; do \
+	  flags="$(COV_FLAGS)"; if [ $$size = full ]; then flags="$(COV_FULL_FLAGS)"; fi; \
+	  start=$$(date +%s); echo "[cov] building the $$size testbench with $(COV_LATE_COPT) $$flags"; \
+	  $(COV_ENV) $(MAKE) --no-print-directory BUILD=$(COV_DIR)/build VTBFLAGS="$(VTBFLAGS) -j 1 --build-jobs 1 $$flags" \
+	    $(COV_DIR)/build/top/$$size/Vmld_top_tb JOBS=1 TOP_COPT=$(COV_LATE_COPT) \
+	    && echo "[cov] $$size testbench built in $$(( $$(date +%s) - start )) s" \
+	    || echo "[cov] $$size testbench build failed"; \
+	done
+
+# Run COV_TESTS, COV_JOBS at a time, adding their data to what is there, and check the results.
+# The late builds go in the background while the other tests run, and their tests wait for them.
+COV_EARLY_TESTS = $(filter-out $(COV_LATE),$(COV_TESTS))
+COV_LATE_TESTS  = $(filter $(COV_LATE),$(COV_TESTS))
 coverage-run:
 	@mkdir -p $(COV_DIR)/dat $(COV_DIR)/results $(COV_DIR)/logs
-	@$(MAKE) --no-print-directory -k -j $(COV_JOBS) $(addprefix cov-,$(COV_TESTS)) || true
+	@builder=; if [ -n "$(COV_LATE_TESTS)" ]; then \
+	    echo "[cov] late builds in the background, log in $(COV_DIR)/late-build.log"; \
+	    $(MAKE) --no-print-directory coverage-build-late > $(COV_DIR)/late-build.log 2>&1 & builder=$$!; \
+	  fi; \
+	  $(MAKE) --no-print-directory -k -j $(COV_JOBS) $(addprefix cov-,$(COV_EARLY_TESTS)) || true; \
+	  if [ -n "$$builder" ]; then \
+	    echo "[cov] waiting for the late builds"; wait $$builder; cat $(COV_DIR)/late-build.log; \
+	    $(MAKE) --no-print-directory -k -j $(COV_JOBS) $(addprefix cov-,$(COV_LATE_TESTS)) || true; \
+	  fi
 	@status=0; python3 scripts/check_results.py $(COV_DIR)/results README.md $(COV_TESTS) || status=1; \
 	  late=$$(cd $(COV_DIR)/results && grep -l '^timeout' $(COV_TESTS) 2>/dev/null | tr '\n' ' '); \
 	  if [ -n "$$late" ]; then echo "[cov] timed out after $(COV_TIMEOUT) s: $$late"; status=1; fi; \
