@@ -65,7 +65,15 @@ coverage-build-late:
 
 # Run COV_TESTS, COV_JOBS at a time, adding their data to what is there, and check the results.
 # The late builds go in the background while the other tests run, and their tests wait for them.
-COV_EARLY_TESTS = $(filter-out $(COV_LATE),$(COV_TESTS))
+# The recovery, safety and directed coverage tests start first, so that a run cut short still
+# holds the data of the units and bins that only they reach
+COV_FIRST      ?= rcv_unit saf_unit top_saf_force top_saf_drain top_saf_bus top_saf_fields top_saf_scrub \
+                  top_saf_drain_busy top_cov_formats top_cov_verdicts top_cov_alarms top_desc_errors \
+                  top_desc_window top_rand_column_paths top_rand_lane_twice top_rand_large_sizes \
+                  top_repair_columns top_repair top_rcv_paths top_rcv_spare_bit5 top_two_columns \
+                  top_reset_recover top_watchdog top_wr_decerr top_stcount top_poison top_bus_errors
+COV_EARLY_TESTS = $(foreach test,$(COV_FIRST),$(filter $(test),$(COV_TESTS))) \
+                  $(filter-out $(COV_FIRST) $(COV_LATE),$(COV_TESTS))
 COV_LATE_TESTS  = $(filter $(COV_LATE),$(COV_TESTS))
 coverage-run:
 	@mkdir -p $(COV_DIR)/dat $(COV_DIR)/results $(COV_DIR)/logs
