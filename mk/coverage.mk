@@ -34,13 +34,15 @@ coverage:
 	  if [ $$report_status -ne 0 ]; then echo "[cov] coverage target missed"; fi; \
 	  [ $$run_status -eq 0 ] && [ $$report_status -eq 0 ]
 
-# Build the reduced testbench and the model first, as two tests must never build them at once
+# Build the reduced testbench and the model first, as two tests must never build them at once.
+# Its run-once code (the Slow files) compiles without optimization to shorten the build.
 COV_COPT      ?= -O1
+COV_SLOW_COPT ?= -O0
 coverage-build:
 	@echo "[cov] building the reduced top-level testbench and the model with coverage"
 	@start=$$(date +%s); \
-	  $(COV_MAKE) $(COV_DIR)/build/top/small/Vmld_top_tb JOBS=$(TOP_JOBS) TOP_COPT=$(COV_COPT) \
-	  && echo "[cov] small testbench built with $(COV_COPT) in $$(( $$(date +%s) - start )) s" \
+	  $(COV_MAKE) $(COV_DIR)/build/top/small/Vmld_top_tb JOBS=$(TOP_JOBS) TOP_COPT=$(COV_COPT) TOP_SLOW_COPT=$(COV_SLOW_COPT) \
+	  && echo "[cov] small testbench built with $(COV_COPT) ($(COV_SLOW_COPT) for run-once code) in $$(( $$(date +%s) - start )) s" \
 	  || echo "[cov] small testbench build failed"
 	@$(COV_MAKE) $(COV_DIR)/build/model/libmld_model.so || echo "[cov] model build failed"
 

@@ -11,13 +11,15 @@ TOP_DIR     ?= $(BUILD)/top
 TOP_SMALL   := $(TOP_DIR)/small/Vmld_top_tb
 TOP_FULL    := $(TOP_DIR)/full/Vmld_top_tb
 TOP_COPT    ?= -O1
+TOP_SLOW_COPT ?= $(TOP_COPT)
 
 # Build one binary per array size
 define top_build
 	@test -f $(TOP_TB_F) || { echo "[top] missing $(TOP_TB_F)"; exit 1; }
 	@echo "[top] building $(1)"
 	@$(VERILATOR) $(VTBFLAGS) -Idv/top -f $(TOP_TB_F) $(TOP_TB_SV) $(TOP_TB_C) \
-	  --top-module mld_top_tb --timescale 1ps/1ps $(2) -CFLAGS "-I$(CURDIR)/dv/model $(TOP_COPT)" \
+	  --top-module mld_top_tb --timescale 1ps/1ps $(2) -CFLAGS "-I$(CURDIR)/dv/model" \
+	  -MAKEFLAGS "OPT_FAST=$(TOP_COPT) OPT_GLOBAL=$(TOP_COPT) OPT_SLOW=$(TOP_SLOW_COPT)" \
 	  -Mdir $(TOP_DIR)/$(1) -o Vmld_top_tb > $(TOP_DIR)/$(1).log 2>&1 \
 	  || { tail -n 40 $(TOP_DIR)/$(1).log; exit 1; }
 endef
