@@ -16,6 +16,7 @@ EXCLUSIONS = "dv/coverage/exclusions.txt"
 
 # Coverage bins that no legal job can reach, with the reason
 EXCLUDED_CODES = {
+    "validator[0x01]": "CRC (0x01) writes no status record, as the status address is not trusted (doc/cmd.rst, Errors and aborts)",
     "validator[0x0a]": "FETCH (0x0A) writes no status record (doc/interface.rst, Error codes)",
     "bus[0x14]": "XF_WINDOW (0x14) is not reachable from a valid descriptor (doc/interface.rst, Error codes)",
 }
