@@ -1600,17 +1600,34 @@ Coverage
 ``make coverage`` builds the testbenches again with Verilator
 ``--coverage-line --coverage-user`` and ``+define+MLD_COVER`` into
 ``build/cov/build``, runs the tests of ``make test`` on those builds and
-reports line, branch and functional coverage. The shared top-level
-testbenches and the reference model are built first. ``COV_JOBS`` tests then
+reports line, branch and functional coverage. The reduced top-level
+testbench and the reference model are built first, with ``TOP_JOBS``
+compile jobs. The testbench's run-once code (the Verilator ``Slow`` files)
+is compiled with ``-O0`` to shorten the build, and the rest with ``-O1``.
+``COV_JOBS`` tests then
 run at a time (two by default), each under a time limit of ``COV_TIMEOUT``
 seconds (3600 by default) and each in its own folder under
-``build/cov/run``. The folder links to the tree and has a ``build`` folder
+``build/cov/run``. The recovery, safety and directed coverage tests
+(``COV_FIRST``) start first, so that a run cut short still holds the data
+that only they give. The folder links to the tree and has a ``build`` folder
 of its own, whose ``cov``, ``results`` and ``logs`` entries lead to
 ``build/cov``. A test therefore finds every file where it expects it, while
 ``coverage.dat`` and ``cover_<test>.txt`` land in a folder of their own, the
 results go to ``build/cov/results`` and ``build/cov/logs`` apart from those
 of ``make test``, and whatever a test writes under a fixed ``build/`` path is
 removed with its folder.
+
+Four tests need other builds. top_residual_fault, top_dw_lane_fault and
+top_pool_lane_fault run on the build with the window stream force, and
+top_perf_256 on the full-size build. These two builds are compiled with
+``-O0`` on one core in the background while the other tests run
+(``build/cov/late-build.log``), and the four tests run last. The full-size
+build takes functional and user coverage only, without
+``--coverage-line``. With line coverage its model is about 300 MB of C++
+that did not compile within a run on the shared machine, so top_perf_256
+gives no line or branch data. You can give
+``COV_FULL_FLAGS="--coverage-line --coverage-user +define+MLD_COVER"`` to
+build it with line coverage.
 
 After the last test the results are compared with the known-issues list of
 this README, as in ``make test``. A test that runs past the time limit is
@@ -1631,6 +1648,8 @@ of the run.
      - run the named tests, check their results and add their data to ``build/cov/dat``, replacing their earlier data
    * - ``make cov-<test>``
      - run one test with coverage, without checking its result
+   * - ``make coverage-build-late``
+     - build the window stream force and full-size testbenches with coverage, where they are missing
    * - ``make coverage-report``
      - merge the data in ``build/cov/dat`` into ``build/cov/merged.dat`` and write ``build/cov/report.txt``
 
@@ -1639,10 +1658,11 @@ The unit scripts that build their own testbench
 and ``dv/feed/run_feed_win.py``) and ``dv/fault/run_fault.sh`` take their
 build folder from ``MLD_BUILD`` and extra Verilator options from
 ``MLD_COVER_FLAGS``, which ``make coverage`` sets. Without them they build
-into ``build`` as in ``make test``. The feed scripts run their testbench
-several times in one working directory, so under coverage each run writes
-its own ``coverage_<run>.dat``, and their simulation time limits are three
-times longer.
+into ``build`` as in ``make test``. The feed scripts and pea_unit
+(``dv/pea/run_unit.sh``) run their testbench several times in one working
+directory, so each run writes its own ``coverage_<run>.dat``. The
+simulation time limits of the feed scripts are three times longer under
+coverage.
 
 Each test leaves ``<test>.dat`` and, for a top-level test, ``<test>.cover``
 in ``build/cov/dat``. The data of a test whose runs wrote several files is
@@ -1652,8 +1672,7 @@ that simulate no RTL (model_py, model_recover, cmd_regs_header), the
 gate-level tests (gls_common_secded, gls_common_fifo) and fault_smoke, which
 simulates a Yosys netlist of mld_pe_narrow in kyupy and so has no Verilator
 options to take. model_dpi builds with the options, but its data holds no
-point of ``rtl/``. Note that pea_unit runs its binary three times in one
-folder, so its data is that of the last run that wrote ``coverage.dat``.
+point of ``rtl/``.
 
 Line and branch coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1780,9 +1799,10 @@ its reason: INT8 operands with an FP output and FP operands with an INT8
 output, pooling with an output format other than its input format, INT8
 paired with an FP format, K above 256, and the data exception verdict of
 an INT8 tile (INT8 checks are exact integer compares, which are always
-evaluable). The status codes FETCH (no status
-record is written) and XF_WINDOW (not reachable from a valid descriptor)
-are excluded too.
+evaluable). The status codes CRC and FETCH (no status record is written,
+because the status address cannot be trusted) and XF_WINDOW (not
+reachable from a valid descriptor) are excluded too. The CRC code is still
+checked in ``ERR_CODE`` by top_desc_errors.
 
 The directed cases of ``mk/top_rcase_cover_paths.mk`` aim at bins that the other
 tests leave empty:
