@@ -1839,31 +1839,37 @@ model.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` has not yet run to its end in one pass. It was started on
-commit ``7493e2b`` at 01:10 UTC with ``nice -n 10 make coverage COV_JOBS=2
-TOP_JOBS=1``, on a machine shared with other work at a load of about 20 on
-its eight cores, where each of its processes got 10 to 20% of a core. After
-20 minutes the reduced top-level build was nearly done, but the full-size
-build (about 310 MB of C++ with coverage, four times the reduced one) had
-not finished the first of its four compile units, so the run was stopped in
-its build step. The reduced build finished at 01:52 and was kept. The build
-with the window stream force was stopped as well, so top_perf_256,
-top_residual_fault, top_dw_lane_fault and top_pool_lane_fault did not run.
+``make coverage`` has not yet run to its end in one pass. It was started
+with ``nice -n 10 make coverage COV_JOBS=2 JOBS=2 TOP_JOBS=2`` on commit
+``f7a7424`` at 05:12 UTC. Its reduced top-level build (77 MB of C++ in four
+compile units) had one unit left after 15 minutes, which had run for more
+than 10 minutes at ``-O1``. That unit holds only run-once code, so it was
+compiled again with ``-O0``, in 4 minutes, and the run was stopped. It was
+restarted at 05:33 UTC on commit ``b6421c9``, whose RTL and testbench are
+those of ``f7a7424`` and whose build step compiles the run-once code with
+``-O0``, and took the finished reduced build as it was. The machine ran
+three layouts and other builds at a load of 20 to 29, so each test got 12
+to 15% of a core, and top_saf_drain took 2,974 s against its limit of
+3,600 s. The layouts held about 20 GB of the 23 GB, and the kernel killed
+both background builds for want of memory. They were built again with
+``make coverage-build-late`` once memory was free (the window stream force
+build in 278 s, the full-size build in 1,703 s, done at 06:55 UTC).
 
-The tests were then run from the same folder with ``make cov-<test>``, two
-at a time, the chk, acc and feed unit tests and the tests that the earlier
-partial run left out first, until 03:07 UTC, about two hours after the
-start. 17 of the 121 tests of
-``make test`` ended in that time and every one passed, as expected from the
-known-issues list (``scripts/check_results.py`` on ``build/cov/results``).
-feed_full and top_random_307 were stopped unfinished. A top-level test took
-2 to 25 minutes (top_conv_small 1,530 s, against 161 s in CI), so the whole
-run would have taken many hours on that machine. The figures below come
-from ``make coverage-report`` on the data of these tests, on commit
-``7493e2b``. The tests with data are acc_unit, chk_full, chk_unit,
-feed_fadd, feed_unit, feed_win, top_conv_small, top_desc_errors,
-top_random_102, top_random_103, top_random_302 to top_random_306 and
-top_watchdog. fault_smoke ran and passed but gives no coverage data.
+At 07:10 UTC, 43 of the 125 tests had ended, each as expected from the
+known-issues list, and the run was left going. The 40 ended tests with
+coverage data are the 27 top-level tests of the functional list below and
+acc_unit, chk_full, chk_unit, cmd_unit, cmd_unit_small, common_fifo,
+common_secded, dma_unit, feed_fadd, feed_unit, rcv_unit, saf_unit and
+vpu_unit. cmd_regs_header, fault_smoke and gls_common_secded ended without
+data, as expected. top_random_301 and top_random_302 were run ahead of
+their turn with ``make cov-<test>`` beside the run, because only the random
+tests sample every fault kind. The other 82 tests had not ended, among
+them feed_full, pea_unit, the other random tests and the four late tests.
+The figures below come from ``scripts/coverage_report.py`` on a copy of the
+data of the ended tests, on commit ``b6421c9`` with the two exclusions
+added since (the CRC code and ``mld_pea_lat``). The run's own report at
+its end uses the same script and exclusions. Every unit meets 90% of
+lines and of branches on these tests.
 
 .. list-table::
    :header-rows: 1
@@ -1881,90 +1887,69 @@ top_watchdog. fault_smoke ran and passed but gives no coverage data.
      - 98.7% (235 of 238)
      - meets
    * - cmd
-     - 91.3% (220 of 241)
-     - 96.3% (464 of 482)
+     - 98.0% (239 of 244)
+     - 99.0% (483 of 488)
      - meets
    * - common
      - 100.0% (5 of 5)
      - 100.0% (20 of 20)
      - meets
    * - cse
-     - 100.0% (106 of 106)
-     - 100.0% (210 of 210)
+     - 100.0% (108 of 108)
+     - 100.0% (212 of 212)
      - meets
    * - dma
-     - 97.7% (85 of 87)
-     - 99.2% (254 of 256)
+     - 100.0% (87 of 87)
+     - 100.0% (256 of 256)
      - meets
    * - feed
      - 100.0% (127 of 127)
-     - 100.0% (236 of 236)
+     - 99.6% (235 of 236)
      - meets
    * - functions in rtl/include
-     - 96.8% (30 of 31)
-     - 93.3% (28 of 30)
+     - 100.0% (30 of 30)
+     - 96.7% (29 of 30)
      - meets
    * - pea
      - 100.0% (36 of 36)
      - 100.0% (50 of 50)
      - meets
    * - rcv
-     - 87.9% (94 of 107)
-     - 90.5% (152 of 168)
-     - below
+     - 99.1% (116 of 117)
+     - 98.9% (174 of 176)
+     - meets
    * - saf
-     - 89.4% (59 of 66)
-     - 93.5% (157 of 168)
-     - below
+     - 95.7% (66 of 69)
+     - 98.8% (168 of 170)
+     - meets
    * - spm
      - 100.0% (50 of 50)
-     - 92.6% (63 of 68)
+     - 94.1% (64 of 68)
      - meets
    * - vpu
-     - 97.7% (252 of 258)
-     - 95.9% (424 of 442)
+     - 99.2% (256 of 258)
+     - 99.3% (439 of 442)
      - meets
 
-rcv (87.9% of lines) and saf (89.4% of lines) are below 90%, so the report
-fails. Most of their missed points are in ``mld_rcv_fsm.v`` (66.7% of lines
-and branches), ``mld_rcv_dec.v`` (72.0% of lines) and ``mld_saf_drain.v``
-(53.8% of lines), whose paths are driven by the recovery, repair and safety
-tests that did not run. The other files below 90% are ``mld_cmd_regs.v``
-(76.8% of lines), ``mld_cmd_job.v``, ``mld_dma_xchk.v``, ``mld_vpu_res.v``,
-``mld_vpu_tab.v`` (66.7% of branches), ``mld_rcv_err.v``, ``mld_saf.v``,
-``mld_saf_stq.v``, ``mld_acc_bind.sv`` and the one line of
-``mld_pea_defs.vh``. The chk, acc and feed units now get data from their own
-unit tests, and chk, cse and feed reach 100% of lines.
+The files still below 90% are ``rtl/acc/mld_acc_bind.sv`` (80.0% of lines,
+line 85) and ``rtl/saf/mld_saf_drain.v`` (76.9% of lines). The drain
+monitor misses the planner bound reached while a tile is still in a unit
+(lines 92 to 96) and a tile held in mld_feed at the unit bound (line 109).
 
-The exclusions are the ten points of ``rtl/pea/mld_pea.v`` in
-``dv/coverage/exclusions.txt`` (the functions ``logical_col``, ``cand_use``
-and ``cand_mag``, which Verilator evaluates at elaboration only, so no run
-can hit them), none of them hit, and the bins excluded in
-``scripts/coverage_report.py``, each with its reason in the report: 70
-opcode, format and output format crosses (INT8 operands with an FP output,
-FP operands with an INT8 output, pooling with an output format other than
-its input format), the six format pairs of INT8 with an FP format, the
-codes FETCH (0x0A) and XF_WINDOW (0x14), and K above 256 at the reduced
-size.
+The excluded lines are the ten lines of ``logical_col``, ``cand_use`` and
+``cand_mag`` in ``mld_pea.v`` and the line of ``mld_pea_lat`` in
+``rtl/include/mld_pea_defs.vh``. These functions are called with constant
+arguments only, so Verilator folds them at elaboration and their counters
+stay at zero in every instance. None of them was hit.
 
-Functional coverage comes from the ten top-level tests with data. 185 of
-241 bins are hit, and 56 are not hit, so the report fails. The bins not hit
-are 19 opcode, format and output format crosses (8 of convolution, 9 of
-depthwise convolution, max pooling of E4M3 and of E5M2), six status codes
-(validator 0x01 and 0x0B to 0x0E, FATAL), the fatal recovery of a job, the
-refused stride, dilation and padding, six size crosses (K of one, ``H`` and
-``W`` above 256, and ``CO`` below a tile, of a tile and above 256), six
-verdict class by format crosses, 11 of the 12 alarm causes and the
-recovery paths spare condemned, third column, unlocated fatal and located
-fatal. Most of them belong to tests that did not run. Three excluded
-format pairs are hit as well, INT8 with E4M3 (top_desc_errors), INT8 with
-BF16 (top_random_302) and E4M3 with INT8 (top_random_103), which also fails
-the report. These jobs are refused by the validator, and the testbench now
-samples the jobs of every test, refused ones included, while the report
-excludes the pairs as if only jobs that run were counted. The testbench
-now counts a job refused with FORMAT outside the format crosses and one
-refused with LIMIT outside the size crosses, which has not been run with
-coverage.
+Functional coverage comes from the 27 top-level tests with data. All 239
+bins that are not excluded are hit, so on these tests the report meets its
+target, and ``scripts/coverage_report.py`` returns 0. The nine fault kinds
+other than none and a write error, and the plain retry recovery, came only
+from top_random_301 and top_random_302. The 81 excluded bins are listed in
+the report with their reasons, as above, and none of them was hit. Earlier
+runs had hit three excluded pairs of INT8 with an FP format through jobs
+refused with FORMAT, which are now counted outside the crosses.
 
 .. list-table::
    :header-rows: 1
@@ -1973,62 +1958,25 @@ coverage.
      - Samples
      - Bins hit
    * - ``cg_job``
-     - 180
-     - 92 of 118
+     - 241
+     - 117 of 117
    * - ``cg_window``
-     - 164
-     - 12 of 15
+     - 248
+     - 15 of 15
    * - ``cg_size``
-     - 382
-     - 56 of 62
+     - 363
+     - 62 of 62
    * - ``cg_verdict``
-     - 296
-     - 18 of 24
+     - 302
+     - 23 of 23
    * - ``cg_alarm``
-     - 4
-     - 1 of 12
+     - 65
+     - 12 of 12
    * - ``cg_recovery``
-     - 36
-     - 6 of 10
+     - 148
+     - 10 of 10
 
-The WATCHDOG code of top_watchdog and the validator codes 0x02 to 0x09 of
-top_desc_errors are now counted. The list of bins not hit below is that of
-the earlier partial run of 44 tests, made before the sampling change.
-
-In that earlier run 168 of 241 bins were hit,
-79 bins are excluded with their reasons, and the 73 bins that are not hit
-fail the target. The bins not hit are 28 opcode, format and output
-format crosses (most of them depthwise convolution and convolution), 12
-status codes (nine validator codes, the bus codes 0x12 and 0x13 and
-WATCHDOG), the format pair BF16 with E4M3, the write error fault, dilation 2 and a refused dilation and
-padding, 13 size crosses, 9 verdict class by format crosses (no tile of a
-job run alone was unlocated), and the alarm causes DMA drain, drain 0x04,
-0x06 and 0x07 and stray status.
-
-The tests of ``mk/top_cov.mk`` came later and are not in these figures.
-On commit ``1991a5e`` they were run with ``make coverage-run
-COV_TESTS="top_cov_formats top_cov_verdicts top_cov_alarms"`` after a
-coverage build of the reduced testbench alone, and reported with
-``scripts/coverage_report.py --functional build/cov/dat``. All three pass,
-hit no excluded bin and give the same counts as runs of the normal build
-with ``+cover_file``. Together they hit 191 of the 240 bins that are not
-excluded: top_cov_formats 168, top_cov_verdicts 62 and top_cov_alarms 8. Of the bins listed above they hit every opcode, format
-and output format cross, the format pair BF16 with E4M3, the write error
-fault, dilation 2, the refused dilation and padding, the size crosses
-other than ``H``, ``W`` and ``CO`` above 256 (top_rand_large_sizes), every
-verdict class by format cross, the codes STRIDE, DILATION, PADDING and
-WR_SLVERR, and the alarm causes DMA drain and stray status. The INT8 data
-exception verdict is now excluded. The other listed bins are left to tests
-that have not been run with coverage since the sampling change: the other
-validator codes (top_desc_errors and top_desc_window), WR_DECERR
-(top_wr_decerr), WATCHDOG (top_watchdog) and the drain causes 0x04, 0x06
-and 0x07 (top_saf_drain).
-
-A later partial coverage run, with functional data from top_conv_small,
-top_desc_errors, top_random_102 and top_watchdog only, left 144 bins not
-hit. The new tests hit 110 of them. Of the other 34, the INT8 data exception
-verdict is now excluded, and the rest are the bins named in the paragraph
-above or bins that the 44-test run hit (fault kinds, recovery kinds and
-paths, status codes and alarm causes of the recovery, random and safety
-tests, and ``H``, ``W`` and ``CO`` above 256 from top_rand_large_sizes).
-
+The earlier partial runs, on commit ``7493e2b`` (17 tests) and before,
+had rcv at 87.9% of lines and saf at 89.4%, because neither rcv_unit nor
+saf_unit had run. With them and the safety tests, rcv and saf meet the
+target.
