@@ -1662,7 +1662,10 @@ into ``build`` as in ``make test``. The feed scripts and pea_unit
 (``dv/pea/run_unit.sh``) run their testbench several times in one working
 directory, so each run writes its own ``coverage_<run>.dat``. The
 simulation time limits of the feed scripts are three times longer under
-coverage.
+coverage. The two hazard runs of pea_unit stop at their first failed
+checker assertion, where Verilator aborts without writing coverage data,
+so pea_unit keeps the data of its legal run only (``coverage_legal.dat``,
+checked with a coverage build of pea_unit on commit ``b6421c9``).
 
 Each test leaves ``<test>.dat`` and, for a top-level test, ``<test>.cover``
 in ``build/cov/dat``. The data of a test whose runs wrote several files is

@@ -194,7 +194,7 @@ Features not built or simplified:
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
 - Only mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac, mld_vpu_wchk, mld_chk_lane, mld_cse_win_lane, mld_spm_bank and mld_rcv pass their layouts, so `make pnr` fails on the other units. The template repairs hold with 20 ps to spare, which took mld_cse_wcol from -1.2 ps to +16.2 ps and mld_rcv from -6.1 ps to +17.1 ps at the fast corner. `make pnr-pea_col` (commit `420f62ea2118`) was killed in its first detailed-route pass (2,370 violations at 70%) when the machine ran out of memory. mld_dma, mld_cmd and mld_feed are split into blocks and shells in `syn/pnr/units.txt` but none of their blocks has been laid out, and mld_acc has not been laid out whole. The shells (spm_shell, dma_shell, cmd_shell, feed_shell) stop in the flow's first synthesis step, because the frontend keeps the RTL parameters on the black-box block instances and the flow checks the hierarchy before a project script can remove them (doc/implementation.rst, Units laid out by blocks). mld_vpu_lane is in the unit list but has not been laid out.
 - `make coverage` has not run to its end in one pass. Started on commit `b6421c9` at 05:33 UTC with two tests at a time, on a machine at a load of 20 to 29 where each test got about 13% of a core, it had ended 43 of the 125 tests by 07:10 UTC, all as expected, and was left running (top_saf_drain took 2,974 s of its 3,600 s limit). On the data of these 43 tests every unit meets 90% of lines and of branches, and all 239 functional bins that are not excluded are hit (doc/verification.rst, Coverage results). The figures of the whole run are not known yet. The background builds of the window force and full-size testbenches were killed when the machine ran out of memory and were built again with `make coverage-build-late`.
-- fault_smoke simulates a Yosys netlist of one PE in kyupy, and the model and gate-level tests simulate no RTL, so `make coverage` gets no line or branch data from them. The full-size top-level testbench is built without line coverage in `make coverage`, because with it the model is about 300 MB of C++, so top_perf_256 gives functional data only.
+- fault_smoke simulates a Yosys netlist of one PE in kyupy, and the model and gate-level tests simulate no RTL, so `make coverage` gets no line or branch data from them. The full-size top-level testbench is built without line coverage in `make coverage`, because with it the model is about 300 MB of C++, so top_perf_256 gives functional data only. The two hazard runs of pea_unit end at a failed assertion, where Verilator writes no coverage data, so pea_unit gives the data of its legal run only.
 - top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
 - Gate-level runs (`make gls-<unit>`, `make gls-top`): the common_secded, common_fifo, rcv, saf, acc and spm unit testbenches pass on their reduced netlists in Verilator from random flop values, and dma passed on the RTL before its store staging moved into macros. On the current RTL the chk, cmd and dma netlists pass the Icarus reset check, but none of their Verilator builds finished on the loaded machine, so they have no testbench result. The earlier cmd run read the words of the `u_job.index` probe swapped, which is fixed. `make gls-top` (top_smoke_2x2 on mld_top with every unit as its netlist) has not been run, and `make gls` fails on every run without a result. The bound RTL checkers of spm and dma (`mld_spm_chk`, `mld_dma_chk.sv`) and the forced faults of `mld_top_saf_force.sv` name signals inside the RTL and are left out of the netlist runs. The PDK Verilog cell models let a value pass two flops on one clock edge in Verilator 5.052, so the Verilator runs use cell models generated from the liberty files.
 - The FIFO unit testbench compares `count`, `out_valid` and `in_ready` with `!=`, so an X on them passes in the RTL run; the gate-level run in Icarus adds its own X check on those outputs, which Verilator, having two states, cannot make.
