@@ -1665,7 +1665,7 @@ simulation time limits of the feed scripts are three times longer under
 coverage. The two hazard runs of pea_unit stop at their first failed
 checker assertion, where Verilator aborts without writing coverage data,
 so pea_unit keeps the data of its legal run only (``coverage_legal.dat``,
-checked with a coverage build of pea_unit on commit ``b6421c9``).
+checked with a coverage build of pea_unit on commit ``c6d02e7``).
 
 Each test leaves ``<test>.dat`` and, for a top-level test, ``<test>.cover``
 in ``build/cov/dat``. The data of a test whose runs wrote several files is
