@@ -34,16 +34,60 @@ coverage:
 	  if [ $$report_status -ne 0 ]; then echo "[cov] coverage target missed"; fi; \
 	  [ $$run_status -eq 0 ] && [ $$report_status -eq 0 ]
 
-# Build the shared testbenches and the model first, as two tests must never build them at once
+# Build the reduced testbench and the model first, as two tests must never build them at once.
+# Its run-once code (the Slow files) compiles without optimization to shorten the build.
+COV_COPT      ?= -O1
+COV_SLOW_COPT ?= -O0
 coverage-build:
-	@echo "[cov] building the top-level testbenches and the model with coverage"
-	@$(COV_MAKE) -j 2 top-build JOBS=$(TOP_JOBS) || echo "[cov] top-level testbench build failed"
+	@echo "[cov] building the reduced top-level testbench and the model with coverage"
+	@start=$$(date +%s); \
+	  $(COV_MAKE) $(COV_DIR)/build/top/small/Vmld_top_tb JOBS=$(TOP_JOBS) TOP_COPT=$(COV_COPT) TOP_SLOW_COPT=$(COV_SLOW_COPT) \
+	  && echo "[cov] small testbench built with $(COV_COPT) ($(COV_SLOW_COPT) for run-once code) in $$(( $$(date +%s) - start )) s" \
+	  || echo "[cov] small testbench build failed"
 	@$(COV_MAKE) $(COV_DIR)/build/model/libmld_model.so || echo "[cov] model build failed"
 
-# Run COV_TESTS, COV_JOBS at a time, adding their data to what is there, and check the results
+# Tests on the window force build and the full-size build, which run after the others
+COV_LATE       = $(addprefix top_,$(TOP_WIN_FORCE)) top_perf_256
+
+# Only the late tests use these builds, so they compile on one core while the other tests run.
+# Both skip C++ optimization to save build time. The full size takes no line coverage, because
+# with it the model holds about 300 MB of C++ that does not compile in the time of a run, so
+# top_perf_256 gives functional data only. COV_FULL_FLAGS="$(COV_FLAGS)" restores it.
+COV_LATE_COPT  ?= -O0
+COV_FULL_FLAGS ?= --coverage-user +define+MLD_COVER
+coverage-build-late:
+	@for size in small_win full; do \
+	  flags="$(COV_FLAGS)"; if [ $$size = full ]; then flags="$(COV_FULL_FLAGS)"; fi; \
+	  start=$$(date +%s); echo "[cov] building the $$size testbench with $(COV_LATE_COPT) $$flags"; \
+	  $(COV_ENV) $(MAKE) --no-print-directory BUILD=$(COV_DIR)/build VTBFLAGS="$(VTBFLAGS) -j 1 --build-jobs 1 $$flags" \
+	    $(COV_DIR)/build/top/$$size/Vmld_top_tb JOBS=1 TOP_COPT=$(COV_LATE_COPT) \
+	    && echo "[cov] $$size testbench built in $$(( $$(date +%s) - start )) s" \
+	    || echo "[cov] $$size testbench build failed"; \
+	done
+
+# Run COV_TESTS, COV_JOBS at a time, adding their data to what is there, and check the results.
+# The late builds go in the background while the other tests run, and their tests wait for them.
+# The recovery, safety and directed coverage tests start first, so that a run cut short still
+# holds the data of the units and bins that only they reach
+COV_FIRST      ?= rcv_unit saf_unit top_saf_force top_saf_drain top_saf_bus top_saf_fields top_saf_scrub \
+                  top_saf_drain_busy top_cov_formats top_cov_verdicts top_cov_alarms top_desc_errors \
+                  top_desc_window top_rand_column_paths top_rand_lane_twice top_rand_large_sizes \
+                  top_repair_columns top_repair top_rcv_paths top_rcv_spare_bit5 top_two_columns \
+                  top_reset_recover top_watchdog top_wr_decerr top_stcount top_poison top_bus_errors
+COV_EARLY_TESTS = $(foreach test,$(COV_FIRST),$(filter $(test),$(COV_TESTS))) \
+                  $(filter-out $(COV_FIRST) $(COV_LATE),$(COV_TESTS))
+COV_LATE_TESTS  = $(filter $(COV_LATE),$(COV_TESTS))
 coverage-run:
 	@mkdir -p $(COV_DIR)/dat $(COV_DIR)/results $(COV_DIR)/logs
-	@$(MAKE) --no-print-directory -k -j $(COV_JOBS) $(addprefix cov-,$(COV_TESTS)) || true
+	@builder=; if [ -n "$(COV_LATE_TESTS)" ]; then \
+	    echo "[cov] late builds in the background, log in $(COV_DIR)/late-build.log"; \
+	    $(MAKE) --no-print-directory coverage-build-late > $(COV_DIR)/late-build.log 2>&1 & builder=$$!; \
+	  fi; \
+	  $(MAKE) --no-print-directory -k -j $(COV_JOBS) $(addprefix cov-,$(COV_EARLY_TESTS)) || true; \
+	  if [ -n "$$builder" ]; then \
+	    echo "[cov] waiting for the late builds"; wait $$builder; cat $(COV_DIR)/late-build.log; \
+	    $(MAKE) --no-print-directory -k -j $(COV_JOBS) $(addprefix cov-,$(COV_LATE_TESTS)) || true; \
+	  fi
 	@status=0; python3 scripts/check_results.py $(COV_DIR)/results README.md $(COV_TESTS) || status=1; \
 	  late=$$(cd $(COV_DIR)/results && grep -l '^timeout' $(COV_TESTS) 2>/dev/null | tr '\n' ' '); \
 	  if [ -n "$$late" ]; then echo "[cov] timed out after $(COV_TIMEOUT) s: $$late"; status=1; fi; \
