@@ -348,12 +348,16 @@ module mld_cse (
   reg tap_nonfinite_q;
   wire tile_finish = out_valid && dl_last[WLAT];
 
+  // Tap index of the next cycle
+  wire [1:0] tap_index_d = dl_valid[0] ? dl0_index + 2'd1 : tap_index_q;
+  wire [1:0] dl0_index_d = feed_cse_wrow_first ? 2'd0 : tap_index_d;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tap_index_q <= 2'd0;
       out_index_q <= 2'd0;
     end else begin
-      if (dl_valid[0]) tap_index_q <= dl0_index + 2'd1;
+      tap_index_q <= tap_index_d;
       if (out_valid) out_index_q <= out_index + 2'd1;
     end
   end
@@ -399,9 +403,22 @@ module mld_cse (
             .operand(element),
             .value  (column_value)
         );
+        // Register a copy of the tap index in every column
+        // The copy is loaded from the next index, so it equals dl0_index in every cycle. One shared
+        // index net cannot drive the index inputs of all data columns within the cycle.
+        (* keep = "true" *) reg [1:0] column_index_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            column_index_q <= 2'd0;
+          end else begin
+            column_index_q <= dl0_index_d;
+          end
+        end
+
         assign column_valid = dl_valid[0];
         assign column_int_mode = dl_int[0];
-        assign column_index = dl0_index;
+        assign column_index = column_index_q;
         assign column_first = dl_first[0];
         assign column_skip = element[MLD_OP_SKIP];
         assign column_int = element[MLD_OP_SKIP] ? 32'd0 : {{24{byte_value[7]}}, byte_value};
