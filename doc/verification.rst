@@ -578,6 +578,12 @@ never in the RTL or the bound checkers.
      - smtbmc bitwuzla, k-induction 2
      - 513 s
      - proved
+   * - ``make equiv-cse``
+     - mld_cse without its window sums, ROWS 2, DCOLS 4, against commit ``0d50f8ace339``
+     - after a common reset, every output and every net of the same name in both copies is equal in every cycle, for any input sequence
+     - smtbmc bitwuzla, k-induction 2
+     - 1,190 s
+     - proved
    * - ``make proof-spm_clients``
      - mld_spm, 64 KiB, RAM read data free
      - every client waits at most its bound of doc/spm.rst when it holds its request until it is taken
@@ -647,6 +653,27 @@ change to the behaviour of the window sums makes it fail. It is not part of
 ``make proofs`` and stops after 1,200 s, because under a heavy load the
 run at DCOLS 2 took 513 s of wall-clock time for 47 s of processor time (45 s
 of wall-clock time on a quieter machine).
+
+``equiv-cse`` compares mld_cse with its form before the tap index of the
+per-tile weight sums was registered in the data columns. Each data column now
+takes its own copy of ``dl0_index``, loaded from the index of the next cycle,
+so the column blocks see the index in the same cycle as before.
+``dv/formal/cse_shell_equiv.sh`` takes every module of mld_cse and mld_fifo
+from commit ``0d50f8ace339`` under new names and pairs the flattened copies
+by net name as ``equiv-cse_win`` does. At ROWS 2 and DCOLS 4, the smallest
+size mld_cse allows, there are 1,101 pairs, among them every output, the
+index input of every column block, the tap and output index registers and
+the partial sums and adder pipelines of every accumulator. The window sums
+are removed from both copies. That is sound only while they are unchanged,
+because their instance takes only ports of mld_cse and drives only ports, so
+the script refuses to run when ``mld_cse_win.v`` or ``mld_cse_win_lane.v``
+differs from the gold commit. ``equiv-cse_win`` covers them.
+Both copies are reset in the first step, storage without a reset starts at
+zero in both, and the inputs are free. The run on commit ``fc2f3e8d9c58``
+passed the base case and the induction of depth 2 in 1,190 s of wall-clock
+time for 179 s of processor time, on a machine short of memory. No change
+was planted by hand to show that this proof can fail. It is not part of
+``make proofs``.
 
 The first runs of the scratchpad proofs found two faults, both since fixed
 in the RTL (doc/spm.rst gives the rules now kept). Feed weights could wait 12

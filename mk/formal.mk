@@ -26,3 +26,13 @@ CSE_WIN_DCOLS ?= 2
 equiv-cse_win:
 	@mkdir -p $(FORMAL_BUILD)
 	@dv/formal/cse_win_equiv.sh $(CSE_WIN_GOLD) $(FORMAL_BUILD)/cse_win_equiv $(CSE_WIN_DCOLS) 2
+
+# Checksum encoder against the commit before its tap index was registered in the data columns
+CSE_GOLD  ?= 0d50f8ace339f501a0aecd18f158b40a05939617
+CSE_ROWS  ?= 2
+CSE_DCOLS ?= 4
+
+.PHONY: equiv-cse
+equiv-cse:
+	@mkdir -p $(FORMAL_BUILD)
+	@dv/formal/cse_shell_equiv.sh $(CSE_GOLD) $(FORMAL_BUILD)/cse_equiv $(CSE_ROWS) $(CSE_DCOLS) 2
