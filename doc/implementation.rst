@@ -150,8 +150,10 @@ The table below was measured block by block with ``make synth-<block>``
 mld_rcv, mld_dma and the two mld_chk blocks, which changed after it and are
 from ``101592cca7fa``: the recovery state fix, the store staging banks of
 mld_dma (DMA and command unit stores, below) and the shared tile-end work of
-the checker (Shared tile-end work of the checker, below). Cells and
-area are per block, and area includes the fakeram macros. Slack is the worst
+the checker (Shared tile-end work of the checker, below). The five mld_cse
+blocks are from ``fc2f3e8d9c58``, with the window sum selects and the tap
+index of the weight sums registered in their lanes and columns (Joined unit
+timing, below). Cells and area are per block, and area includes the fakeram macros. Slack is the worst
 setup slack of one block. The runtime is the wall time of synthesis and
 timing on the shared machine.
 
@@ -240,44 +242,44 @@ timing on the shared machine.
      - 26
    * - mld_cse shell
      - 1
-     - ``420f62ea2118``
-     - 81,163
-     - 13,087
-     - 742
+     - ``fc2f3e8d9c58``
+     - 81,367
+     - 13,129
+     - 722
      - 0
-     - 92
+     - 756
    * - mld_cse_win_lane
      - 32
-     - ``420f62ea2118``
-     - 22,487
-     - 2,897
-     - 425
+     - ``fc2f3e8d9c58``
+     - 22,505
+     - 2,902
+     - 716
      - 0
-     - 15
+     - 130
    * - mld_cse_cstage
      - 32
-     - ``420f62ea2118``
+     - ``fc2f3e8d9c58``
      - 3,500
      - 457
      - 345
      - 0
-     - 7
+     - 80
    * - mld_cse_wcol
      - 34
-     - ``420f62ea2118``
+     - ``fc2f3e8d9c58``
      - 5,837
      - 826
      - 525
      - 0
-     - 7
+     - 54
    * - mld_cse_alane
      - 32
-     - ``420f62ea2118``
+     - ``fc2f3e8d9c58``
      - 6,081
      - 821
      - 381
      - 0
-     - 8
+     - 85
    * - mld_vpu shell
      - 1
      - ``420f62ea2118``
@@ -428,10 +430,10 @@ they are given for information beside the block figures.
      - 0
      - within the shell, as in its block (``derive_role_q`` into ``plan_total_q``)
    * - mld_cse
-     - ``51afed415b71``
-     - -103
-     - -14,298
-     - ``dl_first`` of the shell through the tap index ``dl0_index`` into the adder ``u_sum`` of every data-column mld_cse_wcol
+     - ``fc2f3e8d9c58``
+     - 389
+     - 0
+     - ``dl_row[0]`` of the shell through the FP conversion mld_cse_n2f into the adder ``u_abs`` of a data-column mld_cse_wcol
 
 The window sum lanes of mld_cse take their add selects (both read indexes,
 both zero flags, the data flag and the valid) from registers of their own.
@@ -448,14 +450,26 @@ joined netlists, outside the make targets, finds at least +500 ps on every
 path through an input of a lane and puts all 256 failing endpoints of the
 unit in the data-column mld_cse_wcol blocks.
 
-The worst path of the unit is now the tap index of the per-tile weight sums.
-``dl0_index`` (``dl_first[0] ? 0 : tap_index_q``) drives the index input of
-the 32 data-column mld_cse_wcol blocks from one NOR2x1 cell of the shell,
-which takes 717 ps, and with that slew the first inverter in each column
-takes 262 ps. The column block has +525 ps from its ports, so buffering the net
-may close the path. Forming the index a cycle early and registering a copy
-in every column, as in the window sum lanes, would take the net off the
-path. Neither has been tried, and no layout of mld_cse has been run.
+The tap index of the per-tile weight sums is registered in the same way.
+Every data column takes its own copy of ``dl0_index``
+(``dl_first[0] ? 0 : tap_index_q``), loaded from the index of the next
+cycle, so the column blocks see it in the same cycle as before
+(``make equiv-cse``, doc/verification.rst). The 64 flops carry the keep
+attribute, and the netlist of ``make synth-cse`` holds all of them. When the
+index was formed in the shell, one NOR2x1 cell drove the index inputs of the
+32 data columns and took 717 ps, and ``make synth-time-cse`` gave -103 ps
+(TNS -14,298 ps) on ``51afed415b71`` and -103.4 ps on ``0d50f8ace339``.
+On ``fc2f3e8d9c58`` it gives +388.9 ps with no failing endpoint, and
+``make synth-cse`` gives +722 ps for the shell (+658 ps before). The wide
+columns take ``out_index``, which drives two columns only.
+
+Before the change, an extra OpenSTA query of the joined netlists of
+``0d50f8ace339``, outside the make targets, took the worst path through the
+control inputs of the leaf blocks. Only the tap index was within 150 ps of
+failing (-103.4 ps on bit 0, +175.0 ps on bit 1), and the next was the first
+flag of the columns (``wc_first``, +656.3 ps). After the change the worst
+path of the whole unit has +388.9 ps, so no other net of the shell needed a
+copy. No layout of mld_cse as a whole has been run.
 
 The mld_chk row uses the block netlists of ``101592cca7fa``, on which the
 shell shares the tile-end work of its lanes. The RTL of mld_chk has not

@@ -59,6 +59,7 @@ Test command: `make lint test elab mutants proofs`
 | `make test-random-sweep FIRST=a LAST=b N=40` | a range of random seeds from one build, in parallel, with a pass or fail line per seed and a total |
 | `make proofs` | the SymbiYosys proofs of doc/verification.rst, failing on any proof that does not pass |
 | `make equiv-cse_win` | the proof that mld_cse_win with its add selects registered in the lanes matches its earlier form at its ports (doc/verification.rst) |
+| `make equiv-cse` | the proof that mld_cse with its tap index registered in every data column matches its earlier form (doc/verification.rst) |
 | `make mutants` | the planted test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, and the equivalence proofs of `dv/mutants/equivalent.tsv` for rows whose test passes; the run ends with the count of each result |
 | `make test-random SEED=7 N=60` | one seed of the random top-level regression (doc/verification.rst) |
 | `make coverage` | the tests of `make test` with Verilator line and branch coverage and the testbench's functional coverage, two at a time (`COV_JOBS`), each with a time limit, compared with the known-issues list and reported per unit (doc/verification.rst) |
@@ -94,8 +95,8 @@ beside it. Targets are the customer's figures.
 | Scratchpad feed rate with DMA and post-processor traffic | 1 row per cycle | 0.996 rows per cycle per feed port | `make test-spm_unit` |
 | Narrow PE, slow corner, 2.5 ns, before placement | no negative slack | +511 ps | `make syn-units` |
 | Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +386 ps | `make syn-units` |
-| Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 26 of 26 blocks synthesized on commit `420f62ea2118` (mld_rcv, mld_dma and the two mld_chk blocks on `101592cca7fa`), every timed block with positive slack (worst +38 ps, mld_cmd; wide array columns +40 and +41 ps, checker shell +78 ps and checker lane +344 ps with the shared tile-end work, mld_dma +525 ps with its store staging banks, mld_rcv +243 ps, mld_acc +127 ps, mld_vpu shell +338 ps, mld_feed +615 ps with the window stream parity, mld_saf +413 ps). mld_vpu_lanes, the input selects of the post-processor lanes, has no register and no path between its ports, so it is timed only within `make synth-time-vpu` | `make synth-<block>` |
-| Units timed whole from their block netlists, slow corner, before placement | no negative slack | mld_vpu +129 ps (on `420f62ea2118`), mld_chk +78 ps (on `101592cca7fa`, with the shared tile-end work), mld_cse -103 ps (on `51afed415b71`) on the unbuffered tap index of the weight sums (known issues); mld_pea not joined (known issues) | `make synth-time-vpu`, `make synth-time-chk`, `make synth-time-cse` |
+| Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 26 of 26 blocks synthesized on commit `420f62ea2118` (mld_rcv, mld_dma and the two mld_chk blocks on `101592cca7fa`, the five mld_cse blocks on `fc2f3e8d9c58`, with the mld_cse shell at +722 ps and mld_cse_win_lane at +716 ps), every timed block with positive slack (worst +38 ps, mld_cmd; wide array columns +40 and +41 ps, checker shell +78 ps and checker lane +344 ps with the shared tile-end work, mld_dma +525 ps with its store staging banks, mld_rcv +243 ps, mld_acc +127 ps, mld_vpu shell +338 ps, mld_feed +615 ps with the window stream parity, mld_saf +413 ps). mld_vpu_lanes, the input selects of the post-processor lanes, has no register and no path between its ports, so it is timed only within `make synth-time-vpu` | `make synth-<block>` |
+| Units timed whole from their block netlists, slow corner, before placement | no negative slack | mld_vpu +129 ps (on `420f62ea2118`), mld_chk +78 ps (on `101592cca7fa`, with the shared tile-end work), mld_cse +388.9 ps (on `fc2f3e8d9c58`, with the tap index of the weight sums registered in every data column; -103 ps before); mld_pea not joined (known issues) | `make synth-time-vpu`, `make synth-time-chk`, `make synth-time-cse` |
 | Layout of the units at both corners (doc/implementation.rst) | routed, no DRC, no negative slack | mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac, mld_vpu_wchk, mld_chk_lane, mld_cse_win_lane, mld_spm_bank, mld_rcv and mld_saf before its shadows pass. mld_saf with its shadows and mld_pea_col are not routed (table below) | `make pnr-<unit>` |
 
 The layout runs at the reduced size (8 rows by 11 columns, 64 KiB). A unit
@@ -186,7 +187,7 @@ Features not built or simplified:
 - The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile).
 - The magnitude weight check row keeps the errors of one stuck weight bit from cancelling over the passes of a tile, but two faulty weights in one column whose errors have opposite signs can still cancel on both weight check rows, across passes as within one.
 - The weight magnitude sum condition of the non-finite rule (doc/numerics.rst, Exceptions) was added to the model together with the checker change. Only `make test-chk_unit` and `make test-chk_full` have a case for it, against the testbench's own reference, so no test compares the model's form of that condition with the design.
-- `make synth-time-cse` gives -103 ps (TNS -14,298 ps) on commit `51afed415b71`. The tap index `dl0_index` of the per-tile weight sums drives the index inputs of the 32 data-column mld_cse_wcol blocks from one NOR2x1 cell (717 ps), because neither block was mapped with the load behind the black boxes. Buffering may close it, since the column block has +525 ps from its ports; a copy of the index registered in every column would remove it. Neither has been tried. The window sum read index, which gave -948 ps on `420f62ea2118`, is now registered in every lane. mld_pea cannot be timed this way, because its narrow and wide columns are blocks of one module that the netlists cannot tell apart, so the paths from its shell into the columns are timed only against the port budgets.
+- mld_pea cannot be timed as a whole from its block netlists like mld_vpu, mld_chk and mld_cse (`make synth-time-<unit>`), because its narrow and wide columns are blocks of one module that the netlists cannot tell apart, so the paths from its shell into the columns are timed only against the port budgets.
 - The checking logic takes 0.86 times the area of the 32 data columns it checks (396,463 against 459,189 um2, doc/implementation.rst, Area of the checking logic), so against a second copy of the data columns it saves only about a seventh of their area before that copy's compare logic. mld_cse, the window checks of mld_vpu and mld_chk take 84% of it.
 - The checker's two snapshot banks are enough only if every other checked tile end is at least ROWS+5 cycles from the one before it (37 at the full size, 13 at the reduced size), which follows from the pass rules of doc/pea.rst but is not proven. The bound assertion `walk_not_cut` checks it in `test-chk_unit` and `test-chk_full`, and it held in a top-level build with the checker's assertions bound, on five top-level tests and random seeds 6300 to 6319 (doc/verification.rst). `make test` does not bind them at the top level, because top_saf_force forces `chk_vrd_valid` on purpose and trips `verdict_has_end`.
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
