@@ -30,6 +30,11 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 $(addprefix pnr-hold-,$(PNR_UNITS)): pnr-hold-%:
 	@syn/pnr/hold_compare.sh $*
 
+# Write the abstract of a routed unit that a shell places, without routing it again
+.PHONY: $(addprefix pnr-abstract-,$(PNR_UNITS))
+$(addprefix pnr-abstract-,$(PNR_UNITS)): pnr-abstract-%:
+	@syn/pnr/run_unit.sh $* abstract
+
 # Count the cells of a unit, flat and by module
 .PHONY: $(addprefix pnr-cells-,$(PNR_UNITS))
 $(addprefix pnr-cells-,$(PNR_UNITS)): pnr-cells-%:

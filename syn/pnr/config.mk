@@ -21,8 +21,17 @@ MLD_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
 MLD_MACRO_LIBS = $(foreach m,$(MLD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
 # Load the abstracts of the routed units that a shell names in MLD_BLOCKS
-# The synthesis reads the slow corner view, so it leaves those modules as black boxes.
 MLD_BLOCK_DIRS = $(foreach b,$(MLD_BLOCKS),$(MLD_ROOT)/build/pnr/$(b)/results/$(PLATFORM)/$(b)/base)
+
+# Synthesize a shell without the block views and hand its netlist to the flow
+# The slang frontend keeps the RTL parameters on every block instance, and the hierarchy check of the flow refuses
+# them against the liberty view of a routed block. run_unit.sh therefore synthesizes the shell first with the RTL
+# blocks as black boxes (MLD_SHELL_PASS=netlist), strips the parameters and passes the netlist in MLD_NETLIST.
+ifeq ($(MLD_SHELL_PASS),netlist)
+MLD_BLOCK_DIRS =
+export SYNTH_BLACKBOXES = $(MLD_BLOCK_TOPS)
+endif
+export SYNTH_NETLIST_FILES = $(MLD_NETLIST)
 MLD_BLOCK_LEFS = $(foreach d,$(MLD_BLOCK_DIRS),$(wildcard $(d)/mld_*.lef))
 MLD_BLOCK_WC_LIBS = $(foreach d,$(MLD_BLOCK_DIRS),$(wildcard $(d)/mld_*_WC.lib))
 MLD_BLOCK_BC_LIBS = $(foreach d,$(MLD_BLOCK_DIRS),$(wildcard $(d)/mld_*_BC.lib))

@@ -28,11 +28,17 @@ if [ ! -f "${flow_home}/Makefile" ]; then
   exit 1
 fi
 
-# Refuse a shell whose routed blocks have no abstract yet
+# Stop early on request (MLD_LAST_STAGE=grt ends after global routing, netlist after a shell netlist)
+last="${MLD_LAST_STAGE:-}"
+
+# Refuse a shell whose routed blocks have no abstract yet, unless it stops after its netlist
 blocks=$(awk -F'=' '/^MLD_BLOCKS *=/ {print $2}' "syn/pnr/unit_${unit}.mk" 2> /dev/null || true)
 for block in ${blocks}; do
   block_top=$(awk -v u="${block}" '$1 == u {print $2; exit}' syn/pnr/units.txt)
   block_dir="${root}/build/pnr/${block}/results/asap7/${block}/base"
+  if [ "${last}" = "netlist" ]; then
+    continue
+  fi
   for view in "${block_top}.lef" "${block_top}_WC.lib" "${block_top}_BC.lib"; do
     if [ ! -s "${block_dir}/${view}" ]; then
       echo "[pnr] ${unit}: block ${block} has no ${view}, run make pnr-${block} first"
@@ -72,16 +78,63 @@ flow=(make -f "${flow_home}/Makefile" "DESIGN_CONFIG=${root}/syn/pnr/config.mk"
       "WORK_HOME=${work}" NUM_CORES=2)
 logs="${work}/logs/asap7/${unit}/base"
 reports="${work}/reports/asap7/${unit}/base"
+results="${work}/results/asap7/${unit}/base"
+
+write_abstract() {
+  echo "[pnr] ${unit}: writing the abstract"
+  if ! "${flow[@]}" do-generate_abstract > "${work}/abstract.log" 2>&1; then
+    echo "[pnr] ${unit}: abstract failed, see ${work}/abstract.log"
+    exit 1
+  fi
+  for view in "${top}.lef" "${top}_WC.lib" "${top}_BC.lib"; do
+    if [ ! -s "${results}/${view}" ]; then
+      echo "[pnr] ${unit}: ${view} missing after the abstract, see ${work}/abstract.log"
+      exit 1
+    fi
+  done
+}
+
+# Write only the abstract of a unit routed earlier (run_unit.sh <unit> abstract)
+if [ "${2:-}" = "abstract" ]; then
+  if [ ! -s "${results}/6_final.odb" ] || [ ! -s "${results}/6_final.spef" ] || [ ! -s "${work}/summary.txt" ]; then
+    echo "[pnr] ${unit}: no routed unit with a summary in ${work}"
+    exit 1
+  fi
+  write_abstract
+  exit 0
+fi
+
+start=$(date +%s)
+
+# Synthesize a shell with its blocks as black boxes of the RTL, then strip the block parameters
+# The flow reads the stripped netlist in place of its own synthesis, see config.mk.
+if [ -n "${blocks}" ]; then
+  MLD_BLOCK_TOPS=$(for block in ${blocks}; do awk -v u="${block}" '$1 == u {print $2}' syn/pnr/units.txt; done)
+  export MLD_BLOCK_TOPS
+  routed=$(for block in ${blocks}; do awk -v u="${block}" '$1 == u {print $2 ":" $3}' syn/pnr/units.txt; done)
+  netlist="${work}/netlist/results/asap7/${unit}/base/1_2_yosys.v"
+  echo "[pnr] ${unit}: netlist with black boxes ${MLD_BLOCK_TOPS//$'\n'/ } (0 s)"
+  if ! MLD_SHELL_PASS=netlist make -f "${flow_home}/Makefile" "DESIGN_CONFIG=${root}/syn/pnr/config.mk" \
+      "WORK_HOME=${work}/netlist" NUM_CORES=2 "${netlist}" >> "${work}/netlist.log" 2>&1; then
+    echo "[pnr] ${unit}: shell synthesis failed, see ${work}/netlist.log"
+    tail -20 "${work}/netlist.log"
+    exit 1
+  fi
+  cp "${netlist}" "${work}/shell.v"
+  # Compare the block parameters with those each block was routed with
+  if ! python3 syn/pnr/strip_block_params.py "${work}/shell.v" "${MLD_SRC}" ${routed}; then
+    echo "[pnr] ${unit}: block instances do not match their routed blocks"
+    exit 1
+  fi
+  export MLD_NETLIST="${work}/shell.v"
+  if [ "${last}" = "netlist" ]; then
+    echo "[pnr] ${unit}: stopped after the shell netlist as asked, no summary"
+    exit 0
+  fi
+fi
 
 # Run the flow stage by stage
-start=$(date +%s)
-results="${work}/results/asap7/${unit}/base"
-# Stop early on request (MLD_LAST_STAGE=grt ends after global routing)
-last="${MLD_LAST_STAGE:-}"
 stages=(synth floorplan place cts grt route "${logs}/6_report.log" "${results}/6_final.sdc")
-if [ -n "${blocks}" ]; then
-  stages=("${results}/1_2_yosys.v" "${stages[@]}")
-fi
 for stage in "${stages[@]}"; do
   name=$(basename "${stage}")
   echo "[pnr] ${unit}: ${name} ($(( $(date +%s) - start )) s)"
@@ -89,11 +142,6 @@ for stage in "${stages[@]}"; do
     echo "[pnr] ${unit}: ${name} failed, see ${work}/flow.log"
     tail -20 "${work}/flow.log"
     exit 1
-  fi
-  # Strip the parameters that Yosys leaves on block instances, because the netlist reader refuses them
-  if [ "${name}" = "1_2_yosys.v" ]; then
-    block_tops=$(for block in ${blocks}; do awk -v u="${block}" '$1 == u {print $2}' syn/pnr/units.txt; done)
-    python3 syn/pnr/strip_block_params.py "${stage}" ${block_tops} || exit 1
   fi
   if [ "${name}" = "${last}" ]; then
     echo "[pnr] ${unit}: stopped after ${name} as asked, no summary"
@@ -141,15 +189,5 @@ echo "[pnr] ${unit}: ${summary}"
 
 # Write the abstract of a unit that a shell places as a block
 if grep -qE "^MLD_BLOCKS *=.*\b${unit}\b" syn/pnr/unit_*.mk 2> /dev/null; then
-  echo "[pnr] ${unit}: writing the abstract"
-  if ! "${flow[@]}" do-generate_abstract > "${work}/abstract.log" 2>&1; then
-    echo "[pnr] ${unit}: abstract failed, see ${work}/abstract.log"
-    exit 1
-  fi
-  for view in "${top}.lef" "${top}_WC.lib" "${top}_BC.lib"; do
-    if [ ! -s "${results}/${view}" ]; then
-      echo "[pnr] ${unit}: ${view} missing after the abstract, see ${work}/abstract.log"
-      exit 1
-    fi
-  done
+  write_abstract
 fi
