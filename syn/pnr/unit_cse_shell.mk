@@ -1,0 +1,7 @@
+# Settings of the mld_cse shell
+
+# Place the window sum lanes, the checksum chain stages, the weight sum columns and the row sum lanes as blocks
+MLD_BLOCKS = cse_win_lane cse_cstage cse_wcol cse_alane
+
+# Power the blocks through their M5 and M6 straps, as in the mld_spm shell
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
