@@ -120,11 +120,17 @@ if [ -n "${blocks}" ]; then
     tail -20 "${work}/netlist.log"
     exit 1
   fi
-  cp "${netlist}" "${work}/shell.v"
+  cp "${netlist}" "${work}/shell.v.new"
   # Compare the block parameters with those each block was routed with
-  if ! python3 syn/pnr/strip_block_params.py "${work}/shell.v" "${MLD_SRC}" ${routed}; then
+  if ! python3 syn/pnr/strip_block_params.py "${work}/shell.v.new" "${MLD_SRC}" ${routed}; then
     echo "[pnr] ${unit}: block instances do not match their routed blocks"
     exit 1
+  fi
+  # Keep an unchanged netlist, so that a resumed run does not start the flow again
+  if cmp -s "${work}/shell.v.new" "${work}/shell.v"; then
+    rm "${work}/shell.v.new"
+  else
+    mv "${work}/shell.v.new" "${work}/shell.v"
   fi
   export MLD_NETLIST="${work}/shell.v"
   if [ "${last}" = "netlist" ]; then
