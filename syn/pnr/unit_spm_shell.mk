@@ -7,3 +7,8 @@ MLD_BLOCKS = spm_bank
 # The default grid reaches macros on M4 only, where the fakeram pins are, and a routed block has its power
 # pins on M5 and M6.
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+
+# Place the banks as a fixed array instead of running the macro placer
+# The macro placer clusters the flat shell netlist first, and it had not finished that after 44 minutes
+# (10 minutes of processor time) on the loaded machine.
+export MACRO_PLACEMENT_TCL = $(MLD_ROOT)/syn/pnr/place_spm_banks.tcl
