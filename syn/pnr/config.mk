@@ -59,5 +59,14 @@ export PLACE_DENSITY = $(MLD_DENSITY)
 
 export NUM_CORES = 2
 
+# Route a block of a shell up to M5 only, with its power pins on M5
+# The abstract of a routed block obstructs every layer that the block uses, and the shell grid reaches the block
+# from M6. The bank routed up to M7 with its power pins on M6 stopped the shell grid (PDN-0006).
+MLD_SHELL_OF = $(shell grep -lE '^MLD_BLOCKS *=.*\b$(MLD_UNIT)\b' $(MLD_ROOT)/syn/pnr/unit_*.mk 2> /dev/null)
+ifneq ($(MLD_SHELL_OF),)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+
 # Add a unit's own settings where it has them
 -include $(MLD_ROOT)/syn/pnr/unit_$(MLD_UNIT).mk
