@@ -35,6 +35,12 @@ $(addprefix pnr-hold-,$(PNR_UNITS)): pnr-hold-%:
 $(addprefix pnr-abstract-,$(PNR_UNITS)): pnr-abstract-%:
 	@syn/pnr/run_unit.sh $* abstract
 
+# Check that the power grid of a shell reaches every block, after the floorplan of the shell
+.PHONY: $(addprefix pnr-power-,$(PNR_UNITS))
+$(addprefix pnr-power-,$(PNR_UNITS)): pnr-power-%:
+	@MLD_PDN_DB=$(BUILD)/pnr/$*/results/asap7/$*/base/2_4_floorplan_pdn.odb \
+	  openroad -exit -no_init -threads 1 syn/pnr/block_power.tcl 2>&1 | grep '^mld:'; exit $${PIPESTATUS[0]}
+
 # Count the cells of a unit, flat and by module
 .PHONY: $(addprefix pnr-cells-,$(PNR_UNITS))
 $(addprefix pnr-cells-,$(PNR_UNITS)): pnr-cells-%:
