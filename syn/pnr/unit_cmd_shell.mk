@@ -3,7 +3,6 @@
 # Place the planner and the descriptor check as blocks
 MLD_BLOCKS = cmd_plan cmd_val
 
-# Power the blocks through their M5 and M6 straps
-# The default grid reaches macros on M4 only, where the fakeram pins are, and a routed block has its power
-# pins on M5 and M6.
+# Power the blocks from M6 straps through their M5 pins
+# The default grid reaches macros on M4 only, where the fakeram pins are.
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
