@@ -1047,11 +1047,10 @@ leaves have no parameters, so they are the same at both sizes.
      - 32
      - 6,081
 
-The shells of mld_chk, mld_vpu and mld_cse, with their leaves as macros,
-have not been laid out. The stock flow builds such a block only from leaf
-abstracts that it has routed first, and only mld_cse_wcol, mld_cse_alane,
-mld_cse_cstage, mld_cse_win_lane, mld_vpu_wmac, mld_chk_lane and
-mld_vpu_wchk of these leaves have been routed so far.
+The shells of mld_chk, mld_vpu and mld_cse place their leaves as blocks,
+in the same way as the shells of mld_spm, mld_dma, mld_cmd and mld_feed
+(``chk_shell``, ``vpu_shell`` and ``cse_shell``, Units laid out by blocks,
+below). None of these three shells has been laid out.
 
 The table below was measured with ``make pnr-<unit>``. Slack is in ps,
 area in um2 and runtime is the wall time of the flow on a shared machine.
@@ -1408,33 +1407,183 @@ A shell names its blocks in ``MLD_BLOCKS`` in its own
 writes the block abstract with the flow's ``generate_abstract`` step, which
 gives a LEF view and a timing model for each corner
 (``<top>.lef``, ``<top>_WC.lib`` and ``<top>_BC.lib`` under
-``build/pnr/<block>/results/``). ``make pnr-<shell>`` stops at once when an
-abstract is missing. The template loads the abstracts with the RAM macros,
-each timing model in its own corner, so that synthesis leaves every block
-as a black box. A routed block has its power pins on M5 and M6, so the
-shells use the ``BLOCKS_grid_strategy.tcl`` power grid of the platform
-instead of the default grid, which reaches macro pins on M4 only. You must
+``build/pnr/<block>/results/``). A block that was routed before a shell
+named it has no abstract, and ``make pnr-abstract-<block>`` writes it from
+the routed database in ``build/pnr/<block>/`` without routing it again.
+``make pnr-<shell>`` stops at once when an abstract is missing. The template
+loads the abstracts with the RAM macros, each timing model in its own
+corner. A block is routed up to M5 with the block grid of the platform
+(``BLOCK_grid_strategy.tcl``), which puts its power pins on M5, and the
+shells use the ``BLOCKS_grid_strategy.tcl`` grid, whose M6 straps connect
+to those pins. The default grid reaches macro pins on M4 only. You must
 route every block of a shell before the shell, for example
 ``make pnr-spm_bank`` and then ``make pnr-spm_shell``.
 
-No shell can be laid out with the stock synthesis yet. The shell run
-(``syn/pnr/run_unit.sh spm_shell``, the script of ``make pnr-spm_shell``)
-on commit ``c7debb4b5198``, with the routed bank, stopped in the first
-synthesis step (``1_1_yosys_canonicalize``) with the Yosys error
-``Module `mld_spm_bank' referenced in module `mld_spm' in cell
-`g_bank[15].u_bank' does not have a parameter named 'lane'``. The slang
-frontend keeps the parameters of the RTL module on every black-box
-instance, and the liberty view of the block declares none, so the
-hierarchy check of the flow refuses them before any user script runs. The
-same parameters would also stop the netlist reader of OpenROAD, which
-refused a one-cell netlist with instance parameters.
-``syn/pnr/strip_block_params.py`` removes them from the shell netlist after
-synthesis, and it removed those of all 16 banks from a Yosys netlist of
-mld_spm with the banks left as black boxes. A shell therefore needs one of
-two changes before it can run: its netlist is synthesized outside the flow
-with the blocks as black boxes, stripped and handed in with
-``SYNTH_NETLIST_FILES``, or every block gets a wrapper without parameters
-in the RTL.
+The stock synthesis cannot build a shell against the block views. The slang
+frontend keeps the parameters of the RTL module on every black-box instance,
+and the liberty view of a routed block declares none, so the hierarchy check
+at the start of the flow stops with ``Module `mld_spm_bank' referenced in
+module `mld_spm' in cell `g_bank[15].u_bank' does not have a parameter named
+'lane'``. ``syn/pnr/run_unit.sh`` therefore synthesizes a shell in its own
+pass, and no RTL is changed for it:
+
+1. The synthesis of the flow runs in ``build/pnr/<shell>/netlist/`` without
+   the block views, with the RTL modules of the blocks as black boxes
+   (``SYNTH_BLACKBOXES``).
+2. ``syn/pnr/strip_block_params.py`` compares the parameters of every block
+   instance with those its block was routed with (``syn/pnr/units.txt``, or
+   the RTL default), removes them and writes ``build/pnr/<shell>/shell.v``.
+   It fails when a value differs, when a block has no instance or when an
+   instance keeps its parameters.
+3. The flow of the shell reads ``shell.v`` in place of its own synthesis
+   (``SYNTH_NETLIST_FILES``) and loads the block views from the floorplan on.
+
+Set ``MLD_LAST_STAGE=netlist`` to stop after the shell netlist. That stop
+needs no routed block, so you can check the synthesis of a shell while its
+blocks are still being routed.
+
+The shell netlists were built with ``MLD_LAST_STAGE=netlist make
+pnr-<shell>`` from the RTL of commit ``0d50f8ace339``. Every block
+instance had exactly the parameters of its routed block. Cells and area are
+those of the shell's own logic, from the synthesis report of the netlist
+pass, without the blocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shell
+     - Blocks
+     - Cells
+     - Area (um2)
+   * - ``spm_shell``
+     - 16 mld_spm_bank
+     - 33,945
+     - 3,766
+   * - ``dma_shell``
+     - mld_dma_xchk, mld_dma_stage, mld_dma_r
+     - 21,448
+     - 3,012
+   * - ``cmd_shell``
+     - mld_cmd_plan, mld_cmd_val
+     - 22,737
+     - 3,136
+   * - ``feed_shell``
+     - mld_feed_wld, mld_feed_row, mld_feed_win
+     - 4,858
+     - 613
+
+``MLD_LAST_STAGE=place make pnr-spm_shell`` with the routed bank of
+``build/pnr/spm_bank`` made a die of 603.8 um on a side at 45%
+utilization (359,442 um2 of core, 158,108 um2 of it in the 16 banks and
+3,779 um2 in the cells of the shell). The macro placer of the flow clusters
+the flat shell netlist before it places anything, and it had not finished
+that after 44 minutes (10 minutes of processor time) on the loaded machine.
+``syn/pnr/place_spm_banks.tcl`` now places the banks as a fixed 4 by 4
+array with channels of 40.4 um between them and around them, so the macro
+placer skips them (``MACRO_PLACEMENT_TCL`` in ``unit_spm_shell.mk``).
+
+The power grid then stopped the run with ``[ERROR PDN-0006] VSS on M6 is
+blocked by obstructions on M7 for g_bank\[0\].u_bank``. The bank was routed
+with the default grid, which puts its power pins on M6, and with signals up
+to M7. Its abstract obstructs every layer that the bank uses, M1 to M7, over
+the whole bank, so the shell grid cannot reach those pins from any layer.
+The hierarchical examples of the flow route a block up to M5 with the block grid
+of the platform (``BLOCK_grid_strategy.tcl``, power pins on M5), and the
+shell grid connects its M6 straps to those pins. The template now does the
+same for every unit that a shell names in ``MLD_BLOCKS``. The bank, the
+leaves of mld_chk, mld_vpu and mld_cse, and the blocks of mld_dma, mld_cmd
+and mld_feed were routed before this change, so each must be routed again
+before its shell can be laid out, and its routing resources shrink from six
+to four layers.
+
+To check the shell side of this change, the bank was taken through its
+floorplan alone with the block settings (``MLD_LAST_STAGE=floorplan make
+pnr-spm_bank``), and its abstract was written from that floorplan
+(``ABSTRACT_SOURCE=2_floorplan`` with the flow's ``do-generate_abstract``).
+It obstructs M1 to M5, has its power pins on M5 and keeps the size of
+99.4 um. With it the shell grid was built without an error, and ``make
+pnr-power-spm_shell`` (``syn/pnr/block_power.tcl``) counted at least 748
+M5 to M6 vias of each supply net over every bank. The grid step left out
+135 VDD vias along the lower edges of three bank rows (PDN-0110). The timing
+model of such an abstract has no wire parasitics, so the placement below
+checks the flow and not the timing of the shell.
+
+The placement of the shell was then run with that bank
+(``MLD_LAST_STAGE=place``, resumed with ``syn/pnr/run_unit.sh spm_shell``
+after the floorplan). The global placement without pins took 407
+iterations, 1,602 s and 0.70 GB, and grew the cell area of the shell to
+4,309 um2. The pin placer put the 2,788 ports on M4 and M5 in 25,092 slots
+(11%), with 765,069 um of port net length, because the ports are spread
+along the 2.4 mm perimeter of the die and the logic sits in the channels between
+the banks. The second global placement, the repair and the detailed
+placement had not finished when this was written, so no placement density,
+timing or congestion of the shell has been read.
+
+The full route of ``spm_shell`` has not been run. It is estimated from the
+units above, not measured. The shell has 33,945 cells of its own, about as
+many as the 31,547 instances of mld_pea_col, whose first detailed-route
+pass reached 7.65 GB at 70%. Its cells lie in the channels between the
+banks, at 2% of the free core area, so the router meets little congestion,
+but the nets are long: each bank takes 128 bits of write data and returns
+128 bits of read data to registers of the shell. Plan for about 8 GB and,
+at about 30,000 cells an hour, one to two hours of detailed routing on a
+quiet machine, with about half an hour for the stages before it. Each bank
+must first be routed again with the block settings, which took 5,862 s and
+2.5 GB at up to M7.
+
+The shells of mld_chk, mld_vpu and mld_cse take the same route, with their
+leaves as blocks. The leaves declare no parameters, so the netlist pass has
+nothing to compare, and it strips only the include constants that the
+frontend lists on every instance. ``make pnr-abstract-<leaf>`` wrote the
+abstracts of the seven routed leaves from copies of their routed databases.
+mld_chk_lane, mld_cse_win_lane, mld_vpu_wmac and mld_vpu_wchk obstruct M1
+to M7 like the bank, and mld_cse_cstage, mld_cse_wcol and mld_cse_alane
+obstruct M1 to M6, and all of them have their power pins on M6. Every leaf
+must therefore be routed again with the block settings before its shell.
+
+The table gives the leaves at the reduced size and the die that the
+template will make at 45% utilization, the square root of the block and
+shell area over 0.45 plus the 2 um margins. This formula gives the
+603.8 um of ``spm_shell``. The leaf dies are those of the routed leaves,
+which a route up to M5 can change, and that of mld_vpu_lane (86.3 um) is
+from the floorplan of an attempt that was not finished.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shell
+     - Leaves as blocks
+     - Block area (um2)
+     - Shell cells
+     - Expected die (um)
+   * - ``chk_shell``
+     - 11 mld_chk_lane
+     - 32,184
+     - 137,349 (18,797 um2)
+     - 341
+   * - ``vpu_shell``
+     - 9 mld_vpu_lane, 9 mld_vpu_wmac, 8 mld_vpu_wchk
+     - 149,560
+     - not measured
+     - at least 581
+   * - ``cse_shell``
+     - 8 mld_cse_win_lane, 8 mld_cse_cstage, 10 mld_cse_wcol, 8 mld_cse_alane
+     - 118,955
+     - 31,330 (4,361 um2)
+     - 528
+
+Without the cells of the shell, the die is a lower bound. The netlist pass
+of ``chk_shell`` took 43 minutes and 0.77 GB on the loaded machine, after a
+first attempt had been stopped by the kernel when the machine ran out of
+memory. That of ``cse_shell`` took 417 s and 0.27 GB. @@VPU@@
+
+The mld_chk shell holds 137,349 cells of its own at the reduced size, more
+than twice the 60,000 cells that fill the memory of the machine in detailed
+routing, so ``chk_shell`` cannot be routed here as it stands, even with
+routed lanes. It has to be split further before the shell route is tried. Its
+submodules mld_chk_row, the two mld_chk_walk and mld_chk_dump are the
+candidates, and their sizes at the reduced size have not been measured.
+
 
 ``make pnr-cells-<unit>`` synthesizes a unit twice at the slow corner, once
 flat, as the layout flow does, and once with every module mapped on its
@@ -1508,7 +1657,8 @@ The causes of size differ by unit.
   three streams) is the next block to split off if it does not route.
 
 The blocks of mld_dma, mld_cmd and mld_feed are not repeated, and each is
-laid out once. None of them and none of their shells has been run yet.
+laid out once. None of them has been laid out, and their shells have been
+run only up to the netlist (above).
 mld_acc is laid out whole with ``make pnr-acc`` and has not been run.
 
 mld_spm_bank takes ``ROW_W=8`` at the reduced size, 256 rows of one 128-bit
