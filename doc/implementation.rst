@@ -1515,9 +1515,13 @@ iterations, 1,602 s and 0.70 GB, and grew the cell area of the shell to
 4,309 um2. The pin placer put the 2,788 ports on M4 and M5 in 25,092 slots
 (11%), with 765,069 um of port net length, because the ports are spread
 along the 2.4 mm perimeter of the die and the logic sits in the channels between
-the banks. The second global placement, the repair and the detailed
-placement had not finished when this was written, so no placement density,
-timing or congestion of the shell has been read.
+the banks. In the second global placement the timing-driven step found a
+worst slack of -500 ps, and its trial repair inserted 16,633 buffers on
+5,724 nets and grew the shell by 10,971 cells and 1,564 um2 (39% of its
+cell area), which shows how long the nets between the die edge, the channels and the
+banks are. The run was stopped there for time, after 9 minutes of that
+placement, so the repair after placement, the detailed placement, the
+congestion and the timing of the shell have not been read.
 
 The full route of ``spm_shell`` has not been run. It is estimated from the
 units above, not measured. The shell has 33,945 cells of its own, about as
@@ -1575,7 +1579,13 @@ from the floorplan of an attempt that was not finished.
 Without the cells of the shell, the die is a lower bound. The netlist pass
 of ``chk_shell`` took 43 minutes and 0.77 GB on the loaded machine, after a
 first attempt had been stopped by the kernel when the machine ran out of
-memory. That of ``cse_shell`` took 417 s and 0.27 GB. @@VPU@@
+memory. That of ``cse_shell`` took 417 s and 0.27 GB. That of
+``vpu_shell`` stopped in the memory check of the flow (``Synthesized
+memory size 4096 exceeds SYNTH_MEMORY_MAX_BITS``), because the dump queue
+of mld_vpu_dump is an ``mld_fifo`` of 16 entries of 521 bits (8,336 bits)
+in flops, over the 4,096 bits that the template allows. Either the queue
+moves behind ``mld_ram_sp`` or ``unit_vpu_shell.mk`` raises the limit;
+neither has been done, so the shell cells of ``vpu_shell`` are not known.
 
 The mld_chk shell holds 137,349 cells of its own at the reduced size, more
 than twice the 60,000 cells that fill the memory of the machine in detailed

@@ -111,7 +111,7 @@ been synthesized at the reduced size.
 | mld_rcv | 12,361 | whole | passes on the third run (17,305 cells after layout, commit `cb28d5302afa`), with the 20 ps hold margin; the second attempt had failed hold at the fast corner by 6.1 ps |
 | mld_pea | 11 columns of about 26,000 | by column (mld_pea_col, ROWS=8) and by PE | mld_pe_narrow and mld_pe_wide pass; mld_pea_col was killed at 2,370 violations when the machine ran out of memory; the shell was not run |
 | mld_chk | 476,232 before its tile-end work was shared | by leaves (11 mld_chk_lane) and the shell (chk_shell) | mld_chk_lane passes (9,940 cells after layout, on `ae953b6cf12d`) but was routed up to M7, so the shell grid cannot reach it and it must be routed again; the shell netlist holds 137,349 cells of its own, too many to route here, and the shell was not laid out |
-| mld_vpu | 516,537 in the full-size shell alone | by leaves (9 mld_vpu_lane, 9 mld_vpu_wmac, 8 mld_vpu_wchk) and the shell (vpu_shell) | mld_vpu_wmac and mld_vpu_wchk pass but were routed up to M7 and must be routed again; mld_vpu_lane has not been laid out; the shell was not run |
+| mld_vpu | 516,537 in the full-size shell alone | by leaves (9 mld_vpu_lane, 9 mld_vpu_wmac, 8 mld_vpu_wchk) and the shell (vpu_shell) | mld_vpu_wmac and mld_vpu_wchk pass but were routed up to M7 and must be routed again; mld_vpu_lane has not been laid out; the shell netlist stops in the flow's memory check on the 8,336-bit dump queue of mld_vpu_dump, which is in flops, and the shell was not laid out |
 | mld_cse | about 1.31 million at full size | by leaves (8 mld_cse_win_lane, 8 mld_cse_cstage, 10 mld_cse_wcol, 8 mld_cse_alane) and the shell (cse_shell) | mld_cse_alane, mld_cse_cstage, mld_cse_wcol (on its second run, with the 20 ps hold margin) and mld_cse_win_lane (with its registered add selects) pass but were routed up to M7 and must be routed again; the shell netlist holds 31,330 cells of its own, and the shell was not laid out |
 | mld_spm | 63,202 | by its 16 banks (mld_spm_bank, 8 macros each) as blocks, and the shell | mld_spm_bank passes but was routed up to M7, and its power pins on M6 stop the shell grid (PDN-0006); the shell (33,945 cells, die of 603.8 um) runs through synthesis and the placement of the banks; with a bank abstract taken from the bank floorplan under the block settings, its grid reaches every bank and its pins and first global placement were placed, and the rest of its placement was not finished |
 | mld_dma | 56,717 with its store staging banks (85,838 before) | by the transfer check, the store staging and the read channel as blocks, and the shell | the shell netlist (21,448 cells) is built against black boxes of the blocks; no block has been laid out with the block settings |
@@ -192,7 +192,7 @@ Features not built or simplified:
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
-- Only mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac, mld_vpu_wchk, mld_chk_lane, mld_cse_win_lane, mld_spm_bank and mld_rcv pass their layouts, so `make pnr` fails on the other units. The template repairs hold with 20 ps to spare, which took mld_cse_wcol from -1.2 ps to +16.2 ps and mld_rcv from -6.1 ps to +17.1 ps at the fast corner. `make pnr-pea_col` (commit `420f62ea2118`) was killed in its first detailed-route pass (2,370 violations at 70%) when the machine ran out of memory. mld_dma, mld_cmd and mld_feed are split into blocks and shells in `syn/pnr/units.txt` but none of their blocks has been laid out, and mld_acc has not been laid out whole. No shell has been laid out. A shell is now synthesized against black boxes of its blocks and handed to the flow as a netlist, and the netlists of spm_shell, dma_shell, cmd_shell and feed_shell build (`MLD_LAST_STAGE=netlist make pnr-<shell>`). spm_shell stops in its power grid (PDN-0006), because mld_spm_bank was routed with signals up to M7 and its power pins on M6, and its abstract obstructs M1 to M7 over the whole bank. The template now routes every block of a shell up to M5 with its power pins on M5, so mld_spm_bank, the leaves of mld_chk, mld_vpu and mld_cse and the blocks of mld_dma, mld_cmd and mld_feed must be routed again before their shells (doc/implementation.rst, Units laid out by blocks). The shell of mld_chk holds 137,349 cells of its own at the reduced size, more than twice what the machine routes, so it must be split further. mld_vpu_lane is in the unit list but has not been laid out.
+- Only mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac, mld_vpu_wchk, mld_chk_lane, mld_cse_win_lane, mld_spm_bank and mld_rcv pass their layouts, so `make pnr` fails on the other units. The template repairs hold with 20 ps to spare, which took mld_cse_wcol from -1.2 ps to +16.2 ps and mld_rcv from -6.1 ps to +17.1 ps at the fast corner. `make pnr-pea_col` (commit `420f62ea2118`) was killed in its first detailed-route pass (2,370 violations at 70%) when the machine ran out of memory. mld_dma, mld_cmd and mld_feed are split into blocks and shells in `syn/pnr/units.txt` but none of their blocks has been laid out, and mld_acc has not been laid out whole. No shell has been laid out. A shell is now synthesized against black boxes of its blocks and handed to the flow as a netlist, and the netlists of spm_shell, dma_shell, cmd_shell and feed_shell build (`MLD_LAST_STAGE=netlist make pnr-<shell>`). spm_shell stops in its power grid (PDN-0006), because mld_spm_bank was routed with signals up to M7 and its power pins on M6, and its abstract obstructs M1 to M7 over the whole bank. The template now routes every block of a shell up to M5 with its power pins on M5, so mld_spm_bank, the leaves of mld_chk, mld_vpu and mld_cse and the blocks of mld_dma, mld_cmd and mld_feed must be routed again before their shells (doc/implementation.rst, Units laid out by blocks). The shell of mld_chk holds 137,349 cells of its own at the reduced size, more than twice what the machine routes, so it must be split further. The netlist of vpu_shell stops in the flow's memory check (SYNTH_MEMORY_MAX_BITS of 4,096), because the dump queue of mld_vpu_dump is 16 entries of 521 bits in flops. mld_vpu_lane is in the unit list but has not been laid out.
 - `make coverage` has not run to its end in one pass. Started on commit `7493e2b` with two tests at a time on a machine at a load of about 20, its full-size top-level build (about 300 MB of C++ with coverage) could not compile in the time, so it was stopped in its build, and 17 of the 121 tests then ran with `make cov-<test>` on its reduced builds, all passing (list and figures in doc/verification.rst). On them rcv (87.9% of lines) and saf (89.4% of lines) are below 90%, every other unit meets 90% of lines and of branches, and 185 of 241 functional bins are hit. The report fails on these two units, on the 56 bins not hit, and on three excluded pairs of INT8 with an FP format that refused jobs hit in that run. The testbench now counts a job refused with FORMAT outside the format crosses, which has not been run with coverage. top_perf_256 and the three window force tests did not run, because their builds were stopped.
 - fault_smoke simulates a Yosys netlist of one PE in kyupy, and the model and gate-level tests simulate no RTL, so `make coverage` gets no line or branch data from them. pea_unit runs its binary three times in one folder, so under coverage its data is that of the last run that wrote `coverage.dat`.
 - top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
