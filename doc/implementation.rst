@@ -1443,8 +1443,9 @@ needs no routed block, so you can check the synthesis of a shell while its
 blocks are still being routed.
 
 The shell netlists were built with ``MLD_LAST_STAGE=netlist make
-pnr-<shell>`` from the RTL of commit ``0d50f8ace339``. Every block
-instance had exactly the parameters of its routed block. Cells and area are
+pnr-<shell>`` from the RTL of commit ``0d50f8ace339``, which the later
+commits of the layout scripts leave unchanged. Every block instance had the
+parameters that ``syn/pnr/units.txt`` gives its block. Cells and area are
 those of the shell's own logic, from the synthesis report of the netlist
 pass, without the blocks.
 
