@@ -16,7 +16,8 @@ TESTS += common_fifo
 test-common_fifo:
 	@scripts/run_test.sh common_fifo bash -c "rm -rf $(BUILD)/common/fifo && mkdir -p $(BUILD)/common/fifo && \
 	  $(VERILATOR) $(VTBFLAGS) --Mdir $(BUILD)/common/fifo --top-module mld_fifo_tb \
-	  rtl/common/mld_fifo.v dv/spm/mld_fifo_tb.sv > $(BUILD)/common/fifo/build.log && \
+	  rtl/common/mld_fifo.v rtl/common/mld_ram_dp.v rtl/common/mld_fifo_ram.v \
+	  rtl/common/mld_fifo_ram_chk_bind.sv dv/spm/mld_fifo_tb.sv > $(BUILD)/common/fifo/build.log && \
 	  $(BUILD)/common/fifo/Vmld_fifo_tb +verilator+rand+reset+2 +verilator+seed+3"
 
-LINT_TOPS += mld_rst_sync mld_fifo mld_secded_enc mld_secded_dec mld_ram_sp
+LINT_TOPS += mld_rst_sync mld_fifo mld_secded_enc mld_secded_dec mld_ram_sp mld_ram_dp mld_fifo_ram

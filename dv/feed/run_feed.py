@@ -242,7 +242,8 @@ def write_case(case_dir, image, tiles, poison):
 
 
 def build_sim():
-    sources = ['rtl/common/mld_fifo.v'] + sorted(
+    sources = ['rtl/common/mld_fifo.v', 'rtl/common/mld_ram_dp.v', 'rtl/common/mld_fifo_ram.v',
+               'rtl/common/mld_fifo_ram_chk_bind.sv'] + sorted(
         os.path.join(d, name) for d in ('rtl/feed', 'rtl/cse') for name in os.listdir(os.path.join(ROOT, d))
         if name.endswith('.v') or name.endswith('.sv'))
     command = ['verilator', '--binary', '--timing', '--assert', '-Wno-fatal', '-Irtl/include',

@@ -195,7 +195,7 @@ module mld_feed_row (
       .count(info_count)
   );
 
-  mld_fifo #(
+  mld_fifo_ram #(
       .WIDTH(RSP_W),
       .DEPTH(MLD_FEED_RDQ)
   ) u_data (

@@ -156,7 +156,7 @@ module mld_feed_win (
       .count(beat_count)
   );
 
-  mld_fifo #(
+  mld_fifo_ram #(
       .WIDTH(RSP_W),
       .DEPTH(MLD_FWIN_RDQ)
   ) u_data (
