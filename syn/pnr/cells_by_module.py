@@ -31,7 +31,7 @@ def parse(path):
             modules[name]["cells"] += count
             if kind.startswith(("DFF", "DHL", "DLL", "ASYNC_DFF")):
                 modules[name]["flops"] += count
-        elif kind.startswith("fakeram7_"):
+        elif kind.startswith(("fakeram7_", "fakeregfile_")):
             modules[name]["macros"] += count
         else:
             modules[name]["children"].append((kind, count))

@@ -42,7 +42,7 @@ for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_21112
   fi
   libs+=("${out}/lib/${name}.lib")
 done
-macro_libs=("${libdir}"/fakeram7_*.lib)
+macro_libs=("${libdir}"/fakeram7_*.lib "${libdir}"/fakeregfile_*.lib)
 slang_args="-I ${out}/src/rtl/include -D SYNTHESIS -D MLD_ASAP7_MACROS --ignore-assertions --keep-hierarchy --top ${top}"
 if [ "${params}" != "-" ]; then
   for p in ${params//,/ }; do
@@ -81,7 +81,7 @@ if ! (ulimit -v 6000000; yosys -q -l "${out}/flat.log" -s "${out}/flat.ys" > /de
   exit 1
 fi
 flat_cells=$(awk '/ cells$/ {print $1; exit}' "${out}/flat.rpt")
-flat_macros=$(awk '$NF ~ /^fakeram7_/ {n += $1} END {print n + 0}' "${out}/flat.rpt")
+flat_macros=$(awk '$NF ~ /^fake(ram7|regfile)_/ {n += $1} END {print n + 0}' "${out}/flat.rpt")
 if [ -z "${flat_cells}" ]; then
   echo "[cells] ${unit}: cell count missing in ${out}/flat.rpt"
   exit 1

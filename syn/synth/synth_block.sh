@@ -60,7 +60,7 @@ for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_21112
 done
 macro_libs=()
 macro_names=()
-for lib in "${libdir}"/fakeram7_*.lib; do
+for lib in "${libdir}"/fakeram7_*.lib "${libdir}"/fakeregfile_*.lib; do
   macro_libs+=("${lib}")
   macro_names+=("$(basename "${lib}" .lib)")
 done

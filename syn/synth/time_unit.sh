@@ -53,7 +53,7 @@ mkdir -p "${out}"
 echo "[time] ${unit}: timing ${top} from ${#netlists[@]} netlists of commit ${commits[0]}"
 start=$(date +%s)
 cat > "${out}/sta.tcl" <<TCL
-foreach lib [glob build/synth/lib/*.lib ${flow_home}/platforms/asap7/lib/NLDM/fakeram7_*.lib] { read_liberty \$lib }
+foreach lib [glob build/synth/lib/*.lib ${flow_home}/platforms/asap7/lib/NLDM/fakeram7_*.lib ${flow_home}/platforms/asap7/lib/NLDM/fakeregfile_*.lib] { read_liberty \$lib }
 foreach netlist {${netlists[*]}} { read_verilog \$netlist }
 link_design ${top}
 source syn/pnr/constraint.sdc
