@@ -158,6 +158,42 @@ pass, each with the buffer select, slot and pass flags of its own pass. The
 check stage forms the skip bits of the check rows from its own pass's data
 rows, because the lane flags of mld_cse already follow the next pass by then.
 
+Read data queues
+----------------
+
+Each of the three streams (weight loader, row unit, window stream) keeps its
+scratchpad responses in a read data queue ``u_data`` of 8 words of 528 bits
+(512 data bits and 16 poison bits). The scratchpad response has no ready, so
+each stream reserves an entry before it sends a read and counts reads in
+flight or queued against the depth of 8.
+
+The queue is an ``mld_fifo_ram`` with the ports and timing of ``mld_fifo``.
+A word pushed into an empty queue is at the output in the next cycle, and one
+push and one pop can be made in every cycle. The head word and the word
+behind it are held in flops, and the other six entries are held in an
+``mld_ram_dp`` one-write one-read RAM. When the two output flops cannot take
+a pushed word, it is written into the RAM and read back two cycles before
+the flops need it, which hides the one-cycle read latency of the RAM. In the
+ASAP7 build the RAM of each queue is 12 fakeregfile_32x46 macros (36 in the
+unit), and otherwise it is a behavioural model. The areas are listed in
+doc/implementation.rst (Feed read data queues).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of ``mld_fifo_ram``
+     - Entries
+     - Held in
+   * - Output queue
+     - 2
+     - flops, head word at ``out_data``
+   * - Word in flight
+     - 0 or 1
+     - RAM output, written into the output queue in the next cycle
+   * - RAM
+     - up to ``DEPTH - 2``
+     - ``mld_ram_dp``
+
 Credits
 -------
 

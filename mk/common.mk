@@ -15,7 +15,7 @@ TESTS += common_fifo
 .PHONY: test-common_fifo
 test-common_fifo:
 	@scripts/run_test.sh common_fifo bash -c "rm -rf $(BUILD)/common/fifo && mkdir -p $(BUILD)/common/fifo && \
-	  $(VERILATOR) $(VTBFLAGS) --Mdir $(BUILD)/common/fifo --top-module mld_fifo_tb \
+	  $(VERILATOR) $(VTBFLAGS) --Mdir $(BUILD)/common/fifo --top-module mld_fifo_tb -DMLD_FIFO_TB_RAM \
 	  rtl/common/mld_fifo.v rtl/common/mld_ram_dp.v rtl/common/mld_fifo_ram.v \
 	  rtl/common/mld_fifo_ram_chk_bind.sv dv/spm/mld_fifo_tb.sv > $(BUILD)/common/fifo/build.log && \
 	  $(BUILD)/common/fifo/Vmld_fifo_tb +verilator+rand+reset+2 +verilator+seed+3"

@@ -19,11 +19,21 @@ module mld_fifo_tb;
   int stream_cycles = 0;
   int stream_pops[10];
 
+  // Leave the RAM FIFO out of netlist runs, which model no register file macro
+`ifdef MLD_FIFO_TB_RAM
+  localparam int SHAPES = 5;
+  localparam int RAM_KINDS = 2;
+`else
+  localparam int SHAPES = 4;
+  localparam int RAM_KINDS = 1;
+`endif
+  localparam int FIFOS = SHAPES + (RAM_KINDS - 1) * (SHAPES - 1);
+
   // One shape per depth, the flop FIFO and the RAM FIFO side by side on the same stimulus
-  for (genvar shape = 0; shape < 5; shape++) begin : g_shape
-    localparam int DEPTH = (shape == 0) ? 1 : (shape == 1) ? 3 : (shape == 2) ? 4 : (shape == 3) ? 8 : 16;
+  for (genvar shape = 0; shape < SHAPES; shape++) begin : g_shape
+    localparam int DEPTH = (shape == 0) ? 1 : (shape == 1) ? 3 : (shape == 2) ? 4 : (shape == 3) ? 16 : 8;
     localparam int CNT_W = $clog2(DEPTH + 1);
-    localparam int KINDS = (DEPTH > 2) ? 2 : 1;
+    localparam int KINDS = (DEPTH > 2) ? RAM_KINDS : 1;
 
     logic in_valid;
     logic [11:0] in_data;
@@ -152,14 +162,14 @@ module mld_fifo_tb;
     #0.1 streaming = 1'b1;
     repeat (1000) @(posedge clk);
     #0.1 streaming = 1'b0;
-    for (int index = 2; index < 10; index++) begin
-      if (stream_pops[index] != 1000) begin
+    for (int index = 2; index < 2 * SHAPES; index++) begin
+      if ((index % 2 == 0 || RAM_KINDS == 2) && stream_pops[index] != 1000) begin
         errors++;
         $display("ERROR stream %0d: %0d pops in 1000 cycles", index, stream_pops[index]);
       end
     end
-    $display("[fifo] streaming: %0d pops per 1000 cycles at depth 3, %0d at depth 16 (RAM)", stream_pops[3],
-             stream_pops[9]);
+    $display("[fifo] streaming: %0d pops per 1000 cycles at depth 3, %0d at depth 16", stream_pops[2 + RAM_KINDS - 1],
+             stream_pops[6 + RAM_KINDS - 1]);
 
     // Reset in mid-traffic, then carry on
     push_pct = 70;
@@ -176,7 +186,8 @@ module mld_fifo_tb;
 
     $display("[fifo] %0d pushes held at full, %0d pops held at empty, %0d resets with words queued", full_pushes,
              empty_pops, resets_busy);
-    if (errors == 0 && checks > 1000 && full_pushes > 100 && empty_pops > 100 && resets_busy > 50)
+    if (errors == 0 && checks > 1000 && full_pushes > 100 && empty_pops > 100 &&
+        resets_busy > 5 * FIFOS)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
