@@ -969,6 +969,162 @@ on commit ``420f62e``, and ``make test-top_perf_256`` gives 18,287 cycles
 (89.6% of peak) with check rows, 18,115 and 18,123 cycles without, and
 23,008 cycles for the BF16 job.
 
+Feed read data queues
+---------------------
+
+Each of the three streams of mld_feed (weight loader ``u_wld``, row unit
+``u_row`` and window stream ``u_win``) keeps its scratchpad responses in a
+read data queue ``u_data`` of 8 words of 528 bits. The queue takes one write
+from the scratchpad response and one read to the stream in the same cycle,
+and a word pushed into the empty queue must be at its output in the next
+cycle, so a single-port fakeram7 macro does not serve it. The queue is an
+``mld_fifo_ram`` (doc/feed.rst), which keeps the head word and the word behind
+it in flops and the other six words in an ``mld_ram_dp``. In the ASAP7 build
+``mld_ram_dp`` places ``ceil(WIDTH/46)`` fakeregfile_32x46 macros side by side
+for up to 32 words, and fakeregfile_64x64 or fakeregfile_128x64 slices of 64
+bits for up to 64 or 128 words. Each queue holds 12 fakeregfile_32x46, and
+each macro instance is at ``u_data.u_ram.g_32x46.g_slice[i].u_macro``.
+
+The table compares the storage of one queue, counted as in the table above
+(DFFHQNx1_ASAP7_75t_R at 0.2916 um2 per bit, the liberty ``area`` of each
+macro, multiplexers left out).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Bits
+     - Flop area (um2)
+     - Accesses per cycle, read latency
+     - Macro choice
+     - Macro area (um2)
+     - Result
+   * - Read data queue ``u_data`` of each stream, 8 words of 528 bits (three in mld_feed)
+     - 4,224
+     - 1,232
+     - one write from the scratchpad and one read to the stream, one cycle of read latency covered by the two output flops
+     - 12 fakeregfile_32x46 for 6 words (9 fakeregfile_64x64: 2,064, 9 fakeregfile_128x64: 2,477)
+     - 989, plus 308 for the 1,056 output flops
+     - moved to macros
+
+Counted this way, the macro choice (1,297 um2) is not smaller than the flops
+(1,232 um2), because the output flops keep a quarter of the bits. The gain
+is in the logic around the store. The flop queue writes any of 8 words and
+reads any of 8 through a 528-bit select, while ``mld_fifo_ram`` only shifts
+its two output words. Synthesized by module at the reduced size, one queue
+went from 18,124 cells, 4,234 flops and 2,856 um2 to 6,498 cells, 1,072 flops
+and 867 um2 with 12 macros of 989 um2 (1,856 um2 in all).
+
+The unit figures below were measured with ``make pnr-cells-feed`` at the
+reduced size (ROWS 8, DCOLS 8, 64 KiB) on commit ``0d50f8ace339`` for the
+queues in flops and on commit ``c79cff3e9b36`` for the queues in macros,
+and with ``make synth-feed`` at the full size. Area includes the macros.
+The full-size figure for the queues in flops is that of the synthesis table
+above (commit ``420f62ea2118``), whose feed RTL is the same.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mld_feed
+     - Cells
+     - Flops
+     - Area (um2)
+   * - Reduced, queues in flops, flat
+     - 111,214
+     - 20,719
+     - 16,099
+   * - Reduced, queues in macros, flat
+     - 73,958 and 36 macros
+     - 11,233
+     - 12,961 (2,967 of it macros)
+   * - Reduced, queues in flops, by module
+     - 122,428
+     - 22,181
+     - 17,587
+   * - Reduced, queues in macros, by module
+     - 87,629 and 36 macros
+     - 12,695
+     - 14,592 (2,967 of it macros)
+   * - Full size, queues in flops
+     - 309,505
+     - FULLFLOPSBEFORE
+     - 49,888
+   * - Full size, queues in macros
+     - FULLCELLS and 36 macros
+     - FULLFLOPS
+     - FULLAREA (2,967 of it macros)
+
+FULLTIMING
+
+The feed unit tests give the same rates with either queue. ``make
+test-feed_unit`` gives 68.0, 64.9, 79.5, 64.9, 16.8 and 16.6 cycles per pass
+for its six throughput cases on both commits, and ``make test-feed_win``
+gives the same beats per cycle for every tile of its full-rate runs (for
+example 0.753 for tile 0 and 1.000 for tile 13) and the same totals of its
+full-rate runs (5,227 cycles reduced, 5,026 full). The runs with random
+port stalls took 8,788 cycles against 9,065 (reduced) and 8,093 against
+9,773 (full). Their stalls are drawn from the same random generator that
+sets the initial values of the design, so a design with other flops draws
+another stall sequence, and these totals are not a rate of the queue.
+
+Other large flop queues
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every other ``mld_fifo`` of 2,048 bits or more is listed below for its
+owner. None of them was changed. Sizes were read from a Yosys elaboration of
+mld_top at both sizes on commit ``c79cff3e9b36``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Unit
+     - Width, full size
+     - Depth, full size
+     - Bits, full size
+     - Bits, reduced
+   * - ``u_feed.u_wld.u_pending``
+     - mld_feed
+     - 678
+     - 32
+     - 21,696
+     - 1,376 (172 by 8)
+   * - ``u_vpu.u_result.u_res``
+     - mld_vpu
+     - 1,035
+     - 16
+     - 16,560
+     - 4,272 (267 by 16)
+   * - ``u_vpu.u_dump.u_dump``
+     - mld_vpu
+     - 521
+     - 16
+     - 8,336
+     - 8,336
+   * - ``u_cse.u_wsum_queue``
+     - mld_cse
+     - 2,179
+     - 2
+     - 4,358
+     - 1,286 (643 by 2)
+   * - ``u_vpu.u_res_rows.u_rows``
+     - mld_vpu
+     - 1,026
+     - 4
+     - 4,104
+     - 1,032 (258 by 4)
+   * - ``u_feed.u_wld.u_wide``
+     - mld_feed
+     - 74
+     - 32
+     - 2,368
+     - 592 (74 by 8)
+
+``u_feed.u_wld.u_pending`` is the largest. It holds up to ``ROWS``
+assembled weight rows of ``DCOLS`` operands until their checksum weights
+return from mld_cse, so it grows with ``ROWS * DCOLS``. Its access pattern
+is one write and one read per cycle, the same as ``u_data``.
+
 Unit layout
 -----------
 
@@ -1442,7 +1598,8 @@ own, and lists the cells of each instance. A module mapped on its own is
 not optimized across its ports, so the count by module can differ from the
 flat count, by 15% for mld_cmd. The table gives the flat count, with the
 macros, and the largest parts of each unit by module, measured with
-``make pnr-cells-<unit>`` on commit ``ae953b6cf12d``. The flat counts of
+``make pnr-cells-<unit>`` on commit ``ae953b6cf12d`` (mld_feed on
+``c79cff3e9b36``). The flat counts of
 mld_spm, mld_dma, mld_cmd and mld_acc are those of ``make gls-<unit>`` in
 the layout table of README.md, because their flat runs did not finish on
 the loaded machine.
@@ -1476,9 +1633,9 @@ the loaded machine.
      - 11 FP32 adders ``mld_acc_fadd`` (1,897 each, 20,867 in all), own logic (13,136), two write queues (7,400)
      - whole (``acc``)
    * - mld_feed
-     - 111,214
-     - 122,428
-     - weight loader ``u_wld`` (53,292), row stream ``u_row`` (35,074), window stream ``u_win`` (30,213), sequencer (2,946)
+     - 73,958 and 36 macros
+     - 87,629
+     - weight loader ``u_wld`` (41,666), row stream ``u_row`` (23,448), window stream ``u_win`` (18,666), sequencer (2,946)
      - by ``feed_wld``, ``feed_row``, ``feed_win`` and shell ``feed_shell``
 
 The causes of size differ by unit.
@@ -1501,11 +1658,14 @@ The causes of size differ by unit.
   by module.
 * mld_acc is dominated by its 11 lane adders. It fits whole, but the layout
   takes about 100 minutes at this size.
-* mld_feed holds a read data queue of 8 rows of 528 bits in flops
-  (``u_data``) in each of its three streams. Its flop queues take 74,577
-  cells by module (61%). The weight loader alone comes to 53,292 cells by module, close to the limit,
-  and its read data queue (``mld_fifo`` of 528 by 8, the same module in all
-  three streams) is the next block to split off if it does not route.
+* mld_feed holds a read data queue of 8 words of 528 bits (``u_data``) in
+  each of its three streams. The queues were 54,372 cells by module in flops
+  (18,124 each), and they are now 19,494 cells and 36 fakeregfile_32x46
+  macros (Feed read data queues, above), measured on commit
+  ``c79cff3e9b36``. The unit went from 111,214 to 73,958 cells flat. The
+  other flop queues of its streams take 20,205 cells by module, 14,050 of them in the
+  weight loader, whose pending weight rows (``u_pending``, 172 by 8 at this
+  size) are the largest. The weight loader comes to 41,666 cells by module.
 
 The blocks of mld_dma, mld_cmd and mld_feed are not repeated, and each is
 laid out once. None of them and none of their shells has been run yet.

@@ -933,6 +933,12 @@ first fault on the constant. M32 follows its statement from the register
 Other rows changed only their line numbers,
 because the runner finds a line by its text near the recorded number.
 
+When the read data queues of mld_feed moved into ``mld_fifo_ram``, one line
+changed in each of ``mld_feed_row.v``, ``mld_feed_wld.v`` and
+``mld_feed_win.v`` (the module of ``u_data``), and ``mld_fifo.v`` did not
+change. No row is drawn on those lines, so no row left the table or moved.
+The rows in those files (M18, M31 and M43) keep their lines and line numbers.
+
 The first run left twelve survivors (M05, M06, M07, M08, M10, M17, M18, M21,
 M22, M24, M26 and M30), and M10 survived again for a while after the hold of
 a passing run that used a column under diagnosis was added. M05 and M08 are
