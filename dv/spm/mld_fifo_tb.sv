@@ -95,8 +95,8 @@ module mld_fifo_tb;
           if (int'(count) != model.size() || out_valid != (model.size() != 0) ||
               in_ready != (model.size() < DEPTH)) begin
             errors++;
-            $display("ERROR %s: count %0d valid %0d ready %0d, model holds %0d", name, count, out_valid,
-                     in_ready, model.size());
+            $display("ERROR %s: count %0d valid %0d ready %0d, model holds %0d", name, count,
+                     out_valid, in_ready, model.size());
           end
           if (in_valid && model.size() == DEPTH) full_pushes++;
           if (out_ready && model.size() == 0) empty_pops++;
@@ -119,8 +119,8 @@ module mld_fifo_tb;
         if (rst_n && (g_kind[0].count != g_kind[1].count || g_kind[0].out_valid != g_kind[1].out_valid ||
                       (g_kind[0].out_valid && g_kind[0].out_data != g_kind[1].out_data))) begin
           errors++;
-          $display("ERROR depth %0d: flop and RAM FIFOs differ, count %0d and %0d", DEPTH, g_kind[0].count,
-                   g_kind[1].count);
+          $display("ERROR depth %0d: flop and RAM FIFOs differ, count %0d and %0d", DEPTH,
+                   g_kind[0].count, g_kind[1].count);
         end
       end
     end
@@ -131,8 +131,8 @@ module mld_fifo_tb;
     push_pct = push;
     pop_pct  = pop;
     repeat (cycles) @(posedge clk);
-    $display("[fifo] %s: push %0d%%, pop %0d%%, %0d checks, %0d errors", label, push_pct, pop_pct, checks,
-             errors);
+    $display("[fifo] %s: push %0d%%, pop %0d%%, %0d checks, %0d errors", label, push_pct, pop_pct,
+             checks, errors);
   endtask
 
   initial begin
@@ -168,8 +168,8 @@ module mld_fifo_tb;
         $display("ERROR stream %0d: %0d pops in 1000 cycles", index, stream_pops[index]);
       end
     end
-    $display("[fifo] streaming: %0d pops per 1000 cycles at depth 3, %0d at depth 16", stream_pops[2 + RAM_KINDS - 1],
-             stream_pops[6 + RAM_KINDS - 1]);
+    $display("[fifo] streaming: %0d pops per 1000 cycles at depth 3, %0d at depth 16",
+             stream_pops[2+RAM_KINDS-1], stream_pops[6+RAM_KINDS-1]);
 
     // Reset in mid-traffic, then carry on
     push_pct = 70;
@@ -184,8 +184,8 @@ module mld_fifo_tb;
     $display("[fifo] resets in traffic: %0d checks, %0d errors", checks, errors);
     run_phase("after resets", 50, 50, 5000);
 
-    $display("[fifo] %0d pushes held at full, %0d pops held at empty, %0d resets with words queued", full_pushes,
-             empty_pops, resets_busy);
+    $display("[fifo] %0d pushes held at full, %0d pops held at empty, %0d resets with words queued",
+             full_pushes, empty_pops, resets_busy);
     if (errors == 0 && checks > 1000 && full_pushes > 100 && empty_pops > 100 &&
         resets_busy > 5 * FIFOS)
       $display("TEST PASSED");

@@ -53,7 +53,9 @@ module mld_fifo_ram_chk #(
   // Hold the head until it is taken
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> out_valid && $stable(out_data));
+    out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
 endmodule
 
 bind mld_fifo_ram mld_fifo_ram_chk #(
