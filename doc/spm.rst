@@ -238,8 +238,12 @@ list one client at a time, that every scrubber report reaches exactly one
 job or the alarm, that reads answer in exactly three cycles, that the scrubber's forced slot is
 always granted and that no client waits past its bound. ``common_secded``
 checks the codec on 400 words for every single-bit and double-bit error,
-and ``common_fifo`` checks ``mld_fifo`` at depths 1, 3, 4 and 16 against a
-queue.
+and ``common_fifo`` runs ``mld_fifo`` at depths 1, 3, 4, 8 and 16 and
+``mld_fifo_ram`` at depths 3, 4, 8 and 16 on the same random pushes, pops and
+stalls. Each FIFO is compared with its own queue model, the two FIFOs of a
+depth must agree in every cycle, and the run covers pushes held at full, pops
+held at empty, one push and one pop in every cycle for 1,000 cycles, and ten
+resets in mid-traffic.
 
 At the top level, ``top_scrub_poison`` breaks two bits of an operand word
 of a running job, once where the feed reads the word first and once just in
