@@ -1018,7 +1018,8 @@ and 867 um2 with 12 macros of 989 um2 (1,856 um2 in all).
 The unit figures below were measured with ``make pnr-cells-feed`` at the
 reduced size (ROWS 8, DCOLS 8, 64 KiB) on commit ``0d50f8ace339`` for the
 queues in flops and on commit ``c79cff3e9b36`` for the queues in macros,
-and with ``make synth-feed`` at the full size. Area includes the macros.
+and with ``make synth-feed`` at the full size on commit ``b7a0a6b443c8``,
+whose RTL is that of ``c79cff3e9b36``. Area includes the macros.
 The full-size figure for the queues in flops is that of the synthesis table
 above (commit ``420f62ea2118``), whose feed RTL is the same.
 
@@ -1047,14 +1048,18 @@ above (commit ``420f62ea2118``), whose feed RTL is the same.
      - 14,592 (2,967 of it macros)
    * - Full size, queues in flops
      - 309,505
-     - FULLFLOPSBEFORE
+     - not recorded
      - 49,888
    * - Full size, queues in macros
-     - FULLCELLS and 36 macros
-     - FULLFLOPS
-     - FULLAREA (2,967 of it macros)
+     - 275,881 and 36 macros
+     - 66,131
+     - 46,908 (2,967 of it macros)
 
-FULLTIMING
+At the full size the queues are the same size as at the reduced size, so
+the unit saves about 3,000 um2 at both sizes. The full-size block has a
+worst slack of +683 ps and no negative slack at the slow corner (+615 ps in
+flops), and its worst path starts in the pass queue of the weight loader,
+not in a read data queue. Synthesis took 2,492 s on the loaded machine.
 
 The feed unit tests give the same rates with either queue. ``make
 test-feed_unit`` gives 68.0, 64.9, 79.5, 64.9, 16.8 and 16.6 cycles per pass
@@ -1063,9 +1068,12 @@ gives the same beats per cycle for every tile of its full-rate runs (for
 example 0.753 for tile 0 and 1.000 for tile 13) and the same totals of its
 full-rate runs (5,227 cycles reduced, 5,026 full). The runs with random
 port stalls took 8,788 cycles against 9,065 (reduced) and 8,093 against
-9,773 (full). Their stalls are drawn from the same random generator that
-sets the initial values of the design, so a design with other flops draws
-another stall sequence, and these totals are not a rate of the queue.
+9,773 (full). Their stalls come from ``$urandom`` of the simulator, which
+the random initial values of the design draw from as well, so a design with
+other flops is expected to see another stall sequence. This cause was not
+confirmed by a separate run, and these totals are not taken as a rate of the
+queue. The flop and RAM queues give the same ``count``, handshake and head
+word in every cycle of ``make test-common_fifo``.
 
 Other large flop queues
 ~~~~~~~~~~~~~~~~~~~~~~~
