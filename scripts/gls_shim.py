@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # Netlist shims for gate-level simulation
-"""Usage: gls_shim.py [--probes PATH,PATH] MODULE OUT_DIR KNOWN NETLIST:PARAMS [NETLIST:PARAMS ...]
+"""Usage: gls_shim.py [--probes PATH,PATH] [--boxed MODULE=PARAM,PARAM] MODULE OUT_DIR KNOWN NETLIST:PARAMS ...
 
 KNOWN lists the outputs that must never be X out of reset, or '-'. PARAMS is
 NAME=VALUE,NAME=VALUE or '-'. PROBES are signals inside the unit that the
@@ -66,12 +66,19 @@ def probe_value(path, text, instance):
 
 def flop_value(path, text, instance):
     """Read a memory that synthesis mapped to flops from the flop outputs."""
-    pattern = re.compile(r"^\s*(\w+_ASAP7_75t_R)\s+\\" + re.escape(path) + r"\[(\d+)\]\[(\d+)\]_reg\s", re.M)
+    # Read the net on the flop output rather than the cell pin, so the same
+    # shim serves a netlist whose cells were written out as logic
+    pattern = re.compile(r"^\s*(\w+_ASAP7_75t_R)\s+\\" + re.escape(path) +
+                         r"\[(\d+)\]\[(\d+)\]_reg\s*\((.*?)\n\s*\);", re.M | re.S)
     flops = {}
-    for cell, word, bit in pattern.findall(text):
+    for cell, word, bit, body in pattern.findall(text):
         pin = "QN" if "QN" in cell else "Q"
-        flops[(int(word), int(bit))] = ("~" if pin == "QN" else "") + \
-            f"{instance}.{escape(f'{path}[{word}][{bit}]_reg')}.{pin}"
+        net = dict(PIN.findall(body)).get(pin, "").strip()
+        if not net:
+            sys.exit(f"[gls] probe {path}[{word}][{bit}]: flop output {pin} is open")
+        if net.startswith("\\") and " " not in net:
+            net += " "
+        flops[(int(word), int(bit))] = ("~" if pin == "QN" else "") + f"{instance}.{net}"
     if not flops:
         sys.exit(f"[gls] probe {path} is neither a wire nor flops of the netlist, keep it in synthesis")
     words = max(w for w, _ in flops) + 1
@@ -286,10 +293,32 @@ def ram_lines(rams):
     return lines
 
 
+def keep_parameters(text, boxed):
+    """Drop the parameters that synthesis wrote on a black box beyond those its
+    shim selects by, as they include the local parameters of the module."""
+    for spec in boxed:
+        name, _, kept = spec.partition("=")
+        kept = set(kept.split(","))
+        block = re.compile(r"^(  " + re.escape(name) + r" #\()\n(.*?)\n(  \) )", re.M | re.S)
+
+        def strip(match):
+            lines = [line.strip().rstrip(",") for line in match.group(2).splitlines()]
+            lines = [line for line in lines if re.match(r"\.(\w+)\(", line).group(1) in kept]
+            return match.group(1) + "\n" + ",\n".join(f"    {line}" for line in lines) + "\n" + match.group(3)
+
+        text, count = block.subn(strip, text)
+        print(f"[gls] {count} instances of {name} kept as black boxes, parameters {','.join(sorted(kept))}")
+    return text
+
+
 def main():
     probes = []
-    if len(sys.argv) > 2 and sys.argv[1] == "--probes":
-        probes = [p for p in sys.argv[2].split(",") if p and p != "-"]
+    boxed = []
+    while len(sys.argv) > 2 and sys.argv[1] in ("--probes", "--boxed"):
+        if sys.argv[1] == "--probes":
+            probes = [p for p in sys.argv[2].split(",") if p and p != "-"]
+        else:
+            boxed.append(sys.argv[2])
         del sys.argv[1:3]
     # Move the RAM macros into the shim when the testbench writes RAM contents
     move_rams = "rams" in probes
@@ -304,6 +333,7 @@ def main():
         path, params = spec.split(":", 1)
         values = [] if params == "-" else [tuple(p.split("=", 1)) for p in params.split(",")]
         text, ports, flops = read_netlist(path, module)
+        text = keep_parameters(text, boxed)
         renamed = f"{module}__gl{index}"
         text = HEADER.sub(f"module {renamed}(", text, count=1)
         with open(f"{out_dir}/{renamed}.v", "w") as handle:

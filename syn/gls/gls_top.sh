@@ -48,7 +48,11 @@ echo "[gls] top: ${total_cells} cells and ${total_flops} flops in the unit netli
 
 # Keep mld_top and the modules it holds beside the units in RTL
 rtl_files=$(grep -v '^\s*//' rtl/mld_top.f | grep -E '^rtl/(common|top)/' | tr '\n' ' ')
-cell_dir="build/gls/top_cmd/cells"
+cell_models="build/gls/top_cmd/cells/asap7_cells.v"
+# The unit netlists have their cells written as logic unless GLS_FLAT=0
+if [ "${GLS_FLAT:-1}" = "1" ]; then
+  cell_models=""
+fi
 fakeram="build/gls/top_cmd/sim/fakeram_models.v"
 
 # Leave out the forced safety monitor faults, as they name registers inside
@@ -75,7 +79,7 @@ set +e
   --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=${GLS_OPT:--O0} OPT_SLOW=-O0" \
   -CFLAGS "-I${root}/dv/model" --top-module mld_top_tb -GROWS=8 -GDCOLS=8 -GSPM_KIB=64 -GAW=40 \
   --Mdir "${out}/vl" -o Vmld_top_tb "${out}/cells.vlt" "${out}/timescale_ps.v" ${tb_sv} ${rtl_files} \
-  "${out}/timescale_ns.v" "${netlists[@]}" "${fakeram}" "${cell_dir}/asap7_cells.v" ${tb_c}) \
+  "${out}/timescale_ns.v" "${netlists[@]}" "${fakeram}" ${cell_models} ${tb_c}) \
   > "${out}/verilator_build.log" 2>&1
 rc=$?
 set -e

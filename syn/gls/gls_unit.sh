@@ -67,7 +67,7 @@ for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_21112
   fi
   libs+=("${dst}")
 done
-macro_libs=("${libdir}"/fakeram7_*.lib)
+macro_libs=("${libdir}"/fakeram7_*.lib "${libdir}"/fakeregfile_*.lib)
 macro_names=()
 for lib in "${macro_libs[@]}"; do
   macro_names+=("$(basename "${lib}" .lib)")
@@ -80,9 +80,17 @@ dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use 
 files=$(grep -v '^\s*//' rtl/mld_top.f | grep -v '^\s*$' | tr '\n' ' ')
 printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898\n' > "${out}/abc.constr"
 
-# Write the Verilator cell models from the same libraries and check them
+# Write the Verilator cell models from the same libraries and check them.
+# With GLS_FLAT=1 (the default) Verilator gets every cell written out as its
+# liberty logic instead, which it builds many times faster than 100,000 or so
+# cell instances, and the flop chain is checked that way too.
+flat="${GLS_FLAT:-1}"
 python3 scripts/gls_cell_models.py "${out}/cells" "${libs[@]}" || fail "Verilator cell models not written"
 verilator_models="${out}/cells/asap7_cells.v"
+if [ "${flat}" = "1" ]; then
+  python3 scripts/gls_flatten.py --check "${out}/flat_check" "${libs[@]}" || fail "cells written as logic fail the flop chain"
+  verilator_models=""
+fi
 
 # Model the macros for simulation
 python3 scripts/gls_fakeram.py "${out}/sim/fakeram_models.v" "${macro_names[@]}" ||
@@ -96,7 +104,21 @@ total_cells=0
 total_flops=0
 netlists=()
 verilator_netlists=()
+# A module written +NAME stays a black box inside the first module and runs
+# as its own netlists, so a large unit is synthesized by its parts
+boxed=()
+boxed_args=()
 for entry in ${modules//,/ }; do
+  if [ "${entry#+}" != "${entry}" ]; then
+    entry="${entry#+}"
+    boxed+=("${entry%%:*}")
+    first_set="${entry#*:}"
+    first_set="${first_set%%;*}"
+    boxed_args+=(--boxed "${entry%%:*}=$(tr ',' '\n' <<< "${first_set}" | cut -d= -f1 | paste -sd,)")
+  fi
+done
+for entry in ${modules//,/ }; do
+  entry="${entry#+}"
   # A module written as NAME:SETS keeps its own parameter sets
   module="${entry%%:*}"
   module_sets="${param_sets}"
@@ -129,6 +151,11 @@ for entry in ${modules//,/ }; do
     for macro in "${macro_names[@]}"; do
       slang_args="${slang_args} --blackboxed-module ${macro}"
     done
+    if [ "${entry}" = "${modules%%,*}" ]; then
+      for part in "${boxed[@]}"; do
+        slang_args="${slang_args} --blackboxed-module ${part}"
+      done
+    fi
     cat > "${out}/${name}.ys" <<YS
 read_liberty -lib ${macro_libs[*]}
 read_slang ${slang_args} ${files}
@@ -167,7 +194,12 @@ YS
   done
 
   # Rename the netlists and write the module that selects one by parameters
-  python3 scripts/gls_shim.py --probes "${module_probes:--}" "${module}" "${out}/sim" "${known}" "${shim_args[@]}" |
+  module_boxed=()
+  if [ "${entry}" = "${modules%%,*}" ]; then
+    module_boxed=("${boxed_args[@]}")
+  fi
+  python3 scripts/gls_shim.py --probes "${module_probes:--}" "${module_boxed[@]}" "${module}" "${out}/sim" "${known}" \
+    "${shim_args[@]}" |
     tee "${out}/${module}_shim.log" || fail "shim for ${module} not written"
   # Check every netlist out of reset with its inputs held at zero, unless
   # GLS_RESET_CHECK=0 because its own unit run has checked the same netlist
@@ -204,23 +236,36 @@ YS
   for netlist in "${out}/sim/${module}"__gl[0-9].v "${out}/sim/${module}"__gl[0-9][0-9].v; do
     [ -f "${netlist}" ] || continue
     netlists+=("${netlist}")
+    source_netlist="${netlist}"
     if [ -f "${netlist%.v}.rams.v" ]; then
-      verilator_netlists+=("${netlist%.v}.rams.v")
-    else
-      verilator_netlists+=("${netlist}")
+      source_netlist="${netlist%.v}.rams.v"
     fi
+    if [ "${flat}" = "1" ]; then
+      python3 scripts/gls_flatten.py "${source_netlist%.v}.flat.v" "${source_netlist}" "${libs[@]}" ||
+        fail "cells of $(basename "${source_netlist}") not written as logic"
+      source_netlist="${source_netlist%.v}.flat.v"
+    fi
+    verilator_netlists+=("${source_netlist}")
   done
 done
+
+# Say when the reset check was left out, so a summary never shows it passed
+reset_state=passed
+if [ "${GLS_RESET_CHECK:-1}" != "1" ]; then
+  reset_state="not run"
+elif [ -n "${reset_failures:-}" ]; then
+  reset_state=failed
+fi
 
 # Stop at the netlists when another flow runs them, listing them for Verilator
 if [ "${GLS_NETLIST_ONLY:-0}" = "1" ]; then
   printf '%s\n' "${verilator_netlists[@]}" > "${out}/verilator_netlists.txt"
   result=pass
   [ -z "${reset_failures:-}" ] || result=fail
-  echo "unit=${unit} result=${result} test=\"netlists only\" reset_failures=\"${reset_failures:-}\"" \
+  echo "unit=${unit} result=${result} test=\"netlists only\" reset=\"${reset_state}\" reset_failures=\"${reset_failures:-}\"" \
     "cells=${total_cells} flops=${total_flops} synth_s=${synth_s} reset_s=${reset_s:--}" > "${summary}"
   echo "[gls] ${unit}: ${total_cells} cells, ${total_flops} flops, synthesis ${synth_s} s," \
-    "reset check ${reset_failures:+failed on }${reset_failures:-passed}"
+    "reset check ${reset_failures:+failed on }${reset_failures:-${reset_state}}"
   [ "${result}" = "pass" ]
   exit
 fi
@@ -288,11 +333,11 @@ finish() {
     result=fail
   fi
   echo "unit=${unit} result=${result} test=\"${test_result}\" icarus_test=\"${icarus_result}\"" \
-    "reset_failures=\"${reset_failures:-}\" cells=${total_cells} flops=${total_flops} synth_s=${synth_s}" \
+    "reset=\"${reset_state}\" reset_failures=\"${reset_failures:-}\" cells=${total_cells} flops=${total_flops} synth_s=${synth_s}" \
     "reset_s=${reset_s:--} build_s=${build_s:--} sim_s=${sim_s:--} build_mb=${build_mb:--} sim_mb=${sim_mb:--}" \
     "reason=\"${reason:-}\"" > "${summary}"
   echo "[gls] ${unit}: Verilator testbench ${test_result}${reason:+ (${reason})}, Icarus testbench ${icarus_result}," \
-    "reset check ${reset_failures:+failed on }${reset_failures:-passed}"
+    "reset check ${reset_failures:+failed on }${reset_failures:-${reset_state}}"
   echo "[gls] ${unit}: ${total_cells} cells, ${total_flops} flops, synthesis ${synth_s} s, reset check ${reset_s:--} s," \
     "Verilator build ${build_s:--} s (${build_mb:--} MB), simulation ${sim_s:--} s (${sim_mb:--} MB)"
   if [ "${result}" = "pass" ]; then
@@ -356,7 +401,7 @@ set +e
   --x-assign unique --x-initial unique -j "${JOBS:-2}" --build-jobs "${JOBS:-2}" \
   --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=${opt} OPT_SLOW=-O0" \
   --timescale 1ns/1ps --Mdir "${out}/vl" --top-module "${tb_top}" "${verilator_params[@]}" \
-  "${out}/sim/cells.vlt" ${tb_files//,/ } "${verilator_netlists[@]}" "${out}/sim/fakeram_models.v" "${verilator_models}") \
+  "${out}/sim/cells.vlt" ${tb_files//,/ } "${verilator_netlists[@]}" "${out}/sim/fakeram_models.v" ${verilator_models}) \
   > "${out}/verilator_build.log" 2>&1
 rc=$?
 set -e
