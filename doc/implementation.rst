@@ -1661,29 +1661,71 @@ parameters its testbench uses (ROWS=8, DCOLS=8, SPM_KIB=64, AW=40), with the
 Yosys steps and slow-corner libraries of ``make synth``. Modules that a
 testbench instantiates beside the unit (``mld_acc_fadd``, ``mld_chk_cmp``
 and ``mld_saf_sh_slot``) are synthesized too, so no RTL is left in the
-simulation. The fakeram macros stay black boxes, and
+simulation. The fakeram and fakeregfile macros stay black boxes, and
 ``scripts/gls_fakeram.py`` writes their simulation models. A model drives X
 on its read data in every cycle without a read, which becomes a random value
-in Verilator. ``scripts/gls_shim.py`` renames each netlist and writes a
+in Verilator. The fakeregfile model writes the bits set in ``wmask_in`` on
+``wclk`` and reads on ``rclk``. The platform model of these macros is not
+used, because it does not compile and ORs the write data into the word.
+
+A module written ``+NAME:SETS`` in the module column stays a black box in
+the first module of the row and is synthesized on its own at each set, with
+``/`` between the parameters of a set. The shim of the first module keeps
+only the parameters of the black box that select a set, because synthesis
+also writes its local parameters on the instance. This is how mld_pea is
+built from its columns in the top-level run. ``scripts/gls_shim.py`` renames each netlist and writes a
 module with the RTL name that picks the netlist by its parameters. It stops
 the simulation when a testbench asks for parameters that no netlist was
 built for. The shim delays every output by 10 ps, as a clock-to-output time,
 so a testbench that samples on the clock edge sees the value from before the
 edge, as it does in RTL.
 
+Cells written as logic
+~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator does not build the cell instances of a netlist.
+``scripts/gls_flatten.py`` writes every ASAP7 cell as the logic of its
+liberty cell, with one ``assign`` per output pin from its ``function`` and
+one ``always`` block per flop from its ``ff`` group (``clocked_on``,
+``next_state``, ``clear``, ``preset`` and ``clear_preset_var1``). The file
+is written beside the netlist as ``<netlist>.flat.v``. A flop control that
+is tied off, directly or through a tie cell, is left out of the sensitivity
+list, so the 10,896 flops of dma fall into two event lists only
+(``posedge clk``, and ``posedge clk`` with ``negedge rst_n``). Macro
+instances and every net name of the netlist are kept, so the shims, probes
+and RAM models connect as before. The run stops on a cell without a liberty
+function, on a latch cell and on a flop control that is not a single pin,
+and no unit netlist has any of them.
+
+A flop with both its set and its reset driven by nets also triggers when one
+control is released while the other stays asserted, as its liberty state
+table requires. No unit netlist has such a flop either, as every
+``DFFASRHQNx1`` has one control tied high.
+
+Before any netlist is written out, the script writes the flop chain check
+below as a netlist, writes its cells as logic and checks that the pulse
+moves exactly one stage per clock. The netlists are not changed for this,
+and the Icarus reset check still runs them with the PDK cell models.
+
+The written-out netlists build far faster than the cell instances, because
+Verilator no longer creates a scope for each of 50,000 to 200,000 cells and
+merges their flops into a few event lists. Set ``GLS_FLAT=0`` to build
+against the cell models instead (below).
+
 Cell models for Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Verilator reads cell models that ``scripts/gls_cell_models.py`` generates
-from the same liberty files with Yosys (``read_liberty -ignore_miss_func``,
-then ``write_verilog``). They are written to
-``build/gls/<unit>/cells/asap7_cells.v`` on every run and are not committed.
-Yosys also removes (``opt_clean``) the complementary state that each liberty
-``ff`` group declares (``IQNN``) but no pin reads, because Verilator would
-otherwise update two registers for every flop.
-Before any unit uses them, the script builds a chain of 64 flops (alternately
+With ``GLS_FLAT=0``, Verilator reads cell models that
+``scripts/gls_cell_models.py`` generates from the same liberty files with
+Yosys (``read_liberty -ignore_miss_func``, then ``write_verilog``). They are
+written to ``build/gls/<unit>/cells/asap7_cells.v`` on every run and are not
+committed. Yosys also removes (``opt_clean``) the complementary state that
+each liberty ``ff`` group declares (``IQNN``) but no pin reads, because
+Verilator would otherwise update two registers for every flop. Before any
+unit uses them, the script builds a chain of 64 flops (alternately
 ``DFFASRHQNx1`` and ``DFFHQNx1``, each followed by an inverter) and checks
-that one pulse moves exactly one stage per clock.
+that one pulse moves exactly one stage per clock. The chain runs on every
+unit run, whichever way the cells are built.
 
 The PDK models (``platforms/asap7/verilog/stdcell``) are not used in
 Verilator. Verilator 5.052 builds them with ``--timing``, accepting their UDP
@@ -1704,28 +1746,27 @@ unit test, so every flop and every fakeram word starts from a random value.
 Verilator has two states, so it cannot show X. That is left to the reset
 check in Icarus.
 
-Run time
-~~~~~~~~
+Build options and run time
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit builds its C++ at ``-O0`` (``OPT_FAST`` and ``OPT_SLOW``), split
+into files of about 20,000 lines (``--output-split``) and compiled two at a
+time (``JOBS``, 2 by default), without tracing. Set ``GLS_OPT`` to choose
+another level. ``--x-initial unique`` only draws the start values, so it
+costs nothing per cycle, and ``--x-assign unique`` is kept because the RAM
+models drive X on their read data in every cycle without a read. Threads
+were not tried, because a run may take only two cores.
 
 The cmd testbench runs for about 167,000 cycles (418 us), far longer than
-the other unit tests. A 40 s ``perf`` profile of its netlist run, built at
-``-O0`` on commit ``a9da259``, had 61% of its samples in the model of
-``DFFASRHQNx1``, the flop with asynchronous set and reset and the only flop
-type in the cmd netlist (10,393 of them), and 24% in C++ helpers (``std::ref`` and array accessors)
-that ``-O0`` leaves as calls. The flop models then also updated the unread
-complementary state, so every flop was evaluated twice. For these reasons
-the models now leave that state out (Cell models for Verilator), and the
-cmd build compiles its C++ at ``-O1``. Set ``GLS_OPT`` to choose the level
-for any unit. The other units keep ``-O0``, as it needs less time and
-memory to build. ``--x-initial unique`` only draws the start values, so it
-costs nothing per cycle. Threads were not tried, because a run may take only
-two cores.
+the other unit tests. Before the cells were written as logic, a 40 s
+``perf`` profile of its netlist run (cell instances at ``-O0``, commit
+``a9da259``) had 61% of its samples in the model of ``DFFASRHQNx1`` and 24%
+in C++ helpers that ``-O0`` leaves as calls, which is why its build then
+used ``-O1``. The written-out netlist has neither, so cmd now builds at
+``-O0`` like the others.
 
-The same profile run printed its first tile errors 579 ns into the test
-(see Signals inside a unit) and then printed nothing, because Verilator
-buffers its output when it goes to a file. The simulation now runs under
-``stdbuf -oL``, so ``build/gls/<unit>/sim.log`` shows the progress of a
-long run.
+The simulation runs under ``stdbuf -oL``, so ``build/gls/<unit>/sim.log``
+shows the progress of a long run.
 
 Signals inside a unit
 ~~~~~~~~~~~~~~~~~~~~~

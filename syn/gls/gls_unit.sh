@@ -114,16 +114,19 @@ for entry in ${modules//,/ }; do
     boxed+=("${entry%%:*}")
     first_set="${entry#*:}"
     first_set="${first_set%%;*}"
+    first_set="${first_set//\//,}"
     boxed_args+=(--boxed "${entry%%:*}=$(tr ',' '\n' <<< "${first_set}" | cut -d= -f1 | paste -sd,)")
   fi
 done
 for entry in ${modules//,/ }; do
   entry="${entry#+}"
-  # A module written as NAME:SETS keeps its own parameter sets
+  # A module written as NAME:SETS keeps its own parameter sets, with / between
+  # the parameters of a set as commas separate the modules
   module="${entry%%:*}"
   module_sets="${param_sets}"
   if [ "${entry}" != "${module}" ]; then
     module_sets="${entry#*:}"
+    module_sets="${module_sets//\//,}"
   fi
   # Probes apply to the first module, the one under test
   module_probes=""
@@ -156,6 +159,11 @@ for entry in ${modules//,/ }; do
         slang_args="${slang_args} --blackboxed-module ${part}"
       done
     fi
+    # Reuse a netlist only when it was synthesized by the same script
+    same_script=0
+    if [ -f "${out}/${name}.ys" ]; then
+      cp "${out}/${name}.ys" "${out}/${name}.ys.last"
+    fi
     cat > "${out}/${name}.ys" <<YS
 read_liberty -lib ${macro_libs[*]}
 read_slang ${slang_args} ${files}
@@ -173,7 +181,11 @@ opt_clean -purge
 tee -o ${out}/${name}.cells.rpt stat ${libargs}
 write_verilog -noattr -noexpr ${out}/${name}.v
 YS
-    if [ "${GLS_REUSE:-0}" = "1" ] && [ -s "${out}/${name}.v" ] && [ -s "${out}/${name}.time" ]; then
+    if [ -f "${out}/${name}.ys.last" ] && cmp -s <(sed 's#build/gls/[^/ ]*#OUT#g' "${out}/${name}.ys") \
+        <(sed 's#build/gls/[^/ ]*#OUT#g' "${out}/${name}.ys.last"); then
+      same_script=1
+    fi
+    if [ "${GLS_REUSE:-0}" = "1" ] && [ "${same_script}" = "1" ] && [ -s "${out}/${name}.v" ] && [ -s "${out}/${name}.time" ]; then
       echo "[gls] ${unit}: reusing the netlist of ${module} ${params}"
     else
       echo "[gls] ${unit}: synthesizing ${module} ${params}"
@@ -309,9 +321,6 @@ case "${unit}" in
     ;;
   cmd)
     seed=23
-    # Compile at -O1, as the run covers about 167,000 cycles and -O0 leaves
-    # the C++ helpers of the cell models as calls
-    opt="${GLS_OPT:--O1}"
     mkdir -p "${out}/case"
     python3 dv/cmd/gen_cmd_cases.py 8 8 64 "${out}/case" > /dev/null
     params=(ROWS=8 DCOLS=8 SPM_KIB=64 AW=40)
