@@ -3,18 +3,20 @@
 GLS_UNITS := $(shell awk '!/^\#/ && NF {print $$1}' syn/gls/units.txt)
 
 # Run every unit and the top level, outside the regression because the larger
-# ones take minutes, then give one line per run. A run without a summary
-# counts as a failure.
+# ones take minutes, then give pass or fail per run. A run without a summary
+# or without its reset check counts as a failure.
 .PHONY: gls gls-top $(addprefix gls-,$(GLS_UNITS))
 gls:
 	@rm -f $(addsuffix /summary.txt,$(addprefix $(BUILD)/gls/,$(GLS_UNITS) top))
 	@$(MAKE) --no-print-directory -k $(addprefix gls-,$(GLS_UNITS)) gls-top; status=$$?; \
 	  for unit in $(GLS_UNITS) top; do \
-	    if [ -f $(BUILD)/gls/$$unit/summary.txt ]; then cat $(BUILD)/gls/$$unit/summary.txt; \
-	    else echo "unit=$$unit result=fail reason=\"not run\""; status=1; fi; \
+	    line=$$(cat $(BUILD)/gls/$$unit/summary.txt 2> /dev/null || echo "unit=$$unit result=fail reason=\"not run\""); \
+	    result=fail; \
+	    if echo "$$line" | grep -q "result=pass" && ! echo "$$line" | grep -q 'reset="not run"'; then result=pass; fi; \
+	    [ "$$result" = "pass" ] || status=1; \
+	    printf '%-14s %s\n' "$$unit" "$$result"; \
+	    echo "  $$line"; \
 	  done; \
-	  if grep -L "result=pass" $(addsuffix /summary.txt,$(addprefix $(BUILD)/gls/,$(GLS_UNITS) top)) 2> /dev/null | grep -q .; then \
-	    status=1; fi; \
 	  exit $$status
 
 $(addprefix gls-,$(GLS_UNITS)): gls-%:
