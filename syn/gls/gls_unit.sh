@@ -36,7 +36,9 @@ else
   rm -rf "${out}"
 fi
 mkdir -p "${out}/lib" "${out}/sim" "${out}/reset"
-summary="${out}/summary.txt"
+# GLS_SUMMARY names another summary file, so a separate reset check keeps the
+# summary of the full run
+summary="${out}/${GLS_SUMMARY:-summary.txt}"
 
 # Record a failure in the summary before leaving
 fail() {
