@@ -1812,10 +1812,14 @@ reduced size with all eleven units replaced by their netlists, and to run
 ``smoke_2x2`` on seed 11 as ``top_smoke_2x2`` does. ``syn/gls/gls_top.sh``
 synthesizes each unit at the parameters that mld_top passes it, from the
 rows of ``syn/gls/top_units.txt`` (``L=3`` on mld_feed, mld_pea, mld_vpu
-and mld_saf). mld_pea is synthesized flat, like the other units. The
-netlists of mld_cmd, mld_dma and mld_chk are the same as in their unit runs
-(``top_cmd`` keeps the probes of cmd for that reason), so you can copy them
-into ``build/gls/top_<unit>/`` and set ``GLS_REUSE=1`` to skip their
+and mld_saf). mld_pea is built from its columns (``+mld_pea_col`` in its
+row). The eleven columns of the reduced array take seven parameter sets,
+three narrow (``CAND_USE`` 1, 3 and 7) and four wide (``CAND_USE`` and
+``CAND_MAG`` 15 and 0, 15 and 8, 7 and 1, 6 and 2), so seven column
+netlists of about 26,000 cells replace one flat netlist of about 290,000.
+The netlists of mld_cmd, mld_dma and mld_chk are the same as in their unit
+runs (``top_cmd`` keeps the probes of cmd for that reason), so you can copy
+them into ``build/gls/top_<unit>/`` and set ``GLS_REUSE=1`` to skip their
 synthesis. The reset check
 runs only when you set ``GLS_RESET_CHECK=1``, because the unit runs check
 the same netlists. mld_feed, mld_cse, mld_pea and mld_vpu have no unit run,
@@ -1844,9 +1848,15 @@ The top-level testbench reaches into the design in these places:
    * - ``dv/top/mld_top_saf_force.sv``, which forces 56 signals inside
        the units for ``top_saf_force``
      - left out, because those registers have no name in a flat netlist
+   * - ``dv/top/mld_top_cases_force.sv``, which forces the weight buffers
+       of one PE (``u_pea.g_col[2].u_col.g_pe[3]``) and the read data of
+       the accumulator RAMs for the fault cases
+     - left out, because the PE registers have no name in the column
+       netlist and the RAM read data is a macro pin there
 
-Leaving out ``mld_top_saf_force.sv`` only stops ``top_saf_force``, which
-would wait for a fault that is never applied. ``smoke_2x2`` does not use it.
+Leaving out these two files only stops the tests that apply their faults
+(``top_saf_force`` and the forced fault cases), which would wait for a fault
+that is never applied. ``smoke_2x2`` uses neither.
 
 Port checks
 ~~~~~~~~~~~

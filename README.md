@@ -62,7 +62,7 @@ Test command: `make lint test elab mutants proofs`
 | `make mutants` | the planted test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, and the equivalence proofs of `dv/mutants/equivalent.tsv` for rows whose test passes; the run ends with the count of each result |
 | `make test-random SEED=7 N=60` | one seed of the random top-level regression (doc/verification.rst) |
 | `make coverage` | the tests of `make test` with Verilator line and branch coverage and the testbench's functional coverage, two at a time (`COV_JOBS`), each with a time limit, compared with the known-issues list and reported per unit (doc/verification.rst) |
-| `make gls-<unit>` | a unit's reduced ASAP7 netlist under its own unit testbench in Verilator from random flop values, and from X in Icarus for a reset check; `make gls-top` runs top_smoke_2x2 with every unit as its netlist, and `make gls` runs them all (doc/implementation.rst) |
+| `make gls-<unit>` | a unit's reduced ASAP7 netlist under its own unit testbench in Verilator from random flop values, with each cell written as its liberty logic, and from X in Icarus for a reset check; `make gls-top` runs top_smoke_2x2 with every unit as its netlist (mld_pea by its columns), and `make gls` runs them all and gives pass or fail per run (doc/implementation.rst) |
 
 Verilator 5.052, Icarus Verilog, Yosys with slang, SymbiYosys with bitwuzla, eqy, Python 3 with NumPy, ml-dtypes and
 softfloatpy are needed. `.ci/run` installs the Python packages into
