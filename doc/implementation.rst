@@ -1892,9 +1892,11 @@ Results
 ~~~~~~~
 
 The table below was measured with ``make gls-<unit>`` on the shared machine,
-which was heavily loaded, so build times vary by a factor of ten between
+which was heavily loaded, so wall times vary by a factor of ten between
 runs. Cells and flops are for all netlists of the unit, probes included.
 Times are wall time. Memory is the peak resident size of the Verilator build.
+The rows on ``0d50f8a`` were built with the cells written as logic, and the
+older rows against the cell models.
 
 .. list-table::
    :header-rows: 1
@@ -1963,88 +1965,88 @@ Times are wall time. Memory is the peak resident size of the Verilator build.
      - pass
      - a9da259
    * - dma
-     - 85,838
-     - 17,302
-     - 64
-     - 1,582 / 2,337
-     - 62
-     - pass
-     - pass
-     - a9da259
-   * - dma
-     - 56,717
+     - 56,953
      - 10,896
-     - 80
-     - -
-     - -
-     - not run
+     - 64
+     - 349 / 481
+     - 17
      - pass
-     - 5322930
+     - pass
+     - 0d50f8a
    * - cmd
      - 60,053
      - 10,393
-     - 126
-     - 409 / 2,063
-     - -
-     - not finished (stopped after 22 min)
+     - 753
+     - 1,108 / 559
+     - 285
      - pass
-     - a9da259
-   * - cmd
-     - 60,053
-     - 10,393
-     - 408
-     - not finished
-     - -
-     - not run
-     - pass
-     - 5322930
+     - pass (separate run)
+     - 0d50f8a
    * - chk
      - 213,752
      - 32,694
-     - 248
-     - not finished
-     - -
-     - not run
+     - 1,014
+     - 1,231 / 1,590
+     - 80
      - pass
-     - 5322930
+     - pass on 5322930 (not run again)
+     - 0d50f8a
 
-The first dma and cmd rows are from the RTL of main at ``a9da259``. The dma
-testbench passed there without its bound checkers, as described above. That
-cmd run read the two words of ``u_job.index`` swapped (Signals inside a
-unit). Its Verilator binary, run again for 90 s, reported tile errors from
-579 ns on.
+The dma testbench passes without its bound checkers, as described above. It
+completed 123 transfers with 304 checks and no error in 12,319 cycles. The
+cmd testbench ran its 418 us (about 167,000 cycles) with 3,262,757 checks
+and no error, at 1.5 us of simulated time per second. These are the first
+passing runs of the current cmd and dma RTL on their netlists. The dma run
+reads the netlist after the W channel change (``7499174``), 236 cells more
+than the netlist of ``5322930``.
 
-The rows on ``5322930`` are the current RTL, with the store staging of dma
-in macros and the shared tile-end work of mld_chk. The chk row covers
-mld_chk (204,487 cells, 31,765 flops) and its two side modules. mld_chk_walk
-and mld_chk_tend sit inside mld_chk and are flattened with it, and the chk
-testbench instantiates neither, so ``syn/gls/units.txt`` needs no row change
-for them. Every netlist passes the reset check. The machine then had a load
-of about 20 on 8 cores, and a run at ``nice -n 10`` got 10 to 20% of a core.
-At this commit none of the three Verilator builds had finished:
+The build times are wall times at ``nice -n 10`` under a load of 15 to 28
+on 8 cores, where a run got 15 to 35% of a core. The CPU time is the better
+measure of the build itself: the dma build took 99 s of CPU (85 s user) and
+the cmd build 254 s (121 s user). Before the cells were written as logic,
+the cmd build of the same netlist had not compiled its C++ 71 minutes after
+it started, and the chk build was still inside Verilator after 107 minutes
+at 3,827 MB.
 
-* The chk build (``make gls-chk``, one build job, C++ at ``-O0``) was still
-  inside Verilator after 107 minutes, with 15 minutes of CPU time and
-  3,827 MB resident and still growing. The build of the earlier mld_chk was
-  stopped at 5,259 MB at the same stage.
-* The cmd build (``make gls-cmd`` with ``GLS_REUSE=1``, one build job, C++ at
-  ``-O1``) wrote its C++ after about 2 minutes of Verilator CPU time, at
-  1,704 MB. With one build job Verilator joins the C++ into one fast and one
-  slow file, and the fast file had compiled 71 minutes after the build
-  started.
-* The dma run was stopped early in its Verilator build, after an edit of
-  ``gls_unit.sh`` had reached the running script, and was not started again
-  because the chk and cmd builds held the two cores. The script is now read
-  whole before it runs.
+The reset check of cmd was stopped twice by the kernel when the machine ran
+out of memory (``ivl``, about 700 MB, with under 500 MB free), so the
+Verilator run above was made with ``GLS_RESET_CHECK=0``. The check was then
+run on its own on the same netlist (``GLS_REUSE=1 GLS_NETLIST_ONLY=1
+GLS_SUMMARY=reset_summary.txt syn/gls/gls_unit.sh cmd``) and passed in
+964 s, with no flop unknown after reset. The chk netlist has the cell count
+of ``5322930``, where its reset check passed, and mld_chk, mld_chk_cmp and
+mld_saf_sh_slot have not changed since, so the check was not run again
+(``GLS_RESET_CHECK=0``) to leave the memory to the Verilator build. In
+``make gls`` both units run the check, and a run without it fails.
 
-These runs have no testbench result, and ``make gls`` fails on them.
+The chk testbench checked 42 verdicts and 73 dump words with no error, and
+19,995 comparisons of its threshold comparator, in 200 us of simulated time.
+Its build took 279 s of CPU (247 s user) at a peak of 1,590 MB.
 
-The top-level run (``make gls-top``) was not started, because the unit
-builds above held both cores. So no top-level figure was measured. The sum
-of the unit netlists is not known either, as mld_feed, mld_cse, mld_pea and
-mld_vpu have not been synthesized at the reduced size. For scale, the
-reduced chk build alone was at 3,827 MB before its C++ compile, and the
-other unit builds took 0.3 to 2.3 GB (table above).
+The fakeregfile models were checked on the register file FIFO of a branch
+that keeps the mld_feed read data queues in ``mld_ram_dp`` (``c79cff3``),
+from a copy of that branch with these scripts. Its FIFO testbench runs the
+flop FIFO and ``mld_fifo_ram`` side by side at depths 3, 4, 8 and 16, so the
+``common_fifo`` row of ``syn/gls/units.txt`` there needs the ``DEPTH=8``
+set of mld_fifo and the module ``mld_fifo_ram:WIDTH=12/DEPTH=3;...`` with
+its four sets. With that row the run passed in Verilator and in Icarus,
+with about 600,000 checks and no error, and every netlist passed the reset
+check (2,854 cells, 569 flops, one ``fakeregfile_32x46`` per RAM FIFO). The
+same run with the model returning bit 0 of every read inverted failed in
+both simulators, so the FIFO comparison reaches the macro data. The feed
+reset check on that branch (``top_feed`` with ``GLS_RESET_CHECK=1``) was
+not run for lack of time, as the feed netlist is about 111,000 cells.
+
+The top-level run (``make gls-top``) was not started. Its unit netlists
+include mld_feed, mld_cse, mld_vpu and the seven mld_pea column sets, none
+of which had been synthesized at the reduced size, and the chk build held
+the one large job allowed at a time until the end. The memory it needs is
+not measured. The unit builds above peaked at 7.8 (chk) to 9.8 (cmd) KB per
+cell. The units other than mld_cse and mld_vpu add up to about 880,000
+cells (about 290,000 in the mld_pea columns, 214,000 in mld_chk and 111,000
+in mld_feed among them), which is 6.9 GB at 7.8 KB per cell before mld_cse
+and mld_vpu are counted, so the run is not expected to fit in the 7 GB
+allowed. This is an estimate from the unit figures, not a measurement.
 
 Not run
 -------
