@@ -1633,11 +1633,37 @@ cells and run its own unit testbench against the netlist in Verilator, with
 every flop starting from a random value. The same netlist is also started
 from X in Icarus Verilog for a reset check. ``make gls`` runs every unit in
 ``syn/gls/units.txt`` and the top level (Top level on netlists, below), prints
-one summary line per run and fails when any of them fails or was not run. The SECDED and FIFO runs take about a minute each and are also part
-of ``make test`` (``gls_common_secded`` and ``gls_common_fifo``). The other
-units run only on request. Set ``GLS_REUSE=1`` to simulate the netlists of an
-earlier run again without synthesis. The results are written to
-``build/gls/<unit>/``, with one line in ``summary.txt``.
+pass or fail with the summary line of every run, and fails when any run
+fails, was not run or ran without its reset check. The SECDED and FIFO runs
+take a few minutes each and are also part of ``make test``
+(``gls_common_secded`` and ``gls_common_fifo``). The other units run only on
+request. The results are written to ``build/gls/<unit>/``, with one line in
+``summary.txt``.
+
+These variables change a run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Effect
+   * - ``GLS_REUSE=1``
+     - Keeps the netlists of an earlier run whose synthesis script is the
+       same, and synthesizes the others.
+   * - ``GLS_RESET_CHECK=0``
+     - Leaves out the reset check. The summary then says ``reset="not
+       run"`` and ``make gls`` counts the run as failed.
+   * - ``GLS_NETLIST_ONLY=1``
+     - Stops after the netlists and their reset check.
+   * - ``GLS_SUMMARY=<file>``
+     - Writes the summary to another file in ``build/gls/<unit>/``, so a
+       reset check run on its own keeps the summary of the full run.
+   * - ``GLS_FLAT=0``
+     - Builds against the cell models instead of the cells written as
+       logic.
+   * - ``GLS_OPT``, ``GLS_MEM_MB``, ``GLS_TIMEOUT``
+     - C++ optimization level, virtual memory cap of the Verilator build
+       and simulation time limit.
 
 A unit passes only when all of the following hold:
 
@@ -1825,7 +1851,10 @@ runs only when you set ``GLS_RESET_CHECK=1``, because the unit runs check
 the same netlists. mld_feed, mld_cse, mld_pea and mld_vpu have no unit run,
 so their netlists are checked out of reset only in that case. mld_top itself and
 the modules it holds beside the units (the reset synchronizer) stay RTL.
-Verilator may use 10,000 MB here (``GLS_MEM_MB``).
+Verilator may use 7,000 MB of virtual memory here (``GLS_MEM_MB``). The
+reset testbench cannot load the column black boxes of the mld_pea netlist,
+so that netlist is left out of the check and its summary says which. The
+column netlists are checked on their own.
 
 The top-level testbench reaches into the design in these places:
 

@@ -69,7 +69,7 @@ printf '`verilator_config\nno_inline -module "*_ASAP7_75t_R"\n' > "${out}/cells.
 
 # Build under a cap on virtual memory, as the machine is shared
 echo "[gls] top: building mld_top_tb in Verilator against ${total_cells} cells"
-mem_mb="${GLS_MEM_MB:-10000}"
+mem_mb="${GLS_MEM_MB:-7000}"
 rm -rf "${out}/vl"
 build_start=$(date +%s)
 set +e

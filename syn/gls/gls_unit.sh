@@ -221,6 +221,12 @@ YS
     [ -f "${netlist}" ] || continue
     [ "${GLS_RESET_CHECK:-1}" = "1" ] || continue
     renamed=$(basename "${netlist}" .v)
+    # The reset testbench cannot load black boxes, whose netlists are checked on their own
+    if [ "${entry}" = "${modules%%,*}" ] && [ "${#boxed[@]}" -gt 0 ]; then
+      echo "[gls] ${renamed}: reset check left out, as it holds ${boxed[*]}"
+      reset_skipped="${reset_skipped:-}${renamed} "
+      continue
+    fi
     set +e
     python3 scripts/gls_reset_tb.py "${netlist}" "${renamed}" "${out}/reset/${renamed}_tb.v" > "${out}/${renamed}_reset.log"
     rc=$?
@@ -269,6 +275,8 @@ if [ "${GLS_RESET_CHECK:-1}" != "1" ]; then
   reset_state="not run"
 elif [ -n "${reset_failures:-}" ]; then
   reset_state=failed
+elif [ -n "${reset_skipped:-}" ]; then
+  reset_state="passed without ${reset_skipped% }"
 fi
 
 # Stop at the netlists when another flow runs them, listing them for Verilator
