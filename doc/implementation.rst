@@ -2018,7 +2018,7 @@ older rows against the cell models.
      - 1,231 / 1,590
      - 80
      - pass
-     - pass on 5322930 (not run again)
+     - pass (separate run)
      - 0d50f8a
 
 The dma testbench passes without its bound checkers, as described above. It
@@ -2042,11 +2042,14 @@ out of memory (``ivl``, about 700 MB, with under 500 MB free), so the
 Verilator run above was made with ``GLS_RESET_CHECK=0``. The check was then
 run on its own on the same netlist (``GLS_REUSE=1 GLS_NETLIST_ONLY=1
 GLS_SUMMARY=reset_summary.txt syn/gls/gls_unit.sh cmd``) and passed in
-964 s, with no flop unknown after reset. The chk netlist has the cell count
-of ``5322930``, where its reset check passed, and mld_chk, mld_chk_cmp and
-mld_saf_sh_slot have not changed since, so the check was not run again
-(``GLS_RESET_CHECK=0``) to leave the memory to the Verilator build. In
-``make gls`` both units run the check, and a run without it fails.
+964 s, with no flop unknown after reset. The chk Verilator run was also
+made with ``GLS_RESET_CHECK=0``, to leave the memory to its build, and its
+reset check was run on its own in the same way after it. It passed in
+760 s, with the four control outputs of mld_chk and the one of mld_chk_cmp
+known on every cycle, and 16,618 data flops of mld_chk still unknown after
+2,000 idle cycles. The ``summary.txt`` of both units says
+``reset="not run"``, and their reset results are in ``reset_summary.txt``.
+In ``make gls`` both units run the check in the same run.
 
 The chk testbench checked 42 verdicts and 73 dump words with no error, and
 19,995 comparisons of its threshold comparator, in 200 us of simulated time.
@@ -2065,6 +2068,20 @@ same run with the model returning bit 0 of every read inverted failed in
 both simulators, so the FIFO comparison reaches the macro data. The feed
 reset check on that branch (``top_feed`` with ``GLS_RESET_CHECK=1``) was
 not run for lack of time, as the feed netlist is about 111,000 cells.
+
+The regression runs of the two common units (``make test-gls_common_secded``
+and ``make test-gls_common_fifo``) pass with the cells written as logic on
+``0d50f8a``, in 264 s and 367 s of wall time. Their table rows above are
+older.
+
+The column build of mld_pea was tried with a table that holds only the
+first of its seven column sets (``GLS_NETLIST_ONLY=1 GLS_RESET_CHECK=1``).
+The shell synthesized to 1,662 cells and 1,084 flops beside its 11 column
+black boxes, with their parameters cut to the five that select a set. The
+narrow column with ``CAND_USE=1`` synthesized to 26,151 cells and 3,493
+flops in 167 s and passed the reset check, with its control state known
+and 1,693 data flops still unknown after 2,000 idle cycles. The other six
+sets were not synthesized.
 
 The top-level run (``make gls-top``) was not started. Its unit netlists
 include mld_feed, mld_cse, mld_vpu and the seven mld_pea column sets, none
