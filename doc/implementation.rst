@@ -1720,13 +1720,14 @@ list, so the 10,896 flops of dma fall into two event lists only
 (``posedge clk``, and ``posedge clk`` with ``negedge rst_n``). Macro
 instances and every net name of the netlist are kept, so the shims, probes
 and RAM models connect as before. The run stops on a cell without a liberty
-function, on a latch cell and on a flop control that is not a single pin,
-and no unit netlist has any of them.
+function, on a latch cell and on a flop control that is not a single pin.
+None of the netlists written out so far (dma, cmd, chk, the FIFOs, the
+mld_pea shell and its first column) has any of them.
 
 A flop with both its set and its reset driven by nets also triggers when one
 control is released while the other stays asserted, as its liberty state
-table requires. No unit netlist has such a flop either, as every
-``DFFASRHQNx1`` has one control tied high.
+table requires. Those netlists have no such flop either, as every
+``DFFASRHQNx1`` in them has one control tied high.
 
 Before any netlist is written out, the script writes the flop chain check
 below as a netlist, writes its cells as logic and checks that the pulse
