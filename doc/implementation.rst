@@ -2228,11 +2228,37 @@ cells and run its own unit testbench against the netlist in Verilator, with
 every flop starting from a random value. The same netlist is also started
 from X in Icarus Verilog for a reset check. ``make gls`` runs every unit in
 ``syn/gls/units.txt`` and the top level (Top level on netlists, below), prints
-one summary line per run and fails when any of them fails or was not run. The SECDED and FIFO runs take about a minute each and are also part
-of ``make test`` (``gls_common_secded`` and ``gls_common_fifo``). The other
-units run only on request. Set ``GLS_REUSE=1`` to simulate the netlists of an
-earlier run again without synthesis. The results are written to
-``build/gls/<unit>/``, with one line in ``summary.txt``.
+pass or fail with the summary line of every run, and fails when any run
+fails, was not run or ran without its reset check. The SECDED and FIFO runs
+take a few minutes each and are also part of ``make test``
+(``gls_common_secded`` and ``gls_common_fifo``). The other units run only on
+request. The results are written to ``build/gls/<unit>/``, with one line in
+``summary.txt``.
+
+These variables change a run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Effect
+   * - ``GLS_REUSE=1``
+     - Keeps the netlists of an earlier run whose synthesis script is the
+       same, and synthesizes the others.
+   * - ``GLS_RESET_CHECK=0``
+     - Leaves out the reset check. The summary then says ``reset="not
+       run"`` and ``make gls`` counts the run as failed.
+   * - ``GLS_NETLIST_ONLY=1``
+     - Stops after the netlists and their reset check.
+   * - ``GLS_SUMMARY=<file>``
+     - Writes the summary to another file in ``build/gls/<unit>/``, so a
+       reset check run on its own keeps the summary of the full run.
+   * - ``GLS_FLAT=0``
+     - Builds against the cell models instead of the cells written as
+       logic.
+   * - ``GLS_OPT``, ``GLS_MEM_MB``, ``GLS_TIMEOUT``
+     - C++ optimization level, virtual memory cap of the Verilator build
+       and simulation time limit.
 
 A unit passes only when all of the following hold:
 
@@ -2256,29 +2282,72 @@ parameters its testbench uses (ROWS=8, DCOLS=8, SPM_KIB=64, AW=40), with the
 Yosys steps and slow-corner libraries of ``make synth``. Modules that a
 testbench instantiates beside the unit (``mld_acc_fadd``, ``mld_chk_cmp``
 and ``mld_saf_sh_slot``) are synthesized too, so no RTL is left in the
-simulation. The fakeram macros stay black boxes, and
+simulation. The fakeram and fakeregfile macros stay black boxes, and
 ``scripts/gls_fakeram.py`` writes their simulation models. A model drives X
 on its read data in every cycle without a read, which becomes a random value
-in Verilator. ``scripts/gls_shim.py`` renames each netlist and writes a
+in Verilator. The fakeregfile model writes the bits set in ``wmask_in`` on
+``wclk`` and reads on ``rclk``. The platform model of these macros is not
+used, because it does not compile and ORs the write data into the word.
+
+A module written ``+NAME:SETS`` in the module column stays a black box in
+the first module of the row and is synthesized on its own at each set, with
+``/`` between the parameters of a set. The shim of the first module keeps
+only the parameters of the black box that select a set, because synthesis
+also writes its local parameters on the instance. This is how mld_pea is
+built from its columns in the top-level run. ``scripts/gls_shim.py`` renames each netlist and writes a
 module with the RTL name that picks the netlist by its parameters. It stops
 the simulation when a testbench asks for parameters that no netlist was
 built for. The shim delays every output by 10 ps, as a clock-to-output time,
 so a testbench that samples on the clock edge sees the value from before the
 edge, as it does in RTL.
 
+Cells written as logic
+~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator does not build the cell instances of a netlist.
+``scripts/gls_flatten.py`` writes every ASAP7 cell as the logic of its
+liberty cell, with one ``assign`` per output pin from its ``function`` and
+one ``always`` block per flop from its ``ff`` group (``clocked_on``,
+``next_state``, ``clear``, ``preset`` and ``clear_preset_var1``). The file
+is written beside the netlist as ``<netlist>.flat.v``. A flop control that
+is tied off, directly or through a tie cell, is left out of the sensitivity
+list, so the 10,896 flops of dma fall into two event lists only
+(``posedge clk``, and ``posedge clk`` with ``negedge rst_n``). Macro
+instances and every net name of the netlist are kept, so the shims, probes
+and RAM models connect as before. The run stops on a cell without a liberty
+function, on a latch cell and on a flop control that is not a single pin.
+None of the netlists written out so far (dma, cmd, chk, the FIFOs, the
+mld_pea shell and its first column) has any of them.
+
+A flop with both its set and its reset driven by nets also triggers when one
+control is released while the other stays asserted, as its liberty state
+table requires. Those netlists have no such flop either, as every
+``DFFASRHQNx1`` in them has one control tied high.
+
+Before any netlist is written out, the script writes the flop chain check
+below as a netlist, writes its cells as logic and checks that the pulse
+moves exactly one stage per clock. The netlists are not changed for this,
+and the Icarus reset check still runs them with the PDK cell models.
+
+The written-out netlists build far faster than the cell instances, because
+Verilator no longer creates a scope for each of 50,000 to 200,000 cells and
+merges their flops into a few event lists. Set ``GLS_FLAT=0`` to build
+against the cell models instead (below).
+
 Cell models for Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Verilator reads cell models that ``scripts/gls_cell_models.py`` generates
-from the same liberty files with Yosys (``read_liberty -ignore_miss_func``,
-then ``write_verilog``). They are written to
-``build/gls/<unit>/cells/asap7_cells.v`` on every run and are not committed.
-Yosys also removes (``opt_clean``) the complementary state that each liberty
-``ff`` group declares (``IQNN``) but no pin reads, because Verilator would
-otherwise update two registers for every flop.
-Before any unit uses them, the script builds a chain of 64 flops (alternately
+With ``GLS_FLAT=0``, Verilator reads cell models that
+``scripts/gls_cell_models.py`` generates from the same liberty files with
+Yosys (``read_liberty -ignore_miss_func``, then ``write_verilog``). They are
+written to ``build/gls/<unit>/cells/asap7_cells.v`` on every run and are not
+committed. Yosys also removes (``opt_clean``) the complementary state that
+each liberty ``ff`` group declares (``IQNN``) but no pin reads, because
+Verilator would otherwise update two registers for every flop. Before any
+unit uses them, the script builds a chain of 64 flops (alternately
 ``DFFASRHQNx1`` and ``DFFHQNx1``, each followed by an inverter) and checks
-that one pulse moves exactly one stage per clock.
+that one pulse moves exactly one stage per clock. The chain runs on every
+unit run, whichever way the cells are built.
 
 The PDK models (``platforms/asap7/verilog/stdcell``) are not used in
 Verilator. Verilator 5.052 builds them with ``--timing``, accepting their UDP
@@ -2299,28 +2368,27 @@ unit test, so every flop and every fakeram word starts from a random value.
 Verilator has two states, so it cannot show X. That is left to the reset
 check in Icarus.
 
-Run time
-~~~~~~~~
+Build options and run time
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit builds its C++ at ``-O0`` (``OPT_FAST`` and ``OPT_SLOW``), split
+into files of about 20,000 lines (``--output-split``) and compiled two at a
+time (``JOBS``, 2 by default), without tracing. Set ``GLS_OPT`` to choose
+another level. ``--x-initial unique`` only draws the start values, so it
+costs nothing per cycle, and ``--x-assign unique`` is kept because the RAM
+models drive X on their read data in every cycle without a read. Threads
+were not tried, because a run may take only two cores.
 
 The cmd testbench runs for about 167,000 cycles (418 us), far longer than
-the other unit tests. A 40 s ``perf`` profile of its netlist run, built at
-``-O0`` on commit ``a9da259``, had 61% of its samples in the model of
-``DFFASRHQNx1``, the flop with asynchronous set and reset and the only flop
-type in the cmd netlist (10,393 of them), and 24% in C++ helpers (``std::ref`` and array accessors)
-that ``-O0`` leaves as calls. The flop models then also updated the unread
-complementary state, so every flop was evaluated twice. For these reasons
-the models now leave that state out (Cell models for Verilator), and the
-cmd build compiles its C++ at ``-O1``. Set ``GLS_OPT`` to choose the level
-for any unit. The other units keep ``-O0``, as it needs less time and
-memory to build. ``--x-initial unique`` only draws the start values, so it
-costs nothing per cycle. Threads were not tried, because a run may take only
-two cores.
+the other unit tests. Before the cells were written as logic, a 40 s
+``perf`` profile of its netlist run (cell instances at ``-O0``, commit
+``a9da259``) had 61% of its samples in the model of ``DFFASRHQNx1`` and 24%
+in C++ helpers that ``-O0`` leaves as calls, which is why its build then
+used ``-O1``. The written-out netlist has neither, so cmd now builds at
+``-O0`` like the others.
 
-The same profile run printed its first tile errors 579 ns into the test
-(see Signals inside a unit) and then printed nothing, because Verilator
-buffers its output when it goes to a file. The simulation now runs under
-``stdbuf -oL``, so ``build/gls/<unit>/sim.log`` shows the progress of a
-long run.
+The simulation runs under ``stdbuf -oL``, so ``build/gls/<unit>/sim.log``
+shows the progress of a long run.
 
 Signals inside a unit
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2366,16 +2434,23 @@ reduced size with all eleven units replaced by their netlists, and to run
 ``smoke_2x2`` on seed 11 as ``top_smoke_2x2`` does. ``syn/gls/gls_top.sh``
 synthesizes each unit at the parameters that mld_top passes it, from the
 rows of ``syn/gls/top_units.txt`` (``L=3`` on mld_feed, mld_pea, mld_vpu
-and mld_saf). mld_pea is synthesized flat, like the other units. The
-netlists of mld_cmd, mld_dma and mld_chk are the same as in their unit runs
-(``top_cmd`` keeps the probes of cmd for that reason), so you can copy them
-into ``build/gls/top_<unit>/`` and set ``GLS_REUSE=1`` to skip their
+and mld_saf). mld_pea is built from its columns (``+mld_pea_col`` in its
+row). The eleven columns of the reduced array take seven parameter sets,
+three narrow (``CAND_USE`` 1, 3 and 7) and four wide (``CAND_USE`` and
+``CAND_MAG`` 15 and 0, 15 and 8, 7 and 1, 6 and 2), so seven column
+netlists of about 26,000 cells replace one flat netlist of about 290,000.
+The netlists of mld_cmd, mld_dma and mld_chk are the same as in their unit
+runs (``top_cmd`` keeps the probes of cmd for that reason), so you can copy
+them into ``build/gls/top_<unit>/`` and set ``GLS_REUSE=1`` to skip their
 synthesis. The reset check
 runs only when you set ``GLS_RESET_CHECK=1``, because the unit runs check
 the same netlists. mld_feed, mld_cse, mld_pea and mld_vpu have no unit run,
 so their netlists are checked out of reset only in that case. mld_top itself and
 the modules it holds beside the units (the reset synchronizer) stay RTL.
-Verilator may use 10,000 MB here (``GLS_MEM_MB``).
+Verilator may use 7,000 MB of virtual memory here (``GLS_MEM_MB``). The
+reset testbench cannot load the column black boxes of the mld_pea netlist,
+so that netlist is left out of the check and its summary says which. The
+column netlists are checked on their own.
 
 The top-level testbench reaches into the design in these places:
 
@@ -2398,9 +2473,15 @@ The top-level testbench reaches into the design in these places:
    * - ``dv/top/mld_top_saf_force.sv``, which forces 56 signals inside
        the units for ``top_saf_force``
      - left out, because those registers have no name in a flat netlist
+   * - ``dv/top/mld_top_cases_force.sv``, which forces the weight buffers
+       of one PE (``u_pea.g_col[2].u_col.g_pe[3]``) and the read data of
+       the accumulator RAMs for the fault cases
+     - left out, because the PE registers have no name in the column
+       netlist and the RAM read data is a macro pin there
 
-Leaving out ``mld_top_saf_force.sv`` only stops ``top_saf_force``, which
-would wait for a fault that is never applied. ``smoke_2x2`` does not use it.
+Leaving out these two files only stops the tests that apply their faults
+(``top_saf_force`` and the forced fault cases), which would wait for a fault
+that is never applied. ``smoke_2x2`` uses neither.
 
 Port checks
 ~~~~~~~~~~~
@@ -2436,9 +2517,11 @@ Results
 ~~~~~~~
 
 The table below was measured with ``make gls-<unit>`` on the shared machine,
-which was heavily loaded, so build times vary by a factor of ten between
+which was heavily loaded, so wall times vary by a factor of ten between
 runs. Cells and flops are for all netlists of the unit, probes included.
 Times are wall time. Memory is the peak resident size of the Verilator build.
+The rows on ``0d50f8a`` were built with the cells written as logic, and the
+older rows against the cell models.
 
 .. list-table::
    :header-rows: 1
@@ -2507,88 +2590,105 @@ Times are wall time. Memory is the peak resident size of the Verilator build.
      - pass
      - a9da259
    * - dma
-     - 85,838
-     - 17,302
-     - 64
-     - 1,582 / 2,337
-     - 62
-     - pass
-     - pass
-     - a9da259
-   * - dma
-     - 56,717
+     - 56,953
      - 10,896
-     - 80
-     - -
-     - -
-     - not run
+     - 64
+     - 349 / 481
+     - 17
      - pass
-     - 5322930
+     - pass
+     - 0d50f8a
    * - cmd
      - 60,053
      - 10,393
-     - 126
-     - 409 / 2,063
-     - -
-     - not finished (stopped after 22 min)
+     - 753
+     - 1,108 / 559
+     - 285
      - pass
-     - a9da259
-   * - cmd
-     - 60,053
-     - 10,393
-     - 408
-     - not finished
-     - -
-     - not run
-     - pass
-     - 5322930
+     - pass (separate run)
+     - 0d50f8a
    * - chk
      - 213,752
      - 32,694
-     - 248
-     - not finished
-     - -
-     - not run
+     - 1,014
+     - 1,231 / 1,590
+     - 80
      - pass
-     - 5322930
+     - pass (separate run)
+     - 0d50f8a
 
-The first dma and cmd rows are from the RTL of main at ``a9da259``. The dma
-testbench passed there without its bound checkers, as described above. That
-cmd run read the two words of ``u_job.index`` swapped (Signals inside a
-unit). Its Verilator binary, run again for 90 s, reported tile errors from
-579 ns on.
+The dma testbench passes without its bound checkers, as described above. It
+completed 123 transfers with 304 checks and no error in 12,319 cycles. The
+cmd testbench ran its 418 us (about 167,000 cycles) with 3,262,757 checks
+and no error, at 1.5 us of simulated time per second. These are the first
+passing runs of the current cmd and dma RTL on their netlists. The dma run
+reads the netlist after the W channel change (``7499174``), 236 cells more
+than the netlist of ``5322930``.
 
-The rows on ``5322930`` are the current RTL, with the store staging of dma
-in macros and the shared tile-end work of mld_chk. The chk row covers
-mld_chk (204,487 cells, 31,765 flops) and its two side modules. mld_chk_walk
-and mld_chk_tend sit inside mld_chk and are flattened with it, and the chk
-testbench instantiates neither, so ``syn/gls/units.txt`` needs no row change
-for them. Every netlist passes the reset check. The machine then had a load
-of about 20 on 8 cores, and a run at ``nice -n 10`` got 10 to 20% of a core.
-At this commit none of the three Verilator builds had finished:
+The build times are wall times at ``nice -n 10`` under a load of 15 to 28
+on 8 cores, where a run got 15 to 35% of a core. The CPU time is the better
+measure of the build itself: the dma build took 99 s of CPU (85 s user) and
+the cmd build 254 s (121 s user). Before the cells were written as logic,
+the cmd build of the same netlist had not compiled its C++ 71 minutes after
+it started, and the chk build was still inside Verilator after 107 minutes
+at 3,827 MB.
 
-* The chk build (``make gls-chk``, one build job, C++ at ``-O0``) was still
-  inside Verilator after 107 minutes, with 15 minutes of CPU time and
-  3,827 MB resident and still growing. The build of the earlier mld_chk was
-  stopped at 5,259 MB at the same stage.
-* The cmd build (``make gls-cmd`` with ``GLS_REUSE=1``, one build job, C++ at
-  ``-O1``) wrote its C++ after about 2 minutes of Verilator CPU time, at
-  1,704 MB. With one build job Verilator joins the C++ into one fast and one
-  slow file, and the fast file had compiled 71 minutes after the build
-  started.
-* The dma run was stopped early in its Verilator build, after an edit of
-  ``gls_unit.sh`` had reached the running script, and was not started again
-  because the chk and cmd builds held the two cores. The script is now read
-  whole before it runs.
+The reset check of cmd was stopped twice by the kernel when the machine ran
+out of memory (``ivl``, about 700 MB, with under 500 MB free), so the
+Verilator run above was made with ``GLS_RESET_CHECK=0``. The check was then
+run on its own on the same netlist (``GLS_REUSE=1 GLS_NETLIST_ONLY=1
+GLS_SUMMARY=reset_summary.txt syn/gls/gls_unit.sh cmd``) and passed in
+964 s, with no flop unknown after reset. The chk Verilator run was also
+made with ``GLS_RESET_CHECK=0``, to leave the memory to its build, and its
+reset check was run on its own in the same way after it. It passed in
+760 s, with the four control outputs of mld_chk and the one of mld_chk_cmp
+known on every cycle, and 16,618 data flops of mld_chk still unknown after
+2,000 idle cycles. The ``summary.txt`` of both units says
+``reset="not run"``, and their reset results are in ``reset_summary.txt``.
+In ``make gls`` both units run the check in the same run.
 
-These runs have no testbench result, and ``make gls`` fails on them.
+The chk testbench checked 42 verdicts and 73 dump words with no error, and
+19,995 comparisons of its threshold comparator, in 200 us of simulated time.
+Its build took 279 s of CPU (247 s user) at a peak of 1,590 MB.
 
-The top-level run (``make gls-top``) was not started, because the unit
-builds above held both cores. So no top-level figure was measured. The sum
-of the unit netlists is not known either, as mld_feed, mld_cse, mld_pea and
-mld_vpu have not been synthesized at the reduced size. For scale, the
-reduced chk build alone was at 3,827 MB before its C++ compile, and the
-other unit builds took 0.3 to 2.3 GB (table above).
+The fakeregfile models were checked on the register file FIFO of a branch
+that keeps the mld_feed read data queues in ``mld_ram_dp`` (``c79cff3``),
+from a copy of that branch with these scripts. Its FIFO testbench runs the
+flop FIFO and ``mld_fifo_ram`` side by side at depths 3, 4, 8 and 16, so the
+``common_fifo`` row of ``syn/gls/units.txt`` there needs the ``DEPTH=8``
+set of mld_fifo and the module ``mld_fifo_ram:WIDTH=12/DEPTH=3;...`` with
+its four sets. With that row the run passed in Verilator and in Icarus,
+with about 600,000 checks and no error, and every netlist passed the reset
+check (2,854 cells, 569 flops, one ``fakeregfile_32x46`` per RAM FIFO). The
+same run with the model returning bit 0 of every read inverted failed in
+both simulators, so the FIFO comparison reaches the macro data. The feed
+reset check on that branch (``top_feed`` with ``GLS_RESET_CHECK=1``) was
+not run for lack of time, as the feed netlist is about 111,000 cells.
+
+The regression runs of the two common units (``make test-gls_common_secded``
+and ``make test-gls_common_fifo``) pass with the cells written as logic on
+``0d50f8a``, in 264 s and 367 s of wall time. Their table rows above are
+older.
+
+The column build of mld_pea was tried with a table that holds only the
+first of its seven column sets (``GLS_NETLIST_ONLY=1 GLS_RESET_CHECK=1``).
+The shell synthesized to 1,662 cells and 1,084 flops beside its 11 column
+black boxes, with their parameters cut to the five that select a set. The
+narrow column with ``CAND_USE=1`` synthesized to 26,151 cells and 3,493
+flops in 167 s and passed the reset check, with its control state known
+and 1,693 data flops still unknown after 2,000 idle cycles. The other six
+sets were not synthesized.
+
+The top-level run (``make gls-top``) was not started. Its unit netlists
+include mld_feed, mld_cse, mld_vpu and the seven mld_pea column sets, none
+of which had been synthesized at the reduced size, and the chk build held
+the one large job allowed at a time until the end. The memory it needs is
+not measured. The unit builds above peaked at 7.8 (chk) to 9.8 (cmd) KB per
+cell. The units other than mld_cse and mld_vpu add up to about 880,000
+cells (about 290,000 in the mld_pea columns, 214,000 in mld_chk and 111,000
+in mld_feed among them), which is 6.9 GB at 7.8 KB per cell before mld_cse
+and mld_vpu are counted, so the run is not expected to fit in the 7 GB
+allowed. This is an estimate from the unit figures, not a measurement.
 
 Not run
 -------

@@ -36,7 +36,9 @@ else
   rm -rf "${out}"
 fi
 mkdir -p "${out}/lib" "${out}/sim" "${out}/reset"
-summary="${out}/summary.txt"
+# GLS_SUMMARY names another summary file, so a separate reset check keeps the
+# summary of the full run
+summary="${out}/${GLS_SUMMARY:-summary.txt}"
 
 # Record a failure in the summary before leaving
 fail() {
@@ -67,7 +69,7 @@ for name in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_21112
   fi
   libs+=("${dst}")
 done
-macro_libs=("${libdir}"/fakeram7_*.lib)
+macro_libs=("${libdir}"/fakeram7_*.lib "${libdir}"/fakeregfile_*.lib)
 macro_names=()
 for lib in "${macro_libs[@]}"; do
   macro_names+=("$(basename "${lib}" .lib)")
@@ -80,9 +82,17 @@ dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use 
 files=$(grep -v '^\s*//' rtl/mld_top.f | grep -v '^\s*$' | tr '\n' ' ')
 printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898\n' > "${out}/abc.constr"
 
-# Write the Verilator cell models from the same libraries and check them
+# Write the Verilator cell models from the same libraries and check them.
+# With GLS_FLAT=1 (the default) Verilator gets every cell written out as its
+# liberty logic instead, which it builds many times faster than 100,000 or so
+# cell instances, and the flop chain is checked that way too.
+flat="${GLS_FLAT:-1}"
 python3 scripts/gls_cell_models.py "${out}/cells" "${libs[@]}" || fail "Verilator cell models not written"
 verilator_models="${out}/cells/asap7_cells.v"
+if [ "${flat}" = "1" ]; then
+  python3 scripts/gls_flatten.py --check "${out}/flat_check" "${libs[@]}" || fail "cells written as logic fail the flop chain"
+  verilator_models=""
+fi
 
 # Model the macros for simulation
 python3 scripts/gls_fakeram.py "${out}/sim/fakeram_models.v" "${macro_names[@]}" ||
@@ -96,12 +106,29 @@ total_cells=0
 total_flops=0
 netlists=()
 verilator_netlists=()
+# A module written +NAME stays a black box inside the first module and runs
+# as its own netlists, so a large unit is synthesized by its parts
+boxed=()
+boxed_args=()
 for entry in ${modules//,/ }; do
-  # A module written as NAME:SETS keeps its own parameter sets
+  if [ "${entry#+}" != "${entry}" ]; then
+    entry="${entry#+}"
+    boxed+=("${entry%%:*}")
+    first_set="${entry#*:}"
+    first_set="${first_set%%;*}"
+    first_set="${first_set//\//,}"
+    boxed_args+=(--boxed "${entry%%:*}=$(tr ',' '\n' <<< "${first_set}" | cut -d= -f1 | paste -sd,)")
+  fi
+done
+for entry in ${modules//,/ }; do
+  entry="${entry#+}"
+  # A module written as NAME:SETS keeps its own parameter sets, with / between
+  # the parameters of a set as commas separate the modules
   module="${entry%%:*}"
   module_sets="${param_sets}"
   if [ "${entry}" != "${module}" ]; then
     module_sets="${entry#*:}"
+    module_sets="${module_sets//\//,}"
   fi
   # Probes apply to the first module, the one under test
   module_probes=""
@@ -129,6 +156,16 @@ for entry in ${modules//,/ }; do
     for macro in "${macro_names[@]}"; do
       slang_args="${slang_args} --blackboxed-module ${macro}"
     done
+    if [ "${entry}" = "${modules%%,*}" ]; then
+      for part in "${boxed[@]}"; do
+        slang_args="${slang_args} --blackboxed-module ${part}"
+      done
+    fi
+    # Reuse a netlist only when it was synthesized by the same script
+    same_script=0
+    if [ -f "${out}/${name}.ys" ]; then
+      cp "${out}/${name}.ys" "${out}/${name}.ys.last"
+    fi
     cat > "${out}/${name}.ys" <<YS
 read_liberty -lib ${macro_libs[*]}
 read_slang ${slang_args} ${files}
@@ -146,7 +183,11 @@ opt_clean -purge
 tee -o ${out}/${name}.cells.rpt stat ${libargs}
 write_verilog -noattr -noexpr ${out}/${name}.v
 YS
-    if [ "${GLS_REUSE:-0}" = "1" ] && [ -s "${out}/${name}.v" ] && [ -s "${out}/${name}.time" ]; then
+    if [ -f "${out}/${name}.ys.last" ] && cmp -s <(sed 's#build/gls/[^/ ]*#OUT#g' "${out}/${name}.ys") \
+        <(sed 's#build/gls/[^/ ]*#OUT#g' "${out}/${name}.ys.last"); then
+      same_script=1
+    fi
+    if [ "${GLS_REUSE:-0}" = "1" ] && [ "${same_script}" = "1" ] && [ -s "${out}/${name}.v" ] && [ -s "${out}/${name}.time" ]; then
       echo "[gls] ${unit}: reusing the netlist of ${module} ${params}"
     else
       echo "[gls] ${unit}: synthesizing ${module} ${params}"
@@ -167,7 +208,12 @@ YS
   done
 
   # Rename the netlists and write the module that selects one by parameters
-  python3 scripts/gls_shim.py --probes "${module_probes:--}" "${module}" "${out}/sim" "${known}" "${shim_args[@]}" |
+  module_boxed=()
+  if [ "${entry}" = "${modules%%,*}" ]; then
+    module_boxed=("${boxed_args[@]}")
+  fi
+  python3 scripts/gls_shim.py --probes "${module_probes:--}" "${module_boxed[@]}" "${module}" "${out}/sim" "${known}" \
+    "${shim_args[@]}" |
     tee "${out}/${module}_shim.log" || fail "shim for ${module} not written"
   # Check every netlist out of reset with its inputs held at zero, unless
   # GLS_RESET_CHECK=0 because its own unit run has checked the same netlist
@@ -175,6 +221,12 @@ YS
     [ -f "${netlist}" ] || continue
     [ "${GLS_RESET_CHECK:-1}" = "1" ] || continue
     renamed=$(basename "${netlist}" .v)
+    # The reset testbench cannot load black boxes, whose netlists are checked on their own
+    if [ "${entry}" = "${modules%%,*}" ] && [ "${#boxed[@]}" -gt 0 ]; then
+      echo "[gls] ${renamed}: reset check left out, as it holds ${boxed[*]}"
+      reset_skipped="${reset_skipped:-}${renamed} "
+      continue
+    fi
     set +e
     python3 scripts/gls_reset_tb.py "${netlist}" "${renamed}" "${out}/reset/${renamed}_tb.v" > "${out}/${renamed}_reset.log"
     rc=$?
@@ -204,23 +256,38 @@ YS
   for netlist in "${out}/sim/${module}"__gl[0-9].v "${out}/sim/${module}"__gl[0-9][0-9].v; do
     [ -f "${netlist}" ] || continue
     netlists+=("${netlist}")
+    source_netlist="${netlist}"
     if [ -f "${netlist%.v}.rams.v" ]; then
-      verilator_netlists+=("${netlist%.v}.rams.v")
-    else
-      verilator_netlists+=("${netlist}")
+      source_netlist="${netlist%.v}.rams.v"
     fi
+    if [ "${flat}" = "1" ]; then
+      python3 scripts/gls_flatten.py "${source_netlist%.v}.flat.v" "${source_netlist}" "${libs[@]}" ||
+        fail "cells of $(basename "${source_netlist}") not written as logic"
+      source_netlist="${source_netlist%.v}.flat.v"
+    fi
+    verilator_netlists+=("${source_netlist}")
   done
 done
+
+# Say when the reset check was left out, so a summary never shows it passed
+reset_state=passed
+if [ "${GLS_RESET_CHECK:-1}" != "1" ]; then
+  reset_state="not run"
+elif [ -n "${reset_failures:-}" ]; then
+  reset_state=failed
+elif [ -n "${reset_skipped:-}" ]; then
+  reset_state="passed without ${reset_skipped% }"
+fi
 
 # Stop at the netlists when another flow runs them, listing them for Verilator
 if [ "${GLS_NETLIST_ONLY:-0}" = "1" ]; then
   printf '%s\n' "${verilator_netlists[@]}" > "${out}/verilator_netlists.txt"
   result=pass
   [ -z "${reset_failures:-}" ] || result=fail
-  echo "unit=${unit} result=${result} test=\"netlists only\" reset_failures=\"${reset_failures:-}\"" \
+  echo "unit=${unit} result=${result} test=\"netlists only\" reset=\"${reset_state}\" reset_failures=\"${reset_failures:-}\"" \
     "cells=${total_cells} flops=${total_flops} synth_s=${synth_s} reset_s=${reset_s:--}" > "${summary}"
   echo "[gls] ${unit}: ${total_cells} cells, ${total_flops} flops, synthesis ${synth_s} s," \
-    "reset check ${reset_failures:+failed on }${reset_failures:-passed}"
+    "reset check ${reset_failures:+failed on }${reset_failures:-${reset_state}}"
   [ "${result}" = "pass" ]
   exit
 fi
@@ -264,9 +331,6 @@ case "${unit}" in
     ;;
   cmd)
     seed=23
-    # Compile at -O1, as the run covers about 167,000 cycles and -O0 leaves
-    # the C++ helpers of the cell models as calls
-    opt="${GLS_OPT:--O1}"
     mkdir -p "${out}/case"
     python3 dv/cmd/gen_cmd_cases.py 8 8 64 "${out}/case" > /dev/null
     params=(ROWS=8 DCOLS=8 SPM_KIB=64 AW=40)
@@ -288,11 +352,11 @@ finish() {
     result=fail
   fi
   echo "unit=${unit} result=${result} test=\"${test_result}\" icarus_test=\"${icarus_result}\"" \
-    "reset_failures=\"${reset_failures:-}\" cells=${total_cells} flops=${total_flops} synth_s=${synth_s}" \
+    "reset=\"${reset_state}\" reset_failures=\"${reset_failures:-}\" cells=${total_cells} flops=${total_flops} synth_s=${synth_s}" \
     "reset_s=${reset_s:--} build_s=${build_s:--} sim_s=${sim_s:--} build_mb=${build_mb:--} sim_mb=${sim_mb:--}" \
     "reason=\"${reason:-}\"" > "${summary}"
   echo "[gls] ${unit}: Verilator testbench ${test_result}${reason:+ (${reason})}, Icarus testbench ${icarus_result}," \
-    "reset check ${reset_failures:+failed on }${reset_failures:-passed}"
+    "reset check ${reset_failures:+failed on }${reset_failures:-${reset_state}}"
   echo "[gls] ${unit}: ${total_cells} cells, ${total_flops} flops, synthesis ${synth_s} s, reset check ${reset_s:--} s," \
     "Verilator build ${build_s:--} s (${build_mb:--} MB), simulation ${sim_s:--} s (${sim_mb:--} MB)"
   if [ "${result}" = "pass" ]; then
@@ -356,7 +420,7 @@ set +e
   --x-assign unique --x-initial unique -j "${JOBS:-2}" --build-jobs "${JOBS:-2}" \
   --output-split 20000 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=${opt} OPT_SLOW=-O0" \
   --timescale 1ns/1ps --Mdir "${out}/vl" --top-module "${tb_top}" "${verilator_params[@]}" \
-  "${out}/sim/cells.vlt" ${tb_files//,/ } "${verilator_netlists[@]}" "${out}/sim/fakeram_models.v" "${verilator_models}") \
+  "${out}/sim/cells.vlt" ${tb_files//,/ } "${verilator_netlists[@]}" "${out}/sim/fakeram_models.v" ${verilator_models}) \
   > "${out}/verilator_build.log" 2>&1
 rc=$?
 set -e

@@ -63,7 +63,7 @@ Test command: `make lint test elab mutants proofs`
 | `make mutants` | the planted test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, and the equivalence proofs of `dv/mutants/equivalent.tsv` for rows whose test passes; the run ends with the count of each result |
 | `make test-random SEED=7 N=60` | one seed of the random top-level regression (doc/verification.rst) |
 | `make coverage` | the tests of `make test` with Verilator line and branch coverage and the testbench's functional coverage, two at a time (`COV_JOBS`), the recovery, safety and directed coverage tests first, each with a time limit, compared with the known-issues list and reported per unit (doc/verification.rst). The full-size testbench of top_perf_256 takes functional coverage only |
-| `make gls-<unit>` | a unit's reduced ASAP7 netlist under its own unit testbench in Verilator from random flop values, and from X in Icarus for a reset check; `make gls-top` runs top_smoke_2x2 with every unit as its netlist, and `make gls` runs them all (doc/implementation.rst) |
+| `make gls-<unit>` | a unit's reduced ASAP7 netlist under its own unit testbench in Verilator from random flop values, with each cell written as its liberty logic, and from X in Icarus for a reset check; `make gls-top` runs top_smoke_2x2 with every unit as its netlist (mld_pea by its columns), and `make gls` runs them all and gives pass or fail per run (doc/implementation.rst) |
 
 Verilator 5.052, Icarus Verilog, Yosys with slang, SymbiYosys with bitwuzla, eqy, Python 3 with NumPy, ml-dtypes and
 softfloatpy are needed. `.ci/run` installs the Python packages into
@@ -197,7 +197,7 @@ Features not built or simplified:
 - `make coverage` has not run to its end in one pass. Started on commit `b6421c9` at 05:33 UTC with two tests at a time, on a machine at a load of 20 to 29 where each test got about 13% of a core, it had ended 43 of the 125 tests by 07:10 UTC, all as expected, and was left running (top_saf_drain took 2,974 s of its 3,600 s limit). On the data of these 43 tests every unit meets 90% of lines and of branches, and all 239 functional bins that are not excluded are hit (doc/verification.rst, Coverage results). The figures of the whole run are not known yet. The background builds of the window force and full-size testbenches were killed when the machine ran out of memory and were built again with `make coverage-build-late`.
 - fault_smoke simulates a Yosys netlist of one PE in kyupy, and the model and gate-level tests simulate no RTL, so `make coverage` gets no line or branch data from them. The full-size top-level testbench is built without line coverage in `make coverage`, because with it the model is about 300 MB of C++, so top_perf_256 gives functional data only. The two hazard runs of pea_unit end at a failed assertion, where Verilator writes no coverage data, so pea_unit gives the data of its legal run only.
 - top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
-- Gate-level runs (`make gls-<unit>`, `make gls-top`): the common_secded, common_fifo, rcv, saf, acc and spm unit testbenches pass on their reduced netlists in Verilator from random flop values, and dma passed on the RTL before its store staging moved into macros. On the current RTL the chk, cmd and dma netlists pass the Icarus reset check, but none of their Verilator builds finished on the loaded machine, so they have no testbench result. The earlier cmd run read the words of the `u_job.index` probe swapped, which is fixed. `make gls-top` (top_smoke_2x2 on mld_top with every unit as its netlist) has not been run, and `make gls` fails on every run without a result. The bound RTL checkers of spm and dma (`mld_spm_chk`, `mld_dma_chk.sv`) and the forced faults of `mld_top_saf_force.sv` name signals inside the RTL and are left out of the netlist runs. The PDK Verilog cell models let a value pass two flops on one clock edge in Verilator 5.052, so the Verilator runs use cell models generated from the liberty files.
+- Gate-level runs (`make gls-<unit>`, `make gls-top`): the Verilator builds now read each cell as its liberty logic, and the dma and cmd unit testbenches pass on their current netlists (`0d50f8a`), with dma passing its reset check in the same run and cmd in a separate run after the kernel stopped its first two checks for lack of memory. The chk unit testbench passes on its netlist too (213,752 cells, Verilator build 1,231 s and 1,590 MB at `nice -n 10`), and its reset check passed in a separate run. common_secded, common_fifo, rcv, saf, acc and spm passed on earlier commits against cell models and were not run again. `make gls-top` has not been run, because mld_feed, mld_cse, mld_vpu and the mld_pea columns were never synthesized at the reduced size. From the memory per cell of the unit builds it is not expected to fit in 7 GB, which is an estimate and not a measurement. `make gls` fails on every run without a result or without its reset check. The bound RTL checkers of spm and dma (`mld_spm_chk`, `mld_dma_chk.sv`) and the forced faults of `mld_top_saf_force.sv` and `mld_top_cases_force.sv` name signals inside the RTL and are left out of the netlist runs. The PDK Verilog cell models let a value pass two flops on one clock edge in Verilator 5.052, so the Verilator runs use the liberty functions instead.
 - The FIFO unit testbench compares `count`, `out_valid` and `in_ready` with `!=`, so an X on them passes in the RTL run; the gate-level run in Icarus adds its own X check on those outputs, which Verilator, having two states, cannot make.
 - `make eqy-vpu_split`, the equivalence check of the split mld_vpu against its single-file shell, has not finished: 9,608 of 9,795 partitions are proven, every one that holds moved logic among them, and 187 inside the unchanged mld_vpu_wr (`rot_data`, `rot_valid`, `narrow_bytes`, `narrow_lanes`) stayed undecided after about 4 minutes each. The check flattens every unchanged submodule as well, so it runs for more than an hour at two jobs. The mld_vpu shell is 835 lines of declarations and the wiring of 15 instances.
 - `proof-dma_release` is a bounded run of 24 cycles on mld_dma (abc bmc3), not a proof. The 24 cycles hold two store bursts of one beat each (the second ends in step 19), not two bursts of 16 beats. `proof-dma_ids` (no write ID is reused before its response) and `proof-dma_slots` (no store slot retires while a burst of it is staged or waits for its B response) are proved by k-induction, but the step from a W beat to a pending write ID is not. The checker's open store count does not count the transfers that a stopped tag ends without a completion, so its overflow assertion holds only for bounded runs.
