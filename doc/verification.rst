@@ -675,6 +675,16 @@ time for 179 s of processor time, on a machine short of memory. No change
 was planted by hand to show that this proof can fail. It is not part of
 ``make proofs``.
 
+On the RTL of ``fc2f3e8d9c58``, ``make lint``, ``make elab``,
+``test-feed_unit``, ``test-feed_win``, ``test-feed_fadd``, ``test-feed_full``,
+``proof-cse_rows``, ``proof-cse_rows_cover``, ``top_smoke_2x2``,
+``top_gemm_bf16``, ``top_gemm_fp8`` (both with check rows, as every job that
+leaves ``check_off`` clear) and ``top_dw`` pass. No row of
+``dv/mutants/mutants.tsv`` lies on a changed line, so no row left the table.
+M25, the only row in ``mld_cse.v``, moved by 17 lines,
+and ``scripts/mutants_run.py M25`` finds it there and reports it killed by
+``feed_unit``.
+
 The first runs of the scratchpad proofs found two faults, both since fixed
 in the RTL (doc/spm.rst gives the rules now kept). Feed weights could wait 12
 cycles against the bound of nine, because mld_dma, vpu write and vpu read,
@@ -1521,6 +1531,9 @@ after the fixes that their failures led to.
    * - 1729, full size, 20 jobs
      - ``make test-random-sweep FIRST=1729 LAST=1729 N=20 SIZE=full``
      - passes (261 s), on commit ``0eebdea76745``. This is the seed that found the conflict of the non-finite rules
+   * - 7100 to 7105 and 7120 to 7122
+     - ``make test-random-sweep FIRST=7100 LAST=7119 N=40 PAR=1`` and ``FIRST=7120 LAST=7139``, run side by side and stopped for time while seeds 7106 and 7123 were running
+     - 9 of 9 pass (213 s to 508 s each), on the RTL of ``fc2f3e8d9c58`` with the tap index of the weight sums registered in every data column. Seeds 7106 to 7119 and 7123 to 7139 did not run
 
 Each root cause found by a failing seed has a directed test. These tests,
 the directed cover cases and the stuck bit that drives a finite result to
