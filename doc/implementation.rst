@@ -1620,6 +1620,56 @@ so was every hold TNS but the two given below.
      - 0
      - 0
      - 5,862
+   * - mld_pea_col (ROWS=8, L=3)
+     - 31,207
+     - 4,173
+     - 539.3
+     - 1,297.5
+     - 22.2
+     - 14.8
+     - 0
+     - 0
+     - 4,895
+   * - mld_vpu_lane
+     - 26,598
+     - 3,399
+     - 463.3
+     - 1,554.4
+     - 52.8
+     - 12.5
+     - 0
+     - 0
+     - 3,170
+   * - mld_dma_r (AW=40, SPM_KIB=64)
+     - 14,543
+     - 2,008
+     - 832.6
+     - 1,354.0
+     - 42.7
+     - 15.0
+     - 0
+     - 0
+     - 3,239
+   * - mld_dma_stage (AW=40, SPM_KIB=64)
+     - 13,471 (20 macros)
+     - 3,675
+     - 998.6
+     - 1,341.7
+     - 46.2
+     - 14.6
+     - 0
+     - 0
+     - 2,480
+   * - mld_cmd_val (DCOLS=8, SPM_KIB=64)
+     - 22,934
+     - 2,775
+     - 519.1
+     - 1,307.9
+     - 43.3
+     - 12.2
+     - 0
+     - 0
+     - 4,004
 
 mld_saf (before its shadows were added) and mld_pe_narrow were laid out from
 commit ``1ea2fc4b36f3``, mld_pe_wide from ``c4f921012dcf``, mld_rcv from
@@ -1640,6 +1690,17 @@ which touches them. The run of
 mld_cse_alane was lost in its first detailed-route pass and resumed from
 its global route, so its runtime covers only the detailed route and the
 report, and the stages before them took 278 s.
+
+mld_pea_col, mld_vpu_lane, mld_dma_r, mld_dma_stage and mld_cmd_val were
+laid out from commit ``0d50f8ace339``, whose RTL of these units is that of
+the design as it lands, with the template of that commit. That template
+routes signals up to M7 and places the power pins on M6, so these runs give
+the figures of each unit on its own, and the blocks of mld_dma, mld_cmd and
+mld_vpu must be routed again with the block settings before their shells
+(Units laid out by blocks). mld_pea_col passed on its second attempt with a
+detailed-route peak of 9.0 GB, in 59 minutes of detailed routing.
+mld_vpu_lane passed on its fourth run. Its runtime is that of the fourth
+run, which started again from synthesis.
 
 The second attempt of mld_rcv (commit ``897351ffc429``, 16,176 cells) and
 the first run of mld_cse_wcol (commit ``75e8504653da``, 7,500 cells) were
@@ -1674,6 +1735,30 @@ the violation count is the last one that the router printed.
      - first detailed-route pass, 70%
      - 2,370
      - killed by the kernel when the shared machine ran out of memory (peak 7.65 GB)
+   * - mld_vpu_lane
+     - 1
+     - ``4e9e77a94f0d``
+     - first detailed-route pass, 30%
+     - 4,116
+     - killed by the kernel when the shared machine ran out of memory
+   * - mld_vpu_lane
+     - 2
+     - ``559def5e7c1d``
+     - second pass, 50%
+     - 359
+     - stopped for time
+   * - mld_vpu_lane
+     - 3
+     - ``0d50f8ace339``
+     - first detailed-route pass, 70%
+     - 1,727
+     - killed by the kernel when the shared machine ran out of memory (peak 6.8 GB)
+   * - mld_dma_xchk (AW=40)
+     - 1
+     - ``0d50f8ace339``
+     - first detailed-route pass, 50%
+     - 983
+     - killed by the kernel when the shared machine ran out of memory (peak 6.2 GB)
    * - mld_rcv
      - 1
      - not recorded
