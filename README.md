@@ -118,7 +118,7 @@ been synthesized at the reduced size.
 | mld_dma | 56,717 with its store staging banks (85,838 before) | by the transfer check, the store staging and the read channel as blocks, and the shell | mld_dma_r and mld_dma_stage pass as units (14,543 and 13,471 cells after layout, commit `0d50f8ace339`), routed up to M7, so they must be routed again with the block settings; the first attempt of mld_dma_xchk was killed when the machine ran out of memory; the shell netlist (21,448 cells) is built against black boxes of the blocks |
 | mld_cmd | 60,131 | by the planner and the descriptor check as blocks, and the shell | mld_cmd_val passes as a unit (22,934 cells after layout, commit `0d50f8ace339`), routed up to M7, so it must be routed again with the block settings; mld_cmd_plan has not been laid out; the shell netlist (22,737 cells) is built against black boxes of the blocks |
 | mld_acc | 49,366 | whole | not run; it fits the memory but takes about 100 minutes |
-| mld_feed | 111,214 | by its three operand streams as blocks, and the shell | the shell netlist (4,858 cells) is built against black boxes of the blocks; no block has been laid out with the block settings; the weight loader is about 53,000 cells on its own |
+| mld_feed | 73,958 and 36 macros with its read data queues in register file macros (111,214 before) | by its three operand streams as blocks, and the shell | no block has been laid out; the shell netlist (4,858 cells, before the queues moved) is built against black boxes of the blocks |
 
 ## Area of the checking logic
 
