@@ -1759,6 +1759,18 @@ the violation count is the last one that the router printed.
      - first detailed-route pass, 50%
      - 983
      - killed by the kernel when the shared machine ran out of memory (peak 6.2 GB)
+   * - mld_dma_xchk (AW=40)
+     - 2
+     - ``0d50f8ace339``
+     - second pass, 90%
+     - 1,813 (5,516 after the first pass)
+     - stopped for time
+   * - mld_cmd_plan (ROWS=8, DCOLS=8, SPM_KIB=64)
+     - 1
+     - ``0d50f8ace339``
+     - second pass, 80%
+     - 2,927 (9,879 after the first pass)
+     - stopped for time, at 10.8 GB
    * - mld_rcv
      - 1
      - not recorded

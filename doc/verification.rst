@@ -1630,6 +1630,9 @@ after the fixes that their failures led to.
    * - 7100 to 7105 and 7120 to 7122
      - ``make test-random-sweep FIRST=7100 LAST=7119 N=40 PAR=1`` and ``FIRST=7120 LAST=7139``, run side by side and stopped for time while seeds 7106 and 7123 were running
      - 9 of 9 pass (213 s to 508 s each), on the RTL of ``fc2f3e8d9c58`` with the tap index of the weight sums registered in every data column. Seeds 7106 to 7119 and 7123 to 7139 did not run
+   * - 7200 to 7229
+     - ``make test-random-sweep FIRST=7200 LAST=7229 N=40 PAR=2``
+     - 30 of 30 pass (3,937 s in all), on commit ``c7ed8115`` with the read data queues of mld_feed in register file macros, the dump column words of mld_chk in macros at the full size and the registered tap index of mld_cse
 
 Each root cause found by a failing seed has a directed test. These tests,
 the directed cover cases, the stuck bit that drives a finite result to

@@ -115,8 +115,8 @@ been synthesized at the reduced size.
 | mld_vpu | 516,537 in the full-size shell alone | by leaves (9 mld_vpu_lane, 9 mld_vpu_wmac, 8 mld_vpu_wchk) and the shell (vpu_shell) | mld_vpu_wmac and mld_vpu_wchk pass but were routed up to M7 and must be routed again; mld_vpu_lane passes on its fourth run (26,598 cells after layout, commit `0d50f8ace339`) with the same routing and must be routed again too; the shell netlist stops in the flow's memory check on the 8,336-bit dump queue of mld_vpu_dump, which is in flops, and the shell was not laid out |
 | mld_cse | about 1.31 million at full size | by leaves (8 mld_cse_win_lane, 8 mld_cse_cstage, 10 mld_cse_wcol, 8 mld_cse_alane) and the shell (cse_shell) | mld_cse_alane, mld_cse_cstage, mld_cse_wcol (on its second run, with the 20 ps hold margin) and mld_cse_win_lane (with its registered add selects) pass but were routed up to M7 and must be routed again; the shell netlist holds 31,330 cells of its own, and the shell was not laid out |
 | mld_spm | 63,202 | by its 16 banks (mld_spm_bank, 8 macros each) as blocks, and the shell | mld_spm_bank passes but was routed up to M7, and its power pins on M6 stop the shell grid (PDN-0006); the shell (33,945 cells, die of 603.8 um) runs through synthesis and the placement of the banks; with a bank abstract taken from the bank floorplan under the block settings, its grid reaches every bank and its pins and first global placement were placed, and the rest of its placement was not finished |
-| mld_dma | 56,717 with its store staging banks (85,838 before) | by the transfer check, the store staging and the read channel as blocks, and the shell | mld_dma_r and mld_dma_stage pass as units (14,543 and 13,471 cells after layout, commit `0d50f8ace339`), routed up to M7, so they must be routed again with the block settings; the first attempt of mld_dma_xchk was killed when the machine ran out of memory; the shell netlist (21,448 cells) is built against black boxes of the blocks |
-| mld_cmd | 60,131 | by the planner and the descriptor check as blocks, and the shell | mld_cmd_val passes as a unit (22,934 cells after layout, commit `0d50f8ace339`), routed up to M7, so it must be routed again with the block settings; mld_cmd_plan has not been laid out; the shell netlist (22,737 cells) is built against black boxes of the blocks |
+| mld_dma | 56,717 with its store staging banks (85,838 before) | by the transfer check, the store staging and the read channel as blocks, and the shell | mld_dma_r and mld_dma_stage pass as units (14,543 and 13,471 cells after layout, commit `0d50f8ace339`), routed up to M7, so they must be routed again with the block settings; mld_dma_xchk misses after two attempts (best figure 1,813 violations in its second detailed-route pass); the shell netlist (21,448 cells) is built against black boxes of the blocks |
+| mld_cmd | 60,131 | by the planner and the descriptor check as blocks, and the shell | mld_cmd_val passes as a unit (22,934 cells after layout, commit `0d50f8ace339`), routed up to M7, so it must be routed again with the block settings; the first attempt of mld_cmd_plan stopped for time with 2,927 violations; the shell netlist (22,737 cells) is built against black boxes of the blocks |
 | mld_acc | 49,366 | whole | not run; it fits the memory but takes about 100 minutes |
 | mld_feed | 73,958 and 36 macros with its read data queues in register file macros (111,214 before) | by its three operand streams as blocks, and the shell | no block has been laid out; the shell netlist (4,858 cells, before the queues moved) is built against black boxes of the blocks |
 
@@ -193,7 +193,7 @@ Features not built or simplified:
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
-- Only mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac, mld_vpu_wchk, mld_chk_lane, mld_cse_win_lane, mld_spm_bank, mld_rcv, mld_pea_col, mld_vpu_lane, mld_dma_r, mld_dma_stage and mld_cmd_val pass their layouts, so `make pnr` fails on the other units. The template repairs hold with 20 ps to spare, which took mld_cse_wcol from -1.2 ps to +16.2 ps and mld_rcv from -6.1 ps to +17.1 ps at the fast corner. mld_pea_col passed on its second attempt and mld_vpu_lane on its fourth run, after runs killed when the machine ran out of memory. The first attempt of mld_dma_xchk was killed the same way at 50% of its first detailed-route pass (983 violations), and mld_cmd_plan, mld_feed's blocks and mld_acc have not been laid out. No shell has been laid out. A shell is now synthesized against black boxes of its blocks and handed to the flow as a netlist, and the netlists of spm_shell, dma_shell, cmd_shell and feed_shell build (`MLD_LAST_STAGE=netlist make pnr-<shell>`). spm_shell stops in its power grid (PDN-0006), because mld_spm_bank was routed with signals up to M7 and its power pins on M6, and its abstract obstructs M1 to M7 over the whole bank. The template now routes every block of a shell up to M5 with its power pins on M5, so mld_spm_bank, the leaves of mld_chk, mld_vpu and mld_cse and the blocks of mld_dma, mld_cmd and mld_feed must be routed again before their shells (doc/implementation.rst, Units laid out by blocks). The shell of mld_chk holds 137,349 cells of its own at the reduced size, more than twice what the machine routes, so it must be split further. The netlist of vpu_shell stops in the flow's memory check (SYNTH_MEMORY_MAX_BITS of 4,096), because the dump queue of mld_vpu_dump is 16 entries of 521 bits in flops.
+- Only mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac, mld_vpu_wchk, mld_chk_lane, mld_cse_win_lane, mld_spm_bank, mld_rcv, mld_pea_col, mld_vpu_lane, mld_dma_r, mld_dma_stage and mld_cmd_val pass their layouts, so `make pnr` fails on the other units. The template repairs hold with 20 ps to spare, which took mld_cse_wcol from -1.2 ps to +16.2 ps and mld_rcv from -6.1 ps to +17.1 ps at the fast corner. mld_pea_col passed on its second attempt and mld_vpu_lane on its fourth run, after runs killed when the machine ran out of memory. mld_dma_xchk misses after two attempts: the first was killed the same way at 50% of its first detailed-route pass (983 violations), and the second stopped for time at 90% of its second pass with 1,813 violations, its best figure. The first attempt of mld_cmd_plan stopped for time at 80% of its second pass with 2,927 violations. mld_feed's blocks and mld_acc have not been laid out. No shell has been laid out. A shell is now synthesized against black boxes of its blocks and handed to the flow as a netlist, and the netlists of spm_shell, dma_shell, cmd_shell and feed_shell build (`MLD_LAST_STAGE=netlist make pnr-<shell>`). spm_shell stops in its power grid (PDN-0006), because mld_spm_bank was routed with signals up to M7 and its power pins on M6, and its abstract obstructs M1 to M7 over the whole bank. The template now routes every block of a shell up to M5 with its power pins on M5, so mld_spm_bank, the leaves of mld_chk, mld_vpu and mld_cse and the blocks of mld_dma, mld_cmd and mld_feed must be routed again before their shells (doc/implementation.rst, Units laid out by blocks). The shell of mld_chk holds 137,349 cells of its own at the reduced size, more than twice what the machine routes, so it must be split further. The netlist of vpu_shell stops in the flow's memory check (SYNTH_MEMORY_MAX_BITS of 4,096), because the dump queue of mld_vpu_dump is 16 entries of 521 bits in flops.
 - `make coverage` has not run to its end in one pass. Started on commit `b6421c9` at 05:33 UTC with two tests at a time, on a machine at a load of 20 to 29 where each test got about 13% of a core, it had ended 43 of the 125 tests by 07:10 UTC, all as expected, and was left running (top_saf_drain took 2,974 s of its 3,600 s limit). On the data of these 43 tests every unit meets 90% of lines and of branches, and all 239 functional bins that are not excluded are hit (doc/verification.rst, Coverage results). The figures of the whole run are not known yet. The background builds of the window force and full-size testbenches were killed when the machine ran out of memory and were built again with `make coverage-build-late`.
 - fault_smoke simulates a Yosys netlist of one PE in kyupy, and the model and gate-level tests simulate no RTL, so `make coverage` gets no line or branch data from them. The full-size top-level testbench is built without line coverage in `make coverage`, because with it the model is about 300 MB of C++, so top_perf_256 gives functional data only. The two hazard runs of pea_unit end at a failed assertion, where Verilator writes no coverage data, so pea_unit gives the data of its legal run only.
 - top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
