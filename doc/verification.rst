@@ -1233,7 +1233,7 @@ time-out or an undecided result is a failure.
      - M24, M36, M45
    * - ``miter``
      - Yosys builds a miter of the flattened module and its changed copy (``miter -equiv -flatten -make_assert``), and ABC's ``dprove`` proves that no output can differ. Every register of both copies starts at zero and the reset input is free in every cycle
-     - M31, M34
+     - M34
 
 eqy matches registers by name, so it cannot prove a row that changes the
 reset value of a register that no output can see, and the miter method is
@@ -1320,7 +1320,7 @@ merged design took about 20 minutes and ended with this line:
      - killed by chk_unit, which runs the mld_saf slot shadow beside the checker and fails on any cycle in which the two differ
    * - M31
      - loop bound ``<`` to ``<=`` in the column loop of mld_feed_win.v
-     - proven equivalent by the miter in 71 s alone and 422 s in the second whole run
+     - proven equivalent by the miter in 71 s alone and 422 s in the second whole run; since the read data queue of mld_feed_win moved into mld_fifo_ram the miter runs past its 600 s limit (619 s alone on a quiet machine), so the row is now a listed survivor (README known issues)
    * - M34
      - reset value of ``upd_nf`` in mld_vpu_wchk.v
      - proven equivalent by the miter in 62 s alone and 177 s in the first whole run, past the limit in the second
