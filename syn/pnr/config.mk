@@ -65,7 +65,7 @@ export NUM_CORES = 2
 # from M6. The bank routed up to M7 with its power pins on M6 stopped the shell grid (PDN-0006).
 MLD_SHELL_OF = $(shell grep -lE '^MLD_BLOCKS *=.*\b$(MLD_UNIT)\b' $(MLD_ROOT)/syn/pnr/unit_*.mk 2> /dev/null)
 ifneq ($(MLD_SHELL_OF),)
-export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export PDN_TCL = $(MLD_ROOT)/syn/pnr/block_pdn.tcl
 export MAX_ROUTING_LAYER = M5
 endif
 
