@@ -146,16 +146,25 @@ different commits can run at once. Set ``MLD_REV`` to run every block from
 the same commit while you commit other work.
 
 The table below was measured block by block with ``make synth-<block>``
-(slow corner, 2500 ps), every block on commit ``420f62ea2118`` except
-mld_rcv, mld_dma and the two mld_chk blocks, which changed after it and are
-from ``101592cca7fa``: the recovery state fix, the store staging banks of
-mld_dma (DMA and command unit stores, below) and the shared tile-end work of
-the checker (Shared tile-end work of the checker, below). The five mld_cse
-blocks are from ``fc2f3e8d9c58``, with the window sum selects and the tap
-index of the weight sums registered in their lanes and columns (Joined unit
-timing, below). Cells and area are per block, and area includes the fakeram macros. Slack is the worst
-setup slack of one block. The runtime is the wall time of synthesis and
-timing on the shared machine.
+(slow corner, 2500 ps). Twenty blocks are from commit ``80c3c83a32f3``. On
+that commit mld_saf and mld_dma carry the staged beat valid of the W channel
+and mld_feed keeps its read data queues in macros (Feed read data queues,
+below). The other 17 give the same cells, area and slack as on their earlier
+commits. The remaining six blocks were not run on ``80c3c83a32f3``:
+
+* the mld_chk shell is from ``101592cca7fa``, with the shared tile-end work
+  of the checker (Shared tile-end work of the checker, below),
+* the mld_cse shell and mld_cse_win_lane are from ``fc2f3e8d9c58``, with the
+  window sum selects and the tap index of the weight sums registered in
+  their lanes and columns (Joined unit timing, below),
+* the mld_vpu shell, mld_vpu_lanes and mld_vpu_wchk are from
+  ``420f62ea2118``.
+
+Cells and area are per block, and area includes the macros. Slack is the
+worst setup slack of one block. The runtime is the wall time of synthesis
+and timing. The blocks of ``80c3c83a32f3`` ran one at a time on a lightly
+loaded machine, and the other six on the shared machine under load, so the
+runtimes of the two groups cannot be compared.
 
 .. list-table::
    :header-rows: 1
@@ -170,60 +179,60 @@ timing on the shared machine.
      - Runtime (s)
    * - mld_saf
      - 1
-     - ``420f62ea2118``
-     - 19,324
-     - 2,691
-     - 413
+     - ``80c3c83a32f3``
+     - 19,364
+     - 2,692
+     - 249
      - 0
-     - 26
+     - 28
    * - mld_rcv
      - 1
-     - ``101592cca7fa``
+     - ``80c3c83a32f3``
      - 19,773
      - 2,766
      - 243
      - 0
-     - 175
+     - 39
    * - mld_cmd
      - 1
-     - ``420f62ea2118``
+     - ``80c3c83a32f3``
      - 60,847
      - 8,875
      - 38
      - 0
-     - 116
+     - 70
    * - mld_dma
      - 1
-     - ``101592cca7fa``
-     - 57,980
-     - 10,128
-     - 525
+     - ``80c3c83a32f3``
+     - 58,092
+     - 10,129
+     - 484
      - 0
-     - 154
+     - 37
    * - mld_spm
      - 1
-     - ``420f62ea2118``
+     - ``80c3c83a32f3``
      - 63,616
      - 223,312
      - 633
      - 0
-     - 109
+     - 73
    * - mld_feed
      - 1
-     - ``420f62ea2118``
-     - 309,505
-     - 49,888
-     - 615
+     - ``80c3c83a32f3``
+     - 275,917
+     - 46,908
+     - 683
      - 0
-     - 612
+     - 337
    * - mld_acc
      - 1
-     - ``420f62ea2118``
+     - ``80c3c83a32f3``
      - 151,178
      - 54,296
      - 127
      - 0
-     - 450
+     - 157
    * - mld_chk shell
      - 1
      - ``101592cca7fa``
@@ -234,12 +243,12 @@ timing on the shared machine.
      - 1,646
    * - mld_chk_lane
      - 35
-     - ``101592cca7fa``
+     - ``80c3c83a32f3``
      - 7,115
      - 1,052
      - 344
      - 0
-     - 26
+     - 5
    * - mld_cse shell
      - 1
      - ``fc2f3e8d9c58``
@@ -258,28 +267,28 @@ timing on the shared machine.
      - 130
    * - mld_cse_cstage
      - 32
-     - ``fc2f3e8d9c58``
+     - ``80c3c83a32f3``
      - 3,500
      - 457
      - 345
      - 0
-     - 80
+     - 5
    * - mld_cse_wcol
      - 34
-     - ``fc2f3e8d9c58``
+     - ``80c3c83a32f3``
      - 5,837
      - 826
      - 525
      - 0
-     - 54
+     - 6
    * - mld_cse_alane
      - 32
-     - ``fc2f3e8d9c58``
+     - ``80c3c83a32f3``
      - 6,081
      - 821
      - 381
      - 0
-     - 85
+     - 7
    * - mld_vpu shell
      - 1
      - ``420f62ea2118``
@@ -298,36 +307,36 @@ timing on the shared machine.
      - 26
    * - mld_vpu_rchk
      - 1
-     - ``420f62ea2118``
+     - ``80c3c83a32f3``
      - 4,263
      - 456
      - 670
      - 0
-     - 8
+     - 6
    * - mld_vpu_wpar
      - 1
-     - ``420f62ea2118``
+     - ``80c3c83a32f3``
      - 1,406
      - 221
      - 1,559
      - 0
-     - 16
+     - 8
    * - mld_vpu_lane
      - 33
-     - ``420f62ea2118``
+     - ``80c3c83a32f3``
      - 20,143
      - 2,873
      - 217
      - 0
-     - 186
+     - 202
    * - mld_vpu_wmac
      - 33
-     - ``420f62ea2118``
+     - ``80c3c83a32f3``
      - 8,063
      - 1,093
      - 337
      - 0
-     - 14
+     - 8
    * - mld_vpu_wchk
      - 32
      - ``420f62ea2118``
@@ -338,44 +347,44 @@ timing on the shared machine.
      - 22
    * - mld_pea shell
      - 1
-     - ``420f62ea2118``
+     - ``80c3c83a32f3``
      - 8,297
      - 2,417
      - 1,819
      - 0
-     - 17
+     - 8
    * - mld_pea_col, narrow
      - 31
-     - ``420f62ea2118``
+     - ``80c3c83a32f3``
      - 105,406
      - 14,218
      - 242
      - 0
-     - 293
+     - 144
    * - mld_pea_col, wide
      - 1
-     - ``420f62ea2118``
+     - ``80c3c83a32f3``
      - 137,991
      - 18,426
      - 40
      - 0
-     - 287
+     - 153
    * - mld_pea_col, wide with magnitude select
      - 3
-     - ``420f62ea2118``
+     - ``80c3c83a32f3``
      - 138,422
      - 18,504
      - 41
      - 0
-     - 151
+     - 118
    * - mld_top shell
      - 1
-     - ``420f62ea2118``
+     - ``80c3c83a32f3``
      - 20
      - 1
      - 2,321
      - 0
-     - 11
+     - 6
 
 With every block multiplied by its count, the 26 blocks come to about 8.37
 million cells and 1.43 mm2, or 1.16 mm2 without the 272,565 um2 of fakeram
@@ -526,14 +535,14 @@ The last column is the area divided by the 32 data columns.
      - 5,979
      - 187
    * - mld_saf
-     - 1 mld_saf
-     - 19,324
-     - 2,691
+     - 1 mld_saf (``80c3c83a32f3``)
+     - 19,364
+     - 2,692
      - 84
    * - Checking logic
      - the six parts above
-     - 2,888,033
-     - 396,463
+     - 2,888,073
+     - 396,464
      - 12,390
 
 The checking logic takes 0.86 times the area of the 32 data columns. Before

@@ -139,10 +139,14 @@ flagged two edges after the diverging edge. To fit its next-state logic
 behind the 500 ps input budget of the tap ports, the shadow decides the last
 stripe of a row of tiles from the stripe end and the full tile width in
 parallel. This equals the planner's ``n0 + ncols >= N`` while the column
-origin stays within its stripe, which holds in every reachable state
-(``make synth-saf`` gives +413.1 ps worst slack at 2.5 ns with this form and
-the record and count compares, in 19,324 cells, and gave -4.0 ps with the
-planner's form before those compares were added).
+origin stays within its stripe, which holds in every reachable state.
+On commit ``80c3c83a32f3``, ``make synth-saf`` gives +248.9 ps worst slack at
+2.5 ns with this form and the record and count compares, in 19,364 cells.
+The worst path runs in the planner shadow from the input ``cmd_issue_tap``
+into ``u_sh_issue.gfirst_q``. This path is sensitive to the mapping. The
+same planner shadow had +413.1 ps on ``420f62ea2118``, where abc mapped it
+differently, and the planner's form gave -4.0 ps before those compares were
+added.
 In the mld_saf netlist the plan and term-count stages of the checker shadow
 share their flops, because they load the same values, and a difference in
 either unit register is still seen. If you change the next-state logic or

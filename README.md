@@ -95,7 +95,7 @@ beside it. Targets are the customer's figures.
 | Scratchpad feed rate with DMA and post-processor traffic | 1 row per cycle | 0.996 rows per cycle per feed port | `make test-spm_unit` |
 | Narrow PE, slow corner, 2.5 ns, before placement | no negative slack | +511 ps | `make syn-units` |
 | Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +386 ps | `make syn-units` |
-| Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 26 of 26 blocks synthesized on commit `420f62ea2118` (mld_rcv, mld_dma and the two mld_chk blocks on `101592cca7fa`, the five mld_cse blocks on `fc2f3e8d9c58`, with the mld_cse shell at +722 ps and mld_cse_win_lane at +716 ps), every timed block with positive slack (worst +38 ps, mld_cmd; wide array columns +40 and +41 ps, checker shell +78 ps and checker lane +344 ps with the shared tile-end work, mld_dma +525 ps with its store staging banks, mld_rcv +243 ps, mld_acc +127 ps, mld_vpu shell +338 ps, mld_feed +615 ps with the window stream parity, mld_saf +413 ps). mld_vpu_lanes, the input selects of the post-processor lanes, has no register and no path between its ports, so it is timed only within `make synth-time-vpu` | `make synth-<block>` |
+| Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 26 of 26 blocks synthesized, every timed block with positive slack. The 20 blocks run on commit `80c3c83a32f3` have a worst slack of +37.5 ps (mld_cmd), followed by the wide array columns (+40.1 and +41.2 ps), mld_acc +126.9 ps, mld_rcv +242.9 ps, mld_saf +248.9 ps, the checker lane +344.3 ps with the shared tile-end work, mld_dma +483.7 ps with its store staging banks and mld_feed +683.2 ps with its read data queues in macros. The other six are from earlier commits: the checker shell at +78 ps with the shared tile-end work (`101592cca7fa`), the mld_cse shell at +722 ps and mld_cse_win_lane at +716 ps (`fc2f3e8d9c58`), and the mld_vpu shell at +338 ps, mld_vpu_wchk at +339 ps and mld_vpu_lanes (`420f62ea2118`). mld_vpu_lanes, the input selects of the post-processor lanes, has no register and no path between its ports, so it is timed only within `make synth-time-vpu` | `make synth-<block>` |
 | Units timed whole from their block netlists, slow corner, before placement | no negative slack | mld_vpu +129 ps (on `420f62ea2118`), mld_chk +78 ps (on `101592cca7fa`, with the shared tile-end work), mld_cse +388.9 ps (on `fc2f3e8d9c58`, with the tap index of the weight sums registered in every data column; -103 ps before); mld_pea not joined (known issues) | `make synth-time-vpu`, `make synth-time-chk`, `make synth-time-cse` |
 | Layout of the units at both corners (doc/implementation.rst) | routed, no DRC, no negative slack | mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac, mld_vpu_wchk, mld_chk_lane, mld_cse_win_lane, mld_spm_bank, mld_rcv, mld_pea_col, mld_vpu_lane, mld_dma_r, mld_dma_stage, mld_cmd_val and mld_saf before its shadows pass. mld_saf with its shadows is not routed, and no shell is laid out (table below) | `make pnr-<unit>` |
 
@@ -140,8 +140,8 @@ The blocks and the reasons for each assignment are in doc/implementation.rst
 | mld_chk | shell with two tile-end walks, 35 lanes | 73,316 | 2,291 |
 | Window checks of mld_vpu | 32 mld_vpu_wchk, mld_vpu_wpar | 84,178 | 2,631 |
 | Rotating check lane of mld_vpu | lane, window MAC, compare, input selects | 5,979 | 187 |
-| mld_saf | 1 | 2,691 | 84 |
-| Checking logic | all parts but the data columns | 396,463 | 12,390 |
+| mld_saf | 1 (`80c3c83a32f3`) | 2,692 | 84 |
+| Checking logic | all parts but the data columns | 396,464 | 12,390 |
 
 The checking logic is 0.86 times the area of the data columns. The three
 largest parts are mld_cse (5,462 um2 per data column, 2,897 of it in the
@@ -189,7 +189,7 @@ Features not built or simplified:
 - The magnitude weight check row keeps the errors of one stuck weight bit from cancelling over the passes of a tile, but two faulty weights in one column whose errors have opposite signs can still cancel on both weight check rows, across passes as within one.
 - The weight magnitude sum condition of the non-finite rule (doc/numerics.rst, Exceptions) was added to the model together with the checker change. Only `make test-chk_unit` and `make test-chk_full` have a case for it, against the testbench's own reference, so no test compares the model's form of that condition with the design.
 - mld_pea cannot be timed as a whole from its block netlists like mld_vpu, mld_chk and mld_cse (`make synth-time-<unit>`), because its narrow and wide columns are blocks of one module that the netlists cannot tell apart, so the paths from its shell into the columns are timed only against the port budgets.
-- The checking logic takes 0.86 times the area of the 32 data columns it checks (396,463 against 459,189 um2, doc/implementation.rst, Area of the checking logic), so against a second copy of the data columns it saves only about a seventh of their area before that copy's compare logic. mld_cse, the window checks of mld_vpu and mld_chk take 84% of it.
+- The checking logic takes 0.86 times the area of the 32 data columns it checks (396,464 against 459,189 um2, doc/implementation.rst, Area of the checking logic), so against a second copy of the data columns it saves only about a seventh of their area before that copy's compare logic. mld_cse, the window checks of mld_vpu and mld_chk take 84% of it.
 - The checker's two snapshot banks are enough only if every other checked tile end is at least ROWS+5 cycles from the one before it (37 at the full size, 13 at the reduced size), which follows from the pass rules of doc/pea.rst but is not proven. The bound assertion `walk_not_cut` checks it in `test-chk_unit` and `test-chk_full`, and it held in a top-level build with the checker's assertions bound, on five top-level tests and random seeds 6300 to 6319 (doc/verification.rst). `make test` does not bind them at the top level, because top_saf_force forces `chk_vrd_valid` on purpose and trips `verdict_has_end`.
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores.
