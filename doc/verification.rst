@@ -1984,37 +1984,20 @@ model.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` has not yet run to its end in one pass. It was started
-with ``nice -n 10 make coverage COV_JOBS=2 JOBS=2 TOP_JOBS=2`` on commit
-``f7a7424`` at 05:12 UTC. Its reduced top-level build (77 MB of C++ in four
-compile units) had one unit left after 15 minutes, which had run for more
-than 10 minutes at ``-O1``. That unit holds only run-once code, so it was
-compiled again with ``-O0``, in 4 minutes, and the run was stopped. It was
-restarted at 05:33 UTC on commit ``b6421c9``, whose RTL and testbench are
-those of ``f7a7424`` and whose build step compiles the run-once code with
-``-O0``, and took the finished reduced build as it was. The machine ran
-three layouts and other builds at a load of 20 to 29, so each test got 12
-to 15% of a core, and top_saf_drain took 2,974 s against its limit of
-3,600 s. The layouts held about 20 GB of the 23 GB, and the kernel killed
-both background builds for want of memory. They were built again with
-``make coverage-build-late`` once memory was free (the window stream force
-build in 278 s, the full-size build in 1,703 s, done at 06:55 UTC).
+``make coverage COV_JOBS=2 JOBS=2 TOP_JOBS=2`` ran to its end in one pass
+on commit ``80c3c83``, started at 17:17 UTC at ``nice -n 5`` beside two
+layouts and other builds on an 8-core machine, and ended after 57 minutes.
+All 128 tests ended as expected from the known-issues list. 120 of them
+wrote coverage data. cmd_regs_header, fault_smoke, gls_common_fifo,
+gls_common_secded, model_py and model_recover simulate no RTL, and
+top_nonfinite_tile and top_rand_stuck_infinity_tile build their own
+testbench outside the coverage build, so these eight give none.
 
-At 07:10 UTC, 43 of the 125 tests had ended, each as expected from the
-known-issues list, and the run was left going. The 40 ended tests with
-coverage data are the 27 top-level tests of the functional list below and
-acc_unit, chk_full, chk_unit, cmd_unit, cmd_unit_small, common_fifo,
-common_secded, dma_unit, feed_fadd, feed_unit, rcv_unit, saf_unit and
-vpu_unit. cmd_regs_header, fault_smoke and gls_common_secded ended without
-data, as expected. top_random_301 and top_random_302 were run ahead of
-their turn with ``make cov-<test>`` beside the run, because only the random
-tests sample every fault kind. The other 82 tests had not ended, among
-them feed_full, pea_unit, the other random tests and the four late tests.
-The figures below come from ``scripts/coverage_report.py`` on a copy of the
-data of the ended tests, on commit ``b6421c9`` with the two exclusions
-added since (the CRC code and ``mld_pea_lat``). The run's own report at
-its end uses the same script and exclusions. Every unit meets 90% of
-lines and of branches on these tests.
+The run's own report missed its target for one reason only: the exclusion of
+the line of ``mld_pea_lat`` in ``rtl/include/mld_pea_defs.vh`` was hit,
+because the array testbench calls that function at run time. The exclusion
+was wrong and is removed. ``make coverage-report`` on the same data with the
+corrected exclusion list meets the target, and these are its figures.
 
 .. list-table::
    :header-rows: 1
@@ -2028,20 +2011,20 @@ lines and of branches on these tests.
      - 100.0% (94 of 94)
      - meets
    * - chk
-     - 100.0% (173 of 173)
-     - 98.7% (235 of 238)
+     - 100.0% (175 of 175)
+     - 99.6% (247 of 248)
      - meets
    * - cmd
-     - 98.0% (239 of 244)
+     - 98.4% (240 of 244)
      - 99.0% (483 of 488)
      - meets
    * - common
-     - 100.0% (5 of 5)
-     - 100.0% (20 of 20)
+     - 100.0% (12 of 12)
+     - 100.0% (44 of 44)
      - meets
    * - cse
-     - 100.0% (108 of 108)
-     - 100.0% (212 of 212)
+     - 100.0% (109 of 109)
+     - 100.0% (216 of 216)
      - meets
    * - dma
      - 100.0% (87 of 87)
@@ -2049,15 +2032,15 @@ lines and of branches on these tests.
      - meets
    * - feed
      - 100.0% (127 of 127)
-     - 99.6% (235 of 236)
+     - 100.0% (236 of 236)
      - meets
    * - functions in rtl/include
-     - 100.0% (30 of 30)
+     - 100.0% (31 of 31)
      - 96.7% (29 of 30)
      - meets
    * - pea
-     - 100.0% (36 of 36)
-     - 100.0% (50 of 50)
+     - 100.0% (39 of 39)
+     - 100.0% (60 of 60)
      - meets
    * - rcv
      - 99.1% (116 of 117)
@@ -2069,32 +2052,26 @@ lines and of branches on these tests.
      - meets
    * - spm
      - 100.0% (50 of 50)
-     - 94.1% (64 of 68)
+     - 95.6% (65 of 68)
      - meets
    * - vpu
-     - 99.2% (256 of 258)
-     - 99.3% (439 of 442)
+     - 100.0% (258 of 258)
+     - 99.5% (440 of 442)
      - meets
 
 The files still below 90% are ``rtl/acc/mld_acc_bind.sv`` (80.0% of lines,
 line 85) and ``rtl/saf/mld_saf_drain.v`` (76.9% of lines). The drain
 monitor misses the planner bound reached while a tile is still in a unit
 (lines 92 to 96) and a tile held in mld_feed at the unit bound (line 109).
+The ten excluded lines are those of ``logical_col``, ``cand_use`` and
+``cand_mag`` in ``mld_pea.v``, functions that are called with constant
+arguments only, so Verilator folds them at elaboration. None of them was
+hit.
 
-The excluded lines are the ten lines of ``logical_col``, ``cand_use`` and
-``cand_mag`` in ``mld_pea.v`` and the line of ``mld_pea_lat`` in
-``rtl/include/mld_pea_defs.vh``. These functions are called with constant
-arguments only, so Verilator folds them at elaboration and their counters
-stay at zero in every instance. None of them was hit.
-
-Functional coverage comes from the 27 top-level tests with data. All 239
-bins that are not excluded are hit, so on these tests the report meets its
-target, and ``scripts/coverage_report.py`` returns 0. The nine fault kinds
-other than none and a write error, and the plain retry recovery, came only
-from top_random_301 and top_random_302. The 81 excluded bins are listed in
-the report with their reasons, as above, and none of them was hit. Earlier
-runs had hit three excluded pairs of INT8 with an FP format through jobs
-refused with FORMAT, which are now counted outside the crosses.
+Functional coverage comes from the 100 top-level tests with data, the
+full-size top_perf_256 among them. All 239 bins that are not excluded are
+hit. The 81 excluded bins are listed in the report with their reasons, and
+none of them was hit.
 
 .. list-table::
    :header-rows: 1
@@ -2103,25 +2080,20 @@ refused with FORMAT, which are now counted outside the crosses.
      - Samples
      - Bins hit
    * - ``cg_job``
-     - 241
+     - 692
      - 117 of 117
    * - ``cg_window``
-     - 248
+     - 680
      - 15 of 15
    * - ``cg_size``
-     - 363
+     - 1,229
      - 62 of 62
    * - ``cg_verdict``
-     - 302
+     - 1,294
      - 23 of 23
    * - ``cg_alarm``
-     - 65
+     - 98
      - 12 of 12
    * - ``cg_recovery``
-     - 148
+     - 333
      - 10 of 10
-
-The earlier partial runs, on commit ``7493e2b`` (17 tests) and before,
-had rcv at 87.9% of lines and saf at 89.4%, because neither rcv_unit nor
-saf_unit had run. With them and the safety tests, rcv and saf meet the
-target.
