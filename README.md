@@ -97,6 +97,7 @@ beside it. Targets are the customer's figures.
 | Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +386 ps | `make syn-units` |
 | Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 26 of 26 blocks synthesized, every timed block with positive slack. The 20 blocks run on commit `80c3c83a32f3` have a worst slack of +37.5 ps (mld_cmd), followed by the wide array columns (+40.1 and +41.2 ps), mld_acc +126.9 ps, mld_rcv +242.9 ps, mld_saf +248.9 ps, the checker lane +344.3 ps with the shared tile-end work, mld_dma +483.7 ps with its store staging banks and mld_feed +683.2 ps with its read data queues in macros. The other six are from earlier commits: the checker shell at +78 ps with the shared tile-end work (`101592cca7fa`), the mld_cse shell at +722 ps and mld_cse_win_lane at +716 ps (`fc2f3e8d9c58`), and the mld_vpu shell at +338 ps, mld_vpu_wchk at +339 ps and mld_vpu_lanes (`420f62ea2118`). mld_vpu_lanes, the input selects of the post-processor lanes, has no register and no path between its ports, so it is timed only within `make synth-time-vpu` | `make synth-<block>` |
 | Units timed whole from their block netlists, slow corner, before placement | no negative slack | mld_vpu +129 ps (on `420f62ea2118`), mld_chk +78 ps (on `101592cca7fa`, with the shared tile-end work), mld_cse +388.9 ps (on `fc2f3e8d9c58`, with the tap index of the weight sums registered in every data column; -103 ps before); mld_pea not joined (known issues) | `make synth-time-vpu`, `make synth-time-chk`, `make synth-time-cse` |
+| Line and branch coverage of every unit, and the functional bins | at least 90% each, every bin hit | lines 95.7% to 100%, branches 95.6% to 100%, 239 of 239 bins, on commit `80c3c83` (before the depthwise check was rebuilt) | `make coverage` |
 | Layout of the units at both corners (doc/implementation.rst) | routed, no DRC, no negative slack | mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac, mld_vpu_wchk, mld_chk_lane, mld_cse_win_lane, mld_spm_bank, mld_rcv, mld_pea_col, mld_vpu_lane, mld_dma_r, mld_dma_stage, mld_cmd_val and mld_saf before its shadows pass. mld_saf with its shadows is not routed, and no shell is laid out (table below) | `make pnr-<unit>` |
 
 The layout runs at the reduced size (8 rows by 11 columns, 64 KiB). A unit
@@ -195,7 +196,7 @@ Features not built or simplified:
 - The DMA has one 256-bit scratchpad port for loads and stores.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
 - Only mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac, mld_vpu_wchk, mld_chk_lane, mld_cse_win_lane, mld_spm_bank, mld_rcv, mld_pea_col, mld_vpu_lane, mld_dma_r, mld_dma_stage and mld_cmd_val pass their layouts, so `make pnr` fails on the other units. The template repairs hold with 20 ps to spare, which took mld_cse_wcol from -1.2 ps to +16.2 ps and mld_rcv from -6.1 ps to +17.1 ps at the fast corner. mld_pea_col passed on its second attempt and mld_vpu_lane on its fourth run, after runs killed when the machine ran out of memory. mld_dma_xchk misses after two attempts: the first was killed the same way at 50% of its first detailed-route pass (983 violations), and the second stopped for time at 90% of its second pass with 1,813 violations, its best figure. The first attempt of mld_cmd_plan stopped for time at 80% of its second pass with 2,927 violations. mld_feed's blocks and mld_acc have not been laid out. No shell has been laid out. A shell is now synthesized against black boxes of its blocks and handed to the flow as a netlist, and the netlists of spm_shell, dma_shell, cmd_shell and feed_shell build (`MLD_LAST_STAGE=netlist make pnr-<shell>`). spm_shell stops in its power grid (PDN-0006), because mld_spm_bank was routed with signals up to M7 and its power pins on M6, and its abstract obstructs M1 to M7 over the whole bank. The template now routes every block of a shell up to M5 with its power pins on M5, so mld_spm_bank, the leaves of mld_chk, mld_vpu and mld_cse and the blocks of mld_dma, mld_cmd and mld_feed must be routed again before their shells (doc/implementation.rst, Units laid out by blocks). The shell of mld_chk holds 137,349 cells of its own at the reduced size, more than twice what the machine routes, so it must be split further. The netlist of vpu_shell stops in the flow's memory check (SYNTH_MEMORY_MAX_BITS of 4,096), because the dump queue of mld_vpu_dump is 16 entries of 521 bits in flops.
-- `make coverage` has not run to its end in one pass. Started on commit `b6421c9` at 05:33 UTC with two tests at a time, on a machine at a load of 20 to 29 where each test got about 13% of a core, it had ended 43 of the 125 tests by 07:10 UTC, all as expected, and was left running (top_saf_drain took 2,974 s of its 3,600 s limit). On the data of these 43 tests every unit meets 90% of lines and of branches, and all 239 functional bins that are not excluded are hit (doc/verification.rst, Coverage results). The figures of the whole run are not known yet. The background builds of the window force and full-size testbenches were killed when the machine ran out of memory and were built again with `make coverage-build-late`.
+- `make coverage` ran to its end once, on commit `80c3c83` (57 minutes, 128 tests as expected, every unit at 90% of lines and branches or more, all 239 functional bins hit). Its own report missed the target only because an exclusion was hit, which is now removed, and the report on the same data with the corrected list meets it (doc/verification.rst, Coverage results). The depthwise check changed after that commit, and the whole run has not been repeated on the design as it lands.
 - fault_smoke simulates a Yosys netlist of one PE in kyupy, and the model and gate-level tests simulate no RTL, so `make coverage` gets no line or branch data from them. The full-size top-level testbench is built without line coverage in `make coverage`, because with it the model is about 300 MB of C++, so top_perf_256 gives functional data only. The two hazard runs of pea_unit end at a failed assertion, where Verilator writes no coverage data, so pea_unit gives the data of its legal run only.
 - top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
 - Gate-level runs (`make gls-<unit>`, `make gls-top`): the Verilator builds now read each cell as its liberty logic, and the dma and cmd unit testbenches pass on their current netlists (`0d50f8a`), with dma passing its reset check in the same run and cmd in a separate run after the kernel stopped its first two checks for lack of memory. The chk unit testbench passes on its netlist too (213,752 cells, Verilator build 1,231 s and 1,590 MB at `nice -n 10`), and its reset check passed in a separate run. common_secded, common_fifo, rcv, saf, acc and spm passed on earlier commits against cell models and were not run again. `make gls-top` has not been run, because mld_feed, mld_cse, mld_vpu and the mld_pea columns were never synthesized at the reduced size. From the memory per cell of the unit builds it is not expected to fit in 7 GB, which is an estimate and not a measurement. `make gls` fails on every run without a result or without its reset check. The bound RTL checkers of spm and dma (`mld_spm_chk`, `mld_dma_chk.sv`) and the forced faults of `mld_top_saf_force.sv` and `mld_top_cases_force.sv` name signals inside the RTL and are left out of the netlist runs. The PDK Verilog cell models let a value pass two flops on one clock edge in Verilator 5.052, so the Verilator runs use the liberty functions instead.
