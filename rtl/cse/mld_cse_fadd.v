@@ -14,6 +14,8 @@ module mld_cse_fadd (
 );
   parameter ROUND_UP = 0;
   parameter TAG_W = 1;
+  // With ROUND_BY_TAG set, the top tag bit selects rounding toward +infinity for each add
+  parameter ROUND_BY_TAG = 0;
 
   `include "mld_cse_defs.vh"
 
@@ -167,11 +169,11 @@ module mld_cse_fadd (
   end
 
   // Round and pack
+  wire up_2 = (ROUND_UP != 0) || ((ROUND_BY_TAG != 0) && tag_2[TAG_W-1]);
   wire [7:0] field_exp_2 = norm_2[26] ? norm_exp_2[7:0] : 8'd0;
   wire guard_2 = norm_2[2];
   wire rest_2 = norm_2[1] | norm_2[0];
-  wire increment_2 = (ROUND_UP != 0) ? (!sign_2 && (guard_2 || rest_2))
-                                      : (guard_2 && (rest_2 || norm_2[3]));
+  wire increment_2 = up_2 ? (!sign_2 && (guard_2 || rest_2)) : (guard_2 && (rest_2 || norm_2[3]));
   wire [30:0] rounded_2 = {field_exp_2, norm_2[25:3]} + {30'd0, increment_2};
 
   reg [31:0] result_2;
@@ -181,7 +183,7 @@ module mld_cse_fadd (
     end else if (sum_2 == 28'd0) begin
       result_2 = {sign_2 && !sub_2, 31'd0};
     end else if (norm_2[26] && (norm_exp_2 >= 9'd255)) begin
-      result_2 = ((ROUND_UP != 0) && sign_2) ? MLD_CSE_FP_NMAX : {sign_2, MLD_CSE_FP_PINF[30:0]};
+      result_2 = (up_2 && sign_2) ? MLD_CSE_FP_NMAX : {sign_2, MLD_CSE_FP_PINF[30:0]};
     end else begin
       result_2 = {sign_2, rounded_2};
     end

@@ -22,7 +22,8 @@ module mld_cse_win (
   `include "mld_cse_win_defs.vh"
 
   localparam IX = MLD_CSE_WIN_IX_W;
-  localparam STEP_W = MLD_WTAP_W + 1;
+  localparam AW = MLD_CSE_WIN_AW;
+  localparam OP = MLD_CSE_WIN_OP_W;
 
   input clk;
   input rst_n;
@@ -38,168 +39,280 @@ module mld_cse_win (
   output cse_win_ready;
   output [DCOLS*MLD_WOP_W-1:0] cse_win_sum;
 
-  // Stage 0: the beat as taken
+  // Stage 0: the beat as taken, plain sum read
   reg valid_0;
   reg [IX-1:0] index_0;
   reg fresh_0;
-  reg last_0;
   reg int_0;
 
-  // Stage 1: the converted terms enter the adders
+  // Stage 1: plain add, absolute sum read
   reg valid_1;
   reg [IX-1:0] index_1;
-  reg last_1;
-
-  reg [MLD_CSE_WIN_PH_W-1:0] phase_q;
-  reg [STEP_W-1:0] step_q;
-  reg [MLD_WTAP_W-1:0] last_tap_q;
-  reg [3:0] seen_q;
-  reg int_q;
-  reg [MLD_CSE_ADD_LAT-1:0] final_valid_q;
-  reg [MLD_CSE_ADD_LAT*MLD_WTAP_W-1:0] final_tap_q;
-  reg [(1<<MLD_WTAP_W)-1:0] done_q;
+  reg fresh_1;
+  reg int_1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_0 <= 1'b0;
       index_0 <= {IX{1'b0}};
       fresh_0 <= 1'b0;
-      last_0  <= 1'b0;
       int_0   <= 1'b0;
       valid_1 <= 1'b0;
       index_1 <= {IX{1'b0}};
-      last_1  <= 1'b0;
+      fresh_1 <= 1'b0;
+      int_1   <= 1'b0;
     end else begin
       valid_0 <= feed_cse_win_valid;
       if (feed_cse_win_valid) begin
         index_0 <= {feed_cse_win_tap, feed_cse_win_phase};
         fresh_0 <= feed_cse_win_fresh;
-        last_0  <= feed_cse_win_last;
         int_0   <= feed_cse_win_int;
       end
       valid_1 <= valid_0;
       index_1 <= index_0;
-      last_1  <= valid_0 && last_0;
+      fresh_1 <= fresh_0;
+      int_1   <= int_0;
     end
   end
 
-  // Step through the combine schedule
-  wire [MLD_WTAP_W-1:0] final_tap = step_q[MLD_WTAP_W-1:0];
-  wire phase_end = (phase_q == MLD_CSE_WIN_PH_PAIRS) ? (step_q == {last_tap_q, 1'b1})
-                 : (phase_q == MLD_CSE_WIN_PH_FINAL) ? (step_q == {1'b0, last_tap_q})
-                 : (step_q == MLD_CSE_ADD_LAT[STEP_W-1:0] - 1'b1);
+  // Row state
+  reg [MLD_CSE_WIN_ST_W-1:0] state_q;
+  reg [2:0] wait_q;
+  reg [1:0] step_q;
+  reg [MLD_WTAP_W-1:0] tap_q;
+  reg kind_q;
+  reg [MLD_WTAP_W-1:0] last_tap_q;
+  reg [3:0] seen_q;
+  reg int_q;
 
-  // With four taps or more, every sum a step reads was written before, so the waits are skipped
-  wire long_kernel = (index_1[IX-1:2] >= MLD_CSE_WIN_LONG_TAP);
-  wire long_kernel_q = (last_tap_q >= MLD_CSE_WIN_LONG_TAP);
-
-  // Next combine state
-  reg [MLD_CSE_WIN_PH_W-1:0] phase_d;
-  reg [STEP_W-1:0] step_d;
-  reg [MLD_WTAP_W-1:0] last_tap_d;
-  reg [3:0] seen_d;
-
-  always @(*) begin
-    phase_d = phase_q;
-    step_d = step_q;
-    last_tap_d = last_tap_q;
-    seen_d = seen_q;
-    if (valid_1) seen_d[index_1[1:0]] = 1'b1;
-    if (phase_q == MLD_CSE_WIN_PH_IDLE) begin
-      if (last_1) begin
-        phase_d = long_kernel ? MLD_CSE_WIN_PH_PAIRS : MLD_CSE_WIN_PH_DRAIN;
-        step_d = {STEP_W{1'b0}};
-        last_tap_d = index_1[IX-1:2];
-      end
-    end else if (phase_end) begin
-      step_d = {STEP_W{1'b0}};
-      case (phase_q)
-        MLD_CSE_WIN_PH_DRAIN: phase_d = MLD_CSE_WIN_PH_PAIRS;
-        MLD_CSE_WIN_PH_PAIRS: phase_d = long_kernel_q ? MLD_CSE_WIN_PH_FINAL : MLD_CSE_WIN_PH_GAP;
-        MLD_CSE_WIN_PH_GAP:   phase_d = MLD_CSE_WIN_PH_FINAL;
-        MLD_CSE_WIN_PH_FINAL: phase_d = MLD_CSE_WIN_PH_TAIL;
-        default: begin
-          phase_d = MLD_CSE_WIN_PH_IDLE;
-          seen_d  = 4'd0;
-        end
-      endcase
-    end else begin
-      step_d = step_q + 1'b1;
-    end
-  end
+  wire beat_last = feed_cse_win_valid && feed_cse_win_last;
+  wire combining = (state_q == MLD_CSE_WIN_ST_COMBINE);
+  wire group_end = (step_q == 2'd3);
+  wire kind_end = group_end && (tap_q == last_tap_q);
+  wire combine_end = kind_end && (kind_q || int_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q <= MLD_CSE_WIN_PH_IDLE;
-      step_q <= {STEP_W{1'b0}};
+      state_q <= MLD_CSE_WIN_ST_OPEN;
+      wait_q <= 3'd0;
+      step_q <= 2'd0;
+      tap_q <= {MLD_WTAP_W{1'b0}};
+      kind_q <= 1'b0;
       last_tap_q <= {MLD_WTAP_W{1'b0}};
       seen_q <= 4'd0;
       int_q <= 1'b0;
     end else begin
-      phase_q <= phase_d;
-      step_q <= step_d;
-      last_tap_q <= last_tap_d;
-      seen_q <= seen_d;
-      if (valid_0) int_q <= int_0;
+      if (feed_cse_win_valid) begin
+        int_q <= feed_cse_win_int;
+        seen_q[feed_cse_win_phase] <= 1'b1;
+      end
+      case (state_q)
+        MLD_CSE_WIN_ST_DRAIN: begin
+          wait_q <= wait_q - 1'b1;
+          if (wait_q == 3'd1) state_q <= MLD_CSE_WIN_ST_COMBINE;
+        end
+        MLD_CSE_WIN_ST_COMBINE: begin
+          step_q <= step_q + 1'b1;
+          if (kind_end) begin
+            tap_q  <= {MLD_WTAP_W{1'b0}};
+            kind_q <= 1'b1;
+          end else if (group_end) begin
+            tap_q <= tap_q + 1'b1;
+          end
+          if (combine_end) begin
+            state_q <= MLD_CSE_WIN_ST_FLUSH;
+            wait_q  <= MLD_CSE_WIN_FLUSH;
+          end
+        end
+        MLD_CSE_WIN_ST_FLUSH: begin
+          wait_q <= wait_q - 1'b1;
+          if (wait_q == 3'd1) begin
+            state_q <= MLD_CSE_WIN_ST_READ;
+            seen_q  <= 4'd0;
+          end
+        end
+        default: begin
+          if (beat_last) begin
+            state_q <= MLD_CSE_WIN_ST_DRAIN;
+            wait_q <= feed_cse_win_int ? MLD_CSE_WIN_DRAIN_INT : MLD_CSE_WIN_DRAIN_FP;
+            last_tap_q <= feed_cse_win_tap;
+            step_q <= 2'd0;
+            tap_q <= {MLD_WTAP_W{1'b0}};
+            kind_q <= 1'b0;
+          end else if (feed_cse_win_valid) begin
+            state_q <= MLD_CSE_WIN_ST_OPEN;
+          end
+        end
+      endcase
     end
   end
 
-  // Mark each tap complete as its final sum is written
+  // Track the finished sum on the store output and in the lane hold registers
+  wire [MLD_WTAP_W:0] wanted = {feed_cse_win_rabs, feed_cse_win_rtap};
+  wire reading = (state_q == MLD_CSE_WIN_ST_READ);
+  reg out_valid_q;
+  reg [MLD_WTAP_W:0] out_tag_q;
+  reg hold_valid_q;
+  reg [MLD_WTAP_W:0] hold_tag_q;
+
+  wire out_fresh = out_valid_q && (out_tag_q == wanted);
+  wire out_held = hold_valid_q && (hold_tag_q == wanted);
+  wire out_ready = out_fresh || out_held;
+
+  // Read ahead the sum that the stream takes next, tap by tap and plain before absolute
+  wire [MLD_WTAP_W:0] ahead = (feed_cse_win_rtap == last_tap_q) ? {1'b1, {MLD_WTAP_W{1'b0}}}
+                                                                : (wanted + 1'b1);
+  wire [MLD_WTAP_W:0] out_tag = out_ready ? ahead : wanted;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      final_valid_q <= {MLD_CSE_ADD_LAT{1'b0}};
-      final_tap_q <= {MLD_CSE_ADD_LAT * MLD_WTAP_W{1'b0}};
-      done_q <= {(1 << MLD_WTAP_W) {1'b0}};
+      out_valid_q <= 1'b0;
+      out_tag_q <= {(MLD_WTAP_W + 1) {1'b0}};
+      hold_valid_q <= 1'b0;
+      hold_tag_q <= {(MLD_WTAP_W + 1) {1'b0}};
     end else begin
-      final_valid_q <= {final_valid_q[MLD_CSE_ADD_LAT-2:0], phase_q == MLD_CSE_WIN_PH_FINAL};
-      final_tap_q   <= {final_tap_q[(MLD_CSE_ADD_LAT-1)*MLD_WTAP_W-1:0], final_tap};
-      if (feed_cse_win_valid) begin
-        done_q <= {(1 << MLD_WTAP_W) {1'b0}};
-      end else if (final_valid_q[MLD_CSE_ADD_LAT-1]) begin
-        done_q[final_tap_q[(MLD_CSE_ADD_LAT-1)*MLD_WTAP_W+:MLD_WTAP_W]] <= 1'b1;
+      out_valid_q <= reading && !feed_cse_win_valid;
+      out_tag_q   <= out_tag;
+      if (!reading) begin
+        hold_valid_q <= 1'b0;
+      end else if (out_fresh) begin
+        hold_valid_q <= 1'b1;
+        hold_tag_q   <= out_tag_q;
       end
     end
   end
 
-  assign cse_win_ready = done_q[feed_cse_win_rtap];
+  // Take an FP beat every second cycle, and a sum only when it is on hand
+  wire fp_busy = valid_0 && !int_0;
+  assign cse_win_ready = (state_q == MLD_CSE_WIN_ST_OPEN) ? !fp_busy : (reading && out_ready);
 
-  // Select the adds of the next cycle: data terms, then pairs, then the final add of each tap
-  // The selects are formed from the next state and registered in every lane, because one
-  // combinational select cannot drive the read multiplexers of all lanes within the cycle.
-  wire next_odd = step_d[0];
-  wire [MLD_WTAP_W-1:0] next_pair_tap = step_d[STEP_W-1:1];
-  wire [MLD_WTAP_W-1:0] next_final_tap = step_d[MLD_WTAP_W-1:0];
+  // Store reads
+  wire read_plain = valid_0;
+  wire read_abs = valid_1 && !int_1;
+  wire read_combine = combining;
+  wire read_out = reading && !feed_cse_win_valid;
+  wire [AW-1:0] combine_addr = {kind_q, tap_q, step_q};
 
-  reg next_valid;
-  reg next_data;
-  reg [IX-1:0] next_index_a;
-  reg [IX-1:0] next_index_b;
-  reg next_zero_a;
-  reg next_zero_b;
-
+  reg [AW-1:0] rd_addr;
   always @(*) begin
-    next_valid = 1'b0;
-    next_data = 1'b0;
-    next_index_a = index_0;
-    next_index_b = index_0;
-    next_zero_a = fresh_0;
-    next_zero_b = 1'b0;
-    if (phase_d == MLD_CSE_WIN_PH_PAIRS) begin
-      next_valid   = 1'b1;
-      next_index_a = {next_pair_tap, next_odd, 1'b0};
-      next_index_b = {next_pair_tap, next_odd, 1'b1};
-      next_zero_a  = !seen_d[{next_odd, 1'b0}];
-      next_zero_b  = !seen_d[{next_odd, 1'b1}];
-    end else if (phase_d == MLD_CSE_WIN_PH_FINAL) begin
-      next_valid   = 1'b1;
-      next_index_a = {next_final_tap, 2'd0};
-      next_index_b = {next_final_tap, 2'd2};
-      next_zero_a  = 1'b0;
-    end else if (valid_0) begin
-      next_valid = 1'b1;
-      next_data  = 1'b1;
+    if (read_plain) begin
+      rd_addr = {1'b0, index_0};
+    end else if (read_abs) begin
+      rd_addr = {1'b1, index_1};
+    end else if (read_combine) begin
+      rd_addr = combine_addr;
+    end else begin
+      rd_addr = {out_tag[MLD_WTAP_W], out_tag[MLD_WTAP_W-1:0], 2'd0};
     end
   end
+
+  wire rd_en = read_plain || read_abs || read_combine || read_out;
+
+  // Adds in flight, by stage
+  reg [OP-1:0] op_0;
+  reg [OP-1:0] op_1;
+  reg [OP-1:0] op_2;
+  reg [AW-1:0] op_addr_0;
+  reg [AW-1:0] op_addr_1;
+  reg [AW-1:0] op_addr_2;
+
+  // Choose the add of the next cycle
+  // Each lane registers these selects, because one select cannot reach the adders of every lane in a cycle.
+  // The combine places the pair adds two cycles apart and the final add three cycles after the second pair,
+  // so the adds of successive taps fall on different cycles.
+  reg [OP-1:0] next_op;
+  reg [AW-1:0] next_addr;
+  reg [1:0] next_sel_a;
+  reg [2:0] next_sel_b;
+  reg next_up;
+  reg next_int;
+
+  always @(*) begin
+    next_op = MLD_CSE_WIN_OP_NONE;
+    next_addr = rd_addr;
+    next_sel_a = MLD_CSE_WIN_A_STORE;
+    next_sel_b = MLD_CSE_WIN_B_TERM;
+    next_up = 1'b0;
+    next_int = int_q;
+    if (read_plain) begin
+      next_op = int_0 ? MLD_CSE_WIN_OP_INT : MLD_CSE_WIN_OP_TERM;
+      next_sel_a = fresh_0 ? MLD_CSE_WIN_A_ZERO : MLD_CSE_WIN_A_STORE;
+      next_int = int_0;
+    end else if (read_abs) begin
+      next_op = MLD_CSE_WIN_OP_TERM;
+      next_sel_a = fresh_1 ? MLD_CSE_WIN_A_ZERO : MLD_CSE_WIN_A_STORE;
+      next_sel_b = MLD_CSE_WIN_B_MAG;
+      next_up = 1'b1;
+      next_int = 1'b0;
+    end else if (read_combine && step_q[0]) begin
+      next_op = step_q[1] ? MLD_CSE_WIN_OP_HIGH : MLD_CSE_WIN_OP_LOW;
+      next_addr = {kind_q, tap_q, 2'd0};
+      next_sel_a = MLD_CSE_WIN_A_PAIR;
+      next_sel_b = seen_q[step_q] ? MLD_CSE_WIN_B_STORE : MLD_CSE_WIN_B_ZERO;
+      next_up = kind_q;
+    end else if (op_2 == MLD_CSE_WIN_OP_HIGH) begin
+      next_op = MLD_CSE_WIN_OP_FINAL;
+      next_addr = op_addr_2;
+      next_sel_a = MLD_CSE_WIN_A_HALF;
+      next_sel_b = MLD_CSE_WIN_B_SUM;
+      next_up = op_addr_2[AW-1];
+    end
+  end
+
+  wire next_pair = read_combine && !step_q[0];
+  wire next_pair_zero = !seen_q[step_q];
+  wire next_half = (op_2 == MLD_CSE_WIN_OP_LOW);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_0 <= MLD_CSE_WIN_OP_NONE;
+      op_1 <= MLD_CSE_WIN_OP_NONE;
+      op_2 <= MLD_CSE_WIN_OP_NONE;
+      op_addr_0 <= {AW{1'b0}};
+      op_addr_1 <= {AW{1'b0}};
+      op_addr_2 <= {AW{1'b0}};
+    end else begin
+      op_0 <= next_op;
+      op_1 <= op_0;
+      op_2 <= op_1;
+      op_addr_0 <= next_addr;
+      op_addr_1 <= op_addr_0;
+      op_addr_2 <= op_addr_1;
+    end
+  end
+
+  // Store writes: an INT term sum a cycle after its add, every other sum as it leaves the adder
+  wire next_wr_int = (op_0 == MLD_CSE_WIN_OP_INT);
+  wire next_wr = next_wr_int || (op_2 == MLD_CSE_WIN_OP_TERM) || (op_2 == MLD_CSE_WIN_OP_FINAL);
+  reg wr_en_q;
+  reg [AW-1:0] wr_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_en_q   <= 1'b0;
+      wr_addr_q <= {AW{1'b0}};
+    end else begin
+      wr_en_q   <= next_wr;
+      wr_addr_q <= next_wr_int ? op_addr_0 : op_addr_2;
+    end
+  end
+
+  // Partial and final sums of every lane
+  wire [DCOLS*32-1:0] store_rd;
+  wire [DCOLS*32-1:0] store_wr;
+
+  mld_ram_dp #(
+      .WIDTH(DCOLS * 32),
+      .DEPTH(MLD_CSE_WIN_DEPTH)
+  ) u_store (
+      .clk(clk),
+      .wr_en(wr_en_q),
+      .wr_addr(wr_addr_q),
+      .wr_data(store_wr),
+      .rd_en(rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(store_rd)
+  );
 
   // Lanes
   genvar gl;
@@ -211,16 +324,21 @@ module mld_cse_win (
           .in_load(feed_cse_win_valid),
           .in_operand(feed_cse_win_data[gl*MLD_OP_W+:MLD_OP_W]),
           .in_int(int_0),
-          .next_valid(next_valid),
-          .next_data(next_data),
-          .next_index_a(next_index_a),
-          .next_index_b(next_index_b),
-          .next_zero_a(next_zero_a),
-          .next_zero_b(next_zero_b),
-          .rd_tap(feed_cse_win_rtap),
-          .rd_abs(feed_cse_win_rabs),
-          .rd_int(int_q),
-          .rd_wide(cse_win_sum[gl*MLD_WOP_W+:MLD_WOP_W])
+          .next_valid(next_op != MLD_CSE_WIN_OP_NONE),
+          .next_sel_a(next_sel_a),
+          .next_sel_b(next_sel_b),
+          .next_up(next_up),
+          .next_int(next_int),
+          .next_data(read_plain || read_abs),
+          .next_pair(next_pair),
+          .next_pair_zero(next_pair_zero),
+          .next_half(next_half),
+          .next_wr_int(next_wr_int),
+          .store_rd(store_rd[gl*32+:32]),
+          .store_wr(store_wr[gl*32+:32]),
+          .out_fresh(out_fresh),
+          .out_int(int_q),
+          .out_wide(cse_win_sum[gl*MLD_WOP_W+:MLD_WOP_W])
       );
     end
   endgenerate

@@ -7,21 +7,24 @@ module mld_cse_win_lane (
     in_operand,
     in_int,
     next_valid,
+    next_sel_a,
+    next_sel_b,
+    next_up,
+    next_int,
     next_data,
-    next_index_a,
-    next_index_b,
-    next_zero_a,
-    next_zero_b,
-    rd_tap,
-    rd_abs,
-    rd_int,
-    rd_wide
+    next_pair,
+    next_pair_zero,
+    next_half,
+    next_wr_int,
+    store_rd,
+    store_wr,
+    out_fresh,
+    out_int,
+    out_wide
 );
   `include "mld_defs.vh"
   `include "mld_cse_defs.vh"
   `include "mld_cse_win_defs.vh"
-
-  localparam IX = MLD_CSE_WIN_IX_W;
 
   input clk;
   input rst_n;
@@ -29,15 +32,20 @@ module mld_cse_win_lane (
   input [MLD_OP_W-1:0] in_operand;
   input in_int;
   input next_valid;
+  input [1:0] next_sel_a;
+  input [2:0] next_sel_b;
+  input next_up;
+  input next_int;
   input next_data;
-  input [IX-1:0] next_index_a;
-  input [IX-1:0] next_index_b;
-  input next_zero_a;
-  input next_zero_b;
-  input [MLD_WTAP_W-1:0] rd_tap;
-  input rd_abs;
-  input rd_int;
-  output reg [MLD_WOP_W-1:0] rd_wide;
+  input next_pair;
+  input next_pair_zero;
+  input next_half;
+  input next_wr_int;
+  input [31:0] store_rd;
+  output [31:0] store_wr;
+  input out_fresh;
+  input out_int;
+  output reg [MLD_WOP_W-1:0] out_wide;
 
   // Hold the operand for one cycle
   reg [MLD_OP_W-1:0] operand_q;
@@ -53,165 +61,141 @@ module mld_cse_win_lane (
       .value  (fp_value)
   );
 
-  // Convert an INT8 operand to FP32, exact
+  // Take an INT8 operand as a 16-bit integer, zero when skipped
+  wire skip = operand_q[MLD_OP_SKIP];
   wire [7:0] int_byte = operand_q[MLD_OP_SIG_LSB+:8];
-  wire [7:0] int_mag = int_byte[7] ? (8'd0 - int_byte) : int_byte;
-  reg [2:0] lead;
-  integer bit_index;
-  always @(*) begin
-    lead = 3'd0;
-    for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
-      if (int_mag[bit_index]) lead = bit_index[2:0];
-    end
-  end
-  // The leading one is the hidden bit and drops out on packing
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [7:0] int_norm = int_mag << (3'd7 - lead);
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [31:0] int_value = (int_mag == 8'd0) ? 32'd0 : {int_byte[7], 8'd127 + {5'd0, lead}, int_norm[6:0], 16'd0};
+  wire [15:0] int_value = skip ? 16'd0 : {{8{int_byte[7]}}, int_byte};
 
-  // Register the converted term
+  // Register the term
   reg [31:0] term_q;
   reg skip_q;
   always @(posedge clk) begin
-    term_q <= in_int ? int_value : fp_value;
-    skip_q <= operand_q[MLD_OP_SKIP];
+    term_q <= in_int ? {16'd0, int_value} : fp_value;
+    skip_q <= skip;
   end
 
   // Take the add selects a cycle ahead
   // Keep this copy in every lane, because synthesis would merge the copies of all lanes into one.
   (* keep = "true" *) reg add_valid_q;
+  (* keep = "true" *) reg [1:0] add_sel_a_q;
+  (* keep = "true" *) reg [2:0] add_sel_b_q;
+  (* keep = "true" *) reg add_up_q;
+  (* keep = "true" *) reg add_int_q;
   (* keep = "true" *) reg add_data_q;
-  (* keep = "true" *) reg [IX-1:0] add_index_a_q;
-  (* keep = "true" *) reg [IX-1:0] add_index_b_q;
-  (* keep = "true" *) reg add_zero_a_q;
-  (* keep = "true" *) reg add_zero_b_q;
+  (* keep = "true" *) reg pair_load_q;
+  (* keep = "true" *) reg pair_zero_q;
+  (* keep = "true" *) reg half_load_q;
+  (* keep = "true" *) reg wr_int_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       add_valid_q <= 1'b0;
+      add_sel_a_q <= MLD_CSE_WIN_A_ZERO;
+      add_sel_b_q <= MLD_CSE_WIN_B_ZERO;
+      add_up_q <= 1'b0;
+      add_int_q <= 1'b0;
       add_data_q <= 1'b0;
-      add_index_a_q <= {IX{1'b0}};
-      add_index_b_q <= {IX{1'b0}};
-      add_zero_a_q <= 1'b0;
-      add_zero_b_q <= 1'b0;
+      pair_load_q <= 1'b0;
+      pair_zero_q <= 1'b0;
+      half_load_q <= 1'b0;
+      wr_int_q <= 1'b0;
     end else begin
       add_valid_q <= next_valid;
+      add_sel_a_q <= next_sel_a;
+      add_sel_b_q <= next_sel_b;
+      add_up_q <= next_up;
+      add_int_q <= next_int;
       add_data_q <= next_data;
-      add_index_a_q <= next_index_a;
-      add_index_b_q <= next_index_b;
-      add_zero_a_q <= next_zero_a;
-      add_zero_b_q <= next_zero_b;
+      pair_load_q <= next_pair;
+      pair_zero_q <= next_pair_zero;
+      half_load_q <= next_half;
+      wr_int_q <= next_wr_int;
     end
   end
 
-  // Partial sums: four per tap, plain and absolute
-  reg [31:0] sum_q[0:MLD_CSE_WIN_ENTRIES-1];
-  reg [31:0] abs_q[0:MLD_CSE_WIN_ENTRIES-1];
+  // Keep the first sum of a pair and the first pair of a tap
+  wire [31:0] add_out;
+  reg [31:0] pair_q;
+  reg [31:0] half_q;
+  always @(posedge clk) begin
+    if (pair_load_q) pair_q <= pair_zero_q ? MLD_CSE_FP_ZERO : store_rd;
+    if (half_load_q) half_q <= add_out;
+  end
 
   // Select adder operands
-  wire [31:0] sum_a = add_zero_a_q ? MLD_CSE_FP_ZERO : sum_q[add_index_a_q];
-  wire [31:0] abs_a = add_zero_a_q ? MLD_CSE_FP_ZERO : abs_q[add_index_a_q];
-  wire [31:0] sum_b = add_data_q ? term_q : (add_zero_b_q ? MLD_CSE_FP_ZERO : sum_q[add_index_b_q]);
-  wire [31:0] abs_b = add_data_q ? {1'b0, term_q[30:0]} : (add_zero_b_q ? MLD_CSE_FP_ZERO : abs_q[add_index_b_q]);
-  wire bypass = add_data_q && skip_q;
+  reg [31:0] add_a;
+  reg [31:0] add_b;
+  always @(*) begin
+    case (add_sel_a_q)
+      MLD_CSE_WIN_A_STORE: add_a = store_rd;
+      MLD_CSE_WIN_A_PAIR: add_a = pair_q;
+      MLD_CSE_WIN_A_HALF: add_a = half_q;
+      default: add_a = MLD_CSE_FP_ZERO;
+    endcase
+    case (add_sel_b_q)
+      MLD_CSE_WIN_B_TERM: add_b = term_q;
+      MLD_CSE_WIN_B_MAG: add_b = {1'b0, term_q[30:0]};
+      MLD_CSE_WIN_B_STORE: add_b = store_rd;
+      MLD_CSE_WIN_B_SUM: add_b = add_out;
+      default: add_b = MLD_CSE_FP_ZERO;
+    endcase
+  end
 
-  wire sum_valid;
-  wire [IX-1:0] sum_dest;
-  wire [31:0] sum_value;
-  // Both adders run in step, so one destination is enough
+  // Add INT sums exactly in 16 bits, and pass them through the FP adder when they must wait for its latency
+  // An INT8 window sum is an integer below 2^16 in magnitude, so its upper bits stay zero.
+  wire [15:0] int_sum = add_a[15:0] + add_b[15:0];
+  reg [15:0] int_sum_q;
+  always @(posedge clk) begin
+    int_sum_q <= int_sum;
+  end
+
+  // One adder for the plain and the absolute sums
   /* verilator lint_off UNUSEDSIGNAL */
-  wire abs_valid;
-  wire [IX-1:0] abs_dest;
+  wire add_done;
+  wire add_done_up;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [31:0] abs_value;
 
   mld_cse_fadd #(
       .ROUND_UP(0),
-      .TAG_W(IX)
-  ) u_sum_add (
+      .TAG_W(1),
+      .ROUND_BY_TAG(1)
+  ) u_add (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(add_valid_q),
-      .in_tag(add_index_a_q),
-      .in_bypass(bypass),
-      .in_a(sum_a),
-      .in_b(sum_b),
-      .out_valid(sum_valid),
-      .out_tag(sum_dest),
-      .out_sum(sum_value)
+      .in_tag(add_up_q),
+      .in_bypass(add_int_q || (add_data_q && skip_q)),
+      .in_a(add_int_q ? {16'd0, int_sum} : add_a),
+      .in_b(add_b),
+      .out_valid(add_done),
+      .out_tag(add_done_up),
+      .out_sum(add_out)
   );
 
-  mld_cse_fadd #(
-      .ROUND_UP(1),
-      .TAG_W(IX)
-  ) u_abs_add (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(add_valid_q),
-      .in_tag(add_index_a_q),
-      .in_bypass(bypass),
-      .in_a(abs_a),
-      .in_b(abs_b),
-      .out_valid(abs_valid),
-      .out_tag(abs_dest),
-      .out_sum(abs_value)
-  );
+  assign store_wr = wr_int_q ? {16'd0, int_sum_q} : add_out;
 
-  // Convert an exact FP32 integer sum to INT16
-  // An INT8 window sum is an exact integer below 2^16, so only the low bits are kept.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic [15:0] int_of_sum;
-    input [31:0] value;
-    reg [ 7:0] shift;
-    reg [23:0] magnitude;
-    begin
-      shift = MLD_CSE_WIN_INT_EXP - value[30:23];
-      magnitude = (value[30:23] < MLD_CSE_WIN_ONE_EXP) ? 24'd0 : ({1'b1, value[22:0]} >> shift);
-      int_of_sum = value[31] ? (16'd0 - magnitude[15:0]) : magnitude[15:0];
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Write results back
+  // Keep the sum that the stream reads
+  reg [31:0] hold_q;
   always @(posedge clk) begin
-    if (sum_valid) begin
-      sum_q[sum_dest] <= sum_value;
-      abs_q[sum_dest] <= abs_value;
-    end
+    if (out_fresh) hold_q <= store_rd;
   end
 
-  // Keep the finished sums of every tap as INT16 as well
-  // The conversion is done on the adder output so that the read port only selects.
-  reg [15:0] sum_int_q[0:MLD_WTAPS_MAX-1];
-  reg [15:0] abs_int_q[0:MLD_WTAPS_MAX-1];
-  wire [MLD_WTAP_W-1:0] sum_tap = sum_dest[IX-1:2];
-
-  always @(posedge clk) begin
-    if (sum_valid && (sum_dest[1:0] == 2'd0)) begin
-      sum_int_q[sum_tap] <= int_of_sum(sum_value);
-      abs_int_q[sum_tap] <= int_of_sum(abs_value);
-    end
-  end
-
-  // Read a finished sum
-  wire [IX-1:0] rd_index = {rd_tap, 2'd0};
-  wire [31:0] result = rd_abs ? abs_q[rd_index] : sum_q[rd_index];
-  wire [15:0] int_out = rd_abs ? abs_int_q[rd_tap] : sum_int_q[rd_tap];
+  wire [31:0] result = out_fresh ? store_rd : hold_q;
   wire [7:0] result_exp = result[30:23];
   wire special = (result_exp == MLD_CSE_FP_EMAX);
 
+  // Widen the sum: INT8 sums as 16-bit integers, FP sums from FP32
   always @(*) begin
-    rd_wide = {MLD_WOP_W{1'b0}};
-    if (rd_int) begin
-      rd_wide[MLD_WOP_SIG_LSB+:MLD_WOP_SIG_W] = {{8{int_out[15]}}, int_out};
+    out_wide = {MLD_WOP_W{1'b0}};
+    if (out_int) begin
+      out_wide[MLD_WOP_SIG_LSB+:MLD_WOP_SIG_W] = {{8{result[15]}}, result[15:0]};
     end else begin
-      rd_wide[MLD_WOP_NAN] = special && (result[22:0] != 23'd0);
-      rd_wide[MLD_WOP_INF] = special && (result[22:0] == 23'd0);
-      rd_wide[MLD_WOP_SIGN] = result[31];
-      rd_wide[MLD_WOP_EXP_LSB+:MLD_EXP_W] = ((result_exp == 8'd0) ? 9'd1 : {1'b0, result_exp})
-                                            + MLD_CSE_WIDE_EXP_OFS[8:0];
-      rd_wide[MLD_WOP_SIG_LSB+:MLD_WOP_SIG_W] = special ? 24'd0 : {result_exp != 8'd0, result[22:0]};
+      out_wide[MLD_WOP_NAN] = special && (result[22:0] != 23'd0);
+      out_wide[MLD_WOP_INF] = special && (result[22:0] == 23'd0);
+      out_wide[MLD_WOP_SIGN] = result[31];
+      out_wide[MLD_WOP_EXP_LSB+:MLD_EXP_W] = ((result_exp == 8'd0) ? 9'd1 : {1'b0, result_exp})
+                                             + MLD_CSE_WIDE_EXP_OFS[8:0];
+      out_wide[MLD_WOP_SIG_LSB+:MLD_WOP_SIG_W] = special ? 24'd0 : {result_exp != 8'd0, result[22:0]};
     end
   end
 

@@ -243,7 +243,9 @@ module mld_feed_win (
 
   wire [MLD_WK_W-1:0] s1_kind = s1_word_q[MLD_FWIN_BD_KIND_LSB+:MLD_WK_W];
   wire s1_sum_kind = (s1_kind == MLD_WK_WSUM) || (s1_kind == MLD_WK_WABS);
-  wire s1_advance = s1_valid_q && (!feed_win_valid || vpu_win_ready) && (!s1_sum_kind || cse_win_ready);
+  wire s1_cse_data = (s1_kind == MLD_WK_DATA) && s1_word_q[MLD_FWIN_BD_CSE];
+  wire s1_advance = s1_valid_q && (!feed_win_valid || vpu_win_ready)
+                    && (!(s1_sum_kind || s1_cse_data) || cse_win_ready);
   wire head_ok = head_valid && (!head_read || data_valid);
   wire s1_load = head_ok && (!s1_valid_q || s1_advance);
   assign head_pop = s1_load;
