@@ -341,6 +341,50 @@ module mld_feed_win_tb;
     end
   end
 
+  // Measure the wait of every row for its window sums, and the spacing of the beats they take
+  int row_wait;
+  bit row_closed;
+  bit row_int;
+  int int_data_waits;
+  longint last_beat_cycle;
+  bit last_beat_int;
+  int int_gap_min;
+  int fp_gap_min;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_wait <= 0;
+      row_closed <= 1'b0;
+      int_data_waits <= 0;
+      last_beat_cycle <= -100;
+      int_gap_min <= 1000;
+      fp_gap_min <= 1000;
+    end else begin
+      if (u_feed.u_win.s1_valid_q && u_feed.u_win.s1_sum_kind && !cse_win_ready) row_wait <= row_wait + 1;
+      if (u_feed.u_win.s1_valid_q && u_feed.u_win.s1_cse_data && u_feed.u_win.s1_int && !cse_win_ready
+          && u_cse.u_win.state_q == 3'd0) begin
+        int_data_waits <= int_data_waits + 1;
+      end
+      if (feed_cse_win_valid) begin
+        if (cycle - last_beat_cycle < 20 && feed_cse_win_int == last_beat_int) begin
+          if (feed_cse_win_int && cycle - last_beat_cycle < int_gap_min) int_gap_min <= cycle - last_beat_cycle;
+          if (!feed_cse_win_int && cycle - last_beat_cycle < fp_gap_min) fp_gap_min <= cycle - last_beat_cycle;
+        end
+        last_beat_cycle <= cycle;
+        last_beat_int <= feed_cse_win_int;
+      end
+      if (feed_cse_win_valid && feed_cse_win_last) begin
+        row_wait <= 0;
+        row_closed <= 1'b1;
+        row_int <= feed_cse_win_int;
+      end
+      if (row_closed && feed_win_valid && vpu_win_ready && feed_win_rlast) begin
+        if (row_int) $display("[tb] row wait %0d cycles, %0d taps, INT8", row_wait, feed_win_tap + 1);
+        else $display("[tb] row wait %0d cycles, %0d taps, FP", row_wait, feed_win_tap + 1);
+        row_closed <= 1'b0;
+      end
+    end
+  end
+
   // Record every stream beat
   int beats;
   int tiles_done;
@@ -504,6 +548,8 @@ module mld_feed_win_tb;
     end
     $fwrite(out_fd, "ROWS %0d\n", array_rows);
     $display("[tb] %0d cycles with array and window reads both waiting", contended);
+    $display("[tb] window sum beats: INT every %0d, FP every %0d cycles at the closest, %0d INT data waits",
+             int_gap_min, fp_gap_min, int_data_waits);
     $fwrite(out_fd, "COLLISIONS %0d\n", collisions);
     $fwrite(out_fd, "DONE %0d\n", cycle);
     $fclose(out_fd);

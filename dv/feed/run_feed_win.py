@@ -57,6 +57,18 @@ CASES = [
          lane0=0, ncols=8, hold=0),
     dict(g=(4, 20, 34, 3, 3, 1, 1, 1, 1, 1, 1, 1, 1), fmt=wm.E4M3, opk=wm.OPK_DW, chk=1, oy0=1, rows=2, grp=0,
          lane0=0, ncols=8, hold=0),
+    # Rows shorter than the combine, and rows of one pixel whose ends follow each other
+    dict(g=(4, 2, 30, 1, 1, 1, 1, 1, 1, 0, 0, 0, 0), fmt=wm.INT8, opk=wm.OPK_DW, chk=1, oy0=0, rows=4, grp=0,
+         lane0=0, ncols=8, hold=0),
+    dict(g=(5, 1, 30, 1, 1, 1, 1, 1, 1, 0, 0, 0, 0), fmt=wm.BF16, opk=wm.OPK_DW, chk=1, oy0=0, rows=5, grp=0,
+         lane0=8, ncols=8, hold=0),
+    dict(g=(4, 3, 30, 3, 3, 1, 1, 1, 1, 0, 0, 0, 0), fmt=wm.E5M2, opk=wm.OPK_DW, chk=1, oy0=0, rows=2, grp=0,
+         lane0=0, ncols=8, hold=0),
+    # 1x1 rows, where a partial sum recurs every fourth beat: INT taps every cycle, FP every second cycle
+    dict(g=(3, 13, 34, 1, 1, 1, 1, 1, 1, 0, 0, 0, 0), fmt=wm.INT8, opk=wm.OPK_DW, chk=1, oy0=0, rows=3, grp=0,
+         lane0=0, ncols=8, hold=0),
+    dict(g=(3, 13, 30, 1, 1, 1, 1, 1, 1, 0, 0, 0, 0), fmt=wm.E4M3, opk=wm.OPK_DW, chk=1, oy0=0, rows=3, grp=0,
+         lane0=16, ncols=8, hold=0),
 ]
 
 
@@ -408,6 +420,7 @@ def run_size(size, seed):
         print(f'[feed_win] {size}: {len(reports)} poison reports compared', flush=True)
         if mode == 'full_rate':
             report_rate(tiles, params['DCOLS'], run.stdout)
+            errors += [f'{mode}: {error}' for error in check_sum_rate(run.stdout)]
     return errors
 
 
@@ -420,6 +433,29 @@ def report_rate(tiles, dcols, log):
         print(f'[feed_win] rate tile {number:2d} {kind:4s} T={len(tile.taps())} OW={tile.ow:2d} '
               f'rows={tile.rows} checks={int(tile.chken and tile.opk == wm.OPK_DW)}: '
               f'{beats} beats in {end - start} cycles ({beats / (end - start):.3f} per cycle)', flush=True)
+
+
+def check_sum_rate(log):
+    """Print the row-end waits for the window sums, and check the closest spacing of the beats they take."""
+    errors = []
+    waits = {}
+    for cycles, taps, fmt in re.findall(r'row wait (\d+) cycles, (\d+) taps, (\w+)', log):
+        waits.setdefault((fmt, int(taps)), []).append(int(cycles))
+    for (fmt, taps), values in sorted(waits.items()):
+        print(f'[feed_win] row-end wait {fmt:4s} T={taps}: {min(values)} to {max(values)} cycles over '
+              f'{len(values)} rows', flush=True)
+    if not waits:
+        errors.append('no row-end wait measured')
+    match = re.search(r'INT every (\d+), FP every (\d+) cycles at the closest, (\d+) INT data waits', log)
+    if not match:
+        return errors + ['no beat spacing reported']
+    int_gap, fp_gap, int_waits = (int(x) for x in match.groups())
+    print(f'[feed_win] window sum beats: INT every {int_gap}, FP every {fp_gap} cycles at the closest', flush=True)
+    if int_gap != 1 or int_waits != 0:
+        errors.append(f'INT data beats every {int_gap} cycles with {int_waits} waits, expected every cycle')
+    if fp_gap != 2:
+        errors.append(f'FP data beats every {fp_gap} cycles at the closest, expected 2')
+    return errors
 
 
 def main():

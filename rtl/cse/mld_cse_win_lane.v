@@ -75,10 +75,11 @@ module mld_cse_win_lane (
   end
 
   // Take the add selects a cycle ahead
-  // Keep this copy in every lane, because synthesis would merge the copies of all lanes into one.
+  // Keep this copy in every lane, because synthesis would merge the copies of all lanes into one. The
+  // selects are excluded from state machine extraction, which crashes Yosys on kept registers.
   (* keep = "true" *) reg add_valid_q;
-  (* keep = "true" *) reg [1:0] add_sel_a_q;
-  (* keep = "true" *) reg [2:0] add_sel_b_q;
+  (* keep = "true", fsm_encoding = "none" *) reg [1:0] add_sel_a_q;
+  (* keep = "true", fsm_encoding = "none" *) reg [2:0] add_sel_b_q;
   (* keep = "true" *) reg add_up_q;
   (* keep = "true" *) reg add_int_q;
   (* keep = "true" *) reg add_data_q;
