@@ -344,7 +344,7 @@ enters the register. mld_vpu forms it again from the operand it takes
      - tap and sum (plain or absolute) that the stream reads
    * - ``cse_win_ready``
      - 1
-     - both sums of tap ``feed_cse_win_rtap`` of the current output row are complete
+     - mld_cse takes a data beat of a tile with checks, or the sum selected by ``feed_cse_win_rtap`` and ``_rabs`` is on ``cse_win_sum``
    * - ``cse_win_sum``
      - ``DCOLS*MLD_WOP_W``
      - the selected sum per lane, as wide operands
@@ -354,33 +354,81 @@ Window sums
 
 mld_cse (mld_cse_win) takes every data beat of a depthwise tile with check
 rows as it enters the stream register. For every lane it keeps four partial
-sums per tap for ``S`` and four for ``A``, 36 entries each, indexed by
-``t`` and ``ox mod 4``. A term is the element converted to FP32, exactly in
-every input format. INT8 sums are formed the same way, because every partial
-sum of a row stays an integer below 2^24 in magnitude and is therefore
-exact. A skipped lane adds no term. The first four pixels of a row start
-their partial sums from +0.
+sums per tap for ``S`` and four for ``A``, indexed by ``t`` and
+``ox mod 4``. A term is the element converted to FP32, exactly in every
+input format. An INT8 term is the element itself, and INT8 sums are added as
+16-bit integers, which is exact because a window sum of at most 256 pixels
+stays below 2^15 in magnitude. A skipped lane adds no term. The first four
+pixels of a row start their partial sums from +0.
 
-Each lane has two FP32 adders of three cycles, one rounding to nearest even
-for ``S`` and one rounding toward +infinity for ``A`` on ``|x|``. A partial
-sum is updated again at most every fourth beat, so one tap per cycle has no
-hazard, also for 1x1 kernels.
+The partial sums of all lanes are kept in one register file with one read
+and one write port, and each lane has one FP32 adder of three cycles. The
+adder rounds to nearest even for ``S`` and toward +infinity for ``A`` on
+``|x|``, chosen for each add. An FP beat takes the adder in two successive
+cycles, one for ``S`` and one for ``A``, so mld_cse takes FP beats at most
+every second cycle and holds ``cse_win_ready`` low in the cycle after one.
+mld_vpu takes FP taps every third cycle, so this limit costs nothing in a
+full engine. INT8 beats are taken in every cycle. A partial sum is updated
+again at most every fourth beat, which is after its previous write, also for
+1x1 kernels.
 
-After the last data beat of a row the sums are combined. ``2*T`` adds form
-``S0 + S1`` and ``S2 + S3`` of every tap (a partial sum that no pixel of the
-row reached counts as +0), and then ``T`` adds form the final sums. A tap
-counts as complete three cycles after its final add, and ``cse_win_ready``
-follows the tap that the stream selects until the next data beat. For
-kernels of fewer than four taps, three idle cycles are placed before the
-pair adds and three before the final adds, because a sum would otherwise be
-read before the adder has written it. An INT8 sum is returned as a 16-bit
-signed integer, and an FP sum is widened from FP32.
+After the last data beat of a row the sums are combined. For every tap, the
+plain sums first and then the absolute sums, the four partial sums are read
+in four cycles and added as ``(S0 + S1) + (S2 + S3)`` (a partial sum that no
+pixel of the row reached counts as +0), and the final sum is written over
+``S0``. A tap takes four cycles, and the adds of successive taps fall on
+different cycles of the one adder. The combine waits six cycles (three for
+INT8) after the last data beat for the writes in flight, and the sums can be
+read seven cycles after the last read of the combine.
+
+The stream then reads the sums. ``cse_win_ready`` is high when the sum
+selected by ``feed_cse_win_rtap`` and ``feed_cse_win_rabs`` is on
+``cse_win_sum``. Each lane holds that sum in a register, and the store reads
+the next tap ahead (tap by tap, plain sums before absolute sums), so the
+stream takes one sum per cycle. The first data beat of the next row is taken
+once the sum of tap 0 is on hand, and it opens the next row. An INT8 sum is
+returned as a 16-bit signed integer, and an FP sum is widened from FP32.
+
+``cse_win_ready`` also gates every data beat of a tile with check rows, in
+the stream register stage of mld_feed_win, as it gates the window sum
+pixels. Data beats of other tiles and the ones pixels do not wait for it.
 
 With the ports at full rate the stream carries one tap per cycle within a
-row. Every row of a depthwise tile with check rows then waits for the combine,
-which ``feed_win`` measures at 14 cycles for a 1x1 kernel and 27 cycles for
-a 3x3 kernel. Pooling tiles and depthwise tiles without check rows do not
-wait.
+row (one FP tap every second cycle on a tile with check rows). Every row of
+a depthwise tile with check rows then waits for the combine, counted in
+``feed_win`` as the cycles in which a window sum pixel waits for
+``cse_win_ready``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kernel
+     - INT8 wait (cycles)
+     - FP wait (cycles)
+     - Before, INT8 and FP (cycles)
+   * - 1x1
+     - 15
+     - 22
+     - 14
+   * - 3x1
+     - no case
+     - 38
+     - 18
+   * - 2x2
+     - 27
+     - no case
+     - 14
+   * - 3x3
+     - 47
+     - 86
+     - 24
+
+The last column is the same measurement on the window sums held in flops
+(commit ``80c3c83``), where each lane read four partial sums a cycle. The FP
+3x3 wait grows by 62 cycles a row. In a full engine an FP 3x3 row takes
+about ``27 * OW + 81`` cycles for its taps and check pixels, so a row of 16
+pixels grows by about 12% and a row of 64 pixels by about 3%. Pooling tiles
+and depthwise tiles without check rows do not wait.
 
 .. list-table::
    :header-rows: 1
@@ -389,7 +437,7 @@ wait.
      - What it checks
      - Result
    * - ``feed_win``
-     - 16 window tiles (3x3 stride 1 and 2 with padding, 2x2 stride 2, dilation 2, 1x1 and 3x1 kernels, channel counts 30, 34 and 38 at full and reduced lane counts, INT8, BF16, E4M3 and E5M2, NaN and infinity, late bands, poisoned words) with four INT8 GEMM tiles sharing the activation port, every beat and window poison report against the Python model and the count of array data rows, in the reduced and full-size builds, with random and full-rate ports and the bound assertions, and a third run that forces an array poison report for another slot beside every window poison report, in which every report that leaves mld_feed must match a model of the merge rules above in slot, address and cycle
+     - 21 window tiles (3x3 stride 1 and 2 with padding, 2x2 stride 2, dilation 2, 1x1 and 3x1 kernels, channel counts 30, 34 and 38 at full and reduced lane counts, INT8, BF16, E4M3 and E5M2, NaN and infinity, late bands, poisoned words, rows of one to three pixels that are shorter than the combine and whose row ends follow each other, and 1x1 rows of 13 pixels, where a partial sum recurs every fourth beat) with four INT8 GEMM tiles sharing the activation port, every beat and window poison report against the Python model and the count of array data rows, in the reduced and full-size builds, with random and full-rate ports and the bound assertions, and a third run that forces an array poison report for another slot beside every window poison report, in which every report that leaves mld_feed must match a model of the merge rules above in slot, address and cycle. The full-rate run must take INT8 window sum beats in every cycle without a wait and FP beats every second cycle at the closest, and it prints the row-end waits of the table above
      - pass (third run: 43 array reports injected, 43 sent on the reduced build and 42 on the full-size build, where one array report and one window report arrive while their slot's entry waits and are merged, as the model gives)
 
 Feed and encoder ports

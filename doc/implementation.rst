@@ -801,48 +801,77 @@ worst path inside the adder of the absolute sums.
 Window sum and weight stores
 ----------------------------
 
-The window sums (``sum_q`` and ``abs_q`` of mld_cse_win_lane, 73,728 flops
-at the full size) and the depthwise weight store (``raw_q`` of mld_vpu_wgt,
-18,432 flops) are read at one index across all lanes, so each could be one
-wide memory. They stay in flops, because a single-port macro serves one
-access per cycle and both stores take more:
+The window sums of mld_cse_win are kept in one register file of 128 words
+of ``32*DCOLS`` bits (mld_ram_dp, 16 fakeregfile_128x64 at the full size).
+A word holds one partial sum of every lane, and its address is the absolute
+flag, the tap and ``ox mod 4``, so 72 of the 128 words are used. Every lane
+keeps one FP32 adder for the plain and the absolute sums, with the rounding
+mode chosen for each add, and adds INT8 sums exactly in 16 bits. The store
+serves one read and one write in every cycle, and mld_cse_win places its
+accesses so that no cycle needs more (doc/feed.rst, Window sums):
 
-* A window sum lane reads two partial sums and writes the adder result in
-  the same cycle while it combines the partial sums of a tap, and mld_vpu
-  reads a finished sum through the read port at any time.
-* The weight store takes a response row, and in the same cycle the window
-  stream reads one tap row and the tap sum adder reads another. The stream
-  read is combinational, where a macro gives its data one cycle later.
+* An FP data beat reads its plain partial sum in one cycle and its absolute
+  partial sum in the next, and writes each when it leaves the adder. FP
+  beats are therefore taken at most every second cycle.
+* An INT8 data beat reads its partial sum, adds it in the 16-bit adder and
+  writes it two cycles after the read. The same entry is read again no
+  earlier than four beats later, which is after the write.
+* The combine after the last data beat of a row reads one partial sum a
+  cycle and writes one final sum every four cycles.
+* The stream reads the finished sums only after the combine. Each lane keeps
+  the sum that the stream holds in a register, while the store reads the
+  next one ahead.
 
-The table compares the storage area of both choices. The flop area counts
+mld_cse_win_chk asserts these rules: one read and one write a cycle, no read
+of an entry whose update is still in flight, no write without its read, no
+open update when the sums are read out, one add a cycle and FP beats at most
+every second cycle.
+
+The depthwise weight store (``raw_q`` of mld_vpu_wgt, 18,432 flops) stays in
+flops. It takes a response row, and in the same cycle the window stream
+reads one tap row and the tap sum adder reads another. The stream read is
+combinational, where a macro gives its data one cycle later.
+
+The table compares the storage choices. The flop area counts
 DFFHQNx1_ASAP7_75t_R (0.2916 um2) per bit without the write and read
-multiplexers. The macro area is the ``area`` of the fakeram liberty file,
-with one copy of the store per access in a cycle. For the weight store a
-copy per slot also works, because a slot's rows are written and summed
-before its stream starts.
+multiplexers. The macro area is the ``area`` of the liberty file. The last
+column gives the window sum block as synthesized where it was run.
 
 .. list-table::
    :header-rows: 1
 
    * - Store
-     - Flops
-     - Flop area (um2)
-     - Macro choice
-     - Macro area (um2)
-   * - Window sums, 36 entries of 2,048 bits
-     - 73,728
+     - Arrangement
+     - Storage area (um2)
+     - Window sums at the full size (um2)
+   * - Window sums, in flops (before)
+     - 73,728 flops in the 32 mld_cse_win_lane
      - 21,499
-     - four copies of 74 fakeram7_64x28 (or 8 fakeram7_64x256)
+     - 92,704 for the 32 lanes (22,505 cells), without their control in the mld_cse shell, ``make synth-cse_win_lane`` on ``fc2f3e8d9c58``
+   * - Window sums, single-port macros
+     - four copies of 74 fakeram7_64x28 (or 8 fakeram7_64x256), one per access in a cycle
      - 22,273 (48,557)
+     - not built
+   * - Window sums, plain and absolute sum in one word
+     - 36 words of 2,048 bits in 32 fakeregfile_64x64
+     - 7,338
+     - not built
+   * - Window sums, plain and absolute sum in separate words (chosen)
+     - 128 words of 1,024 bits in 16 fakeregfile_128x64
+     - 4,403
+     - 16,429 (88,440 cells, +674 ps), ``make synth-cse_win``, and 1,089 at DCOLS 2 with one macro from the same script
    * - Depthwise weights, 36 rows of 512 bits
-     - 18,432
-     - 5,375
-     - one copy of 19 fakeram7_64x28 (or 2 fakeram7_64x256) per slot
-     - 5,719 (12,139)
+     - 18,432 flops, or one copy of 19 fakeram7_64x28 (or 2 fakeram7_64x256) per slot
+     - 5,375 in flops, 5,719 (12,139) in macros
+     - kept in flops
 
-The smallest macros are 64 words deep, so a store of 36 entries or of 9 rows
-per slot leaves most of each macro unused. The flop stores are the cheaper
-choice and are kept.
+Plain and absolute sums in separate words fill a macro of 128 words better
+than one word of both, and the lanes need only one of the two in a cycle,
+because they share one adder. Of the 16,429 um2 of the block, 4,403 um2 are
+the macros and 12,026 um2 the 32 lanes with the control, about 376 um2 per
+lane. Most of a lane is its adder with its pipeline registers, and the
+registers for the operand, the term, the two held sums of the combine and
+the held output sum.
 
 DMA and command unit stores
 ---------------------------

@@ -572,12 +572,12 @@ never in the RTL or the bound checkers.
      - smtbmc bitwuzla, cover 8
      - 4 s
      - reached in step 6
-   * - ``make equiv-cse_win``
+   * - ``equiv-cse_win`` (retired)
      - mld_cse_win, DCOLS 2, against commit ``ae953b6cf12d``
      - after a common reset, every output and every net of the same name in both copies is equal in every cycle, for any input sequence
      - smtbmc bitwuzla, k-induction 2
      - 513 s
-     - proved
+     - proved on the window sums in flops, and removed when they moved into the register file
    * - ``make equiv-cse``
      - mld_cse without its window sums, ROWS 2, DCOLS 4, against commit ``0d50f8ace339``
      - after a common reset, every output and every net of the same name in both copies is equal in every cycle, for any input sequence
@@ -627,32 +627,19 @@ rows fails the induction. FP passes, the weight sums (``cse_wide``,
 ``cse_wsum``) and the window sums are not part of this proof, and mld_feed
 is in no proof.
 
-``equiv-cse_win`` compares mld_cse_win with its form before the add selects
-were registered in the lanes. The selects (both read indexes, both zero
-flags, the data flag and the valid) are now formed from the next state of
-the combine schedule and registered in every mld_cse_win_lane, so the lanes
-see them in the same cycle as before. ``dv/formal/cse_win_equiv.sh`` takes
-mld_cse_win, mld_cse_win_lane, mld_cse_fadd and mld_cse_n2f from commit
-``ae953b6cf12d`` under new names, flattens both copies, maps the window sum
-memories to registers and pairs the copies by net name with Yosys
-``equiv_make -make_assert``. The 426 pairs at DCOLS 2 include the outputs,
-the combine state, every window sum word and the adder pipelines, and each
-pair is asserted equal, so the induction needs no further invariants. Both
-copies are reset in the first step, and storage without a reset starts at
-zero in both. The inputs are free, so the proof also covers sequences that
-mld_feed never sends. The script refuses to run when ``rtl/include`` differs
-from that commit, because both copies read the headers of the work tree.
-
-The proof does not pass on three changes planted by hand in a copy of the
-work tree. With an output changed the base case fails, and with a zero flag
-formed from the current instead of the next state, or with a wrong reset
-value of a lane register, the induction fails. At
-DCOLS 8 the base case passed, but the induction did not finish within
-30 minutes. The target checks the work tree against that commit, so a later
-change to the behaviour of the window sums makes it fail. It is not part of
-``make proofs`` and stops after 1,200 s, because under a heavy load the
-run at DCOLS 2 took 513 s of wall-clock time for 47 s of processor time (45 s
-of wall-clock time on a quieter machine).
+``equiv-cse_win`` compared mld_cse_win with its form before the add selects
+were registered in the lanes, at DCOLS 2, and passed on the window sums in
+flops (513 s of wall-clock time, commit ``ae953b6cf12d`` as gold). The
+target and its scripts were removed when the window sums moved into a
+register file with one adder per lane. That design takes FP data beats at
+most every second cycle, gates data beats with ``cse_win_ready`` and waits
+longer at the end of a row, so its ports differ in timing from every
+earlier form and no port-level proof against one can hold. The window sums
+now rest on ``test-feed_win``, which compares every window sum pixel with
+the Python model in the reduced and full-size builds with the bound
+assertions of mld_cse_win_chk, and on the depthwise tests of the top-level
+testbench. ``equiv-cse`` below also refuses to run now, because
+``mld_cse_win.v`` differs from its gold commit.
 
 ``equiv-cse`` compares mld_cse with its form before the tap index of the
 per-tile weight sums was registered in the data columns. Each data column now
@@ -660,14 +647,14 @@ takes its own copy of ``dl0_index``, loaded from the index of the next cycle,
 so the column blocks see the index in the same cycle as before.
 ``dv/formal/cse_shell_equiv.sh`` takes every module of mld_cse and mld_fifo
 from commit ``0d50f8ace339`` under new names and pairs the flattened copies
-by net name as ``equiv-cse_win`` does. At ROWS 2 and DCOLS 4, the smallest
+by net name, as ``equiv-cse_win`` did. At ROWS 2 and DCOLS 4, the smallest
 size mld_cse allows, there are 1,101 pairs, among them every output, the
 index input of every column block, the tap and output index registers and
 the partial sums and adder pipelines of every accumulator. The window sums
 are removed from both copies. That is sound only while they are unchanged,
 because their instance takes only ports of mld_cse and drives only ports, so
 the script refuses to run when ``mld_cse_win.v`` or ``mld_cse_win_lane.v``
-differs from the gold commit. ``equiv-cse_win`` covers them.
+differs from the gold commit.
 Both copies are reset in the first step, storage without a reset starts at
 zero in both, and the inputs are free. The run on commit ``fc2f3e8d9c58``
 passed the base case and the induction of depth 2 in 1,190 s of wall-clock

@@ -18,15 +18,6 @@ $(addprefix proof-,$(PROOFS)): proof-%:
 	@cd formal && TMPDIR=/tmp sby -f -d $(FORMAL_BUILD)/$* $*.sby > $(FORMAL_BUILD)/$*.log 2>&1 || true
 	@python3 scripts/formal_summary.py $(FORMAL_BUILD) $*
 
-# Window sums against the commit before their add selects were registered in the lanes
-CSE_WIN_GOLD  ?= ae953b6cf12d03e48a7d92ccda97d3630bebf3bf
-CSE_WIN_DCOLS ?= 2
-
-.PHONY: equiv-cse_win
-equiv-cse_win:
-	@mkdir -p $(FORMAL_BUILD)
-	@dv/formal/cse_win_equiv.sh $(CSE_WIN_GOLD) $(FORMAL_BUILD)/cse_win_equiv $(CSE_WIN_DCOLS) 2
-
 # Checksum encoder against the commit before its tap index was registered in the data columns
 CSE_GOLD  ?= 0d50f8ace339f501a0aecd18f158b40a05939617
 CSE_ROWS  ?= 2

@@ -359,18 +359,21 @@ module mld_feed_win_tb;
       int_gap_min <= 1000;
       fp_gap_min <= 1000;
     end else begin
-      if (u_feed.u_win.s1_valid_q && u_feed.u_win.s1_sum_kind && !cse_win_ready) row_wait <= row_wait + 1;
+      if (u_feed.u_win.s1_valid_q && u_feed.u_win.s1_sum_kind && !cse_win_ready)
+        row_wait <= row_wait + 1;
       if (u_feed.u_win.s1_valid_q && u_feed.u_win.s1_cse_data && u_feed.u_win.s1_int && !cse_win_ready
           && u_cse.u_win.state_q == 3'd0) begin
         int_data_waits <= int_data_waits + 1;
       end
       if (feed_cse_win_valid) begin
         if (cycle - last_beat_cycle < 20 && feed_cse_win_int == last_beat_int) begin
-          if (feed_cse_win_int && cycle - last_beat_cycle < int_gap_min) int_gap_min <= cycle - last_beat_cycle;
-          if (!feed_cse_win_int && cycle - last_beat_cycle < fp_gap_min) fp_gap_min <= cycle - last_beat_cycle;
+          if (feed_cse_win_int && cycle - last_beat_cycle < int_gap_min)
+            int_gap_min <= cycle - last_beat_cycle;
+          if (!feed_cse_win_int && cycle - last_beat_cycle < fp_gap_min)
+            fp_gap_min <= cycle - last_beat_cycle;
         end
         last_beat_cycle <= cycle;
-        last_beat_int <= feed_cse_win_int;
+        last_beat_int   <= feed_cse_win_int;
       end
       if (feed_cse_win_valid && feed_cse_win_last) begin
         row_wait <= 0;
@@ -378,7 +381,8 @@ module mld_feed_win_tb;
         row_int <= feed_cse_win_int;
       end
       if (row_closed && feed_win_valid && vpu_win_ready && feed_win_rlast) begin
-        if (row_int) $display("[tb] row wait %0d cycles, %0d taps, INT8", row_wait, feed_win_tap + 1);
+        if (row_int)
+          $display("[tb] row wait %0d cycles, %0d taps, INT8", row_wait, feed_win_tap + 1);
         else $display("[tb] row wait %0d cycles, %0d taps, FP", row_wait, feed_win_tap + 1);
         row_closed <= 1'b0;
       end
@@ -488,7 +492,7 @@ module mld_feed_win_tb;
     cmd_ccfg = '0;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case");
     full_rate = $test$plusargs("full_rate");
-    collide = $test$plusargs("collide");
+    collide   = $test$plusargs("collide");
     $readmemh({case_dir, "/mem.hex"}, mem);
     $readmemh({case_dir, "/poison.hex"}, poison);
     fd = $fopen({case_dir, "/tiles.txt"}, "r");
@@ -548,8 +552,9 @@ module mld_feed_win_tb;
     end
     $fwrite(out_fd, "ROWS %0d\n", array_rows);
     $display("[tb] %0d cycles with array and window reads both waiting", contended);
-    $display("[tb] window sum beats: INT every %0d, FP every %0d cycles at the closest, %0d INT data waits",
-             int_gap_min, fp_gap_min, int_data_waits);
+    $display(
+        "[tb] window sum beats: INT every %0d, FP every %0d cycles at the closest, %0d INT data waits",
+        int_gap_min, fp_gap_min, int_data_waits);
     $fwrite(out_fd, "COLLISIONS %0d\n", collisions);
     $fwrite(out_fd, "DONE %0d\n", cycle);
     $fclose(out_fd);

@@ -43,7 +43,9 @@ module mld_cse_win_chk (
 
   // One read and one write a cycle
   a_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({read_plain, read_abs, read_combine, read_out}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {read_plain, read_abs, read_combine, read_out}
+  ));
 
   a_one_write :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -116,8 +116,8 @@ module mld_cse_win_lane (
 
   // Keep the first sum of a pair and the first pair of a tap
   wire [31:0] add_out;
-  reg [31:0] pair_q;
-  reg [31:0] half_q;
+  reg  [31:0] pair_q;
+  reg  [31:0] half_q;
   always @(posedge clk) begin
     if (pair_load_q) pair_q <= pair_zero_q ? MLD_CSE_FP_ZERO : store_rd;
     if (half_load_q) half_q <= add_out;
@@ -145,7 +145,7 @@ module mld_cse_win_lane (
   // Add INT sums exactly in 16 bits, and pass them through the FP adder when they must wait for its latency
   // An INT8 window sum is an integer below 2^16 in magnitude, so its upper bits stay zero.
   wire [15:0] int_sum = add_a[15:0] + add_b[15:0];
-  reg [15:0] int_sum_q;
+  reg  [15:0] int_sum_q;
   always @(posedge clk) begin
     int_sum_q <= int_sum;
   end

@@ -58,7 +58,6 @@ Test command: `make lint test elab mutants proofs`
 | `make falsealarm-rtl` | at least 100,000 fault-free FP tiles through the reduced design, in parallel chunks |
 | `make test-random-sweep FIRST=a LAST=b N=40` | a range of random seeds from one build, in parallel, with a pass or fail line per seed and a total |
 | `make proofs` | the SymbiYosys proofs of doc/verification.rst, failing on any proof that does not pass |
-| `make equiv-cse_win` | the proof that mld_cse_win with its add selects registered in the lanes matches its earlier form at its ports (doc/verification.rst) |
 | `make equiv-cse` | the proof that mld_cse with its tap index registered in every data column matches its earlier form (doc/verification.rst) |
 | `make mutants` | the planted test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, and the equivalence proofs of `dv/mutants/equivalent.tsv` for rows whose test passes; the run ends with the count of each result |
 | `make test-random SEED=7 N=60` | one seed of the random top-level regression (doc/verification.rst) |
@@ -172,7 +171,7 @@ Planted test bugs (table in `dv/mutants/mutants.tsv`):
 - Rows M43 to M46 are the rows that the draw rules from before the second draw give on that draw's tree. Whether those rules were ever run for that draw is not recorded, so the four rows are a reconstruction.
 
 Features not built or simplified:
-- Depthwise convolution and pooling windows are limited to 3x3 (the specification's limit). FP depthwise convolution and FP average pooling take one tap every three cycles, and a depthwise row with check rows waits 14 cycles (1x1) to 27 cycles (3x3) while mld_cse combines the window sums. The depthwise weight store (18,432 flops at full size) and the window sums (73,728 flops) stay in flops, because they take three to four accesses per cycle and single-port macros of the same function are larger (doc/implementation.rst).
+- Depthwise convolution and pooling windows are limited to 3x3 (the specification's limit). FP depthwise convolution and FP average pooling take one tap every three cycles. A depthwise row with check rows waits for mld_cse to combine the window sums, which share one read port and one adder per lane: 15 cycles (1x1) to 47 cycles (3x3) for INT8 and 22 to 86 cycles for FP, where the flop design waited 14 to 24 cycles (`test-feed_win`, doc/feed.rst). An FP 3x3 row of 16 pixels takes about 12% longer than before, and one of 64 pixels about 3%. The depthwise weight store (18,432 flops at full size) stays in flops, because it takes three accesses per cycle and single-port macros of the same function are larger (doc/implementation.rst).
 - Scratchpad ECC corrections, scrubber reads included, are counted for the job whose tag owns the scratchpad half, so a correction of a word outside a running job's buffers still counts in that job's record. The model does not predict corrections, so top_count_jobs checks the scratchpad case only as at least one in the job with the flipped word and none in the other.
 - The window stream parity misses an even number of flipped bits in one lane operand.
 - The checker shadow does not compare the column roles, error bound or term count of a slot, and the post-processor shadow does not compare the output format, clip bounds, flags or failing lane of a slot.
