@@ -237,6 +237,7 @@ module mld_feed_win_tb;
   longint cycle;
   int ready_percent;
   bit full_rate;
+  bit paced;
   longint first_cycle;
   bit tile_open;
 
@@ -337,12 +338,14 @@ module mld_feed_win_tb;
       ready_percent <= 50;
     end else begin
       if ((cycle % 500) == 0) ready_percent <= $urandom_range(100, 20);
-      vpu_win_ready <= full_rate || ($urandom_range(99) < ready_percent);
+      if (paced) vpu_win_ready <= u_feed.u_win.s1_int || (cycle % 3 == 0);
+      else vpu_win_ready <= full_rate || ($urandom_range(99) < ready_percent);
     end
   end
 
   // Measure the wait of every row for its window sums, and the spacing of the beats they take
   int row_wait;
+  longint row_end_cycle;
   bit row_closed;
   bit row_int;
   int int_data_waits;
@@ -377,13 +380,25 @@ module mld_feed_win_tb;
       end
       if (feed_cse_win_valid && feed_cse_win_last) begin
         row_wait <= 0;
+        row_end_cycle <= cycle;
         row_closed <= 1'b1;
         row_int <= feed_cse_win_int;
       end
       if (row_closed && feed_win_valid && vpu_win_ready && feed_win_rlast) begin
         if (row_int)
-          $display("[tb] row wait %0d cycles, %0d taps, INT8", row_wait, feed_win_tap + 1);
-        else $display("[tb] row wait %0d cycles, %0d taps, FP", row_wait, feed_win_tap + 1);
+          $display(
+              "[tb] row wait %0d cycles, %0d taps, INT8, tail %0d",
+              row_wait,
+              feed_win_tap + 1,
+              cycle - row_end_cycle
+          );
+        else
+          $display(
+              "[tb] row wait %0d cycles, %0d taps, FP, tail %0d",
+              row_wait,
+              feed_win_tap + 1,
+              cycle - row_end_cycle
+          );
         row_closed <= 1'b0;
       end
     end
@@ -491,8 +506,9 @@ module mld_feed_win_tb;
     cmd_b_slices = '1;
     cmd_ccfg = '0;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case");
-    full_rate = $test$plusargs("full_rate");
-    collide   = $test$plusargs("collide");
+    paced = $test$plusargs("paced");
+    full_rate = $test$plusargs("full_rate") || paced;
+    collide = $test$plusargs("collide");
     $readmemh({case_dir, "/mem.hex"}, mem);
     $readmemh({case_dir, "/poison.hex"}, poison);
     fd = $fopen({case_dir, "/tiles.txt"}, "r");

@@ -355,9 +355,9 @@ def run_size(size, seed):
     if not build_sim(build, size):
         return ['testbench build failed']
     errors = []
-    for mode in ('random', 'full_rate', 'collide'):
+    for mode in ('random', 'full_rate', 'paced', 'collide'):
         print(f'[feed_win] {size}: running simulation with {mode.replace("_", " ")} ports', flush=True)
-        plusargs = {'random': [], 'full_rate': ['+full_rate'], 'collide': ['+collide']}[mode]
+        plusargs = {'random': [], 'full_rate': ['+full_rate'], 'paced': ['+paced'], 'collide': ['+collide']}[mode]
         # Give each run its own coverage file, as the runs share the working directory
         if COVER_FLAGS:
             plusargs.append(f'+verilator+coverage+file+coverage_win_{size}_{mode}.dat')
@@ -421,6 +421,8 @@ def run_size(size, seed):
         if mode == 'full_rate':
             report_rate(tiles, params['DCOLS'], run.stdout)
             errors += [f'{mode}: {error}' for error in check_sum_rate(run.stdout)]
+        if mode == 'paced':
+            report_tails(run.stdout)
     return errors
 
 
@@ -435,11 +437,21 @@ def report_rate(tiles, dcols, log):
               f'{beats} beats in {end - start} cycles ({beats / (end - start):.3f} per cycle)', flush=True)
 
 
+def report_tails(log):
+    """Print the cycles from the last data beat of a row to its last beat, with FP taps every third cycle."""
+    tails = {}
+    for taps, fmt, cycles in re.findall(r'row wait \d+ cycles, (\d+) taps, (\w+), tail (\d+)', log):
+        tails.setdefault((fmt, int(taps)), []).append(int(cycles))
+    for (fmt, taps), values in sorted(tails.items()):
+        print(f'[feed_win] paced row tail {fmt:4s} T={taps}: {min(values)} to {max(values)} cycles over '
+              f'{len(values)} rows', flush=True)
+
+
 def check_sum_rate(log):
     """Print the row-end waits for the window sums, and check the closest spacing of the beats they take."""
     errors = []
     waits = {}
-    for cycles, taps, fmt in re.findall(r'row wait (\d+) cycles, (\d+) taps, (\w+)', log):
+    for cycles, taps, fmt in re.findall(r'row wait (\d+) cycles, (\d+) taps, (\w+),', log):
         waits.setdefault((fmt, int(taps)), []).append(int(cycles))
     for (fmt, taps), values in sorted(waits.items()):
         print(f'[feed_win] row-end wait {fmt:4s} T={taps}: {min(values)} to {max(values)} cycles over '

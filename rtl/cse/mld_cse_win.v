@@ -159,6 +159,12 @@ module mld_cse_win (
   wire out_held = hold_valid_q && (hold_tag_q == wanted);
   wire out_ready = out_fresh || out_held;
 
+  // Take a final sum as it is written when the stream waits for it, so the stream need not wait for the
+  // whole combine
+  reg wr_final_q;
+  reg [AW-1:0] wr_addr_q;
+  wire out_final = wr_final_q && (wr_addr_q == {wanted, 2'd0});
+
   // Read ahead the sum that the stream takes next, tap by tap and plain before absolute
   wire [MLD_WTAP_W:0] ahead = (feed_cse_win_rtap == last_tap_q) ? {1'b1, {MLD_WTAP_W{1'b0}}}
                                                                 : (wanted + 1'b1);
@@ -173,18 +179,19 @@ module mld_cse_win (
     end else begin
       out_valid_q <= reading && !feed_cse_win_valid;
       out_tag_q   <= out_tag;
-      if (!reading) begin
+      if ((state_q == MLD_CSE_WIN_ST_OPEN) || (state_q == MLD_CSE_WIN_ST_DRAIN)) begin
         hold_valid_q <= 1'b0;
-      end else if (out_fresh) begin
+      end else if (out_fresh || out_final) begin
         hold_valid_q <= 1'b1;
-        hold_tag_q   <= out_tag_q;
+        hold_tag_q   <= wanted;
       end
     end
   end
 
   // Take an FP beat every second cycle, and a sum only when it is on hand
   wire fp_busy = valid_0 && !int_0;
-  assign cse_win_ready = (state_q == MLD_CSE_WIN_ST_OPEN) ? !fp_busy : (reading && out_ready);
+  assign cse_win_ready = (state_q == MLD_CSE_WIN_ST_OPEN) ? !fp_busy
+                       : (state_q == MLD_CSE_WIN_ST_DRAIN) ? 1'b0 : out_held || (reading && out_fresh);
 
   // Store reads
   wire read_plain = valid_0;
@@ -285,14 +292,15 @@ module mld_cse_win (
   wire next_wr_int = (op_0 == MLD_CSE_WIN_OP_INT);
   wire next_wr = next_wr_int || (op_2 == MLD_CSE_WIN_OP_TERM) || (op_2 == MLD_CSE_WIN_OP_FINAL);
   reg wr_en_q;
-  reg [AW-1:0] wr_addr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_en_q   <= 1'b0;
+      wr_en_q <= 1'b0;
+      wr_final_q <= 1'b0;
       wr_addr_q <= {AW{1'b0}};
     end else begin
-      wr_en_q   <= next_wr;
+      wr_en_q <= next_wr;
+      wr_final_q <= (op_2 == MLD_CSE_WIN_OP_FINAL);
       wr_addr_q <= next_wr_int ? op_addr_0 : op_addr_2;
     end
   end
@@ -337,6 +345,7 @@ module mld_cse_win (
           .store_rd(store_rd[gl*32+:32]),
           .store_wr(store_wr[gl*32+:32]),
           .out_fresh(out_fresh),
+          .out_final(out_final),
           .out_int(int_q),
           .out_wide(cse_win_sum[gl*MLD_WOP_W+:MLD_WOP_W])
       );

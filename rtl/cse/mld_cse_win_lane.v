@@ -19,6 +19,7 @@ module mld_cse_win_lane (
     store_rd,
     store_wr,
     out_fresh,
+    out_final,
     out_int,
     out_wide
 );
@@ -44,6 +45,7 @@ module mld_cse_win_lane (
   input [31:0] store_rd;
   output [31:0] store_wr;
   input out_fresh;
+  input out_final;
   input out_int;
   output reg [MLD_WOP_W-1:0] out_wide;
 
@@ -179,6 +181,7 @@ module mld_cse_win_lane (
   reg [31:0] hold_q;
   always @(posedge clk) begin
     if (out_fresh) hold_q <= store_rd;
+    else if (out_final) hold_q <= store_wr;
   end
 
   wire [31:0] result = out_fresh ? store_rd : hold_q;
