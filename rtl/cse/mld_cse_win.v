@@ -291,7 +291,7 @@ module mld_cse_win (
   // Store writes: an INT term sum a cycle after its add, every other sum as it leaves the adder
   wire next_wr_int = (op_0 == MLD_CSE_WIN_OP_INT);
   wire next_wr = next_wr_int || (op_2 == MLD_CSE_WIN_OP_TERM) || (op_2 == MLD_CSE_WIN_OP_FINAL);
-  reg wr_en_q;
+  reg  wr_en_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
