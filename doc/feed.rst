@@ -377,58 +377,89 @@ plain sums first and then the absolute sums, the four partial sums are read
 in four cycles and added as ``(S0 + S1) + (S2 + S3)`` (a partial sum that no
 pixel of the row reached counts as +0), and the final sum is written over
 ``S0``. A tap takes four cycles, and the adds of successive taps fall on
-different cycles of the one adder. The combine waits six cycles (three for
-INT8) after the last data beat for the writes in flight, and the sums can be
-read seven cycles after the last read of the combine.
+different cycles of the one adder. The combine starts six cycles (three for
+INT8) after the last data beat, when no write is in flight, and its last
+final sum is written seven cycles after its last read.
 
-The stream then reads the sums. ``cse_win_ready`` is high when the sum
-selected by ``feed_cse_win_rtap`` and ``feed_cse_win_rabs`` is on
-``cse_win_sum``. Each lane holds that sum in a register, and the store reads
-the next tap ahead (tap by tap, plain sums before absolute sums), so the
-stream takes one sum per cycle. The first data beat of the next row is taken
-once the sum of tap 0 is on hand, and it opens the next row. An INT8 sum is
-returned as a 16-bit signed integer, and an FP sum is widened from FP32.
+``cse_win_ready`` is high when the sum selected by ``feed_cse_win_rtap`` and
+``feed_cse_win_rabs`` is on ``cse_win_sum``. Each lane holds that sum in a
+register. While the sums are combined, a final sum is taken into the
+register as it is written, if the stream waits for it, so the stream reads
+the sums in the order in which they are formed (tap by tap, plain sums
+before absolute sums). A sum that the stream reaches only after it was
+written is read from the store once the combine is over. The store then
+reads the next tap ahead, so the stream takes one sum per cycle. The first
+data beat of the next row is taken once the sum of tap 0 is on hand, and it
+opens the next row. An INT8 sum is returned as a 16-bit signed integer, and
+an FP sum is widened from FP32.
 
 ``cse_win_ready`` also gates every data beat of a tile with check rows, in
 the stream register stage of mld_feed_win, as it gates the window sum
 pixels. Data beats of other tiles and the ones pixels do not wait for it.
 
-With the ports at full rate the stream carries one tap per cycle within a
-row (one FP tap every second cycle on a tile with check rows). Every row of
-a depthwise tile with check rows then waits for the combine, counted in
-``feed_win`` as the cycles in which a window sum pixel waits for
-``cse_win_ready``:
+Each row of a depthwise tile with check rows waits for the combine.
+``feed_win`` measures the wait in two ways. With the ports at full rate the
+stream carries one tap per cycle within a row (one FP tap every second cycle
+on a tile with check rows), and the wait is the number of cycles in which a
+window sum pixel waits for ``cse_win_ready``. In a paced run, FP taps are
+taken every third cycle as mld_vpu takes them, and the row tail is the
+number of cycles from the last data beat of a row to its last beat, which
+includes the window sum and ones pixels. The figures are from the reduced
+build on commit ``6cf904c``, and the older ones from the same bench on the
+window sums in flops (commit ``80c3c83``), where each lane read four partial
+sums a cycle.
 
 .. list-table::
    :header-rows: 1
 
    * - Kernel
-     - INT8 wait (cycles)
-     - FP wait (cycles)
-     - Before, INT8 and FP (cycles)
+     - Format
+     - Wait at full rate (cycles)
+     - Wait before (cycles)
+     - Paced row tail (cycles)
+     - Paced row tail before (cycles)
    * - 1x1
-     - 15
-     - 22
+     - INT8
      - 14
-   * - 3x1
-     - no case
-     - 38
-     - 18
+     - 14
+     - 17
+     - 17
    * - 2x2
-     - 27
-     - no case
+     - INT8
+     - 23
      - 14
+     - 32
+     - 23
    * - 3x3
-     - 47
-     - 86
+     - INT8
+     - 38
      - 24
+     - 57
+     - 43
+   * - 1x1
+     - FP
+     - 20
+     - 14
+     - 27
+     - 24
+   * - 3x1
+     - FP
+     - 32
+     - 18
+     - 48
+     - 45
+   * - 3x3
+     - FP
+     - 68
+     - 24
+     - 113 to 114
+     - 104 to 105
 
-The last column is the same measurement on the window sums held in flops
-(commit ``80c3c83``), where each lane read four partial sums a cycle. The FP
-3x3 wait grows by 62 cycles a row. In a full engine an FP 3x3 row takes
-about ``27 * OW + 81`` cycles for its taps and check pixels, so a row of 16
-pixels grows by about 12% and a row of 64 pixels by about 3%. Pooling tiles
-and depthwise tiles without check rows do not wait.
+An FP 3x3 row takes about ``27 * OW`` cycles for its data taps in a full
+engine, so the 9 more cycles of its tail add about 2% to a row of 16 pixels.
+An INT8 3x3 row takes about ``9 * OW`` cycles, and its 14 more cycles add
+about 7% to a row of 16 pixels and about 2% to a row of 64 pixels. Pooling
+tiles and depthwise tiles without check rows do not wait.
 
 .. list-table::
    :header-rows: 1
@@ -437,7 +468,7 @@ and depthwise tiles without check rows do not wait.
      - What it checks
      - Result
    * - ``feed_win``
-     - 21 window tiles (3x3 stride 1 and 2 with padding, 2x2 stride 2, dilation 2, 1x1 and 3x1 kernels, channel counts 30, 34 and 38 at full and reduced lane counts, INT8, BF16, E4M3 and E5M2, NaN and infinity, late bands, poisoned words, rows of one to three pixels that are shorter than the combine and whose row ends follow each other, and 1x1 rows of 13 pixels, where a partial sum recurs every fourth beat) with four INT8 GEMM tiles sharing the activation port, every beat and window poison report against the Python model and the count of array data rows, in the reduced and full-size builds, with random and full-rate ports and the bound assertions, and a third run that forces an array poison report for another slot beside every window poison report, in which every report that leaves mld_feed must match a model of the merge rules above in slot, address and cycle. The full-rate run must take INT8 window sum beats in every cycle without a wait and FP beats every second cycle at the closest, and it prints the row-end waits of the table above
+     - 21 window tiles (3x3 stride 1 and 2 with padding, 2x2 stride 2, dilation 2, 1x1 and 3x1 kernels, channel counts 30, 34 and 38 at full and reduced lane counts, INT8, BF16, E4M3 and E5M2, NaN and infinity, late bands, poisoned words, rows of one to three pixels that are shorter than the combine and whose row ends follow each other, and 1x1 rows of 13 pixels, where a partial sum recurs every fourth beat) with four INT8 GEMM tiles sharing the activation port, every beat and window poison report against the Python model and the count of array data rows, in the reduced and full-size builds, with random and full-rate ports and the bound assertions, and a run that forces an array poison report for another slot beside every window poison report, in which every report that leaves mld_feed must match a model of the merge rules above in slot, address and cycle. The full-rate run must take INT8 window sum beats in every cycle without a wait and FP beats every second cycle at the closest, and it and a fourth, paced run print the waits of the table above
      - pass (third run: 43 array reports injected, 43 sent on the reduced build and 42 on the full-size build, where one array report and one window report arrive while their slot's entry waits and are merged, as the model gives)
 
 Feed and encoder ports

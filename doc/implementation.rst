@@ -818,9 +818,9 @@ accesses so that no cycle needs more (doc/feed.rst, Window sums):
   earlier than four beats later, which is after the write.
 * The combine after the last data beat of a row reads one partial sum a
   cycle and writes one final sum every four cycles.
-* The stream reads the finished sums only after the combine. Each lane keeps
-  the sum that the stream holds in a register, while the store reads the
-  next one ahead.
+* The stream takes a final sum from the adder output as it is written, or
+  reads it after the combine. Each lane keeps the sum that the stream holds
+  in a register, while the store reads the next one ahead.
 
 mld_cse_win_chk asserts these rules: one read and one write a cycle, no read
 of an entry whose update is still in flight, no write without its read, no
@@ -859,7 +859,7 @@ column gives the window sum block as synthesized where it was run.
    * - Window sums, plain and absolute sum in separate words (chosen)
      - 128 words of 1,024 bits in 16 fakeregfile_128x64
      - 4,403
-     - 16,429 (88,440 cells, +674 ps), ``make synth-cse_win``, and 1,089 at DCOLS 2 with one macro from the same script
+     - 16,683 (91,202 cells, +656 ps), ``make synth-cse_win`` on ``6cf904c``, and 1,089 at DCOLS 2 with one macro from the same script on ``64722f5``
    * - Depthwise weights, 36 rows of 512 bits
      - 18,432 flops, or one copy of 19 fakeram7_64x28 (or 2 fakeram7_64x256) per slot
      - 5,375 in flops, 5,719 (12,139) in macros
@@ -867,9 +867,10 @@ column gives the window sum block as synthesized where it was run.
 
 Plain and absolute sums in separate words fill a macro of 128 words better
 than one word of both, and the lanes need only one of the two in a cycle,
-because they share one adder. Of the 16,429 um2 of the block, 4,403 um2 are
-the macros and 12,026 um2 the 32 lanes with the control, about 376 um2 per
-lane. Most of a lane is its adder with its pipeline registers, and the
+because they share one adder. Of the 16,683 um2 of the block, 4,403 um2 are
+the macros and 12,280 um2 the 32 lanes with the control, about 384 um2 per
+lane. The first form, without the final sums handed to the stream as they
+are written, took 16,429 um2 (88,440 cells, +674 ps, ``64722f5``). Most of a lane is its adder with its pipeline registers, and the
 registers for the operand, the term, the two held sums of the combine and
 the held output sum.
 

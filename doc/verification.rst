@@ -638,8 +638,12 @@ earlier form and no port-level proof against one can hold. The window sums
 now rest on ``test-feed_win``, which compares every window sum pixel with
 the Python model in the reduced and full-size builds with the bound
 assertions of mld_cse_win_chk, and on the depthwise tests of the top-level
-testbench. ``equiv-cse`` below also refuses to run now, because
-``mld_cse_win.v`` differs from its gold commit.
+testbench. Three changes planted by hand in a copy of the work tree fail
+``test-feed_win``: a combine that starts three cycles after the last FP data
+beat instead of six (``a_read_after_write``), FP data beats taken in every
+cycle (``a_one_read``), and a final sum handed to the stream for any tap
+(wrong absolute window sums against the model). ``equiv-cse`` below also
+refuses to run now, because ``mld_cse_win.v`` differs from its gold commit.
 
 ``equiv-cse`` compares mld_cse with its form before the tap index of the
 per-tile weight sums was registered in the data columns. Each data column now

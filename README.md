@@ -171,10 +171,11 @@ Planted test bugs (table in `dv/mutants/mutants.tsv`):
 - Rows M43 to M46 are the rows that the draw rules from before the second draw give on that draw's tree. Whether those rules were ever run for that draw is not recorded, so the four rows are a reconstruction.
 
 Features not built or simplified:
-- Depthwise convolution and pooling windows are limited to 3x3 (the specification's limit). FP depthwise convolution and FP average pooling take one tap every three cycles. A depthwise row with check rows waits for mld_cse to combine the window sums, which share one read port and one adder per lane: 15 cycles (1x1) to 47 cycles (3x3) for INT8 and 22 to 86 cycles for FP, where the flop design waited 14 to 24 cycles (`test-feed_win`, doc/feed.rst). An FP 3x3 row of 16 pixels takes about 12% longer than before, and one of 64 pixels about 3%. The depthwise weight store (18,432 flops at full size) stays in flops, because it takes three accesses per cycle and single-port macros of the same function are larger (doc/implementation.rst).
+- Depthwise convolution and pooling windows are limited to 3x3 (the specification's limit). FP depthwise convolution and FP average pooling take one tap every three cycles. A depthwise row with check rows waits for mld_cse to combine the window sums, which share one store read port and one adder per lane. With FP taps every third cycle, as mld_vpu takes them, the tail of a row from its last data beat to its last beat grows from 104 to 113 cycles for an FP 3x3 kernel (about 2% of a row of 16 pixels) and from 43 to 57 cycles for an INT8 3x3 kernel (about 7% of a row of 16 pixels). With the ports at full rate the window sum pixels wait 14 (1x1) to 38 (3x3) cycles for INT8 and 20 to 68 cycles for FP, where the flop design waited 14 to 24 cycles (`test-feed_win`, doc/feed.rst). FP data beats of a tile with check rows are taken at most every second cycle. The depthwise weight store (18,432 flops at full size) stays in flops, because it takes three accesses per cycle and single-port macros of the same function are larger (doc/implementation.rst).
 - Scratchpad ECC corrections, scrubber reads included, are counted for the job whose tag owns the scratchpad half, so a correction of a word outside a running job's buffers still counts in that job's record. The model does not predict corrections, so top_count_jobs checks the scratchpad case only as at least one in the job with the flipped word and none in the other.
 - The window stream parity misses an even number of flipped bits in one lane operand.
 - The checker shadow does not compare the column roles, error bound or term count of a slot, and the post-processor shadow does not compare the output format, clip bounds, flags or failing lane of a slot.
+- The window sums have no equivalence proof since they moved into the register file, because their port timing changed (doc/verification.rst), and `make equiv-cse` refuses to run, because `mld_cse_win.v` differs from its gold commit. The layout settings of the mld_cse shell (`syn/pnr/unit_cse_shell.mk`) still place mld_cse_win_lane as a block, where the shell now leaves mld_cse_win as its black box, and mld_cse_win with its 16 register file macros has not been laid out.
 - The duplicates of the combinational scratchpad request valids and of `feed_cse_win_valid` are second copies of their requesters' valid terms; no netlist check shows that synthesis keeps them apart from the primaries.
 - The drain count of an aborted tag (codes 0x04 to 0x07) ends when a new job of the same tag starts its load, so a tile still held at that point is not reported. A stalled drain is reported at a fixed bound from the abort, 167,936 cycles in the reduced build (368,640 at the full size), which is long against a job because it covers the largest legal job's tag hold twice.
 - A status valid and its duplicate stuck together outside a status step write nothing and raise no alarm, but hold back the running job's stores, so that job ends only by its watchdog.
