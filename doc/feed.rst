@@ -469,7 +469,7 @@ tiles and depthwise tiles without check rows do not wait.
      - Result
    * - ``feed_win``
      - 21 window tiles (3x3 stride 1 and 2 with padding, 2x2 stride 2, dilation 2, 1x1 and 3x1 kernels, channel counts 30, 34 and 38 at full and reduced lane counts, INT8, BF16, E4M3 and E5M2, NaN and infinity, late bands, poisoned words, rows of one to three pixels that are shorter than the combine and whose row ends follow each other, and 1x1 rows of 13 pixels, where a partial sum recurs every fourth beat) with four INT8 GEMM tiles sharing the activation port, every beat and window poison report against the Python model and the count of array data rows, in the reduced and full-size builds, with random and full-rate ports and the bound assertions, and a run that forces an array poison report for another slot beside every window poison report, in which every report that leaves mld_feed must match a model of the merge rules above in slot, address and cycle. The full-rate run must take INT8 window sum beats in every cycle without a wait and FP beats every second cycle at the closest, and it and a fourth, paced run print the waits of the table above
-     - pass (third run: 43 array reports injected, 43 sent on the reduced build and 42 on the full-size build, where one array report and one window report arrive while their slot's entry waits and are merged, as the model gives)
+     - pass on commit ``0b259ea`` (collide run: 43 array reports injected and 43 sent on both builds)
 
 Feed and encoder ports
 ----------------------

@@ -869,8 +869,14 @@ Plain and absolute sums in separate words fill a macro of 128 words better
 than one word of both, and the lanes need only one of the two in a cycle,
 because they share one adder. Of the 16,683 um2 of the block, 4,403 um2 are
 the macros and 12,280 um2 the 32 lanes with the control, about 384 um2 per
-lane. The first form, without the final sums handed to the stream as they
-are written, took 16,429 um2 (88,440 cells, +674 ps, ``64722f5``). Most of a lane is its adder with its pipeline registers, and the
+lane. One lane alone, mapped by the same Yosys script outside the make
+targets, takes 383.7 um2 (2,843 cells, 383 flops), against 2,897 um2 for
+the lane with its sums in flops. The first form, without the final sums
+handed to the stream as they are written, took 16,429 um2 (88,440 cells,
++674 ps, ``64722f5``). The mld_cse shell, which now leaves mld_cse_win as
+its black box, gives 13,032 um2 (80,714 cells, +703 ps) with
+``make synth-cse`` on ``64722f5``, whose shell is that of the landing
+design. Most of a lane is its adder with its pipeline registers, and the
 registers for the operand, the term, the two held sums of the combine and
 the held output sum.
 
