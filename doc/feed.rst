@@ -390,7 +390,8 @@ before absolute sums). A sum that the stream reaches only after it was
 written is read from the store once the combine is over. The store then
 reads the next tap ahead, so the stream takes one sum per cycle. The first
 data beat of the next row is taken once the sum of tap 0 is on hand, and it
-opens the next row. An INT8 sum is returned as a 16-bit signed integer, and
+opens the next row. The stream reads every sum of a row before that beat, so
+the sums are never read out while the next row accumulates. An INT8 sum is returned as a 16-bit signed integer, and
 an FP sum is widened from FP32.
 
 ``cse_win_ready`` also gates every data beat of a tile with check rows, in
