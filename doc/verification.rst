@@ -645,6 +645,14 @@ cycle (``a_one_read``), and a final sum handed to the stream for any tap
 (wrong absolute window sums against the model). ``equiv-cse`` below also
 refuses to run now, because ``mld_cse_win.v`` differs from its gold commit.
 
+The shared adder of a window sum lane chooses its rounding for each add
+through the new ``ROUND_BY_TAG`` parameter of mld_cse_fadd. Every other user
+keeps it at 0. A Yosys run outside the make targets (``equiv_make``,
+``equiv_simple -seq 2``, ``equiv_induct``) proves mld_cse_fadd with
+``ROUND_BY_TAG`` 0 equal to its form on commit ``80c3c83`` for ``ROUND_UP``
+0 and 1 at ``TAG_W`` 6 (646 pairs each), and both forms map to the same
+cells (1,684 and 1,666) with the script of ``make synth-<block>``.
+
 ``equiv-cse`` compares mld_cse with its form before the tap index of the
 per-tile weight sums was registered in the data columns. Each data column now
 takes its own copy of ``dl0_index``, loaded from the index of the next cycle,
