@@ -653,6 +653,13 @@ keeps it at 0. A Yosys run outside the make targets (``equiv_make``,
 0 and 1 at ``TAG_W`` 6 (646 pairs each), and both forms map to the same
 cells (1,684 and 1,666) with the script of ``make synth-<block>``.
 
+On the RTL of ``be77b5a``, ``make lint``, ``make elab``, ``test-feed_win``,
+``test-feed_fadd``, ``test-feed_unit``, ``top_dw``, ``top_dw_lane_fault``,
+``top_pool``, ``top_saf_force``, ``top_rand_dw_e4m3_one_row``,
+``top_rand_dw_raw_kernel_3x1``, ``top_rand_dw_staging_odd_taps`` and
+``top_rand_dw_staging_align`` pass. The full regression, the random sweeps
+and the full-size top-level tests were not run on it.
+
 ``equiv-cse`` compares mld_cse with its form before the tap index of the
 per-tile weight sums was registered in the data columns. Each data column now
 takes its own copy of ``dl0_index``, loaded from the index of the next cycle,
