@@ -237,6 +237,7 @@ module mld_feed_win_tb;
   longint cycle;
   int ready_percent;
   bit full_rate;
+  bit paced;
   longint first_cycle;
   bit tile_open;
 
@@ -337,7 +338,69 @@ module mld_feed_win_tb;
       ready_percent <= 50;
     end else begin
       if ((cycle % 500) == 0) ready_percent <= $urandom_range(100, 20);
-      vpu_win_ready <= full_rate || ($urandom_range(99) < ready_percent);
+      if (paced) vpu_win_ready <= u_feed.u_win.s1_int || (cycle % 3 == 0);
+      else vpu_win_ready <= full_rate || ($urandom_range(99) < ready_percent);
+    end
+  end
+
+  // Measure the wait of every row for its window sums, and the spacing of the beats they take
+  int row_wait;
+  longint row_end_cycle;
+  bit row_closed;
+  bit row_int;
+  int int_data_waits;
+  longint last_beat_cycle;
+  bit last_beat_int;
+  int int_gap_min;
+  int fp_gap_min;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_wait <= 0;
+      row_closed <= 1'b0;
+      int_data_waits <= 0;
+      last_beat_cycle <= -100;
+      int_gap_min <= 1000;
+      fp_gap_min <= 1000;
+    end else begin
+      if (u_feed.u_win.s1_valid_q && u_feed.u_win.s1_sum_kind && !cse_win_ready)
+        row_wait <= row_wait + 1;
+      if (u_feed.u_win.s1_valid_q && u_feed.u_win.s1_cse_data && u_feed.u_win.s1_int && !cse_win_ready
+          && u_cse.u_win.state_q == 3'd0) begin
+        int_data_waits <= int_data_waits + 1;
+      end
+      if (feed_cse_win_valid) begin
+        if (cycle - last_beat_cycle < 20 && feed_cse_win_int == last_beat_int) begin
+          if (feed_cse_win_int && cycle - last_beat_cycle < int_gap_min)
+            int_gap_min <= cycle - last_beat_cycle;
+          if (!feed_cse_win_int && cycle - last_beat_cycle < fp_gap_min)
+            fp_gap_min <= cycle - last_beat_cycle;
+        end
+        last_beat_cycle <= cycle;
+        last_beat_int   <= feed_cse_win_int;
+      end
+      if (feed_cse_win_valid && feed_cse_win_last) begin
+        row_wait <= 0;
+        row_end_cycle <= cycle;
+        row_closed <= 1'b1;
+        row_int <= feed_cse_win_int;
+      end
+      if (row_closed && feed_win_valid && vpu_win_ready && feed_win_rlast) begin
+        if (row_int)
+          $display(
+              "[tb] row wait %0d cycles, %0d taps, INT8, tail %0d",
+              row_wait,
+              feed_win_tap + 1,
+              cycle - row_end_cycle
+          );
+        else
+          $display(
+              "[tb] row wait %0d cycles, %0d taps, FP, tail %0d",
+              row_wait,
+              feed_win_tap + 1,
+              cycle - row_end_cycle
+          );
+        row_closed <= 1'b0;
+      end
     end
   end
 
@@ -443,7 +506,8 @@ module mld_feed_win_tb;
     cmd_b_slices = '1;
     cmd_ccfg = '0;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case");
-    full_rate = $test$plusargs("full_rate");
+    paced = $test$plusargs("paced");
+    full_rate = $test$plusargs("full_rate") || paced;
     collide = $test$plusargs("collide");
     $readmemh({case_dir, "/mem.hex"}, mem);
     $readmemh({case_dir, "/poison.hex"}, poison);
@@ -504,6 +568,9 @@ module mld_feed_win_tb;
     end
     $fwrite(out_fd, "ROWS %0d\n", array_rows);
     $display("[tb] %0d cycles with array and window reads both waiting", contended);
+    $display(
+        "[tb] window sum beats: INT every %0d, FP every %0d cycles at the closest, %0d INT data waits",
+        int_gap_min, fp_gap_min, int_data_waits);
     $fwrite(out_fd, "COLLISIONS %0d\n", collisions);
     $fwrite(out_fd, "DONE %0d\n", cycle);
     $fclose(out_fd);
