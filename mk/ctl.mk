@@ -11,8 +11,10 @@ test-vpu_unit:
 	  python3 dv/vpu/gen_vpu_cases.py --dcols 8 --tiles 200 --seed 7 --out $(CTL_BUILD)/vpu/cases.txt && \
 	  echo '[vpu] building' && \
 	  $(VERILATOR) $(VTBFLAGS) --Mdir $(CTL_BUILD)/vpu/obj --top-module mld_vpu_tb \
-	    rtl/common/mld_fifo.v rtl/common/mld_ram_sp.v rtl/pea/mld_pea_fma.v \
-	    rtl/chk/mld_chk_cmp.v rtl/vpu/*.v rtl/saf/mld_saf_sh_tend.v rtl/vpu/mld_vpu_chk_bind.sv rtl/vpu/mld_vpu_wpar_chk_bind.sv dv/vpu/mld_vpu_tb.sv && \
+	    rtl/common/mld_fifo.v rtl/common/mld_ram_sp.v rtl/common/mld_ram_dp.v rtl/common/mld_fifo_ram.v \
+	    rtl/pea/mld_pea_fma.v \
+	    rtl/chk/mld_chk_cmp.v rtl/vpu/*.v rtl/saf/mld_saf_sh_tend.v rtl/vpu/mld_vpu_chk_bind.sv rtl/vpu/mld_vpu_wpar_chk_bind.sv \
+	    rtl/common/mld_fifo_ram_chk_bind.sv dv/vpu/mld_vpu_tb.sv && \
 	  $(CTL_BUILD)/vpu/obj/Vmld_vpu_tb +cases=$(CTL_BUILD)/vpu/cases.txt +verilator+rand+reset+2 +verilator+seed+9"
 
 LINT_TOPS += mld_rcv mld_vpu mld_saf

@@ -8,6 +8,7 @@ VPU_SPLIT_GOLD ?= 1e9488f4bf7da277fe19b98a112ea2a8bbe049ff
 VPU_SPLIT_DIR  := $(EQY_DIR)/vpu_split
 VPU_SPLIT_G    := -G ROWS=8 -G DCOLS=8 -G SPM_KIB=64 -G L=3
 VPU_SPLIT_LIB  := $(addprefix $(CURDIR)/,rtl/common/mld_fifo.v rtl/common/mld_ram_sp.v \
+                  rtl/common/mld_ram_dp.v rtl/common/mld_fifo_ram.v \
                   rtl/pea/mld_pea_fma.v rtl/chk/mld_chk_cmp.v)
 VPU_SPLIT_GATE := $(addprefix $(CURDIR)/,$(sort $(wildcard rtl/vpu/*.v)))
 VPU_SPLIT_OLD  := $(CURDIR)/$(VPU_SPLIT_DIR)/gold/mld_vpu.v \

@@ -169,7 +169,7 @@ module mld_vpu_dump (
     end
   end
 
-  // Queue lines that carry words
+  // Queue lines that carry words, the head pair in flops and the rest in a RAM
   wire dq_valid;
   wire dq_pop;
   wire dq_in_ready;
@@ -179,7 +179,7 @@ module mld_vpu_dump (
   wire [$clog2(DUMP_DEPTH+1)-1:0] dq_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  mld_fifo #(
+  mld_fifo_ram #(
       .WIDTH(DUMP_W),
       .DEPTH(DUMP_DEPTH)
   ) u_dump (
