@@ -63,8 +63,8 @@ module mld_vpu_result (
     end
   end
 
-  // Queue finished rows for the writer
-  mld_fifo #(
+  // Queue finished rows for the writer, the head pair in flops and the rest in a RAM
+  mld_fifo_ram #(
       .WIDTH(RES_W),
       .DEPTH(DEPTH)
   ) u_res (
