@@ -212,6 +212,10 @@ of the tile's bank.
    * - first dump word on ``chk_dump_valid``
      - ``DCOLS + 17``
 
+The banks are flops rather than RAM macros, because every lane writes its
+bank in the same cycle (doc/implementation.rst, Snapshot banks of the
+checker).
+
 A bank is read for ``PCOLS`` cycles, so two checked tiles with one checked
 tile between them must end at least ``PCOLS`` cycles apart. Consecutive
 checked tiles may end at any distance, which happens when a short tile

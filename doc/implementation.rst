@@ -1399,6 +1399,150 @@ assembled weight rows of ``DCOLS`` operands until their checksum weights
 return from mld_cse, so it grows with ``ROWS * DCOLS``. Its access pattern
 is one write and one read per cycle, the same as ``u_data``.
 
+Checker and dump queue stores
+-----------------------------
+
+The dump line queue of mld_vpu_dump (``u_dump``) and the result row queue of
+mld_vpu_result (``u_res``) are ``mld_fifo_ram`` instances of 16 words. Each
+keeps its head word and the word behind it in flops and the other 14 words
+in an ``mld_ram_dp``, which the ASAP7 build places as fakeregfile_32x46
+slices side by side. In every cycle the count, the handshake and the head
+word are those of the ``mld_fifo`` that each queue replaces. The bound
+assertions of ``mld_fifo_ram`` (``a_handshake``, ``a_count_split``) check
+this in every test that binds them, and ``make test-common_fifo`` compares
+both queues at depth 16 with one queue model. The dump words still reach
+``dp_data`` only on the cycles of their valid, and the ports of
+mld_vpu_dump and mld_vpu_result are unchanged.
+
+Areas are counted as in the tables above (DFFHQNx1_ASAP7_75t_R at 0.2916
+um2 per bit, the liberty ``area`` of each macro, multiplexers left out).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Bits, reduced / full
+     - Flop area (um2), reduced / full
+     - Macros for 14 words, reduced / full
+     - Macro area (um2), reduced / full
+     - Output flops, bits and um2, reduced / full
+   * - Dump line queue (mld_vpu_dump ``u_dump``), 16 x 521
+     - 8,336 / 8,336
+     - 2,431 / 2,431
+     - 12 / 12 fakeregfile_32x46
+     - 989 / 989
+     - 1,042 bits, 304
+   * - Result row queue (mld_vpu_result ``u_res``), 16 x (DCOLS x 32 + 11)
+     - 4,272 / 16,560
+     - 1,246 / 4,829
+     - 6 / 23 fakeregfile_32x46
+     - 494 / 1,895
+     - 534 / 2,070 bits, 156 / 604
+
+Both queues had to move for the mld_vpu shell to pass the memory check of
+the flow (``SYNTH_MEMORY_MAX_BITS`` of 4,096 bits for an inferred memory).
+With only the dump queue moved (commit ``af02ba2``), the netlist pass of
+``vpu_shell`` stopped in the same check on the result row queue, which is
+4,272 bits at the reduced size. With both moved, the netlist pass completes.
+The figures come from ``MLD_LAST_STAGE=netlist make pnr-vpu_shell`` on
+commit ``5d6b300`` (reduced size, 26 blocks as black boxes), read from
+``synth_stat.txt`` of the netlist pass and from ``mem_dump.py`` of the flow
+run again on its ``mem.json``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - vpu_shell netlist
+   * - Memory check
+     - passes, 29 inferred memories, the largest 1,032 bits (the four result rows of mld_vpu_res, 4 x 258)
+   * - Cells
+     - 154,195, of them 22 macros (18 fakeregfile_32x46, 2 fakeram7_64x256, 2 fakeram7_64x21) and the 26 black-box blocks
+   * - Flops
+     - 19,101
+   * - Area (um2)
+     - 24,273 without the blocks, 4,632 of it macros
+   * - Run time
+     - 294 s of Yosys, 0.73 GB peak
+
+The shell holds more than twice the 60,000 cells that the machine can route,
+like ``chk_shell``, so it must be split further before its layout is tried.
+The layout stages were not run.
+
+Snapshot banks of the checker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two snapshot banks of mld_chk (427 bits per bank in every lane, 9,394
+of the 56,422 flops of mld_chk at the reduced size) stay in flops. Every lane
+takes its snapshot from the same registered enable (``lane_take_next``),
+because a finished row on ``acc_fin_*`` carries every physical column in
+one cycle. All ``PCOLS`` lanes therefore write their bank in the same
+cycle. A single-port macro per bank takes one column word per cycle, which
+would suit tile ends that reached the lanes in the skew order of the array.
+With every column ending together, each lane would need a staging register
+of 427 bits to hold its snapshot until its word is written. Consecutive
+checked tiles may end at any distance (doc/chk.rst, Tile end), well within
+the 11 or 35 cycles that the writes of one bank take, so each bank needs its
+own staging register. The staging registers are the flop store as it stands,
+and the macros come on top of it. A macro word that holds a whole bank takes
+the write in one cycle, but it is 4,697 or 14,945 bits wide.
+
+The table gives both choices. The flop store counts the snapshot flops, a
+load select per bit (one AO22x1_ASAP7_75t_R, 0.131 um2) and the walk read
+trees (per bank and bit, ``ceil(PCOLS / 3)`` AO222x2_ASAP7_75t_R of 0.175
+um2 and a tree of OR4x1_ASAP7_75t_R of 0.102 um2). The multiplexer figures
+are estimates from the liberty areas, not synthesis results. Macro areas are
+the liberty ``area`` of each macro (fakeram7_64x28 75.2 um2, fakeram7_64x21
+56.4, fakeregfile_32x46 82.4, fakeregfile_64x64 229.3, fakeregfile_128x64
+275.2, fakeram7_256x32 344.0), and the output register that ``mld_ram_sp``
+keeps behind a macro is 427 flops per bank (125 um2).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Choice
+     - Reduced, PCOLS 11 (um2)
+     - Full, PCOLS 35 (um2)
+   * - Flops, 2 x PCOLS x 427 bits
+     - 2,739 (9,394 bits)
+     - 8,716 (29,890 bits)
+   * - Load selects
+     - 1,233
+     - 3,922
+   * - Walk read trees
+     - 685 (4 AO222x2 and 1 OR4x1 per bit)
+     - 2,142 (12 AO222x2 and 4 OR4x1 per bit)
+   * - Flop store as built
+     - 4,657
+     - 14,780
+   * - Column words in macros behind staging registers, both banks in one 1R1W set
+     - 4,657 + 824 (10 fakeregfile_32x46) = 5,481
+     - 14,780 + 1,926 (7 fakeregfile_128x64) = 16,706
+   * - Column words in macros behind staging registers, a single-port set per bank
+     - 4,657 + 2 x 1,185 (21 fakeram7_64x21) + 249 = 7,276
+     - 14,780 + 2 x 1,185 (21 fakeram7_64x21) + 249 = 17,399
+   * - Whole-bank words in one 1R1W set, no staging, walk read trees kept
+     - 8,489 (103 fakeregfile_32x46) + 685 = 9,173
+     - 26,784 (325 fakeregfile_32x46) + 2,142 = 28,926
+   * - Whole-bank words in a single-port set per bank, walk read trees kept
+     - 2 x 12,641 (168 fakeram7_64x28) + 685 = 25,968
+     - 2 x 40,182 (534 fakeram7_64x28) + 2,142 = 82,505
+
+The staging registers replace the walk read trees with a write select of the
+same size, so the flop store is carried whole into both column-word rows.
+Other shapes are larger for the column words (per bank, 16 fakeram7_64x28
+1,204, 7 fakeregfile_64x64 1,605, 14 fakeram7_256x32 4,816 um2). Every macro
+choice is larger than the flop store at both sizes, so the RTL of the
+checker was not changed. Had the tile ends reached the lanes one column per
+cycle, the single-port set per bank would have cost 2,370 um2 with its
+output registers 2,619 um2 against the 12,638 um2 of flops and load selects
+at the full size.
+
+The banks, their alternation over checked tiles and the walks are
+unchanged, so the spacing rule of doc/chk.rst (every other checked tile end
+at least ``ROWS + 5`` cycles after the one before) and the bound assertion
+``walk_not_cut`` that checks it hold as before.
+
 Unit layout
 -----------
 
