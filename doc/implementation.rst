@@ -1469,11 +1469,26 @@ The shell holds more than twice the 60,000 cells that the machine can route,
 like ``chk_shell``, so it must be split further before its layout is tried.
 The layout stages were not run.
 
+The queues were checked on commit ``5d6b300`` by ``make test-vpu_unit``,
+which binds the assertions of ``mld_fifo_ram`` and fills the dump line queue
+to 6 of its 16 lines, so the RAM is written and read, and by ``make
+test-common_fifo``. At the reduced size the top-level tests with dumped jobs
+pass: ``top_smoke_2x2``, ``top_repair_columns``, ``top_dump_spacing``,
+``top_witness_past_ncols``, ``top_rand_dump_overlap_last_mtile``,
+``top_rand_dump_overlap_one_pass``, ``top_rand_dump_int8_short_k``,
+``top_rand_dump_short_k_fatal``, ``top_random_cases`` and the random seeds
+101 to 103 and 301 to 308 (seven dumped jobs among them), with
+``top_repair``. At the full size ``top_repair_columns_full`` (with a dumped
+job), ``top_repair_full`` and ``top_gemm_int8_full`` pass. The behavioural
+model of ``mld_ram_dp`` was simulated, not its macro build. The full-size
+synthesis of the mld_vpu shell and ``make eqy-vpu_split`` were not run
+again.
+
 Snapshot banks of the checker
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The two snapshot banks of mld_chk (427 bits per bank in every lane, 9,394
-of the 56,422 flops of mld_chk at the reduced size) stay in flops. Every lane
+flops at the reduced size and 29,890 at the full size) stay in flops. Every lane
 takes its snapshot from the same registered enable (``lane_take_next``),
 because a finished row on ``acc_fin_*`` carries every physical column in
 one cycle. All ``PCOLS`` lanes therefore write their bank in the same
@@ -1541,7 +1556,8 @@ at the full size.
 The banks, their alternation over checked tiles and the walks are
 unchanged, so the spacing rule of doc/chk.rst (every other checked tile end
 at least ``ROWS + 5`` cycles after the one before) and the bound assertion
-``walk_not_cut`` that checks it hold as before.
+``walk_not_cut`` that checks it hold as before. ``make test-chk_unit`` and
+``make test-chk_full`` pass with that assertion bound on commit ``5d6b300``.
 
 Unit layout
 -----------
