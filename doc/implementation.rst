@@ -1406,8 +1406,9 @@ The dump line queue of mld_vpu_dump (``u_dump``) and the result row queue of
 mld_vpu_result (``u_res``) are ``mld_fifo_ram`` instances of 16 words. Each
 keeps its head word and the word behind it in flops and the other 14 words
 in an ``mld_ram_dp``, which the ASAP7 build places as fakeregfile_32x46
-slices side by side. In every cycle the count, the handshake and the head
-word are those of the ``mld_fifo`` that each queue replaces. The bound
+slices side by side. In every cycle the count and the handshake are those
+of the ``mld_fifo`` that each queue replaces, and so is the head word
+whenever the queue holds one. The bound
 assertions of ``mld_fifo_ram`` (``a_handshake``, ``a_count_split``) check
 this in every test that binds them, and ``make test-common_fifo`` compares
 both queues at depth 16 with one queue model. The dump words still reach
