@@ -1481,9 +1481,42 @@ pass: ``top_smoke_2x2``, ``top_repair_columns``, ``top_dump_spacing``,
 101 to 103 and 301 to 308 (seven dumped jobs among them), with
 ``top_repair``. At the full size ``top_repair_columns_full`` (with a dumped
 job), ``top_repair_full`` and ``top_gemm_int8_full`` pass. The behavioural
-model of ``mld_ram_dp`` was simulated, not its macro build. The full-size
-synthesis of the mld_vpu shell and ``make eqy-vpu_split`` were not run
-again.
+model of ``mld_ram_dp`` was simulated, not its macro build, and ``make
+eqy-vpu_split`` was not run again.
+
+At the full size ``make synth-vpu_shell`` was run on the commit before the
+move (``80c3c83a32f3``, whose mld_vpu RTL is that of ``420f62ea2118``) and
+after it (``39e1586dd6d1``), one after the other on the loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mld_vpu shell, full size
+     - Cells
+     - Flops
+     - Area (um2)
+     - WNS (ps)
+     - Runtime (s)
+   * - Queues in flops
+     - 495,530
+     - 77,419
+     - 90,043
+     - 337.6
+     - 554
+   * - Queues in macros
+     - 395,787 (35 of them fakeregfile_32x46)
+     - 55,649
+     - 77,840 (2,884 of it in the 35 new macros)
+     - 299.7
+     - 486
+
+The move takes 99,743 cells and 12,203 um2 (13.6 percent) off the shell,
+far more than the storage alone, because the 16-way read selects and the
+write enables of both queues go with the flops. The worst path is the same
+in both runs, from the read pointer of the weight sum queue
+(``u_wgt.u_sums.rd_ptr_q``) to the aligner of a lane adder in ``u_wgt``, and
+none of the ten worst endpoints is in a queue. The 38 ps between the two
+runs are on that unchanged path.
 
 Snapshot banks of the checker
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
