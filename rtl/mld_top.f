@@ -96,6 +96,7 @@ rtl/vpu/mld_vpu_win.v
 rtl/vpu/mld_vpu_wmac.v
 rtl/vpu/mld_vpu_wpar.v
 rtl/vpu/mld_vpu_wr.v
+rtl/vpu/mld_vpu_wwalk.v
 rtl/saf/mld_saf.v
 rtl/saf/mld_saf_alarm.v
 rtl/saf/mld_saf_drain.v

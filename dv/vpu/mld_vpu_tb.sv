@@ -7,6 +7,7 @@ module mld_vpu_tb;
   parameter L = 3;
 
   `include "mld_defs.vh"
+  `include "mld_chk_defs.vh"
 
   localparam SPAW = $clog2(SPM_KIB * 1024);
   localparam CREDITS = 2 * L * ROWS + 64;
@@ -465,11 +466,12 @@ module mld_vpu_tb;
   logic [DCOLS-1:0] ones_fails[SLOTS];
   int rows_checked[SLOTS];
   always @(posedge clk) begin
-    if (rst_n && dut.chk_done) begin
-      id_fails[dut.chk_slot] |= dut.wc_id_fail & dut.u_rchk.chk_used;
-      ones_fails[dut.chk_slot] |= dut.wc_ones_fail & dut.u_rchk.chk_used;
-      rows_checked[dut.chk_slot]++;
+    if (rst_n && dut.u_wwalk.cmp_valid && dut.u_wwalk.lane_used) begin
+      automatic int walk_slot = int'(dut.u_wwalk.res_slot[MLD_CHK_CMP_LAT-1]);
+      id_fails[walk_slot][dut.u_wwalk.res_lane_q] |= dut.u_wwalk.id_fail;
+      ones_fails[walk_slot][dut.u_wwalk.res_lane_q] |= dut.u_wwalk.ones_fail;
     end
+    if (rst_n && dut.chk_done) rows_checked[dut.chk_slot]++;
   end
 
   // Stream the window tiles of the group in issue order

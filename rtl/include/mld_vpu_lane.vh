@@ -23,9 +23,6 @@ localparam MLD_VPU_FP_TAP_GAP = 3;
 // Residual rows fetched ahead of the lanes
 localparam MLD_VPU_RES_DEPTH = 4;
 
-// Identity check latency, row end to verdict
-localparam MLD_VPU_WCHK_LAT = 14;
-
 // Lane number reported when no lane failed
 localparam [7:0] MLD_VPU_NO_LANE = 8'hFF;
 

@@ -430,6 +430,7 @@ module mld_vpu (
   wire wo_row_end;
   wire [1:0] column;
   wire res_room;
+  wire walk_hold;
 
   mld_vpu_win #(
       .DCOLS(DCOLS)
@@ -450,6 +451,7 @@ module mld_vpu (
       .wn_res(sl_res),
       .wn_wcheck(sl_wcheck),
       .wn_loaded(par_ready & wg_ready),
+      .wn_hold(walk_hold),
       .wn_room(res_room),
       .wn_rs_count(rs_row_count),
       .wn_rs_slot(rs_row_slot),
@@ -511,13 +513,22 @@ module mld_vpu (
   // Every lane runs in step, so lane 0 stands for all of them
   wire [DCOLS:0] lane_valid_out;
   wire [DCOLS:0] mac_valid;
-  wire [DCOLS-1:0] wc_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [(DCOLS+1)*32-1:0] lane_result;
   wire [(DCOLS+1)*32-1:0] mac_sum;
-  wire [DCOLS-1:0] wc_id_fail;
-  wire [DCOLS-1:0] wc_ones_fail;
-  wire [DCOLS-1:0] wc_dexc;
+  wire wc_fresh;
+  wire [3:0] wc_write;
+  wire wc_load_right;
+  wire wc_load_mag;
+  wire wc_load_ones;
+  wire wc_snap;
+  wire [3:0] wc_unused;
+  wire wc_shift;
+  wire [127:0] wc_head_part;
+  wire [31:0] wc_head_right;
+  wire [31:0] wc_head_mag;
+  wire wc_head_ones;
+  wire wc_head_nf;
 
   mld_vpu_lanes #(
       .DCOLS(DCOLS)
@@ -553,22 +564,69 @@ module mld_vpu (
       .ln_pool_tap(win_pool),
       .ln_pool_weight(pool_weight),
       .ln_weights(win_weights),
-      .ln_wc_valid(wo_valid && sl_wcheck[wo_slot]),
-      .ln_wc_kind(wo_kind),
       .ln_wc_part(column),
       .ln_wc_fp(!sl_intm[wo_slot]),
-      .ln_wc_row_end(wo_row_end),
-      .ln_wc_kappa(table_kappa[wo_slot*MLD_CHK_KAPPA_W+:MLD_CHK_KAPPA_W]),
-      .ln_wc_nterm(table_nterm[wo_slot*MLD_CHK_NTERM_W+:MLD_CHK_NTERM_W]),
+      .ln_wc_fresh(wc_fresh),
+      .ln_wc_write(wc_write),
       .ln_wc_tapsum(wo_tapsum),
+      .ln_wc_load_right(wc_load_right),
+      .ln_wc_load_mag(wc_load_mag),
+      .ln_wc_load_ones(wc_load_ones),
+      .ln_wc_snap(wc_snap),
+      .ln_wc_unused(wc_unused),
+      .ln_wc_shift(wc_shift),
       .ln_out_valid(lane_valid_out),
       .ln_result(lane_result),
       .ln_mac_valid(mac_valid),
       .ln_mac_sum(mac_sum),
-      .ln_wc_res_valid(wc_valid),
-      .ln_id_fail(wc_id_fail),
-      .ln_ones_fail(wc_ones_fail),
-      .ln_dexc(wc_dexc)
+      .ln_wc_head_part(wc_head_part),
+      .ln_wc_head_right(wc_head_right),
+      .ln_wc_head_mag(wc_head_mag),
+      .ln_wc_head_ones(wc_head_ones),
+      .ln_wc_head_nf(wc_head_nf)
+  );
+
+  // Walk the lanes' row ends for the depthwise identity and weight checks
+  wire chk_done;
+  wire [MLD_SLOT_W-1:0] chk_slot;
+  wire chk_any_fail;
+  wire chk_any_dexc;
+  wire [7:0] chk_lane;
+
+  mld_vpu_wwalk #(
+      .DCOLS(DCOLS)
+  ) u_wwalk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ww_row_fire(win_fire && feed_win_rlast && sl_wcheck[feed_win_slot]),
+      .ww_hold(walk_hold),
+      .ww_valid(wo_valid && sl_wcheck[wo_slot]),
+      .ww_kind(wo_kind),
+      .ww_part(column),
+      .ww_row_end(wo_row_end),
+      .ww_fp(!sl_intm[wo_slot]),
+      .ww_kappa(table_kappa[wo_slot*MLD_CHK_KAPPA_W+:MLD_CHK_KAPPA_W]),
+      .ww_nterm(table_nterm[wo_slot*MLD_CHK_NTERM_W+:MLD_CHK_NTERM_W]),
+      .ww_slot(wo_slot),
+      .ww_ncols(table_ncols[wo_slot*MLD_TC_NCOLS_W+:MLD_TC_NCOLS_W]),
+      .ww_fresh(wc_fresh),
+      .ww_write(wc_write),
+      .ww_load_right(wc_load_right),
+      .ww_load_mag(wc_load_mag),
+      .ww_load_ones(wc_load_ones),
+      .ww_snap(wc_snap),
+      .ww_unused(wc_unused),
+      .ww_shift(wc_shift),
+      .ww_head_part(wc_head_part),
+      .ww_head_right(wc_head_right),
+      .ww_head_mag(wc_head_mag),
+      .ww_head_ones(wc_head_ones),
+      .ww_head_nf(wc_head_nf),
+      .ww_done(chk_done),
+      .ww_done_slot(chk_slot),
+      .ww_fail(chk_any_fail),
+      .ww_lane(chk_lane),
+      .ww_dexc(chk_any_dexc)
   );
 
   // Check the parity of every lane of the window stream
@@ -594,7 +652,7 @@ module mld_vpu (
       .wp_lane(par_lane)
   );
 
-  // Row, window and identity checks
+  // Row and window checks
   wire out_row = lane_valid_out[0];
   wire [MLD_SLOT_W-1:0] out_slot;
   wire [8:0] out_row_index;
@@ -602,11 +660,6 @@ module mld_vpu (
   wire check_fail;
   wire mac_fail;
   wire [LANE_LOG-1:0] wo_pick = wo_pixel[LANE_LOG-1:0];
-  wire chk_done;
-  wire [MLD_SLOT_W-1:0] chk_slot;
-  wire chk_any_fail;
-  wire chk_any_dexc;
-  wire [7:0] chk_lane;
 
   mld_vpu_rchk #(
       .DCOLS(DCOLS)
@@ -621,16 +674,7 @@ module mld_vpu (
       .ck_wo_valid(wo_valid),
       .ck_wo_slot(wo_slot),
       .ck_wo_lane(wo_pick),
-      .ck_wo_row_end(wo_row_end),
       .ck_mac_sum(mac_sum),
-      .ck_id_fail(wc_id_fail),
-      .ck_ones_fail(wc_ones_fail),
-      .ck_dexc(wc_dexc),
-      .ck_chk_done(chk_done),
-      .ck_chk_slot(chk_slot),
-      .ck_chk_fail(chk_any_fail),
-      .ck_chk_dexc(chk_any_dexc),
-      .ck_chk_lane(chk_lane),
       .ck_out_slot(out_slot),
       .ck_out_row(out_row_index),
       .ck_out_check(out_check),

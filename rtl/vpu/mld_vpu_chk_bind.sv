@@ -2,7 +2,8 @@
 
 module mld_vpu_chk #(
     parameter SPAW = 16,
-    parameter LANE_LAT = 17
+    parameter LANE_LAT = 17,
+    parameter HOLD = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -45,8 +46,18 @@ module mld_vpu_chk #(
     input logic [2:0] rs_row_count,
     input logic spm_vrd_rsp_valid,
     input logic src_valid,
-    input logic chk_done,
-    input logic check_result_valid,
+    input logic walk_row_fire,
+    input logic walk_hold,
+    input logic [5:0] walk_hold_count,
+    input logic walk_row_end,
+    input logic walk_snap,
+    input logic [3:0] walk_write,
+    input logic walk_front_busy,
+    input logic walk_front_last,
+    input logic walk_late_busy,
+    input logic walk_load,
+    input logic walk_done,
+    input logic feed_win_check,
     input logic mac_valid,
     input logic wo_valid,
     input logic epi_go,
@@ -133,16 +144,43 @@ module mld_vpu_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) spm_vrd_rsp_valid |-> src_valid)
   else $error("read response with no request outstanding");
 
-  // Lanes run in step with the pipelines beside them
-  assert property (@(posedge clk) disable iff (!rst_n) chk_done == check_result_valid)
-  else $error("identity check result out of step");
+  // The walk takes every lane of a row before the next snapshot
+  assert property (@(posedge clk) disable iff (!rst_n) walk_snap |-> !walk_front_busy || walk_front_last)
+  else $error("identity walk cut short by the next row's snapshot");
+
+  // Every partial update of a row lands before its snapshot
+  assert property (@(posedge clk) disable iff (!rst_n) walk_snap |-> walk_write == 4'd0)
+  else $error("partial sum written in the snapshot cycle");
+
+  // Check results stay in the lanes until the walk has compared them
+  assert property (@(posedge clk) disable iff (!rst_n) walk_load |-> !walk_late_busy)
+  else $error("lane check result overwritten before the walk compared it");
+
+  // Every checked row gets one verdict before the next row's verdict
+  int rows_open;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rows_open <= 0;
+    else rows_open <= rows_open + int'(walk_row_end) - int'(walk_done);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) rows_open <= 2 && rows_open >= 0)
+  else $error("identity walk holds %0d rows", rows_open);
+
+  // A check tap waits at most the walk's hold after the last checked row
+  assert property (@(posedge clk) disable iff (!rst_n) walk_row_fire |=> walk_hold_count == 6'(HOLD - 1))
+  else $error("walk hold not loaded at the row end");
+
+  assert property (@(posedge clk) disable iff (!rst_n) walk_hold_count < 6'(HOLD))
+  else $error("walk hold beyond its bound");
+
+  assert property (@(posedge clk) disable iff (!rst_n) feed_win_check && vpu_win_ready |-> !walk_hold)
+  else $error("check tap taken while the walk still needs the lanes");
 
   assert property (@(posedge clk) disable iff (!rst_n) mac_valid == wo_valid)
   else $error("window MAC result out of step");
 
   // Every row leaves the lanes with the slot and row it entered with
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_row |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_row |-> $past(
       epi_go, LANE_LAT
   ) && (out_slot == $past(
       epi_slot, LANE_LAT
@@ -155,7 +193,8 @@ endmodule
 
 bind mld_vpu mld_vpu_chk #(
     .SPAW(SPAW),
-    .LANE_LAT(MLD_VPU_LANE_LAT)
+    .LANE_LAT(MLD_VPU_LANE_LAT),
+    .HOLD(DCOLS + 8)
 ) u_vpu_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -198,8 +237,18 @@ bind mld_vpu mld_vpu_chk #(
     .rs_row_count(rs_row_count),
     .spm_vrd_rsp_valid(spm_vrd_rsp_valid),
     .src_valid(src_valid),
-    .chk_done(chk_done),
-    .check_result_valid(wc_valid[0]),
+    .walk_row_fire(u_wwalk.ww_row_fire),
+    .walk_hold(walk_hold),
+    .walk_hold_count(6'(u_wwalk.hold_q)),
+    .walk_row_end(wo_row_end),
+    .walk_snap(wc_snap),
+    .walk_write(wc_write),
+    .walk_front_busy(u_wwalk.front_busy_q),
+    .walk_front_last(u_wwalk.front_last),
+    .walk_late_busy(u_wwalk.front_busy_q || (|u_wwalk.tag_valid[4:0]) || (u_wwalk.mid_valid && !u_wwalk.mid_last)),
+    .walk_load(wc_load_right || wc_load_mag || wc_load_ones),
+    .walk_done(chk_done),
+    .feed_win_check(feed_win_valid && (feed_win_kind != MLD_WK_DATA)),
     .mac_valid(mac_valid[0]),
     .wo_valid(wo_valid),
     .epi_go(epi_go),

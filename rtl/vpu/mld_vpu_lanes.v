@@ -32,22 +32,26 @@ module mld_vpu_lanes (
     ln_pool_tap,
     ln_pool_weight,
     ln_weights,
-    ln_wc_valid,
-    ln_wc_kind,
     ln_wc_part,
     ln_wc_fp,
-    ln_wc_row_end,
-    ln_wc_kappa,
-    ln_wc_nterm,
+    ln_wc_fresh,
+    ln_wc_write,
     ln_wc_tapsum,
+    ln_wc_load_right,
+    ln_wc_load_mag,
+    ln_wc_load_ones,
+    ln_wc_snap,
+    ln_wc_unused,
+    ln_wc_shift,
     ln_out_valid,
     ln_result,
     ln_mac_valid,
     ln_mac_sum,
-    ln_wc_res_valid,
-    ln_id_fail,
-    ln_ones_fail,
-    ln_dexc
+    ln_wc_head_part,
+    ln_wc_head_right,
+    ln_wc_head_mag,
+    ln_wc_head_ones,
+    ln_wc_head_nf
 );
   parameter DCOLS = 32;
 
@@ -55,7 +59,6 @@ module mld_vpu_lanes (
   // The shared includes carry constants this module does not need
   `include "mld_defs.vh"
   `include "mld_vpu_lane.vh"
-  `include "mld_chk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam DATA_W = DCOLS * 32;
@@ -92,28 +95,50 @@ module mld_vpu_lanes (
   input ln_pool_tap;
   input [MLD_OP_W-1:0] ln_pool_weight;
   input [DCOLS*MLD_OP_W-1:0] ln_weights;
-  input ln_wc_valid;
-  input [MLD_WK_W-1:0] ln_wc_kind;
   input [1:0] ln_wc_part;
   input ln_wc_fp;
-  input ln_wc_row_end;
-  input [MLD_CHK_KAPPA_W-1:0] ln_wc_kappa;
-  input [MLD_CHK_NTERM_W-1:0] ln_wc_nterm;
+  input ln_wc_fresh;
+  input [3:0] ln_wc_write;
   input [DCOLS*32-1:0] ln_wc_tapsum;
+  input ln_wc_load_right;
+  input ln_wc_load_mag;
+  input ln_wc_load_ones;
+  input ln_wc_snap;
+  input [3:0] ln_wc_unused;
+  input ln_wc_shift;
   output [DCOLS:0] ln_out_valid;
   output [(DCOLS+1)*32-1:0] ln_result;
   output [DCOLS:0] ln_mac_valid;
   output [(DCOLS+1)*32-1:0] ln_mac_sum;
-  output [DCOLS-1:0] ln_wc_res_valid;
-  output [DCOLS-1:0] ln_id_fail;
-  output [DCOLS-1:0] ln_ones_fail;
-  output [DCOLS-1:0] ln_dexc;
+  output [127:0] ln_wc_head_part;
+  output [31:0] ln_wc_head_right;
+  output [31:0] ln_wc_head_mag;
+  output ln_wc_head_ones;
+  output ln_wc_head_nf;
 
   wire [(DCOLS+1)*32-1:0] mac_scale;
   /* verilator lint_off UNUSEDSIGNAL */
   // The rotating check lane has no window check
   wire [DCOLS:0] mac_nonfinite;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Chain of the window checks toward lane 0, one entry past the last lane
+  wire [(DCOLS+1)*128-1:0] chain_part;
+  wire [(DCOLS+1)*32-1:0] chain_right;
+  wire [(DCOLS+1)*32-1:0] chain_mag;
+  wire [DCOLS:0] chain_ones;
+  wire [DCOLS:0] chain_nf;
+
+  assign chain_part[DCOLS*128+:128] = 128'd0;
+  assign chain_right[DCOLS*32+:32] = 32'd0;
+  assign chain_mag[DCOLS*32+:32] = 32'd0;
+  assign chain_ones[DCOLS] = 1'b0;
+  assign chain_nf[DCOLS] = 1'b0;
+  assign ln_wc_head_part = chain_part[127:0];
+  assign ln_wc_head_right = chain_right[31:0];
+  assign ln_wc_head_mag = chain_mag[31:0];
+  assign ln_wc_head_ones = chain_ones[0];
+  assign ln_wc_head_nf = chain_nf[0];
 
   // Main lanes and the rotating check lane, each with its window MAC
   genvar g;
@@ -168,20 +193,29 @@ module mld_vpu_lanes (
         mld_vpu_wchk u_wchk (
             .clk(clk),
             .rst_n(rst_n),
-            .wc_valid(ln_wc_valid),
-            .wc_kind(ln_wc_kind),
-            .wc_part(ln_wc_part),
             .wc_fp(ln_wc_fp),
+            .wc_part(ln_wc_part),
+            .wc_fresh(ln_wc_fresh),
+            .wc_write(ln_wc_write),
             .wc_value(ln_mac_sum[g*32+:32]),
             .wc_nonfinite(mac_nonfinite[g]),
-            .wc_row_end(ln_wc_row_end),
-            .wc_kappa(ln_wc_kappa),
-            .wc_nterm(ln_wc_nterm),
             .wc_tapsum(ln_wc_tapsum[g*32+:32]),
-            .wc_res_valid(ln_wc_res_valid[g]),
-            .wc_id_fail(ln_id_fail[g]),
-            .wc_ones_fail(ln_ones_fail[g]),
-            .wc_dexc(ln_dexc[g])
+            .wc_load_right(ln_wc_load_right),
+            .wc_load_mag(ln_wc_load_mag),
+            .wc_load_ones(ln_wc_load_ones),
+            .wc_snap(ln_wc_snap),
+            .wc_unused(ln_wc_unused),
+            .wc_shift(ln_wc_shift),
+            .wc_next_part(chain_part[(g+1)*128+:128]),
+            .wc_next_right(chain_right[(g+1)*32+:32]),
+            .wc_next_mag(chain_mag[(g+1)*32+:32]),
+            .wc_next_ones(chain_ones[g+1]),
+            .wc_next_nf(chain_nf[g+1]),
+            .wc_chain_part(chain_part[g*128+:128]),
+            .wc_chain_right(chain_right[g*32+:32]),
+            .wc_chain_mag(chain_mag[g*32+:32]),
+            .wc_chain_ones(chain_ones[g]),
+            .wc_chain_nf(chain_nf[g])
         );
       end
     end

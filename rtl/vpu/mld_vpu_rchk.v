@@ -11,16 +11,7 @@ module mld_vpu_rchk (
     ck_wo_valid,
     ck_wo_slot,
     ck_wo_lane,
-    ck_wo_row_end,
     ck_mac_sum,
-    ck_id_fail,
-    ck_ones_fail,
-    ck_dexc,
-    ck_chk_done,
-    ck_chk_slot,
-    ck_chk_fail,
-    ck_chk_dexc,
-    ck_chk_lane,
     ck_out_slot,
     ck_out_row,
     ck_out_check,
@@ -47,16 +38,7 @@ module mld_vpu_rchk (
   input ck_wo_valid;
   input [MLD_SLOT_W-1:0] ck_wo_slot;
   input [LANE_LOG-1:0] ck_wo_lane;
-  input ck_wo_row_end;
   input [(DCOLS+1)*32-1:0] ck_mac_sum;
-  input [DCOLS-1:0] ck_id_fail;
-  input [DCOLS-1:0] ck_ones_fail;
-  input [DCOLS-1:0] ck_dexc;
-  output ck_chk_done;
-  output [MLD_SLOT_W-1:0] ck_chk_slot;
-  output ck_chk_fail;
-  output ck_chk_dexc;
-  output [7:0] ck_chk_lane;
   output [MLD_SLOT_W-1:0] ck_out_slot;
   output [8:0] ck_out_row;
   output [LANE_LOG-1:0] ck_out_check;
@@ -67,57 +49,6 @@ module mld_vpu_rchk (
   wire [MLD_TC_NCOLS_W-1:0] wo_ncols = ck_ncols[ck_wo_slot*MLD_TC_NCOLS_W+:MLD_TC_NCOLS_W];
   wire wo_used = ({{(MLD_TC_NCOLS_W - LANE_LOG) {1'b0}}, ck_wo_lane} < wo_ncols);
   assign ck_mac_fail = ck_wo_valid && wo_used && (ck_mac_sum[DCOLS*32+:32] != ck_mac_sum[ck_wo_lane*32+:32]);
-
-  // Collect the identity and weight checks of a row
-  reg [MLD_VPU_WCHK_LAT-1:0] wk_valid;
-  integer w;
-  reg [MLD_SLOT_W-1:0] wk_slot[0:MLD_VPU_WCHK_LAT-1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wk_valid <= {MLD_VPU_WCHK_LAT{1'b0}};
-      for (w = 0; w < MLD_VPU_WCHK_LAT; w = w + 1) begin
-        wk_slot[w] <= {MLD_SLOT_W{1'b0}};
-      end
-    end else begin
-      wk_valid   <= {wk_valid[MLD_VPU_WCHK_LAT-2:0], ck_wo_row_end};
-      wk_slot[0] <= ck_wo_slot;
-      for (w = 1; w < MLD_VPU_WCHK_LAT; w = w + 1) begin
-        wk_slot[w] <= wk_slot[w-1];
-      end
-    end
-  end
-
-  wire chk_done = wk_valid[MLD_VPU_WCHK_LAT-1];
-  wire [MLD_SLOT_W-1:0] chk_slot = wk_slot[MLD_VPU_WCHK_LAT-1];
-  wire [MLD_TC_NCOLS_W-1:0] chk_ncols = ck_ncols[chk_slot*MLD_TC_NCOLS_W+:MLD_TC_NCOLS_W];
-  reg [DCOLS-1:0] chk_used;
-  reg chk_any_fail;
-  reg chk_any_dexc;
-  reg [7:0] chk_lane;
-  integer c;
-
-  always @* begin
-    chk_any_fail = 1'b0;
-    chk_any_dexc = 1'b0;
-    chk_lane = MLD_VPU_NO_LANE;
-    for (c = DCOLS - 1; c >= 0; c = c - 1) begin
-      chk_used[c] = (c < chk_ncols);
-      if (chk_used[c] && (ck_id_fail[c] || ck_ones_fail[c])) begin
-        chk_any_fail = 1'b1;
-        chk_lane = c[7:0];
-      end
-      if (chk_used[c] && ck_dexc[c]) begin
-        chk_any_dexc = 1'b1;
-      end
-    end
-  end
-
-  assign ck_chk_done = chk_done;
-  assign ck_chk_slot = chk_slot;
-  assign ck_chk_fail = chk_any_fail;
-  assign ck_chk_dexc = chk_any_dexc;
-  assign ck_chk_lane = chk_lane;
 
   // Row identity beside the lanes
   reg [MLD_SLOT_W-1:0] meta_slot_q[0:MLD_VPU_LANE_LAT-1];

@@ -17,6 +17,7 @@ module mld_vpu_win (
     wn_res,
     wn_wcheck,
     wn_loaded,
+    wn_hold,
     wn_room,
     wn_rs_count,
     wn_rs_slot,
@@ -63,6 +64,7 @@ module mld_vpu_win (
   input [MLD_SLOTS-1:0] wn_res;
   input [MLD_SLOTS-1:0] wn_wcheck;
   input [MLD_SLOTS-1:0] wn_loaded;
+  input wn_hold;
   input wn_room;
   input [RS_CNT_W-1:0] wn_rs_count;
   input [MLD_SLOT_W-1:0] wn_rs_slot;
@@ -99,7 +101,9 @@ module mld_vpu_win (
       ((wn_rs_count > claim_q) && ((claim_q != {RS_CNT_W{1'b0}}) || (wn_rs_slot == win_slot)));
   wire win_claim = feed_win_valid && vpu_win_ready && win_pixel;
   wire [MLD_SLOT_W-1:0] wo_slot;
-  assign vpu_win_ready = win_tile_ok && (gap_q == 2'd0) && (!win_pixel || (wn_room && win_claim_ok));
+  // Check taps wait while the identity walk still needs the last row's check results
+  assign vpu_win_ready = win_tile_ok && (gap_q == 2'd0) && (win_data || !wn_hold) &&
+      (!win_pixel || (wn_room && win_claim_ok));
   assign wn_fire = feed_win_valid && vpu_win_ready;
   assign wn_claim = win_claim;
   assign wn_fp = win_fp;
