@@ -4,6 +4,7 @@
 import argparse
 import random
 import struct
+from fractions import Fraction
 
 import ml_dtypes
 import numpy as np
@@ -245,21 +246,105 @@ WINDOW_PLAN = [
     ("pool", ref.FMT_E4M3, 2, 2, 0, False, False, False, 0),
     ("pool", ref.FMT_INT8, 3, 1, 1, False, False, False, 4),
     ("pool", ref.FMT_BF16, 2, 2, 0, True, False, False, 4),
+    # Rows against the identity walk, at full rate: 5 stuck data bits on the lanes named,
+    # 6 the same with an infinite input in another lane
+    ("dw", ref.FMT_INT8, 1, 1, 0, False, True, False, 0, {"width": 2, "rate": 1}),
+    ("dw", ref.FMT_INT8, 1, 1, 0, False, True, False, 0, {"width": 12, "rate": 1}),
+    ("dw", ref.FMT_BF16, 1, 1, 0, False, True, False, 0, {"width": 3, "rate": 1}),
+    ("dw", ref.FMT_INT8, 1, 1, 0, False, True, False, 5, {"width": 5, "rate": 1, "lanes": "first"}),
+    ("dw", ref.FMT_INT8, 1, 1, 0, False, True, False, 5, {"width": 5, "rate": 1, "lanes": "last"}),
+    ("dw", ref.FMT_INT8, 3, 1, 1, False, True, False, 5, {"lanes": "both"}),
+    ("dw", ref.FMT_BF16, 1, 1, 0, False, True, False, 6, {"width": 4, "rate": 1, "lanes": "last"}),
+    ("dw", ref.FMT_E4M3, 1, 1, 0, False, True, False, 5, {"width": 3, "rate": 1, "lanes": "first"}),
 ]
 
 
+def wide_to_f32(operand):
+    """FP32 pattern of a wide FP operand, the inverse of wide_fp."""
+    sign = 0x80000000 if operand & WOP_SIGN else 0
+    if operand & WOP_NAN:
+        return sign | 0x7FC00000
+    if operand & WOP_INF:
+        return sign | 0x7F800000
+    if operand & 0x800000:
+        return sign | ((((operand >> 24) & 0x1FF) - 26) << 23) | (operand & 0x7FFFFF)
+    return sign | (operand & 0x7FFFFF)
+
+
+def wide_to_int(operand):
+    return ref.to_signed(operand & 0xFFFFFF, 24)
+
+
+def lane_row_verdict(row_transfers, lane, intm, weights, tapsum, kappa, nterm, mask):
+    """Identity and ones check of one lane and row from the operands the lane takes, with a stuck mask."""
+    taps = len(weights)
+    pixels = {}
+    data = []
+    current = []
+    nonfinite = False
+    for kind, tap, plast, _, _, lanes in row_transfers:
+        operand = lanes[lane]
+        term = None
+        if not operand & WOP_SKIP:
+            operand |= mask
+            if intm:
+                term = wide_to_int(operand)
+            else:
+                term = wide_to_f32(operand)
+                if kind == WK_DATA and ref.f32_value(term)[0] != "num":
+                    nonfinite = True
+        current.append(term)
+        if plast:
+            if kind == WK_DATA:
+                data.append(current)
+            else:
+                pixels[kind] = current
+            current = []
+
+    def mac(terms, positive=False):
+        if intm:
+            return sum(x * w for x, w in zip(terms, weights) if x is not None) & 0xFFFFFFFF
+        return ref.fma_chain([(x, w, positive) if x is not None else None for x, w in zip(terms, weights)])
+
+    ys = [mac(terms) for terms in data]
+    ones = mac(pixels[WK_ONES])
+    if intm:
+        left = sum(ys) & 0xFFFFFFFF
+        return (left != mac(pixels[WK_WSUM])) or ones != tapsum, False
+    left = ref.combine4([ref.add_chain(ys[p::4]) for p in range(4)])
+    verdict = ref.identity_ok(left, mac(pixels[WK_WSUM]), mac(pixels[WK_WABS], True), kappa, nterm)
+    dexc = verdict is None or nonfinite
+    return (not dexc and not verdict) or ones != tapsum, dexc
+
+
+def stuck_weight_bits(raw, fmt, bit):
+    """Weight with a narrow operand bit stuck at one, as FP32 bits or a signed INT8 value."""
+    if fmt == ref.FMT_INT8:
+        return ref.to_signed(raw | (1 << bit), 8)
+    assert fmt == ref.FMT_BF16
+    field = (raw >> 7) & 0xFF
+    sig = (raw & 0x7F) | (0x80 if field else 0)
+    if sig >> bit & 1:
+        return element_bits(raw, fmt)
+    sign = -1 if raw >> 15 else 1
+    value = Fraction(sign * (sig | (1 << bit))) * Fraction(2) ** (max(field, 1) - 127 - 7)
+    return ref.round_f32(value)
+
+
 def make_window_tile(rng, dcols, index, slot, tag, base, plan):
-    kind, fmt, kernel, stride, pad, average, check, res, fault = plan
+    kind, fmt, kernel, stride, pad, average, check, res, fault = plan[:9]
+    options = plan[9] if len(plan) > 9 else {}
     intm = fmt == ref.FMT_INT8
     pool = kind == "pool"
     height, width = rng.randint(kernel, kernel + 3), rng.randint(kernel, kernel + 3)
+    width = options.get("width", width)
     out_h = (height + 2 * pad - kernel) // stride + 1
     out_w = (width + 2 * pad - kernel) // stride + 1
     rows = rng.randint(1, min(out_h, max(1, 24 // out_w)))
     oy0 = rng.randint(0, out_h - rows)
     taps = kernel * kernel
     place = rng.choice([0, 8, 16, 24]) if dcols < 32 else 0
-    ncols = rng.choice([dcols, dcols, rng.randint(1, dcols)])
+    ncols = dcols if "lanes" in options else rng.choice([dcols, dcols, rng.randint(1, dcols)])
     mrows = rows * out_w
     if pool:
         ofmt = fmt
@@ -286,8 +371,12 @@ def make_window_tile(rng, dcols, index, slot, tag, base, plan):
         "fmta": fmt, "fmtb": fmt, "bbase": 0 if pool else base + 0x2C00,
         "avg": average, "kh": kernel, "kw": kernel, "ow": out_w, "fault": fault,
         "fault_lane": rng.randrange(ncols) if fault else 0,
-        "fault_bit": 0, "dbase": 0,
+        "fault_bit": 0, "dbase": 0, "rate": options.get("rate", 0),
     }
+    if fault in (5, 6):
+        named = {"first": [0], "last": [ncols - 1], "both": [0, ncols - 1]}[options["lanes"]]
+        tile["fault_lane"] = sum(1 << lane for lane in named)
+        tile["fault_bit"] = 10 if intm else 20
     if fault == 1:
         tile["fault_bit"] = 6 if intm else 2
     elif fault == 2:
@@ -299,6 +388,9 @@ def make_window_tile(rng, dcols, index, slot, tag, base, plan):
     image = [[[draw_element(rng, fmt) for _ in range(width)] for _ in range(height)] for _ in range(ncols)]
     if fault == 3:
         image[rng.randrange(ncols)][rng.randrange(height)][rng.randrange(width)] = 0x7C
+    if fault == 6:
+        inf_lane = rng.choice([j for j in range(ncols) if not tile["fault_lane"] >> j & 1])
+        image[inf_lane][rng.randrange(height)][rng.randrange(width)] = 0x7F80
     weights = [[draw_element(rng, fmt) for _ in range(taps)] for _ in range(ncols)]
     params = {}
     esize = 2 if fmt == ref.FMT_BF16 else 1
@@ -330,7 +422,10 @@ def make_window_tile(rng, dcols, index, slot, tag, base, plan):
     lane_fail = None
     dexc = False
     kappa, nterm = ref.kappa_nterm(taps, out_w)
+    walked_fail = None
+    walked_dexc = False
     for oy in range(oy0, oy0 + rows):
+        row_start = len(transfers)
         sums = [[[] for _ in range(taps)] for _ in range(ncols)]
         raw_row = []
         row_nonfinite = [False] * ncols
@@ -415,11 +510,37 @@ def make_window_tile(rng, dcols, index, slot, tag, base, plan):
                     dexc = True
                 elif not verdict and lane_fail is None:
                     lane_fail = j
+            # Walk the lanes in ascending order with the stuck bits applied to their operands
+            if fault in (5, 6):
+                for j in range(ncols):
+                    mask = (1 << tile["fault_bit"]) if tile["fault_lane"] >> j & 1 else 0
+                    ws = [wbits(j, t) for t in range(taps)]
+                    tapsum = (sum(ws) & 0xFFFFFFFF) if intm else ref.add_chain(ws)
+                    failed, excepted = lane_row_verdict(transfers[row_start:], j, intm, ws, tapsum, kappa, nterm,
+                                                        mask)
+                    walked_dexc = walked_dexc or excepted
+                    if failed and walked_fail is None:
+                        walked_fail = j
         else:
             transfers[-1][3] = 1
     transfers[-1][4] = 1
     if fault:
         lane_fail = tile["fault_lane"] if fault in (1, 2, 4) else lane_fail
+    if fault in (5, 6):
+        lane_fail = walked_fail
+        dexc = walked_dexc
+
+    # A stuck weight bit is seen by the weight check only when it moves the lane's tap sum
+    tile["ones_caught"] = 0
+    if fault == 1:
+        lane = tile["fault_lane"]
+        clean = [wbits(lane, t) for t in range(taps)]
+        stuck = [stuck_weight_bits(weights[lane][t], fmt, tile["fault_bit"]) for t in range(taps)]
+        if intm:
+            tile["ones_caught"] = int(sum(stuck) & 0xFFFFFFFF != sum(clean) & 0xFFFFFFFF)
+        else:
+            ones = ref.fma_chain([(0x3F800000, w, False) for w in stuck])
+            tile["ones_caught"] = int(ones != ref.add_chain(clean))
     tile["exp_lane"] = 0xFF if lane_fail is None else lane_fail
     tile["exp_dexc"] = int(dexc)
 
@@ -522,7 +643,7 @@ def main():
             else:
                 tile, cfg, params, rows, words, expect, regions = make_tile(rng, args.dcols, index, slot, tag, base)
                 tile.update({"bbase": 0, "avg": False, "kh": 1, "kw": 1, "ow": 1, "fault": 0, "fault_lane": 0,
-                             "fault_bit": 0, "exp_lane": 0xFF, "exp_dexc": 0})
+                             "fault_bit": 0, "exp_lane": 0xFF, "exp_dexc": 0, "rate": 0, "ones_caught": 0})
                 tile["expw"] = ref.expected_writes(tile, cfg)
                 transfers = []
                 counts["gemm"] += 1
@@ -533,7 +654,7 @@ def main():
                       tile["poison_addr"], int(tile["mismatch"]), tile["expw"],
                       tile["opk"], int(tile["res"]), tile["rofs"], tile["fmta"], tile["fmtb"], tile["bbase"],
                       int(tile["avg"]), tile["kh"], tile["kw"], tile["ow"], tile["exp_lane"], tile["exp_dexc"],
-                      tile["fault"], tile["fault_lane"], tile["fault_bit"]]
+                      tile["fault"], tile["fault_lane"], tile["fault_bit"], tile["rate"], tile["ones_caught"]]
             out.write(" ".join(str(f) for f in fields) + "\n")
             out.write(f"{regions[0][0]} {regions[0][1]} {regions[1][0]} {regions[1][1]}\n")
             out.write(f"{len(params)}\n")

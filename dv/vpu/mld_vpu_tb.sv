@@ -159,7 +159,9 @@ module mld_vpu_tb;
         exp_dexc,
         fault,
         fault_lane,
-        fault_bit
+        fault_bit,
+        rate,
+        ones_caught
     ;
     int tr_kind[$];
     int tr_tap[$];
@@ -227,7 +229,7 @@ module mld_vpu_tb;
     ));
     void'($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
         t.opk,
         t.res,
         t.rofs,
@@ -242,7 +244,9 @@ module mld_vpu_tb;
         t.exp_dexc,
         t.fault,
         t.fault_lane,
-        t.fault_bit
+        t.fault_bit,
+        t.rate,
+        t.ones_caught
     ));
     void'($fscanf(fd, "%d %d %d %d", t.lo0, t.hi0, t.lo1, t.hi1));
     void'($fscanf(fd, "%d", n));
@@ -474,11 +478,50 @@ module mld_vpu_tb;
     if (rst_n && dut.chk_done) rows_checked[dut.chk_slot]++;
   end
 
+  // Check the wait of every checked row's check taps behind the identity walk
+  localparam int WALK_HOLD = DCOLS + 8;
+  int walk_last_end = -1000000;
+  int walk_shown = -1;
+  int walk_wait = 0;
+  int walk_rows = 0;
+  int walk_rows_waited = 0;
+  int walk_wait_total = 0;
+  int walk_wait_max = 0;
+  int walk_full_rate = 0;
+  int walk_wait_by_width[int];
+  int walk_rows_by_width[int];
+  int walk_width = 0;
+  always @(posedge clk) begin
+    if (rst_n && feed_win_valid && feed_win_kind != MLD_WK_DATA) begin
+      if (walk_shown < 0) walk_shown = cycle;
+      if (dut.walk_hold) walk_wait++;
+      if (feed_win_rlast && vpu_win_ready) begin
+        automatic int bound = walk_last_end + WALK_HOLD - walk_shown;
+        if (bound < 0) bound = 0;
+        if (walk_wait != bound)
+          fail($sformatf("check taps waited %0d cycles behind the walk, the bound gives %0d", walk_wait, bound));
+        walk_rows++;
+        walk_wait_total += walk_wait;
+        if (walk_wait > 0) walk_rows_waited++;
+        if (walk_wait > walk_wait_max) walk_wait_max = walk_wait;
+        if (walk_full_rate) begin
+          walk_wait_by_width[walk_width] += walk_wait;
+          walk_rows_by_width[walk_width]++;
+        end
+        walk_last_end = cycle;
+        walk_shown = -1;
+        walk_wait = 0;
+      end
+    end
+  end
+
   // Stream the window tiles of the group in issue order
   task automatic send_windows();
     foreach (group[g]) begin
       automatic tile_t t = group[g];
       if (t.opk < 2) continue;
+      walk_full_rate = t.rate;
+      walk_width = t.ow;
       if (t.fault == 1) begin
         weight_mask = '0;
         weight_mask[t.fault_bit] = 1'b1;
@@ -487,9 +530,13 @@ module mld_vpu_tb;
         data_mask = '0;
         data_mask[t.fault_bit] = 1'b1;
         stuck_data_on[t.fault_lane] = 1'b1;
+      end else if (t.fault == 5 || t.fault == 6) begin
+        data_mask = '0;
+        data_mask[t.fault_bit] = 1'b1;
+        stuck_data_on = DCOLS'(t.fault_lane);
       end
       foreach (t.tr_kind[i]) begin
-        while (($urandom % 4) == 0) begin
+        while (!t.rate && ($urandom % 4) == 0) begin
           feed_win_valid = 1'b0;
           @(negedge clk);
         end
@@ -540,6 +587,8 @@ module mld_vpu_tb;
   int stuck_weight_seen = 0;
   int stuck_data_seen = 0;
   int stream_flip_seen = 0;
+  int walked_faults = 0;
+  int stuck_weight_hidden = 0;
 
   task automatic check_group(input int first);
     int all_done;
@@ -580,7 +629,7 @@ module mld_vpu_tb;
       if (tend_dexc[t.slot] != t.exp_dexc[0])
         fail($sformatf("tile %0d: data exception %0d", first + g, tend_dexc[t.slot]));
       if (t.fault == 1) begin
-        if (id_fails[t.slot][t.fault_lane] || !ones_fails[t.slot][t.fault_lane])
+        if (id_fails[t.slot][t.fault_lane] || ones_fails[t.slot][t.fault_lane] != t.ones_caught[0])
           fail($sformatf(
                "tile %0d: stuck weight bit on lane %0d, identity %b, weight check %b",
                first + g,
@@ -588,7 +637,8 @@ module mld_vpu_tb;
                id_fails[t.slot],
                ones_fails[t.slot]
                ));
-        else stuck_weight_seen++;
+        else if (t.ones_caught) stuck_weight_seen++;
+        else stuck_weight_hidden++;
       end
       if (t.fault == 2) begin
         if (!id_fails[t.slot][t.fault_lane])
@@ -600,6 +650,11 @@ module mld_vpu_tb;
         else stuck_data_seen++;
       end
       if (t.fault == 4 && !tend_lane_ok[t.slot] && tend_lane[t.slot] == t.fault_lane[7:0]) stream_flip_seen++;
+      if ((t.fault == 5 || t.fault == 6) && t.exp_lane != 255 && tend_lane[t.slot] == t.exp_lane[7:0]) begin
+        walked_faults++;
+        $display("[vpu] tile %0d: stuck lanes %b, lane %0d reported, data exception %0d", first + g,
+                 t.fault_lane[DCOLS-1:0], tend_lane[t.slot], tend_dexc[t.slot]);
+      end
       if (t.opk == 2 && t.chken && rows_checked[t.slot] != t.mrows / t.ow)
         fail($sformatf(
              "tile %0d: %0d rows checked, expected %0d",
@@ -613,7 +668,7 @@ module mld_vpu_tb;
         fail($sformatf("tile %0d: %0d output rows", first + g, rows_seen[t.slot]));
       // A tile with a planted fault fails, so its bytes are never stored
       foreach (t.exp_addr[i]) begin
-        if (t.fault == 1 || t.fault == 2 || t.fault == 4) break;
+        if (t.fault == 1 || t.fault == 2 || t.fault >= 4) break;
         if (!wmem.exists(t.exp_addr[i]) || wmem[t.exp_addr[i]] !== t.exp_byte[i]) begin
           bad++;
           if (bad < 4)
@@ -713,7 +768,17 @@ module mld_vpu_tb;
     $display(
         "[vpu] stuck weight bits caught by the weight check only: %0d, stuck data bits caught by the identity: %0d",
         stuck_weight_seen, stuck_data_seen);
+    $display("[vpu] stuck weight bits that leave the tap sum unchanged, caught by the check lane only: %0d",
+             stuck_weight_hidden);
     $display("[vpu] stream bits flipped and caught by the stream parity: %0d", stream_flip_seen);
+    $display("[vpu] checked rows %0d, %0d of them waited for the walk, %0d cycles in all, at most %0d (bound %0d)",
+             walk_rows, walk_rows_waited, walk_wait_total, walk_wait_max, WALK_HOLD - 1);
+    foreach (walk_rows_by_width[w])
+      $display("[vpu] full-rate rows of width %0d: %0d rows, %0d cycles of walk wait", w, walk_rows_by_width[w],
+               walk_wait_by_width[w]);
+    if (walk_rows_waited == 0) fail("no checked row waited for the walk");
+    if (walk_wait_max > WALK_HOLD - 1) fail("a row waited longer than the walk bound");
+    if (walked_faults == 0) fail("no stuck lane on the walk ran");
     if (stuck_weight_seen == 0 || stuck_data_seen == 0) fail("a stuck-at case did not run");
     if (stream_flip_seen == 0) fail("no stream parity case ran");
     $display("[vpu] tile-end shadow or duplicated valids differ in %0d cycles", shadow_mismatches);
