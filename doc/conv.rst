@@ -193,6 +193,12 @@ The difference and the threshold are evaluated exactly. An FP check whose
 sides or magnitude are NaN or infinite, or whose row read a NaN or an
 infinity, is not evaluable and gives a data exception.
 
+mld_vpu checks the lanes of a row one after the other in ascending lane
+order, so the row's verdict comes ``DCOLS + 22`` cycles after its last tap.
+The check pixels of the next checked row are taken no earlier than
+``DCOLS + 8`` cycles after that tap, and a row whose data taps are fewer
+waits the difference (doc/vpu.rst, Depthwise checks).
+
 A stuck weight input in one lane corrupts the data pixels and the window-sum
 pixel alike, so the identity still holds. Every row therefore also sends a
 pixel of ones through every lane, and the lane's result, the sum of its

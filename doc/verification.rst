@@ -914,10 +914,15 @@ its id and follows its statement with the same operator change.
 History of the table
 ~~~~~~~~~~~~~~~~~~~~
 
-One row has left the table. M22 changed the index of the magnitude row word
+Three rows have left the table. M22 changed the index of the magnitude row word
 that the dump captured at the start of a dump. The dump now captures each
 column as the tile-end walk checks it, with one index for both words, so the
-drawn line is gone. No row has had its operator or its operand changed. The
+drawn line is gone. M34 (reset value of ``upd_nf``) and M36 (loop bound of
+the partial sum copy) left it when the row-end work of the depthwise window
+checks moved from mld_vpu_wchk into the shared walk (doc/vpu.rst, Depthwise
+checks). ``upd_nf`` is now a data pipeline without a reset, and the copy loop
+is gone, so neither line remains. Their earlier results are kept in the
+tables below. No row has had its operator or its operand changed. The
 rows below moved with their statements. Each of them still
 holds its first fault on the line that now does the same job.
 

@@ -32,7 +32,7 @@ Structure
    * - mld_vpu_lanes
      - the ``DCOLS + 1`` lanes with their window MACs and the ``DCOLS`` window checks
    * - mld_vpu_rchk
-     - row identity beside the lanes, check lane compare, window MAC compare and identity check results
+     - row identity beside the lanes, check lane compare and window MAC compare
    * - mld_vpu_ibuf
      - input buffer of ``MLD_VPU_CREDITS = 2*L*ROWS + 64`` rows
    * - mld_vpu_param
@@ -46,7 +46,9 @@ Structure
    * - mld_vpu_wmac
      - window MAC of one lane (multiply-add chain, maximum, average), ``DCOLS + 1`` instances
    * - mld_vpu_wchk
-     - depthwise identity and weight check of one lane, ``DCOLS`` instances
+     - partial sums of one lane for the depthwise identity, its row snapshot and check results, ``DCOLS`` instances
+   * - mld_vpu_wwalk
+     - the shared row end of the depthwise checks, walked one lane per cycle
    * - mld_vpu_wpar
      - parity check of the window stream, one bit per lane
    * - mld_vpu_lane
@@ -62,7 +64,7 @@ Structure
 
 The window MACs reuse the array's fused multiply-add (mld_pea_fma) and the
 identity check reuses the checker's threshold comparator (mld_chk_cmp), so
-the unit test builds those files as well. mld_vpu_fadd is the accumulator's
+the walk builds those files as well. mld_vpu_fadd is the accumulator's
 adder with one more register stage between the alignment and the add. The lane
 constants and FP helper functions are in ``rtl/include/mld_vpu_lane.vh``.
 
@@ -216,7 +218,8 @@ taken when ``feed_win_valid`` and ``vpu_win_ready`` are both high.
 ``vpu_win_ready`` is low until the tile's parameters and weights are in (a
 pooling tile needs neither), and on the last tap of a data pixel it also
 waits for room in the result queue and, with a residual, for the pixel's
-residual row.
+residual row. A tap of a check pixel also waits for the identity walk of the
+row before it (Depthwise checks).
 
 .. list-table::
    :header-rows: 1
@@ -264,16 +267,73 @@ expected result of the ones pixel.
 Depthwise checks
 ----------------
 
-For a depthwise tile with check rows every lane checks every output row.
-The raw pixel results are added into four partial sums by ``ox mod 4``
-(mld_vpu_fadd, three cycles, so a partial sum is updated at most every four
-cycles), which start again after every row. At the row's
-end the partial sums are combined as ``(S0 + S1) + (S2 + S3)`` and compared
-with the window-sum pixel's result in mld_chk_cmp, using the absolute-sum
-pixel's result as the magnitude and ``kappa_dw`` and ``n_dw`` of the tile.
-The ones pixel's result must equal the tap sum bit for bit. The verdict of a
-row arrives ``MLD_VPU_WCHK_LAT = 14`` cycles after its last tap leaves the
-MACs, and the tile end waits for the verdicts of all its rows.
+For a depthwise tile with check rows every lane checks every output row. The
+work is split between the lanes, which keep what runs at the pixel rate, and
+one walk (mld_vpu_wwalk) that does the row-end work for all of them, one lane
+per cycle in ascending lane order.
+
+Each lane (mld_vpu_wchk) adds the raw pixel results into four partial sums
+by ``ox mod 4`` in mld_vpu_fadd (three cycles, so a partial sum is updated at
+most every four cycles). They start again after every row, with a
+non-finite flag each. The lane keeps the window-sum pixel's result (right
+side) and the absolute-sum pixel's result (magnitude) as they arrive, and
+compares the ones pixel's result with the tap sum at once, keeping one bit.
+Two cycles after the row's last check pixel leaves the MACs, when the last
+partial update has landed, every lane copies its four partial sums into a
+chain register, and the flags of the partial sums the row reached into one
+non-finite bit.
+
+The chain registers pass their contents one lane down every cycle, so lane
+``c`` reaches lane 0 ``c + 1`` cycles after the snapshot, and the walk takes
+it from there. The walk combines the partial sums as ``(S0 + S1) + (S2 +
+S3)``, a partial sum that no pixel of the row reached counting as zero,
+and compares the left side with the lane's right side in mld_chk_cmp, using
+the magnitude and ``kappa_dw`` and ``n_dw`` of the tile. The check results of
+the lanes move one lane down after each comparison, so every lane meets its
+left side. An INT row must match exactly. The walk collects the row's
+verdict from the tile's ``NCOLS`` lanes, the first failing lane of the walk
+being the lowest one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycles after the row's last tap is taken
+   * - last check pixel leaves the MACs
+     - ``MLD_VPU_WMAC_LAT`` (8)
+   * - snapshot into the chain
+     - 10
+   * - lane ``c`` compared
+     - ``c + 17``
+   * - row verdict to the tile table
+     - ``DCOLS + 22`` (54 at full size, 30 at the reduced size)
+
+The tile end waits for the verdicts of all its rows, so no byte of a failing
+tile is stored. The lanes keep a row's check results until the walk has
+compared the last lane. The first check-pixel tap of the next checked row
+is therefore taken at least ``DCOLS + 8`` cycles after the last tap of the row
+before it (40 at full size, 16 at the reduced size), and ``vpu_win_ready``
+stays low for it until then. Data taps never wait for the walk. A row whose
+data taps take fewer cycles than that waits the difference, once per row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row, full size, taps at full rate
+     - Cycles from the row's first data tap to its first check tap
+     - Wait for the walk per row
+   * - 1x1 INT8, ``OW`` 30, 34, 38, with the window sums ready at once
+     - 30, 34, 38
+     - 9, 5, 1
+   * - 1x1 INT8, ``OW`` 30, 34, 38, with the 14-cycle wait for the window sums (doc/feed.rst)
+     - 44, 48, 52
+     - 0
+   * - 3x3 INT8, ``OW`` 30 or more
+     - 270 or more
+     - 0
+   * - any FP row with ``OW`` of 13 or more
+     - 39 or more
+     - 0
 
 .. list-table::
    :header-rows: 1
@@ -289,7 +349,15 @@ MACs, and the tile end waits for the verdicts of all its rows.
 
 Only the tile's ``NCOLS`` lanes count. A stuck weight input corrupts the data
 and window-sum pixels alike and passes the identity, so only the weight
-check catches it. A stuck data input fails the identity.
+check catches it, and only when it changes the lane's sum of taps. A stuck
+data input fails the identity.
+
+The bound checker asserts that the walk has taken the last lane of a row
+before the next snapshot, that the chain is empty when a snapshot enters it,
+that no partial update lands in the snapshot cycle, that no check result is
+loaded while the walk still needs the lanes' check results, that every
+checked row gets its verdict, and that no check tap is taken within
+``DCOLS + 8`` cycles of the last tap of a checked row.
 
 Stream parity
 -------------
@@ -472,13 +540,14 @@ Ports added for window tiles
 Verification
 ------------
 
-``make test-vpu_unit`` generates 200 tiles with dv/vpu/gen_vpu_cases.py.
+``make test-vpu_unit`` generates 220 tiles with dv/vpu/gen_vpu_cases.py.
 Their expected bytes come from dv/vpu/vpu_ref.py, which was written from
 doc/vpu.rst and doc/conv.rst (NumPy FP32 arithmetic, ml_dtypes conversions,
 exact rational arithmetic for the fused multiply-add chains and the
-identity threshold). 148 tiles are GEMM tiles (50 of them with a residual in
-every output format) and 52 are window tiles. The testbench streams the
-window taps with random gaps, models both scratchpad ports with random
+identity threshold). 152 tiles are GEMM tiles (44 of them with a residual in
+every output format) and 68 are window tiles. The testbench streams the
+window taps with random gaps (the 1x1 depthwise tiles of the walk cases at
+full rate), models both scratchpad ports with random
 backpressure and read latency, and stops with a failure after 2,000,000
 cycles. It checks the following for every tile.
 
@@ -496,9 +565,15 @@ cycles. It checks the following for every tile.
    * - depthwise row that reads an infinity
      - ``vpu_tend_dexc`` set as the reference predicts
    * - stuck-at-1 bit forced on one lane's weight input (``u_wmac.weight_in``)
-     - tile fails with that lane, the identity passes and the weight check fails (4 tiles)
+     - tile fails with that lane and the identity passes (4 tiles). The weight check fails in the 3 tiles where the reference finds that the stuck bit changes the lane's tap sum. In the fourth the changes cancel and only the check lane catches the fault
    * - stuck-at-1 bit forced on one lane's data input (``u_wmac.data_in``)
      - tile fails with that lane, the identity fails (4 tiles)
+   * - stuck-at-1 data bit on lane 0, on the last lane, or on both, in 1x1 INT8 and E4M3 rows at full rate and 3x3 INT8 rows
+     - tile fails with the lowest failing lane of the first failing row, as the reference predicts from the stuck operands (8 tiles)
+   * - an infinite input in one lane while a stuck data bit fails the last lane, 1x1 BF16
+     - ``vpu_tend_dexc`` set and the last lane reported (2 tiles)
+   * - wait of every checked row's check taps behind the walk
+     - equal to ``DCOLS + 8`` less the cycles since the last tap of the row before, or zero. 9 of 88 checked rows waited, at most 13 cycles of the bound 15. At full rate, 1x1 INT8 rows of width 2 waited 13 cycles and rows of width 12 none
    * - all 4096 bytes of every dump record, zeros included
      - pass, some with ``DBASE`` beyond the images
    * - no byte written outside the tile's images and dump record
@@ -514,7 +589,8 @@ cycles. It checks the following for every tile.
    * - poisoned parameter or residual word
      - ``vpu_tend_poison`` set on exactly those tiles
 
-The bound checker also asserts that window taps hold until taken, that FP
+The bound checker also asserts the rules of the identity walk (Depthwise
+checks), that window taps hold until taken, that FP
 taps keep their three-cycle spacing, that buffer rows and window pixels
 never enter the lanes together, that a residual row leaves the queue only
 for its own tile, that every read response has a recorded client, and that

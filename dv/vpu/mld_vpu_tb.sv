@@ -123,7 +123,7 @@ module mld_vpu_tb;
 
   // Follow the tile ends with the mld_saf shadow and compare the duplicated valids, as the engine does
   logic tend_mismatch;
-  int shadow_mismatches = 0;
+  int   shadow_mismatches = 0;
 
   mld_saf_sh_tend u_tend_shadow (
       .clk           (clk),
@@ -499,7 +499,9 @@ module mld_vpu_tb;
         automatic int bound = walk_last_end + WALK_HOLD - walk_shown;
         if (bound < 0) bound = 0;
         if (walk_wait != bound)
-          fail($sformatf("check taps waited %0d cycles behind the walk, the bound gives %0d", walk_wait, bound));
+          fail($sformatf(
+               "check taps waited %0d cycles behind the walk, the bound gives %0d", walk_wait, bound
+               ));
         walk_rows++;
         walk_wait_total += walk_wait;
         if (walk_wait > 0) walk_rows_waited++;
@@ -649,11 +651,12 @@ module mld_vpu_tb;
                ));
         else stuck_data_seen++;
       end
-      if (t.fault == 4 && !tend_lane_ok[t.slot] && tend_lane[t.slot] == t.fault_lane[7:0]) stream_flip_seen++;
+      if (t.fault == 4 && !tend_lane_ok[t.slot] && tend_lane[t.slot] == t.fault_lane[7:0])
+        stream_flip_seen++;
       if ((t.fault == 5 || t.fault == 6) && t.exp_lane != 255 && tend_lane[t.slot] == t.exp_lane[7:0]) begin
         walked_faults++;
-        $display("[vpu] tile %0d: stuck lanes %b, lane %0d reported, data exception %0d", first + g,
-                 t.fault_lane[DCOLS-1:0], tend_lane[t.slot], tend_dexc[t.slot]);
+        $display("[vpu] tile %0d: stuck lanes %b, lane %0d reported, data exception %0d",
+                 first + g, t.fault_lane[DCOLS-1:0], tend_lane[t.slot], tend_dexc[t.slot]);
       end
       if (t.opk == 2 && t.chken && rows_checked[t.slot] != t.mrows / t.ow)
         fail($sformatf(
@@ -768,14 +771,20 @@ module mld_vpu_tb;
     $display(
         "[vpu] stuck weight bits caught by the weight check only: %0d, stuck data bits caught by the identity: %0d",
         stuck_weight_seen, stuck_data_seen);
-    $display("[vpu] stuck weight bits that leave the tap sum unchanged, caught by the check lane only: %0d",
-             stuck_weight_hidden);
+    $display(
+        "[vpu] stuck weight bits that leave the tap sum unchanged, caught by the check lane only: %0d",
+        stuck_weight_hidden);
     $display("[vpu] stream bits flipped and caught by the stream parity: %0d", stream_flip_seen);
-    $display("[vpu] checked rows %0d, %0d of them waited for the walk, %0d cycles in all, at most %0d (bound %0d)",
-             walk_rows, walk_rows_waited, walk_wait_total, walk_wait_max, WALK_HOLD - 1);
+    $display(
+        "[vpu] checked rows %0d, %0d of them waited for the walk, %0d cycles in all, at most %0d (bound %0d)",
+        walk_rows, walk_rows_waited, walk_wait_total, walk_wait_max, WALK_HOLD - 1);
     foreach (walk_rows_by_width[w])
-      $display("[vpu] full-rate rows of width %0d: %0d rows, %0d cycles of walk wait", w, walk_rows_by_width[w],
-               walk_wait_by_width[w]);
+    $display(
+        "[vpu] full-rate rows of width %0d: %0d rows, %0d cycles of walk wait",
+        w,
+        walk_rows_by_width[w],
+        walk_wait_by_width[w]
+    );
     if (walk_rows_waited == 0) fail("no checked row waited for the walk");
     if (walk_wait_max > WALK_HOLD - 1) fail("a row waited longer than the walk bound");
     if (walked_faults == 0) fail("no stuck lane on the walk ran");

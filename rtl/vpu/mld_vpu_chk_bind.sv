@@ -51,6 +51,7 @@ module mld_vpu_chk #(
     input logic [5:0] walk_hold_count,
     input logic walk_row_end,
     input logic walk_snap,
+    input logic chain_empty,
     input logic [3:0] walk_write,
     input logic walk_front_busy,
     input logic walk_front_last,
@@ -148,6 +149,10 @@ module mld_vpu_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) walk_snap |-> !walk_front_busy || walk_front_last)
   else $error("identity walk cut short by the next row's snapshot");
 
+  // The chain is empty when a snapshot is merged into it
+  assert property (@(posedge clk) disable iff (!rst_n) walk_snap |-> chain_empty)
+  else $error("snapshot merged into a chain that still holds a row");
+
   // Every partial update of a row lands before its snapshot
   assert property (@(posedge clk) disable iff (!rst_n) walk_snap |-> walk_write == 4'd0)
   else $error("partial sum written in the snapshot cycle");
@@ -242,6 +247,7 @@ bind mld_vpu mld_vpu_chk #(
     .walk_hold_count(6'(u_wwalk.hold_q)),
     .walk_row_end(wo_row_end),
     .walk_snap(wc_snap),
+    .chain_empty(u_lanes.chain_part == '0),
     .walk_write(wc_write),
     .walk_front_busy(u_wwalk.front_busy_q),
     .walk_front_last(u_wwalk.front_last),

@@ -75,9 +75,7 @@ module mld_vpu_wchk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       part_nf_q <= {PARTS{1'b0}};
-      upd_nf <= {UPDATE{1'b0}};
     end else begin
-      upd_nf <= {upd_nf[UPDATE-2:0], wc_nonfinite || (!wc_fresh && part_nf_q[wc_part])};
       for (p = 0; p < PARTS; p = p + 1) begin
         if (wc_write[p]) begin
           part_nf_q[p] <= upd_nf[UPDATE-1];
@@ -87,6 +85,7 @@ module mld_vpu_wchk (
   end
 
   always @(posedge clk) begin
+    upd_nf <= {upd_nf[UPDATE-2:0], wc_nonfinite || (!wc_fresh && part_nf_q[wc_part])};
     for (p = 0; p < PARTS; p = p + 1) begin
       if (wc_write[p]) begin
         part_q[p] <= part_sum;
@@ -95,14 +94,11 @@ module mld_vpu_wchk (
   end
 
   // Copy the partial sums at the snapshot, then pass them one lane down every cycle
+  // The snapshot is merged with an OR, because the chain has shifted zeros into every lane since the last walk.
   reg [PARTS*32-1:0] chain_part_q;
 
   always @(posedge clk) begin
-    if (wc_snap) begin
-      chain_part_q <= {part_q[3], part_q[2], part_q[1], part_q[0]};
-    end else begin
-      chain_part_q <= wc_next_part;
-    end
+    chain_part_q <= ({part_q[3], part_q[2], part_q[1], part_q[0]} & {(PARTS * 32) {wc_snap}}) | wc_next_part;
   end
 
   // Hold the check pixel results until the walk shifts them out

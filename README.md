@@ -164,7 +164,7 @@ Data corruption and targets missed:
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 
 Planted test bugs (table in `dv/mutants/mutants.tsv`):
-- The table holds 63 rows. M22 left it because its line is gone, M47 to M50 were drawn from the tile-end walk group, and M51 to M64 were chosen by hand on the non-finite rule of the checker, M56 on three lines (doc/verification.rst). The whole `make mutants` run of `.ci/run` on commit `bc6054db4c37` ended with 57 killed, 5 proven equivalent and M50 as the listed survivor. Six of M51 to M64 survived chk_unit until five cases were added to it. An earlier run on a machine loaded about three times over failed because two proofs and two feed_win rows ran past the 300 s limit they then had, and both limits are now 600 s.
+- The table holds 61 rows. M22, M34 and M36 left it because their lines are gone, M47 to M50 were drawn from the tile-end walk group, and M51 to M64 were chosen by hand on the non-finite rule of the checker, M56 on three lines (doc/verification.rst). The whole `make mutants` run of `.ci/run` on commit `bc6054db4c37` ended with 57 killed, 5 proven equivalent and M50 as the listed survivor. Six of M51 to M64 survived chk_unit until five cases were added to it. An earlier run on a machine loaded about three times over failed because two proofs and two feed_win rows ran past the 300 s limit they then had, and both limits are now 600 s.
 - `mutant:M50`: the reset value of `mrows_q` in mld_chk_dump set to all ones. It changes only `chk_dump_data` while `chk_dump_valid` is low, between reset and the first dump. The specification defines the dump words only on the cycles of `chk_dump_valid` (doc/chk.rst, Checksum dump), so no test can require a value there, and it survives. It cannot be proven equivalent, because the port value differs.
 - `mutant:M31`: the column loop bound of mld_feed_win.v changed from `<` to `<=`. feed_win passes with it, and its equivalence proof is undecided, so it is listed. Since the read data queue of mld_feed_win moved into mld_fifo_ram, the miter proof (dprove) ran past its 600 s limit on a quiet machine (619 s), eqy (k-induction of depth 2) fails its base case in 70 s on the loop variable `column`, which the change is bound to leave different (`python3 scripts/mutants_eqy.py --method eqy M31`), and eqy with `column`, `narrow` and `wide` left unmatched was stopped after 300 s without a result. The row was proven by the miter in 71 s before that change.
 - A checker whose non-finite rule locates too much is caught at the top level only with a stuck bit. top_nonfinite_fault kills M51 (row magnitude condition removed) with its row magnitude case, M53 (`cse_wabs` condition removed) with its `cse_wabs` case, M56 (every non-finite value located) with all three cases that must end as data exceptions, and M55 (none located) with its located case. No other top-level test has been run against those rows. Without a fault the magnitudes of a tile bound its values, so only a rule that drops every magnitude condition (M56) can locate a fault-free non-finite value. top_nonfinite_data, written for that rule, was not run against any row. The `cse_wabs` case reaches the limit only at exactly 2^127, through the upward sum of mld_cse against the round-to-nearest sum of the array. The `scripts/mutants_run.py` builds of these runs were stopped by the out-of-memory killer, so the rows were built by hand in copies (doc/verification.rst).
@@ -175,6 +175,8 @@ Features not built or simplified:
 - Depthwise convolution and pooling windows are limited to 3x3 (the specification's limit). FP depthwise convolution and FP average pooling take one tap every three cycles, and a depthwise row with check rows waits 14 cycles (1x1) to 27 cycles (3x3) while mld_cse combines the window sums. The depthwise weight store (18,432 flops at full size) and the window sums (73,728 flops) stay in flops, because they take three to four accesses per cycle and single-port macros of the same function are larger (doc/implementation.rst).
 - Scratchpad ECC corrections, scrubber reads included, are counted for the job whose tag owns the scratchpad half, so a correction of a word outside a running job's buffers still counts in that job's record. The model does not predict corrections, so top_count_jobs checks the scratchpad case only as at least one in the job with the flipped word and none in the other.
 - The window stream parity misses an even number of flipped bits in one lane operand.
+- The depthwise weight check misses a stuck weight bit whose changes cancel in the lane's sum of taps. In `test-vpu_unit` one of the four stuck weight tiles is such a case (two taps moved by +2^-6 and -2^-6), and only the check lane catches it, on the pixels it repeats for that lane.
+- A checked depthwise row whose data taps take fewer than `DCOLS + 8` cycles (40 at the full size) waits the difference before its check pixels, because the lanes keep only one row's check results for the shared identity walk (doc/vpu.rst, Depthwise checks). At the full size a 1x1 INT8 row waits 39 - `OW` cycles when its window sums are ready at once, and none behind the present 14-cycle wait of mld_cse. The top-level cycle counts of whole layers were not measured.
 - The checker shadow does not compare the column roles, error bound or term count of a slot, and the post-processor shadow does not compare the output format, clip bounds, flags or failing lane of a slot.
 - The duplicates of the combinational scratchpad request valids and of `feed_cse_win_valid` are second copies of their requesters' valid terms; no netlist check shows that synthesis keeps them apart from the primaries.
 - The drain count of an aborted tag (codes 0x04 to 0x07) ends when a new job of the same tag starts its load, so a tile still held at that point is not reported. A stalled drain is reported at a fixed bound from the abort, 167,936 cycles in the reduced build (368,640 at the full size), which is long against a job because it covers the largest legal job's tag hold twice.
