@@ -1032,6 +1032,14 @@ infinities, not NaNs. Every row names chk_unit, which catches each of them.
 The draw script now numbers a new row past the highest id in the table,
 because M22 left it and M56 takes three lines.
 
+M65 and M66 were chosen by hand on the depthwise identity walk of
+mld_vpu_wwalk.v. M65 lets every failing lane of a row overwrite the
+reported lane, so the walk reports the last failing lane before the last
+one, and M66 loads the hold of the check taps one cycle short. Both name
+vpu_unit, which kills them with its case of two stuck lanes and with its
+check of every checked row's wait (``python3 scripts/mutants_run.py M65
+M66``).
+
 .. list-table::
    :header-rows: 1
 

@@ -63,8 +63,8 @@ Structure
      - checksum dump record
 
 The window MACs reuse the array's fused multiply-add (mld_pea_fma) and the
-identity check reuses the checker's threshold comparator (mld_chk_cmp), so
-the walk builds those files as well. mld_vpu_fadd is the accumulator's
+identity walk reuses the checker's threshold comparator (mld_chk_cmp), so
+the unit test builds those files as well. mld_vpu_fadd is the accumulator's
 adder with one more register stage between the alignment and the add. The lane
 constants and FP helper functions are in ``rtl/include/mld_vpu_lane.vh``.
 
@@ -540,12 +540,12 @@ Ports added for window tiles
 Verification
 ------------
 
-``make test-vpu_unit`` generates 220 tiles with dv/vpu/gen_vpu_cases.py.
+``make test-vpu_unit`` generates 240 tiles with dv/vpu/gen_vpu_cases.py.
 Their expected bytes come from dv/vpu/vpu_ref.py, which was written from
 doc/vpu.rst and doc/conv.rst (NumPy FP32 arithmetic, ml_dtypes conversions,
 exact rational arithmetic for the fused multiply-add chains and the
-identity threshold). 152 tiles are GEMM tiles (44 of them with a residual in
-every output format) and 68 are window tiles. The testbench streams the
+identity threshold). 170 tiles are GEMM tiles (51 of them with a residual in
+every output format) and 70 are window tiles. The testbench streams the
 window taps with random gaps (the 1x1 depthwise tiles of the walk cases at
 full rate), models both scratchpad ports with random
 backpressure and read latency, and stops with a failure after 2,000,000
@@ -568,12 +568,12 @@ cycles. It checks the following for every tile.
      - tile fails with that lane and the identity passes (4 tiles). The weight check fails in the 3 tiles where the reference finds that the stuck bit changes the lane's tap sum. In the fourth the changes cancel and only the check lane catches the fault
    * - stuck-at-1 bit forced on one lane's data input (``u_wmac.data_in``)
      - tile fails with that lane, the identity fails (4 tiles)
-   * - stuck-at-1 data bit on lane 0, on the last lane, or on both, in 1x1 INT8 and E4M3 rows at full rate and 3x3 INT8 rows
-     - tile fails with the lowest failing lane of the first failing row, as the reference predicts from the stuck operands (8 tiles)
+   * - stuck-at-1 data bit on lane 0, on the last lane, on both, or on lanes 5 and 6, in 1x1 INT8 and E4M3 rows at full rate and 3x3 INT8 rows
+     - tile fails with the lowest failing lane of the first failing row, as the reference predicts from the stuck operands (10 tiles). A tile with two stuck lanes has fewer pixels than the higher lane's number, so the check lane cannot report that lane ahead of the walk
    * - an infinite input in one lane while a stuck data bit fails the last lane, 1x1 BF16
      - ``vpu_tend_dexc`` set and the last lane reported (2 tiles)
    * - wait of every checked row's check taps behind the walk
-     - equal to ``DCOLS + 8`` less the cycles since the last tap of the row before, or zero. 9 of 88 checked rows waited, at most 13 cycles of the bound 15. At full rate, 1x1 INT8 rows of width 2 waited 13 cycles and rows of width 12 none
+     - equal to ``DCOLS + 8`` less the cycles since the last tap of the row before, or zero. 13 of 92 checked rows waited, 119 cycles in all and at most 13 of the bound 15. At full rate a 1x1 INT8 row of width 2 that follows another row waited 13 cycles, as ``DCOLS + 7 - OW`` gives, and rows of width 12 did not wait
    * - all 4096 bytes of every dump record, zeros included
      - pass, some with ``DBASE`` beyond the images
    * - no byte written outside the tile's images and dump record

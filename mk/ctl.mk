@@ -8,7 +8,7 @@ TESTS += vpu_unit
 test-vpu_unit:
 	@scripts/run_test.sh vpu_unit bash -c "set -e; mkdir -p $(CTL_BUILD)/vpu && \
 	  echo '[vpu] generating cases' && \
-	  python3 dv/vpu/gen_vpu_cases.py --dcols 8 --tiles 220 --seed 7 --out $(CTL_BUILD)/vpu/cases.txt && \
+	  python3 dv/vpu/gen_vpu_cases.py --dcols 8 --tiles 240 --seed 7 --out $(CTL_BUILD)/vpu/cases.txt && \
 	  echo '[vpu] building' && \
 	  $(VERILATOR) $(VTBFLAGS) --Mdir $(CTL_BUILD)/vpu/obj --top-module mld_vpu_tb \
 	    rtl/common/mld_fifo.v rtl/common/mld_ram_sp.v rtl/pea/mld_pea_fma.v \

@@ -247,15 +247,19 @@ WINDOW_PLAN = [
     ("pool", ref.FMT_INT8, 3, 1, 1, False, False, False, 4),
     ("pool", ref.FMT_BF16, 2, 2, 0, True, False, False, 4),
     # Rows against the identity walk, at full rate: 5 stuck data bits on the lanes named,
-    # 6 the same with an infinite input in another lane
+    # 6 the same with an infinite input in another lane. A tile with two stuck lanes has fewer
+    # pixels than the higher lane's number, so the check lane repeats only the lower one and
+    # cannot report a lane ahead of the walk.
     ("dw", ref.FMT_INT8, 1, 1, 0, False, True, False, 0, {"width": 2, "rate": 1}),
     ("dw", ref.FMT_INT8, 1, 1, 0, False, True, False, 0, {"width": 12, "rate": 1}),
     ("dw", ref.FMT_BF16, 1, 1, 0, False, True, False, 0, {"width": 3, "rate": 1}),
     ("dw", ref.FMT_INT8, 1, 1, 0, False, True, False, 5, {"width": 5, "rate": 1, "lanes": "first"}),
     ("dw", ref.FMT_INT8, 1, 1, 0, False, True, False, 5, {"width": 5, "rate": 1, "lanes": "last"}),
-    ("dw", ref.FMT_INT8, 3, 1, 1, False, True, False, 5, {"lanes": "both"}),
+    ("dw", ref.FMT_INT8, 3, 1, 1, False, True, False, 5, {"width": 3, "height": 3, "rows": 2, "lanes": "both"}),
     ("dw", ref.FMT_BF16, 1, 1, 0, False, True, False, 6, {"width": 4, "rate": 1, "lanes": "last"}),
     ("dw", ref.FMT_E4M3, 1, 1, 0, False, True, False, 5, {"width": 3, "rate": 1, "lanes": "first"}),
+    ("dw", ref.FMT_INT8, 1, 1, 0, False, True, False, 5, {"width": 2, "height": 2, "rows": 2, "rate": 1,
+                                                           "lanes": "two"}),
 ]
 
 
@@ -338,9 +342,11 @@ def make_window_tile(rng, dcols, index, slot, tag, base, plan):
     pool = kind == "pool"
     height, width = rng.randint(kernel, kernel + 3), rng.randint(kernel, kernel + 3)
     width = options.get("width", width)
+    height = options.get("height", height)
     out_h = (height + 2 * pad - kernel) // stride + 1
     out_w = (width + 2 * pad - kernel) // stride + 1
     rows = rng.randint(1, min(out_h, max(1, 24 // out_w)))
+    rows = min(out_h, options.get("rows", rows))
     oy0 = rng.randint(0, out_h - rows)
     taps = kernel * kernel
     place = rng.choice([0, 8, 16, 24]) if dcols < 32 else 0
@@ -374,7 +380,8 @@ def make_window_tile(rng, dcols, index, slot, tag, base, plan):
         "fault_bit": 0, "dbase": 0, "rate": options.get("rate", 0),
     }
     if fault in (5, 6):
-        named = {"first": [0], "last": [ncols - 1], "both": [0, ncols - 1]}[options["lanes"]]
+        named = {"first": [0], "last": [ncols - 1], "both": [0, ncols - 1], "two": [ncols - 3, ncols - 2]}
+        named = named[options["lanes"]]
         tile["fault_lane"] = sum(1 << lane for lane in named)
         tile["fault_bit"] = 10 if intm else 20
     if fault == 1:

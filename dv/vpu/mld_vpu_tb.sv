@@ -524,6 +524,8 @@ module mld_vpu_tb;
       if (t.opk < 2) continue;
       walk_full_rate = t.rate;
       walk_width = t.ow;
+      // Let the force loops of the last tile's faults rearm before this tile's faults are set
+      if (t.fault != 0) @(negedge clk);
       if (t.fault == 1) begin
         weight_mask = '0;
         weight_mask[t.fault_bit] = 1'b1;
