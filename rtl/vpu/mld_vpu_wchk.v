@@ -63,6 +63,7 @@ module mld_vpu_wchk (
   reg [UPDATE-1:0] upd_nf;
   wire [31:0] part_sum;
   integer p;
+  integer q;
 
   mld_vpu_fadd u_part (
       .clk(clk),
@@ -86,9 +87,9 @@ module mld_vpu_wchk (
 
   always @(posedge clk) begin
     upd_nf <= {upd_nf[UPDATE-2:0], wc_nonfinite || (!wc_fresh && part_nf_q[wc_part])};
-    for (p = 0; p < PARTS; p = p + 1) begin
-      if (wc_write[p]) begin
-        part_q[p] <= part_sum;
+    for (q = 0; q < PARTS; q = q + 1) begin
+      if (wc_write[q]) begin
+        part_q[q] <= part_sum;
       end
     end
   end

@@ -291,6 +291,7 @@ module mld_vpu_wwalk (
   reg [MLD_CHK_CMP_LAT-1:0] res_int_fail;
   reg [MLD_CHK_CMP_LAT-1:0] res_used;
   reg [MLD_SLOT_W-1:0] res_slot[0:MLD_CHK_CMP_LAT-1];
+  integer r;
 
   always @(posedge clk) begin
     res_fp <= {res_fp[MLD_CHK_CMP_LAT-2:0], row_fp_q};
@@ -299,8 +300,8 @@ module mld_vpu_wwalk (
     res_int_fail <= {res_int_fail[MLD_CHK_CMP_LAT-2:0], left_sum != ww_head_right};
     res_used <= {res_used[MLD_CHK_CMP_LAT-2:0], tag_used[COMBINE-1]};
     res_slot[0] <= tag_slot[COMBINE-1];
-    for (k = 1; k < MLD_CHK_CMP_LAT; k = k + 1) begin
-      res_slot[k] <= res_slot[k-1];
+    for (r = 1; r < MLD_CHK_CMP_LAT; r = r + 1) begin
+      res_slot[r] <= res_slot[r-1];
     end
   end
 
