@@ -621,19 +621,49 @@ in ``syn/``, for example
      - 7,822
      - +379 ps
      - alignment shift of the FP product in mld_pea_fma
-   * - mld_vpu_wchk
-     - 17,842
-     - +490 ps
-     - exponent gap into the difference of the reused mld_chk_cmp
    * - mld_vpu_lane
      - 19,822
      - +661 ps
      - FP packing into the output register
 
-Earlier runs of mld_vpu_wchk (-62 ps) and mld_vpu_lane (-20 ps) mapped
-without the port drive and flop load. The lane's failing path started at the
-rounding amount of stage 6, a single flop that drives every shifter of stage
-7a, and spent 1.3 ns in its unbuffered fanout. The checker's failing path was
-the threshold add inside mld_chk_cmp, which has since been split over two
-stages, and mld_vpu_wchk meets timing with +205 ps even without the port
-drive and flop load. The latencies of both modules are unchanged.
+An earlier run of mld_vpu_lane (-20 ps) mapped without the port drive and
+flop load. Its failing path started at the rounding amount of stage 6, a
+single flop that drives every shifter of stage 7a, and spent 1.3 ns in its
+unbuffered fanout. The latency of the lane is unchanged.
+
+The depthwise window checks are timed as full-size blocks with
+``make synth-vpu_wchk`` and ``make synth-vpu_wwalk`` (doc/implementation.rst,
+Full-size synthesis), with the port budgets of ``syn/pnr/constraint.sdc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area (um2)
+     - Worst slack
+     - Worst path
+   * - mld_vpu_wchk, per lane before the walk (32 in the design, commit ``420f62ea2118``)
+     - 18,533
+     - 2,624
+     - +339 ps
+     - within the lane's own combine and mld_chk_cmp
+   * - mld_vpu_wchk, per lane with the walk (32 in the design)
+     - 3,191
+     - 468
+     - +357 ps
+     - partial sum select ``wc_part``, through its 500 ps input budget, into the adder
+   * - mld_vpu_wwalk (1 in the design)
+     - 15,028
+     - 1,932
+     - +68 ps
+     - magnitude from lane 0's chain register, through its 500 ps input budget, into mld_chk_cmp
+
+The 32 lanes, the walk and mld_vpu_wpar (221 um2) come to 17,136 um2,
+against 84,178 um2 with the row-end work in every lane. Each lane holds 557
+flops, 228 of them in its adder and 128 in its chain register. Without the
+chain register the lanes would come to about 1,900 um2 less, but the next
+row's first partial update would then have to wait for the walk to read the
+last lane, which costs every checked row about ``DCOLS - 2`` cycles (30 at
+full size, 46 to 76 cycles for a 1x1 INT8 row of width 30). The chain keeps
+the wait to the rows that are shorter than the walk.
