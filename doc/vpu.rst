@@ -661,9 +661,11 @@ Full-size synthesis), with the port budgets of ``syn/pnr/constraint.sdc``.
 
 The 32 lanes, the walk and mld_vpu_wpar (221 um2) come to 17,136 um2,
 against 84,178 um2 with the row-end work in every lane. Each lane holds 557
-flops, 228 of them in its adder and 128 in its chain register. Without the
-chain register the lanes would come to about 1,900 um2 less, but the next
-row's first partial update would then have to wait for the walk to read the
-last lane, which costs every checked row about ``DCOLS - 2`` cycles (30 at
-full size, 46 to 76 cycles for a 1x1 INT8 row of width 30). The chain keeps
-the wait to the rows that are shorter than the walk.
+flops, 228 of them in its adder and 128 in its chain register. The chain
+registers and their merge gates take about 1,860 um2 of the lanes. Without them the walk would need a select over the
+lanes' partial sums, and the next row's first partial update would have to
+wait until the walk had read the last lane. That costs a 1x1 INT8 row about
+``DCOLS - 2`` cycles (30 at full size, which takes a row of width 30 from 46
+to about 76 cycles behind the present wait for the window sums) and a 3x3
+INT8 row about 22 cycles. The chain keeps the wait to the rows that are
+shorter than the walk.
