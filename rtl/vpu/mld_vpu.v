@@ -516,7 +516,7 @@ module mld_vpu (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [(DCOLS+1)*32-1:0] lane_result;
   wire [(DCOLS+1)*32-1:0] mac_sum;
-  wire wc_fresh;
+  wire [3:0] wc_fresh;
   wire [3:0] wc_write;
   wire wc_load_right;
   wire wc_load_mag;

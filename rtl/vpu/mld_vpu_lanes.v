@@ -97,7 +97,7 @@ module mld_vpu_lanes (
   input [DCOLS*MLD_OP_W-1:0] ln_weights;
   input [1:0] ln_wc_part;
   input ln_wc_fp;
-  input ln_wc_fresh;
+  input [3:0] ln_wc_fresh;
   input [3:0] ln_wc_write;
   input [DCOLS*32-1:0] ln_wc_tapsum;
   input ln_wc_load_right;

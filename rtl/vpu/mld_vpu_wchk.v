@@ -35,7 +35,7 @@ module mld_vpu_wchk (
   input rst_n;
   input wc_fp;
   input [1:0] wc_part;
-  input wc_fresh;
+  input [PARTS-1:0] wc_fresh;
   input [PARTS-1:0] wc_write;
   input [31:0] wc_value;
   input wc_nonfinite;
@@ -62,13 +62,14 @@ module mld_vpu_wchk (
   reg [PARTS-1:0] part_nf_q;
   reg [UPDATE-1:0] upd_nf;
   wire [31:0] part_sum;
+  wire fresh = wc_fresh[wc_part];
   integer p;
   integer q;
 
   mld_vpu_fadd u_part (
       .clk(clk),
       .fadd_int(!wc_fp),
-      .fadd_a(wc_fresh ? 32'd0 : part_q[wc_part]),
+      .fadd_a(fresh ? 32'd0 : part_q[wc_part]),
       .fadd_b(wc_value),
       .fadd_sum(part_sum)
   );
@@ -86,7 +87,7 @@ module mld_vpu_wchk (
   end
 
   always @(posedge clk) begin
-    upd_nf <= {upd_nf[UPDATE-2:0], wc_nonfinite || (!wc_fresh && part_nf_q[wc_part])};
+    upd_nf <= {upd_nf[UPDATE-2:0], wc_nonfinite || (!fresh && part_nf_q[wc_part])};
     for (q = 0; q < PARTS; q = q + 1) begin
       if (wc_write[q]) begin
         part_q[q] <= part_sum;

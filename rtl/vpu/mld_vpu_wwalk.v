@@ -63,7 +63,7 @@ module mld_vpu_wwalk (
   input [MLD_CHK_NTERM_W-1:0] ww_nterm;
   input [MLD_SLOT_W-1:0] ww_slot;
   input [MLD_TC_NCOLS_W-1:0] ww_ncols;
-  output ww_fresh;
+  output [PARTS-1:0] ww_fresh;
   output [PARTS-1:0] ww_write;
   output ww_load_right;
   output ww_load_mag;
@@ -128,7 +128,7 @@ module mld_vpu_wwalk (
     end
   end
 
-  assign ww_fresh = fresh_q[ww_part];
+  assign ww_fresh = fresh_q;
   assign ww_write = write_q;
   assign ww_load_right = ww_valid && (ww_kind == MLD_WK_WSUM);
   assign ww_load_mag = ww_valid && (ww_kind == MLD_WK_WABS);
