@@ -648,18 +648,18 @@ Full-size synthesis), with the port budgets of ``syn/pnr/constraint.sdc``.
      - 2,624
      - +339 ps
      - within the lane's own combine and mld_chk_cmp
-   * - mld_vpu_wchk, per lane with the walk (32 in the design)
-     - 3,191
-     - 468
-     - +357 ps
+   * - mld_vpu_wchk, per lane with the walk (32 in the design, commit ``82092fc91d66``)
+     - 3,176
+     - 467
+     - +458 ps
      - partial sum select ``wc_part``, through its 500 ps input budget, into the adder
-   * - mld_vpu_wwalk (1 in the design)
-     - 15,028
-     - 1,932
-     - +68 ps
-     - magnitude from lane 0's chain register, through its 500 ps input budget, into mld_chk_cmp
+   * - mld_vpu_wwalk (1 in the design, commit ``82092fc91d66``)
+     - 15,033
+     - 1,925
+     - +27 ps
+     - magnitude from lane 0's chain register into mld_chk_cmp. The block gives the port the 500 ps input budget, although in the design it comes straight from a register of lane 0
 
-The 32 lanes, the walk and mld_vpu_wpar (221 um2) come to 17,136 um2,
+The 32 lanes, the walk and mld_vpu_wpar (221 um2) come to 17,096 um2,
 against 84,178 um2 with the row-end work in every lane. Each lane holds 557
 flops, 228 of them in its adder and 128 in its chain register. The chain
 registers and their merge gates take about 1,860 um2 of the lanes. Without them the walk would need a select over the
