@@ -16,6 +16,7 @@
 `include "mld_top_rcase_cover_paths.svh"
 `include "mld_top_rcase_overflow.svh"
 `include "mld_top_rcase_nonfinite.svh"
+`include "mld_top_rcase_dw_walk.svh"
 `include "mld_top_falsealarm.svh"
 `include "mld_top_cov_cases.svh"
 module mld_top_tb;
@@ -726,6 +727,7 @@ module mld_top_tb;
           if (!found) mld_top_rcase_cover_paths_pkg::mld_top_rcase_cover_paths::run(this, name, found);
           if (!found) mld_top_rcase_overflow_pkg::mld_top_rcase_overflow::run(this, name, found);
           if (!found) mld_top_rcase_nonfinite_pkg::mld_top_rcase_nonfinite::run(this, name, found);
+          if (!found) mld_top_rcase_dw_walk_pkg::mld_top_rcase_dw_walk::run(this, name, found);
           if (!found) mld_top_falsealarm_pkg::mld_top_falsealarm::run(this, name, found);
           if (!found) mld_top_cov_pkg::mld_top_cov_cases::run(this, name, found);
           if (!found) super.run_test(name);
