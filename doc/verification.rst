@@ -420,6 +420,257 @@ These runs were made on this branch after the window datapath was merged.
    * - GEMM tests on the model with the two-step FP epilogue
      - ``top_smoke_2x2``, ``top_gemm_int8``, ``top_gemm_bf16``, ``top_gemm_fp8``, ``top_nan_a``, ``top_faultmap``, ``top_ring``, ``top_repair``, ``top_bus_errors``, ``top_reset`` and ``top_desc_errors`` pass
 
+Depthwise row-end checks
+------------------------
+
+Every lane of a depthwise tile with check rows closes every output row with
+the window-sum identity and the weight check of doc/conv.rst, and the tile
+end waits for the verdicts of all its rows. The tests of
+``dv/top/mld_top_rcase_dw_walk.svh`` (registered in
+``mk/top_rcase_dw_walk.mk``) check that behaviour through the bus ports
+against the model, for rows short and long, for faults in the first and the
+last lane of a tile, and for a lane that cannot be evaluated beside one that
+fails. They judge only what the specification gives, so they hold however
+the row-end work is scheduled, including when it is shared among the lanes
+and the stream has to wait for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Checks
+   * - ``top_dw_cost``
+     - reduced (``top_dw_cost_full`` at the full size)
+     - depthwise 1x1 and 3x3 (padding 1), stride 1, output widths 30, 34 and 38, 6 output rows and ``DCOLS`` channels, INT8 to INT8 and BF16 to BF16. Each layer runs four times from an idle engine (check rows on, off, off, on) from a memory without backpressure, every job bit-exact with an OK status and no retry. The cycles from the doorbell to the completion interrupt are printed per layer in ``FIGURE dw_cost`` lines
+   * - ``top_dw_walk_short_int8``, ``top_dw_walk_short_bf16``
+     - reduced (``_full`` at the full size)
+     - 1x1 kernels with output widths 1, 2, 3, 4 and 7 and 96 output rows, raw and narrow output, so that rows of three to ten beats follow each other within tiles of 7 to 48 rows. Then a whole channel group (four stripes at the reduced size), a tile of five lanes, and two jobs rung together. Every job bit-exact, no retry and no transient
+   * - ``top_dw_walk_lane_stuck``
+     - reduced, window stream force
+     - bit 20 held at one on lane 0 of a BF16 tile, on lane ``DCOLS-1`` of an INT8 tile and on lane 4 of a five-lane BF16 tile, each against the model with the same fault: FATAL, that lane in ``FAIL_LANE`` and in status word 3, no output byte. The same bit on lane 6 of a five-lane tile must change nothing, because only the tile's ``NCOLS`` lanes count
+   * - ``top_dw_walk_lane_flip``
+     - reduced, window stream force
+     - bit 20 flipped on the last transfer of a one-tile job, on lane 0 (BF16) and lane ``DCOLS-1`` (INT8): one plain retry and one transient in the record and in ``CNT_RETRIES`` and ``CNT_TRANSIENT``, no failing lane in word 3, every byte as the model
+   * - ``top_dw_walk_lane_pair``
+     - reduced, window stream force
+     - bits 20 and 21 held at one on lane 0, on lane ``DCOLS-1`` and on lane 4 of a five-lane tile (INT8), and on lanes 0 and ``DCOLS-1`` of BF16 tiles whose faulty channel holds zeros: FATAL with that lane, no output byte, at least one retry
+   * - ``top_dw_walk_short_pair``
+     - reduced, window stream force
+     - the same pair held only on the last output row of a 1x1 job of 96 rows with output widths 1, 3 and 7 (INT8) and 1 and 2 (BF16), on lane 0 or ``DCOLS-1``: the last tile fails once and passes its retry, one transient, every byte as the model
+   * - ``top_dw_walk_dexc_stuck``
+     - reduced, window stream force
+     - BF16 3x3 with a NaN on lane 0 or an infinity on lane ``DCOLS-1`` alone (OK with the model's data exception, no retry), then each beside bit 20 held on the other end lane (against the model), and beside the held pair on the other end lane or on lane 2 with the NaN on lane 5: FATAL with the faulty lane, never the lane of the data exception
+   * - ``top_dw_walk_fp_threshold``
+     - reduced (``_full`` at the full size)
+     - BF16, E4M3 and E5M2 depthwise jobs to FP32 with inputs that cancel between neighbouring pixels in (-100, 100), with weights that cancel as well, and with tiny inputs whose products are subnormal: OK, no retry, no transient and no data exception, every byte as the model
+
+The held pair is the fault that the stream parity cannot see. An INT8
+operand is sign-extended into the upper bits of the wide operand, and a zero
+FP operand, a zero window sum and the ones pixel have those bits clear
+(doc/units.rst, Internal operand formats), so holding bits 20 and 21 at one
+changes either none or both of them on every transfer. Only the identity and
+the weight check of the lane can then fail the tile. The force lives in
+``mld_top_rcase_dw_walk.svh`` and is bound into the ``small_win`` build only.
+The model has no such fault, so these tests build the expected record
+themselves: FATAL, the lane in word 3 and ``FAIL_LANE``, no tile released,
+and the C bytes unchanged. The pair on the last row ends the job's last
+tile, so the retry passes, and a design whose row-end work had not reached
+the lane by the tile end would store the corrupted row without a retry.
+
+The flip of mode 2 is released one step after the clock edge that takes the
+flipped beat. In Verilator 5.052 a flop written on an edge while one of its
+bits is forced keeps that bit's value from before the force once the force
+is released, so a beat loaded on that edge keeps the flipped beat's original
+bit. The flip of ``top_dw_walk_lane_flip`` therefore uses jobs of one tile,
+where no beat follows the last one, and the row pair is held only on the
+job's last row.
+
+Cost of check rows
+~~~~~~~~~~~~~~~~~~
+
+The specification gives no bound on the cost of check rows for a depthwise
+row. doc/feed.rst gives only the wait for the window sums as measured by
+``feed_win`` (14 cycles for 1x1, 27 for 3x3), so ``top_dw_cost`` asserts the
+results and prints the figures. A depthwise row with check rows also carries
+the window-sum pixel, for FP the absolute-sum pixel, and the ones pixel, each
+of ``KH*KW`` taps, and FP taps come every three cycles. The table gives the
+figures of commit ``80c3c83`` (the present design) at the reduced size,
+measured by ``make test-top_dw_cost``. The two runs of a setting differ by
+at most four cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layer
+     - Tiles
+     - Cycles with check rows
+     - Cycles without
+     - Extra cycles per output row
+   * - INT8 1x1, OW 30
+     - 2
+     - 1,321
+     - 1,296
+     - 4.2
+   * - INT8 1x1, OW 34
+     - 2
+     - 1,349
+     - 1,296
+     - 8.8
+   * - INT8 1x1, OW 38
+     - 2
+     - 1,419
+     - 1,365
+     - 9.0
+   * - INT8 3x3, OW 30
+     - 2
+     - 2,860
+     - 2,615
+     - 40.8
+   * - INT8 3x3, OW 34
+     - 2
+     - 3,142
+     - 2,898
+     - 40.7
+   * - INT8 3x3, OW 38
+     - 2
+     - 3,348
+     - 3,103
+     - 40.8
+   * - BF16 1x1, OW 30
+     - 3
+     - 1,880
+     - 1,820
+     - 10.0
+   * - BF16 1x1, OW 34
+     - 3
+     - 1,971
+     - 1,916
+     - 9.2
+   * - BF16 1x1, OW 38
+     - 3
+     - 2,059
+     - 2,012
+     - 7.8
+   * - BF16 3x3, OW 30
+     - 3
+     - 6,547
+     - 5,946
+     - 100.2
+   * - BF16 3x3, OW 34
+     - 6
+     - 7,141
+     - 6,542
+     - 99.8
+   * - BF16 3x3, OW 38
+     - 6
+     - 7,808.5
+     - 7,210
+     - 99.8
+
+The 3x3 figures are a little below the check pixels' beats plus the measured
+wait (18 + 27 = 45 cycles for INT8, 81 + 27 = 108 for BF16). A 1x1 row costs
+less than its check beats and wait together, so in these short jobs part of
+that time overlaps other work.
+
+At the full size (32 lanes) each layer is one tile of 6 rows, and a 1x1
+INT8 row of output width 30 with its two check beats is exactly 32 beats
+long. ``make test-top_dw_cost_full`` gave these figures on the same commit.
+The two runs of a setting differ by up to 18 cycles there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layer
+     - Cycles with check rows
+     - Cycles without
+     - Extra cycles per output row
+   * - INT8 1x1, OW 30
+     - 1,443
+     - 1,384
+     - 9.8
+   * - INT8 1x1, OW 34
+     - 1,597
+     - 1,507
+     - 15.0
+   * - INT8 1x1, OW 38
+     - 1,695.5
+     - 1,602
+     - 15.6
+   * - INT8 3x3, OW 30
+     - 2,967
+     - 2,722
+     - 40.8
+   * - INT8 3x3, OW 34
+     - 3,266
+     - 3,022.5
+     - 40.6
+   * - INT8 3x3, OW 38
+     - 3,523
+     - 3,285
+     - 39.7
+   * - BF16 1x1, OW 30
+     - 2,071
+     - 1,974
+     - 16.2
+   * - BF16 1x1, OW 34
+     - 2,263
+     - 2,148
+     - 19.2
+   * - BF16 1x1, OW 38
+     - 2,407
+     - 2,306
+     - 16.8
+   * - BF16 3x3, OW 30
+     - 6,931
+     - 6,337
+     - 99.0
+   * - BF16 3x3, OW 34
+     - 7,678.5
+     - 7,080.5
+     - 99.7
+   * - BF16 3x3, OW 38
+     - 8,425
+     - 7,824
+     - 100.2
+
+Results
+~~~~~~~
+
+These runs were made on commit ``80c3c83`` with the tests added, at the
+reduced size unless the name ends in ``_full``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``top_dw_cost``, ``top_dw_cost_full``
+     - pass, figures above (63 s and 168 s)
+   * - ``top_dw_walk_short_int8``, ``top_dw_walk_short_bf16``
+     - pass. The 96 rows took 2, 2, 6, 3 and 12 tiles (INT8) and 2, 3, 6, 5 and 14 tiles (BF16) for widths 1, 2, 3, 4 and 7
+   * - ``top_dw_walk_short_int8_full``, ``top_dw_walk_short_bf16_full``
+     - pass, 1, 1, 2, 2 and 3 tiles in both formats
+   * - ``top_dw_walk_fp_threshold``, ``top_dw_walk_fp_threshold_full``
+     - pass
+   * - ``top_dw_walk_lane_stuck``
+     - passes. Each stuck lane ends FATAL with word 3 at 0x80000000, 0x87000000 and 0x84000000, and lane 6 of the five-lane tile changes nothing
+   * - ``top_dw_walk_lane_flip``
+     - passes. Each job completes with one retry and word 3 at 0x00000100. ``FAIL_LANE`` stays 0, as only a fatal lane sets it
+   * - ``top_dw_walk_lane_pair``
+     - passes. INT8 lanes 0, 7 and 4 and BF16 lanes 0 and 7 end FATAL with their lane after one or two plain retries
+   * - ``top_dw_walk_short_pair``
+     - passes, one retry and one transient in all five jobs
+   * - ``top_dw_walk_dexc_stuck``
+     - passes. The NaN and the infinity alone give one data exception each, and every faulty lane is reported, never the lane of the data exception
+   * - ``top_dw``, ``top_dw_lane_fault``, ``top_pool``, ``top_pool_lane_fault``, ``top_desc_window``, ``top_shadow_window``, ``top_column_window``, ``top_rand_dw_raw_kernel_3x1``, ``top_rand_dw_e4m3_one_row``, ``top_rand_dw_staging_odd_taps``, ``top_rand_dw_staging_align``
+     - pass
+
+The force tests have no full-size variant, because the window stream force
+is built only into the reduced testbench. The FP threshold test asserts that
+no false alarm is raised. It does not measure how close each row comes to
+its threshold.
+
 Formal proofs
 -------------
 

@@ -20,3 +20,9 @@ $(eval $(call top_test,dw_walk_dexc_stuck,SMALL_WIN,dw_walk_dexc_stuck,3107))
 
 # FP identity near its threshold
 $(eval $(call top_test,dw_walk_fp_threshold,SMALL,dw_walk_fp_threshold,3108))
+
+# The same at the full size, in make test-full
+$(eval $(call top_test,dw_cost_full,FULL,dw_cost,3101))
+$(eval $(call top_test,dw_walk_short_int8_full,FULL,dw_walk_short_int8,3102))
+$(eval $(call top_test,dw_walk_short_bf16_full,FULL,dw_walk_short_bf16,3103))
+$(eval $(call top_test,dw_walk_fp_threshold_full,FULL,dw_walk_fp_threshold,3108))
