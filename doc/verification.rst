@@ -463,7 +463,7 @@ and the stream has to wait for it.
      - BF16 3x3 with a NaN on lane 0 or an infinity on lane ``DCOLS-1`` alone (OK with the model's data exception, no retry), then each beside bit 20 held on the other end lane (against the model), and beside the held pair on the other end lane or on lane 2 with the NaN on lane 5: FATAL with the faulty lane, never the lane of the data exception
    * - ``top_dw_walk_fp_threshold``
      - reduced (``_full`` at the full size)
-     - BF16, E4M3 and E5M2 depthwise jobs to FP32 with inputs that cancel between neighbouring pixels in (-100, 100), with weights that cancel as well, and with tiny inputs whose products are subnormal: OK, no retry, no transient and no data exception, every byte as the model
+     - BF16, E4M3 and E5M2 depthwise jobs to FP32 with inputs that cancel between neighbouring pixels in (-100, 100), with weights that cancel as well, and with tiny inputs whose products are subnormal: OK, no retry, no transient and no data exception, every byte as the model. For the BF16 jobs the testbench recomputes both sides of every lane row in FP32 and prints how many differ and the widest gap against the threshold
 
 The held pair is the fault that the stream parity cannot see. An INT8
 operand is sign-extended into the upper bits of the wide operand, and a zero
@@ -652,7 +652,7 @@ reduced size unless the name ends in ``_full``.
    * - ``top_dw_walk_short_int8_full``, ``top_dw_walk_short_bf16_full``
      - pass, 1, 1, 2, 2 and 3 tiles in both formats
    * - ``top_dw_walk_fp_threshold``, ``top_dw_walk_fp_threshold_full``
-     - pass
+     - pass. In the testbench's FP32 recomputation the two sides differ on 138 of 320 BF16 lane rows (591 of 1,280 at the full size), the widest at 0.069 of its threshold (0.063). Only the 1x1 job of tiny inputs and weights has every product below the subnormal range and both sides zero
    * - ``top_dw_walk_lane_stuck``
      - passes. Each stuck lane ends FATAL with word 3 at 0x80000000, 0x87000000 and 0x84000000, and lane 6 of the five-lane tile changes nothing
    * - ``top_dw_walk_lane_flip``
@@ -667,9 +667,11 @@ reduced size unless the name ends in ``_full``.
      - pass
 
 The force tests have no full-size variant, because the window stream force
-is built only into the reduced testbench. The FP threshold test asserts that
-no false alarm is raised. It does not measure how close each row comes to
-its threshold.
+is built only into the reduced testbench. The FP threshold test fails when
+no BF16 lane row has sides that differ, so the threshold is needed in every
+run, but no row comes within a tenth of it. The recomputation forms each
+fused multiply-add in double precision before its one rounding to FP32, so
+its figures are a reading and not a check.
 
 Formal proofs
 -------------

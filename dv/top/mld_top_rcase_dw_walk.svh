@@ -408,12 +408,102 @@ package mld_top_rcase_dw_walk_pkg;
     //
     // Inputs that cancel in pairs of neighbouring pixels leave sums far below their magnitudes, and tiny inputs
     // give subnormal products, where the n_dw term of the threshold carries the rounding errors.
+    int rows_apart = 0;
+    int rows_seen = 0;
+
+    // Round to FP32, to nearest even or upward, subnormals kept
+    //
+    // The simulator keeps shortreal in double precision, so the rounding is done on the scaled value here.
+    function real fp32(real value, bit upward = 0);
+      logic [63:0] bits = $realtobits(value);
+      int exponent = int'(bits[62:52]) - 1023;
+      int quantum = exponent >= -126 ? exponent - 23 : -149;
+      real scaled = value / (2.0 ** quantum);
+      real low = $floor(scaled);
+      real rest = scaled - low;
+      if (value == 0.0) return value;
+      if (upward) return (rest > 0.0 ? low + 1.0 : low) * (2.0 ** quantum);
+      if (rest > 0.5 || (rest == 0.5 && low - 2.0 * $floor(low / 2.0) != 0.0)) low += 1.0;
+      return low * (2.0 ** quantum);
+    endfunction
+
+    function real bf16_at(longint addr);
+      logic [15:0] code = 16'(tbmem_rd8(addr) | tbmem_rd8(addr + 1) << 8);
+      logic sign = code[15];
+      int exponent = int'(code[14:7]);
+      real magnitude = exponent == 0 ? code[6:0] * 2.0 ** -133 : (128 + code[6:0]) * 2.0 ** (exponent - 134);
+      return sign ? -magnitude : magnitude;
+    endfunction
+
+    // Recompute both sides of every lane's identity in FP32 and report how close the rows come to the threshold
+    //
+    // The sums follow doc/conv.rst. A fused multiply-add is formed in double precision before its one rounding,
+    // which is exact for BF16 operands unless the addends lie far apart, so the figures are a reading, not a
+    // check.
+    task report_identity(mld_win_job wj, int kernel);
+      int taps = kernel * kernel;
+      int pad = kernel / 2;
+      int oh = wj.out_h();
+      int ow = wj.out_w();
+      int kappa = 2 * taps + 2 * ((ow + 3) / 4) + 10;
+      int terms = taps * (2 * ow + 2) + ow + 8;
+      int apart = 0;
+      real largest = 0.0;
+      for (int lane = 0; lane < wj.c; lane++)
+        for (int oy = 0; oy < oh; oy++) begin
+          real weight[9];
+          real left[4] = '{0.0, 0.0, 0.0, 0.0};
+          real total, right = 0.0, magnitude = 0.0, threshold, gap;
+          for (int t = 0; t < taps; t++)
+            weight[t] = bf16_at(wj.job.d.b_addr + (t * 32 + lane) * 2);
+          for (int ox = 0; ox < ow; ox++) begin
+            real y = 0.0;
+            for (int t = 0; t < taps; t++) begin
+              int iy = oy - pad + t / kernel;
+              int ix = ox - pad + t % kernel;
+              if (iy >= 0 && iy < wj.h && ix >= 0 && ix < wj.w)
+                y = fp32(bf16_at(wj.job.d.a_addr + ((iy * wj.w + ix) * 32 + lane) * 2) * weight[t] + y);
+            end
+            left[ox % 4] = fp32(left[ox % 4] + y);
+          end
+          total = fp32(fp32(left[0] + left[1]) + fp32(left[2] + left[3]));
+          for (int t = 0; t < taps; t++) begin
+            real plain[4] = '{0.0, 0.0, 0.0, 0.0};
+            real absolute[4] = '{0.0, 0.0, 0.0, 0.0};
+            real sum;
+            real bound;
+            for (int ox = 0; ox < ow; ox++) begin
+              int iy = oy - pad + t / kernel;
+              int ix = ox - pad + t % kernel;
+              if (iy >= 0 && iy < wj.h && ix >= 0 && ix < wj.w) begin
+                real x = bf16_at(wj.job.d.a_addr + ((iy * wj.w + ix) * 32 + lane) * 2);
+                plain[ox % 4] = fp32(plain[ox % 4] + x);
+                absolute[ox % 4] = fp32(absolute[ox % 4] + (x < 0.0 ? -x : x), 1);
+              end
+            end
+            sum = fp32(fp32(plain[0] + plain[1]) + fp32(plain[2] + plain[3]));
+            bound = fp32(fp32(absolute[0] + absolute[1], 1) + fp32(absolute[2] + absolute[3], 1), 1);
+            right = fp32(weight[t] * sum + right);
+            magnitude = fp32((weight[t] < 0.0 ? -weight[t] : weight[t]) * bound + magnitude);
+          end
+          threshold = kappa * 2.0 ** -24 * magnitude + terms * 2.0 ** -149;
+          gap = total > right ? total - right : right - total;
+          if (gap != 0.0) apart++;
+          if (gap / threshold > largest) largest = gap / threshold;
+        end
+      rows_apart += apart;
+      rows_seen += wj.c * oh;
+      $display("[dw_walk] %0d: %0d of %0d lane rows have sides apart, the widest at %.3f of its threshold",
+               env.top.cycles, apart, wj.c * oh, largest);
+    endtask
+
     task fp_case(string what, int fmt, int kernel, int width, int input_mode, real input_range, int weight_mode,
                  real weight_range);
       mld_win_job wj = make_dw(fmt, OFMT_FP32, 8, width, env.dcols, kernel);
       tbgen_matrix(wj.job.d.a_addr, fmt, wj.h * wj.w, wj.c, input_mode, input_range);
       tbgen_matrix(wj.job.d.b_addr, fmt, kernel * kernel, wj.c, weight_mode, weight_range);
       $display("[dw_walk] %0d: %s", env.top.cycles, what);
+      if (fmt == FMT_BF16) report_identity(wj, kernel);
       conv.run_window(wj);
       if (wj.job.st[5] != 0 || wj.job.st[6] != 0)
         env.fail($sformatf("the model gives %0d retries and %0d data exceptions", wj.job.st[5], wj.job.st[6]));
@@ -430,6 +520,10 @@ package mld_top_rcase_dw_walk_pkg;
       fp_case("BF16 3x3, tiny inputs, cancelling weights", FMT_BF16, 3, 31, GEN_TINY, 1.0, GEN_CANCEL, 1.0);
       fp_case("E4M3 3x3, inputs cancelling in (-100, 100)", FMT_E4M3, 3, 30, GEN_CANCEL, 100.0, GEN_RANDOM, 1.0);
       fp_case("E5M2 1x1, tiny inputs", FMT_E5M2, 1, 7, GEN_TINY, 1.0, GEN_RANDOM, 1.0);
+
+      // Require some BF16 rows whose sides differ, or the threshold was never needed
+      $display("[dw_walk] %0d: %0d of %0d BF16 lane rows have sides apart", env.top.cycles, rows_apart, rows_seen);
+      if (rows_apart == 0) env.fail("no lane row needed the threshold");
       env.reg_expect("CNT_RETRIES", REG_CNT_RETRIES, 0);
       env.reg_expect("CNT_TRANSIENT", REG_CNT_TRANSIENT, 0);
       env.reg_expect("CNT_DATAEXC", REG_CNT_DATAEXC, 0);
