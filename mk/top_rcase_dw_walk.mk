@@ -26,3 +26,7 @@ $(eval $(call top_test,dw_cost_full,FULL,dw_cost,3101))
 $(eval $(call top_test,dw_walk_short_int8_full,FULL,dw_walk_short_int8,3102))
 $(eval $(call top_test,dw_walk_short_bf16_full,FULL,dw_walk_short_bf16,3103))
 $(eval $(call top_test,dw_walk_fp_threshold_full,FULL,dw_walk_fp_threshold,3108))
+
+# Run the tests of the window force build after its late build in make coverage
+COV_LATE += top_dw_walk_lane_stuck top_dw_walk_lane_flip top_dw_walk_lane_pair top_dw_walk_short_pair \
+            top_dw_walk_dexc_stuck
