@@ -920,10 +920,16 @@ its id and follows its statement with the same operator change.
 History of the table
 ~~~~~~~~~~~~~~~~~~~~
 
-One row has left the table. M22 changed the index of the magnitude row word
-that the dump captured at the start of a dump. The dump now captures each
-column as the tile-end walk checks it, with one index for both words, so the
-drawn line is gone. No row has had its operator or its operand changed. The
+Two rows have left the table, because their lines are gone. M22 changed the
+index of the magnitude row word that the dump captured at the start of a
+dump. The dump now captures each column as the tile-end walk checks it, with
+one index for both words. M32 cleared instead of set the seen flag of a
+partial sum in mld_cse_win.v, on the next state ``seen_d`` that it had
+followed from the register ``seen_q``. Since the partial sums moved into a
+register file, the flags are set in ``seen_q`` again from the phase of the
+beat as it is taken, and no line forms ``seen_d``.
+``python3 scripts/mutants_run.py M32`` reported the line as gone on commit
+``eb066ff``. No row has had its operator or its operand changed. The
 rows below moved with their statements. Each of them still
 holds its first fault on the line that now does the same job.
 
@@ -962,18 +968,12 @@ holds its first fault on the line that now does the same job.
      - ``mld_cse.v``
      - the same file, after the encoder's FP datapaths moved out
      - no
-   * - M32
-     - ``mld_cse_win.v``
-     - the same file, where the seen flags are now formed as a next state (``seen_d``) for the selects that the lanes register
-     - no
 
 The old text of M02, M05, M10 and M14 follows renamed signals. M05 now spans
 two lines, and the row holds the first of them, which carries the reference
 count test that the row changes. The condition of M14 gained ``rg_pool``
 with an ``||``, which a new draw would change first, and the row keeps its
-first fault on the constant. M32 follows its statement from the register
-``seen_q`` to its next state ``seen_d``, with the same constant changed.
-Other rows changed only their line numbers,
+first fault on the constant. Other rows changed only their line numbers,
 because the runner finds a line by its text near the recorded number.
 
 When the read data queues of mld_feed moved into ``mld_fifo_ram``, one line
@@ -981,6 +981,12 @@ changed in each of ``mld_feed_row.v``, ``mld_feed_wld.v`` and
 ``mld_feed_win.v`` (the module of ``u_data``), and ``mld_fifo.v`` did not
 change. No row is drawn on those lines, so no row left the table or moved.
 The rows in those files (M18, M31 and M43) keep their lines and line numbers.
+When the window sums moved into a register file, the stream register stage
+of mld_feed_win.v gained two lines, so that the data beats of a tile with
+check rows also wait for ``cse_win_ready``. M31 and M43 keep their lines, which now sit two lines
+lower (316 and 281). On commit ``87c3203`` the rows on the window stream
+(``python3 scripts/mutants_run.py M31 M33 M43 M44``) ran with these results:
+M33, M43 and M44 killed by feed_win, and M31 passing it as a listed survivor.
 
 The first run left twelve survivors (M05, M06, M07, M08, M10, M17, M18, M21,
 M22, M24, M26 and M30), and M10 survived again for a while after the hold of
@@ -1220,6 +1226,65 @@ M57 to M64 have not been run against either test. The
 rows keep chk_unit as their test, because it kills each of them without a
 top-level build.
 
+Rows on the window sum store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows M65 to M70 were chosen by hand, not drawn. They test how mld_cse_win.v
+reads and writes the partial sums in its register file. The draw script can
+draw only from its fixed groups, and its ``window`` group spans every window
+stream and window sum file, so a draw cannot be aimed at the store access.
+Each row changes one operator of the script's fixed list on one line. M65,
+M68, M69 and M70 take the first entry that applies, as a draw would. M66 takes
+the second ``||`` of its line, and M67 removes the ``!`` where a draw would
+change the ``&&``. Every row names feed_win.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Change
+     - Result in feed_win
+   * - M65
+     - 208
+     - the absolute sum update reads and writes the plain partial sum (``{1'b1, index_1}`` to ``{1'b0, index_1}``)
+     - killed by ``a_read_after_write``
+   * - M66
+     - 293
+     - no FP write-back enabled, only INT8 ones (the second ``||`` of ``next_wr`` to ``&&``)
+     - killed by ``a_all_written``
+   * - M67
+     - 192
+     - FP beats taken in successive cycles, so the absolute sum read collides with the next plain read, and INT8 beats held every second cycle (``!int_0`` to ``int_0`` in ``fp_busy``)
+     - killed by ``a_one_read``
+   * - M68
+     - 120
+     - the combine stays on tap 0 (``tap_q + 1'b1`` to ``tap_q + 1'b0``)
+     - killed by ``a_read_after_write``
+   * - M69
+     - 292
+     - the INT8 write-back enabled on every add but the INT8 one (``==`` to ``!=`` in ``next_wr_int``)
+     - killed by ``a_write_opened``
+   * - M70
+     - 166
+     - the read-out register takes a final sum written to another address than the one the stream waits for (``==`` to ``!=`` in ``out_final``)
+     - killed by the model comparison (tile 0, beat 65, a window sum of tap 2)
+
+The rows were added to the table on commit ``87c3203`` and run there with
+``MUTANT_WORKERS=2 python3 scripts/mutants_run.py M65 M66 M67 M68 M69 M70``:
+
+.. code-block:: none
+
+   [mutants] 6 rows: 6 killed, 0 proven equivalent, 0 waived or listed survivors, 0 other
+
+Five of the rows were stopped by an assertion of
+``rtl/cse/mld_cse_win_chk_bind.sv`` before the model comparison was reached.
+To see whether the comparison alone catches them, M65 to M69 were also run by
+hand in copies without that file, and each failed feed_win. M65, M66, M67 and
+M69 gave window sums that differ from ``dv/feed/win_model.py``, and M68 was
+stopped by the cycle watchdog of the testbench. These runs do not count toward
+the table. No test case was added for these rows.
+
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
@@ -1262,8 +1327,10 @@ output difference for M35 (frame 9) and M37 (frame 2) in about 2 s, and with
 Results
 ~~~~~~~
 
-The table has 63 rows. The whole ``make mutants`` of ``.ci/run``, four rows
-at a time, on commit ``bc6054db4c37``, ended with this line:
+The table has 68 rows. The last whole ``make mutants`` of ``.ci/run``, four
+rows at a time, ran on the 63-row table of commit ``bc6054db4c37``, before M32
+left it and M65 to M70 were added. No whole run has been made on the
+68-row table. That run ended with this line:
 
 .. code-block:: none
 
