@@ -1202,7 +1202,9 @@ Store findings in other units
 
 The table lists the stores of 2,048 bits or more in mld_vpu, mld_acc,
 mld_cse and mld_pea that the other tables of this chapter do not cover, as findings for
-the owners of those units. None of them was changed. Sizes come from a Yosys
+the owners of those units. The result and dump queues have since moved into
+``mld_fifo_ram`` (Checker and dump queue stores), and the table keeps their
+figures as they were found. No other store was changed. Sizes come from a Yosys
 elaboration of mld_vpu, mld_acc, mld_saf and mld_rcv at both sizes, of
 mld_cse and mld_pea at the reduced size and of mld_pea_col at the full size.
 The full-size mld_cse figures are read from the declarations, because its
@@ -1229,14 +1231,14 @@ size only.
      - one push and one pop per cycle, the head read in the same cycle
      - RAM-backed FIFO on 1R1W: 23 fakeregfile_32x46 (6 at the reduced size) and a flop output queue
      - 1,895 (494 at the reduced size)
-     - smaller in macros at both sizes
+     - smaller in macros at both sizes, moved
    * - Dump queue (mld_vpu_dump ``u_dump``, ``mld_fifo``), 16 x 521
      - 8,336 / 8,336
      - 2,431
      - one push and one pop per cycle, the head read in the same cycle
      - RAM-backed FIFO on 1R1W: 12 fakeregfile_32x46 and a flop output queue
      - 989
-     - smaller in macros
+     - smaller in macros, moved
    * - Result rows (mld_vpu_res ``u_rows``, ``mld_fifo``), 4 x (DCOLS x 32 + 2)
      - 1,032 / 4,104
      - 1,197
@@ -2178,9 +2180,12 @@ named it has no abstract, and ``make pnr-abstract-<block>`` writes it from
 the routed database in ``build/pnr/<block>/`` without routing it again.
 ``make pnr-<shell>`` stops at once when an abstract is missing. The template
 loads the abstracts with the RAM macros, each timing model in its own
-corner. A block is routed up to M5 with the block grid of the platform
-(``BLOCK_grid_strategy.tcl``), which puts its power pins on M5, and the
-shells use the ``BLOCKS_grid_strategy.tcl`` grid, whose M6 straps connect
+corner. A block is routed up to M5 with ``syn/pnr/block_pdn.tcl``, which
+takes the block grid of the platform (``BLOCK_grid_strategy.tcl``, power pins
+on M5) and adds a macro grid that joins the M4 power pins of the fakeram
+macros to the M5 stripes. Without it the first route of mld_spm_bank with
+the block settings failed its final power check (``PSM-0069``, every macro
+unconnected on VDD). The shells use the ``BLOCKS_grid_strategy.tcl`` grid, whose M6 straps connect
 to those pins. The default grid reaches macro pins on M4 only. You must
 route every block of a shell before the shell, for example
 ``make pnr-spm_bank`` and then ``make pnr-spm_shell``.
@@ -2346,13 +2351,14 @@ from the floorplan of an attempt that was not finished.
 Without the cells of the shell, the die is a lower bound. The netlist pass
 of ``chk_shell`` took 43 minutes and 0.77 GB on the loaded machine, after a
 first attempt had been stopped by the kernel when the machine ran out of
-memory. That of ``cse_shell`` took 417 s and 0.27 GB. That of
-``vpu_shell`` stopped in the memory check of the flow (``Synthesized
-memory size 4096 exceeds SYNTH_MEMORY_MAX_BITS``), because the dump queue
-of mld_vpu_dump is an ``mld_fifo`` of 16 entries of 521 bits (8,336 bits)
-in flops, over the 4,096 bits that the template allows. Either the queue
-moves behind ``mld_ram_sp`` or ``unit_vpu_shell.mk`` raises the limit;
-neither has been done, so the shell cells of ``vpu_shell`` are not known.
+memory. That of ``cse_shell`` took 417 s and 0.27 GB. The
+netlist pass of ``vpu_shell`` first stopped in the memory check of the flow
+(``Synthesized memory size 4096 exceeds SYNTH_MEMORY_MAX_BITS``), on the
+dump queue of mld_vpu_dump (16 entries of 521 bits in flops) and then on the
+result row queue of mld_vpu_result (16 entries of 267 bits). Both queues
+are now ``mld_fifo_ram`` (Checker and dump queue stores), and the pass builds
+a shell of 154,195 cells with 22 macros, more than twice what the machine
+routes, so ``vpu_shell`` must be split further, as ``chk_shell`` must.
 
 The mld_chk shell holds 137,349 cells of its own at the reduced size, more
 than twice the 60,000 cells that fill the memory of the machine in detailed
