@@ -634,6 +634,93 @@ The two runs of a setting differ by up to 18 cycles there.
      - 7,824
      - 100.2
 
+Cost on the rebuilt check
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The window sums now sit in a register file with one read port, and the row
+check of the window checks is one walk over the lanes (doc/feed.rst and
+doc/vpu.rst). ``make test-top_dw_cost`` and ``make test-top_dw_cost_full``
+were run again on commit ``0e1483e``, which holds that design. The cycles
+without check rows are the same as before in every layer at the reduced
+size and within the spread of the runs at the full size, so the data rate
+of a depthwise layer is unchanged. The check rows cost more per output row,
+mostly because the combine of the window sums reads one partial sum per
+cycle (four per tap). An INT8 3x3 layer of width 30 takes 3,088 cycles with
+check rows against 2,722 without at the full size, 13.4% more, where it was
+9.0% more before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layer
+     - Reduced, ``80c3c83``
+     - Reduced, ``0e1483e``
+     - Full, ``80c3c83``
+     - Full, ``0e1483e``
+   * - INT8 1x1, OW 30
+     - 4.2
+     - 5.5
+     - 9.8
+     - 15.2
+   * - INT8 1x1, OW 34
+     - 8.8
+     - 10.2
+     - 15.0
+     - 20.3
+   * - INT8 1x1, OW 38
+     - 9.0
+     - 10.3
+     - 15.6
+     - 20.9
+   * - INT8 3x3, OW 30
+     - 40.8
+     - 56.8
+     - 40.8
+     - 61.0
+   * - INT8 3x3, OW 34
+     - 40.7
+     - 56.7
+     - 40.6
+     - 60.8
+   * - INT8 3x3, OW 38
+     - 40.8
+     - 56.8
+     - 39.7
+     - 59.8
+   * - BF16 1x1, OW 30
+     - 10.0
+     - 14.5
+     - 16.2
+     - 25.5
+   * - BF16 1x1, OW 34
+     - 9.2
+     - 13.2
+     - 19.2
+     - 28.5
+   * - BF16 1x1, OW 38
+     - 7.8
+     - 11.8
+     - 16.8
+     - 26.2
+   * - BF16 3x3, OW 30
+     - 100.2
+     - 111.5
+     - 99.0
+     - 114.3
+   * - BF16 3x3, OW 34
+     - 99.8
+     - 111.8
+     - 99.7
+     - 115.0
+   * - BF16 3x3, OW 38
+     - 99.8
+     - 112.1
+     - 100.2
+     - 115.5
+
+The figures are extra cycles per output row, the mean of two runs with and
+two without check rows.
+
 Results
 ~~~~~~~
 
