@@ -2049,10 +2049,16 @@ after the fixes that their failures led to.
      - 10 of 10 pass, on commit ``ae953b6cf12d``, before the W channel fix
    * - 6600 to 6799
      - ``make test-random-sweep FIRST=6600 LAST=6799 N=40 PAR=5``
-     - 200 of 200 pass (42 s to 144 s each, 3,247 s in all), on commit ``0eebdea76745`` with the W channel fix. The design as it lands differs from that commit only by the registered window sum selects of mld_cse_win, which ``make equiv-cse_win`` proves equivalent at DCOLS 2
+     - 200 of 200 pass (42 s to 144 s each, 3,247 s in all), on commit ``0eebdea76745`` with the W channel fix, before the depthwise check was rebuilt
    * - 1760 to 1769, full size, 20 jobs each
      - ``make test-random-sweep FIRST=1760 LAST=1769 N=20 SIZE=full PAR=2``
      - 10 of 10 pass (65 s to 492 s each, 1,337 s in all), on commit ``0eebdea76745``
+   * - 6800 to 6899
+     - ``make test-random-sweep FIRST=6800 LAST=6899 N=40 PAR=5``
+     - 100 of 100 pass (35 s to 158 s each, 1,858 s in all), on commit ``0e1483e``, with the window sums in a register file and the shared identity walk
+   * - 1770 to 1774, full size, 20 jobs each
+     - ``make test-random-sweep FIRST=1770 LAST=1774 N=20 SIZE=full PAR=2``
+     - 5 of 5 pass (657 s in all), on commit ``0e1483e``
    * - 1729, full size, 20 jobs
      - ``make test-random-sweep FIRST=1729 LAST=1729 N=20 SIZE=full``
      - passes (261 s), on commit ``0eebdea76745``. This is the seed that found the conflict of the non-finite rules
