@@ -94,10 +94,10 @@ beside it. Targets are the customer's figures.
 | Scratchpad feed rate with DMA and post-processor traffic | 1 row per cycle | 0.996 rows per cycle per feed port | `make test-spm_unit` |
 | Narrow PE, slow corner, 2.5 ns, before placement | no negative slack | +511 ps | `make syn-units` |
 | Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +386 ps | `make syn-units` |
-| Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 26 of 26 blocks synthesized, every timed block with positive slack. The 20 blocks run on commit `80c3c83a32f3` have a worst slack of +37.5 ps (mld_cmd), followed by the wide array columns (+40.1 and +41.2 ps), mld_acc +126.9 ps, mld_rcv +242.9 ps, mld_saf +248.9 ps, the checker lane +344.3 ps with the shared tile-end work, mld_dma +483.7 ps with its store staging banks and mld_feed +683.2 ps with its read data queues in macros. The other six are from earlier commits: the checker shell at +78 ps with the shared tile-end work (`101592cca7fa`), the mld_cse shell at +722 ps and mld_cse_win_lane at +716 ps (`fc2f3e8d9c58`), and the mld_vpu shell at +338 ps, mld_vpu_wchk at +339 ps and mld_vpu_lanes (`420f62ea2118`). mld_vpu_lanes, the input selects of the post-processor lanes, has no register and no path between its ports, so it is timed only within `make synth-time-vpu` | `make synth-<block>` |
-| Units timed whole from their block netlists, slow corner, before placement | no negative slack | mld_vpu +129 ps (on `420f62ea2118`), mld_chk +78 ps (on `101592cca7fa`, with the shared tile-end work), mld_cse +388.9 ps (on `fc2f3e8d9c58`, with the tap index of the weight sums registered in every data column; -103 ps before); mld_pea not joined (known issues) | `make synth-time-vpu`, `make synth-time-chk`, `make synth-time-cse` |
+| Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 27 of 27 blocks synthesized, every timed block with positive slack. The 16 blocks of mld_cse, mld_chk, mld_vpu and mld_feed are on commit `0e1483e` with the rebuilt depthwise check, with worst slacks of +27.2 ps in the identity walk mld_vpu_wwalk (from an input at its 500 ps budget, +171.5 ps when mld_vpu is timed whole), +110.5 ps in the checker shell, +361.8 ps in the mld_vpu shell, +458.3 ps in the window check lane, +656.1 ps in the window sums and +702.8 ps in the mld_cse shell. The other 11 are on `80c3c83a32f3`, whose RTL of those blocks is unchanged, with +37.5 ps in mld_cmd and +40.1 and +41.2 ps in the wide array columns as the worst. mld_vpu_lanes, the input selects of the post-processor lanes, has no register and no path between its ports, so it is timed only within `make synth-time-vpu` | `make synth-<block>` |
+| Units timed whole from their block netlists, slow corner, before placement | no negative slack | mld_vpu +171.5 ps, mld_chk +110.5 ps, mld_cse +175.1 ps, on `0e1483e`; mld_pea not joined (known issues) | `make synth-time-vpu`, `make synth-time-chk`, `make synth-time-cse` |
 | Line and branch coverage of every unit, and the functional bins | at least 90% each, every bin hit | lines 95.7% to 100%, branches 95.6% to 100%, 239 of 239 bins, on commit `80c3c83` (before the depthwise check was rebuilt) | `make coverage` |
-| Layout of the units at both corners (doc/implementation.rst) | routed, no DRC, no negative slack | mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac, mld_vpu_wchk, mld_chk_lane, mld_cse_win_lane, mld_spm_bank, mld_rcv, mld_pea_col, mld_vpu_lane, mld_dma_r, mld_dma_stage, mld_cmd_val and mld_saf before its shadows pass. mld_saf with its shadows is not routed, and no shell is laid out (table below) | `make pnr-<unit>` |
+| Layout of the units at both corners (doc/implementation.rst) | routed, no DRC, no negative slack | with the block settings (up to M5, power pins on M5): mld_spm_bank, mld_dma_r, mld_dma_stage and mld_cse_cstage pass. Routed earlier up to M7: mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_vpu_wmac, mld_chk_lane, mld_rcv, mld_pea_col, mld_vpu_lane, mld_cmd_val and mld_saf before its shadows pass. mld_saf with its shadows is not routed, and no shell is laid out (table below) | `make pnr-<unit>` |
 
 The layout runs at the reduced size (8 rows by 11 columns, 64 KiB). A unit
 is laid out whole when it fits the memory of the machine (about 60,000 cells
@@ -112,10 +112,10 @@ been synthesized at the reduced size.
 | mld_rcv | 12,361 | whole | passes on the third run (17,305 cells after layout, commit `cb28d5302afa`), with the 20 ps hold margin; the second attempt had failed hold at the fast corner by 6.1 ps |
 | mld_pea | 11 columns of about 26,000 | by column (mld_pea_col, ROWS=8) and by PE | mld_pe_narrow and mld_pe_wide pass; mld_pea_col passes on its second attempt (31,207 cells after layout, commit `0d50f8ace339`); the shell was not run |
 | mld_chk | 476,232 before its tile-end work was shared | by leaves (11 mld_chk_lane) and the shell (chk_shell) | mld_chk_lane passes (9,940 cells after layout, on `ae953b6cf12d`) but was routed up to M7, so the shell grid cannot reach it and it must be routed again; the shell netlist holds 137,349 cells of its own, too many to route here, and the shell was not laid out |
-| mld_vpu | 516,537 in the full-size shell alone | by leaves (9 mld_vpu_lane, 9 mld_vpu_wmac, 8 mld_vpu_wchk) and the shell (vpu_shell) | mld_vpu_wmac and mld_vpu_wchk pass but were routed up to M7 and must be routed again; mld_vpu_lane passes on its fourth run (26,598 cells after layout, commit `0d50f8ace339`) with the same routing and must be routed again too; the shell netlist stops in the flow's memory check on the 8,336-bit dump queue of mld_vpu_dump, which is in flops, and the shell was not laid out |
-| mld_cse | about 1.31 million at full size | by leaves (8 mld_cse_win_lane, 8 mld_cse_cstage, 10 mld_cse_wcol, 8 mld_cse_alane) and the shell (cse_shell) | mld_cse_alane, mld_cse_cstage, mld_cse_wcol (on its second run, with the 20 ps hold margin) and mld_cse_win_lane (with its registered add selects) pass but were routed up to M7 and must be routed again; the shell netlist holds 31,330 cells of its own, and the shell was not laid out |
-| mld_spm | 63,202 | by its 16 banks (mld_spm_bank, 8 macros each) as blocks, and the shell | mld_spm_bank passes but was routed up to M7, and its power pins on M6 stop the shell grid (PDN-0006); the shell (33,945 cells, die of 603.8 um) runs through synthesis and the placement of the banks; with a bank abstract taken from the bank floorplan under the block settings, its grid reaches every bank and its pins and first global placement were placed, and the rest of its placement was not finished |
-| mld_dma | 56,717 with its store staging banks (85,838 before) | by the transfer check, the store staging and the read channel as blocks, and the shell | mld_dma_r and mld_dma_stage pass as units (14,543 and 13,471 cells after layout, commit `0d50f8ace339`), routed up to M7, so they must be routed again with the block settings; mld_dma_xchk misses after two attempts (best figure 1,813 violations in its second detailed-route pass); the shell netlist (21,448 cells) is built against black boxes of the blocks |
+| mld_vpu | 395,046 in the full-size shell alone | by leaves (9 mld_vpu_lane, 9 mld_vpu_wmac, 8 mld_vpu_wchk) and the shell (vpu_shell) | mld_vpu_wmac and the old mld_vpu_wchk passed but were routed up to M7, and the window check lane has since been rebuilt, so both must be routed again; mld_vpu_lane passes on its fourth run (26,598 cells after layout, commit `0d50f8ace339`) with the same routing and must be routed again too; with the dump and result queues in RAM the shell netlist passes the flow's memory check and holds 166,266 cells with the identity walk inside (`0e1483e`), more than twice what the machine routes, so the shell must be split further and was not laid out |
+| mld_cse | 589,402 at full size without its window sums | by leaves (8 mld_cse_cstage, 10 mld_cse_wcol, 8 mld_cse_alane), the window sums as one block (cse_win) and the shell (cse_shell) | mld_cse_cstage passes again with the block settings (4,700 cells after layout, commit `80c3c83`); mld_cse_alane and mld_cse_wcol (on its second run, with the 20 ps hold margin) pass but were routed up to M7 and must be routed again; the window sum block with its register file macros has not been laid out; the shell netlist held 31,330 cells of its own before the window sums became one block, and the shell was not laid out |
+| mld_spm | 63,202 | by its 16 banks (mld_spm_bank, 8 macros each) as blocks, and the shell | mld_spm_bank passes again with the block settings, routed up to M5 with its power pins on M5 (3,194 cells, commit `80c3c83`), after a macro grid was added to the block power grid; the shell misses after two attempts: the first placed its pins and its first global placement and was not finished, and the second finished its placement (about 65 minutes of global placement) and had started clock tree synthesis when it was stopped for time, its best figure |
+| mld_dma | 56,717 with its store staging banks (85,838 before) | by the transfer check, the store staging and the read channel as blocks, and the shell | mld_dma_r and mld_dma_stage pass again with the block settings (14,417 and 14,197 cells, commit `80c3c83`); mld_dma_xchk misses after two attempts (best figure 1,813 violations in its second detailed-route pass), so the shell cannot be laid out; the shell netlist (21,448 cells) is built against black boxes of the blocks |
 | mld_cmd | 60,131 | by the planner and the descriptor check as blocks, and the shell | mld_cmd_val passes as a unit (22,934 cells after layout, commit `0d50f8ace339`), routed up to M7, so it must be routed again with the block settings; the first attempt of mld_cmd_plan stopped for time with 2,927 violations; the shell netlist (22,737 cells) is built against black boxes of the blocks |
 | mld_acc | 49,366 | whole | not run; it fits the memory but takes about 100 minutes |
 | mld_feed | 73,958 and 36 macros with its read data queues in register file macros (111,214 before) | by its three operand streams as blocks, and the shell | no block has been laid out; the shell netlist (4,858 cells, before the queues moved) is built against black boxes of the blocks |
@@ -126,33 +126,42 @@ The engine checks its array instead of running a lockstep copy of it, so
 the table sets the 32 data columns of the array beside the logic that
 checks them. Each area is a sum of full-size blocks (32 rows, 32 data
 columns, 35 physical columns, 512 KiB), each synthesized with
-`make synth-<block>` on commit `420f62ea2118` (mld_chk on `101592cca7fa`,
-with its shared tile-end work) and multiplied by its count in the design. `make synth-area` adds them up into `build/synth/area.txt`.
-Per data column is the area divided by 32.
-The blocks and the reasons for each assignment are in doc/implementation.rst
+`make synth-<block>` and multiplied by its count in the design: the blocks
+of mld_cse, mld_chk and mld_vpu on commit `0e1483e`, the array columns and
+mld_saf on `80c3c83a32f3`. `make synth-area` adds them up into
+`build/synth/area.txt`. Per data column is the area divided by 32. The
+blocks and the reasons for each assignment are in doc/implementation.rst
 (Area of the checking logic).
 
-| Part | Blocks | Area (um2) | Per data column (um2) |
-| --- | --- | ---: | ---: |
-| Data columns | 31 narrow and 1 wide mld_pea_col | 459,189 | 14,350 |
-| Checksum, magnitude and spare columns | 3 wide mld_pea_col | 55,511 | 1,735 |
-| mld_cse | shell and 130 leaf blocks | 174,788 | 5,462 |
-| mld_chk | shell with two tile-end walks, 35 lanes | 73,316 | 2,291 |
-| Window checks of mld_vpu | 32 mld_vpu_wchk, mld_vpu_wpar | 84,178 | 2,631 |
-| Rotating check lane of mld_vpu | lane, window MAC, compare, input selects | 5,979 | 187 |
-| mld_saf | 1 (`80c3c83a32f3`) | 2,692 | 84 |
-| Checking logic | all parts but the data columns | 396,464 | 12,390 |
+| Part | Blocks | Area (um2) | Per data column (um2) | Before the depthwise check was rebuilt (um2) |
+| --- | --- | ---: | ---: | ---: |
+| Data columns | 31 narrow and 1 wide mld_pea_col | 459,189 | 14,350 | 459,189 |
+| Checksum, magnitude and spare columns | 3 wide mld_pea_col | 55,511 | 1,735 | 55,511 |
+| mld_cse without its window sums | shell, 32 chain stages, 34 weight sum columns, 32 check row lanes | 82,188 | 2,568 | 82,084 |
+| Window sums of mld_cse | mld_cse_win with 16 fakeregfile_128x64 | 16,683 | 521 | 92,704 |
+| mld_chk | shell with two tile-end walks, 35 lanes | 71,977 | 2,249 | 73,316 |
+| Window checks of mld_vpu | 32 mld_vpu_wchk, the identity walk, mld_vpu_wpar | 17,097 | 534 | 84,178 |
+| Rotating check lane of mld_vpu | lane, window MAC, compare, input selects | 5,928 | 185 | 5,979 |
+| mld_saf | 1 | 2,692 | 84 | 2,692 |
+| Checking logic | all parts but the data columns | 252,075 | 7,877 | 396,464 |
 
-The checking logic is 0.86 times the area of the data columns. The three
-largest parts are mld_cse (5,462 um2 per data column, 2,897 of it in the
-window sum lanes), the window checks of mld_vpu (2,631 um2) and mld_chk
-(2,291 um2, 1,140 of it in the shell with its two tile-end walks). Before
-the checker shared its tile-end work among the columns, mld_chk took 6,294
-um2 per data column (201,425 um2 on `420f62ea2118`) and the checking logic
-1.14 times the data columns. Logic of other units that serves the checks is left out: the check
-row generation and window stream parity of mld_feed, the accumulation of
-check rows in mld_acc and the recovery in mld_rcv. Their share of those
-blocks has not been measured.
+The checking logic is 0.55 times the area of the data columns, where it was
+0.86 times. The depthwise identity check (window sums and window checks)
+takes 33,779 um2, against 34,976 um2 for the 32 window MACs whose work it
+checks, where it took 176,882 um2. The window sums keep their partial sums
+in register file macros with one FP32 adder per lane, and the window checks
+keep only the pixel-rate partial sums in each lane, with the row-end work in
+one walk over the lanes (doc/feed.rst, doc/vpu.rst). The three largest parts
+are now mld_cse without its window sums (2,568 um2 per data column, its
+FP32 adders and four-sum accumulators in the weight sum columns, check row
+lanes and chain stages), mld_chk (2,249 um2, the lanes and the shell with
+its snapshot banks in flops) and the checksum, magnitude and spare columns
+(1,735 um2, three wide array columns that the scheme needs). Cutting them
+has not been attempted (doc/implementation.rst, Area of the checking logic).
+Logic of other units that serves the checks is left out: the check row
+generation and window stream parity of mld_feed, the accumulation of check
+rows in mld_acc and the recovery in mld_rcv. Their share of those blocks has
+not been measured.
 
 ## Known issues
 
@@ -192,12 +201,12 @@ Features not built or simplified:
 - The magnitude weight check row keeps the errors of one stuck weight bit from cancelling over the passes of a tile, but two faulty weights in one column whose errors have opposite signs can still cancel on both weight check rows, across passes as within one.
 - The weight magnitude sum condition of the non-finite rule (doc/numerics.rst, Exceptions) was added to the model together with the checker change. Only `make test-chk_unit` and `make test-chk_full` have a case for it, against the testbench's own reference, so no test compares the model's form of that condition with the design.
 - mld_pea cannot be timed as a whole from its block netlists like mld_vpu, mld_chk and mld_cse (`make synth-time-<unit>`), because its narrow and wide columns are blocks of one module that the netlists cannot tell apart, so the paths from its shell into the columns are timed only against the port budgets.
-- The checking logic takes 0.86 times the area of the 32 data columns it checks (396,464 against 459,189 um2, doc/implementation.rst, Area of the checking logic), so against a second copy of the data columns it saves only about a seventh of their area before that copy's compare logic. mld_cse, the window checks of mld_vpu and mld_chk take 84% of it.
+- The checking logic takes 0.55 times the area of the 32 data columns it checks (252,075 against 459,189 um2, `make synth-area`), so against a second copy of the data columns it saves about 45% of their area before that copy's compare logic. mld_cse, mld_chk and the checksum, magnitude and spare columns take 83% of it, and no cut of them has been tried.
 - The checker's two snapshot banks are enough only if every other checked tile end is at least ROWS+5 cycles from the one before it (37 at the full size, 13 at the reduced size), which follows from the pass rules of doc/pea.rst but is not proven. The bound assertion `walk_not_cut` checks it in `test-chk_unit` and `test-chk_full`, and it held in a top-level build with the checker's assertions bound, on five top-level tests and random seeds 6300 to 6319 (doc/verification.rst). `make test` does not bind them at the top level, because top_saf_force forces `chk_vrd_valid` on purpose and trips `verdict_has_end`.
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
-- Only mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac, mld_vpu_wchk, mld_chk_lane, mld_cse_win_lane, mld_spm_bank, mld_rcv, mld_pea_col, mld_vpu_lane, mld_dma_r, mld_dma_stage and mld_cmd_val pass their layouts, so `make pnr` fails on the other units. The template repairs hold with 20 ps to spare, which took mld_cse_wcol from -1.2 ps to +16.2 ps and mld_rcv from -6.1 ps to +17.1 ps at the fast corner. mld_pea_col passed on its second attempt and mld_vpu_lane on its fourth run, after runs killed when the machine ran out of memory. mld_dma_xchk misses after two attempts: the first was killed the same way at 50% of its first detailed-route pass (983 violations), and the second stopped for time at 90% of its second pass with 1,813 violations, its best figure. The first attempt of mld_cmd_plan stopped for time at 80% of its second pass with 2,927 violations. mld_feed's blocks and mld_acc have not been laid out. No shell has been laid out. A shell is now synthesized against black boxes of its blocks and handed to the flow as a netlist, and the netlists of spm_shell, dma_shell, cmd_shell and feed_shell build (`MLD_LAST_STAGE=netlist make pnr-<shell>`). spm_shell stops in its power grid (PDN-0006), because mld_spm_bank was routed with signals up to M7 and its power pins on M6, and its abstract obstructs M1 to M7 over the whole bank. The template now routes every block of a shell up to M5 with its power pins on M5, so mld_spm_bank, the leaves of mld_chk, mld_vpu and mld_cse and the blocks of mld_dma, mld_cmd and mld_feed must be routed again before their shells (doc/implementation.rst, Units laid out by blocks). The shell of mld_chk holds 137,349 cells of its own at the reduced size, more than twice what the machine routes, so it must be split further. The netlist of vpu_shell stops in the flow's memory check (SYNTH_MEMORY_MAX_BITS of 4,096), because the dump queue of mld_vpu_dump is 16 entries of 521 bits in flops.
+- Only mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac, mld_chk_lane, mld_spm_bank, mld_rcv, mld_pea_col, mld_vpu_lane, mld_dma_r, mld_dma_stage and mld_cmd_val pass their layouts, so `make pnr` fails on the other units. Of these, mld_spm_bank, mld_dma_r, mld_dma_stage and mld_cse_cstage were routed again with the block settings on commit `80c3c83` and pass; the others were routed up to M7 and must be routed again before a shell can place them. The block power grid now joins the M4 power pins of the fakeram macros to its M5 stripes (`syn/pnr/block_pdn.tcl`), without which mld_spm_bank failed its final power check. The rebuilt window check lane (mld_vpu_wchk) and the window sum block (mld_cse_win) have not been laid out. The template repairs hold with 20 ps to spare, which took mld_cse_wcol from -1.2 ps to +16.2 ps and mld_rcv from -6.1 ps to +17.1 ps at the fast corner. mld_pea_col passed on its second attempt and mld_vpu_lane on its fourth run, after runs killed when the machine ran out of memory. mld_dma_xchk misses after two attempts: the first was killed the same way at 50% of its first detailed-route pass (983 violations), and the second stopped for time at 90% of its second pass with 1,813 violations, its best figure. The first attempt of mld_cmd_plan stopped for time at 80% of its second pass with 2,927 violations, and no second attempt has run. mld_feed's blocks and mld_acc have not been laid out. No shell has been laid out. spm_shell misses after two attempts: the second finished its placement with the routed banks and was stopped for time in clock tree synthesis, its best figure. dma_shell cannot run while mld_dma_xchk misses. A shell is synthesized against black boxes of its blocks and handed to the flow as a netlist, and the netlists of spm_shell, dma_shell, cmd_shell, feed_shell and vpu_shell build (`MLD_LAST_STAGE=netlist make pnr-<shell>`). The shells of mld_chk (137,349 cells of its own at the reduced size) and mld_vpu (166,266) are more than twice what the machine routes, so they must be split further. Note that a layout resumed after `syn/pnr/config.mk` has a newer time stamp than its results runs every stage again, because the flow takes the configuration as a prerequisite.
 - `make coverage` ran to its end once, on commit `80c3c83` (57 minutes, 128 tests as expected, every unit at 90% of lines and branches or more, all 239 functional bins hit). Its own report missed the target only because an exclusion was hit, which is now removed, and the report on the same data with the corrected list meets it (doc/verification.rst, Coverage results). The depthwise check changed after that commit, and the whole run has not been repeated on the design as it lands.
 - fault_smoke simulates a Yosys netlist of one PE in kyupy, and the model and gate-level tests simulate no RTL, so `make coverage` gets no line or branch data from them. The full-size top-level testbench is built without line coverage in `make coverage`, because with it the model is about 300 MB of C++, so top_perf_256 gives functional data only. The two hazard runs of pea_unit end at a failed assertion, where Verilator writes no coverage data, so pea_unit gives the data of its legal run only.
 - top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
