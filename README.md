@@ -114,7 +114,7 @@ been synthesized at the reduced size.
 | mld_chk | 476,232 before its tile-end work was shared | by leaves (11 mld_chk_lane) and the shell (chk_shell) | mld_chk_lane passes (9,940 cells after layout, on `ae953b6cf12d`) but was routed up to M7, so the shell grid cannot reach it and it must be routed again; the shell netlist holds 137,349 cells of its own, too many to route here, and the shell was not laid out |
 | mld_vpu | 395,046 in the full-size shell alone | by leaves (9 mld_vpu_lane, 9 mld_vpu_wmac, 8 mld_vpu_wchk) and the shell (vpu_shell) | mld_vpu_wmac and the old mld_vpu_wchk passed but were routed up to M7, and the window check lane has since been rebuilt, so both must be routed again; mld_vpu_lane passes on its fourth run (26,598 cells after layout, commit `0d50f8ace339`) with the same routing and must be routed again too; with the dump and result queues in RAM the shell netlist passes the flow's memory check and holds 166,266 cells with the identity walk inside (`0e1483e`), more than twice what the machine routes, so the shell must be split further and was not laid out |
 | mld_cse | 589,402 at full size without its window sums | by leaves (8 mld_cse_cstage, 10 mld_cse_wcol, 8 mld_cse_alane), the window sums as one block (cse_win) and the shell (cse_shell) | mld_cse_cstage passes again with the block settings (4,700 cells after layout, commit `80c3c83`); mld_cse_alane and mld_cse_wcol (on its second run, with the 20 ps hold margin) pass but were routed up to M7 and must be routed again; the window sum block with its register file macros has not been laid out; the shell netlist held 31,330 cells of its own before the window sums became one block, and the shell was not laid out |
-| mld_spm | 63,202 | by its 16 banks (mld_spm_bank, 8 macros each) as blocks, and the shell | mld_spm_bank passes again with the block settings, routed up to M5 with its power pins on M5 (3,194 cells, commit `80c3c83`), after a macro grid was added to the block power grid; the shell misses after two attempts: the first placed its pins and its first global placement and was not finished, and the second finished its placement (about 65 minutes of global placement) and had started clock tree synthesis when it was stopped for time, its best figure |
+| mld_spm | 63,202 | by its 16 banks (mld_spm_bank, 8 macros each) as blocks, and the shell | mld_spm_bank passes again with the block settings, routed up to M5 with its power pins on M5 (3,194 cells, commit `80c3c83`), after a macro grid was added to the block power grid; the shell misses after two attempts: the first placed its pins and its first global placement and was not finished, and the second finished its placement (about 65 minutes of global placement), its best figure, and was then run again from its floorplan because the configuration file had a newer time stamp, and stopped for time in that placement |
 | mld_dma | 56,717 with its store staging banks (85,838 before) | by the transfer check, the store staging and the read channel as blocks, and the shell | mld_dma_r and mld_dma_stage pass again with the block settings (14,417 and 14,197 cells, commit `80c3c83`); mld_dma_xchk misses after two attempts (best figure 1,813 violations in its second detailed-route pass), so the shell cannot be laid out; the shell netlist (21,448 cells) is built against black boxes of the blocks |
 | mld_cmd | 60,131 | by the planner and the descriptor check as blocks, and the shell | mld_cmd_val passes as a unit (22,934 cells after layout, commit `0d50f8ace339`), routed up to M7, so it must be routed again with the block settings; the first attempt of mld_cmd_plan stopped for time with 2,927 violations; the shell netlist (22,737 cells) is built against black boxes of the blocks |
 | mld_acc | 49,366 | whole | not run; it fits the memory but takes about 100 minutes |
@@ -206,7 +206,7 @@ Features not built or simplified:
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port for loads and stores.
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
-- Only mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac, mld_chk_lane, mld_spm_bank, mld_rcv, mld_pea_col, mld_vpu_lane, mld_dma_r, mld_dma_stage and mld_cmd_val pass their layouts, so `make pnr` fails on the other units. Of these, mld_spm_bank, mld_dma_r, mld_dma_stage and mld_cse_cstage were routed again with the block settings on commit `80c3c83` and pass; the others were routed up to M7 and must be routed again before a shell can place them. The block power grid now joins the M4 power pins of the fakeram macros to its M5 stripes (`syn/pnr/block_pdn.tcl`), without which mld_spm_bank failed its final power check. The rebuilt window check lane (mld_vpu_wchk) and the window sum block (mld_cse_win) have not been laid out. The template repairs hold with 20 ps to spare, which took mld_cse_wcol from -1.2 ps to +16.2 ps and mld_rcv from -6.1 ps to +17.1 ps at the fast corner. mld_pea_col passed on its second attempt and mld_vpu_lane on its fourth run, after runs killed when the machine ran out of memory. mld_dma_xchk misses after two attempts: the first was killed the same way at 50% of its first detailed-route pass (983 violations), and the second stopped for time at 90% of its second pass with 1,813 violations, its best figure. The first attempt of mld_cmd_plan stopped for time at 80% of its second pass with 2,927 violations, and no second attempt has run. mld_feed's blocks and mld_acc have not been laid out. No shell has been laid out. spm_shell misses after two attempts: the second finished its placement with the routed banks and was stopped for time in clock tree synthesis, its best figure. dma_shell cannot run while mld_dma_xchk misses. A shell is synthesized against black boxes of its blocks and handed to the flow as a netlist, and the netlists of spm_shell, dma_shell, cmd_shell, feed_shell and vpu_shell build (`MLD_LAST_STAGE=netlist make pnr-<shell>`). The shells of mld_chk (137,349 cells of its own at the reduced size) and mld_vpu (166,266) are more than twice what the machine routes, so they must be split further. Note that a layout resumed after `syn/pnr/config.mk` has a newer time stamp than its results runs every stage again, because the flow takes the configuration as a prerequisite.
+- Only mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac, mld_chk_lane, mld_spm_bank, mld_rcv, mld_pea_col, mld_vpu_lane, mld_dma_r, mld_dma_stage and mld_cmd_val pass their layouts, so `make pnr` fails on the other units. Of these, mld_spm_bank, mld_dma_r, mld_dma_stage and mld_cse_cstage were routed again with the block settings on commit `80c3c83` and pass; the others were routed up to M7 and must be routed again before a shell can place them. The block power grid now joins the M4 power pins of the fakeram macros to its M5 stripes (`syn/pnr/block_pdn.tcl`), without which mld_spm_bank failed its final power check. The rebuilt window check lane (mld_vpu_wchk) and the window sum block (mld_cse_win) have not been laid out. The template repairs hold with 20 ps to spare, which took mld_cse_wcol from -1.2 ps to +16.2 ps and mld_rcv from -6.1 ps to +17.1 ps at the fast corner. mld_pea_col passed on its second attempt and mld_vpu_lane on its fourth run, after runs killed when the machine ran out of memory. mld_dma_xchk misses after two attempts: the first was killed the same way at 50% of its first detailed-route pass (983 violations), and the second stopped for time at 90% of its second pass with 1,813 violations, its best figure. The first attempt of mld_cmd_plan stopped for time at 80% of its second pass with 2,927 violations, and no second attempt has run. mld_feed's blocks and mld_acc have not been laid out. No shell has been laid out. spm_shell misses after two attempts: the second finished its placement with the routed banks, its best figure, before a newer time stamp of the configuration started it again, and it was stopped for time. dma_shell cannot run while mld_dma_xchk misses. A shell is synthesized against black boxes of its blocks and handed to the flow as a netlist, and the netlists of spm_shell, dma_shell, cmd_shell, feed_shell and vpu_shell build (`MLD_LAST_STAGE=netlist make pnr-<shell>`). The shells of mld_chk (137,349 cells of its own at the reduced size) and mld_vpu (166,266) are more than twice what the machine routes, so they must be split further. Note that a layout resumed after `syn/pnr/config.mk` has a newer time stamp than its results runs every stage again, because the flow takes the configuration as a prerequisite.
 - `make coverage` ran to its end once, on commit `80c3c83` (57 minutes, 128 tests as expected, every unit at 90% of lines and branches or more, all 239 functional bins hit). Its own report missed the target only because an exclusion was hit, which is now removed, and the report on the same data with the corrected list meets it (doc/verification.rst, Coverage results). The depthwise check changed after that commit, and the whole run has not been repeated on the design as it lands.
 - fault_smoke simulates a Yosys netlist of one PE in kyupy, and the model and gate-level tests simulate no RTL, so `make coverage` gets no line or branch data from them. The full-size top-level testbench is built without line coverage in `make coverage`, because with it the model is about 300 MB of C++, so top_perf_256 gives functional data only. The two hazard runs of pea_unit end at a failed assertion, where Verilator writes no coverage data, so pea_unit gives the data of its legal run only.
 - top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
