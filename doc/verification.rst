@@ -2532,3 +2532,9 @@ none of them was hit.
    * - ``cg_recovery``
      - 333
      - 10 of 10
+
+These figures are those of ``80c3c83``. The depthwise check was rebuilt
+after it (window sums in a register file, the row-end work of the window
+checks in one walk over the lanes), and the whole run has not been repeated
+on that design. Its unit, top-level and random tests were run on it instead
+(Cost on the rebuilt check, and the random sweeps above).
