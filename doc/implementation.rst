@@ -2357,8 +2357,9 @@ netlist pass of ``vpu_shell`` first stopped in the memory check of the flow
 dump queue of mld_vpu_dump (16 entries of 521 bits in flops) and then on the
 result row queue of mld_vpu_result (16 entries of 267 bits). Both queues
 are now ``mld_fifo_ram`` (Checker and dump queue stores), and the pass builds
-a shell of 154,195 cells with 22 macros, more than twice what the machine
-routes, so ``vpu_shell`` must be split further, as ``chk_shell`` must.
+a shell of 154,195 cells with 22 macros. With the identity walk of the window
+checks, which is not a block of the layout flow, it holds 166,266 cells on
+``0e1483e``, more than twice what the machine routes, so ``vpu_shell`` must be split further, as ``chk_shell`` must.
 
 The mld_chk shell holds 137,349 cells of its own at the reduced size, more
 than twice the 60,000 cells that fill the memory of the machine in detailed
