@@ -85,10 +85,10 @@ blocks against the port budgets, and through the block by
      - area of the data columns and of the checking logic (Area of the checking logic)
 
 The whole design is too large to synthesize flat on the shared machine, so
-it is split at repeated modules. ``syn/synth/blocks.txt`` lists the 26
+it is split at repeated modules. ``syn/synth/blocks.txt`` lists the 27
 blocks, their parameters, the modules they leave as black boxes and how many
 times each occurs in the design (35 checker lanes, 33 post-processor lanes,
-33 window MACs, 32 window checks, 32 window sum lanes, 32 checksum chain
+33 window MACs, 32 window checks, 32 checksum chain
 stages, 34 weight sum columns, 32 check row lanes, 31 narrow and 4 wide
 array columns). The top-level shell holds ``mld_top``
 with every unit left as a black box, so the blocks cover the whole design. A
@@ -111,11 +111,13 @@ one selects unused. These differences are constant inputs of the remap
 multiplexer.
 
 mld_cse and the mld_vpu shell are split at their window modules, because
-flat they did not finish. The 32 window sum lanes of mld_cse come to about
-720,000 cells (22,487 cells each), and the 33 window MACs and 32 window
-checks would add about 860,000 cells to the mld_vpu shell (8,063 and 18,533
-cells each). The read port of a window
-sum lane runs straight from the mld_cse inputs to its outputs, so the leaf
+flat they did not finish. Before the depthwise check was rebuilt, the 32
+window sum lanes of mld_cse came to about 720,000 cells (22,487 cells each),
+and the 32 window checks to about 590,000 cells (18,533 cells each). The
+window sums are now one block, mld_cse_win (91,202 cells), and a window
+check is 3,176 cells, with its walk shared in mld_vpu_wwalk. The 33 window
+MACs would still add about 266,000 cells to the mld_vpu shell. The read
+port of mld_cse_win runs straight from its inputs to its outputs, so the
 block times it with the full port budgets.
 
 With its window sum lanes as black boxes, the mld_cse shell still did not
@@ -130,8 +132,8 @@ now modules of their own (mld_cse_cstage, mld_cse_wcol, mld_cse_alane), and
 each is a block. As for the other black boxes, a path between one of them
 and the shell is timed only in the leaf block, against the port budgets.
 
-The mld_vpu shell leaves mld_vpu_lanes, mld_vpu_rchk and mld_vpu_wpar as
-black boxes, and mld_vpu_lanes leaves its lanes, window MACs and window
+The mld_vpu shell leaves mld_vpu_lanes, mld_vpu_rchk, mld_vpu_wpar and
+mld_vpu_wwalk as black boxes, and mld_vpu_lanes leaves its lanes, window MACs and window
 checks as black boxes. The rotating check lane, its compare and the window
 stream parity check therefore have figures of their own. mld_vpu_lanes holds
 only the input selects of the lanes, so it is the block that is not timed.
@@ -146,25 +148,26 @@ different commits can run at once. Set ``MLD_REV`` to run every block from
 the same commit while you commit other work.
 
 The table below was measured block by block with ``make synth-<block>``
-(slow corner, 2500 ps). Twenty blocks are from commit ``80c3c83a32f3``. On
-that commit mld_saf and mld_dma carry the staged beat valid of the W channel
-and mld_feed keeps its read data queues in macros (Feed read data queues,
-below). The other 17 give the same cells, area and slack as on their earlier
-commits. The remaining six blocks were not run on ``80c3c83a32f3``:
-
-* the mld_chk shell is from ``101592cca7fa``, with the shared tile-end work
-  of the checker (Shared tile-end work of the checker, below),
-* the mld_cse shell and mld_cse_win_lane are from ``fc2f3e8d9c58``, with the
-  window sum selects and the tap index of the weight sums registered in
-  their lanes and columns (Joined unit timing, below),
-* the mld_vpu shell, mld_vpu_lanes and mld_vpu_wchk are from
-  ``420f62ea2118``.
+(slow corner, 2500 ps). Sixteen blocks are from commit ``0e1483ee5063``:
+the window sums (mld_cse_win) and the mld_cse shell, the chain stages,
+weight sum columns and check row lanes of mld_cse, every block of mld_vpu,
+the mld_chk shell and its lanes, and mld_feed. The other eleven blocks
+(mld_saf, mld_rcv, mld_cmd, mld_dma, mld_spm, mld_acc, the mld_pea shell,
+the three array column blocks and the mld_top shell) are from
+``80c3c83a32f3``, and none of their sources has changed since. On that
+commit mld_saf and mld_dma carry the staged beat valid of the W channel.
+mld_feed keeps its read data queues in macros (Feed read data queues,
+below), and the mld_vpu shell keeps its queues in macros as well. The
+earlier row of the mld_chk shell was from ``101592cca7fa``, which is older
+than its RTL, because the dump column words moved into macros afterwards
+(``15e85f2``). mld_cse_win_lane is no longer a block, because its lanes are
+synthesized inside mld_cse_win.
 
 Cells and area are per block, and area includes the macros. Slack is the
 worst setup slack of one block. The runtime is the wall time of synthesis
 and timing. The blocks of ``80c3c83a32f3`` ran one at a time on a lightly
-loaded machine, and the other six on the shared machine under load, so the
-runtimes of the two groups cannot be compared.
+loaded machine, and those of ``0e1483ee5063`` beside a regression sweep
+and layouts, so the runtimes of the two groups cannot be compared.
 
 .. list-table::
    :header-rows: 1
@@ -219,12 +222,12 @@ runtimes of the two groups cannot be compared.
      - 73
    * - mld_feed
      - 1
-     - ``80c3c83a32f3``
-     - 275,917
-     - 46,908
-     - 683
+     - ``0e1483ee5063``
+     - 276,541
+     - 46,991
+     - 636
      - 0
-     - 337
+     - 319
    * - mld_acc
      - 1
      - ``80c3c83a32f3``
@@ -235,116 +238,124 @@ runtimes of the two groups cannot be compared.
      - 157
    * - mld_chk shell
      - 1
-     - ``101592cca7fa``
-     - 255,122
-     - 36,481
-     - 78
+     - ``0e1483ee5063``
+     - 244,981
+     - 35,142
+     - 110
      - 0
-     - 1,646
+     - 324
    * - mld_chk_lane
      - 35
-     - ``80c3c83a32f3``
+     - ``0e1483ee5063``
      - 7,115
      - 1,052
      - 344
      - 0
-     - 5
+     - 7
    * - mld_cse shell
      - 1
-     - ``fc2f3e8d9c58``
-     - 81,367
-     - 13,129
-     - 722
+     - ``0e1483ee5063``
+     - 80,714
+     - 13,032
+     - 703
      - 0
-     - 756
-   * - mld_cse_win_lane
-     - 32
-     - ``fc2f3e8d9c58``
-     - 22,505
-     - 2,902
-     - 716
+     - 58
+   * - mld_cse_win
+     - 1
+     - ``0e1483ee5063``
+     - 91,202
+     - 16,683
+     - 656
      - 0
-     - 130
+     - 72
    * - mld_cse_cstage
      - 32
-     - ``80c3c83a32f3``
-     - 3,500
-     - 457
-     - 345
+     - ``0e1483ee5063``
+     - 3,512
+     - 459
+     - 536
      - 0
      - 5
    * - mld_cse_wcol
      - 34
-     - ``80c3c83a32f3``
-     - 5,837
-     - 826
-     - 525
+     - ``0e1483ee5063``
+     - 5,816
+     - 819
+     - 487
      - 0
-     - 6
+     - 7
    * - mld_cse_alane
      - 32
-     - ``80c3c83a32f3``
-     - 6,081
-     - 821
-     - 381
+     - ``0e1483ee5063``
+     - 6,205
+     - 832
+     - 367
      - 0
      - 7
    * - mld_vpu shell
      - 1
-     - ``420f62ea2118``
-     - 495,530
-     - 90,043
-     - 338
+     - ``0e1483ee5063``
+     - 395,046
+     - 77,806
+     - 362
      - 0
-     - 1,116
+     - 521
    * - mld_vpu_lanes
      - 1
-     - ``420f62ea2118``
-     - 16,568
-     - 1,557
+     - ``0e1483ee5063``
+     - 16,302
+     - 1,512
      - not timed
      - not timed
-     - 26
+     - 16
    * - mld_vpu_rchk
      - 1
-     - ``80c3c83a32f3``
-     - 4,263
-     - 456
-     - 670
+     - ``0e1483ee5063``
+     - 4,099
+     - 449
+     - 876
      - 0
-     - 6
+     - 5
    * - mld_vpu_wpar
      - 1
-     - ``80c3c83a32f3``
+     - ``0e1483ee5063``
      - 1,406
      - 221
      - 1,559
      - 0
-     - 8
+     - 7
+   * - mld_vpu_wwalk
+     - 1
+     - ``0e1483ee5063``
+     - 15,033
+     - 1,925
+     - 27
+     - 0
+     - 15
    * - mld_vpu_lane
      - 33
-     - ``80c3c83a32f3``
+     - ``0e1483ee5063``
      - 20,143
      - 2,873
      - 217
      - 0
-     - 202
+     - 220
    * - mld_vpu_wmac
      - 33
-     - ``80c3c83a32f3``
+     - ``0e1483ee5063``
      - 8,063
      - 1,093
      - 337
      - 0
-     - 8
+     - 7
    * - mld_vpu_wchk
      - 32
-     - ``420f62ea2118``
-     - 18,533
-     - 2,624
-     - 339
+     - ``0e1483ee5063``
+     - 3,176
+     - 467
+     - 458
      - 0
-     - 22
+     - 5
    * - mld_pea shell
      - 1
      - ``80c3c83a32f3``
@@ -386,15 +397,19 @@ runtimes of the two groups cannot be compared.
      - 0
      - 6
 
-With every block multiplied by its count, the 26 blocks come to about 8.37
-million cells and 1.43 mm2, or 1.16 mm2 without the 272,565 um2 of fakeram
+With every block multiplied by its count, the 27 blocks come to about 7.12
+million cells and 1.26 mm2, or 0.99 mm2 without the 272,745 um2 of fakeram
 macros in mld_spm, mld_acc, the store staging of mld_dma, the post-processor
-input buffer and the two checksum dumps. The array is about 3.83 million cells, mld_vpu 2.04 million,
-mld_cse 1.31 million and mld_chk 0.50 million. Every block meets 400 MHz
-before placement. The worst slack of the design is +38 ps in mld_cmd, from
-the input ``rcv_rel_tag`` into the job counter ``cnt_dexc``, followed by the
-wide array columns (+40 and +41 ps, an activation input through the PE
-multiplier).
+input buffer, the checksum dumps and the dump column words of mld_chk. The
+queues of mld_feed and mld_vpu and the window sums add 10,254 um2 of
+fakeregfile macros. The array is about 3.83 million cells, mld_vpu 1.46
+million, mld_cse 0.68 million and mld_chk 0.49 million. Every block meets
+400 MHz before placement. The worst block slack is +27.2 ps in mld_vpu_wwalk,
+from the input ``ww_head_mag`` with its 500 ps budget through the threshold
+multiply of its compare unit. Timed whole, mld_vpu has +171.5 ps, so that
+block figure is pessimistic. The next is +37.5 ps in mld_cmd, from the input
+``rcv_rel_tag`` into the job counter ``cnt_dexc``, followed by the wide array
+columns (+40 and +41 ps, an activation input through the PE multiplier).
 
 In the netlist of ``make synth-pea_shell``, ``pea_res_valid_dup`` is driven
 by the last of the 100 flops of ``row_valid_dup_n_q``, apart from the 100
@@ -429,20 +444,25 @@ they are given for information beside the block figures.
      - TNS (ps)
      - Worst path
    * - mld_vpu
-     - ``420f62ea2118``
-     - 129
+     - ``0e1483ee5063``
+     - 171.5
      - 0
      - ``u_win.column_q`` of the shell into the adder ``u_part`` of every mld_vpu_wchk
    * - mld_chk
-     - ``101592cca7fa``
-     - 78
+     - ``0e1483ee5063``
+     - 110.5
      - 0
      - within the shell, as in its block (``derive_role_q`` into ``plan_total_q``)
    * - mld_cse
-     - ``fc2f3e8d9c58``
-     - 389
+     - ``0e1483ee5063``
+     - 175.1
      - 0
-     - ``dl_row[0]`` of the shell through the FP conversion mld_cse_n2f into the adder ``u_abs`` of a data-column mld_cse_wcol
+     - ``dl_row[0]`` through the shell into the adder ``u_sum`` of a data-column mld_cse_wcol
+
+The mld_vpu path is the one that gave +129 ps on ``420f62ea2118``. The
+mld_cse path is new, where ``fc2f3e8d9c58`` gave +388.9 ps into ``u_abs``
+of a data column. It passes 21 cells of the shell and 31 cells of the
+column adder, while both blocks still meet their own budgets.
 
 The window sum lanes of mld_cse take their add selects (both read indexes,
 both zero flags, the data flag and the valid) from registers of their own.
@@ -480,21 +500,21 @@ flag of the columns (``wc_first``, +656.3 ps). After the change the worst
 path of the whole unit has +388.9 ps, so no other net of the shell needed a
 copy. No layout of mld_cse as a whole has been run.
 
-The mld_chk row uses the block netlists of ``101592cca7fa``, on which the
-shell shares the tile-end work of its lanes. The RTL of mld_chk has not
-changed since that commit. Before the sharing the unit had +41 ps on
-``420f62ea2118``.
+The mld_chk row uses the block netlists of ``0e1483ee5063``, on which the
+shell shares the tile-end work of its lanes and keeps the dump column words
+in macros. Before the sharing the unit had +41 ps on ``420f62ea2118``.
 
 Area of the checking logic
 --------------------------
 
 The table sets the 32 data columns of the array beside the logic that checks
-them. Every row is a sum of blocks of the table above, each times its count,
-from ``make synth-<block>`` on commit ``420f62ea2118``, except mld_chk,
-which adds the shell and 35 lanes of ``101592cca7fa``. ``make synth-area``
-writes the same table to ``build/synth/area.txt`` from the part list
-``syn/synth/parts.txt``, and ``make synth`` writes it at the end of its run.
-The last column is the area divided by the 32 data columns.
+them. Every row is a sum of blocks of the table above, each times its count.
+``make synth-area`` writes the same table to ``build/synth/area.txt`` from
+the part list ``syn/synth/parts.txt``, and ``make synth`` writes it at the
+end of its run. The figures below are from ``make synth-area`` on commit
+``0e1483ee5063``, with the blocks of that commit and the array columns and
+mld_saf of ``80c3c83a32f3``. The last column is the area divided by the 32
+data columns.
 
 .. list-table::
    :header-rows: 1
@@ -507,64 +527,95 @@ The last column is the area divided by the 32 data columns.
    * - Data columns (physical ``0 .. DCOLS-1``)
      - 31 mld_pea_col narrow, 1 mld_pea_col wide
      - 3,405,577
-     - 459,189
-     - 14,350
+     - 459,188.8
+     - 14,349.7
    * - Checksum, magnitude and spare columns (physical ``DCOLS .. DCOLS+2``)
      - 3 mld_pea_col wide with magnitude select
      - 415,266
-     - 55,511
-     - 1,735
+     - 55,511.3
+     - 1,734.7
    * - mld_cse
-     - 1 shell, 32 mld_cse_win_lane, 32 mld_cse_cstage, 34 mld_cse_wcol, 32 mld_cse_alane
-     - 1,305,797
-     - 174,788
-     - 5,462
+     - 1 shell, 32 mld_cse_cstage, 34 mld_cse_wcol, 32 mld_cse_alane
+     - 589,402
+     - 82,187.9
+     - 2,568.4
+   * - Window sums
+     - 1 mld_cse_win (4,403 um2 of it in 16 fakeregfile_128x64)
+     - 91,202
+     - 16,682.6
+     - 521.3
    * - mld_chk
      - 1 shell, 35 mld_chk_lane
-     - 504,147
-     - 73,316
-     - 2,291
+     - 494,006
+     - 71,977.1
+     - 2,249.3
    * - Window checks of mld_vpu
-     - 32 mld_vpu_wchk, 1 mld_vpu_wpar
-     - 594,462
-     - 84,178
-     - 2,631
+     - 32 mld_vpu_wchk, 1 mld_vpu_wpar, 1 mld_vpu_wwalk
+     - 118,071
+     - 17,096.7
+     - 534.3
    * - Rotating check lane of mld_vpu
      - 1 mld_vpu_lane, 1 mld_vpu_wmac, 1 mld_vpu_rchk, 1 mld_vpu_lanes
-     - 49,037
-     - 5,979
-     - 187
+     - 48,607
+     - 5,927.5
+     - 185.2
    * - mld_saf
-     - 1 mld_saf (``80c3c83a32f3``)
+     - 1 mld_saf
      - 19,364
-     - 2,692
-     - 84
+     - 2,691.9
+     - 84.1
    * - Checking logic
-     - the six parts above
-     - 2,888,073
-     - 396,464
-     - 12,390
+     - the seven parts above
+     - 1,775,918
+     - 252,075.1
+     - 7,877.3
 
-The checking logic takes 0.86 times the area of the 32 data columns. Before
-the tile-end work of the checker was shared, it took 1.14 times (524,572
-um2, with mld_chk at 201,425 um2 on ``420f62ea2118``). The three largest
-parts are listed below.
+The checking logic takes 0.549 times the area of the 32 data columns. Before
+the depthwise check was rebuilt it took 0.86 times (396,464 um2), and before
+the tile-end work of the checker was shared 1.14 times (524,572 um2, with
+mld_chk at 201,425 um2 on ``420f62ea2118``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Depthwise check
+     - Before the rebuild (um2)
+     - Now (um2)
+   * - Window sums
+     - 92,704 (32 mld_cse_win_lane, ``fc2f3e8d9c58``)
+     - 16,683
+   * - Window checks
+     - 84,178 (32 mld_vpu_wchk of ``420f62ea2118``, mld_vpu_wpar)
+     - 17,097
+   * - Both
+     - 176,882
+     - 33,779
+
+The depthwise check now takes less area than the 32 window MACs that it
+checks (34,989 um2, 1,093 um2 each). The checking logic is still above half
+of the data columns. The three largest contributors are listed below with
+what it would take to make each smaller. None of them was cut in this
+design.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
      - Per data column (um2)
-     - Largest share
+     - Contents
+     - What would make it smaller
    * - mld_cse
-     - 5,462
-     - the 32 window sum lanes, 2,897 um2 per data column
-   * - Window checks of mld_vpu
-     - 2,631
-     - the 32 mld_vpu_wchk, 2,624 um2 per data column
+     - 2,568
+     - the 34 weight sum columns (27,846 um2), the 32 check row lanes (26,630 um2) and the 32 chain stages (14,678 um2), each with its FP32 adders and four-sum accumulators
+     - fewer FP32 adders, for example by sharing an adder between columns over several cycles, which lengthens the check rows
    * - mld_chk
-     - 2,291
-     - the shell with its two tile-end walks, 1,140 um2 per data column
+     - 2,249
+     - 35 lanes (36,834 um2) and the shell with its two tile-end walks and the flop snapshot banks
+     - moving the snapshot banks into macros, which their access pattern rules out (Checker and dump queue stores), or fewer tile-end walks
+   * - Checksum, magnitude and spare columns
+     - 1,735
+     - three wide array columns, which the checking scheme needs
+     - a narrower wide PE only
 
 The parts are assigned as follows:
 
@@ -580,7 +631,7 @@ The parts are assigned as follows:
   check lane. mld_vpu_rchk also carries the slot and row of each result row
   beside the lanes, and it is counted with the check lane as well.
 * The mld_chk shell includes the two fakeram7_256x32 macros of the checksum
-  dump (688 um2). On ``420f62ea2118``, before the tile-end work was shared,
+  dump (688 um2) and the three macros of the dump column words (180 um2). On ``420f62ea2118``, before the tile-end work was shared,
   each lane held the magnitude weight comparator. Without it, the lane comes to 33,319
   cells and 4,351 um2 with +367 ps (``MLD_REV=62899e88e753 make
   synth-chk_lane``, the parent of the commit that added it, where the lane
