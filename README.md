@@ -147,7 +147,7 @@ blocks and the reasons for each assignment are in doc/implementation.rst
 
 The checking logic is 0.55 times the area of the data columns, where it was
 0.86 times. The depthwise identity check (window sums and window checks)
-takes 33,779 um2, against 34,976 um2 for the 32 window MACs whose work it
+takes 33,779 um2, against 34,989 um2 for the 32 window MACs whose work it
 checks, where it took 176,882 um2. The window sums keep their partial sums
 in register file macros with one FP32 adder per lane, and the window checks
 keep only the pixel-rate partial sums in each lane, with the row-end work in
