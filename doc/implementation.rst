@@ -137,8 +137,9 @@ mld_vpu_wwalk as black boxes, and mld_vpu_lanes leaves its lanes, window MACs an
 checks as black boxes. The rotating check lane, its compare and the window
 stream parity check therefore have figures of their own. mld_vpu_lanes holds
 only the input selects of the lanes, so it is the block that is not timed.
-The shell comes to 495,530 cells, 77,419 of them flops, and took 18.6
-minutes. Before this split, with the lanes, window MACs and window checks
+The shell came to 495,530 cells, 77,419 of them flops, in 18.6 minutes on
+``420f62ea2118``, and to 395,046 cells on ``0e1483ee5063`` with its dump and
+result queues in register file macros and the identity walk as a black box. Before this split, with the lanes, window MACs and window checks
 as its black boxes, it was 516,537 cells and took 82 minutes on a more
 heavily loaded machine.
 
@@ -496,9 +497,10 @@ Before the change, an extra OpenSTA query of the joined netlists of
 ``0d50f8ace339``, outside the make targets, took the worst path through the
 control inputs of the leaf blocks. Only the tap index was within 150 ps of
 failing (-103.4 ps on bit 0, +175.0 ps on bit 1), and the next was the first
-flag of the columns (``wc_first``, +656.3 ps). After the change the worst
-path of the whole unit has +388.9 ps, so no other net of the shell needed a
-copy. No layout of mld_cse as a whole has been run.
+flag of the columns (``wc_first``, +656.3 ps). After that change the worst
+path of the whole unit had +388.9 ps on ``fc2f3e8d9c58``, so no other net of
+the shell needed a copy. With the window sums as one block it is the
++175.1 ps path given above. No layout of mld_cse as a whole has been run.
 
 The mld_chk row uses the block netlists of ``0e1483ee5063``, on which the
 shell shares the tile-end work of its lanes and keeps the dump column words
