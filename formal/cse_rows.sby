@@ -7,7 +7,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang -I include --top cse_rows_top -G ROWS=2 -G DCOLS=4 mld_cse.v mld_cse_acc4.v mld_cse_alane.v mld_cse_cstage.v mld_cse_fadd.v mld_cse_n2f.v mld_cse_split.v mld_cse_wcol.v mld_cse_win.v mld_cse_win_lane.v mld_fifo.v formal_reset.sv cse_rows_top.sv
+read_slang -I include --top cse_rows_top -G ROWS=2 -G DCOLS=4 mld_cse.v mld_cse_acc4.v mld_cse_alane.v mld_cse_cstage.v mld_cse_fadd.v mld_cse_n2f.v mld_cse_split.v mld_cse_wcol.v mld_cse_win.v mld_cse_win_lane.v mld_fifo.v mld_ram_dp.v formal_reset.sv cse_rows_top.sv
 prep -top cse_rows_top
 
 [files]
@@ -23,5 +23,6 @@ prep -top cse_rows_top
 ../rtl/cse/mld_cse_win.v
 ../rtl/cse/mld_cse_win_lane.v
 ../rtl/common/mld_fifo.v
+../rtl/common/mld_ram_dp.v
 formal_reset.sv
 cse_rows_top.sv
