@@ -1683,10 +1683,18 @@ output difference for M35 (frame 9) and M37 (frame 2) in about 2 s, and with
 Results
 ~~~~~~~
 
-The table has 68 rows. The last whole ``make mutants`` of ``.ci/run``, four
-rows at a time, ran on the 63-row table of commit ``bc6054db4c37``, before M32,
-M34 and M36 left it and M65 to M72 were added. No whole run has been made
-on the 68-row table. That run ended with this line:
+The table has 68 rows. The whole ``make mutants`` of a local ``.ci/run``,
+four rows at a time, on commit ``09e8119`` (the 68-row table and the RTL of
+the design as it lands) ended with this line:
+
+.. code-block:: none
+
+   [mutants] 68 rows: 64 killed, 2 proven equivalent, 2 waived or listed survivors, 0 other
+
+M24 and M45 were proven equivalent, and M31 and M50 are the listed
+survivors. The run before it, on the 63-row table of commit
+``bc6054db4c37``, before M32, M34 and M36 left it and M65 to M72 were added,
+ended with this line:
 
 .. code-block:: none
 

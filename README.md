@@ -173,7 +173,7 @@ Data corruption and targets missed:
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 
 Planted test bugs (table in `dv/mutants/mutants.tsv`):
-- The table holds 68 rows. M22, M32, M34 and M36 left it because their lines are gone, M47 to M50 were drawn from the tile-end walk group, M51 to M64 were chosen by hand on the non-finite rule of the checker, M56 on three lines, M65 and M66 by hand on the depthwise identity walk, and M67 to M72 by hand on the store access of the window sums (doc/verification.rst). The last whole `make mutants` run of `.ci/run`, on the 63-row table of commit `bc6054db4c37`, ended with 57 killed, 5 proven equivalent and M50 as the listed survivor. M65 to M72 were each killed by their test in their own runs. Six of M51 to M64 survived chk_unit until five cases were added to it. An earlier run on a machine loaded about three times over failed because two proofs and two feed_win rows ran past the 300 s limit they then had, and both limits are now 600 s.
+- The table holds 68 rows. M22, M32, M34 and M36 left it because their lines are gone, M47 to M50 were drawn from the tile-end walk group, M51 to M64 were chosen by hand on the non-finite rule of the checker, M56 on three lines, M65 and M66 by hand on the depthwise identity walk, and M67 to M72 by hand on the store access of the window sums (doc/verification.rst). The whole `make mutants` run of a local `.ci/run` on commit `09e8119`, whose table and RTL the design as it lands keeps, ended with 64 killed, 2 proven equivalent (M24, M45) and M31 and M50 as the listed survivors. Six of M51 to M64 survived chk_unit until five cases were added to it. An earlier run on a machine loaded about three times over failed because two proofs and two feed_win rows ran past the 300 s limit they then had, and both limits are now 600 s.
 - `mutant:M50`: the reset value of `mrows_q` in mld_chk_dump set to all ones. It changes only `chk_dump_data` while `chk_dump_valid` is low, between reset and the first dump. The specification defines the dump words only on the cycles of `chk_dump_valid` (doc/chk.rst, Checksum dump), so no test can require a value there, and it survives. It cannot be proven equivalent, because the port value differs.
 - `mutant:M31`: the column loop bound of mld_feed_win.v changed from `<` to `<=`. feed_win passes with it, and its equivalence proof is undecided, so it is listed. Since the read data queue of mld_feed_win moved into mld_fifo_ram, the miter proof (dprove) ran past its 600 s limit on a quiet machine (619 s), eqy (k-induction of depth 2) fails its base case in 70 s on the loop variable `column`, which the change is bound to leave different (`python3 scripts/mutants_eqy.py --method eqy M31`), and eqy with `column`, `narrow` and `wide` left unmatched was stopped after 300 s without a result. The row was proven by the miter in 71 s before that change.
 - A checker whose non-finite rule locates too much is caught at the top level only with a stuck bit. top_nonfinite_fault kills M51 (row magnitude condition removed) with its row magnitude case, M53 (`cse_wabs` condition removed) with its `cse_wabs` case, M56 (every non-finite value located) with all three cases that must end as data exceptions, and M55 (none located) with its located case. No other top-level test has been run against those rows. Without a fault the magnitudes of a tile bound its values, so only a rule that drops every magnitude condition (M56) can locate a fault-free non-finite value. top_nonfinite_data, written for that rule, was not run against any row. The `cse_wabs` case reaches the limit only at exactly 2^127, through the upward sum of mld_cse against the round-to-nearest sum of the array. The `scripts/mutants_run.py` builds of these runs were stopped by the out-of-memory killer, so the rows were built by hand in copies (doc/verification.rst).
