@@ -44,6 +44,8 @@ The specification is in `doc/` (start with `doc/overview.rst` and
 
 Test command: `make lint test elab mutants proofs`
 
+`.ci/run` runs exactly these five targets. On an 8-core machine the whole run took 32 minutes on commit `09e8119`. Every other target below (`test-full`, `coverage`, the random sweeps, `synth`, `pnr`, the gate-level runs and `falsealarm`) takes longer and is run outside it.
+
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size and reduced builds |
