@@ -44,7 +44,7 @@ The specification is in `doc/` (start with `doc/overview.rst` and
 
 Test command: `make lint test elab mutants proofs`
 
-`.ci/run` runs exactly these five targets. On an 8-core machine the whole run took 32 minutes on commit `09e8119`. Every other target below (`test-full`, `coverage`, the random sweeps, `synth`, `pnr`, the gate-level runs and `falsealarm`) takes longer and is run outside it.
+`.ci/run` runs exactly these five targets. On an 8-core machine the whole run took 32 minutes on commit `09e8119`, where two proofs of mld_cse stopped in elaboration because their file list lacked the register file wrapper. With that list fixed, `make proofs` was run again alone. Every other target below (`test-full`, `coverage`, the random sweeps, `synth`, `pnr`, the gate-level runs and `falsealarm`) takes longer and is run outside it.
 
 | Target | What it runs |
 | --- | --- |
