@@ -18,7 +18,7 @@ export ADDER_MAP_FILE :=
 # Load the RAM macros for every unit
 MLD_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
              fakeram7_128x64 fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
-             fakeregfile_32x46
+             fakeregfile_32x46 fakeregfile_128x64
 MLD_MACRO_LIBS = $(foreach m,$(MLD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
 # Load the abstracts of the routed units that a shell names in MLD_BLOCKS
