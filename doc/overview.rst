@@ -53,6 +53,8 @@ The specification is split into these pages:
      - ports, registers, descriptor, status record, error codes, reset
    * - numerics.rst
      - formats, accumulation order, check rows, the FP threshold
+   * - conv.rst
+     - convolution, depthwise convolution and pooling, their descriptor fields, validation and checks
    * - units.rst
      - the signals between the units
    * - pea.rst, feed.rst, acc.rst, chk.rst, spm.rst, dma.rst, cmd.rst, rcv.rst, vpu.rst, saf.rst
