@@ -596,8 +596,12 @@ never enter the lanes together, that a residual row leaves the queue only
 for its own tile, that every read response has a recorded client, and that
 every row leaves the lanes with the slot and row index it entered with.
 
-The window tests run at the reduced size only. The full-size build of
-mld_vpu was linted, not simulated with window tiles.
+The unit testbench runs window tiles at the reduced size only. At the full
+size, mld_vpu runs fault-free depthwise tiles in the top-level tests of
+``make test-full`` (``top_dw_cost_full``, ``top_dw_walk_short_int8_full``,
+``top_dw_walk_short_bf16_full`` and ``top_dw_walk_fp_threshold_full``) and
+depthwise and pooling jobs in the full-size random sweeps
+(doc/verification.rst). No window fault is forced at the full size.
 
 Timing
 ------
