@@ -663,7 +663,7 @@ Full-size synthesis), with the port budgets of ``syn/pnr/constraint.sdc``.
      - +27 ps
      - magnitude from lane 0's chain register into mld_chk_cmp. The block gives the port the 500 ps input budget, although in the design it comes straight from a register of lane 0
 
-The 32 lanes, the walk and mld_vpu_wpar (221 um2) come to 17,096 um2,
+The 32 lanes, the walk and mld_vpu_wpar (221 um2) come to 17,097 um2,
 against 84,178 um2 with the row-end work in every lane. Each lane holds 557
 flops, 228 of them in its adder and 128 in its chain register. The chain
 registers and their merge gates take about 1,860 um2 of the lanes. Without them the walk would need a select over the
