@@ -210,7 +210,11 @@ Results
 -------
 
 All 11,794 collapsed faults on all 12 workloads (``make faults``, lane 16 of
-column 5). 9,086 faults change the PE output on at least one row.
+column 5). 9,086 faults change the PE output on at least one row. The table
+was measured on commit ``fe88aa1``, before every pass gained the magnitude
+weight check row (doc/numerics.rst, Check rows). That change altered the
+check rows that the campaign feeds to the PE and the checker of the model,
+and ``make faults`` has not been run since. The PE sources are unchanged.
 
 .. list-table::
    :header-rows: 1
