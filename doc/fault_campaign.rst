@@ -214,7 +214,8 @@ column 5). 9,086 faults change the PE output on at least one row. The table
 was measured on commit ``fe88aa1``, before every pass gained the magnitude
 weight check row (doc/numerics.rst, Check rows). That change altered the
 check rows that the campaign feeds to the PE and the checker of the model,
-and ``make faults`` has not been run since. The PE sources are unchanged.
+and no later run of ``make faults`` has been recorded. The PE sources are
+unchanged.
 
 .. list-table::
    :header-rows: 1
