@@ -94,7 +94,7 @@ write first, so the read returns the new value.
      - ``VERSION``
      - RO
      - 0x00010000
-     - major and minor version
+     - ``[31:24]`` major, ``[23:16]`` minor and ``[15:0]`` patch number (0.1.0)
    * - 0x008
      - ``BUILD``
      - RO

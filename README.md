@@ -9,7 +9,8 @@ A faulty array column is located, retried, and repaired by an equal-place
 shift onto a spare column. The engine has a 512 KiB SECDED scratchpad, a
 256-bit AXI4 manager port with a DMA, an AXI4-Lite register port, and
 alarm outputs for the SoC safety controller. It is written in Verilog-2005
-for one 400 MHz clock in ASAP7.
+for one 400 MHz clock in ASAP7. This is version 0.1.0, as the `VERSION`
+register reads (doc/interface.rst).
 
 ```
  AXI4-Lite --> mld_cmd --(loads, stores, descriptors)--> mld_dma <==> AXI4 256-bit
@@ -18,8 +19,10 @@ for one 400 MHz clock in ASAP7.
  mld_rcv --> mld_feed --rows--> mld_pea --> mld_acc --> mld_chk --verdict--> mld_rcv
                |  ^ check rows     ^ map        |  \--> mld_vpu --> mld_spm (staging)
                v  |                             |
-             mld_cse                       mld_saf --> alarms, irq
+             mld_cse                       mld_saf --> alarms
 ```
+
+The interrupt `irq` comes from mld_cmd.
 
 ## Features
 
@@ -44,13 +47,13 @@ The specification is in `doc/` (start with `doc/overview.rst` and
 
 Test command: `make lint test elab mutants proofs`
 
-`.ci/run` runs exactly these five targets. On an 8-core machine the whole run took 32 minutes on commit `09e8119`, where two proofs of mld_cse stopped in elaboration because their file list lacked the register file wrapper. With that list fixed, `make proofs` was run again alone. Every other target below (`test-full`, `coverage`, the random sweeps, `synth`, `pnr`, the gate-level runs and `falsealarm`) takes longer and is run outside it.
+`.ci/run` runs exactly these five targets. On an 8-core machine the whole run took 32 minutes on commit `09e8119`, and the run of the last landing (commit `4652d9c`) passed in 31 minutes. Every other target below (`test-full`, `coverage`, the random sweeps, `synth`, `pnr`, the gate-level runs and `falsealarm`) takes longer and is run outside it.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size and reduced builds |
 | `make test` | unit and top-level tests, compared with the known-issues list below |
-| `make test-full` | the full-size top-level tests (about ten minutes with `TEST_JOBS=2`, after a five-minute build), compared with the same list |
+| `make test-full` | the full-size top-level tests (about 32 minutes with the build at `TEST_JOBS=2` on a loaded machine), compared with the same list |
 | `make elab` | Yosys elaboration, rejecting latches, loops, undriven and multiply driven nets |
 | `make syn-units` | Yosys and OpenSTA timing of one narrow PE, one wide PE and one checker lane |
 | `make synth` | full-size synthesis and slow-corner timing, block by block (doc/implementation.rst) |
@@ -66,8 +69,8 @@ Test command: `make lint test elab mutants proofs`
 | `make coverage` | the tests of `make test` with Verilator line and branch coverage and the testbench's functional coverage, two at a time (`COV_JOBS`), the recovery, safety and directed coverage tests first, each with a time limit, compared with the known-issues list and reported per unit (doc/verification.rst). The full-size testbench of top_perf_256 takes functional coverage only |
 | `make gls-<unit>` | a unit's reduced ASAP7 netlist under its own unit testbench in Verilator from random flop values, with each cell written as its liberty logic, and from X in Icarus for a reset check; `make gls-top` runs top_smoke_2x2 with every unit as its netlist (mld_pea by its columns), and `make gls` runs them all and gives pass or fail per run (doc/implementation.rst) |
 
-Verilator 5.052, Icarus Verilog, Yosys with slang, SymbiYosys with bitwuzla, eqy, Python 3 with NumPy, ml-dtypes and
-softfloatpy are needed. `.ci/run` installs the Python packages into
+Verilator 5.052, Icarus Verilog, Yosys with slang, SymbiYosys with bitwuzla, eqy, and Python 3 with NumPy, ml-dtypes,
+softfloatpy and kyupy are needed. `make synth` and `make pnr` also need OpenSTA and the OpenROAD flow with ASAP7. `.ci/run` installs the Python packages into
 `build/venv`.
 
 ## Measured results
