@@ -69,12 +69,12 @@ covers it. A row whose test does not exist yet says so.
      - Retrying the last tile of a job costs the verdict latency plus the weight reload, above 100 cycles with nothing in flight behind it.
      - serious
      - Tile time is measured from a tile's first row to its verdict, so a retry costs its own tile time plus the decision and reload.
-     - top_repair_cost_full (stuck data column from the first, a middle and the last tile of a six-tile job). The test fails. A middle or last tile costs 740 cycles against 760. With the fault from the first tile, tiles 0 and 1 both run again and each costs 1,056 against 858 and 760. Tiles issued after the commit run once at the fault-free rate.
+     - top_repair_cost_full (stuck data column from the first, a middle and the last tile of a six-tile job). The test passes. A fault from tile 3 costs 652 cycles and from tile 5 615, against 781. With the fault from the first tile, tiles 0 and 1 both run again and cost 1,052 against 1,660 (commit ``4e9e77a94f0d``). Tiles issued after the commit run once at the fault-free rate.
    * - 12
      - Raw FP32 output or a residual add slowed mld_vpu, so the fixed-latency verdict released a store before the tile was written and checked.
      - serious
      - Release waits for both the verdict and the mld_vpu tile-end record.
-     - top_lane_mismatch and top_lane_mismatch_full (raw FP32 output with memory backpressure, a lane mismatch forced on one tile end) pass: the tile runs once more and is written once, bit-exact. The residual add is not built, so it is not tested.
+     - top_lane_mismatch and top_lane_mismatch_full (raw FP32 output with memory backpressure, a lane mismatch forced on one tile end) pass: the tile runs once more and is written once, bit-exact. The residual add is covered by top_residual, top_residual_fault and vpu_unit.
    * - 13
      - Passes shorter than about 94 rows (M_t = 30, K = 96) reloaded the shadow weights while skewed rows of the previous pass still read them.
      - serious
@@ -84,12 +84,12 @@ covers it. A row whose test does not exist yet says so.
      - make pnr at 8x11 is about 300,000 cells, ten times what routes in an hour.
      - serious
      - make pnr runs unit by unit, with mld_pea by its column module.
-     - make pnr.
+     - ``make pnr-<unit>`` on the units that pass (README, layout table), and the others in the README known issues.
    * - 15
      - A transient in tile T held T's B stripe, and with two B slots the next stripe waited about 560 cycles.
      - minor
      - B holds three stripes where they fit.
-     - top_transient_cost_full (bit 20 of one column flipped in four rows of the first tile of a 256x256x256 INT8 GEMM, then in one row, compared with the same job without the fault), which passes. Each fault costs the job 2,080 cycles (one tile time plus 100 is 2,508) and counts one retry and one transient.
+     - top_transient_cost_full (bit 20 of one column flipped in four rows of the first tile of a 256x256x256 INT8 GEMM, then in one row, compared with the same job without the fault), which passes. Each fault costs the job 2,080 cycles (one tile time plus 100 is 2,528) and counts one retry and one transient.
    * - 16
      - A permanent double-bit defect in one accumulator lane was unlocated and fatal.
      - minor

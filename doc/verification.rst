@@ -90,8 +90,8 @@ fused multiply-add for the FP scale and bias, which doc/vpu.rst does not
 allow.
 
 The K limit is applied as the formula of the command unit guide. For BF16
-at 512 KiB this allows K up to 1280, because ``ceil(1296/32) * 32 * 2`` is
-2624 bytes. The guide's example value of 1296 does not meet its own rule.
+at 512 KiB this allows K up to 1280, as doc/cmd.rst gives, because
+``ceil(1296/32) * 32 * 2`` is 2624 bytes.
 
 Tests
 -----
@@ -242,7 +242,7 @@ Results
    * - ``model_dpi``
      - passes, about 15 s of which is the C++ build
    * - ``falsealarm``
-     - 0 false alarms and 0 data exceptions in 100,000 tiles (about 16,667 per set), with the specified ``n`` and with ``n = b``. The run takes about 7 minutes
+     - 0 false alarms and 0 data exceptions in 100,000 tiles (about 16,667 per set), with the specified ``n`` and with ``n = b``, on commit ``a61a50c``, before the magnitude weight check row and the non-finite rule changed the model. The run takes about 7 minutes
    * - ``falsealarm_rtl``
      - 0 false alarms in 100,926 tiles through the reduced design, see the section on false alarms through the design
 
@@ -262,8 +262,6 @@ The top-level testbench records these cover points:
 Not covered yet
 ---------------
 
-* Review findings 4 (stuck weight) and 16 (accumulator lane defect) have no top-level test, because the testbench has no force on a PE weight register or an accumulator lane.
-* No top-level test puts a NaN in B or produces a write DECERR.
 * A forced fault can hit only bits 5, 20 and 30 of a physical column, because a force needs a constant select.
 * The model has no accumulator ECC, element counters, post-processor lane check or store beat counts, so those verdict inputs come only from the RTL tests.
 * Bus errors, poison and the watchdog are outside the model. The testbench sets those status codes itself.
@@ -414,7 +412,7 @@ These runs were made on this branch after the window datapath was merged.
    * - ``top_pool_lane_fault``
      - passes. The window stream parity fails the tile on its run and its retry, and the job ends with FATAL (0x140) with nothing stored. ``FAIL_LANE`` reads 0x80000005 and status word 3 is 0x85000000
    * - ``top_conv_full_int8``, ``top_conv_full_bf16``, ``top_conv_full_fp8``
-     - not run on the merged window datapath, because the full-size build did not finish in time. Before the merge the model accepted every job
+     - pass in ``make test-full`` on ``0e1483e``
    * - ``top_residual_fault``
      - passes. The first depthwise job ends fatal, no descriptor is fetched after the fatal stop, and no byte stored by any job differs from its old value or the model's
    * - GEMM tests on the model with the two-step FP epilogue
@@ -491,11 +489,11 @@ Cost of check rows
 
 The specification gives no bound on the cost of check rows for a depthwise
 row. doc/feed.rst gives only the wait for the window sums as measured by
-``feed_win`` (14 cycles for 1x1, 27 for 3x3), so ``top_dw_cost`` asserts the
+``feed_win`` (14 to 38 cycles for INT8 and 20 to 68 for FP at full rate), so ``top_dw_cost`` asserts the
 results and prints the figures. A depthwise row with check rows also carries
 the window-sum pixel, for FP the absolute-sum pixel, and the ones pixel, each
 of ``KH*KW`` taps, and FP taps come every three cycles. The table gives the
-figures of commit ``80c3c83`` (the present design) at the reduced size,
+figures of commit ``80c3c83`` (the design before the depthwise check was rebuilt) at the reduced size,
 measured by ``make test-top_dw_cost``. The two runs of a setting differ by
 at most four cycles.
 
@@ -1657,10 +1655,10 @@ time-out or an undecided result is a failure.
      - Rows
    * - ``eqy``
      - eqy compares the module with its changed copy at their default parameters, every matched signal in one partition group, k-induction of depth 2 with bitwuzla. Names in the ``unmatched`` column (loop variables and temporaries that reach no output) are left out of the matching
-     - M24, M36, M45
+     - M24, M45 (M36 left the table when its line was removed)
    * - ``miter``
      - Yosys builds a miter of the flattened module and its changed copy (``miter -equiv -flatten -make_assert``), and ABC's ``dprove`` proves that no output can differ. Every register of both copies starts at zero and the reset input is free in every cycle
-     - M34
+     - none at present (M34 used it before its line was removed, and M31 was tried)
 
 eqy matches registers by name, so it cannot prove a row that changes the
 reset value of a register that no output can see, and the miter method is
@@ -1940,6 +1938,8 @@ jobs are described below by their shapes, which you can rebuild with
      - fails on four of its eight convolutions
    * - ``top_random_cases``
      - fails on four of the seven jobs it reaches, see the table below (265 s)
+
+All three tests pass on commit ``09e8119`` in ``make test`` after the fixes below.
 
 The failing seeds fall into these cases. In each, the model completes the
 job and the design does not.
