@@ -469,12 +469,12 @@ The window sum lanes of mld_cse take their add selects (both read indexes,
 both zero flags, the data flag and the valid) from registers of their own.
 mld_cse_win forms the selects from the next state of its combine schedule,
 one cycle before they are used, so the cycle behaviour at its ports is
-unchanged (``make equiv-cse_win``, doc/verification.rst). Every copy carries
+unchanged (the retired ``equiv-cse_win``, doc/verification.rst). Every copy carries
 the keep attribute, so synthesis keeps one per lane. When the read index
 ``add_index_a`` was formed in the shell, it drove the read multiplexers of
 all 32 lanes from one OAI21x1 cell, which took 1,283 ps, and the unit had
 -948 ps (TNS -3,070,464 ps) on commit ``420f62ea2118``. On ``51afed415b71``
-``make synth-cse_win_lane`` gives +716 ps (+425 ps before) and
+``make synth-cse_win_lane``, a target of that commit, gave +716 ps (+425 ps before) and
 ``make synth-cse`` +658 ps (+742 ps before). An extra OpenSTA query of the
 joined netlists, outside the make targets, finds at least +500 ps on every
 path through an input of a lane and puts all 256 failing endpoints of the
@@ -824,8 +824,11 @@ cycle as before, so the latency of the weight rows is unchanged. Every lane
 of the check rows has its own copy of the pass format flop, kept apart in
 synthesis.
 
-Window sum timing
------------------
+Window sum timing before the register file
+------------------------------------------
+
+The window sums are now one block, mld_cse_win (+656 ps, Full-size
+synthesis). This section describes the lanes in flops that it replaced.
 
 The read port of mld_cse_win_lane selects a finished sum by tap and returns
 it as a wide operand within the cycle, between the port budgets of 500 ps on
@@ -857,7 +860,7 @@ before placement).
 Both runs give the mapper the port drive and flop load. The worst path of
 the new lane runs from ``add_index_b`` through an adder's alignment. The add
 selects have since moved into registers of the lane (Joined unit timing),
-and ``make synth-cse_win_lane`` gives +716 ps on ``51afed415b71``, with the
+and ``make synth-cse_win_lane``, a target of that commit, gave +716 ps on ``51afed415b71``, with the
 worst path inside the adder of the absolute sums.
 
 Window sum and weight stores
@@ -909,7 +912,7 @@ column gives the window sum block as synthesized where it was run.
    * - Window sums, in flops (before)
      - 73,728 flops in the 32 mld_cse_win_lane
      - 21,499
-     - 92,704 for the 32 lanes (22,505 cells), without their control in the mld_cse shell, ``make synth-cse_win_lane`` on ``fc2f3e8d9c58``
+     - 92,704 for the 32 lanes (22,505 cells), without their control in the mld_cse shell, ``make synth-cse_win_lane``, a target of ``fc2f3e8d9c58``
    * - Window sums, single-port macros
      - four copies of 74 fakeram7_64x28 (or 8 fakeram7_64x256), one per access in a cycle
      - 22,273 (48,557)
@@ -2396,7 +2399,7 @@ from the floorplan of an attempt that was not finished.
      - not measured
      - at least 581
    * - ``cse_shell``
-     - 8 mld_cse_win_lane, 8 mld_cse_cstage, 10 mld_cse_wcol, 8 mld_cse_alane
+     - 8 mld_cse_win_lane, 8 mld_cse_cstage, 10 mld_cse_wcol, 8 mld_cse_alane (measured before the window sums became the one block mld_cse_win, which the shell now places)
      - 118,955
      - 31,330 (4,361 um2)
      - 528
@@ -2498,8 +2501,10 @@ The causes of size differ by unit.
   size) are the largest. The weight loader comes to 41,666 cells by module.
 
 The blocks of mld_dma, mld_cmd and mld_feed are not repeated, and each is
-laid out once. None of them has been laid out, and their shells have been
-run only up to the netlist (above).
+laid out once. mld_dma_r, mld_dma_stage and mld_cmd_val pass, mld_dma_xchk
+missed after two attempts, mld_cmd_plan has had one attempt, and no block
+of mld_feed had been laid out before this table was written. No shell has
+been laid out.
 mld_acc is laid out whole with ``make pnr-acc`` and has not been run.
 
 mld_spm_bank takes ``ROW_W=8`` at the reduced size, 256 rows of one 128-bit
@@ -3092,7 +3097,8 @@ Not run
 The following was not run or did not finish:
 
 * Whole-design synthesis in one run was not attempted. The blocks add up to
-  about 8.4 million cells, which would not fit in the memory of the shared
+  about 7.1 million cells, which would not fit in the memory of the shared
   machine.
-* No unit larger than mld_pe_wide has been routed (Unit layout). On the
-  shared machine a 5,000-cell unit takes 25 to 90 minutes.
+* No shell has been routed, and mld_saf with its shadows, mld_dma_xchk and
+  mld_cmd_plan did not finish (Unit layout). On the shared machine a
+  5,000-cell unit takes 25 to 90 minutes.
