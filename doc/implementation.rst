@@ -1732,7 +1732,7 @@ leaves have no parameters, so they are the same at both sizes.
    * - Leaf
      - Unit
      - Count at full size
-     - Cells at full size (``make synth``)
+     - Cells at full size (``make synth`` on ``0e1483ee5063``)
    * - mld_pe_narrow, mld_pe_wide
      - mld_pea
      - 31 and 4 columns of 32
@@ -1744,11 +1744,11 @@ leaves have no parameters, so they are the same at both sizes.
    * - mld_chk_lane
      - mld_chk
      - 35
-     - 31,863
+     - 7,115
    * - mld_vpu_lane
      - mld_vpu
      - 33
-     - 15,840
+     - 20,143
    * - mld_vpu_wmac
      - mld_vpu
      - 33
@@ -1756,23 +1756,23 @@ leaves have no parameters, so they are the same at both sizes.
    * - mld_vpu_wchk
      - mld_vpu
      - 32
-     - 18,533
-   * - mld_cse_win_lane
+     - 3,176
+   * - mld_cse_win (a block, not a leaf)
      - mld_cse
-     - 32
-     - 22,487
+     - 1
+     - 91,202
    * - mld_cse_cstage
      - mld_cse
      - 32
-     - 3,500
+     - 3,512
    * - mld_cse_wcol
      - mld_cse
      - 34
-     - 5,837
+     - 5,816
    * - mld_cse_alane
      - mld_cse
      - 32
-     - 6,081
+     - 6,205
 
 The shells of mld_chk, mld_vpu and mld_cse place their leaves as blocks,
 in the same way as the shells of mld_spm, mld_dma, mld_cmd and mld_feed
