@@ -178,11 +178,10 @@ Data corruption and targets missed:
 - BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 
 Planted test bugs (table in `dv/mutants/mutants.tsv`):
-- The table holds 68 rows. M22, M32, M34 and M36 left it because their lines are gone, M47 to M50 were drawn from the tile-end walk group, M51 to M64 were chosen by hand on the non-finite rule of the checker, M56 on three lines, M65 and M66 by hand on the depthwise identity walk, and M67 to M72 by hand on the store access of the window sums (doc/verification.rst). The whole `make mutants` run of a local `.ci/run` on commit `09e8119`, whose table and RTL the design as it lands keeps, ended with 64 killed, 2 proven equivalent (M24, M45) and M31 and M50 as the listed survivors. Six of M51 to M64 survived chk_unit until five cases were added to it. An earlier run on a machine loaded about three times over failed because two proofs and two feed_win rows ran past the 300 s limit they then had, and both limits are now 600 s.
+- The table holds 68 rows. M22, M32, M34 and M36 left it because their lines are gone, M47 to M50 were drawn from the tile-end walk group, M51 to M64 were chosen by hand on the non-finite rule of the checker, M56 on three lines, M65 and M66 by hand on the depthwise identity walk, and M67 to M72 by hand on the store access of the window sums (doc/verification.rst). The whole `make mutants` run of a local `.ci/run` on commit `09e8119`, whose table and RTL the design as it lands keeps, ended with 64 killed, 2 proven equivalent (M24, M45) and M31 and M50 as the listed survivors. Six of M51 to M64 survived chk_unit until five cases were added to it.
 - `mutant:M50`: the reset value of `mrows_q` in mld_chk_dump set to all ones. It changes only `chk_dump_data` while `chk_dump_valid` is low, between reset and the first dump. The specification defines the dump words only on the cycles of `chk_dump_valid` (doc/chk.rst, Checksum dump), so no test can require a value there, and it survives. It cannot be proven equivalent, because the port value differs.
 - `mutant:M31`: the column loop bound of mld_feed_win.v changed from `<` to `<=`. feed_win passes with it, and its equivalence proof is undecided, so it is listed. Since the read data queue of mld_feed_win moved into mld_fifo_ram, the miter proof (dprove) ran past its 600 s limit on a quiet machine (619 s), eqy (k-induction of depth 2) fails its base case in 70 s on the loop variable `column`, which the change is bound to leave different (`python3 scripts/mutants_eqy.py --method eqy M31`), and eqy with `column`, `narrow` and `wide` left unmatched was stopped after 300 s without a result. The row was proven by the miter in 71 s before that change.
 - A checker whose non-finite rule locates too much is caught at the top level only with a stuck bit. top_nonfinite_fault kills M51 (row magnitude condition removed) with its row magnitude case, M53 (`cse_wabs` condition removed) with its `cse_wabs` case, M56 (every non-finite value located) with all three cases that must end as data exceptions, and M55 (none located) with its located case. No other top-level test has been run against those rows. Without a fault the magnitudes of a tile bound its values, so only a rule that drops every magnitude condition (M56) can locate a fault-free non-finite value. top_nonfinite_data, written for that rule, was not run against any row. The `cse_wabs` case reaches the limit only at exactly 2^127, through the upward sum of mld_cse against the round-to-nearest sum of the array. The `scripts/mutants_run.py` builds of these runs were stopped by the out-of-memory killer, so the rows were built by hand in copies (doc/verification.rst).
-- The miter proof of M34 starts both copies with every register at zero and leave the reset free, so a power-up value that no input sequence reaches before a reset is outside it.
 - Rows M43 to M46 are the rows that the draw rules from before the second draw give on that draw's tree. Whether those rules were ever run for that draw is not recorded, so the four rows are a reconstruction.
 
 Features not built or simplified:
@@ -198,12 +197,12 @@ Features not built or simplified:
 - The duplicates of the combinational scratchpad request valids and of `feed_cse_win_valid` are second copies of their requesters' valid terms; no netlist check shows that synthesis keeps them apart from the primaries.
 - The drain count of an aborted tag (codes 0x04 to 0x07) ends when a new job of the same tag starts its load, so a tile still held at that point is not reported. A stalled drain is reported at a fixed bound from the abort, 167,936 cycles in the reduced build (368,640 at the full size), which is long against a job because it covers the largest legal job's tag hold twice.
 - A status valid and its duplicate stuck together outside a status step write nothing and raise no alarm, but hold back the running job's stores, so that job ends only by its watchdog.
-- `make pnr-saf` on mld_saf with its shadows has no routed figures. Its first attempt (commit `323c62ef36d1`) stopped for time after the first detailed-route pass with 4,451 violations. On the design as it lands mld_saf has 5,411 pins, which do not fit the die of 20% utilization (5,268 pin slots), so the second attempt (commit `ba8c2c42cbb3`) ran at 12% with padded cells. It passed clock tree synthesis and global routing (clock slack +471.4 ps) and stopped for time at 60% of the first detailed-route pass with 2,287 violations and 11.6 GB of memory (doc/implementation.rst). The other units' layout figures predate the register-pin port delays.
+- `make pnr-saf` on mld_saf with its shadows has no routed figures. Its first attempt (commit `323c62ef36d1`) stopped for time after the first detailed-route pass with 4,451 violations. On the design as it lands mld_saf has 5,411 pins, which do not fit the die of 20% utilization (5,268 pin slots), so the second attempt (commit `ba8c2c42cbb3`) ran at 12% with padded cells. It passed clock tree synthesis and global routing (clock slack +471.4 ps) and stopped for time at 60% of the first detailed-route pass with 2,287 violations and 11.6 GB of memory (doc/implementation.rst). The layouts of mld_saf before its shadows, mld_pe_narrow and mld_pe_wide predate the register-pin port delays.
 - top_count_jobs, like the random test and the repair tests, checks a job's retry count only as a range from the model's count to that count plus 4 (the slot count), because the model runs one job at a time and cannot see which tiles run again after a column commit that overlaps their run.
 - A passing run is not held while a third-column witness run on one of its columns is out, because doc/rcv.rst holds a run only behind an undecided failure, and a third column is decided when its witness run starts. A FATAL job can therefore store a tile that passed with a stuck bit's error below the FP check bound (random seed 3136, replayed by top_rand_third_column_beside). The write check of a FATAL job accepts, byte by byte, the old value, the result, the fault-free result and the result of the tiles that pass with the fault, not tile by tile. That last value comes from a model run that skips fatal tiles, which covers array jobs with one stuck bit only.
 - A passing run is held while a located failure on one of its columns is undecided, and that hold assumes that the tile ends of mld_vpu never wait for a release. Only the top-level tests back that assumption, and a held run can wait hundreds of cycles while the failure waits for a free slot.
 - A witness run that passed but used a column of another undecided failure ends its diagnosis and is then decided again as a passing run. Its mirror evidence would be counted twice, but a witness run never has a mirror spare because its map excludes the columns under diagnosis, so no test has such a case.
-- mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. mld_rcv.v is 919 lines after its split, about 270 of them ports and declarations. The early decision of a failed run at its verdict is exercised only twice in `test-rcv_unit`, and never for a failed own-map witness run.
+- mld_rcv runs one diagnosis at a time: a tile that locates other new columns while a witness retry is in flight waits for its decision until that diagnosis ends. The early decision of a failed run at its verdict is exercised only twice in `test-rcv_unit`, and never for a failed own-map witness run.
 - The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile).
 - The magnitude weight check row keeps the errors of one stuck weight bit from cancelling over the passes of a tile, but two faulty weights in one column whose errors have opposite signs can still cancel on both weight check rows, across passes as within one.
 - The weight magnitude sum condition of the non-finite rule (doc/numerics.rst, Exceptions) was added to the model together with the checker change. Only `make test-chk_unit` and `make test-chk_full` have a case for it, against the testbench's own reference, so no test compares the model's form of that condition with the design.
@@ -211,7 +210,7 @@ Features not built or simplified:
 - The checking logic takes 0.55 times the area of the 32 data columns it checks (252,075 against 459,189 um2, `make synth-area`), so against a second copy of the data columns it saves about 45% of their area before that copy's compare logic. mld_cse, mld_chk and the checksum, magnitude and spare columns take 83% of it, and no cut of them has been tried.
 - The checker's two snapshot banks are enough only if every other checked tile end is at least ROWS+5 cycles from the one before it (37 at the full size, 13 at the reduced size), which follows from the pass rules of doc/pea.rst but is not proven. The bound assertion `walk_not_cut` checks it in `test-chk_unit` and `test-chk_full`, and it held in a top-level build with the checker's assertions bound, on five top-level tests and random seeds 6300 to 6319 (doc/verification.rst). `make test` does not bind them at the top level, because top_saf_force forces `chk_vrd_valid` on purpose and trips `verdict_has_end`.
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
-- The DMA has one 256-bit scratchpad port for loads and stores.
+- The DMA has one 256-bit scratchpad port, so loads and stores that run together share one beat per cycle (doc/dma.rst).
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
 - Only mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac, mld_chk_lane, mld_spm_bank, mld_rcv, mld_pea_col, mld_vpu_lane, mld_dma_r, mld_dma_stage and mld_cmd_val pass their layouts, so `make pnr` fails on the other units. Of these, mld_spm_bank, mld_dma_r, mld_dma_stage and mld_cse_cstage were routed again with the block settings on commit `80c3c83` and pass; the others were routed up to M7 and must be routed again before a shell can place them. The block power grid now joins the M4 power pins of the fakeram macros to its M5 stripes (`syn/pnr/block_pdn.tcl`), without which mld_spm_bank failed its final power check. The rebuilt window check lane (mld_vpu_wchk) and the window sum block (mld_cse_win) have not been laid out. The template repairs hold with 20 ps to spare, which took mld_cse_wcol from -1.2 ps to +16.2 ps and mld_rcv from -6.1 ps to +17.1 ps at the fast corner. mld_pea_col passed on its second attempt and mld_vpu_lane on its fourth run, after runs killed when the machine ran out of memory. mld_dma_xchk misses after two attempts: the first was killed the same way at 50% of its first detailed-route pass (983 violations), and the second stopped for time at 90% of its second pass with 1,813 violations, its best figure. The first attempt of mld_cmd_plan stopped for time at 80% of its second pass with 2,927 violations, and no second attempt has run. mld_feed's blocks and mld_acc have not been laid out. No shell has been laid out. spm_shell misses after two attempts: the second finished its placement with the routed banks, its best figure, before a newer time stamp of the configuration started it again, and it was stopped for time. dma_shell cannot run while mld_dma_xchk misses. A shell is synthesized against black boxes of its blocks and handed to the flow as a netlist, and the netlists of spm_shell, dma_shell, cmd_shell, feed_shell and vpu_shell build (`MLD_LAST_STAGE=netlist make pnr-<shell>`). The shells of mld_chk (137,349 cells of its own at the reduced size) and mld_vpu (166,266) are more than twice what the machine routes, so they must be split further. Note that a layout resumed after `syn/pnr/config.mk` has a newer time stamp than its results runs every stage again, because the flow takes the configuration as a prerequisite.
 - `make coverage` ran to its end once, on commit `80c3c83` (57 minutes, 128 tests as expected, every unit at 90% of lines and branches or more, all 239 functional bins hit). Its own report missed the target only because an exclusion was hit, which is now removed, and the report on the same data with the corrected list meets it (doc/verification.rst, Coverage results). The depthwise check changed after that commit, and the whole run has not been repeated on the design as it lands.
@@ -219,13 +218,15 @@ Features not built or simplified:
 - top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
 - Gate-level runs (`make gls-<unit>`, `make gls-top`): the Verilator builds now read each cell as its liberty logic, and the dma and cmd unit testbenches pass on their current netlists (`0d50f8a`), with dma passing its reset check in the same run and cmd in a separate run after the kernel stopped its first two checks for lack of memory. The chk unit testbench passes on its netlist too (213,752 cells, Verilator build 1,231 s and 1,590 MB at `nice -n 10`), and its reset check passed in a separate run. common_secded, common_fifo, rcv, saf, acc and spm passed on earlier commits against cell models and were not run again. `make gls-top` has not been run, because mld_feed, mld_cse, mld_vpu and the mld_pea columns were never synthesized at the reduced size. From the memory per cell of the unit builds it is not expected to fit in 7 GB, which is an estimate and not a measurement. `make gls` fails on every run without a result or without its reset check. The bound RTL checkers of spm and dma (`mld_spm_chk`, `mld_dma_chk.sv`) and the forced faults of `mld_top_saf_force.sv` and `mld_top_cases_force.sv` name signals inside the RTL and are left out of the netlist runs. The PDK Verilog cell models let a value pass two flops on one clock edge in Verilator 5.052, so the Verilator runs use the liberty functions instead.
 - The FIFO unit testbench compares `count`, `out_valid` and `in_ready` with `!=`, so an X on them passes in the RTL run; the gate-level run in Icarus adds its own X check on those outputs, which Verilator, having two states, cannot make.
-- `make eqy-vpu_split`, the equivalence check of the split mld_vpu against its single-file shell, has not finished: 9,608 of 9,795 partitions are proven, every one that holds moved logic among them, and 187 inside the unchanged mld_vpu_wr (`rot_data`, `rot_valid`, `narrow_bytes`, `narrow_lanes`) stayed undecided after about 4 minutes each. The check flattens every unchanged submodule as well, so it runs for more than an hour at two jobs. The mld_vpu shell is 835 lines of declarations and the wiring of 15 instances.
+- `make eqy-vpu_split`, the equivalence check of the split mld_vpu against its single-file shell, has not finished: 9,608 of 9,795 partitions are proven, every one that holds moved logic among them, and 187 inside the unchanged mld_vpu_wr (`rot_data`, `rot_valid`, `narrow_bytes`, `narrow_lanes`) stayed undecided after about 4 minutes each. The check flattens every unchanged submodule as well, so it runs for more than an hour at two jobs. The mld_vpu shell is now 879 lines of declarations and the wiring of 16 instances, and the check was last run before the identity walk was added, so it must be run again.
 - `proof-dma_release` is a bounded run of 24 cycles on mld_dma (abc bmc3), not a proof. The 24 cycles hold two store bursts of one beat each (the second ends in step 19), not two bursts of 16 beats. `proof-dma_ids` (no write ID is reused before its response) and `proof-dma_slots` (no store slot retires while a burst of it is staged or waits for its B response) are proved by k-induction, but the step from a W beat to a pending write ID is not. The checker's open store count does not count the transfers that a stopped tag ends without a completion, so its overflow assertion holds only for bounded runs.
 - top_rand_staging_lag_pool, the directed case of the W channel fault that random seeds 6416 and 6437 found, reproduces that fault only with its registered simulation seed (1). With seeds 2 and 3, and in a replay of jobs 13 to 15 of seed 6416, the beats left the staging banks in time on the old RTL, so the case depends on memory timing and can stop covering the fault when that timing changes.
 - The top-level testbench does not bind the DMA checker, so the staging bank rules of doc/dma.rst are asserted only in `test-dma_unit`, and no proof covers them. The staging banks use 16 of the 64 words of each fakeram7_64x28, and the output register that `mld_ram_sp` keeps behind each macro adds 580 flops to mld_dma.
 - `proof-chk_lane` is proved by k-induction for INT tiles of one to 256 data rows on mld_chk_lane alone, and `proof-chk_row` is proved at DCOLS 3 only. The role map, weight sum selection and lane gathering of mld_chk, and every FP check, are in no proof.
 - `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3). `proof-cse_rows` proves only the INT8 digit, magnitude and ones rows of mld_cse (ROWS 2, DCOLS 4), with the weight and window paths idle. The FP check rows and weight sums of mld_cse, and the checksum rows of mld_feed, are in no proof.
-- top_fmap_n256 takes about two minutes of simulation at the reduced size.
+- The figures of `make faults`, `make falsealarm`, `make falsealarm-rtl`, the performance rows of `make test-top_perf_256` and `make test-top_raw_perf_full`, the repair and transient cost rows and the DMA and scratchpad rates were measured on the earlier commits given in the Measured results table, and the model or the RTL has changed since. The tests behind the performance, cost and rate rows passed their limits on the design as it lands (`make test` on `09e8119`, `make test-full` on `0e1483e`), but their printed figures were not recorded.
+- `make synth` has never run as a whole on one commit. Its 27 blocks were run one at a time with `make synth-<block>` on two commits whose RTL of each block is that of the design as it lands.
+- Apart from the rebuilt depthwise check, the changes to the architecture since the first design review (the shared tile-end walk of mld_chk, the identity walk of mld_vpu, the own-map witness runs and the release hold of mld_rcv, the store staging banks of mld_dma) have no review rows in doc/design_review.rst.
 - The full-size top-level tests run in `make test-full`, outside `make test`, because they need the full-size build (about five minutes) and run for ten to twenty minutes with `TEST_JOBS=2` or 3. `make test-full TEST_JOBS=2` ran as a whole on commit `0e1483e`, whose RTL the design as it lands keeps, and all 32 tests ended as expected, each on its one fixed seed (about 32 minutes with the build, beside a random sweep and two layouts). The full-size array testbench (`make test-pea_full`) is also outside `make test`.
 - doc/ gives no bound on the cost of check rows for a depthwise output row (doc/feed.rst gives only the measured wait for the window sums), so `top_dw_cost` prints its figures and asserts only the results, and a slower row check cannot fail it (doc/verification.rst, Depthwise row-end checks).
 - The mode 2 window stream force of mld_top_tb releases its bit one step after the clock edge that takes the flipped beat, and in Verilator 5.052 a flop written on an edge while one of its bits is forced keeps that bit's older value after the release. A beat loaded on that edge therefore keeps the flipped beat's original bit 20, so `top_residual_fault` can see a second corrupted transfer. `top_dw_walk_lane_flip` and `top_dw_walk_short_pair` use a job's last beat only, where no beat follows.
