@@ -33,7 +33,7 @@ test:
 # Run the full-size top-level tests, which take too long for the regression
 test-full:
 	@mkdir -p $(RESULTS)
-	@$(MAKE) --no-print-directory $(TOP_FULL) JOBS=$(TOP_JOBS) || echo "[test] full-size testbench build failed"
+	@$(MAKE) --no-print-directory top-build-full JOBS=$(TOP_JOBS) || echo "[test] full-size testbench build failed"
 	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix test-,$(TESTS_FULL)) || true
 	@python3 scripts/check_results.py $(RESULTS) README.md $(TESTS_FULL)
 

@@ -117,7 +117,7 @@ test-top_perf_256:
 
 # Reduced-size tests added for the review findings
 define top_test
-$(if $(filter FULL,$(2)),TESTS_FULL,TESTS) += top_$(1)
+$(if $(filter FULL%,$(2)),TESTS_FULL,TESTS) += top_$(1)
 .PHONY: test-top_$(1)
 test-top_$(1):
 	@scripts/run_test.sh top_$(1) $$(call top_run,$(2),$(3),$(4))
@@ -173,12 +173,23 @@ $(TOP_SMALL_WIN): $(TOP_TB_DEPS)
 # Build it with the others, so that the tests that share it never build it at once
 top-build: $(TOP_SMALL_WIN)
 
+# Keep the full-size force in a build of its own, so that the plain full-size build stays as fast
+TOP_FULL_WIN := $(TOP_DIR)/full_win/Vmld_top_tb
+
+$(TOP_FULL_WIN): $(TOP_TB_DEPS)
+	@mkdir -p $(TOP_DIR)
+	$(call top_build,full_win,-GROWS=32 -GDCOLS=32 -GSPM_KIB=512 -GAW=40 +define+MLD_TB_WIN_FAULT)
+
+# Build both full-size binaries one after the other before make test-full runs its tests
+.PHONY: top-build-full
+top-build-full: $(TOP_FULL) $(TOP_FULL_WIN)
+
 TOP_WIN_SMALL := conv_small conv_inf_pad dw pool desc_window residual
 TOP_WIN_FULL  := conv_full_int8 conv_full_bf16 conv_full_fp8
 TOP_WIN_FORCE := residual_fault dw_lane_fault pool_lane_fault
 
 define top_win_test
-$(if $(filter FULL,$(2)),TESTS_FULL,TESTS) += top_$(1)
+$(if $(filter FULL%,$(2)),TESTS_FULL,TESTS) += top_$(1)
 .PHONY: test-top_$(1)
 test-top_$(1):
 	@scripts/run_test.sh top_$(1) $$(call top_run,$(2),$(1),$(3))
@@ -188,9 +199,13 @@ $(foreach t,$(TOP_WIN_SMALL),$(eval $(call top_win_test,$(t),SMALL,31)))
 $(foreach t,$(TOP_WIN_FULL),$(eval $(call top_win_test,$(t),FULL,32)))
 $(foreach t,$(TOP_WIN_FORCE),$(eval $(call top_win_test,$(t),SMALL_WIN,33)))
 
+# The depthwise and pooling lane faults at the full size, in make test-full
+$(eval $(call top_test,dw_lane_fault_full,FULL_WIN,dw_lane_fault,33))
+$(eval $(call top_test,pool_lane_fault_full,FULL_WIN,pool_lane_fault,33))
+
 # Safety monitor forced faults
 TOP_TB_SV += dv/top/mld_top_saf_force.sv
-$(TOP_SMALL) $(TOP_FULL): dv/top/mld_top_saf_force.sv
+$(TOP_SMALL) $(TOP_FULL) $(TOP_FULL_WIN): dv/top/mld_top_saf_force.sv
 
 TESTS += top_saf_force
 .PHONY: test-top_saf_force

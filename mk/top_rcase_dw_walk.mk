@@ -27,6 +27,13 @@ $(eval $(call top_test,dw_walk_short_int8_full,FULL,dw_walk_short_int8,3102))
 $(eval $(call top_test,dw_walk_short_bf16_full,FULL,dw_walk_short_bf16,3103))
 $(eval $(call top_test,dw_walk_fp_threshold_full,FULL,dw_walk_fp_threshold,3108))
 
+# Window stream faults at the full size, where the last lane is 31
+$(eval $(call top_test,dw_walk_lane_stuck_full,FULL_WIN,dw_walk_lane_stuck,3104))
+$(eval $(call top_test,dw_walk_lane_flip_full,FULL_WIN,dw_walk_lane_flip,3105))
+$(eval $(call top_test,dw_walk_lane_pair_full,FULL_WIN,dw_walk_lane_pair,3106))
+$(eval $(call top_test,dw_walk_short_pair_full,FULL_WIN,dw_walk_short_pair,3109))
+$(eval $(call top_test,dw_walk_dexc_stuck_full,FULL_WIN,dw_walk_dexc_stuck,3107))
+
 # Run the tests of the window force build after its late build in make coverage
 COV_LATE += top_dw_walk_lane_stuck top_dw_walk_lane_flip top_dw_walk_lane_pair top_dw_walk_short_pair \
             top_dw_walk_dexc_stuck
