@@ -379,19 +379,21 @@ word, which the tests set to the C address while the dump flag is clear.
      - reduced, window stream force
      - the same jobs with bit 20 of lane 3 flipped on the last transfer of every window tile. The run ends when every fetched job has retired or the engine has stopped fatal. No job may store a byte that is neither its old value nor the model's, and a job that was never fetched stores nothing
    * - ``top_dw_lane_fault``, ``top_pool_lane_fault``
-     - reduced, window stream force
+     - both, window stream force
      - bit 20 of lane 5 held at one for a whole depthwise (BF16) or max pooling (E4M3) job. The job must fail and store no byte of a faulty tile, and ``FAIL_LANE`` and bits 31:24 of status word 3 must give lane 5
 
 doc/vpu.rst names no lane output that a testbench could force, so the lane
 faults are forced on the window stream ``feed_win_data`` of doc/units.rst.
-The force is built only into the testbench variant
-``build/top/small_win`` (define ``MLD_TB_WIN_FAULT``), because it names the
-stream inside ``mld_top``. A stuck input bit of one lane reaches the check
-lane as well, so for pooling, which has no check pixels, only the window
-stream parity of doc/conv.rst finds it. The failing lane reaches
-``FAIL_LANE`` and word 3 of the status record, and both tests check it
-against the forced lane. ``top_dw_lane_fault`` also compares the whole of
-word 3 with the model.
+The force is built only into the testbench variants ``build/top/small_win``
+and ``build/top/full_win`` (define ``MLD_TB_WIN_FAULT``), because it names
+the stream inside ``mld_top``. The plain reduced and full-size builds leave
+it out, so the other tests run without it. ``make test-full`` builds
+``full_win`` after the plain full-size build, one after the other. A stuck
+input bit of one lane reaches the check lane as well, so for pooling, which
+has no check pixels, only the window stream parity of doc/conv.rst finds it.
+The failing lane reaches ``FAIL_LANE`` and word 3 of the status record, and
+both tests check it against the forced lane. ``top_dw_lane_fault`` also
+compares the whole of word 3 with the model.
 
 Results
 ~~~~~~~
@@ -413,6 +415,8 @@ These runs were made on this branch after the window datapath was merged.
      - passes. The job ends with FATAL (0x140), no tile is released, none of its 16,384 output bytes is written, and the design took 2 plain retries. ``FAIL_LANE`` reads 0x80000005 and status word 3 is 0x85000000, as the model gives it
    * - ``top_pool_lane_fault``
      - passes. The window stream parity fails the tile on its run and its retry, and the job ends with FATAL (0x140) with nothing stored. ``FAIL_LANE`` reads 0x80000005 and status word 3 is 0x85000000
+   * - ``top_dw_lane_fault_full``, ``top_pool_lane_fault_full``
+     - pass on commit ``8dd71ae`` (18 s and 7 s). The depthwise job ends with FATAL (0x140) after one plain retry, as the model gives it, with none of its 16,384 output bytes written. The pooling job ends with FATAL with none of its 8,192 bytes written. Both give 0x85000000 in status word 3
    * - ``top_conv_full_int8``, ``top_conv_full_bf16``, ``top_conv_full_fp8``
      - not run on the merged window datapath, because the full-size build did not finish in time. Before the merge the model accepted every job
    * - ``top_residual_fault``
@@ -447,19 +451,19 @@ and the stream has to wait for it.
      - reduced (``_full`` at the full size)
      - 1x1 kernels with output widths 1, 2, 3, 4 and 7 and 96 output rows, raw and narrow output, so that rows of three to ten beats follow each other within tiles of 7 to 48 rows. Then a whole channel group (four stripes at the reduced size), a tile of five lanes, and two jobs rung together. Every job bit-exact, no retry and no transient
    * - ``top_dw_walk_lane_stuck``
-     - reduced, window stream force
+     - both, window stream force (``_full`` at the full size)
      - bit 20 held at one on lane 0 of a BF16 tile, on lane ``DCOLS-1`` of an INT8 tile and on lane 4 of a five-lane BF16 tile, each against the model with the same fault: FATAL, that lane in ``FAIL_LANE`` and in status word 3, no output byte. The same bit on lane 6 of a five-lane tile must change nothing, because only the tile's ``NCOLS`` lanes count
    * - ``top_dw_walk_lane_flip``
-     - reduced, window stream force
+     - both, window stream force (``_full`` at the full size)
      - bit 20 flipped on the last transfer of a one-tile job, on lane 0 (BF16) and lane ``DCOLS-1`` (INT8): one plain retry and one transient in the record and in ``CNT_RETRIES`` and ``CNT_TRANSIENT``, no failing lane in word 3, every byte as the model
    * - ``top_dw_walk_lane_pair``
-     - reduced, window stream force
+     - both, window stream force (``_full`` at the full size)
      - bits 20 and 21 held at one on lane 0, on lane ``DCOLS-1`` and on lane 4 of a five-lane tile (INT8), and on lanes 0 and ``DCOLS-1`` of BF16 tiles whose faulty channel holds zeros: FATAL with that lane, no output byte, at least one retry
    * - ``top_dw_walk_short_pair``
-     - reduced, window stream force
+     - both, window stream force (``_full`` at the full size)
      - the same pair held only on the last output row of a 1x1 job of 96 rows with output widths 1, 3 and 7 (INT8) and 1 and 2 (BF16), on lane 0 or ``DCOLS-1``: the last tile fails once and passes its retry, one transient, every byte as the model
    * - ``top_dw_walk_dexc_stuck``
-     - reduced, window stream force
+     - both, window stream force (``_full`` at the full size)
      - BF16 3x3 with a NaN on lane 0 or an infinity on lane ``DCOLS-1`` alone (OK with the model's data exception, no retry), then each beside bit 20 held on the other end lane (against the model), and beside the held pair on the other end lane or on lane 2 with the NaN on lane 5: FATAL with the faulty lane, never the lane of the data exception
    * - ``top_dw_walk_fp_threshold``
      - reduced (``_full`` at the full size)
@@ -471,7 +475,8 @@ FP operand, a zero window sum and the ones pixel have those bits clear
 (doc/units.rst, Internal operand formats), so holding bits 20 and 21 at one
 changes either none or both of them on every transfer. Only the identity and
 the weight check of the lane can then fail the tile. The force lives in
-``mld_top_rcase_dw_walk.svh`` and is bound into the ``small_win`` build only.
+``mld_top_rcase_dw_walk.svh`` and is bound into the ``small_win`` and
+``full_win`` builds only.
 The model has no such fault, so these tests build the expected record
 themselves: FATAL, the lane in word 3 and ``FAIL_LANE``, no tile released,
 and the C bytes unchanged. The pair on the last row ends the job's last
@@ -750,15 +755,23 @@ reduced size unless the name ends in ``_full``.
      - passes, one retry and one transient in all five jobs
    * - ``top_dw_walk_dexc_stuck``
      - passes. The NaN and the infinity alone give one data exception each, and every faulty lane is reported, never the lane of the data exception
+   * - ``top_dw_walk_lane_stuck_full``
+     - passes on commit ``8dd71ae`` (29 s). Lanes 0 and 31 and lane 4 of the five-lane tile end FATAL with word 3 at 0x80000000, 0x9F000000 and 0x84000000, and lane 6 of the five-lane tile changes nothing over 1,620 forced transfers
+   * - ``top_dw_walk_lane_flip_full``
+     - passes on commit ``8dd71ae`` (12 s). The jobs with lane 0 and lane 31 flipped each complete with one retry and word 3 at 0x00000100
+   * - ``top_dw_walk_lane_pair_full``
+     - passes on commit ``8dd71ae`` (37 s). INT8 lanes 0, 31 and 4 and BF16 lanes 0 and 31 end FATAL with their lane after one plain retry
+   * - ``top_dw_walk_short_pair_full``
+     - passes on commit ``8dd71ae`` (41 s), one retry and one transient in all five jobs
+   * - ``top_dw_walk_dexc_stuck_full``
+     - passes on commit ``8dd71ae`` (66 s). The NaN on lane 0 and the infinity on lane 31 give one data exception each, and the faulty lanes 31, 0, 31, 0 and 2 are reported in word 3
    * - ``top_dw``, ``top_dw_lane_fault``, ``top_pool``, ``top_pool_lane_fault``, ``top_desc_window``, ``top_shadow_window``, ``top_column_window``, ``top_rand_dw_raw_kernel_3x1``, ``top_rand_dw_e4m3_one_row``, ``top_rand_dw_staging_odd_taps``, ``top_rand_dw_staging_align``
      - pass
 
-The force tests have no full-size variant, because the window stream force
-is built only into the reduced testbench. The FP threshold test fails when
-no BF16 lane row has sides that differ, so the threshold is needed in every
-run, but no row comes within a tenth of it. The recomputation forms each
-fused multiply-add in double precision before its one rounding to FP32, so
-its figures are a reading and not a check.
+The FP threshold test fails when no BF16 lane row has sides that differ, so
+the threshold is needed in every run, but no row comes within a tenth of it.
+The recomputation forms each fused multiply-add in double precision before
+its one rounding to FP32, so its figures are a reading and not a check.
 
 Formal proofs
 -------------

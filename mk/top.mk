@@ -173,7 +173,7 @@ $(TOP_SMALL_WIN): $(TOP_TB_DEPS)
 # Build it with the others, so that the tests that share it never build it at once
 top-build: $(TOP_SMALL_WIN)
 
-# Keep the full-size force in a build of its own, so that the plain full-size build stays as fast
+# Build the full-size force apart, so that the plain full-size testbench runs without it
 TOP_FULL_WIN := $(TOP_DIR)/full_win/Vmld_top_tb
 
 $(TOP_FULL_WIN): $(TOP_TB_DEPS)

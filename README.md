@@ -50,7 +50,7 @@ Test command: `make lint test elab mutants proofs`
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size and reduced builds |
 | `make test` | unit and top-level tests, compared with the known-issues list below |
-| `make test-full` | the full-size top-level tests (about ten minutes with `TEST_JOBS=2`, after a five-minute build), compared with the same list |
+| `make test-full` | the full-size top-level tests (about ten minutes with `TEST_JOBS=2`, after two builds of about five minutes each, the second with the window stream force), compared with the same list |
 | `make elab` | Yosys elaboration, rejecting latches, loops, undriven and multiply driven nets |
 | `make syn-units` | Yosys and OpenSTA timing of one narrow PE, one wide PE and one checker lane |
 | `make synth` | full-size synthesis and slow-corner timing, block by block (doc/implementation.rst) |
@@ -189,7 +189,7 @@ Features not built or simplified:
 - The depthwise weight check misses a stuck weight bit whose changes cancel in the lane's sum of taps. In `test-vpu_unit` one of the four stuck weight tiles is such a case (two taps moved by +2^-6 and -2^-6), and only the check lane catches it, on the pixels it repeats for that lane.
 - A checked depthwise row whose data taps take fewer than `DCOLS + 8` cycles (40 at the full size) waits the difference before its check pixels, because the lanes keep only one row's check results for the shared identity walk (doc/vpu.rst, Depthwise checks). At the full size a 1x1 INT8 row waits 39 - `OW` cycles when its window sums are ready at once, and none behind the present 14-cycle wait of mld_cse. On whole layers (`make test-top_dw_cost_full`) the check rows now cost 15 to 21 cycles per output row for INT8 1x1, 60 to 61 for INT8 3x3, 26 to 29 for BF16 1x1 and 114 to 116 for BF16 3x3, against 10 to 16, 40 to 41, 16 to 19 and 99 to 100 before the rebuild, while the cycles without check rows are unchanged (doc/verification.rst, Cost on the rebuilt check). An INT8 3x3 layer of width 30 takes 13.4% more cycles with check rows than without, where it took 9.0% more before.
 - The checker shadow does not compare the column roles, error bound or term count of a slot, and the post-processor shadow does not compare the output format, clip bounds, flags or failing lane of a slot.
-- The window fault tests of the depthwise check (stuck lane, stuck weight input, window stream parity: top_dw_lane_fault, top_pool_lane_fault and the `top_dw_walk_*` force cases) run at the reduced size only, because the window stream force is built only into the reduced testbench. At the full size the rebuilt check ran only fault-free depthwise layers (`make test-full`) and five random seeds.
+- top_residual_fault runs at the reduced size only, and `make coverage` runs the window fault tests on the reduced force build only. The other window fault tests also run at the full size in `make test-full`, from a separate build with the window stream force (doc/verification.rst). top_pool_lane_fault forces lane 5 of an eight-channel job at both sizes, so the window stream parity of a pooling job is never tested on the last lane of a full tile.
 - The rebuilt depthwise check (window sums in a register file, the row-end work of the window checks in one walk, the changed `cse_win_ready` handshake and the wait of short rows) has not been through a design review of its own like the one in doc/design_review.rst. Its rules are covered by bound assertions, unit and top-level tests and random sweeps only.
 - The window sums have no equivalence proof since they moved into the register file, because their port timing changed (doc/verification.rst), and `make equiv-cse` refuses to run, because `mld_cse_win.v` differs from its gold commit. The mld_cse shell now places mld_cse_win as one block (`syn/pnr/units.txt`, `cse_win`), which has not been laid out.
 - The duplicates of the combinational scratchpad request valids and of `feed_cse_win_valid` are second copies of their requesters' valid terms; no netlist check shows that synthesis keeps them apart from the primaries.
