@@ -50,7 +50,7 @@ Test command: `make lint test elab mutants proofs`
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size and reduced builds |
 | `make test` | unit and top-level tests, compared with the known-issues list below |
-| `make test-full` | the full-size top-level tests (about ten minutes with `TEST_JOBS=2`, after two builds of about five minutes each, the second with the window stream force), compared with the same list |
+| `make test-full` | the full-size top-level tests (about 14 minutes with `TEST_JOBS=2`, after two builds of about five minutes each, the second with the window stream force), compared with the same list |
 | `make elab` | Yosys elaboration, rejecting latches, loops, undriven and multiply driven nets |
 | `make syn-units` | Yosys and OpenSTA timing of one narrow PE, one wide PE and one checker lane |
 | `make synth` | full-size synthesis and slow-corner timing, block by block (doc/implementation.rst) |
@@ -223,7 +223,7 @@ Features not built or simplified:
 - `proof-chk_lane` is proved by k-induction for INT tiles of one to 256 data rows on mld_chk_lane alone, and `proof-chk_row` is proved at DCOLS 3 only. The role map, weight sum selection and lane gathering of mld_chk, and every FP check, are in no proof.
 - `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3). `proof-cse_rows` proves only the INT8 digit, magnitude and ones rows of mld_cse (ROWS 2, DCOLS 4), with the weight and window paths idle. The FP check rows and weight sums of mld_cse, and the checksum rows of mld_feed, are in no proof.
 - top_fmap_n256 takes about two minutes of simulation at the reduced size.
-- The full-size top-level tests run in `make test-full`, outside `make test`, because they need the full-size build (about five minutes) and run for ten to twenty minutes with `TEST_JOBS=2` or 3. `make test-full TEST_JOBS=2` ran as a whole on commit `0e1483e`, whose RTL the design as it lands keeps, and all 32 tests ended as expected, each on its one fixed seed (about 32 minutes with the build, beside a random sweep and two layouts). The full-size array testbench (`make test-pea_full`) is also outside `make test`.
+- The full-size top-level tests run in `make test-full`, outside `make test`, because they need the two full-size builds (about five minutes each) and run for ten to twenty minutes with `TEST_JOBS=2` or 3. `make test-full TEST_JOBS=2` ran as a whole on commit `8dd71ae`, and all 39 tests ended as expected, each on its one fixed seed. It took 19 minutes on the shared machine at a load of 10 to 13, 332 s of them for the plain full-size build, with the force build (325 s) already in place. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
 - doc/ gives no bound on the cost of check rows for a depthwise output row (doc/feed.rst gives only the measured wait for the window sums), so `top_dw_cost` prints its figures and asserts only the results, and a slower row check cannot fail it (doc/verification.rst, Depthwise row-end checks).
 - The mode 2 window stream force of mld_top_tb releases its bit one step after the clock edge that takes the flipped beat, and in Verilator 5.052 a flop written on an edge while one of its bits is forced keeps that bit's older value after the release. A beat loaded on that edge therefore keeps the flipped beat's original bit 20, so `top_residual_fault` can see a second corrupted transfer. `top_dw_walk_lane_flip` and `top_dw_walk_short_pair` use a job's last beat only, where no beat follows.
 - That holding bits 20 and 21 of a lane at one passes the window stream parity in `top_dw_walk_lane_pair`, `top_dw_walk_short_pair` and `top_dw_walk_dexc_stuck` follows from the operand formats of doc/units.rst. The testbench cannot see which check failed the tile, so the tests show only that the tile fails with the right lane.
