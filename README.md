@@ -53,7 +53,7 @@ Test command: `make lint test elab mutants proofs`
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size and reduced builds |
 | `make test` | unit and top-level tests, compared with the known-issues list below |
-| `make test-full` | the full-size top-level tests (about 32 minutes with the build at `TEST_JOBS=2` on a loaded machine), compared with the same list |
+| `make test-full` | the full-size top-level tests (about 14 minutes with `TEST_JOBS=2`, after two builds of about five minutes each, the second with the window stream force), compared with the same list |
 | `make elab` | Yosys elaboration, rejecting latches, loops, undriven and multiply driven nets |
 | `make syn-units` | Yosys and OpenSTA timing of one narrow PE, one wide PE and one checker lane |
 | `make synth` | full-size synthesis and slow-corner timing, block by block (doc/implementation.rst) |
@@ -191,7 +191,7 @@ Features not built or simplified:
 - The depthwise weight check misses a stuck weight bit whose changes cancel in the lane's sum of taps. In `test-vpu_unit` one of the four stuck weight tiles is such a case (two taps moved by +2^-6 and -2^-6), and only the check lane catches it, on the pixels it repeats for that lane.
 - A checked depthwise row whose data taps take fewer than `DCOLS + 8` cycles (40 at the full size) waits the difference before its check pixels, because the lanes keep only one row's check results for the shared identity walk (doc/vpu.rst, Depthwise checks). At the full size a 1x1 INT8 row waits 39 - `OW` cycles when its window sums are ready at once, and none behind the present 14-cycle wait of mld_cse. On whole layers (`make test-top_dw_cost_full`) the check rows now cost 15 to 21 cycles per output row for INT8 1x1, 60 to 61 for INT8 3x3, 26 to 29 for BF16 1x1 and 114 to 116 for BF16 3x3, against 10 to 16, 40 to 41, 16 to 19 and 99 to 100 before the rebuild, while the cycles without check rows are unchanged (doc/verification.rst, Cost on the rebuilt check). An INT8 3x3 layer of width 30 takes 13.4% more cycles with check rows than without, where it took 9.0% more before.
 - The checker shadow does not compare the column roles, error bound or term count of a slot, and the post-processor shadow does not compare the output format, clip bounds, flags or failing lane of a slot.
-- The window fault tests of the depthwise check (stuck lane, stuck weight input, window stream parity: top_dw_lane_fault, top_pool_lane_fault and the `top_dw_walk_*` force cases) run at the reduced size only, because the window stream force is built only into the reduced testbench. At the full size the rebuilt check ran only fault-free depthwise layers (`make test-full`) and five random seeds.
+- top_residual_fault runs at the reduced size only, and `make coverage` runs the window fault tests on the reduced force build only. The other window fault tests also run at the full size in `make test-full`, from a separate build with the window stream force (doc/verification.rst). top_pool_lane_fault forces lane 5 of an eight-channel job at both sizes, so the window stream parity of a pooling job is never tested on the last lane of a full tile.
 - The rebuilt depthwise check (window sums in a register file, the row-end work of the window checks in one walk, the changed `cse_win_ready` handshake and the wait of short rows) has not been through a design review of its own like the one in doc/design_review.rst. Its rules are covered by bound assertions, unit and top-level tests and random sweeps only.
 - The window sums have no equivalence proof since they moved into the register file, because their port timing changed (doc/verification.rst), and `make equiv-cse` refuses to run, because `mld_cse_win.v` differs from its gold commit. The mld_cse shell now places mld_cse_win as one block (`syn/pnr/units.txt`, `cse_win`), which has not been laid out.
 - The duplicates of the combinational scratchpad request valids and of `feed_cse_win_valid` are second copies of their requesters' valid terms; no netlist check shows that synthesis keeps them apart from the primaries.
@@ -227,7 +227,7 @@ Features not built or simplified:
 - The figures of `make faults`, `make falsealarm`, `make falsealarm-rtl`, the performance rows of `make test-top_perf_256` and `make test-top_raw_perf_full`, the repair and transient cost rows and the DMA and scratchpad rates were measured on the earlier commits given in the Measured results table, and the model or the RTL has changed since. The tests behind the performance, cost and rate rows passed their limits on the design as it lands (`make test` on `09e8119`, `make test-full` on `0e1483e`), but their printed figures were not recorded.
 - `make synth` has never run as a whole on one commit. Its 27 blocks were run one at a time with `make synth-<block>` on two commits whose RTL of each block is that of the design as it lands.
 - Apart from the rebuilt depthwise check, the changes to the architecture since the first design review (the shared tile-end walk of mld_chk, the identity walk of mld_vpu, the own-map witness runs and the release hold of mld_rcv, the store staging banks of mld_dma) have no review rows in doc/design_review.rst.
-- The full-size top-level tests run in `make test-full`, outside `make test`, because they need the full-size build (about five minutes) and run for ten to twenty minutes with `TEST_JOBS=2` or 3. `make test-full TEST_JOBS=2` ran as a whole on commit `0e1483e`, whose RTL the design as it lands keeps, and all 32 tests ended as expected, each on its one fixed seed (about 32 minutes with the build, beside a random sweep and two layouts). The full-size array testbench (`make test-pea_full`) is also outside `make test`.
+- The full-size top-level tests run in `make test-full`, outside `make test`, because they need the two full-size builds (about five minutes each) and run for ten to twenty minutes with `TEST_JOBS=2` or 3. `make test-full TEST_JOBS=2` ran as a whole on commit `8dd71ae`, and all 39 tests ended as expected, each on its one fixed seed. It took 19 minutes on the shared machine at a load of 10 to 13, 332 s of them for the plain full-size build, with the force build (325 s) already in place. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
 - doc/ gives no bound on the cost of check rows for a depthwise output row (doc/feed.rst gives only the measured wait for the window sums), so `top_dw_cost` prints its figures and asserts only the results, and a slower row check cannot fail it (doc/verification.rst, Depthwise row-end checks).
 - The mode 2 window stream force of mld_top_tb releases its bit one step after the clock edge that takes the flipped beat, and in Verilator 5.052 a flop written on an edge while one of its bits is forced keeps that bit's older value after the release. A beat loaded on that edge therefore keeps the flipped beat's original bit 20, so `top_residual_fault` can see a second corrupted transfer. `top_dw_walk_lane_flip` and `top_dw_walk_short_pair` use a job's last beat only, where no beat follows.
 - That holding bits 20 and 21 of a lane at one passes the window stream parity in `top_dw_walk_lane_pair`, `top_dw_walk_short_pair` and `top_dw_walk_dexc_stuck` follows from the operand formats of doc/units.rst. The testbench cannot see which check failed the tile, so the tests show only that the tile fails with the right lane.
