@@ -145,3 +145,131 @@ covers it. A row whose test does not exist yet says so.
      - serious
      - Physical column 31 is wide, and columns 31 and 32 also take logical column p+1.
      - rcv_unit (every map of up to two faulty columns, wide pairs included, against an independent enumeration), pea_unit (every remap select, p+1 included), model_py, and top_repair_columns and top_repair_columns_full (the checksum column, then the spare), which pass. Both columns are committed, C is bit-exact, and status word 4 (tiles released) equals the model's.
+
+Rebuilt depthwise check
+-----------------------
+
+The depthwise check was reviewed again after the window sums moved into a
+register file in mld_cse, the row-end work of the window checks moved into
+one walk in mld_vpu, ``cse_win_ready`` began to take FP data beats at most
+every second cycle, and checked rows shorter than the walk began to wait
+before their check pixels. Each case below was first worked through
+doc/feed.rst, doc/vpu.rst and doc/conv.rst and then run at the top level,
+with the expected bytes and status words from the C model.
+
+The fault-free tests of this review also watch the window stream and fail
+when one of the following rules is broken.
+
+* No check-pixel tap is taken within ``DCOLS + 8`` cycles of the last tap of
+  the checked row before it.
+* mld_cse never takes FP data beats in two consecutive cycles.
+* mld_cse takes exactly one data beat per tap of every data pixel of every
+  checked tile (``feed_cse_win_valid`` with ``cse_win_ready``).
+
+No case fails in the design. Three statements in the documents are wrong or
+ambiguous (rows 14 to 16). The tests are in
+``dv/top/mld_top_rcase_dw_review.svh``. They run in ``make test`` at the
+reduced size, and those whose names end in ``_full`` run in
+``make test-full``. The fault cases use the window stream force, which is
+built into the reduced testbench only, so they were not run at the full
+size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 3 40 8 30 25
+
+   * - #
+     - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Rows that meet on the same state: ten jobs rung together, depthwise rows of one to four pixels with 1x1, 1x3, 3x1 and 3x3 kernels (stride 2 and dilation 2 in one of them) in INT8, BF16, E4M3 and E5M2, with a max and an average pooling tile between them.
+     - none
+     - None needed. Every job is bit-exact with no retry. At the full size 31 of the 40 checked rows wait for the walk, and no check tap comes early.
+     - top_dw_review_meet, top_dw_review_meet_full (pass)
+   * - 2
+     - The last row of a tile while the next job's tile, of three lanes and another width, already streams. A NaN in the last row, in the last walked lane (BF16) and in the first (E4M3), and jobs without check rows between checked ones.
+     - none
+     - None needed. The data exception is counted for its own job only (status word 6 is 1 for the two jobs with the NaN and 0 for the other six).
+     - top_dw_review_tile_meet (pass)
+   * - 3
+     - Stride 2, dilation 2 and asymmetric padding at both edges, output rows in which a tap reads only padding, layers whose first and last rows and whole tiles lie in the padding (padding 5 to 7), and 33 channels, which leave a last channel group of one lane.
+     - none
+     - None needed. Every job is bit-exact with no retry.
+     - top_dw_review_edges (pass)
+   * - 4
+     - INT8 window sums at the end of the 16-bit range. Every pixel of lane 0 reads -128 against a weight of -128, so a row of 256 pixels sums to exactly -2^15.
+     - none
+     - None needed. The reduced scratchpad cannot hold a row of 256 pixels (FOOTPRINT), so the reduced test runs 128 pixels and only the full size reaches -2^15. Both are bit-exact with no retry.
+     - top_dw_review_int8_bound, top_dw_review_int8_bound_full (pass)
+   * - 5
+     - Finite BF16 inputs whose window sums overflow: +1.5*2^127 and -1.5*2^127 in neighbouring pixels (plain sum zero, absolute sum rounded up to infinity), and the largest BF16 value twice in one phase. Every data pixel stays finite.
+     - none
+     - None needed. The row is a data exception as the model predicts, without a retry.
+     - top_dw_review_sum_overflow (pass)
+   * - 6
+     - A slow store (port ready on a quarter of the cycles, raw 32-bit output with two writes per row), so that the result queue holds the data pixels while mld_cse combines and the walk runs.
+     - none
+     - None needed. 11 of 38 checked rows meet the walk bound exactly, and no check tap comes early.
+     - top_dw_review_backpressure (pass)
+   * - 7
+     - Two committed columns in the fault map, so that window tiles are ``DCOLS - 1`` lanes wide (7 in the reduced build, 31 at the full size), with 7, 14, 16 and 33 channels and a max pooling tile.
+     - none
+     - None needed. mld_cse takes the data beats of the narrowed stripes and every job is bit-exact.
+     - top_dw_review_narrowed (pass)
+   * - 8
+     - Random short layers: 12 groups of four jobs rung together, with random kernels, strides, dilations, paddings, formats and channel counts, pooling jobs and jobs without check rows, and a slow store in every third group.
+     - none
+     - None needed. The seed of the test passes, and so do seeds 11 to 22, run by hand.
+     - top_dw_review_sweep (pass)
+   * - 9
+     - Reset while a checked row is in flight (INT8 1x1 of width 3, BF16 3x3 of width 5, INT8 3x3 of width 9), then the same layer again.
+     - none
+     - None needed. Every byte that the interrupted job stored is a result, and the layer that follows is bit-exact with no retry.
+     - top_dw_review_reset (pass)
+   * - 10
+     - Bits 20 and 21 of one lane held at one on one row only, which the stream parity misses: lane 0 and the last lane, the first and middle rows of 24-row layers, 1x1 rows of one and two pixels and 3x3 rows, INT8 and BF16.
+     - none
+     - None needed. The tile fails once, the retry passes and one transient is counted.
+     - top_dw_review_pair_rows (pass)
+   * - 11
+     - The same fault on the last lane of the last row of a one-tile job, with a job of three lanes behind it, so that the walk reaches the lane while the next tile streams.
+     - none
+     - None needed. Only the first job's tile is retried, and the job behind it is bit-exact.
+     - top_dw_review_pair_rows (pass)
+   * - 12
+     - The same fault on the last lane of a narrowed tile (lane ``DCOLS - 2``), and on lane ``DCOLS - 1``, which lies outside it.
+     - none
+     - None needed. The first fails once and passes its retry, the second is never counted.
+     - top_dw_review_pair_rows (pass)
+   * - 13
+     - A NaN and the held lane pair in the same lane of a one-row BF16 tile, so that the identity of the only row is not evaluable.
+     - none
+     - None needed. The ones pixel still fails the lane, the tile fails twice, the job ends FATAL and no output byte is stored.
+     - top_dw_review_dexc_same_lane (pass)
+   * - 14
+     - The known-issues list of README.md says that at the full size a 1x1 INT8 row does not wait for the walk behind the 14-cycle wait of mld_cse. The check tap of such a row comes ``OW + 15`` cycles after the row before (measured at the reduced size for widths 1 to 16), against the bound of 40, so rows of 1, 4, 8 and 16 pixels still wait 24, 21, 17 and 9 cycles. Rows of 24 and 30 pixels do not wait.
+     - minor
+     - The line holds for rows of about 24 pixels and more. The figures for short rows are added to the known-issues list, and the line itself is not changed here.
+     - top_dw_review_walk_wait_full (every row after the first at the bound for widths 1 to 16), top_dw_review_walk_wait (pass)
+   * - 15
+     - doc/feed.rst says that an INT8 window sum of at most 256 pixels stays below 2^15 in magnitude. A row of 256 pixels of -128 sums to -2^15.
+     - minor
+     - The sum still fits the 16-bit signed integer, so only the sentence is wrong. It should say at most 2^15 in magnitude.
+     - top_dw_review_int8_bound_full (pass)
+   * - 16
+     - doc/feed.rst says that the combine takes, for every tap, the plain sums first and then the absolute sums, and also that the stream, which reads all plain sums before any absolute sum, reads the sums in the order in which they are formed. Both hold only if the plain sums of all taps are combined before any absolute sum, but the first sentence reads as plain and absolute sums taken by turns.
+     - minor
+     - The first sentence should say that the plain sums of all taps are combined before the absolute sums.
+     - no test of its own, because the order is internal to mld_cse. The waits of ``test-feed_win`` depend on it.
+
+The budgets of doc/vpu.rst and doc/conv.rst were recomputed and agree. The
+last lane is compared ``DCOLS + 16`` cycles after the row's last tap, and a
+check pixel taken ``DCOLS + 8`` cycles after that tap leaves its MAC in the
+same cycle, so the bound has no spare cycle and rests on the bound assertion
+that no check result is loaded while the walk still needs it. The verdict
+comes ``DCOLS + 22`` cycles after the last tap (54 and 30). The threshold of
+doc/conv.rst covers the roundings of both sides. In the subnormal range the
+two sides round at most ``T * (2*OW + 4) + OW + 3`` times, each by at most
+2^-150, which ``n_dw * 2^-149`` exceeds for every ``T`` and ``OW``.
