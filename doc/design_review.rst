@@ -244,7 +244,7 @@ size.
      - None needed. The first fails once and passes its retry, the second is never counted.
      - top_dw_review_pair_rows (pass)
    * - 13
-     - A NaN and the held lane pair in the same lane of a one-row BF16 tile, so that the identity of the only row is not evaluable.
+     - A NaN and the held lane pair in the same lane of a one-row BF16 tile. The lane's other inputs are zero, so that every transfer of the lane passes the stream parity, and the identity of the only row is not evaluable.
      - none
      - None needed. The ones pixel still fails the lane, the tile fails twice, the job ends FATAL and no output byte is stored.
      - top_dw_review_dexc_same_lane (pass)

@@ -201,8 +201,8 @@ package mld_top_rcase_dw_review_pkg;
 
     // INT8 window sums of 256 pixels at the ends of the 16-bit range
     //
-    // Channel 0 reads -128 everywhere, so its window sums reach -2^15. Channel 1 reads +127 and channel 2
-    // alternates, both against weights of -128.
+    // Channel 0 reads -128 everywhere, so its window sums reach -2^15. Channel 1 reads +127 against weights of
+    // -128, and channel 2 alternates against weights of -127.
     task int8_bound_job(int kh, int kw, int width);
       mld_win_job wj = make_dw(FMT_INT8, OFMT_INT8, 2, width, env.dcols, kh, kw);
       for (int p = 0; p < wj.h * wj.w; p++) begin
@@ -439,7 +439,7 @@ package mld_top_rcase_dw_review_pkg;
       wj = make_dw(fmt, ofmt, 24, width, env.dcols, kernel, kernel);
       job = wj.job;
 
-      // Clear the faulty FP lane, so that its held bits change every beat by the same amount
+      // Clear the faulty FP lane, so that both held bits flip on every beat and the stream parity misses them
       if (fmt != FMT_INT8) for (int p = 0; p < wj.h * wj.w; p++) set_pixel(wj, p, lane, 0);
       conv.submit(wj, 0);
       job.st[3] += 1 << 8;
@@ -554,9 +554,10 @@ package mld_top_rcase_dw_review_pkg;
 
     // A NaN and a held lane pair in the same lane of a one-row tile
     //
-    // The NaN makes the lane's identity not evaluable on the only row, so only the ones pixel can still fail
-    // the lane. The layer runs once without the fault, for the lane's good outputs, and once with it. A finite
-    // output of the lane that differs from the good run must not be released.
+    // The lane's other inputs are zero, so that every transfer of the lane passes the stream parity, and the NaN
+    // makes the lane's identity not evaluable on the only row. Only the ones pixel can still fail the lane.
+    // The layer runs once without the fault, for the lane's good outputs, and once with it. A finite output of
+    // the lane that differs from the good run must not be released.
     function void copy_words(longint from, longint to, longint bytes);
       for (longint offset = 0; offset < bytes; offset += 4) tbmem_wr32(to + offset, tbmem_rd32(from + offset));
     endfunction
@@ -574,6 +575,7 @@ package mld_top_rcase_dw_review_pkg;
       $display("[dw_review] %0d: BF16 3x3, one row of %0d pixels, lane %0d reads a NaN and holds bits 20 and 21",
                env.top.cycles, width, lane);
       good = make_dw(FMT_BF16, OFMT_FP32, 1, width, env.dcols, 3, 3);
+      for (int p = 0; p < width; p++) set_pixel(good, p, lane, 0);
       set_pixel(good, 0, lane, BfNan);
       conv.run_window(good);
       if (good.job.st[6] < 1) env.fail("the model gives no data exception for the NaN");
