@@ -358,7 +358,7 @@ sums per tap for ``S`` and four for ``A``, indexed by ``t`` and
 ``ox mod 4``. A term is the element converted to FP32, exactly in every
 input format. An INT8 term is the element itself, and INT8 sums are added as
 16-bit integers, which is exact because a window sum of at most 256 pixels
-stays below 2^15 in magnitude. A skipped lane adds no term. The first four
+is at most 2^15 in magnitude, and only -2^15 reaches that bound. A skipped lane adds no term. The first four
 pixels of a row start their partial sums from +0.
 
 The partial sums of all lanes are kept in one register file with one read
@@ -372,8 +372,8 @@ full engine. INT8 beats are taken in every cycle. A partial sum is updated
 again at most every fourth beat, which is after its previous write, also for
 1x1 kernels.
 
-After the last data beat of a row the sums are combined. For every tap, the
-plain sums first and then the absolute sums, the four partial sums are read
+After the last data beat of a row the sums are combined, the plain sums of
+every tap first and then the absolute sums of every tap. For each, the four partial sums are read
 in four cycles and added as ``(S0 + S1) + (S2 + S3)`` (a partial sum that no
 pixel of the row reached counts as +0), and the final sum is written over
 ``S0``. A tap takes four cycles, and the adds of successive taps fall on

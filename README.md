@@ -189,8 +189,8 @@ Features not built or simplified:
 - Scratchpad ECC corrections, scrubber reads included, are counted for the job whose tag owns the scratchpad half, so a correction of a word outside a running job's buffers still counts in that job's record. The model does not predict corrections, so top_count_jobs checks the scratchpad case only as at least one in the job with the flipped word and none in the other.
 - The window stream parity misses an even number of flipped bits in one lane operand.
 - The depthwise weight check misses a stuck weight bit whose changes cancel in the lane's sum of taps. In `test-vpu_unit` one of the four stuck weight tiles is such a case (two taps moved by +2^-6 and -2^-6), and only the check lane catches it, on the pixels it repeats for that lane.
-- A checked depthwise row whose data taps take fewer than `DCOLS + 8` cycles (40 at the full size) waits the difference before its check pixels, because the lanes keep only one row's check results for the shared identity walk (doc/vpu.rst, Depthwise checks). At the full size a 1x1 INT8 row waits 39 - `OW` cycles when its window sums are ready at once, and none behind the present 14-cycle wait of mld_cse. On whole layers (`make test-top_dw_cost_full`) the check rows now cost 15 to 21 cycles per output row for INT8 1x1, 60 to 61 for INT8 3x3, 26 to 29 for BF16 1x1 and 114 to 116 for BF16 3x3, against 10 to 16, 40 to 41, 16 to 19 and 99 to 100 before the rebuild, while the cycles without check rows are unchanged (doc/verification.rst, Cost on the rebuilt check). An INT8 3x3 layer of width 30 takes 13.4% more cycles with check rows than without, where it took 9.0% more before.
-- At the full size a checked 1x1 INT8 row of 16 pixels or fewer still waits for the identity walk behind the 14-cycle wait of mld_cse. Its first check tap would come `OW + 15` cycles after the last tap of the row before (measured at the reduced size), against the bound of 40, so rows of 1, 4, 8 and 16 pixels wait about 24, 21, 17 and 9 cycles, and rows of 24 and 30 pixels do not wait (`make test-top_dw_review_walk_wait_full`, doc/design_review.rst). The line above that gives no wait behind the 14 cycles holds only for such wider rows.
+- A checked depthwise row whose data taps take fewer than `DCOLS + 8` cycles (40 at the full size) waits the difference before its check pixels, because the lanes keep only one row's check results for the shared identity walk (doc/vpu.rst, Depthwise checks). At the full size a 1x1 INT8 row waits 39 - `OW` cycles when its window sums are ready at once, and still waits behind the present 14-cycle wait of mld_cse when it is 16 pixels wide or less (next line). On whole layers (`make test-top_dw_cost_full`) the check rows now cost 15 to 21 cycles per output row for INT8 1x1, 60 to 61 for INT8 3x3, 26 to 29 for BF16 1x1 and 114 to 116 for BF16 3x3, against 10 to 16, 40 to 41, 16 to 19 and 99 to 100 before the rebuild, while the cycles without check rows are unchanged (doc/verification.rst, Cost on the rebuilt check). An INT8 3x3 layer of width 30 takes 13.4% more cycles with check rows than without, where it took 9.0% more before.
+- At the full size a checked 1x1 INT8 row of 16 pixels or fewer still waits for the identity walk behind the 14-cycle wait of mld_cse. Its first check tap would come `OW + 15` cycles after the last tap of the row before (measured at the reduced size), against the bound of 40, so rows of 1, 4, 8 and 16 pixels wait about 24, 21, 17 and 9 cycles, and rows of 24 and 30 pixels do not wait (`make test-top_dw_review_walk_wait_full`, doc/design_review.rst).
 - The checker shadow does not compare the column roles, error bound or term count of a slot, and the post-processor shadow does not compare the output format, clip bounds, flags or failing lane of a slot.
 - top_residual_fault runs at the reduced size only, and `make coverage` runs the window fault tests on the reduced force build only. The other window fault tests also run at the full size in `make test-full`, from a separate build with the window stream force (doc/verification.rst). top_pool_lane_fault forces lane 5 of an eight-channel job at both sizes, so the window stream parity of a pooling job is never tested on the last lane of a full tile.
 - The rebuilt depthwise check (window sums in a register file, the row-end work of the window checks in one walk, the changed `cse_win_ready` handshake and the wait of short rows) has not been through a design review of its own like the one in doc/design_review.rst. Its rules are covered by bound assertions, unit and top-level tests and random sweeps only.
