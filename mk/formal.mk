@@ -2,7 +2,7 @@
 
 FORMAL_BUILD := $(abspath $(BUILD)/formal)
 PROOF_JOBS   ?= 4
-PROOFS       := secded crc saf_alarm remap3 remap8 rcv_release rcv_release_cover dma_release dma_release_cover dma_ids dma_ids_cover dma_slots dma_slots_cover store_release store_release_cover chk_row chk_lane chk_lane_cover checksum cse_rows cse_rows_cover spm_clients spm_scrub
+PROOFS       := secded crc saf_alarm remap3 remap8 rcv_release rcv_release_cover dma_release dma_release_cover dma_ids dma_ids_cover dma_slots dma_slots_cover store_release store_release_cover chk_row chk_lane chk_lane_cover checksum cse_rows cse_rows_cover cse_win_int cse_win_int_cover cse_win_fp cse_win_fp_cover spm_clients spm_scrub
 
 .PHONY: proofs $(addprefix proof-,$(PROOFS))
 
@@ -17,13 +17,3 @@ $(addprefix proof-,$(PROOFS)): proof-%:
 	@echo "[formal] $*: start"
 	@cd formal && TMPDIR=/tmp sby -f -d $(FORMAL_BUILD)/$* $*.sby > $(FORMAL_BUILD)/$*.log 2>&1 || true
 	@python3 scripts/formal_summary.py $(FORMAL_BUILD) $*
-
-# Checksum encoder against the commit before its tap index was registered in the data columns
-CSE_GOLD  ?= 0d50f8ace339f501a0aecd18f158b40a05939617
-CSE_ROWS  ?= 2
-CSE_DCOLS ?= 4
-
-.PHONY: equiv-cse
-equiv-cse:
-	@mkdir -p $(FORMAL_BUILD)
-	@dv/formal/cse_shell_equiv.sh $(CSE_GOLD) $(FORMAL_BUILD)/cse_equiv $(CSE_ROWS) $(CSE_DCOLS) 2
