@@ -912,18 +912,42 @@ never in the RTL or the bound checkers.
      - smtbmc bitwuzla, cover 8
      - 4 s
      - reached in step 6
+   * - ``make proof-cse_win_int``
+     - mld_cse_win, DCOLS 1, INT8 rows of one or two taps and one to five pixels, the stream waiting in any cycle
+     - every window sum that the stream reads while ``cse_win_ready`` is high equals the wrapper's plain 16-bit sum of the lane's unskipped elements at that tap
+     - smtbmc bitwuzla, bounded 24 cycles
+     - 192 s
+     - no failure within 24 cycles, not a proof
+   * - ``make proof-cse_win_int_cover``
+     - as ``proof-cse_win_int``
+     - the last sum of a row read, of a two-tap row and of a five-pixel row, and the first beat of the next row
+     - smtbmc bitwuzla, cover 40
+     - 9 s
+     - reached in steps 17, 22, 21 and 18
+   * - ``make proof-cse_win_fp``
+     - as ``proof-cse_win_int`` with FP rows, FP32 adder replaced by a stand-in function
+     - every plain and absolute window sum that the stream reads equals the wrapper's sum formed with the same function in the order and rounding modes of doc/feed.rst
+     - smtbmc bitwuzla, bounded 27 cycles
+     - 272 s
+     - no failure within 27 cycles, not a proof
+   * - ``make proof-cse_win_fp_cover``
+     - as ``proof-cse_win_fp``
+     - the last sum of a row read, of a two-tap row and of a five-pixel row, and the first beat of the next row
+     - smtbmc bitwuzla, cover 40
+     - 16 s
+     - reached in steps 24, 34, 32 and 26
    * - ``equiv-cse_win`` (retired)
      - mld_cse_win, DCOLS 2, against commit ``ae953b6cf12d``
      - after a common reset, every output and every net of the same name in both copies is equal in every cycle, for any input sequence
      - smtbmc bitwuzla, k-induction 2
      - 513 s
      - proved on the window sums in flops, and removed when they moved into the register file
-   * - ``make equiv-cse``
+   * - ``equiv-cse`` (retired)
      - mld_cse without its window sums, ROWS 2, DCOLS 4, against commit ``0d50f8ace339``
      - after a common reset, every output and every net of the same name in both copies is equal in every cycle, for any input sequence
      - smtbmc bitwuzla, k-induction 2
      - 1,190 s
-     - proved
+     - proved on commit ``fc2f3e8d9c58``, and removed with the window sums in the register file
    * - ``make proof-spm_clients``
      - mld_spm, 64 KiB, RAM read data free
      - every client waits at most its bound of doc/spm.rst when it holds its request until it is taken
@@ -977,13 +1001,76 @@ longer at the end of a row, so its ports differ in timing from every
 earlier form and no port-level proof against one can hold. The window sums
 now rest on ``test-feed_win``, which compares every window sum pixel with
 the Python model in the reduced and full-size builds with the bound
-assertions of mld_cse_win_chk, and on the depthwise tests of the top-level
-testbench. Three changes planted by hand in a copy of the work tree fail
-``test-feed_win``: a combine that starts three cycles after the last FP data
-beat instead of six (``a_read_after_write``), FP data beats taken in every
-cycle (``a_one_read``), and a final sum handed to the stream for any tap
-(wrong absolute window sums against the model). ``equiv-cse`` below also
-refuses to run now, because ``mld_cse_win.v`` differs from its gold commit.
+assertions of mld_cse_win_chk, on the depthwise tests of the top-level
+testbench and on the bounded runs of ``proof-cse_win_int`` and
+``proof-cse_win_fp`` below. Three changes planted by hand in a copy of the
+work tree fail ``test-feed_win``: a combine that starts three cycles after
+the last FP data beat instead of six (``a_read_after_write``), FP data beats
+taken in every cycle (``a_one_read``), and a final sum handed to the stream
+for any tap (wrong absolute window sums against the model).
+
+``proof-cse_win_int`` and ``proof-cse_win_fp`` drive mld_cse_win at DCOLS 1
+from ``formal/cse_win_top.sv``. The wrapper sends each row as mld_feed_win
+does: every pixel as its taps in ascending order, with the phase, fresh and
+last flags of its own pixel count, and a data beat only while
+``cse_win_ready`` is high. It then reads the sums tap by tap, plain before
+absolute, each once ``cse_win_ready`` is high, and starts the next row only
+after the last of them. A free input can hold back any beat or read, so the
+stream may wait in any cycle. Kernels have one or two taps and rows one to
+five pixels, so the fifth pixel adds to the partial sum of phase 0 a second
+time. Every sum read must equal the wrapper's value in every field that the
+wide operand defines (the NaN and infinity flags alone for a special FP
+value).
+
+For INT8 the wrapper keeps one 16-bit sum per lane and tap and adds each
+unskipped element to it, so the four partial sums and their combine are
+compared with a plain sum. The design keeps its own mld_cse_fadd, through
+which the INT8 sums pass on their bypass.
+
+For FP the wrapper does not model FP32 arithmetic. The run reads
+``formal/cse_win_fadd.sv`` in place of mld_cse_fadd, a stand-in with the
+same three-cycle pipeline, tag and bypass whose result mixes both operands
+and the rounding mode (``cse_win_pkg::mix``). The function is neither
+commutative nor associative and +0 is not its neutral element, so a sum
+formed in another order, grouping or rounding mode gives another value. The
+wrapper applies the same function in the order that doc/feed.rst states.
+Each of the four partial sums of a tap starts from +0 at its first pixel and
+adds its terms in pixel order, rounding to nearest even for ``S`` and
+toward +infinity on ``|x|`` for ``A``. A skipped lane adds nothing, and the
+final sum is ``(S0 + S1) + (S2 + S3)`` with an unreached partial sum as +0.
+The run therefore checks the operands, order and rounding mode of every add,
+and not the arithmetic of mld_cse_fadd (``test-feed_fadd``) nor the term
+conversion of mld_cse_n2f, which both sides share.
+
+Both runs are bounded, not proofs. The cover runs give the first cycle in
+which the last sum of a row can be read. For INT8 that is cycle 17 for a row
+of one pixel and one tap, 21 for a row of five pixels and 22 for a row of two
+taps, so the 24 cycles of ``proof-cse_win_int`` reach every row of one tap
+and rows of two taps of one pixel. For FP it is cycle 24 for a row of one
+pixel and one tap, 32 for five pixels and 34 for two taps, so the 27 cycles
+of ``proof-cse_win_fp`` reach only rows of one tap and one or two pixels. The
+FP run therefore does not reach a partial sum added to a second time, a
+second tap, or the read-out of a second row. Each added cycle took one to
+three minutes on the shared machine, and 28 cycles took 454 s, too close to
+the limit of 600 s. Rows of three or more taps, DCOLS above 1, FP and INT8
+rows in one run, and the bound assertions of mld_cse_win_chk are not part of
+these runs. The runs check only sums that are read, so a design that never
+raised ``cse_win_ready`` after a row would pass them. The cover runs show
+that it does.
+
+A k-induction did not close. Its wrapper also kept the expected word of
+every store entry and checked every store write, and it failed on states
+whose combine pipeline disagrees with the combine counters. The schedule
+invariants that would rule them out were not written. A bounded run of that
+wrapper needed 80 s to reach cycle 10, and a first bounded run of the
+read-out check alone at DCOLS 2, with the wrapper's arrays kept as memories,
+did not pass cycle 22 within 600 s.
+
+Two changes planted by hand in a copy of ``mld_cse_win.v`` fail these runs
+at the read-out assertion. With every partial sum added in the combine,
+whether or not a pixel of the row reached it, ``proof-cse_win_int`` fails in
+cycle 16. With every combine add rounded toward +infinity,
+``proof-cse_win_fp`` fails in cycle 19 on a plain sum.
 
 The shared adder of a window sum lane chooses its rounding for each add
 through the new ``ROUND_BY_TAG`` parameter of mld_cse_fadd. Every other user
@@ -1000,7 +1087,7 @@ On the RTL of ``be77b5a``, ``make lint``, ``make elab``, ``test-feed_win``,
 ``top_rand_dw_staging_align`` pass. The full regression, the random sweeps
 and the full-size top-level tests were not run on it.
 
-``equiv-cse`` compares mld_cse with its form before the tap index of the
+``equiv-cse`` compared mld_cse with its form before the tap index of the
 per-tile weight sums was registered in the data columns. Each data column now
 takes its own copy of ``dl0_index``, loaded from the index of the next cycle,
 so the column blocks see the index in the same cycle as before.
@@ -1010,16 +1097,22 @@ by net name, as ``equiv-cse_win`` did. At ROWS 2 and DCOLS 4, the smallest
 size mld_cse allows, there are 1,101 pairs, among them every output, the
 index input of every column block, the tap and output index registers and
 the partial sums and adder pipelines of every accumulator. The window sums
-are removed from both copies. That is sound only while they are unchanged,
-because their instance takes only ports of mld_cse and drives only ports, so
-the script refuses to run when ``mld_cse_win.v`` or ``mld_cse_win_lane.v``
-differs from the gold commit.
+are removed from both copies, and the script refuses to run when
+``mld_cse_win.v`` or ``mld_cse_win_lane.v`` differs from the gold commit.
 Both copies are reset in the first step, storage without a reset starts at
 zero in both, and the inputs are free. The run on commit ``fc2f3e8d9c58``
 passed the base case and the induction of depth 2 in 1,190 s of wall-clock
 time for 179 s of processor time, on a machine short of memory. No change
-was planted by hand to show that this proof can fail. It is not part of
-``make proofs``.
+was planted by hand to show that this proof can fail.
+
+The make target was removed when the window sums moved into the register
+file, because from then on the script refused to run, as both the window
+sums and ``rtl/include`` differ from the gold commit. ``mld_cse.v`` has not changed
+since ``fc2f3e8d9c58``, and the one change to mld_cse_fadd, the
+``ROUND_BY_TAG`` parameter, is covered by the Yosys run above. The window
+sums are covered by ``proof-cse_win_int`` and ``proof-cse_win_fp`` instead.
+A later change to the mld_cse shell needs a new equivalence run against a
+gold commit that shares the present headers.
 
 On the RTL of ``fc2f3e8d9c58``, ``make lint``, ``make elab``,
 ``test-feed_unit``, ``test-feed_win``, ``test-feed_fadd``, ``test-feed_full``,

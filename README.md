@@ -60,7 +60,6 @@ Test command: `make lint test elab mutants proofs`
 | `make falsealarm-rtl` | at least 100,000 fault-free FP tiles through the reduced design, in parallel chunks |
 | `make test-random-sweep FIRST=a LAST=b N=40` | a range of random seeds from one build, in parallel, with a pass or fail line per seed and a total |
 | `make proofs` | the SymbiYosys proofs of doc/verification.rst, failing on any proof that does not pass |
-| `make equiv-cse` | the proof that mld_cse with its tap index registered in every data column matches its earlier form (doc/verification.rst) |
 | `make mutants` | the planted test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, and the equivalence proofs of `dv/mutants/equivalent.tsv` for rows whose test passes; the run ends with the count of each result |
 | `make test-random SEED=7 N=60` | one seed of the random top-level regression (doc/verification.rst) |
 | `make coverage` | the tests of `make test` with Verilator line and branch coverage and the testbench's functional coverage, two at a time (`COV_JOBS`), the recovery, safety and directed coverage tests first, each with a time limit, compared with the known-issues list and reported per unit (doc/verification.rst). The full-size testbench of top_perf_256 takes functional coverage only |
@@ -191,7 +190,7 @@ Features not built or simplified:
 - The checker shadow does not compare the column roles, error bound or term count of a slot, and the post-processor shadow does not compare the output format, clip bounds, flags or failing lane of a slot.
 - The window fault tests of the depthwise check (stuck lane, stuck weight input, window stream parity: top_dw_lane_fault, top_pool_lane_fault and the `top_dw_walk_*` force cases) run at the reduced size only, because the window stream force is built only into the reduced testbench. At the full size the rebuilt check ran only fault-free depthwise layers (`make test-full`) and five random seeds.
 - The rebuilt depthwise check (window sums in a register file, the row-end work of the window checks in one walk, the changed `cse_win_ready` handshake and the wait of short rows) has not been through a design review of its own like the one in doc/design_review.rst. Its rules are covered by bound assertions, unit and top-level tests and random sweeps only.
-- The window sums have no equivalence proof since they moved into the register file, because their port timing changed (doc/verification.rst), and `make equiv-cse` refuses to run, because `mld_cse_win.v` differs from its gold commit. The mld_cse shell now places mld_cse_win as one block (`syn/pnr/units.txt`, `cse_win`), which has not been laid out.
+- The window sums have no unbounded proof. `make proof-cse_win_int` and `make proof-cse_win_fp` check every sum that the stream reads at DCOLS 1 against the wrapper's own sums, but only as bounded runs (24 cycles for INT8, which reach rows of one tap and up to five pixels and rows of two taps and one pixel, and 27 cycles for FP, which reach only rows of one tap and one or two pixels), and the FP run checks the order and rounding mode of the adds with a stand-in for the FP32 adder, not its arithmetic. A k-induction did not close (doc/verification.rst). `make equiv-cse` was removed, because its script refuses to run since the window sums moved into the register file. The mld_cse shell now places mld_cse_win as one block (`syn/pnr/units.txt`, `cse_win`), which has not been laid out.
 - The duplicates of the combinational scratchpad request valids and of `feed_cse_win_valid` are second copies of their requesters' valid terms; no netlist check shows that synthesis keeps them apart from the primaries.
 - The drain count of an aborted tag (codes 0x04 to 0x07) ends when a new job of the same tag starts its load, so a tile still held at that point is not reported. A stalled drain is reported at a fixed bound from the abort, 167,936 cycles in the reduced build (368,640 at the full size), which is long against a job because it covers the largest legal job's tag hold twice.
 - A status valid and its duplicate stuck together outside a status step write nothing and raise no alarm, but hold back the running job's stores, so that job ends only by its watchdog.
