@@ -484,7 +484,7 @@ The tap index of the per-tile weight sums is registered in the same way.
 Every data column takes its own copy of ``dl0_index``
 (``dl_first[0] ? 0 : tap_index_q``), loaded from the index of the next
 cycle, so the column blocks see it in the same cycle as before
-(``make equiv-cse``, doc/verification.rst). The 64 flops carry the keep
+(the retired ``equiv-cse``, proved on ``fc2f3e8d9c58``, doc/verification.rst). The 64 flops carry the keep
 attribute, and the netlist of ``make synth-cse`` holds all of them. When the
 index was formed in the shell, one NOR2x1 cell drove the index inputs of the
 32 data columns and took 717 ps, and ``make synth-time-cse`` gave -103 ps

@@ -1102,7 +1102,7 @@ and the full-size top-level tests were not run on it.
 per-tile weight sums was registered in the data columns. Each data column now
 takes its own copy of ``dl0_index``, loaded from the index of the next cycle,
 so the column blocks see the index in the same cycle as before.
-``dv/formal/cse_shell_equiv.sh`` takes every module of mld_cse and mld_fifo
+Its script, removed with the target, took every module of mld_cse and mld_fifo
 from commit ``0d50f8ace339`` under new names and pairs the flattened copies
 by net name, as ``equiv-cse_win`` did. At ROWS 2 and DCOLS 4, the smallest
 size mld_cse allows, there are 1,101 pairs, among them every output, the
