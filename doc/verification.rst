@@ -2533,20 +2533,15 @@ model.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage COV_JOBS=2 JOBS=2 TOP_JOBS=2`` ran to its end in one pass
-on commit ``80c3c83``, started at 17:17 UTC at ``nice -n 5`` beside two
-layouts and other builds on an 8-core machine, and ended after 57 minutes.
-All 128 tests ended as expected from the known-issues list. 120 of them
-wrote coverage data. cmd_regs_header, fault_smoke, gls_common_fifo,
-gls_common_secded, model_py and model_recover simulate no RTL, and
-top_nonfinite_tile and top_rand_stuck_infinity_tile build their own
-testbench outside the coverage build, so these eight give none.
-
-The run's own report missed its target for one reason only: the exclusion of
-the line of ``mld_pea_lat`` in ``rtl/include/mld_pea_defs.vh`` was hit,
-because the array testbench calls that function at run time. The exclusion
-was wrong and is removed. ``make coverage-report`` on the same data with the
-corrected exclusion list meets the target, and these are its figures.
+``make coverage COV_JOBS=2`` ran to its end in one pass on commit
+``4652d9c``, whose RTL is that of the rebuilt depthwise check. It started at
+21:39 UTC beside two layouts and other builds on an 8-core machine and ended
+after 70 minutes. All 137 tests of that commit ended as expected from the
+known-issues list, and 129 of them wrote coverage data. cmd_regs_header,
+fault_smoke, gls_common_fifo, gls_common_secded, model_py and model_recover
+simulate no RTL, and top_nonfinite_tile and top_rand_stuck_infinity_tile
+build their own testbench outside the coverage build, so these eight give
+none. The report meets the target.
 
 .. list-table::
    :header-rows: 1
@@ -2572,8 +2567,8 @@ corrected exclusion list meets the target, and these are its figures.
      - 100.0% (44 of 44)
      - meets
    * - cse
-     - 100.0% (109 of 109)
-     - 100.0% (216 of 216)
+     - 100.0% (125 of 125)
+     - 100.0% (230 of 230)
      - meets
    * - dma
      - 100.0% (87 of 87)
@@ -2585,7 +2580,7 @@ corrected exclusion list meets the target, and these are its figures.
      - meets
    * - functions in rtl/include
      - 100.0% (31 of 31)
-     - 96.7% (29 of 30)
+     - 93.3% (28 of 30)
      - meets
    * - pea
      - 100.0% (39 of 39)
@@ -2604,8 +2599,8 @@ corrected exclusion list meets the target, and these are its figures.
      - 95.6% (65 of 68)
      - meets
    * - vpu
-     - 100.0% (258 of 258)
-     - 99.5% (440 of 442)
+     - 100.0% (269 of 269)
+     - 99.6% (458 of 460)
      - meets
 
 The files still below 90% are ``rtl/acc/mld_acc_bind.sv`` (80.0% of lines,
@@ -2617,7 +2612,7 @@ The ten excluded lines are those of ``logical_col``, ``cand_use`` and
 arguments only, so Verilator folds them at elaboration. None of them was
 hit.
 
-Functional coverage comes from the 100 top-level tests with data, the
+Functional coverage comes from the 109 top-level tests with data, the
 full-size top_perf_256 among them. All 239 bins that are not excluded are
 hit. The 81 excluded bins are listed in the report with their reasons, and
 none of them was hit.
@@ -2629,7 +2624,7 @@ none of them was hit.
      - Samples
      - Bins hit
    * - ``cg_job``
-     - 692
+     - 788
      - 117 of 117
    * - ``cg_window``
      - 680
@@ -2641,14 +2636,14 @@ none of them was hit.
      - 1,294
      - 23 of 23
    * - ``cg_alarm``
-     - 98
+     - 111
      - 12 of 12
    * - ``cg_recovery``
-     - 333
+     - 383
      - 10 of 10
 
-These figures are those of ``80c3c83``. The depthwise check was rebuilt
-after it (window sums in a register file, the row-end work of the window
-checks in one walk over the lanes), and the whole run has not been repeated
-on that design. Its unit, top-level and random tests were run on it instead
-(Cost on the rebuilt check, and the random sweeps above).
+The run before it, on ``80c3c83`` (before the depthwise check was rebuilt),
+took 57 minutes for 128 tests and met the target once a wrong exclusion of
+``mld_pea_lat`` in ``rtl/include/mld_pea_defs.vh`` was removed. The tests
+added after ``4652d9c`` (the depthwise review cases of
+``mld_top_rcase_dw_review.svh``) were not part of the run.

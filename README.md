@@ -100,7 +100,7 @@ beside it. Targets are the customer's figures.
 | Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +386 ps | `make syn-units` |
 | Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 27 of 27 blocks synthesized, every timed block with positive slack. The 16 blocks of mld_cse, mld_chk, mld_vpu and mld_feed are on commit `0e1483e` with the rebuilt depthwise check, with worst slacks of +27.2 ps in the identity walk mld_vpu_wwalk (from an input at its 500 ps budget, +171.5 ps when mld_vpu is timed whole), +110.5 ps in the checker shell, +361.8 ps in the mld_vpu shell, +458.3 ps in the window check lane, +656.1 ps in the window sums and +702.8 ps in the mld_cse shell. The other 11 are on `80c3c83a32f3`, whose RTL of those blocks is unchanged, with +37.5 ps in mld_cmd and +40.1 and +41.2 ps in the wide array columns as the worst. mld_vpu_lanes, the input selects of the post-processor lanes, has no register and no path between its ports, so it is timed only within `make synth-time-vpu` | `make synth-<block>` |
 | Units timed whole from their block netlists, slow corner, before placement | no negative slack | mld_vpu +171.5 ps, mld_chk +110.5 ps, mld_cse +175.1 ps, on `0e1483e`; mld_pea not joined (known issues) | `make synth-time-vpu`, `make synth-time-chk`, `make synth-time-cse` |
-| Line and branch coverage of every unit, and the functional bins | at least 90% each, every bin hit | lines 95.7% to 100%, branches 95.6% to 100%, 239 of 239 bins, on commit `80c3c83` (before the depthwise check was rebuilt) | `make coverage` |
+| Line and branch coverage of every unit, and the functional bins | at least 90% each, every bin hit | lines 95.7% to 100%, branches 93.3% to 100%, 239 of 239 bins, on commit `4652d9c`, whose RTL the design as it lands keeps (70 minutes, 137 tests) | `make coverage` |
 | Layout of the units at both corners (doc/implementation.rst) | routed, no DRC, no negative slack | with the block settings (up to M5, power pins on M5): mld_spm_bank, mld_dma_r, mld_dma_stage and mld_cse_cstage pass. Routed earlier up to M7: mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_vpu_wmac, mld_chk_lane, mld_rcv, mld_pea_col, mld_vpu_lane, mld_cmd_val and mld_saf before its shadows pass. mld_saf with its shadows is not routed, and no shell is laid out (table below) | `make pnr-<unit>` |
 
 The layout runs at the reduced size (8 rows by 11 columns, 64 KiB). A unit
@@ -213,7 +213,7 @@ Features not built or simplified:
 - The DMA has one 256-bit scratchpad port, so loads and stores that run together share one beat per cycle (doc/dma.rst).
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
 - Only mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac, mld_chk_lane, mld_spm_bank, mld_rcv, mld_pea_col, mld_vpu_lane, mld_dma_r, mld_dma_stage and mld_cmd_val pass their layouts, so `make pnr` fails on the other units. Of these, mld_spm_bank, mld_dma_r, mld_dma_stage and mld_cse_cstage were routed again with the block settings on commit `80c3c83` and pass; the others were routed up to M7 and must be routed again before a shell can place them. The block power grid now joins the M4 power pins of the fakeram macros to its M5 stripes (`syn/pnr/block_pdn.tcl`), without which mld_spm_bank failed its final power check. The rebuilt window check lane (mld_vpu_wchk) and the window sum block (mld_cse_win) have not been laid out. The template repairs hold with 20 ps to spare, which took mld_cse_wcol from -1.2 ps to +16.2 ps and mld_rcv from -6.1 ps to +17.1 ps at the fast corner. mld_pea_col passed on its second attempt and mld_vpu_lane on its fourth run, after runs killed when the machine ran out of memory. mld_dma_xchk misses after two attempts: the first was killed the same way at 50% of its first detailed-route pass (983 violations), and the second stopped for time at 90% of its second pass with 1,813 violations, its best figure. The first attempt of mld_cmd_plan stopped for time at 80% of its second pass with 2,927 violations, and no second attempt has run. mld_feed's blocks and mld_acc have not been laid out. No shell has been laid out. spm_shell misses after two attempts: the second finished its placement with the routed banks, its best figure, before a newer time stamp of the configuration started it again, and it was stopped for time. dma_shell cannot run while mld_dma_xchk misses. A shell is synthesized against black boxes of its blocks and handed to the flow as a netlist, and the netlists of spm_shell, dma_shell, cmd_shell, feed_shell and vpu_shell build (`MLD_LAST_STAGE=netlist make pnr-<shell>`). The shells of mld_chk (137,349 cells of its own at the reduced size) and mld_vpu (166,266) are more than twice what the machine routes, so they must be split further. Note that a layout resumed after `syn/pnr/config.mk` has a newer time stamp than its results runs every stage again, because the flow takes the configuration as a prerequisite.
-- `make coverage` ran to its end once, on commit `80c3c83` (57 minutes, 128 tests as expected, every unit at 90% of lines and branches or more, all 239 functional bins hit). Its own report missed the target only because an exclusion was hit, which is now removed, and the report on the same data with the corrected list meets it (doc/verification.rst, Coverage results). The depthwise check changed after that commit, and the whole run has not been repeated on the design as it lands.
+- `make coverage` ran to its end on commit `4652d9c`, whose RTL the design as it lands keeps, and meets its target. The depthwise review tests added after that commit were not part of the run.
 - fault_smoke simulates a Yosys netlist of one PE in kyupy, and the model and gate-level tests simulate no RTL, so `make coverage` gets no line or branch data from them. The full-size top-level testbench is built without line coverage in `make coverage`, because with it the model is about 300 MB of C++, so top_perf_256 gives functional data only. The two hazard runs of pea_unit end at a failed assertion, where Verilator writes no coverage data, so pea_unit gives the data of its legal run only.
 - top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
 - Gate-level runs (`make gls-<unit>`, `make gls-top`): the Verilator builds now read each cell as its liberty logic, and the dma and cmd unit testbenches pass on their current netlists (`0d50f8a`), with dma passing its reset check in the same run and cmd in a separate run after the kernel stopped its first two checks for lack of memory. The chk unit testbench passes on its netlist too (213,752 cells, Verilator build 1,231 s and 1,590 MB at `nice -n 10`), and its reset check passed in a separate run. common_secded, common_fifo, rcv, saf, acc and spm passed on earlier commits against cell models and were not run again. `make gls-top` has not been run, because mld_feed, mld_cse, mld_vpu and the mld_pea columns were never synthesized at the reduced size. From the memory per cell of the unit builds it is not expected to fit in 7 GB, which is an estimate and not a measurement. `make gls` fails on every run without a result or without its reset check. The bound RTL checkers of spm and dma (`mld_spm_chk`, `mld_dma_chk.sv`) and the forced faults of `mld_top_saf_force.sv` and `mld_top_cases_force.sv` name signals inside the RTL and are left out of the netlist runs. The PDK Verilog cell models let a value pass two flops on one clock edge in Verilator 5.052, so the Verilator runs use the liberty functions instead.
