@@ -123,7 +123,7 @@ Each row occupies one cycle. If ``pe_act`` carries a row in cycle ``c``,
 two weight buffers. The weight of a pass is loaded with one
 ``pe_wld_valid`` cycle halfway through the previous pass, and two idle
 cycles with a skipped activation separate the passes. All passes of all
-workloads form one stream of 2,154 cycles.
+workloads form one stream of 2,193 cycles (2,098 rows in 39 passes, on commit ``a2a4d34``).
 
 Two checks run on every campaign. The lane sums computed by the campaign
 must reproduce the model's pass results bit for bit on every row, and the
@@ -209,13 +209,10 @@ data column in each stripe.
 Results
 -------
 
-All 11,794 collapsed faults on all 12 workloads (``make faults``, lane 16 of
-column 5). 9,086 faults change the PE output on at least one row. The table
-was measured on commit ``fe88aa1``, before every pass gained the magnitude
-weight check row (doc/numerics.rst, Check rows). That change altered the
-check rows that the campaign feeds to the PE and the checker of the model,
-and no later run of ``make faults`` has been recorded. The PE sources are
-unchanged.
+All 11,854 collapsed faults on all 12 workloads (``make faults``, lane 16 of
+column 5), measured on commit ``a2a4d34``, whose RTL and model the design as
+it lands keeps. 9,099 faults change the PE output on at least one row. The
+run took 649 s on two jobs beside two layouts.
 
 .. list-table::
    :header-rows: 1
@@ -229,133 +226,138 @@ unchanged.
      - Rate
      - Rate, below as safe
    * - BF16 30x30 (-1,1)
-     - 5859
-     - 154
-     - 3919
-     - 2016
+     - 5899
+     - 155
+     - 4090
+     - 1865
      - 0
-     - 66.03%
+     - 68.68%
      - 100.00%
    * - BF16 30x30 (-100,100)
-     - 5499
-     - 152
-     - 4107
-     - 2133
-     - 55
-     - 65.24%
-     - 98.68%
+     - 5534
+     - 153
+     - 4287
+     - 1983
+     - 50
+     - 67.83%
+     - 98.85%
    * - BF16 40x40 (-1,1)
-     - 5230
+     - 5274
      - 94
-     - 3979
-     - 2585
+     - 4067
+     - 2513
      - 0
-     - 60.62%
+     - 61.81%
      - 100.00%
    * - BF16 40x40 (-100,100)
-     - 5496
-     - 104
-     - 4013
-     - 2285
+     - 5537
+     - 109
+     - 4199
+     - 2118
      - 0
-     - 63.72%
+     - 66.47%
      - 100.00%
    * - BF16 50x50 (-1,1)
-     - 4943
-     - 133
-     - 4156
-     - 2695
+     - 4991
+     - 132
+     - 4419
+     - 2444
      - 0
-     - 60.66%
+     - 64.39%
      - 100.00%
    * - BF16 50x50 (-100,100)
-     - 4691
-     - 156
-     - 4119
-     - 2984
+     - 4725
+     - 161
+     - 4308
+     - 2821
      - 0
-     - 57.99%
+     - 60.43%
      - 100.00%
    * - BF16 60x60 (-1,1)
-     - 4935
+     - 4980
      - 133
-     - 4043
-     - 2816
+     - 4213
+     - 2661
      - 0
-     - 58.94%
+     - 61.29%
      - 100.00%
    * - BF16 60x60 (-100,100)
-     - 4659
-     - 153
-     - 3679
-     - 3456
+     - 4698
+     - 151
+     - 3848
+     - 3308
      - 0
-     - 51.56%
+     - 53.77%
      - 100.00%
    * - INT8 30x30
-     - 9558
-     - 0
-     - 2236
+     - 9626
+     - 3
+     - 2228
      - 0
      - 0
      - 100.00%
      - 100.00%
    * - INT8 40x40
-     - 9108
+     - 9172
      - 3
-     - 2686
+     - 2682
      - 0
      - 0
      - 100.00%
      - 100.00%
    * - INT8 50x50
-     - 8984
-     - 0
-     - 2810
+     - 9051
+     - 1
+     - 2803
      - 0
      - 0
      - 100.00%
      - 100.00%
    * - INT8 60x60
-     - 8943
-     - 0
-     - 2851
+     - 9010
+     - 1
+     - 2844
      - 0
      - 0
      - 100.00%
      - 100.00%
    * - **BF16 total**
-     - 41312
-     - 1079
-     - 32015
-     - 20970
-     - 55
-     - 60.36%
-     - 99.83%
+     - 41638
+     - 1088
+     - 33431
+     - 19713
+     - 50
+     - 62.85%
+     - 99.85%
    * - **INT8 total**
-     - 36593
-     - 3
-     - 10583
+     - 36859
+     - 8
+     - 10557
      - 0
      - 0
      - 100.00%
      - 100.00%
 
 INT8 detects every dangerous fault (95% interval 99.96% to 100%). In BF16
-mode 99.83% of the dangerous faults are detected when the below-threshold
-faults count as safe (95% interval 99.78% to 99.87%), which meets the 97%
-target. Counted against all dangerous faults, the BF16 rate is only 60.36%.
+mode 99.85% of the dangerous faults are detected when the below-threshold
+faults count as safe (95% interval 99.80% to 99.89%), which meets the 97%
+target. Counted against all dangerous faults, the BF16 rate is only 62.85%.
 Most dangerous BF16 faults disturb the low significand bits of the FP32 sum
 by less than the rounding tolerance that the checker must allow, so they
 cannot be detected by a threshold check and are as harmless as the rounding
 itself.
 
-The 55 undetected faults above the threshold all occur on BF16 30x30
-(-100,100). In each of them the largest output error is 16, which is 1.01
-times that element's threshold. A threshold check can pass such an error,
-because the fault-free row and column sums already differ by their rounding
-and that difference can cancel part of the error. The run prints all 55
-with their netlist sites.
+The 50 undetected faults above the threshold all occur on BF16 30x30
+(-100,100), each with an output error of 1.01 times that element's
+threshold. A threshold check can pass such an error, because the fault-free
+row and column sums already differ by their rounding and that difference
+can cancel part of the error. The run prints all 50 with their netlist
+sites.
+
+The run before it, on commit ``fe88aa1`` and before every pass gained the
+magnitude weight check row, collapsed the faults to 11,794 and gave 100%
+(10,583 of 10,583) for INT8, and 99.83% (60.36% of all dangerous faults)
+for BF16.
 
 Smoke test
 ----------

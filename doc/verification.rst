@@ -242,7 +242,7 @@ Results
    * - ``model_dpi``
      - passes, about 15 s of which is the C++ build
    * - ``falsealarm``
-     - 0 false alarms and 0 data exceptions in 100,000 tiles (about 16,667 per set), with the specified ``n`` and with ``n = b``, on commit ``a61a50c``, before the magnitude weight check row and the non-finite rule changed the model. The run takes about 7 minutes
+     - 0 false alarms and 0 data exceptions in 100,000 tiles (about 16,667 per set), with the specified ``n`` and with ``n = b``, on commit ``a2a4d34``. The run takes about 7 minutes
    * - ``falsealarm_rtl``
      - 0 false alarms in 100,926 tiles through the reduced design, see the section on false alarms through the design
 

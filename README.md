@@ -82,9 +82,9 @@ beside it. Targets are the customer's figures.
 | 256x256x256 INT8 GEMM, INT8 output, 200-cycle memory | at least 85% of peak (19,275 cycles) | 89.6% (18,287 cycles, the slower of two runs, each from an idle engine) | `make test-top_perf_256` |
 | Cost of check rows on the same job | at most 3% | 0.92% (18,287 against 18,120 cycles on average, runs in the order on, off, off, on) | `make test-top_perf_256` |
 | 256x256x256 BF16 GEMM, BF16 output | reported only | 71.2% of peak (23,008 cycles) | `make test-top_perf_256` |
-| Stuck-at faults detected, one narrow PE, INT8 | at least 99% of dangerous faults | 100% (10,583 of 10,583) | `make faults` |
-| Stuck-at faults detected, one narrow PE, BF16 | at least 97% of dangerous faults | 99.83% with below-threshold faults counted as safe, as the reference documents count them; 60.36% of all dangerous faults | `make faults` |
-| False alarms in fault-free FP tiles (reference model) | fewer than 1 in 100,000 | 0 in 100,000 | `make falsealarm` |
+| Stuck-at faults detected, one narrow PE, INT8 | at least 99% of dangerous faults | 100% (10,557 of 10,557), on commit `a2a4d34` | `make faults` |
+| Stuck-at faults detected, one narrow PE, BF16 | at least 97% of dangerous faults | 99.85% with below-threshold faults counted as safe, as the reference documents count them; 62.85% of all dangerous faults, on commit `a2a4d34` | `make faults` |
+| False alarms in fault-free FP tiles (reference model) | fewer than 1 in 100,000 | 0 in 100,000 (0 data exceptions), on commit `a2a4d34` | `make falsealarm` |
 | Random regression, fresh seeds at the reduced size, 40 jobs each | every seed passes | 100 of 100 (seeds 6800 to 6899) on commit `0e1483e`, whose RTL the landing design keeps, in 1,858 s at five seeds at a time. Seeds 6600 to 6799 passed 200 of 200 on `0eebdea76745`, before the depthwise check was rebuilt. Earlier designs in doc/verification.rst | `make test-random-sweep FIRST=6800 LAST=6899 N=40` |
 | Random regression, the 30 seeds that were run first, 40 jobs each | every seed passes | 30 of 30 (seeds 1000 to 1029, on the design before the release hold) | `make test-random-sweep FIRST=1000 LAST=1029 N=40` |
 | Random regression, fresh seeds at the full size, 20 jobs each | every seed passes | 5 of 5 (seeds 1770 to 1774) on commit `0e1483e`, whose RTL the landing design keeps. Seeds 1760 to 1769 passed 10 of 10 on `0eebdea76745`, before the depthwise check was rebuilt. Earlier designs in doc/verification.rst | `make test-random-sweep FIRST=1770 LAST=1774 N=20 SIZE=full PAR=2` |
@@ -174,7 +174,7 @@ here are expected to fail; `make test`, `make test-full` and `make mutants`
 report them and fail on any other failure.
 
 Data corruption and targets missed:
-- BF16 stuck-at detection counted against all dangerous faults is 60.36%; the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
+- BF16 stuck-at detection counted against all dangerous faults is 62.85% (`make faults` on `a2a4d34`); the 97% target is met only with below-threshold faults counted as safe, as the reference documents count them. The campaign covers one narrow PE at one position.
 
 Planted test bugs (table in `dv/mutants/mutants.tsv`):
 - The table holds 68 rows. M22, M32, M34 and M36 left it because their lines are gone, M47 to M50 were drawn from the tile-end walk group, M51 to M64 were chosen by hand on the non-finite rule of the checker, M56 on three lines, M65 and M66 by hand on the depthwise identity walk, and M67 to M72 by hand on the store access of the window sums (doc/verification.rst). The whole `make mutants` run of a local `.ci/run` on commit `09e8119`, whose table and RTL the design as it lands keeps, ended with 64 killed, 2 proven equivalent (M24, M45) and M31 and M50 as the listed survivors. Six of M51 to M64 survived chk_unit until five cases were added to it.
@@ -224,7 +224,7 @@ Features not built or simplified:
 - The top-level testbench does not bind the DMA checker, so the staging bank rules of doc/dma.rst are asserted only in `test-dma_unit`, and no proof covers them. The staging banks use 16 of the 64 words of each fakeram7_64x28, and the output register that `mld_ram_sp` keeps behind each macro adds 580 flops to mld_dma.
 - `proof-chk_lane` is proved by k-induction for INT tiles of one to 256 data rows on mld_chk_lane alone, and `proof-chk_row` is proved at DCOLS 3 only. The role map, weight sum selection and lane gathering of mld_chk, and every FP check, are in no proof.
 - `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3). `proof-cse_rows` proves only the INT8 digit, magnitude and ones rows of mld_cse (ROWS 2, DCOLS 4), with the weight and window paths idle. The FP check rows and weight sums of mld_cse, and the checksum rows of mld_feed, are in no proof.
-- The figures of `make faults`, `make falsealarm`, `make falsealarm-rtl`, the performance rows of `make test-top_perf_256` and `make test-top_raw_perf_full`, the repair and transient cost rows and the DMA and scratchpad rates were measured on the earlier commits given in the Measured results table, and the model or the RTL has changed since. The tests behind the performance, cost and rate rows passed their limits on the design as it lands (`make test` on `09e8119`, `make test-full` on `0e1483e`), but their printed figures were not recorded.
+- The figures of `make falsealarm-rtl`, the performance rows of `make test-top_perf_256` and `make test-top_raw_perf_full`, the repair and transient cost rows and the DMA and scratchpad rates were measured on the earlier commits given in the Measured results table, and the model or the RTL has changed since. The tests behind the performance, cost and rate rows passed their limits on the design as it lands (`make test` on `09e8119`, `make test-full` on `0e1483e`), but their printed figures were not recorded.
 - `make synth` has never run as a whole on one commit. Its 27 blocks were run one at a time with `make synth-<block>` on two commits whose RTL of each block is that of the design as it lands.
 - Apart from the rebuilt depthwise check, the changes to the architecture since the first design review (the shared tile-end walk of mld_chk, the identity walk of mld_vpu, the own-map witness runs and the release hold of mld_rcv, the store staging banks of mld_dma) have no review rows in doc/design_review.rst.
 - The full-size top-level tests run in `make test-full`, outside `make test`, because they need the two full-size builds (about five minutes each) and run for ten to twenty minutes with `TEST_JOBS=2` or 3. `make test-full TEST_JOBS=2` ran as a whole on commit `8dd71ae`, and all 39 tests ended as expected, each on its one fixed seed. It took 19 minutes on the shared machine at a load of 10 to 13, 332 s of them for the plain full-size build, with the force build (325 s) already in place. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
