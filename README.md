@@ -90,9 +90,9 @@ beside it. Targets are the customer's figures.
 | Random regression, fresh seeds at the full size, 20 jobs each | every seed passes | 5 of 5 (seeds 1770 to 1774) on commit `0e1483e`, whose RTL the landing design keeps. Seeds 1760 to 1769 passed 10 of 10 on `0eebdea76745`, before the depthwise check was rebuilt. Earlier designs in doc/verification.rst | `make test-random-sweep FIRST=1770 LAST=1774 N=20 SIZE=full PAR=2` |
 | False alarms in fault-free FP tiles through the reduced design | fewer than 1 in 100,000 | 0 in 100,926 tiles (no retry, transient or repair, every job as the model), on commit `4e9e77a94f0d`, whose RTL the design as it lands keeps | `make falsealarm-rtl` |
 | One patched faulty column: bit-exact, committed, later tiles without retry | as stated | passes at both sizes | `make test-top_repair`, `make test-top_repair_full` |
-| Cost of a stuck column to the job at full size | at most one tile time plus 100 cycles per tile run again | 652 and 615 extra cycles against 781 for a fault from a middle or the last tile; 1,052 against 1,660 when the fault starts in the first tile and tiles 0 and 1 run again (commit `4e9e77a94f0d`, with the verdict 48 cycles after a tile's last row) | `make test-top_repair_cost_full` |
-| Cost of a transient in the first tile of the 256x256x256 INT8 GEMM | at most one tile time plus 100 cycles | 2,080 extra cycles against 2,528, unlocated (four rows) and located (one element), on commit `4e9e77a94f0d` | `make test-top_transient_cost_full` |
-| Same GEMM with raw INT32 output, as the first job after reset | reported beside INT8 | 19,519 cycles against 19,837 for INT8 output in the same test (M_t 128 and 256) | `make test-top_raw_perf_full` |
+| Cost of a stuck column to the job at full size | at most one tile time plus 100 cycles per tile run again | 652 and 615 extra cycles against 781 for a fault from a middle or the last tile; 1,052 against 1,660 when the fault starts in the first tile and tiles 0 and 1 run again (commit `4e9e77a94f0d`, with the verdict 48 cycles after a tile's last row, and the same figures on `8dd71ae` in `make test-full`) | `make test-top_repair_cost_full` |
+| Cost of a transient in the first tile of the 256x256x256 INT8 GEMM | at most one tile time plus 100 cycles | 2,080 extra cycles against 2,528, unlocated (four rows) and located (one element), on commit `4e9e77a94f0d` and again on `8dd71ae` in `make test-full` | `make test-top_transient_cost_full` |
+| Same GEMM with raw INT32 output, as the first job after reset | reported beside INT8 | 19,519 cycles against 19,837 for INT8 output in the same test (M_t 128 and 256), on commit `8dd71ae` in `make test-full` | `make test-top_raw_perf_full` |
 | DMA load rate, 200-cycle read latency | 1 beat per cycle | 1.000 | `make test-dma_unit` |
 | DMA store rate, 20-cycle write response | 1 beat per cycle | 1.000 (0.616 with a 200-cycle write response); a 256-row tile image leaves in 17 bursts | `make test-dma_unit` |
 | Scratchpad feed rate with DMA and post-processor traffic | 1 row per cycle | 0.996 rows per cycle per feed port | `make test-spm_unit` |
