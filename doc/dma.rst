@@ -225,9 +225,9 @@ ends as a failure rather than at the wall-clock limit.
    * - most writes open
      - 8
 
-The rates were measured by ``make test-dma_unit`` on commit ``4891269``,
-before the W channel was made to wait for its flop queue (``7499174``). No
-figure of a later run has been recorded. Eight open writes hold 128 beats, so a store
+The rates were measured by ``make test-dma_unit`` on commit ``a2a4d34``,
+and the run on ``4891269``, before the W channel was made to wait for its
+flop queue, gave the same figures. Eight open writes hold 128 beats, so a store
 slows down when write responses take longer than about 110 cycles.
 
 The bound checkers in ``dv/dma/mld_dma_chk.sv`` assert that VALID holds with

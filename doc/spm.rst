@@ -135,11 +135,10 @@ proof-spm_clients`` proves them for that traffic.
 
 The measured figures come from the hammer phase of the test, in which every
 client requests in every cycle and all of them address the same four banks.
-They, the measured sweep time and the feed rate below were recorded on
-commit ``31227bd``, before the passing rule above and the scrubber
-write-back change were added to the arbiter. No figure of a later run has
-been recorded. The bound checker still fails ``spm_unit`` on any wait past
-its bound.
+They, the measured sweep time and the feed rate below were recorded by
+``make test-spm_unit`` on commit ``a2a4d34``, and match those of the run on
+``31227bd``, before the passing rule above and the scrubber write-back
+change. The bound checker fails ``spm_unit`` on any wait past its bound.
 
 Same-address collisions
 -----------------------
