@@ -166,8 +166,8 @@ when one of the following rules is broken.
 * mld_cse takes exactly one data beat per tap of every data pixel of every
   checked tile (``feed_cse_win_valid`` with ``cse_win_ready``).
 
-No case fails in the design. Three statements in the documents are wrong or
-ambiguous (rows 14 to 16). The tests are in
+No case fails in the design. Three statements in the documents were wrong or
+ambiguous (rows 14 to 16), and they are corrected. The tests are in
 ``dv/top/mld_top_rcase_dw_review.svh``. They run in ``make test`` at the
 reduced size, and those whose names end in ``_full`` run in
 ``make test-full``. The fault cases use the window stream force, which is
@@ -251,17 +251,17 @@ size.
    * - 14
      - The known-issues list of README.md says that at the full size a 1x1 INT8 row does not wait for the walk behind the 14-cycle wait of mld_cse. The check tap of such a row comes ``OW + 15`` cycles after the row before (measured at the reduced size for widths 1 to 16), against the bound of 40, so rows of 1, 4, 8 and 16 pixels still wait 24, 21, 17 and 9 cycles. Rows of 24 and 30 pixels do not wait.
      - minor
-     - The line holds for rows of about 24 pixels and more. The figures for short rows are added to the known-issues list, and the line itself is not changed here.
+     - The line now says that such rows of 16 pixels or less still wait, and the figures for short rows are in the known-issues list.
      - top_dw_review_walk_wait_full (every row after the first at the bound for widths 1 to 16), top_dw_review_walk_wait (pass)
    * - 15
      - doc/feed.rst says that an INT8 window sum of at most 256 pixels stays below 2^15 in magnitude. A row of 256 pixels of -128 sums to -2^15.
      - minor
-     - The sum still fits the 16-bit signed integer, so only the sentence is wrong. It should say at most 2^15 in magnitude.
+     - The sum still fits the 16-bit signed integer, so only the sentence was wrong. It now says at most 2^15 in magnitude.
      - top_dw_review_int8_bound_full (pass)
    * - 16
      - doc/feed.rst says that the combine takes, for every tap, the plain sums first and then the absolute sums, and also that the stream, which reads all plain sums before any absolute sum, reads the sums in the order in which they are formed. Both hold only if the plain sums of all taps are combined before any absolute sum, but the first sentence reads as plain and absolute sums taken by turns.
      - minor
-     - The first sentence should say that the plain sums of all taps are combined before the absolute sums.
+     - The sentence now says that the plain sums of every tap are combined before the absolute sums, which is the order of mld_cse_win.
      - no test of its own, because the order is internal to mld_cse. The waits of ``test-feed_win`` depend on it.
 
 The budgets of doc/vpu.rst and doc/conv.rst were recomputed and agree. The

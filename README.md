@@ -192,7 +192,7 @@ Features not built or simplified:
 - At the full size a checked 1x1 INT8 row of 16 pixels or fewer still waits for the identity walk behind the 14-cycle wait of mld_cse. Its first check tap would come `OW + 15` cycles after the last tap of the row before (measured at the reduced size), against the bound of 40, so rows of 1, 4, 8 and 16 pixels wait about 24, 21, 17 and 9 cycles, and rows of 24 and 30 pixels do not wait (`make test-top_dw_review_walk_wait_full`, doc/design_review.rst).
 - The checker shadow does not compare the column roles, error bound or term count of a slot, and the post-processor shadow does not compare the output format, clip bounds, flags or failing lane of a slot.
 - top_residual_fault runs at the reduced size only, and `make coverage` runs the window fault tests on the reduced force build only. The other window fault tests also run at the full size in `make test-full`, from a separate build with the window stream force (doc/verification.rst). top_pool_lane_fault forces lane 5 of an eight-channel job at both sizes, so the window stream parity of a pooling job is never tested on the last lane of a full tile.
-- The rebuilt depthwise check (window sums in a register file, the row-end work of the window checks in one walk, the changed `cse_win_ready` handshake and the wait of short rows) has not been through a design review of its own like the one in doc/design_review.rst. Its rules are covered by bound assertions, unit and top-level tests and random sweeps only.
+- The design review of the rebuilt depthwise check (doc/design_review.rst, Rebuilt depthwise check) ran its fault cases at the reduced size only, because the window stream force of those cases is built into the reduced testbench, and it read the documents only, so its budgets rest on the bound assertions of mld_vpu for the `DCOLS + 8` rule, which has no spare cycle.
 - The window sums have no unbounded proof. `make proof-cse_win_int` and `make proof-cse_win_fp` check every sum that the stream reads at DCOLS 1 against the wrapper's own sums, but only as bounded runs (24 cycles for INT8, which reach rows of one tap and up to five pixels and rows of two taps and one pixel, and 27 cycles for FP, which reach only rows of one tap and one or two pixels), and the FP run checks the order and rounding mode of the adds with a stand-in for the FP32 adder, not its arithmetic. A k-induction did not close (doc/verification.rst). `make equiv-cse` was removed, because its script refuses to run since the window sums moved into the register file. The mld_cse shell now places mld_cse_win as one block (`syn/pnr/units.txt`, `cse_win`), which has not been laid out.
 - The duplicates of the combinational scratchpad request valids and of `feed_cse_win_valid` are second copies of their requesters' valid terms; no netlist check shows that synthesis keeps them apart from the primaries.
 - The drain count of an aborted tag (codes 0x04 to 0x07) ends when a new job of the same tag starts its load, so a tile still held at that point is not reported. A stalled drain is reported at a fixed bound from the abort, 167,936 cycles in the reduced build (368,640 at the full size), which is long against a job because it covers the largest legal job's tag hold twice.
@@ -226,7 +226,7 @@ Features not built or simplified:
 - `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3). `proof-cse_rows` proves only the INT8 digit, magnitude and ones rows of mld_cse (ROWS 2, DCOLS 4), with the weight and window paths idle. The FP check rows and weight sums of mld_cse, and the checksum rows of mld_feed, are in no proof.
 - The figures of `make falsealarm-rtl`, the performance rows of `make test-top_perf_256` and `make test-top_raw_perf_full`, the repair and transient cost rows and the DMA and scratchpad rates were measured on the earlier commits given in the Measured results table, and the model or the RTL has changed since. The tests behind the performance, cost and rate rows passed their limits on the design as it lands (`make test` on `09e8119`, `make test-full` on `0e1483e`), but their printed figures were not recorded.
 - `make synth` has never run as a whole on one commit. Its 27 blocks were run one at a time with `make synth-<block>` on two commits whose RTL of each block is that of the design as it lands.
-- Apart from the rebuilt depthwise check, the changes to the architecture since the first design review (the shared tile-end walk of mld_chk, the identity walk of mld_vpu, the own-map witness runs and the release hold of mld_rcv, the store staging banks of mld_dma) have no review rows in doc/design_review.rst.
+- Apart from the rebuilt depthwise check, which has its own review now, the changes to the architecture since the first design review (the shared tile-end walk of mld_chk, the identity walk of mld_vpu, the own-map witness runs and the release hold of mld_rcv, the store staging banks of mld_dma) have no review rows in doc/design_review.rst.
 - The full-size top-level tests run in `make test-full`, outside `make test`, because they need the two full-size builds (about five minutes each) and run for ten to twenty minutes with `TEST_JOBS=2` or 3. `make test-full TEST_JOBS=2` ran as a whole on commit `8dd71ae`, and all 39 tests ended as expected, each on its one fixed seed. It took 19 minutes on the shared machine at a load of 10 to 13, 332 s of them for the plain full-size build, with the force build (325 s) already in place. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
 - doc/ gives no bound on the cost of check rows for a depthwise output row (doc/feed.rst gives only the measured wait for the window sums), so `top_dw_cost` prints its figures and asserts only the results, and a slower row check cannot fail it (doc/verification.rst, Depthwise row-end checks).
 - The mode 2 window stream force of mld_top_tb releases its bit one step after the clock edge that takes the flipped beat, and in Verilator 5.052 a flop written on an edge while one of its bits is forced keeps that bit's older value after the release. A beat loaded on that edge therefore keeps the flipped beat's original bit 20, so `top_residual_fault` can see a second corrupted transfer. `top_dw_walk_lane_flip` and `top_dw_walk_short_pair` use a job's last beat only, where no beat follows.
