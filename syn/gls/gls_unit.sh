@@ -296,6 +296,7 @@ fi
 seed=1
 params=()
 plusargs=()
+runner=()
 case "${unit}" in
   common_secded)
     seed=11
@@ -335,6 +336,23 @@ case "${unit}" in
     python3 dv/cmd/gen_cmd_cases.py 8 8 64 "${out}/case" > /dev/null
     params=(ROWS=8 DCOLS=8 SPM_KIB=64 AW=40)
     plusargs=(+cases="${out}/case")
+    ;;
+  cse_fadd)
+    seed=5
+    python3 dv/feed/gen_fadd.py "${out}/vectors.txt" 20000 5 > /dev/null
+    plusargs=(+vectors="${out}/vectors.txt")
+    ;;
+  feed)
+    # Let the feed script write its case sets and check every stream
+    seed=1
+    params=(ROWS=8 DCOLS=8 SPM_KIB=64)
+    runner=(python3 scripts/gls_feed.py "${out}/vl/V${tb_top}" "${out}/cases" "${seed}")
+    ;;
+  pea)
+    seed=17
+    python3 dv/pea/gen_array.py --out "${out}/array.prog" --rows 8 --dcols 8 --passes 60 --seed 3 > /dev/null
+    params=(ROWS=8 DCOLS=8)
+    plusargs=(+prog="${out}/array.prog")
     ;;
 esac
 opt="${GLS_OPT:-${opt:--O0}}"
@@ -456,11 +474,15 @@ fi
 # Run from random flop values and require the testbench's own pass line,
 # with the log written line by line so a long run shows its progress
 echo "[gls] ${unit}: simulating in Verilator, seed ${seed}"
+sim_command=("${out}/vl/V${tb_top}" +verilator+rand+reset+2 +verilator+seed+"${seed}" "${plusargs[@]}")
+# A unit whose RTL test checks the testbench output in a script runs that script
+if [ "${#runner[@]}" -gt 0 ]; then
+  sim_command=("${runner[@]}")
+fi
 sim_start=$(date +%s)
 set +e
 /usr/bin/time -v -o "${out}/verilator_sim.time" timeout "${GLS_TIMEOUT:-3600}" stdbuf -oL \
-  "${out}/vl/V${tb_top}" +verilator+rand+reset+2 +verilator+seed+"${seed}" "${plusargs[@]}" \
-  > "${out}/sim.log" 2>&1
+  "${sim_command[@]}" > "${out}/sim.log" 2>&1
 rc=$?
 set -e
 sim_s=$(( $(date +%s) - sim_start ))
