@@ -156,10 +156,17 @@ for entry in ${modules//,/ }; do
     for macro in "${macro_names[@]}"; do
       slang_args="${slang_args} --blackboxed-module ${macro}"
     done
-    if [ "${entry}" = "${modules%%,*}" ]; then
+    # Keep the port widths of every black box instance, as Yosys would
+    # otherwise cut them to those of the first parameter set. The hierarchy
+    # and check steps of synth are skipped for the same reason.
+    hierarchy_args="-check -top ${module}"
+    synth_run=""
+    if [ "${entry}" = "${modules%%,*}" ] && [ "${#boxed[@]}" -gt 0 ]; then
       for part in "${boxed[@]}"; do
         slang_args="${slang_args} --blackboxed-module ${part}"
       done
+      hierarchy_args="-check -keep_portwidths -top ${module}"
+      synth_run=" -run coarse:check"
     fi
     # Reuse a netlist only when it was synthesized by the same script
     same_script=0
@@ -169,11 +176,11 @@ for entry in ${modules//,/ }; do
     cat > "${out}/${name}.ys" <<YS
 read_liberty -lib ${macro_libs[*]}
 read_slang ${slang_args} ${files}
-hierarchy -check -top ${module}
+hierarchy ${hierarchy_args}
 proc
 ${keep_probes}
 setattr -set keep 1 a:keep %ci1:+[Q] t:\$*dff* %i
-synth -flatten -noshare -top ${module}
+synth -flatten -noshare -top ${module}${synth_run}
 splitnets
 rename -wire -suffix _reg t:*DFF*
 dfflibmap ${libargs} ${dont_use}
@@ -197,6 +204,11 @@ YS
         fail "yosys failed on ${module} ${params}, see ${out}/${name}.yosys.log"
       fi
       echo $(( $(date +%s) - synth_start )) > "${out}/${name}.time"
+    fi
+    # Stop on a cell port that synthesis resized, which would leave pins open
+    if grep -q "Resizing cell port" "${out}/${name}.yosys.log"; then
+      grep "Resizing cell port" "${out}/${name}.yosys.log" | head -5
+      fail "yosys resized cell ports of ${module} ${params}, see ${out}/${name}.yosys.log"
     fi
     cells=$(awk '/cells$/ {print $1; exit} /Number of cells/ {print $NF; exit}' "${out}/${name}.cells.rpt")
     [ -n "${cells}" ] || fail "cell count missing in ${out}/${name}.cells.rpt"
@@ -348,6 +360,17 @@ case "${unit}" in
     params=(ROWS=8 DCOLS=8 SPM_KIB=64)
     runner=(python3 scripts/gls_feed.py "${out}/vl/V${tb_top}" "${out}/cases" "${seed}")
     ;;
+  vpu)
+    seed=9
+    python3 dv/vpu/gen_vpu_cases.py --dcols 8 --tiles 240 --seed 7 --out "${out}/cases.txt" > /dev/null
+    plusargs=(+cases="${out}/cases.txt")
+    ;;
+  pea_pe)
+    seed=17
+    mkdir -p "${out}/vectors"
+    python3 dv/pea/gen_pe.py --out "${out}/vectors" --count 40000 --seed 5 > /dev/null
+    plusargs=(+vecdir="${out}/vectors")
+    ;;
   pea)
     seed=17
     python3 dv/pea/gen_array.py --out "${out}/array.prog" --rows 8 --dcols 8 --passes 60 --seed 3 > /dev/null
@@ -464,6 +487,10 @@ grep -E "^%Warning-WIDTH[A-Z]*: (${tb_files//,/|}).*(port|pin) connection" "${ou
 mismatch=$(grep -E "^%Warning-(PINMISSING|PINCONNECTEMPTY|IMPLICIT)" "${out}/verilator_build.log" |
   grep -E "(${tb_files//,/|}|_shim\.v)" | grep -iE "pin|port" |
   grep -vE "PINMISSING: .*missing pin: '($(echo ${outputs} | tr ' ' '|'))'$" || true)
+# Reject a width mismatch between two netlists, such as a black box pin
+# connected at the width of another parameter set
+netlist_width=$(grep -E "^%Warning-WIDTH[A-Z]*: ${out}/sim/.*(port|pin) connection" "${out}/verilator_build.log" || true)
+mismatch="${mismatch}${netlist_width:+${mismatch:+$'\n'}${netlist_width}}"
 if [ -n "${mismatch}" ]; then
   echo "${mismatch}" | head
   test_result="not run"
