@@ -2661,8 +2661,9 @@ A unit passes only when all of the following hold:
 * Its testbench prints its own ``TEST PASSED`` line in Verilator and exits
   without error.
 * No control output of any of its netlists is X after reset in Icarus.
-* Where its testbench compiles in Icarus (SECDED and FIFO, marked in the
-  last column of ``syn/gls/units.txt``), it also passes there.
+* Where its testbench compiles in Icarus (SECDED, FIFO and the mld_cse
+  adder, marked in the last column of ``syn/gls/units.txt``), it also passes
+  there.
 
 A unit whose testbench cannot be built, whose ports do not match, or whose
 simulation times out (``GLS_TIMEOUT``, 3,600 s by default) fails. Every
@@ -2690,9 +2691,16 @@ the first module of the row and is synthesized on its own at each set, with
 ``/`` between the parameters of a set. The shim of the first module keeps
 only the parameters of the black box that select a set, because synthesis
 also writes its local parameters on the instance. This is how mld_pea is
-built from its columns in the top-level run. ``scripts/gls_shim.py`` renames each netlist and writes a
-module with the RTL name that picks the netlist by its parameters. It stops
-the simulation when a testbench asks for parameters that no netlist was
+built from its columns, in ``make gls-pea`` and in the top-level run. Yosys
+cuts the pins of a black box to the port widths of one parameter set when it
+checks the hierarchy, so the narrow and wide columns of mld_pea would share
+the 84-bit candidate port of the narrow column and a wide column would lose
+64 bits of its 148. The shell of such a row is therefore read with
+``hierarchy -keep_portwidths`` and synthesized with ``synth -run
+coarse:check``, which leaves out the two hierarchy checks of ``synth``.
+
+``scripts/gls_shim.py`` renames each netlist and writes a module with the RTL
+name that picks the netlist by its parameters. It stops the simulation when a testbench asks for parameters that no netlist was
 built for. The shim delays every output by 10 ps, as a clock-to-output time,
 so a testbench that samples on the clock edge sees the value from before the
 edge, as it does in RTL.
@@ -2712,8 +2720,9 @@ list, so the 10,896 flops of dma fall into two event lists only
 instances and every net name of the netlist are kept, so the shims, probes
 and RAM models connect as before. The run stops on a cell without a liberty
 function, on a latch cell and on a flop control that is not a single pin.
-None of the netlists written out so far (dma, cmd, chk, the FIFOs, the
-mld_pea shell and its first column) has any of them.
+None of the netlists written out so far (dma, cmd, chk, the FIFOs,
+mld_feed, mld_cse and its adder, both PEs, and the mld_pea shell with its
+seven columns) has any of them.
 
 A flop with both its set and its reset driven by nets also triggers when one
 control is released while the other stays asserted, as its liberty state
@@ -2884,9 +2893,11 @@ Port checks
 
 The run stops when a cell model contains an initial statement, when a
 netlist contains an initial block, a register initial value or an unmapped
-generic cell, and when an input of the unit is left open. An output that the
-testbench leaves open is allowed, as in the RTL test. Netlist ports keep
-their RTL widths, so a testbench signal of another width (``saf_cause`` of
+generic cell, when an input of the unit is left open, when Yosys resized a
+cell port (``Resizing cell port`` in its log), and when Verilator reports a
+width mismatch on a pin connection inside the netlists, as between the
+mld_pea shell and a column. An output that the testbench leaves open is
+allowed, as in the RTL test. Netlist ports keep their RTL widths, so a testbench signal of another width (``saf_cause`` of
 cmd, 8 bits on a 32-bit port) is the same in the RTL test. It is reported in
 the run log but does not stop the run.
 
@@ -3012,6 +3023,42 @@ older rows against the cell models.
      - pass
      - pass (separate run)
      - 0d50f8a
+   * - cse_fadd
+     - 3,322
+     - 416
+     - 5
+     - 12 / 306
+     - 1
+     - pass
+     - pass
+     - 1e1f4bf
+   * - feed
+     - 249,175
+     - 37,361
+     - 307
+     - 206 / 1,868
+     - 24
+     - pass
+     - pass
+     - 1e1f4bf
+   * - pea_pe
+     - 7,445
+     - 770
+     - 8
+     - 15 / 306
+     - 2
+     - pass
+     - none (no reset)
+     - 1e1f4bf
+   * - pea
+     - 217,914
+     - 28,660
+     - 192
+     - 245 / 2,297
+     - 0
+     - pass
+     - columns only
+     - 1e1f4bf
 
 The dma testbench passes without its bound checkers, as described above. It
 completed 123 transfers with 304 checks and no error in 12,319 cycles. The
@@ -3066,14 +3113,60 @@ and ``make test-gls_common_fifo``) pass with the cells written as logic on
 ``0d50f8a``, in 264 s and 367 s of wall time. Their table rows above are
 older.
 
-The column build of mld_pea was tried with a table that holds only the
-first of its seven column sets (``GLS_NETLIST_ONLY=1 GLS_RESET_CHECK=1``).
-The shell synthesized to 1,662 cells and 1,084 flops beside its 11 column
-black boxes, with their parameters cut to the five that select a set. The
-narrow column with ``CAND_USE=1`` synthesized to 26,151 cells and 3,493
-flops in 167 s and passed the reset check, with its control state known
-and 1,693 data flops still unknown after 2,000 idle cycles. The other six
-sets were not synthesized.
+The rows on ``1e1f4bf`` were measured with the scripts of this section on
+that RTL, at ``nice -n 10`` with two build jobs under a load of 11 to 14.
+
+mld_cse has no unit testbench of its own. Its netlist runs beside the
+mld_feed netlist in ``make gls-feed``, and its FP32 adder runs alone in
+``make gls-cse_fadd`` under ``mld_cse_fadd_tb``. The feed run goes through
+``scripts/gls_feed.py``, which writes the reduced case sets of
+``feed_unit`` (``dv/feed/run_feed.py``), runs the netlist testbench on each
+and checks every stream against the same reference model. All ten sets
+passed (GEMM, three convolution sets and six throughput sets). The mld_feed
+netlist has 74,242 cells and 11,233 flops, and the mld_cse netlist 174,933
+cells and 26,128 flops. Both passed the reset check, with the 17 control
+outputs of mld_feed and the 6 of mld_cse known in every cycle. The adder run
+checked 20,000 sums in each rounding mode with no error, in Verilator and in
+Icarus.
+
+The window stream testbench (``mld_feed_win_tb``, the ``feed_win`` test) has
+no gate-level run. It reads 13 signals inside mld_feed and one inside mld_cse
+(``u_cse.u_win.state_q``), and its ``collide`` mode forces the row poison
+report inside mld_feed. Probes reach only the first module of a row, and a
+force on a probe does not reach the netlist, so this testbench cannot run on
+the netlists as the flow stands.
+
+``make gls-pea`` runs the legal program of ``pea_unit`` (60 passes, 380
+rows, 4,180 result words) on the shell and the seven column netlists, which
+the shell instantiates eleven times, 322,394 cells and 42,632 flops in all.
+The table counts each netlist once. The two hazard programs of ``pea_unit``
+are left out, because they test the bound checker ``mld_pea_chk.sv``, which
+reads registers that the column netlists do not have. ``make gls-pea_pe``
+runs the PE testbench (``mld_pea_pe_tb``, 40,000 vectors for each PE) on the
+netlists of ``mld_pe_narrow`` (3,231 cells) and ``mld_pe_wide`` (4,214
+cells). It checked 80,068 results with no mismatch. The PEs have no reset,
+so the reset check has nothing to watch there.
+
+The first pea run failed with 209 of its 4,180 result words wrong, while
+``make test-pea_unit`` passed on the same RTL and program. Every wrong word
+came from a wide column (7, 9 and 10) with FP operands and candidate select 2
+or 3. Yosys had cut the ``col_wld_cand`` pin of the four wide columns from
+148 to 84 bits in the shell (``Resizing cell port`` in its log), so
+candidates 2 and 3 lost their upper bits and most of those weights read as
+zero. INT weights sit in the low bits and were not affected. The PE netlists
+passed on their own, so the fault lay outside the PEs. It was in the netlist
+flow and not in the RTL. ``make gls-top`` synthesizes its mld_pea
+shell the same way, so a top-level mld_pea netlist built before the fix has
+the same fault. With the port widths kept (Netlists, above) the run passes,
+and the flow now stops on such a warning.
+
+The reset check covers less of pea than of the other units. A column has no
+one-bit control output, only its 32-bit result, so the check of each column
+watches no output, and 1,693 to 1,965 of its data flops are still unknown
+after 2,000 idle cycles. The shell holds ``pea_res_valid`` and
+``pea_res_valid_dup`` but cannot be loaded in the reset testbench with its
+column black boxes, so it is left out. Its summary says ``reset="passed
+without mld_pea__gl0"``, which ``make gls`` counts as a pass.
 
 The top-level run (``make gls-top``) was not started. Its unit netlists
 include mld_feed, mld_cse, mld_vpu and the seven mld_pea column sets, none
