@@ -3059,6 +3059,15 @@ older rows against the cell models.
      - pass
      - columns only
      - 1e1f4bf
+   * - vpu
+     - 424,473
+     - 59,553
+     - 1,867
+     - 25 / 2,737
+     - not run
+     - fail, not built
+     - pass
+     - 1e1f4bf
 
 The dma testbench passes without its bound checkers, as described above. It
 completed 123 transfers with 304 checks and no error in 12,319 cycles. The
@@ -3159,6 +3168,17 @@ flow and not in the RTL. ``make gls-top`` synthesizes its mld_pea
 shell the same way, so a top-level mld_pea netlist built before the fix has
 the same fault. With the port widths kept (Netlists, above) the run passes,
 and the flow now stops on such a warning.
+
+``make gls-vpu`` fails. The mld_vpu netlist has 421,294 cells and 59,057
+flops, and the mld_saf_sh_tend netlist beside it 3,179 cells. Synthesis took
+1,867 s and the reset check 435 s, with all 8 control outputs known. The
+testbench is then not built, because it reads 15 signals inside mld_vpu
+(``dut.u_dump.dq_count`` and ``dut.u_wwalk.cmp_valid``, for example) and,
+for its fault cases, forces ``dut.u_rchk.check_result`` and the window MAC
+inputs of one lane (``u_lanes.g_lane[k].u_wmac.weight_in`` and
+``data_in``). Probes can rebuild the signals it reads, but not the lane
+generate scopes, and a force must reach the netlist logic, which the
+shims cannot do yet.
 
 The reset check covers less of pea than of the other units. A column has no
 one-bit control output, only its 32-bit result, so the check of each column
