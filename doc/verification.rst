@@ -2076,6 +2076,9 @@ after the fixes that their failures led to.
    * - 7200 to 7229
      - ``make test-random-sweep FIRST=7200 LAST=7229 N=40 PAR=2``
      - 30 of 30 pass (3,937 s in all), on commit ``c7ed8115`` with the read data queues of mld_feed in register file macros, the dump column words of mld_chk in macros at the full size and the registered tap index of mld_cse
+   * - 6900 to 6979
+     - ``make test-random-sweep FIRST=6900 LAST=6979 N=40 PAR=3``
+     - 80 of 80 pass (38 s to 84 s each, 1,667 s in all), on commit ``1e1f4bf``
 
 Each root cause found by a failing seed has a directed test. These tests,
 the directed cover cases, the stuck bit that drives a finite result to
