@@ -2079,6 +2079,9 @@ after the fixes that their failures led to.
    * - 6900 to 6979
      - ``make test-random-sweep FIRST=6900 LAST=6979 N=40 PAR=3``
      - 80 of 80 pass (38 s to 84 s each, 1,667 s in all), on commit ``1e1f4bf``
+   * - 1775 to 1777, full size, 20 jobs each
+     - ``make test-random-sweep FIRST=1775 LAST=1777 N=20 SIZE=full PAR=2``
+     - 3 of 3 pass (113 s to 140 s each, 250 s in all), on commit ``1e1f4bf``
 
 Each root cause found by a failing seed has a directed test. These tests,
 the directed cover cases, the stuck bit that drives a finite result to
