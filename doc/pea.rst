@@ -217,18 +217,18 @@ delay, and no wire load is applied.
      - Cells
      - Area (um2)
      - Worst slack (ps)
-     - Critical path
    * - ``mld_pe_narrow``
-     - 3012
-     - 399
-     - 511
-     - add stage A2 (subtract and leading-zero count)
+     - 3,231
+     - 415
+     - 465.0
    * - ``mld_pe_wide``
-     - 3880
-     - 507
-     - 386
-     - buffer select, 8 x 24 multiply into the product register
+     - 4,186
+     - 530
+     - 430.1
 
-With the exponent subtract moved out of stage A2, both PEs meet 400 MHz with
+The figures are those of commit ``a2a4d34``. An earlier run on ``758d9ac``
+gave +511 ps with the critical path in add stage A2 of the narrow PE, and
++386 ps in the buffer select and 8 x 24 multiply of the wide PE. With the
+exponent subtract moved out of stage A2, both PEs meet 400 MHz with
 ``L = 3``. The adders are Yosys ripple structures, so the place-and-route flow
 can be expected to do better.

@@ -55,7 +55,7 @@ Test command: `make lint test elab mutants proofs`
 | `make test` | unit and top-level tests, compared with the known-issues list below |
 | `make test-full` | the full-size top-level tests (about 14 minutes with `TEST_JOBS=2`, after two builds of about five minutes each, the second with the window stream force), compared with the same list |
 | `make elab` | Yosys elaboration, rejecting latches, loops, undriven and multiply driven nets |
-| `make syn-units` | Yosys and OpenSTA timing of one narrow PE, one wide PE and one checker lane |
+| `make syn-units` | Yosys and OpenSTA timing of one narrow PE and one wide PE |
 | `make synth` | full-size synthesis and slow-corner timing, block by block (doc/implementation.rst) |
 | `make synth-area` | the area table of the checking logic from the block results of `make synth` |
 | `make synth-time-<unit>` | mld_vpu, mld_chk or mld_cse timed as a whole from the netlists of its blocks |
@@ -79,16 +79,16 @@ beside it. Targets are the customer's figures.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| 256x256x256 INT8 GEMM, INT8 output, 200-cycle memory | at least 85% of peak (19,275 cycles) | 89.6% (18,287 cycles, the slower of two runs, each from an idle engine) | `make test-top_perf_256` |
-| Cost of check rows on the same job | at most 3% | 0.92% (18,287 against 18,120 cycles on average, runs in the order on, off, off, on) | `make test-top_perf_256` |
-| 256x256x256 BF16 GEMM, BF16 output | reported only | 71.2% of peak (23,008 cycles) | `make test-top_perf_256` |
+| 256x256x256 INT8 GEMM, INT8 output, 200-cycle memory | at least 85% of peak (19,275 cycles) | 89.6% (18,287 cycles, the slower of two runs, each from an idle engine), on commit `a2a4d34` | `make test-top_perf_256` |
+| Cost of check rows on the same job | at most 3% | 0.93% (18,287 against 18,119 cycles on average, runs in the order on, off, off, on), on commit `a2a4d34` | `make test-top_perf_256` |
+| 256x256x256 BF16 GEMM, BF16 output | reported only | 71.2% of peak (23,022 cycles), on commit `a2a4d34` | `make test-top_perf_256` |
 | Stuck-at faults detected, one narrow PE, INT8 | at least 99% of dangerous faults | 100% (10,557 of 10,557), on commit `a2a4d34` | `make faults` |
 | Stuck-at faults detected, one narrow PE, BF16 | at least 97% of dangerous faults | 99.85% with below-threshold faults counted as safe, as the reference documents count them; 62.85% of all dangerous faults, on commit `a2a4d34` | `make faults` |
 | False alarms in fault-free FP tiles (reference model) | fewer than 1 in 100,000 | 0 in 100,000 (0 data exceptions), on commit `a2a4d34` | `make falsealarm` |
 | Random regression, fresh seeds at the reduced size, 40 jobs each | every seed passes | 80 of 80 (seeds 6900 to 6979) on commit `1e1f4bf`, whose RTL the landing design keeps, in 1,667 s at three seeds at a time, and 100 of 100 (seeds 6800 to 6899) on `0e1483e`, with the same RTL. Seeds 6600 to 6799 passed 200 of 200 on `0eebdea76745`, before the depthwise check was rebuilt. Earlier designs in doc/verification.rst | `make test-random-sweep FIRST=6900 LAST=6979 N=40 PAR=3` |
 | Random regression, the 30 seeds that were run first, 40 jobs each | every seed passes | 30 of 30 (seeds 1000 to 1029, on the design before the release hold) | `make test-random-sweep FIRST=1000 LAST=1029 N=40` |
 | Random regression, fresh seeds at the full size, 20 jobs each | every seed passes | 3 of 3 (seeds 1775 to 1777) on commit `1e1f4bf` and 5 of 5 (seeds 1770 to 1774) on `0e1483e`, both with the RTL of the landing design. Seeds 1760 to 1769 passed 10 of 10 on `0eebdea76745`, before the depthwise check was rebuilt. Earlier designs in doc/verification.rst | `make test-random-sweep FIRST=1775 LAST=1777 N=20 SIZE=full PAR=2` |
-| False alarms in fault-free FP tiles through the reduced design | fewer than 1 in 100,000 | 0 in 100,926 tiles (no retry, transient or repair, every job as the model), on commit `4e9e77a94f0d`, whose RTL the design as it lands keeps | `make falsealarm-rtl` |
+| False alarms in fault-free FP tiles through the reduced design | fewer than 1 in 100,000 | 0 in 100,926 tiles (no retry, transient or repair, every job as the model), on commit `4e9e77a94f0d`, before later changes to the GEMM path (known issues) | `make falsealarm-rtl` |
 | One patched faulty column: bit-exact, committed, later tiles without retry | as stated | passes at both sizes | `make test-top_repair`, `make test-top_repair_full` |
 | Cost of a stuck column to the job at full size | at most one tile time plus 100 cycles per tile run again | 652 and 615 extra cycles against 781 for a fault from a middle or the last tile; 1,052 against 1,660 when the fault starts in the first tile and tiles 0 and 1 run again (commit `4e9e77a94f0d`, with the verdict 48 cycles after a tile's last row, and the same figures on `8dd71ae` in `make test-full`) | `make test-top_repair_cost_full` |
 | Cost of a transient in the first tile of the 256x256x256 INT8 GEMM | at most one tile time plus 100 cycles | 2,080 extra cycles against 2,528, unlocated (four rows) and located (one element), on commit `4e9e77a94f0d` and again on `8dd71ae` in `make test-full` | `make test-top_transient_cost_full` |
@@ -96,8 +96,8 @@ beside it. Targets are the customer's figures.
 | DMA load rate, 200-cycle read latency | 1 beat per cycle | 1.000, on commit `a2a4d34` | `make test-dma_unit` |
 | DMA store rate, 20-cycle write response | 1 beat per cycle | 1.000 (0.616 with a 200-cycle write response); a 256-row tile image leaves in 17 bursts, on commit `a2a4d34` | `make test-dma_unit` |
 | Scratchpad feed rate with DMA and post-processor traffic | 1 row per cycle | 0.996 rows per cycle per feed port, on commit `a2a4d34` | `make test-spm_unit` |
-| Narrow PE, slow corner, 2.5 ns, before placement | no negative slack | +511 ps | `make syn-units` |
-| Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +386 ps | `make syn-units` |
+| Narrow PE, slow corner, 2.5 ns, before placement | no negative slack | +465.0 ps, on commit `a2a4d34` | `make syn-units` |
+| Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +430.1 ps, on commit `a2a4d34` | `make syn-units` |
 | Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 27 of 27 blocks synthesized, every timed block with positive slack. The 16 blocks of mld_cse, mld_chk, mld_vpu and mld_feed are on commit `0e1483e` with the rebuilt depthwise check, with worst slacks of +27.2 ps in the identity walk mld_vpu_wwalk (from an input at its 500 ps budget, +171.5 ps when mld_vpu is timed whole), +110.5 ps in the checker shell, +361.8 ps in the mld_vpu shell, +458.3 ps in the window check lane, +656.1 ps in the window sums and +702.8 ps in the mld_cse shell. The other 11 are on `80c3c83a32f3`, whose RTL of those blocks is unchanged, with +37.5 ps in mld_cmd and +40.1 and +41.2 ps in the wide array columns as the worst. mld_vpu_lanes, the input selects of the post-processor lanes, has no register and no path between its ports, so it is timed only within `make synth-time-vpu` | `make synth-<block>` |
 | Units timed whole from their block netlists, slow corner, before placement | no negative slack | mld_vpu +171.5 ps, mld_chk +110.5 ps, mld_cse +175.1 ps, on `0e1483e`; mld_pea not joined (known issues) | `make synth-time-vpu`, `make synth-time-chk`, `make synth-time-cse` |
 | Line and branch coverage of every unit, and the functional bins | at least 90% each, every bin hit | lines 95.7% to 100%, branches 93.3% to 100%, 239 of 239 bins, on commit `4652d9c`, whose RTL the design as it lands keeps (70 minutes, 137 tests) | `make coverage` |
@@ -224,7 +224,7 @@ Features not built or simplified:
 - The top-level testbench does not bind the DMA checker, so the staging bank rules of doc/dma.rst are asserted only in `test-dma_unit`, and no proof covers them. The staging banks use 16 of the 64 words of each fakeram7_64x28, and the output register that `mld_ram_sp` keeps behind each macro adds 580 flops to mld_dma.
 - `proof-chk_lane` is proved by k-induction for INT tiles of one to 256 data rows on mld_chk_lane alone, and `proof-chk_row` is proved at DCOLS 3 only. The role map, weight sum selection and lane gathering of mld_chk, and every FP check, are in no proof.
 - `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3). `proof-cse_rows` proves only the INT8 digit, magnitude and ones rows of mld_cse (ROWS 2, DCOLS 4), with the weight and window paths idle. The FP check rows and weight sums of mld_cse, and the checksum rows of mld_feed, are in no proof.
-- The figures of `make falsealarm-rtl`, the performance rows of `make test-top_perf_256` and `make test-top_raw_perf_full`, the repair and transient cost rows and the DMA and scratchpad rates were measured on the earlier commits given in the Measured results table, and the model or the RTL has changed since. The tests behind the performance, cost and rate rows passed their limits on the design as it lands (`make test` on `09e8119`, `make test-full` on `0e1483e`), but their printed figures were not recorded.
+- `make falsealarm-rtl` (0 in 100,926 tiles) was run on commit `4e9e77a94f0d`, and the GEMM path of the RTL has changed since (the read data queues of mld_feed, the registered tap index of mld_cse, the dump column words of mld_chk). It has not been run again.
 - `make synth` has never run as a whole on one commit. Its 27 blocks were run one at a time with `make synth-<block>` on two commits whose RTL of each block is that of the design as it lands.
 - Apart from the rebuilt depthwise check, which has its own review now, the changes to the architecture since the first design review (the shared tile-end walk of mld_chk, the identity walk of mld_vpu, the own-map witness runs and the release hold of mld_rcv, the store staging banks of mld_dma) have no review rows in doc/design_review.rst.
 - The full-size top-level tests run in `make test-full`, outside `make test`, because they need the two full-size builds (about five minutes each) and run for ten to twenty minutes with `TEST_JOBS=2` or 3. `make test-full TEST_JOBS=2` ran as a whole on commit `8dd71ae`, and all 39 tests ended as expected, each on its one fixed seed. It took 19 minutes on the shared machine at a load of 10 to 13, 332 s of them for the plain full-size build, with the force build (325 s) already in place. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
