@@ -64,7 +64,7 @@ covers it. A row whose test does not exist yet says so.
      - The 256x256x256 INT8 GEMM waited for the whole A block before its first pass and reached 82% of peak against 85%.
      - serious
      - Readiness is counted per K-slice and the first loads are B slice 0 then A slice 0.
-     - top_perf_256, which passes. Each job starts from an idle engine and takes 18,287 cycles (89.6% of peak) with check rows and 18,115 to 18,125 without, so checking costs 0.92%.
+     - top_perf_256, which passes. Each job starts from an idle engine and takes 18,287 cycles (89.6% of peak) with check rows and 18,115 and 18,123 without, so checking costs 0.93% (commit ``a2a4d34``).
    * - 11
      - Retrying the last tile of a job costs the verdict latency plus the weight reload, above 100 cycles with nothing in flight behind it.
      - serious

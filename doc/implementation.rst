@@ -1082,7 +1082,8 @@ gives 1.000 beats per cycle for loads and for stores (0.616 with 200-cycle
 write responses, 0.970 for the 256-row tile image in 17 bursts), as it does
 on commit ``420f62e``, and ``make test-top_perf_256`` gives 18,287 cycles
 (89.6% of peak) with check rows, 18,115 and 18,123 cycles without, and
-23,008 cycles for the BF16 job.
+23,008 cycles for the BF16 job. On commit ``a2a4d34`` the same runs give
+18,287, 18,115 and 18,123 cycles, and 23,022 for the BF16 job.
 
 Checker and other unit stores
 -----------------------------

@@ -204,7 +204,7 @@ Results
    * - ``top_desc_errors``
      - passes, the model agrees with every expected code
    * - ``top_perf_256``
-     - passes with bit-exact results. Four INT8 jobs run with check rows on, off, off and on, each from an idle engine 3,000 cycles after the previous event. With check rows each takes 18,287 cycles from doorbell to interrupt (89.6% of peak), without them 18,115 and 18,125, so checking costs 0.92%. A job rung within about 2,048 cycles of reset also waits for the scratchpad clear
+     - passes with bit-exact results. Four INT8 jobs run with check rows on, off, off and on, each from an idle engine 3,000 cycles after the previous event. With check rows each takes 18,287 cycles from doorbell to interrupt (89.6% of peak), without them 18,115 and 18,123, so checking costs 0.93% (commit ``a2a4d34``). A job rung within about 2,048 cycles of reset also waits for the scratchpad clear
    * - ``model_recover``
      - passes
    * - ``top_repair_full``
