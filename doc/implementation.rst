@@ -2015,8 +2015,151 @@ and +17.1 ps at the fast corner, table above).
 The second attempt of mld_rcv took 4,674 s, 1,601 s of it in synthesis,
 which took 50 s on the same RTL when the machine was less loaded.
 
-The attempts below did not finish. Each stopped in detailed routing, and
-the violation count is the last one that the router printed.
+Blocks with the block settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A block that a shell places is routed up to M5 with its power pins on M5
+(``syn/pnr/config.mk``), so that the shell grid can reach it from M6. The
+blocks below pass with these settings (``make pnr-<unit>``). Slack is in ps,
+area in um2 and runtime in seconds on the shared machine. The runtime of
+mld_dma_stage is that of a run resumed after its detailed route.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area
+     - Commit
+     - WC WNS
+     - BC WNS
+     - WC hold
+     - BC hold
+     - DRC
+     - Unrouted
+     - Runtime (s)
+   * - mld_spm_bank (ROW_W=8)
+     - 3,194
+     - 3,232.7
+     - ``80c3c83a32f3``
+     - 915.1
+     - 1,376.3
+     - 46.4
+     - 17.7
+     - 0
+     - 0
+     - 603
+   * - mld_dma_r (AW=40, SPM_KIB=64)
+     - 14,417
+     - 2,000.0
+     - ``80c3c83a32f3``
+     - 762.3
+     - 1,327.8
+     - 27.4
+     - 11.4
+     - 0
+     - 0
+     - 3,472
+   * - mld_dma_stage (AW=40, SPM_KIB=64)
+     - 14,197
+     - 3,728.9
+     - ``80c3c83a32f3``
+     - 1,021.1
+     - 1,342.2
+     - 45.2
+     - 3.3
+     - 0
+     - 0
+     - 59
+   * - mld_cse_cstage
+     - 4,700
+     - 590.8
+     - ``80c3c83a32f3``
+     - 569.0
+     - 1,326.7
+     - 40.6
+     - 18.1
+     - 0
+     - 0
+     - 1,477
+   * - mld_cse_wcol
+     - 7,380
+     - 973.4
+     - ``1e1f4bf881c7``
+     - 373.3
+     - 1,229.0
+     - 41.1
+     - 16.0
+     - 0
+     - 0
+     - 1,364
+   * - mld_cse_alane
+     - 7,538
+     - 983.7
+     - ``1e1f4bf881c7``
+     - 474.6
+     - 1,266.2
+     - 26.0
+     - 14.7
+     - 0
+     - 0
+     - 1,312
+   * - mld_cmd_val (DCOLS=8, SPM_KIB=64)
+     - 22,764
+     - 2,761.5
+     - ``1e1f4bf881c7``
+     - 519.5
+     - 1,306.4
+     - 37.5
+     - 12.6
+     - 0
+     - 0
+     - 3,734
+   * - mld_chk_lane
+     - 9,938
+     - 1,326.5
+     - ``1e1f4bf881c7``
+     - 542.9
+     - 1,569.4
+     - 23.8
+     - 15.0
+     - 0
+     - 0
+     - 1,348
+   * - mld_vpu_wmac
+     - 9,607
+     - 1,267.9
+     - ``df76d13d4588``
+     - 689.7
+     - 1,637.6
+     - 37.7
+     - 18.7
+     - 0
+     - 0
+     - 1,343
+   * - mld_vpu_wchk
+     - 4,593
+     - 592.9
+     - ``1e1f4bf881c7``
+     - 413.7
+     - 1,249.2
+     - 32.6
+     - 18.2
+     - 0
+     - 0
+     - 796
+The commit of mld_vpu_wmac is ``df76d13``, whose RTL is that of ``1e1f4bf``.
+
+Global routing of the mld_feed blocks overflowed beside their queue macros.
+A block routed only up to M5 keeps just M5 over a fakeregfile macro, which
+blocks M1 to M4. mld_feed_win (24,094 instances, 12 macros) left 558
+overflows at 40% utilization and a placement density of 0.60 (M2 176, M3
+178, M4 156, M5 48), and 4 at 30% and 0.50, and mld_feed_row 92 at 30%.
+The next attempts of the feed blocks derate the routing layers by 0.10
+instead of 0.5 (``syn/pnr/unit_feed_*.mk``).
+
+The attempts below did not finish. Each stopped in detailed or global
+routing, and the count is the last one that the router printed.
 
 .. list-table::
    :header-rows: 1
@@ -2087,6 +2230,36 @@ the violation count is the last one that the router printed.
      - first detailed-route pass, 60%
      - 2,287
      - stopped for time, at 11.6 GB
+   * - mld_cse_win (DCOLS=8)
+     - 1
+     - ``1e1f4bf881c7``
+     - first detailed-route pass, 50%
+     - 1,658
+     - killed by the kernel when the shared machine ran out of memory (peak 7.6 GB)
+   * - mld_cse_win (DCOLS=8)
+     - 2
+     - ``df76d13d4588``
+     - CSEWIN_STAGE
+     - CSEWIN_VIOL
+     - stopped for time
+   * - mld_feed_win (ROWS=8, DCOLS=8, SPM_KIB=64, L=3)
+     - 1
+     - ``1e1f4bf881c7``
+     - global routing, 40% utilization
+     - 558 overflows
+     - congestion beside the queue macros
+   * - mld_feed_win (ROWS=8, DCOLS=8, SPM_KIB=64, L=3)
+     - 2
+     - ``df76d13d4588``
+     - global routing, 30% utilization
+     - 4 overflows
+     - congestion beside the queue macros
+   * - mld_feed_row (ROWS=8, DCOLS=8, SPM_KIB=64, L=3)
+     - 1
+     - ``df76d13d4588``
+     - global routing, 30% utilization
+     - 92 overflows
+     - congestion beside the queue macros
 
 mld_pea_col (31,547 instances, 310 pins) placed at 45% utilization, passed
 clock tree synthesis with 14 hold buffers and global routing with 6 more, no

@@ -101,7 +101,7 @@ beside it. Targets are the customer's figures.
 | Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 27 of 27 blocks synthesized, every timed block with positive slack. The 16 blocks of mld_cse, mld_chk, mld_vpu and mld_feed are on commit `0e1483e` with the rebuilt depthwise check, with worst slacks of +27.2 ps in the identity walk mld_vpu_wwalk (from an input at its 500 ps budget, +171.5 ps when mld_vpu is timed whole), +110.5 ps in the checker shell, +361.8 ps in the mld_vpu shell, +458.3 ps in the window check lane, +656.1 ps in the window sums and +702.8 ps in the mld_cse shell. The other 11 are on `80c3c83a32f3`, whose RTL of those blocks is unchanged, with +37.5 ps in mld_cmd and +40.1 and +41.2 ps in the wide array columns as the worst. mld_vpu_lanes, the input selects of the post-processor lanes, has no register and no path between its ports, so it is timed only within `make synth-time-vpu` | `make synth-<block>` |
 | Units timed whole from their block netlists, slow corner, before placement | no negative slack | mld_vpu +171.5 ps, mld_chk +110.5 ps, mld_cse +175.1 ps, on `0e1483e`; mld_pea not joined (known issues) | `make synth-time-vpu`, `make synth-time-chk`, `make synth-time-cse` |
 | Line and branch coverage of every unit, and the functional bins | at least 90% each, every bin hit | lines 95.7% to 100%, branches 93.3% to 100%, 239 of 239 bins, on commit `4652d9c`, whose RTL the design as it lands keeps (70 minutes, 137 tests) | `make coverage` |
-| Layout of the units at both corners (doc/implementation.rst) | routed, no DRC, no negative slack | with the block settings (up to M5, power pins on M5): mld_spm_bank, mld_dma_r, mld_dma_stage and mld_cse_cstage pass. Routed earlier up to M7: mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_vpu_wmac, mld_chk_lane, mld_rcv, mld_pea_col, mld_vpu_lane, mld_cmd_val and mld_saf before its shadows pass. mld_saf with its shadows is not routed, and no shell is laid out (table below) | `make pnr-<unit>` |
+| Layout of the units at both corners (doc/implementation.rst) | routed, no DRC, no negative slack | with the block settings (up to M5, power pins on M5): mld_spm_bank, mld_dma_r, mld_dma_stage, mld_cse_cstage, mld_cse_wcol, mld_cse_alane, mld_cmd_val, mld_chk_lane, mld_vpu_wmac and the rebuilt mld_vpu_wchk pass. Routed earlier up to M7: mld_pe_narrow, mld_pe_wide, mld_rcv, mld_pea_col, mld_vpu_lane and mld_saf before its shadows pass. mld_saf with its shadows, mld_dma_xchk, mld_cse_win and mld_feed_win miss after two attempts, and no shell is laid out (table below) | `make pnr-<unit>` |
 
 The layout runs at the reduced size (8 rows by 11 columns, 64 KiB). A unit
 is laid out whole when it fits the memory of the machine (about 60,000 cells
@@ -115,14 +115,14 @@ been synthesized at the reduced size.
 | mld_saf | 19,866 | whole | passed before its shadows were added; with them, the first attempt stopped for time at 4,451 violations after the first detailed-route pass and the second at 2,287 violations at 60% of that pass |
 | mld_rcv | 12,361 | whole | passes on the third run (17,305 cells after layout, commit `cb28d5302afa`), with the 20 ps hold margin; the second attempt had failed hold at the fast corner by 6.1 ps |
 | mld_pea | 11 columns of about 26,000 | by column (mld_pea_col, ROWS=8) and by PE | mld_pe_narrow and mld_pe_wide pass; mld_pea_col passes on its second attempt (31,207 cells after layout, commit `0d50f8ace339`); the shell was not run |
-| mld_chk | 476,232 before its tile-end work was shared | by leaves (11 mld_chk_lane) and the shell (chk_shell) | mld_chk_lane passes (9,940 cells after layout, on `ae953b6cf12d`) but was routed up to M7, so the shell grid cannot reach it and it must be routed again; the shell netlist holds 137,349 cells of its own, too many to route here, and the shell was not laid out |
-| mld_vpu | 395,046 in the full-size shell alone | by leaves (9 mld_vpu_lane, 9 mld_vpu_wmac, 8 mld_vpu_wchk) and the shell (vpu_shell) | mld_vpu_wmac and the old mld_vpu_wchk passed but were routed up to M7, and the window check lane has since been rebuilt, so both must be routed again; mld_vpu_lane passes on its fourth run (26,598 cells after layout, commit `0d50f8ace339`) with the same routing and must be routed again too; with the dump and result queues in RAM the shell netlist passes the flow's memory check and holds 166,266 cells with the identity walk inside (`0e1483e`), more than twice what the machine routes, so the shell must be split further and was not laid out |
-| mld_cse | 589,402 at full size without its window sums | by leaves (8 mld_cse_cstage, 10 mld_cse_wcol, 8 mld_cse_alane), the window sums as one block (cse_win) and the shell (cse_shell) | mld_cse_cstage passes again with the block settings (4,700 cells after layout, commit `80c3c83`); mld_cse_alane and mld_cse_wcol (on its second run, with the 20 ps hold margin) pass but were routed up to M7 and must be routed again; the window sum block with its register file macros has not been laid out; the shell netlist held 31,330 cells of its own before the window sums became one block, and the shell was not laid out |
+| mld_chk | 204,406 (reduced netlist synthesized for `make gls-top` on `1e1f4bf`; 476,232 before the tile-end work was shared) | by leaves (11 mld_chk_lane) and the shell (chk_shell) | mld_chk_lane passes again with the block settings (9,938 cells after layout, commit `1e1f4bf`); the shell netlist holds 137,349 cells of its own, more than twice what the machine routes, so the shell is not laid out |
+| mld_vpu | 395,046 in the full-size shell alone | by leaves (9 mld_vpu_lane, 9 mld_vpu_wmac, 8 mld_vpu_wchk) and the shell (vpu_shell) | mld_vpu_wmac (9,607 cells after layout) and the rebuilt mld_vpu_wchk (4,593) pass with the block settings on `1e1f4bf`; mld_vpu_lane passes on its fourth run (26,598 cells, commit `0d50f8ace339`) routed up to M7 and has not been routed with the block settings; with the dump and result queues in RAM the shell netlist holds 166,266 cells with the identity walk inside (`0e1483e`), more than twice what the machine routes, so the shell is not laid out |
+| mld_cse | 174,933 (reduced netlist synthesized for `make gls-top` on `1e1f4bf`) | by leaves (8 mld_cse_cstage, 10 mld_cse_wcol, 8 mld_cse_alane), the window sums as one block (cse_win) and the shell (cse_shell) | mld_cse_cstage (4,700 cells after layout, commit `80c3c83`), mld_cse_wcol (7,380) and mld_cse_alane (7,538, both on `1e1f4bf`) pass with the block settings; the window sum block misses after two attempts: the first was killed by the kernel for lack of memory at 50% of its first detailed-route pass (1,658 violations at 7.6 GB), and the second CSEWIN_FIG; so the shell cannot be laid out |
 | mld_spm | 63,202 | by its 16 banks (mld_spm_bank, 8 macros each) as blocks, and the shell | mld_spm_bank passes again with the block settings, routed up to M5 with its power pins on M5 (3,194 cells, commit `80c3c83`), after a macro grid was added to the block power grid; the shell misses after two attempts: the first placed its pins and its first global placement and was not finished, and the second finished its placement (about 65 minutes of global placement), its best figure, and was then run again from its floorplan because the configuration file had a newer time stamp, and stopped for time in that placement |
 | mld_dma | 56,717 with its store staging banks (85,838 before) | by the transfer check, the store staging and the read channel as blocks, and the shell | mld_dma_r and mld_dma_stage pass again with the block settings (14,417 and 14,197 cells, commit `80c3c83`); mld_dma_xchk misses after two attempts (best figure 1,813 violations in its second detailed-route pass), so the shell cannot be laid out; the shell netlist (21,448 cells) is built against black boxes of the blocks |
-| mld_cmd | 60,131 | by the planner and the descriptor check as blocks, and the shell | mld_cmd_val passes as a unit (22,934 cells after layout, commit `0d50f8ace339`), routed up to M7, so it must be routed again with the block settings; the first attempt of mld_cmd_plan stopped for time with 2,927 violations; the shell netlist (22,737 cells) is built against black boxes of the blocks |
+| mld_cmd | 60,131 | by the planner and the descriptor check as blocks, and the shell | mld_cmd_val passes with the block settings (22,764 cells after layout, commit `1e1f4bf`); the first attempt of mld_cmd_plan stopped for time with 2,927 violations and no second attempt has run; the shell netlist (22,737 cells) is built against black boxes of the blocks |
 | mld_acc | 49,366 | whole | not run; it fits the memory but takes about 100 minutes |
-| mld_feed | 73,958 and 36 macros with its read data queues in register file macros (111,214 before) | by its three operand streams as blocks, and the shell | no block has been laid out; the shell netlist (4,858 cells, before the queues moved) is built against black boxes of the blocks |
+| mld_feed | 74,242 and 36 macros (reduced netlist synthesized for `make gls-top` on `1e1f4bf`) | by its three operand streams as blocks, and the shell | mld_feed_win misses after two attempts, both in global routing beside its queue macros: 558 overflows at 40% utilization and 4 at 30%, its best figure; the first attempt of mld_feed_row (30%) ended the same way with 92 overflows; mld_feed_wld has not been run; the next attempts derate the routing layers less (`syn/pnr/unit_feed_*.mk`); the shell cannot be laid out while mld_feed_win misses |
 
 ## Area of the checking logic
 
@@ -212,7 +212,7 @@ Features not built or simplified:
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port, so loads and stores that run together share one beat per cycle (doc/dma.rst).
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
-- Only mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_cse_wcol, mld_cse_alane, mld_cse_cstage, mld_vpu_wmac, mld_chk_lane, mld_spm_bank, mld_rcv, mld_pea_col, mld_vpu_lane, mld_dma_r, mld_dma_stage and mld_cmd_val pass their layouts, so `make pnr` fails on the other units. Of these, mld_spm_bank, mld_dma_r, mld_dma_stage and mld_cse_cstage were routed again with the block settings on commit `80c3c83` and pass; the others were routed up to M7 and must be routed again before a shell can place them. The block power grid now joins the M4 power pins of the fakeram macros to its M5 stripes (`syn/pnr/block_pdn.tcl`), without which mld_spm_bank failed its final power check. The rebuilt window check lane (mld_vpu_wchk) and the window sum block (mld_cse_win) have not been laid out. The template repairs hold with 20 ps to spare, which took mld_cse_wcol from -1.2 ps to +16.2 ps and mld_rcv from -6.1 ps to +17.1 ps at the fast corner. mld_pea_col passed on its second attempt and mld_vpu_lane on its fourth run, after runs killed when the machine ran out of memory. mld_dma_xchk misses after two attempts: the first was killed the same way at 50% of its first detailed-route pass (983 violations), and the second stopped for time at 90% of its second pass with 1,813 violations, its best figure. The first attempt of mld_cmd_plan stopped for time at 80% of its second pass with 2,927 violations, and no second attempt has run. mld_feed's blocks and mld_acc have not been laid out. No shell has been laid out. spm_shell misses after two attempts: the second finished its placement with the routed banks, its best figure, before a newer time stamp of the configuration started it again, and it was stopped for time. dma_shell cannot run while mld_dma_xchk misses. A shell is synthesized against black boxes of its blocks and handed to the flow as a netlist, and the netlists of spm_shell, dma_shell, cmd_shell, feed_shell and vpu_shell build (`MLD_LAST_STAGE=netlist make pnr-<shell>`). The shells of mld_chk (137,349 cells of its own at the reduced size) and mld_vpu (166,266) are more than twice what the machine routes, so they must be split further. Note that a layout resumed after `syn/pnr/config.mk` has a newer time stamp than its results runs every stage again, because the flow takes the configuration as a prerequisite.
+- `make pnr` fails, because not every unit passes. With the block settings (routed up to M5, power pins on M5), mld_spm_bank, mld_dma_r, mld_dma_stage and mld_cse_cstage pass on commit `80c3c83`, and mld_cse_wcol, mld_cse_alane, mld_cmd_val, mld_chk_lane, mld_vpu_wmac and mld_vpu_wchk on `1e1f4bf`. Routed up to M7, mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_rcv, mld_pea_col and mld_vpu_lane pass; of these only mld_vpu_lane is a block of a shell, and it has not been routed with the block settings. The block power grid joins the M4 power pins of the fakeram macros to its M5 stripes (`syn/pnr/block_pdn.tcl`). The template repairs hold with 20 ps to spare. Misses after two attempts, each with its best figure: mld_dma_xchk (1,813 violations in its second detailed-route pass), spm_shell (placement finished), mld_cse_win (the first attempt killed by the kernel for lack of memory at 1,658 violations, the second CSEWIN_FIG) and mld_feed_win (4 global-route overflows at 30% utilization). A block routed only up to M5 has just M5 over its macros, which block M1 to M4, and global routing overflowed there in mld_feed_win and mld_feed_row. mld_cmd_plan (2,927 violations) and mld_feed_row (92 overflows) have had one attempt, and mld_feed_wld and mld_acc none. No shell has been laid out: dma_shell, cse_shell and feed_shell cannot run while a block of theirs misses, cmd_shell waits for mld_cmd_plan, and the shells of mld_chk (137,349 cells of their own at the reduced size) and mld_vpu (166,266) are more than twice what the machine routes. A shell is synthesized against black boxes of its blocks and handed to the flow as a netlist (`MLD_LAST_STAGE=netlist make pnr-<shell>`). Note that a layout resumed after `syn/pnr/config.mk` has a newer time stamp than its results runs every stage again, because the flow takes the configuration as a prerequisite.
 - `make coverage` ran to its end on commit `4652d9c`, whose RTL the design as it lands keeps, and meets its target. The depthwise review tests added after that commit were not part of the run.
 - fault_smoke simulates a Yosys netlist of one PE in kyupy, and the model and gate-level tests simulate no RTL, so `make coverage` gets no line or branch data from them. The full-size top-level testbench is built without line coverage in `make coverage`, because with it the model is about 300 MB of C++, so top_perf_256 gives functional data only. The two hazard runs of pea_unit end at a failed assertion, where Verilator writes no coverage data, so pea_unit gives the data of its legal run only.
 - top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
