@@ -2239,8 +2239,8 @@ routing, and the count is the last one that the router printed.
    * - mld_cse_win (DCOLS=8)
      - 2
      - ``df76d13d4588``
-     - CSEWIN_STAGE
-     - CSEWIN_VIOL
+     - second pass, 80%
+     - 2,845 (8,513 after the first pass)
      - stopped for time
    * - mld_feed_win (ROWS=8, DCOLS=8, SPM_KIB=64, L=3)
      - 1

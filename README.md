@@ -117,7 +117,7 @@ been synthesized at the reduced size.
 | mld_pea | 11 columns of about 26,000 | by column (mld_pea_col, ROWS=8) and by PE | mld_pe_narrow and mld_pe_wide pass; mld_pea_col passes on its second attempt (31,207 cells after layout, commit `0d50f8ace339`); the shell was not run |
 | mld_chk | 204,406 (reduced netlist synthesized for `make gls-top` on `1e1f4bf`; 476,232 before the tile-end work was shared) | by leaves (11 mld_chk_lane) and the shell (chk_shell) | mld_chk_lane passes again with the block settings (9,938 cells after layout, commit `1e1f4bf`); the shell netlist holds 137,349 cells of its own, more than twice what the machine routes, so the shell is not laid out |
 | mld_vpu | 395,046 in the full-size shell alone | by leaves (9 mld_vpu_lane, 9 mld_vpu_wmac, 8 mld_vpu_wchk) and the shell (vpu_shell) | mld_vpu_wmac (9,607 cells after layout) and the rebuilt mld_vpu_wchk (4,593) pass with the block settings on `1e1f4bf`; mld_vpu_lane passes on its fourth run (26,598 cells, commit `0d50f8ace339`) routed up to M7 and has not been routed with the block settings; with the dump and result queues in RAM the shell netlist holds 166,266 cells with the identity walk inside (`0e1483e`), more than twice what the machine routes, so the shell is not laid out |
-| mld_cse | 174,933 (reduced netlist synthesized for `make gls-top` on `1e1f4bf`) | by leaves (8 mld_cse_cstage, 10 mld_cse_wcol, 8 mld_cse_alane), the window sums as one block (cse_win) and the shell (cse_shell) | mld_cse_cstage (4,700 cells after layout, commit `80c3c83`), mld_cse_wcol (7,380) and mld_cse_alane (7,538, both on `1e1f4bf`) pass with the block settings; the window sum block misses after two attempts: the first was killed by the kernel for lack of memory at 50% of its first detailed-route pass (1,658 violations at 7.6 GB), and the second CSEWIN_FIG; so the shell cannot be laid out |
+| mld_cse | 174,933 (reduced netlist synthesized for `make gls-top` on `1e1f4bf`) | by leaves (8 mld_cse_cstage, 10 mld_cse_wcol, 8 mld_cse_alane), the window sums as one block (cse_win) and the shell (cse_shell) | mld_cse_cstage (4,700 cells after layout, commit `80c3c83`), mld_cse_wcol (7,380) and mld_cse_alane (7,538, both on `1e1f4bf`) pass with the block settings; the window sum block misses after two attempts: the first was killed by the kernel for lack of memory at 50% of its first detailed-route pass (1,658 violations at 7.6 GB), and the second stopped for time at 80% of its second detailed-route pass with 2,845 violations, its best figure (8,513 after the first pass, 9.1 GB); so the shell cannot be laid out |
 | mld_spm | 63,202 | by its 16 banks (mld_spm_bank, 8 macros each) as blocks, and the shell | mld_spm_bank passes again with the block settings, routed up to M5 with its power pins on M5 (3,194 cells, commit `80c3c83`), after a macro grid was added to the block power grid; the shell misses after two attempts: the first placed its pins and its first global placement and was not finished, and the second finished its placement (about 65 minutes of global placement), its best figure, and was then run again from its floorplan because the configuration file had a newer time stamp, and stopped for time in that placement |
 | mld_dma | 56,717 with its store staging banks (85,838 before) | by the transfer check, the store staging and the read channel as blocks, and the shell | mld_dma_r and mld_dma_stage pass again with the block settings (14,417 and 14,197 cells, commit `80c3c83`); mld_dma_xchk misses after two attempts (best figure 1,813 violations in its second detailed-route pass), so the shell cannot be laid out; the shell netlist (21,448 cells) is built against black boxes of the blocks |
 | mld_cmd | 60,131 | by the planner and the descriptor check as blocks, and the shell | mld_cmd_val passes with the block settings (22,764 cells after layout, commit `1e1f4bf`); the first attempt of mld_cmd_plan stopped for time with 2,927 violations and no second attempt has run; the shell netlist (22,737 cells) is built against black boxes of the blocks |
@@ -212,7 +212,7 @@ Features not built or simplified:
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port, so loads and stores that run together share one beat per cycle (doc/dma.rst).
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
-- `make pnr` fails, because not every unit passes. With the block settings (routed up to M5, power pins on M5), mld_spm_bank, mld_dma_r, mld_dma_stage and mld_cse_cstage pass on commit `80c3c83`, and mld_cse_wcol, mld_cse_alane, mld_cmd_val, mld_chk_lane, mld_vpu_wmac and mld_vpu_wchk on `1e1f4bf`. Routed up to M7, mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_rcv, mld_pea_col and mld_vpu_lane pass; of these only mld_vpu_lane is a block of a shell, and it has not been routed with the block settings. The block power grid joins the M4 power pins of the fakeram macros to its M5 stripes (`syn/pnr/block_pdn.tcl`). The template repairs hold with 20 ps to spare. Misses after two attempts, each with its best figure: mld_dma_xchk (1,813 violations in its second detailed-route pass), spm_shell (placement finished), mld_cse_win (the first attempt killed by the kernel for lack of memory at 1,658 violations, the second CSEWIN_FIG) and mld_feed_win (4 global-route overflows at 30% utilization). A block routed only up to M5 has just M5 over its macros, which block M1 to M4, and global routing overflowed there in mld_feed_win and mld_feed_row. mld_cmd_plan (2,927 violations) and mld_feed_row (92 overflows) have had one attempt, and mld_feed_wld and mld_acc none. No shell has been laid out: dma_shell, cse_shell and feed_shell cannot run while a block of theirs misses, cmd_shell waits for mld_cmd_plan, and the shells of mld_chk (137,349 cells of their own at the reduced size) and mld_vpu (166,266) are more than twice what the machine routes. A shell is synthesized against black boxes of its blocks and handed to the flow as a netlist (`MLD_LAST_STAGE=netlist make pnr-<shell>`). Note that a layout resumed after `syn/pnr/config.mk` has a newer time stamp than its results runs every stage again, because the flow takes the configuration as a prerequisite.
+- `make pnr` fails, because not every unit passes. With the block settings (routed up to M5, power pins on M5), mld_spm_bank, mld_dma_r, mld_dma_stage and mld_cse_cstage pass on commit `80c3c83`, and mld_cse_wcol, mld_cse_alane, mld_cmd_val, mld_chk_lane, mld_vpu_wmac and mld_vpu_wchk on `1e1f4bf`. Routed up to M7, mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_rcv, mld_pea_col and mld_vpu_lane pass; of these only mld_vpu_lane is a block of a shell, and it has not been routed with the block settings. The block power grid joins the M4 power pins of the fakeram macros to its M5 stripes (`syn/pnr/block_pdn.tcl`). The template repairs hold with 20 ps to spare. Misses after two attempts, each with its best figure: mld_dma_xchk (1,813 violations in its second detailed-route pass), spm_shell (placement finished), mld_cse_win (the first attempt killed by the kernel for lack of memory at 1,658 violations, the second stopped for time at 2,845 violations in its second detailed-route pass) and mld_feed_win (4 global-route overflows at 30% utilization). A block routed only up to M5 has just M5 over its macros, which block M1 to M4, and global routing overflowed there in mld_feed_win and mld_feed_row. mld_cmd_plan (2,927 violations) and mld_feed_row (92 overflows) have had one attempt, and mld_feed_wld and mld_acc none. No shell has been laid out: dma_shell, cse_shell and feed_shell cannot run while a block of theirs misses, cmd_shell waits for mld_cmd_plan, and the shells of mld_chk (137,349 cells of their own at the reduced size) and mld_vpu (166,266) are more than twice what the machine routes. A shell is synthesized against black boxes of its blocks and handed to the flow as a netlist (`MLD_LAST_STAGE=netlist make pnr-<shell>`). Note that a layout resumed after `syn/pnr/config.mk` has a newer time stamp than its results runs every stage again, because the flow takes the configuration as a prerequisite.
 - `make coverage` ran to its end on commit `4652d9c`, whose RTL the design as it lands keeps, and meets its target. The depthwise review tests added after that commit were not part of the run.
 - fault_smoke simulates a Yosys netlist of one PE in kyupy, and the model and gate-level tests simulate no RTL, so `make coverage` gets no line or branch data from them. The full-size top-level testbench is built without line coverage in `make coverage`, because with it the model is about 300 MB of C++, so top_perf_256 gives functional data only. The two hazard runs of pea_unit end at a failed assertion, where Verilator writes no coverage data, so pea_unit gives the data of its legal run only.
 - top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
