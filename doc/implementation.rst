@@ -3367,16 +3367,27 @@ after 2,000 idle cycles. The shell holds ``pea_res_valid`` and
 column black boxes, so it is left out. Its summary says ``reset="passed
 without mld_pea__gl0"``, which ``make gls`` counts as a pass.
 
-The top-level run (``make gls-top``) was not started. Its unit netlists
-include mld_feed, mld_cse, mld_vpu and the seven mld_pea column sets, none
-of which had been synthesized at the reduced size, and the chk build held
-the one large job allowed at a time until the end. The memory it needs is
-not measured. The unit builds above peaked at 7.8 (chk) to 9.8 (cmd) KB per
-cell. The units other than mld_cse and mld_vpu add up to about 880,000
-cells (about 290,000 in the mld_pea columns, 214,000 in mld_chk and 111,000
-in mld_feed among them), which is 6.9 GB at 7.8 KB per cell before mld_cse
-and mld_vpu are counted, so the run is not expected to fit in the 7 GB
-allowed. This is an estimate from the unit figures, not a measurement.
+``GLS_MEM_MB=18000 JOBS=8 GLS_REUSE=1 make gls-top`` passed on commit
+``4649723``, whose RTL is that of the design as it lands, on a machine with
+nothing else running. Its netlists were synthesized on ``1e1f4bf`` with the
+same RTL and reused, except the mld_pea shell, which was synthesized again
+with the port widths kept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - Unit netlists
+     - 1,352,782 cells and 196,855 flops (mld_vpu 421,294, mld_pea 217,914 in its shell and seven column netlists, mld_chk 204,406, mld_cse 174,933, mld_feed 74,242, mld_spm 61,333, mld_cmd 60,053, mld_dma 56,953, mld_acc 49,366, mld_saf 19,846, mld_rcv 12,442)
+   * - Verilator build
+     - 992 s (117 s elaboration, 645 s conversion, 125 s C++ on 8 jobs), peak 10,831 MB
+   * - Simulation
+     - ``top_smoke_2x2``, seed 11, from random flop values, passes in 17 s
+
+The run starts every flop at a random value and checks the results against
+the model, as ``top_smoke_2x2`` does on the RTL. It makes no reset check
+from X, which the unit runs make.
 
 Not run
 -------
