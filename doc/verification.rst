@@ -2188,6 +2188,9 @@ after the fixes that their failures led to.
    * - 1775 to 1777, full size, 20 jobs each
      - ``make test-random-sweep FIRST=1775 LAST=1777 N=20 SIZE=full PAR=2``
      - 3 of 3 pass (113 s to 140 s each, 250 s in all), on commit ``1e1f4bf``
+   * - 1000 to 1029
+     - ``make test-random-sweep FIRST=1000 LAST=1029 N=40 PAR=7``
+     - 30 of 30 pass (310 s in all), on commit ``98c4bee``, whose RTL is that of ``1e1f4bf``
 
 Each root cause found by a failing seed has a directed test. These tests,
 the directed cover cases, the stuck bit that drives a finite result to
