@@ -348,7 +348,7 @@ module mld_cmd_plan_load (
       end else if (la_pixel_runs) begin
         // A row of 64 KiB or more is sent pixel by pixel
         ld_xf[MLD_XF_RUN_LSB+:16] = 16'd32 << rg_esh_a;
-        ld_xf[MLD_XF_CNT0_LSB+:16] = rg_rowb[18:3] >> rg_esh_a;
+        ld_xf[MLD_XF_CNT0_LSB+:16] = {2'd0, rg_rowb[18:5]} >> rg_esh_a;
         ld_xf[MLD_XF_CNT1_LSB+:16] = {4'd0, la_nrows};
         ld_xf[MLD_XF_MBASE_LSB+:40] = la_band_mem;
         ld_xf[MLD_XF_MSTR0_LSB+:32] = 32'd32 << rg_esh_a;

@@ -75,7 +75,7 @@ fi
 export MLD_UTIL="${util}"
 export MLD_DENSITY="${density}"
 flow=(make -f "${flow_home}/Makefile" "DESIGN_CONFIG=${root}/syn/pnr/config.mk"
-      "WORK_HOME=${work}" NUM_CORES=2)
+      "WORK_HOME=${work}" "NUM_CORES=${MLD_CORES:-2}")
 logs="${work}/logs/asap7/${unit}/base"
 reports="${work}/reports/asap7/${unit}/base"
 results="${work}/results/asap7/${unit}/base"

@@ -19,6 +19,7 @@ def verdict(row):
 def main(units):
     lines = [f"{'unit':10} " + " ".join(f"{c:>9}" for c in COLUMNS) + "  verdict"]
     missing = []
+    failing = []
     for unit in units:
         path = out / unit / "summary.txt"
         if not path.exists():
@@ -26,10 +27,17 @@ def main(units):
             lines.append(f"{unit:10} not run or not finished")
             continue
         row = dict(item.split("=", 1) for item in path.read_text().split())
-        lines.append(f"{unit:10} " + " ".join(f"{row[c]:>9}" for c in COLUMNS) + f"  {verdict(row)}")
+        result = verdict(row)
+        if result != "clean":
+            failing.append(unit)
+        lines.append(f"{unit:10} " + " ".join(f"{row[c]:>9}" for c in COLUMNS) + f"  {result}")
     (out / "summary.txt").write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
-    return 1 if missing else 0
+    if missing:
+        print(f"[pnr] no summary: {' '.join(missing)}")
+    if failing:
+        print(f"[pnr] not clean: {' '.join(failing)}")
+    return 1 if missing or failing else 0
 
 
 if __name__ == "__main__":
