@@ -96,7 +96,7 @@ FP threshold
 
 An FP check passes when ``|x - y| <= kappa * 2^-24 * mag + n * 2^-149``. The
 checker computes, for every FP tile, with ``P = ceil(K / ROWS)`` passes and
-``D = max(M_t, 32)``:
+``D = max(M_t, 32)``, where ``M_t`` is the tile's row count (``MROWS``):
 
 ``b = 4 (K + P) + 2 ceil(D / 4) + 8``, ``kappa = b + (b >> 4) + 1``,
 ``n = b + ceil(K (D + 3) / 2)``

@@ -81,7 +81,7 @@ Interrupt bits are set when a job retires:
 ``ERR_CODE``, ``ERR_ADDR`` and ``ERR_INDEX`` are updated when a failed job
 retires. If the status write of an otherwise good job gets an error
 response, the registers take that code and the status address, and
-``IRQ_STATUS[1]`` is set.
+``IRQ_STATUS[1]`` is set instead of bit 0.
 
 Limits
 ------
@@ -263,9 +263,9 @@ Every transfer carries the job tag, and its ID identifies the buffer:
      - store
      - staging buffer in bits 3:2, part in bits 1:0 (0 first image, 1 second image, 2 dump, 3 with bits 3:2 set marks a status write)
 
-The first three loads of a job are B block 0 slice 0, A k-block 0 of M-tile
-0 and the parameter block. A job with raw output reads no parameters. After
-that A and B loads alternate. An A load covers one 32-element k-block of the
+The first three operand loads of a job are B block 0 slice 0, A k-block 0
+of M-tile 0 and the parameter block. Residual loads run beside them. A job
+with raw output reads no parameters. After that A and B loads alternate. An A load covers one 32-element k-block of the
 M-tile's rows, and a B load covers one K-slice of ``ROWS`` rows of a block.
 At most four loads per buffer are outstanding. Completions may arrive in any
 order, and the readiness counts advance only in issue order.

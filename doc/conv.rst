@@ -216,7 +216,8 @@ valid taps by their count: INT8 gives the quotient rounded to nearest with
 ties to even, FP gives the FP32 sum in ascending ``t`` from +0 multiplied by
 the FP32 value of ``1/count`` (both rounded to nearest even) and converted to
 the output format with round to nearest even and saturation. A window with no
-valid tap gives zero. Pooling outputs are in the input format.
+valid tap gives zero. Pooling outputs are in the input format. The zero
+point is not added.
 
 Window stream parity
 --------------------

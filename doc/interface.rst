@@ -56,6 +56,10 @@ up to 15, and never crosses a 4 KiB boundary. ``cache`` is 4'b0011 and
 ``prot`` is 3'b000. Reads use IDs 0 to 15 and may complete in any order,
 with beats of different IDs interleaved. Writes use IDs 0 to 7.
 
+The memory must complete every burst within 4,000 cycles. A job that ends by
+an error or its watchdog waits for its open bursts, and one that has not
+drained 4,096 cycles after its abort raises the fatal alarm (0x03).
+
 Reset
 -----
 
@@ -149,7 +153,7 @@ write first, so the read returns the new value.
      - ``IRQ_STATUS``
      - RW1C
      - 0
-     - ``[0]`` job done, ``[1]`` job error, ``[2]`` fatal, ``[3]`` non-fatal alarm
+     - ``[0]`` job done, ``[1]`` job error, ``[2]`` fatal, ``[3]`` non-fatal alarm. A bit set in the cycle of its W1C write stays set.
    * - 0x044
      - ``IRQ_ENABLE``
      - RW

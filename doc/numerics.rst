@@ -121,7 +121,8 @@ exact sum by different sequences of roundings. A check passes when
 where ``mag`` is the magnitude given in the table above. The difference is
 evaluated exactly, without rounding, and compared in a wider format.
 
-With ``D = max(M_t, 32)`` the base count is
+With ``D = max(M_t, 32)`` the base count is below. ``M_t`` here is the
+tile's row count (``MROWS``).
 
 ``b = 4 * (K + P) + 2 * ceil(D/4) + 8``
 

@@ -235,10 +235,10 @@ row before it (Depthwise checks).
      - the tile's parameters, as a GEMM row
    * - max pooling
      - running maximum of the valid taps, zero without one, canonical NaN if a tap is NaN
-     - bias 0 and multiplier 1 (INT8), or scale 1.0 and bias -0 (FP)
+     - bias 0 and multiplier 1, no zero point (INT8), or scale 1.0 and bias -0 (FP)
    * - average pooling, INT8
      - sum and count of the valid taps, quotient rounded to nearest even
-     - bias 0 and multiplier 1
+     - bias 0 and multiplier 1, no zero point (INT8)
    * - average pooling, FP
      - FP32 sum from +0 in the multiply-add chain with unit weights
      - scale ``FP32(1/count)`` from a constant table, bias -0
