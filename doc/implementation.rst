@@ -1707,7 +1707,7 @@ own top module, parameters, core utilization and placement density from
 ``syn/pnr/units.txt``. A dash in the parameter column builds the module with
 its own defaults, as for the leaves below. A unit that needs other flow
 settings has them in ``syn/pnr/unit_<unit>.mk``, which the template includes
-last. The flow runs with ``NUM_CORES=2`` and writes its work folders to
+last. The flow runs with ``NUM_CORES=2`` (``MLD_CORES`` sets another count) and writes its work folders to
 ``build/pnr/<unit>/``. Set ``MLD_LAST_STAGE=grt`` (or ``floorplan``,
 ``place``, ``cts``) to stop after that stage, for example to read the pin
 placement and the congestion report before a long detailed route. Such a
@@ -1719,7 +1719,8 @@ the cell count and area, and any signal net left without wires. The router
 DRC count is the last count in the detailed-route log. A unit passes when
 every net is routed, the DRC count is zero and no setup or hold slack is
 negative at either corner. ``make pnr-summary`` collects
-``build/pnr/<unit>/summary.txt`` into ``build/pnr/summary.txt``.
+``build/pnr/<unit>/summary.txt`` into ``build/pnr/summary.txt``, and it and
+``make pnr`` exit non-zero when a unit has no summary or does not pass.
 
 A unit too large to lay out whole is laid out by its repeated leaf modules,
 or by blocks placed in a shell (Units laid out by blocks, below).
