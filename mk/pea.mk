@@ -23,8 +23,10 @@ TESTS += pea_unit
 test-pea_unit:
 	@scripts/run_test.sh pea_unit bash -c "rm -rf $(PEA_BUILD)/r8 && mkdir -p $(PEA_BUILD)/r8 && \
 	  python3 dv/pea/gen_array.py --out $(PEA_BUILD)/r8/array.prog --rows 8 --dcols 8 --passes 60 --seed 3 && \
+	  python3 dv/pea/gen_array.py --out $(PEA_BUILD)/r8/checkrows.prog --rows 8 --dcols 8 --passes 16 --seed 4 --check-rows && \
 	  python3 dv/pea/gen_array.py --out $(PEA_BUILD)/r8/hazard_early.prog --passes 8 --seed 3 --hazard early && \
 	  python3 dv/pea/gen_array.py --out $(PEA_BUILD)/r8/hazard_late.prog --passes 8 --seed 3 --hazard late && \
+	  python3 dv/pea/gen_array.py --out $(PEA_BUILD)/r8/hazard_check.prog --passes 8 --seed 5 --check-rows --hazard check && \
 	  $(VERILATOR) $(VTBFLAGS) -fno-inline --Mdir $(PEA_BUILD)/r8 --top-module mld_pea_tb -GROWS=8 -GDCOLS=8 \
 	  dv/pea/mld_pea_tb_pkg.sv $(PEA_SRCS) $(PEA_CHK) dv/pea/mld_pea_tb.sv && \
 	  dv/pea/run_unit.sh $(PEA_BUILD)/r8/Vmld_pea_tb $(PEA_BUILD)/r8 $(PEA_SIMFLAGS)"
@@ -34,6 +36,10 @@ test-pea_unit:
 test-pea_full:
 	@scripts/run_test.sh pea_full bash -c "rm -rf $(PEA_BUILD)/r32 && mkdir -p $(PEA_BUILD)/r32 && \
 	  python3 dv/pea/gen_array.py --out $(PEA_BUILD)/r32/array.prog --rows 32 --dcols 3 --passes 24 --seed 9 && \
+	  python3 dv/pea/gen_array.py --out $(PEA_BUILD)/r32/checkrows.prog --rows 32 --dcols 3 --passes 24 --seed 12 \
+	    --check-rows --max-rows 40 && \
 	  $(VERILATOR) $(VTBFLAGS) -fno-inline --Mdir $(PEA_BUILD)/r32 --top-module mld_pea_tb -GROWS=32 -GDCOLS=3 \
 	  dv/pea/mld_pea_tb_pkg.sv $(PEA_SRCS) $(PEA_CHK) dv/pea/mld_pea_tb.sv && \
-	  $(PEA_BUILD)/r32/Vmld_pea_tb $(PEA_SIMFLAGS) +prog=$(PEA_BUILD)/r32/array.prog"
+	  $(PEA_BUILD)/r32/Vmld_pea_tb $(PEA_SIMFLAGS) +prog=$(PEA_BUILD)/r32/array.prog | tee $(PEA_BUILD)/r32/array.log && \
+	  grep -q '^TEST PASSED' $(PEA_BUILD)/r32/array.log && \
+	  $(PEA_BUILD)/r32/Vmld_pea_tb $(PEA_SIMFLAGS) +prog=$(PEA_BUILD)/r32/checkrows.prog"

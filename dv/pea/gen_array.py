@@ -11,6 +11,18 @@ from pea_ref import BF16, E4M3, E5M2, FP32, INT8, INT16
 FP_NARROW = [E4M3, E5M2, BF16]
 SEL_P0, SEL_M1, SEL_M2, SEL_P1 = 0, 1, 2, 3
 
+# Row kinds in the tag, and the check rows of each mode in issue order
+KIND_LSB = 2
+KIND_MASK = 0x7 << KIND_LSB
+DIG0, DIG1, DIG2, MAG, WCHK, WABS = 1, 2, 3, 4, 5, 6
+CHECKS_INT = [DIG0, DIG1, WCHK, WABS]
+CHECKS_FP = [DIG0, DIG1, DIG2, MAG, WCHK, WABS]
+
+# Check row timing after the last data row of a pass, and the earliest next data row beside FP checks
+CHECK_READY_INT = 1
+CHECK_READY_FP = 14
+NEXT_DATA_FP = 10
+
 
 def logical_col(p, sel, dcols):
     """Logical column that physical column p takes with select sel, or None."""
@@ -56,7 +68,7 @@ def select_map(rng, pcols, dcols, style):
     return sel
 
 
-def make_pass(rng, rows, dcols, index):
+def make_pass(rng, rows, dcols, index, check_rows, max_rows):
     pcols = dcols + 3
     int_mode = rng.random() < 0.3
     if int_mode:
@@ -67,14 +79,21 @@ def make_pass(rng, rows, dcols, index):
     sel = select_map(rng, pcols, dcols, style)
     narrow = [[(int(rng.random() < 0.05), element(rng, fb)) for _ in range(dcols)] for _ in range(rows)]
     wide = [[(int(rng.random() < 0.05), element(rng, fw)) for _ in range(2)] for _ in range(rows)]
-    nrows = rng.randint(1, 12)
+    nrows = rng.randint(1, max_rows)
     data = []
     for _ in range(nrows):
-        tag = rng.getrandbits(17)
+        tag = rng.getrandbits(17) & ~KIND_MASK
         magrow = int(rng.random() < 0.2)
         acts = [(int(rng.random() < 0.05), element(rng, fa)) for _ in range(rows)]
         data.append([tag, magrow, acts])
-    return dict(int_mode=int(int_mode), fa=fa, fb=fb, fw=fw, sel=sel, narrow=narrow, wide=wide, rows=data)
+    checks = []
+    if check_rows:
+        for kind in CHECKS_INT if int_mode else CHECKS_FP:
+            tag = (rng.getrandbits(17) & ~KIND_MASK) | (kind << KIND_LSB)
+            acts = [(int(rng.random() < 0.05), element(rng, fa)) for _ in range(rows)]
+            checks.append([tag, int(kind in (MAG, WABS)), acts])
+    return dict(int_mode=int(int_mode), fa=fa, fb=fb, fw=fw, sel=sel, narrow=narrow, wide=wide, rows=data,
+                checks=checks)
 
 
 def expected_row(ps, row, rows, dcols):
@@ -100,11 +119,39 @@ def expected_row(ps, row, rows, dcols):
     return out
 
 
+def row_gap(rng):
+    return 1 + (rng.randint(1, 3) if rng.random() < 0.15 else 0)
+
+
+def place_rows(rng, ps, t, prev, ready, shared):
+    """Cycles of a pass's data rows from t, with the check rows of the previous pass placed from ready.
+
+    Check rows go ahead of data rows once they are ready, and the last data row waits for them.
+    """
+    data, checks = [], []
+    pending = len(prev["checks"]) if shared else 0
+    cycle = t
+    while len(data) < len(ps["rows"]) or len(checks) < pending:
+        if len(checks) < pending and cycle >= ready:
+            checks.append(cycle)
+            cycle += 1
+        elif len(data) < len(ps["rows"]) and (len(data) < len(ps["rows"]) - 1 or len(checks) == pending):
+            data.append(cycle)
+            cycle += row_gap(rng)
+        else:
+            cycle = max(cycle, ready)
+    return data, checks
+
+
 def schedule(rng, passes, rows, hazard=None):
-    """Cycle of each weight row and data row under the load timing rule, or breaking it once."""
+    """Cycle of each weight row and row under the load timing rules, or breaking them once.
+
+    The check rows of an FP pass can enter among the data rows of the next FP pass.
+    """
     cycle_w = 4
     last_row = [-1, -1]
     prev_last = -1
+    shared_count = [0, 0]
     for i, ps in enumerate(passes):
         buf = i % 2
         tight = rng.random() < 0.6
@@ -112,19 +159,67 @@ def schedule(rng, passes, rows, hazard=None):
         if hazard == "early" and i == 5:
             w0 = last_row[buf] - 1
             assert w0 >= cycle_w, "no room for an early load"
+        if hazard == "check" and i == 5:
+            first_check = passes[i - 2]["check_cycles"][0]
+            assert first_check > passes[i - 1]["cycles"][0], "check rows of pass 3 do not follow data rows of pass 4"
+            w0 = first_check - 1
+            assert w0 >= cycle_w, "no room for an early load"
         t = max(w0 + rows, prev_last + 1) + (0 if tight else rng.randint(0, 3))
         if hazard == "late" and i == 5:
             w0 = max(w0, prev_last - rows + 2)
             t = w0 + rows - 1
             assert t > prev_last, "no room for a late row"
-        cycles = []
-        for _ in ps["rows"]:
-            cycles.append(t)
-            t += 1 + (rng.randint(1, 3) if rng.random() < 0.15 else 0)
-        ps["buf"], ps["w0"], ps["cycles"] = buf, w0, cycles
+
+        # Place the previous pass's check rows before or among this pass's data rows
+        prev = passes[i - 1] if i > 0 else None
+        ready, shared = 0, False
+        if prev is not None and prev["checks"]:
+            fp_pair = not prev["int_mode"] and not ps["int_mode"]
+            shared = fp_pair and rng.random() < 0.8
+            ready = prev_last + (CHECK_READY_INT if prev["int_mode"] else CHECK_READY_FP)
+            if shared:
+                t = max(t, prev_last + NEXT_DATA_FP)
+            else:
+                prev["check_cycles"] = list(range(ready, ready + len(prev["checks"])))
+                t = max(t, ready + len(prev["checks"]))
+        cycles, check_cycles = place_rows(rng, ps, t, prev, ready, shared)
+        if shared:
+            prev["check_cycles"] = check_cycles
+            if check_cycles[0] > cycles[0]:
+                shared_count[1 - buf] += 1
+        if prev is not None and prev["checks"]:
+            last_row[1 - buf] = prev["check_cycles"][-1]
+
+        ps["buf"], ps["w0"], ps["cycles"], ps["check_cycles"] = buf, w0, cycles, []
         cycle_w = w0 + rows
         last_row[buf] = cycles[-1]
         prev_last = cycles[-1]
+
+    # Check rows of the last pass
+    last = passes[-1]
+    if last["checks"]:
+        ready = prev_last + (CHECK_READY_INT if last["int_mode"] else CHECK_READY_FP)
+        last["check_cycles"] = list(range(ready, ready + len(last["checks"])))
+    return shared_count
+
+
+def check_rules(passes, rows, hazard):
+    """Fail on a legal program that breaks a load timing rule, or on a hazard program that keeps them."""
+    broken = []
+    for i, ps in enumerate(passes):
+        readers = ps["cycles"] + ps["check_cycles"]
+        if i >= 2:
+            earlier = passes[i - 2]
+            if ps["w0"] < max(earlier["cycles"] + earlier["check_cycles"]):
+                broken.append(f"pass {i} loads before the last row of pass {i - 2}")
+        if min(readers) < ps["w0"] + rows:
+            broken.append(f"pass {i} reads before its last weight row")
+        if max(ps["cycles"]) > min(ps["check_cycles"], default=max(ps["cycles"]) + 1):
+            broken.append(f"pass {i} has a check row ahead of a data row")
+    if hazard and not broken:
+        raise SystemExit(f"[gen_array] the {hazard} hazard program keeps the load timing rules")
+    if not hazard and broken:
+        raise SystemExit("[gen_array] " + ", ".join(broken))
 
 
 def main():
@@ -134,25 +229,37 @@ def main():
     parser.add_argument("--dcols", type=int, default=8)
     parser.add_argument("--passes", type=int, default=40)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--hazard", choices=["early", "late"], help="break the load timing rule in pass 5")
+    parser.add_argument("--hazard", choices=["early", "late", "check"],
+                        help="break the load timing rule in pass 5 (check: load ahead of the check rows of pass 3)")
+    parser.add_argument("--check-rows", action="store_true", help="follow every pass with its check rows")
+    parser.add_argument("--max-rows", type=int, default=12, help="most data rows in a pass")
     args = parser.parse_args()
+    if args.hazard == "check" and not args.check_rows:
+        parser.error("--hazard check needs --check-rows")
     rng = random.Random(args.seed)
     rows, dcols = args.rows, args.dcols
-    passes = [make_pass(rng, rows, dcols, i) for i in range(args.passes)]
+    passes = [make_pass(rng, rows, dcols, i, args.check_rows, args.max_rows) for i in range(args.passes)]
     if args.hazard:
         for ps in passes:
             ps["rows"] = (ps["rows"] * 12)[:12]
-    schedule(rng, passes, rows, args.hazard)
+    shared = schedule(rng, passes, rows, args.hazard)
+    check_rules(passes, rows, args.hazard)
+    if args.check_rows:
+        print(f"[gen_array] check rows among the next pass's data rows: {shared[0]} passes on buffer 0, "
+              f"{shared[1]} on buffer 1")
+        if not args.hazard and min(shared) < 2:
+            raise SystemExit("[gen_array] fewer than two passes on a buffer share their check rows, pick another seed")
     total_rows = 0
     with open(args.out, "w") as f:
         f.write(f"{rows} {dcols} {len(passes)}\n")
         for i, ps in enumerate(passes):
-            f.write(f"{ps['w0']} {ps['buf']} {ps['int_mode']} {ps['fa']} {ps['fb']} {ps['fw']} {len(ps['rows'])}\n")
+            f.write(f"{ps['w0']} {ps['buf']} {ps['int_mode']} {ps['fa']} {ps['fb']} {ps['fw']} "
+                    f"{len(ps['rows']) + len(ps['checks'])}\n")
             f.write(" ".join(str(s) for s in ps["sel"]) + "\n")
             for k in range(rows):
                 items = [f"{s} {b:x}" for s, b in ps["narrow"][k]] + [f"{s} {b:x}" for s, b in ps["wide"][k]]
                 f.write(" ".join(items) + "\n")
-            for cycle, row in zip(ps["cycles"], ps["rows"]):
+            for cycle, row in zip(ps["cycles"] + ps["check_cycles"], ps["rows"] + ps["checks"]):
                 tag, magrow, acts = row
                 exp = expected_row(ps, row, rows, dcols)
                 f.write(f"{cycle} {tag:x} {magrow} " + " ".join(f"{s} {b:x}" for s, b in acts) + " " +

@@ -70,6 +70,7 @@ module mld_pea_tb;
   res_t r_expect[$];
   int wld_at[int];
   int row_at[int];
+  int r_order[$];
   int last_cycle = 0;
 
   task automatic load(string path);
@@ -102,6 +103,7 @@ module mld_pea_tb;
         end
         w_skip.push_back(ws);
         w_bits.push_back(wb);
+        if (wld_at.exists(w0 + k)) $fatal(1, "two weight rows at cycle %0d", w0 + k);
         wld_at[w0+k] = p * ROWS + k;
       end
       for (int r = 0; r < nrows; r++) begin
@@ -114,6 +116,7 @@ module mld_pea_tb;
         end
         for (int c = 0; c < PCOLS; c++)
         if ($fscanf(fd, "%h", ex[c]) != 1) $fatal(1, "bad expected row in pass %0d", p);
+        if (row_at.exists(cyc)) $fatal(1, "two rows at cycle %0d", cyc);
         row_at[cyc] = r_cycle.size();
         r_cycle.push_back(cyc);
         r_pass.push_back(p);
@@ -126,6 +129,10 @@ module mld_pea_tb;
       end
     end
     $fclose(fd);
+
+    // Expect the results in entry order, as check rows can enter among the next pass's rows
+    for (int cyc = 0; cyc <= last_cycle; cyc++)
+      if (row_at.exists(cyc)) r_order.push_back(row_at[cyc]);
     $display("[pea_tb] %s: %0d passes, %0d rows, last row at cycle %0d", path, npass,
              r_cycle.size(), last_cycle);
   endtask
@@ -197,7 +204,7 @@ module mld_pea_tb;
       $display("[pea_tb] cycle %0d: unexpected result row", cyc);
       return;
     end
-    r = next_row++;
+    r = r_order[next_row++];
     if (cyc - r_cycle[r] != LAT_DOC) begin
       errors++;
       $display("[pea_tb] row %0d: latency %0d, expected %0d", r, cyc - r_cycle[r], LAT_DOC);

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run the array bench on a legal program, then on two that break the load timing rule
+# Run the array bench on two legal programs, then on three that break the load timing rules
 set -u
 sim="$1"
 dir="$2"
@@ -7,17 +7,24 @@ shift 2
 flags=("$@")
 
 # Give each run its own coverage file, as the runs share one folder
-echo "[pea_unit] legal schedule"
-"${sim}" "${flags[@]}" +verilator+coverage+file+coverage_legal.dat +prog="${dir}/array.prog" | tee "${dir}/legal.log"
-if ! grep -q "^TEST PASSED" "${dir}/legal.log"; then
-  echo "[pea_unit] legal schedule failed"
-  exit 1
-fi
+for program in array checkrows; do
+  case "${program}" in
+    array) run=legal ;;
+    *) run="${program}" ;;
+  esac
+  echo "[pea_unit] legal schedule ${program}"
+  "${sim}" "${flags[@]}" +verilator+coverage+file+"coverage_${run}.dat" +prog="${dir}/${program}.prog" \
+    | tee "${dir}/${run}.log"
+  if ! grep -q "^TEST PASSED" "${dir}/${run}.log"; then
+    echo "[pea_unit] legal schedule ${program} failed"
+    exit 1
+  fi
+done
 
 # Expect the bound checker to catch each broken schedule
-for hazard in early late; do
+for hazard in early late check; do
   case "${hazard}" in
-    early) message="weight load overtook a row" ;;
+    early | check) message="weight load overtook a row" ;;
     late) message="before its weights arrived" ;;
   esac
   echo "[pea_unit] ${hazard} load, expecting the checker to report it"

@@ -12,6 +12,7 @@ module mld_pea_chk #(
     input logic clk,
     input logic rst_n,
     input logic feed_row_valid,
+    input logic feed_row_check,
     input logic feed_wld_valid,
     input logic [$clog2(ROWS)-1:0] feed_wld_k,
     // The two columns that may take p+1 have no select assertion
@@ -30,6 +31,8 @@ module mld_pea_chk #(
 
   localparam int PCOLS = DCOLS + 3;
   localparam int HIST = MLD_PEA_BC + L * (ROWS - 1);
+  localparam int PASS_W = 2;
+  localparam int PASS_HIST = (ROWS > 1) ? L * (ROWS - 1) : 1;
 
   initial begin
     assert (L >= MLD_PEA_ADD)
@@ -65,9 +68,57 @@ module mld_pea_chk #(
 
   // Delay the row valid to the read cycle of each lane
   logic [HIST-1:0] row_hist_q;
+  logic [MLD_PEA_BC-1:0] check_hist_q;
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) row_hist_q <= '0;
-    else row_hist_q <= {row_hist_q[HIST-2:0], feed_row_valid};
+    if (!rst_n) begin
+      row_hist_q   <= '0;
+      check_hist_q <= '0;
+    end else begin
+      row_hist_q   <= {row_hist_q[HIST-2:0], feed_row_valid};
+      check_hist_q <= {check_hist_q[MLD_PEA_BC-2:0], feed_row_check};
+    end
+  end
+
+  // Number the passes of each buffer at row 0
+  // Check rows of a pass can enter among the data rows of the next pass, so only a data row on
+  // the other buffer starts a pass, and a check row belongs to the last pass on its own buffer.
+  wire row0_read = row_hist_q[MLD_PEA_BC-1];
+  wire row0_check = check_hist_q[MLD_PEA_BC-1];
+  wire row0_buf = bc_act[MLD_ACT_BUFSEL];
+  logic data_seen_q;
+  logic data_buf_q;
+  logic [PASS_W-1:0] row_pass_q[2];
+  logic [PASS_W-1:0] row0_pass[2];
+  logic new_pass;
+
+  always_comb begin
+    new_pass = row0_read && !row0_check && (!data_seen_q || data_buf_q != row0_buf);
+    row0_pass[0] = row_pass_q[0];
+    row0_pass[1] = row_pass_q[1];
+    if (new_pass) row0_pass[row0_buf] = row_pass_q[row0_buf] + 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_seen_q <= 1'b0;
+      data_buf_q <= 1'b0;
+      row_pass_q[0] <= '0;
+      row_pass_q[1] <= '0;
+    end else begin
+      if (row0_read && !row0_check) begin
+        data_seen_q <= 1'b1;
+        data_buf_q  <= row0_buf;
+      end
+      row_pass_q[0] <= row0_pass[0];
+      row_pass_q[1] <= row0_pass[1];
+    end
+  end
+
+  // Carry the pass numbers of each row down with it
+  logic [2*PASS_W-1:0] pass_hist_q[PASS_HIST];
+  always_ff @(posedge clk) begin
+    pass_hist_q[0] <= {row0_pass[1], row0_pass[0]};
+    for (int i = 1; i < PASS_HIST; i++) pass_hist_q[i] <= pass_hist_q[i-1];
   end
 
   // Track reads and captures of both buffers at every PE
@@ -80,18 +131,30 @@ module mld_pea_chk #(
         localparam int READ_DELAY = MLD_PEA_BC + L * j;
         wire read = row_hist_q[READ_DELAY-1];
         wire read_buf = bc_act[(c*ROWS+j)*MLD_ACT_W+MLD_ACT_BUFSEL];
+        wire [2*PASS_W-1:0] pass_pair;
+        wire [PASS_W-1:0] read_pass = pass_pair[read_buf*PASS_W+:PASS_W];
         logic [1:0] loaded_q;
         logic [1:0] current_q;
         logic [1:0] armed_q;
-        logic [1:0] cap_since_q;
+        logic [PASS_W-1:0] load_pass_q[2];
+        logic [PASS_W-1:0] lag;
         logic overtaken;
         logic stale;
 
-        // A load that lands while its buffer is still current must see a row of the other pass first
+        if (j == 0) begin : g_top
+          assign pass_pair = {row0_pass[1], row0_pass[0]};
+        end else begin : g_down
+          assign pass_pair = pass_hist_q[L*j-1];
+        end
+
+        // Compare the pass of the row with the loads of its buffer
+        // The lag is 0 on a legal read. It is 1 when the row's weights have not arrived yet and
+        // -1 when the pass two later has already overwritten them. A load that lands while its
+        // buffer is still current must also see a row of the other pass first.
         always_comb begin
-          overtaken = read && armed_q[read_buf];
-          stale = read && (!loaded_q[read_buf] ||
-                           (RELOAD_CHECK && current_q[!read_buf] && !cap_since_q[read_buf]));
+          lag = read_pass - load_pass_q[read_buf];
+          overtaken = read && (armed_q[read_buf] || (RELOAD_CHECK && lag == '1));
+          stale = read && (!loaded_q[read_buf] || (RELOAD_CHECK && lag != '0 && lag != '1));
         end
 
         always_ff @(posedge clk or negedge rst_n) begin
@@ -99,18 +162,18 @@ module mld_pea_chk #(
             loaded_q <= '0;
             current_q <= '0;
             armed_q <= '0;
-            cap_since_q <= '0;
+            load_pass_q[0] <= '0;
+            load_pass_q[1] <= '0;
           end else begin
             if (read) begin
               current_q[read_buf] <= 1'b1;
               current_q[!read_buf] <= 1'b0;
               armed_q[read_buf] <= 1'b0;
               armed_q[!read_buf] <= 1'b0;
-              cap_since_q[read_buf] <= 1'b0;
             end
             if (cap[j]) begin
               loaded_q[cap_buf[j]] <= 1'b1;
-              cap_since_q[cap_buf[j]] <= 1'b1;
+              load_pass_q[cap_buf[j]] <= load_pass_q[cap_buf[j]] + 1'b1;
               armed_q[cap_buf[j]] <= read ? (read_buf == cap_buf[j]) : current_q[cap_buf[j]];
             end
           end
@@ -143,6 +206,7 @@ bind mld_pea mld_pea_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .feed_row_valid(feed_row_valid),
+    .feed_row_check(feed_row_tag[MLD_RT_KIND_LSB+:MLD_RK_W] != MLD_RK_DATA),
     .feed_wld_valid(feed_wld_valid),
     .feed_wld_k(feed_wld_k),
     .feed_wld_sel(feed_wld_sel),
