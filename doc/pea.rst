@@ -153,10 +153,20 @@ the way down. Two rules follow.
 
 One cycle of slack remains on rule 1, so a load sent in the same cycle as the
 last reader enters is still safe. The array does not check the rules itself.
-The bound checker does, assuming that passes alternate buffers, that every
-pass has at least one row and that every pass reloads all ``ROWS`` rows. Set
-its ``RELOAD_CHECK`` parameter to 0 if a pass can reuse the weights of the pass
-two earlier.
+
+The bound checker does. It numbers the passes of each buffer from the rows
+that enter row 0, counts the loads of each buffer at every PE and requires
+every row to read the weights of its own pass. A data row on the other buffer
+than the data row before it starts a pass. A check row (a row kind other than
+``MLD_RK_DATA`` in ``feed_row_tag``) belongs to the last pass on its own
+buffer, because the check rows of an FP pass can enter among the data rows of
+the next pass (doc/feed.rst, Rows). The checker therefore assumes that passes
+alternate buffers, that every pass has at least one data row, that its check
+rows follow its last data row and that every pass reloads all ``ROWS`` rows.
+Set its ``RELOAD_CHECK`` parameter to 0 if a pass can reuse the weights of the
+pass two earlier. The pass count is then not used, and the checker only
+reports a buffer that was never loaded and a load that lands between two rows
+of the same pass.
 
 Checker
 -------
@@ -177,9 +187,9 @@ Checker
    * - ``a_sel_legal``
      - ``MLD_SEL_P1`` is sent to a column other than ``DCOLS-1`` or ``DCOLS``
    * - ``a_load_trails_reader``
-     - a PE reads a buffer that was reloaded after an earlier row of the same pass read it
+     - a PE reads a buffer that was reloaded after an earlier row of the same pass read it, or that already holds the weights of the pass two later
    * - ``a_load_before_reader``
-     - a PE reads a buffer that was never loaded, or that was not reloaded for the new pass
+     - a PE reads a buffer that was never loaded, or whose weights for the row's own pass have not arrived
 
 Tests
 -----
@@ -192,9 +202,9 @@ Tests
    * - ``make test-pea_pe``
      - 80,000 single multiply-adds on a narrow and a wide PE (random, corner and cancelling operands of every format, arbitrary partial sums) against softfloat
    * - ``make test-pea_unit``
-     - the array at 8 x 11 with 60 passes of mixed formats, remap maps, skips, magnitude rows and double-buffered loads at the tightest legal timing, then two programs that break rule 1 and rule 2, which the checker must report
+     - the array at 8 x 11 with 60 passes of mixed formats, remap maps, skips, magnitude rows and double-buffered loads at the tightest legal timing, and 16 passes followed by their check rows, where the FP check rows of nine passes (five on buffer 0, four on buffer 1) enter among the data rows of the next pass. Then three programs that break the rules, which the checker must report: a load ahead of the last row of the pass two earlier (rule 1), a first row ahead of its last weight row (rule 2), and a load ahead of the check rows of the pass two earlier that follow data rows of the next pass (rule 1)
    * - ``make test-pea_full``
-     - the array at 32 x 6 with 24 passes, for full-depth columns (outside the regression, about two minutes)
+     - the array at 32 x 6 with 24 passes, and 24 passes followed by their check rows, where the FP check rows of five passes enter among the data rows of the next pass, for full-depth columns (outside the regression, because of its build time)
 
 The testbench unpacks the stored formats into operands itself, and the
 expected results come from ``dv/pea/pea_ref.py`` (ml_dtypes decode and
