@@ -160,9 +160,8 @@ def schedule(rng, passes, rows, hazard=None):
             w0 = last_row[buf] - 1
             assert w0 >= cycle_w, "no room for an early load"
         if hazard == "check" and i == 5:
-            first_check = passes[i - 2]["check_cycles"][0]
-            assert first_check > passes[i - 1]["cycles"][0], "check rows of pass 3 do not follow data rows of pass 4"
-            w0 = first_check - 1
+            w0 = passes[i - 2]["check_cycles"][0] - rows
+            assert w0 > passes[i - 1]["cycles"][0], "no data row of pass 4 ahead of the early load"
             assert w0 >= cycle_w, "no room for an early load"
         t = max(w0 + rows, prev_last + 1) + (0 if tight else rng.randint(0, 3))
         if hazard == "late" and i == 5:
@@ -177,6 +176,10 @@ def schedule(rng, passes, rows, hazard=None):
             fp_pair = not prev["int_mode"] and not ps["int_mode"]
             shared = fp_pair and rng.random() < 0.8
             ready = prev_last + (CHECK_READY_INT if prev["int_mode"] else CHECK_READY_FP)
+            if hazard == "check" and i == 4:
+                # Hold the check rows of pass 3 back until the whole load of pass 5 fits between
+                # them and the first data rows of pass 4, so that only the pass count can see it
+                ready += rows
             if shared:
                 t = max(t, prev_last + NEXT_DATA_FP)
             else:
