@@ -2362,10 +2362,10 @@ into ``build`` as in ``make test``. The feed scripts and pea_unit
 (``dv/pea/run_unit.sh``) run their testbench several times in one working
 directory, so each run writes its own ``coverage_<run>.dat``. The
 simulation time limits of the feed scripts are three times longer under
-coverage. The two hazard runs of pea_unit stop at their first failed
+coverage. The hazard runs of pea_unit stop at their first failed
 checker assertion, where Verilator aborts without writing coverage data,
-so pea_unit keeps the data of its legal run only (``coverage_legal.dat``,
-checked with a coverage build of pea_unit on commit ``c6d02e7``).
+so pea_unit keeps the data of its two legal runs only
+(``coverage_legal.dat`` and ``coverage_checkrows.dat``).
 
 Each test leaves ``<test>.dat`` and, for a top-level test, ``<test>.cover``
 in ``build/cov/dat``. The data of a test whose runs wrote several files is
