@@ -150,3 +150,7 @@ localparam MLD_SAF_STQ_W = 3;
 
 // Transfer id that mld_cmd gives its status writes
 localparam [5:0] MLD_SAF_STATUS_ID = 6'h3F;
+
+// Write bursts issued and not yet sent, at most one per write ID
+localparam MLD_SAF_STB = 8;
+localparam MLD_SAF_STB_W = 3;

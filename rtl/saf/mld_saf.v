@@ -26,6 +26,7 @@ module mld_saf (
     vpu_tend_slot,
     m_axi_wvalid,
     m_axi_wready,
+    m_axi_wlast,
     dma_st_beats_valid,
     dma_st_beats,
     dma_st_id,
@@ -161,6 +162,8 @@ module mld_saf (
   localparam SLOT_STATE_W = MLD_SLOT_STATE_W;
   localparam TEND_TAP_W = MLD_TEND_TAP_W;
   localparam TEND_STATE_W = MLD_TEND_STATE_W;
+  localparam AW_TAP_REC_LSB = AW + MLD_DMA_SLOTS + MLD_DMA_ID_W + 5;
+  localparam R_TAP_STOP_LSB = MLD_DMA_ID_W + 261;
 
   input clk;
   input rst_n;
@@ -187,6 +190,7 @@ module mld_saf (
   input [MLD_SLOT_W-1:0] vpu_tend_slot;
   input m_axi_wvalid;
   input m_axi_wready;
+  input m_axi_wlast;
   input dma_st_beats_valid;
   input [15:0] dma_st_beats;
   input [5:0] dma_st_id;
@@ -324,6 +328,13 @@ module mld_saf (
       .feed_done(feed_done)
   );
 
+  // Take the write burst issue and the tag stops of mld_dma from its taps
+  wire wr_alloc_valid = dma_b_tap[B_TAP_W-1];
+  wire wr_alloc_status = dma_b_tap[B_TAP_W-2-MLD_DMA_ID_W];
+  wire [MLD_DMA_SLOT_W-1:0] wr_alloc_slot = dma_b_tap[B_TAP_W-3-MLD_DMA_ID_W-:MLD_DMA_SLOT_W];
+  wire [MLD_DMA_LEN_W-1:0] wr_alloc_len = dma_aw_tap[AW_TAP_REC_LSB+AW+:MLD_DMA_LEN_W];
+  wire [1:0] dma_tag_stop = dma_r_tap[R_TAP_STOP_LSB+:2];
+
   // Store beat counts
   wire st_orphan;
   wire st_overflow;
@@ -331,8 +342,14 @@ module mld_saf (
   mld_saf_stq u_stq (
       .clk(clk),
       .rst_n(rst_n),
+      .wr_alloc_valid(wr_alloc_valid),
+      .wr_alloc_status(wr_alloc_status),
+      .wr_alloc_slot(wr_alloc_slot),
+      .wr_alloc_len(wr_alloc_len),
+      .tag_stop(dma_tag_stop),
       .m_axi_wvalid(m_axi_wvalid),
       .m_axi_wready(m_axi_wready),
+      .m_axi_wlast(m_axi_wlast),
       .dma_st_beats_valid(dma_st_beats_valid),
       .dma_st_beats(dma_st_beats),
       .dma_st_id(dma_st_id),

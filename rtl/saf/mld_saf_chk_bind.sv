@@ -15,7 +15,14 @@ module mld_saf_chk (
     input logic [12:0] drain_count,
     input logic cmd_abort_valid,
     input logic cmd_st_exp_valid,
-    input logic st_tail_busy
+    input logic st_tail_busy,
+    input logic [7:0] st_valid,
+    input logic [7:0] st_open,
+    input logic [7:0] st_stopped,
+    input logic [3:0] bu_count,
+    input logic [3:0] bu_beat,
+    input logic [3:0] bu_head_len,
+    input logic [15:0] st_left[8]
 );
 
   // Yosys reads only the one-expression twins below
@@ -70,6 +77,31 @@ module mld_saf_chk (
   // Store expectations never exceed the queue
   assert property (@(posedge clk) disable iff (!rst_n) cmd_st_exp_valid |-> !st_tail_busy)
   else $error("store expectation queue overflow");
+
+  // Only a live entry takes bursts, and never once its tag has stopped
+  assert property (@(posedge clk) disable iff (!rst_n) (st_open & ~st_valid) == 8'd0)
+  else $error("store entry takes bursts without being valid");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (($past(
+      st_open & st_stopped
+  ) & st_open) == 8'd0))
+  else $error("store entry of a stopped tag still takes bursts");
+
+  // The burst queue stays within its depth and its head burst within its length
+  assert property (@(posedge clk) disable iff (!rst_n) bu_count <= 4'd8)
+  else $error("write burst queue past its depth");
+
+  assert property (@(posedge clk) disable iff (!rst_n) bu_count != 4'd0 |-> bu_beat <= bu_head_len)
+  else $error("head burst counted past its length");
+
+  assert property (@(posedge clk) disable iff (!rst_n) bu_count == 4'd0 |-> bu_beat == 4'd0)
+  else $error("beat position left over in an empty burst queue");
+
+  // An entry that takes bursts still lacks announced beats
+  for (genvar entry = 0; entry < 8; entry++) begin : g_stq_entry
+    assert property (@(posedge clk) disable iff (!rst_n) st_open[entry] |-> st_left[entry] != 16'd0)
+    else $error("store entry %0d takes bursts with no beats left", entry);
+  end
 `endif
 
   // Formal twins of the alarm properties
@@ -121,5 +153,12 @@ bind mld_saf mld_saf_chk u_saf_chk (
     .drain_count(drain_count_q),
     .cmd_abort_valid(cmd_abort_valid),
     .cmd_st_exp_valid(cmd_st_exp_valid),
-    .st_tail_busy(u_stq.st_valid_q[u_stq.st_tail_q])
+    .st_tail_busy(u_stq.st_valid_q[u_stq.st_tail_q]),
+    .st_valid(u_stq.st_valid_q),
+    .st_open(u_stq.st_open_q),
+    .st_stopped(u_stq.st_stopped),
+    .bu_count(u_stq.bu_count_q),
+    .bu_beat(u_stq.bu_beat_q),
+    .bu_head_len(u_stq.bu_len_q[u_stq.bu_head_q]),
+    .st_left(u_stq.st_left_q)
 );

@@ -3,8 +3,14 @@
 module mld_saf_stq (
     clk,
     rst_n,
+    wr_alloc_valid,
+    wr_alloc_status,
+    wr_alloc_slot,
+    wr_alloc_len,
+    tag_stop,
     m_axi_wvalid,
     m_axi_wready,
+    m_axi_wlast,
     dma_st_beats_valid,
     dma_st_beats,
     dma_st_id,
@@ -24,14 +30,21 @@ module mld_saf_stq (
 );
 
   /* verilator lint_off UNUSEDPARAM */
-  // The shared include carries constants this module does not need
+  // The shared includes carry constants this module does not need
+  `include "mld_dma_defs.vh"
   `include "mld_saf_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input clk;
   input rst_n;
+  input wr_alloc_valid;
+  input wr_alloc_status;
+  input [MLD_DMA_SLOT_W-1:0] wr_alloc_slot;
+  input [MLD_DMA_LEN_W-1:0] wr_alloc_len;
+  input [1:0] tag_stop;
   input m_axi_wvalid;
   input m_axi_wready;
+  input m_axi_wlast;
   input dma_st_beats_valid;
   input [15:0] dma_st_beats;
   input [5:0] dma_st_id;
@@ -52,37 +65,93 @@ module mld_saf_stq (
   integer e;
   integer drop;
 
-  // Store expectations in the order of their write beats
+  // Store expectations in announcement order
   reg [MLD_SAF_STQ-1:0] st_valid_q;
-  reg [5:0] st_id_q[0:MLD_SAF_STQ-1];
+  reg [MLD_SAF_STQ-1:0] st_open_q;
+  reg [MLD_SAF_STQ-1:0] st_bound_q;
   reg [MLD_SAF_STQ-1:0] st_tag_q;
+  reg [5:0] st_id_q[0:MLD_SAF_STQ-1];
   reg [15:0] st_exp_q[0:MLD_SAF_STQ-1];
+  reg [15:0] st_left_q[0:MLD_SAF_STQ-1];
   reg [15:0] st_cnt_q[0:MLD_SAF_STQ-1];
+  reg [MLD_DMA_SLOT_W-1:0] st_slot_q[0:MLD_SAF_STQ-1];
   reg [MLD_SAF_STQ_W-1:0] st_tail_q;
-  reg [MLD_SAF_STQ_W-1:0] st_cptr_q;
+
+  // Issued write bursts in AW order, each with the entry it belongs to
+  reg [MLD_SAF_STB-1:0] bu_owned_q;
+  reg [MLD_SAF_STQ_W-1:0] bu_entry_q[0:MLD_SAF_STB-1];
+  reg [MLD_DMA_LEN_W-1:0] bu_len_q[0:MLD_SAF_STB-1];
+  reg [MLD_SAF_STB_W-1:0] bu_head_q;
+  reg [MLD_SAF_STB_W-1:0] bu_tail_q;
+  reg [MLD_SAF_STB_W:0] bu_count_q;
+  reg [MLD_DMA_LEN_W-1:0] bu_beat_q;
+
   reg st_mis_valid_q;
   reg st_mis_tag_q;
   reg st_orphan_q;
   reg st_overflow_q;
   reg abort_tag_q;
 
+  // Classify the entries
+  // A status write is never stopped, because mld_dma does not abort it.
+  reg [MLD_SAF_STQ-1:0] st_status;
+  reg [MLD_SAF_STQ-1:0] st_stopped;
+  reg [MLD_SAF_STQ-1:0] st_fill;
+  wire [MLD_DMA_LEN_W-1:0] alloc_len = wr_alloc_status ? {MLD_DMA_LEN_W{1'b0}} : wr_alloc_len;
+  wire [15:0] alloc_beats = {{(16 - MLD_DMA_LEN_W) {1'b0}}, alloc_len} + 16'd1;
+  always @* begin
+    for (e = 0; e < MLD_SAF_STQ; e = e + 1) begin
+      st_status[e]  = st_id_q[e] == MLD_SAF_STATUS_ID;
+      st_stopped[e] = tag_stop[st_tag_q[e]] && !st_status[e];
+      st_fill[e]    = st_left_q[e] <= alloc_beats;
+    end
+  end
+  wire [MLD_SAF_STQ-1:0] st_ready = st_open_q & ~st_stopped;
+
+  // Give an issued burst to the oldest entry that still takes bursts
+  reg own_hit;
+  reg [MLD_SAF_STQ_W-1:0] own_entry;
+  reg [MLD_SAF_STQ_W-1:0] own_probe;
+  always @* begin
+    own_hit   = 1'b0;
+    own_entry = {MLD_SAF_STQ_W{1'b0}};
+    for (e = MLD_SAF_STQ - 1; e >= 0; e = e - 1) begin
+      own_probe = st_tail_q + e[MLD_SAF_STQ_W-1:0];
+      if (st_ready[own_probe]) begin
+        own_hit   = 1'b1;
+        own_entry = own_probe;
+      end
+    end
+  end
+  wire own_slot_bad = !wr_alloc_status && st_bound_q[own_entry] && (st_slot_q[own_entry] != wr_alloc_slot);
+  wire alloc_bad = wr_alloc_valid && (!own_hit || (st_status[own_entry] != wr_alloc_status) || own_slot_bad);
+  wire alloc_take = wr_alloc_valid && own_hit;
+
+  // Count a W beat into the entry of the oldest unfinished burst
   wire beat = m_axi_wvalid && m_axi_wready;
-  wire cnt_open = st_valid_q[st_cptr_q] && (st_cnt_q[st_cptr_q] != st_exp_q[st_cptr_q]);
-  wire cnt_gap = !st_valid_q[st_cptr_q] && (st_cptr_q != st_tail_q);
-  wire cnt_last = cnt_open && (st_cnt_q[st_cptr_q] + 16'd1 == st_exp_q[st_cptr_q]);
+  wire bu_any = bu_count_q != {(MLD_SAF_STB_W + 1) {1'b0}};
+  wire bu_full = bu_count_q[MLD_SAF_STB_W];
+  wire [MLD_SAF_STQ_W-1:0] beat_entry = bu_entry_q[bu_head_q];
+  wire beat_last = bu_beat_q == bu_len_q[bu_head_q];
+  wire beat_room = bu_any && bu_owned_q[bu_head_q] && st_valid_q[beat_entry] &&
+      (st_cnt_q[beat_entry] != st_exp_q[beat_entry]);
+  wire beat_count = beat && beat_room;
+  wire beat_pop = beat && bu_any && beat_last;
+  wire beat_bad = beat && (!beat_room || (m_axi_wlast != beat_last));
+  wire bu_push = wr_alloc_valid && (!bu_full || beat_pop);
 
   // Match a finished store with the oldest entry of the same id and tag
   reg done_hit;
   reg [MLD_SAF_STQ_W-1:0] done_entry;
-  reg [MLD_SAF_STQ_W-1:0] probe;
+  reg [MLD_SAF_STQ_W-1:0] done_probe;
   always @* begin
     done_hit   = 1'b0;
     done_entry = {MLD_SAF_STQ_W{1'b0}};
     for (e = MLD_SAF_STQ - 1; e >= 0; e = e - 1) begin
-      probe = st_cptr_q + e[MLD_SAF_STQ_W-1:0];
-      if (st_valid_q[probe] && (st_id_q[probe] == dma_st_id) && (st_tag_q[probe] == dma_st_tag)) begin
+      done_probe = st_tail_q + e[MLD_SAF_STQ_W-1:0];
+      if (st_valid_q[done_probe] && (st_id_q[done_probe] == dma_st_id) && (st_tag_q[done_probe] == dma_st_tag)) begin
         done_hit   = 1'b1;
-        done_entry = probe;
+        done_entry = done_probe;
       end
     end
   end
@@ -98,75 +167,112 @@ module mld_saf_stq (
     end
   end
 
+  // Burst queue
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bu_owned_q <= {MLD_SAF_STB{1'b0}};
+      for (e = 0; e < MLD_SAF_STB; e = e + 1) begin
+        bu_entry_q[e] <= {MLD_SAF_STQ_W{1'b0}};
+        bu_len_q[e]   <= {MLD_DMA_LEN_W{1'b0}};
+      end
+      bu_head_q  <= {MLD_SAF_STB_W{1'b0}};
+      bu_tail_q  <= {MLD_SAF_STB_W{1'b0}};
+      bu_count_q <= {(MLD_SAF_STB_W + 1) {1'b0}};
+      bu_beat_q  <= {MLD_DMA_LEN_W{1'b0}};
+    end else begin
+      if (beat && bu_any) begin
+        bu_beat_q <= beat_last ? {MLD_DMA_LEN_W{1'b0}} : bu_beat_q + 1'b1;
+      end
+      if (beat_pop) begin
+        bu_head_q <= bu_head_q + 1'b1;
+      end
+      if (bu_push) begin
+        bu_owned_q[bu_tail_q] <= own_hit;
+        bu_entry_q[bu_tail_q] <= own_entry;
+        bu_len_q[bu_tail_q]   <= alloc_len;
+        bu_tail_q             <= bu_tail_q + 1'b1;
+      end
+      bu_count_q <= bu_count_q + {{MLD_SAF_STB_W{1'b0}}, bu_push} - {{MLD_SAF_STB_W{1'b0}}, beat_pop};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       st_valid_q <= {MLD_SAF_STQ{1'b0}};
+      st_open_q  <= {MLD_SAF_STQ{1'b0}};
+      st_bound_q <= {MLD_SAF_STQ{1'b0}};
       st_tag_q   <= {MLD_SAF_STQ{1'b0}};
       for (e = 0; e < MLD_SAF_STQ; e = e + 1) begin
-        st_id_q[e]  <= 6'd0;
-        st_exp_q[e] <= 16'd0;
-        st_cnt_q[e] <= 16'd0;
+        st_id_q[e]   <= 6'd0;
+        st_exp_q[e]  <= 16'd0;
+        st_left_q[e] <= 16'd0;
+        st_cnt_q[e]  <= 16'd0;
+        st_slot_q[e] <= {MLD_DMA_SLOT_W{1'b0}};
       end
       st_tail_q      <= {MLD_SAF_STQ_W{1'b0}};
-      st_cptr_q      <= {MLD_SAF_STQ_W{1'b0}};
       st_mis_valid_q <= 1'b0;
       st_mis_tag_q   <= 1'b0;
       st_orphan_q    <= 1'b0;
       st_overflow_q  <= 1'b0;
     end else begin
       st_mis_valid_q <= 1'b0;
-      st_orphan_q    <= 1'b0;
-      st_overflow_q  <= 1'b0;
+      st_orphan_q    <= beat_bad || alloc_bad;
+      st_overflow_q  <= (cmd_st_exp_valid && st_valid_q[st_tail_q]) || (wr_alloc_valid && !bu_push);
 
-      // Count a beat into the open store
-      if (beat && cnt_open) begin
-        st_cnt_q[st_cptr_q] <= st_cnt_q[st_cptr_q] + 16'd1;
+      // Count the beat, and retire a status write on its beat because mld_dma reports only stores
+      if (beat_count) begin
+        st_cnt_q[beat_entry] <= st_cnt_q[beat_entry] + 16'd1;
+        if (st_status[beat_entry] && (st_cnt_q[beat_entry] + 16'd1 == st_exp_q[beat_entry])) begin
+          st_valid_q[beat_entry] <= 1'b0;
+        end
       end
 
-      // Retire a status write on its last beat, because mld_dma reports only stores
-      if (beat && cnt_last && (st_id_q[st_cptr_q] == MLD_SAF_STATUS_ID)) begin
-        st_valid_q[st_cptr_q] <= 1'b0;
+      // Take an issued burst off its entry's announced beats
+      if (alloc_take) begin
+        st_left_q[own_entry]  <= st_left_q[own_entry] - alloc_beats;
+        st_bound_q[own_entry] <= 1'b1;
+        st_slot_q[own_entry]  <= wr_alloc_slot;
       end
-      if (beat && !cnt_open) begin
-        st_orphan_q <= 1'b1;
-      end
-      if ((beat && cnt_last) || (st_valid_q[st_cptr_q] && !cnt_open) || cnt_gap ||
-          (dma_st_beats_valid && done_hit && (done_entry == st_cptr_q))) begin
-        st_cptr_q <= st_cptr_q + 1'b1;
-      end
+
+      // Close a filled entry and the entries of a stopped tag
+      // mld_dma cuts short or drops every transfer of a stopped tag that has not issued all its
+      // bursts, so such an entry takes no further burst.
+      st_open_q <= st_open_q & ~st_stopped & ~({{(MLD_SAF_STQ - 1) {1'b0}}, alloc_take && st_fill[own_entry]} << own_entry);
 
       // Compare a finished store
-      // A store that ended with a bus error is not compared, because its job already ends
-      // with the error code and the bursts after the error are never sent.
+      // A store that ended with a bus error is not compared, because its job already ends with
+      // the error code and mld_dma issues none of its bursts after the error.
       if (dma_st_beats_valid) begin
         st_mis_valid_q <= !done_ok && !(done_hit && dma_st_err);
         st_mis_tag_q   <= dma_st_tag;
         if (done_hit) begin
           st_valid_q[done_entry] <= 1'b0;
+          st_open_q[done_entry]  <= 1'b0;
         end
       end
 
-      // Drop the entries of a drained abort, whose transfers left without a report
+      // Drop the store entries of a drained abort, whose transfers left without a report
       if (dma_abort_done) begin
         for (drop = 0; drop < MLD_SAF_STQ; drop = drop + 1) begin
-          if (st_tag_q[drop] == abort_tag_q) begin
+          if ((st_tag_q[drop] == abort_tag_q) && !st_status[drop]) begin
             st_valid_q[drop] <= 1'b0;
+            st_open_q[drop]  <= 1'b0;
           end
         end
       end
 
-      // Queue an expectation
-      if (cmd_st_exp_valid) begin
-        if (st_valid_q[st_tail_q]) begin
-          st_overflow_q <= 1'b1;
-        end else begin
-          st_valid_q[st_tail_q] <= 1'b1;
-          st_id_q[st_tail_q]    <= cmd_st_exp_id;
-          st_tag_q[st_tail_q]   <= cmd_st_exp_tag;
-          st_exp_q[st_tail_q]   <= cmd_st_exp_beats;
-          st_cnt_q[st_tail_q]   <= 16'd0;
-          st_tail_q             <= st_tail_q + 1'b1;
-        end
+      // Queue an expectation, closed at once when mld_dma will drop it
+      if (cmd_st_exp_valid && !st_valid_q[st_tail_q]) begin
+        st_valid_q[st_tail_q] <= 1'b1;
+        st_open_q[st_tail_q] <= (cmd_st_exp_beats != 16'd0) &&
+            !(tag_stop[cmd_st_exp_tag] && (cmd_st_exp_id != MLD_SAF_STATUS_ID));
+        st_bound_q[st_tail_q] <= 1'b0;
+        st_id_q[st_tail_q] <= cmd_st_exp_id;
+        st_tag_q[st_tail_q] <= cmd_st_exp_tag;
+        st_exp_q[st_tail_q] <= cmd_st_exp_beats;
+        st_left_q[st_tail_q] <= cmd_st_exp_beats;
+        st_cnt_q[st_tail_q] <= 16'd0;
+        st_tail_q <= st_tail_q + 1'b1;
       end
     end
   end

@@ -1141,6 +1141,7 @@ module mld_top (
       .vpu_tend_slot(vpu_tend_slot),
       .m_axi_wvalid(m_axi_wvalid),
       .m_axi_wready(m_axi_wready),
+      .m_axi_wlast(m_axi_wlast),
       .dma_st_beats_valid(dma_st_beats_valid),
       .dma_st_beats(dma_st_beats),
       .dma_st_id(dma_st_id),
