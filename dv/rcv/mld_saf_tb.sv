@@ -58,6 +58,7 @@ module mld_saf_tb;
   logic [1:0] vpu_tend_slot;
   logic m_axi_wvalid;
   logic m_axi_wready;
+  logic m_axi_wlast;
   logic dma_st_beats_valid;
   logic [15:0] dma_st_beats;
   logic [5:0] dma_st_id;
@@ -108,10 +109,13 @@ module mld_saf_tb;
   logic [MLD_RCV_ST_W-1:0] rcv_state;
   logic [AR_TAP_W-1:0] dma_ar_tap;
   logic [R_TAP_W-1:0] dma_r_tap;
+  logic [R_TAP_W-1:0] dma_r_tap_rand;
   logic [MLD_DMA_RD_STATE_W-1:0] dma_rd_state;
   logic [AWC_TAP_W-1:0] dma_aw_tap;
+  logic [AWC_TAP_W-1:0] dma_aw_tap_rand;
   logic [W_TAP_W-1:0] dma_w_tap;
   logic [B_TAP_W-1:0] dma_b_tap;
+  logic [B_TAP_W-1:0] dma_b_tap_rand;
   logic [MLD_DMA_WR_STATE_W-1:0] dma_wr_state;
   logic cmd_tile_valid;
   logic cmd_tile_valid_dup;
@@ -245,10 +249,10 @@ module mld_saf_tb;
       feed_seq_tap <= SEQ_TAP_W'(random_bits());
       rcv_fsm_tap  <= (6'($urandom) & 6'b111110) | {5'd0, ($urandom % 64) == 0};
       dma_ar_tap   <= AR_TAP_W'(random_bits());
-      dma_r_tap    <= R_TAP_W'(random_bits());
-      dma_aw_tap   <= AWC_TAP_W'(random_bits());
+      dma_r_tap_rand <= R_TAP_W'(random_bits());
+      dma_aw_tap_rand <= AWC_TAP_W'(random_bits());
       dma_w_tap    <= W_TAP_W'(random_bits());
-      dma_b_tap    <= B_TAP_W'(random_bits());
+      dma_b_tap_rand <= B_TAP_W'(random_bits());
       cmd_issue_tap <= ISSUE_TAP_W'(random_bits());
       chk_slot_tap <= SLOT_TAP_W'(random_bits());
       vpu_tend_tap <= TEND_TAP_W'(random_bits());
@@ -273,10 +277,72 @@ module mld_saf_tb;
     end
   end
 
+  // Lay the write burst issue and the tag stops of the DMA model over the random taps
+  // The field positions follow the concatenation order of the taps in mld_dma.
+  localparam AW_TAP_LEN_LSB = 2 * AW + MLD_DMA_SLOTS + MLD_DMA_ID_W + 5;
+  localparam R_TAP_STOP_LSB = MLD_DMA_ID_W + 261;
+  logic wr_alloc_valid;
+  logic wr_alloc_status;
+  logic [1:0] wr_alloc_slot;
+  logic [3:0] wr_alloc_len;
+  logic [1:0] tag_stop;
+
+  always_comb begin
+    dma_b_tap = dma_b_tap_rand;
+    dma_b_tap[B_TAP_W-1] = wr_alloc_valid;
+    dma_b_tap[B_TAP_W-2-MLD_DMA_ID_W] = wr_alloc_status;
+    dma_b_tap[B_TAP_W-3-MLD_DMA_ID_W-:2] = wr_alloc_slot;
+    dma_aw_tap = dma_aw_tap_rand;
+    dma_aw_tap[AW_TAP_LEN_LSB+:4] = wr_alloc_len;
+    dma_r_tap = dma_r_tap_rand;
+    dma_r_tap[R_TAP_STOP_LSB+:2] = tag_stop;
+  end
+
+  // Send the W beats of the issued bursts in issue order, from the cycle after each issue
+  int w_beats[$];
+  longint w_stamp[$];
+  int w_sent = 0;
+  longint cycle = 0;
+  bit w_random_ready = 1;
+  int beats_seen = 0;
+  int beats_after_drain = 0;
+  logic drain_q = 1'b0;
+  logic w_valid = 1'b0;
+  logic w_last = 1'b0;
+  logic w_ready = 1'b0;
+  logic stray_valid;
+  logic stray_last;
+
+  assign m_axi_wvalid = w_valid || stray_valid;
+  assign m_axi_wlast = stray_valid ? stray_last : w_last;
+  assign m_axi_wready = stray_valid || w_ready;
+
+  always @(posedge clk) begin
+    cycle++;
+    drain_q <= dma_abort_done;
+    if (w_valid && w_ready) begin
+      beats_seen++;
+      if (drain_q) beats_after_drain++;
+      w_sent++;
+      if (w_sent == w_beats[0]) begin
+        void'(w_beats.pop_front());
+        void'(w_stamp.pop_front());
+        w_sent = 0;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    w_valid = (w_beats.size() != 0) && (w_stamp[0] < cycle) && rst_n;
+    w_last  = w_valid && (w_sent + 1 == w_beats[0]);
+    w_ready = w_random_ready ? (($urandom % 4) != 0) : 1'b1;
+  end
+
   int errors = 0;
   int tcnt_seen[4];
   logic tcnt_ok[4];
   int mismatches = 0;
+  logic mismatch_tag;
 
   task automatic fail(input string msg);
     errors++;
@@ -288,7 +354,10 @@ module mld_saf_tb;
       tcnt_seen[saf_tcnt_slot]++;
       tcnt_ok[saf_tcnt_slot] = saf_tcnt_ok;
     end
-    if (rst_n && saf_st_mismatch_valid) mismatches++;
+    if (rst_n && saf_st_mismatch_valid) begin
+      mismatches++;
+      mismatch_tag = saf_st_mismatch_tag;
+    end
   end
 
   function automatic logic [MLD_RT_W-1:0] tag_of(input int slot);
@@ -354,34 +423,96 @@ module mld_saf_tb;
              slot, mrows, passes, drop_tap, tcnt_ok[slot]);
   endtask
 
+  // Announce one store as mld_cmd does when mld_dma takes it
+  task automatic announce(input int id, input int tag, input int beats);
+    @(negedge clk);
+    cmd_st_exp_valid = 1'b1;
+    cmd_st_exp_beats = beats[15:0];
+    cmd_st_exp_id = id[5:0];
+    cmd_st_exp_tag = tag[0];
+    @(negedge clk);
+    cmd_st_exp_valid = 1'b0;
+  endtask
+
+  // Issue one write burst of the given length, and queue the beats the model will send for it
+  task automatic issue(input int slot, input int beats, input bit status = 1'b0,
+                       input int sent = -1);
+    @(negedge clk);
+    wr_alloc_valid = 1'b1;
+    wr_alloc_status = status;
+    wr_alloc_slot = slot[1:0];
+    wr_alloc_len = status ? 4'($urandom) : 4'(beats - 1);
+    w_beats.push_back(sent < 0 ? beats : sent);
+    w_stamp.push_back(cycle);
+    @(negedge clk);
+    wr_alloc_valid = 1'b0;
+    wr_alloc_status = 1'b0;
+    wr_alloc_len = 4'($urandom);
+    wr_alloc_slot = 2'($urandom);
+  endtask
+
+  // Issue a store as bursts of up to 16 beats
+  task automatic issue_store(input int slot, input int beats);
+    for (int left = beats; left > 0; left -= 16) issue(slot, left > 16 ? 16 : left);
+  endtask
+
+  // Wait until the model has sent every queued beat
+  task automatic drain_beats();
+    while (w_beats.size() != 0) @(negedge clk);
+    repeat (2) @(negedge clk);
+  endtask
+
+  // Report one finished store as mld_dma does
+  task automatic report(input int id, input int tag, input int beats, input bit err = 1'b0);
+    @(negedge clk);
+    dma_st_beats_valid = 1'b1;
+    dma_st_beats = beats[15:0];
+    dma_st_id = id[5:0];
+    dma_st_tag = tag[0];
+    dma_st_err = err;
+    @(negedge clk);
+    dma_st_beats_valid = 1'b0;
+    dma_st_err = 1'b0;
+  endtask
+
+  // Abort a tag: stop it in mld_dma, then answer with the drain after the given cycles
+  task automatic abort_tag(input int tag, input int drain);
+    @(negedge clk);
+    cmd_abort_valid = 1'b1;
+    cmd_abort_tag = tag[0];
+    tag_stop[tag] = 1'b1;
+    @(negedge clk);
+    cmd_abort_valid = 1'b0;
+    repeat (drain) @(negedge clk);
+    dma_abort_done = 1'b1;
+    tag_stop[tag] = 1'b0;
+    @(negedge clk);
+    dma_abort_done = 1'b0;
+  endtask
+
   // One store with its expectation, beats and completion report
   task automatic run_store(input int id, input int expect_beats, input int sent_beats,
                            input int reported);
-    @(negedge clk);
-    cmd_st_exp_valid = 1'b1;
-    cmd_st_exp_beats = expect_beats[15:0];
-    cmd_st_exp_id = id[5:0];
-    cmd_st_exp_tag = id[0];
-    @(negedge clk);
-    cmd_st_exp_valid = 1'b0;
-    for (int b = 0; b < sent_beats; b++) begin
-      m_axi_wvalid = 1'b1;
-      m_axi_wready = ($urandom % 3) != 0;
-      @(negedge clk);
-      while (!m_axi_wready) begin
-        m_axi_wready = 1'b1;
-        @(negedge clk);
-      end
-    end
-    m_axi_wvalid = 1'b0;
-    repeat (2) @(negedge clk);
-    dma_st_beats_valid = 1'b1;
-    dma_st_beats = reported[15:0];
-    dma_st_id = id[5:0];
-    dma_st_tag = id[0];
-    @(negedge clk);
-    dma_st_beats_valid = 1'b0;
+    announce(id, id % 2, expect_beats);
+    issue_store(0, sent_beats);
+    drain_beats();
+    report(id, id % 2, reported);
     repeat (3) @(negedge clk);
+  endtask
+
+  // Check the store alarms after one case: no event, or the first cause and mismatch count given
+  task automatic expect_store(input string what, input logic [7:0] code, input int mis);
+    repeat (3) @(negedge clk);
+    if (code == 8'h00 && (alarm_nonfatal || alarm_fatal || mismatches != 0))
+      fail($sformatf("%s: non-fatal %0d, cause %h, %0d mismatches", what, alarm_nonfatal,
+                     alarm_cause, mismatches));
+    if (code != 8'h00 && (!alarm_nonfatal || alarm_nonfatal_n || alarm_cause != code))
+      fail($sformatf("%s: non-fatal %0d, cause %h, expected %h", what, alarm_nonfatal, alarm_cause,
+                     code));
+    if (mismatches != mis) fail($sformatf("%s: %0d mismatches, expected %0d", what, mismatches, mis));
+    if (alarm_fatal) fail($sformatf("%s: fatal alarm", what));
+    $display("[saf] %s: non-fatal %0d, cause %h, %0d mismatches, %0d beats", what, alarm_nonfatal,
+             alarm_cause, mismatches, beats_seen);
   endtask
 
   // Run a depthwise or pooling tile, which only the post-processor counts
@@ -465,8 +596,13 @@ module mld_saf_tb;
     spm_vwr_req_ready = 1;
     chk_vrd_valid = 0;
     vpu_tend_valid = 0;
-    m_axi_wvalid = 0;
-    m_axi_wready = 0;
+    stray_valid = 0;
+    stray_last = 0;
+    wr_alloc_valid = 0;
+    wr_alloc_status = 0;
+    wr_alloc_slot = 0;
+    wr_alloc_len = 0;
+    tag_stop = 0;
     dma_st_beats_valid = 0;
     dma_st_err = 0;
     cmd_st_exp_valid = 0;
@@ -573,16 +709,169 @@ module mld_saf_tb;
     state_flip[MLD_SAF_SH_RCV_FSM] = 1'b1;
     @(negedge clk);
     state_flip[MLD_SAF_SH_RCV_FSM] = 1'b0;
-    m_axi_wvalid = 1'b1;
-    m_axi_wready = 1'b1;
+    stray_valid = 1'b1;
+    stray_last = 1'b1;
     @(negedge clk);
-    m_axi_wvalid = 1'b0;
+    stray_valid = 1'b0;
     repeat (4) @(negedge clk);
     expect_fatal("tile-end valid, then recovery shadow and a stray beat", MLD_SAF_CAUSE_DV_VPU_TEND,
                  MLD_SAF_EV_DV_LSB + MLD_SAF_DV_VPU_TEND, 1);
     if (!mask_all[MLD_SAF_EV_SH_LSB+MLD_SAF_SH_RCV_FSM] || !mask_all[MLD_SAF_EV_STORPHAN])
       fail($sformatf("mask %h lacks the later causes", mask_all));
     if (!alarm_nonfatal || alarm_nonfatal_n) fail("stray beat raised no non-fatal alarm");
+
+    // A write error cuts short tag 0's first store and halts its second, while tag 1's beats flow
+    reset_monitor();
+    mismatches = 0;
+    announce('h30, 0, 128);
+    announce('h34, 0, 44);
+    announce('h30, 1, 31);
+    announce('h34, 1, 31);
+    repeat (4) issue(0, 16);
+    drain_beats();
+    tag_stop[0] = 1'b1;
+    issue_store(1, 31);
+    issue_store(2, 31);
+    report('h30, 0, 64, 1'b1);
+    w_random_ready = 0;
+    beats_after_drain = 0;
+    abort_tag(0, 10);
+    @(negedge clk);
+    if (w_beats.size() == 0) fail("write error case: tag 1 beats ended before the drain");
+    if (beats_after_drain != 1) fail("write error case: no beat in the cycle after the drain");
+    w_random_ready = 1;
+    drain_beats();
+    report('h30, 1, 31);
+    report('h34, 1, 31);
+    expect_store("write error on tag 0 while tag 1 stores", 8'h00, 0);
+
+    // A read error halts tag 0 before its announced store starts, while tag 1's beats flow
+    reset_monitor();
+    mismatches = 0;
+    announce('h30, 0, 20);
+    announce('h34, 0, 12);
+    announce('h30, 1, 20);
+    tag_stop[0] = 1'b1;
+    issue_store(3, 20);
+    w_random_ready = 0;
+    abort_tag(0, 6);
+    w_random_ready = 1;
+    drain_beats();
+    report('h30, 1, 20);
+    expect_store("read error on tag 0 before its store starts", 8'h00, 0);
+
+    // A watchdog abort cuts tag 1's store short after its first burst, while tag 0's beats flow
+    reset_monitor();
+    mismatches = 0;
+    announce('h34, 1, 40);
+    announce('h30, 0, 24);
+    issue(0, 16);
+    @(negedge clk);
+    cmd_abort_valid = 1'b1;
+    cmd_abort_tag = 1'b1;
+    tag_stop[1] = 1'b1;
+    @(negedge clk);
+    cmd_abort_valid = 1'b0;
+    issue_store(1, 24);
+    drain_beats();
+    dma_abort_done = 1'b1;
+    tag_stop[1] = 1'b0;
+    @(negedge clk);
+    dma_abort_done = 1'b0;
+    report('h30, 0, 24);
+    expect_store("watchdog abort of tag 1 while tag 0 stores", 8'h00, 0);
+
+    // A store announced while its tag is stopped is dropped, and the status write still counts
+    reset_monitor();
+    mismatches = 0;
+    tag_stop[0] = 1'b1;
+    announce('h38, 0, 8);
+    announce(int'(MLD_SAF_STATUS_ID), 0, 1);
+    issue(0, 1, 1'b1);
+    drain_beats();
+    w_random_ready = 0;
+    abort_tag(0, 3);
+    w_random_ready = 1;
+    announce('h30, 0, 17);
+    issue_store(2, 17);
+    drain_beats();
+    report('h30, 0, 17);
+    expect_store("status write of a stopped tag, then a new store", 8'h00, 0);
+
+    // The beats of a stopped tag's open bursts still count into their own store
+    reset_monitor();
+    mismatches = 0;
+    announce('h30, 0, 32);
+    announce('h30, 1, 16);
+    w_random_ready = 0;
+    issue(0, 16);
+    issue(0, 16);
+    tag_stop[0] = 1'b1;
+    issue(1, 16);
+    drain_beats();
+    w_random_ready = 1;
+    report('h30, 0, 32, 1'b1);
+    report('h30, 1, 16);
+    abort_tag(0, 2);
+    expect_store("open bursts of a stopped tag", 8'h00, 0);
+
+    // A beat-count fault of tag 1 is still caught while tag 0 is halted
+    reset_monitor();
+    mismatches = 0;
+    announce('h30, 0, 48);
+    announce('h30, 1, 31);
+    issue(0, 16);
+    tag_stop[0] = 1'b1;
+    issue_store(1, 31);
+    drain_beats();
+    report('h30, 0, 16, 1'b1);
+    report('h30, 1, 32);
+    abort_tag(0, 2);
+    expect_store("tag 1 reports a beat it did not send", 8'h10, 1);
+    if (mismatch_tag !== 1'b1) fail("store count mismatch not reported for tag 1");
+
+    // A skipped burst reported as sent is caught
+    reset_monitor();
+    mismatches = 0;
+    announce('h34, 1, 32);
+    issue(2, 16);
+    drain_beats();
+    report('h34, 1, 32);
+    expect_store("burst skipped but reported", 8'h10, 1);
+
+    // A dropped W beat shows as a burst without its last beat
+    reset_monitor();
+    mismatches = 0;
+    announce('h30, 0, 8);
+    issue(0, 8, 1'b0, 7);
+    drain_beats();
+    expect_store("W beat dropped from a burst", 8'h11, 0);
+
+    // A duplicated W beat runs past the end of its burst
+    reset_monitor();
+    mismatches = 0;
+    announce('h30, 1, 8);
+    issue(0, 8, 1'b0, 9);
+    drain_beats();
+    expect_store("W beat duplicated in a burst", 8'h11, 0);
+
+    // A burst beyond the announced beats belongs to no store
+    reset_monitor();
+    mismatches = 0;
+    announce('h30, 0, 8);
+    issue(0, 8);
+    issue(0, 4);
+    drain_beats();
+    expect_store("burst past the announced beats", 8'h11, 0);
+
+    // A burst of another transfer slot inside one store is misrouted
+    reset_monitor();
+    mismatches = 0;
+    announce('h30, 0, 32);
+    issue(0, 16);
+    issue(3, 16);
+    drain_beats();
+    expect_store("burst from another transfer slot", 8'h11, 0);
 
     // A scrubber alarm is non-fatal with its own cause
     reset_monitor();
