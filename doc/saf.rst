@@ -480,26 +480,85 @@ and retries the tile.
 Store beat count
 ----------------
 
-mld_cmd announces each write transfer on ``cmd_st_exp_valid`` with its beat
-count, ID and tag, in the order in which mld_dma will send its W beats. Up to
-8 transfers can be announced and not yet finished. Every W handshake at the
-memory port is counted into the oldest announced transfer that still lacks
-beats. When ``dma_st_beats_valid`` reports a transfer, the oldest open entry
-with that ID and tag is compared. If the counted beats, the reported beats
-and the announced beats are not all equal, or no entry matches, a
-``saf_st_mismatch_valid`` pulse carries the tag, and the non-fatal alarm is
-raised with code 0x10. A W beat with no open entry, or an announcement into
-a full queue, raises it with code 0x11.
+mld_saf checks that every store sends exactly the W beats that mld_cmd
+announced for it. mld_cmd announces each write transfer on
+``cmd_st_exp_valid`` with its beat count, ID and tag when mld_dma takes it,
+and it announces each status record write as one beat with ID 0x3F. Up to 8
+announced transfers can be open.
 
-A store whose transfer ends with SLVERR or DECERR is not compared, because its
-job already ends with that error and the bursts after the error are never
-sent. Its entry leaves at the report. The entries of an aborted job whose
-transfers never started leave when mld_dma reports the drain of that job on
-``dma_abort_done``, and the beat counter then moves past them.
+Beats are attributed in two steps, so that each beat counts into its own
+store however the bursts of the two tags interleave. When mld_dma issues a
+write burst, the burst is given to the oldest announced entry that still
+takes bursts, and the burst length is taken off that entry's beats. Each W
+handshake at the memory port is then counted into the entry of the oldest
+burst that has not sent all its beats, because AXI4 write data follows the
+order of the write addresses. The burst queue holds up to 8 bursts, one per
+write ID. The issue and the stop state are read from the DMA taps:
 
-Status record writes go through the same W channel, so mld_cmd must announce
-them too (one beat each) and mld_dma must report them on
-``dma_st_beats_valid``.
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Tap field
+     - Use
+   * - ``wr_alloc_valid``
+     - ``dma_b_tap``, alloc valid
+     - a burst or a status write is issued
+   * - ``wr_alloc_status``
+     - ``dma_b_tap``, alloc status
+     - the burst is a status write of one beat
+   * - ``wr_alloc_slot``
+     - ``dma_b_tap``, alloc slot
+     - transfer slot of the burst
+   * - ``wr_alloc_len``
+     - ``dma_aw_tap``, staged record length
+     - AXI length of the burst
+   * - ``tag_stop``
+     - ``dma_r_tap``, tag stop
+     - tags that mld_dma has stopped
+
+An entry takes bursts until its announced beats have all been issued or
+until its tag stops in mld_dma. A tag stops on a read or write error, a
+poisoned staging beat and an abort (including watchdog and fatal aborts).
+mld_dma then cuts short or drops every transfer of that tag that has not
+issued all its bursts, so the entry is closed in that cycle. An entry
+announced while its tag is stopped is closed at once. Bursts that the entry
+issued before the stop still send their beats, and these count into it.
+Status writes are never stopped, because mld_dma does not abort them.
+
+An entry leaves at its report on ``dma_st_beats_valid``, which is matched
+with the oldest entry of the same ID and tag. The counted beats, the
+reported beats and the announced beats must all be equal. A store whose
+transfer ended with SLVERR or DECERR is not compared, because its job
+already ends with that error code. A status write leaves on its beat. When
+mld_dma reports the drain of an abort on ``dma_abort_done``, every store
+entry of the aborted tag leaves, because cut short and dropped transfers
+are never reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Event
+   * - 0x10
+     - at a report, the counted, reported and announced beats differ, or no
+       entry matches (``saf_st_mismatch_valid`` with the tag)
+   * - 0x11
+     - a W beat with no issued burst, a beat into an entry that is full or
+       has left, or WLAST on another beat than the last of its burst
+   * - 0x11
+     - a burst with no entry that takes bursts, a status write given to a
+       store entry or the reverse, or a burst from another transfer slot than
+       the earlier bursts of its store
+   * - 0x11
+     - an announcement into a full queue, or a burst issued into a full
+       burst queue
+
+The beats are counted at the memory port and compared with the counts of
+mld_cmd and mld_dma, so a DMA fault is still seen. A dropped or duplicated
+beat moves WLAST off the end of its burst and leaves its store short or
+full. A skipped burst leaves its store short at the report, and an extra
+burst finds no entry that takes bursts.
 
 Alarms and cause register
 -------------------------
@@ -594,7 +653,9 @@ shadow's own state back as the unit state, so a shadow diverges only when the
 testbench flips a bit of that state. This checks the compare and the alarm
 path, not the shadow's copy of the next-state logic. That copy is checked by
 the top-level tests, where any difference from the unit ends the job with a
-false fatal alarm.
+false fatal alarm. For the store cases the testbench lays a DMA model over
+the write burst issue and tag stop fields of the random taps, and it sends
+the W beats of each issued burst in issue order with random WREADY.
 
 .. list-table::
    :header-rows: 1
@@ -609,6 +670,25 @@ false fatal alarm.
      - count ok, then not ok
    * - two clean stores, then one short by a beat
      - one mismatch, non-fatal alarm, cause 0x10
+   * - write error after 64 of 128 beats of a tag 0 store, its second store never started, two
+       tag 1 stores sent while tag 0 drains, with a tag 1 beat on the edge after ``dma_abort_done``
+     - no event
+   * - tag 0 stopped before its two announced stores start, a tag 1 store sent meanwhile
+     - no event
+   * - watchdog abort of tag 1 after the first burst of a 40-beat store, a tag 0 store sent meanwhile
+     - no event
+   * - store announced while its tag is stopped, a status write of that tag, then a new store
+     - no event
+   * - tag 0 stopped with two of its bursts still sending, a tag 1 burst issued after the stop
+     - no event
+   * - tag 0 halted, tag 1 reports one beat more than it sent
+     - one mismatch for tag 1, cause 0x10
+   * - a store with one of its two bursts never issued, reported in full
+     - one mismatch, cause 0x10
+   * - a burst with a W beat dropped, a burst with a W beat duplicated
+     - cause 0x11
+   * - a burst past the announced beats, a burst from another transfer slot
+     - cause 0x11
    * - row valid and its duplicate disagree once
      - fatal alarm, first cause 0x10 kept, both mask bits set
    * - ``rcv_fatal`` after reset
@@ -629,7 +709,10 @@ false fatal alarm.
 The checker asserts that both pairs stay complementary, that alarms, the
 first cause and the mask bits hold, that every event raises its alarm on
 the next edge, that the drain counter stays within its bound, and that the
-store queue never overflows.
+store queue never overflows. For the store beat queue it asserts that only a
+valid entry with beats left takes bursts, that no entry takes bursts on the
+edge after its tag stops, and that the burst queue stays within its depth
+with the beat position of its head burst within that burst's length.
 
 ``make test-top_saf_force`` runs the reduced engine. For each case it starts
 a 64 x 16 x 64 INT8 job, waits for its loads, forces one fault, checks
