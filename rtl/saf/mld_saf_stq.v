@@ -79,6 +79,7 @@ module mld_saf_stq (
 
   // Issued write bursts in AW order, each with the entry it belongs to
   reg [MLD_SAF_STB-1:0] bu_owned_q;
+  reg [MLD_SAF_STB-1:0] bu_status_q;
   reg [MLD_SAF_STQ_W-1:0] bu_entry_q[0:MLD_SAF_STB-1];
   reg [MLD_DMA_LEN_W-1:0] bu_len_q[0:MLD_SAF_STB-1];
   reg [MLD_SAF_STB_W-1:0] bu_head_q;
@@ -93,7 +94,6 @@ module mld_saf_stq (
   reg abort_tag_q;
 
   // Classify the entries
-  // A status write is never stopped, because mld_dma does not abort it.
   reg [MLD_SAF_STQ-1:0] st_status;
   reg [MLD_SAF_STQ-1:0] st_stopped;
   reg [MLD_SAF_STQ-1:0] st_fill;
@@ -102,11 +102,12 @@ module mld_saf_stq (
   always @* begin
     for (e = 0; e < MLD_SAF_STQ; e = e + 1) begin
       st_status[e]  = st_id_q[e] == MLD_SAF_STATUS_ID;
-      st_stopped[e] = tag_stop[st_tag_q[e]] && !st_status[e];
+      st_stopped[e] = tag_stop[st_tag_q[e]];
       st_fill[e]    = st_left_q[e] <= alloc_beats;
     end
   end
   wire [MLD_SAF_STQ-1:0] st_ready = st_open_q & ~st_stopped;
+  wire [MLD_SAF_STQ-1:0] sts_ready = st_valid_q & st_status;
 
   // Give an issued burst to the oldest entry that still takes bursts
   reg own_hit;
@@ -123,17 +124,35 @@ module mld_saf_stq (
       end
     end
   end
-  wire own_slot_bad = !wr_alloc_status && st_bound_q[own_entry] && (st_slot_q[own_entry] != wr_alloc_slot);
-  wire alloc_bad = wr_alloc_valid && (!own_hit || (st_status[own_entry] != wr_alloc_status) || own_slot_bad);
-  wire alloc_take = wr_alloc_valid && own_hit;
+  wire own_slot_bad = st_bound_q[own_entry] && (st_slot_q[own_entry] != wr_alloc_slot);
+  wire alloc_bad = wr_alloc_valid && !wr_alloc_status && (!own_hit || own_slot_bad);
+  wire alloc_take = wr_alloc_valid && !wr_alloc_status && own_hit;
+
+  // Find the oldest status write, which mld_cmd may announce after mld_dma has issued it
+  reg sts_hit;
+  reg [MLD_SAF_STQ_W-1:0] sts_entry;
+  reg [MLD_SAF_STQ_W-1:0] sts_probe;
+  always @* begin
+    sts_hit   = 1'b0;
+    sts_entry = {MLD_SAF_STQ_W{1'b0}};
+    for (e = MLD_SAF_STQ - 1; e >= 0; e = e - 1) begin
+      sts_probe = st_tail_q + e[MLD_SAF_STQ_W-1:0];
+      if (sts_ready[sts_probe]) begin
+        sts_hit   = 1'b1;
+        sts_entry = sts_probe;
+      end
+    end
+  end
 
   // Count a W beat into the entry of the oldest unfinished burst
   wire beat = m_axi_wvalid && m_axi_wready;
   wire bu_any = bu_count_q != {(MLD_SAF_STB_W + 1) {1'b0}};
   wire bu_full = bu_count_q[MLD_SAF_STB_W];
-  wire [MLD_SAF_STQ_W-1:0] beat_entry = bu_entry_q[bu_head_q];
+  wire beat_status = bu_status_q[bu_head_q];
+  wire [MLD_SAF_STQ_W-1:0] beat_entry = beat_status ? sts_entry : bu_entry_q[bu_head_q];
+  wire beat_owned = beat_status ? sts_hit : bu_owned_q[bu_head_q];
   wire beat_last = bu_beat_q == bu_len_q[bu_head_q];
-  wire beat_room = bu_any && bu_owned_q[bu_head_q] && st_valid_q[beat_entry] &&
+  wire beat_room = bu_any && beat_owned && st_valid_q[beat_entry] &&
       (st_cnt_q[beat_entry] != st_exp_q[beat_entry]);
   wire beat_count = beat && beat_room;
   wire beat_pop = beat && bu_any && beat_last;
@@ -170,7 +189,8 @@ module mld_saf_stq (
   // Burst queue
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bu_owned_q <= {MLD_SAF_STB{1'b0}};
+      bu_owned_q  <= {MLD_SAF_STB{1'b0}};
+      bu_status_q <= {MLD_SAF_STB{1'b0}};
       for (e = 0; e < MLD_SAF_STB; e = e + 1) begin
         bu_entry_q[e] <= {MLD_SAF_STQ_W{1'b0}};
         bu_len_q[e]   <= {MLD_DMA_LEN_W{1'b0}};
@@ -187,10 +207,11 @@ module mld_saf_stq (
         bu_head_q <= bu_head_q + 1'b1;
       end
       if (bu_push) begin
-        bu_owned_q[bu_tail_q] <= own_hit;
-        bu_entry_q[bu_tail_q] <= own_entry;
-        bu_len_q[bu_tail_q]   <= alloc_len;
-        bu_tail_q             <= bu_tail_q + 1'b1;
+        bu_owned_q[bu_tail_q]  <= own_hit;
+        bu_status_q[bu_tail_q] <= wr_alloc_status;
+        bu_entry_q[bu_tail_q]  <= own_entry;
+        bu_len_q[bu_tail_q]    <= alloc_len;
+        bu_tail_q              <= bu_tail_q + 1'b1;
       end
       bu_count_q <= bu_count_q + {{MLD_SAF_STB_W{1'b0}}, bu_push} - {{MLD_SAF_STB_W{1'b0}}, beat_pop};
     end
@@ -262,10 +283,11 @@ module mld_saf_stq (
       end
 
       // Queue an expectation, closed at once when mld_dma will drop it
+      // A status write takes no burst, because its beat goes to the oldest status entry.
       if (cmd_st_exp_valid && !st_valid_q[st_tail_q]) begin
         st_valid_q[st_tail_q] <= 1'b1;
-        st_open_q[st_tail_q] <= (cmd_st_exp_beats != 16'd0) &&
-            !(tag_stop[cmd_st_exp_tag] && (cmd_st_exp_id != MLD_SAF_STATUS_ID));
+        st_open_q[st_tail_q] <= (cmd_st_exp_beats != 16'd0) && !tag_stop[cmd_st_exp_tag] &&
+            (cmd_st_exp_id != MLD_SAF_STATUS_ID);
         st_bound_q[st_tail_q] <= 1'b0;
         st_id_q[st_tail_q] <= cmd_st_exp_id;
         st_tag_q[st_tail_q] <= cmd_st_exp_tag;
