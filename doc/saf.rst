@@ -524,7 +524,11 @@ mld_dma then cuts short or drops every transfer of that tag that has not
 issued all its bursts, so the entry is closed in that cycle. An entry
 announced while its tag is stopped is closed at once. Bursts that the entry
 issued before the stop still send their beats, and these count into it.
-Status writes are never stopped, because mld_dma does not abort them.
+
+A status write takes no entry at its issue, because mld_cmd announces it
+only after mld_dma has taken it. Its beat is counted into the oldest status
+entry, which must be announced before the beat reaches the port. Status
+writes are never stopped, because mld_dma does not abort them.
 
 An entry leaves at its report on ``dma_st_beats_valid``, which is matched
 with the oldest entry of the same ID and tag. The counted beats, the
@@ -547,9 +551,8 @@ are never reported.
      - a W beat with no issued burst, a beat into an entry that is full or
        has left, or WLAST on another beat than the last of its burst
    * - 0x11
-     - a burst with no entry that takes bursts, a status write given to a
-       store entry or the reverse, or a burst from another transfer slot than
-       the earlier bursts of its store
+     - a burst with no entry that takes bursts, or a burst from another
+       transfer slot than the earlier bursts of its store
    * - 0x11
      - an announcement into a full queue, or a burst issued into a full
        burst queue
@@ -678,6 +681,8 @@ the W beats of each issued burst in issue order with random WREADY.
    * - watchdog abort of tag 1 after the first burst of a 40-beat store, a tag 0 store sent meanwhile
      - no event
    * - store announced while its tag is stopped, a status write of that tag, then a new store
+     - no event
+   * - status write of a running job issued before its announcement, then a store
      - no event
    * - tag 0 stopped with two of its bursts still sending, a tag 1 burst issued after the stop
      - no event

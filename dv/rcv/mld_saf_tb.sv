@@ -304,6 +304,7 @@ module mld_saf_tb;
   int w_sent = 0;
   longint cycle = 0;
   bit w_random_ready = 1;
+  bit w_hold = 0;
   int beats_seen = 0;
   int beats_after_drain = 0;
   logic drain_q = 1'b0;
@@ -333,7 +334,7 @@ module mld_saf_tb;
   end
 
   always @(negedge clk) begin
-    w_valid = (w_beats.size() != 0) && (w_stamp[0] < cycle) && rst_n;
+    w_valid = (w_beats.size() != 0) && (w_stamp[0] < cycle) && rst_n && !w_hold;
     w_last  = w_valid && (w_sent + 1 == w_beats[0]);
     w_ready = w_random_ready ? (($urandom % 4) != 0) : 1'b1;
   end
@@ -782,12 +783,16 @@ module mld_saf_tb;
     expect_store("watchdog abort of tag 1 while tag 0 stores", 8'h00, 0);
 
     // A store announced while its tag is stopped is dropped, and the status write still counts
+    // The status write is issued in the cycle before its announcement, as mld_cmd announces it
+    // after the handshake.
     reset_monitor();
     mismatches = 0;
     tag_stop[0] = 1'b1;
     announce('h38, 0, 8);
-    announce(int'(MLD_SAF_STATUS_ID), 0, 1);
+    w_hold = 1;
     issue(0, 1, 1'b1);
+    announce(int'(MLD_SAF_STATUS_ID), 0, 1);
+    w_hold = 0;
     drain_beats();
     w_random_ready = 0;
     abort_tag(0, 3);
@@ -797,6 +802,20 @@ module mld_saf_tb;
     drain_beats();
     report('h30, 0, 17);
     expect_store("status write of a stopped tag, then a new store", 8'h00, 0);
+
+    // A status write of a running job leaves on its beat and takes no store burst
+    reset_monitor();
+    mismatches = 0;
+    w_hold = 1;
+    issue(0, 1, 1'b1);
+    announce(int'(MLD_SAF_STATUS_ID), 1, 1);
+    w_hold = 0;
+    drain_beats();
+    announce('h34, 0, 20);
+    issue_store(1, 20);
+    drain_beats();
+    report('h34, 0, 20);
+    expect_store("status write of a running job, then a store", 8'h00, 0);
 
     // The beats of a stopped tag's open bursts still count into their own store
     reset_monitor();
