@@ -491,9 +491,10 @@ store however the bursts of the two tags interleave. When mld_dma issues a
 write burst, the burst is given to the oldest announced entry that still
 takes bursts, and the burst length is taken off that entry's beats. Each W
 handshake at the memory port is then counted into the entry of the oldest
-burst that has not sent all its beats, because AXI4 write data follows the
-order of the write addresses. The burst queue holds up to 8 bursts, one per
-write ID. The issue and the stop state are read from the DMA taps:
+burst that has not sent its last beat, because AXI4 write data follows the
+order of the write addresses. A burst ends on WLAST rather than on its AXI
+length, so a lost beat leaves only its own store short. The burst queue
+holds up to 8 bursts, one per write ID. The issue and the stop state are read from the DMA taps:
 
 .. list-table::
    :header-rows: 1
@@ -548,8 +549,8 @@ are never reported.
      - at a report, the counted, reported and announced beats differ, or no
        entry matches (``saf_st_mismatch_valid`` with the tag)
    * - 0x11
-     - a W beat with no issued burst, a beat into an entry that is full or
-       has left, or WLAST on another beat than the last of its burst
+     - a W beat with no issued burst, or a beat into an entry that is full
+       or has left
    * - 0x11
      - a burst with no entry that takes bursts, or a burst from another
        transfer slot than the earlier bursts of its store
@@ -558,10 +559,10 @@ are never reported.
        burst queue
 
 The beats are counted at the memory port and compared with the counts of
-mld_cmd and mld_dma, so a DMA fault is still seen. A dropped or duplicated
-beat moves WLAST off the end of its burst and leaves its store short or
-full. A skipped burst leaves its store short at the report, and an extra
-burst finds no entry that takes bursts.
+mld_cmd and mld_dma, so a DMA fault is still seen. A dropped beat or a
+skipped burst leaves its store short at the report. A duplicated beat runs
+past its store's announced beats, and an extra burst finds no entry that
+takes bursts.
 
 Alarms and cause register
 -------------------------
@@ -690,7 +691,9 @@ the W beats of each issued burst in issue order with random WREADY.
      - one mismatch for tag 1, cause 0x10
    * - a store with one of its two bursts never issued, reported in full
      - one mismatch, cause 0x10
-   * - a burst with a W beat dropped, a burst with a W beat duplicated
+   * - a burst with a W beat dropped but reported as sent
+     - one mismatch, cause 0x10
+   * - a burst with a W beat duplicated
      - cause 0x11
    * - a burst past the announced beats, a burst from another transfer slot
      - cause 0x11
@@ -716,8 +719,7 @@ first cause and the mask bits hold, that every event raises its alarm on
 the next edge, that the drain counter stays within its bound, and that the
 store queue never overflows. For the store beat queue it asserts that only a
 valid entry with beats left takes bursts, that no entry takes bursts on the
-edge after its tag stops, and that the burst queue stays within its depth
-with the beat position of its head burst within that burst's length.
+edge after its tag stops, and that the burst queue stays within its depth.
 
 ``make test-top_saf_force`` runs the reduced engine. For each case it starts
 a 64 x 16 x 64 INT8 job, waits for its loads, forces one fault, checks

@@ -858,13 +858,17 @@ module mld_saf_tb;
     report('h34, 1, 32);
     expect_store("burst skipped but reported", 8'h10, 1);
 
-    // A dropped W beat shows as a burst without its last beat
+    // A W beat dropped from a burst that mld_dma reports as sent leaves its store short
     reset_monitor();
     mismatches = 0;
     announce('h30, 0, 8);
+    announce('h34, 0, 8);
     issue(0, 8, 1'b0, 7);
+    issue(1, 8);
     drain_beats();
-    expect_store("W beat dropped from a burst", 8'h11, 0);
+    report('h30, 0, 8);
+    report('h34, 0, 8);
+    expect_store("W beat dropped from a burst", 8'h10, 1);
 
     // A duplicated W beat runs past the end of its burst
     reset_monitor();

@@ -20,8 +20,6 @@ module mld_saf_chk (
     input logic [7:0] st_open,
     input logic [7:0] st_stopped,
     input logic [3:0] bu_count,
-    input logic [3:0] bu_beat,
-    input logic [3:0] bu_head_len,
     input logic [15:0] st_left[8]
 );
 
@@ -87,15 +85,9 @@ module mld_saf_chk (
   ) & st_open) == 8'd0))
   else $error("store entry of a stopped tag still takes bursts");
 
-  // The burst queue stays within its depth and its head burst within its length
+  // The burst queue stays within its depth
   assert property (@(posedge clk) disable iff (!rst_n) bu_count <= 4'd8)
   else $error("write burst queue past its depth");
-
-  assert property (@(posedge clk) disable iff (!rst_n) bu_count != 4'd0 |-> bu_beat <= bu_head_len)
-  else $error("head burst counted past its length");
-
-  assert property (@(posedge clk) disable iff (!rst_n) bu_count == 4'd0 |-> bu_beat == 4'd0)
-  else $error("beat position left over in an empty burst queue");
 
   // An entry that takes bursts still lacks announced beats
   for (genvar entry = 0; entry < 8; entry++) begin : g_stq_entry
@@ -158,7 +150,5 @@ bind mld_saf mld_saf_chk u_saf_chk (
     .st_open(u_stq.st_open_q),
     .st_stopped(u_stq.st_stopped),
     .bu_count(u_stq.bu_count_q),
-    .bu_beat(u_stq.bu_beat_q),
-    .bu_head_len(u_stq.bu_len_q[u_stq.bu_head_q]),
     .st_left(u_stq.st_left_q)
 );

@@ -81,11 +81,9 @@ module mld_saf_stq (
   reg [MLD_SAF_STB-1:0] bu_owned_q;
   reg [MLD_SAF_STB-1:0] bu_status_q;
   reg [MLD_SAF_STQ_W-1:0] bu_entry_q[0:MLD_SAF_STB-1];
-  reg [MLD_DMA_LEN_W-1:0] bu_len_q[0:MLD_SAF_STB-1];
   reg [MLD_SAF_STB_W-1:0] bu_head_q;
   reg [MLD_SAF_STB_W-1:0] bu_tail_q;
   reg [MLD_SAF_STB_W:0] bu_count_q;
-  reg [MLD_DMA_LEN_W-1:0] bu_beat_q;
 
   reg st_mis_valid_q;
   reg st_mis_tag_q;
@@ -145,18 +143,19 @@ module mld_saf_stq (
   end
 
   // Count a W beat into the entry of the oldest unfinished burst
+  // A burst ends on WLAST rather than on its AW length, so a lost beat leaves only its own store
+  // short and no later burst out of step.
   wire beat = m_axi_wvalid && m_axi_wready;
   wire bu_any = bu_count_q != {(MLD_SAF_STB_W + 1) {1'b0}};
   wire bu_full = bu_count_q[MLD_SAF_STB_W];
   wire beat_status = bu_status_q[bu_head_q];
   wire [MLD_SAF_STQ_W-1:0] beat_entry = beat_status ? sts_entry : bu_entry_q[bu_head_q];
   wire beat_owned = beat_status ? sts_hit : bu_owned_q[bu_head_q];
-  wire beat_last = bu_beat_q == bu_len_q[bu_head_q];
   wire beat_room = bu_any && beat_owned && st_valid_q[beat_entry] &&
       (st_cnt_q[beat_entry] != st_exp_q[beat_entry]);
   wire beat_count = beat && beat_room;
-  wire beat_pop = beat && bu_any && beat_last;
-  wire beat_bad = beat && (!beat_room || (m_axi_wlast != beat_last));
+  wire beat_pop = beat && bu_any && m_axi_wlast;
+  wire beat_bad = beat && !beat_room;
   wire bu_push = wr_alloc_valid && (!bu_full || beat_pop);
 
   // Match a finished store with the oldest entry of the same id and tag
@@ -193,16 +192,11 @@ module mld_saf_stq (
       bu_status_q <= {MLD_SAF_STB{1'b0}};
       for (e = 0; e < MLD_SAF_STB; e = e + 1) begin
         bu_entry_q[e] <= {MLD_SAF_STQ_W{1'b0}};
-        bu_len_q[e]   <= {MLD_DMA_LEN_W{1'b0}};
       end
       bu_head_q  <= {MLD_SAF_STB_W{1'b0}};
       bu_tail_q  <= {MLD_SAF_STB_W{1'b0}};
       bu_count_q <= {(MLD_SAF_STB_W + 1) {1'b0}};
-      bu_beat_q  <= {MLD_DMA_LEN_W{1'b0}};
     end else begin
-      if (beat && bu_any) begin
-        bu_beat_q <= beat_last ? {MLD_DMA_LEN_W{1'b0}} : bu_beat_q + 1'b1;
-      end
       if (beat_pop) begin
         bu_head_q <= bu_head_q + 1'b1;
       end
@@ -210,7 +204,6 @@ module mld_saf_stq (
         bu_owned_q[bu_tail_q]  <= own_hit;
         bu_status_q[bu_tail_q] <= wr_alloc_status;
         bu_entry_q[bu_tail_q]  <= own_entry;
-        bu_len_q[bu_tail_q]    <= alloc_len;
         bu_tail_q              <= bu_tail_q + 1'b1;
       end
       bu_count_q <= bu_count_q + {{MLD_SAF_STB_W{1'b0}}, bu_push} - {{MLD_SAF_STB_W{1'b0}}, beat_pop};
