@@ -679,6 +679,8 @@ the W beats of each issued burst in issue order with random WREADY.
      - no event
    * - tag 0 stopped before its two announced stores start, a tag 1 store sent meanwhile
      - no event
+   * - eight stores of the next tag 0 job after the drain, filling every entry
+     - no event
    * - watchdog abort of tag 1 after the first burst of a 40-beat store, a tag 0 store sent meanwhile
      - no event
    * - store announced while its tag is stopped, a status write of that tag, then a new store

@@ -761,6 +761,13 @@ module mld_saf_tb;
     report('h30, 1, 20);
     expect_store("read error on tag 0 before its store starts", 8'h00, 0);
 
+    // The next job of the drained tag fills every entry of the queue
+    for (int k = 0; k < MLD_SAF_STQ; k++) announce('h30 + k, 0, 2);
+    for (int k = 0; k < MLD_SAF_STQ; k++) issue(k % 4, 2);
+    drain_beats();
+    for (int k = 0; k < MLD_SAF_STQ; k++) report('h30 + k, 0, 2);
+    expect_store("eight stores of the next job after a drain", 8'h00, 0);
+
     // A watchdog abort cuts tag 1's store short after its first burst, while tag 0's beats flow
     reset_monitor();
     mismatches = 0;
