@@ -95,8 +95,7 @@ module mld_saf_stq (
   reg [MLD_SAF_STQ-1:0] st_status;
   reg [MLD_SAF_STQ-1:0] st_stopped;
   reg [MLD_SAF_STQ-1:0] st_fill;
-  wire [MLD_DMA_LEN_W-1:0] alloc_len = wr_alloc_status ? {MLD_DMA_LEN_W{1'b0}} : wr_alloc_len;
-  wire [15:0] alloc_beats = {{(16 - MLD_DMA_LEN_W) {1'b0}}, alloc_len} + 16'd1;
+  wire [15:0] alloc_beats = {{(16 - MLD_DMA_LEN_W) {1'b0}}, wr_alloc_len} + 16'd1;
   always @* begin
     for (e = 0; e < MLD_SAF_STQ; e = e + 1) begin
       st_status[e]  = st_id_q[e] == MLD_SAF_STATUS_ID;
