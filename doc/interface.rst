@@ -573,7 +573,7 @@ registers.
    * - 0x11
      - 52
      - non-fatal
-     - a write beat with no announced store, or a store announced into a full queue
+     - a write beat or burst that belongs to no announced store, or an overflow of the store or burst queue
    * - 0x12
      - 53
      - non-fatal

@@ -64,6 +64,7 @@ module mld_saf_gl_tb;
   reg [MLD_SLOT_W-1:0] vpu_tend_slot;
   reg m_axi_wvalid;
   reg m_axi_wready;
+  reg m_axi_wlast;
   reg dma_st_beats_valid;
   reg [15:0] dma_st_beats;
   reg [5:0] dma_st_id;
@@ -147,6 +148,7 @@ module mld_saf_gl_tb;
       .vpu_tend_slot(vpu_tend_slot),
       .m_axi_wvalid(m_axi_wvalid),
       .m_axi_wready(m_axi_wready),
+      .m_axi_wlast(m_axi_wlast),
       .dma_st_beats_valid(dma_st_beats_valid),
       .dma_st_beats(dma_st_beats),
       .dma_st_id(dma_st_id),
@@ -346,7 +348,7 @@ module mld_saf_gl_tb;
       {vpu_wr_req_valid, spm_vwr_req_ready, vpu_wr_slot, chk_vrd_valid, chk_vrd_slot} = {
         (3 + 2 * MLD_SLOT_W) {value}
       };
-      {vpu_tend_valid, vpu_tend_slot, m_axi_wvalid, m_axi_wready} = {(3 + MLD_SLOT_W) {value}};
+      {vpu_tend_valid, vpu_tend_slot, m_axi_wvalid, m_axi_wready, m_axi_wlast} = {(4 + MLD_SLOT_W) {value}};
       {dma_st_beats_valid, dma_st_beats, dma_st_id, dma_st_tag, dma_st_err} = {25{value}};
       {cmd_st_exp_valid, cmd_st_exp_beats, cmd_st_exp_id, cmd_st_exp_tag, rcv_fatal} = {25{value}};
       spm_scrub_alarm = value;
