@@ -18,6 +18,7 @@
 `include "mld_top_rcase_nonfinite.svh"
 `include "mld_top_rcase_dw_walk.svh"
 `include "mld_top_rcase_dw_review.svh"
+`include "mld_top_rcase_row64k.svh"
 `include "mld_top_falsealarm.svh"
 `include "mld_top_cov_cases.svh"
 module mld_top_tb;
@@ -730,6 +731,7 @@ module mld_top_tb;
           if (!found) mld_top_rcase_nonfinite_pkg::mld_top_rcase_nonfinite::run(this, name, found);
           if (!found) mld_top_rcase_dw_walk_pkg::mld_top_rcase_dw_walk::run(this, name, found);
           if (!found) mld_top_rcase_dw_review_pkg::mld_top_rcase_dw_review::run(this, name, found);
+          if (!found) mld_top_rcase_row64k_pkg::mld_top_rcase_row64k::run(this, name, found);
           if (!found) mld_top_falsealarm_pkg::mld_top_falsealarm::run(this, name, found);
           if (!found) mld_top_cov_pkg::mld_top_cov_cases::run(this, name, found);
           if (!found) super.run_test(name);
