@@ -69,27 +69,63 @@ package mld_top_rcase_row64k_pkg;
     // Put the status record behind the job's last region and close the window around its regions
     //
     // The status record moves from the status area into the heap, so that the window spans the job's own
-    // regions and nothing else. A transfer that strays past the A region then leaves the window. With a_last
-    // set, a fresh input is placed behind the status record, so that A ends exactly at the window limit.
-    function void fit_window(mld_win_job wj, bit a_last = 0);
+    // regions and nothing else. A transfer that strays past the A region then leaves the window. The region
+    // named by last (A, B, C, P, D or R) is then copied behind the status record, so that it ends exactly at
+    // the window limit. A moved A of a window job gets a fresh input instead.
+    function void fit_window(mld_win_job wj, string last = "");
+      desc_t d = wj.job.d;
       longint lo;
       longint hi;
-      wj.job.d.s_addr = env.alloc(32);
-      tbmem_fill(wj.job.d.s_addr, 32, 8'hEE);
-      if (a_last) begin
-        wj.job.d.a_addr = env.alloc(a_size(wj));
-        tbgen_matrix(wj.job.d.a_addr, wj.job.d.fmt_a, wj.h * wj.w, wj.c, GEN_RANDOM, 1.0);
-      end
-      lo = wj.job.d.a_addr;
-      hi = wj.job.d.a_addr + a_size(wj);
-      widen(lo, hi, wj.job.d.c_addr, wj.out_size());
-      widen(lo, hi, wj.job.d.s_addr, 32);
-      if (wj.op == OP_CONV) widen(lo, hi, wj.job.d.b_addr, blocks(wj.co) * wj.k_len() * 32 * elem_bytes(wj.job.d.fmt_b));
-      if (wj.op == OP_DW) widen(lo, hi, wj.job.d.b_addr, blocks(wj.c) * wj.kh * wj.kw * 32 * elem_bytes(wj.job.d.fmt_b));
-      if (wj.op == OP_CONV || wj.op == OP_DW) widen(lo, hi, wj.job.d.p_addr, blocks(wj.channels_out()) * 384);
-      if (wj.residual) widen(lo, hi, wj.r_addr, wj.out_size());
-      wj.job.d.win_base = lo;
-      wj.job.d.win_limit = hi;
+      longint a_bytes_job = wj.op == OP_GEMM ? a_bytes(d) : a_size(wj);
+      longint b_bytes_job = wj.op == OP_GEMM ? b_bytes(d) : wj.op == OP_CONV ?
+          blocks(wj.co) * wj.k_len() * 32 * elem_bytes(d.fmt_b) : wj.op == OP_DW ?
+          blocks(wj.c) * wj.kh * wj.kw * 32 * elem_bytes(d.fmt_b) : 0;
+      longint c_bytes_job = wj.op == OP_GEMM ? c_bytes(d) : wj.out_size();
+      longint p_bytes_job = wj.op == OP_GEMM ? p_bytes(d) : (wj.op == OP_CONV || wj.op == OP_DW) ?
+          blocks(wj.channels_out()) * 384 : 0;
+      longint d_bytes_job = d.dump ? env.dump_bytes(d) : 0;
+
+      // Move the status record and the chosen region to the top of the heap
+      d.s_addr = env.alloc(32);
+      tbmem_fill(d.s_addr, 32, 8'hEE);
+      case (last)
+        "A":
+        if (wj.op == OP_GEMM) begin
+          d.a_addr = move(d.a_addr, a_bytes_job);
+        end else begin
+          d.a_addr = env.alloc(a_bytes_job);
+          tbgen_matrix(d.a_addr, d.fmt_a, wj.h * wj.w, wj.c, GEN_RANDOM, 1.0);
+        end
+        "B": d.b_addr = move(d.b_addr, b_bytes_job);
+        "C": d.c_addr = move(d.c_addr, c_bytes_job);
+        "P": d.p_addr = move(d.p_addr, p_bytes_job);
+        "D": begin
+          d.d_addr = env.alloc(d_bytes_job, 4096);
+          tbmem_fill(d.d_addr, d_bytes_job, 0);
+        end
+        "R": wj.r_addr = move(wj.r_addr, c_bytes_job);
+        default: ;
+      endcase
+      if (wj.op != OP_GEMM) d.d_addr = d.c_addr;
+
+      // Close the window around every region the job touches
+      lo = d.a_addr;
+      hi = d.a_addr + a_bytes_job;
+      widen(lo, hi, d.c_addr, c_bytes_job);
+      widen(lo, hi, d.s_addr, 32);
+      if (b_bytes_job > 0) widen(lo, hi, d.b_addr, b_bytes_job);
+      if (p_bytes_job > 0) widen(lo, hi, d.p_addr, p_bytes_job);
+      if (d.dump) widen(lo, hi, d.d_addr, d_bytes_job);
+      if (wj.residual) widen(lo, hi, wj.r_addr, c_bytes_job);
+      d.win_base = lo;
+      d.win_limit = hi;
+      wj.job.d = d;
+    endfunction
+
+    function longint move(longint from, longint size);
+      longint to = env.alloc(size);
+      for (longint i = 0; i < size; i += 4) tbmem_wr32(to + i, tbmem_rd32(from + i));
+      return to;
     endfunction
 
     function void widen(inout longint lo, inout longint hi, input longint base, input longint size);
@@ -170,7 +206,7 @@ package mld_top_rcase_row64k_pkg;
       expect_picked(wj);
 
       wj = make(OP_MAXPOOL, FMT_BF16, FMT_BF16, 1, 1024, 32, 0, 1, 1, 1, 4);
-      fit_window(wj, 1);
+      fit_window(wj, "A");
       run_read("MAXPOOL BF16 1x1024x32, 1x1, SW 4, A at the window limit", wj);
       expect_picked(wj);
     endtask
@@ -208,7 +244,7 @@ package mld_top_rcase_row64k_pkg;
       run_read("DW BF16 1x1024x64 to BF16, 3x3, SW 4, padding 1", wj);
 
       wj = make(OP_DW, FMT_BF16, OFMT_FP32, 2, 1100, 40, 0, 1, 3, 1, 7, 1, 1, 0, 0, 1, 1);
-      fit_window(wj, 1);
+      fit_window(wj, "A");
       run_read("DW BF16 2x1100x40 to FP32, 1x3, SW 7, padding 0,0,1,1", wj);
     endtask
 
@@ -238,6 +274,75 @@ package mld_top_rcase_row64k_pkg;
       run_refused("CONV INT8 1x2048x32, 1x7, SW 7, DW 7", wj, ERR_LIMIT);
     endtask
 
+    // Run one job with its window closed around its regions and the named region at the window limit
+    task run_tight(string what, mld_win_job wj, string last);
+      fit_window(wj, last);
+      $display("[row64k] %0d: %s, %s at the limit: window 0x%0h to 0x%0h", env.top.cycles, what,
+               last == "" ? "status record" : last, wj.job.d.win_base, wj.job.d.win_limit);
+      if (wj.op == OP_GEMM && !wj.residual) env.run_job(wj.job, 4_000_000);
+      else conv.run_window(wj);
+    endtask
+
+    // Pick the region for the window limit by number, because a string array in a task that waits frees a
+    // bad pointer in the Verilator 5.052 coroutine frame
+    function string region_name(int index);
+      case (index)
+        0: return "A";
+        1: return "B";
+        2: return "C";
+        3: return "P";
+        default: return "";
+      endcase
+    endfunction
+
+    // Jobs of every kind with tight windows
+    //
+    // Every other valid job of the top-level tests has a window over all memory, so a transfer that
+    // overruns its region by less than the memory size is seen by no check. Here each kind of job runs with
+    // its window closed around its regions, once for each region at the window limit: GEMMs with tails in
+    // M, N and K, with the dump and with a residual add, convolutions, depthwise convolution, both poolings
+    // and tiles that lie wholly in the bottom padding.
+    task test_tight();
+      mld_win_job wj;
+      env.top.budget = 60_000_000;
+      env.start_test(8);
+      env.mem.set_random(80, 10, 1);
+      env.mem.rd_jitter = 40;
+      for (int i = 0; i < 5; i++) begin
+        wj = conv.make_gemm_job(FMT_INT8, OFMT_INT8, 100, 2 * env.dcols + 3, 70);
+        run_tight("GEMM INT8 100x(2*DCOLS+3)x70", wj, region_name(i));
+      end
+      wj = conv.make_gemm_job(FMT_BF16, OFMT_BF16, 40, env.dcols + 5, 40);
+      env.enable_dump(wj.job);
+      run_tight("GEMM BF16 with the dump", wj, "D");
+      wj = conv.make_gemm_job(FMT_BF16, OFMT_FP32, 60, 2 * env.dcols + 3, 64);
+      conv.add_residual(wj);
+      run_tight("GEMM BF16 to FP32 with a residual add", wj, "R");
+
+      for (int i = 0; i < 4; i++) begin
+        wj = make(OP_CONV, FMT_INT8, OFMT_INT8, 9, 9, 40, 40, 2, 2, 1, 1, 1, 1, 1, 0, 1, 0);
+        run_tight("CONV INT8 9x9x40 to 40, 2x2, padding 1,0,1,0", wj, region_name(i));
+      end
+      wj = make(OP_CONV, FMT_BF16, OFMT_FP32, 7, 10, 20, 2 * env.dcols + 1, 2, 2, 2, 1, 1, 2, 1, 2, 0, 1);
+      conv.add_residual(wj);
+      run_tight("CONV BF16 7x10x20 with a residual add", wj, "R");
+      wj = make(OP_DW, FMT_E4M3, OFMT_FP32, 7, 11, 40, 0, 3, 3, 2, 2, 1, 1, 1, 1, 1, 1);
+      run_tight("DW E4M3 7x11x40 to FP32, 3x3, stride 2", wj, "A");
+      wj = make(OP_DW, FMT_INT8, OFMT_INT8, 6, 6, 33, 0, 3, 3, 1, 1, 1, 1, 1, 1, 1, 1);
+      run_tight("DW INT8 6x6x33, 3x3", wj, "B");
+      wj = make(OP_DW, FMT_BF16, OFMT_BF16, 5, 5, 40, 0, 3, 3, 1, 1, 1, 1, 1, 1, 1, 1);
+      conv.add_residual(wj);
+      run_tight("DW BF16 5x5x40 with a residual add", wj, "R");
+      wj = make(OP_MAXPOOL, FMT_INT8, FMT_INT8, 13, 13, 40, 0, 3, 3, 2, 2, 1, 1, 1, 1, 1, 1);
+      run_tight("MAXPOOL INT8 13x13x40, 3x3, stride 2", wj, "A");
+      wj = make(OP_AVGPOOL, FMT_E5M2, FMT_E5M2, 11, 9, 35, 0, 2, 2, 2, 2);
+      run_tight("AVGPOOL E5M2 11x9x35, 2x2, stride 2", wj, "C");
+      wj = make(OP_AVGPOOL, FMT_BF16, FMT_BF16, 2, 7, 33, 0, 1, 1, 1, 1, 1, 1, 0, 7, 0, 0);
+      run_tight("AVGPOOL BF16 2x7x33, bottom padding 7", wj, "A");
+      wj = make(OP_CONV, FMT_E5M2, OFMT_E5M2, 2, 6, 32, 8, 1, 1, 1, 1, 1, 1, 7, 7, 0, 0);
+      run_tight("CONV E5M2 2x6x32, top and bottom padding 7", wj, "A");
+    endtask
+
     // Run the named case, or leave found clear for a name of another group
     static task run(mld_top_tests env, string name, output bit found);
       mld_top_rcase_row64k test = new(env);
@@ -247,6 +352,7 @@ package mld_top_rcase_row64k_pkg;
         "row64k_avgpool": test.test_avgpool();
         "row64k_dw": test.test_dw();
         "row64k_conv": test.test_conv();
+        "tight_windows": test.test_tight();
         default: found = 0;
       endcase
     endtask
