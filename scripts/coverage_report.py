@@ -18,7 +18,11 @@ EXCLUSIONS = "dv/coverage/exclusions.txt"
 EXCLUDED_CODES = {
     "validator[0x01]": "CRC (0x01) writes no status record, as the status address is not trusted (doc/cmd.rst, Errors and aborts)",
     "validator[0x0a]": "FETCH (0x0A) writes no status record (doc/interface.rst, Error codes)",
-    "bus[0x14]": "XF_WINDOW (0x14) is not reachable from a valid descriptor (doc/interface.rst, Error codes)",
+    "bus[0x14]": "XF_WINDOW (0x14) is not reachable from a valid descriptor (doc/interface.rst, Error codes). "
+    "Window jobs with input rows of 64 KiB or more, which ended with it before commit 189fe04, end with code 0 "
+    "and read their A region in top_row64k_maxpool_full, top_row64k_avgpool_full, top_row64k_dw_full and "
+    "top_row64k_conv_full, and every kind of job ends with code 0 with its window closed around its regions "
+    "in top_tight_windows and top_tight_windows_full",
 }
 
 
