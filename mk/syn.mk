@@ -24,3 +24,8 @@ synth-area:
 .PHONY: synth-time-vpu synth-time-chk synth-time-cse
 synth-time-vpu synth-time-chk synth-time-cse: synth-time-%:
 	@syn/synth/time_unit.sh $*
+
+# Time mld_top whole from its reduced unit netlists, so that every path between units and the reset tree are timed
+.PHONY: synth-time-top
+synth-time-top:
+	@syn/synth/time_top.sh
