@@ -44,7 +44,9 @@ the insertion delay. A block without registers falls back to the clock edge.
 
 Before placement the reset net is not buffered, so ``make synth`` sets a
 false path from ``rst_n`` and times data pins only. After placement the flow
-buffers the reset and times it like any other input.
+buffers the reset and times it like any other input. ``make synth-time-top``
+times every unit reset as an ideal net from the synchronizer (Joined
+top-level timing).
 
 Memories over 4,096 bits are mapped to the ASAP7 fakeram macros through
 ``rtl/common/mld_ram_sp.v`` with ``MLD_ASAP7_MACROS`` defined.
@@ -505,6 +507,348 @@ the shell needed a copy. With the window sums as one block it is the
 The mld_chk row uses the block netlists of ``0e1483ee5063``, on which the
 shell shares the tile-end work of its lanes and keeps the dump column words
 in macros. Before the sharing the unit had +41 ps on ``420f62ea2118``.
+
+Joined top-level timing
+-----------------------
+
+The port budgets of ``syn/pnr/constraint.sdc`` do not add up across a unit
+boundary. A unit may spend about 1,950 ps of logic on an output while the
+unit that reads it assumes the value 500 ps after the edge, so a path through
+both can pass both unit runs and still take far more than the period. Run
+``make synth-time-top`` to time mld_top whole, so that every path between
+units is timed from the flop that launches it to the flop that captures it.
+
+``syn/synth/time_top.sh`` synthesizes each of the eleven units at the
+parameters that mld_top passes it, from the rows of
+``syn/gls/top_units.txt``, with ``syn/gls/gls_unit.sh`` as ``make gls-top``
+does (``GLS_NETLIST_ONLY=1``). The mapped ASAP7 netlists are used, not the
+netlists written as logic for Verilator. mld_pea is synthesized by its seven
+column parameter sets, and each of the eleven column instances of the shell
+is bound to the netlist of its set. mld_top itself is synthesized with its
+units as black boxes. OpenSTA links the netlists and times them with the SS
+RVT libraries at 2,500 ps. The port constraints of
+``syn/pnr/constraint.sdc`` apply at the ports of mld_top only.
+
+A unit netlist is kept for the next run while the RTL files that the unit
+elaborates hash the same as when it was synthesized
+(``build/gls/top_<unit>/rtl.sha``). The files are found from the module
+instances of the unit, so mld_saf is synthesized again when a module of
+mld_cmd, mld_dma, mld_feed or mld_rcv that it copies changes. A run from
+scratch takes about an hour on the shared machine, most of it in the
+synthesis of mld_vpu.
+
+The run is made at the reduced size (ROWS=8, DCOLS=8, SPM_KIB=64, AW=40),
+where the unit netlists hold about 1.35 million cells (Top level on
+netlists). Without mld_vpu the timer peaked at 4,021 MB for 1,035,990
+instances (Results, below). The full-size design holds about 7.1 million
+cells (Full-size synthesis), about five times as many, and its timing would
+not fit in the 23 GB of the shared machine beside the layout runs. Logic that grows with
+ROWS and DCOLS is therefore timed at a quarter of its full width (see below).
+
+Reset tree
+~~~~~~~~~~
+
+The synchronizer ``u_rst_sync`` of mld_top drives the asynchronous reset of
+every unit. Before placement that net is one unbuffered net with more than
+22,000 reset pins, and its delay means nothing. The run therefore treats it as an
+ideal network. The units take their reset from a port (``rst_n_tree``) whose
+arrival is the clock-to-output of the synchronizer into the load of one unit
+input (3.898 fF) and whose slew is 320 ps, the largest transition the
+libraries allow. Every recovery and removal check of the units is timed
+against that edge. The recovery slack is the insertion delay that the reset
+buffer tree built in layout may add beyond the clock tree, and the removal
+slack is the margin the tree keeps on the shortest branch. ``rst_n`` itself
+is asynchronous, so the path from it into the synchronizer is false.
+
+Checks
+~~~~~~
+
+The run stops with its reason in ``build/time_top/summary.txt`` when a unit
+has no netlist, when a column instance matches no parameter set, when a
+module is left without a netlist, when the timer reports an error or finds no
+path, when a report section or figure is missing, and when any setup, hold,
+recovery or removal slack is negative. It also stops when less than 3,072 MB
+of memory is free before a synthesis (``TIME_TOP_MIN_FREE_MB``). The timer
+is paused while less than that is free and stopped after 20 minutes of
+pause.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File in ``build/time_top/``
+     - Contents
+   * - ``summary.txt``
+     - size and commit, unit cell counts, worst slacks, the reset figures and one line per unit pair
+   * - ``sta.rpt``
+     - the timer report, with the worst path of every pair within 300 ps of failing in full
+   * - ``netlists/``, ``top/``
+     - the unit netlists as linked and the mld_top netlist
+
+The pairs are found from each unit in turn. From the launching flops and
+macros of the unit, the timer takes the worst path to every endpoint through
+the unit's output pins, and the endpoint names the unit that captures it. A
+path that leaves a unit and comes back into it (from mld_feed through the
+scratchpad grant of mld_spm into mld_feed) is a pair of that unit with
+itself, and its route names the units it passes.
+
+Results
+~~~~~~~
+
+``make synth-time-top`` has not yet finished a run. The synthesis of
+mld_vpu at the reduced size had not ended after an hour on the loaded
+machine when these figures were taken. The figures below come from
+``syn/synth/time_top.tcl`` run by hand on commit ``189fe04dd018`` with the
+other ten unit netlists, made by the same ``syn/gls/gls_unit.sh`` calls, and
+the mld_top netlist of the same Yosys script, with mld_vpu left as a black
+box. Every path into or out of mld_vpu is missing from them, and so are the
+reset pins of mld_vpu. They must be replaced by the figures of a full run of
+``make synth-time-top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Result without mld_vpu
+   * - Instances timed
+     - 1,035,990, in 369 s with a peak of 4,021 MB
+   * - Worst setup slack of the design
+     - +172.1 ps, inside mld_acc (``g_add[9].u_fadd.sum_s2``), no failing endpoint
+   * - Worst setup slack between units
+     - +307.5 ps, from the tile issue of the planner in mld_cmd (``u_plan.u_issue.it_n0``) into the issue shadow of mld_saf (``u_sh_issue.mt_q``)
+   * - Worst hold slack, ideal clock
+     - +20.3 ps
+   * - Clock-to-output of the synchronizer
+     - 117.5 ps (101.3 ps on the shortest edge)
+   * - Recovery, 22,475 reset pins
+     - +2,284.4 ps
+   * - Removal, 22,475 reset pins
+     - +25.3 ps
+
+The worst slack of each pair of units, in ps, with the launching unit in the
+rows and the capturing unit in the columns. An empty cell has no path. The
+ports are those of mld_top with the budgets of ``syn/pnr/constraint.sdc``.
+
+.. list-table::
+   :header-rows: 1
+   :stub-columns: 1
+
+   * - From
+     - ports
+     - cmd
+     - dma
+     - spm
+     - feed
+     - cse
+     - pea
+     - acc
+     - chk
+     - rcv
+     - saf
+   * - ports
+     - 1,122
+     - 1,286
+     - 1,153
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 1,350
+   * - cmd
+     - 1,517
+     - 1,327
+     - 1,194
+     - 1,992
+     - 931
+     -
+     -
+     -
+     -
+     - 1,425
+     - 308
+   * - dma
+     - 1,724
+     - 1,648
+     - 522
+     - 828
+     - 925
+     -
+     -
+     -
+     -
+     -
+     - 1,107
+   * - spm
+     -
+     - 1,088
+     - 960
+     -
+     - 1,368
+     -
+     -
+     -
+     -
+     - 2,159
+     - 1,544
+   * - feed
+     -
+     - 1,250
+     - 535
+     - 817
+     - 913
+     - 909
+     - 1,422
+     - 1,908
+     - 1,853
+     - 1,540
+     - 1,119
+   * - cse
+     -
+     -
+     -
+     -
+     - 1,116
+     - 1,583
+     -
+     -
+     - 2,062
+     -
+     - 1,803
+   * - pea
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 2,233
+     -
+     -
+     - 1,277
+   * - acc
+     -
+     - 1,083
+     -
+     -
+     -
+     -
+     -
+     -
+     - 1,790
+     -
+     - 1,290
+   * - chk
+     -
+     - 1,491
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 1,782
+     - 1,564
+   * - rcv
+     -
+     - 454
+     -
+     -
+     - 1,974
+     -
+     -
+     - 1,885
+     - 1,825
+     - 1,517
+     - 692
+   * - saf
+     - 1,800
+     - 1,565
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - 2,039
+     - 1,718
+
+These pairs have less than 1,000 ps of slack:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pair
+     - Slack (ps)
+     - Route
+   * - mld_cmd to mld_saf
+     - +307.5
+     - planner tile issue into the issue shadow
+   * - mld_rcv to mld_cmd
+     - +454.5
+     - release tag into the job counters
+   * - mld_dma to mld_dma
+     - +522.5
+     - store staging request through the scratchpad grant of mld_spm back into the store address generator
+   * - mld_feed to mld_dma
+     - +534.8
+     - address generator request through the scratchpad grant into the DMA store address generator
+   * - mld_rcv to mld_saf
+     - +692.1
+     - fault map into the issue shadow
+   * - mld_feed to mld_spm
+     - +817.0
+     - address generator request through the grant into the scrubber
+   * - mld_dma to mld_spm
+     - +828.2
+     - as above, from the store staging
+   * - mld_feed to mld_cse
+     - +908.6
+     - issue queue into the lane sums
+   * - mld_feed to mld_feed
+     - +913.4
+     - address generator request through the grant of mld_spm into the window generator state
+   * - mld_dma to mld_feed
+     - +924.7
+     - store staging through the grant of mld_spm into mld_feed
+   * - mld_cmd to mld_feed
+     - +931.2
+     - planner region into the tap index of the sequencer
+   * - mld_spm to mld_dma
+     - +959.8
+     - scrubber word into the DMA store address generator
+
+No path between units misses, so no RTL was changed. The combinational
+scratchpad grant does close a loop within one cycle. A request of the
+address generator of mld_feed (``iy_q`` through the padding compare) reaches
+the grant of mld_spm at about 670 ps, the grant leaves mld_spm at about
+1,000 ps, and the step of the generator state in mld_feed is ready at
+1,503 ps, 913 ps before the capture. The DMA and its store staging see the
+same grant, with 522 ps to spare. The post-processor clients of mld_spm are
+not in these figures.
+
+What the run leaves out
+~~~~~~~~~~~~~~~~~~~~~~~
+
+* Wires. The netlists have no placement and no parasitics. Each unit was
+  mapped alone against the port drive and load of the constraint file, so a
+  net that fans out across a boundary is not buffered for its real load,
+  which makes such paths pessimistic, while the wire between two placed
+  units makes them optimistic. The pairs above with less than 1,000 ps
+  should be checked again after the shells are laid out.
+* The clock tree. The clock is ideal, so no skew between units is timed.
+* The reset tree, which is ideal as described above. Layout must build a
+  tree whose insertion delay beyond the clock tree stays within the
+  recovery slack and whose shortest branch keeps the removal slack.
+* The full size. Logic that grows with ROWS and DCOLS (the activation and
+  weight broadcast from mld_feed into the array columns, the lanes of
+  mld_cse, mld_chk and mld_vpu) is timed at a quarter of its width.
+* The macros, which are timed from the liberty models of the fakeram
+  libraries.
 
 Area of the checking logic
 --------------------------
