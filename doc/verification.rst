@@ -2504,7 +2504,9 @@ paired with an FP format, K above 256, and the data exception verdict of
 an INT8 tile (INT8 checks are exact integer compares, which are always
 evaluable). The status codes CRC and FETCH (no status record is written,
 because the status address cannot be trusted) and XF_WINDOW (not
-reachable from a valid descriptor) are excluded too. The CRC code is still
+reachable from a valid descriptor, which the window jobs with input rows of
+64 KiB or more in the ``top_row64k_*_full`` tests and the closed windows
+of ``top_tight_windows`` back) are excluded too. The CRC code is still
 checked in ``ERR_CODE`` by top_desc_errors.
 
 The directed cases of ``mk/top_rcase_cover_paths.mk`` aim at bins that the other
