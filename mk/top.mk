@@ -1,23 +1,25 @@
 # Top-level testbench and tests
 
 TOP_TB_F    ?= rtl/mld_top.f
+TOP_BINDS_F := dv/top/mld_top_binds.f
+TOP_BINDS   := $(shell grep -v '^ *//' $(TOP_BINDS_F))
 TOP_TB_SV   := dv/common/mld_tb_pkg.sv dv/common/mld_axil_if.sv dv/common/mld_axi_mem.sv \
                dv/top/mld_top_if.sv dv/top/mld_top_tb_pkg.sv dv/top/mld_top_tb.sv
 TOP_TB_C    := dv/common/mld_tb_mem.c dv/common/mld_tb_sb.c dv/common/mld_tb_gen.c \
                $(filter-out %_dpi.c,$(wildcard dv/model/mld_model*.c))
 TOP_TB_DEPS := $(TOP_TB_SV) $(TOP_TB_C) $(wildcard dv/top/*.svh dv/model/*.h) \
-               $(wildcard $(TOP_TB_F) rtl/*/*.v rtl/include/*.vh)
+               $(wildcard $(TOP_TB_F) rtl/*/*.v rtl/include/*.vh) $(TOP_BINDS_F) $(TOP_BINDS)
 TOP_DIR     ?= $(BUILD)/top
 TOP_SMALL   := $(TOP_DIR)/small/Vmld_top_tb
 TOP_FULL    := $(TOP_DIR)/full/Vmld_top_tb
 TOP_COPT    ?= -O1
 TOP_SLOW_COPT ?= $(TOP_COPT)
 
-# Build one binary per array size
+# Build one binary per array size, with every bound checker
 define top_build
 	@test -f $(TOP_TB_F) || { echo "[top] missing $(TOP_TB_F)"; exit 1; }
 	@echo "[top] building $(1)"
-	@$(VERILATOR) $(VTBFLAGS) -Idv/top -f $(TOP_TB_F) $(TOP_TB_SV) $(TOP_TB_C) \
+	@$(VERILATOR) $(VTBFLAGS) -Idv/top -f $(TOP_TB_F) -f $(TOP_BINDS_F) $(TOP_TB_SV) $(TOP_TB_C) \
 	  --top-module mld_top_tb --timescale 1ps/1ps $(2) -CFLAGS "-I$(CURDIR)/dv/model" \
 	  -MAKEFLAGS "OPT_FAST=$(TOP_COPT) OPT_GLOBAL=$(TOP_COPT) OPT_SLOW=$(TOP_SLOW_COPT)" \
 	  -Mdir $(TOP_DIR)/$(1) -o Vmld_top_tb > $(TOP_DIR)/$(1).log 2>&1 \
