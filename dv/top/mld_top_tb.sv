@@ -738,6 +738,15 @@ module mld_top_tb;
     endtask
   endclass
 
+  // Hold the assertions off until the first clock edge in reset. Before the reset edge at time 1
+  // the flops keep their random initial values, and the checkers that test them every time step
+  // would see those values.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    $asserton;
+  end
+
   // Run the test named on the command line
   initial begin
     mld_top_saf_tests env;
