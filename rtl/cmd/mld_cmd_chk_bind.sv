@@ -16,12 +16,10 @@ module mld_cmd_axil_chk (
 );
 
   // No ready while in reset
-  always_comb begin
-    if (!rst_n) begin
-      assert (!s_axil_awready && !s_axil_wready && !s_axil_arready)
-      else $error("register port ready during reset");
-    end
-  end
+  // Sampled on the clock, as in the time step where reset falls the readies still show the flops'
+  // old state until the reset reaches them.
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
+  else $error("register port ready during reset");
 
   // Hold responses until taken
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -56,7 +54,6 @@ module mld_cmd_job_chk (
     input logic cmd_sts_req_valid,
     input logic dma_sts_req_ready,
     input logic [255:0] cmd_sts_req_data,
-    input logic cmd_dsc_req_valid,
     input logic cmd_abort_valid,
     input logic abort_busy
 );
@@ -76,7 +73,13 @@ module mld_cmd_job_chk (
   else $error("status request changed before it was taken");
 
   // One abort outstanding
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_abort_valid |-> !$past(abort_busy))
+  // Cleared by a testbench that forces a fault on purpose
+  bit one_abort_on = 1'b1;
+
+  one_abort :
+  assert property (@(posedge clk) disable iff (!rst_n || !one_abort_on) cmd_abort_valid |-> !$past(
+      abort_busy
+  ))
   else $error("second abort while one is outstanding");
 
 endmodule
@@ -189,7 +192,6 @@ bind mld_cmd_job mld_cmd_job_chk u_job_chk (
     .cmd_sts_req_valid(cmd_sts_req_valid),
     .dma_sts_req_ready(dma_sts_req_ready),
     .cmd_sts_req_data(cmd_sts_req_data),
-    .cmd_dsc_req_valid(cmd_dsc_req_valid),
     .cmd_abort_valid(cmd_abort_valid),
     .abort_busy(abort_busy)
 );
