@@ -130,8 +130,11 @@ module mld_dma_id_chk (
   // Identifier tables: allocate only free entries, answer only busy ones
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> rd_free[alloc_id]);
+  // Cleared by a testbench that forces a fault on purpose
+  bit r_busy_on = 1'b1;
+
   a_r_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> !rd_free[rid]);
+  assert property (@(posedge clk) disable iff (!rst_n || !r_busy_on) rvalid |-> !rd_free[rid]);
   a_b_busy :
   assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> bid < 4'd8 && !wr_free[bid[2:0]]);
 

@@ -166,8 +166,11 @@ module mld_spm_chk (
   a_report_routed :
   assert property (@(posedge clk) disable iff (!rst_n)
       dbe_valid |-> (job_err_valid != scrub_alarm));
+  // Cleared by a testbench that forces a fault on purpose
+  bit route_needs_report_on = 1'b1;
+
   a_route_needs_report :
-  assert property (@(posedge clk) disable iff (!rst_n) (job_err_valid || scrub_alarm) |-> dbe_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !route_needs_report_on) (job_err_valid || scrub_alarm) |-> dbe_valid);
 
   // Starvation bound per client
   int waited[5];

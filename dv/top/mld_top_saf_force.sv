@@ -142,6 +142,7 @@ module mld_top_saf_force (
         end
         default: $fatal(1, "unknown forced case %0d", active);
       endcase
+      checks_off(active);
       saf_force_applied = 1;
 
       // Hold a flipped state for one edge only, so the unit runs on from the bad state
@@ -156,9 +157,91 @@ module mld_top_saf_force (
     end
   end
 
+  // Turn the checks back on with the reset that ends a case
+  always @(negedge mld_top_tb.rst_n) if (active < 0) checks_on();
+
   // Copy the job states and count the tile ends for the drain tests
   always @(negedge clk) saf_job_state = mld_top_tb.dut.cmd_job_state;
   always @(posedge clk) if (mld_top_tb.dut.vpu_tend_valid === 1'b1) saf_tend_count++;
+
+  // Switch off the bound checks that a forced case breaks on purpose, until the next reset. The
+  // checkers of mld_pea and mld_saf have no switch of their own, so the reset input of the whole
+  // checker is held instead.
+  task automatic checks_off(int index);
+    case (index)
+      // Rows without a weight load, on one bank back to back
+      0: begin
+        mld_top_tb.dut.u_feed.u_feed_chk.bank_parity_on = 1'b0;
+        force mld_top_tb.dut.u_pea.u_pea_chk.rst_n = 1'b0;
+      end
+
+      // An issue whose role and select fields place no column
+      1: mld_top_tb.dut.u_rcv.u_rcv_chk.placement_on = 1'b0;
+
+      // Finished rows with no last-pass row behind them
+      3: mld_top_tb.dut.u_acc.u_acc_sva.row_not_duplicated_on = 1'b0;
+
+      // Verdicts with no tile end behind them
+      5: mld_top_tb.dut.u_chk.u_chk_sva.verdict_has_end_on = 1'b0;
+
+      // Tile ends of idle slots
+      6: mld_top_tb.dut.u_vpu.u_vpu_chk.tend_slot_active_on = 1'b0;
+
+      // A row valid apart from its duplicate, on one accumulator bank back to back
+      9: begin
+        mld_top_tb.dut.u_acc.u_acc_sva.bank_alternate_on = 1'b0;
+        force mld_top_tb.dut.u_pea.u_pea_chk.rst_n = 1'b0;
+      end
+
+      // A second abort while the first is open
+      10: mld_top_tb.dut.u_cmd.u_job.u_job_chk.one_abort_on = 1'b0;
+
+      // A free read ID that still has beats to come
+      15: mld_top_tb.dut.u_dma.u_id_chk.r_busy_on = 1'b0;
+
+      // Weight loads out of order, with whatever select code the idle bus holds
+      22: begin
+        mld_top_tb.dut.u_feed.u_feed_chk.load_in_order_on = 1'b0;
+        force mld_top_tb.dut.u_pea.u_pea_chk.rst_n = 1'b0;
+      end
+
+      // Window beats with no row open, at any rate, on any tap and store entry
+      37: begin
+        mld_top_tb.dut.u_cse.u_win.u_win_chk.one_read_on = 1'b0;
+        mld_top_tb.dut.u_cse.u_win.u_win_chk.read_after_write_on = 1'b0;
+        mld_top_tb.dut.u_cse.u_win.u_win_chk.write_opened_on = 1'b0;
+        mld_top_tb.dut.u_cse.u_win.u_win_chk.fp_rate_on = 1'b0;
+        mld_top_tb.dut.u_cse.u_win.u_win_chk.tap_range_on = 1'b0;
+      end
+
+      // Store expectations past the depth of their queue
+      39: force mld_top_tb.dut.u_saf.u_saf_chk.rst_n = 1'b0;
+
+      // Job error reports without a double-bit error
+      41: mld_top_tb.dut.u_spm.u_chk.route_needs_report_on = 1'b0;
+      default: ;
+    endcase
+  endtask
+
+  task automatic checks_on();
+    mld_top_tb.dut.u_feed.u_feed_chk.bank_parity_on = 1'b1;
+    mld_top_tb.dut.u_feed.u_feed_chk.load_in_order_on = 1'b1;
+    mld_top_tb.dut.u_rcv.u_rcv_chk.placement_on = 1'b1;
+    mld_top_tb.dut.u_acc.u_acc_sva.row_not_duplicated_on = 1'b1;
+    mld_top_tb.dut.u_acc.u_acc_sva.bank_alternate_on = 1'b1;
+    mld_top_tb.dut.u_chk.u_chk_sva.verdict_has_end_on = 1'b1;
+    mld_top_tb.dut.u_vpu.u_vpu_chk.tend_slot_active_on = 1'b1;
+    mld_top_tb.dut.u_cmd.u_job.u_job_chk.one_abort_on = 1'b1;
+    mld_top_tb.dut.u_dma.u_id_chk.r_busy_on = 1'b1;
+    mld_top_tb.dut.u_cse.u_win.u_win_chk.one_read_on = 1'b1;
+    mld_top_tb.dut.u_cse.u_win.u_win_chk.read_after_write_on = 1'b1;
+    mld_top_tb.dut.u_cse.u_win.u_win_chk.write_opened_on = 1'b1;
+    mld_top_tb.dut.u_cse.u_win.u_win_chk.fp_rate_on = 1'b1;
+    mld_top_tb.dut.u_cse.u_win.u_win_chk.tap_range_on = 1'b1;
+    mld_top_tb.dut.u_spm.u_chk.route_needs_report_on = 1'b1;
+    release mld_top_tb.dut.u_pea.u_pea_chk.rst_n;
+    release mld_top_tb.dut.u_saf.u_saf_chk.rst_n;
+  endtask
 
   // Release every forced signal
   task automatic release_all();

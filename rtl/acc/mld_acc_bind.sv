@@ -53,8 +53,11 @@ module mld_acc_sva #(
   else $error("per-lane select copies disagree");
 
   // Check rows of one bank never come back to back
+  // Cleared by a testbench that forces a fault on purpose
+  bit bank_alternate_on = 1'b1;
+
   bank_alternate :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !bank_alternate_on)
       (valid_p0 && valid_p1) |-> (row_p0[0] != row_p1[0]))
   else $error("rows %0d and %0d hit one bank in consecutive cycles", row_p1, row_p0);
 
@@ -66,8 +69,13 @@ module mld_acc_sva #(
   )))
   else $error("last-pass row lost");
 
+  // Cleared by a testbench that forces a fault on purpose
+
+  bit row_not_duplicated_on = 1'b1;
+
+
   row_not_duplicated :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_fin_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !row_not_duplicated_on) acc_fin_valid |-> $past(
       pea_res_valid && pea_res_tag[LAST_BIT], LAT
   ))
   else $error("finished row without a last-pass input row");

@@ -64,8 +64,12 @@ module mld_chk_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) end_r0 |-> ##(END_LAT+1) chk_vrd_valid)
   else $error("tile end without a verdict");
 
+  // Cleared by a testbench that forces a stray verdict on purpose
+  bit verdict_has_end_on = 1'b1;
+
   verdict_has_end :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_vrd_valid |-> $past(end_r0, END_LAT + 1))
+  assert property (@(posedge clk) disable iff (!rst_n || !verdict_has_end_on)
+      chk_vrd_valid |-> $past(end_r0, END_LAT + 1))
   else $error("verdict without a tile end");
 
   // Check the column walk of a checked tile ends just before its verdict is formed

@@ -42,8 +42,11 @@ module mld_cse_win_chk (
   end
 
   // One read and one write a cycle
+  // Cleared by a testbench that forces a fault on purpose
+  bit one_read_on = 1'b1;
+
   a_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n || !one_read_on) $onehot0(
       {read_plain, read_abs, read_combine, read_out}
   ));
 
@@ -57,11 +60,19 @@ module mld_cse_win_chk (
     (op_2 == 3'd4) |-> !(read_plain || read_abs || (read_combine && step[0])));
 
   // No read of an entry whose update is in flight, and no write without its read
+  // Cleared by a testbench that forces a fault on purpose
+  bit read_after_write_on = 1'b1;
+
   a_read_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> !open_q[rd_addr]);
+  assert property (@(posedge clk) disable iff (!rst_n || !read_after_write_on) rd_en |-> !open_q[rd_addr]);
+
+  // Cleared by a testbench that forces a fault on purpose
+
+  bit write_opened_on = 1'b1;
+
 
   a_write_opened :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> open_q[wr_addr]);
+  assert property (@(posedge clk) disable iff (!rst_n || !write_opened_on) wr_en |-> open_q[wr_addr]);
 
   a_all_written :
   assert property (@(posedge clk) disable iff (!rst_n) (state == 3'd4) |-> (open_q == '0));
@@ -70,14 +81,24 @@ module mld_cse_win_chk (
   a_beat_state :
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> (state == 3'd0) || (state == 3'd4));
 
+  // Cleared by a testbench that forces a fault on purpose
+
+  bit fp_rate_on = 1'b1;
+
+
   a_fp_rate :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> !fp_busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !fp_rate_on) beat_valid |-> !fp_busy);
 
   a_one_format :
   assert property (@(posedge clk) disable iff (!rst_n) (beat_valid && valid_0) |-> (beat_int == int_0));
 
+  // Cleared by a testbench that forces a fault on purpose
+
+  bit tap_range_on = 1'b1;
+
+
   a_tap_range :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> beat_tap < 9);
+  assert property (@(posedge clk) disable iff (!rst_n || !tap_range_on) beat_valid |-> beat_tap < 9);
 
   a_last_tap_range :
   assert property (@(posedge clk) disable iff (!rst_n) (state != 3'd0) |-> last_tap < 9);

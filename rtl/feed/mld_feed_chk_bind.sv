@@ -69,8 +69,13 @@ module mld_feed_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     feed_wld_valid && feed_row_valid |-> feed_wld_buf != row_buf);
 
+  // Cleared by a testbench that forces a fault on purpose
+
+  bit load_in_order_on = 1'b1;
+
+
   a_load_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !load_in_order_on)
     feed_wld_valid |-> feed_wld_k == ((loaded[feed_wld_buf] == ROWS) ? 0 : loaded[feed_wld_buf]));
 
   // Every lane follows its row by L*k cycles with the same buffer
@@ -109,8 +114,11 @@ module mld_feed_chk #(
         {5'd0, cmd_b_slices[b_index*8+:8]} > slice);
 
   // Back-to-back rows alternate accumulator banks, so odd passes are padded
+  // Cleared by a testbench that forces a fault on purpose
+  bit bank_parity_on = 1'b1;
+
   a_bank_parity :
-  assert property (@(posedge clk) disable iff (!rst_n) now > 0 && feed_row_valid && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !bank_parity_on) now > 0 && feed_row_valid && $past(
       feed_row_valid
   ) |-> feed_row_tag[MLD_RT_ROW_LSB] != $past(
       feed_row_tag[MLD_RT_ROW_LSB]

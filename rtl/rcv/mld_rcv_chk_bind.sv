@@ -58,12 +58,19 @@ module mld_rcv_chk #(
     end
   end
 
+  // Cleared by a testbench that forces a fault on purpose. The proofs keep it a constant.
+`ifdef FORMAL
+  localparam bit placement_on = 1'b1;
+`else
+  bit placement_on = 1'b1;
+`endif
+
   // Every enabled logical column sits on exactly one healthy column
   always_comb begin
     if (rst_n && rcv_iss_valid && !rcv_fatal) begin
       assert (!on_excluded)
       else $error("role placed on an excluded column");
-      for (int c = 0; c < PCOLS; c++) begin
+      for (int c = 0; c < PCOLS && placement_on; c++) begin
         assert (placed[c] == (enabled[c] ? 8'd1 : 8'd0))
         else $error("logical column %0d placed %0d times", c, placed[c]);
       end

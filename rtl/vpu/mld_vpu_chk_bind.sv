@@ -109,7 +109,11 @@ module mld_vpu_chk #(
   else $error("staging write not aligned to the port");
 
   // Tile ends belong to issued tiles
-  assert property (@(posedge clk) disable iff (!rst_n) vpu_tend_valid |-> sl_active[vpu_tend_slot])
+  // Cleared by a testbench that forces a fault on purpose
+  bit tend_slot_active_on = 1'b1;
+
+  tend_slot_active :
+  assert property (@(posedge clk) disable iff (!rst_n || !tend_slot_active_on) vpu_tend_valid |-> sl_active[vpu_tend_slot])
   else $error("tile end for an idle slot");
 
   // Window taps hold until taken
