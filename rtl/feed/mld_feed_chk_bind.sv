@@ -17,8 +17,8 @@ module mld_feed_chk #(
     input logic [$clog2(2*L*ROWS+64+1)-1:0] credit,
     input logic vpu_credit,
     input logic spend,
-    input logic data_go,
-    input logic [212:0] issue_pass,
+    input logic launch,
+    input logic [212:0] launch_pass,
     input logic [31:0] cmd_a_slices,
     input logic [63:0] cmd_b_slices,
     input logic rq_push,
@@ -70,9 +70,7 @@ module mld_feed_chk #(
     feed_wld_valid && feed_row_valid |-> feed_wld_buf != row_buf);
 
   // Cleared by a testbench that forces a fault on purpose
-
   bit load_in_order_on = 1'b1;
-
 
   a_load_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || !load_in_order_on)
@@ -102,21 +100,23 @@ module mld_feed_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     vpu_credit && !spend |-> credit < MLD_VPU_CREDITS);
 
-  // Rows issue only from loaded K-slices
-  wire tag = issue_pass[MLD_FEED_PD_TAG];
-  wire [1:0] a_index = {tag, issue_pass[MLD_FEED_PD_ABUF]};
-  wire [2:0] b_index = {tag, issue_pass[MLD_FEED_PD_BBUF_LSB+:2]};
-  wire [12:0] slice = issue_pass[MLD_FEED_PD_K0_LSB+:13] >> $clog2(ROWS);
-  wire [12:0] a_need = issue_pass[MLD_FEED_PD_CONV] ? {6'd0, issue_pass[MLD_FEED_PD_GRP_LSB+:7]} : slice;
+  // Passes launch only on loaded K-slices. The rule holds at the launch, as a B buffer whose
+  // stripe runs into the next block reports the smaller count, which drops when that block's buffer
+  // is refilled under a tile that does not span it.
+  wire tag = launch_pass[MLD_FEED_PD_TAG];
+  wire [1:0] a_index = {tag, launch_pass[MLD_FEED_PD_ABUF]};
+  wire [2:0] b_index = {tag, launch_pass[MLD_FEED_PD_BBUF_LSB+:2]};
+  wire [12:0] slice = launch_pass[MLD_FEED_PD_K0_LSB+:13] >> $clog2(ROWS);
+  wire [12:0] a_need = launch_pass[MLD_FEED_PD_CONV] ? {6'd0, launch_pass[MLD_FEED_PD_GRP_LSB+:7]} : slice;
   a_slices_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    data_go |-> {5'd0, cmd_a_slices[a_index*8+:8]} > a_need &&
+    launch |-> {5'd0, cmd_a_slices[a_index*8+:8]} > a_need &&
         {5'd0, cmd_b_slices[b_index*8+:8]} > slice);
 
-  // Back-to-back rows alternate accumulator banks, so odd passes are padded
   // Cleared by a testbench that forces a fault on purpose
   bit bank_parity_on = 1'b1;
 
+  // Back-to-back rows alternate accumulator banks, so odd passes are padded
   a_bank_parity :
   assert property (@(posedge clk) disable iff (!rst_n || !bank_parity_on) now > 0 && feed_row_valid && $past(
       feed_row_valid
@@ -127,8 +127,11 @@ module mld_feed_chk #(
   // Queues without backpressure never overflow
   a_pass_queue :
   assert property (@(posedge clk) disable iff (!rst_n) rq_push |-> rq_room);
+  // Cleared by a testbench that forces a fault on purpose
+  bit act_room_on = 1'b1;
+
   a_act_room :
-  assert property (@(posedge clk) disable iff (!rst_n) act_rsp_valid |-> act_data_room);
+  assert property (@(posedge clk) disable iff (!rst_n || !act_room_on) act_rsp_valid |-> act_data_room);
   a_wgt_room :
   assert property (@(posedge clk) disable iff (!rst_n) wgt_rsp_valid |-> wgt_data_room);
   a_wide_paired :
@@ -159,8 +162,8 @@ bind mld_feed mld_feed_chk #(
     .credit(u_row.credit_q),
     .vpu_credit(vpu_credit),
     .spend(u_row.spend),
-    .data_go(u_row.data_go),
-    .issue_pass(u_row.iq_word),
+    .launch(launch_valid && launch_ready),
+    .launch_pass(launch_pass),
     .cmd_a_slices(cmd_a_slices),
     .cmd_b_slices(cmd_b_slices),
     .rq_push(u_row.pass_push_valid),
