@@ -62,8 +62,11 @@ module mld_dma_axi_chk (
     end
   end
 
+  // Cleared by a testbench that forces a fault on purpose
+  bit reads_open_on = 1'b1;
+
   a_reads_open :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_open <= 16 && reads_open >= 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reads_open_on) reads_open <= 16 && reads_open >= 0);
   a_writes_open :
   assert property (@(posedge clk) disable iff (!rst_n) writes_open <= 8 && writes_open >= 0);
 
@@ -98,8 +101,11 @@ module mld_dma_axi_chk (
     expect_len = lens.exists(w_burst) ? lens[w_burst] : int'(awlen);
   end
 
+  // Cleared by a testbench that hides a W beat from the port
+  bit wlast_on = 1'b1;
+
   a_wlast :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wlast == (w_beat == expect_len))
+  assert property (@(posedge clk) disable iff (!rst_n || !wlast_on) wvalid |-> wlast == (w_beat == expect_len))
   else
     $error(
         "WLAST %0d on beat %0d, burst length %0d, bursts %0d of %0d addressed",

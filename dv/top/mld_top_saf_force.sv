@@ -160,6 +160,25 @@ module mld_top_saf_force (
   // Turn the checks back on with the reset that ends a case
   always @(negedge mld_top_tb.rst_n) if (active < 0) checks_on();
 
+  // Switch off the WLAST rule of the DMA checker while a W beat that the testbench hides leaves
+  // its burst short. The checker counts beats in step again after the next WLAST, unless the
+  // hidden beat was the last one, and then only after reset.
+  always @(mld_top_tb.top.w_drops) begin
+    if (mld_top_tb.top.w_drops > 0) begin
+      mld_top_tb.dut.u_dma.u_axi_chk.wlast_on = 1'b0;
+      @(posedge clk);
+      if (!mld_top_tb.mem.ctl.w_null_last) begin
+        do @(negedge clk);
+        while (mld_top_tb.m_axi_wvalid !== 1'b1 || mld_top_tb.m_axi_wready !== 1'b1 ||
+               mld_top_tb.m_axi_wlast !== 1'b1);
+        @(negedge clk);
+        mld_top_tb.dut.u_dma.u_axi_chk.wlast_on = 1'b1;
+      end
+    end
+  end
+
+  always @(negedge mld_top_tb.rst_n) mld_top_tb.dut.u_dma.u_axi_chk.wlast_on = 1'b1;
+
   // Copy the job states and count the tile ends for the drain tests
   always @(negedge clk) saf_job_state = mld_top_tb.dut.cmd_job_state;
   always @(posedge clk) if (mld_top_tb.dut.vpu_tend_valid === 1'b1) saf_tend_count++;
@@ -196,8 +215,11 @@ module mld_top_saf_force (
       // A second abort while the first is open
       10: mld_top_tb.dut.u_cmd.u_job.u_job_chk.one_abort_on = 1'b0;
 
-      // A free read ID that still has beats to come
-      15: mld_top_tb.dut.u_dma.u_id_chk.r_busy_on = 1'b0;
+      // A free read ID that still has beats to come, and so more reads open than IDs
+      15: begin
+        mld_top_tb.dut.u_dma.u_id_chk.r_busy_on = 1'b0;
+        mld_top_tb.dut.u_dma.u_axi_chk.reads_open_on = 1'b0;
+      end
 
       // Weight loads out of order, with whatever select code the idle bus holds
       22: begin
@@ -219,6 +241,15 @@ module mld_top_saf_force (
 
       // Job error reports without a double-bit error
       41: mld_top_tb.dut.u_spm.u_chk.route_needs_report_on = 1'b0;
+
+      // Status requests that the store expectation queue cannot hold
+      43: force mld_top_tb.dut.u_saf.u_saf_chk.rst_n = 1'b0;
+
+      // Activation reads that the scratchpad takes while mld_feed sees them refused
+      46: begin
+        mld_top_tb.dut.u_feed.u_share_chk.owner_known_on = 1'b0;
+        mld_top_tb.dut.u_feed.u_feed_chk.act_room_on = 1'b0;
+      end
       default: ;
     endcase
   endtask
@@ -233,12 +264,15 @@ module mld_top_saf_force (
     mld_top_tb.dut.u_vpu.u_vpu_chk.tend_slot_active_on = 1'b1;
     mld_top_tb.dut.u_cmd.u_job.u_job_chk.one_abort_on = 1'b1;
     mld_top_tb.dut.u_dma.u_id_chk.r_busy_on = 1'b1;
+    mld_top_tb.dut.u_dma.u_axi_chk.reads_open_on = 1'b1;
     mld_top_tb.dut.u_cse.u_win.u_win_chk.one_read_on = 1'b1;
     mld_top_tb.dut.u_cse.u_win.u_win_chk.read_after_write_on = 1'b1;
     mld_top_tb.dut.u_cse.u_win.u_win_chk.write_opened_on = 1'b1;
     mld_top_tb.dut.u_cse.u_win.u_win_chk.fp_rate_on = 1'b1;
     mld_top_tb.dut.u_cse.u_win.u_win_chk.tap_range_on = 1'b1;
     mld_top_tb.dut.u_spm.u_chk.route_needs_report_on = 1'b1;
+    mld_top_tb.dut.u_feed.u_share_chk.owner_known_on = 1'b1;
+    mld_top_tb.dut.u_feed.u_feed_chk.act_room_on = 1'b1;
     release mld_top_tb.dut.u_pea.u_pea_chk.rst_n;
     release mld_top_tb.dut.u_saf.u_saf_chk.rst_n;
   endtask

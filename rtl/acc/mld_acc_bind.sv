@@ -52,10 +52,10 @@ module mld_acc_sva #(
       (copy_fwd == {PCOLS{fwd_hit_p1}}) && (copy_first == {PCOLS{first_p4}}))
   else $error("per-lane select copies disagree");
 
-  // Check rows of one bank never come back to back
   // Cleared by a testbench that forces a fault on purpose
   bit bank_alternate_on = 1'b1;
 
+  // Check rows of one bank never come back to back
   bank_alternate :
   assert property (@(posedge clk) disable iff (!rst_n || !bank_alternate_on)
       (valid_p0 && valid_p1) |-> (row_p0[0] != row_p1[0]))
@@ -70,9 +70,7 @@ module mld_acc_sva #(
   else $error("last-pass row lost");
 
   // Cleared by a testbench that forces a fault on purpose
-
   bit row_not_duplicated_on = 1'b1;
-
 
   row_not_duplicated :
   assert property (@(posedge clk) disable iff (!rst_n || !row_not_duplicated_on) acc_fin_valid |-> $past(

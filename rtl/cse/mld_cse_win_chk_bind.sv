@@ -41,10 +41,10 @@ module mld_cse_win_chk (
     else open_q <= (open_q & ~closed) | opened;
   end
 
-  // One read and one write a cycle
   // Cleared by a testbench that forces a fault on purpose
   bit one_read_on = 1'b1;
 
+  // One read and one write a cycle
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n || !one_read_on) $onehot0(
       {read_plain, read_abs, read_combine, read_out}
@@ -59,17 +59,15 @@ module mld_cse_win_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     (op_2 == 3'd4) |-> !(read_plain || read_abs || (read_combine && step[0])));
 
-  // No read of an entry whose update is in flight, and no write without its read
   // Cleared by a testbench that forces a fault on purpose
   bit read_after_write_on = 1'b1;
 
+  // No read of an entry whose update is in flight, and no write without its read
   a_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n || !read_after_write_on) rd_en |-> !open_q[rd_addr]);
 
   // Cleared by a testbench that forces a fault on purpose
-
   bit write_opened_on = 1'b1;
-
 
   a_write_opened :
   assert property (@(posedge clk) disable iff (!rst_n || !write_opened_on) wr_en |-> open_q[wr_addr]);
@@ -82,9 +80,7 @@ module mld_cse_win_chk (
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> (state == 3'd0) || (state == 3'd4));
 
   // Cleared by a testbench that forces a fault on purpose
-
   bit fp_rate_on = 1'b1;
-
 
   a_fp_rate :
   assert property (@(posedge clk) disable iff (!rst_n || !fp_rate_on) beat_valid |-> !fp_busy);
@@ -93,9 +89,7 @@ module mld_cse_win_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (beat_valid && valid_0) |-> (beat_int == int_0));
 
   // Cleared by a testbench that forces a fault on purpose
-
   bit tap_range_on = 1'b1;
-
 
   a_tap_range :
   assert property (@(posedge clk) disable iff (!rst_n || !tap_range_on) beat_valid |-> beat_tap < 9);

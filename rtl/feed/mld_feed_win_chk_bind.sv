@@ -67,8 +67,11 @@ module mld_feed_share_chk (
   // Every response has a recorded owner
   a_owner_room :
   assert property (@(posedge clk) disable iff (!rst_n) owner_push |-> owner_room);
+  // Cleared by a testbench that forces a fault on purpose
+  bit owner_known_on = 1'b1;
+
   a_owner_known :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> owner_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !owner_known_on) rsp_valid |-> owner_valid);
 
   // Array rows keep the port first
   a_array_first :

@@ -108,10 +108,10 @@ module mld_vpu_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) vpu_wr_req_valid |-> vpu_wr_req_addr[5:0] == 6'd0)
   else $error("staging write not aligned to the port");
 
-  // Tile ends belong to issued tiles
   // Cleared by a testbench that forces a fault on purpose
   bit tend_slot_active_on = 1'b1;
 
+  // Tile ends belong to issued tiles
   tend_slot_active :
   assert property (@(posedge clk) disable iff (!rst_n || !tend_slot_active_on) vpu_tend_valid |-> sl_active[vpu_tend_slot])
   else $error("tile end for an idle slot");
