@@ -6,6 +6,7 @@ module mld_top_saf_force (
   import mld_top_tb_pkg::*;
 
   int active = -1;
+  int checks_off_case = -1;
   logic [15:0] value;
   logic [220:0] record;
 
@@ -242,19 +243,26 @@ module mld_top_saf_force (
       // Job error reports without a double-bit error
       41: mld_top_tb.dut.u_spm.u_chk.route_needs_report_on = 1'b0;
 
-      // Status requests that the store expectation queue cannot hold
-      43: force mld_top_tb.dut.u_saf.u_saf_chk.rst_n = 1'b0;
+      // Status requests and a retaken store that the store expectation queue cannot hold
+      43, 44: force mld_top_tb.dut.u_saf.u_saf_chk.rst_n = 1'b0;
 
       // Activation reads that the scratchpad takes while mld_feed sees them refused
       46: begin
         mld_top_tb.dut.u_feed.u_share_chk.owner_known_on = 1'b0;
         mld_top_tb.dut.u_feed.u_feed_chk.act_room_on = 1'b0;
       end
-      default: ;
+      default: return;
     endcase
+    checks_off_case = index;
+    $display("[tb] %0d: bound checks broken by forced case %0d off until reset", mld_top_tb.top.cycles,
+             index);
   endtask
 
   task automatic checks_on();
+    if (checks_off_case >= 0)
+      $display("[tb] %0d: bound checks of forced case %0d on again", mld_top_tb.top.cycles,
+               checks_off_case);
+    checks_off_case = -1;
     mld_top_tb.dut.u_feed.u_feed_chk.bank_parity_on = 1'b1;
     mld_top_tb.dut.u_feed.u_feed_chk.load_in_order_on = 1'b1;
     mld_top_tb.dut.u_rcv.u_rcv_chk.placement_on = 1'b1;
