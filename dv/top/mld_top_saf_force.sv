@@ -158,8 +158,12 @@ module mld_top_saf_force (
     end
   end
 
-  // Turn the checks back on with the reset that ends a case
-  always @(negedge mld_top_tb.rst_n) if (active < 0) checks_on();
+  // Turn the checks back on with the reset that ends a case. Wait for a clock edge in reset,
+  // because in the time step where reset falls the forced valids still show their old state.
+  always @(negedge mld_top_tb.rst_n) begin
+    @(posedge clk);
+    if (active < 0) checks_on();
+  end
 
   // Switch off the WLAST rule of the DMA checker while a W beat that the testbench hides leaves
   // its burst short. The checker counts beats in step again after the next WLAST, unless the
@@ -178,7 +182,10 @@ module mld_top_saf_force (
     end
   end
 
-  always @(negedge mld_top_tb.rst_n) mld_top_tb.dut.u_dma.u_axi_chk.wlast_on = 1'b1;
+  always @(negedge mld_top_tb.rst_n) begin
+    @(posedge clk);
+    mld_top_tb.dut.u_dma.u_axi_chk.wlast_on = 1'b1;
+  end
 
   // Copy the job states and count the tile ends for the drain tests
   always @(negedge clk) saf_job_state = mld_top_tb.dut.cmd_job_state;
