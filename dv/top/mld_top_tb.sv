@@ -501,6 +501,7 @@ module mld_top_tb;
       end else if (mld_top_tb_pkg::win_fault_mode == 2 && mld_top_tb_pkg::win_fault_lane == l &&
                    dut.feed_win_valid === 1'b1 && dut.feed_win_tlast === 1'b1) begin
         value = ~dut.feed_win_data[Index];
+        dut.u_feed.u_win.u_win_chk.stream_hold_on = 1'b0;
         force dut.feed_win_data[Index] = value;
         forced = 1'b1;
         @(posedge clk);
@@ -508,6 +509,15 @@ module mld_top_tb;
         #1;
         release dut.feed_win_data[Index];
         forced = 1'b0;
+
+        // Check the hold again once the beat has its own bit back for one edge
+        fork
+          begin
+            @(posedge clk);
+            #1;
+            dut.u_feed.u_win.u_win_chk.stream_hold_on = 1'b1;
+          end
+        join_none
       end else if (forced) begin
         release dut.feed_win_data[Index];
         forced = 1'b0;

@@ -24,9 +24,12 @@ module mld_feed_win_chk #(
     input logic sum_taken,
     input logic cse_win_ready
 );
+  // Cleared by a testbench that flips a bit of a held beat on purpose
+  bit stream_hold_on = 1'b1;
+
   // Hold a beat until it is taken
   a_stream_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) feed_win_valid && !vpu_win_ready |=> feed_win_valid
+  assert property (@(posedge clk) disable iff (!rst_n || !stream_hold_on) feed_win_valid && !vpu_win_ready |=> feed_win_valid
       && $stable(
       {feed_win_slot, feed_win_kind, feed_win_tap, feed_win_plast, feed_win_rlast, feed_win_tlast, feed_win_data,
        feed_win_par}
