@@ -6,6 +6,7 @@ module mld_top_saf_force (
   import mld_top_tb_pkg::*;
 
   int active = -1;
+  int checks_off_case = -1;
   logic [15:0] value;
   logic [220:0] record;
 
@@ -142,6 +143,7 @@ module mld_top_saf_force (
         end
         default: $fatal(1, "unknown forced case %0d", active);
       endcase
+      checks_off(active);
       saf_force_applied = 1;
 
       // Hold a flipped state for one edge only, so the unit runs on from the bad state
@@ -156,9 +158,139 @@ module mld_top_saf_force (
     end
   end
 
+  // Turn the checks back on with the reset that ends a case. Wait for a clock edge in reset,
+  // because in the time step where reset falls the forced valids still show their old state.
+  always @(negedge mld_top_tb.rst_n) begin
+    @(posedge clk);
+    if (active < 0) checks_on();
+  end
+
+  // Switch off the WLAST rule of the DMA checker while a W beat that the testbench hides leaves
+  // its burst short. The checker counts beats in step again after the next WLAST, unless the
+  // hidden beat was the last one, and then only after reset.
+  always @(mld_top_tb.top.w_drops) begin
+    if (mld_top_tb.top.w_drops > 0) begin
+      mld_top_tb.dut.u_dma.u_axi_chk.wlast_on = 1'b0;
+      @(posedge clk);
+      if (!mld_top_tb.mem.ctl.w_null_last) begin
+        do @(negedge clk);
+        while (mld_top_tb.m_axi_wvalid !== 1'b1 || mld_top_tb.m_axi_wready !== 1'b1 ||
+               mld_top_tb.m_axi_wlast !== 1'b1);
+        @(negedge clk);
+        mld_top_tb.dut.u_dma.u_axi_chk.wlast_on = 1'b1;
+      end
+    end
+  end
+
+  always @(negedge mld_top_tb.rst_n) begin
+    @(posedge clk);
+    mld_top_tb.dut.u_dma.u_axi_chk.wlast_on = 1'b1;
+  end
+
   // Copy the job states and count the tile ends for the drain tests
   always @(negedge clk) saf_job_state = mld_top_tb.dut.cmd_job_state;
   always @(posedge clk) if (mld_top_tb.dut.vpu_tend_valid === 1'b1) saf_tend_count++;
+
+  // Switch off the bound checks that a forced case breaks on purpose, until the next reset. The
+  // checkers of mld_pea and mld_saf have no switch of their own, so the reset input of the whole
+  // checker is held instead.
+  task automatic checks_off(int index);
+    case (index)
+      // Rows without a weight load, on one bank back to back
+      0: begin
+        mld_top_tb.dut.u_feed.u_feed_chk.bank_parity_on = 1'b0;
+        force mld_top_tb.dut.u_pea.u_pea_chk.rst_n = 1'b0;
+      end
+
+      // An issue whose role and select fields place no column
+      1: mld_top_tb.dut.u_rcv.u_rcv_chk.placement_on = 1'b0;
+
+      // Finished rows with no last-pass row behind them
+      3: mld_top_tb.dut.u_acc.u_acc_sva.row_not_duplicated_on = 1'b0;
+
+      // Verdicts with no tile end behind them
+      5: mld_top_tb.dut.u_chk.u_chk_sva.verdict_has_end_on = 1'b0;
+
+      // Tile ends of idle slots
+      6: mld_top_tb.dut.u_vpu.u_vpu_chk.tend_slot_active_on = 1'b0;
+
+      // A row valid apart from its duplicate, on one accumulator bank back to back
+      9: begin
+        mld_top_tb.dut.u_acc.u_acc_sva.bank_alternate_on = 1'b0;
+        force mld_top_tb.dut.u_pea.u_pea_chk.rst_n = 1'b0;
+      end
+
+      // A second abort while the first is open
+      10: mld_top_tb.dut.u_cmd.u_job.u_job_chk.one_abort_on = 1'b0;
+
+      // A free read ID that still has beats to come, and so more reads open than IDs
+      15: begin
+        mld_top_tb.dut.u_dma.u_id_chk.r_busy_on = 1'b0;
+        mld_top_tb.dut.u_dma.u_axi_chk.reads_open_on = 1'b0;
+      end
+
+      // Weight loads out of order, with whatever select code the idle bus holds
+      22: begin
+        mld_top_tb.dut.u_feed.u_feed_chk.load_in_order_on = 1'b0;
+        force mld_top_tb.dut.u_pea.u_pea_chk.rst_n = 1'b0;
+      end
+
+      // Window beats with no row open, at any rate, on any tap and store entry
+      37: begin
+        mld_top_tb.dut.u_cse.u_win.u_win_chk.one_read_on = 1'b0;
+        mld_top_tb.dut.u_cse.u_win.u_win_chk.read_after_write_on = 1'b0;
+        mld_top_tb.dut.u_cse.u_win.u_win_chk.write_opened_on = 1'b0;
+        mld_top_tb.dut.u_cse.u_win.u_win_chk.fp_rate_on = 1'b0;
+        mld_top_tb.dut.u_cse.u_win.u_win_chk.tap_range_on = 1'b0;
+      end
+
+      // Store expectations past the depth of their queue
+      39: force mld_top_tb.dut.u_saf.u_saf_chk.rst_n = 1'b0;
+
+      // Job error reports without a double-bit error
+      41: mld_top_tb.dut.u_spm.u_chk.route_needs_report_on = 1'b0;
+
+      // Status requests and a retaken store that the store expectation queue cannot hold
+      43, 44: force mld_top_tb.dut.u_saf.u_saf_chk.rst_n = 1'b0;
+
+      // Activation reads that the scratchpad takes while mld_feed sees them refused
+      46: begin
+        mld_top_tb.dut.u_feed.u_share_chk.owner_known_on = 1'b0;
+        mld_top_tb.dut.u_feed.u_feed_chk.act_room_on = 1'b0;
+      end
+      default: return;
+    endcase
+    checks_off_case = index;
+    $display("[tb] %0d: bound checks broken by forced case %0d off until reset", mld_top_tb.top.cycles,
+             index);
+  endtask
+
+  task automatic checks_on();
+    if (checks_off_case >= 0)
+      $display("[tb] %0d: bound checks of forced case %0d on again", mld_top_tb.top.cycles,
+               checks_off_case);
+    checks_off_case = -1;
+    mld_top_tb.dut.u_feed.u_feed_chk.bank_parity_on = 1'b1;
+    mld_top_tb.dut.u_feed.u_feed_chk.load_in_order_on = 1'b1;
+    mld_top_tb.dut.u_rcv.u_rcv_chk.placement_on = 1'b1;
+    mld_top_tb.dut.u_acc.u_acc_sva.row_not_duplicated_on = 1'b1;
+    mld_top_tb.dut.u_acc.u_acc_sva.bank_alternate_on = 1'b1;
+    mld_top_tb.dut.u_chk.u_chk_sva.verdict_has_end_on = 1'b1;
+    mld_top_tb.dut.u_vpu.u_vpu_chk.tend_slot_active_on = 1'b1;
+    mld_top_tb.dut.u_cmd.u_job.u_job_chk.one_abort_on = 1'b1;
+    mld_top_tb.dut.u_dma.u_id_chk.r_busy_on = 1'b1;
+    mld_top_tb.dut.u_dma.u_axi_chk.reads_open_on = 1'b1;
+    mld_top_tb.dut.u_cse.u_win.u_win_chk.one_read_on = 1'b1;
+    mld_top_tb.dut.u_cse.u_win.u_win_chk.read_after_write_on = 1'b1;
+    mld_top_tb.dut.u_cse.u_win.u_win_chk.write_opened_on = 1'b1;
+    mld_top_tb.dut.u_cse.u_win.u_win_chk.fp_rate_on = 1'b1;
+    mld_top_tb.dut.u_cse.u_win.u_win_chk.tap_range_on = 1'b1;
+    mld_top_tb.dut.u_spm.u_chk.route_needs_report_on = 1'b1;
+    mld_top_tb.dut.u_feed.u_share_chk.owner_known_on = 1'b1;
+    mld_top_tb.dut.u_feed.u_feed_chk.act_room_on = 1'b1;
+    release mld_top_tb.dut.u_pea.u_pea_chk.rst_n;
+    release mld_top_tb.dut.u_saf.u_saf_chk.rst_n;
+  endtask
 
   // Release every forced signal
   task automatic release_all();

@@ -503,6 +503,7 @@ module mld_top_tb;
       end else if (mld_top_tb_pkg::win_fault_mode == 2 && mld_top_tb_pkg::win_fault_lane == l &&
                    dut.feed_win_valid === 1'b1 && dut.feed_win_tlast === 1'b1) begin
         value = ~dut.feed_win_data[Index];
+        dut.u_feed.u_win.u_win_chk.stream_hold_on = 1'b0;
         force dut.feed_win_data[Index] = value;
         forced = 1'b1;
         @(posedge clk);
@@ -510,6 +511,15 @@ module mld_top_tb;
         #1;
         release dut.feed_win_data[Index];
         forced = 1'b0;
+
+        // Check the hold again once the beat has its own bit back for one edge
+        fork
+          begin
+            @(posedge clk);
+            #1;
+            dut.u_feed.u_win.u_win_chk.stream_hold_on = 1'b1;
+          end
+        join_none
       end else if (forced) begin
         release dut.feed_win_data[Index];
         forced = 1'b0;
@@ -741,6 +751,15 @@ module mld_top_tb;
       endcase
     endtask
   endclass
+
+  // Hold the assertions off until the first clock edge in reset. Before the reset edge at time 1
+  // the flops keep their random initial values, and the checkers that test them every time step
+  // would see those values.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    $asserton;
+  end
 
   // Run the test named on the command line
   initial begin
