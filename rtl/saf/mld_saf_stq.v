@@ -63,6 +63,11 @@ module mld_saf_stq (
   output st_overflow;
 
   integer e;
+  integer ci;
+  integer oi;
+  integer si;
+  integer di;
+  integer bi;
   integer drop;
 
   // Store expectations in announcement order
@@ -97,10 +102,10 @@ module mld_saf_stq (
   reg [MLD_SAF_STQ-1:0] st_fill;
   wire [15:0] alloc_beats = {{(16 - MLD_DMA_LEN_W) {1'b0}}, wr_alloc_len} + 16'd1;
   always @* begin
-    for (e = 0; e < MLD_SAF_STQ; e = e + 1) begin
-      st_status[e]  = st_id_q[e] == MLD_SAF_STATUS_ID;
-      st_stopped[e] = tag_stop[st_tag_q[e]];
-      st_fill[e]    = st_left_q[e] <= alloc_beats;
+    for (ci = 0; ci < MLD_SAF_STQ; ci = ci + 1) begin
+      st_status[ci]  = st_id_q[ci] == MLD_SAF_STATUS_ID;
+      st_stopped[ci] = tag_stop[st_tag_q[ci]];
+      st_fill[ci]    = st_left_q[ci] <= alloc_beats;
     end
   end
   wire [MLD_SAF_STQ-1:0] st_ready = st_open_q & ~st_stopped;
@@ -113,8 +118,8 @@ module mld_saf_stq (
   always @* begin
     own_hit   = 1'b0;
     own_entry = {MLD_SAF_STQ_W{1'b0}};
-    for (e = MLD_SAF_STQ - 1; e >= 0; e = e - 1) begin
-      own_probe = st_tail_q + e[MLD_SAF_STQ_W-1:0];
+    for (oi = MLD_SAF_STQ - 1; oi >= 0; oi = oi - 1) begin
+      own_probe = st_tail_q + oi[MLD_SAF_STQ_W-1:0];
       if (st_ready[own_probe]) begin
         own_hit   = 1'b1;
         own_entry = own_probe;
@@ -132,8 +137,8 @@ module mld_saf_stq (
   always @* begin
     sts_hit   = 1'b0;
     sts_entry = {MLD_SAF_STQ_W{1'b0}};
-    for (e = MLD_SAF_STQ - 1; e >= 0; e = e - 1) begin
-      sts_probe = st_tail_q + e[MLD_SAF_STQ_W-1:0];
+    for (si = MLD_SAF_STQ - 1; si >= 0; si = si - 1) begin
+      sts_probe = st_tail_q + si[MLD_SAF_STQ_W-1:0];
       if (sts_ready[sts_probe]) begin
         sts_hit   = 1'b1;
         sts_entry = sts_probe;
@@ -164,8 +169,8 @@ module mld_saf_stq (
   always @* begin
     done_hit   = 1'b0;
     done_entry = {MLD_SAF_STQ_W{1'b0}};
-    for (e = MLD_SAF_STQ - 1; e >= 0; e = e - 1) begin
-      done_probe = st_tail_q + e[MLD_SAF_STQ_W-1:0];
+    for (di = MLD_SAF_STQ - 1; di >= 0; di = di - 1) begin
+      done_probe = st_tail_q + di[MLD_SAF_STQ_W-1:0];
       if (st_valid_q[done_probe] && (st_id_q[done_probe] == dma_st_id) && (st_tag_q[done_probe] == dma_st_tag)) begin
         done_hit   = 1'b1;
         done_entry = done_probe;
@@ -189,8 +194,8 @@ module mld_saf_stq (
     if (!rst_n) begin
       bu_owned_q  <= {MLD_SAF_STB{1'b0}};
       bu_status_q <= {MLD_SAF_STB{1'b0}};
-      for (e = 0; e < MLD_SAF_STB; e = e + 1) begin
-        bu_entry_q[e] <= {MLD_SAF_STQ_W{1'b0}};
+      for (bi = 0; bi < MLD_SAF_STB; bi = bi + 1) begin
+        bu_entry_q[bi] <= {MLD_SAF_STQ_W{1'b0}};
       end
       bu_head_q  <= {MLD_SAF_STB_W{1'b0}};
       bu_tail_q  <= {MLD_SAF_STB_W{1'b0}};
