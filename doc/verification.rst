@@ -128,6 +128,20 @@ result, so a corrupted or repeated write fails the test even when a later
 write would repair it. These tests exercise the model's recovery decisions
 through the design.
 
+Every bound checker of the design (``dv/top/mld_top_binds.f``) is compiled
+into each top-level build, reduced and full-size, with and without the
+window stream force, and in the coverage and random sweep builds, so every
+top-level test and random seed runs with the design's own assertions. The
+assertions are held off until the first clock edge in reset, before which
+the flops keep their random initial values. The forced-fault cases break
+some rules on purpose, for example a verdict valid held high without a tile
+end. Each such property has an enable bit in its checker, and
+``mld_top_saf_force`` clears only the bits that its case breaks and sets
+them again at the first clock edge of the reset that ends the case. A
+scoped ``$assertoff`` is not used, because Verilator 5.052 then switches off
+every assertion. The gate-level top-level run leaves the checkers out,
+because they name signals inside the units.
+
 .. list-table::
    :header-rows: 1
 
@@ -1246,13 +1260,7 @@ lane proof walks each snapshot bank as an array of one column
 (``PCOLS = 1``), so the one-hot select, the AND-OR pick of a snapshot and the
 result vector are proved only at that width, and the walk over 35 or 11
 columns is covered by the unit tests and the bound assertions of
-``rtl/chk/mld_chk_bind.sv``. The bound checkers run only in their unit
-testbenches. A top-level build that also binds the checker's assertions
-passed top_smoke_2x2, top_small_tiles, top_repair, top_dump_spacing,
-top_rand_column_paths and random seeds 6300 to 6319, so ``walk_not_cut``
-held there. It is not the build of ``make test``, because top_saf_force
-forces ``chk_vrd_valid`` on purpose to check the mld_saf alarm, and the
-bound assertion ``verdict_has_end`` then stops the simulation first.
+``rtl/chk/mld_chk_bind.sv``, which runs in every top-level test.
 
 The lane proof closes by induction with invariants in
 ``formal/chk_lane_top.sv``, asserted beside the property. The wrapper follows

@@ -191,15 +191,14 @@ module mld_top_saf_force (
   always @(negedge clk) saf_job_state = mld_top_tb.dut.cmd_job_state;
   always @(posedge clk) if (mld_top_tb.dut.vpu_tend_valid === 1'b1) saf_tend_count++;
 
-  // Switch off the bound checks that a forced case breaks on purpose, until the next reset. The
-  // checkers of mld_pea and mld_saf have no switch of their own, so the reset input of the whole
-  // checker is held instead.
+  // Switch off the bound checks that a forced case breaks on purpose, until the next reset
   task automatic checks_off(int index);
     case (index)
       // Rows without a weight load, on one bank back to back
       0: begin
         mld_top_tb.dut.u_feed.u_feed_chk.bank_parity_on = 1'b0;
-        force mld_top_tb.dut.u_pea.u_pea_chk.rst_n = 1'b0;
+        mld_top_tb.dut.u_pea.u_pea_chk.load_trails_reader_on = 1'b0;
+        mld_top_tb.dut.u_pea.u_pea_chk.load_before_reader_on = 1'b0;
       end
 
       // An issue whose role and select fields place no column
@@ -217,7 +216,7 @@ module mld_top_saf_force (
       // A row valid apart from its duplicate, on one accumulator bank back to back
       9: begin
         mld_top_tb.dut.u_acc.u_acc_sva.bank_alternate_on = 1'b0;
-        force mld_top_tb.dut.u_pea.u_pea_chk.rst_n = 1'b0;
+        mld_top_tb.dut.u_pea.u_pea_chk.valid_dup_on = 1'b0;
       end
 
       // A second abort while the first is open
@@ -232,7 +231,10 @@ module mld_top_saf_force (
       // Weight loads out of order, with whatever select code the idle bus holds
       22: begin
         mld_top_tb.dut.u_feed.u_feed_chk.load_in_order_on = 1'b0;
-        force mld_top_tb.dut.u_pea.u_pea_chk.rst_n = 1'b0;
+        mld_top_tb.dut.u_pea.u_pea_chk.wld_k_range_on = 1'b0;
+        mld_top_tb.dut.u_pea.u_pea_chk.sel_legal_on = 1'b0;
+        mld_top_tb.dut.u_pea.u_pea_chk.load_trails_reader_on = 1'b0;
+        mld_top_tb.dut.u_pea.u_pea_chk.load_before_reader_on = 1'b0;
       end
 
       // Window beats with no row open, at any rate, on any tap and store entry
@@ -245,13 +247,13 @@ module mld_top_saf_force (
       end
 
       // Store expectations past the depth of their queue
-      39: force mld_top_tb.dut.u_saf.u_saf_chk.rst_n = 1'b0;
+      39: mld_top_tb.dut.u_saf.u_saf_chk.tail_free_on = 1'b0;
 
       // Job error reports without a double-bit error
       41: mld_top_tb.dut.u_spm.u_chk.route_needs_report_on = 1'b0;
 
       // Status requests and a retaken store that the store expectation queue cannot hold
-      43, 44: force mld_top_tb.dut.u_saf.u_saf_chk.rst_n = 1'b0;
+      43, 44: mld_top_tb.dut.u_saf.u_saf_chk.tail_free_on = 1'b0;
 
       // Activation reads that the scratchpad takes while mld_feed sees them refused
       46: begin
@@ -288,8 +290,12 @@ module mld_top_saf_force (
     mld_top_tb.dut.u_spm.u_chk.route_needs_report_on = 1'b1;
     mld_top_tb.dut.u_feed.u_share_chk.owner_known_on = 1'b1;
     mld_top_tb.dut.u_feed.u_feed_chk.act_room_on = 1'b1;
-    release mld_top_tb.dut.u_pea.u_pea_chk.rst_n;
-    release mld_top_tb.dut.u_saf.u_saf_chk.rst_n;
+    mld_top_tb.dut.u_pea.u_pea_chk.valid_dup_on = 1'b1;
+    mld_top_tb.dut.u_pea.u_pea_chk.wld_k_range_on = 1'b1;
+    mld_top_tb.dut.u_pea.u_pea_chk.sel_legal_on = 1'b1;
+    mld_top_tb.dut.u_pea.u_pea_chk.load_trails_reader_on = 1'b1;
+    mld_top_tb.dut.u_pea.u_pea_chk.load_before_reader_on = 1'b1;
+    mld_top_tb.dut.u_saf.u_saf_chk.tail_free_on = 1'b1;
   endtask
 
   // Release every forced signal

@@ -41,9 +41,16 @@ module mld_pea_chk #(
     else $error("mld_pea needs DCOLS >= 3, got %0d", DCOLS);
   end
 
+  // Switches for the forced-fault tests, which break these rules on purpose
+  bit valid_dup_on = 1'b1;
+  bit wld_k_range_on = 1'b1;
+  bit sel_legal_on = 1'b1;
+  bit load_trails_reader_on = 1'b1;
+  bit load_before_reader_on = 1'b1;
+
   // Duplicate row valid
   a_valid_dup :
-  assert property (@(posedge clk) disable iff (!rst_n) pea_res_valid == pea_res_valid_dup);
+  assert property (@(posedge clk) disable iff (!rst_n || !valid_dup_on) pea_res_valid == pea_res_valid_dup);
 
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -51,7 +58,8 @@ module mld_pea_chk #(
   ));
 
   a_wld_k_range :
-  assert property (@(posedge clk) disable iff (!rst_n) feed_wld_valid |-> 32'(feed_wld_k) < ROWS);
+  assert property (@(posedge clk) disable iff (!rst_n || !wld_k_range_on)
+      feed_wld_valid |-> 32'(feed_wld_k) < ROWS);
 
   // Select codes
   genvar c;
@@ -60,7 +68,7 @@ module mld_pea_chk #(
     for (c = 0; c < PCOLS; c = c + 1) begin : g_sel
       if (c != DCOLS - 1 && c != DCOLS) begin : g_no_p1
         a_sel_legal :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (!rst_n || !sel_legal_on)
             feed_wld_valid |-> feed_wld_sel[c*MLD_SEL_W+:MLD_SEL_W] != MLD_SEL_P1);
       end
     end
@@ -180,14 +188,14 @@ module mld_pea_chk #(
         end
 
         a_load_trails_reader :
-        assert property (@(posedge clk) disable iff (!rst_n) !overtaken)
+        assert property (@(posedge clk) disable iff (!rst_n || !load_trails_reader_on) !overtaken)
         else
           $error(
               "column %0d row %0d: weight load overtook a row reading buffer %0d", c, j, read_buf
           );
 
         a_load_before_reader :
-        assert property (@(posedge clk) disable iff (!rst_n) !stale)
+        assert property (@(posedge clk) disable iff (!rst_n || !load_before_reader_on) !stale)
         else
           $error(
               "column %0d row %0d: row read buffer %0d before its weights arrived", c, j, read_buf

@@ -73,7 +73,9 @@ module mld_saf_chk (
   else $error("abort did not start the drain counter");
 
   // Store expectations never exceed the queue
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_st_exp_valid |-> !st_tail_busy)
+  // The forced-fault tests switch this rule off while they hold an announcement valid on purpose.
+  bit tail_free_on = 1'b1;
+  assert property (@(posedge clk) disable iff (!rst_n || !tail_free_on) cmd_st_exp_valid |-> !st_tail_busy)
   else $error("store expectation queue overflow");
 
   // Only a live entry takes bursts, and never once its tag has stopped
