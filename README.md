@@ -85,9 +85,9 @@ beside it. Targets are the customer's figures.
 | Stuck-at faults detected, one narrow PE, INT8 | at least 99% of dangerous faults | 100% (10,557 of 10,557), on commit `a2a4d34` | `make faults` |
 | Stuck-at faults detected, one narrow PE, BF16 | at least 97% of dangerous faults | 99.85% with below-threshold faults counted as safe, as the reference documents count them; 62.85% of all dangerous faults, on commit `a2a4d34` | `make faults` |
 | False alarms in fault-free FP tiles (reference model) | fewer than 1 in 100,000 | 0 in 100,000 (0 data exceptions), on commit `a2a4d34` | `make falsealarm` |
-| Random regression, fresh seeds at the reduced size, 40 jobs each | every seed passes | 80 of 80 (seeds 6900 to 6979) on commit `1e1f4bf`, whose RTL the landing design keeps, in 1,667 s at three seeds at a time, and 100 of 100 (seeds 6800 to 6899) on `0e1483e`, with the same RTL. Seeds 6600 to 6799 passed 200 of 200 on `0eebdea76745`, before the depthwise check was rebuilt. Earlier designs in doc/verification.rst | `make test-random-sweep FIRST=6900 LAST=6979 N=40 PAR=3` |
-| Random regression, the 30 seeds that were run first, 40 jobs each | every seed passes | 30 of 30 (seeds 1000 to 1029) on commit `98c4bee`, whose RTL the landing design keeps, in 310 s at seven seeds at a time | `make test-random-sweep FIRST=1000 LAST=1029 N=40` |
-| Random regression, fresh seeds at the full size, 20 jobs each | every seed passes | 3 of 3 (seeds 1775 to 1777) on commit `1e1f4bf` and 5 of 5 (seeds 1770 to 1774) on `0e1483e`, both with the RTL of the landing design. Seeds 1760 to 1769 passed 10 of 10 on `0eebdea76745`, before the depthwise check was rebuilt. Earlier designs in doc/verification.rst | `make test-random-sweep FIRST=1775 LAST=1777 N=20 SIZE=full PAR=2` |
+| Random regression, fresh seeds at the reduced size, 40 jobs each | every seed passes | 80 of 80 (seeds 6900 to 6979) on commit `1e1f4bf`, before the store beat queue of mld_saf and the pixel-run count of the planner were mended, in 1,667 s at three seeds at a time, and 100 of 100 (seeds 6800 to 6899) on `0e1483e`, with the same RTL. Seeds 6600 to 6799 passed 200 of 200 on `0eebdea76745`, before the depthwise check was rebuilt. Earlier designs in doc/verification.rst | `make test-random-sweep FIRST=6900 LAST=6979 N=40 PAR=3` |
+| Random regression, the 30 seeds that were run first, 40 jobs each | every seed passes | 30 of 30 (seeds 1000 to 1029) on commit `98c4bee`, before the store beat queue of mld_saf and the pixel-run count of the planner were mended, in 310 s at seven seeds at a time | `make test-random-sweep FIRST=1000 LAST=1029 N=40` |
+| Random regression, fresh seeds at the full size, 20 jobs each | every seed passes | 3 of 3 (seeds 1775 to 1777) on commit `1e1f4bf` and 5 of 5 (seeds 1770 to 1774) on `0e1483e`, both before the store beat queue of mld_saf and the pixel-run count of the planner were mended. Seeds 1760 to 1769 passed 10 of 10 on `0eebdea76745`, before the depthwise check was rebuilt. Earlier designs in doc/verification.rst | `make test-random-sweep FIRST=1775 LAST=1777 N=20 SIZE=full PAR=2` |
 | False alarms in fault-free FP tiles through the reduced design | fewer than 1 in 100,000 | 0 in 100,926 tiles (no retry, transient or repair, every job as the model), on commit `4e9e77a94f0d`, before later changes to the GEMM path (known issues) | `make falsealarm-rtl` |
 | One patched faulty column: bit-exact, committed, later tiles without retry | as stated | passes at both sizes | `make test-top_repair`, `make test-top_repair_full` |
 | Cost of a stuck column to the job at full size | at most one tile time plus 100 cycles per tile run again | 652 and 615 extra cycles against 781 for a fault from a middle or the last tile; 1,052 against 1,660 when the fault starts in the first tile and tiles 0 and 1 run again (commit `4e9e77a94f0d`, with the verdict 48 cycles after a tile's last row, and the same figures on `8dd71ae` in `make test-full`) | `make test-top_repair_cost_full` |
@@ -98,10 +98,10 @@ beside it. Targets are the customer's figures.
 | Scratchpad feed rate with DMA and post-processor traffic | 1 row per cycle | 0.996 rows per cycle per feed port, on commit `a2a4d34` | `make test-spm_unit` |
 | Narrow PE, slow corner, 2.5 ns, before placement | no negative slack | +465.0 ps, on commit `a2a4d34` | `make syn-units` |
 | Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +430.1 ps, on commit `a2a4d34` | `make syn-units` |
-| Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 27 of 27 blocks synthesized, every timed block with positive slack. The 16 blocks of mld_cse, mld_chk, mld_vpu and mld_feed are on commit `0e1483e` with the rebuilt depthwise check, with worst slacks of +27.2 ps in the identity walk mld_vpu_wwalk (from an input at its 500 ps budget, +171.5 ps when mld_vpu is timed whole), +110.5 ps in the checker shell, +361.8 ps in the mld_vpu shell, +458.3 ps in the window check lane, +656.1 ps in the window sums and +702.8 ps in the mld_cse shell. The other 11 are on `80c3c83a32f3`, whose RTL of those blocks is unchanged, with +37.5 ps in mld_cmd and +40.1 and +41.2 ps in the wide array columns as the worst. mld_vpu_lanes, the input selects of the post-processor lanes, has no register and no path between its ports, so it is timed only within `make synth-time-vpu` | `make synth-<block>` |
+| Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 27 of 27 blocks synthesized, every timed block with positive slack. The 16 blocks of mld_cse, mld_chk, mld_vpu and mld_feed are on commit `0e1483e` with the rebuilt depthwise check, with worst slacks of +27.2 ps in the identity walk mld_vpu_wwalk (from an input at its 500 ps budget, +171.5 ps when mld_vpu is timed whole), +110.5 ps in the checker shell, +361.8 ps in the mld_vpu shell, +458.3 ps in the window check lane, +656.1 ps in the window sums and +702.8 ps in the mld_cse shell. mld_cmd gives +83.7 ps (60,732 cells) on `189fe04`, with the pixel-run count of the planner mended, and mld_saf +321.4 ps (20,656 cells, 2,883.6 um2) on `b628617` with the store beat queue rebuilt (a later commit renames only its loop indices). The other 9 are on `80c3c83a32f3`, whose RTL of those blocks is unchanged, with +40.1 and +41.2 ps in the wide array columns as the worst. mld_vpu_lanes, the input selects of the post-processor lanes, has no register and no path between its ports, so it is timed only within `make synth-time-vpu` | `make synth-<block>` |
 | Units timed whole from their block netlists, slow corner, before placement | no negative slack | mld_vpu +171.5 ps, mld_chk +110.5 ps, mld_cse +175.1 ps, on `0e1483e`; mld_pea not joined (known issues) | `make synth-time-vpu`, `make synth-time-chk`, `make synth-time-cse` |
-| Line and branch coverage of every unit, and the functional bins | at least 90% each, every bin hit | lines 95.7% to 100%, branches 93.3% to 100%, 239 of 239 bins, on commit `4652d9c`, whose RTL the design as it lands keeps (70 minutes, 137 tests) | `make coverage` |
-| Reduced top level on the unit netlists, one top-level test | passes | top_smoke_2x2 (seed 11) passes with all eleven units as their netlists (1,352,782 cells, 196,855 flops) started from random flop values, on commit `4649723`, whose RTL the design as it lands keeps; Verilator build 992 s with a peak of 10.8 GB on a machine with nothing else running, simulation 17 s | `GLS_MEM_MB=18000 JOBS=8 make gls-top` |
+| Line and branch coverage of every unit, and the functional bins | at least 90% each, every bin hit | lines 95.7% to 100%, branches 93.3% to 100%, 239 of 239 bins, on commit `4652d9c`, before the store beat queue of mld_saf and the pixel-run count of the planner were mended and before every checker was bound at the top level (70 minutes, 137 tests) | `make coverage` |
+| Reduced top level on the unit netlists, one top-level test | passes | top_smoke_2x2 (seed 11) passes with all eleven units as their netlists (1,352,782 cells, 196,855 flops) started from random flop values, on commit `4649723`, before the store beat queue of mld_saf and the pixel-run count of the planner were mended; Verilator build 992 s with a peak of 10.8 GB on a machine with nothing else running, simulation 17 s | `GLS_MEM_MB=18000 JOBS=8 make gls-top` |
 | Layout of the units at both corners (doc/implementation.rst) | routed, no DRC, no negative slack | with the block settings (up to M5, power pins on M5): mld_spm_bank, mld_dma_r, mld_dma_stage, mld_cse_cstage, mld_cse_wcol, mld_cse_alane, mld_cmd_val, mld_chk_lane, mld_vpu_wmac and the rebuilt mld_vpu_wchk pass. Routed earlier up to M7: mld_pe_narrow, mld_pe_wide, mld_rcv, mld_pea_col, mld_vpu_lane and mld_saf before its shadows pass. mld_saf with its shadows, mld_dma_xchk, mld_cse_win and mld_feed_win miss after two attempts, and no shell is laid out (table below) | `make pnr-<unit>` |
 
 The layout runs at the reduced size (8 rows by 11 columns, 64 KiB). A unit
@@ -209,20 +209,20 @@ Features not built or simplified:
 - The weight magnitude sum condition of the non-finite rule (doc/numerics.rst, Exceptions) was added to the model together with the checker change. Only `make test-chk_unit` and `make test-chk_full` have a case for it, against the testbench's own reference, so no test compares the model's form of that condition with the design.
 - mld_pea cannot be timed as a whole from its block netlists like mld_vpu, mld_chk and mld_cse (`make synth-time-<unit>`), because its narrow and wide columns are blocks of one module that the netlists cannot tell apart, so the paths from its shell into the columns are timed only against the port budgets.
 - The checking logic takes 0.55 times the area of the 32 data columns it checks (252,075 against 459,189 um2, `make synth-area`), so against a second copy of the data columns it saves about 45% of their area before that copy's compare logic. mld_cse, mld_chk and the checksum, magnitude and spare columns take 83% of it, and no cut of them has been tried.
-- The checker's two snapshot banks are enough only if every other checked tile end is at least ROWS+5 cycles from the one before it (37 at the full size, 13 at the reduced size), which follows from the pass rules of doc/pea.rst but is not proven. The bound assertion `walk_not_cut` checks it in `test-chk_unit` and `test-chk_full`, and it held in a top-level build with the checker's assertions bound, on five top-level tests and random seeds 6300 to 6319 (doc/verification.rst). `make test` does not bind them at the top level, because top_saf_force forces `chk_vrd_valid` on purpose and trips `verdict_has_end`.
+- The checker's two snapshot banks are enough only if every other checked tile end is at least ROWS+5 cycles from the one before it (37 at the full size, 13 at the reduced size), which follows from the pass rules of doc/pea.rst but is not proven. The bound assertion `walk_not_cut` checks it in `test-chk_unit`, `test-chk_full` and, with every other bound checker (`dv/top/mld_top_binds.f`), in every top-level test and random seed.
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port, so loads and stores that run together share one beat per cycle (doc/dma.rst).
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
 - `make pnr` fails, because not every unit passes. With the block settings (routed up to M5, power pins on M5), mld_spm_bank, mld_dma_r, mld_dma_stage and mld_cse_cstage pass on commit `80c3c83`, and mld_cse_wcol, mld_cse_alane, mld_cmd_val, mld_chk_lane, mld_vpu_wmac and mld_vpu_wchk on `1e1f4bf`. Routed up to M7, mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_rcv, mld_pea_col and mld_vpu_lane pass; of these only mld_vpu_lane is a block of a shell, and it has not been routed with the block settings. The block power grid joins the M4 power pins of the fakeram macros to its M5 stripes (`syn/pnr/block_pdn.tcl`). The template repairs hold with 20 ps to spare. Misses after two attempts, each with its best figure: mld_dma_xchk (1,813 violations in its second detailed-route pass), spm_shell (placement finished), mld_cse_win (the first attempt killed by the kernel for lack of memory at 1,658 violations, the second stopped for time at 2,845 violations in its second detailed-route pass) and mld_feed_win (4 global-route overflows at 30% utilization). A block routed only up to M5 has just M5 over its macros, which block M1 to M4, and global routing overflowed there in mld_feed_win and mld_feed_row. mld_cmd_plan (2,927 violations) and mld_feed_row (92 overflows) have had one attempt, and mld_feed_wld and mld_acc none. No shell has been laid out: dma_shell, cse_shell and feed_shell cannot run while a block of theirs misses, cmd_shell waits for mld_cmd_plan, and the shells of mld_chk (137,349 cells of their own at the reduced size) and mld_vpu (166,266) are more than twice what the machine routes. A shell is synthesized against black boxes of its blocks and handed to the flow as a netlist (`MLD_LAST_STAGE=netlist make pnr-<shell>`). Note that a layout resumed after `syn/pnr/config.mk` has a newer time stamp than its results runs every stage again, because the flow takes the configuration as a prerequisite.
-- `make coverage` ran to its end on commit `4652d9c`, whose RTL the design as it lands keeps, and meets its target. The depthwise review tests added after that commit were not part of the run.
-- fault_smoke simulates a Yosys netlist of one PE in kyupy, and the model and gate-level tests simulate no RTL, so `make coverage` gets no line or branch data from them. The full-size top-level testbench is built without line coverage in `make coverage`, because with it the model is about 300 MB of C++, so top_perf_256 gives functional data only. The two hazard runs of pea_unit end at a failed assertion, where Verilator writes no coverage data, so pea_unit gives the data of its legal run only.
+- `make coverage` ran to its end on commit `4652d9c` and met its target. It has not run since, so it predates the mended store beat queue and pixel-run count, the checkers bound in the top-level builds and the tests added with them (top_stq_halt_*, top_row64k_*_full, top_tight_windows). The depthwise review tests added after that commit were not part of the run.
+- fault_smoke simulates a Yosys netlist of one PE in kyupy, and the model and gate-level tests simulate no RTL, so `make coverage` gets no line or branch data from them. The full-size top-level testbench is built without line coverage in `make coverage`, because with it the model is about 300 MB of C++, so top_perf_256 gives functional data only. The hazard runs of pea_unit end at a failed assertion, where Verilator writes no coverage data, so pea_unit gives the data of its two legal runs only.
 - top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
 - Gate-level runs (`make gls-<unit>`, `make gls-top`): the Verilator builds now read each cell as its liberty logic, and the dma and cmd unit testbenches pass on their current netlists (`0d50f8a`), with dma passing its reset check in the same run and cmd in a separate run after the kernel stopped its first two checks for lack of memory. The chk unit testbench passes on its netlist too (213,752 cells, Verilator build 1,231 s and 1,590 MB at `nice -n 10`), and its reset check passed in a separate run. common_secded, common_fifo, rcv, saf, acc and spm passed on earlier commits against cell models and were not run again, except the regression runs of common_secded and common_fifo, which pass on `6973a22`. On `1e1f4bf`, `make gls-feed` passes all ten case sets of feed_unit on the mld_feed and mld_cse netlists (249,175 cells, 37,361 flops, Verilator build 206 s and 1,868 MB) with both reset checks, `make gls-cse_fadd` passes in Verilator, in Icarus and out of reset, and `make gls-pea_pe` passes on both PE netlists. mld_cse has no testbench of its own and runs only inside gls-feed and gls-cse_fadd. The window stream testbench (feed_win) has no gate-level run, because it reads signals inside mld_feed and mld_cse and forces one inside mld_feed. `make gls-pea` passes the legal program of pea_unit on the shell and its eleven columns (322,394 cells instanced), but its two hazard programs are left out with the bound checker they test, and its reset check watches no control output, because the columns have none and the shell is left out with its column black boxes. Its first run failed 209 of 4,180 result words, because Yosys had cut the candidate pin of the wide columns to the narrow width in the shell. That was a fault of the netlist flow, which now keeps the widths and stops on a resized port, and a top-level mld_pea netlist built before `6973a22` has it too. `make gls-vpu` synthesizes mld_vpu and the shadow beside it (424,473 cells, 59,553 flops, 1,867 s) and passes the reset check, but its testbench is not built, because it reads signals inside mld_vpu and forces its check result and window MAC inputs for the fault cases, so the run fails. `make gls-top` passes top_smoke_2x2 (seed 11) on the reduced top level with all eleven units as their netlists (Measured results). It makes no reset check from X, which the unit runs make, and the mld_pea shell has none in any run. `make gls` fails on every run without a result or without its reset check. The bound RTL checkers of spm and dma (`mld_spm_chk`, `mld_dma_chk.sv`) and the forced faults of `mld_top_saf_force.sv` and `mld_top_cases_force.sv` name signals inside the RTL and are left out of the netlist runs. The PDK Verilog cell models let a value pass two flops on one clock edge in Verilator 5.052, so the Verilator runs use the liberty functions instead.
 - The FIFO unit testbench compares `count`, `out_valid` and `in_ready` with `!=`, so an X on them passes in the RTL run; the gate-level run in Icarus adds its own X check on those outputs, which Verilator, having two states, cannot make.
 - `make eqy-vpu_split`, the equivalence check of the split mld_vpu against its single-file shell, has not finished: 9,608 of 9,795 partitions are proven, every one that holds moved logic among them, and 187 inside the unchanged mld_vpu_wr (`rot_data`, `rot_valid`, `narrow_bytes`, `narrow_lanes`) stayed undecided after about 4 minutes each. The check flattens every unchanged submodule as well, so it runs for more than an hour at two jobs. The mld_vpu shell is now 879 lines of declarations and the wiring of 16 instances, and the check was last run before the identity walk was added, so it must be run again.
 - `proof-dma_release` is a bounded run of 24 cycles on mld_dma (abc bmc3), not a proof. The 24 cycles hold two store bursts of one beat each (the second ends in step 19), not two bursts of 16 beats. `proof-dma_ids` (no write ID is reused before its response) and `proof-dma_slots` (no store slot retires while a burst of it is staged or waits for its B response) are proved by k-induction, but the step from a W beat to a pending write ID is not. The checker's open store count does not count the transfers that a stopped tag ends without a completion, so its overflow assertion holds only for bounded runs.
 - top_rand_staging_lag_pool, the directed case of the W channel fault that random seeds 6416 and 6437 found, reproduces that fault only with its registered simulation seed (1). With seeds 2 and 3, and in a replay of jobs 13 to 15 of seed 6416, the beats left the staging banks in time on the old RTL, so the case depends on memory timing and can stop covering the fault when that timing changes.
-- The top-level testbench does not bind the DMA checker, so the staging bank rules of doc/dma.rst are asserted only in `test-dma_unit`, and no proof covers them. The staging banks use 16 of the 64 words of each fakeram7_64x28, and the output register that `mld_ram_sp` keeps behind each macro adds 580 flops to mld_dma.
+- No proof covers the staging bank rules of doc/dma.rst. The DMA checker asserts them in `test-dma_unit` and in every top-level test. The staging banks use 16 of the 64 words of each fakeram7_64x28, and the output register that `mld_ram_sp` keeps behind each macro adds 580 flops to mld_dma.
 - `proof-chk_lane` is proved by k-induction for INT tiles of one to 256 data rows on mld_chk_lane alone, and `proof-chk_row` is proved at DCOLS 3 only. The role map, weight sum selection and lane gathering of mld_chk, and every FP check, are in no proof.
 - `proof-checksum` covers mld_pea only (ROWS 1, DCOLS 3). `proof-cse_rows` proves only the INT8 digit, magnitude and ones rows of mld_cse (ROWS 2, DCOLS 4), with the weight and window paths idle. The FP check rows and weight sums of mld_cse, and the checksum rows of mld_feed, are in no proof.
 - `make falsealarm-rtl` (0 in 100,926 tiles) was run on commit `4e9e77a94f0d`, and the GEMM path of the RTL has changed since (the read data queues of mld_feed, the registered tap index of mld_cse, the dump column words of mld_chk). It has not been run again.
@@ -232,3 +232,8 @@ Features not built or simplified:
 - doc/ gives no bound on the cost of check rows for a depthwise output row (doc/feed.rst gives only the measured wait for the window sums), so `top_dw_cost` prints its figures and asserts only the results, and a slower row check cannot fail it (doc/verification.rst, Depthwise row-end checks).
 - The mode 2 window stream force of mld_top_tb releases its bit one step after the clock edge that takes the flipped beat, and in Verilator 5.052 a flop written on an edge while one of its bits is forced keeps that bit's older value after the release. A beat loaded on that edge therefore keeps the flipped beat's original bit 20, so `top_residual_fault` can see a second corrupted transfer. `top_dw_walk_lane_flip` and `top_dw_walk_short_pair` use a job's last beat only, where no beat follows.
 - That holding bits 20 and 21 of a lane at one passes the window stream parity in `top_dw_walk_lane_pair`, `top_dw_walk_short_pair` and `top_dw_walk_dexc_stuck` follows from the operand formats of doc/units.rst. The testbench cannot see which check failed the tile, so the tests show only that the tile fails with the right lane.
+- The store beat count of mld_saf (doc/saf.rst, Store beat count) gives each write burst to the oldest open store when mld_dma issues it, and reads the issue, the burst length and the stopped tags from the shadow taps of mld_dma, so a change of the field order of those taps must be followed in `mld_saf.v`. A store that mld_dma refuses (ALIGN or XF_WINDOW) stays open until mld_cmd aborts its tag, and a burst of the other tag issued in between would be given to it. A status write must reach the port after its announcement, and no test makes it come earlier.
+- top_stq_halt_rd passes on the RTL from before the store beat queue was rebuilt as well: in its rounds no beat of the other tag reached the port while the halted job's stores were still open, so only top_stq_halt_wr_first, top_stq_halt_wr_later and top_stq_halt_wdog reproduce that fault. None of the four has a fatal stop.
+- The window check of the cmd unit testbench compares only the first run of a transfer with the window limit, and its ring has no input row of 64 KiB or more, so the wrong pixel-run count of such rows passed `test-cmd_unit`. The full-size top_row64k tests catch it, and top_tight_windows closes the window of every kind of job around its regions, because a window over the whole memory let the wrong count pass with 1,024 read bursts in place of 129.
+- The array checker (`rtl/pea/mld_pea_chk.sv`) numbers the passes from the row kind in each row's tag and takes the buffer of a row from lane 0 of column 0, so a check row marked as data, or a row whose lanes disagree on the buffer, is not reported by it.
+- In top_saf_force, top_saf_bus, top_stcount and the random seeds with a hidden W beat, the bound rules that a forced case breaks on purpose are switched off from the case until the reset that ends it (the WLAST rule of the DMA checker until the next WLAST), each listed with its case in `dv/top/mld_top_saf_force.sv`. They run in every other test and case.
