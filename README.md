@@ -236,4 +236,4 @@ Features not built or simplified:
 - top_stq_halt_rd passes on the RTL from before the store beat queue was rebuilt as well: in its rounds no beat of the other tag reached the port while the halted job's stores were still open, so only top_stq_halt_wr_first, top_stq_halt_wr_later and top_stq_halt_wdog reproduce that fault. None of the four has a fatal stop.
 - The window check of the cmd unit testbench compares only the first run of a transfer with the window limit, and its ring has no input row of 64 KiB or more, so the wrong pixel-run count of such rows passed `test-cmd_unit`. The full-size top_row64k tests catch it, and top_tight_windows closes the window of every kind of job around its regions, because a window over the whole memory let the wrong count pass with 1,024 read bursts in place of 129.
 - The array checker (`rtl/pea/mld_pea_chk.sv`) numbers the passes from the row kind in each row's tag and takes the buffer of a row from lane 0 of column 0, so a check row marked as data, or a row whose lanes disagree on the buffer, is not reported by it.
-- In top_saf_force, top_saf_bus, top_stcount and the random seeds with a hidden W beat, the bound rules that a forced case breaks on purpose are switched off from the case until the reset that ends it (the WLAST rule of the DMA checker until the next WLAST), each listed with its case in `dv/top/mld_top_saf_force.sv`. They run in every other test and case.
+- In the tests that force a fault through `dv/top/mld_top_saf_force.sv` (top_saf_force and others), the bound rules that a forced case breaks on purpose are switched off from the case until the reset that ends it, and when a W beat is hidden from the port (top_stcount and some random seeds) the WLAST rule of the DMA checker is off until the next WLAST. Each rule is listed with its case in that file, and runs in every other test and case.
