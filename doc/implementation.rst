@@ -2493,7 +2493,21 @@ mld_dma_stage is that of a run resumed after its detailed route.
      - 0
      - 0
      - 796
+   * - mld_cmd_plan (ROWS=8, DCOLS=8, SPM_KIB=64)
+     - 39,198
+     - 4,833.3
+     - ``189fe04dd018``
+     - 68.6
+     - 1,078.7
+     - 41.1
+     - 8.6
+     - 0
+     - 0
+     - 7,944
+
 The commit of mld_vpu_wmac is ``df76d13``, whose RTL is that of ``1e1f4bf``.
+mld_cmd_plan ran with ``MLD_CORES=4``. Its first detailed-route pass left
+9,838 violations, the second 1,256 and the third 831.
 
 Global routing of the mld_feed blocks overflowed beside their queue macros.
 A block routed only up to M5 keeps just M5 over a fakeregfile macro, which
@@ -2556,7 +2570,7 @@ routing, and the count is the last one that the router printed.
      - ``0d50f8ace339``
      - second pass, 80%
      - 2,927 (9,879 after the first pass)
-     - stopped for time, at 10.8 GB
+     - stopped for time, at 10.8 GB, and passed on its second attempt (above)
    * - mld_rcv
      - 1
      - not recorded
@@ -3020,8 +3034,8 @@ The causes of size differ by unit.
   size) are the largest. The weight loader comes to 41,666 cells by module.
 
 The blocks of mld_dma, mld_cmd and mld_feed are not repeated, and each is
-laid out once. mld_dma_r, mld_dma_stage and mld_cmd_val pass, mld_dma_xchk
-missed after two attempts, mld_cmd_plan has had one attempt, and no block
+laid out once. mld_dma_r, mld_dma_stage, mld_cmd_val and mld_cmd_plan pass,
+mld_dma_xchk missed after two attempts, and no block
 of mld_feed had been laid out before this table was written. No shell has
 been laid out.
 mld_acc is laid out whole with ``make pnr-acc`` and has not been run.
@@ -3742,6 +3756,6 @@ The following was not run or did not finish:
 * Whole-design synthesis in one run was not attempted. The blocks add up to
   about 7.1 million cells, which would not fit in the memory of the shared
   machine.
-* No shell has been routed, and mld_saf with its shadows, mld_dma_xchk and
-  mld_cmd_plan did not finish (Unit layout). On the shared machine a
+* No shell has been routed, and mld_saf with its shadows and mld_dma_xchk
+  did not finish (Unit layout). On the shared machine a
   5,000-cell unit takes 25 to 90 minutes.
