@@ -113,7 +113,7 @@ been synthesized at the reduced size.
 
 | Unit | Cells | Laid out | Result |
 | --- | --- | --- | --- |
-| mld_saf | 19,866 | whole | passed before its shadows were added; with them, the first attempt stopped for time at 4,451 violations after the first detailed-route pass and the second at 2,287 violations at 60% of that pass |
+| mld_saf | 19,866 | whole | passed before its shadows were added; with them, the first attempt stopped for time at 4,451 violations after the first detailed-route pass and the second at 2,287 violations at 60% of that pass, its best figure; with the rebuilt store beat queue (one more input, `m_axi_wlast`) it has not been laid out, because a run to global routing was stopped in placement to keep the machine free for the regression |
 | mld_rcv | 12,361 | whole | passes on the third run (17,305 cells after layout, commit `cb28d5302afa`), with the 20 ps hold margin; the second attempt had failed hold at the fast corner by 6.1 ps |
 | mld_pea | 11 columns of about 26,000 | by column (mld_pea_col, ROWS=8) and by PE | mld_pe_narrow and mld_pe_wide pass; mld_pea_col passes on its second attempt (31,207 cells after layout, commit `0d50f8ace339`); the shell was not run |
 | mld_chk | 204,406 (reduced netlist synthesized for `make gls-top` on `1e1f4bf`; 476,232 before the tile-end work was shared) | by leaves (11 mld_chk_lane) and the shell (chk_shell) | mld_chk_lane passes again with the block settings (9,938 cells after layout, commit `1e1f4bf`); the shell netlist holds 137,349 cells of its own, more than twice what the machine routes, so the shell is not laid out |
@@ -207,7 +207,8 @@ Features not built or simplified:
 - The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile).
 - The magnitude weight check row keeps the errors of one stuck weight bit from cancelling over the passes of a tile, but two faulty weights in one column whose errors have opposite signs can still cancel on both weight check rows, across passes as within one.
 - The weight magnitude sum condition of the non-finite rule (doc/numerics.rst, Exceptions) was added to the model together with the checker change. Only `make test-chk_unit` and `make test-chk_full` have a case for it, against the testbench's own reference, so no test compares the model's form of that condition with the design.
-- mld_pea cannot be timed as a whole from its block netlists like mld_vpu, mld_chk and mld_cse (`make synth-time-<unit>`), because its narrow and wide columns are blocks of one module that the netlists cannot tell apart, so the paths from its shell into the columns are timed only against the port budgets.
+- The port budgets of `syn/pnr/constraint.sdc` (500 ps in and out of every unit) do not add up across a unit boundary, so the paths between units are timed only by `make synth-time-top`, which times mld_top whole from its eleven reduced unit netlists at the slow corner before placement (doc/implementation.rst, Joined top-level timing). That target has not finished a run: the reduced synthesis of mld_vpu did not end within the session on the loaded machine. The same script, run on the other ten units with mld_vpu as a black box on the RTL of `189fe04`, found no negative slack: +307.5 ps worst between units (mld_cmd planner issue into the mld_saf issue shadow), +172.1 ps worst overall (inside mld_acc), the scratchpad grant loops of mld_feed and mld_dma +522.5 to +913.4 ps, hold +20.3 ps with an ideal clock, and reset recovery +2,284.4 ps and removal +25.3 ps over 22,475 reset pins with the reset treated as an ideal net from the synchronizer. Paths into and out of mld_vpu, its scratchpad clients among them, are not timed, and the run is at the reduced size, so logic that grows with ROWS and DCOLS is timed at a quarter of its width.
+- mld_pea cannot be timed as a whole from its full-size block netlists like mld_vpu, mld_chk and mld_cse (`make synth-time-<unit>`), because its narrow and wide columns are blocks of one module that the netlists cannot tell apart. At the reduced size `make synth-time-top` binds each column instance to the netlist of its parameter set.
 - The checking logic takes 0.55 times the area of the 32 data columns it checks (252,075 against 459,189 um2, `make synth-area`), so against a second copy of the data columns it saves about 45% of their area before that copy's compare logic. mld_cse, mld_chk and the checksum, magnitude and spare columns take 83% of it, and no cut of them has been tried.
 - The checker's two snapshot banks are enough only if every other checked tile end is at least ROWS+5 cycles from the one before it (37 at the full size, 13 at the reduced size), which follows from the pass rules of doc/pea.rst but is not proven. The bound assertion `walk_not_cut` checks it in `test-chk_unit`, `test-chk_full` and, with every other bound checker (`dv/top/mld_top_binds.f`), in every top-level test and random seed.
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
