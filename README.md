@@ -59,6 +59,7 @@ Test command: `make lint test elab mutants proofs`
 | `make synth` | full-size synthesis and slow-corner timing, block by block (doc/implementation.rst) |
 | `make synth-area` | the area table of the checking logic from the block results of `make synth` |
 | `make synth-time-<unit>` | mld_vpu, mld_chk or mld_cse timed as a whole from the netlists of its blocks |
+| `make synth-time-top` | mld_top timed whole at the slow corner from its eleven reduced unit netlists, so that the paths between units and the reset tree are timed, failing on negative slack (doc/implementation.rst) |
 | `make falsealarm` | 100,000 fault-free FP tiles on the reference model |
 | `make falsealarm-rtl` | at least 100,000 fault-free FP tiles through the reduced design, in parallel chunks |
 | `make test-random-sweep FIRST=a LAST=b N=40` | a range of random seeds from one build, in parallel, with a pass or fail line per seed and a total |
