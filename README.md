@@ -86,7 +86,7 @@ beside it. Targets are the customer's figures.
 | Stuck-at faults detected, one narrow PE, INT8 | at least 99% of dangerous faults | 100% (10,557 of 10,557), on commit `a2a4d34` | `make faults` |
 | Stuck-at faults detected, one narrow PE, BF16 | at least 97% of dangerous faults | 99.85% with below-threshold faults counted as safe, as the reference documents count them; 62.85% of all dangerous faults, on commit `a2a4d34` | `make faults` |
 | False alarms in fault-free FP tiles (reference model) | fewer than 1 in 100,000 | 0 in 100,000 (0 data exceptions), on commit `a2a4d34` | `make falsealarm` |
-| Random regression, fresh seeds at the reduced size, 40 jobs each | every seed passes | 20 of 20 (seeds 7000 to 7019) on commit `352dc38`, with every bound checker in the build, three at a time beside other runs (the sweep of seeds 7000 to 7023 was stopped for time after 20 seeds had ended, all passing), and 80 of 80 (seeds 6900 to 6979) on commit `1e1f4bf`, before the store beat queue of mld_saf and the pixel-run count of the planner were mended, in 1,667 s at three seeds at a time, and 100 of 100 (seeds 6800 to 6899) on `0e1483e`, with the same RTL. Seeds 6600 to 6799 passed 200 of 200 on `0eebdea76745`, before the depthwise check was rebuilt. Earlier designs in doc/verification.rst | `make test-random-sweep FIRST=6900 LAST=6979 N=40 PAR=3` |
+| Random regression, fresh seeds at the reduced size, 40 jobs each | every seed passes | 20 of 20 (seeds 7000 to 7019) on commit `352dc38`, with every bound checker in the build, three at a time beside other runs (the sweep of seeds 7000 to 7023 was stopped for time after 20 seeds had ended, all passing), and 80 of 80 (seeds 6900 to 6979) on commit `1e1f4bf`, before the store beat queue of mld_saf and the pixel-run count of the planner were mended, in 1,667 s at three seeds at a time, and 100 of 100 (seeds 6800 to 6899) on `0e1483e`, with the same RTL. Seeds 6600 to 6799 passed 200 of 200 on `0eebdea76745`, before the depthwise check was rebuilt. Earlier designs in doc/verification.rst | `make test-random-sweep FIRST=7000 LAST=7023 N=40 PAR=3`, `make test-random-sweep FIRST=6900 LAST=6979 N=40 PAR=3` |
 | Random regression, the 30 seeds that were run first, 40 jobs each | every seed passes | 30 of 30 (seeds 1000 to 1029) on commit `352dc38`, with every bound checker in the build, in 1,764 s at three seeds at a time beside other runs, and 30 of 30 on `98c4bee` before the mends | `make test-random-sweep FIRST=1000 LAST=1029 N=40 PAR=3` |
 | Random regression, fresh seeds at the full size, 20 jobs each | every seed passes | 3 of 3 (seeds 1775 to 1777) on commit `1e1f4bf` and 5 of 5 (seeds 1770 to 1774) on `0e1483e`, both before the store beat queue of mld_saf and the pixel-run count of the planner were mended. Seeds 1760 to 1769 passed 10 of 10 on `0eebdea76745`, before the depthwise check was rebuilt. Earlier designs in doc/verification.rst | `make test-random-sweep FIRST=1775 LAST=1777 N=20 SIZE=full PAR=2` |
 | False alarms in fault-free FP tiles through the reduced design | fewer than 1 in 100,000 | 0 in 100,926 tiles (no retry, transient or repair, every job as the model), on commit `4e9e77a94f0d`, before later changes to the GEMM path (known issues) | `make falsealarm-rtl` |
