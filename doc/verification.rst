@@ -793,7 +793,7 @@ instantiate the RTL at reduced size. ``make proofs`` (or ``make formal``)
 runs all of them, and ``make proof-NAME`` runs one. Each result is written
 to ``build/formal/NAME``, and ``scripts/formal_summary.py`` reads every
 status file. A failed, undecided, errored or timed-out proof, or a missing
-status file, fails the target. Every proof stops after 600 s. The target is
+status file, fails the target. Every proof stops after 600 s, except the three bounded bitwuzla runs of ``proof-checksum``, ``proof-cse_win_int`` and ``proof-cse_win_fp``, which stop after 1,200 s because they take 340 to 500 s alone and more when four proofs share the machine. The target is
 not part of ``make test``, but CI runs it after ``make mutants``, four proofs
 at a time (``PROOF_JOBS``).
 
@@ -862,8 +862,8 @@ never in the RTL or the bound checkers.
    * - ``make proof-dma_release_cover``
      - as ``proof-dma_release``
      - a store beat and a status beat accepted on the W channel, and the last beat of a second store burst
-     - smtbmc bitwuzla, cover 24
-     - 358 s
+     - smtbmc yices, cover 24
+     - 66 s
      - status beat reached in step 4, store beat in step 18, last beat of the second store burst in step 19
    * - ``make proof-dma_ids``
      - mld_dma, 64 KiB, AW 40

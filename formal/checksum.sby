@@ -1,6 +1,6 @@
 [options]
 mode bmc
-timeout 600
+timeout 1200
 depth 20
 
 [engines]

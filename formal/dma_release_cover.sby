@@ -6,7 +6,7 @@ depth 24
 vcd off
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -I include --top mld_dma -G SPM_KIB=64 -G AW=40 mld_dma.v mld_dma_agen.v mld_dma_ar.v mld_dma_aw.v mld_dma_b.v mld_dma_r.v mld_dma_slots.v mld_dma_stage.v mld_dma_w.v mld_dma_xchk.v mld_fifo.v mld_ram_sp.v formal_reset.sv dma_release_chk.sv dma_bind.sv
