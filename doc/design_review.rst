@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design by working concrete cases through it:
 ordinary operation, limits, errors and mode changes, and the budgets. Each
 row gives the failing case, its severity, the fix, and the test or run that
-covers it. A row whose test does not exist yet says so.
+covers it. A row whose test does not exist yet says so, and a test or run
+outside ``make test`` is named with the target that runs it.
 
 .. list-table::
    :header-rows: 1
@@ -19,32 +20,32 @@ covers it. A row whose test does not exist yet says so.
      - A BF16 tile with K = 64 and values in (-1,1): signed magnitude rows and columns could sum to nearly zero (exactly zero with +-0.5 weights and zero row sums) while rounding errors did not, so healthy columns failed and could be committed.
      - serious
      - The magnitude row uses ``|b|`` in every PE, the magnitude column uses ``|a|``, and the two are compared one-sided at their corner.
-     - model_py and falsealarm (negative B columns, +-0.5 weights, cancelling sets), and top_ugly and top_ugly_full (cancelling column sums in (-1,1) and (-100,100) in BF16, E4M3 and E5M2 through the design, no retry), which pass.
+     - model_py (negative B columns, +-0.5 weights with zero row sums, cancelling columns) and ``make falsealarm`` (the same sets on 100,000 tiles of the model, outside ``make test``), and top_ugly and top_ugly_full (cancelling column sums in (-1,1) and (-100,100) in BF16, E4M3 and E5M2 through the design, no retry), which pass. No top-level test has all-negative B columns or +-0.5 weights. ``make falsealarm-rtl`` (outside ``make test``) takes cancelling A columns and B rows of zero sum through the reduced design, and it has not run since the GEMM path changed (README, known issues).
    * - 2
      - BF16 products near 2^-150 round on the subnormal grid, so the error exceeds any relative bound. A healthy column was located, its witness failed again, and healthy columns were committed until the fatal limit.
      - serious
      - The threshold has the absolute term ``n * 2^-149``. The count of ``n`` was corrected in doc/numerics.rst to cover every subnormal MAC.
-     - model_py (subnormal counterexample), falsealarm (tiny values), and top_tiny_products (BF16 A between 2^-32 and 2^-16 against B columns with exponent fields of at most 2, so products lie near 2^-150, in one column, a second-stripe column, the last column and every column, with FP32 and BF16 output), which passes bit-exact with no retry, transient or repair at both sizes (top_tiny_products_full).
+     - model_py (subnormal counterexample), ``make falsealarm`` (tiny values, outside ``make test``), and top_tiny_products (BF16 A between 2^-32 and 2^-16 against B columns with exponent fields of at most 2, so products lie near 2^-150, in one column, a second-stripe column, the last column and every column, with FP32 and BF16 output), which passes bit-exact with no retry, transient or repair at both sizes (top_tiny_products_full in ``make test-full``).
    * - 3
      - A permanent data-column fault: the witness failed as intended, but its failure counted against the retry, so every permanent repair ended fatal, and a committed column kept failing later tiles.
      - serious
      - Role and observer columns are kept apart. Release depends on role columns only, observers are evidence for mld_rcv, and committed columns are masked from every check.
-     - model_py (permanent and transient repair at job level) and top_repair (stuck data column, one-tile transient and stuck spare through the design), which passes.
+     - model_py (permanent and transient repair at job level) and top_repair and top_repair_full (stuck data column, one-tile transient, and the spare stuck until its mirror check fails, through the design), which pass. top_repair_full runs in ``make test-full``.
    * - 4
      - A stuck weight register corrupts data and check rows alike, so the column check passes and only row checks fail. The fault was unlocated and fatal instead of repaired.
      - serious
      - Each pass carries a weight check row, compared per column with the mld_cse weight sum, and a magnitude weight check row on the weights' absolute values, compared with the mld_cse weight magnitude sum, so that a stuck magnitude bit cannot cancel over the passes of a tile.
-     - model_py (weight fault through the column hook, and a stuck weight bit whose errors cancel on the weight check row) and top_weight_stuck (K of six passes) and top_weight_stuck_one_pass, which pass with the column repaired.
+     - model_py (weight fault through the column hook, and a stuck weight bit whose errors cancel on the weight check row) and top_weight_stuck (K of six passes) and top_weight_stuck_one_pass, which pass with the column repaired. Both hold one weight bit of one PE. No test holds a buffer-select bit or a weight remap multiplexer output stuck, so the location and repair of those faults is not shown.
    * - 5
      - An SLVERR on the last store of job J while J+1 prefetched freed J+1's buffers, and J+1 reported success on overwritten data. A DECERR on J+1 aborted J instead.
      - serious
      - Loads, stores, tiles and buffers carry a job tag, an error ends its own job only, and status and tail advance in ring order.
-     - top_desc_errors and top_bus_errors, which pass with the write-time check on every W beat.
+     - top_bus_errors (SLVERR on J's last store while J+1 prefetches, DECERR on J+1's load while J computes, bad CRC on J+1 while J stores, each job with its own code) and top_desc_errors (every validator code), which pass with the write-time check on every W beat.
    * - 6
      - A double-bit error in an A buffer word entered before the checksum tap, so every check passed and the tile was written silently. The same holds for staging, bias, scale and residual reads.
      - serious
-     - Every scratchpad read carries per-lane poison, and poison on an operand or parameter read ends the job with POISON before any store.
-     - top_poison and top_poison_full (lane 0 of the first A, B, parameter and staging read response poisoned). Both pass: each job ends with POISON, no byte of C is written, no retry is counted and the next job runs normally. A poisoned staging read also raises the non-fatal alarm with cause 0x10, because the announced beats of the held store are never sent.
+     - Every scratchpad read carries per-lane poison, and poison on an operand or parameter read ends the job with POISON before any store. A store burst's AW is issued only when all of its staging beats have been read and none is poisoned.
+     - top_poison and top_poison_full (``make test-full``) force the poison flag on lane 0 of the first A, B, parameter and staging read response, and top_scrub_poison flips two bits of a stored operand word, which mld_feed or the scrubber reads first. They pass. Each job ends with POISON and the next job runs normally, and top_poison also requires that no byte of C is written and no retry is counted. After the poisoned staging read top_poison allows the non-fatal alarm (cause 0x10, because the announced beats of the held store are never sent) but does not check it.
    * - 7
      - A store beat-count mismatch was sent to retry after release, when the inputs were already freed, so the retry used another tile's weights.
      - serious
@@ -54,12 +55,12 @@ covers it. A row whose test does not exist yet says so.
      - M_t = 256 with three or five check rows needs 259 to 261 accumulator rows, so check rows overwrote data rows.
      - serious
      - The accumulator holds at least 261 rows.
-     - top_perf_256 (256x256x256 INT8 at M_t = 256, bit-exact) and top_gemm_bf16 (M = 256) pass. The model runs M_t = 256 tiles in falsealarm.
+     - top_perf_256 (256x256x256 INT8 at M_t = 256, bit-exact), which passes. The BF16 GEMM with M = 256 reaches M_t = 256 only at the full size, in top_gemm_bf16_full (``make test-full``). In the reduced build top_gemm_bf16 runs it at M_t = 32.
    * - 9
      - FP32 running sums in mld_cse and mld_chk need about 4.6 ns per add against a 2.5 ns cycle.
      - serious
      - Four interleaved partial sums by index modulo 4, combined in a fixed order, which the model repeats and kappa counts.
-     - make synth timing, and bit-exact comparison of model and RTL check values (model_py checks the model side).
+     - ``make synth-time-cse`` and ``make synth-time-chk`` (both units timed whole from their full-size block netlists, no negative slack), outside ``make test``. ``make synth`` has not run as a whole. The FP check values are compared bit-exact by feed_unit and feed_full (weight sums of mld_cse against the feed model), by chk_unit and chk_full (every dump word of mld_chk against an independent generator), and by top_faultmap and top_dump_spacing (dump words against the C model). model_py checks the model side.
    * - 10
      - The 256x256x256 INT8 GEMM waited for the whole A block before its first pass and reached 82% of peak against 85%.
      - serious
@@ -69,27 +70,27 @@ covers it. A row whose test does not exist yet says so.
      - Retrying the last tile of a job costs the verdict latency plus the weight reload, above 100 cycles with nothing in flight behind it.
      - serious
      - Tile time is measured from a tile's first row to its verdict, so a retry costs its own tile time plus the decision and reload.
-     - top_repair_cost_full (stuck data column from the first, a middle and the last tile of a six-tile job). The test passes. A fault from tile 3 costs 652 cycles and from tile 5 615, against 781. With the fault from the first tile, tiles 0 and 1 both run again and cost 1,052 against 1,660 (commit ``4e9e77a94f0d``). Tiles issued after the commit run once at the fault-free rate.
+     - top_repair_cost_full in ``make test-full`` (stuck data column from the first, a middle and the last tile of a six-tile job). The test passes. A fault from tile 3 costs 652 cycles and from tile 5 615, against 781. With the fault from the first tile, tiles 0 and 1 both run again and cost 1,052 against 1,660 (commit ``4e9e77a94f0d``). Tiles issued after the commit run once at the fault-free rate.
    * - 12
      - Raw FP32 output or a residual add slowed mld_vpu, so the fixed-latency verdict released a store before the tile was written and checked.
      - serious
      - Release waits for both the verdict and the mld_vpu tile-end record.
-     - top_lane_mismatch and top_lane_mismatch_full (raw FP32 output with memory backpressure, a lane mismatch forced on one tile end) pass: the tile runs once more and is written once, bit-exact. The residual add is covered by top_residual, top_residual_fault and vpu_unit.
+     - top_lane_mismatch and top_lane_mismatch_full (raw FP32 output with memory backpressure, a lane mismatch forced on one tile end) pass: the tile runs once more and is written once, bit-exact. top_lane_mismatch_full runs in ``make test-full``. The residual add is covered by top_residual (raw FP32 residual jobs whose residual reads meet the loads of later jobs), top_residual_fault and vpu_unit. No test forces a lane mismatch on a residual job.
    * - 13
      - Passes shorter than about 94 rows (M_t = 30, K = 96) reloaded the shadow weights while skewed rows of the previous pass still read them.
      - serious
-     - Weights travel down each column at the data skew and are inserted only after the old pass has left row 0.
-     - top_small_tiles and top_small_tiles_full (BF16 M 30, K 96, N 30, and two pairs of 60x60x60 BF16 jobs back to back), which pass.
+     - Weights travel down each column at the data skew and are inserted only after the old pass has left row 0. Passes under 32 rows leave bubbles.
+     - top_small_tiles and top_small_tiles_full (BF16 M 30, K 96, N 30, and two pairs of 60x60x60 BF16 jobs back to back), which pass. top_small_tiles_full runs in ``make test-full``.
    * - 14
      - make pnr at 8x11 is about 300,000 cells, ten times what routes in an hour.
      - serious
      - make pnr runs unit by unit, with mld_pea by its column module.
-     - ``make pnr-<unit>`` on the units that pass (README, layout table), and the others in the README known issues.
+     - ``make pnr``, outside ``make test``, which fails because not every unit routes (README, known issues). The units that pass, each with its ``make pnr-<unit>`` run, are in the layout table of README.md.
    * - 15
      - A transient in tile T held T's B stripe, and with two B slots the next stripe waited about 560 cycles.
      - minor
      - B holds three stripes where they fit.
-     - top_transient_cost_full (bit 20 of one column flipped in four rows of the first tile of a 256x256x256 INT8 GEMM, then in one row, compared with the same job without the fault), which passes. Each fault costs the job 2,080 cycles (one tile time plus 100 is 2,528) and counts one retry and one transient.
+     - top_transient_cost_full in ``make test-full`` (bit 20 of one column flipped in four rows of the first tile of a 256x256x256 INT8 GEMM, then in one row, compared with the same job without the fault), which passes. Each fault costs the job 2,080 cycles (one tile time plus 100 is 2,528) and counts one retry and one transient (commits ``4e9e77a94f0d`` and ``8dd71ae``).
    * - 16
      - A permanent double-bit defect in one accumulator lane was unlocated and fatal.
      - minor
@@ -99,22 +100,22 @@ covers it. A row whose test does not exist yet says so.
      - The wide PE's FP32 add with a 32-bit product significand does not fit two cycles at 400 MHz.
      - minor
      - Budgets assume L = 3.
-     - make synth timing.
+     - ``make syn-units`` (one wide PE with L = 3 at 2.5 ns, +430.1 ps at the slow corner before placement, commit ``a2a4d34``), and ``make synth-pea_col_wide`` and ``make synth-pea_col_mag`` on the full-size wide array columns, which have positive slack (README, Measured results). All three run outside ``make test``.
    * - 18
      - A single 512-bit VPU port halves the last pass for raw 32-bit output or a residual add.
      - minor
      - mld_vpu has separate 512-bit read and write ports, and the raw output rate is specified.
-     - top_raw_perf_full (256x256x256 INT8 with INT8 and with raw INT32 output, the raw job at most one cycle per output row slower), which passes: 19,519 cycles with raw output against 19,837 with INT8 output.
+     - top_raw_perf_full in ``make test-full`` (256x256x256 INT8 with INT8 and with raw INT32 output, the raw job at most one cycle per output row slower), which passes: 19,519 cycles with raw output against 19,837 with INT8 output (commit ``8dd71ae``).
    * - 19
      - 100,000 FP tiles on a softfloat model take 9 to 22 minutes, too long for CI.
      - minor
      - The model uses the host fused multiply-add, compared with softfloat on a sample, and the full run has its own target.
-     - model_py (12,000 sampled MACs against softfloat) and make falsealarm.
+     - model_py (12,000 sampled MACs against softfloat) and ``make falsealarm``, outside ``make test``.
    * - 20
      - With two committed columns, 31-wide stripes straddle the 32-element blocks and store bases are unaligned.
      - minor
      - mld_feed assembles weight rows from two blocks, mld_vpu rotates lanes into block position, and stores use byte strobes.
-     - top_fmap_n256 (two committed data columns, then a data and a wide column, N = 256 with INT8, raw INT32, BF16 and E4M3 output, every C byte checked as it is written and written once), which passes at both sizes (top_fmap_n256_full).
+     - top_fmap_n256 (two committed data columns, then a data and a wide column, N = 256 with INT8, raw INT32, BF16 and E4M3 output, every C byte checked as it is written and written once), which passes at both sizes (top_fmap_n256_full in ``make test-full``).
    * - 21
      - The 2x2 acceptance needs the checksum column and row, which no port or register showed.
      - minor
@@ -129,12 +130,12 @@ covers it. A row whose test does not exist yet says so.
      - The two-bank accumulator falls one write behind per middle pass when a pass has an odd number of rows.
      - serious
      - mld_feed follows a pass with an odd row count by one idle slot.
-     - acc_unit (a 258-row tile over 24 passes, with an assertion that the write queue never overflows), the mld_feed bound assertion that consecutive rows alternate banks, and the top-level GEMMs with 30, 34 and 38 rows.
+     - acc_unit (a 258-row tile over 24 passes, with an assertion that the write queue never overflows), the mld_feed bound assertion that consecutive rows alternate banks, and top_gemm_int8, top_gemm_bf16 and top_gemm_fp8 (M, N and K of 30, 34 and 38).
    * - 24
      - The depthwise check uses the same faulty filter weight as the data, so a weight fault passes it.
      - serious
      - A pixel of ones is sent through every lane and compared with the filter tap sum formed outside the lane.
-     - vpu_unit (ones-pixel check with a faulty lane weight) and top_dw (depthwise jobs bit-exact with the check on). top_dw_lane_fault forces a lane fault on the window stream and expects the job to end fatal with no byte of its tiles written.
+     - vpu_unit (ones-pixel check with a faulty lane weight) and top_dw (depthwise jobs bit-exact with the check on). top_dw_lane_fault forces a lane fault on the window stream and expects the job to end fatal with no byte of its tiles written, and top_dw_lane_fault_full does the same in ``make test-full``.
    * - 25
      - An even number of stuck sign bits in one INT8 column cancels modulo 2^32 and is unlocatable.
      - serious
@@ -144,7 +145,7 @@ covers it. A row whose test does not exist yet says so.
      - Two faults among the three wide columns leave no wide column for the checksum.
      - serious
      - Physical column 31 is wide, and columns 31 and 32 also take logical column p+1.
-     - rcv_unit (every map of up to two faulty columns, wide pairs included, against an independent enumeration), pea_unit (every remap select, p+1 included), model_py, and top_repair_columns and top_repair_columns_full (the checksum column, then the spare), which pass. Both columns are committed, C is bit-exact, and status word 4 (tiles released) equals the model's.
+     - rcv_unit (every map of up to two faulty columns, wide pairs included, against an independent enumeration), pea_unit (every remap select, p+1 included), model_py, and top_repair_columns and top_repair_columns_full (the checksum column, then the spare, the second in ``make test-full``), which pass. Both columns are committed, C is bit-exact, and status word 4 (tiles released) equals the model's.
 
 Rebuilt depthwise check
 -----------------------
@@ -170,8 +171,9 @@ No case fails in the design. Three statements in the documents were wrong or
 ambiguous (rows 14 to 16), and they are corrected. The tests are in
 ``dv/top/mld_top_rcase_dw_review.svh``. They run in ``make test`` at the
 reduced size, and those whose names end in ``_full`` run in
-``make test-full``. The fault cases use the window stream force, which is
-built into the reduced testbench only, so they were not run at the full
+``make test-full``. The two fault tests (top_dw_review_pair_rows and
+top_dw_review_dexc_same_lane, rows 10 to 13) use the window stream force and
+are registered at the reduced size only, so they have not run at the full
 size.
 
 .. list-table::
@@ -249,17 +251,17 @@ size.
      - None needed. The ones pixel still fails the lane, the tile fails twice, the job ends FATAL and no output byte is stored.
      - top_dw_review_dexc_same_lane (pass)
    * - 14
-     - The known-issues list of README.md says that at the full size a 1x1 INT8 row does not wait for the walk behind the 14-cycle wait of mld_cse. The check tap of such a row comes ``OW + 15`` cycles after the row before (measured at the reduced size for widths 1 to 16), against the bound of 40, so rows of 1, 4, 8 and 16 pixels still wait 24, 21, 17 and 9 cycles. Rows of 24 and 30 pixels do not wait.
+     - The known-issues list of README.md said that at the full size a 1x1 INT8 row does not wait for the walk behind the 14-cycle wait of mld_cse. The check tap of such a row comes ``OW + 15`` cycles after the row before (measured at the reduced size for widths 1 to 16), against the bound of 40, so rows of 1, 4, 8 and 16 pixels still wait 24, 21, 17 and 9 cycles. Rows of 24 and 30 pixels do not wait.
      - minor
      - The line now says that such rows of 16 pixels or less still wait, and the figures for short rows are in the known-issues list.
-     - top_dw_review_walk_wait_full (every row after the first at the bound for widths 1 to 16), top_dw_review_walk_wait (pass)
+     - top_dw_review_walk_wait_full in ``make test-full`` (every row after the first at the bound for widths 1 to 16), top_dw_review_walk_wait (pass)
    * - 15
-     - doc/feed.rst says that an INT8 window sum of at most 256 pixels stays below 2^15 in magnitude. A row of 256 pixels of -128 sums to -2^15.
+     - doc/feed.rst said that an INT8 window sum of at most 256 pixels stays below 2^15 in magnitude. A row of 256 pixels of -128 sums to -2^15.
      - minor
      - The sum still fits the 16-bit signed integer, so only the sentence was wrong. It now says at most 2^15 in magnitude.
      - top_dw_review_int8_bound_full (pass)
    * - 16
-     - doc/feed.rst says that the combine takes, for every tap, the plain sums first and then the absolute sums, and also that the stream, which reads all plain sums before any absolute sum, reads the sums in the order in which they are formed. Both hold only if the plain sums of all taps are combined before any absolute sum, but the first sentence reads as plain and absolute sums taken by turns.
+     - doc/feed.rst said that the combine takes, for every tap, the plain sums first and then the absolute sums, and also that the stream, which reads all plain sums before any absolute sum, reads the sums in the order in which they are formed. Both hold only if the plain sums of all taps are combined before any absolute sum, but the first sentence reads as plain and absolute sums taken by turns.
      - minor
      - The sentence now says that the plain sums of every tap are combined before the absolute sums, which is the order of mld_cse_win.
      - no test of its own, because the order is internal to mld_cse. The waits of ``test-feed_win`` depend on it.
