@@ -793,9 +793,9 @@ instantiate the RTL at reduced size. ``make proofs`` (or ``make formal``)
 runs all of them, and ``make proof-NAME`` runs one. Each result is written
 to ``build/formal/NAME``, and ``scripts/formal_summary.py`` reads every
 status file. A failed, undecided, errored or timed-out proof, or a missing
-status file, fails the target. Every proof stops after 600 s, except the three bounded bitwuzla runs of ``proof-checksum``, ``proof-cse_win_int`` and ``proof-cse_win_fp``, which stop after 1,200 s because they take 340 to 500 s alone and more when four proofs share the machine. The target is
-not part of ``make test``, but CI runs it after ``make mutants``, four proofs
-at a time (``PROOF_JOBS``).
+status file, fails the target. Every proof stops after 600 s, except the three bounded bitwuzla runs of ``proof-checksum``, ``proof-cse_win_int`` and ``proof-cse_win_fp``, which stop after 1,200 s because they take 340 to 500 s alone and more beside other proofs. The target is
+not part of ``make test``, but CI runs it after ``make mutants``, one proof
+per core (``PROOF_JOBS``, four by default), the longest first.
 
 Yosys reads immediate assertions and clocked assertions of one expression
 only. The alarm rules of mld_saf and the release rule of mld_rcv, which the
