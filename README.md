@@ -194,7 +194,7 @@ Features not built or simplified:
 - At the full size a checked 1x1 INT8 row of 16 pixels or fewer still waits for the identity walk behind the 14-cycle wait of mld_cse. Its first check tap would come `OW + 15` cycles after the last tap of the row before (measured at the reduced size), against the bound of 40, so rows of 1, 4, 8 and 16 pixels wait about 24, 21, 17 and 9 cycles, and rows of 24 and 30 pixels do not wait (`make test-top_dw_review_walk_wait_full`, doc/design_review.rst).
 - The checker shadow does not compare the column roles, error bound or term count of a slot, and the post-processor shadow does not compare the output format, clip bounds, flags or failing lane of a slot.
 - top_residual_fault runs at the reduced size only, and `make coverage` runs the window fault tests on the reduced force build only. The other window fault tests also run at the full size in `make test-full`, from a separate build with the window stream force (doc/verification.rst). top_pool_lane_fault forces lane 5 of an eight-channel job at both sizes, so the window stream parity of a pooling job is never tested on the last lane of a full tile.
-- The design review of the rebuilt depthwise check (doc/design_review.rst, Rebuilt depthwise check) ran its fault cases at the reduced size only, because the window stream force of those cases is built into the reduced testbench, and it read the documents only, so its budgets rest on the bound assertions of mld_vpu for the `DCOLS + 8` rule, which has no spare cycle.
+- The design review of the rebuilt depthwise check (doc/design_review.rst, Rebuilt depthwise check) ran its two fault cases (top_dw_review_pair_rows and top_dw_review_dexc_same_lane) at the reduced size only, as they are registered only there, and it read the documents only, so its budgets rest on the bound assertions of mld_vpu for the `DCOLS + 8` rule, which has no spare cycle.
 - The window sums have no unbounded proof. `make proof-cse_win_int` and `make proof-cse_win_fp` check every sum that the stream reads at DCOLS 1 against the wrapper's own sums, but only as bounded runs (24 cycles for INT8, which reach rows of one tap and up to five pixels and rows of two taps and one pixel, and 27 cycles for FP, which reach only rows of one tap and one or two pixels), and the FP run checks the order and rounding mode of the adds with a stand-in for the FP32 adder, not its arithmetic. A k-induction did not close (doc/verification.rst). `make equiv-cse` was removed, because its script refuses to run since the window sums moved into the register file. The mld_cse shell now places mld_cse_win as one block (`syn/pnr/units.txt`, `cse_win`), which has not been laid out.
 - The duplicates of the combinational scratchpad request valids and of `feed_cse_win_valid` are second copies of their requesters' valid terms; no netlist check shows that synthesis keeps them apart from the primaries.
 - The drain count of an aborted tag (codes 0x04 to 0x07) ends when a new job of the same tag starts its load, so a tile still held at that point is not reported. A stalled drain is reported at a fixed bound from the abort, 167,936 cycles in the reduced build (368,640 at the full size), which is long against a job because it covers the largest legal job's tag hold twice.
