@@ -24,7 +24,7 @@ module mld_saf_gl_tb;
   localparam AR_TAP_W = 2 * AW + MLD_DMA_LEN_W + MLD_DMA_ID_W + 4;
   localparam R_TAP_W = AW + SPM_AW + 2 * MLD_DMA_ID_W + MLD_DMA_SLOT_W + 275;
   localparam AWC_TAP_W = REC_W + MLD_DMA_SLOTS + AW + MLD_DMA_ID_W + 6;
-  localparam W_TAP_W = WJOB_W + MLD_DMA_SLOTS * MLD_XF_STRB_W + 547;
+  localparam W_TAP_W = WJOB_W + MLD_DMA_SLOTS * MLD_XF_STRB_W + 548;
   localparam B_TAP_W = AW + 2 * MLD_DMA_ID_W + MLD_DMA_SLOT_W + 5;
   localparam ISSUE_TAP_W = MLD_ISSUE_TAP_W;
   localparam ISSUE_STATE_W = MLD_ISSUE_STATE_W;
