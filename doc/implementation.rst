@@ -3150,9 +3150,13 @@ models. The testbench holds every input unknown and then idle while
 ``rst_n`` is asserted, releases reset and checks on every cycle that the
 valid, fatal, nonfatal, cause and alarm outputs are known. It also checks that
 the idle monitor raises no alarm. It ends with ``TEST PASSED`` only when every
-sample passes. The check passes on the full-size netlist, with all 23 control
-bits known in each of the 36 samples. The same testbench fails on every
-sample when ``rst_n`` is never asserted.
+sample passes. On commit ``f4ba7f0`` the check passes on the full-size
+netlist (20,783 cells), with all 80 control bits known in each of the 37
+samples. With ``rst_n`` never asserted, the same testbench fails on every
+sample. The testbench declares the tap widths of mld_saf again, so a changed
+tap width in ``rtl/saf/mld_saf.v`` must be followed in
+``syn/synth/mld_saf_gl_tb.v``. Otherwise Icarus pads the port and the run
+stops on the port mismatch.
 
 Gate-level simulation of the units
 ----------------------------------
@@ -3258,9 +3262,9 @@ list, so the 10,896 flops of dma fall into two event lists only
 instances and every net name of the netlist are kept, so the shims, probes
 and RAM models connect as before. The run stops on a cell without a liberty
 function, on a latch cell and on a flop control that is not a single pin.
-None of the netlists written out so far (dma, cmd, chk, the FIFOs,
-mld_feed, mld_cse and its adder, both PEs, and the mld_pea shell with its
-seven columns) has any of them.
+None of the netlists written out so far (dma, cmd, chk, rcv, saf, the
+FIFOs, mld_feed, mld_cse and its adder, both PEs, and the mld_pea shell with
+its seven columns) has any of them.
 
 A flop with both its set and its reset driven by nets also triggers when one
 control is released while the other stays asserted, as its liberty state
@@ -3343,8 +3347,9 @@ per unit, and they are brought out as follows:
 * A signal that is read is kept through synthesis (the ``keep`` attribute,
   set after flattening). The shim rebuilds its scope, for example
   ``u_shadow.sh_job_state``, and drives it from the netlist wire with the
-  same 10 ps delay as an output. Keeping the probes adds cells, so the rcv
-  netlist has 12,591 cells instead of 12,361.
+  same 10 ps delay as an output. Keeping the probes changes what synthesis
+  can merge, so the cell count moves. On ``f4ba7f0`` the rcv netlist has
+  12,059 cells with its six probes and 12,442 without them.
 * For ``rams`` (spm and acc, whose testbenches flip stored bits), the shim
   moves every fakeram macro out of the netlist, leaving its pins as ports. It
   then rebuilds each ``mld_ram_sp`` as one model at the RTL path (for
@@ -3465,8 +3470,8 @@ The table below was measured with ``make gls-<unit>`` on the shared machine,
 which was heavily loaded, so wall times vary by a factor of ten between
 runs. Cells and flops are for all netlists of the unit, probes included.
 Times are wall time. Memory is the peak resident size of the Verilator build.
-The rows on ``0d50f8a`` were built with the cells written as logic, and the
-older rows against the cell models.
+The rows on ``0d50f8a`` and later commits were built with the cells written
+as logic, and the older rows against the cell models.
 
 .. list-table::
    :header-rows: 1
@@ -3499,23 +3504,23 @@ older rows against the cell models.
      - pass
      - a9da259
    * - rcv
-     - 12,591
+     - 12,059
      - 2,006
-     - 19
-     - 71 / 496
-     - 2
+     - 25
+     - 46 / 517
+     - 1
      - pass
      - pass
-     - 420f62e
+     - f4ba7f0
    * - saf
-     - 20,480
-     - 2,732
-     - 24
-     - 2,126 / 715
+     - 22,162
+     - 2,947
+     - 25
+     - 48 / 466
      - 2
      - pass
      - pass
-     - 420f62e
+     - f4ba7f0
    * - acc
      - 51,347
      - 6,998
@@ -3544,23 +3549,23 @@ older rows against the cell models.
      - pass
      - 0d50f8a
    * - cmd
-     - 60,053
-     - 10,393
-     - 753
-     - 1,108 / 559
-     - 285
+     - 60,055
+     - 10,391
+     - 84
+     - 103 / 835
+     - 56
      - pass
-     - pass (separate run)
-     - 0d50f8a
+     - pass
+     - f4ba7f0
    * - chk
-     - 213,752
+     - 213,671
      - 32,694
-     - 1,014
-     - 1,231 / 1,590
-     - 80
+     - 245
+     - 219 / 1,782
+     - 6
      - pass
-     - pass (separate run)
-     - 0d50f8a
+     - pass
+     - f4ba7f0
    * - cse_fadd
      - 3,322
      - 416
@@ -3609,37 +3614,41 @@ older rows against the cell models.
 
 The dma testbench passes without its bound checkers, as described above. It
 completed 123 transfers with 304 checks and no error in 12,319 cycles. The
-cmd testbench ran its 418 us (about 167,000 cycles) with 3,262,757 checks
-and no error, at 1.5 us of simulated time per second. These are the first
-passing runs of the current cmd and dma RTL on their netlists. The dma run
-reads the netlist after the W channel change (``7499174``), 236 cells more
-than the netlist of ``5322930``.
+dma run reads the netlist after the W channel change (``7499174``), 236
+cells more than the netlist of ``5322930``. Its build time is a wall time at
+``nice -n 10`` under a load of 15 to 28 on 8 cores, where a run got 15 to
+35% of a core, and the build took 99 s of CPU (85 s user). Before the cells
+were written as logic, the cmd build had not compiled its C++ 71 minutes
+after it started, and the chk build was still inside Verilator after 107
+minutes at 3,827 MB.
 
-The build times are wall times at ``nice -n 10`` under a load of 15 to 28
-on 8 cores, where a run got 15 to 35% of a core. The CPU time is the better
-measure of the build itself: the dma build took 99 s of CPU (85 s user) and
-the cmd build 254 s (121 s user). Before the cells were written as logic,
-the cmd build of the same netlist had not compiled its C++ 71 minutes after
-it started, and the chk build was still inside Verilator after 107 minutes
-at 3,827 MB.
+The rows on ``f4ba7f0`` are the first on the RTL with the rebuilt store
+beat queue of mld_saf (and its ``m_axi_wlast`` input) and the mended
+pixel-run count of the planner. They were measured two runs at a time at
+``nice -n 10``, with one build job each, beside a coverage run and other
+tests at a load of about 15. Each unit ran its reset check in the same run.
 
-The reset check of cmd was stopped twice by the kernel when the machine ran
-out of memory (``ivl``, about 700 MB, with under 500 MB free), so the
-Verilator run above was made with ``GLS_RESET_CHECK=0``. The check was then
-run on its own on the same netlist (``GLS_REUSE=1 GLS_NETLIST_ONLY=1
-GLS_SUMMARY=reset_summary.txt syn/gls/gls_unit.sh cmd``) and passed in
-964 s, with no flop unknown after reset. The chk Verilator run was also
-made with ``GLS_RESET_CHECK=0``, to leave the memory to its build, and its
-reset check was run on its own in the same way after it. It passed in
-760 s, with the four control outputs of mld_chk and the one of mld_chk_cmp
-known on every cycle, and 16,618 data flops of mld_chk still unknown after
-2,000 idle cycles. The ``summary.txt`` of both units says
-``reset="not run"``, and their reset results are in ``reset_summary.txt``.
-In ``make gls`` both units run the check in the same run.
-
-The chk testbench checked 42 verdicts and 73 dump words with no error, and
-19,995 comparisons of its threshold comparator, in 200 us of simulated time.
-Its build took 279 s of CPU (247 s user) at a peak of 1,590 MB.
+* The saf testbench ran all its cases, the store beat cases among them
+  (bursts of a stopped tag, a dropped, duplicated or extra W beat, a burst
+  from another transfer slot, status writes beside stores), and passed
+  every case. The reset check watched the 8 control outputs, with 52 flops
+  still unknown after 2,000 idle cycles.
+* The cmd testbench ran its 418 us (about 167,000 cycles) with 3,262,757
+  checks and no error, at 7.5 us of simulated time per second. Its build
+  took 84 s of CPU (79 s user), and its reset check left no flop unknown.
+  The testbench has no input row of 64 KiB, so the run does not reach the
+  mended pixel-run count.
+* The rcv testbench reads ``do_diag`` and ``diag_narrow`` in the case that
+  offers a tile in the decision cycle of an own-map diagnosis, so both are
+  probes of rcv. It checked 543 maps on issue with no error.
+* The chk testbench checked 42 verdicts and 73 dump words with no error,
+  and 19,995 comparisons of its threshold comparator, in 200 us of
+  simulated time. Its build took 216 s of CPU (208 s user). The reset check
+  found the four control outputs of mld_chk and the one of mld_chk_cmp
+  known on every cycle, with 16,618 data flops of mld_chk still unknown
+  after 2,000 idle cycles. The dump column words go into RAM macros only
+  from 16 columns up, so the reduced netlist keeps them in flops and its
+  run does not reach the macro path.
 
 The fakeregfile models were checked on the register file FIFO of a branch
 that keeps the mld_feed read data queues in ``mld_ram_dp`` (``c79cff3``),

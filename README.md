@@ -219,7 +219,7 @@ Features not built or simplified:
 - `make coverage` ran to its end on commit `4652d9c` and met its target. It has not run since, so it predates the mended store beat queue and pixel-run count, the checkers bound in the top-level builds and the tests added with them (top_stq_halt_*, top_row64k_*_full, top_tight_windows). The depthwise review tests added after that commit were not part of the run.
 - fault_smoke simulates a Yosys netlist of one PE in kyupy, and the model and gate-level tests simulate no RTL, so `make coverage` gets no line or branch data from them. The full-size top-level testbench is built without line coverage in `make coverage`, because with it the model is about 300 MB of C++, so top_perf_256 gives functional data only. The hazard runs of pea_unit end at a failed assertion, where Verilator writes no coverage data, so pea_unit gives the data of its two legal runs only.
 - top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
-- Gate-level runs (`make gls-<unit>`, `make gls-top`): the Verilator builds now read each cell as its liberty logic, and the dma and cmd unit testbenches pass on their current netlists (`0d50f8a`), with dma passing its reset check in the same run and cmd in a separate run after the kernel stopped its first two checks for lack of memory. The chk unit testbench passes on its netlist too (213,752 cells, Verilator build 1,231 s and 1,590 MB at `nice -n 10`), and its reset check passed in a separate run. common_secded, common_fifo, rcv, saf, acc and spm passed on earlier commits against cell models and were not run again, except the regression runs of common_secded and common_fifo, which pass on `6973a22`. On `1e1f4bf`, `make gls-feed` passes all ten case sets of feed_unit on the mld_feed and mld_cse netlists (249,175 cells, 37,361 flops, Verilator build 206 s and 1,868 MB) with both reset checks, `make gls-cse_fadd` passes in Verilator, in Icarus and out of reset, and `make gls-pea_pe` passes on both PE netlists. mld_cse has no testbench of its own and runs only inside gls-feed and gls-cse_fadd. The window stream testbench (feed_win) has no gate-level run, because it reads signals inside mld_feed and mld_cse and forces one inside mld_feed. `make gls-pea` passes the legal program of pea_unit on the shell and its eleven columns (322,394 cells instanced), but its two hazard programs are left out with the bound checker they test, and its reset check watches no control output, because the columns have none and the shell is left out with its column black boxes. Its first run failed 209 of 4,180 result words, because Yosys had cut the candidate pin of the wide columns to the narrow width in the shell. That was a fault of the netlist flow, which now keeps the widths and stops on a resized port, and a top-level mld_pea netlist built before `6973a22` has it too. `make gls-vpu` synthesizes mld_vpu and the shadow beside it (424,473 cells, 59,553 flops, 1,867 s) and passes the reset check, but its testbench is not built, because it reads signals inside mld_vpu and forces its check result and window MAC inputs for the fault cases, so the run fails. `make gls-top` passes top_smoke_2x2 (seed 11) on the reduced top level with all eleven units as their netlists (Measured results). It makes no reset check from X, which the unit runs make, and the mld_pea shell has none in any run. `make gls` fails on every run without a result or without its reset check. The bound RTL checkers of spm and dma (`mld_spm_chk`, `mld_dma_chk.sv`) and the forced faults of `mld_top_saf_force.sv` and `mld_top_cases_force.sv` name signals inside the RTL and are left out of the netlist runs. The PDK Verilog cell models let a value pass two flops on one clock edge in Verilator 5.052, so the Verilator runs use the liberty functions instead.
+- Gate-level runs (`make gls-<unit>`, `make gls-top`): the Verilator builds read each cell as its liberty logic. On `f4ba7f0`, with the rebuilt store beat queue of mld_saf and the mended pixel-run count of the planner, the saf, cmd, rcv and chk unit testbenches pass on their netlists, each with its reset check in the same run, and `make gate-level` passes on the full-size mld_saf netlist. The cmd unit testbench has no input row of 64 KiB, so its netlist run does not reach the mended pixel-run count. The dma testbench passes on `0d50f8a`, and the RTL of mld_dma is unchanged since. common_secded, common_fifo, acc and spm, whose RTL is also unchanged, passed on earlier commits against cell models and were not run again, except the regression runs of common_secded and common_fifo, which pass on `6973a22`. On `1e1f4bf`, `make gls-feed` passes all ten case sets of feed_unit on the mld_feed and mld_cse netlists (249,175 cells, 37,361 flops, Verilator build 206 s and 1,868 MB) with both reset checks, `make gls-cse_fadd` passes in Verilator, in Icarus and out of reset, and `make gls-pea_pe` passes on both PE netlists. mld_cse has no testbench of its own and runs only inside gls-feed and gls-cse_fadd. The window stream testbench (feed_win) has no gate-level run, because it reads signals inside mld_feed and mld_cse and forces one inside mld_feed. `make gls-pea` passes the legal program of pea_unit on the shell and its eleven columns (322,394 cells instanced), but its two hazard programs are left out with the bound checker they test, and its reset check watches no control output, because the columns have none and the shell is left out with its column black boxes. Its first run failed 209 of 4,180 result words, because Yosys had cut the candidate pin of the wide columns to the narrow width in the shell. That was a fault of the netlist flow, which now keeps the widths and stops on a resized port, and a top-level mld_pea netlist built before `6973a22` has it too. `make gls-vpu` synthesizes mld_vpu and the shadow beside it (424,473 cells, 59,553 flops, 1,867 s) and passes the reset check, but its testbench is not built, because it reads signals inside mld_vpu and forces its check result and window MAC inputs for the fault cases, so the run fails. `make gls-top` passes top_smoke_2x2 (seed 11) on the reduced top level with all eleven units as their netlists (Measured results). It makes no reset check from X, which the unit runs make, and the mld_pea shell has none in any run. `make gls` fails on every run without a result or without its reset check. The bound RTL checkers of spm and dma (`mld_spm_chk`, `mld_dma_chk.sv`) and the forced faults of `mld_top_saf_force.sv` and `mld_top_cases_force.sv` name signals inside the RTL and are left out of the netlist runs. The PDK Verilog cell models let a value pass two flops on one clock edge in Verilator 5.052, so the Verilator runs use the liberty functions instead.
 - The FIFO unit testbench compares `count`, `out_valid` and `in_ready` with `!=`, so an X on them passes in the RTL run; the gate-level run in Icarus adds its own X check on those outputs, which Verilator, having two states, cannot make.
 - `make eqy-vpu_split`, the equivalence check of the split mld_vpu against its single-file shell, has not finished: 9,608 of 9,795 partitions are proven, every one that holds moved logic among them, and 187 inside the unchanged mld_vpu_wr (`rot_data`, `rot_valid`, `narrow_bytes`, `narrow_lanes`) stayed undecided after about 4 minutes each. The check flattens every unchanged submodule as well, so it runs for more than an hour at two jobs. The mld_vpu shell is now 879 lines of declarations and the wiring of 16 instances, and the check was last run before the identity walk was added, so it must be run again.
 - `proof-dma_release` is a bounded run of 24 cycles on mld_dma (abc bmc3), not a proof. The 24 cycles hold two store bursts of one beat each (the second ends in step 19), not two bursts of 16 beats. `proof-dma_ids` (no write ID is reused before its response) and `proof-dma_slots` (no store slot retires while a burst of it is staged or waits for its B response) are proved by k-induction, but the step from a W beat to a pending write ID is not. The checker's open store count does not count the transfers that a stopped tag ends without a completion, so its overflow assertion holds only for bounded runs.
