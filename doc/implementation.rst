@@ -154,11 +154,13 @@ The table below was measured block by block with ``make synth-<block>``
 (slow corner, 2500 ps). Sixteen blocks are from commit ``0e1483ee5063``:
 the window sums (mld_cse_win) and the mld_cse shell, the chain stages,
 weight sum columns and check row lanes of mld_cse, every block of mld_vpu,
-the mld_chk shell and its lanes, and mld_feed. The other eleven blocks
-(mld_saf, mld_rcv, mld_cmd, mld_dma, mld_spm, mld_acc, the mld_pea shell,
-the three array column blocks and the mld_top shell) are from
-``80c3c83a32f3``, and none of their sources has changed since. On that
-commit mld_saf and mld_dma carry the staged beat valid of the W channel.
+the mld_chk shell and its lanes, and mld_feed. mld_saf is from
+``f4ba7f018a72``, with the store beat queue rebuilt, and mld_cmd from
+``b179a4d07970``, with the pixel-run count of the planner mended. The other
+nine blocks (mld_rcv, mld_dma, mld_spm, mld_acc, the mld_pea shell, the three
+array column blocks and the mld_top shell) are from ``80c3c83a32f3``, and
+none of their sources has changed since. On that commit mld_dma carries the
+staged beat valid of the W channel.
 mld_feed keeps its read data queues in macros (Feed read data queues,
 below), and the mld_vpu shell keeps its queues in macros as well. The
 earlier row of the mld_chk shell was from ``101592cca7fa``, which is older
@@ -169,8 +171,8 @@ synthesized inside mld_cse_win.
 Cells and area are per block, and area includes the macros. Slack is the
 worst setup slack of one block. The runtime is the wall time of synthesis
 and timing. The blocks of ``80c3c83a32f3`` ran one at a time on a lightly
-loaded machine, and those of ``0e1483ee5063`` beside a regression sweep
-and layouts, so the runtimes of the two groups cannot be compared.
+loaded machine, and the others beside regression runs and layouts, so the
+runtimes cannot be compared.
 
 .. list-table::
    :header-rows: 1
@@ -185,10 +187,10 @@ and layouts, so the runtimes of the two groups cannot be compared.
      - Runtime (s)
    * - mld_saf
      - 1
-     - ``80c3c83a32f3``
-     - 19,364
-     - 2,692
-     - 249
+     - ``f4ba7f018a72``
+     - 20,783
+     - 2,895
+     - 341
      - 0
      - 28
    * - mld_rcv
@@ -201,12 +203,12 @@ and layouts, so the runtimes of the two groups cannot be compared.
      - 39
    * - mld_cmd
      - 1
-     - ``80c3c83a32f3``
-     - 60,847
-     - 8,875
-     - 38
+     - ``b179a4d07970``
+     - 60,732
+     - 8,876
+     - 84
      - 0
-     - 70
+     - 367
    * - mld_dma
      - 1
      - ``80c3c83a32f3``

@@ -99,7 +99,7 @@ beside it. Targets are the customer's figures.
 | Scratchpad feed rate with DMA and post-processor traffic | 1 row per cycle | 0.996 rows per cycle per feed port, on commit `a2a4d34` | `make test-spm_unit` |
 | Narrow PE, slow corner, 2.5 ns, before placement | no negative slack | +465.0 ps, on commit `a2a4d34` | `make syn-units` |
 | Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +430.1 ps, on commit `a2a4d34` | `make syn-units` |
-| Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 27 of 27 blocks synthesized, every timed block with positive slack. The 16 blocks of mld_cse, mld_chk, mld_vpu and mld_feed are on commit `0e1483e` with the rebuilt depthwise check, with worst slacks of +27.2 ps in the identity walk mld_vpu_wwalk (from an input at its 500 ps budget, +171.5 ps when mld_vpu is timed whole), +110.5 ps in the checker shell, +361.8 ps in the mld_vpu shell, +458.3 ps in the window check lane, +656.1 ps in the window sums and +702.8 ps in the mld_cse shell. mld_cmd gives +83.7 ps (60,732 cells) on `189fe04`, with the pixel-run count of the planner mended, and mld_saf +321.4 ps (20,656 cells, 2,883.6 um2) on `b628617` with the store beat queue rebuilt (a later commit renames only its loop indices). The other 9 are on `80c3c83a32f3`, whose RTL of those blocks is unchanged, with +40.1 and +41.2 ps in the wide array columns as the worst. mld_vpu_lanes, the input selects of the post-processor lanes, has no register and no path between its ports, so it is timed only within `make synth-time-vpu` | `make synth-<block>` |
+| Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 27 of 27 blocks synthesized, every timed block with positive slack. The 16 blocks of mld_cse, mld_chk, mld_vpu and mld_feed are on commit `0e1483e` with the rebuilt depthwise check, with worst slacks of +27.2 ps in the identity walk mld_vpu_wwalk (from an input at its 500 ps budget, +171.5 ps when mld_vpu is timed whole), +110.5 ps in the checker shell, +361.8 ps in the mld_vpu shell, +458.3 ps in the window check lane, +656.1 ps in the window sums and +702.8 ps in the mld_cse shell. mld_cmd gives +83.7 ps (60,732 cells) on `b179a4d`, with the pixel-run count of the planner mended, and mld_saf +341.4 ps (20,783 cells, 2,894.7 um2) on `f4ba7f0` with the store beat queue rebuilt. The other 9 are on `80c3c83a32f3`, whose RTL of those blocks is unchanged, with +40.1 and +41.2 ps in the wide array columns as the worst. mld_vpu_lanes, the input selects of the post-processor lanes, has no register and no path between its ports, so it is timed only within `make synth-time-vpu` | `make synth-<block>` |
 | Units timed whole from their block netlists, slow corner, before placement | no negative slack | mld_vpu +171.5 ps, mld_chk +110.5 ps, mld_cse +175.1 ps, on `0e1483e`; mld_pea not joined (known issues) | `make synth-time-vpu`, `make synth-time-chk`, `make synth-time-cse` |
 | Line and branch coverage of every unit, and the functional bins | at least 90% each, every bin hit | lines 95.7% to 100%, branches 93.3% to 100%, 239 of 239 bins, on commit `4652d9c`, before the store beat queue of mld_saf and the pixel-run count of the planner were mended and before every checker was bound at the top level (70 minutes, 137 tests) | `make coverage` |
 | Reduced top level on the unit netlists, one top-level test | passes | top_smoke_2x2 (seed 11) passes with all eleven units as their netlists (1,352,782 cells, 196,855 flops) started from random flop values, on commit `4649723`, before the store beat queue of mld_saf and the pixel-run count of the planner were mended; Verilator build 992 s with a peak of 10.8 GB on a machine with nothing else running, simulation 17 s | `GLS_MEM_MB=18000 JOBS=8 make gls-top` |
