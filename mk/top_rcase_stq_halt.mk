@@ -11,3 +11,6 @@ $(eval $(call top_test,stq_halt_rd,SMALL,stq_halt_rd,4103))
 
 # Watchdog expiry of the first job at points across its stores
 $(eval $(call top_test,stq_halt_wdog,SMALL,stq_halt_wdog,4104))
+
+# Read errors on a later M-tile while earlier output tiles of the same job are still queued
+$(eval $(call top_test,stq_halt_rd_open,SMALL,stq_halt_rd_open,4105))

@@ -11,8 +11,13 @@ package mld_top_rcase_stq_halt_pkg;
   longint halt_first = -1;
   longint abort_done_at = -1;
   longint load_first = -1;
+  longint abort_at = -1;
+  int abort_tag = -1;
   int announces = 0;
   int mismatches = 0;
+  longint announce_cycle[$];
+  int announce_tag[$];
+  int announce_beats[$];
 
   // Write response latency drawn per cycle from [wr_latency_lo, wr_latency_hi] when wr_latency_hi is set
   int wr_latency_lo = 0;
@@ -25,8 +30,13 @@ package mld_top_rcase_stq_halt_pkg;
     halt_first = -1;
     abort_done_at = -1;
     load_first = -1;
+    abort_at = -1;
+    abort_tag = -1;
     announces = 0;
     mismatches = 0;
+    announce_cycle.delete();
+    announce_tag.delete();
+    announce_beats.delete();
     watch = 1;
   endfunction
 
@@ -44,6 +54,14 @@ package mld_top_rcase_stq_halt_pkg;
         beat = 0;
       end
     end
+    return count;
+  endfunction
+
+  // Store beats announced for a tag up to a cycle, status writes left out
+  function automatic int announced_by(int tag, longint to);
+    int count = 0;
+    foreach (announce_cycle[i])
+      if (announce_tag[i] == tag && announce_cycle[i] <= to) count += announce_beats[i];
     return count;
   endfunction
 
@@ -85,6 +103,7 @@ package mld_top_rcase_stq_halt_pkg;
         "stq_halt_wr_first": test.wr_first();
         "stq_halt_wr_later": test.wr_later();
         "stq_halt_rd": test.rd_error();
+        "stq_halt_rd_open": test.rd_open();
         "stq_halt_wdog": test.watchdog();
         default: found = 0;
       endcase
@@ -311,6 +330,86 @@ package mld_top_rcase_stq_halt_pkg;
       expect_shape("read errors");
     endtask
 
+    // Read errors on a later M-tile of A while its earlier output tiles are still queued
+    //
+    // A has K 64, so each M-tile is loaded as two transfers, one per k-block. The error hits
+    // k-block 1 and the memory holds k-block 0 of the same M-tile. The planner plans B only after
+    // A's abort, and without the hold A's drain would end within a few cycles of that abort, long
+    // before B's first store. The held transfer keeps the drain open, while A's cut-short and dropped
+    // stores are still open, until 2,048 cycles after the abort, inside the 4,096 cycles that mld_saf
+    // allows before its drain alarm (code 0x03).
+    task rd_open();
+      int release_after = 2048;
+      for (int r = 0; r < 5; r++) begin
+        mld_job a;
+        mld_job b;
+        bit decerr = r == 1 || r == 3;
+        bit slow = r >= 3;
+        int m_tile = (r == 2 || r == 3) ? 3 : 2;
+        int row = 32 * m_tile;
+        int rows;
+        int held_before;
+        int open_beats;
+        int other_beats;
+        longint to;
+        string what = $sformatf("%s on k-block 1 of A's M-tile %0d, k-block 0 held", decerr ? "DECERR" : "SLVERR",
+                                m_tile);
+        if (slow) what = {what, ", write responses 60 to 100 cycles"};
+        start_round(what, slow ? 60 : 11, slow ? 100 : 51, 0);
+        env.mem.w_ready_pct = 50;
+        a = env.make_gemm(FMT_INT8, FMT_INT8, OFMT_INT32, 107, 28, 64);
+        b = job_b();
+        rows = a.d.m - row < 32 ? a.d.m - row : 32;
+        expect_error(a, decerr ? ERR_RD_DEC : ERR_RD_SLV);
+
+        // Fail k-block 1 and hold k-block 0 of the M-tile
+        env.mem.inject(0, a.d.a_addr + 32 * (a.d.m + row), a.d.a_addr + 32 * (a.d.m + row + rows), 0,
+                       decerr ? RESP_DECERR : RESP_SLVERR);
+        held_before = env.top.rd_held;
+        env.top.rd_hold_lo = a.d.a_addr + 32 * row;
+        env.top.rd_hold_hi = a.d.a_addr + 32 * (row + rows);
+        env.top.rd_hold_on = 1;
+
+        // Run both jobs and release the hold after the abort
+        watch_start();
+        env.submit(a, 0);
+        env.submit(b, 1);
+        while (abort_at < 0 && env.top.cycles < a.doorbell_cycle + 400_000) env.wait_cycles(1);
+        if (abort_at < 0) env.fail($sformatf("%s: A was never aborted", what));
+        while (env.top.cycles < abort_at + release_after) env.wait_cycles(1);
+        $display("[stq] %0d: releasing %0d held read bursts", env.top.cycles, env.top.rd_held - held_before);
+        if (env.top.rd_held == held_before) env.fail($sformatf("%s: no read burst was held", what));
+        env.top.rd_hold_on = 0;
+        env.wait_idle();
+        watch = 0;
+
+        // Check both jobs against the model
+        if (env.mem.injects_left() != 0) env.fail($sformatf("%s: no burst hit the injected error", what));
+        a.expect_err_addr = env.mem.last_inject_addr;
+        env.mem.inject_clear();
+        env.check_job(a, 1);
+        env.check_job(b, 0);
+
+        // Require store beats of A owed at the halt and beats of B before the drain
+        to = abort_done_at + 2;
+        open_beats = announced_by(abort_tag, halt_first) -
+            beats_in(a.d.c_addr, a.d.c_addr + c_bytes(a.d), 0, halt_first);
+        other_beats = beats_in(b.d.c_addr, b.d.c_addr + c_bytes(b.d), halt_first, to) +
+            beats_in(b.d.s_addr, b.d.s_addr + 32, halt_first, to);
+        $display("[stq] %0d: %s: halt at %0d, abort at %0d, dma_abort_done at %0d", env.top.cycles, what,
+                 halt_first, abort_at, abort_done_at);
+        $display("[stq] %0d: %0d announced beats of A unsent at the halt, %0d store beats of B before the drain",
+                 env.top.cycles, open_beats, other_beats);
+        rounds_halted++;
+        if (halt_first >= 0 && abort_done_at >= 0 && open_beats > 0 && other_beats > 0) rounds_in_shape++;
+        else env.fail($sformatf("%s: the round did not reach the shape of the case", what));
+        env.mem.w_ready_pct = 100;
+        expect_no_alarm(what);
+      end
+      $display("[stq] %0d: %0d of %0d rounds had open stores of A and beats of B between the halt and the drain",
+               env.top.cycles, rounds_in_shape, rounds_halted);
+    endtask
+
     // Watchdog expiry of A at points across its stores, from a timed run of the same pair
     //
     // The memory keeps fixed latencies here, so that the timed run and the rounds after it follow the
@@ -399,6 +498,10 @@ module mld_top_stq_halt_mon (
         if (mld_top_tb.dut.cmd_abort_valid === 1'b1) begin
           $display("[stq] %0d: abort of tag %0d", cycle, mld_top_tb.dut.cmd_abort_tag);
           if (halt_first < 0) halt_first = cycle;
+          if (abort_at < 0) begin
+            abort_at = cycle;
+            abort_tag = int'(mld_top_tb.dut.cmd_abort_tag);
+          end
         end
         if (mld_top_tb.dut.dma_abort_done === 1'b1) begin
           $display("[stq] %0d: dma_abort_done", cycle);
@@ -410,6 +513,11 @@ module mld_top_stq_halt_mon (
           $display("[stq] %0d: store of ID %0d tag %0d announced with %0d beats", cycle, mld_top_tb.dut.cmd_st_exp_id,
                    mld_top_tb.dut.cmd_st_exp_tag, mld_top_tb.dut.cmd_st_exp_beats);
           announces++;
+          if (mld_top_tb.dut.cmd_st_exp_id != 6'h3F) begin
+            announce_cycle.push_back(cycle);
+            announce_tag.push_back(int'(mld_top_tb.dut.cmd_st_exp_tag));
+            announce_beats.push_back(int'(mld_top_tb.dut.cmd_st_exp_beats));
+          end
         end
         if (mld_top_tb.dut.dma_st_beats_valid === 1'b1)
           $display("[stq] %0d: store of ID %0d tag %0d reported with %0d beats", cycle, mld_top_tb.dut.dma_st_id,

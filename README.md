@@ -235,7 +235,6 @@ Features not built or simplified:
 - The mode 2 window stream force of mld_top_tb releases its bit one step after the clock edge that takes the flipped beat, and in Verilator 5.052 a flop written on an edge while one of its bits is forced keeps that bit's older value after the release. A beat loaded on that edge therefore keeps the flipped beat's original bit 20, so `top_residual_fault` can see a second corrupted transfer. `top_dw_walk_lane_flip` and `top_dw_walk_short_pair` use a job's last beat only, where no beat follows.
 - That holding bits 20 and 21 of a lane at one passes the window stream parity in `top_dw_walk_lane_pair`, `top_dw_walk_short_pair` and `top_dw_walk_dexc_stuck` follows from the operand formats of doc/units.rst. The testbench cannot see which check failed the tile, so the tests show only that the tile fails with the right lane.
 - The store beat count of mld_saf (doc/saf.rst, Store beat count) gives each write burst to the oldest open store when mld_dma issues it, and reads the issue, the burst length and the stopped tags from the shadow taps of mld_dma, so a change of the field order of those taps must be followed in `mld_saf.v`. A store that mld_dma refuses (ALIGN or XF_WINDOW) stays open until mld_cmd aborts its tag, and a burst of the other tag issued in between would be given to it. A status write must reach the port after its announcement, and no test makes it come earlier.
-- top_stq_halt_rd passes on the RTL from before the store beat queue was rebuilt as well: in its rounds no beat of the other tag reached the port while the halted job's stores were still open, so only top_stq_halt_wr_first, top_stq_halt_wr_later and top_stq_halt_wdog reproduce that fault. None of the four has a fatal stop.
 - The window check of the cmd unit testbench compares only the first run of a transfer with the window limit, and its ring has no input row of 64 KiB or more, so the wrong pixel-run count of such rows passed `test-cmd_unit`. The full-size top_row64k tests catch it, and top_tight_windows closes the window of every kind of job around its regions, because a window over the whole memory let the wrong count pass with 1,024 read bursts in place of 129.
 - The array checker (`rtl/pea/mld_pea_chk.sv`) numbers the passes from the row kind in each row's tag and takes the buffer of a row from lane 0 of column 0, so a check row marked as data, or a row whose lanes disagree on the buffer, is not reported by it.
 - In the tests that force a fault through `dv/top/mld_top_saf_force.sv` (top_saf_force and others), the bound rules that a forced case breaks on purpose are switched off from the case until the reset that ends it, and when a W beat is hidden from the port (top_stcount and some random seeds) the WLAST rule of the DMA checker is off until the next WLAST. Each rule is listed with its case in that file, and runs in every other test and case.
