@@ -863,7 +863,7 @@ never in the RTL or the bound checkers.
      - as ``proof-dma_release``
      - a store beat and a status beat accepted on the W channel, and the last beat of a second store burst
      - smtbmc yices, cover 24
-     - 66 s
+     - 162 s
      - status beat reached in step 4, store beat in step 18, last beat of the second store burst in step 19
    * - ``make proof-dma_ids``
      - mld_dma, 64 KiB, AW 40
