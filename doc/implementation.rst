@@ -2589,6 +2589,12 @@ routing, and the count is the last one that the router printed.
      - first detailed-route pass, 60%
      - 2,287
      - stopped for time, at 11.6 GB
+   * - mld_saf (rebuilt store beat queue)
+     - 2
+     - ``f4ba7f018a72``
+     - second pass, 60%
+     - 3,112 (5,672 after the first pass)
+     - killed by the kernel when the shared machine ran out of memory (peak 15.7 GB)
    * - mld_cse_win (DCOLS=8)
      - 1
      - ``1e1f4bf881c7``
@@ -3140,6 +3146,34 @@ and the routes of mld_rcv and mld_cse_wcol cleared such counts in five
 passes. The die of 164 um on a side took 11.6 GB by then, against 10.5 GB
 at half of the first pass without padding. The next attempt needs the machine to itself, or pins on
 M6 and M7 as well, so that the die can shrink back to about 128 um.
+
+The store beat queue was then rebuilt, which adds the input ``m_axi_wlast``.
+A first run of that RTL was stopped in placement, and the second was run
+from commit ``f4ba7f018a72`` with the same settings and ``MLD_CORES=3``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - Die, utilization
+     - 27,707 um2 of core, 12%, 25,011 instances from synthesis
+   * - Pins
+     - 5,413, 2,197 of them with a load
+   * - Cells after placement
+     - 28,806, with 2,894 TIEHI and 11 TIELO
+   * - Clock tree synthesis
+     - 226 clock buffers, 324 hold buffers for 313 hold endpoints
+   * - Global routing
+     - no overflow, M2 13.5%, M3 11.7%, one more hold buffer, clock slack +479.8 ps
+   * - Detailed routing
+     - 5,672 violations after the first pass (15 minutes, 14.2 GB), 3,112 at 60% of the second
+   * - End
+     - killed by the kernel for lack of memory at 15.7 GB, 2,915 s after the start, beside another layout
+
+Most violations of the first pass were M2 end-of-line keep-outs (2,532).
+The router takes about 14 GB in the first pass and keeps it, so the next
+attempt needs about 16 GB free for its whole detailed route.
 
 Gate-level reset check
 ----------------------

@@ -114,7 +114,7 @@ been synthesized at the reduced size.
 
 | Unit | Cells | Laid out | Result |
 | --- | --- | --- | --- |
-| mld_saf | 19,866 | whole | passed before its shadows were added; with them, the first attempt stopped for time at 4,451 violations after the first detailed-route pass and the second at 2,287 violations at 60% of that pass, its best figure; with the rebuilt store beat queue (one more input, `m_axi_wlast`) it has not been laid out, because a run to global routing was stopped in placement to keep the machine free for the regression |
+| mld_saf | 19,866 | whole | passed before its shadows were added. With them, the first attempt stopped for time at 4,451 violations after the first detailed-route pass and the second at 2,287 violations at 60% of that pass. With the rebuilt store beat queue (one more input, `m_axi_wlast`) a first run was stopped in placement, and the second (commit `f4ba7f0`, `MLD_CORES=3`, 28,806 cells after placement) passed global routing without overflow and left 5,672 violations after the first detailed-route pass and 3,112 at 60% of the second, its best figure, when the kernel stopped it for lack of memory at 15.7 GB after 2,915 s |
 | mld_rcv | 12,361 | whole | passes on the third run (17,305 cells after layout, commit `cb28d5302afa`), with the 20 ps hold margin; the second attempt had failed hold at the fast corner by 6.1 ps |
 | mld_pea | 11 columns of about 26,000 | by column (mld_pea_col, ROWS=8) and by PE | mld_pe_narrow and mld_pe_wide pass; mld_pea_col passes on its second attempt (31,207 cells after layout, commit `0d50f8ace339`); the shell was not run |
 | mld_chk | 204,406 (reduced netlist synthesized for `make gls-top` on `1e1f4bf`; 476,232 before the tile-end work was shared) | by leaves (11 mld_chk_lane) and the shell (chk_shell) | mld_chk_lane passes again with the block settings (9,938 cells after layout, commit `1e1f4bf`); the shell netlist holds 137,349 cells of its own, more than twice what the machine routes, so the shell is not laid out |
@@ -199,7 +199,7 @@ Features not built or simplified:
 - The duplicates of the combinational scratchpad request valids and of `feed_cse_win_valid` are second copies of their requesters' valid terms; no netlist check shows that synthesis keeps them apart from the primaries.
 - The drain count of an aborted tag (codes 0x04 to 0x07) ends when a new job of the same tag starts its load, so a tile still held at that point is not reported. A stalled drain is reported at a fixed bound from the abort, 167,936 cycles in the reduced build (368,640 at the full size), which is long against a job because it covers the largest legal job's tag hold twice.
 - A status valid and its duplicate stuck together outside a status step write nothing and raise no alarm, but hold back the running job's stores, so that job ends only by its watchdog.
-- `make pnr-saf` on mld_saf with its shadows has no routed figures. Its first attempt (commit `323c62ef36d1`) stopped for time after the first detailed-route pass with 4,451 violations. On the design as it lands mld_saf has 5,411 pins, which do not fit the die of 20% utilization (5,268 pin slots), so the second attempt (commit `ba8c2c42cbb3`) ran at 12% with padded cells. It passed clock tree synthesis and global routing (clock slack +471.4 ps) and stopped for time at 60% of the first detailed-route pass with 2,287 violations and 11.6 GB of memory (doc/implementation.rst). The layouts of mld_saf before its shadows, mld_pe_narrow and mld_pe_wide predate the register-pin port delays.
+- `make pnr-saf` on mld_saf with its shadows has no routed figures. Its first attempt (commit `323c62ef36d1`) stopped for time after the first detailed-route pass with 4,451 violations. On the design as it lands mld_saf has 5,411 pins, which do not fit the die of 20% utilization (5,268 pin slots), so the second attempt (commit `ba8c2c42cbb3`) ran at 12% with padded cells. It passed clock tree synthesis and global routing (clock slack +471.4 ps) and stopped for time at 60% of the first detailed-route pass with 2,287 violations and 11.6 GB of memory (doc/implementation.rst). With the rebuilt store beat queue, its next attempt (commit `f4ba7f0`) was stopped by the kernel for lack of memory at 60% of the second detailed-route pass with 3,112 violations, at a peak of 15.7 GB beside another layout. The layouts of mld_saf before its shadows, mld_pe_narrow and mld_pe_wide predate the register-pin port delays.
 - top_count_jobs, like the random test and the repair tests, checks a job's retry count only as a range from the model's count to that count plus 4 (the slot count), because the model runs one job at a time and cannot see which tiles run again after a column commit that overlaps their run.
 - A passing run is not held while a third-column witness run on one of its columns is out, because doc/rcv.rst holds a run only behind an undecided failure, and a third column is decided when its witness run starts. A FATAL job can therefore store a tile that passed with a stuck bit's error below the FP check bound (random seed 3136, replayed by top_rand_third_column_beside). The write check of a FATAL job accepts, byte by byte, the old value, the result, the fault-free result and the result of the tiles that pass with the fault, not tile by tile. That last value comes from a model run that skips fatal tiles, which covers array jobs with one stuck bit only.
 - A passing run is held while a located failure on one of its columns is undecided, and that hold assumes that the tile ends of mld_vpu never wait for a release. Only the top-level tests back that assumption, and a held run can wait hundreds of cycles while the failure waits for a free slot.
