@@ -2553,10 +2553,11 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 ``make coverage COV_JOBS=2`` ran to its end in one pass on commit
-``4652d9c``, whose RTL is that of the rebuilt depthwise check. It started at
-21:39 UTC beside two layouts and other builds on an 8-core machine and ended
-after 70 minutes. All 137 tests of that commit ended as expected from the
-known-issues list, and 129 of them wrote coverage data. cmd_regs_header,
+``c4c7943``, whose RTL is that of the design as it lands, with every bound
+checker in the top-level builds. It started at 18:25 UTC beside two layouts,
+a local run of the CI targets and other builds on an 8-core machine and ended
+after 81 minutes. All 154 tests of that commit ended as expected from the
+known-issues list, and 146 of them wrote coverage data. cmd_regs_header,
 fault_smoke, gls_common_fifo, gls_common_secded, model_py and model_recover
 simulate no RTL, and top_nonfinite_tile and top_rand_stuck_infinity_tile
 build their own testbench outside the coverage build, so these eight give
@@ -2570,15 +2571,15 @@ none. The report meets the target.
      - Branches
      - Against 90%
    * - acc
-     - 98.0% (50 of 51)
+     - 98.1% (52 of 53)
      - 100.0% (94 of 94)
      - meets
    * - chk
-     - 100.0% (175 of 175)
+     - 100.0% (176 of 176)
      - 99.6% (247 of 248)
      - meets
    * - cmd
-     - 98.4% (240 of 244)
+     - 98.4% (239 of 243)
      - 99.0% (483 of 488)
      - meets
    * - common
@@ -2586,7 +2587,7 @@ none. The report meets the target.
      - 100.0% (44 of 44)
      - meets
    * - cse
-     - 100.0% (125 of 125)
+     - 100.0% (130 of 130)
      - 100.0% (230 of 230)
      - meets
    * - dma
@@ -2594,7 +2595,7 @@ none. The report meets the target.
      - 100.0% (256 of 256)
      - meets
    * - feed
-     - 100.0% (127 of 127)
+     - 100.0% (132 of 132)
      - 100.0% (236 of 236)
      - meets
    * - functions in rtl/include
@@ -2602,28 +2603,28 @@ none. The report meets the target.
      - 93.3% (28 of 30)
      - meets
    * - pea
-     - 100.0% (39 of 39)
-     - 100.0% (60 of 60)
+     - 100.0% (48 of 48)
+     - 100.0% (66 of 66)
      - meets
    * - rcv
-     - 99.1% (116 of 117)
+     - 99.2% (117 of 118)
      - 98.9% (174 of 176)
      - meets
    * - saf
-     - 95.7% (66 of 69)
-     - 98.8% (168 of 170)
+     - 96.2% (75 of 78)
+     - 98.9% (178 of 180)
      - meets
    * - spm
      - 100.0% (50 of 50)
      - 95.6% (65 of 68)
      - meets
    * - vpu
-     - 100.0% (269 of 269)
+     - 100.0% (270 of 270)
      - 99.6% (458 of 460)
      - meets
 
-The files still below 90% are ``rtl/acc/mld_acc_bind.sv`` (80.0% of lines,
-line 85) and ``rtl/saf/mld_saf_drain.v`` (76.9% of lines). The drain
+The files still below 90% are ``rtl/acc/mld_acc_bind.sv`` (85.7% of lines,
+line 91) and ``rtl/saf/mld_saf_drain.v`` (76.9% of lines). The drain
 monitor misses the planner bound reached while a tile is still in a unit
 (lines 92 to 96) and a tile held in mld_feed at the unit bound (line 109).
 The ten excluded lines are those of ``logical_col``, ``cand_use`` and
@@ -2631,7 +2632,7 @@ The ten excluded lines are those of ``logical_col``, ``cand_use`` and
 arguments only, so Verilator folds them at elaboration. None of them was
 hit.
 
-Functional coverage comes from the 109 top-level tests with data, the
+Functional coverage comes from the 126 top-level tests with data, the
 full-size top_perf_256 among them. All 239 bins that are not excluded are
 hit. The 81 excluded bins are listed in the report with their reasons, and
 none of them was hit.
@@ -2643,7 +2644,7 @@ none of them was hit.
      - Samples
      - Bins hit
    * - ``cg_job``
-     - 788
+     - 986
      - 117 of 117
    * - ``cg_window``
      - 680
@@ -2655,14 +2656,13 @@ none of them was hit.
      - 1,294
      - 23 of 23
    * - ``cg_alarm``
-     - 111
+     - 113
      - 12 of 12
    * - ``cg_recovery``
-     - 383
+     - 405
      - 10 of 10
 
-The run before it, on ``80c3c83`` (before the depthwise check was rebuilt),
-took 57 minutes for 128 tests and met the target once a wrong exclusion of
-``mld_pea_lat`` in ``rtl/include/mld_pea_defs.vh`` was removed. The tests
-added after ``4652d9c`` (the depthwise review cases of
-``mld_top_rcase_dw_review.svh``) were not part of the run.
+The run before it, on ``4652d9c`` (before the store beat queue of mld_saf and
+the pixel-run count of the planner were mended and before the checkers were
+bound at the top level), took 70 minutes for 137 tests and met the target as
+well. top_stq_halt_rd_open, added after ``c4c7943``, was not part of the run.
