@@ -216,6 +216,7 @@ Features not built or simplified:
 - The DMA has one 256-bit scratchpad port, so loads and stores that run together share one beat per cycle (doc/dma.rst).
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
 - `make pnr` fails, because not every unit passes. With the block settings (routed up to M5, power pins on M5), mld_spm_bank, mld_dma_r, mld_dma_stage and mld_cse_cstage pass on commit `80c3c83`, and mld_cse_wcol, mld_cse_alane, mld_cmd_val, mld_chk_lane, mld_vpu_wmac and mld_vpu_wchk on `1e1f4bf`. Routed up to M7, mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_rcv, mld_pea_col and mld_vpu_lane pass; of these only mld_vpu_lane is a block of a shell, and it has not been routed with the block settings. The block power grid joins the M4 power pins of the fakeram macros to its M5 stripes (`syn/pnr/block_pdn.tcl`). The template repairs hold with 20 ps to spare. Misses after two attempts, each with its best figure: mld_dma_xchk (1,813 violations in its second detailed-route pass), spm_shell (placement finished), mld_cse_win (the first attempt killed by the kernel for lack of memory at 1,658 violations, the second stopped for time at 2,845 violations in its second detailed-route pass) and mld_feed_win (4 global-route overflows at 30% utilization). A block routed only up to M5 has just M5 over its macros, which block M1 to M4, and global routing overflowed there in mld_feed_win and mld_feed_row. mld_cmd_plan passes on `189fe04` (layout table). mld_feed_row (92 overflows) has had one attempt, and mld_feed_wld and mld_acc none. No shell has been laid out: dma_shell, cse_shell and feed_shell cannot run while a block of theirs misses, cmd_shell needs the abstracts of mld_cmd_plan and mld_cmd_val from one machine and has not run, and the shells of mld_chk (137,349 cells of their own at the reduced size) and mld_vpu (166,266) are more than twice what the machine routes. A shell is synthesized against black boxes of its blocks and handed to the flow as a netlist (`MLD_LAST_STAGE=netlist make pnr-<shell>`). Note that a layout resumed after `syn/pnr/config.mk` has a newer time stamp than its results runs every stage again, because the flow takes the configuration as a prerequisite.
+- `make coverage` meets 90% per unit, but two files stay below it: `rtl/saf/mld_saf_drain.v` (76.9% of lines, because no test holds a tile in a unit while the planner reaches its drain bound, or a tile in mld_feed at the unit bound) and the checker `rtl/acc/mld_acc_bind.sv` (85.7%, one line), on commit `c4c7943` (doc/verification.rst, Coverage results).
 - fault_smoke simulates a Yosys netlist of one PE in kyupy, and the model and gate-level tests simulate no RTL, so `make coverage` gets no line or branch data from them. The full-size top-level testbench is built without line coverage in `make coverage`, because with it the model is about 300 MB of C++, so top_perf_256 gives functional data only. The hazard runs of pea_unit end at a failed assertion, where Verilator writes no coverage data, so pea_unit gives the data of its two legal runs only.
 - top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
 - Gate-level runs (`make gls-<unit>`, `make gls-top`): the Verilator builds read each cell as its liberty logic. On `f4ba7f0`, with the rebuilt store beat queue of mld_saf and the mended pixel-run count of the planner, the saf, cmd, rcv and chk unit testbenches pass on their netlists, each with its reset check in the same run, and `make gate-level` passes on the full-size mld_saf netlist. The cmd unit testbench has no input row of 64 KiB, so its netlist run does not reach the mended pixel-run count. The dma testbench passes on `0d50f8a`, and the RTL of mld_dma is unchanged since. common_secded, common_fifo, acc and spm, whose RTL is also unchanged, passed on earlier commits against cell models and were not run again, except the regression runs of common_secded and common_fifo, which pass on `6973a22`. On `1e1f4bf`, `make gls-feed` passes all ten case sets of feed_unit on the mld_feed and mld_cse netlists (249,175 cells, 37,361 flops, Verilator build 206 s and 1,868 MB) with both reset checks, `make gls-cse_fadd` passes in Verilator, in Icarus and out of reset, and `make gls-pea_pe` passes on both PE netlists. mld_cse has no testbench of its own and runs only inside gls-feed and gls-cse_fadd. The window stream testbench (feed_win) has no gate-level run, because it reads signals inside mld_feed and mld_cse and forces one inside mld_feed. `make gls-pea` passes the legal program of pea_unit on the shell and its eleven columns (322,394 cells instanced), but its two hazard programs are left out with the bound checker they test, and its reset check watches no control output, because the columns have none and the shell is left out with its column black boxes. Its first run failed 209 of 4,180 result words, because Yosys had cut the candidate pin of the wide columns to the narrow width in the shell. That was a fault of the netlist flow, which now keeps the widths and stops on a resized port, and a top-level mld_pea netlist built before `6973a22` has it too. `make gls-vpu` synthesizes mld_vpu and the shadow beside it (424,473 cells, 59,553 flops, 1,867 s) and passes the reset check, but its testbench is not built, because it reads signals inside mld_vpu and forces its check result and window MAC inputs for the fault cases, so the run fails. `make gls-top` passes top_smoke_2x2 (seed 11) on the reduced top level with all eleven units as their netlists (Measured results). It makes no reset check from X, which the unit runs make, and the mld_pea shell has none in any run. `make gls` fails on every run without a result or without its reset check. The bound RTL checkers of spm and dma (`mld_spm_chk`, `mld_dma_chk.sv`) and the forced faults of `mld_top_saf_force.sv` and `mld_top_cases_force.sv` name signals inside the RTL and are left out of the netlist runs. The PDK Verilog cell models let a value pass two flops on one clock edge in Verilator 5.052, so the Verilator runs use the liberty functions instead.
