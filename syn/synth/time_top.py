@@ -96,11 +96,14 @@ def link(out, unit_dir, row):
         first = written[0]
         text = first.read_text()
         for module, sets in boxed.items():
-            block = re.compile(r"^(\s*)" + re.escape(module) + r"\s*#\(\s*\n(.*?)\n\s*\)\s*(\S+)\s*\(", re.M | re.S)
+            # Take an instance with or without a parameter block
+            block = re.compile(r"^(\s*)" + re.escape(module) + r"\s+(?:#\(\s*\n(.*?)\n\s*\)\s*)?(\S+)\s*\(",
+                               re.M | re.S)
 
             def bind(match):
+                values = match.group(2) or ""
                 chosen = [name for name, wanted in sets
-                          if all(set_value(match.group(2), key) == value for key, value in wanted.items())]
+                          if all(set_value(values, key) == value for key, value in wanted.items())]
                 if len(chosen) != 1:
                     sys.exit(f"[time] instance {match.group(3)} of {module} matches {len(chosen)} parameter sets")
                 return f"{match.group(1)}{chosen[0]} {match.group(3)} ("

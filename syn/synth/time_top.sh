@@ -8,8 +8,10 @@ root="$(cd "$(dirname "$0")/../.." && pwd)"
 cd "${root}"
 export TMPDIR=/tmp
 out="build/time_top"
-table=syn/gls/top_units.txt
+source_table=syn/gls/top_units.txt
+table="${out}/units.txt"
 summary="${out}/summary.txt"
+vpu_parts="mld_vpu_lane mld_vpu_wmac mld_vpu_wchk"
 top_params="ROWS=8 DCOLS=8 SPM_KIB=64 AW=40"
 min_free_mb="${TIME_TOP_MIN_FREE_MB:-3072}"
 mkdir -p "${out}/netlists" "${out}/top"
@@ -65,6 +67,22 @@ if [ -n "$(git status --porcelain -- rtl)" ]; then
   rtl_state=modified
 fi
 echo "size=reduced params=\"${top_params}\" commit=${commit} rtl=${rtl_state}" > "${summary}.part"
+
+# Synthesize mld_vpu with its lanes, window MACs and window checks as netlists of their own.
+# Flat, Yosys maps the nine lanes, nine window MACs and eight window checks one by one, and
+# the run does not end within an hour.
+[ -f "${source_table}" ] || fail "missing unit table ${source_table}"
+awk -v parts="${vpu_parts}" '
+  $1 == "top_vpu" {
+    if ($2 != "mld_vpu") exit 1
+    $1 = "top_vpu_parts"
+    n = split(parts, list, " ")
+    for (i = 1; i <= n; i++) $2 = $2 ",+" list[i] ":-"
+    found = 1
+  }
+  {print}
+  END {exit !found}' "${source_table}" > "${table}" || fail "no row of mld_vpu alone in ${source_table}"
+echo "[time] top: mld_vpu synthesized with ${vpu_parts// /, } as netlists of their own"
 
 # Synthesize each unit at the parameters of mld_top, reusing a netlist whose RTL files have not changed
 netlists=()
