@@ -524,33 +524,62 @@ parameters that mld_top passes it, from the rows of
 does (``GLS_NETLIST_ONLY=1``). The mapped ASAP7 netlists are used, not the
 netlists written as logic for Verilator. mld_pea is synthesized by its seven
 column parameter sets, and each of the eleven column instances of the shell
-is bound to the netlist of its set. mld_top itself is synthesized with its
-units as black boxes. OpenSTA links the netlists and times them with the SS
-RVT libraries at 2,500 ps. The port constraints of
-``syn/pnr/constraint.sdc`` apply at the ports of mld_top only.
+is bound to the netlist of its set. mld_vpu is synthesized by its parts
+(below). mld_top itself is synthesized with its units as black boxes.
+OpenSTA links the netlists and times them with the SS RVT libraries at
+2,500 ps. The port constraints of ``syn/pnr/constraint.sdc`` apply at the
+ports of mld_top only.
 
 A unit netlist is kept for the next run while the RTL files that the unit
 elaborates hash the same as when it was synthesized
 (``build/gls/top_<unit>/rtl.sha``). The files are found from the module
 instances of the unit, so mld_saf is synthesized again when a module of
-mld_cmd, mld_dma, mld_feed or mld_rcv that it copies changes. A run from
-scratch takes about an hour on the shared machine, most of it in the
-synthesis of mld_vpu.
+mld_cmd, mld_dma, mld_feed or mld_rcv that it copies changes. From scratch,
+the eleven units took 1,924 s of synthesis on commit ``b8ab59e7ee3c``, 531 s
+of it for mld_vpu, beside layouts at a load of 13 to 23. A run that reuses
+every unit netlist takes about ten minutes, most of it in the timer.
 
-The run is made at the reduced size (ROWS=8, DCOLS=8, SPM_KIB=64, AW=40),
-where the unit netlists hold about 1.35 million cells (Top level on
-netlists). Without mld_vpu the timer peaked at 4,021 MB for 1,035,990
-instances (Results, below). The full-size design holds about 7.1 million
-cells (Full-size synthesis), about five times as many, and its timing would
-not fit in the 23 GB of the shared machine beside the layout runs. Logic that grows with
-ROWS and DCOLS is therefore timed at a quarter of its full width (see below).
+The run is made at the reduced size (ROWS=8, DCOLS=8, SPM_KIB=64, AW=40).
+The timer peaked at 5,629 MB for 1,468,840 instances (Results, below). The
+full-size design holds about 7.1 million cells (Full-size synthesis), about
+five times as many, and its timing would not fit in the 23 GB of the shared
+machine beside the layout runs. Logic that grows with ROWS and DCOLS is
+therefore timed at a quarter of its full width (see below).
+
+mld_vpu by its parts
+~~~~~~~~~~~~~~~~~~~~
+
+Flat, the reduced mld_vpu does not finish in a usable time. Its nine lanes
+(eight main lanes and the rotating check lane), nine window MACs and eight
+window checks reach the first ABC pass of ``synth`` as one network of
+468,716 generic cells after 8 minutes, and that pass had not ended 32
+minutes later, when the run was stopped (commit ``b8ab59e7ee3c``, at a load
+of 13 to 23). Synthesized alone, a lane spends 208 s of its 253 s in
+ABC, on its four 16-bit multipliers, its 64-bit rounding shift and its FP
+adder, and the flat run maps that logic nine times over in one network.
+
+The script therefore writes its own unit table, ``build/time_top/units.txt``,
+in which the row ``top_vpu_parts`` keeps mld_vpu_lane, mld_vpu_wmac and
+mld_vpu_wchk as black boxes of mld_vpu (the ``+`` entries of
+``gls_unit.sh``). The three modules have no parameters, so one netlist of
+each serves every instance, and ``time_top.py link`` binds all 26 instances
+to them. The rest of mld_vpu, including mld_vpu_lanes, mld_vpu_rchk,
+mld_vpu_wpar and mld_vpu_wwalk, is synthesized flat at the reduced
+parameters. The three parts are leaf blocks of ``make synth-time-vpu`` at
+the full size as well. Synthesis does not optimize across the boundaries of
+the parts, so the constant chain inputs of the last window check and the
+unused outputs of the rotating check lane's window MAC keep their logic.
+The four netlists took 531 s (266 s for the rest of mld_vpu, 253 s for the
+lane, 8 s for the window MAC and 4 s for the window check) and come to
+431,166 cells as instanced. ``make gls-top`` keeps the flat row of
+``syn/gls/top_units.txt``.
 
 Reset tree
 ~~~~~~~~~~
 
 The synchronizer ``u_rst_sync`` of mld_top drives the asynchronous reset of
 every unit. Before placement that net is one unbuffered net with more than
-22,000 reset pins, and its delay means nothing. The run therefore treats it as an
+50,000 reset pins, and its delay means nothing. The run therefore treats it as an
 ideal network. The units take their reset from a port (``rst_n_tree``) whose
 arrival is the clock-to-output of the synchronizer into the load of one unit
 input (3.898 fF) and whose slew is 320 ps, the largest transition the
@@ -570,7 +599,9 @@ path, when a report section or figure is missing, and when any setup, hold,
 recovery or removal slack is negative. It also stops when less than 3,072 MB
 of memory is free before a synthesis (``TIME_TOP_MIN_FREE_MB``). The timer
 is paused while less than that is free and stopped after 20 minutes of
-pause.
+pause. The timer needs about 5.6 GB, so start the run when at least 9 GB
+are free, because a layout beside it can otherwise keep it paused until it
+stops.
 
 .. list-table::
    :header-rows: 1
@@ -578,9 +609,11 @@ pause.
    * - File in ``build/time_top/``
      - Contents
    * - ``summary.txt``
-     - size and commit, unit cell counts, worst slacks, the reset figures and one line per unit pair
+     - size and commit, unit cell counts (each netlist of mld_pea and mld_vpu counted once), worst slacks, the reset figures and one line per unit pair
    * - ``sta.rpt``
      - the timer report, with the worst path of every pair within 300 ps of failing in full
+   * - ``units.txt``
+     - the unit table of the run, with the row of mld_vpu by its parts
    * - ``netlists/``, ``top/``
      - the unit netlists as linked and the mld_top netlist
 
@@ -594,34 +627,28 @@ itself, and its route names the units it passes.
 Results
 ~~~~~~~
 
-``make synth-time-top`` has not yet finished a run. The synthesis of
-mld_vpu at the reduced size had not ended after an hour on the loaded
-machine when these figures were taken. The figures below come from
-``syn/synth/time_top.tcl`` run by hand on commit ``189fe04dd018`` with the
-other ten unit netlists, made by the same ``syn/gls/gls_unit.sh`` calls, and
-the mld_top netlist of the same Yosys script, with mld_vpu left as a black
-box. Every path into or out of mld_vpu is missing from them, and so are the
-reset pins of mld_vpu. They must be replaced by the figures of a full run of
-``make synth-time-top``.
+The figures below are from ``make synth-time-top`` on commit
+``b8ab59e7ee3c``, with all eleven units. No setup, hold, recovery or removal
+check fails.
 
 .. list-table::
    :header-rows: 1
 
    * - Item
-     - Result without mld_vpu
+     - Result
    * - Instances timed
-     - 1,035,990, in 369 s with a peak of 4,021 MB
+     - 1,468,840, in 276 s with a peak of 5,629 MB
    * - Worst setup slack of the design
-     - +172.1 ps, inside mld_acc (``g_add[9].u_fadd.sum_s2``), no failing endpoint
+     - +138.4 ps, on the worst path between units, no failing endpoint
    * - Worst setup slack between units
-     - +307.5 ps, from the tile issue of the planner in mld_cmd (``u_plan.u_issue.it_n0``) into the issue shadow of mld_saf (``u_sh_issue.mt_q``)
+     - +138.4 ps, from the residual job queue of mld_vpu (``u_res_rows.u_jobs.rd_ptr_q``) through the scratchpad grant of mld_spm into the dump line queue of mld_vpu (``u_dump.u_dump.ram_count_q``)
    * - Worst hold slack, ideal clock
      - +20.3 ps
    * - Clock-to-output of the synchronizer
      - 117.5 ps (101.3 ps on the shortest edge)
-   * - Recovery, 22,475 reset pins
+   * - Recovery, 50,515 reset pins
      - +2,284.4 ps
-   * - Removal, 22,475 reset pins
+   * - Removal, 50,515 reset pins
      - +25.3 ps
 
 The worst slack of each pair of units, in ps, with the launching unit in the
@@ -643,11 +670,12 @@ ports are those of mld_top with the budgets of ``syn/pnr/constraint.sdc``.
      - acc
      - chk
      - rcv
+     - vpu
      - saf
    * - ports
      - 1,122
      - 1,286
-     - 1,153
+     - 1,154
      -
      -
      -
@@ -655,31 +683,34 @@ ports are those of mld_top with the budgets of ``syn/pnr/constraint.sdc``.
      -
      -
      -
-     - 1,350
+     -
+     - 1,189
    * - cmd
      - 1,517
-     - 1,327
+     - 1,325
      - 1,194
-     - 1,992
+     - 1,987
      - 931
      -
      -
      -
      -
-     - 1,425
-     - 308
+     - 1,424
+     - 970
+     - 434
    * - dma
      - 1,724
      - 1,648
      - 522
-     - 828
+     - 808
      - 925
      -
      -
      -
      -
      -
-     - 1,107
+     - 407
+     - 951
    * - spm
      -
      - 1,088
@@ -691,29 +722,32 @@ ports are those of mld_top with the budgets of ``syn/pnr/constraint.sdc``.
      -
      -
      - 2,159
-     - 1,544
+     - 850
+     - 1,535
    * - feed
      -
-     - 1,250
+     - 1,245
      - 535
-     - 817
+     - 793
      - 913
      - 909
      - 1,422
-     - 1,908
-     - 1,853
-     - 1,540
-     - 1,119
+     - 1,904
+     - 1,848
+     - 1,536
+     - 386
+     - 1,071
    * - cse
      -
      -
      -
      -
-     - 1,116
-     - 1,583
+     - 1,115
+     - 1,582
      -
      -
      - 2,062
+     -
      -
      - 1,803
    * - pea
@@ -724,10 +758,11 @@ ports are those of mld_top with the budgets of ``syn/pnr/constraint.sdc``.
      -
      -
      -
-     - 2,233
+     - 2,260
      -
      -
-     - 1,277
+     -
+     - 1,198
    * - acc
      -
      - 1,083
@@ -737,9 +772,10 @@ ports are those of mld_top with the budgets of ``syn/pnr/constraint.sdc``.
      -
      -
      -
-     - 1,790
+     - 1,785
      -
-     - 1,290
+     - 1,908
+     - 1,245
    * - chk
      -
      - 1,491
@@ -751,22 +787,37 @@ ports are those of mld_top with the budgets of ``syn/pnr/constraint.sdc``.
      -
      -
      - 1,782
-     - 1,564
+     - 2,093
+     - 1,732
    * - rcv
      -
      - 454
      -
      -
-     - 1,974
+     - 1,970
      -
      -
-     - 1,885
-     - 1,825
-     - 1,517
-     - 692
+     - 1,877
+     - 1,785
+     - 1,509
+     - 861
+     - 860
+   * - vpu
+     -
+     -
+     - 227
+     - 577
+     - 663
+     - 1,480
+     -
+     -
+     -
+     - 1,520
+     - 138
+     - 816
    * - saf
-     - 1,800
-     - 1,565
+     - 1,806
+     - 1,558
      -
      -
      -
@@ -775,7 +826,8 @@ ports are those of mld_top with the budgets of ``syn/pnr/constraint.sdc``.
      -
      -
      - 2,039
-     - 1,718
+     -
+     - 1,691
 
 These pairs have less than 1,000 ps of slack:
 
@@ -785,51 +837,88 @@ These pairs have less than 1,000 ps of slack:
    * - Pair
      - Slack (ps)
      - Route
+   * - mld_vpu to mld_vpu
+     - +138.4
+     - residual job queue through the scratchpad grant of mld_spm into the dump line queue
+   * - mld_vpu to mld_dma
+     - +226.6
+     - residual job queue through the grant into the DMA store address generator
+   * - mld_feed to mld_vpu
+     - +386.1
+     - address generator request through the grant into the dump line queue
+   * - mld_dma to mld_vpu
+     - +406.6
+     - store staging request through the grant into the dump line queue
    * - mld_cmd to mld_saf
-     - +307.5
+     - +434.1
      - planner tile issue into the issue shadow
    * - mld_rcv to mld_cmd
      - +454.5
      - release tag into the job counters
    * - mld_dma to mld_dma
      - +522.5
-     - store staging request through the scratchpad grant of mld_spm back into the store address generator
+     - store staging request through the grant back into the store address generator
    * - mld_feed to mld_dma
      - +534.8
-     - address generator request through the scratchpad grant into the DMA store address generator
-   * - mld_rcv to mld_saf
-     - +692.1
-     - fault map into the issue shadow
+     - address generator request through the grant into the DMA store address generator
+   * - mld_vpu to mld_spm
+     - +577.1
+     - residual job queue through the grant into the scrubber
+   * - mld_vpu to mld_feed
+     - +663.4
+     - residual job queue through the grant into the window generator state
    * - mld_feed to mld_spm
-     - +817.0
+     - +793.3
      - address generator request through the grant into the scrubber
    * - mld_dma to mld_spm
-     - +828.2
+     - +808.2
      - as above, from the store staging
+   * - mld_vpu to mld_saf
+     - +816.3
+     - residual job queue through the grant and mld_dma into the read beat count of the DMA shadow
+   * - mld_spm to mld_vpu
+     - +850.3
+     - scrubber word into the dump line queue
+   * - mld_rcv to mld_saf
+     - +860.4
+     - fault map into the issue shadow
+   * - mld_rcv to mld_vpu
+     - +861.3
+     - issued tile into the tile table of mld_vpu
    * - mld_feed to mld_cse
      - +908.6
      - issue queue into the lane sums
    * - mld_feed to mld_feed
      - +913.4
-     - address generator request through the grant of mld_spm into the window generator state
+     - address generator request through the grant into the window generator state
    * - mld_dma to mld_feed
      - +924.7
-     - store staging through the grant of mld_spm into mld_feed
+     - store staging through the grant into mld_feed
    * - mld_cmd to mld_feed
-     - +931.2
+     - +931.3
      - planner region into the tap index of the sequencer
+   * - mld_dma to mld_saf
+     - +950.9
+     - aborting store slot into the store beat queue
    * - mld_spm to mld_dma
      - +959.8
      - scrubber word into the DMA store address generator
+   * - mld_cmd to mld_vpu
+     - +970.3
+     - planner region into the tile table of mld_vpu
 
 No path between units misses, so no RTL was changed. The combinational
-scratchpad grant does close a loop within one cycle. A request of the
-address generator of mld_feed (``iy_q`` through the padding compare) reaches
-the grant of mld_spm at about 670 ps, the grant leaves mld_spm at about
-1,000 ps, and the step of the generator state in mld_feed is ready at
-1,503 ps, 913 ps before the capture. The DMA and its store staging see the
-same grant, with 522 ps to spare. The post-processor clients of mld_spm are
-not in these figures.
+scratchpad grant closes a loop within one cycle, and the post-processor is
+now the tightest client on it. The residual read request of mld_vpu leaves
+the unit at about 883 ps, the grant comes back from mld_spm at about
+1,257 ps, and the count of the dump line queue is ready at 2,276 ps, 138 ps
+before the capture. Of that, 412 ps is spent in one NOR2x1 that drives the
+read strobe of the dump line queue (``u_dump.u_dump.ram_read``, 16 loads)
+unbuffered, because mld_vpu was mapped alone, where the grant arrives at the
+clock edge. The address generator of mld_feed and
+the store staging of mld_dma see the same grant, with 386 ps and 407 ps to
+spare into mld_vpu and 535 ps and 523 ps into the DMA store address
+generator.
 
 What the run leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -69,8 +69,7 @@ fi
 echo "size=reduced params=\"${top_params}\" commit=${commit} rtl=${rtl_state}" > "${summary}.part"
 
 # Synthesize mld_vpu with its lanes, window MACs and window checks as netlists of their own.
-# Flat, Yosys maps the nine lanes, nine window MACs and eight window checks one by one, and
-# the run does not end within an hour.
+# Flat, its nine lanes reach ABC as one network, and that pass had not ended after half an hour.
 [ -f "${source_table}" ] || fail "missing unit table ${source_table}"
 awk -v parts="${vpu_parts}" '
   $1 == "top_vpu" {

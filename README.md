@@ -101,6 +101,7 @@ beside it. Targets are the customer's figures.
 | Wide PE, slow corner, 2.5 ns, before placement | no negative slack | +430.1 ps, on commit `a2a4d34` | `make syn-units` |
 | Full-size blocks, slow corner, before placement (doc/implementation.rst) | no negative slack | 27 of 27 blocks synthesized, every timed block with positive slack. The 16 blocks of mld_cse, mld_chk, mld_vpu and mld_feed are on commit `0e1483e` with the rebuilt depthwise check, with worst slacks of +27.2 ps in the identity walk mld_vpu_wwalk (from an input at its 500 ps budget, +171.5 ps when mld_vpu is timed whole), +110.5 ps in the checker shell, +361.8 ps in the mld_vpu shell, +458.3 ps in the window check lane, +656.1 ps in the window sums and +702.8 ps in the mld_cse shell. mld_cmd gives +83.7 ps (60,732 cells) on `189fe04`, with the pixel-run count of the planner mended, and mld_saf +321.4 ps (20,656 cells, 2,883.6 um2) on `b628617` with the store beat queue rebuilt (a later commit renames only its loop indices). The other 9 are on `80c3c83a32f3`, whose RTL of those blocks is unchanged, with +40.1 and +41.2 ps in the wide array columns as the worst. mld_vpu_lanes, the input selects of the post-processor lanes, has no register and no path between its ports, so it is timed only within `make synth-time-vpu` | `make synth-<block>` |
 | Units timed whole from their block netlists, slow corner, before placement | no negative slack | mld_vpu +171.5 ps, mld_chk +110.5 ps, mld_cse +175.1 ps, on `0e1483e`; mld_pea not joined (known issues) | `make synth-time-vpu`, `make synth-time-chk`, `make synth-time-cse` |
+| Paths between units and reset tree, reduced top level, slow corner, before placement | no negative slack | +138.4 ps worst between units and in the design (mld_vpu through the scratchpad grant into mld_vpu), hold +20.3 ps with an ideal clock, reset recovery +2,284.4 ps and removal +25.3 ps over 50,515 reset pins from an ideal net, 1,468,840 instances, on commit `b8ab59e` | `make synth-time-top` |
 | Line and branch coverage of every unit, and the functional bins | at least 90% each, every bin hit | lines 95.7% to 100%, branches 93.3% to 100%, 239 of 239 bins, on commit `4652d9c`, before the store beat queue of mld_saf and the pixel-run count of the planner were mended and before every checker was bound at the top level (70 minutes, 137 tests) | `make coverage` |
 | Reduced top level on the unit netlists, one top-level test | passes | top_smoke_2x2 (seed 11) passes with all eleven units as their netlists (1,352,782 cells, 196,855 flops) started from random flop values, on commit `4649723`, before the store beat queue of mld_saf and the pixel-run count of the planner were mended; Verilator build 992 s with a peak of 10.8 GB on a machine with nothing else running, simulation 17 s | `GLS_MEM_MB=18000 JOBS=8 make gls-top` |
 | Layout of the units at both corners (doc/implementation.rst) | routed, no DRC, no negative slack | with the block settings (up to M5, power pins on M5): mld_spm_bank, mld_dma_r, mld_dma_stage, mld_cse_cstage, mld_cse_wcol, mld_cse_alane, mld_cmd_val, mld_chk_lane, mld_vpu_wmac, the rebuilt mld_vpu_wchk and mld_cmd_plan (`189fe04`) pass. Routed earlier up to M7: mld_pe_narrow, mld_pe_wide, mld_rcv, mld_pea_col, mld_vpu_lane and mld_saf before its shadows pass. mld_saf with its shadows, mld_dma_xchk, mld_cse_win and mld_feed_win miss after two attempts, and no shell is laid out (table below) | `make pnr-<unit>` |
@@ -208,7 +209,7 @@ Features not built or simplified:
 - The planner decides the stripe width once at job start, so in a job where the second column is committed each later full-width tile takes a narrowed run and a tail run of up to four columns. It loads B once per job only when every B block of a GEMM or convolution job has its own buffer (depthwise weights are reloaded for every M-tile).
 - The magnitude weight check row keeps the errors of one stuck weight bit from cancelling over the passes of a tile, but two faulty weights in one column whose errors have opposite signs can still cancel on both weight check rows, across passes as within one.
 - The weight magnitude sum condition of the non-finite rule (doc/numerics.rst, Exceptions) was added to the model together with the checker change. Only `make test-chk_unit` and `make test-chk_full` have a case for it, against the testbench's own reference, so no test compares the model's form of that condition with the design.
-- The port budgets of `syn/pnr/constraint.sdc` (500 ps in and out of every unit) do not add up across a unit boundary, so the paths between units are timed only by `make synth-time-top`, which times mld_top whole from its eleven reduced unit netlists at the slow corner before placement (doc/implementation.rst, Joined top-level timing). That target has not finished a run: the reduced synthesis of mld_vpu did not end within the session on the loaded machine. The same script, run on the other ten units with mld_vpu as a black box on the RTL of `189fe04`, found no negative slack: +307.5 ps worst between units (mld_cmd planner issue into the mld_saf issue shadow), +172.1 ps worst overall (inside mld_acc), the scratchpad grant loops of mld_feed and mld_dma +522.5 to +913.4 ps, hold +20.3 ps with an ideal clock, and reset recovery +2,284.4 ps and removal +25.3 ps over 22,475 reset pins with the reset treated as an ideal net from the synchronizer. Paths into and out of mld_vpu, its scratchpad clients among them, are not timed, and the run is at the reduced size, so logic that grows with ROWS and DCOLS is timed at a quarter of its width.
+- The port budgets of `syn/pnr/constraint.sdc` (500 ps in and out of every unit) do not add up across a unit boundary, so the paths between units are timed only by `make synth-time-top`, which times mld_top whole from its eleven reduced unit netlists at the slow corner before placement (doc/implementation.rst, Joined top-level timing). It passes on commit `b8ab59e`, and its tightest path (+138.4 ps) runs from the residual read request of mld_vpu through the scratchpad grant of mld_spm into the dump line queue of mld_vpu. The figures are from unplaced netlists with an ideal clock and an ideal reset net, at the reduced size, so logic that grows with ROWS and DCOLS is timed at a quarter of its width, and the pairs with less than 1,000 ps (doc/implementation.rst) must be timed again after layout. mld_vpu is synthesized there with its lanes, window MACs and window checks as netlists of their own, because flat it was still in its first ABC pass when it was stopped after 40 minutes. `make gls-top` still synthesizes mld_vpu flat. The timer needs about 5.6 GB, and beside a layout the run can stop after 20 minutes of pause for memory.
 - mld_pea cannot be timed as a whole from its full-size block netlists like mld_vpu, mld_chk and mld_cse (`make synth-time-<unit>`), because its narrow and wide columns are blocks of one module that the netlists cannot tell apart. At the reduced size `make synth-time-top` binds each column instance to the netlist of its parameter set.
 - The checking logic takes 0.55 times the area of the 32 data columns it checks (252,075 against 459,189 um2, `make synth-area`), so against a second copy of the data columns it saves about 45% of their area before that copy's compare logic. mld_cse, mld_chk and the checksum, magnitude and spare columns take 83% of it, and no cut of them has been tried.
 - The checker's two snapshot banks are enough only if every other checked tile end is at least ROWS+5 cycles from the one before it (37 at the full size, 13 at the reduced size), which follows from the pass rules of doc/pea.rst but is not proven. The bound assertion `walk_not_cut` checks it in `test-chk_unit`, `test-chk_full` and, with every other bound checker (`dv/top/mld_top_binds.f`), in every top-level test and random seed.
