@@ -275,3 +275,146 @@ comes ``DCOLS + 22`` cycles after the last tap (54 and 30). The threshold of
 doc/conv.rst covers the roundings of both sides. In the subnormal range the
 two sides round at most ``T * (2*OW + 4) + OW + 3`` times, each by at most
 2^-150, which ``n_dw * 2^-149`` exceeds for every ``T`` and ``OW``.
+
+Checker walk, recovery and store paths
+--------------------------------------
+
+The shared tile-end walk of mld_chk, the own-map witness runs and the release
+hold of mld_rcv, the store staging banks of mld_dma and the store beat queue
+of mld_saf were reviewed on commit ``406d1aa`` from doc/chk.rst, doc/pea.rst,
+doc/rcv.rst, doc/cmd.rst, doc/dma.rst and doc/saf.rst. The RTL was not read
+and no test was added. A case that holds cites the section that gives its
+rule, and a test is named only where its description in dv/top/README.rst,
+doc/verification.rst or the Verification section of the unit's page states
+that case. ``make test-dma_unit`` was run once on ``406d1aa`` for the store
+rate of row 13.
+
+No case is shown to fail in the design, because no test was run against the
+open rows. Rows 2, 3, 7 to 12, 14, 15 and 18 to 21 are open. Row 8 is
+serious, because doc/rcv.rst gives no rule for an abort during a diagnosis.
+Rows 10, 11 and 21 repeat items of the known-issues list of README.md.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 3 40 8 30 25
+
+   * - #
+     - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Checked INT and FP tiles back to back, with a tile without check rows, a depthwise tile, a pooling tile and dumped tiles between them.
+     - none
+     - None needed. Checked tiles take the two snapshot banks in turn, a tile with ``CHKEN`` 0 takes no snapshot, a window tile takes no rows, and every verdict leaves ``DCOLS + 16`` cycles after the tile's last row (doc/chk.rst, Tile plan and Tile end).
+     - chk_unit and chk_full (every verdict field and the verdict latency, tiles back to back, tiles around a depthwise and a pooling tile, dumped tiles), with the mld_saf slot shadow run beside the checker in chk_unit (doc/verification.rst, Planted test bugs)
+   * - 2
+     - Three checked tiles of one pass with one data row and four INT check rows each (``M_t`` 1, K at most ``ROWS``, several stripes), which give the closest ends of two tiles on one bank.
+     - minor
+     - Open. doc/chk.rst derives ends ``ROWS + 5`` apart (37 and 13) against ``PCOLS`` (35 and 11). Rule 1 of doc/pea.rst (Weight loading) notes that a load sent in the cycle in which the last reader enters is still safe, and with such a load the ends are ``ROWS + 4`` apart (36 and 12). The walk still holds, with one spare cycle instead of two. doc/chk.rst should name the form of rule 1 that its bound assumes.
+     - ``walk_not_cut`` in every top-level test and random seed (README, known issues). No test is described as running this case, and the bound is not proven.
+   * - 3
+     - Reset while a bank is walked, and tiles of an aborted job that are already in the array.
+     - minor
+     - Open. Aborted tiles run to their end (doc/saf.rst, Abort drain), so their banks are walked and their slots drain in mld_rcv (doc/rcv.rst, Poison and abort). doc/chk.rst gives no reset state for the bank select, the walk select or the result vector, so the reset rests on the tests. The page should list the registers that reset.
+     - top_reset (reset during compute, then a job), rcv_unit (abort of one job while its tiles run, with a played checker), ``make gls-chk`` (reset check on the netlist, outside ``make test``, README known issues)
+   * - 4
+     - The cost of the walk in latency and timing.
+     - none
+     - None needed. The verdict comes 48 and 24 cycles after the last row, and the performance and repair cost figures were measured on designs with the walk (commits ``a2a4d34`` and ``4e9e77a94f0d``).
+     - top_perf_256, top_repair_cost_full (``make test-full``), ``make synth-chk_shell`` and ``make synth-time-chk`` (+110.5 ps, README, Measured results)
+   * - 5
+     - A diagnosis that would narrow the map (one committed column and a new one, or two new columns on an empty map), whose own-map witness run fails again, passes, or fails on a column outside ``F``, or is itself the third run.
+     - none
+     - None needed. doc/rcv.rst (Recovery decisions) gives each outcome: a commit and a run with ``ATT`` 2 and its tail run, one transient with the map unchanged, or a located failure of a second run after the commits.
+     - rcv_unit (the own-map cases), model_recover, top_two_columns, top_witness_past_ncols, top_rcv_spare_bit5, top_rand_stuck_witness_zero, top_rand_column_paths
+   * - 6
+     - A new tile offered in the decision cycle of a narrowing diagnosis, a tile already held in the issue register, a dumped tile whose diagnosis narrows the map, and counter pulses of two tags.
+     - none
+     - None needed. States 2 and 4 hold new tiles back, a tile taken in the decision cycle counts as taken before the diagnosis, a dumped tile waits for ``chk_dump_busy``, and each pulse carries the tag of the decided tile (doc/rcv.rst).
+     - rcv_unit (the decision-cycle tile with retries 2 and 1 by tag, the held issue register, dumped tiles with a second permanent column), top_two_columns. No top-level test runs an own-map witness run beside a second job.
+   * - 7
+     - A transient on a second column of a BF16 tile that also holds a NaN in another column's B operand, so that its own-map witness run has class data exception.
+     - minor
+     - Open. The run commits every column of ``F`` (doc/rcv.rst, Recovery decisions), although the suspect's own checks can all have been evaluated and passed, so a healthy column is spent and the map narrows. The reason given, that the role checks of ``F`` were not all evaluated, cannot be seen in the verdict, because ``chk_vrd_obs_eval`` covers observer columns only. Either the verdict gets an evaluated mask of the role columns, or doc/rcv.rst says that the tile's class alone decides.
+     - model_recover (an own-map witness run with a data exception commits its suspects). No top-level test.
+   * - 8
+     - A read error, a poisoned read or a watchdog expiry on the job whose tile holds a witness retry or an own-map witness run, in ``rcv_state`` 1 to 4, while passing runs of the other tag are held behind it.
+     - serious
+     - Open, undefined. doc/rcv.rst frees a waiting slot of the aborted tag at once and drains a running one, but it does not say whether the diagnosis ends, whether the columns of ``F`` are committed, cleared or kept under diagnosis, or when the held runs of the other tag are decided. ``fsm_cancel`` feeds the shadow copy with no rule given. If the state stayed at 2, no new tile of either tag would be taken. doc/rcv.rst needs the rule, and rcv_unit needs the case.
+     - no test. rcv_unit aborts a job while its tiles run, without a diagnosis.
+   * - 9
+     - A failed own-map witness run that is run again at its verdict.
+     - minor
+     - Open. doc/rcv.rst says that a failed own-map witness run that is run again on the new map waits for all three results, while doc/verification.rst (Sweep results) names a design with the early own-map rerun in a free slot (commit ``f95ef15``, which changed only ``mld_rcv.v``). The page does not say which outcomes are decided at the verdict, and the README says that the path is never exercised in rcv_unit. doc/rcv.rst should name them, and rcv_unit needs a case for each.
+     - the random sweep of seeds 3400 to 3481 without 3478 (81 of 81 on that design, doc/verification.rst) and the later sweeps. No directed test.
+   * - 10
+     - Four busy slots: a located failure waits for a free slot while passing runs that used its columns are held in the others.
+     - minor
+     - Open (README, known issues). A failed run with no free slot waits for its three results and is then decided (doc/rcv.rst, Recovery decisions), so its diagnosis starts once its tile end is in. That holds only if mld_vpu never waits for a release before it ends a tile, and no page states it. doc/vpu.rst should.
+     - no directed test. The top-level tests and random seeds only.
+   * - 11
+     - A passing run that used a column of a third-column witness run.
+     - minor
+     - Open (README, known issues). The run is not held, so a FATAL job can store a tile whose error lies below the FP check bound.
+     - top_rand_third_column_beside (seed 3136), whose write check accepts those values
+   * - 12
+     - The cost of a narrowing repair: a second column stuck from the middle of a job.
+     - minor
+     - Open, undefined. The recovery cost of doc/rcv.rst requires that tiles issued after the last retried verdict run once at the fault-free rate. After a narrowing commit every later full-width tile of the job takes a narrowed run and a tail run (doc/rcv.rst, Tile map, and README, known issues), and new tiles wait from the decision to the witness verdict, so the rule cannot be met as written. doc/rcv.rst should say how such a repair is judged.
+     - no test. top_repair_cost_full measures a first column only.
+   * - 13
+     - A stream of 16-beat store bursts at one beat per cycle that starts in either phase of the banks, and the rate with slow write responses.
+     - none
+     - None needed. The banks write and read on alternate cycles in opposite phases, and a beat that arrives in its bank's read phase is held for one cycle (doc/dma.rst, Stores). ``make test-dma_unit`` on ``406d1aa`` gives 1.000 beats per cycle for a store of 1,024 beats, 0.616 with 200-cycle write responses and 17 bursts for a tile image of 256 rows, as on ``a2a4d34``.
+     - dma_unit, with the bank rules of ``mld_dma_chk.sv`` asserted there and in every top-level test. No proof states them (README, known issues).
+   * - 14
+     - A one-beat burst after beats that still wait in the banks, and a run of one-beat bursts.
+     - minor
+     - Open. The W channel waits for its flop queue (doc/dma.rst, Stores), which mends the fault of seeds 6416 and 6437. doc/dma.rst does not say whether beats are even or odd along the staging stream or within each burst, nor whether the 32 beats count the flop queue and the hold register. Counted within a burst, a run of one-beat bursts would fill the even bank alone, which holds 16. The page should give both rules. The bank rules listed for ``mld_dma_chk.sv`` bound the whole buffer, not each bank.
+     - top_rand_staging_lag_pool (its registered seed only, README, known issues), dma_unit
+   * - 15
+     - A poisoned staging beat, and a write error or abort on one tag while bursts of the other tag are staged behind it.
+     - minor
+     - Open. The poisoned burst gets no AW, the tag halts, its open bursts drain and the W job queue carries a drop flag for discarded beats (doc/dma.rst, Stores, Errors and Shadow state). The page does not say whether the staging reads of a burst that is half read at the halt are completed, which the discard depends on. It should.
+     - dma_unit (poisoned staging data, SLVERR and DECERR, abort), top_poison (no byte of C after a poisoned staging read), top_stq_halt_wr_first, top_stq_halt_wr_later, top_stq_halt_rd_open (beats of the second job at the port before the drain ends), ``proof-dma_slots``
+   * - 16
+     - Reset in the middle of a store, and the area and timing of the banks.
+     - none
+     - None needed. ``w_state`` resets to zero with WLAST low (doc/dma.rst, Shadow state). mld_dma with the banks has positive slack at the full size on ``80c3c83a32f3``, and mld_dma_stage passes its layout on ``80c3c83`` (README).
+     - dma_unit (reset in mid-traffic, W registers checked after reset), top_reset (reset during stores), and outside ``make test`` ``make gls-dma`` on ``0d50f8a``, ``make synth-dma`` and ``make pnr-dma_stage``
+   * - 17
+     - Stores of both tags whose W beats interleave, with reports in any order and a status write after them.
+     - none
+     - None needed. Each burst goes at its issue to the oldest entry that takes bursts, each W beat to the oldest burst that has not ended, and an entry leaves at its report (doc/saf.rst, Store beat count). mld_cmd keeps at most seven stores open, counts dropped stores until ``dma_abort_done`` and starts a status write only with no store open (doc/cmd.rst, Loads, tiles and stores), so eight entries suffice.
+     - saf_unit (the store cases, eight stores filling every entry), every top-level test with stores, which fails on an alarm it does not expect
+   * - 18
+     - The bursts of two store transfers issued in another order than their announcements.
+     - minor
+     - Open. The attribution is right only if mld_dma issues the bursts of its stores transfer by transfer in the order in which it took them. doc/cmd.rst gives the announcements in that order, but doc/dma.rst, which runs up to four transfers per direction, gives no burst order, and doc/saf.rst speaks of bursts of two tags that interleave. doc/dma.rst should state the order, and a bound assertion should check it.
+     - saf_unit (a burst from another transfer slot raises 0x11), top_stq_halt_wr_first and the other top_stq_halt tests (two tags)
+   * - 19
+     - A poisoned staging read.
+     - minor
+     - Open. doc/saf.rst leaves a store that ended with SLVERR or DECERR out of the compare, but not one that ended with POISON, so the short report raises the non-fatal alarm with cause 0x10 for a scratchpad double-bit error. Either POISON completions are left out as well, or doc/saf.rst states that the alarm is intended.
+     - top_poison, which allows the alarm and does not check it (row 6 of the first table). Its result in doc/verification.rst gives the alarm, with no commit.
+   * - 20
+     - The W beat that carries WLAST hidden from the port.
+     - minor
+     - Open. doc/saf.rst ends a burst on WLAST, so that a lost beat leaves only its own store short. A lost last beat leaves its burst open instead, the next burst's beats count into it, and every later burst is counted one place behind, because doc/saf.rst gives no point at which the count catches up. The next store, which can belong to the other tag, fails its compare and its job ends with STCOUNT. A burst should also end at its AXI length and raise 0x11 when WLAST is missing, or the page should state the case.
+     - no test. top_stcount hides one W beat without saying which, and no test hides a last beat on purpose.
+   * - 21
+     - A store that mld_dma refuses with ALIGN or XF_WINDOW, which no valid descriptor reaches, and a status beat that reaches the port before its announcement.
+     - minor
+     - Open (README, known issues). doc/dma.rst says that the first error of a tag halts it and lists refusals among the errors, while doc/saf.rst stops a tag only on read and write errors, poison and aborts, so the pages disagree on whether the entry closes. By the README it stays open, and a burst of the other tag issued before the abort is given to it. No page gives the cycles from the take of a status write to its beat, which doc/saf.rst needs after the announcement.
+     - dma_unit (window and alignment refusals, without the beat count), saf_unit (a status write issued before its announcement, its beat after it). No test sends the beat earlier.
+   * - 22
+     - Halted, stopped and aborted tags: a write error on one tag while the other stores, a read error on a job whose earlier stores are queued, and a watchdog abort during stores.
+     - none
+     - None needed. An entry closes when its tag stops, bursts issued before the stop count into it, a store that ended with a write error is not compared, and the other entries of the tag leave at ``dma_abort_done`` (doc/saf.rst, Store beat count).
+     - top_stq_halt_wr_first, top_stq_halt_wr_later, top_stq_halt_rd, top_stq_halt_rd_open, top_stq_halt_wdog, saf_unit (halted and stopped tags), top_stcount (one W beat hidden: STCOUNT and cause 0x10)
+   * - 23
+     - The area and timing of the rebuilt store beat queue.
+     - none
+     - None needed. mld_saf gives +341.4 ps at 20,783 cells on ``f4ba7f0`` (``make synth-saf``), and its netlist passes the saf testbench with the reset check.
+     - ``make synth-saf``, ``make gls-saf`` and ``make gate-level`` on ``f4ba7f0``, outside ``make test`` (README)
