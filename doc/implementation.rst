@@ -2619,6 +2619,20 @@ routing, and the count is the last one that the router printed.
      - global routing, 30% utilization
      - 92 overflows
      - congestion beside the queue macros
+   * - mld_acc (ROWS=8, DCOLS=8)
+     - 1
+     - ``f4ba7f018a72``
+     - second pass, 30%
+     - 13,717 (17,875 after the first pass)
+     - ended by a termination signal, not the kernel's memory killer, at 20.0 GB
+
+mld_acc (54,607 instances after global routing, a die of 250.6 um on a
+side at 30% utilization) passed clock tree synthesis and global routing with
+no overflow on any layer (M2 16%, M3 17%), a clock slack of +1.7 ps at WC
+after repair and 217 hold buffers (``make pnr-acc`` with ``MLD_CORES=2``,
+log ``5_1_grt.log``). The stages before detailed routing took 2,317 s. The
+first detailed-route pass took 36 minutes and peaked at 20.0 GB, and 7,398
+of its 17,875 violations were end-of-line keep-outs on M2.
 
 mld_pea_col (31,547 instances, 310 pins) placed at 45% utilization, passed
 clock tree synthesis with 14 hold buffers and global routing with 6 more, no
@@ -3022,8 +3036,8 @@ The causes of size differ by unit.
 * mld_cmd has no repeated module. Its size is spread over the planner, the
   descriptor check and the job sequencer, and the unit holds 11,174 flops
   by module.
-* mld_acc is dominated by its 11 lane adders. It fits whole, but the layout
-  takes about 100 minutes at this size.
+* mld_acc is dominated by its 11 lane adders. It is laid out whole, and its
+  detailed routing peaked at 20.0 GB at this size.
 * mld_feed holds a read data queue of 8 words of 528 bits (``u_data``) in
   each of its three streams. The queues were 54,372 cells by module in flops
   (18,124 each), and they are now 19,494 cells and 36 fakeregfile_32x46
@@ -3038,7 +3052,8 @@ laid out once. mld_dma_r, mld_dma_stage, mld_cmd_val and mld_cmd_plan pass,
 mld_dma_xchk missed after two attempts, and no block
 of mld_feed had been laid out before this table was written. No shell has
 been laid out.
-mld_acc is laid out whole with ``make pnr-acc`` and has not been run.
+mld_acc is laid out whole with ``make pnr-acc`` and missed its first
+attempt (Blocks with the block settings, the attempts that did not finish).
 
 mld_spm_bank takes ``ROW_W=8`` at the reduced size, 256 rows of one 128-bit
 word. At the full size (``ROW_W=11``) every lane is one fakeram7_2048x39,
