@@ -47,7 +47,7 @@ The specification is in `doc/` (start with `doc/overview.rst` and
 
 Test command: `make lint test elab mutants proofs`
 
-`.ci/run` runs exactly these five targets. On an 8-core machine the whole run took 32 minutes on commit `09e8119`, and the run of an earlier landing (commit `4652d9c`) passed in 31 minutes. A local run on commit `b999f78`, the first with every checker bound at the top level, took 76 minutes beside a layout, the full-size tests and random sweeps: lint and elab were clean, all 154 tests ended as expected, the planted test bugs ended 64 killed, 2 proven equivalent and 2 listed, and 25 of 27 proofs passed, with `proof-dma_release_cover` (493 s on a quiet machine) and `proof-cse_win_fp` stopped at their 600 s limit by the load. Every other target below (`test-full`, `coverage`, the random sweeps, `synth`, `pnr`, the gate-level runs and `falsealarm`) takes longer and is run outside it.
+`.ci/run` runs exactly these five targets, one test or proof per core. On an 8-core machine with little else running, the whole `.ci/run` took 34 minutes (2,027 s, the package install included) on commit `f8c4f71`, with every checker bound at the top level: lint and elab were clean, all 155 tests ended as expected, the planted test bugs ended 64 killed, 2 proven equivalent and 2 listed, and all 27 proofs passed. Every other target below (`test-full`, `coverage`, the random sweeps, `synth`, `synth-time-top`, `pnr`, the gate-level runs and `falsealarm`) takes longer and is run outside it.
 
 | Target | What it runs |
 | --- | --- |
