@@ -231,7 +231,7 @@ Features not built or simplified:
 - `make falsealarm-rtl` (0 in 100,926 tiles) was run on commit `4e9e77a94f0d`, and the GEMM path of the RTL has changed since (the read data queues of mld_feed, the registered tap index of mld_cse, the dump column words of mld_chk). It has not been run again.
 - `make synth` has never run as a whole on one commit. Its 27 blocks were run one at a time with `make synth-<block>` on two commits whose RTL of each block is that of the design as it lands.
 - The shared tile-end walk of mld_chk, the own-map witness runs and the release hold of mld_rcv, the store staging banks of mld_dma and the store beat queue of mld_saf were reviewed from the documents alone (doc/design_review.rst, Checker walk, recovery and store paths), and no test was run against its open rows. Fourteen of its 23 rows stay open. doc/rcv.rst gives no rule for an abort of the job whose tile holds a diagnosis (row 8), and its recovery cost cannot be met by a repair that narrows the map (row 12). A hidden WLAST beat puts the store beat count of every later burst one place behind (row 20), a poisoned staging read also raises cause 0x10 (row 19), and an own-map witness run with a data exception commits a suspect whose own checks passed (row 7). The other open rows ask for a rule in the unit's page. The identity walk of mld_vpu is reviewed in the section on the rebuilt depthwise check.
-- The full-size top-level tests run in `make test-full`, outside `make test`, because they need the two full-size builds (about five minutes each) and run for ten to twenty minutes with `TEST_JOBS=2` or 3. `make test-full TEST_JOBS=2` ran as a whole on commit `8dd71ae`, and all 39 tests ended as expected, each on its one fixed seed. On commit `b999f78`, with every checker bound, its 47 tests ran until the session ended: 39 had passed and none had failed, and the rest were not run. The three full-size depthwise review tests added after that commit passed when run alone. It took 19 minutes on the shared machine at a load of 10 to 13, 332 s of them for the plain full-size build, with the force build (325 s) already in place. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
+- The full-size top-level tests run in `make test-full`, outside `make test`, because they need the two full-size builds (about five minutes each) and run for ten to twenty minutes with `TEST_JOBS=2` or 3. `make test-full TEST_JOBS=6 TOP_JOBS=4` ran as a whole on commit `94bd3ff`, with every checker bound, and all 47 tests ended as expected, each on its one fixed seed, in 936 s with both full-size builds on an otherwise quiet 8-core machine. The full-size array testbench (`make test-pea_full`) is also outside `make test`.
 - doc/ gives no bound on the cost of check rows for a depthwise output row (doc/feed.rst gives only the measured wait for the window sums), so `top_dw_cost` prints its figures and asserts only the results, and a slower row check cannot fail it (doc/verification.rst, Depthwise row-end checks).
 - The mode 2 window stream force of mld_top_tb releases its bit one step after the clock edge that takes the flipped beat, and in Verilator 5.052 a flop written on an edge while one of its bits is forced keeps that bit's older value after the release. A beat loaded on that edge therefore keeps the flipped beat's original bit 20, so `top_residual_fault` can see a second corrupted transfer. `top_dw_walk_lane_flip` and `top_dw_walk_short_pair` use a job's last beat only, where no beat follows.
 - That holding bits 20 and 21 of a lane at one passes the window stream parity in `top_dw_walk_lane_pair`, `top_dw_walk_short_pair` and `top_dw_walk_dexc_stuck` follows from the operand formats of doc/units.rst. The testbench cannot see which check failed the tile, so the tests show only that the tile fails with the right lane.
