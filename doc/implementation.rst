@@ -2452,14 +2452,14 @@ mld_dma_stage is that of a run resumed after its detailed route.
    * - mld_cmd_val (DCOLS=8, SPM_KIB=64)
      - 22,764
      - 2,761.5
-     - ``1e1f4bf881c7``
+     - ``f4ba7f018a72``
      - 519.5
      - 1,306.4
      - 37.5
      - 12.6
      - 0
      - 0
-     - 3,734
+     - 2,712
    * - mld_chk_lane
      - 9,938
      - 1,326.5
@@ -2508,6 +2508,10 @@ mld_dma_stage is that of a run resumed after its detailed route.
 The commit of mld_vpu_wmac is ``df76d13``, whose RTL is that of ``1e1f4bf``.
 mld_cmd_plan ran with ``MLD_CORES=4``. Its first detailed-route pass left
 9,838 violations, the second 1,256 and the third 831.
+mld_cmd_val was routed again on ``f4ba7f0`` with ``MLD_CORES=2`` and gave
+the cells, area, slack and DRC figures of its run on ``1e1f4bf``, which took
+3,734 s. Its detailed-route passes left
+5,068, 477, 235, 3, 1, 1 and 0 violations and peaked at 6.3 GB.
 
 Global routing of the mld_feed blocks overflowed beside their queue macros.
 A block routed only up to M5 keeps just M5 over a fakeregfile macro, which

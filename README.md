@@ -103,7 +103,7 @@ beside it. Targets are the customer's figures.
 | Units timed whole from their block netlists, slow corner, before placement | no negative slack | mld_vpu +171.5 ps, mld_chk +110.5 ps, mld_cse +175.1 ps, on `0e1483e`; mld_pea not joined (known issues) | `make synth-time-vpu`, `make synth-time-chk`, `make synth-time-cse` |
 | Line and branch coverage of every unit, and the functional bins | at least 90% each, every bin hit | lines 95.7% to 100%, branches 93.3% to 100%, 239 of 239 bins, on commit `4652d9c`, before the store beat queue of mld_saf and the pixel-run count of the planner were mended and before every checker was bound at the top level (70 minutes, 137 tests) | `make coverage` |
 | Reduced top level on the unit netlists, one top-level test | passes | top_smoke_2x2 (seed 11) passes with all eleven units as their netlists (1,352,782 cells, 196,855 flops) started from random flop values, on commit `4649723`, before the store beat queue of mld_saf and the pixel-run count of the planner were mended; Verilator build 992 s with a peak of 10.8 GB on a machine with nothing else running, simulation 17 s | `GLS_MEM_MB=18000 JOBS=8 make gls-top` |
-| Layout of the units at both corners (doc/implementation.rst) | routed, no DRC, no negative slack | with the block settings (up to M5, power pins on M5): mld_spm_bank, mld_dma_r, mld_dma_stage, mld_cse_cstage, mld_cse_wcol, mld_cse_alane, mld_cmd_val, mld_chk_lane, mld_vpu_wmac, the rebuilt mld_vpu_wchk and mld_cmd_plan (`189fe04`) pass. Routed earlier up to M7: mld_pe_narrow, mld_pe_wide, mld_rcv, mld_pea_col, mld_vpu_lane and mld_saf before its shadows pass. mld_saf with its shadows, mld_dma_xchk, mld_cse_win and mld_feed_win miss after two attempts, mld_acc misses its first, and no shell is laid out (table below) | `make pnr-<unit>` |
+| Layout of the units at both corners (doc/implementation.rst) | routed, no DRC, no negative slack | with the block settings (up to M5, power pins on M5): mld_spm_bank, mld_dma_r, mld_dma_stage, mld_cse_cstage, mld_cse_wcol, mld_cse_alane, mld_cmd_val (`f4ba7f0`), mld_chk_lane, mld_vpu_wmac, the rebuilt mld_vpu_wchk and mld_cmd_plan (`189fe04`) pass. Routed earlier up to M7: mld_pe_narrow, mld_pe_wide, mld_rcv, mld_pea_col, mld_vpu_lane and mld_saf before its shadows pass. mld_saf with its shadows, mld_dma_xchk, mld_cse_win and mld_feed_win miss after two attempts, mld_acc misses its first, and no shell is laid out (table below) | `make pnr-<unit>` |
 
 The layout runs at the reduced size (8 rows by 11 columns, 64 KiB). A unit
 is laid out whole when it fits the memory of the machine (about 60,000 cells
@@ -122,7 +122,7 @@ been synthesized at the reduced size.
 | mld_cse | 174,933 (reduced netlist synthesized for `make gls-top` on `1e1f4bf`) | by leaves (8 mld_cse_cstage, 10 mld_cse_wcol, 8 mld_cse_alane), the window sums as one block (cse_win) and the shell (cse_shell) | mld_cse_cstage (4,700 cells after layout, commit `80c3c83`), mld_cse_wcol (7,380) and mld_cse_alane (7,538, both on `1e1f4bf`) pass with the block settings; the window sum block misses after two attempts: the first was killed by the kernel for lack of memory at 50% of its first detailed-route pass (1,658 violations at 7.6 GB), and the second stopped for time at 80% of its second detailed-route pass with 2,845 violations, its best figure (8,513 after the first pass, 9.1 GB); so the shell cannot be laid out |
 | mld_spm | 63,202 | by its 16 banks (mld_spm_bank, 8 macros each) as blocks, and the shell | mld_spm_bank passes again with the block settings, routed up to M5 with its power pins on M5 (3,194 cells, commit `80c3c83`), after a macro grid was added to the block power grid; the shell misses after two attempts: the first placed its pins and its first global placement and was not finished, and the second finished its placement (about 65 minutes of global placement), its best figure, and was then run again from its floorplan because the configuration file had a newer time stamp, and stopped for time in that placement |
 | mld_dma | 56,717 with its store staging banks (85,838 before) | by the transfer check, the store staging and the read channel as blocks, and the shell | mld_dma_r and mld_dma_stage pass again with the block settings (14,417 and 14,197 cells, commit `80c3c83`); mld_dma_xchk misses after two attempts (best figure 1,813 violations in its second detailed-route pass), so the shell cannot be laid out; the shell netlist (21,448 cells) is built against black boxes of the blocks |
-| mld_cmd | 60,131 | by the planner and the descriptor check as blocks, and the shell | mld_cmd_val passes with the block settings (22,764 cells after layout, commit `1e1f4bf`); mld_cmd_plan passes on its second attempt with the block settings and the mended pixel-run count (39,198 cells after layout, setup +68.6 ps at WC and +1,078.7 ps at BC, hold +41.1 and +8.6 ps, no DRC, 7,944 s at 4 cores, commit `189fe04`), after the first stopped for time with 2,927 violations; mld_cmd_val was not laid out again on this machine, so the shell has not run; the shell netlist (22,737 cells) is built against black boxes of the blocks |
+| mld_cmd | 60,131 | by the planner and the descriptor check as blocks, and the shell | mld_cmd_val passes with the block settings (22,764 cells after layout, setup +519.5 ps at WC and +1,306.4 ps at BC, hold +37.5 and +12.6 ps, no DRC, 2,712 s at 2 cores, commit `f4ba7f0`, the same figures as on `1e1f4bf`); mld_cmd_plan passes on its second attempt with the block settings and the mended pixel-run count (39,198 cells after layout, setup +68.6 ps at WC and +1,078.7 ps at BC, hold +41.1 and +8.6 ps, no DRC, 7,944 s at 4 cores, commit `189fe04`), after the first stopped for time with 2,927 violations; the shell has not run; the shell netlist (22,737 cells) is built against black boxes of the blocks |
 | mld_acc | 49,366 | whole | misses its first attempt (commit `f4ba7f0`, 2 cores): global routing of its 54,607 cells ended with no overflow and +1.7 ps of setup slack at WC, and detailed routing peaked at 20.0 GB, left 17,875 violations after its first pass and was ended by a termination signal, not the kernel's memory killer, at 30% of the second pass (13,717 violations), 97 minutes after the start; a second attempt needs most of the machine's memory |
 | mld_feed | 74,242 and 36 macros (reduced netlist synthesized for `make gls-top` on `1e1f4bf`) | by its three operand streams as blocks, and the shell | mld_feed_win misses after two attempts, both in global routing beside its queue macros: 558 overflows at 40% utilization and 4 at 30%, its best figure; the first attempt of mld_feed_row (30%) ended the same way with 92 overflows; mld_feed_wld has not been run; the next attempts derate the routing layers less (`syn/pnr/unit_feed_*.mk`); the shell cannot be laid out while mld_feed_win misses |
 
@@ -215,7 +215,7 @@ Features not built or simplified:
 - In INT mode the magnitude and mirror columns get only the weight check. A fault that makes the magnitude column's own magnitude-row value infinite gives a data exception, not a located fault.
 - The DMA has one 256-bit scratchpad port, so loads and stores that run together share one beat per cycle (doc/dma.rst).
 - A job rung within about 2,048 cycles of reset waits for the scratchpad clear, so its first row comes about 1,550 cycles later than from an idle engine.
-- `make pnr` fails, because not every unit passes. With the block settings (routed up to M5, power pins on M5), mld_spm_bank, mld_dma_r, mld_dma_stage and mld_cse_cstage pass on commit `80c3c83`, and mld_cse_wcol, mld_cse_alane, mld_cmd_val, mld_chk_lane, mld_vpu_wmac and mld_vpu_wchk on `1e1f4bf`. Routed up to M7, mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_rcv, mld_pea_col and mld_vpu_lane pass; of these only mld_vpu_lane is a block of a shell, and it has not been routed with the block settings. The block power grid joins the M4 power pins of the fakeram macros to its M5 stripes (`syn/pnr/block_pdn.tcl`). The template repairs hold with 20 ps to spare. Misses after two attempts, each with its best figure: mld_dma_xchk (1,813 violations in its second detailed-route pass), spm_shell (placement finished), mld_cse_win (the first attempt killed by the kernel for lack of memory at 1,658 violations, the second stopped for time at 2,845 violations in its second detailed-route pass) and mld_feed_win (4 global-route overflows at 30% utilization). A block routed only up to M5 has just M5 over its macros, which block M1 to M4, and global routing overflowed there in mld_feed_win and mld_feed_row. mld_cmd_plan passes on `189fe04` (layout table). mld_feed_row (92 overflows) and mld_acc (13,717 violations in its second detailed-route pass, layout table) have had one attempt each, and mld_feed_wld none. No shell has been laid out: dma_shell, cse_shell and feed_shell cannot run while a block of theirs misses, cmd_shell needs the abstracts of mld_cmd_plan and mld_cmd_val from one machine and has not run, and the shells of mld_chk (137,349 cells of their own at the reduced size) and mld_vpu (166,266) are more than twice what the machine routes. A shell is synthesized against black boxes of its blocks and handed to the flow as a netlist (`MLD_LAST_STAGE=netlist make pnr-<shell>`). Note that a layout resumed after `syn/pnr/config.mk` has a newer time stamp than its results runs every stage again, because the flow takes the configuration as a prerequisite.
+- `make pnr` fails, because not every unit passes. With the block settings (routed up to M5, power pins on M5), mld_spm_bank, mld_dma_r, mld_dma_stage and mld_cse_cstage pass on commit `80c3c83`, mld_cse_wcol, mld_cse_alane, mld_chk_lane, mld_vpu_wmac and mld_vpu_wchk on `1e1f4bf`, and mld_cmd_val on `f4ba7f0`. Routed up to M7, mld_saf (before its shadows), mld_pe_narrow, mld_pe_wide, mld_rcv, mld_pea_col and mld_vpu_lane pass; of these only mld_vpu_lane is a block of a shell, and it has not been routed with the block settings. The block power grid joins the M4 power pins of the fakeram macros to its M5 stripes (`syn/pnr/block_pdn.tcl`). The template repairs hold with 20 ps to spare. Misses after two attempts, each with its best figure: mld_dma_xchk (1,813 violations in its second detailed-route pass), spm_shell (placement finished), mld_cse_win (the first attempt killed by the kernel for lack of memory at 1,658 violations, the second stopped for time at 2,845 violations in its second detailed-route pass) and mld_feed_win (4 global-route overflows at 30% utilization). A block routed only up to M5 has just M5 over its macros, which block M1 to M4, and global routing overflowed there in mld_feed_win and mld_feed_row. mld_cmd_plan passes on `189fe04` (layout table). mld_feed_row (92 overflows) and mld_acc (13,717 violations in its second detailed-route pass, layout table) have had one attempt each, and mld_feed_wld none. No shell has been laid out: dma_shell, cse_shell and feed_shell cannot run while a block of theirs misses, cmd_shell needs the abstracts of mld_cmd_plan and mld_cmd_val from one machine and has not run, and the shells of mld_chk (137,349 cells of their own at the reduced size) and mld_vpu (166,266) are more than twice what the machine routes. A shell is synthesized against black boxes of its blocks and handed to the flow as a netlist (`MLD_LAST_STAGE=netlist make pnr-<shell>`). Note that a layout resumed after `syn/pnr/config.mk` has a newer time stamp than its results runs every stage again, because the flow takes the configuration as a prerequisite.
 - `make coverage` ran to its end on commit `4652d9c` and met its target. It has not run since, so it predates the mended store beat queue and pixel-run count, the checkers bound in the top-level builds and the tests added with them (top_stq_halt_*, top_row64k_*_full, top_tight_windows). The depthwise review tests added after that commit were not part of the run.
 - fault_smoke simulates a Yosys netlist of one PE in kyupy, and the model and gate-level tests simulate no RTL, so `make coverage` gets no line or branch data from them. The full-size top-level testbench is built without line coverage in `make coverage`, because with it the model is about 300 MB of C++, so top_perf_256 gives functional data only. The hazard runs of pea_unit end at a failed assertion, where Verilator writes no coverage data, so pea_unit gives the data of its two legal runs only.
 - top_rand_large_sizes reaches `W` above 256 only with an average pooling job that the reduced build refuses with FOOTPRINT.
