@@ -2725,7 +2725,7 @@ routing, and the count is the last one that the router printed.
      - ``f4ba7f018a72``
      - second pass, 30%
      - 13,717 (17,875 after the first pass)
-     - ended by a termination signal, not the kernel's memory killer, at 20.0 GB
+     - stopped to free the memory for the regression at 20.0 GB
 
 mld_acc (54,607 instances after global routing, a die of 250.6 um on a
 side at 30% utilization) passed clock tree synthesis and global routing with

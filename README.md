@@ -124,7 +124,7 @@ been synthesized at the reduced size.
 | mld_spm | 63,202 | by its 16 banks (mld_spm_bank, 8 macros each) as blocks, and the shell | mld_spm_bank passes again with the block settings, routed up to M5 with its power pins on M5 (3,194 cells, commit `80c3c83`), after a macro grid was added to the block power grid; the shell misses after two attempts: the first placed its pins and its first global placement and was not finished, and the second finished its placement (about 65 minutes of global placement), its best figure, and was then run again from its floorplan because the configuration file had a newer time stamp, and stopped for time in that placement |
 | mld_dma | 56,717 with its store staging banks (85,838 before) | by the transfer check, the store staging and the read channel as blocks, and the shell | mld_dma_r and mld_dma_stage pass again with the block settings (14,417 and 14,197 cells, commit `80c3c83`); mld_dma_xchk misses after two attempts (best figure 1,813 violations in its second detailed-route pass), so the shell cannot be laid out; the shell netlist (21,448 cells) is built against black boxes of the blocks |
 | mld_cmd | 60,131 | by the planner and the descriptor check as blocks, and the shell | mld_cmd_val passes with the block settings (22,764 cells after layout, setup +519.5 ps at WC and +1,306.4 ps at BC, hold +37.5 and +12.6 ps, no DRC, 2,712 s at 2 cores, commit `f4ba7f0`, the same figures as on `1e1f4bf`); mld_cmd_plan passes on its second attempt with the block settings and the mended pixel-run count (39,198 cells after layout, setup +68.6 ps at WC and +1,078.7 ps at BC, hold +41.1 and +8.6 ps, no DRC, 7,944 s at 4 cores, commit `189fe04`), after the first stopped for time with 2,927 violations; the shell has not run; the shell netlist (22,737 cells) is built against black boxes of the blocks |
-| mld_acc | 49,366 | whole | misses its first attempt (commit `f4ba7f0`, 2 cores): global routing of its 54,607 cells ended with no overflow and +1.7 ps of setup slack at WC, and detailed routing peaked at 20.0 GB, left 17,875 violations after its first pass and was ended by a termination signal, not the kernel's memory killer, at 30% of the second pass (13,717 violations), 97 minutes after the start; a second attempt needs most of the machine's memory |
+| mld_acc | 49,366 | whole | misses its first attempt (commit `f4ba7f0`, 2 cores): global routing of its 54,607 cells ended with no overflow and +1.7 ps of setup slack at WC, and detailed routing peaked at 20.0 GB, left 17,875 violations after its first pass and was stopped to free the memory for the regression at 30% of the second pass (13,717 violations), 97 minutes after the start; a second attempt needs most of the machine's memory |
 | mld_feed | 74,242 and 36 macros (reduced netlist synthesized for `make gls-top` on `1e1f4bf`) | by its three operand streams as blocks, and the shell | mld_feed_win misses after two attempts, both in global routing beside its queue macros: 558 overflows at 40% utilization and 4 at 30%, its best figure; the first attempt of mld_feed_row (30%) ended the same way with 92 overflows; mld_feed_wld has not been run; the next attempts derate the routing layers less (`syn/pnr/unit_feed_*.mk`); the shell cannot be laid out while mld_feed_win misses |
 
 ## Area of the checking logic
