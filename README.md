@@ -107,8 +107,8 @@ beside it. Targets are the customer's figures.
 | Layout of the units at both corners (doc/implementation.rst) | routed, no DRC, no negative slack | with the block settings (up to M5, power pins on M5): mld_spm_bank, mld_dma_r, mld_dma_stage, mld_cse_cstage, mld_cse_wcol, mld_cse_alane, mld_cmd_val (`f4ba7f0`), mld_chk_lane, mld_vpu_wmac, the rebuilt mld_vpu_wchk and mld_cmd_plan (`189fe04`) pass. Routed earlier up to M7: mld_pe_narrow, mld_pe_wide, mld_rcv, mld_pea_col, mld_vpu_lane and mld_saf before its shadows pass. mld_saf with its shadows, mld_dma_xchk, mld_cse_win and mld_feed_win miss after two attempts, mld_acc misses its first, and no shell is laid out (table below) | `make pnr-<unit>` |
 
 The layout runs at the reduced size (8 rows by 11 columns, 64 KiB). A unit
-is laid out whole when it fits the memory of the machine (about 60,000 cells
-in detailed routing), and otherwise by its repeated leaves or by blocks
+is laid out whole when it fits the memory of the machine in detailed routing
+(mld_acc, 54,607 cells after global routing, took 20 GB of the 23 GB), and otherwise by its repeated leaves or by blocks
 placed in a shell. Cells are from `make gls-<unit>` at the reduced size, from
 `make pnr-cells-<unit>` (mld_feed), or from `make synth` where a unit has not
 been synthesized at the reduced size.
